@@ -1,0 +1,1 @@
+slr_axi_rd.sv

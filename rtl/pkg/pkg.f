@@ -1,0 +1,2 @@
+slr_pkg.sv
+slr_reg_pkg.sv

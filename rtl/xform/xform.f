@@ -1,0 +1,1 @@
+slr_xform.sv
