@@ -1,0 +1,36 @@
+# Sylvite-LSR build targets
+
+SHELL := /bin/bash
+TOP := slr_top
+RTL_F := rtl/slr.f
+BUILD := build
+
+.PHONY: all lint elab test model formal clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on the shipped build
+lint:
+	@echo "lint: verilator -Wall"
+	verilator --lint-only -Wall rtl/lint.vlt -F $(RTL_F) --top-module $(TOP)
+	@echo "lint: slang"
+	slang -F $(RTL_F) --top $(TOP) -Weverything -Wno-unused -Wno-padding \
+	  -Wno-implicit-conv -Wno-unconnected-port --error-limit 50
+	@echo "lint passed"
+
+# Yosys reads the whole design and checks for latches, loops and drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab passed"
+
+# self-checking unit and top-level tests
+test:
+	bash dv/run_tests.sh
+
+# Murphi models of the texel cache protocol, outside CI
+model:
+	bash model/run_models.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,846 @@
+Sylvite-LSR interface specification
+===================================
+
+Sylvite-LSR warps and composites up to four layers per eye into two
+display streams. It computes output pixels as 2x2 quads, one quad from one
+layer per clock. Software drives it through an APB4 register file, places
+layer textures, meshes and descriptor rings in memory, and reads the
+results on two AXI4-Stream display outputs and in writeback images.
+
+This document specifies what you see at the ports and in the registers.
+It is written so that a testbench and a reference model can be built from
+it alone. Unit internals are not specified here.
+
+Clock and reset
+---------------
+
+The block runs on one clock, ``i_clk``, at 450 MHz. ``i_rst_n`` is a
+synchronous active-low reset and the only reset. While ``i_rst_n`` is low
+and in the cycle it is sampled low, every register returns to its reset
+value, every queue empties, ``o_pready`` is low, ``o_rready`` and
+``o_bready`` are low, and every valid output (``o_arvalid``,
+``o_awvalid``, ``o_wvalid``, ``o_disp_tvalid``) is low. The first APB
+access can start in the first cycle after ``i_rst_n`` is sampled high.
+
+A read or write issued before a reset must not be answered after it,
+because its ID would match a new request. You must reset the block
+together with its interconnect, or first clear ``CTRL.ENGINE_EN``, wait
+until ``STATUS.IDLE`` reads 1, and then reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``i_clk``
+     - 1
+     - in
+     - clock
+   * - ``i_rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - 1
+     - in
+     - APB4 control
+   * - ``i_paddr``
+     - 16
+     - in
+     - APB4 byte address
+   * - ``i_pwdata``, ``o_prdata``
+     - 32
+     - in, out
+     - APB4 data
+   * - ``i_pstrb``
+     - 4
+     - in
+     - APB4 byte strobes
+   * - ``i_pprot``
+     - 3
+     - in
+     - APB4 protection, bit 0 privileged, bit 1 non-secure
+   * - ``o_pready``, ``o_pslverr``
+     - 1
+     - out
+     - APB4 response
+   * - ``o_ar*``
+     -
+     - out
+     - AXI4 read address: ``o_araddr`` 40, ``o_arid`` 4, ``o_arlen`` 8,
+       ``o_arsize`` 3, ``o_arburst`` 2, ``o_arprot`` 3, ``o_arcache`` 4,
+       ``o_aruser`` 8 (stream ID), with ``i_arready``
+   * - ``i_r*``
+     -
+     - in
+     - AXI4 read data: ``i_rdata`` 256, ``i_rid`` 4, ``i_rresp`` 2,
+       ``i_rlast``, with ``o_rready``
+   * - ``o_aw*``
+     -
+     - out
+     - AXI4 write address, fields as for reads, ``o_awuser`` 8
+   * - ``o_w*``
+     -
+     - out
+     - AXI4 write data: ``o_wdata`` 256, ``o_wstrb`` 32, ``o_wlast``
+   * - ``i_b*``
+     -
+     - in
+     - AXI4 write response: ``i_bid`` 4, ``i_bresp`` 2, with ``o_bready``
+   * - ``o_disp_tvalid[e]``, ``i_disp_tready[e]``
+     - 2
+     - out, in
+     - display output e handshake
+   * - ``o_disp_tdata[e]``
+     - 2 x 64
+     - out
+     - two pixels per beat
+   * - ``o_disp_tuser[e]``
+     - 2
+     - out
+     - first beat of a frame
+   * - ``o_disp_tlast[e]``
+     - 2
+     - out
+     - last beat of a line
+   * - ``o_ctx_irq``
+     - 8
+     - out
+     - interrupt of context c, level
+   * - ``o_irq``
+     - 1
+     - out
+     - global interrupt, level
+
+The APB4 slave answers every access with exactly one wait-free cycle in the
+access phase: ``o_pready`` is high in every access phase outside reset.
+The AXI4 masters follow AXI4 with these restrictions: every read is an
+INCR burst of 32-byte beats (``o_arsize`` = 5) that does not cross a 4 KB
+boundary, every write is an INCR burst of two 32-byte beats, and
+``o_arcache`` and ``o_awcache`` are 4'b0011. Read data on one ID must
+return in request order, as AXI4 requires. Data on different IDs may
+return in any order and interleaved at beat level is not supported:
+``i_rlast`` must close one burst before another burst's beat starts on any
+ID.
+
+Display outputs
+---------------
+
+A frame of display output e is ``height`` lines of ``width`` / 2 beats.
+Beat k of a line carries pixels 2k and 2k+1: ``tdata[29:0]`` holds pixel
+2k, ``tdata[59:30]`` pixel 2k+1 and ``tdata[63:60]`` is zero. A pixel word
+holds red in bits 9:0, green in 19:10 and blue in 29:20. ``tuser`` is high
+on the first beat of a frame only, and ``tlast`` on the last beat of each
+line.
+
+In two-panel layout (``CTRL.LAYOUT_SBS`` = 0) eye 0 drives output 0 and eye
+1 drives output 1, independently. In side-by-side layout both outputs form
+one panel link of 2 x ``width`` pixels per line: output 0 carries the left
+half from eye 0 and output 1 the right half from eye 1. The two outputs
+then present the same beat position in the same cycle, ``tvalid`` is
+asserted on both together, and the sink must assert both ``tready``
+signals together.
+
+The sinks are panel-timed. Before the first beat of a frame is available
+``tvalid`` stays low. From the first beat of a frame to its last beat, a
+cycle with ``tready`` high in which the next beat is not yet available is
+an underrun: the output sends a beat with both pixels set to
+``UNDERRUN_COLOR`` (``tuser`` low, ``tlast`` as for that position),
+increments ``UNDERRUN_CNTe``, and sets ``IRQ_STATUS.UNDERRUNe``. The
+pixels of that beat are dropped when they are produced later, so the
+frame keeps its length and line order. The first beat of a frame is never
+filled.
+
+A pixel that is protected is sent as zero (black) unless
+``DISP_SECURE.SECURE`` is 1.
+
+Every output pixel appears exactly once per frame, in raster order.
+
+Geometry and layers
+-------------------
+
+Each eye has a frame of ``width`` x ``height`` pixels
+(``PANEL_SIZE``), each a multiple of 16 from 16 to 2160. Pixel (x, y) has
+its centre at (x + 0.5, y + 0.5) in panel coordinates.
+
+An eye has four layer slots. Slot s = 4 x eye + layer is owned by the
+context named in ``SLOT_OWNER``. Its binding (surface, format, warp mode,
+mesh) is written in the owner's context page, and its pose (homography and
+destination rectangle) in the global page. A layer covers pixel (x, y)
+when its slot has a valid owner, its binding is enabled, and
+x0 <= x < x1 and y0 <= y < y1 for its destination rectangle. A rectangle
+with x1 <= x0 or y1 <= y0 covers nothing. Layers composite bottom (layer 0)
+to top (layer 3) over the eye's background colour.
+
+Layer textures are premultiplied by alpha. Texel (i, j) of a layer has its
+centre at (i + 0.5, j + 0.5) in texel coordinates, and the layer is
+``width`` x ``height`` texels (each 1 to 4096).
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Format
+     - Code
+     - Bytes per texel
+     - Layout
+   * - RGBA8
+     - 0
+     - 4
+     - R 7:0, G 15:8, B 23:16, A 31:24
+   * - RGB10A2
+     - 1
+     - 4
+     - R 9:0, G 19:10, B 29:20, A 31:30
+   * - YUV420
+     - 2
+     - 2 (luma), 4 (chroma)
+     - luma plane of 16-bit samples, value in bits 15:6; chroma plane at
+       half size in both directions, Cb in bits 15:6 and Cr in 31:22
+
+Texel j, i of a plane is at byte address base + j x pitch + i x bytes.
+Bases are 64-byte aligned and pitches are multiples of 64 bytes. The
+chroma plane of a YUV layer has (width + 1) / 2 by (height + 1) / 2
+samples and the same pitch as the luma plane.
+
+Components expand to 10 bits: an 8-bit value c becomes {c, c[7:6]}, and a
+2-bit alpha a becomes {a, a, a, a, a}. Border and fill colours are RGBA8
+words and expand the same way.
+
+Number formats and arithmetic
+-----------------------------
+
+The engine is bit-exact to the arithmetic below. Shifts of signed values
+are arithmetic (floor). "sat24" clamps to the signed 24-bit range.
+
+Positions
+~~~~~~~~~
+
+A position P = (px, py) is a signed 24-bit value with 10 fraction bits, in
+panel pixels. Each output pixel gets three positions, one per colour
+channel, so a quad gets 12. Sample index s = 3 x p + c for pixel p (0 for
+(x, y), 1 for (x + 1, y), 2 for (x, y + 1), 3 for (x + 1, y + 1)) and
+channel c (0 red, 1 green, 2 blue).
+
+For a display pixel (x, y), let tx = 2x + 1 and ty = 2y + 1. For a
+writeback pixel (dx, dy) at scale 1/2^k, let tx = (2 dx + 1) << k and
+ty = (2 dy + 1) << k. Then tx / 2 and ty / 2 are the sample point in panel
+pixels.
+
+In homography-only mode every channel gets px = tx << 9, py = ty << 9.
+
+In mesh mode the position of channel c comes from the layer's mesh. Vertex
+(i, j) of the mesh is at byte address mesh_base + (j x (width / 16 + 1) + i)
+x 32 and holds six signed 32-bit values with 16 fraction bits in the order
+R.x, R.y, G.x, G.y, B.x, B.y, then 8 reserved bytes. ``width`` is the panel
+width. With i = tx >> 5, j = ty >> 5, ax = tx & 31 and ay = ty & 31, each
+coordinate of channel c is
+
+  p = sat24(((32 - ax)(32 - ay) V(i, j) + ax (32 - ay) V(i + 1, j)
+  + (32 - ax) ay V(i, j + 1) + ax ay V(i + 1, j + 1)) >> 16)
+
+where V is that coordinate of channel c in the vertex.
+
+Homography
+~~~~~~~~~~
+
+Each layer slot has a homography h0 to h8 (row-major, ``H0`` to ``H8``),
+each a signed 32-bit register. h0, h1, h3, h4 and h8 have 24 fraction
+bits, h2 and h5 have 16, and h6 and h7 have 40. The homography maps a
+panel position to texel coordinates. With exact integer products:
+
+  X = h0 px + h1 py + (h2 << 18)
+
+  Y = h3 px + h4 py + (h5 << 18)
+
+  W = h6 px + h7 py + (h8 << 26)
+
+X and Y are scaled by 2^34 and W by 2^50. X fits in 58 bits and W in 59.
+The divider uses Xt = X >> 16 and Yt = Y >> 16.
+
+Perspective divide
+~~~~~~~~~~~~~~~~~~
+
+A sample is border when W <= (``W_THRESH`` << 26) or W < 2^16. This covers
+every W at or behind the eye when ``W_THRESH`` >= 0. Otherwise let n be the
+bit index of the leading one of W (16 <= n <= 57), and
+
+  m = W >> (n - 23) when n >= 23, else W << (23 - n), so 2^23 <= m < 2^24
+
+  r = floor((2^47 - 1) / m), a 24-bit quotient
+
+  u = sat24((Xt r) >> (n - 16)), v = sat24((Yt r) >> (n - 16))
+
+u and v are signed 24-bit texel coordinates with 8 fraction bits.
+
+Bilinear sampling
+~~~~~~~~~~~~~~~~~
+
+For a sample that is not border, su = u - 128 and sv = v - 128,
+i0 = su >> 8, fx = su & 255, j0 = sv >> 8, fy = sv & 255. The four taps
+are (i0, j0), (i0 + 1, j0), (i0, j0 + 1) and (i0 + 1, j0 + 1) with weights
+(256 - fx)(256 - fy), fx (256 - fy), (256 - fx) fy and fx fy. A filtered
+10-bit component is
+
+  f = (w0 t0 + w1 t1 + w2 t2 + w3 t3 + 2^15) >> 16
+
+For RGBA8 and RGB10A2 layers, a tap outside the layer (i < 0, i >= width,
+j < 0 or j >= height) reads as the layer's border colour. A border sample
+gives the border colour itself.
+
+Channel c of a pixel filters component c and alpha at sample s = 3p + c.
+
+YUV 4:2:0
+~~~~~~~~~
+
+A YUV layer costs two slots per quad, luma first. A YUV sample whose u is
+outside 0 to 256 x width or whose v is outside 0 to 256 x height, or that
+is border, gives the border colour. Otherwise luma is filtered at (u, v)
+and chroma at
+
+  uc = (u + 128 x ``SITE_X``) >> 1, vc = (v + 128 x ``SITE_Y``) >> 1
+
+with the bilinear rule above, except that taps clamp to the plane's edges
+in both planes. ``SITE_X`` = 0 places chroma sample i at luma x = 2i + 1
+(centred), and 1 places it at 2i + 0.5 (co-sited with luma column 2i).
+``SITE_Y`` is the same for rows. Channel c is then
+
+  sat10((m[3c] (Y - yo) + m[3c + 1] (Cb - co) + m[3c + 2] (Cr - co) + 512) >> 10)
+
+with the signed 16-bit coefficients m[0] to m[8] (10 fraction bits) and
+the offsets yo and co of ``YUV_*``, where sat10 clamps to 0 to 1023.
+Alpha is 1023.
+
+Composition
+~~~~~~~~~~~
+
+Each channel of a pixel starts at the eye's background colour
+(``BG_COLORe``) and each covering layer, bottom to top, is composited with
+its filtered colour s and alpha a of that channel:
+
+  t = (1023 - a) d, d = min(1023, s + ((t + 512 + ((t + 512) >> 10)) >> 10))
+
+A layer whose context is halted, or is being reset, is composited with the
+context's fill colour and reads no memory.
+
+A composited pixel is protected when a covering layer whose binding has
+``PROTECT`` set gave any non-zero filtered colour or alpha to it. A
+writeback job of a context that is not secure does not read a protected
+layer and marks every pixel that the layer covers as protected.
+
+Sharpen
+~~~~~~~
+
+Each eye has a 3x3 sharpen stage after composition, with signed 8-bit
+coefficients k00 to k22 and a shift. For each channel
+
+  o(x, y) = sat10((sum of k(i, j) d(x + j - 1, y + i - 1) + rnd) >> shift)
+
+with rnd = 1 << (shift - 1) when shift > 0 and 0 otherwise, and with
+coordinates outside the frame replaced by the nearest edge pixel. When
+``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged. A sharpened
+pixel is protected when any pixel of its 3x3 window is.
+
+Slices, poses and commits
+-------------------------
+
+Each eye's frame is cut into slices of 16 lines. The engine produces a
+slice as eight row pairs, and a row pair as quads in raster order. The
+eyes progress together, interleaved one row pair at a time.
+
+Poses (``H0`` to ``H8``, ``RECT0``, ``RECT1`` of the eye's four slots) are
+written into shadow registers. Writing 1 to ``POSE_COMMIT.EYEe`` requests a
+commit for eye e. The engine takes the request when it issues the first
+quad of the eye's next slice: every quad of that slice and later uses the
+values the shadow registers held when the request was taken. A request
+whose APB access completes in cycle t is taken by the first slice start in
+cycle t + 1 or later, and a slice start in cycle t itself does not take
+it. The same rule holds for a shadow register write, which a commit taken
+in cycle t does not see. Several requests before one slice start are taken
+once. ``POSE_COMMIT`` reads the pending requests.
+
+Layer bindings (``B_*`` of a slot) are written in the owner's context page
+into shadow registers. Writing 1 to ``BIND_COMMIT.EYEe`` of any context
+page requests a binding commit for eye e, which is taken at the eye's next
+frame commit point, with the same cycle rule. The frame commit point is
+reached before the first quad of the eye's next frame is issued and before
+that frame's mesh rows are fetched. Quads of the old frame still in flight
+keep their old bindings. Writeback jobs use the eye's bindings and poses
+current when each of their quads is issued.
+
+Contexts
+--------
+
+There are eight contexts. A context is opened by setting ``C_CTRL.OPEN``
+after its policy is written. Its class (real-time or best-effort), DRR
+weight, way mask, read rate and bucket depth, outstanding cap, MSHR cap,
+stream ID, protection, fill colour and watchdog are in its page.
+
+Every read carries its owner's stream ID on ``o_aruser`` and its
+protection on ``o_arprot``. The owner of a texel or mesh read is the
+context that owns the layer slot for display work, and the job's context
+for writeback work. The owner of a descriptor read is the ring's context.
+Every write carries the job context's stream ID on ``o_awuser`` and its
+protection on ``o_awprot``. A context is secure when its protection has
+bit 1 clear.
+
+Each context's reads are limited by a token bucket in bytes, refilled
+every microsecond (``CYCLES_PER_US`` cycles) by ``C_RATE.RATE`` bytes up to
+``C_RATE.DEPTH`` bytes, and by ``C_CAP.OUT_CAP`` reads outstanding. A read
+is issued only when the bucket holds at least its bytes. A rate of zero
+disables the bucket. At no time does a context have more than
+``OUT_CAP`` reads outstanding.
+
+Descriptor rings
+~~~~~~~~~~~~~~~~
+
+A ring has 2^``RING_SIZE`` entries of 64 bytes at ``RING_BASE``. Software
+writes descriptors, then writes the new producer index to ``RING_PROD``
+(the doorbell). The engine fetches and runs jobs in ring order, one at a
+time per context, and advances ``RING_CONS`` when a job completes, raising
+``C_IRQ_STATUS.JOB_DONE``. Indices count modulo 2^16 and the entry of
+index k is at RING_BASE + (k mod 2^RING_SIZE) x 64.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - kind, 1 = WRITEBACK
+   * - 0
+     - 8
+     - eye
+   * - 0
+     - 11:10
+     - scale, 0 = 1, 1 = 1/2, 2 = 1/4, 3 = 1/8
+   * - 0
+     - 14:12
+     - format, 0 = RGBA8, 1 = RGB10A2
+   * - 0
+     - 31:16
+     - tag
+   * - 1
+     - 31:0
+     - destination address bits 31:0
+   * - 2
+     - 7:0
+     - destination address bits 39:32
+   * - 3
+     - 23:0
+     - destination pitch in bytes
+   * - 4 to 15
+     -
+     - reserved, zero
+
+A descriptor error is raised for an unknown kind, a set reserved bit
+(word 0 bits 9 and 15, word 2 bits 31:8, word 3 bits 31:24, words 4 to
+15), a format above 1, a destination address or pitch that is not a
+multiple of 64, or a pitch smaller than 4 x (``width`` >> scale). A read
+error on the descriptor fetch is a read fault.
+
+A writeback job renders the eye's composition at the given scale,
+(``width`` >> scale) by (``height`` >> scale) pixels, into the destination
+in tiles of 16 x 16 pixels, in tile raster order. Each tile row is one
+64-byte write burst. Pixels outside the image are not written (their
+strobes are low). RGBA8 writes each 10-bit channel's top 8 bits and alpha
+255, RGB10A2 writes the channels and alpha 3. The job completes when every
+write response has returned.
+
+Faults
+~~~~~~
+
+A context faults on a read or write response of SLVERR or DECERR, a
+descriptor error, or a watchdog timeout (the context has had a read
+outstanding, or a job running, with no read completed or tile finished for
+``C_WATCHDOG`` microseconds; zero disables it). The first fault is kept in
+``C_FAULT_CODE`` and ``C_FAULT_ADDR``. The context halts: it takes no new
+job, its running job stops, its layers show its fill colour from the next
+quad issued on, and quads already waiting on its reads are completed with
+its fill colour. Responses that arrive later for its reads are dropped. It
+raises ``C_IRQ_STATUS.FAULT``. Other contexts carry on.
+
+Context reset
+~~~~~~~~~~~~~
+
+Writing 1 to ``C_RESET.RESET`` starts a context reset. The context takes
+no new work and its layers show its fill colour, its in-flight quads,
+reads and writes drain, its cache lines are invalidated, its ring indices,
+job state and fault record clear, and then ``C_STATUS.RESETTING`` falls and
+``C_IRQ_STATUS.RESET_DONE`` is set. The context's policy, stream, ring base
+and bindings are kept. A reset request while one is running is ignored.
+The rest of the engine keeps running.
+
+Registers
+---------
+
+The global page is at 0x0000 and context c's page at 0x1000 x (c + 1).
+Addresses beyond 0x8FFF are unmapped.
+
+Access rules, in order:
+
+#. An access to an unmapped address fails.
+#. A write to a read-only register fails.
+#. A write to the global page needs a privileged access (``PPROT[0]`` = 1),
+   and a write to ``DISP_SECURE`` also a secure one (``PPROT[1]`` = 0).
+#. Any access to a secure context's page needs a secure access.
+#. A write to ``C_POLICY``, ``C_STREAM``, ``C_RATE``, ``C_CAP`` or
+   ``C_WATCHDOG`` needs a privileged access.
+#. A write to ``C_STREAM`` while the context is open fails.
+#. A write to ``C_POLICY`` whose way mask has fewer than two bits set
+   fails.
+#. An access to a binding block of a slot that the page's context does not
+   own fails.
+#. A write that sets ``B_CTRL.PROTECT`` from a context that is not secure
+   fails.
+
+A failed access answers with ``o_pslverr`` high, changes nothing and reads
+zero. Reads have no side effects. Writes honour ``i_pstrb`` byte by byte.
+Bits not listed read zero and ignore writes.
+
+Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S
+write 1 to set (reads the pending bits), WC any write clears.
+
+When an event sets a W1C bit in the cycle that software clears it, the bit
+stays set. When a counter counts in the cycle that a write clears it, it
+reads 1.
+
+Global page
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x534C0100
+     - identification
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - 0 ENGINE_EN, 1 EYE0_EN, 2 EYE1_EN, 3 LAYOUT_SBS
+   * - 0x008
+     - STATUS
+     - RO
+     - 1
+     - 0 IDLE (no read or write outstanding)
+   * - 0x00C
+     - PANEL_SIZE
+     - RW
+     - 0x08700870
+     - 11:0 WIDTH, 27:16 HEIGHT
+   * - 0x010
+     - LEAD_TARGET
+     - RW
+     - 6
+     - 3:0 lines of lead the scheduler keeps per eye
+   * - 0x014
+     - CYCLES_PER_US
+     - RW
+     - 450
+     - 11:0
+   * - 0x018
+     - BE_QUANTUM
+     - RW
+     - 64
+     - 15:0 slots per DRR round per unit of weight
+   * - 0x01C
+     - W_THRESH
+     - RW
+     - 0x00000100
+     - 31:0 signed, 24 fraction bits
+   * - 0x020
+     - DISP_SECURE
+     - RW
+     - 0
+     - 0 SECURE
+   * - 0x024
+     - UNDERRUN_COLOR
+     - RW
+     - 0
+     - 29:0 pixel word
+   * - 0x028, 0x02C
+     - UNDERRUN_CNT0, 1
+     - WC
+     - 0
+     - 31:0 underrun beats of output 0, 1, saturating
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 UNDERRUN0, 1 UNDERRUN1, 2 FRAME0, 3 FRAME1 (last line of a frame
+       sent)
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 3:0
+   * - 0x038
+     - POSE_COMMIT
+     - W1S
+     - 0
+     - 0 EYE0, 1 EYE1
+   * - 0x03C
+     - FRAME_COUNT
+     - RO
+     - 0
+     - 15:0 frames sent on output 0, 31:16 on output 1
+   * - 0x040, 0x044
+     - BG_COLOR0, 1
+     - RW
+     - 0
+     - 29:0 pixel word
+   * - 0x048
+     - SLOT_OWNER
+     - RW
+     - 0
+     - for slot s: bit 4s + 3 VALID, bits 4s + 2 to 4s CTX
+   * - 0x04C
+     - BE_MSHR_MAX
+     - RW
+     - 64
+     - 7:0 MSHRs that best-effort contexts may hold together
+   * - 0x050, 0x060
+     - SHARP0_K0, SHARP1_K0
+     - RW
+     - 0
+     - 7:0 k00, 15:8 k01, 23:16 k02, 31:24 k10
+   * - 0x054, 0x064
+     - SHARP0_K1, SHARP1_K1
+     - RW
+     - 1
+     - 7:0 k11, 15:8 k12, 23:16 k20, 31:24 k21
+   * - 0x058, 0x068
+     - SHARP0_K2, SHARP1_K2
+     - RW
+     - 0
+     - 7:0 k22, 11:8 SHIFT, 16 ENABLE
+   * - 0x070 to 0x080
+     - YUV_M01, M23, M45, M67, M8
+     - RW
+     - 0
+     - m[2i] in 15:0, m[2i + 1] in 31:16
+   * - 0x084
+     - YUV_OFFSET
+     - RW
+     - 0
+     - 9:0 Y offset, 25:16 C offset
+   * - 0x088
+     - YUV_SITING
+     - RW
+     - 0
+     - 0 SITE_X, 1 SITE_Y
+   * - 0x100 + 0x40 s
+     - H0 to H8
+     - RW
+     - 0
+     - homography of slot s, shadow, at +0x00 to +0x20
+   * - 0x124 + 0x40 s
+     - RECT0
+     - RW
+     - 0
+     - 11:0 x0, 27:16 y0, shadow
+   * - 0x128 + 0x40 s
+     - RECT1
+     - RW
+     - 0
+     - 11:0 x1, 27:16 y1 (exclusive), shadow
+
+Context page
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - C_CTRL
+     - RW
+     - 0
+     - 0 OPEN
+   * - 0x004
+     - C_POLICY
+     - RW, privileged
+     - 0x0000FF01
+     - 7:0 WEIGHT, 15:8 WAY_MASK, 16 BE_CLASS
+   * - 0x008
+     - C_STREAM
+     - RW, privileged, closed only
+     - 0
+     - 7:0 SID, 10:8 PROT
+   * - 0x00C
+     - C_RATE
+     - RW, privileged
+     - 0
+     - 15:0 RATE bytes per microsecond, 31:16 DEPTH bytes
+   * - 0x010
+     - C_CAP
+     - RW, privileged
+     - 0x00002020
+     - 7:0 OUT_CAP, 15:8 MSHR_CAP
+   * - 0x014
+     - C_FILL
+     - RW
+     - 0
+     - RGBA8 fill colour
+   * - 0x018
+     - C_WATCHDOG
+     - RW, privileged
+     - 0
+     - 15:0 microseconds, 0 disables
+   * - 0x01C
+     - C_STATUS
+     - RO
+     - 0
+     - 0 OPEN, 1 HALTED, 2 RESETTING, 3 JOB_RUNNING
+   * - 0x020
+     - C_IRQ_STATUS
+     - W1C
+     - 0
+     - 0 JOB_DONE, 1 FAULT, 2 RESET_DONE
+   * - 0x024
+     - C_IRQ_ENABLE
+     - RW
+     - 0
+     - 2:0
+   * - 0x028
+     - C_RESET
+     - W1S
+     - 0
+     - 0 RESET (reads C_STATUS.RESETTING)
+   * - 0x02C
+     - C_FAULT_CODE
+     - RO
+     - 0
+     - 3:0 code, 11:8 descriptor error
+   * - 0x030, 0x034
+     - C_FAULT_ADDR_LO, HI
+     - RO
+     - 0
+     - faulting address, HI in 7:0
+   * - 0x040, 0x044
+     - C_RING_BASE_LO, HI
+     - RW
+     - 0
+     - LO 31:6, HI 7:0
+   * - 0x048
+     - C_RING_SIZE
+     - RW
+     - 0
+     - 3:0 log2 of entries
+   * - 0x04C
+     - C_RING_PROD
+     - RW
+     - 0
+     - 15:0 producer index, a write is the doorbell
+   * - 0x050
+     - C_RING_CONS
+     - RO
+     - 0
+     - 15:0 consumer index
+   * - 0x054
+     - C_BIND_COMMIT
+     - W1S
+     - 0
+     - 0 EYE0, 1 EYE1
+   * - 0x100 + 0x40 s
+     - B_CTRL
+     - RW
+     - 0
+     - 0 ENABLE, 3:1 FORMAT, 4 MESH, 5 PROTECT
+   * - 0x104 + 0x40 s, 0x108 + 0x40 s
+     - B_BASE_LO, HI
+     - RW
+     - 0
+     - LO 31:6, HI 7:0
+   * - 0x10C + 0x40 s
+     - B_PITCH
+     - RW
+     - 0
+     - 15:6 pitch in bytes
+   * - 0x110 + 0x40 s
+     - B_SIZE
+     - RW
+     - 0
+     - 12:0 width, 28:16 height, in texels
+   * - 0x114 + 0x40 s, 0x118 + 0x40 s
+     - B_CBASE_LO, HI
+     - RW
+     - 0
+     - chroma plane base
+   * - 0x11C + 0x40 s, 0x120 + 0x40 s
+     - B_MESH_LO, HI
+     - RW
+     - 0
+     - mesh base, LO 31:6
+   * - 0x124 + 0x40 s
+     - B_BORDER
+     - RW
+     - 0
+     - RGBA8 border colour
+
+Fault codes are 1 read SLVERR, 2 read DECERR, 3 write SLVERR, 4 write
+DECERR, 5 descriptor error, 6 read watchdog, 7 job watchdog. Descriptor
+error details are 1 kind, 2 reserved bit, 3 alignment, 4 size, 5 format.
+
+Interrupts
+~~~~~~~~~~
+
+``o_ctx_irq[c]`` is high while any bit of ``C_IRQ_STATUS`` & ``C_IRQ_ENABLE``
+of context c is set, and ``o_irq`` while any bit of ``IRQ_STATUS`` &
+``IRQ_ENABLE`` is.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Shadow write and commit taken in the same cycle
+     - The commit copies the value from before the write.
+   * - Two commit requests before one boundary
+     - One commit, of the shadow values at the boundary.
+   * - Binding commit requests for one eye from two contexts
+     - One commit for the eye.
+   * - Event and W1C clear of the same bit in one cycle
+     - The bit stays set.
+   * - Counter event and clearing write in one cycle
+     - The counter reads 1.
+   * - Two faults of one context in one cycle
+     - The read fault is kept, then write, descriptor and watchdog.
+   * - Faults of several contexts in one cycle
+     - Each context records its own.
+   * - Reads of different contexts
+     - Real-time contexts are served before best-effort ones. The order
+       among contexts of one class is free.
+   * - Responses on different IDs
+     - Accepted in any order.
+   * - Doorbell and job completion of one context in one cycle
+     - Both take effect.
+   * - Context reset requested while a fault of that context is pending
+     - The reset proceeds and clears the fault record at its end.
+   * - Display quads and writeback quads
+     - Display quads go first at every quad boundary. The order between
+       writeback jobs of different contexts is free.
+   * - Cache line of one context looked up by another
+     - Never a hit. A line filled for one context serves only that
+       context.

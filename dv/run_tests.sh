@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Build and run the simulation tests of dv/tests.list
+set -u
+cd "$(dirname "$0")/.."
+
+list=dv/tests.list
+known=dv/known_failures.list
+jobs=${JOBS:-$(nproc)}
+select=${TESTS:-}
+out=build/sim
+mkdir -p "$out"
+
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique -O2 -j 2 ${VFLAGS:-})
+
+# collect the selected tests
+grep -v '^\s*#' "$list" | grep -v '^\s*$' > "$out/all.list"
+if [ -n "$select" ]; then
+  : > "$out/sel.list"
+  for t in $select; do
+    awk -v t="$t" '$1 == t' "$out/all.list" >> "$out/sel.list"
+  done
+else
+  cp "$out/all.list" "$out/sel.list"
+fi
+if [ ! -s "$out/sel.list" ]; then
+  echo "no test selected"
+  exit 1
+fi
+
+# build each file list and top once
+build_one() {
+  local flist=$1 top=$2
+  local dir="$out/$(basename "$flist" .f)_$top"
+  mkdir -p "$dir"
+  echo "building $top from $flist"
+  if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" -F "$flist" -o sim \
+      > "$dir/build.log" 2>&1; then
+    echo "built $top"
+  else
+    echo "BUILD FAILED $top (see $dir/build.log)"
+    tail -20 "$dir/build.log"
+  fi
+}
+export -f build_one
+export out
+awk '{print $2, $3}' "$out/sel.list" | sort -u > "$out/builds.list"
+while read -r flist top; do
+  build_one "$flist" "$top" &
+  while [ "$(jobs -r | wc -l)" -ge "$(( (jobs + 1) / 2 ))" ]; do sleep 1; done
+done < "$out/builds.list"
+wait
+
+# run every test against its build
+run_one() {
+  local name=$1 flist=$2 top=$3
+  shift 3
+  local bin="$out/$(basename "$flist" .f)_$top/sim"
+  local log="$out/$name.log"
+  if [ ! -x "$bin" ]; then
+    echo "FAIL $name (no build)"
+    return
+  fi
+  if timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+7 "$@" > "$log" 2>&1 \
+      && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
+      && { [ ! -f "dv/post/$name.sh" ] || bash "dv/post/$name.sh" "$log" >> "$log" 2>&1; }; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name (see $log)"
+  fi
+}
+export -f run_one
+while read -r line; do
+  echo "$line"
+done < "$out/sel.list" | xargs -P "$jobs" -I{} bash -c 'run_one {}' > "$out/results.txt"
+
+# report, with listed known failures kept apart
+passed=0
+failed=0
+xfail=0
+while read -r status name rest; do
+  if grep -q "^$name\b" "$known" 2>/dev/null; then
+    if [ "$status" = PASS ]; then
+      echo "PASS $name (listed as a known failure, now passes)"
+      passed=$((passed + 1))
+    else
+      echo "KNOWN-FAIL $name $rest"
+      xfail=$((xfail + 1))
+    fi
+  else
+    echo "$status $name $rest"
+    if [ "$status" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  fi
+done < <(sort -k2 "$out/results.txt")
+echo "known failures (listed in $known): $xfail"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,73 @@
+// Testbench memory shared by the AXI memory model and the reference model
+
+package slr_tb_mem_pkg;
+
+  // sparse store of 32-bit words, keyed by word address
+  int unsigned words[longint unsigned];
+
+  // address ranges that answer with an error response
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit [1:0]        resp;
+  } err_range_t;
+
+  err_range_t err_ranges[$];
+
+  function automatic void write32(longint unsigned addr, int unsigned data);
+    words[addr >> 2] = data;
+  endfunction
+
+  function automatic int unsigned read32(longint unsigned addr);
+    longint unsigned key = addr >> 2;
+    if (words.exists(key)) begin
+      return words[key];
+    end
+    return 32'h0;
+  endfunction
+
+  function automatic void write16(longint unsigned addr, shortint unsigned data);
+    int unsigned word = read32(addr);
+    if (addr[1]) begin
+      word[31:16] = data;
+    end else begin
+      word[15:0] = data;
+    end
+    write32(addr, word);
+  endfunction
+
+  function automatic shortint unsigned read16(longint unsigned addr);
+    int unsigned word = read32(addr);
+    return addr[1] ? word[31:16] : word[15:0];
+  endfunction
+
+  function automatic void write8(longint unsigned addr, byte unsigned data);
+    int unsigned word = read32(addr);
+    word[8*addr[1:0]+:8] = data;
+    write32(addr, word);
+  endfunction
+
+  // error response of an address, OKAY when no range holds it
+  function automatic bit [1:0] resp_of(longint unsigned addr);
+    foreach (err_ranges[i]) begin
+      if (addr >= err_ranges[i].lo && addr <= err_ranges[i].hi) begin
+        return err_ranges[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic void add_err_range(longint unsigned lo, longint unsigned hi, bit [1:0] resp);
+    err_range_t r;
+    r.lo = lo;
+    r.hi = hi;
+    r.resp = resp;
+    err_ranges.push_back(r);
+  endfunction
+
+  function automatic void clear();
+    words.delete();
+    err_ranges.delete();
+  endfunction
+
+endpackage
