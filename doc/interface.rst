@@ -395,6 +395,20 @@ is issued only when the bucket holds at least its bytes. A rate of zero
 disables the bucket. At no time does a context have more than
 ``OUT_CAP`` reads outstanding.
 
+Read IDs
+~~~~~~~~
+
+ID c (0 to 7) is reserved for context c. IDs 8 to 15 are lent to
+real-time contexts only. While an ID has reads outstanding it carries
+reads of one context only, so a read that never returns stalls only its
+own context. A real-time context sends each read on whichever of its
+reserved ID and the lendable IDs that are idle or already its own has the
+fewest reads outstanding. A best-effort context uses its reserved ID.
+
+Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
+cache misses at once, and best-effort contexts together hold at most
+``BE_MSHR_MAX``.
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 

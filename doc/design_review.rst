@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had only the
+requirements and the plan, working concrete cases through it. Each fault
+below was shown with a failing case and the plan was changed. The last
+column names the test or run that covers the case. Where that test is
+not in the suite yet, it says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A set index of {ty[3:0], tx[3:0]} folds one tile row of a 2176-wide
+       layer into 16 sets, so LRU evicts each line before the next row
+       pair reuses it (12.9 bytes per pixel at 0 degrees).
+     - high
+     - Bank bits {tx[1:0], ty[1:0]} plus four bits hashed from tx[7:2],
+       ty[3:2] and the surface, so a tile row spreads over 64 sets.
+     - Read bytes per output pixel at the reference load at 0 and 10
+       degrees, and the underrun run. Not yet built.
+   * - At 10 degrees the two eyes' interleaved row pairs touch about 2,400
+       lines between reuses, more than the 2,048 the cache holds, so LRU
+       traffic reaches 18.5 to 20 GB/s.
+     - high
+     - Replacement first evicts unpinned lines that the eye's next row
+       pair is not predicted to touch, then the least recently used.
+     - Bytes per pixel at 10 degrees. Not yet built.
+   * - One ARID per context makes every display fill wait for the slowest
+       earlier read of its context, so 128 MSHRs carry about 9 GB/s.
+     - high
+     - Reads take the least-loaded ID from a pool, and the tracker keeps
+       context and client per entry.
+     - axi_rd_unit (reordering across IDs), fill latency from the underrun
+       run (not yet built).
+   * - A throttled best-effort context takes MSHRs at lookup while its
+       reads wait for tokens, fills all 128 and stalls real-time lookups.
+     - high
+     - A best-effort miss takes an MSHR only when its read can leave at
+       once, under a per-context cap and a shared best-effort cap.
+     - tcache_ctx, and the isolation run (not yet built).
+   * - A best-effort tile of a throttled context holds the walker, so a
+       due row pair waits about 60 microseconds.
+     - high
+     - A tile out of credits is suspended at a quad boundary and resumed
+       later.
+     - The bounded-grant proof and a directed throttled-tile test. Not
+       yet built.
+   * - Layer coverage cannot be decided at the walker because the pose is
+       latched downstream, and issuing every layer on every quad costs
+       124% of the slot rate.
+     - high
+     - Destination rectangles commit with the homography, both
+       double-banked and flipped by the walker at a slice's first slot,
+       with the bank bit carried by every slot.
+     - sched_commit, sched_walker, top_pose_last_cycle, top_offpanel.
+   * - A frame commit races the mesh prefetch and about 500 tail slots of
+       the old frame are unpacked with the new format.
+     - high
+     - Bindings are double-banked, the commit point is the launch of the
+       slice-0 mesh prefetch, and each slot carries its binding bank.
+     - sched_commit, csr_commit. A top-level rebind test is not yet
+       built.
+   * - With 32-byte bank words a footprint taller than four rows hits one
+       bank twice, so mesh mode with chromatic aberration needs 156% of
+       the slot rate.
+     - high
+     - Whole-line bank words, 16 banks of 128 x 512 bits chosen by
+       {tx[1:0], ty[1:0]}.
+     - tcache_straddle. Slots per clock in mesh mode are not yet
+       measured.
+   * - With one real-time queue for both eyes, a warm slice's first slot
+       waits behind the other eye's missing tail, so the first pixel
+       leaves after more than 410 cycles.
+     - medium
+     - One real-time queue and one sharpen instance per eye, interleaved
+       at quad boundaries.
+     - First-pixel latency measurement with the other eye missing. Not
+       yet built.
+   * - After a block reset, responses to reads and writes issued before
+       it match new requests on the same IDs.
+     - high
+     - The block is reset together with its interconnect, or after
+       software disables the engine and reads the idle status.
+     - top_reset_mid, top_apb_after_reset, csr_regs.
+   * - A slot needs more lines in one set than its way mask allows and
+       hangs the lookup.
+     - high
+     - Way masks have at least two ways and the lookup never deadlocks.
+     - csr_access (way-mask check), tcache_ctx (two-way mask at 8x and
+       32x minification).
+   * - A parked best-effort slot is passed by later slots of its context
+       that hit.
+     - high
+     - Once a slot of a context is parked, later slots of that context
+       queue behind it.
+     - Per-context order check in the thrashing run. Not yet built.
+   * - Best-effort reads of other contexts' surfaces carry the job
+       context's stream ID.
+     - none
+     - No change. This is intended, and the system MMU decides what the
+       stream may read. Protected layers are skipped for non-secure jobs.
+     - Stream-ID scoreboard in every top-level test, top_protected.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A best-effort read that never returns shares an ID with display
+       reads, which then can never return in order, so both eyes
+       underrun and every context times out.
+     - high
+     - ID c is reserved for context c, IDs 8 to 15 are lent to real-time
+       contexts only, and an ID with reads outstanding carries one
+       context.
+     - axi_rd_unit (a read that never returns on one context's ID).
+   * - A protected layer with zero alpha and non-zero colour adds its
+       colour untagged, and it reaches a non-secure display.
+     - high
+     - A pixel is protected when a protected layer gives it any non-zero
+       colour or alpha.
+     - filt_unit, top_protected.
+   * - A real-time context limited below its layer's bandwidth, or
+       thrashing at 8x minification, holds the eye's in-order queue and
+       all MSHRs, so the other contexts' display underruns.
+     - high
+     - MSHR caps apply to every context. Completing starved slots with
+       fill colour below a lead floor is not yet built.
+     - Not yet built.
+   * - In side-by-side layout one output must carry 560 million beats per
+       second at 120 Hz, above the 450 MHz beat rate.
+     - high
+     - Side-by-side sends the left half on output 0 and the right half on
+       output 1 in the same cycles, as one panel link.
+     - out_display, top_sbs.
+   * - A writeback job spans a frame commit, so the captured image mixes
+       two frames, and a suspended tile can resume with another mesh.
+     - medium
+     - None yet. Writeback uses the eye's banks current at each quad.
+     - Not yet built.
+   * - A layer with an odd height is filled past its last row, and the
+       read can hit an unmapped page and halt the context.
+     - medium
+     - The second row read of a fill is issued only when that row lies
+       inside the plane.
+     - tcache_oddheight.
