@@ -1,1 +1,6 @@
+slr_csr_pkg.sv
+slr_csr_pose.sv
+slr_csr_bind.sv
+slr_csr_ctx.sv
+slr_csr_glb.sv
 slr_csr.sv

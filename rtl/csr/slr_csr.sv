@@ -1,7 +1,9 @@
-// placeholder until the unit lands
+// APB4 register block
 
 module slr_csr
   import slr_pkg::*;
+  import slr_reg_pkg::*;
+  import slr_csr_pkg::*;
 (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
@@ -45,22 +47,240 @@ module slr_csr
   output logic                                o_irq
 );
 
-  assign o_prdata = '0;
-  assign o_pready = '0;
-  assign o_pslverr = '0;
-  assign o_glb = '0;
-  assign o_ctx_cfg = '0;
-  assign o_ring = '0;
-  assign o_doorbell = '0;
-  assign o_bind = '0;
-  assign o_bind_bank = '0;
-  assign o_bind_pending = '0;
-  assign o_pose = '0;
-  assign o_pose_bank = '0;
-  assign o_pose_pending = '0;
-  assign o_slot_owner = '0;
-  assign o_ctx_reset_req = '0;
-  assign o_ctx_irq = '0;
-  assign o_irq = '0;
+  localparam logic [PAGE_W-1:0] GLOBAL_PAGE = 4'd0;
+  localparam logic [PAGE_W-1:0] FIRST_CTX_PAGE = 4'd1;
+  localparam logic [PAGE_W-1:0] LAST_CTX_PAGE = 4'd8;
+
+  // setup phase
+  logic                                setup;
+  logic                                access;
+  logic [PAGE_W-1:0]                   page;
+  logic [OFFSET_W-1:0]                 offset;
+  logic                                is_global;
+  logic                                is_context;
+  logic [CTX_W-1:0]                    ctx;
+  logic                                mapped;
+  logic                                read_only;
+  logic                                slot_block;
+  owner_t                              owner;
+  logic [7:0]                          way_mask;
+  logic [NUM_ERR-1:0]                  err;
+  csr_req_t                            req_r;
+  logic                                req_valid_r;
+
+  // access phase
+  logic                                wr_ok;
+  logic [CTX_W-1:0]                    req_ctx;
+  csr_wr_t                             glb_wr;
+  csr_wr_t                             slot_wr;
+  csr_wr_t [NUM_CTX-1:0]               ctx_wr;
+  logic [DATA_W-1:0]                   rdata;
+
+  // register banks
+  logic [DATA_W-1:0]                   glb_rdata;
+  logic [NUM_EYES-1:0][DATA_W-1:0]     pose_rdata;
+  logic [NUM_EYES-1:0][DATA_W-1:0]     bind_rdata;
+  logic [NUM_CTX-1:0][DATA_W-1:0]      ctx_rdata;
+  logic [NUM_EYES-1:0]                 pose_commit;
+  logic [NUM_CTX-1:0][NUM_EYES-1:0]    ctx_bind_commit;
+  logic [NUM_EYES-1:0]                 bind_commit;
+  logic [NUM_CTX-1:0]                  ctx_irq;
+  logic                                glb_irq;
+
+  // Decide the whole access in the setup phase and keep only the verdict,
+  // which holds because PADDR, PWDATA, PSTRB and PPROT are stable into the
+  // access phase and only APB writes change the state the rules read.
+  assign setup = i_psel && !i_penable;
+  assign access = i_psel && i_penable;
+  assign page = i_paddr[15:12];
+  assign offset = i_paddr[11:0];
+  assign is_global = page == GLOBAL_PAGE;
+  assign is_context = page >= FIRST_CTX_PAGE && page <= LAST_CTX_PAGE;
+  assign ctx = CTX_W'(page - FIRST_CTX_PAGE);
+  assign slot_block = in_slot_block(offset);
+  assign owner = o_slot_owner[slot_of(offset)];
+  assign mapped = (is_global && glb_mapped(offset)) || (is_context && ctx_mapped(offset));
+  assign read_only = is_global ? glb_read_only(offset) : ctx_read_only(offset);
+  assign way_mask = i_pstrb[1] ? i_pwdata[15:8] : o_ctx_cfg[ctx].way_mask;
+
+  // access rules
+  assign err[ERR_UNMAPPED] = !mapped;
+  assign err[ERR_READ_ONLY] = i_pwrite && read_only;
+  assign err[ERR_GLOBAL_PRIV] = i_pwrite && is_global &&
+      (!i_pprot[0] || (offset == G_DISP_SECURE && i_pprot[1]));
+  assign err[ERR_SECURE_PAGE] = is_context && o_ctx_cfg[ctx].secure && i_pprot[1];
+  assign err[ERR_CTX_PRIV] = i_pwrite && is_context && ctx_privileged(offset) && !i_pprot[0];
+  assign err[ERR_STREAM_OPEN] = i_pwrite && is_context && offset == C_STREAM &&
+      o_ctx_cfg[ctx].open;
+  assign err[ERR_WAY_MASK] = i_pwrite && is_context && offset == C_POLICY &&
+      below_two_bits(way_mask);
+  assign err[ERR_SLOT_OWNER] = is_context && slot_block && !(owner.valid && owner.ctx == ctx);
+  assign err[ERR_PROTECT] = i_pwrite && is_context && slot_block &&
+      block_word(offset) == 4'd0 && i_pstrb[0] && i_pwdata[BCTRL_PROTECT] &&
+      !o_ctx_cfg[ctx].secure;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else begin
+      req_valid_r <= setup;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      req_r.write <= i_pwrite;
+      req_r.page <= page;
+      req_r.offset <= offset;
+      req_r.wdata <= i_pwdata;
+      req_r.strb <= i_pstrb;
+      req_r.err <= |err;
+    end
+  end
+
+  // route the write
+  assign wr_ok = i_rst_n && access && req_valid_r && req_r.write && !req_r.err;
+  assign req_ctx = CTX_W'(req_r.page - FIRST_CTX_PAGE);
+
+  always_comb begin
+    glb_wr = '{wr: 1'b0, offset: req_r.offset, wdata: req_r.wdata, strb: req_r.strb};
+    slot_wr = glb_wr;
+    ctx_wr = '0;
+    glb_wr.wr = wr_ok && req_r.page == GLOBAL_PAGE;
+    slot_wr.wr = wr_ok && in_slot_block(req_r.offset);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_wr[c] = glb_wr;
+      ctx_wr[c].wr = wr_ok && req_r.page == FIRST_CTX_PAGE + c[PAGE_W-1:0] && !in_slot_block(req_r.offset);
+    end
+  end
+
+  // global page and poses
+  slr_csr_glb u_glb (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_wr             (glb_wr),
+    .i_rd_offset      (req_r.offset),
+    .o_rdata          (glb_rdata),
+    .o_glb            (o_glb),
+    .o_slot_owner     (o_slot_owner),
+    .o_pose_commit    (pose_commit),
+    .i_pose_pending   (o_pose_pending),
+    .i_underrun_evt   (i_underrun_evt),
+    .i_frame_done_evt (i_frame_done_evt),
+    .i_idle           (i_idle),
+    .o_irq            (glb_irq)
+  );
+
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_eye
+    csr_wr_t pose_wr;
+    csr_wr_t bind_wr;
+
+    always_comb begin
+      pose_wr = slot_wr;
+      bind_wr = slot_wr;
+      pose_wr.wr = slot_wr.wr && req_r.page == GLOBAL_PAGE;
+      bind_wr.wr = slot_wr.wr && req_r.page != GLOBAL_PAGE;
+    end
+
+    slr_csr_pose #(
+      .EYE (1'(e))
+    ) u_pose (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr        (pose_wr),
+      .i_rd_offset (req_r.offset),
+      .o_rdata     (pose_rdata[e]),
+      .i_commit    (pose_commit[e]),
+      .i_flip      (i_pose_flip[e]),
+      .o_pose      (o_pose[e]),
+      .o_bank      (o_pose_bank[e]),
+      .o_pending   (o_pose_pending[e])
+    );
+
+    slr_csr_bind #(
+      .EYE (1'(e))
+    ) u_bind (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr        (bind_wr),
+      .i_rd_offset (req_r.offset),
+      .o_rdata     (bind_rdata[e]),
+      .i_commit    (bind_commit[e]),
+      .i_flip      (i_bind_flip[e]),
+      .o_bind      (o_bind[e]),
+      .o_bank      (o_bind_bank[e]),
+      .o_pending   (o_bind_pending[e])
+    );
+  end
+
+  // context pages
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    slr_csr_ctx u_ctx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr             (ctx_wr[c]),
+      .i_rd_offset      (req_r.offset),
+      .o_rdata          (ctx_rdata[c]),
+      .o_cfg            (o_ctx_cfg[c]),
+      .o_ring           (o_ring[c]),
+      .o_doorbell       (o_doorbell[c]),
+      .o_reset_req      (o_ctx_reset_req[c]),
+      .o_bind_commit    (ctx_bind_commit[c]),
+      .i_bind_pending   (o_bind_pending),
+      .i_clear          (i_ctx_clear[c]),
+      .i_halted         (i_ctx_halted[c]),
+      .i_fault_info     (i_fault_info[c]),
+      .i_fault_evt      (i_fault_evt[c]),
+      .i_ring_cons      (i_ring_cons[c]),
+      .i_job_running    (i_job_running[c]),
+      .i_reset_busy     (i_reset_busy[c]),
+      .i_job_done_evt   (i_job_done_evt[c]),
+      .i_reset_done_evt (i_reset_done_evt[c]),
+      .o_irq            (ctx_irq[c])
+    );
+  end
+
+  // binding commit from any context page
+  always_comb begin
+    bind_commit = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bind_commit = bind_commit | ctx_bind_commit[c];
+    end
+  end
+
+  // select the read data
+  always_comb begin
+    if (req_r.page == GLOBAL_PAGE) begin
+      rdata = glb_rdata | pose_rdata[0] | pose_rdata[1];
+    end else if (in_slot_block(req_r.offset)) begin
+      rdata = bind_rdata[0] | bind_rdata[1];
+    end else begin
+      rdata = ctx_rdata[req_ctx];
+    end
+  end
+
+  // APB response
+  assign o_pready = i_rst_n && access;
+  assign o_pslverr = i_rst_n && access && (!req_valid_r || req_r.err);
+  assign o_prdata = (i_rst_n && access && req_valid_r && !req_r.write && !req_r.err) ?
+      rdata : '0;
+
+  assign o_ctx_irq = ctx_irq;
+  assign o_irq = glb_irq;
+
+`ifndef SYNTHESIS
+  a_access_follows_setup : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |=> access);
+  a_setup_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup |=> $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pprot));
+  a_wdata_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (setup && i_pwrite) |=> $stable(i_pwdata) && $stable(i_pstrb));
+  a_ready_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_pready);
+  a_error_only_in_access : assert property (@(posedge i_clk)
+    o_pslverr |-> o_pready);
+  a_pose_commit_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|pose_commit) |=> (o_pose_pending & $past(pose_commit)) == $past(pose_commit));
+`endif
 
 endmodule

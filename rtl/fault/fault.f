@@ -1,1 +1,2 @@
+slr_fault_watchdog.sv
 slr_fault.sv

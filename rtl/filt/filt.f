@@ -1,1 +1,2 @@
+slr_filt_pkg.sv
 slr_filt.sv

@@ -1,1 +1,3 @@
+slr_pdiv_pkg.sv
+slr_pdiv_div.sv
 slr_pdiv.sv

@@ -349,6 +349,7 @@ package slr_pkg;
 
   typedef struct packed {
     fault_code_e       code;
+    desc_err_e         desc;
     logic [ADDR_W-1:0] addr;
   } fault_info_t;
 

@@ -1,1 +1,4 @@
+slr_sched_pkg.sv
+slr_sched_cover.sv
+slr_sched_issue.sv
 slr_sched.sv

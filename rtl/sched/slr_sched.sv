@@ -1,7 +1,8 @@
-// placeholder until the unit lands
+// Slice scheduler and quad walker
 
 module slr_sched
   import slr_pkg::*;
+  import slr_sched_pkg::*;
 (
   input  logic                                i_clk,
   input  logic                                i_rst_n,
@@ -32,12 +33,666 @@ module slr_sched
   output logic [NUM_CTX-1:0]                  o_ctx_busy
 );
 
-  assign o_pose_flip = '0;
-  assign o_bind_flip = '0;
-  assign o_pf_valid = '0;
-  assign o_pf = '0;
-  assign o_slot_valid = '0;
-  assign o_slot = '0;
-  assign o_ctx_busy = '0;
+  localparam int LEAD_W = 16;
+  localparam int CTX_IDX_W = CTX_W;
+  localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
+
+  // pipeline between stage 0, coverage and issue
+  logic                               adv;
+  logic                               s0_valid_r;
+  quad_t                              s0_quad_r;
+  quad_t                              quad_nxt;
+  logic                               s1_valid;
+  cover_t                             s1_cover;
+  logic [NUM_CTX-1:0][SLOT_CNT_W-1:0] s1_ctx_inc;
+  logic                               push;
+
+  // current work unit
+  logic                               unit_active_r;
+  logic                               unit_be_r;
+  logic                               unit_eye_r;
+  logic [CTX_IDX_W-1:0]               unit_ctx_r;
+  logic [1:0]                         unit_scale_r;
+  logic [TAG_W-1:0]                   unit_tag_r;
+  logic                               unit_pose_bank_r;
+  logic                               unit_bind_bank_r;
+  logic [COORD_W-1:0]                 rt_x_r;
+  logic [COORD_W-1:0]                 rt_y_r;
+
+  // per-eye display state
+  logic [NUM_EYES-1:0][COORD_W-1:0]   row_y_r;
+  logic [NUM_EYES-1:0][LEAD_W-1:0]    produced_r;
+  logic [NUM_EYES-1:0][LEAD_W-1:0]    produced_nxt;
+  logic signed [NUM_EYES-1:0][LEAD_W-1:0] lead_r;
+  logic [NUM_EYES-1:0]                rt_pose_bank_r;
+  logic [NUM_EYES-1:0]                frame_bind_r;
+  logic [NUM_EYES-1:0]                next_bind_r;
+  pf_state_e [NUM_EYES-1:0]           pf_state_r;
+  logic [NUM_EYES-1:0][7:0]           pf_slice_r;
+  logic [NUM_EYES-1:0]                pf_frame_r;
+  logic                               tie_eye_r;
+
+  // per-context best-effort state
+  be_pos_t [NUM_CTX-1:0]              be_pos_r;
+  logic [NUM_CTX-1:0]                 be_done_r;
+  logic signed [NUM_CTX-1:0][DEFICIT_W-1:0] deficit_r;
+  logic [NUM_CTX-1:0][QW_W-1:0]       grant_r;
+  logic [CTX_IDX_W-1:0]               grant_index_r;
+  logic [NUM_CTX-1:0][COORD_W-1:0]    dst_w_r;
+  logic [NUM_CTX-1:0][COORD_W-1:0]    dst_h_r;
+  logic [CTX_IDX_W-1:0]               rr_ptr_r;
+  logic [NUM_CTX-1:0][CREDIT_W-1:0]   be_used_r;
+
+  // slots in flight
+  logic [NUM_EYES-1:0][1:0][FLIGHT_W-1:0] pose_cnt_r;
+  logic [NUM_EYES-1:0][1:0][FLIGHT_W-1:0] bind_cnt_r;
+  logic [NUM_CTX-1:0][FLIGHT_W-1:0]       ctx_cnt_r;
+
+  // decision terms
+  logic [NUM_EYES-1:0]                due;
+  logic [NUM_EYES-1:0]                slice_start;
+  logic [NUM_EYES-1:0]                pose_free;
+  logic [NUM_EYES-1:0]                bind_free;
+  logic [NUM_EYES-1:0]                rt_ok;
+  logic [NUM_CTX-1:0]                 runnable;
+  logic [NUM_CTX-1:0]                 credit_ok;
+  logic [NUM_CTX-1:0]                 be_ok;
+  logic                               rt_pick;
+  logic                               rt_eye;
+  logic                               be_pick;
+  logic [CTX_IDX_W-1:0]               be_ctx;
+  logic                               be_visit;
+  logic                               decide;
+  logic                               gen;
+  logic                               unit_end;
+
+  // best-effort walk of the current unit
+  be_pos_t                            pos;
+  be_pos_t                            pos_nxt;
+  logic [COORD_W-1:0]                 quads_w1;
+  logic [COORD_W-1:0]                 quads_h1;
+  logic [TILE_W-1:0]                  last_tile_x;
+  logic [TILE_W-1:0]                  last_tile_y;
+  logic [2:0]                         last_quad_x;
+  logic [2:0]                         last_quad_y;
+  logic                               tile_end;
+  logic                               job_end;
+  logic                               be_can_gen;
+  logic [COORD_W-1:0]                 dst_x;
+  logic [COORD_W-1:0]                 dst_y;
+  logic                               rt_last;
+
+  // prefetch
+  logic [NUM_EYES-1:0]                pf_can;
+  logic                               pf_launch;
+  logic                               pf_eye;
+  logic                               pf_bank;
+  logic                               pf_valid_r;
+  pf_req_t                            pf_r;
+
+  // coverage stage
+  slr_sched_cover u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_adv        (adv),
+    .i_valid      (s0_valid_r),
+    .i_quad       (s0_quad_r),
+    .i_pose       (i_pose),
+    .i_bind       (i_bind),
+    .i_slot_owner (i_slot_owner),
+    .i_ctx_cfg    (i_ctx_cfg),
+    .i_ctx_halted (i_ctx_halted),
+    .i_ctx_drain  (i_ctx_drain),
+    .o_valid      (s1_valid),
+    .o_cover      (s1_cover),
+    .o_ctx_inc    (s1_ctx_inc)
+  );
+
+  // queue and slot issue
+  slr_sched_issue u_issue (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_push       (push),
+    .o_ready      (adv),
+    .i_cover      (s1_cover),
+    .o_slot_valid (o_slot_valid),
+    .i_slot_ready (i_slot_ready),
+    .o_slot       (o_slot)
+  );
+
+  assign push = adv && s1_valid;
+
+  // check which eyes are due and may start
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      logic old_pose;
+      logic old_bind;
+
+      due[e] = (lead_r[e] < $signed({12'd0, i_glb.lead_target})) && (lead_r[e] <= LEAD_ROOM);
+      slice_start[e] = (row_y_r[e][3:0] == 4'd0);
+
+      old_pose = !i_pose_bank[e];
+      pose_free[e] = (pose_cnt_r[e][old_pose] == '0)
+                     && !(s0_valid_r && (s0_quad_r.eye == e[0]) && (s0_quad_r.pose_bank == old_pose))
+                     && !(s1_valid && (s1_cover.quad.eye == e[0])
+                          && (s1_cover.quad.pose_bank == old_pose));
+      old_bind = !i_bind_bank[e];
+      bind_free[e] = (bind_cnt_r[e][old_bind] == '0)
+                     && !(s0_valid_r && (s0_quad_r.eye == e[0]) && (s0_quad_r.bind_bank == old_bind))
+                     && !(s1_valid && (s1_cover.quad.eye == e[0])
+                          && (s1_cover.quad.bind_bank == old_bind));
+
+      rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e]
+                 && (!slice_start[e]
+                     || ((pf_state_r[e] == PF_READY) && (!i_pose_pending[e] || pose_free[e])));
+    end
+  end
+
+  // check which contexts have a job to walk
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      runnable[c] = i_glb.engine_en && i_job[c].valid && i_ctx_cfg[c].open
+                    && i_ctx_cfg[c].be_class && !i_ctx_halted[c] && !i_ctx_drain[c]
+                    && !be_done_r[c];
+      credit_ok[c] = (int'(be_used_r[c]) <= BE_CREDITS - SLOTS_PER_QUAD);
+    end
+  end
+
+  // walk the current best-effort tile
+  always_comb begin
+    pos = be_pos_r[unit_ctx_r];
+    quads_w1 = (dst_w_r[unit_ctx_r] >> 1) - 1'b1;
+    quads_h1 = (dst_h_r[unit_ctx_r] >> 1) - 1'b1;
+    last_tile_x = quads_w1[COORD_W-1:3];
+    last_tile_y = quads_h1[COORD_W-1:3];
+    last_quad_x = (pos.tile_x == last_tile_x) ? quads_w1[2:0] : 3'd7;
+    last_quad_y = (pos.tile_y == last_tile_y) ? quads_h1[2:0] : 3'd7;
+    tile_end = (pos.quad_x == last_quad_x) && (pos.quad_y == last_quad_y);
+    job_end = tile_end && (pos.tile_x == last_tile_x) && (pos.tile_y == last_tile_y);
+    dst_x = {pos.tile_x, pos.quad_x, 1'b0};
+    dst_y = {pos.tile_y, pos.quad_y, 1'b0};
+    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r];
+
+    pos_nxt = pos;
+    if (pos.quad_x != last_quad_x) begin
+      pos_nxt.quad_x = pos.quad_x + 1'b1;
+    end else begin
+      pos_nxt.quad_x = '0;
+      if (pos.quad_y != last_quad_y) begin
+        pos_nxt.quad_y = pos.quad_y + 1'b1;
+      end else begin
+        pos_nxt.quad_y = '0;
+        if (pos.tile_x != last_tile_x) begin
+          pos_nxt.tile_x = pos.tile_x + 1'b1;
+        end else begin
+          pos_nxt.tile_x = '0;
+          pos_nxt.tile_y = pos.tile_y + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rt_last = (rt_x_r + COORD_W'(2) >= i_glb.width);
+
+  // step the current unit
+  always_comb begin
+    gen = adv && unit_active_r && (!unit_be_r || be_can_gen);
+    unit_end = adv && unit_active_r && (unit_be_r ? (!be_can_gen || tile_end) : rt_last);
+    decide = adv && (!unit_active_r || unit_end);
+  end
+
+  // build the next quad
+  always_comb begin
+    quad_nxt = '0;
+    quad_nxt.be = unit_be_r;
+    quad_nxt.eye = unit_eye_r;
+    if (unit_be_r) begin
+      logic [COORD_W:0]   col0_point;
+      logic [COORD_W:0]   col1_point;
+      logic [COORD_W:0]   row0_point;
+      logic [COORD_W:0]   row1_point;
+      logic [COORD_W+3:0] col0_scaled;
+      logic [COORD_W+3:0] col1_scaled;
+      logic [COORD_W+3:0] row0_scaled;
+      logic [COORD_W+3:0] row1_scaled;
+
+      col0_point = {dst_x, 1'b1};
+      col1_point = {dst_x[COORD_W-1:1], 2'b11};
+      row0_point = {dst_y, 1'b1};
+      row1_point = {dst_y[COORD_W-1:1], 2'b11};
+      col0_scaled = {3'd0, col0_point} << unit_scale_r;
+      col1_scaled = {3'd0, col1_point} << unit_scale_r;
+      row0_scaled = {3'd0, row0_point} << unit_scale_r;
+      row1_scaled = {3'd0, row1_point} << unit_scale_r;
+
+      quad_nxt.x = dst_x;
+      quad_nxt.y = dst_y;
+      quad_nxt.scale = unit_scale_r;
+      quad_nxt.ctx = unit_ctx_r;
+      quad_nxt.tag = unit_tag_r;
+      quad_nxt.pose_bank = i_pose_bank[unit_eye_r];
+      quad_nxt.bind_bank = i_bind_bank[unit_eye_r];
+      quad_nxt.eof = job_end;
+      quad_nxt.col0 = col0_scaled[COORD_W:1];
+      quad_nxt.col1 = col1_scaled[COORD_W:1];
+      quad_nxt.row0 = row0_scaled[COORD_W:1];
+      quad_nxt.row1 = row1_scaled[COORD_W:1];
+      quad_nxt.pix_mask[0] = (dst_x < dst_w_r[unit_ctx_r]) && (dst_y < dst_h_r[unit_ctx_r]);
+      quad_nxt.pix_mask[1] = ({dst_x[COORD_W-1:1], 1'b1} < dst_w_r[unit_ctx_r])
+                             && (dst_y < dst_h_r[unit_ctx_r]);
+      quad_nxt.pix_mask[2] = (dst_x < dst_w_r[unit_ctx_r])
+                             && ({dst_y[COORD_W-1:1], 1'b1} < dst_h_r[unit_ctx_r]);
+      quad_nxt.pix_mask[3] = ({dst_x[COORD_W-1:1], 1'b1} < dst_w_r[unit_ctx_r])
+                             && ({dst_y[COORD_W-1:1], 1'b1} < dst_h_r[unit_ctx_r]);
+    end else begin
+      quad_nxt.x = rt_x_r;
+      quad_nxt.y = rt_y_r;
+      quad_nxt.pose_bank = unit_pose_bank_r;
+      quad_nxt.bind_bank = unit_bind_bank_r;
+      quad_nxt.sof = (rt_x_r == '0) && (rt_y_r == '0);
+      quad_nxt.eol = rt_last;
+      quad_nxt.eof = rt_last && (rt_y_r + COORD_W'(2) >= i_glb.height);
+      quad_nxt.col0 = rt_x_r;
+      quad_nxt.col1 = {rt_x_r[COORD_W-1:1], 1'b1};
+      quad_nxt.row0 = rt_y_r;
+      quad_nxt.row1 = {rt_y_r[COORD_W-1:1], 1'b1};
+      quad_nxt.pix_mask = '1;
+    end
+  end
+
+  // pick the next work unit: a due eye by least lead, else a tile by deficit round robin
+  always_comb begin
+    rt_pick = 1'b0;
+    rt_eye = 1'b0;
+    if (rt_ok[0] && rt_ok[1]) begin
+      rt_pick = 1'b1;
+      if (lead_r[0] < lead_r[1]) begin
+        rt_eye = 1'b0;
+      end else if (lead_r[1] < lead_r[0]) begin
+        rt_eye = 1'b1;
+      end else begin
+        rt_eye = tie_eye_r;
+      end
+    end else if (rt_ok[0] || rt_ok[1]) begin
+      rt_pick = 1'b1;
+      rt_eye = rt_ok[1];
+    end
+
+    // a context that finished its job in this cycle is not picked again
+    for (int c = 0; c < NUM_CTX; c++) begin
+      be_ok[c] = runnable[c] && credit_ok[c]
+                 && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c));
+    end
+
+    be_pick = 1'b0;
+    be_ctx = rr_ptr_r;
+    be_visit = 1'b0;
+    if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0)) begin
+      be_pick = 1'b1;
+    end else begin
+      for (int k = NUM_CTX; k >= 1; k--) begin
+        logic [CTX_IDX_W-1:0] c;
+        c = rr_ptr_r + CTX_IDX_W'(k);
+        if (be_ok[c]) begin
+          be_pick = 1'b1;
+          be_visit = 1'b1;
+          be_ctx = c;
+        end
+      end
+    end
+  end
+
+  assign o_pose_flip[0] = decide && rt_pick && !rt_eye && slice_start[0] && i_pose_pending[0];
+  assign o_pose_flip[1] = decide && rt_pick && rt_eye && slice_start[1] && i_pose_pending[1];
+
+  // lines issued per eye
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      produced_nxt[e] = produced_r[e];
+      if (decide && rt_pick && (rt_eye == e[0])) begin
+        produced_nxt[e] = produced_r[e] + LEAD_W'(2);
+      end
+    end
+  end
+
+  // stage 0 and the work unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+      unit_active_r <= 1'b0;
+      unit_be_r <= 1'b0;
+      unit_eye_r <= 1'b0;
+      unit_ctx_r <= '0;
+      unit_scale_r <= '0;
+      unit_tag_r <= '0;
+      unit_pose_bank_r <= 1'b0;
+      unit_bind_bank_r <= 1'b0;
+      rt_x_r <= '0;
+      rt_y_r <= '0;
+      tie_eye_r <= 1'b0;
+    end else if (adv) begin
+      s0_valid_r <= gen;
+      if (gen && !unit_be_r) begin
+        rt_x_r <= rt_x_r + COORD_W'(2);
+      end
+      if (decide) begin
+        unit_active_r <= rt_pick || be_pick;
+        if (rt_pick) begin
+          unit_be_r <= 1'b0;
+          unit_eye_r <= rt_eye;
+          rt_x_r <= '0;
+          rt_y_r <= row_y_r[rt_eye];
+          tie_eye_r <= !rt_eye;
+          if (slice_start[rt_eye]) begin
+            unit_pose_bank_r <= i_pose_bank[rt_eye] ^ i_pose_pending[rt_eye];
+          end else begin
+            unit_pose_bank_r <= rt_pose_bank_r[rt_eye];
+          end
+          if (row_y_r[rt_eye] == '0) begin
+            unit_bind_bank_r <= next_bind_r[rt_eye];
+          end else begin
+            unit_bind_bank_r <= frame_bind_r[rt_eye];
+          end
+        end else if (be_pick) begin
+          unit_be_r <= 1'b1;
+          unit_ctx_r <= be_ctx;
+          unit_eye_r <= i_job[be_ctx].eye;
+          unit_scale_r <= i_job[be_ctx].scale;
+          unit_tag_r <= i_job[be_ctx].tag;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      s0_quad_r <= quad_nxt;
+    end
+  end
+
+  // per-eye rows, banks and prefetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_y_r <= '0;
+      produced_r <= '0;
+      lead_r <= '0;
+      rt_pose_bank_r <= '0;
+      frame_bind_r <= '0;
+      next_bind_r <= '0;
+      pf_slice_r <= '0;
+      pf_frame_r <= '1;
+      pf_valid_r <= 1'b0;
+      pf_r <= '0;
+      for (int e = 0; e < NUM_EYES; e++) begin
+        pf_state_r[e] <= PF_NEED;
+      end
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        produced_r[e] <= produced_nxt[e];
+        lead_r[e] <= produced_nxt[e] - i_lines_consumed[e];
+
+        if (i_pf_done[e] && (pf_state_r[e] == PF_SENT)) begin
+          pf_state_r[e] <= PF_READY;
+        end
+
+        if (decide && rt_pick && (rt_eye == e[0])) begin
+          logic [COORD_W-1:0] next_y;
+          next_y = row_y_r[e] + COORD_W'(2);
+          row_y_r[e] <= (next_y >= i_glb.height) ? '0 : next_y;
+          if (row_y_r[e] == '0) begin
+            frame_bind_r[e] <= next_bind_r[e];
+          end
+          if (slice_start[e]) begin
+            logic [COORD_W-1:0] next_slice_y;
+            next_slice_y = row_y_r[e] + COORD_W'(SLICE_LINES);
+            rt_pose_bank_r[e] <= i_pose_bank[e] ^ i_pose_pending[e];
+            pf_state_r[e] <= PF_NEED;
+            pf_frame_r[e] <= (next_slice_y >= i_glb.height);
+            pf_slice_r[e] <= (next_slice_y >= i_glb.height) ? 8'd0 : 8'(next_slice_y >> 4);
+          end
+        end
+
+        if (pf_launch && (pf_eye == e[0])) begin
+          pf_state_r[e] <= PF_SENT;
+          if (pf_frame_r[e]) begin
+            next_bind_r[e] <= pf_bank;
+          end
+        end
+      end
+
+      if (pf_launch) begin
+        pf_valid_r <= 1'b1;
+        pf_r.eye <= pf_eye;
+        pf_r.slice <= pf_slice_r[pf_eye];
+        pf_r.bank <= pf_bank;
+      end else if (i_pf_ready) begin
+        pf_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // launch one prefetch at a time; a frame's first slice commits the bindings
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      pf_can[e] = i_glb.engine_en && i_glb.eye_en[e] && (pf_state_r[e] == PF_NEED)
+                  && !(pf_frame_r[e] && i_bind_pending[e] && !bind_free[e]);
+    end
+    pf_launch = !pf_valid_r && (pf_can != '0);
+    pf_eye = !pf_can[0];
+    if (pf_frame_r[pf_eye]) begin
+      pf_bank = i_bind_bank[pf_eye] ^ i_bind_pending[pf_eye];
+    end else begin
+      pf_bank = frame_bind_r[pf_eye];
+    end
+    for (int e = 0; e < NUM_EYES; e++) begin
+      o_bind_flip[e] = pf_launch && (pf_eye == e[0]) && pf_frame_r[e] && i_bind_pending[e];
+    end
+  end
+
+  assign o_pf_valid = pf_valid_r;
+  assign o_pf = pf_r;
+
+  // best-effort positions, deficits and credits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      be_pos_r <= '0;
+      be_done_r <= '0;
+      deficit_r <= '0;
+      rr_ptr_r <= '0;
+      be_used_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic signed [DEFICIT_W-1:0] deficit;
+        logic [CREDIT_W-1:0]         used;
+
+        if (!i_job[c].valid) begin
+          be_pos_r[c] <= '0;
+          be_done_r[c] <= 1'b0;
+        end else if (gen && unit_be_r && (int'(unit_ctx_r) == c)) begin
+          be_pos_r[c] <= pos_nxt;
+          if (job_end) begin
+            be_done_r[c] <= 1'b1;
+          end
+        end
+
+        // charge issued slots, grant a quantum on a visit
+        deficit = deficit_r[c];
+        if (push && s1_cover.quad.be && (int'(s1_cover.quad.ctx) == c)) begin
+          deficit = deficit - DEFICIT_W'(s1_cover.count);
+        end
+        if (decide && !rt_pick && be_visit && (int'(be_ctx) == c) && (deficit_r[c] <= 0)) begin
+          deficit = deficit + $signed({{(DEFICIT_W - QW_W) {1'b0}}, grant_r[c]});
+        end
+        deficit_r[c] <= i_job[c].valid ? deficit : '0;
+
+        // reserve a whole quad at stage 0, refund the unused part at the queue
+        used = be_used_r[c];
+        if (gen && unit_be_r && (int'(unit_ctx_r) == c)) begin
+          used = used + CREDIT_W'(SLOTS_PER_QUAD);
+        end
+        if (push && s1_cover.quad.be && (int'(s1_cover.quad.ctx) == c)) begin
+          used = used - CREDIT_W'(SLOTS_PER_QUAD) + CREDIT_W'(s1_cover.count);
+        end
+        if (i_retire_valid && i_retire.be && (int'(i_retire.ctx) == c)) begin
+          used = used - 1'b1;
+        end
+        be_used_r[c] <= used;
+      end
+      if (decide && !rt_pick && be_pick) begin
+        rr_ptr_r <= be_ctx;
+      end
+    end
+  end
+
+  // job sizes and quantum grants, one context per cycle for the multiply
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_index_r <= '0;
+      grant_r <= '0;
+      dst_w_r <= '0;
+      dst_h_r <= '0;
+    end else begin
+      grant_index_r <= grant_index_r + 1'b1;
+      grant_r[grant_index_r] <= i_glb.be_quantum * i_ctx_cfg[grant_index_r].weight;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        dst_w_r[c] <= i_glb.width >> i_job[c].scale;
+        dst_h_r[c] <= i_glb.height >> i_job[c].scale;
+      end
+    end
+  end
+
+  // count slots in flight from queue entry to retire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pose_cnt_r <= '0;
+      bind_cnt_r <= '0;
+      ctx_cnt_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        for (int b = 0; b < 2; b++) begin
+          logic [FLIGHT_W-1:0] pose_count;
+          logic [FLIGHT_W-1:0] bind_count;
+
+          pose_count = pose_cnt_r[e][b];
+          bind_count = bind_cnt_r[e][b];
+          if (push && (s1_cover.quad.eye == e[0])) begin
+            if (s1_cover.quad.pose_bank == b[0]) begin
+              pose_count = pose_count + FLIGHT_W'(s1_cover.count);
+            end
+            if (s1_cover.quad.bind_bank == b[0]) begin
+              bind_count = bind_count + FLIGHT_W'(s1_cover.count);
+            end
+          end
+          if (i_retire_valid && (i_retire.eye == e[0])) begin
+            if (i_retire.pose_bank == b[0]) begin
+              pose_count = pose_count - 1'b1;
+            end
+            if (i_retire.bind_bank == b[0]) begin
+              bind_count = bind_count - 1'b1;
+            end
+          end
+          pose_cnt_r[e][b] <= pose_count;
+          bind_cnt_r[e][b] <= bind_count;
+        end
+      end
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [FLIGHT_W-1:0] count;
+        count = ctx_cnt_r[c];
+        if (push) begin
+          count = count + FLIGHT_W'(s1_ctx_inc[c]);
+        end
+        if (i_retire_valid && (int'(i_retire.ctx) == c)
+            && (i_retire.be || (!i_retire.bg && !i_retire.fill))) begin
+          count = count - 1'b1;
+        end
+        ctx_cnt_r[c] <= count;
+      end
+    end
+  end
+
+  // busy from stage 0 to retire
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_ctx_busy[c] = (ctx_cnt_r[c] != '0) || (s1_ctx_inc[c] != '0)
+                      || (s0_valid_r && s0_quad_r.be && (int'(s0_quad_r.ctx) == c))
+                      || (unit_active_r && unit_be_r && (int'(unit_ctx_r) == c));
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NUM_EYES-1:0]              order_known_r;
+  logic [NUM_EYES-1:0][COORD_W-1:0] order_x_r;
+  logic [NUM_EYES-1:0][COORD_W-1:0] order_y_r;
+  logic                             rt_first;
+  logic                             rt_in_order;
+  logic                             retire_pose_ok;
+  logic                             retire_bind_ok;
+  logic                             retire_ctx_ok;
+  logic                             retire_credit_ok;
+
+  // expected next display quad per eye
+  assign rt_first = o_slot_valid && i_slot_ready && !o_slot.be && o_slot.first;
+  assign rt_in_order = !order_known_r[o_slot.eye]
+                       || ((o_slot.x == order_x_r[o_slot.eye]) && (o_slot.y == order_y_r[o_slot.eye]))
+                       || ((o_slot.x == '0) && (o_slot.y == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_known_r <= '0;
+    end else if (o_slot_valid && i_slot_ready && !o_slot.be && o_slot.last) begin
+      order_known_r[o_slot.eye] <= 1'b1;
+      if (o_slot.eof) begin
+        order_x_r[o_slot.eye] <= '0;
+        order_y_r[o_slot.eye] <= '0;
+      end else if (o_slot.eol) begin
+        order_x_r[o_slot.eye] <= '0;
+        order_y_r[o_slot.eye] <= o_slot.y + COORD_W'(2);
+      end else begin
+        order_x_r[o_slot.eye] <= o_slot.x + COORD_W'(2);
+        order_y_r[o_slot.eye] <= o_slot.y;
+      end
+    end
+  end
+
+  assign retire_pose_ok = (pose_cnt_r[i_retire.eye][i_retire.pose_bank] != '0)
+                          || (push && (s1_cover.quad.eye == i_retire.eye)
+                              && (s1_cover.quad.pose_bank == i_retire.pose_bank));
+  assign retire_bind_ok = (bind_cnt_r[i_retire.eye][i_retire.bind_bank] != '0)
+                          || (push && (s1_cover.quad.eye == i_retire.eye)
+                              && (s1_cover.quad.bind_bank == i_retire.bind_bank));
+  assign retire_ctx_ok = !(i_retire.be || (!i_retire.bg && !i_retire.fill))
+                         || (ctx_cnt_r[i_retire.ctx] != '0)
+                         || (push && (s1_ctx_inc[i_retire.ctx] != '0));
+  assign retire_credit_ok = !i_retire.be || (be_used_r[i_retire.ctx] != '0);
+
+  a_rt_raster_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rt_first |-> rt_in_order);
+  a_pose_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> retire_pose_ok);
+  a_bind_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> retire_bind_ok);
+  a_ctx_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> retire_ctx_ok);
+  a_credit_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_retire_valid |-> retire_credit_ok);
+  a_pf_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pf_valid && !i_pf_ready) |=> (o_pf_valid && $stable(o_pf)));
+  a_pose_flip_one_eye : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_pose_flip));
+  a_bind_flip_one_eye : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_bind_flip));
+  a_pf_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pf_done[0] |-> (pf_state_r[0] == PF_SENT));
+  a_pf_done_expected_1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pf_done[1] |-> (pf_state_r[1] == PF_SENT));
+  a_one_unit_quad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gen |-> unit_active_r);
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
+    a_credit_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(be_used_r[c]) <= BE_CREDITS);
+  end
+`endif
 
 endmodule

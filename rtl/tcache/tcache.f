@@ -1,1 +1,9 @@
+slr_tcache_pkg.sv
+slr_tcache_foot.sv
+slr_tcache_pass.sv
+slr_tcache_tags.sv
+slr_tcache_mshr.sv
+slr_tcache_queue.sv
+slr_tcache_data.sv
+slr_tcache_out.sv
 slr_tcache.sv

@@ -1,1 +1,2 @@
+slr_xform_pkg.sv
 slr_xform.sv

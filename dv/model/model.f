@@ -1,0 +1,3 @@
+../tb/slr_tb_mem_pkg.sv
+slr_ref_types_pkg.sv
+slr_ref_pkg.sv

@@ -1,0 +1,377 @@
+// AXI4 memory slave BFM
+
+module slr_axi_mem (
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+
+  // read address
+  input  logic         i_arvalid,
+  output logic         o_arready,
+  input  logic [39:0]  i_araddr,
+  input  logic [3:0]   i_arid,
+  input  logic [7:0]   i_arlen,
+  input  logic [2:0]   i_arsize,
+  input  logic [1:0]   i_arburst,
+  input  logic [2:0]   i_arprot,
+  input  logic [3:0]   i_arcache,
+  input  logic [7:0]   i_aruser,
+
+  // read data
+  output logic         o_rvalid,
+  input  logic         i_rready,
+  output logic [255:0] o_rdata,
+  output logic [3:0]   o_rid,
+  output logic [1:0]   o_rresp,
+  output logic         o_rlast,
+
+  // write address
+  input  logic         i_awvalid,
+  output logic         o_awready,
+  input  logic [39:0]  i_awaddr,
+  input  logic [3:0]   i_awid,
+  input  logic [7:0]   i_awlen,
+  input  logic [2:0]   i_awsize,
+  input  logic [1:0]   i_awburst,
+  input  logic [2:0]   i_awprot,
+  input  logic [3:0]   i_awcache,
+  input  logic [7:0]   i_awuser,
+
+  // write data
+  input  logic         i_wvalid,
+  output logic         o_wready,
+  input  logic [255:0] i_wdata,
+  input  logic [31:0]  i_wstrb,
+  input  logic         i_wlast,
+
+  // write response
+  output logic         o_bvalid,
+  input  logic         i_bready,
+  output logic [3:0]   o_bid,
+  output logic [1:0]   o_bresp
+);
+
+  localparam int NUM_IDS = 16;
+  localparam int BEAT_BYTES = 32;
+
+  typedef struct {
+    longint unsigned addr;
+    int              id;
+    int              len;
+    int              user;
+    bit [1:0]        resp;
+    longint unsigned due;
+  } req_t;
+
+  // settings, changed by tasks between phases of a test
+  int unsigned lat_min = 150;
+  int unsigned lat_max = 400;
+  int unsigned ar_stall_pct = 10;
+  int unsigned r_gap_pct = 10;
+  int unsigned aw_stall_pct = 10;
+  int unsigned w_stall_pct = 10;
+  int unsigned b_lat_min = 10;
+  int unsigned b_lat_max = 60;
+  int unsigned b_gap_pct = 10;
+  bit          reorder = 1'b1;
+  int unsigned seed = 32'h1234_5678;
+
+  // counters
+  int unsigned     errors = 0;
+  longint unsigned bytes_read = 0;
+  longint unsigned bytes_written = 0;
+  int unsigned     reads_of_user[256];
+  int unsigned     writes_of_user[256];
+  int              outstanding_user[256];
+  int              outstanding_id[NUM_IDS];
+  int              max_outstanding_id[NUM_IDS];
+  int unsigned     read_bursts = 0;
+  int unsigned     write_bursts = 0;
+  int unsigned     reordered = 0;
+
+  // internal state
+  req_t            rd_queue[NUM_IDS][$];
+  req_t            aw_queue[$];
+  req_t            b_queue[NUM_IDS][$];
+  bit              r_busy = 1'b0;
+  int              r_id = 0;
+  int              r_beat = 0;
+  int              w_beat = 0;
+  int              last_r_id = -1;
+  longint unsigned cycle = 0;
+  int unsigned     rng_state = 32'h1234_5678;
+
+  // Use a private xorshift generator so a reset replays the same stall and
+  // latency pattern, which the cycle-exact pose tests rely on.
+  function automatic int unsigned rand32();
+    int unsigned x = rng_state;
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    rng_state = (x == 0) ? 32'h9E37_79B9 : x;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    if (hi <= lo) begin
+      return lo;
+    end
+    return lo + (rand32() % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return (rand32() % 100) < pct;
+  endfunction
+
+  task automatic set_latency(input int unsigned lo, input int unsigned hi);
+    lat_min = lo;
+    lat_max = hi;
+  endtask
+
+  task automatic set_backpressure(input int unsigned ar_pct, input int unsigned r_pct,
+                                  input int unsigned aw_pct, input int unsigned w_pct,
+                                  input int unsigned b_pct);
+    ar_stall_pct = ar_pct;
+    r_gap_pct = r_pct;
+    aw_stall_pct = aw_pct;
+    w_stall_pct = w_pct;
+    b_gap_pct = b_pct;
+  endtask
+
+  function automatic int outstanding_reads();
+    int total = 0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      total += rd_queue[i].size();
+    end
+    return total;
+  endfunction
+
+  function automatic int outstanding_writes();
+    int total = aw_queue.size();
+    for (int i = 0; i < NUM_IDS; i++) begin
+      total += b_queue[i].size();
+    end
+    return total;
+  endfunction
+
+  function automatic logic [255:0] beat_data(longint unsigned addr);
+    logic [255:0] data;
+    for (int w = 0; w < 8; w++) begin
+      data[32*w+:32] = slr_tb_mem_pkg::read32(addr + 4 * w);
+    end
+    return data;
+  endfunction
+
+  function automatic void clear_state();
+    for (int i = 0; i < NUM_IDS; i++) begin
+      rd_queue[i].delete();
+      b_queue[i].delete();
+      outstanding_id[i] = 0;
+    end
+    aw_queue.delete();
+    for (int u = 0; u < 256; u++) begin
+      outstanding_user[u] = 0;
+    end
+    r_busy = 1'b0;
+    w_beat = 0;
+    last_r_id = -1;
+    rng_state = (seed == 0) ? 32'h1234_5678 : seed;
+  endfunction
+
+  initial begin
+    for (int u = 0; u < 256; u++) begin
+      reads_of_user[u] = 0;
+      writes_of_user[u] = 0;
+    end
+    for (int i = 0; i < NUM_IDS; i++) begin
+      max_outstanding_id[i] = 0;
+    end
+    if ($value$plusargs("MEM_LAT_MIN=%d", lat_min)) $display("mem: latency min %0d", lat_min);
+    if ($value$plusargs("MEM_LAT_MAX=%d", lat_max)) $display("mem: latency max %0d", lat_max);
+    clear_state();
+    o_arready = 1'b0;
+    o_rvalid = 1'b0;
+    o_rdata = '0;
+    o_rid = '0;
+    o_rresp = '0;
+    o_rlast = 1'b0;
+    o_awready = 1'b0;
+    o_wready = 1'b0;
+    o_bvalid = 1'b0;
+    o_bid = '0;
+    o_bresp = '0;
+  end
+
+  always @(posedge i_clk) begin
+    req_t req;
+    int   candidates[$];
+    int   pick;
+
+    cycle++;
+    if (!i_rst_n) begin
+      clear_state();
+      o_arready <= 1'b0;
+      o_rvalid <= 1'b0;
+      o_rlast <= 1'b0;
+      o_awready <= 1'b0;
+      o_wready <= 1'b0;
+      o_bvalid <= 1'b0;
+    end else begin
+
+      // accept a read request
+      if (i_arvalid && o_arready) begin
+        req.addr = i_araddr;
+        req.id = int'(i_arid);
+        req.len = int'(i_arlen);
+        req.user = int'(i_aruser);
+        req.due = cycle + rand_range(lat_min, lat_max);
+        if (i_arsize != 3'd5 || i_arburst != 2'b01 || i_arcache != 4'b0011) begin
+          $display("ERROR mem: read 0x%010h size %0d burst %0d cache %04b, expected 5, INCR, 0011",
+                   i_araddr, i_arsize, i_arburst, i_arcache);
+          errors++;
+        end
+        if (i_araddr[4:0] != 5'd0) begin
+          $display("ERROR mem: read address 0x%010h not 32-byte aligned", i_araddr);
+          errors++;
+        end
+        if ((i_araddr & 40'hFFF) + (longint'(i_arlen) + 1) * BEAT_BYTES > 4096) begin
+          $display("ERROR mem: read 0x%010h len %0d crosses 4 KB", i_araddr, i_arlen);
+          errors++;
+        end
+        rd_queue[req.id].push_back(req);
+        outstanding_id[req.id]++;
+        if (outstanding_id[req.id] > max_outstanding_id[req.id]) begin
+          max_outstanding_id[req.id] = outstanding_id[req.id];
+        end
+        outstanding_user[req.user]++;
+        reads_of_user[req.user]++;
+        read_bursts++;
+      end
+
+      // complete a read beat
+      if (o_rvalid && i_rready) begin
+        bytes_read += BEAT_BYTES;
+        if (o_rlast) begin
+          req = rd_queue[r_id].pop_front();
+          outstanding_id[r_id]--;
+          outstanding_user[req.user]--;
+          r_busy = 1'b0;
+        end else begin
+          r_beat++;
+        end
+      end
+
+      // choose the next read beat, one burst at a time
+      if (!(o_rvalid && !i_rready)) begin
+        if (!r_busy) begin
+          candidates.delete();
+          for (int i = 0; i < NUM_IDS; i++) begin
+            if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle) begin
+              candidates.push_back(i);
+            end
+          end
+          if (candidates.size() != 0) begin
+            pick = reorder ? candidates[rand32() % candidates.size()] : candidates[0];
+            if (candidates.size() > 1 && pick != candidates[0]) begin
+              reordered++;
+            end
+            r_busy = 1'b1;
+            r_id = pick;
+            r_beat = 0;
+          end
+        end
+        if (r_busy && !chance(r_gap_pct)) begin
+          req = rd_queue[r_id][0];
+          o_rvalid <= 1'b1;
+          o_rid <= 4'(r_id);
+          o_rdata <= beat_data(req.addr + longint'(r_beat) * BEAT_BYTES);
+          o_rresp <= slr_tb_mem_pkg::resp_of(req.addr + longint'(r_beat) * BEAT_BYTES);
+          o_rlast <= (r_beat == req.len);
+        end else begin
+          o_rvalid <= 1'b0;
+          o_rlast <= 1'b0;
+        end
+      end
+
+      // accept a write request
+      if (i_awvalid && o_awready) begin
+        req.addr = i_awaddr;
+        req.id = int'(i_awid);
+        req.len = int'(i_awlen);
+        req.user = int'(i_awuser);
+        req.due = 0;
+        if (i_awsize != 3'd5 || i_awburst != 2'b01 || i_awcache != 4'b0011 || i_awlen != 8'd1) begin
+          $display("ERROR mem: write 0x%010h len %0d size %0d burst %0d cache %04b, expected 1, 5, INCR, 0011",
+                   i_awaddr, i_awlen, i_awsize, i_awburst, i_awcache);
+          errors++;
+        end
+        if (i_awaddr[4:0] != 5'd0 || (i_awaddr & 40'hFFF) + 64 > 4096) begin
+          $display("ERROR mem: write address 0x%010h misaligned or crosses 4 KB", i_awaddr);
+          errors++;
+        end
+        aw_queue.push_back(req);
+        writes_of_user[req.user]++;
+        write_bursts++;
+      end
+
+      // accept a write beat
+      if (i_wvalid && o_wready) begin
+        if (aw_queue.size() == 0) begin
+          $display("ERROR mem: write data without a write address");
+          errors++;
+        end else begin
+          longint unsigned addr = aw_queue[0].addr + longint'(w_beat) * BEAT_BYTES;
+          bit [1:0] resp = slr_tb_mem_pkg::resp_of(aw_queue[0].addr);
+          if (resp == 2'b00) begin
+            for (int b = 0; b < BEAT_BYTES; b++) begin
+              if (i_wstrb[b]) begin
+                slr_tb_mem_pkg::write8(addr + b, i_wdata[8*b+:8]);
+                bytes_written++;
+              end
+            end
+          end
+          if (i_wlast != (w_beat == aw_queue[0].len)) begin
+            $display("ERROR mem: WLAST %b on beat %0d of a %0d-beat write", i_wlast, w_beat,
+                     aw_queue[0].len + 1);
+            errors++;
+          end
+          if (i_wlast) begin
+            req = aw_queue.pop_front();
+            req.due = cycle + rand_range(b_lat_min, b_lat_max);
+            req.resp = resp;
+            b_queue[req.id].push_back(req);
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+
+      // complete a write response
+      if (o_bvalid && i_bready) begin
+        void'(b_queue[int'(o_bid)].pop_front());
+      end
+      if (!(o_bvalid && !i_bready)) begin
+        candidates.delete();
+        for (int i = 0; i < NUM_IDS; i++) begin
+          if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle) begin
+            candidates.push_back(i);
+          end
+        end
+        if (candidates.size() != 0 && !chance(b_gap_pct)) begin
+          pick = candidates[rand32() % candidates.size()];
+          o_bvalid <= 1'b1;
+          o_bid <= 4'(pick);
+          o_bresp <= b_queue[pick][0].resp;
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+
+      o_arready <= !chance(ar_stall_pct);
+      o_awready <= !chance(aw_stall_pct);
+      // Hold WREADY until the burst's address has been taken, as AXI allows.
+      o_wready <= (aw_queue.size() != 0) && !chance(w_stall_pct);
+    end
+  end
+
+endmodule

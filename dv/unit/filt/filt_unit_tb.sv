@@ -1,0 +1,622 @@
+// Filter and composite unit test
+
+module filt_unit_tb;
+
+  import slr_pkg::*;
+
+  localparam int NUM_EPOCHS = 8;
+  localparam int QUADS_PER_EPOCH = 700;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic                   clk;
+  logic                   rst_n;
+  glb_cfg_t               glb;
+  bind_set_t              binds;
+  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
+  logic                   in_valid;
+  logic                   in_ready;
+  tex_out_t               in_data;
+  logic [NUM_EYES-1:0]    rt_valid;
+  logic [NUM_EYES-1:0]    rt_ready;
+  rt_quad_t               rt_quad;
+  logic                   be_valid;
+  logic                   be_ready;
+  be_quad_t               be_quad;
+  logic                   retire_valid;
+  slot_t                  retire;
+
+  slr_filt u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_glb          (glb),
+    .i_bind         (binds),
+    .i_ctx_cfg      (ctx_cfg),
+    .i_in_valid     (in_valid),
+    .o_in_ready     (in_ready),
+    .i_in           (in_data),
+    .o_rt_valid     (rt_valid),
+    .i_rt_ready     (rt_ready),
+    .o_rt           (rt_quad),
+    .o_be_valid     (be_valid),
+    .i_be_ready     (be_ready),
+    .o_be           (be_quad),
+    .o_retire_valid (retire_valid),
+    .o_retire       (retire)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // one expected output quad
+  typedef struct {
+    bit       be;
+    bit       eye;
+    rt_quad_t rt;
+    be_quad_t bq;
+  } expect_t;
+
+  expect_t  expected_q[$];
+  tex_out_t slot_q[$];
+  int       quads_made;
+  int       slots_sent;
+  int       retired;
+  int       checked;
+  int       dropped;
+  int       errors;
+  int       cycles;
+  int       in_rate;
+  int       rt_rate;
+  int       be_rate;
+  bit       driving;
+  bit       release_pending;
+  int       zero_alpha_layers;
+
+  // corners reached
+  int       n_w0;
+  int       n_w255;
+  int       n_outside;
+  int       n_border;
+  int       n_fill;
+  int       n_bg;
+  int       n_layers[5];
+  int       n_partial;
+  int       n_prot_zero_alpha;
+  int       n_be_prot;
+  int       n_yuv;
+  int       n_yuv_border;
+  int       n_rgb10;
+  int       n_rgba8;
+  int       n_rt[2];
+  int       n_be;
+  int       n_stall_rt;
+  int       n_stall_be;
+  int       n_sat_yuv;
+
+  // 10-bit colour from an RGBA8 word, index 0 R to 3 A
+  function automatic void expand_word(input logic [31:0] word, output int c[4]);
+    for (int k = 0; k < 4; k++) begin
+      int v;
+      v = int'(word[8*k+:8]);
+      c[k] = v * 4 + v / 64;
+    end
+  endfunction
+
+  // component of a texel: chan 0 to 2 colour, 3 alpha
+  function automatic int texel_comp(input fmt_e fmt, input logic [31:0] t, input int chan);
+    int v;
+    case (fmt)
+      FMT_RGB10A2: begin
+        if (chan < 3) return int'(t[10*chan+:10]);
+        v = int'(t[31:30]);
+        return v * 341;
+      end
+      default: begin
+        v = int'(t[8*chan+:8]);
+        return v * 4 + v / 64;
+      end
+    endcase
+  endfunction
+
+  function automatic int bilinear(input int t[4], input int fx, input int fy);
+    longint acc;
+    acc = longint'((256 - fx) * (256 - fy)) * t[0] + longint'(fx * (256 - fy)) * t[1]
+        + longint'((256 - fx) * fy) * t[2] + longint'(fx * fy) * t[3] + 32768;
+    return int'(acc / 65536);
+  endfunction
+
+  function automatic int sat10(input longint v);
+    if (v < 0) return 0;
+    if (v > 1023) return 1023;
+    return int'(v);
+  endfunction
+
+  function automatic int floor_div(input longint a, input longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return int'(q);
+  endfunction
+
+  function automatic int blend(input int src, input int alpha, input int dst);
+    int t;
+    int r;
+    t = (1023 - alpha) * dst;
+    r = src + ((t + 512 + ((t + 512) / 1024)) / 1024);
+    return (r > 1023) ? 1023 : r;
+  endfunction
+
+  // filtered component of one sample of a slot (lane 0 colour, luma or Cb; lane 1 alpha or Cr)
+  function automatic int sample_value(input tex_out_t slot, input int s, input int lane);
+    bind_t b;
+    int    subst[4];
+    int    taps[4];
+    int    chan;
+    b = binds[slot.slot.eye][slot.slot.bind_bank][slot.slot.layer];
+    chan = s % 3;
+    if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.ctx].fill, subst);
+    else expand_word(b.border, subst);
+    for (int k = 0; k < 4; k++) begin
+      logic [31:0] t;
+      t = slot.texel[4*s+k];
+      if (slot.slot.fill || slot.info[s].border || slot.info[s].outside[k]) begin
+        taps[k] = (lane == 0) ? subst[chan] : subst[3];
+      end else if (b.fmt == FMT_YUV420) begin
+        taps[k] = (lane == 0) ? int'(t[15:6]) : int'(t[31:22]);
+      end else begin
+        taps[k] = texel_comp(b.fmt, t, (lane == 0) ? chan : 3);
+      end
+    end
+    return bilinear(taps, int'(slot.info[s].fx), int'(slot.info[s].fy));
+  endfunction
+
+  // composite a whole quad from its slots
+  function automatic expect_t model_quad(input tex_out_t slots[$]);
+    expect_t e;
+    int      dst[12];
+    bit      prot[4];
+    int      luma[12];
+    bit      luma_border[12];
+    bit      eye;
+    logic [3:0] mask_all;
+    eye = slots[0].slot.eye;
+    mask_all = '0;
+    for (int s = 0; s < 12; s++) dst[s] = int'(glb.bg_color[eye][10*(s%3)+:10]);
+    for (int p = 0; p < 4; p++) prot[p] = 0;
+    foreach (slots[i]) begin
+      tex_out_t  sl;
+      bind_t     b;
+      int        col[12];
+      int        alp[12];
+      bit        yuv;
+      bit        be_rule;
+      sl = slots[i];
+      mask_all |= sl.slot.mask;
+      if (sl.slot.bg) continue;
+      b = binds[sl.slot.eye][sl.slot.bind_bank][sl.slot.layer];
+      yuv = (b.fmt == FMT_YUV420);
+      be_rule = sl.slot.be && b.protect && !ctx_cfg[sl.slot.ctx].secure;
+      for (int p = 0; p < 4; p++) if (be_rule && sl.slot.mask[p]) prot[p] = 1;
+      if (yuv && !sl.slot.plane) begin
+        if (!sl.slot.fill) begin
+          for (int s = 0; s < 12; s++) begin
+            luma[s] = sample_value(sl, s, 0);
+            luma_border[s] = sl.info[s].border;
+          end
+        end
+        continue;
+      end
+      for (int s = 0; s < 12; s++) begin
+        if (yuv && !sl.slot.fill) begin
+          int bc[4];
+          int c;
+          c = s % 3;
+          expand_word(b.border, bc);
+          if (sl.info[s].border || luma_border[s]) begin
+            col[s] = bc[c];
+            alp[s] = bc[3];
+          end else begin
+            longint y;
+            longint cb;
+            longint cr;
+            longint acc;
+            y = luma[s] - int'(glb.yuv.y_offset);
+            cb = sample_value(sl, s, 0) - int'(glb.yuv.c_offset);
+            cr = sample_value(sl, s, 1) - int'(glb.yuv.c_offset);
+            acc = longint'($signed(glb.yuv.coef[3*c])) * y
+                + longint'($signed(glb.yuv.coef[3*c+1])) * cb
+                + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 512;
+            col[s] = sat10(floor_div(acc, 1024));
+            if (floor_div(acc, 1024) > 1023 || floor_div(acc, 1024) < 0) n_sat_yuv++;
+            alp[s] = 1023;
+          end
+        end else begin
+          col[s] = sample_value(sl, s, 0);
+          alp[s] = sample_value(sl, s, 1);
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        bit nonzero;
+        bit alpha_zero;
+        if (!sl.slot.mask[p]) continue;
+        nonzero = 0;
+        alpha_zero = 1;
+        for (int c = 0; c < 3; c++) begin
+          int s;
+          s = 3 * p + c;
+          if (col[s] != 0 || alp[s] != 0) nonzero = 1;
+          if (alp[s] != 0) alpha_zero = 0;
+          dst[s] = blend(col[s], alp[s], dst[s]);
+        end
+        if (b.protect && nonzero) begin
+          prot[p] = 1;
+          if (alpha_zero) n_prot_zero_alpha++;
+        end
+      end
+    end
+    e.be = slots[0].slot.be;
+    e.eye = eye;
+    e.rt.x = slots[0].slot.x;
+    e.rt.y = slots[0].slot.y;
+    e.rt.sof = slots[0].slot.sof;
+    e.rt.eol = slots[0].slot.eol;
+    e.rt.eof = slots[0].slot.eof;
+    for (int p = 0; p < 4; p++) begin
+      e.rt.protect[p] = prot[p];
+      e.rt.pix[p] = {10'(dst[3*p+2]), 10'(dst[3*p+1]), 10'(dst[3*p])};
+      e.bq.pix[p] = {10'd1023, e.rt.pix[p]};
+    end
+    e.bq.ctx = slots[0].slot.ctx;
+    e.bq.tag = slots[0].slot.tag;
+    e.bq.x = slots[0].slot.x;
+    e.bq.y = slots[0].slot.y;
+    e.bq.mask = mask_all;
+    e.bq.protect = e.rt.protect;
+    e.bq.eof = slots[0].slot.eof;
+    return e;
+  endfunction
+
+  function automatic logic [7:0] pick_frac();
+    case ($urandom_range(0, 5))
+      0: return 8'd0;
+      1: return 8'd255;
+      2: return 8'd128;
+      default: return 8'($urandom());
+    endcase
+  endfunction
+
+  function automatic logic [3:0] pick_mask();
+    case ($urandom_range(0, 5))
+      0, 1, 2: return 4'hf;
+      default: return 4'($urandom_range(1, 15));
+    endcase
+  endfunction
+
+  // make the slots of one quad and its expected output
+  task automatic make_quad();
+    tex_out_t slots[$];
+    slot_t    base;
+    int       n;
+    int       layer;
+    bit       zero_alpha;
+    base = slot_t'({$urandom(), $urandom()});
+    base.be = ($urandom_range(0, 3) == 0);
+    base.bg = 0;
+    base.fill = 0;
+    base.plane = 0;
+    base.first = 0;
+    base.last = 0;
+    n = $urandom_range(0, 4);
+    n_layers[n]++;
+    if (base.be) n_be++;
+    else n_rt[base.eye]++;
+    if (n == 0) begin
+      tex_out_t t;
+      t = tex_out_t'({$urandom(), $urandom()});
+      for (int k = 0; k < NUM_TEXELS; k++) t.texel[k] = $urandom();
+      t.slot = base;
+      t.slot.bg = 1;
+      t.slot.mask = pick_mask();
+      t.slot.layer = 2'($urandom());
+      slots.push_back(t);
+      n_bg++;
+    end
+    layer = 0;
+    for (int i = 0; i < n; i++) begin
+      bind_t      b;
+      slot_t      sl;
+      tap_info_t  info[NUM_SAMPLES];
+      int         planes;
+      layer = $urandom_range(layer, NUM_LAYERS - (n - i));
+      sl = base;
+      sl.layer = 2'(layer);
+      sl.mask = pick_mask();
+      if (sl.mask != 4'hf) n_partial++;
+      b = binds[sl.eye][sl.bind_bank][sl.layer];
+      sl.fill = ($urandom_range(0, 9) == 0);
+      if (sl.be && b.protect && !ctx_cfg[sl.ctx].secure) begin
+        sl.fill = 1;
+        n_be_prot++;
+      end
+      if (sl.fill) n_fill++;
+      zero_alpha = ($urandom_range(0, 99) < zero_alpha_layers);
+      for (int s = 0; s < NUM_SAMPLES; s++) begin
+        info[s].fx = pick_frac();
+        info[s].fy = pick_frac();
+        info[s].border = ($urandom_range(0, 9) == 0);
+        info[s].outside = (b.fmt == FMT_YUV420) ? 4'h0
+                        : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
+        if (info[s].fx == 0 || info[s].fy == 0) n_w0++;
+        if (info[s].fx == 255 || info[s].fy == 255) n_w255++;
+        if (info[s].outside != 0) n_outside++;
+        if (info[s].border) n_border++;
+        if (info[s].border && b.fmt == FMT_YUV420) n_yuv_border++;
+      end
+      case (b.fmt)
+        FMT_YUV420: n_yuv++;
+        FMT_RGB10A2: n_rgb10++;
+        default: n_rgba8++;
+      endcase
+      planes = (b.fmt == FMT_YUV420) ? 2 : 1;
+      for (int pl = 0; pl < planes; pl++) begin
+        tex_out_t t;
+        t.slot = sl;
+        t.slot.plane = 1'(pl);
+        for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
+        for (int k = 0; k < NUM_TEXELS; k++) begin
+          t.texel[k] = $urandom();
+          if (zero_alpha) begin
+            if (b.fmt == FMT_RGB10A2) t.texel[k][31:30] = 2'b00;
+            else if (b.fmt == FMT_RGBA8) t.texel[k][31:24] = 8'h00;
+          end
+        end
+        if (zero_alpha && b.fmt != FMT_YUV420) begin
+          for (int s = 0; s < NUM_SAMPLES; s++) t.info[s].border = 1'b0;
+          t.slot.fill = 1'b0;
+        end
+        slots.push_back(t);
+      end
+      layer++;
+    end
+    slots[0].slot.first = 1;
+    slots[slots.size()-1].slot.last = 1;
+    expected_q.push_back(model_quad(slots));
+    foreach (slots[i]) slot_q.push_back(slots[i]);
+    quads_made++;
+  endtask
+
+  task automatic randomize_config(input int epoch);
+    glb = glb_cfg_t'({16{$urandom()}});
+    for (int e = 0; e < NUM_EYES; e++) glb.bg_color[e] = PIX_W'($urandom());
+    if (epoch % 2 == 0) begin
+      // studio-range BT.709 with 10 fraction bits
+      glb.yuv.coef[0] = 16'sd1196;
+      glb.yuv.coef[1] = 16'sd0;
+      glb.yuv.coef[2] = 16'sd1842;
+      glb.yuv.coef[3] = 16'sd1196;
+      glb.yuv.coef[4] = -16'sd219;
+      glb.yuv.coef[5] = -16'sd547;
+      glb.yuv.coef[6] = 16'sd1196;
+      glb.yuv.coef[7] = 16'sd2171;
+      glb.yuv.coef[8] = 16'sd0;
+      glb.yuv.y_offset = 10'd64;
+      glb.yuv.c_offset = 10'd512;
+    end else begin
+      for (int k = 0; k < 9; k++) glb.yuv.coef[k] = 16'($urandom());
+      glb.yuv.y_offset = 10'($urandom());
+      glb.yuv.c_offset = 10'($urandom());
+    end
+    for (int e = 0; e < NUM_EYES; e++)
+      for (int bk = 0; bk < 2; bk++)
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          bind_t b;
+          b = bind_t'({8{$urandom()}});
+          case ($urandom_range(0, 2))
+            0: b.fmt = FMT_RGBA8;
+            1: b.fmt = FMT_RGB10A2;
+            default: b.fmt = FMT_YUV420;
+          endcase
+          b.protect = ($urandom_range(0, 2) == 0);
+          if (zero_alpha_layers > 0 && $urandom_range(0, 1) == 0) b.border[31:24] = 8'h00;
+          binds[e][bk][l] = b;
+        end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c] = ctx_cfg_t'({8{$urandom()}});
+      ctx_cfg[c].secure = $urandom_range(0, 1);
+    end
+  endtask
+
+  function automatic bit same_rt(input rt_quad_t a, input rt_quad_t b);
+    return a === b;
+  endfunction
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog at cycle %0d, %0d checked", cycles, checked);
+      $finish;
+    end
+    if (!rst_n) begin
+      in_valid <= release_pending && (slot_q.size() != 0);
+      if (release_pending && slot_q.size() != 0) in_data <= slot_q[0];
+      rt_ready <= '0;
+      be_ready <= 1'b0;
+      if (in_ready || retire_valid) begin
+        $display("TEST FAILED: input taken in reset");
+        errors++;
+      end
+    end else begin
+      // retire follows every accepted slot
+      if (retire_valid !== (in_valid && in_ready)) begin
+        $display("TEST FAILED: retire valid %0d for transfer %0d", retire_valid, in_valid && in_ready);
+        errors++;
+      end
+      if (in_valid && in_ready) begin
+        if (retire !== in_data.slot) begin
+          $display("TEST FAILED: retired slot differs from the accepted one");
+          errors++;
+        end
+        void'(slot_q.pop_front());
+        slots_sent++;
+        retired++;
+      end
+      if (!in_valid || in_ready) begin
+        if (driving && slot_q.size() != 0 && ($urandom_range(0, 99) < in_rate)) begin
+          in_valid <= 1'b1;
+          in_data <= slot_q[0];
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+
+      // compare outputs in order
+      if ((|(rt_valid & rt_ready)) || (be_valid && be_ready)) begin
+        if (expected_q.size() == 0) begin
+          $display("TEST FAILED: output with nothing expected");
+          errors++;
+        end else begin
+          expect_t e;
+          bit      bad;
+          e = expected_q.pop_front();
+          bad = 0;
+          if (e.be) begin
+            if (!(be_valid && be_ready) || rt_valid != 0) bad = 1;
+            else if (be_quad !== e.bq) bad = 1;
+          end else begin
+            if (!(rt_valid[e.eye] && rt_ready[e.eye]) || rt_valid[!e.eye] || be_valid) bad = 1;
+            else if (!same_rt(rt_quad, e.rt)) bad = 1;
+          end
+          if (bad) begin
+            errors++;
+            if (errors < 10) begin
+              $display("TEST FAILED: quad %0d (be %0d eye %0d) at %0d,%0d differs", checked, e.be,
+                       e.eye, e.rt.x, e.rt.y);
+              $display("  rt_valid %b be_valid %0d", rt_valid, be_valid);
+              for (int p = 0; p < 4; p++)
+                $display("  pixel %0d got %h prot %0d, expected %h prot %0d", p,
+                         e.be ? be_quad.pix[p] : 40'(rt_quad.pix[p]),
+                         e.be ? be_quad.protect[p] : rt_quad.protect[p],
+                         e.be ? e.bq.pix[p] : 40'(e.rt.pix[p]),
+                         e.be ? e.bq.protect[p] : e.rt.protect[p]);
+              if (e.be) $display("  got mask %h expected %h", be_quad.mask, e.bq.mask);
+            end
+          end
+          checked++;
+          if (checked % 1000 == 0) $display("checked %0d quads at cycle %0d", checked, cycles);
+        end
+      end
+      if (rt_valid != 0 && (rt_valid & rt_ready) == 0) n_stall_rt++;
+      if (be_valid && !be_ready) n_stall_be++;
+      for (int e = 0; e < NUM_EYES; e++) rt_ready[e] <= ($urandom_range(0, 99) < rt_rate);
+      be_ready <= ($urandom_range(0, 99) < be_rate);
+    end
+  end
+
+  task automatic wait_drain();
+    while (expected_q.size() != 0 || slot_q.size() != 0 || in_valid) @(posedge clk);
+    repeat (5) @(posedge clk);
+  endtask
+
+  initial begin
+    cycles = 0;
+    quads_made = 0;
+    slots_sent = 0;
+    retired = 0;
+    checked = 0;
+    dropped = 0;
+    errors = 0;
+    driving = 0;
+    release_pending = 0;
+    zero_alpha_layers = 0;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    rt_ready = '0;
+    be_ready = 1'b0;
+    in_data = '0;
+    randomize_config(0);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int epoch = 0; epoch < NUM_EPOCHS; epoch++) begin
+      zero_alpha_layers = (epoch % 4 == 3) ? 60 : 5;
+      randomize_config(epoch);
+      in_rate = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
+      rt_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
+      be_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
+      $display("epoch %0d: input rate %0d%%, display ready %0d%%, writeback ready %0d%%", epoch,
+               in_rate, rt_rate, be_rate);
+      for (int q = 0; q < QUADS_PER_EPOCH; q++) make_quad();
+      driving = 1;
+      wait_drain();
+      driving = 0;
+    end
+
+    // reset in mid-traffic, then accept in the first cycle after it
+    $display("reset in mid-traffic");
+    for (int q = 0; q < 200; q++) make_quad();
+    in_rate = 100;
+    rt_rate = 50;
+    be_rate = 50;
+    driving = 1;
+    repeat (40) @(posedge clk);
+    driving = 0;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    // drop the quads in flight and restart on a quad boundary
+    while (slot_q.size() != 0 && !slot_q[0].slot.first) void'(slot_q.pop_front());
+    dropped = expected_q.size();
+    expected_q.delete();
+    begin
+      tex_out_t rest[$];
+      rest = slot_q;
+      slot_q.delete();
+      while (rest.size() != 0) begin
+        tex_out_t quad[$];
+        quad.delete();
+        do quad.push_back(rest.pop_front()); while (!quad[quad.size()-1].slot.last);
+        expected_q.push_back(model_quad(quad));
+        foreach (quad[i]) slot_q.push_back(quad[i]);
+      end
+      dropped = dropped - expected_q.size();
+    end
+    repeat (2) @(posedge clk);
+    release_pending = 1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    driving = 1;
+    @(posedge clk);
+    release_pending = 0;
+    if (!(in_valid && in_ready)) begin
+      $display("TEST FAILED: no transfer in the first cycle after reset");
+      errors++;
+    end else begin
+      $display("transfer accepted in the first cycle after reset");
+    end
+    wait_drain();
+    driving = 0;
+
+    $display("corners: layers 0..4 %0d %0d %0d %0d %0d, partial masks %0d", n_layers[0],
+             n_layers[1], n_layers[2], n_layers[3], n_layers[4], n_partial);
+    $display("corners: weight 0 %0d, weight 255 %0d, outside %0d, border %0d, fill %0d, bg %0d",
+             n_w0, n_w255, n_outside, n_border, n_fill, n_bg);
+    $display("corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d, YUV border %0d, YUV clamped %0d",
+             n_rgba8, n_rgb10, n_yuv, n_yuv_border, n_sat_yuv);
+    $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
+             n_be_prot);
+    $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
+             n_rt[1], n_be, n_stall_rt, n_stall_be);
+    if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w255 == 0
+        || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
+        || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
+        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_rt[0] == 0 || n_rt[1] == 0
+        || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0) begin
+      $display("TEST FAILED: a corner was not reached");
+      errors++;
+    end
+    $display("quads %0d, dropped by reset %0d, checked %0d, slots %0d, retired %0d, errors %0d",
+             quads_made, dropped, checked, slots_sent, retired, errors);
+    if (errors == 0 && checked == quads_made - dropped && checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-F ../../model/model.f
+slr_model_vs_float_tb.sv

@@ -1,0 +1,404 @@
+// Reference model self-test
+
+module slr_model_self_tb;
+
+  import slr_ref_types_pkg::*;
+  import slr_ref_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 10000;
+
+  localparam longint unsigned TEX_BASE = 64'h1000;
+  localparam longint unsigned FLAT_BASE = 64'h2000;
+  localparam longint unsigned LUMA_BASE = 64'h3000;
+  localparam longint unsigned CHROMA_BASE = 64'h3400;
+  localparam longint unsigned MESH_BASE = 64'h4000;
+  localparam int TEX_PITCH = 64;
+  localparam int unsigned BORDER = 32'hff10_2030;
+
+  // identity with h8 one LSB below 1.0, which makes the reciprocal exact
+  localparam int H_EXACT[9] = '{32'h0100_0000, 0, 0, 0, 32'h0100_0000, 0, 0, 0, 32'h00ff_ffff};
+  localparam int H_UNIT[9] = '{32'h0100_0000, 0, 0, 0, 32'h0100_0000, 0, 0, 0, 32'h0100_0000};
+
+  logic clk = 0;
+  int cycles = 0;
+  int errors = 0;
+  int checks = 0;
+
+  always #5 clk = ~clk;
+
+  // stop a run that hangs
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  task automatic check(string name, longint got, longint expected);
+    checks++;
+    if (got !== expected) begin
+      errors++;
+      $display("  MISMATCH %s: got %0d (0x%0h), expected %0d (0x%0h)", name, got, got, expected,
+               expected);
+    end
+  endtask
+
+  task automatic check_pixel(string name, int unsigned got, int r, int g, int b);
+    check({name, " R"}, longint'(got[9:0]), r);
+    check({name, " G"}, longint'(got[19:10]), g);
+    check({name, " B"}, longint'(got[29:20]), b);
+  endtask
+
+  // 8x8 RGBA8 test texture: R = 4i + 32j, G = 200 - 8i, B = 7j, A = 255
+  function automatic int unsigned texel_word(int i, int j);
+    return {8'd255, 8'(7 * j), 8'(200 - 8 * i), 8'(4 * i + 32 * j)};
+  endfunction
+
+  // expansion written out independently of the model
+  function automatic int widen(int c);
+    return c * 4 + c / 64;
+  endfunction
+
+  task automatic load_texture();
+    for (int j = 0; j < 8; j++) begin
+      for (int i = 0; i < 8; i++) begin
+        slr_tb_mem_pkg::write32(TEX_BASE + j * TEX_PITCH + i * 4, texel_word(i, j));
+      end
+    end
+  endtask
+
+  function automatic ref_layer_t texture_layer(int x0, int y0, int x1, int y1);
+    ref_layer_t layer;
+    layer = default_layer();
+    layer.owner_valid = 1;
+    layer.owner_ctx = 1;
+    layer.enable = 1;
+    layer.fmt = FMT_RGBA8;
+    layer.base = TEX_BASE;
+    layer.pitch = TEX_PITCH;
+    layer.width = 8;
+    layer.height = 8;
+    layer.border = 0;
+    layer.h = H_EXACT;
+    layer.x0 = x0;
+    layer.y0 = y0;
+    layer.x1 = x1;
+    layer.y1 = y1;
+    return layer;
+  endfunction
+
+  initial begin
+    ref_eye_t cfg;
+    ref_eye_t base_cfg;
+    int unsigned pix[];
+    int unsigned ref_pix[];
+    int unsigned words[];
+    bit prot[];
+    bit ref_prot[];
+    int unsigned word;
+    bit flag;
+    bit border;
+    int u;
+    int v;
+
+    slr_tb_mem_pkg::clear();
+    load_texture();
+    base_cfg = default_eye(8, 8);
+    base_cfg.layer[0] = texture_layer(0, 0, 8, 8);
+    @(posedge clk);
+
+    // Identity with exact reciprocal: h8 = 2^24 - 1 gives W = 2^50 - 2^26, n = 49,
+    // m = 2^24 - 1, r = floor((2^47 - 1) / m) = 2^23, so u = Xt 2^23 >> 33 = 256 x + 128 exactly
+    // and every pixel is its texel. Texel (3, 2) is R 76, G 176, B 14, which expand to 305, 706
+    // and 56. The layer is opaque, so the background does not show.
+    $display("identity homography gives the texture");
+    sample_uv(base_cfg, 0, 7, 5, 0, border, u, v);
+    check("identity u", u, 3 * 256 + 128);
+    check("identity v", v, 2 * 256 + 128);
+    check("identity border", border, 0);
+    render_eye(base_cfg, pix, prot);
+    check_pixel("identity (3,2)", pix[2*8+3], 305, 706, 56);
+    for (int p = 0; p < 64; p++) begin
+      int unsigned texel;
+      texel = texel_word(p % 8, p / 8);
+      check_pixel($sformatf("identity (%0d,%0d)", p % 8, p / 8), pix[p], widen(texel[7:0]),
+                  widen(texel[15:8]), widen(texel[23:16]));
+      check("identity prot", prot[p], 0);
+    end
+    @(posedge clk);
+
+    // Identity with h8 = 1.0: W = 2^50, m = 2^23, r = 2^24 - 1, so u = (x + 0.5) 256 - 1 after the
+    // floor. su = 256 x - 1 gives i0 = x - 1 and fx = 255, weights 1, 255, 255, 65025. At (3, 2)
+    // R taps are 160, 176, 289, 305: (160 + 255 176 + 255 289 + 65025 305 + 32768) >> 16
+    // = 19984128 >> 16 = 304. At (0, 0) three taps are border (0) and G is
+    // (65025 803 + 32768) >> 16 = 797, alpha (65025 1023 + 32768) >> 16 = 1015, over a black
+    // background.
+    $display("identity with h8 = 1.0 lands 1/256 texel short");
+    cfg = base_cfg;
+    cfg.layer[0].h = H_UNIT;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("unit u", u, 3 * 256 + 127);
+    check("unit v", v, 2 * 256 + 127);
+    render_eye(cfg, pix, prot);
+    check("unit (3,2) R", pix[2*8+3] & 32'h3ff, 304);
+    check_pixel("unit (0,0)", pix[0], 0, 797, 0);
+    @(posedge clk);
+
+    // Half-texel shift: h2 = 0.5 (0x8000) moves u to 256 (x + 1), so fx = 128 and
+    // f = (32768 (a + b) + 32768) >> 16. At (3, 2) R is (305 + 321 + 1) >> 1 = 313. At (7, 2)
+    // the right tap is outside and reads border R 0x30 = 192: (369 + 192 + 1) >> 1 = 281.
+    $display("half-texel shift averages neighbours");
+    cfg = base_cfg;
+    cfg.layer[0].h[2] = 32'h0000_8000;
+    cfg.layer[0].border = BORDER;
+    render_eye(cfg, pix, prot);
+    check("half (3,2) R", pix[2*8+3] & 32'h3ff, 313);
+    check("half (7,2) R", pix[2*8+7] & 32'h3ff, 281);
+    @(posedge clk);
+
+    // W threshold: W_THRESH = 0xfffffe and h8 = 0xfffffe put W exactly at W_THRESH << 26, which is
+    // border. The border colour 0xff102030 expands to R 192, G 128, B 64, alpha 1023.
+    $display("W at the threshold is border");
+    cfg = base_cfg;
+    cfg.layer[0].border = BORDER;
+    cfg.w_thresh = 32'h00ff_fffe;
+    cfg.layer[0].h[8] = 32'h00ff_fffe;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("threshold border", border, 1);
+    render_eye(cfg, pix, prot);
+    check_pixel("threshold (3,2)", pix[2*8+3], 192, 128, 64);
+
+    // one LSB above the threshold is the exact identity again
+    cfg.layer[0].h[8] = 32'h00ff_ffff;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("above threshold border", border, 0);
+    check("above threshold u", u, 3 * 256 + 128);
+
+    // W below 2^16 is border even with a negative threshold
+    cfg.w_thresh = -1;
+    cfg.layer[0].h[8] = 0;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("zero W border", border, 1);
+    cfg.layer[0].h[8] = -32'sh0100_0000;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("negative W border", border, 1);
+    @(posedge clk);
+
+    // Protected layer with colour but no alpha: texel R 4 (16), A 0 over background 300. With
+    // a = 0, t = 1023 300 = 306900 and (307412 + 300) >> 10 = 300, so R = 316 and the other
+    // channels stay 300. Any non-zero colour marks the pixel.
+    $display("protected zero-alpha colour is protected");
+    for (int j = 0; j < 2; j++) begin
+      for (int i = 0; i < 2; i++) begin
+        slr_tb_mem_pkg::write32(FLAT_BASE + j * TEX_PITCH + i * 4, 32'h0000_0004);
+      end
+    end
+    cfg = default_eye(16, 16);
+    cfg.bg = pack_pixel(300, 300, 300);
+    cfg.layer[1] = texture_layer(0, 0, 2, 2);
+    cfg.layer[1].base = FLAT_BASE;
+    cfg.layer[1].width = 2;
+    cfg.layer[1].height = 2;
+    cfg.layer[1].protect = 1;
+    render_eye(cfg, pix, prot);
+    check_pixel("protected (1,1)", pix[1*16+1], 316, 300, 300);
+    check("protected (1,1) flag", prot[1*16+1], 1);
+    check_pixel("uncovered (2,2)", pix[2*16+2], 300, 300, 300);
+    check("uncovered (2,2) flag", prot[2*16+2], 0);
+
+    // an all-zero texel gives nothing, so the pixel is not protected
+    slr_tb_mem_pkg::write32(FLAT_BASE, 32'h0);
+    render_eye(cfg, pix, prot);
+    check_pixel("zero texel (0,0)", pix[0], 300, 300, 300);
+    check("zero texel (0,0) flag", prot[0], 0);
+    check("zero texel (1,1) flag", prot[1*16+1], 1);
+
+    // the same colour without PROTECT is not marked
+    cfg.layer[1].protect = 0;
+    render_eye(cfg, pix, prot);
+    check("unprotected (1,1) flag", prot[1*16+1], 0);
+    @(posedge clk);
+
+    // Sharpen on a hand frame with R = 10 x + 100 y. Kernel of ones, shift 3, at the corner (0, 0):
+    // the replicated window holds 0 four times, 10 twice, 100 twice and 110 once, 330 in all,
+    // and (330 + 4) >> 3 = 41. The cross kernel 5, -1 gives 550 - 440 = 110 at (1, 1) and
+    // -110, clamped to 0, at (0, 0). A protected pixel at (2, 2) marks its 3x3 neighbourhood.
+    $display("sharpen identity, hand kernels and protected window");
+    cfg = default_eye(4, 4);
+    ref_pix = new[16];
+    ref_prot = new[16];
+    for (int p = 0; p < 16; p++) begin
+      ref_pix[p] = pack_pixel(10 * (p % 4) + 100 * (p / 4), 500, 7);
+      ref_prot[p] = (p == 2 * 4 + 2);
+    end
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    for (int p = 0; p < 16; p++) check("disabled pass", pix[p], ref_pix[p]);
+    cfg.sharp_en = 1;
+    cfg.sharp_k = '{0, 0, 0, 0, 1, 0, 0, 0, 0};
+    cfg.sharp_shift = 0;
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    for (int p = 0; p < 16; p++) check("identity kernel", pix[p], ref_pix[p]);
+    cfg.sharp_k = '{0, 0, 0, 0, 16, 0, 0, 0, 0};
+    cfg.sharp_shift = 4;
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    for (int p = 0; p < 16; p++) check("identity kernel 16 >> 4", pix[p], ref_pix[p]);
+    cfg.sharp_k = '{1, 1, 1, 1, 1, 1, 1, 1, 1};
+    cfg.sharp_shift = 3;
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    check("ones (0,0) R", pix[0] & 32'h3ff, 41);
+    check("ones (0,0) G", (pix[0] >> 10) & 32'h3ff, (9 * 500 + 4) >> 3);
+    check("ones (0,0) prot", prot[0], 0);
+    check("ones (1,1) prot", prot[1*4+1], 1);
+    check("ones (3,3) prot", prot[3*4+3], 1);
+    check("ones (3,0) prot", prot[3], 0);
+    cfg.sharp_k = '{0, -1, 0, -1, 5, -1, 0, -1, 0};
+    cfg.sharp_shift = 0;
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    check("cross (1,1) R", pix[1*4+1] & 32'h3ff, 110);
+    check("cross (0,0) R", pix[0] & 32'h3ff, 0);
+    check("cross (1,1) G", (pix[1*4+1] >> 10) & 32'h3ff, 500);
+    @(posedge clk);
+
+    // YUV with a limited-range matrix (1192, 0, 1634 / 1192, -401, -833 / 1192, 2066, 0),
+    // offsets 64 and 512, on a 5x2 luma plane of 500 and a 3x1 chroma plane with Cb 500, 540, 580
+    // and Cr 512. At pixel (4, 0), u = 1152 and v = 128. Luma is flat, Y - 64 = 436 and
+    // 1192 436 = 519712. Centred chroma: uc = 576, i0 = 1, fx = 192, Cb = (64 540 + 192 580) / 256
+    // = 570 exactly, so R = (519712 + 512) >> 10 = 508, G = (519712 - 401 58 + 512) >> 10 = 485
+    // and B = (519712 + 2066 58 + 512) >> 10 = 625. Co-sited chroma: uc = 640, i0 = 2, fx = 0,
+    // Cb = 580, G = (519712 - 401 68 + 512) >> 10 = 481, B = (519712 + 2066 68 + 512) >> 10 = 645.
+    // Pixel (5, 0) has u = 1408 > 256 5 and gives the border colour.
+    $display("YUV matrix, siting, clamp and range");
+    for (int i = 0; i < 5; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        slr_tb_mem_pkg::write16(LUMA_BASE + j * TEX_PITCH + i * 2, 16'(500 << 6));
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      slr_tb_mem_pkg::write32(CHROMA_BASE + i * 4, {10'd512, 6'd0, 10'(500 + 40 * i), 6'd0});
+    end
+    cfg = default_eye(16, 16);
+    cfg.yuv_m = '{1192, 0, 1634, 1192, -401, -833, 1192, 2066, 0};
+    cfg.yuv_y_offset = 64;
+    cfg.yuv_c_offset = 512;
+    cfg.layer[0] = texture_layer(0, 0, 16, 16);
+    cfg.layer[0].fmt = FMT_YUV420;
+    cfg.layer[0].base = LUMA_BASE;
+    cfg.layer[0].chroma_base = CHROMA_BASE;
+    cfg.layer[0].width = 5;
+    cfg.layer[0].height = 2;
+    cfg.layer[0].border = BORDER;
+    render_eye(cfg, pix, prot);
+    check_pixel("yuv centred (4,0)", pix[4], 508, 485, 625);
+    check_pixel("yuv outside (5,0)", pix[5], 192, 128, 64);
+    check_pixel("yuv outside (0,2)", pix[2*16], 192, 128, 64);
+    cfg.site_x = 1;
+    render_eye(cfg, pix, prot);
+    check_pixel("yuv co-sited (4,0)", pix[4], 508, 481, 645);
+
+    // A flat 601 pixel: Y 500, Cb 600, Cr 400 gives R (519712 - 1634 112 + 512) >> 10 = 329,
+    // G (519712 - 401 88 + 833 112 + 512) >> 10 = 564, B (519712 + 2066 88 + 512) >> 10 = 685.
+    for (int i = 0; i < 3; i++) begin
+      slr_tb_mem_pkg::write32(CHROMA_BASE + i * 4, {10'd400, 6'd0, 10'd600, 6'd0});
+    end
+    render_eye(cfg, pix, prot);
+    check_pixel("yuv flat (2,1)", pix[1*16+2], 329, 564, 685);
+    @(posedge clk);
+
+    // Fill of a halted owner: 0x80402010 expands to R 64, G 128, B 257, A 514. Over background
+    // (1000, 500, 0): R t = 509000, (509512 + 497) >> 10 = 498, so 562; G t = 254500,
+    // (255012 + 249) >> 10 = 249, so 377; B stays 257.
+    $display("halted context shows its fill colour");
+    cfg = base_cfg;
+    cfg.bg = pack_pixel(1000, 500, 0);
+    cfg.ctx_halted[1] = 1;
+    cfg.ctx_fill[1] = 32'h8040_2010;
+    render_eye(cfg, pix, prot);
+    check_pixel("fill (3,2)", pix[2*8+3], 562, 377, 257);
+    check_pixel("fill (7,7)", pix[7*8+7], 562, 377, 257);
+    @(posedge clk);
+
+    // Mesh vertices at (16 i, 16 j) give p = (2^9 (32 i + ax) 2^16) >> 16 = 512 tx, the
+    // homography-only position. Moving R.x by one pixel makes red read texel x + 1, so red at
+    // (3, 2) is texel (4, 2) R 80, which expands to 321.
+    $display("mesh positions");
+    for (int j = 0; j <= 1; j++) begin
+      for (int i = 0; i <= 1; i++) begin
+        for (int c = 0; c < 3; c++) begin
+          longint unsigned vertex;
+          vertex = MESH_BASE + (j * 2 + i) * 32;
+          slr_tb_mem_pkg::write32(vertex + 8 * c, (16 * i + (c == 0 ? 1 : 0)) << 16);
+          slr_tb_mem_pkg::write32(vertex + 8 * c + 4, (16 * j) << 16);
+        end
+      end
+    end
+    cfg = default_eye(16, 16);
+    cfg.layer[0] = texture_layer(0, 0, 16, 16);
+    cfg.layer[0].mesh_mode = 1;
+    cfg.layer[0].mesh_base = MESH_BASE;
+    begin
+      int px;
+      int py;
+      sample_position(cfg, 0, 7, 5, 0, px, py);
+      check("mesh red x", px, 7 * 512 + 1024);
+      check("mesh red y", py, 5 * 512);
+      sample_position(cfg, 0, 31, 31, 1, px, py);
+      check("mesh green x", px, 31 * 512);
+      check("mesh green y", py, 31 * 512);
+    end
+    render_eye(cfg, pix, prot);
+    check_pixel("mesh (3,2)", pix[2*16+3], 321, 706, 56);
+    @(posedge clk);
+
+    // Two layers: opaque texture under a constant premultiplied RGBA8 0x80000040 (R 257, A 514)
+    // limited to x 2..5, y 1..3. At (3, 2): t = 509 305 = 155245, (155757 + 152) >> 10 = 152,
+    // so R = 257 + 152 = 409. (1, 2) is outside the top layer and keeps its texel R 68, which
+    // expands to 273. An empty rectangle covers nothing.
+    $display("two layers with partial alpha");
+    for (int j = 0; j < 8; j++) begin
+      for (int i = 0; i < 8; i++) begin
+        slr_tb_mem_pkg::write32(FLAT_BASE + j * TEX_PITCH + i * 4, 32'h8000_0040);
+      end
+    end
+    cfg = base_cfg;
+    cfg.layer[3] = texture_layer(2, 1, 6, 4);
+    cfg.layer[3].base = FLAT_BASE;
+    render_eye(cfg, pix, prot);
+    check("over (3,2) R", pix[2*8+3] & 32'h3ff, 409);
+    check("over (1,2) R", pix[2*8+1] & 32'h3ff, 273);
+    check("over (6,2) R", pix[2*8+6] & 32'h3ff, widen(4 * 6 + 64));
+    cfg.layer[3].x1 = 2;
+    render_eye(cfg, pix, prot);
+    check("empty rect (3,2) R", pix[2*8+3] & 32'h3ff, 305);
+    @(posedge clk);
+
+    // Writeback at 1/2: destination (1, 1) samples panel point (3.0, 3.0), u = v = 768, so
+    // fx = fy = 128 and the four texels (2..3, 2..3) are averaged. R: (289 + 305 + 417 + 433)
+    // 16384 + 32768 >> 16 = 361; G (738 + 706) / 2 = 722; B (56 + 84) / 2 = 70. RGBA8 keeps the
+    // top 8 bits: 0xff11b45a.
+    $display("writeback at scale 1/2");
+    render_writeback(base_cfg, 1, FMT_RGBA8, 1, words, prot);
+    check("writeback size", words.size(), 16);
+    check("writeback rgba8 (1,1)", words[1*4+1], 32'hff11_b45a);
+    render_writeback(base_cfg, 1, FMT_RGB10A2, 1, words, prot);
+    check("writeback rgb10a2 (1,1)", words[1*4+1], {2'b11, 10'd70, 10'd722, 10'd361});
+
+    // a non-secure job skips a protected layer and writes its pixels black
+    cfg = base_cfg;
+    cfg.layer[0].protect = 1;
+    render_writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
+    check("writeback blanked (1,1)", words[1*4+1], 32'hff00_0000);
+    check("writeback blanked flag", prot[1*4+1], 1);
+    cfg.ctx_secure[1] = 1;
+    render_writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
+    check("writeback secure (1,1)", words[1*4+1], 32'hff11_b45a);
+    check("writeback secure flag", prot[1*4+1], 1);
+    @(posedge clk);
+
+    $display("%0d checks, %0d mismatches", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

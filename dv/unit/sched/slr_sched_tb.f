@@ -1,0 +1,4 @@
+-F ../../../rtl/pkg/pkg.f
+../../../rtl/prim/slr_fifo.sv
+-F ../../../rtl/sched/sched.f
+slr_sched_tb.sv

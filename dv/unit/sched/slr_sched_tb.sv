@@ -1,0 +1,927 @@
+// Slice scheduler testbench
+
+module slr_sched_tb;
+  import slr_pkg::*;
+
+  localparam int WIDTH = 64;
+  localparam int HEIGHT = 32;
+  localparam int WATCHDOG = 400000;
+  localparam int BE_CREDITS = 64;
+
+  typedef struct {
+    slot_t  slot;
+    longint due;
+  } flight_t;
+
+  typedef struct {
+    int dx;
+    int dy;
+  } dst_quad_t;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  glb_cfg_t                    glb;
+  ctx_cfg_t [NUM_CTX-1:0]      ctx_cfg;
+  pose_set_t                   pose;
+  logic [NUM_EYES-1:0]         pose_bank;
+  logic [NUM_EYES-1:0]         pose_pending;
+  logic [NUM_EYES-1:0]         pose_flip;
+  bind_set_t                   bind_cfg;
+  logic [NUM_EYES-1:0]         bind_bank;
+  logic [NUM_EYES-1:0]         bind_pending;
+  logic [NUM_EYES-1:0]         bind_flip;
+  owner_t [NUM_SLOTS_BIND-1:0] slot_owner;
+  logic [NUM_EYES-1:0][15:0]   lines_consumed;
+  logic                        pf_valid;
+  logic                        pf_ready;
+  pf_req_t                     pf_req;
+  logic [NUM_EYES-1:0]         pf_done;
+  logic                        slot_valid;
+  logic                        slot_ready;
+  slot_t                       slot;
+  logic                        retire_valid;
+  slot_t                       retire;
+  job_t [NUM_CTX-1:0]          job;
+  logic [NUM_CTX-1:0]          ctx_drain;
+  logic [NUM_CTX-1:0]          ctx_halted;
+  logic [NUM_CTX-1:0]          ctx_busy;
+
+  always #1 clk = ~clk;
+
+  slr_sched u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_glb            (glb),
+    .i_ctx_cfg        (ctx_cfg),
+    .i_pose           (pose),
+    .i_pose_bank      (pose_bank),
+    .i_pose_pending   (pose_pending),
+    .o_pose_flip      (pose_flip),
+    .i_bind           (bind_cfg),
+    .i_bind_bank      (bind_bank),
+    .i_bind_pending   (bind_pending),
+    .o_bind_flip      (bind_flip),
+    .i_slot_owner     (slot_owner),
+    .i_lines_consumed (lines_consumed),
+    .o_pf_valid       (pf_valid),
+    .i_pf_ready       (pf_ready),
+    .o_pf             (pf_req),
+    .i_pf_done        (pf_done),
+    .o_slot_valid     (slot_valid),
+    .i_slot_ready     (slot_ready),
+    .o_slot           (slot),
+    .i_retire_valid   (retire_valid),
+    .i_retire         (retire),
+    .i_job            (job),
+    .i_ctx_drain      (ctx_drain),
+    .i_ctx_halted     (ctx_halted),
+    .o_ctx_busy       (ctx_busy)
+  );
+
+  // test control
+  string       test_name;
+  int          errors;
+  longint      cyc;
+  int unsigned rng;
+  bit          models_on;
+  int          ready_pct;
+  int          retire_max;
+  int          consume_pct;
+  bit          consume_auto;
+  bit          be_on;
+
+  // pose and binding shadow registers, copied on a flip
+  pose_t [NUM_EYES-1:0][NUM_LAYERS-1:0] pose_shadow;
+  bind_t [NUM_EYES-1:0][NUM_LAYERS-1:0] bind_shadow;
+  longint      pose_raise_at[NUM_EYES];
+  longint      bind_raise_at[NUM_EYES];
+
+  // observations
+  flight_t     flight_q[$];
+  int          pf_wait[NUM_EYES];
+  bit          pf_busy[NUM_EYES];
+  int          completed_lines[NUM_EYES];
+  int          produced_lines[NUM_EYES];
+  int          frames_done[NUM_EYES];
+  int          slices_seen[NUM_EYES];
+  int          rt_next_x[NUM_EYES];
+  int          rt_next_y[NUM_EYES];
+  bit          exp_pose_bank[NUM_EYES];
+  bit          exp_bind_bank[NUM_EYES];
+  int          pose_switch_slice[NUM_EYES];
+  int          bind_switch_frame[NUM_EYES];
+  bit          learn_pose[NUM_EYES];
+  bit          learn_bind[NUM_EYES];
+  int          learned_slice[NUM_EYES];
+  int          learned_frame[NUM_EYES];
+  int          pose_flips[NUM_EYES];
+  int          bind_flips[NUM_EYES];
+  longint      pose_flip_at[NUM_EYES];
+  longint      bind_flip_at[NUM_EYES];
+  longint      first_pose_flip_at[NUM_EYES];
+  bit          launch_due;
+  bit          launch_eye;
+  bit          launch_bank;
+  int          flight_pose[NUM_EYES][2];
+  int          flight_bind[NUM_EYES][2];
+  int          flight_be[NUM_CTX];
+  int          flight_counted[NUM_CTX];
+  slot_t       exp_q[$];
+  bit          in_quad;
+  bit          last_rt;
+  bit          last_eye;
+  int          quads_checked;
+  int          slots_checked;
+  int          order_checks;
+
+  // best-effort jobs
+  bit          job_live[NUM_CTX];
+  bit          job_issued_all[NUM_CTX];
+  int          job_gap[NUM_CTX];
+  int          jobs_done[NUM_CTX];
+  dst_quad_t   be_quads[NUM_CTX][$];
+  int          be_quads_total[NUM_CTX];
+
+  // xorshift stimulus, reseeded for each pass so passes replay exactly
+  function automatic int unsigned next_rand(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function int unsigned urange(int unsigned lo, int unsigned hi);
+    return lo + (next_rand(rng) % (hi - lo + 1));
+  endfunction
+
+  // check one expectation
+  task automatic check(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      if (errors < 20) begin
+        $display("ERROR cycle %0d: %s", cyc, what);
+      end
+    end
+  endtask
+
+  // coverage model written from the layer rule
+  function automatic bit covers(int eye, int pbank, int bbank, int layer, int px, int py);
+    owner_t own;
+    bind_t  b;
+    pose_t  p;
+    own = slot_owner[NUM_LAYERS*eye+layer];
+    b = bind_cfg[eye][bbank][layer];
+    p = pose[eye][pbank][layer];
+    return own.valid && b.enable && (px >= int'(p.x0)) && (px < int'(p.x1))
+           && (py >= int'(p.y0)) && (py < int'(p.y1));
+  endfunction
+
+  // expected slots of one quad
+  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag,
+                             bit pbank, bit bbank, bit sof, bit eol, bit eof);
+    slot_t s;
+    slot_t list[$];
+    logic [3:0] in_image;
+    int wd;
+    int hd;
+    wd = WIDTH >> scale;
+    hd = HEIGHT >> scale;
+    for (int p = 0; p < 4; p++) begin
+      in_image[p] = !be || (((x + p % 2) < wd) && ((y + p / 2) < hd));
+    end
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      logic [3:0] mask;
+      owner_t own;
+      bind_t b;
+      own = slot_owner[NUM_LAYERS*eye+l];
+      b = bind_cfg[eye][bbank][l];
+      for (int p = 0; p < 4; p++) begin
+        int px;
+        int py;
+        if (be) begin
+          px = ((2 * (x + p % 2) + 1) << scale) >> 1;
+          py = ((2 * (y + p / 2) + 1) << scale) >> 1;
+        end else begin
+          px = x + p % 2;
+          py = y + p / 2;
+        end
+        mask[p] = in_image[p] && covers(eye, pbank, bbank, l, px, py);
+      end
+      if (mask != 0) begin
+        for (int plane = 0; plane < ((b.fmt == FMT_YUV420) ? 2 : 1); plane++) begin
+          s = '0;
+          s.be = be;
+          s.eye = eye[0];
+          s.x = COORD_W'(x);
+          s.y = COORD_W'(y);
+          s.layer = 2'(l);
+          s.plane = plane[0];
+          s.mask = mask;
+          s.ctx = be ? CTX_W'(ctx) : own.ctx;
+          s.fill = ctx_halted[own.ctx] || ctx_drain[own.ctx]
+                   || (be && b.protect && !ctx_cfg[ctx].secure);
+          list.push_back(s);
+        end
+      end
+    end
+    if (list.size() == 0) begin
+      s = '0;
+      s.be = be;
+      s.eye = eye[0];
+      s.x = COORD_W'(x);
+      s.y = COORD_W'(y);
+      s.bg = 1'b1;
+      s.mask = be ? in_image : 4'hF;
+      s.ctx = be ? CTX_W'(ctx) : '0;
+      list.push_back(s);
+    end
+    foreach (list[k]) begin
+      list[k].scale = 2'(scale);
+      list[k].tag = be ? TAG_W'(tag) : '0;
+      list[k].pose_bank = pbank;
+      list[k].bind_bank = bbank;
+      list[k].sof = sof;
+      list[k].eol = eol;
+      list[k].eof = eof;
+      list[k].first = (k == 0);
+      list[k].last = (k == list.size() - 1);
+      exp_q.push_back(list[k]);
+    end
+  endtask
+
+  // tile walk of a job, skipping quads outside the image
+  task automatic plan_job(int c);
+    int wd;
+    int hd;
+    wd = WIDTH >> job[c].scale;
+    hd = HEIGHT >> job[c].scale;
+    be_quads[c].delete();
+    for (int ty = 0; ty < (hd + 15) / 16; ty++) begin
+      for (int tx = 0; tx < (wd + 15) / 16; tx++) begin
+        for (int qy = 0; qy < 8; qy++) begin
+          for (int qx = 0; qx < 8; qx++) begin
+            dst_quad_t q;
+            q.dx = tx * 16 + qx * 2;
+            q.dy = ty * 16 + qy * 2;
+            if ((q.dx < wd) && (q.dy < hd)) begin
+              be_quads[c].push_back(q);
+            end
+          end
+        end
+      end
+    end
+    be_quads_total[c] = be_quads[c].size();
+  endtask
+
+  function automatic string slot_str(slot_t s);
+    return $sformatf("be%0d eye%0d (%0d,%0d) L%0d P%0d bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
+                     s.be, s.eye, s.x, s.y, s.layer, s.plane, s.bg, s.fill, s.mask, s.ctx,
+                     s.scale, s.tag, s.first, s.last, s.pose_bank, s.bind_bank, s.sof, s.eol,
+                     s.eof);
+  endfunction
+
+  function automatic int lead_of(int e);
+    return produced_lines[e] - int'(lines_consumed[e]);
+  endfunction
+
+  function automatic bit due_of(int e);
+    return (lead_of(e) < int'(glb.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
+  endfunction
+
+  // check every issued slot against the walker model
+  always @(posedge clk) begin
+    if (rst_n && models_on && slot_valid && slot_ready) begin
+      if (!in_quad) begin
+        check(slot.first, "quad does not start with a first slot");
+        exp_q.delete();
+        if (!slot.be) begin
+          int e;
+          e = slot.eye;
+          if (rt_next_x[e] != 0) begin
+            check(last_rt && (last_eye == e[0]), "row pair interrupted by another stream");
+          end else begin
+            // slack rule at each row pair start
+            if (test_name == "slack") begin
+              int o;
+              o = 1 - e;
+              order_checks++;
+              check(due_of(e), $sformatf("eye %0d issued with lead %0d, target %0d", e,
+                                         lead_of(e), glb.lead_target));
+              if (due_of(o) && glb.eye_en[o]) begin
+                check(lead_of(e) <= lead_of(o),
+                      $sformatf("eye %0d lead %0d went before eye %0d lead %0d", e,
+                                lead_of(e), o, lead_of(o)));
+              end
+            end
+            produced_lines[e] += 2;
+            check(lead_of(e) <= LINE_FIFO_LINES, "line FIFO room exceeded");
+            if (rt_next_y[e] % SLICE_LINES == 0) begin
+              // strict up to the expected switch, then follow later commits
+              if (learn_pose[e] || (slices_seen[e] > pose_switch_slice[e])) begin
+                if ((slot.pose_bank != exp_pose_bank[e]) && (learned_slice[e] < 0)) begin
+                  learned_slice[e] = slices_seen[e];
+                end
+                exp_pose_bank[e] = slot.pose_bank;
+              end else begin
+                exp_pose_bank[e] = (slices_seen[e] >= pose_switch_slice[e]);
+              end
+              slices_seen[e]++;
+            end
+            if (rt_next_y[e] == 0) begin
+              if (learn_bind[e] || (frames_done[e] > bind_switch_frame[e])) begin
+                if ((slot.bind_bank != exp_bind_bank[e]) && (learned_frame[e] < 0)) begin
+                  learned_frame[e] = frames_done[e];
+                end
+                exp_bind_bank[e] = slot.bind_bank;
+              end else begin
+                exp_bind_bank[e] = (frames_done[e] >= bind_switch_frame[e]);
+              end
+            end
+          end
+          expect_quad(0, e, rt_next_x[e], rt_next_y[e], 0, 0, 0, exp_pose_bank[e],
+                      exp_bind_bank[e], (rt_next_x[e] == 0) && (rt_next_y[e] == 0),
+                      rt_next_x[e] == WIDTH - 2,
+                      (rt_next_x[e] == WIDTH - 2) && (rt_next_y[e] == HEIGHT - 2));
+          rt_next_x[e] += 2;
+          if (rt_next_x[e] == WIDTH) begin
+            rt_next_x[e] = 0;
+            rt_next_y[e] += 2;
+            completed_lines[e] += 2;
+            if (rt_next_y[e] == HEIGHT) begin
+              rt_next_y[e] = 0;
+              frames_done[e]++;
+            end
+          end
+          last_rt = 1'b1;
+          last_eye = e[0];
+        end else begin
+          int c;
+          c = slot.ctx;
+          check(job_live[c] && (be_quads[c].size() != 0),
+                $sformatf("best-effort quad of context %0d without work", c));
+          if (job_live[c] && (be_quads[c].size() != 0)) begin
+            dst_quad_t q;
+            q = be_quads[c].pop_front();
+            expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag,
+                        pose_bank[job[c].eye], bind_bank[job[c].eye], 1'b0, 1'b0,
+                        be_quads[c].size() == 0);
+            if (be_quads[c].size() == 0) begin
+              job_issued_all[c] = 1'b1;
+            end
+          end
+          last_rt = 1'b0;
+        end
+        quads_checked++;
+      end
+      if (exp_q.size() == 0) begin
+        check(0, $sformatf("unexpected slot %s", slot_str(slot)));
+        in_quad = 1'b0;
+      end else begin
+        slot_t e_slot;
+        e_slot = exp_q.pop_front();
+        if (slot != e_slot) begin
+          check(0, $sformatf("slot mismatch\n  got  %s\n  want %s", slot_str(slot),
+                             slot_str(e_slot)));
+        end
+        slots_checked++;
+        in_quad = !slot.last;
+        if (slot.last) begin
+          check(exp_q.size() == 0, "quad ended early");
+        end
+      end
+    end
+  end
+
+  // observe flips and prefetch launches
+  always @(posedge clk) begin
+    if (rst_n && models_on) begin
+      // the flip cycle launches the slice-0 prefetch with the new bank
+      if (launch_due) begin
+        check(pf_valid && (pf_req.eye == launch_eye) && (pf_req.slice == 8'd0)
+              && (pf_req.bank == launch_bank), "binding flip without its slice-0 prefetch");
+        launch_due = 1'b0;
+      end
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (pose_flip[e]) begin
+          int target;
+          target = !pose_bank[e];
+          check(flight_pose[e][target] == 0,
+                $sformatf("pose flip of eye %0d with %0d slots of bank %0d in flight", e,
+                          flight_pose[e][target], target));
+          check(pose_pending[e], "pose flip without a pending commit");
+          if (pose_flips[e] == 0) begin
+            first_pose_flip_at[e] = cyc;
+          end
+          pose_flips[e]++;
+          pose_flip_at[e] = cyc;
+        end
+        if (bind_flip[e]) begin
+          check(bind_pending[e], "binding flip without a pending commit");
+          bind_flips[e]++;
+          bind_flip_at[e] = cyc;
+          launch_due = 1'b1;
+          launch_eye = e[0];
+          launch_bank = !bind_bank[e];
+        end
+      end
+    end
+  end
+
+  // stimulus models, all random draws in one block in a fixed order
+  always @(posedge clk) begin
+    if (!rst_n || !models_on) begin
+      slot_ready <= 1'b0;
+      retire_valid <= 1'b0;
+      pf_ready <= 1'b0;
+      pf_done <= '0;
+    end else begin
+      // retire in issue order after a random delay
+      if (slot_valid && slot_ready) begin
+        flight_t f;
+        f.slot = slot;
+        f.due = cyc + longint'(urange(3, retire_max));
+        flight_q.push_back(f);
+        flight_pose[slot.eye][slot.pose_bank]++;
+        flight_bind[slot.eye][slot.bind_bank]++;
+        if (slot.be) begin
+          flight_be[slot.ctx]++;
+          check(flight_be[slot.ctx] <= BE_CREDITS, "best-effort credits exceeded");
+        end
+        if (slot.be || (!slot.bg && !slot.fill)) begin
+          flight_counted[slot.ctx]++;
+        end
+      end
+      if (retire_valid) begin
+        flight_pose[retire.eye][retire.pose_bank]--;
+        flight_bind[retire.eye][retire.bind_bank]--;
+        if (retire.be) begin
+          flight_be[retire.ctx]--;
+        end
+        if (retire.be || (!retire.bg && !retire.fill)) begin
+          flight_counted[retire.ctx]--;
+        end
+      end
+      if ((flight_q.size() != 0) && (flight_q[0].due <= cyc) && (urange(0, 3) != 0)) begin
+        flight_t f;
+        f = flight_q.pop_front();
+        retire_valid <= 1'b1;
+        retire <= f.slot;
+      end else begin
+        retire_valid <= 1'b0;
+        retire <= '0;
+      end
+
+      slot_ready <= (urange(0, 99) < ready_pct);
+
+      // mesh prefetch answers after a short delay
+      pf_ready <= (urange(0, 3) != 0);
+      pf_done <= '0;
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (pf_busy[e]) begin
+          if (pf_wait[e] == 0) begin
+            pf_done[e] <= 1'b1;
+            pf_busy[e] = 1'b0;
+          end else begin
+            pf_wait[e]--;
+          end
+        end
+      end
+      if (pf_valid && pf_ready) begin
+        check(!pf_busy[pf_req.eye], "second prefetch before the first was done");
+        pf_busy[pf_req.eye] = 1'b1;
+        pf_wait[pf_req.eye] = urange(0, 5);
+      end
+
+      // pose and binding registers: take a flip, raise requests
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (pose_flip[e]) begin
+          pose[e][!pose_bank[e]] <= pose_shadow[e];
+          pose_bank[e] <= !pose_bank[e];
+          pose_pending[e] <= 1'b0;
+        end
+        if (pose_raise_at[e] == cyc + 1) begin
+          pose_pending[e] <= 1'b1;
+        end
+        if (bind_flip[e]) begin
+          bind_cfg[e][!bind_bank[e]] <= bind_shadow[e];
+          bind_bank[e] <= !bind_bank[e];
+          bind_pending[e] <= 1'b0;
+        end
+        if (bind_raise_at[e] == cyc + 1) begin
+          bind_pending[e] <= 1'b1;
+        end
+      end
+
+      // display sinks take completed lines
+      if (consume_auto) begin
+        for (int e = 0; e < NUM_EYES; e++) begin
+          if ((completed_lines[e] > int'(lines_consumed[e])) && (urange(0, 99) < consume_pct)) begin
+            lines_consumed[e] <= lines_consumed[e] + 1'b1;
+          end
+        end
+      end
+
+      // best-effort jobs: present, wait for the last quad and its retire, then the next
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (be_on && ctx_cfg[c].open && ctx_cfg[c].be_class) begin
+          if (job_live[c]) begin
+            if (job_issued_all[c] && (flight_be[c] == 0)) begin
+              job_live[c] = 1'b0;
+              job[c].valid <= 1'b0;
+              jobs_done[c]++;
+              job_gap[c] = urange(2, 12);
+            end
+          end else if (job_gap[c] > 0) begin
+            job_gap[c]--;
+          end else begin
+            job_t j;
+            j = '0;
+            j.valid = 1'b1;
+            j.eye = urange(0, 1);
+            j.scale = 2'(urange(0, 3));
+            j.tag = TAG_W'(urange(0, 65535));
+            job[c] <= j;
+            job[c] = j;
+            plan_job(c);
+            job_live[c] = 1'b1;
+            job_issued_all[c] = 1'b0;
+          end
+        end
+      end
+    end
+    if (rst_n) begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  // busy must cover every counted slot in flight
+  always @(posedge clk) begin
+    if (rst_n && models_on) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (flight_counted[c] > 0) begin
+          check(ctx_busy[c], $sformatf("context %0d has slots in flight but is not busy", c));
+        end
+      end
+    end
+  end
+
+  // layer setup: partial, off-panel and empty rectangles, a YUV layer
+  function automatic pose_t rect(int x0, int y0, int x1, int y1);
+    pose_t p;
+    p = '0;
+    p.x0 = COORD_W'(x0);
+    p.y0 = COORD_W'(y0);
+    p.x1 = COORD_W'(x1);
+    p.y1 = COORD_W'(y1);
+    return p;
+  endfunction
+
+  function automatic bind_t layer_bind(bit enable, fmt_e fmt, bit protect);
+    bind_t b;
+    b = '0;
+    b.enable = enable;
+    b.fmt = fmt;
+    b.protect = protect;
+    return b;
+  endfunction
+
+  task automatic setup_config();
+    glb = '0;
+    glb.engine_en = 1'b1;
+    glb.eye_en = 2'b11;
+    glb.width = COORD_W'(WIDTH);
+    glb.height = COORD_W'(HEIGHT);
+    glb.lead_target = 4'd6;
+    glb.be_quantum = 16'd16;
+
+    ctx_cfg = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c].open = 1'b1;
+      ctx_cfg[c].weight = 8'd1;
+      ctx_cfg[c].secure = 1'b1;
+    end
+    ctx_cfg[5].be_class = 1'b1;
+    ctx_cfg[5].secure = 1'b0;
+    ctx_cfg[6].be_class = 1'b1;
+    ctx_cfg[6].weight = 8'd2;
+    ctx_cfg[7].be_class = 1'b1;
+    ctx_cfg[7].weight = 8'd4;
+    ctx_halted = '0;
+    ctx_halted[4] = 1'b1;
+    ctx_drain = '0;
+    job = '0;
+
+    slot_owner = '0;
+    slot_owner[0] = '{valid: 1'b1, ctx: 3'd1};
+    slot_owner[1] = '{valid: 1'b1, ctx: 3'd1};
+    slot_owner[2] = '{valid: 1'b1, ctx: 3'd2};
+    slot_owner[3] = '{valid: 1'b1, ctx: 3'd3};
+    slot_owner[4] = '{valid: 1'b1, ctx: 3'd2};
+    slot_owner[5] = '{valid: 1'b1, ctx: 3'd4};
+    slot_owner[6] = '{valid: 1'b1, ctx: 3'd2};
+    slot_owner[7] = '{valid: 1'b0, ctx: 3'd2};
+
+    pose = '0;
+    bind_cfg = '0;
+    // eye 0: full base, partial YUV, off-panel, protected quad past the corner
+    pose[0][0][0] = rect(0, 0, WIDTH, HEIGHT);
+    pose[0][0][1] = rect(5, 3, 37, 19);
+    pose[0][0][2] = rect(100, 0, 200, 8);
+    pose[0][0][3] = rect(40, 20, 70, 40);
+    bind_cfg[0][0][0] = layer_bind(1, FMT_RGB10A2, 0);
+    bind_cfg[0][0][1] = layer_bind(1, FMT_YUV420, 0);
+    bind_cfg[0][0][2] = layer_bind(1, FMT_RGBA8, 0);
+    bind_cfg[0][0][3] = layer_bind(1, FMT_RGBA8, 1);
+    // eye 1: disabled base, halted owner, empty rectangle, no owner
+    pose[1][0][0] = rect(0, 0, WIDTH, HEIGHT);
+    pose[1][0][1] = rect(0, 0, WIDTH, 16);
+    pose[1][0][2] = rect(30, 10, 30, 20);
+    pose[1][0][3] = rect(0, 0, WIDTH, HEIGHT);
+    bind_cfg[1][0][0] = layer_bind(0, FMT_RGBA8, 0);
+    bind_cfg[1][0][1] = layer_bind(1, FMT_RGBA8, 0);
+    bind_cfg[1][0][2] = layer_bind(1, FMT_RGBA8, 0);
+    bind_cfg[1][0][3] = layer_bind(1, FMT_RGBA8, 0);
+
+    // shadow values that a commit brings in
+    for (int e = 0; e < NUM_EYES; e++) begin
+      pose_shadow[e] = pose[e][0];
+      bind_shadow[e] = bind_cfg[e][0];
+    end
+    pose_shadow[0][1] = rect(11, 0, 50, 30);
+    pose_shadow[0][3] = rect(0, 0, 9, 9);
+    bind_shadow[1][0] = layer_bind(1, FMT_YUV420, 0);
+    bind_shadow[1][2] = layer_bind(1, FMT_RGBA8, 0);
+    pose_shadow[1][2] = rect(30, 10, 33, 20);
+  endtask
+
+  // reset the engine and every model
+  task automatic start_pass(int unsigned seed);
+    models_on = 1'b0;
+    rst_n = 1'b0;
+    rng = seed;
+    setup_config();
+    pose_bank = '0;
+    pose_pending = '0;
+    bind_bank = '0;
+    bind_pending = '0;
+    lines_consumed = '0;
+    flight_q.delete();
+    exp_q.delete();
+    in_quad = 1'b0;
+    launch_due = 1'b0;
+    last_rt = 1'b0;
+    last_eye = 1'b0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      pf_busy[e] = 1'b0;
+      pf_wait[e] = 0;
+      completed_lines[e] = 0;
+      produced_lines[e] = 0;
+      frames_done[e] = 0;
+      slices_seen[e] = 0;
+      rt_next_x[e] = 0;
+      rt_next_y[e] = 0;
+      exp_pose_bank[e] = 1'b0;
+      exp_bind_bank[e] = 1'b0;
+      pose_switch_slice[e] = 1 << 30;
+      bind_switch_frame[e] = 1 << 30;
+      learn_pose[e] = 1'b0;
+      learn_bind[e] = 1'b0;
+      learned_slice[e] = -1;
+      learned_frame[e] = -1;
+      pose_flips[e] = 0;
+      bind_flips[e] = 0;
+      pose_flip_at[e] = -1;
+      bind_flip_at[e] = -1;
+      pose_raise_at[e] = -1;
+      bind_raise_at[e] = -1;
+      first_pose_flip_at[e] = -1;
+      flight_pose[e] = '{0, 0};
+      flight_bind[e] = '{0, 0};
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      flight_be[c] = 0;
+      flight_counted[c] = 0;
+      job_live[c] = 1'b0;
+      job_issued_all[c] = 1'b0;
+      job_gap[c] = 0;
+      jobs_done[c] = 0;
+      be_quads[c].delete();
+    end
+    repeat (3) @(posedge clk);
+    cyc = 0;
+    rst_n <= 1'b1;
+    models_on = 1'b1;
+  endtask
+
+  task automatic run_cycles(longint n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // wait until no display row pair starts for a while
+  task automatic wait_quiet();
+    int last_lines;
+    int calm;
+    calm = 0;
+    last_lines = produced_lines[0] + produced_lines[1];
+    while (calm < 150) begin
+      @(posedge clk);
+      if (produced_lines[0] + produced_lines[1] != last_lines) begin
+        calm = 0;
+        last_lines = produced_lines[0] + produced_lines[1];
+      end else begin
+        calm++;
+      end
+      if (cyc > WATCHDOG) begin
+        return;
+      end
+    end
+  endtask
+
+  // final lead of an eye when nothing more is due
+  function automatic int settled_lead(int lead);
+    while ((lead < int'(glb.lead_target)) && (lead + 2 <= LINE_FIFO_LINES)) begin
+      lead += 2;
+    end
+    return lead;
+  endfunction
+
+  task automatic test_walker();
+    start_pass(32'h1234_5678);
+    ready_pct = 70;
+    retire_max = 220;
+    consume_pct = 1;
+    consume_auto = 1'b1;
+    be_on = 1'b1;
+    while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3)
+            || (jobs_done[6] < 3) || (jobs_done[7] < 3)) && (cyc < WATCHDOG)) begin
+      run_cycles(1000);
+      $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked",
+               cyc, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
+               quads_checked, slots_checked);
+    end
+    check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
+    check(quads_checked > 0, "no quad was checked");
+  endtask
+
+  task automatic test_slack();
+    start_pass(32'h0bad_cafe);
+    ready_pct = 80;
+    retire_max = 40;
+    consume_auto = 1'b0;
+    be_on = 1'b0;
+    for (int step = 0; step < 40; step++) begin
+      wait_quiet();
+      for (int e = 0; e < NUM_EYES; e++) begin
+        check(lead_of(e) == settled_lead(lead_of(e)),
+              $sformatf("eye %0d stopped at lead %0d with target %0d", e, lead_of(e),
+                        glb.lead_target));
+      end
+      $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
+               step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
+      @(posedge clk);
+      if (step == 10) begin
+        glb.lead_target <= 4'd15;
+      end else if (step > 10 && (step % 5 == 0)) begin
+        glb.lead_target <= 4'(urange(1, 15));
+      end
+      if (step == 0) begin
+        lines_consumed[0] <= lines_consumed[0] + 16'd2;
+        lines_consumed[1] <= lines_consumed[1] + 16'd4;
+      end else begin
+        for (int e = 0; e < NUM_EYES; e++) begin
+          int room;
+          room = completed_lines[e] - int'(lines_consumed[e]);
+          lines_consumed[e] <= lines_consumed[e] + 16'(urange(0, room));
+        end
+      end
+    end
+    check(order_checks > 50, "too few row pair starts checked");
+    check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
+  endtask
+
+  // pose commit raised at a given cycle, a second one right after the first flip
+  task automatic pose_pass(longint raise, int switch_slice, bit learn, int unsigned seed);
+    bit second;
+    start_pass(seed);
+    ready_pct = 75;
+    retire_max = 120;
+    consume_pct = 3;
+    consume_auto = 1'b1;
+    be_on = 1'b1;
+    pose_raise_at[0] = raise;
+    learn_pose[0] = learn;
+    pose_switch_slice[0] = switch_slice;
+    second = 1'b0;
+    while ((cyc < raise + 8000) && (cyc < WATCHDOG)) begin
+      @(posedge clk);
+      if ((pose_flips[0] == 1) && !second) begin
+        second = 1'b1;
+        pose_shadow[0][1] = rect(0, 5, 20, 25);
+        pose_raise_at[0] = cyc + 2;
+      end
+    end
+    check(pose_flips[0] == 2, $sformatf("pose flips %0d, want 2", pose_flips[0]));
+    check(slices_seen[0] > learned_slice[0] + 4, "too few slices after the pose commit");
+  endtask
+
+  // binding commit raised at a given cycle
+  task automatic bind_pass(longint raise, int switch_frame, bit learn, int unsigned seed);
+    start_pass(seed);
+    ready_pct = 75;
+    retire_max = 120;
+    consume_pct = 3;
+    consume_auto = 1'b1;
+    be_on = 1'b1;
+    bind_raise_at[1] = raise;
+    learn_bind[1] = learn;
+    bind_switch_frame[1] = switch_frame;
+    while ((cyc < raise + 9000) && (cyc < WATCHDOG)) begin
+      @(posedge clk);
+    end
+    check(bind_flips[1] == 1, $sformatf("binding flips %0d, want 1", bind_flips[1]));
+    check(frames_done[1] >= 3, "too few frames after the binding commit");
+  endtask
+
+  task automatic test_commit();
+    longint flip_cycle;
+    longint launch;
+    int     slice_index;
+    int     frame_index;
+    int unsigned seed;
+
+    seed = 32'h5eed_0001;
+
+    // calibrate: the slice start that a commit raised at cycle 2500 lands on
+    pose_pass(2500, 0, 1'b1, seed);
+    flip_cycle = first_pose_flip_at[0];
+    slice_index = learned_slice[0];
+    check(flip_cycle >= 2500, "pose flip before the request was visible");
+    check(slice_index > 0, "no slice carried the new pose");
+    $display("pose calibration: raised at 2500, flip at cycle %0d, first new slice %0d",
+             flip_cycle, slice_index);
+
+    // the same run with the request visible one cycle before, at and after that start
+    for (int offset = -1; offset <= 1; offset++) begin
+      pose_pass(flip_cycle + offset, (offset <= 0) ? slice_index : slice_index + 1, 1'b0, seed);
+      $display("pose pass: visible from cycle %0d, flip at %0d, %0d slots checked",
+               flip_cycle + offset, first_pose_flip_at[0], slots_checked);
+      if (offset <= 0) begin
+        check(first_pose_flip_at[0] == flip_cycle, "pose flip not at the slice start");
+      end else begin
+        check(first_pose_flip_at[0] > flip_cycle, "pose flip taken by a slice start before it");
+      end
+    end
+
+    // calibrate the binding commit of eye 1
+    bind_pass(2300, 0, 1'b1, seed + 1);
+    launch = bind_flip_at[1];
+    frame_index = learned_frame[1];
+    check(frame_index > 0, "no frame carried the new binding");
+    $display("binding calibration: raised at 2300, flip at cycle %0d, first new frame %0d",
+             launch, frame_index);
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      bind_pass(launch + offset, (offset <= 0) ? frame_index : frame_index + 1, 1'b0, seed + 1);
+      $display("binding pass: visible from cycle %0d, flip at %0d, %0d slots checked",
+               launch + offset, bind_flip_at[1], slots_checked);
+      if (offset <= 0) begin
+        check(bind_flip_at[1] == launch, "binding flip not at the frame commit point");
+      end else begin
+        check(bind_flip_at[1] > launch, "binding flip taken by a commit point before it");
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cyc = 0;
+    quads_checked = 0;
+    slots_checked = 0;
+    order_checks = 0;
+    models_on = 1'b0;
+    rst_n = 1'b0;
+    ready_pct = 70;
+    retire_max = 50;
+    consume_pct = 2;
+    consume_auto = 1'b1;
+    be_on = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "walker";
+    end
+    $display("slr_sched_tb: test %s", test_name);
+    case (test_name)
+      "walker": test_walker();
+      "slack": test_slack();
+      "commit": test_commit();
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

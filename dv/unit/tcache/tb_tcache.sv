@@ -1,0 +1,796 @@
+// Texel cache unit testbench
+
+module tb_tcache;
+
+  import slr_pkg::*;
+  import slr_tb_mem_pkg::*;
+
+  localparam int MAX_CYCLES = 400000;
+  localparam int HANG_CYCLES = 20000;
+
+  // plane of a layer, as the testbench knows it
+  typedef struct {
+    longint unsigned base;
+    int              pitch;
+    int              width;
+    int              height;
+    int              bytes;
+    int              ctx;
+  } plane_t;
+
+  // read waiting in the memory model
+  typedef struct {
+    longint unsigned addr;
+    int              tag;
+    int              ctx;
+    longint          due;
+  } mem_req_t;
+
+  // slot inside the unit, with what the testbench knew when it entered
+  typedef struct {
+    pdiv_out_t in;
+    int        epoch;
+    bit        stopped;
+  } sent_t;
+
+  logic                   clk;
+  logic                   rst_n;
+  glb_cfg_t               glb;
+  bind_set_t              bind_cfg;
+  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
+  logic                   in_valid;
+  logic                   in_ready;
+  pdiv_out_t              in_data;
+  logic                   out_valid;
+  logic                   out_ready;
+  tex_out_t               out_data;
+  logic                   rd_req_valid;
+  logic                   rd_req_ready;
+  rd_req_t                rd_req;
+  logic                   rd_rsp_valid;
+  logic                   rd_rsp_ready;
+  rd_rsp_t                rd_rsp;
+  logic [NUM_CTX-1:0]     ctx_rd_ok;
+  logic [NUM_CTX-1:0]     ctx_halted;
+  logic [NUM_CTX-1:0]     ctx_clear;
+  logic [NUM_CTX-1:0]     ctx_busy;
+
+  string                  test_name;
+  longint                 cycle;
+  longint                 last_out_cycle;
+  int                     errors;
+  int                     slots_out;
+  int                     fills_out;
+  int                     reads;
+  int                     texels_checked;
+
+  // stimulus and expectations per stream (eye 0, eye 1, best effort)
+  pdiv_out_t              stim[$];
+  sent_t                  expect_q[3][$];
+  mem_req_t               mem_q[$];
+  plane_t                 planes[$];
+  bit                     tag_out[256];
+  int                     halt_epoch[NUM_CTX];
+  int                     in_rate;
+  int                     out_rate;
+  int                     req_rate;
+  int                     rsp_rate;
+  int                     lat_min;
+  int                     lat_max;
+  int                     cur_stream;
+  bit                     in_quad;
+  int                     reads_ctx[NUM_CTX];
+
+  slr_tcache u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_glb          (glb),
+    .i_bind         (bind_cfg),
+    .i_ctx_cfg      (ctx_cfg),
+    .i_in_valid     (in_valid),
+    .o_in_ready     (in_ready),
+    .i_in           (in_data),
+    .o_out_valid    (out_valid),
+    .i_out_ready    (out_ready),
+    .o_out          (out_data),
+    .o_rd_req_valid (rd_req_valid),
+    .i_rd_req_ready (rd_req_ready),
+    .o_rd_req       (rd_req),
+    .i_rd_rsp_valid (rd_rsp_valid),
+    .o_rd_rsp_ready (rd_rsp_ready),
+    .i_rd_rsp       (rd_rsp),
+    .i_ctx_rd_ok    (ctx_rd_ok),
+    .i_ctx_halted   (ctx_halted),
+    .i_ctx_clear    (ctx_clear),
+    .o_ctx_busy     (ctx_busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // cycle watchdog and hang check
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $display("TEST FAILED %s: cycle watchdog at %0d cycles", test_name, cycle);
+      $finish;
+    end
+    if (pending_slots() != 0 && (cycle - last_out_cycle) > HANG_CYCLES) begin
+      $display("TEST FAILED %s: no output for %0d cycles with %0d slots inside",
+               test_name, HANG_CYCLES, pending_slots());
+      $finish;
+    end
+  end
+
+  function automatic int pending_slots();
+    return expect_q[0].size() + expect_q[1].size() + expect_q[2].size();
+  endfunction
+
+  function automatic int stream_of(slot_t s);
+    return s.be ? 2 : int'(s.eye);
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // reference: taps from the specification's rules and memory
+  // ------------------------------------------------------------------
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint floor_mod(longint a, longint b);
+    return a - floor_div(a, b) * b;
+  endfunction
+
+  // byte address of row j of a plane, column byte offset
+  function automatic bit line_has_error(longint unsigned base, int pitch, int ph, int i, int j,
+                                        int bytes);
+    int tile_w = (bytes == 2) ? 16 : 8;
+    int tx = i / tile_w;
+    int ty = j / 2;
+    longint unsigned row0 = base + longint'(2 * ty) * pitch + longint'(tx) * 32;
+    if (resp_of(row0) != 2'b00) return 1;
+    if (2 * ty + 1 < ph && resp_of(row0 + pitch) != 2'b00) return 1;
+    return 0;
+  endfunction
+
+  task automatic ref_slot(input pdiv_out_t in, output tap_info_t info[NUM_SAMPLES],
+                          output bit [31:0] tex[NUM_TEXELS], output bit err_touch);
+    bind_t  b;
+    bit     yuv;
+    bit     chroma;
+    int     pw;
+    int     ph;
+    longint unsigned base;
+    b = bind_cfg[in.slot.eye][in.slot.bind_bank][in.slot.layer];
+    yuv = (b.fmt == FMT_YUV420);
+    chroma = yuv && in.slot.plane;
+    pw = chroma ? (int'(b.width) + 1) / 2 : int'(b.width);
+    ph = chroma ? (int'(b.height) + 1) / 2 : int'(b.height);
+    base = chroma ? b.chroma_base : b.base;
+    err_touch = 0;
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      longint u = longint'(in.uv[s].u);
+      longint v = longint'(in.uv[s].v);
+      longint su;
+      longint sv;
+      longint i0;
+      longint j0;
+      bit     border = in.uv[s].border;
+      if (yuv && (u < 0 || v < 0 || u > 256 * longint'(b.width) || v > 256 * longint'(b.height)))
+        border = 1;
+      if (chroma) begin
+        u = floor_div(u + (glb.yuv.site_x ? 128 : 0), 2);
+        v = floor_div(v + (glb.yuv.site_y ? 128 : 0), 2);
+      end
+      su = u - 128;
+      sv = v - 128;
+      i0 = floor_div(su, 256);
+      j0 = floor_div(sv, 256);
+      info[s].fx = 8'(floor_mod(su, 256));
+      info[s].fy = 8'(floor_mod(sv, 256));
+      info[s].border = border;
+      for (int k = 0; k < NUM_TAPS; k++) begin
+        longint i = i0 + (k % 2);
+        longint j = j0 + (k / 2);
+        bit out = (i < 0 || j < 0 || i >= pw || j >= ph);
+        info[s].outside[k] = !yuv && out;
+        tex[4*s+k] = 0;
+        if (yuv) begin
+          if (i < 0) i = 0;
+          if (i >= pw) i = pw - 1;
+          if (j < 0) j = 0;
+          if (j >= ph) j = ph - 1;
+        end
+        if (!border && (yuv || !out)) begin
+          if (yuv && !chroma) begin
+            tex[4*s+k] = 32'(read16(base + longint'(j) * b.pitch + 2 * i));
+          end else begin
+            tex[4*s+k] = read32(base + longint'(j) * b.pitch + 4 * i);
+          end
+          if (line_has_error(base, int'(b.pitch), ph, int'(i), int'(j), (yuv && !chroma) ? 2 : 4))
+            err_touch = 1;
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // slot driver
+  // ------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        sent_t e;
+        e.in = in_data;
+        e.epoch = halt_epoch[in_data.slot.ctx];
+        e.stopped = ctx_halted[in_data.slot.ctx];
+        expect_q[stream_of(in_data.slot)].push_back(e);
+        in_valid <= 1'b0;
+      end
+      if ((!in_valid || in_ready) && stim.size() != 0 && ($urandom_range(99) < in_rate)) begin
+        in_data <= stim.pop_front();
+        in_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // output checker
+  // ------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= ($urandom_range(99) < out_rate);
+      if (out_valid && out_ready) begin
+        check_out(out_data);
+        last_out_cycle <= cycle;
+      end
+    end
+  end
+
+  task automatic check_out(tex_out_t o);
+    int        st = stream_of(o.slot);
+    sent_t     e;
+    slot_t     exp_slot;
+    tap_info_t info[NUM_SAMPLES];
+    bit [31:0] tex[NUM_TEXELS];
+    bit        err_touch;
+    bit        may_fill;
+    int        c;
+
+    slots_out++;
+    if (expect_q[st].size() == 0) begin
+      fail($sformatf("slot out of stream %0d that holds nothing", st));
+      return;
+    end
+
+    // streams switch only at quad boundaries
+    if (in_quad && st != cur_stream) begin
+      fail($sformatf("stream %0d interleaved inside a quad of stream %0d", st, cur_stream));
+    end
+    cur_stream = st;
+    in_quad = !o.slot.last;
+
+    e = expect_q[st].pop_front();
+    exp_slot = e.in.slot;
+    c = int'(exp_slot.ctx);
+    exp_slot.fill = o.slot.fill;
+    if (o.slot != exp_slot) begin
+      fail($sformatf("stream %0d order: got x %0d y %0d layer %0d plane %0d, expected x %0d y %0d layer %0d plane %0d",
+                     st, o.slot.x, o.slot.y, o.slot.layer, o.slot.plane, e.in.slot.x, e.in.slot.y,
+                     e.in.slot.layer, e.in.slot.plane));
+      return;
+    end
+    if (e.in.slot.bg) begin
+      if (o.slot.fill != e.in.slot.fill) fail("background slot changed its fill flag");
+      return;
+    end
+    if (e.in.slot.fill) begin
+      if (!o.slot.fill) fail("fill slot lost its fill flag");
+      fills_out++;
+      return;
+    end
+
+    ref_slot(e.in, info, tex, err_touch);
+    may_fill = e.stopped || ctx_halted[c] || (halt_epoch[c] != e.epoch) || err_touch;
+    if (e.stopped && !o.slot.fill) begin
+      fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
+    end
+    if (err_touch && !o.slot.fill) begin
+      fail($sformatf("slot at x %0d y %0d on a line with a read error was not released as fill",
+                     o.slot.x, o.slot.y));
+    end
+    if (o.slot.fill) begin
+      fills_out++;
+      if (!may_fill) begin
+        fail($sformatf("slot of context %0d at x %0d y %0d released as fill without cause",
+                       c, o.slot.x, o.slot.y));
+      end
+      return;
+    end
+
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      if (o.info[s].border != info[s].border) begin
+        fail($sformatf("x %0d y %0d sample %0d border %0d, expected %0d", o.slot.x, o.slot.y, s,
+                       o.info[s].border, info[s].border));
+      end
+      if (!info[s].border) begin
+        if (o.info[s] != info[s]) begin
+          fail($sformatf("x %0d y %0d sample %0d tap info %h, expected %h", o.slot.x, o.slot.y,
+                         s, o.info[s], info[s]));
+        end
+      end
+      for (int k = 0; k < NUM_TAPS; k++) begin
+        texels_checked++;
+        if (o.texel[4*s+k] !== tex[4*s+k]) begin
+          fail($sformatf("x %0d y %0d plane %0d sample %0d tap %0d texel %h, expected %h",
+                         o.slot.x, o.slot.y, o.slot.plane, s, k, o.texel[4*s+k], tex[4*s+k]));
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // memory model: random latency, reordering, backpressure
+  // ------------------------------------------------------------------
+
+  function automatic bit plane_of(longint unsigned addr, output int index, output int row);
+    foreach (planes[p]) begin
+      if (addr >= planes[p].base && addr < planes[p].base + longint'(planes[p].pitch) * 4096) begin
+        index = p;
+        row = int'((addr - planes[p].base) / planes[p].pitch);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_ready <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+    end else begin
+      rd_req_ready <= ($urandom_range(99) < req_rate);
+      if (rd_req_valid && rd_req_ready) begin
+        mem_req_t r;
+        int       p;
+        int       row;
+        int       col;
+        reads++;
+        reads_ctx[rd_req.ctx]++;
+        if (rd_req.len != 0) fail("read with a length other than one beat");
+        if (rd_req.addr[4:0] != 0) fail("read not aligned to a beat");
+        if (tag_out[rd_req.tag]) fail($sformatf("read tag %0d sent twice while outstanding", rd_req.tag));
+        if (rd_req.rt == ctx_cfg[rd_req.ctx].be_class) fail("read class does not match its context");
+        if (!plane_of(rd_req.addr, p, row)) begin
+          fail($sformatf("read of %h outside every plane", rd_req.addr));
+        end else begin
+          col = int'((rd_req.addr - planes[p].base) % planes[p].pitch);
+          if (row >= planes[p].height) begin
+            fail($sformatf("read of row %0d past the last row %0d of plane %0d", row,
+                           planes[p].height - 1, p));
+          end
+          if (col >= planes[p].width * planes[p].bytes) begin
+            fail($sformatf("read at column byte %0d past the plane width", col));
+          end
+          if (planes[p].ctx != int'(rd_req.ctx)) begin
+            fail($sformatf("read of plane %0d carries context %0d", p, rd_req.ctx));
+          end
+        end
+        tag_out[rd_req.tag] = 1'b1;
+        r.addr = rd_req.addr;
+        r.tag = int'(rd_req.tag);
+        r.ctx = int'(rd_req.ctx);
+        r.due = cycle + longint'($urandom_range(lat_max, lat_min));
+        mem_q.push_back(r);
+      end
+
+      // answer one due read, chosen at random among those due
+      rd_rsp_valid <= 1'b0;
+      if (rd_rsp_valid && !rd_rsp_ready) fail("read response not accepted");
+      if ($urandom_range(99) < rsp_rate) begin
+        int due_idx[$];
+        foreach (mem_q[k]) begin
+          if (mem_q[k].due <= cycle) due_idx.push_back(k);
+        end
+        if (due_idx.size() != 0) begin
+          int       k = due_idx[$urandom_range(due_idx.size() - 1)];
+          mem_req_t r = mem_q[k];
+          mem_q.delete(k);
+          tag_out[r.tag] = 1'b0;
+          for (int w = 0; w < 8; w++) begin
+            rd_rsp.data[32*w+:32] <= read32(r.addr + 4 * w);
+          end
+          rd_rsp.tag <= 8'(r.tag);
+          rd_rsp.ctx <= CTX_W'(r.ctx);
+          rd_rsp.resp <= axi_resp_e'(resp_of(r.addr));
+          rd_rsp.last <= 1'b1;
+          rd_rsp_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // configuration helpers
+  // ------------------------------------------------------------------
+
+  task automatic open_ctx(int c, bit be, logic [7:0] ways, int mshr_cap);
+    ctx_cfg[c].open = 1'b1;
+    ctx_cfg[c].be_class = be;
+    ctx_cfg[c].way_mask = ways;
+    ctx_cfg[c].mshr_cap = 8'(mshr_cap);
+    ctx_cfg[c].out_cap = 8'd32;
+  endtask
+
+  // bind a layer in both binding banks and fill its planes with a pattern
+  task automatic bind_layer(int eye, int layer, int c, fmt_e fmt, longint unsigned base,
+                            longint unsigned cbase, int pitch, int w, int h, int surface,
+                            int seed);
+    bind_t b = '0;
+    plane_t p;
+    b.enable = 1'b1;
+    b.fmt = fmt;
+    b.base = ADDR_W'(base);
+    b.chroma_base = ADDR_W'(cbase);
+    b.pitch = PITCH_W'(pitch);
+    b.width = LSIZE_W'(w);
+    b.height = LSIZE_W'(h);
+    b.surface = 8'(surface);
+    bind_cfg[eye][0][layer] = b;
+    bind_cfg[eye][1][layer] = b;
+    p.base = base;
+    p.pitch = pitch;
+    p.width = w;
+    p.height = h;
+    p.bytes = (fmt == FMT_YUV420) ? 2 : 4;
+    p.ctx = c;
+    planes.push_back(p);
+    fill_plane(base, pitch, w * p.bytes, h, seed);
+    if (fmt == FMT_YUV420) begin
+      p.base = cbase;
+      p.width = (w + 1) / 2;
+      p.height = (h + 1) / 2;
+      p.bytes = 4;
+      planes.push_back(p);
+      fill_plane(cbase, pitch, p.width * 4, p.height, seed + 1);
+    end
+  endtask
+
+  // memory words of a plane, including the padding up to the pitch
+  task automatic fill_plane(longint unsigned base, int pitch, int row_bytes, int h, int seed);
+    for (int j = 0; j < h; j++) begin
+      for (int x = 0; x < pitch; x += 4) begin
+        write32(base + longint'(j) * pitch + x, {8'(seed), 12'(j), 12'(x >> 2)} ^ 32'h5a5a_0000);
+      end
+    end
+  endtask
+
+  // one slot: quad at (x, y), texel footprint centred at (cu, cv) in 1/256 texel,
+  // pixel step (dux, dvx) along x and (duy, dvy) along y, channel spread ca
+  function automatic pdiv_out_t make_slot(int eye, bit be, int c, int layer, int plane, int x,
+                                          int y, bit first, bit last, longint cu, longint cv,
+                                          longint dux, longint dvx, longint duy, longint dvy,
+                                          longint ca);
+    pdiv_out_t d = '0;
+    d.slot.be = be;
+    d.slot.eye = 1'(eye);
+    d.slot.x = COORD_W'(x);
+    d.slot.y = COORD_W'(y);
+    d.slot.layer = 2'(layer);
+    d.slot.plane = 1'(plane);
+    d.slot.mask = 4'hf;
+    d.slot.ctx = CTX_W'(c);
+    d.slot.first = first;
+    d.slot.last = last;
+    d.slot.bind_bank = 1'($urandom_range(1));
+    for (int p = 0; p < NUM_PIX; p++) begin
+      for (int ch = 0; ch < NUM_CHAN; ch++) begin
+        longint u = cu + (p % 2) * dux + (p / 2) * duy + (ch - 1) * ca;
+        longint v = cv + (p % 2) * dvx + (p / 2) * dvy + (ch - 1) * ca / 2;
+        d.uv[3*p+ch].u = UV_W'(u);
+        d.uv[3*p+ch].v = UV_W'(v);
+        d.uv[3*p+ch].border = 1'b0;
+      end
+    end
+    return d;
+  endfunction
+
+  // wait until every slot has left and every read has been answered
+  task automatic drain(string what);
+    while (stim.size() != 0 || in_valid || pending_slots() != 0 || mem_q.size() != 0
+           || rd_rsp_valid) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    $display("[%0d] %s: drained, %0d slots out, %0d reads, %0d errors", cycle, what, slots_out,
+             reads, errors);
+  endtask
+
+  task automatic wait_stim(int keep);
+    while (stim.size() > keep) @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------
+  // tests
+  // ------------------------------------------------------------------
+
+  // random quads over one layer; the window decides the hit rate
+  task automatic random_walk(int n, int eye_mask, int c, int layer, int w, int h, longint scale,
+                             int window_w, int window_h);
+    for (int k = 0; k < n; k++) begin
+      int     eye = (eye_mask == 3) ? int'($urandom_range(1)) : ((eye_mask == 2) ? 1 : 0);
+      longint cu = longint'($urandom_range(window_w * 256 - 1)) - 512;
+      longint cv = longint'($urandom_range(window_h * 256 - 1)) - 512;
+      longint rot = longint'($urandom_range(64)) - 32;
+      stim.push_back(make_slot(eye, 1'b0, c, layer, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1,
+                               cu, cv, scale, rot, -rot, scale, longint'($urandom_range(80))));
+      if (k % 1000 == 999) begin
+        wait_stim(200);
+        $display("[%0d] %0d slots queued, %0d out, %0d reads", cycle, k + 1, slots_out, reads);
+      end
+    end
+  endtask
+
+  task automatic test_basic();
+    bind_layer(0, 0, 1, FMT_RGBA8, 40'h10_0000_0000, 0, 1024, 200, 150, 8'h31, 1);
+    bind_cfg[1] = bind_cfg[0];
+    $display("[%0d] basic: hot window, unit scale", cycle);
+    random_walk(3000, 3, 1, 0, 200, 150, 256, 48, 24);
+    drain("hot window");
+    $display("[%0d] basic: whole layer, 1.5x minification", cycle);
+    random_walk(3000, 3, 1, 0, 200, 150, 384, 210, 160);
+    drain("whole layer");
+    $display("[%0d] basic: border samples and fill slots", cycle);
+    for (int k = 0; k < 400; k++) begin
+      pdiv_out_t d = make_slot(k % 2, 1'b0, 1, 0, 0, 2 * k, 0, 1'b1, 1'b1,
+                               longint'($urandom_range(60 * 256)), longint'($urandom_range(40 * 256)),
+                               200, 30, -30, 200, 40);
+      for (int s = 0; s < NUM_SAMPLES; s++) d.uv[s].border = ($urandom_range(3) == 0);
+      d.slot.fill = (k % 7 == 3);
+      d.slot.bg = (k % 11 == 5);
+      stim.push_back(d);
+    end
+    drain("border and fill");
+  endtask
+
+  task automatic test_straddle();
+    longint base = 40'h20_0000_0000;
+    int w = 256;
+    int h = 64;
+    bind_layer(0, 0, 2, FMT_RGB10A2, base, 0, 1024, w, h, 8'h47, 3);
+    // one sample pair straddling four banks and two lines: taps at i 7..8, j 1..2
+    $display("[%0d] straddle: every sample on a tile corner", cycle);
+    for (int k = 0; k < 64; k++) begin
+      int     tx = 1 + (k % 8) * 3;
+      int     ty = 1 + (k / 8) * 3;
+      longint cu = longint'(tx * 8) * 256 + 64;
+      longint cv = longint'(ty * 2) * 256 + 32;
+      stim.push_back(make_slot(0, 1'b0, 2, 0, 0, 2 * k, 0, 1'b1, 1'b1, cu, cv, 0, 0, 0, 0, 0));
+    end
+    drain("tile corners");
+    $display("[%0d] straddle: a 2x2 quad footprint over two lines", cycle);
+    for (int k = 0; k < 64; k++) begin
+      longint cu = longint'((k % 16) * 8 + 7) * 256 + 128 + 40;
+      longint cv = longint'((k / 16) * 2 + 4) * 256 + 128 + 10;
+      stim.push_back(make_slot(0, 1'b0, 2, 0, 0, 2 * k, 2, 1'b1, 1'b1, cu, cv, 256, 0, 0, 256, 0));
+    end
+    drain("quad over two lines");
+    // samples 32 texels apart put several lines into one bank
+    $display("[%0d] straddle: several lines of one bank in a slot", cycle);
+    for (int k = 0; k < 300; k++) begin
+      longint cu = longint'($urandom_range(40 * 256));
+      longint cv = longint'($urandom_range(20 * 256));
+      stim.push_back(make_slot(0, 1'b0, 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv, 32 * 256, 0, 0,
+                               8 * 256, 16 * 256));
+    end
+    drain("bank conflicts");
+    $display("[%0d] straddle: random spread with backpressure", cycle);
+    out_rate = 40;
+    random_walk(1500, 1, 2, 0, w, h, 4 * 256, 250, 60);
+    drain("random spread");
+  endtask
+
+  task automatic test_oddheight();
+    longint base = 40'h30_0000_0000;
+    bind_layer(0, 0, 3, FMT_RGBA8, base, 0, 512, 100, 37, 8'h12, 5);
+    bind_layer(1, 1, 3, FMT_RGBA8, base + 40'h10_0000, 0, 256, 13, 1, 8'h13, 6);
+    $display("[%0d] oddheight: bottom rows of a 37-row layer", cycle);
+    for (int k = 0; k < 1500; k++) begin
+      longint cu = longint'($urandom_range(100 * 256));
+      longint cv = longint'($urandom_range(8 * 256)) + 31 * 256;
+      stim.push_back(make_slot(0, 1'b0, 3, 0, 0, 2 * (k % 100), 2 * (k / 100), 1'b1, 1'b1, cu, cv,
+                               200, 0, 0, 200, 60));
+    end
+    drain("odd height");
+    $display("[%0d] oddheight: a layer one row tall", cycle);
+    for (int k = 0; k < 300; k++) begin
+      longint cu = longint'($urandom_range(16 * 256));
+      longint cv = longint'($urandom_range(3 * 256));
+      stim.push_back(make_slot(1, 1'b0, 3, 1, 0, 2 * k, 0, 1'b1, 1'b1, cu, cv, 256, 0, 0, 128, 30));
+    end
+    drain("one row");
+  endtask
+
+  // lines of context 1 must not serve context 2, halt and clear keep context 2 right
+  task automatic test_ctx();
+    longint base1 = 40'h40_0000_0000;
+    longint base2 = 40'h48_0000_0000;
+    int     w = 1024;
+    int     h = 512;
+    open_ctx(1, 1'b0, 8'b0000_0011, 64);
+    open_ctx(2, 1'b0, 8'b0011_0000, 64);
+    bind_layer(0, 0, 1, FMT_RGBA8, base1, 0, 4096, w, h, 8'h61, 7);
+    bind_layer(1, 0, 2, FMT_RGBA8, base2, 0, 4096, w, h, 8'h62, 8);
+
+    $display("[%0d] ctx: two-way masks at 8x and 32x minification", cycle);
+    for (int k = 0; k < 1200; k++) begin
+      longint scale = (k % 2) ? 32 * 256 : 8 * 256;
+      longint cu = longint'($urandom_range((w - 80) * 256));
+      longint cv = longint'($urandom_range((h - 80) * 256));
+      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 0, 1'b1, 1'b1, cu, cv, scale,
+                               scale / 8, -scale / 8, scale, scale / 4));
+      if (k % 300 == 299) begin
+        wait_stim(50);
+        $display("[%0d] %0d slots queued, %0d out, %0d reads", cycle, k + 1, slots_out, reads);
+      end
+    end
+    drain("minified");
+
+    $display("[%0d] ctx: halt context 1 with reads outstanding", cycle);
+    lat_min = 300;
+    lat_max = 900;
+    for (int k = 0; k < 600; k++) begin
+      longint cu = longint'($urandom_range((w - 80) * 256));
+      longint cv = longint'($urandom_range((h - 80) * 256));
+      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 2, 1'b1, 1'b1, cu, cv,
+                               4 * 256, 256, -256, 4 * 256, 300));
+    end
+    wait_stim(300);
+    while (reads_ctx[1] == 0 || !ctx_busy[1]) @(posedge clk);
+    repeat (50) @(posedge clk);
+    halt_epoch[1]++;
+    ctx_halted[1] <= 1'b1;
+    $display("[%0d] context 1 halted, %0d reads in memory", cycle, mem_q.size());
+    lat_min = 20;
+    lat_max = 400;
+    wait_stim(0);
+    drain("halted");
+
+    $display("[%0d] ctx: clear context 1 and rewrite its surface", cycle);
+    ctx_clear[1] <= 1'b1;
+    @(posedge clk);
+    ctx_clear[1] <= 1'b0;
+    repeat (2) @(posedge clk);
+    while (ctx_busy[1]) @(posedge clk);
+    ctx_halted[1] <= 1'b0;
+    @(posedge clk);
+    fill_plane(base1, 4096, w * 4, h, 77);
+    for (int k = 0; k < 800; k++) begin
+      longint cu = longint'($urandom_range(200 * 256));
+      longint cv = longint'($urandom_range(100 * 256));
+      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv,
+                               2 * 256, 0, 0, 2 * 256, 100));
+    end
+    drain("after clear");
+
+    $display("[%0d] ctx: read errors release slots as fill", cycle);
+    add_err_range(base2 + 64 * 4096, base2 + 96 * 4096 - 1, 2'b11);
+    for (int k = 0; k < 600; k++) begin
+      longint cu = longint'($urandom_range(300 * 256));
+      longint cv = longint'($urandom_range(60 * 256)) + 50 * 256;
+      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv, 300,
+                               40, -40, 300, 60));
+    end
+    drain("read errors");
+    err_ranges.delete();
+  endtask
+
+  task automatic test_yuv();
+    longint base = 40'h50_0000_0000;
+    longint cbase = 40'h50_0010_0000;
+    int     w = 37;
+    int     h = 23;
+    bind_layer(0, 2, 4, FMT_YUV420, base, cbase, 128, w, h, 8'h71, 9);
+    for (int site = 0; site < 4; site++) begin
+      glb.yuv.site_x <= site[0];
+      glb.yuv.site_y <= site[1];
+      @(posedge clk);
+      $display("[%0d] yuv: siting x %0d y %0d, right and bottom edges", cycle, site[0], site[1]);
+      for (int k = 0; k < 400; k++) begin
+        longint cu;
+        longint cv;
+        if (k % 4 == 0) begin
+          cu = longint'(w) * 256 - longint'($urandom_range(3 * 256));
+          cv = longint'($urandom_range(h * 256));
+        end else if (k % 4 == 1) begin
+          cu = longint'($urandom_range(w * 256));
+          cv = longint'(h) * 256 - longint'($urandom_range(3 * 256));
+        end else if (k % 4 == 2) begin
+          cu = longint'($urandom_range(w * 256 + 512)) - 256;
+          cv = longint'($urandom_range(h * 256 + 512)) - 256;
+        end else begin
+          cu = longint'($urandom_range(w * 256));
+          cv = longint'($urandom_range(h * 256));
+        end
+        stim.push_back(make_slot(0, 1'b0, 4, 2, 0, 2 * k, 0, 1'b1, 1'b0, cu, cv, 150, 20, -20, 150,
+                                 40));
+        stim.push_back(make_slot(0, 1'b0, 4, 2, 1, 2 * k, 0, 1'b0, 1'b1, cu, cv, 150, 20, -20, 150,
+                                 40));
+      end
+      drain("yuv siting");
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // main
+  // ------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tcache_basic";
+    $display("[0] %s: start", test_name);
+    cycle = 0;
+    last_out_cycle = 0;
+    errors = 0;
+    in_rate = 80;
+    out_rate = 85;
+    req_rate = 80;
+    rsp_rate = 90;
+    lat_min = 20;
+    lat_max = 400;
+    in_quad = 0;
+    cur_stream = 0;
+    glb = '0;
+    glb.be_mshr_max = 8'd64;
+    bind_cfg = '0;
+    ctx_cfg = '0;
+    for (int c = 0; c < NUM_CTX; c++) open_ctx(c, 1'b0, 8'hff, 32);
+    ctx_rd_ok = '1;
+    ctx_halted = '0;
+    ctx_clear = '0;
+    in_data = '0;
+    rd_rsp = '0;
+    clear();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "tcache_basic": test_basic();
+      "tcache_straddle": test_straddle();
+      "tcache_oddheight": test_oddheight();
+      "tcache_ctx": test_ctx();
+      "tcache_yuv": test_yuv();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("[%0d] %s: %0d slots out, %0d released as fill, %0d texels checked, %0d reads",
+             cycle, test_name, slots_out, fills_out, texels_checked, reads);
+    if (slots_out == 0 || texels_checked == 0) fail("nothing was checked");
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,174 @@
+// Layer binding shadow and banks of one eye
+
+module slr_csr_bind
+  import slr_pkg::*;
+  import slr_reg_pkg::*;
+  import slr_csr_pkg::*;
+#(
+  parameter logic EYE = 1'b0
+) (
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
+  input  csr_wr_t                      i_wr,
+  input  logic [OFFSET_W-1:0]          i_rd_offset,
+  output logic [DATA_W-1:0]            o_rdata,
+  input  logic                         i_commit,
+  input  logic                         i_flip,
+  output bind_t [1:0][NUM_LAYERS-1:0]  o_bind,
+  output logic                         o_bank,
+  output logic                         o_pending
+);
+
+  localparam logic [3:0] WORD_CTRL = 4'd0;
+  localparam logic [3:0] WORD_BASE_LO = 4'd1;
+  localparam logic [3:0] WORD_BASE_HI = 4'd2;
+  localparam logic [3:0] WORD_PITCH = 4'd3;
+  localparam logic [3:0] WORD_SIZE = 4'd4;
+  localparam logic [3:0] WORD_CBASE_LO = 4'd5;
+  localparam logic [3:0] WORD_CBASE_HI = 4'd6;
+  localparam logic [3:0] WORD_MESH_LO = 4'd7;
+  localparam logic [3:0] WORD_MESH_HI = 4'd8;
+  localparam logic [3:0] WORD_BORDER = 4'd9;
+
+  bind_t [NUM_LAYERS-1:0]         shadow_r;
+  bind_t [NUM_LAYERS-1:0]         shadow_nxt;
+  bind_t [1:0][NUM_LAYERS-1:0]    bank_set_r;
+  logic                           bank_r;
+  logic                           pending_r;
+  logic                           wr_hit;
+  logic [1:0]                     wr_layer;
+  logic [3:0]                     wr_word;
+  logic                           rebind;
+
+  // register view of one shadow word, which never shows the surface key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [DATA_W-1:0] word_view(input bind_t binding, input logic [3:0] word);
+    logic [DATA_W-1:0] value;
+    value = '0;
+    case (word)
+      WORD_CTRL: begin
+        value[BCTRL_ENABLE] = binding.enable;
+        value[BCTRL_FMT_LSB+:3] = binding.fmt;
+        value[BCTRL_MESH] = binding.mesh_mode;
+        value[BCTRL_PROTECT] = binding.protect;
+      end
+      WORD_BASE_LO:  value[31:6] = binding.base[31:6];
+      WORD_BASE_HI:  value[7:0] = binding.base[39:32];
+      WORD_PITCH:    value[15:6] = binding.pitch[15:6];
+      WORD_SIZE: begin
+        value[12:0]  = binding.width;
+        value[28:16] = binding.height;
+      end
+      WORD_CBASE_LO: value[31:6] = binding.chroma_base[31:6];
+      WORD_CBASE_HI: value[7:0] = binding.chroma_base[39:32];
+      WORD_MESH_LO:  value[31:6] = binding.mesh_base[31:6];
+      WORD_MESH_HI:  value[7:0] = binding.mesh_base[39:32];
+      WORD_BORDER:   value = binding.border;
+      default:       value = '0;
+    endcase
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // bits that describe the surface, whose rewrite changes the surface key
+  function automatic logic [DATA_W-1:0] surface_bits(input logic [3:0] word);
+    logic [DATA_W-1:0] mask;
+    case (word)
+      WORD_CTRL:                   mask = 32'h0000_000E;
+      WORD_BASE_LO, WORD_CBASE_LO: mask = 32'hFFFF_FFC0;
+      WORD_BASE_HI, WORD_CBASE_HI: mask = 32'h0000_00FF;
+      WORD_PITCH:                  mask = 32'h0000_FFC0;
+      WORD_SIZE:                   mask = 32'h1FFF_1FFF;
+      default:                     mask = '0;
+    endcase
+    return mask;
+  endfunction
+
+  // decode the shadow write
+  assign wr_hit = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
+  assign wr_layer = i_wr.offset[7:6];
+  assign wr_word = block_word(i_wr.offset);
+  assign rebind = |(surface_bits(wr_word) & lane_mask(i_wr.strb));
+
+  // merge the write into the addressed word
+  always_comb begin
+    logic [DATA_W-1:0] value;
+    shadow_nxt = shadow_r;
+    value = merge(word_view(shadow_r[wr_layer], wr_word), i_wr.wdata, i_wr.strb);
+    if (wr_hit) begin
+      case (wr_word)
+        WORD_CTRL: begin
+          shadow_nxt[wr_layer].enable = value[BCTRL_ENABLE];
+          shadow_nxt[wr_layer].fmt = fmt_e'(value[BCTRL_FMT_LSB+:3]);
+          shadow_nxt[wr_layer].mesh_mode = value[BCTRL_MESH];
+          shadow_nxt[wr_layer].protect = value[BCTRL_PROTECT];
+        end
+        WORD_BASE_LO:  shadow_nxt[wr_layer].base[31:0] = {value[31:6], 6'd0};
+        WORD_BASE_HI:  shadow_nxt[wr_layer].base[39:32] = value[7:0];
+        WORD_PITCH:    shadow_nxt[wr_layer].pitch = {value[15:6], 6'd0};
+        WORD_SIZE: begin
+          shadow_nxt[wr_layer].width = value[12:0];
+          shadow_nxt[wr_layer].height = value[28:16];
+        end
+        WORD_CBASE_LO: shadow_nxt[wr_layer].chroma_base[31:0] = {value[31:6], 6'd0};
+        WORD_CBASE_HI: shadow_nxt[wr_layer].chroma_base[39:32] = value[7:0];
+        WORD_MESH_LO:  shadow_nxt[wr_layer].mesh_base[31:0] = {value[31:6], 6'd0};
+        WORD_MESH_HI:  shadow_nxt[wr_layer].mesh_base[39:32] = value[7:0];
+        WORD_BORDER:   shadow_nxt[wr_layer].border = value;
+        default: ;
+      endcase
+      if (rebind) begin
+        shadow_nxt[wr_layer].surface = shadow_r[wr_layer].surface + 8'd1;
+      end
+    end
+  end
+
+  // shadow registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+    end else begin
+      shadow_r <= shadow_nxt;
+    end
+  end
+
+  // Copy the shadow as it stood before this cycle's write, and keep a
+  // request that lands in the flip cycle pending for the next frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_set_r <= '0;
+      bank_r <= 1'b0;
+      pending_r <= 1'b0;
+    end else begin
+      if (i_flip) begin
+        bank_set_r[!bank_r] <= shadow_r;
+        bank_r <= !bank_r;
+      end
+      pending_r <= (pending_r && !i_flip) || i_commit;
+    end
+  end
+
+  // read the shadow
+  always_comb begin
+    o_rdata = '0;
+    if (in_slot_block(i_rd_offset) && i_rd_offset[9] == EYE) begin
+      o_rdata = word_view(shadow_r[i_rd_offset[7:6]], block_word(i_rd_offset));
+    end
+  end
+
+  assign o_bind = bank_set_r;
+  assign o_bank = bank_r;
+  assign o_pending = pending_r;
+
+`ifndef SYNTHESIS
+  a_flip_needs_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flip |-> pending_r);
+  a_flip_toggles_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flip |=> bank_r != $past(bank_r));
+  a_bank_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flip |=> $stable(bank_r) && $stable(bank_set_r));
+  a_low_bits_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_r[0].base[5:0] == '0 && shadow_r[0].pitch[5:0] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,119 @@
+// Pose shadow and banks of one eye
+
+module slr_csr_pose
+  import slr_pkg::*;
+  import slr_csr_pkg::*;
+#(
+  parameter logic EYE = 1'b0
+) (
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
+  input  csr_wr_t                      i_wr,
+  input  logic [OFFSET_W-1:0]          i_rd_offset,
+  output logic [DATA_W-1:0]            o_rdata,
+  input  logic                         i_commit,
+  input  logic                         i_flip,
+  output pose_t [1:0][NUM_LAYERS-1:0]  o_pose,
+  output logic                         o_bank,
+  output logic                         o_pending
+);
+
+  localparam logic [3:0] NUM_H = 4'd9;
+  localparam logic [3:0] WORD_RECT0 = 4'd9;
+  localparam logic [3:0] WORD_RECT1 = 4'd10;
+
+  pose_t [NUM_LAYERS-1:0]         shadow_r;
+  pose_t [NUM_LAYERS-1:0]         shadow_nxt;
+  pose_t [1:0][NUM_LAYERS-1:0]    bank_set_r;
+  logic                           bank_r;
+  logic                           pending_r;
+  logic                           wr_hit;
+  logic [1:0]                     wr_layer;
+  logic [3:0]                     wr_word;
+
+  // register views of one shadow word
+  function automatic logic [DATA_W-1:0] word_view(input pose_t pose, input logic [3:0] word);
+    logic [DATA_W-1:0] value;
+    value = '0;
+    if (word < NUM_H) begin
+      value = pose.h[word];
+    end else if (word == WORD_RECT0) begin
+      value[11:0]  = pose.x0;
+      value[27:16] = pose.y0;
+    end else if (word == WORD_RECT1) begin
+      value[11:0]  = pose.x1;
+      value[27:16] = pose.y1;
+    end
+    return value;
+  endfunction
+
+  // decode the shadow write
+  assign wr_hit = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
+  assign wr_layer = i_wr.offset[7:6];
+  assign wr_word = block_word(i_wr.offset);
+
+  // merge the write into the addressed word
+  always_comb begin
+    logic [DATA_W-1:0] value;
+    shadow_nxt = shadow_r;
+    value = merge(word_view(shadow_r[wr_layer], wr_word), i_wr.wdata, i_wr.strb);
+    if (wr_hit) begin
+      if (wr_word < NUM_H) begin
+        shadow_nxt[wr_layer].h[wr_word] = value;
+      end else if (wr_word == WORD_RECT0) begin
+        shadow_nxt[wr_layer].x0 = value[11:0];
+        shadow_nxt[wr_layer].y0 = value[27:16];
+      end else if (wr_word == WORD_RECT1) begin
+        shadow_nxt[wr_layer].x1 = value[11:0];
+        shadow_nxt[wr_layer].y1 = value[27:16];
+      end
+    end
+  end
+
+  // shadow registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= '0;
+    end else begin
+      shadow_r <= shadow_nxt;
+    end
+  end
+
+  // Copy the shadow as it stood before this cycle's write, and keep a
+  // request that lands in the flip cycle pending for the next slice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_set_r <= '0;
+      bank_r <= 1'b0;
+      pending_r <= 1'b0;
+    end else begin
+      if (i_flip) begin
+        bank_set_r[!bank_r] <= shadow_r;
+        bank_r <= !bank_r;
+      end
+      pending_r <= (pending_r && !i_flip) || i_commit;
+    end
+  end
+
+  // read the shadow
+  always_comb begin
+    o_rdata = '0;
+    if (in_slot_block(i_rd_offset) && i_rd_offset[9] == EYE) begin
+      o_rdata = word_view(shadow_r[i_rd_offset[7:6]], block_word(i_rd_offset));
+    end
+  end
+
+  assign o_pose = bank_set_r;
+  assign o_bank = bank_r;
+  assign o_pending = pending_r;
+
+`ifndef SYNTHESIS
+  a_flip_needs_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flip |-> pending_r);
+  a_flip_toggles_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flip |=> bank_r != $past(bank_r));
+  a_bank_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flip |=> $stable(bank_r) && $stable(bank_set_r));
+`endif
+
+endmodule

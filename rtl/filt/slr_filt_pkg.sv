@@ -1,0 +1,122 @@
+// Filter and composite types
+
+package slr_filt_pkg;
+
+  import slr_pkg::*;
+
+  localparam int NUM_LANES = 2;
+  localparam int LANE_COLOR = 0;
+  localparam int LANE_ALPHA = 1;
+  localparam int WGT_W = WEIGHT_W + 1;
+  localparam int WGT_ONE = 1 << WEIGHT_W;
+  localparam int HSUM_W = WGT_W + CH_W - 1;
+  localparam int VPROD_W = 2 * WGT_W + CH_W - 2;
+  localparam int FSUM_W = VPROD_W + 1;
+  localparam int FILT_SHIFT = 2 * WEIGHT_W;
+  localparam int COEF_W = 16;
+  localparam int YUV_DIFF_W = CH_W + 1;
+  localparam int YUV_PROD_W = COEF_W + YUV_DIFF_W;
+  localparam int YUV_SUM_W = YUV_PROD_W + 2;
+  localparam int YUV_SHIFT = 10;
+  localparam int BLEND_W = 2 * CH_W;
+  localparam int BLEND_STEPS = 3;
+  localparam int COMP_STAGES = NUM_LAYERS * BLEND_STEPS;
+  localparam int CHAN_A = 3;
+
+  localparam logic [CH_W-1:0] CH_MAX = {CH_W{1'b1}};
+
+  typedef logic [CH_W-1:0] chan_t;
+
+  // R, G, B, A
+  typedef chan_t [3:0] rgba_t;
+
+  typedef struct packed {
+    logic [WGT_W-1:0] x0;
+    logic [WGT_W-1:0] x1;
+    logic [WGT_W-1:0] y0;
+    logic [WGT_W-1:0] y1;
+  } weight_t;
+
+  // slot attributes carried through the filter
+  typedef struct packed {
+    slot_t                  slot;
+    logic                   yuv_luma;
+    logic                   yuv_chroma;
+    logic                   contrib;
+    logic                   protect;
+    logic                   be_protect;
+    rgba_t                  border;
+    logic [NUM_SAMPLES-1:0] smp_border;
+  } side_t;
+
+  // one filtered layer of a quad
+  typedef struct packed {
+    logic                      valid;
+    logic [NUM_PIX-1:0]        mask;
+    chan_t [NUM_SAMPLES-1:0]   color;
+    chan_t [NUM_SAMPLES-1:0]   alpha;
+  } layer_t;
+
+  typedef struct packed {
+    logic               be;
+    logic               eye;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] y;
+    logic [CTX_W-1:0]   ctx;
+    logic [TAG_W-1:0]   tag;
+    logic [NUM_PIX-1:0] mask;
+    logic               sof;
+    logic               eol;
+    logic               eof;
+  } quad_hdr_t;
+
+  // a filtered slot on its way to the collector
+  typedef struct packed {
+    side_t              side;
+    layer_t             layer;
+    logic [NUM_PIX-1:0] protect;
+  } slot_rec_t;
+
+  // a quad on its way through the blend stages
+  typedef struct packed {
+    quad_hdr_t                            hdr;
+    logic [NUM_PIX-1:0]                   protect;
+    layer_t [NUM_LAYERS-1:0]              layer;
+    chan_t [NUM_SAMPLES-1:0]              dst;
+    logic [NUM_SAMPLES-1:0][BLEND_W-1:0]  acc;
+  } comp_t;
+
+  typedef struct packed {
+    quad_hdr_t                     hdr;
+    logic [NUM_PIX-1:0]            protect;
+    logic [NUM_PIX-1:0][PIX_W-1:0] pix;
+  } out_rec_t;
+
+  function automatic rgba_t expand_rgba8(input logic [31:0] word);
+    rgba_t c;
+    for (int k = 0; k < 4; k++) c[k] = expand8(word[8*k+:8]);
+    return c;
+  endfunction
+
+  // colour or luma or Cb, alpha or Cr of one texel
+  function automatic chan_t [NUM_LANES-1:0] unpack(input fmt_e fmt, input int chan,
+                                                   input logic [TEXEL_W-1:0] texel);
+    chan_t [NUM_LANES-1:0] lane;
+    case (fmt)
+      FMT_RGB10A2: begin
+        lane[LANE_COLOR] = texel[CH_W*chan+:CH_W];
+        lane[LANE_ALPHA] = {5{texel[31:30]}};
+      end
+      FMT_YUV420: begin
+        lane[LANE_COLOR] = texel[15:6];
+        lane[LANE_ALPHA] = texel[31:22];
+      end
+      default: begin
+        lane[LANE_COLOR] = expand8(texel[8*chan+:8]);
+        lane[LANE_ALPHA] = expand8(texel[31:24]);
+      end
+    endcase
+    return lane;
+  endfunction
+
+endpackage

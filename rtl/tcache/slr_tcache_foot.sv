@@ -1,0 +1,158 @@
+// Texel cache footprint stage
+
+module slr_tcache_foot
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+  input  glb_cfg_t                               i_glb,
+  input  bind_set_t                              i_bind,
+  input  logic [NUM_CTX-1:0]                     i_ctx_stop,
+  input  logic                                   i_valid,
+  output logic                                   o_ready,
+  input  pdiv_out_t                              i_in,
+  output logic                                   o_valid,
+  input  logic                                   i_ready,
+  output slot_t                                  o_slot,
+  output tap_info_t [NUM_SAMPLES-1:0]            o_info,
+  output tap_t [NUM_TEXELS-1:0]                  o_tap,
+  output slot_ctx_t                              o_ctx
+);
+
+  localparam int SU_W = UV_W + 2;
+  localparam int IDX_W = SU_W - UV_FRAC;
+  localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(128);
+
+  logic      in_valid_r;
+  pdiv_out_t in_r;
+  bind_t     layer;
+  logic      yuv;
+  logic      chroma;
+  logic      skip;
+
+  logic [LSIZE_W-1:0] plane_w;
+  logic [LSIZE_W-1:0] plane_h;
+
+  // input register
+  assign o_ready = (!in_valid_r || i_ready) && i_rst_n;
+  assign o_valid = in_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (o_ready) begin
+      in_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ready && i_valid) begin
+      in_r <= i_in;
+    end
+  end
+
+  // layer of the slot
+  assign layer = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
+  assign yuv = (layer.fmt == FMT_YUV420);
+  assign chroma = yuv && in_r.slot.plane;
+  assign plane_w = chroma ? LSIZE_W'((LSIZE_W + 1)'(layer.width) + 1'b1 >> 1) : layer.width;
+  assign plane_h = chroma ? LSIZE_W'((LSIZE_W + 1)'(layer.height) + 1'b1 >> 1) : layer.height;
+
+  // A stopped context fetches nothing and leaves as fill.
+  assign skip = in_r.slot.bg || in_r.slot.fill || i_ctx_stop[in_r.slot.ctx];
+
+  always_comb begin
+    o_slot = in_r.slot;
+    o_slot.fill = in_r.slot.fill || (!in_r.slot.bg && i_ctx_stop[in_r.slot.ctx]);
+  end
+
+  // taps of every sample
+  always_comb begin
+    logic signed [SU_W-1:0]  u_full;
+    logic signed [SU_W-1:0]  v_full;
+    logic signed [SU_W-1:0]  su;
+    logic signed [SU_W-1:0]  sv;
+    logic signed [IDX_W-1:0] i0;
+    logic signed [IDX_W-1:0] j0;
+    logic signed [IDX_W-1:0] ti;
+    logic signed [IDX_W-1:0] tj;
+    logic                    out_of_range;
+    logic                    sample_border;
+    logic                    tap_out;
+
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      u_full = SU_W'(in_r.uv[s].u);
+      v_full = SU_W'(in_r.uv[s].v);
+
+      // YUV range check on the luma position
+      out_of_range = (u_full < 0) || (v_full < 0)
+          || (u_full > $signed(SU_W'({layer.width, 8'd0})))
+          || (v_full > $signed(SU_W'({layer.height, 8'd0})));
+      sample_border = in_r.uv[s].border || (yuv && out_of_range);
+
+      // chroma position with siting
+      if (chroma) begin
+        u_full = (u_full + (i_glb.yuv.site_x ? HALF_TEXEL : '0)) >>> 1;
+        v_full = (v_full + (i_glb.yuv.site_y ? HALF_TEXEL : '0)) >>> 1;
+      end
+
+      su = u_full - HALF_TEXEL;
+      sv = v_full - HALF_TEXEL;
+      i0 = IDX_W'(su >>> UV_FRAC);
+      j0 = IDX_W'(sv >>> UV_FRAC);
+
+      o_info[s].fx = su[WEIGHT_W-1:0];
+      o_info[s].fy = sv[WEIGHT_W-1:0];
+      o_info[s].border = sample_border;
+
+      for (int k = 0; k < NUM_TAPS; k++) begin
+        ti = i0 + IDX_W'(k & 1);
+        tj = j0 + IDX_W'(k >> 1);
+        tap_out = (ti < 0) || (tj < 0) || (ti >= $signed(IDX_W'(plane_w)))
+            || (tj >= $signed(IDX_W'(plane_h)));
+
+        // clamp YUV taps to the plane
+        if (yuv) begin
+          if (ti < 0) begin
+            ti = '0;
+          end else if (ti >= $signed(IDX_W'(plane_w))) begin
+            ti = IDX_W'(plane_w) - 1'b1;
+          end
+          if (tj < 0) begin
+            tj = '0;
+          end else if (tj >= $signed(IDX_W'(plane_h))) begin
+            tj = IDX_W'(plane_h) - 1'b1;
+          end
+        end
+
+        o_info[s].outside[k] = !yuv && tap_out;
+        o_tap[NUM_TAPS*s+k].need = !skip && !sample_border && (yuv || !tap_out);
+        o_tap[NUM_TAPS*s+k].i = TEXCOORD_W'(ti);
+        o_tap[NUM_TAPS*s+k].j = TEXCOORD_W'(tj);
+      end
+    end
+  end
+
+  // slot facts and the vertical step of two rows, from pixel 0 to pixel 2 (green)
+  always_comb begin
+    logic signed [SU_W-1:0] du;
+    logic signed [SU_W-1:0] dv;
+
+    du = SU_W'(in_r.uv[7].u) - SU_W'(in_r.uv[1].u);
+    dv = SU_W'(in_r.uv[7].v) - SU_W'(in_r.uv[1].v);
+    o_ctx.luma = yuv && !chroma;
+    o_ctx.ctx = in_r.slot.ctx;
+    o_ctx.surface = layer.surface;
+    o_ctx.plane = chroma;
+    o_ctx.plane_height = plane_h;
+    o_ctx.step_i = 16'(du >>> (chroma ? UV_FRAC : UV_FRAC - 1));
+    o_ctx.step_j = 16'(dv >>> (chroma ? UV_FRAC : UV_FRAC - 1));
+  end
+
+`ifndef SYNTHESIS
+  a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !i_ready) |=> (o_valid && $stable(in_r)));
+`endif
+
+endmodule

@@ -1,0 +1,342 @@
+// Texel cache miss status holding registers
+
+module slr_tcache_mshr
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  bind_set_t                            i_bind,
+  input  logic [NUM_CTX-1:0]                   i_ctx_halted,
+
+  // allocation from the tag stage
+  output logic [TC_BANKS-1:0]                  o_free,
+  input  logic [TC_BANKS-1:0]                  i_alloc,
+  input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
+  output logic [NUM_CTX-1:0][MSHR_W:0]         o_count,
+  output logic [MSHR_W:0]                      o_be_count,
+
+  // reads
+  output logic                                 o_rd_req_valid,
+  input  logic                                 i_rd_req_ready,
+  output rd_req_t                              o_rd_req,
+  input  logic                                 i_rd_rsp_valid,
+  output logic                                 o_rd_rsp_ready,
+  input  rd_rsp_t                              i_rd_rsp,
+
+  // fills and line completion
+  output logic                                 o_fill_valid,
+  output fill_wr_t                             o_fill,
+  output logic                                 o_done_valid,
+  output logic [BANK_W-1:0]                    o_done_bank,
+  output logic [LINE_W-1:0]                    o_done_line,
+  output line_state_e                          o_done_state,
+
+  output logic [NUM_CTX-1:0]                   o_ctx_busy
+);
+
+  localparam int REQ_FIFO_DEPTH = 4;
+  localparam int CNT_W = MSHR_W + 1;
+  localparam int FIFO_CNT_W = $clog2(REQ_FIFO_DEPTH + 1);
+  localparam int INFLIGHT_W = 4;
+  localparam int ROWOFF_W = TY_W + 1 + PITCH_W;
+
+  // entries
+  logic [TC_MSHRS-1:0]       busy_r;
+  logic [TC_MSHRS-1:0]       pend0_r;
+  logic [TC_MSHRS-1:0]       pend1_r;
+  logic [TC_MSHRS-1:0][1:0]  recv_r;
+  logic [TC_MSHRS-1:0]       err_r;
+  mshr_alloc_t [TC_MSHRS-1:0] info_r;
+
+  logic [NUM_CTX-1:0][CNT_W-1:0] count_r;
+  logic [NUM_CTX-1:0][CNT_W-1:0] be_count_r;
+
+  // issue pipeline
+  logic [TC_MSHRS-1:0]       issue_req;
+  logic                      pick_valid;
+  logic [MSHR_W-1:0]         pick;
+  logic                      pick_row;
+  logic [MSHR_W-1:0]         ptr_r;
+  logic                      p1_valid_r;
+  logic [MSHR_W-1:0]         p1_mshr_r;
+  logic                      p1_row_r;
+  mshr_alloc_t               p1_info_r;
+  logic                      p2_valid_r;
+  rd_req_t                   p2_req_r;
+  logic [ADDR_W-1:0]         p2_base_r;
+  logic [ROWOFF_W-1:0]       p2_rowoff_r;
+  logic                      fifo_ready;
+  logic [FIFO_CNT_W-1:0]     fifo_count;
+  rd_req_t                   p2_req;
+  logic [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
+
+  // responses
+  logic                      rsp_take;
+  logic [MSHR_W-1:0]         rsp_mshr;
+  logic                      rsp_row;
+  logic                      rsp_drop;
+  logic                      rsp_last;
+
+  // free entry of each bank
+  logic [TC_BANKS-1:0][MSHR_K_W-1:0] free_k;
+
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      o_free[b] = 1'b0;
+      free_k[b] = '0;
+      for (int k = MSHR_PER_BANK - 1; k >= 0; k--) begin
+        if (!busy_r[b*MSHR_PER_BANK+k]) begin
+          o_free[b] = 1'b1;
+          free_k[b] = MSHR_K_W'(k);
+        end
+      end
+    end
+  end
+
+  // counts per context
+  always_comb begin
+    o_count = count_r;
+    o_be_count = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_be_count = o_be_count + be_count_r[c];
+    end
+  end
+
+  // response decode
+  assign o_rd_rsp_ready = i_rst_n;
+  assign rsp_take = i_rd_rsp_valid && i_rst_n;
+  assign rsp_mshr = i_rd_rsp.tag[MSHR_W:1];
+  assign rsp_row = i_rd_rsp.tag[0];
+
+  // A halted context's MSHRs are freed at once and can be taken again, so
+  // its late responses are dropped by context, never matched by index.
+  assign rsp_drop = i_ctx_halted[i_rd_rsp.ctx];
+  assign rsp_last = (recv_r[rsp_mshr] + 1'b1) == (info_r[rsp_mshr].row1 ? 2'd2 : 2'd1);
+
+  assign o_fill_valid = rsp_take && !rsp_drop;
+  assign o_fill.bank = BANK_W'(rsp_mshr >> MSHR_K_W);
+  assign o_fill.line = info_r[rsp_mshr].line;
+  assign o_fill.row = rsp_row;
+  assign o_fill.data = i_rd_rsp.data;
+
+  assign o_done_valid = o_fill_valid && rsp_last;
+  assign o_done_bank = o_fill.bank;
+  assign o_done_line = o_fill.line;
+  assign o_done_state = (err_r[rsp_mshr] || i_rd_rsp.resp[1]) ? LINE_ERROR : LINE_VALID;
+
+  // round-robin pick of a read to send
+  always_comb begin
+    logic found_hi;
+
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      issue_req[m] = busy_r[m] && (pend0_r[m] || pend1_r[m]) && !i_ctx_halted[info_r[m].ctx];
+    end
+    found_hi = 1'b0;
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int m = TC_MSHRS - 1; m >= 0; m--) begin
+      if (issue_req[m]) begin
+        pick_valid = 1'b1;
+        if (MSHR_W'(m) >= ptr_r) begin
+          found_hi = 1'b1;
+          pick = MSHR_W'(m);
+        end else if (!found_hi) begin
+          pick = MSHR_W'(m);
+        end
+      end
+    end
+    pick_valid = pick_valid
+        && ((32'(fifo_count) + 32'(p1_valid_r) + 32'(p2_valid_r)) < REQ_FIFO_DEPTH);
+    pick_row = !pend0_r[pick];
+  end
+
+  // row address: base + (2 ty + row) pitch + 32 tx
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+      ptr_r <= '0;
+    end else begin
+      p1_valid_r <= pick_valid;
+      p2_valid_r <= p1_valid_r;
+      if (pick_valid) begin
+        ptr_r <= pick + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bind_t layer;
+
+    if (pick_valid) begin
+      p1_mshr_r <= pick;
+      p1_row_r <= pick_row;
+      p1_info_r <= info_r[pick];
+    end
+
+    layer = i_bind[p1_info_r.eye][p1_info_r.bind_bank][p1_info_r.layer];
+    p2_base_r <= (p1_info_r.plane ? layer.chroma_base : layer.base)
+        + ADDR_W'({p1_info_r.tx, 5'd0});
+    p2_rowoff_r <= ROWOFF_W'({p1_info_r.ty, p1_row_r}) * ROWOFF_W'(layer.pitch);
+    p2_req_r.addr <= '0;
+    p2_req_r.len <= '0;
+    p2_req_r.ctx <= p1_info_r.ctx;
+    p2_req_r.rt <= p1_info_r.rt;
+    p2_req_r.tag <= {p1_mshr_r, p1_row_r};
+  end
+
+  always_comb begin
+    p2_req = p2_req_r;
+    p2_req.addr = p2_base_r + ADDR_W'(p2_rowoff_r);
+  end
+
+  slr_fifo #(
+    .DEPTH (REQ_FIFO_DEPTH),
+    .WIDTH ($bits(rd_req_t))
+  ) u_req_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (p2_valid_r),
+    .o_ready (fifo_ready),
+    .i_data  (p2_req),
+    .o_valid (o_rd_req_valid),
+    .i_ready (i_rd_req_ready),
+    .o_data  (o_rd_req),
+    .o_count (fifo_count)
+  );
+
+  // entry updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      pend0_r <= '0;
+      pend1_r <= '0;
+      recv_r <= '0;
+      err_r <= '0;
+    end else begin
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
+          busy_r[m] <= 1'b0;
+          pend0_r[m] <= 1'b0;
+          pend1_r[m] <= 1'b0;
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == MSHR_W'(m))) begin
+          recv_r[m] <= recv_r[m] + 1'b1;
+          err_r[m] <= err_r[m] || i_rd_rsp.resp[1];
+          if (rsp_last) begin
+            busy_r[m] <= 1'b0;
+          end
+        end
+        if (pick_valid && (pick == MSHR_W'(m))) begin
+          if (pend0_r[m]) begin
+            pend0_r[m] <= 1'b0;
+          end else begin
+            pend1_r[m] <= 1'b0;
+          end
+        end
+      end
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (i_alloc[b]) begin
+          busy_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
+          pend0_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
+          pend1_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
+          recv_r[b*MSHR_PER_BANK+int'(free_k[b])] <= '0;
+          err_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (i_alloc[b]) begin
+        info_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b];
+      end
+    end
+  end
+
+  // context counts and reads not yet handed on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      be_count_r <= '0;
+      inflight_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [CNT_W-1:0] added;
+        logic [CNT_W-1:0] added_be;
+        logic             freed;
+        logic             freed_be;
+
+        added = '0;
+        added_be = '0;
+        for (int b = 0; b < TC_BANKS; b++) begin
+          if (i_alloc[b] && (i_alloc_info[b].ctx == CTX_W'(c))) begin
+            added = added + 1'b1;
+            if (!i_alloc_info[b].rt) begin
+              added_be = added_be + 1'b1;
+            end
+          end
+        end
+        freed = o_done_valid && (info_r[rsp_mshr].ctx == CTX_W'(c));
+        freed_be = freed && !info_r[rsp_mshr].rt;
+        if (i_ctx_halted[c]) begin
+          count_r[c] <= '0;
+          be_count_r[c] <= '0;
+        end else begin
+          count_r[c] <= count_r[c] + added - CNT_W'(freed);
+          be_count_r[c] <= be_count_r[c] + added_be - CNT_W'(freed_be);
+        end
+
+        inflight_r[c] <= inflight_r[c]
+            + INFLIGHT_W'(pick_valid && (info_r[pick].ctx == CTX_W'(c)))
+            - INFLIGHT_W'(o_rd_req_valid && i_rd_req_ready && (o_rd_req.ctx == CTX_W'(c)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_ctx_busy[c] = (count_r[c] != '0) || (inflight_r[c] != '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [TC_BANKS-1:0] alloc_busy;
+  logic [CNT_W-1:0]    busy_total;
+  logic [CNT_W-1:0]    count_total;
+
+  always_comb begin
+    busy_total = '0;
+    count_total = '0;
+    for (int m = 0; m < TC_MSHRS; m++) begin
+      busy_total = busy_total + CNT_W'(busy_r[m]);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      count_total = count_total + count_r[c];
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
+      alloc_busy[b] = i_alloc[b] && !o_free[b];
+    end
+  end
+
+  // every live response finds its MSHR busy, from its context, once per row
+  a_rsp_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp_take && !rsp_drop) |-> busy_r[rsp_mshr]);
+  a_rsp_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp_take && !rsp_drop) |-> (info_r[rsp_mshr].ctx == i_rd_rsp.ctx));
+  a_rsp_issued : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp_take && !rsp_drop) |-> !(rsp_row ? pend1_r[rsp_mshr] : pend0_r[rsp_mshr]));
+  a_rsp_row1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rsp_take && !rsp_drop && rsp_row) |-> info_r[rsp_mshr].row1);
+  a_alloc_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_busy == '0);
+  a_count_match : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_total == count_total);
+  a_fifo_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_valid_r |-> fifo_ready);
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(o_rd_req)));
+`endif
+
+endmodule

@@ -1,0 +1,232 @@
+// Texel cache data read and output order
+
+module slr_tcache_out
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
+  input  logic [NUM_CTX-1:0]                           i_ctx_halted,
+
+  // passes entering the queues
+  input  logic                                         i_push,
+  input  logic [QUEUE_W-1:0]                           i_push_queue,
+  input  logic                                         i_push_quad_end,
+
+  // queue heads
+  input  logic [NUM_QUEUES-1:0]                        i_head_valid,
+  input  qentry_t [NUM_QUEUES-1:0]                     i_head,
+  output logic [NUM_QUEUES-1:0]                        o_pop,
+
+  // line state and pins
+  input  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]   i_line_state,
+  output logic [TC_BANKS-1:0]                          o_unpin,
+  output logic [TC_BANKS-1:0][LINE_W-1:0]              o_unpin_line,
+
+  // data banks
+  output logic [TC_BANKS-1:0]                          o_re,
+  output logic [TC_BANKS-1:0][LINE_W-1:0]              o_raddr,
+  input  logic [TC_BANKS-1:0][1:0][ROW_W-1:0]          i_rdata,
+
+  output logic                                         o_out_valid,
+  input  logic                                         i_out_ready,
+  output tex_out_t                                     o_out
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  logic [NUM_QUEUES-1:0][QUAD_CNT_W-1:0] quads_r;
+  logic [NUM_QUEUES-1:0]                 ready;
+  logic [NUM_QUEUES-1:0]                 release_fill;
+  logic                                  locked_r;
+  logic [QUEUE_W-1:0]                    lock_queue_r;
+  logic                                  last_eye_r;
+  logic                                  sel_valid;
+  logic [QUEUE_W-1:0]                    sel;
+  qentry_t                               head;
+  logic                                  credit;
+  logic                                  pop;
+
+  logic                                  o1_valid_r;
+  qentry_t                               o1_r;
+  logic                                  o1_release_r;
+  logic [NUM_TEXELS-1:0][TEXEL_W-1:0]    asm_r;
+  logic                                  asm_release_r;
+  logic [NUM_TEXELS-1:0][TEXEL_W-1:0]    merged;
+  tex_out_t                              out_data;
+  logic                                  out_push;
+  logic                                  out_fifo_ready;
+  logic [OUT_CNT_W-1:0]                  out_count;
+
+  // head readiness: every line filled, or the slot leaves as fill
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic pending;
+      logic lost;
+
+      pending = 1'b0;
+      lost = 1'b0;
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (i_head[q].bank_used[b]) begin
+          case (i_line_state[b][i_head[q].bank_line[b]])
+            LINE_PENDING: pending = 1'b1;
+            LINE_VALID: ;
+            default: lost = 1'b1;
+          endcase
+        end
+      end
+      release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx] || lost;
+      ready[q] = i_head_valid[q] && (release_fill[q] || !pending);
+    end
+  end
+
+  // choose a queue at a quad boundary, real time first
+  always_comb begin
+    logic [NUM_QUEUES-1:0] cand;
+    logic                  any_quad;
+
+    any_quad = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      any_quad = any_quad || (quads_r[q] != '0);
+    end
+
+    // A quad still in lookup may start only when no other quad is complete,
+    // because its later slots can wait on pins that only this stage frees.
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
+    end
+
+    sel_valid = 1'b1;
+    if (locked_r) begin
+      sel = lock_queue_r;
+      sel_valid = ready[lock_queue_r];
+    end else if (cand[0] && cand[1]) begin
+      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
+    end else if (cand[0]) begin
+      sel = QUEUE_W'(0);
+    end else if (cand[1]) begin
+      sel = QUEUE_W'(1);
+    end else begin
+      sel = QUEUE_W'(QUEUE_BE);
+      sel_valid = cand[QUEUE_BE];
+    end
+  end
+
+  assign head = i_head[sel];
+  assign credit = !head.last
+      || ((32'(out_count) + 32'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
+  assign pop = sel_valid && credit;
+
+  always_comb begin
+    o_pop = '0;
+    o_pop[sel] = pop;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      o_unpin[b] = pop && head.bank_used[b];
+      o_unpin_line[b] = head.bank_line[b];
+      o_re[b] = pop && head.bank_used[b] && !release_fill[sel];
+      o_raddr[b] = head.bank_line[b];
+    end
+  end
+
+  // quad lock and complete quads per queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_r <= 1'b0;
+      lock_queue_r <= '0;
+      last_eye_r <= 1'b0;
+      quads_r <= '0;
+    end else begin
+      if (pop) begin
+        locked_r <= !(head.last && head.slot.last);
+        lock_queue_r <= sel;
+        if (!locked_r && (sel != QUEUE_W'(QUEUE_BE))) begin
+          last_eye_r <= sel[0];
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        quads_r[q] <= quads_r[q]
+            + QUAD_CNT_W'(i_push && i_push_quad_end && (i_push_queue == QUEUE_W'(q)))
+            - QUAD_CNT_W'(pop && (sel == QUEUE_W'(q)) && head.last && head.slot.last);
+      end
+    end
+  end
+
+  // texel select and slot assembly
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o1_valid_r <= 1'b0;
+    end else begin
+      o1_valid_r <= pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      o1_r <= head;
+      o1_release_r <= release_fill[sel];
+    end
+  end
+
+  always_comb begin
+    logic [ROW_W+TEXEL_W-1:0] word;
+    logic [TEXEL_W-1:0]       lane;
+
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      word = {{TEXEL_W{1'b0}}, i_rdata[o1_r.tap_bank[t]][o1_r.tap_row[t]]};
+      lane = word[16*o1_r.tap_half[t]+:TEXEL_W];
+      if (o1_r.luma) begin
+        lane[TEXEL_W-1:16] = '0;
+      end
+      merged[t] = o1_r.served[t] ? lane : asm_r[t];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      asm_r <= '0;
+      asm_release_r <= 1'b0;
+    end else if (o1_valid_r) begin
+      if (o1_r.last) begin
+        asm_r <= '0;
+        asm_release_r <= 1'b0;
+      end else begin
+        asm_r <= merged;
+        asm_release_r <= asm_release_r || o1_release_r;
+      end
+    end
+  end
+
+  always_comb begin
+    out_push = o1_valid_r && o1_r.last;
+    out_data.slot = o1_r.slot;
+    out_data.slot.fill = o1_r.slot.fill || o1_release_r || asm_release_r;
+    out_data.info = o1_r.info;
+    out_data.texel = out_data.slot.fill ? '0 : merged;
+  end
+
+  slr_fifo #(
+    .DEPTH (OUT_DEPTH),
+    .WIDTH ($bits(tex_out_t))
+  ) u_out_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (out_push),
+    .o_ready (out_fifo_ready),
+    .i_data  (out_data),
+    .o_valid (o_out_valid),
+    .i_ready (i_out_ready),
+    .o_data  (o_out),
+    .o_count (out_count)
+  );
+
+`ifndef SYNTHESIS
+  a_out_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_push |-> out_fifo_ready);
+  a_lock_same_queue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pop && locked_r) |-> (sel == lock_queue_r));
+  a_quad_starts_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pop && !locked_r && !head.slot.bg) |-> head.slot.first);
+`endif
+
+endmodule

@@ -1,0 +1,183 @@
+// Texel cache line selection per bank
+
+module slr_tcache_pass
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  logic                                 i_valid,
+  output logic                                 o_ready,
+  input  slot_t                                i_slot,
+  input  tap_info_t [NUM_SAMPLES-1:0]          i_info,
+  input  tap_t [NUM_TEXELS-1:0]                i_tap,
+  input  slot_ctx_t                            i_ctx,
+  output logic                                 o_valid,
+  input  logic                                 i_ready,
+  output qentry_t                              o_pass,
+  output bank_req_t [TC_BANKS-1:0]             o_req
+);
+
+  localparam int BOX_W = TEXCOORD_W + 4;
+
+  logic                              valid_r;
+  slot_t                             slot_r;
+  tap_info_t [NUM_SAMPLES-1:0]       info_r;
+  tap_t [NUM_TEXELS-1:0]             tap_r;
+  slot_ctx_t                         ctx_r;
+  logic [NUM_TEXELS-1:0]             remain_r;
+  logic [NUM_TEXELS-1:0]             remain_nxt;
+  logic                              take;
+
+  logic [NUM_TEXELS-1:0][TX_W-1:0]   tap_tx;
+  logic [NUM_TEXELS-1:0][TY_W-1:0]   tap_ty;
+  logic [NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
+  logic [NUM_TEXELS-1:0]             tap_row;
+  logic [NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
+
+  logic [TC_BANKS-1:0]               sel_found;
+  logic [TC_BANKS-1:0][TX_W-1:0]     sel_tx;
+  logic [TC_BANKS-1:0][TY_W-1:0]     sel_ty;
+  logic [NUM_TEXELS-1:0]             served;
+
+  logic signed [BOX_W-1:0]           pred_tx_lo;
+  logic signed [BOX_W-1:0]           pred_tx_hi;
+  logic signed [BOX_W-1:0]           pred_ty_lo;
+  logic signed [BOX_W-1:0]           pred_ty_hi;
+
+  // slot register, held over the passes of one slot
+  assign take = !valid_r || (i_ready && (remain_nxt == '0));
+  assign o_ready = take && i_rst_n;
+  assign o_valid = valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      remain_r <= '0;
+    end else if (take) begin
+      valid_r <= i_valid;
+      for (int t = 0; t < NUM_TEXELS; t++) begin
+        remain_r[t] <= i_tap[t].need;
+      end
+    end else if (i_ready) begin
+      remain_r <= remain_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && i_valid) begin
+      slot_r <= i_slot;
+      info_r <= i_info;
+      tap_r <= i_tap;
+      ctx_r <= i_ctx;
+    end
+  end
+
+  // tile, bank and place in the line of every tap
+  always_comb begin
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      if (ctx_r.luma) begin
+        tap_tx[t] = TX_W'(tap_r[t].i >> 4);
+        tap_half[t] = tap_r[t].i[3:0];
+      end else begin
+        tap_tx[t] = TX_W'(tap_r[t].i >> 3);
+        tap_half[t] = {tap_r[t].i[2:0], 1'b0};
+      end
+      tap_ty[t] = TY_W'(tap_r[t].j >> 1);
+      tap_row[t] = tap_r[t].j[0];
+      tap_bank[t] = {tap_tx[t][1:0], tap_ty[t][1:0]};
+    end
+  end
+
+  // first remaining tap of each bank picks the bank's line for this pass
+  always_comb begin
+    sel_found = '0;
+    sel_tx = '0;
+    sel_ty = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int t = NUM_TEXELS - 1; t >= 0; t--) begin
+        if (remain_r[t] && (tap_bank[t] == BANK_W'(b))) begin
+          sel_found[b] = 1'b1;
+          sel_tx[b] = tap_tx[t];
+          sel_ty[b] = tap_ty[t];
+        end
+      end
+    end
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      served[t] = remain_r[t] && (tap_tx[t] == sel_tx[tap_bank[t]])
+          && (tap_ty[t] == sel_ty[tap_bank[t]]);
+    end
+  end
+
+  assign remain_nxt = remain_r & ~served;
+
+  // footprint box of the next row pair, in tiles
+  always_comb begin
+    logic [TEXCOORD_W-1:0] i_min;
+    logic [TEXCOORD_W-1:0] i_max;
+    logic [TEXCOORD_W-1:0] j_min;
+    logic [TEXCOORD_W-1:0] j_max;
+    logic signed [BOX_W-1:0] shifted;
+
+    i_min = '1;
+    i_max = '0;
+    j_min = '1;
+    j_max = '0;
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      if (tap_r[t].need) begin
+        if (tap_r[t].i < i_min) i_min = tap_r[t].i;
+        if (tap_r[t].i > i_max) i_max = tap_r[t].i;
+        if (tap_r[t].j < j_min) j_min = tap_r[t].j;
+        if (tap_r[t].j > j_max) j_max = tap_r[t].j;
+      end
+    end
+    shifted = $signed(BOX_W'(i_min)) + BOX_W'(ctx_r.step_i);
+    pred_tx_lo = shifted >>> (ctx_r.luma ? 4 : 3);
+    shifted = $signed(BOX_W'(i_max)) + BOX_W'(ctx_r.step_i);
+    pred_tx_hi = shifted >>> (ctx_r.luma ? 4 : 3);
+    shifted = $signed(BOX_W'(j_min)) + BOX_W'(ctx_r.step_j);
+    pred_ty_lo = shifted >>> 1;
+    shifted = $signed(BOX_W'(j_max)) + BOX_W'(ctx_r.step_j);
+    pred_ty_hi = shifted >>> 1;
+  end
+
+  // pass toward the tag stage
+  always_comb begin
+    logic signed [BOX_W-1:0] line_tx;
+    logic signed [BOX_W-1:0] line_ty;
+
+    o_pass = '0;
+    o_pass.slot = slot_r;
+    o_pass.info = info_r;
+    o_pass.luma = ctx_r.luma;
+    o_pass.fill = slot_r.fill;
+    o_pass.last = (remain_nxt == '0);
+    o_pass.served = served;
+    o_pass.tap_bank = tap_bank;
+    o_pass.tap_row = tap_row;
+    o_pass.tap_half = tap_half;
+    o_pass.bank_used = sel_found;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      line_tx = $signed(BOX_W'(sel_tx[b]));
+      line_ty = $signed(BOX_W'(sel_ty[b]));
+      o_req[b].used = sel_found[b];
+      o_req[b].set = set_hash(sel_tx[b], sel_ty[b], ctx_r.surface, ctx_r.plane);
+      o_req[b].tag.ctx = ctx_r.ctx;
+      o_req[b].tag.surface = ctx_r.surface;
+      o_req[b].tag.plane = ctx_r.plane;
+      o_req[b].tag.txh = sel_tx[b][TX_W-1:2];
+      o_req[b].tag.tyh = sel_ty[b][TY_W-1:2];
+      o_req[b].reuse = (line_tx >= pred_tx_lo) && (line_tx <= pred_tx_hi)
+          && (line_ty >= pred_ty_lo) && (line_ty <= pred_ty_hi);
+      o_req[b].row1 = (LSIZE_W'({sel_ty[b], 1'b1}) < ctx_r.plane_height);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pass_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r && remain_r != '0) |-> (served != '0));
+  a_served_subset : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r |-> ((served & ~remain_r) == '0));
+`endif
+
+endmodule

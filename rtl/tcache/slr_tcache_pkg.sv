@@ -1,0 +1,131 @@
+// Texel cache internal types
+
+package slr_tcache_pkg;
+
+  import slr_pkg::*;
+
+  // banks, sets and ways
+  localparam int BANK_W = $clog2(TC_BANKS);
+  localparam int SET_W = 4;
+  localparam int WAY_W = $clog2(TC_WAYS);
+  localparam int LINE_W = SET_W + WAY_W;
+  localparam int BANK_LINES = 1 << LINE_W;
+  localparam int BANK_SETS = 1 << SET_W;
+  localparam int ROW_W = AXI_DATA_W;
+
+  // tile coordinates
+  localparam int TX_W = 9;
+  localparam int TY_W = 11;
+  localparam int TXH_W = TX_W - 2;
+  localparam int TYH_W = TY_W - 2;
+  localparam int TEXCOORD_W = 13;
+  localparam int HALF_W = 4;
+
+  // MSHRs, banked eight per data bank
+  localparam int MSHR_PER_BANK = TC_MSHRS / TC_BANKS;
+  localparam int MSHR_K_W = $clog2(MSHR_PER_BANK);
+  localparam int MSHR_W = $clog2(TC_MSHRS);
+
+  // reorder queues
+  localparam int NUM_QUEUES = 3;
+  localparam int QUEUE_BE = 2;
+  localparam int QUEUE_W = 2;
+  localparam int RT_QUEUE_DEPTH = TC_RT_POOL;
+  localparam int BE_QUEUE_DEPTH = 64;
+  localparam int PIN_W = 11;
+  localparam int QUAD_CNT_W = 10;
+  localparam int SLOT_CNT_W = 11;
+
+  typedef enum logic [1:0] {
+    LINE_INVALID = 2'd0,
+    LINE_PENDING = 2'd1,
+    LINE_VALID   = 2'd2,
+    LINE_ERROR   = 2'd3
+  } line_state_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [7:0]       surface;
+    logic             plane;
+    logic [TXH_W-1:0] txh;
+    logic [TYH_W-1:0] tyh;
+  } line_tag_t;
+
+  localparam int LINE_TAG_W = $bits(line_tag_t);
+  localparam int TAG_ROW_W = TC_WAYS * LINE_TAG_W;
+
+  // one tap after clamping
+  typedef struct packed {
+    logic                  need;
+    logic [TEXCOORD_W-1:0] i;
+    logic [TEXCOORD_W-1:0] j;
+  } tap_t;
+
+  // per-slot layer facts carried down the lookup
+  typedef struct packed {
+    logic                 luma;
+    logic [CTX_W-1:0]     ctx;
+    logic [7:0]           surface;
+    logic                 plane;
+    logic [LSIZE_W-1:0]   plane_height;
+    logic signed [15:0]   step_i;
+    logic signed [15:0]   step_j;
+  } slot_ctx_t;
+
+  // line wanted from one bank in one pass
+  typedef struct packed {
+    logic             used;
+    logic [SET_W-1:0] set;
+    line_tag_t        tag;
+    logic             reuse;
+    logic             row1;
+  } bank_req_t;
+
+  // one pass of a slot: at most one line per bank
+  typedef struct packed {
+    slot_t                                slot;
+    tap_info_t [NUM_SAMPLES-1:0]          info;
+    logic                                 luma;
+    logic                                 fill;
+    logic                                 last;
+    logic [NUM_TEXELS-1:0]                served;
+    logic [NUM_TEXELS-1:0][BANK_W-1:0]    tap_bank;
+    logic [NUM_TEXELS-1:0]                tap_row;
+    logic [NUM_TEXELS-1:0][HALF_W-1:0]    tap_half;
+    logic [TC_BANKS-1:0]                  bank_used;
+    logic [TC_BANKS-1:0][LINE_W-1:0]      bank_line;
+  } qentry_t;
+
+  localparam int QENTRY_W = $bits(qentry_t);
+
+  // MSHR allocation from the lookup
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [TX_W-1:0]   tx;
+    logic [TY_W-1:0]   ty;
+    logic              eye;
+    logic              bind_bank;
+    logic [1:0]        layer;
+    logic              plane;
+    logic [CTX_W-1:0]  ctx;
+    logic              rt;
+    logic              row1;
+  } mshr_alloc_t;
+
+  // texel row write from a fill
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [LINE_W-1:0] line;
+    logic              row;
+    logic [ROW_W-1:0]  data;
+  } fill_wr_t;
+
+  // set index within a bank
+  function automatic logic [SET_W-1:0] set_hash(input logic [TX_W-1:0] tx,
+                                                input logic [TY_W-1:0] ty,
+                                                input logic [7:0] surface,
+                                                input logic plane);
+    return tx[5:2] ^ {tx[7:6], ty[3:2]} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
+  endfunction
+
+endpackage

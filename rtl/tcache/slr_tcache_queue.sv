@@ -1,0 +1,93 @@
+// Texel cache reorder queue
+
+module slr_tcache_queue #(
+  parameter int DEPTH = 512,
+  parameter int WIDTH = 64,
+  localparam int PTR_W = $clog2(DEPTH),
+  localparam int CNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_push,
+  input  logic [WIDTH-1:0] i_data,
+  output logic             o_room,
+  output logic             o_valid,
+  input  logic             i_pop,
+  output logic [WIDTH-1:0] o_data
+);
+
+  localparam int BUF_DEPTH = 2;
+
+  logic [PTR_W-1:0] wptr_r;
+  logic [PTR_W-1:0] rptr_r;
+  logic [CNT_W-1:0] ram_count_r;
+  logic [CNT_W-1:0] count_r;
+  logic             read_r;
+  logic             read;
+  logic [WIDTH-1:0] ram_data;
+  logic             buf_ready;
+  logic [1:0]       buf_count;
+
+  // entries in RAM, one read in flight, and a small head buffer in flops
+  assign o_room = (count_r != CNT_W'(DEPTH)) && i_rst_n;
+  assign read = (ram_count_r != '0)
+      && ((32'(buf_count) + 32'(read_r) - 32'(i_pop && o_valid)) < BUF_DEPTH);
+
+  slr_ram_1r1w #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH)
+  ) u_ram (
+    .i_clk   (i_clk),
+    .i_we    (i_push),
+    .i_waddr (wptr_r),
+    .i_wdata (i_data),
+    .i_re    (read),
+    .i_raddr (rptr_r),
+    .o_rdata (ram_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wptr_r <= '0;
+      rptr_r <= '0;
+      ram_count_r <= '0;
+      count_r <= '0;
+      read_r <= 1'b0;
+    end else begin
+      read_r <= read;
+      if (i_push) begin
+        wptr_r <= (wptr_r == PTR_W'(DEPTH - 1)) ? '0 : wptr_r + 1'b1;
+      end
+      if (read) begin
+        rptr_r <= (rptr_r == PTR_W'(DEPTH - 1)) ? '0 : rptr_r + 1'b1;
+      end
+      ram_count_r <= ram_count_r + CNT_W'(i_push) - CNT_W'(read);
+      count_r <= count_r + CNT_W'(i_push) - CNT_W'(i_pop && o_valid);
+    end
+  end
+
+  slr_fifo #(
+    .DEPTH (BUF_DEPTH),
+    .WIDTH (WIDTH)
+  ) u_head (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (read_r),
+    .o_ready (buf_ready),
+    .i_data  (ram_data),
+    .o_valid (o_valid),
+    .i_ready (i_pop),
+    .o_data  (o_data),
+    .o_count (buf_count)
+  );
+
+`ifndef SYNTHESIS
+  a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push |-> o_room);
+  a_head_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_r |-> buf_ready);
+  a_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pop |-> o_valid);
+`endif
+
+endmodule

@@ -1,0 +1,409 @@
+// Texel cache tags, line state and allocation
+
+module slr_tcache_tags
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
+  input  glb_cfg_t                                     i_glb,
+  input  ctx_cfg_t [NUM_CTX-1:0]                       i_ctx_cfg,
+  input  logic [NUM_CTX-1:0]                           i_ctx_rd_ok,
+  input  logic [NUM_CTX-1:0]                           i_ctx_halted,
+  input  logic [NUM_CTX-1:0]                           i_ctx_clear,
+  output logic [NUM_CTX-1:0]                           o_ctx_stop,
+  output logic [NUM_CTX-1:0]                           o_ctx_clearing,
+
+  // pass from line selection
+  input  logic                                         i_valid,
+  output logic                                         o_ready,
+  input  qentry_t                                      i_pass,
+  input  bank_req_t [TC_BANKS-1:0]                     i_req,
+
+  // looked-up pass toward the reorder queues
+  input  logic [NUM_QUEUES-1:0]                        i_queue_room,
+  output logic                                         o_push,
+  output logic [QUEUE_W-1:0]                           o_push_queue,
+  output qentry_t                                      o_push_entry,
+
+  // MSHR allocation
+  input  logic [TC_BANKS-1:0]                          i_mshr_free,
+  input  logic [NUM_CTX-1:0][MSHR_W:0]                 i_mshr_count,
+  input  logic [MSHR_W:0]                              i_mshr_be_count,
+  output logic [TC_BANKS-1:0]                          o_alloc,
+  output mshr_alloc_t [TC_BANKS-1:0]                   o_alloc_info,
+
+  // line completion from the MSHRs
+  input  logic                                         i_done_valid,
+  input  logic [BANK_W-1:0]                            i_done_bank,
+  input  logic [LINE_W-1:0]                            i_done_line,
+  input  line_state_e                                  i_done_state,
+
+  // pins released by the data read
+  input  logic [TC_BANKS-1:0]                          i_unpin,
+  input  logic [TC_BANKS-1:0][LINE_W-1:0]              i_unpin_line,
+
+  output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]   o_line_state
+);
+
+  localparam int KEY_W = 2 + WAY_W;
+  localparam int ROOM_W = MSHR_W + 3;
+
+  // pass in the tag stage
+  logic                                   valid_r;
+  logic                                   fresh_r;
+  qentry_t                                pass_r;
+  bank_req_t [TC_BANKS-1:0]               req_r;
+  logic [TC_BANKS-1:0]                    done_r;
+  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     held_r;
+  logic [TC_BANKS-1:0][LINE_W-1:0]        line_r;
+
+  // previous tag writes, for rows read in the same cycle
+  logic [TC_BANKS-1:0]                    wr_prev_r;
+  logic [TC_BANKS-1:0][SET_W-1:0]         wr_prev_set_r;
+  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     wr_prev_row_r;
+
+  // line state
+  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]       state_r;
+  logic [TC_BANKS-1:0][BANK_LINES-1:0][CTX_W-1:0]   owner_r;
+  logic [TC_BANKS-1:0][BANK_LINES-1:0][PIN_W-1:0]   pins_r;
+  logic [TC_BANKS-1:0][BANK_LINES-1:0]              reuse_r;
+  logic [TC_BANKS-1:0][BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
+  logic [NUM_CTX-1:0]                               clearing_r;
+
+  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     ram_row;
+  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     row;
+  logic [TC_BANKS-1:0]                    hit;
+  logic [TC_BANKS-1:0][WAY_W-1:0]         hit_way;
+  logic [TC_BANKS-1:0]                    victim_found;
+  logic [TC_BANKS-1:0][WAY_W-1:0]         victim_way;
+  logic [TC_BANKS-1:0]                    want;
+  logic [TC_BANKS-1:0]                    miss_ready;
+  logic [TC_BANKS-1:0]                    miss_go;
+  logic [TC_BANKS-1:0]                    commit;
+  logic [TC_BANKS-1:0][WAY_W-1:0]         commit_way;
+  logic [TC_BANKS-1:0][LINE_W-1:0]        commit_line;
+  logic [TC_BANKS-1:0]                    tag_we;
+  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     tag_wdata;
+
+  logic [CTX_W-1:0]                       ctx;
+  logic                                   rt;
+  logic [QUEUE_W-1:0]                     queue;
+  logic                                   stop;
+  logic                                   go;
+  logic                                   finish;
+  logic signed [ROOM_W-1:0]               room;
+  logic [NUM_CTX-1:0]                     line_live;
+
+  assign ctx = pass_r.slot.ctx;
+  assign rt = !pass_r.slot.be;
+  assign queue = pass_r.slot.be ? QUEUE_W'(QUEUE_BE) : QUEUE_W'(pass_r.slot.eye);
+  assign o_ctx_stop = i_ctx_halted | clearing_r;
+  assign o_ctx_clearing = clearing_r;
+  assign o_line_state = state_r;
+
+  // tag rows, one RAM per bank, read by the set of the pass behind
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_tag_ram
+    slr_ram_1r1w #(
+      .DEPTH (BANK_SETS),
+      .WIDTH (TAG_ROW_W)
+    ) u_tag_ram (
+      .i_clk   (i_clk),
+      .i_we    (tag_we[b]),
+      .i_waddr (req_r[b].set),
+      .i_wdata (tag_wdata[b]),
+      .i_re    (1'b1),
+      .i_raddr (i_req[b].set),
+      .o_rdata (ram_row[b])
+    );
+  end
+
+  // pass register
+  assign finish = valid_r && go && (stop || (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used));
+  assign o_ready = (!valid_r || finish) && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      fresh_r <= 1'b0;
+      done_r <= '0;
+    end else begin
+      if (o_ready) begin
+        valid_r <= i_valid;
+        fresh_r <= i_valid;
+        done_r <= '0;
+      end else begin
+        fresh_r <= 1'b0;
+        done_r <= done_r | commit;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ready && i_valid) begin
+      pass_r <= i_pass;
+      req_r <= i_req;
+    end
+    held_r <= row;
+  end
+
+  // The RAM returns a row without the write of the cycle it was read in, so
+  // the first cycle of a pass takes that write from the copy kept here.
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (!fresh_r) begin
+        row[b] = held_r[b];
+      end else if (wr_prev_r[b] && (wr_prev_set_r[b] == req_r[b].set)) begin
+        row[b] = wr_prev_row_r[b];
+      end else begin
+        row[b] = ram_row[b];
+      end
+    end
+  end
+
+  // compare ways and pick a victim
+  always_comb begin
+    logic [LINE_W-1:0] line;
+    logic [KEY_W-1:0]  key;
+    logic [KEY_W-1:0]  best;
+    line_tag_t         way_tag;
+
+    key = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      hit[b] = 1'b0;
+      hit_way[b] = '0;
+      victim_found[b] = 1'b0;
+      victim_way[b] = '0;
+      best = '0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        line = {req_r[b].set, WAY_W'(w)};
+        way_tag = row[b][w*LINE_TAG_W+:LINE_TAG_W];
+        if (((state_r[b][line] == LINE_VALID) || (state_r[b][line] == LINE_PENDING))
+            && (way_tag == req_r[b].tag)) begin
+          hit[b] = 1'b1;
+          hit_way[b] = WAY_W'(w);
+        end
+
+        // invalid first, then lines the next row pair will not touch, then LRU
+        if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
+            && (pins_r[b][line] == '0)) begin
+          if ((state_r[b][line] == LINE_INVALID) || (state_r[b][line] == LINE_ERROR)) begin
+            key = {2'd3, age_r[b][req_r[b].set][w]};
+          end else if (!reuse_r[b][line]) begin
+            key = {2'd2, age_r[b][req_r[b].set][w]};
+          end else begin
+            key = {2'd1, age_r[b][req_r[b].set][w]};
+          end
+          if (!victim_found[b] || (key > best)) begin
+            victim_found[b] = 1'b1;
+            victim_way[b] = WAY_W'(w);
+            best = key;
+          end
+        end
+      end
+    end
+  end
+
+  // MSHR room of the context
+  always_comb begin
+    logic signed [ROOM_W-1:0] be_room;
+
+    room = $signed(ROOM_W'(i_ctx_cfg[ctx].mshr_cap)) - $signed(ROOM_W'(i_mshr_count[ctx]));
+    be_room = $signed(ROOM_W'(i_glb.be_mshr_max)) - $signed(ROOM_W'(i_mshr_be_count));
+    if (!rt && (be_room < room)) begin
+      room = be_room;
+    end
+    if (!rt && !i_ctx_rd_ok[ctx]) begin
+      room = '0;
+    end
+  end
+
+  // commit hits, and misses in bank order while the room lasts
+  always_comb begin
+    logic signed [ROOM_W-1:0] taken;
+
+    stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
+    go = i_queue_room[queue];
+    want = valid_r ? (pass_r.bank_used & ~done_r) : '0;
+    taken = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      miss_ready[b] = want[b] && !hit[b] && victim_found[b] && i_mshr_free[b];
+      miss_go[b] = miss_ready[b] && (taken < room) && go && !stop;
+      if (miss_go[b]) begin
+        taken = taken + 1'b1;
+      end
+      commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
+      commit_way[b] = hit[b] ? hit_way[b] : victim_way[b];
+      commit_line[b] = {req_r[b].set, commit_way[b]};
+    end
+  end
+
+  // tag writes for new lines
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      tag_we[b] = miss_go[b];
+      tag_wdata[b] = row[b];
+      tag_wdata[b][victim_way[b]*LINE_TAG_W+:LINE_TAG_W] = req_r[b].tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_prev_r <= '0;
+    end else begin
+      wr_prev_r <= tag_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      wr_prev_set_r[b] <= req_r[b].set;
+      wr_prev_row_r[b] <= tag_wdata[b];
+    end
+  end
+
+  // MSHR requests
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      o_alloc[b] = miss_go[b];
+      o_alloc_info[b].line = commit_line[b];
+      o_alloc_info[b].tx = {req_r[b].tag.txh, 2'(b >> 2)};
+      o_alloc_info[b].ty = {req_r[b].tag.tyh, 2'(b & 3)};
+      o_alloc_info[b].eye = pass_r.slot.eye;
+      o_alloc_info[b].bind_bank = pass_r.slot.bind_bank;
+      o_alloc_info[b].layer = pass_r.slot.layer;
+      o_alloc_info[b].plane = req_r[b].tag.plane;
+      o_alloc_info[b].ctx = ctx;
+      o_alloc_info[b].rt = rt;
+      o_alloc_info[b].row1 = req_r[b].row1;
+    end
+  end
+
+  // push the finished pass
+  always_comb begin
+    o_push = finish;
+    o_push_queue = queue;
+    o_push_entry = pass_r;
+    o_push_entry.fill = pass_r.fill || stop;
+    o_push_entry.bank_used = stop ? done_r : pass_r.bank_used;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      o_push_entry.bank_line[b] = commit[b] ? commit_line[b] : line_r[b];
+    end
+  end
+
+  // line of each bank once committed
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (commit[b]) begin
+        line_r[b] <= commit_line[b];
+      end
+    end
+  end
+
+  // lines still held per context
+  always_comb begin
+    line_live = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < BANK_LINES; l++) begin
+        if (state_r[b][l] != LINE_INVALID) begin
+          line_live[owner_r[b][l]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r <= '0;
+    end else begin
+      clearing_r <= i_ctx_clear | (clearing_r & line_live);
+    end
+  end
+
+  // line state updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int l = 0; l < BANK_LINES; l++) begin
+          state_r[b][l] <= LINE_INVALID;
+          owner_r[b][l] <= '0;
+          pins_r[b][l] <= '0;
+          reuse_r[b][l] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int l = 0; l < BANK_LINES; l++) begin
+          logic touch;
+          logic release_pin;
+
+          touch = commit[b] && (commit_line[b] == LINE_W'(l));
+          release_pin = i_unpin[b] && (i_unpin_line[b] == LINE_W'(l));
+          pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
+          if (touch) begin
+            reuse_r[b][l] <= req_r[b].reuse;
+          end
+
+          if (touch && !hit[b]) begin
+            state_r[b][l] <= LINE_PENDING;
+            owner_r[b][l] <= ctx;
+          end else if (i_done_valid && (i_done_bank == BANK_W'(b))
+                       && (i_done_line == LINE_W'(l))) begin
+            state_r[b][l] <= i_done_state;
+          end else if ((state_r[b][l] == LINE_PENDING) && i_ctx_halted[owner_r[b][l]]) begin
+            // abandoned with its MSHR, so late responses never land here
+            state_r[b][l] <= LINE_INVALID;
+          end else if (clearing_r[owner_r[b][l]] && !touch && (pins_r[b][l] == '0)
+                       && ((state_r[b][l] == LINE_VALID) || (state_r[b][l] == LINE_ERROR))) begin
+            state_r[b][l] <= LINE_INVALID;
+          end
+        end
+      end
+    end
+  end
+
+  // LRU ages, a permutation of the ways in every set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int s = 0; s < BANK_SETS; s++) begin
+          for (int w = 0; w < TC_WAYS; w++) begin
+            age_r[b][s][w] <= WAY_W'(w);
+          end
+        end
+      end
+    end else begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (commit[b]) begin
+          for (int w = 0; w < TC_WAYS; w++) begin
+            if (WAY_W'(w) == commit_way[b]) begin
+              age_r[b][req_r[b].set][w] <= '0;
+            end else if (age_r[b][req_r[b].set][w] < age_r[b][req_r[b].set][commit_way[b]]) begin
+              age_r[b][req_r[b].set][w] <= age_r[b][req_r[b].set][w] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [TC_BANKS-1:0] unpin_zero;
+
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      unpin_zero[b] = i_unpin[b] && (pins_r[b][i_unpin_line[b]] == '0);
+    end
+  end
+
+  a_pin_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unpin_zero == '0);
+  a_done_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid |-> (state_r[i_done_bank][i_done_line] == LINE_PENDING));
+  a_victim_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (miss_go != '0) |-> ((miss_go & ~i_mshr_free) == '0));
+  a_no_double_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (commit & ~hit & ~miss_go) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+"""Draw RTL mutants into dv/mutants.tsv, or run the drawn ones.
+
+The rows of dv/mutants.tsv are deliberate test bugs. Each is applied to a
+copy of the tree under build/mutants/, never to the product.
+"""
+
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "tests"]
+
+# unit tests that should catch a fault of each unit
+UNIT_TESTS = {
+    "csr": "csr_regs csr_access csr_commit",
+    "fault": "fault_unit",
+    "sched": "sched_walker sched_commit sched_slack",
+    "mesh": "mesh_pos",
+    "xform": "xform_unit",
+    "pdiv": "pdiv_unit",
+    "filt": "filt_unit",
+    "sharp": "sharp_unit",
+    "out": "out_display out_writeback",
+    "tcache": "tcache_basic tcache_straddle tcache_oddheight tcache_ctx tcache_yuv",
+    "axi_rd": "axi_rd_unit",
+    "ctxq": "ctxq_unit",
+}
+
+# fault operators, tried in this order of preference after a seeded shuffle
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"'0", "'1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|else)\b|valid|ready|state|count|cnt|ptr|pending|busy|"
+    r"flip|done|full|empty|credit|halt|drain|grant|req|en\b|_en|enable")
+
+SKIP = re.compile(
+    r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|"
+    r"typedef|logic|genvar|end|begin|function|endfunction|always|assign\s+\w+\s*=\s*'0;)")
+
+
+def candidate_lines(path):
+    """Return (line number, text) of code lines outside assertions."""
+    lines = []
+    in_assert = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if in_assert:
+                if stripped.startswith("`endif"):
+                    in_assert = False
+                continue
+            if not stripped or SKIP.match(text) or stripped.startswith("`"):
+                continue
+            lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def load_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def save_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL only.\n")
+        handle.write("# " + "\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+def shuffled(pool, seed):
+    """Order the pool with shuf fed by a fixed random source."""
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "w") as handle:
+        handle.write(f"{seed}\n" * 100000)
+    listing = "\n".join(str(i) for i in range(len(pool))) + "\n"
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=listing,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [pool[int(i)] for i in order]
+
+
+def draw(args):
+    rows = load_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pools = {"control": [], "data": []}
+    for unit in sorted(args.units):
+        folder = os.path.join(ROOT, "rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".sv"):
+                continue
+            rel = os.path.join("rtl", unit, name)
+            for number, text in candidate_lines(os.path.join(ROOT, rel)):
+                if (rel, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                pools[kind].append((unit, rel, number, text))
+
+    rng = random.Random(args.seed)
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    for kind in ("control", "data"):
+        pool = shuffled(pools[kind], args.seed)
+        added = 0
+        for unit, rel, number, text in pool:
+            if added >= args.count // 2:
+                break
+            operators = OPERATORS[:]
+            rng.shuffle(operators)
+            for pattern, replacement in operators:
+                if re.search(pattern, text):
+                    new = re.sub(pattern, replacement, text, count=1)
+                    rows.append({
+                        "id": str(next_id), "unit": unit, "file": rel,
+                        "line": str(number), "class": kind,
+                        "old": text.strip(), "new": new.strip(),
+                        "tests": UNIT_TESTS[unit],
+                    })
+                    print(f"drew {next_id}: {rel}:{number} ({kind})")
+                    next_id += 1
+                    added += 1
+                    break
+    save_table(rows)
+
+
+def run(args):
+    rows = load_table()
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units]
+    killed = survived = gone = 0
+    for row in rows:
+        work = os.path.join(ROOT, "build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        for part in ("rtl", "dv"):
+            shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            text = handle.readlines()
+        index = int(row["line"]) - 1
+        if index >= len(text) or text[index].strip() != row["old"]:
+            print(f"mutant {row['id']}: line gone, row to be removed")
+            gone += 1
+            continue
+        indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+        text[index] = indent + row["new"] + "\n"
+        with open(target, "w") as handle:
+            handle.writelines(text)
+        print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['tests']}")
+        env = dict(os.environ, TESTS=row["tests"], JOBS="2")
+        result = subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env=env,
+                                capture_output=True, text=True)
+        output = result.stdout
+        if "BUILD FAILED" in output:
+            print(f"mutant {row['id']}: does not build, row to be removed")
+            gone += 1
+        elif result.returncode != 0:
+            print(f"mutant {row['id']}: killed")
+            killed += 1
+        else:
+            print(f"mutant {row['id']}: SURVIVED")
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} survived, {gone} not applicable")
+    return 1 if survived or gone else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    drawing = sub.add_parser("draw")
+    drawing.add_argument("--seed", type=int, required=True)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("units", nargs="+")
+    running = sub.add_parser("run")
+    running.add_argument("units", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
