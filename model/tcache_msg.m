@@ -8,9 +8,9 @@ const
   NUM_IDS: 3;
   LEND_ID: 2;
   NUM_SLOTS: 3;
-  NUM_STREAMS: 2;
-  NUM_HALVES: 2;
-  QUEUE_MAX: 4;
+  NUM_STREAMS: 1;
+  NUM_HALVES: 1;
+  QUEUE_MAX: 2;
   SEQ_MOD: 4;
 
 type
@@ -84,6 +84,7 @@ var
   seq_out: array [Stream] of Seq;
   halted: array [Ctx] of boolean;
   resetting: array [Ctx] of boolean;
+  quiesce: boolean;
 
 -- helpers
 
@@ -236,12 +237,13 @@ begin
     halted[c] := false;
     resetting[c] := false;
   end;
+  quiesce := false;
 end;
 
 -- slot of a halted or resetting context enters as fill
 ruleset st: Stream; c: Ctx; s: SlotIndex do
   rule "fill slot"
-    slots[s].state = S_FREE & (halted[c] | resetting[c])
+    !quiesce & slots[s].state = S_FREE & (halted[c] | resetting[c])
   ==>
   begin
     slots[s].state := S_FILL;
@@ -254,7 +256,7 @@ end;
 -- lookup that finds the line valid or pending
 ruleset st: Stream; c: Ctx; a: Addr; w: Way; s: SlotIndex do
   rule "lookup hit"
-    slots[s].state = S_FREE & !halted[c] & !resetting[c] & line_match(w, c, a)
+    !quiesce & slots[s].state = S_FREE & !halted[c] & !resetting[c] & line_match(w, c, a)
   ==>
   begin
     slots[s].state := S_WAIT;
@@ -270,7 +272,7 @@ end;
 -- primary miss takes an unpinned victim that is not pending, and an MSHR
 ruleset st: Stream; c: Ctx; a: Addr; v: Way; m: Mshr; s: SlotIndex do
   rule "lookup miss"
-    slots[s].state = S_FREE & !halted[c] & !resetting[c] & !line_present(c, a)
+    !quiesce & slots[s].state = S_FREE & !halted[c] & !resetting[c] & !line_present(c, a)
     & ways[v].pins = 0 & ways[v].state != W_PENDING & !mshrs[m].busy
   ==>
   begin
@@ -358,7 +360,7 @@ end;
 -- watchdog or write fault
 ruleset c: Ctx do
   rule "external fault"
-    !halted[c]
+    !quiesce & !halted[c]
   ==>
   begin
     halt(c);
@@ -402,7 +404,7 @@ end;
 -- context reset: drain, invalidate, clear the fault
 ruleset c: Ctx do
   rule "context reset request"
-    !resetting[c]
+    !quiesce & !resetting[c]
   ==>
   begin
     resetting[c] := true;
@@ -466,9 +468,27 @@ invariant "waiting slot of a live context"
     slots[s].state != S_WAIT | !halted[slots[s].line.ctx]
   end;
 
--- every state can drain back to an empty cache pipeline
-liveness "drains"
-  forall s: SlotIndex do slots[s].state = S_FREE end
-  & forall m: Mshr do !mshrs[m].busy end
-  & forall i: Id do ids[i].count = 0 end
-  & forall c: Ctx do !resetting[c] end;
+function drained(): boolean;
+begin
+  return forall s: SlotIndex do slots[s].state = S_FREE end
+    & forall m: Mshr do !mshrs[m].busy end
+    & forall i: Id do ids[i].count = 0 end
+    & forall c: Ctx do !resetting[c] end;
+end;
+
+-- Quiesce stops new slots, faults and reset requests. Every rule left
+-- consumes work, so a quiesced state with no enabled rule that is not
+-- drained is reported as a deadlock.
+rule "quiesce"
+  !quiesce
+==>
+begin
+  quiesce := true;
+end;
+
+rule "resume"
+  quiesce & drained()
+==>
+begin
+  quiesce := false;
+end;

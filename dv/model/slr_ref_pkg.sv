@@ -4,6 +4,10 @@ package slr_ref_pkg;
 
   import slr_ref_types_pkg::*;
 
+  // Function calls are inlined by default in Verilator, which grows a testbench that renders
+  // several frames into megabytes of C++. Functions that touch no package variable are kept out
+  // of line, and a testbench that renders many frames should call render_eye from one place.
+
   localparam int FMT_RGBA8 = 0;
   localparam int FMT_RGB10A2 = 1;
   localparam int FMT_YUV420 = 2;
@@ -18,13 +22,13 @@ package slr_ref_pkg;
   // small arithmetic
 
   function automatic int sat24(longint value);
-    if (value > POS_MAX) return POS_MAX;
-    if (value < POS_MIN) return POS_MIN;
+    if (value > longint'(POS_MAX)) return POS_MAX;
+    if (value < longint'(POS_MIN)) return POS_MIN;
     return int'(value);
   endfunction
 
   function automatic int sat10(longint value);
-    if (value > CH_MAX) return CH_MAX;
+    if (value > longint'(CH_MAX)) return CH_MAX;
     if (value < 0) return 0;
     return int'(value);
   endfunction
@@ -94,7 +98,7 @@ package slr_ref_pkg;
       return;
     end
 
-    stride = longint'(cfg.width / 16 + 1);
+    stride = longint'(cfg.width) / 16 + 1;
     i = tx >> 5;
     j = ty >> 5;
     ax = tx & 31;
@@ -107,8 +111,16 @@ package slr_ref_pkg;
       for (int di = 0; di < 2; di++) begin
         longint weight;
         longint unsigned vertex;
-        weight = longint'(di != 0 ? ax : 32 - ax) * longint'(dj != 0 ? ay : 32 - ay);
-        vertex = layer.mesh_base + (longint'(j + dj) * stride + longint'(i + di)) * 32;
+        int weight_x;
+        int weight_y;
+        int column;
+        int row;
+        weight_x = (di != 0) ? ax : 32 - ax;
+        weight_y = (dj != 0) ? ay : 32 - ay;
+        weight = longint'(weight_x) * longint'(weight_y);
+        column = i + di;
+        row = j + dj;
+        vertex = layer.mesh_base + (longint'(row) * stride + longint'(column)) * 32;
         for (int coord = 0; coord < 2; coord++) begin
           int unsigned raw;
           raw = slr_tb_mem_pkg::read32(vertex + longint'(8 * c + 4 * coord));
@@ -139,10 +151,11 @@ package slr_ref_pkg;
 
   // sat24((t r) >> shift) with the full 66-bit product
   function automatic int scale_by_reciprocal(longint t, longint r, int shift);
+    /* verilator no_inline_task */
     logic signed [127:0] product;
     logic signed [127:0] factor;
-    product = t;
-    factor = r;
+    product = {{64{t[63]}}, t};
+    factor = {{64{r[63]}}, r};
     product = (product * factor) >>> shift;
     if (product > 128'sd8388607) return POS_MAX;
     if (product < -128'sd8388608) return POS_MIN;
@@ -156,6 +169,7 @@ package slr_ref_pkg;
   // perspective divide, (u, v) with 8 fraction bits
   function automatic void divide(input int w_thresh, input longint x, input longint y,
                                  input longint w, output bit border, output int u, output int v);
+    /* verilator no_inline_task */
     longint threshold;
     longint m;
     longint r;
@@ -315,16 +329,22 @@ package slr_ref_pkg;
 
   // matrix row c applied to filtered Y, Cb, Cr
   function automatic int yuv_to_channel(ref_eye_t cfg, rgba_t ycc, int c);
+    /* verilator no_inline_task */
     longint sum;
     longint coef[3];
+    int centred[3];
     for (int k = 0; k < 3; k++) begin
       shortint m;
       m = shortint'(cfg.yuv_m[3 * c + k]);
       coef[k] = longint'(m);
     end
-    sum = coef[0] * longint'(ycc[0] - cfg.yuv_y_offset)
-        + coef[1] * longint'(ycc[1] - cfg.yuv_c_offset)
-        + coef[2] * longint'(ycc[2] - cfg.yuv_c_offset) + 512;
+    centred[0] = ycc[0] - cfg.yuv_y_offset;
+    centred[1] = ycc[1] - cfg.yuv_c_offset;
+    centred[2] = ycc[2] - cfg.yuv_c_offset;
+    sum = 512;
+    for (int k = 0; k < 3; k++) begin
+      sum += coef[k] * longint'(centred[k]);
+    end
     return sat10(sum >>> 10);
   endfunction
 
@@ -430,6 +450,7 @@ package slr_ref_pkg;
   function automatic void sharpen_frame(input ref_eye_t cfg, input int unsigned pix_in[],
                                         input bit prot_in[], output int unsigned pix_out[],
                                         output bit prot_out[]);
+    /* verilator no_inline_task */
     int width;
     int height;
     int shift;
@@ -476,9 +497,11 @@ package slr_ref_pkg;
           end
         end
 
-        pix_out[y*width+x] = pack_pixel(sat10((sum[0] + rnd) >>> shift),
-                                        sat10((sum[1] + rnd) >>> shift),
-                                        sat10((sum[2] + rnd) >>> shift));
+        for (int c = 0; c < 3; c++) begin
+          sum[c] = (sum[c] + rnd) >>> shift;
+        end
+        pix_out[y*width+x] = pack_pixel(sat10(longint'(sum[0])), sat10(longint'(sum[1])),
+                                        sat10(longint'(sum[2])));
         prot_out[y*width+x] = any;
       end
     end

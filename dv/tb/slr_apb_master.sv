@@ -15,12 +15,37 @@ module slr_apb_master (
   input  logic        i_pslverr
 );
 
-  int unsigned errors = 0;
-  int unsigned accesses = 0;
-  int unsigned max_wait = 16;
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic [2:0]  prot;
+    bit          expect_err;
+    bit          check;
+    logic [31:0] expected;
+    logic [31:0] mask;
+    string       what;
+  } request_t;
+
+  typedef enum int {
+    S_IDLE,
+    S_SETUP,
+    S_ACCESS
+  } state_e;
+
+  int unsigned     errors = 0;
+  int unsigned     max_wait = 16;
   longint unsigned last_done_cycle = 0;
   longint unsigned cycle = 0;
-  bit verbose = 0;
+  bit              verbose = 1'b0;
+
+  request_t        requests[$];
+  logic [31:0]     last_rdata = '0;
+  int unsigned     issued = 0;
+  int unsigned     completed = 0;
+  state_e          state = S_IDLE;
+  int              waits = 0;
 
   initial begin
     o_psel = 1'b0;
@@ -32,60 +57,148 @@ module slr_apb_master (
     o_pprot = '0;
   end
 
-  always @(posedge i_clk) cycle <= cycle + 1;
-
-  // Run one transfer starting with the setup phase in the current cycle. The
-  // caller is expected to be right after a clock edge.
-  task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, input logic [2:0] prot, input bit expect_err,
-                          output logic [31:0] rdata);
-    int waits = 0;
-
+  function automatic void drive_setup(request_t req);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
-    o_pwrite <= write;
-    o_paddr <= addr;
-    o_pwdata <= write ? wdata : 32'h0;
-    o_pstrb <= write ? strb : 4'h0;
-    o_pprot <= prot;
-    @(posedge i_clk);
-    o_penable <= 1'b1;
-    @(posedge i_clk);
-    while (!i_pready) begin
-      waits++;
-      if (waits > max_wait) begin
-        $display("ERROR apb: no PREADY within %0d cycles, addr 0x%04h", max_wait, addr);
-        errors++;
-        break;
-      end
-      @(posedge i_clk);
-    end
+    o_pwrite <= req.write;
+    o_paddr <= req.addr;
+    o_pwdata <= req.write ? req.data : 32'h0;
+    o_pstrb <= req.write ? req.strb : 4'h0;
+    o_pprot <= req.prot;
+  endfunction
 
-    // The access phase is meant to be wait-free.
-    if (waits != 0 && waits <= max_wait) begin
-      $display("ERROR apb: %0d wait cycles at addr 0x%04h, expected none", waits, addr);
+  function automatic void finish(request_t req);
+    last_rdata = i_prdata;
+    if (waits != 0) begin
+      $display("ERROR apb: %0d wait cycles at addr 0x%04h, expected none", waits, req.addr);
       errors++;
     end
-
-    rdata = i_prdata;
-    if (i_pslverr !== expect_err) begin
+    if (i_pslverr !== req.expect_err) begin
       $display("ERROR apb: %s 0x%04h data 0x%08h prot %03b PSLVERR %b, expected %b",
-               write ? "write" : "read", addr, write ? wdata : i_prdata, prot, i_pslverr,
-               expect_err);
+               req.write ? "write" : "read", req.addr, req.write ? req.data : i_prdata, req.prot,
+               i_pslverr, req.expect_err);
       errors++;
     end
-    if (expect_err && !write && i_prdata !== 32'h0) begin
-      $display("ERROR apb: failed read of 0x%04h returned 0x%08h, expected 0", addr, i_prdata);
+    if (req.expect_err && !req.write && i_prdata !== 32'h0) begin
+      $display("ERROR apb: failed read of 0x%04h returned 0x%08h, expected 0", req.addr,
+               i_prdata);
+      errors++;
+    end
+    if (req.check && (i_prdata & req.mask) !== (req.expected & req.mask)) begin
+      $display("ERROR apb: %s read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", req.what,
+               req.addr, i_prdata, req.expected, req.mask);
       errors++;
     end
     if (verbose) begin
-      $display("apb %s 0x%04h = 0x%08h err %b", write ? "wr" : "rd", addr,
-               write ? wdata : i_prdata, i_pslverr);
+      $display("apb %s 0x%04h = 0x%08h err %b", req.write ? "wr" : "rd", req.addr,
+               req.write ? req.data : i_prdata, i_pslverr);
     end
     last_done_cycle = cycle;
-    accesses++;
-    o_psel <= 1'b0;
-    o_penable <= 1'b0;
+  endfunction
+
+  // Requests queued before a clock edge start their setup phase at that edge,
+  // and back-to-back requests follow each access phase without an idle cycle.
+  always @(posedge i_clk) begin
+    cycle++;
+    case (state)
+      S_SETUP: begin
+        o_penable <= 1'b1;
+        state = S_ACCESS;
+        waits = 0;
+      end
+      S_ACCESS: begin
+        if (i_pready) begin
+          finish(requests[0]);
+          void'(requests.pop_front());
+          completed++;
+          state = S_IDLE;
+        end else begin
+          waits++;
+          if (waits > max_wait) begin
+            $display("ERROR apb: no PREADY within %0d cycles at addr 0x%04h", max_wait,
+                     requests[0].addr);
+            errors++;
+            void'(requests.pop_front());
+            last_rdata = 32'hDEAD_BEEF;
+            completed++;
+            state = S_IDLE;
+          end
+        end
+      end
+      default: ;
+    endcase
+    if (state == S_IDLE) begin
+      if (requests.size() != 0) begin
+        drive_setup(requests[0]);
+        state = S_SETUP;
+      end else begin
+        o_psel <= 1'b0;
+        o_penable <= 1'b0;
+      end
+    end
+  end
+
+  // Queue a write and return at once. Requests run in order, so a later read
+  // or flush waits for it.
+  function automatic void post_write(input logic [15:0] addr, input logic [31:0] data,
+                                     input logic [3:0] strb = 4'hF,
+                                     input logic [2:0] prot = 3'b001,
+                                     input bit expect_err = 1'b0);
+    request_t req;
+    req.write = 1'b1;
+    req.addr = addr;
+    req.data = data;
+    req.strb = strb;
+    req.prot = prot;
+    req.expect_err = expect_err;
+    req.check = 1'b0;
+    issued++;
+    requests.push_back(req);
+  endfunction
+
+  // Queue a read that is compared under a mask when it completes.
+  function automatic void post_read_check(input logic [15:0] addr, input logic [31:0] expected,
+                                          input logic [31:0] mask = 32'hFFFF_FFFF,
+                                          input logic [2:0] prot = 3'b001,
+                                          input string what = "");
+    request_t req;
+    req.write = 1'b0;
+    req.addr = addr;
+    req.data = 32'h0;
+    req.strb = 4'h0;
+    req.prot = prot;
+    req.expect_err = 1'b0;
+    req.check = 1'b1;
+    req.expected = expected;
+    req.mask = mask;
+    req.what = what;
+    issued++;
+    requests.push_back(req);
+  endfunction
+
+  task automatic flush();
+    wait (completed == issued);
+  endtask
+
+  // Queue a transfer away from the clock edge and wait for its end.
+  task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, input logic [2:0] prot, input bit expect_err,
+                          output logic [31:0] rdata);
+    request_t req;
+    int unsigned ticket;
+    req.write = write;
+    req.addr = addr;
+    req.data = wdata;
+    req.strb = strb;
+    req.prot = prot;
+    req.expect_err = expect_err;
+    req.check = 1'b0;
+    @(negedge i_clk);
+    ticket = issued;
+    issued++;
+    requests.push_back(req);
+    wait (completed > ticket);
+    rdata = last_rdata;
   endtask
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data,

@@ -61,22 +61,22 @@ module slr_disp_sink #(
 
   // Configure size and timing: rate is beats per 256 cycles during active
   // lines, hblank and vblank are idle cycles.
-  task automatic configure(input int w, input int h, input int unsigned beat_rate,
+  function automatic void configure(input int w, input int h, input int unsigned beat_rate,
                            input int unsigned hblank_cycles, input int unsigned vblank_cycles);
     width = w;
     height = h;
     rate = (beat_rate > 256) ? 256 : beat_rate;
     hblank = hblank_cycles;
     vblank = vblank_cycles;
-  endtask
+  endfunction
 
-  task automatic start();
+  function automatic void start();
     enabled = 1'b1;
-  endtask
+  endfunction
 
-  task automatic stop();
+  function automatic void stop();
     enabled = 1'b0;
-  endtask
+  endfunction
 
   // Copy a captured frame out; returns 0 if it is no longer held.
   function automatic bit get_frame(input int unsigned index, output int unsigned pix[]);

@@ -80,10 +80,16 @@ function automatic logic [15:0] bind_addr(int ctx, int slot, logic [11:0] offset
 endfunction
 
 // Secure contexts need a secure access, so the driver uses privileged secure
-// accesses unless a test asks otherwise.
-task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
-                         input logic [2:0] prot = APB_PRIV_SECURE, input bit expect_err = 1'b0);
-  apb.write(addr, data, 4'hF, prot, expect_err);
+// accesses unless a test asks otherwise. Writes are queued in the BFM, and
+// reads and apb_flush wait for every earlier write.
+function automatic void reg_write(input logic [15:0] addr, input logic [31:0] data,
+                                  input logic [2:0] prot = APB_PRIV_SECURE,
+                                  input bit expect_err = 1'b0);
+  apb.post_write(addr, data, 4'hF, prot, expect_err);
+endfunction
+
+task automatic apb_flush();
+  apb.flush();
 endtask
 
 task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
@@ -176,7 +182,7 @@ endfunction
 // ---------------------------------------------------------------------------
 // global setup
 
-task automatic panel_setup(input int width, input int height, input bit sbs = 1'b0);
+function automatic void panel_setup(input int width, input int height, input bit sbs = 1'b0);
   reg_write(gaddr(G_PANEL_SIZE), (32'(height) << 16) | 32'(width));
   for (int e = 0; e < 2; e++) begin
     shadow_cfg[e].width = width;
@@ -193,23 +199,23 @@ task automatic panel_setup(input int width, input int height, input bit sbs = 1'
   sink0.underrun_color = underrun_color;
   sink1.underrun_color = underrun_color;
   note($sformatf("panel %0dx%0d, %s layout", width, height, sbs ? "side-by-side" : "two-panel"));
-endtask
+endfunction
 
-task automatic bg_color(input eye_e eye, input int unsigned color);
+function automatic void bg_color(input eye_e eye, input int unsigned color);
   reg_write(gaddr(eye == LEFT ? G_BG_COLOR0 : G_BG_COLOR1), color);
   shadow_cfg[eye].bg = color;
   active_cfg[eye].bg = color;
-endtask
+endfunction
 
-task automatic w_threshold(input int value);
+function automatic void w_threshold(input int value);
   reg_write(gaddr(G_W_THRESH), value);
   for (int e = 0; e < 2; e++) begin
     shadow_cfg[e].w_thresh = value;
     active_cfg[e].w_thresh = value;
   end
-endtask
+endfunction
 
-task automatic sharpen(input eye_e eye, input int k[9], input int shift, input bit enable);
+function automatic void sharpen(input eye_e eye, input int k[9], input int shift, input bit enable);
   logic [31:0] k0;
   logic [31:0] k1;
   logic [31:0] k2;
@@ -227,17 +233,17 @@ task automatic sharpen(input eye_e eye, input int k[9], input int shift, input b
   active_cfg[eye].sharp_shift = shift;
   shadow_cfg[eye].sharp_en = enable;
   active_cfg[eye].sharp_en = enable;
-endtask
+endfunction
 
-task automatic set_disp_secure(input bit secure);
+function automatic void set_disp_secure(input bit secure);
   reg_write(gaddr(G_DISP_SECURE), 32'(secure), APB_PRIV_SECURE);
   disp_secure = secure;
-endtask
+endfunction
 
 // ---------------------------------------------------------------------------
 // contexts
 
-task automatic ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
+function automatic void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
                         input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
                         input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
                         input int depth = 4096, input int out_cap = 32, input int mshr_cap = 32,
@@ -262,7 +268,7 @@ task automatic ctx_open(input int ctx, input int weight = 1, input bit [7:0] way
   end
   note($sformatf("ctx_open %0d sid 0x%02h prot %03b ways %08b rate %0d", ctx, sid, prot, ways,
                  rd_bytes_per_us));
-endtask
+endfunction
 
 // ---------------------------------------------------------------------------
 // layers
@@ -279,7 +285,7 @@ function automatic void add_rd_range(longint unsigned lo, longint unsigned bytes
   rd_ranges.push_back(r);
 endfunction
 
-task automatic layer_bind(input int ctx, input eye_e eye, input int layer,
+function automatic void layer_bind(input int ctx, input eye_e eye, input int layer,
                           input tex_fmt_e fmt = RGBA8, input longint unsigned base = 0,
                           input int pitch = 0, input int w = 0, input int h = 0,
                           input longint unsigned mesh = 0, input warp_e warp = WARP_AUTO,
@@ -349,9 +355,9 @@ task automatic layer_bind(input int ctx, input eye_e eye, input int layer,
   if (commit) begin
     bind_commit(ctx, eye);
   end
-endtask
+endfunction
 
-task automatic bind_commit(input int ctx, input eye_e eye);
+function automatic void bind_commit(input int ctx, input eye_e eye);
   reg_write(caddr(ctx, C_BIND_COMMIT), 32'h1 << eye);
   for (int l = 0; l < 4; l++) begin
     bit owner_valid = active_cfg[eye].layer[l].owner_valid;
@@ -370,14 +376,14 @@ task automatic bind_commit(input int ctx, input eye_e eye);
     active_cfg[eye].layer[l].x1 = x1;
     active_cfg[eye].layer[l].y1 = y1;
   end
-endtask
+endfunction
 
 // ---------------------------------------------------------------------------
 // poses
 
 // Write the shadow pose of one layer. The commit applies from the next
 // 16-line slice, never inside one. A negative x1 or y1 means the panel edge.
-task automatic pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
+function automatic void pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
                           input int x0 = 0, input int y0 = 0, input int x1 = -1,
                           input int y1 = -1, input bit commit = 1'b1);
   int slot = 4 * eye + layer;
@@ -396,12 +402,12 @@ task automatic pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
   if (commit) begin
     pose_commit(eye);
   end
-endtask
+endfunction
 
-task automatic pose_commit(input eye_e eye);
+function automatic void pose_commit(input eye_e eye);
   reg_write(gaddr(G_POSE_COMMIT), 32'h1 << eye);
   pose_take(eye);
-endtask
+endfunction
 
 function automatic void pose_take(int eye);
   for (int l = 0; l < 4; l++) begin
@@ -416,17 +422,17 @@ endfunction
 // ---------------------------------------------------------------------------
 // rings and jobs
 
-task automatic ring_setup(input int ctx, input longint unsigned base, input int size_log2);
+function automatic void ring_setup(input int ctx, input longint unsigned base, input int size_log2);
   reg_write(caddr(ctx, C_RING_BASE_LO), base[31:0] & 32'hFFFF_FFC0);
   reg_write(caddr(ctx, C_RING_BASE_HI), 32'(base[39:32]));
   reg_write(caddr(ctx, C_RING_SIZE), 32'(size_log2));
   ring_base[ctx] = base;
   ring_size_log2[ctx] = size_log2;
   add_rd_range(base, 64 << size_log2, ctx, -1, $sformatf("ring of ctx %0d", ctx));
-endtask
+endfunction
 
 // Place a descriptor in the ring and ring the doorbell.
-task automatic job_submit(input int ctx, input int kind = WRITEBACK,
+function automatic void job_submit(input int ctx, input int kind = WRITEBACK,
                           input longint unsigned dst = 0, input scale_e scale = FULL,
                           input eye_e eye = LEFT, input tex_fmt_e fmt = RGBA8,
                           input int pitch = 0, input int tag = 0, input bit doorbell = 1'b1);
@@ -466,7 +472,7 @@ task automatic job_submit(input int ctx, input int kind = WRITEBACK,
   end
   note($sformatf("job_submit ctx %0d kind %0d eye %0d scale %0d dst 0x%010h pitch %0d", ctx, kind,
                  eye, scale, dst, dst_pitch));
-endtask
+endfunction
 
 // ---------------------------------------------------------------------------
 // running
@@ -490,7 +496,7 @@ task automatic sink_timing(input int rate, input int hblank, input int vblank);
                  vblank));
 endtask
 
-task automatic engine_start(input bit [1:0] eyes);
+function automatic void engine_start(input bit [1:0] eyes);
   eyes_on = eyes;
   if (eyes[0] || layout_sbs) begin
     sink0.start();
@@ -501,7 +507,7 @@ task automatic engine_start(input bit [1:0] eyes);
   reg_write(gaddr(G_CTRL), {28'h0, layout_sbs, eyes, 1'b1});
   engine_on = 1'b1;
   note($sformatf("engine on, eyes %02b", eyes));
-endtask
+endfunction
 
 function automatic bit [1:0] bound_eyes();
   bit [1:0] eyes = 2'b00;
@@ -529,6 +535,7 @@ task automatic run_frames(input int n, input int hz = 120);
   if (!engine_on) begin
     engine_start(bound_eyes());
   end
+  apb_flush();
   start[0] = frames_of(0);
   start[1] = frames_of(1);
   note($sformatf("run_frames %0d", n));
@@ -909,6 +916,7 @@ endtask
 task automatic finish_test();
   int unsigned total;
 
+  apb_flush();
   if (engine_on) begin
     final_checks();
   end

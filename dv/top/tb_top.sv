@@ -1,7 +1,5 @@
 // Sylvite-LSR top-level testbench
 
-`timescale 1ns / 1ps
-
 module tb_top;
   import slr_pkg::*;
   import slr_reg_pkg::*;
@@ -286,6 +284,7 @@ module tb_top;
   // resets
 
   task automatic block_reset(input int cycles = 8, input bit with_memory = 1'b1);
+    apb_flush();
     note("block reset");
     frames_before_reset[0] = frames_of(0);
     frames_before_reset[1] = frames_of(1);
@@ -299,9 +298,9 @@ module tb_top;
     mirror_reset();
     scoreboard_reset();
 
-    // return after the edge that samples reset high, so the caller's next
-    // access starts in the first cycle after reset
-    @(posedge clk);
+    // Return before the edge that samples reset high, so a request queued
+    // now starts its setup phase in the first cycle after reset.
+    @(negedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -497,9 +496,9 @@ module tb_top;
     reg_read(caddr(1, C_STREAM), data, APB_PRIV_NONSECURE, 1'b1);
     reg_write(caddr(1, C_FILL), 32'h1234_5678, APB_PRIV_NONSECURE, 1'b1);
     reg_write(gaddr(G_DISP_SECURE), 32'h1, APB_PRIV_NONSECURE, 1'b1);
-    apb.read_check(gaddr(G_DISP_SECURE), 32'h0, 32'h1, APB_PRIV_SECURE, "DISP_SECURE");
-    apb.read_check(caddr(1, C_STREAM), {21'h0, SECURE, 8'h51}, 32'h7FF, APB_PRIV_SECURE,
-                   "C_STREAM");
+    apb.post_read_check(gaddr(G_DISP_SECURE), 32'h0, 32'h1, APB_PRIV_SECURE, "DISP_SECURE");
+    apb.post_read_check(caddr(1, C_STREAM), {21'h0, SECURE, 8'h51}, 32'h7FF, APB_PRIV_SECURE,
+                        "C_STREAM");
 
     // protected layer of the secure context, partly covering the panel
     layer_bind(1, .eye(LEFT), .layer(1), .fmt(RGBA8), .base(TEX1), .pitch(256), .w(48), .h(48),
@@ -537,28 +536,28 @@ module tb_top;
 
     // every register back at its reset value
     note("reset values");
-    apb.read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
-    apb.read_check(gaddr(G_CTRL), 32'h0, 32'hF, APB_PRIV_SECURE, "CTRL");
-    apb.read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
-    apb.read_check(gaddr(G_PANEL_SIZE), 32'h0870_0870, 32'h0FFF_0FFF, APB_PRIV_SECURE,
-                   "PANEL_SIZE");
-    apb.read_check(gaddr(G_LEAD_TARGET), 32'd6, 32'hF, APB_PRIV_SECURE, "LEAD_TARGET");
-    apb.read_check(gaddr(G_CYCLES_PER_US), 32'd450, 32'hFFF, APB_PRIV_SECURE, "CYCLES_PER_US");
-    apb.read_check(gaddr(G_W_THRESH), 32'h100, 32'hFFFF_FFFF, APB_PRIV_SECURE, "W_THRESH");
-    apb.read_check(gaddr(G_UNDERRUN_COLOR), 32'h0, 32'h3FFF_FFFF, APB_PRIV_SECURE,
-                   "UNDERRUN_COLOR");
-    apb.read_check(gaddr(G_IRQ_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "IRQ_STATUS");
-    apb.read_check(gaddr(G_POSE_COMMIT), 32'h0, 32'h3, APB_PRIV_SECURE, "POSE_COMMIT");
-    apb.read_check(gaddr(G_FRAME_COUNT), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "FRAME_COUNT");
-    apb.read_check(gaddr(G_SLOT_OWNER), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SLOT_OWNER");
-    apb.read_check(gaddr(G_SHARP0_K1), 32'h1, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SHARP0_K1");
-    apb.read_check(gaddr(G_POSE_BASE + P_H0), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "H0");
-    apb.read_check(caddr(0, C_CTRL), 32'h0, 32'h1, APB_PRIV_SECURE, "C_CTRL");
-    apb.read_check(caddr(0, C_POLICY), 32'h0000_FF01, 32'h1_FFFF, APB_PRIV_SECURE, "C_POLICY");
-    apb.read_check(caddr(0, C_STREAM), 32'h0, 32'h7FF, APB_PRIV_SECURE, "C_STREAM");
-    apb.read_check(caddr(0, C_CAP), 32'h0000_2020, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
-    apb.read_check(caddr(0, C_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "C_STATUS");
-    apb.read_check(caddr(0, C_RING_CONS), 32'h0, 32'hFFFF, APB_PRIV_SECURE, "C_RING_CONS");
+    apb.post_read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
+    apb.post_read_check(gaddr(G_CTRL), 32'h0, 32'hF, APB_PRIV_SECURE, "CTRL");
+    apb.post_read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
+    apb.post_read_check(gaddr(G_PANEL_SIZE), 32'h0870_0870, 32'h0FFF_0FFF, APB_PRIV_SECURE,
+                        "PANEL_SIZE");
+    apb.post_read_check(gaddr(G_LEAD_TARGET), 32'd6, 32'hF, APB_PRIV_SECURE, "LEAD_TARGET");
+    apb.post_read_check(gaddr(G_CYCLES_PER_US), 32'd450, 32'hFFF, APB_PRIV_SECURE, "CYCLES_PER_US");
+    apb.post_read_check(gaddr(G_W_THRESH), 32'h100, 32'hFFFF_FFFF, APB_PRIV_SECURE, "W_THRESH");
+    apb.post_read_check(gaddr(G_UNDERRUN_COLOR), 32'h0, 32'h3FFF_FFFF, APB_PRIV_SECURE,
+                        "UNDERRUN_COLOR");
+    apb.post_read_check(gaddr(G_IRQ_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "IRQ_STATUS");
+    apb.post_read_check(gaddr(G_POSE_COMMIT), 32'h0, 32'h3, APB_PRIV_SECURE, "POSE_COMMIT");
+    apb.post_read_check(gaddr(G_FRAME_COUNT), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "FRAME_COUNT");
+    apb.post_read_check(gaddr(G_SLOT_OWNER), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SLOT_OWNER");
+    apb.post_read_check(gaddr(G_SHARP0_K1), 32'h1, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SHARP0_K1");
+    apb.post_read_check(gaddr(G_POSE_BASE + P_H0), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "H0");
+    apb.post_read_check(caddr(0, C_CTRL), 32'h0, 32'h1, APB_PRIV_SECURE, "C_CTRL");
+    apb.post_read_check(caddr(0, C_POLICY), 32'h0000_FF01, 32'h1_FFFF, APB_PRIV_SECURE, "C_POLICY");
+    apb.post_read_check(caddr(0, C_STREAM), 32'h0, 32'h7FF, APB_PRIV_SECURE, "C_STREAM");
+    apb.post_read_check(caddr(0, C_CAP), 32'h0000_2020, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
+    apb.post_read_check(caddr(0, C_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "C_STATUS");
+    apb.post_read_check(caddr(0, C_RING_CONS), 32'h0, 32'hFFFF, APB_PRIV_SECURE, "C_RING_CONS");
     reg_read(bind_addr(0, 0, B_CTRL), data, APB_PRIV_SECURE, 1'b1);
 
     // a fresh frame with a new pose
@@ -579,14 +578,16 @@ module tb_top;
 
     note("read in the first cycle");
     block_reset(4, 1'b1);
-    apb.read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
-    apb.read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
+    apb.post_read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
+    apb.post_read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
+    apb_flush();
 
     note("write in the first cycle");
     block_reset(4, 1'b1);
     reg_write(gaddr(G_BG_COLOR0), pix_word(1, 2, 3));
-    apb.read_check(gaddr(G_BG_COLOR0), pix_word(1, 2, 3), 32'h3FFF_FFFF, APB_PRIV_SECURE,
-                   "BG_COLOR0");
+    apb.post_read_check(gaddr(G_BG_COLOR0), pix_word(1, 2, 3), 32'h3FFF_FFFF, APB_PRIV_SECURE,
+                             "BG_COLOR0");
+    apb_flush();
 
     // The ring base resets to zero with one entry, so the descriptor goes to
     // address 0 and is valid whenever the engine fetches it.
@@ -602,7 +603,7 @@ module tb_top;
     add_rd_range(0, 64, 0, -1, "ring of ctx 0");
     job_submit(0, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
                .pitch(pitch), .tag(16'h5A), .doorbell(1'b1));
-    apb.read_check(caddr(0, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE, "C_RING_PROD");
+    apb.post_read_check(caddr(0, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE, "C_RING_PROD");
 
     // context 0 keeps its reset stream (ID 0, secure) so an early fetch matches
     single_layer_setup(64, 64, 5.0, 1.0, .sid(8'h00), .prot(SECURE));
@@ -621,8 +622,8 @@ module tb_top;
       end
     end while (data[15:0] != 16'd1);
     note("job done");
-    apb.read_check(caddr(0, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE, "C_IRQ_STATUS");
-    apb.read_check(caddr(0, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE, "C_FAULT_CODE");
+    apb.post_read_check(caddr(0, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE, "C_IRQ_STATUS");
+    apb.post_read_check(caddr(0, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE, "C_FAULT_CODE");
     check_writeback(LEFT, WB_DST, pitch, RGBA8, 32'hA5A5_A5A5);
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
@@ -656,15 +657,17 @@ module tb_top;
     sink_timing(173, POSE_LINE_CYCLES - 48, 2 * POSE_LINE_CYCLES);
     frame = frames_of(0);
     engine_start(2'b01);
+    apb_flush();
     start = apb.cycle;
     pose_write(.eye(LEFT), .h(pose_b), .commit(1'b0));
+    apb_flush();
     if (apb.cycle + 2 > start + delay) begin
       check_fail($sformatf("pose trial delay %0d too short for the shadow writes", delay));
     end
     while (apb.cycle + 2 < start + delay) begin
       @(posedge clk);
     end
-    reg_write(gaddr(G_POSE_COMMIT), 32'h1);
+    apb.write(gaddr(G_POSE_COMMIT), 32'h1, 4'hF, APB_PRIV_SECURE);
     commit_cycle = apb.last_done_cycle - start;
     while (frames_of(0) <= frame) begin
       @(posedge clk);

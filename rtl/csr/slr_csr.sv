@@ -5,46 +5,46 @@ module slr_csr
   import slr_reg_pkg::*;
   import slr_csr_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_psel,
-  input  logic                                i_penable,
-  input  logic                                i_pwrite,
-  input  logic [slr_reg_pkg::APB_ADDR_W-1:0]  i_paddr,
-  input  logic [31:0]                         i_pwdata,
-  input  logic [3:0]                          i_pstrb,
-  input  logic [2:0]                          i_pprot,
-  output logic [31:0]                         o_prdata,
-  output logic                                o_pready,
-  output logic                                o_pslverr,
-  output glb_cfg_t                            o_glb,
-  output ctx_cfg_t [NUM_CTX-1:0]              o_ctx_cfg,
-  output ring_cfg_t [NUM_CTX-1:0]             o_ring,
-  output logic [NUM_CTX-1:0]                  o_doorbell,
-  output bind_set_t                           o_bind,
-  output logic [NUM_EYES-1:0]                 o_bind_bank,
-  output logic [NUM_EYES-1:0]                 o_bind_pending,
-  input  logic [NUM_EYES-1:0]                 i_bind_flip,
-  output pose_set_t                           o_pose,
-  output logic [NUM_EYES-1:0]                 o_pose_bank,
-  output logic [NUM_EYES-1:0]                 o_pose_pending,
-  input  logic [NUM_EYES-1:0]                 i_pose_flip,
-  output owner_t [NUM_SLOTS_BIND-1:0]         o_slot_owner,
-  output logic [NUM_CTX-1:0]                  o_ctx_reset_req,
-  input  logic [NUM_CTX-1:0]                  i_ctx_clear,
-  input  logic [NUM_CTX-1:0]                  i_ctx_halted,
-  input  fault_info_t [NUM_CTX-1:0]           i_fault_info,
-  input  logic [NUM_CTX-1:0]                  i_fault_evt,
-  input  logic [NUM_CTX-1:0][15:0]            i_ring_cons,
-  input  logic [NUM_CTX-1:0]                  i_job_running,
-  input  logic [NUM_CTX-1:0]                  i_reset_busy,
-  input  logic [NUM_CTX-1:0]                  i_job_done_evt,
-  input  logic [NUM_CTX-1:0]                  i_reset_done_evt,
-  input  logic [NUM_EYES-1:0]                 i_underrun_evt,
-  input  logic [NUM_EYES-1:0]                 i_frame_done_evt,
-  input  logic                                i_idle,
-  output logic [NUM_CTX-1:0]                  o_ctx_irq,
-  output logic                                o_irq
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_psel,
+    input  logic                                            i_penable,
+    input  logic                                            i_pwrite,
+    input  logic        [slr_reg_pkg::APB_ADDR_W-1:0]       i_paddr,
+    input  logic        [                       31:0]       i_pwdata,
+    input  logic        [                        3:0]       i_pstrb,
+    input  logic        [                        2:0]       i_pprot,
+    output logic        [                       31:0]       o_prdata,
+    output logic                                            o_pready,
+    output logic                                            o_pslverr,
+    output glb_cfg_t                                        o_glb,
+    output ctx_cfg_t    [                NUM_CTX-1:0]       o_ctx_cfg,
+    output ring_cfg_t   [                NUM_CTX-1:0]       o_ring,
+    output logic        [                NUM_CTX-1:0]       o_doorbell,
+    output bind_set_t                                       o_bind,
+    output logic        [               NUM_EYES-1:0]       o_bind_bank,
+    output logic        [               NUM_EYES-1:0]       o_bind_pending,
+    input  logic        [               NUM_EYES-1:0]       i_bind_flip,
+    output pose_set_t                                       o_pose,
+    output logic        [               NUM_EYES-1:0]       o_pose_bank,
+    output logic        [               NUM_EYES-1:0]       o_pose_pending,
+    input  logic        [               NUM_EYES-1:0]       i_pose_flip,
+    output owner_t      [         NUM_SLOTS_BIND-1:0]       o_slot_owner,
+    output logic        [                NUM_CTX-1:0]       o_ctx_reset_req,
+    input  logic        [                NUM_CTX-1:0]       i_ctx_clear,
+    input  logic        [                NUM_CTX-1:0]       i_ctx_halted,
+    input  fault_info_t [                NUM_CTX-1:0]       i_fault_info,
+    input  logic        [                NUM_CTX-1:0]       i_fault_evt,
+    input  logic        [                NUM_CTX-1:0][15:0] i_ring_cons,
+    input  logic        [                NUM_CTX-1:0]       i_job_running,
+    input  logic        [                NUM_CTX-1:0]       i_reset_busy,
+    input  logic        [                NUM_CTX-1:0]       i_job_done_evt,
+    input  logic        [                NUM_CTX-1:0]       i_reset_done_evt,
+    input  logic        [               NUM_EYES-1:0]       i_underrun_evt,
+    input  logic        [               NUM_EYES-1:0]       i_frame_done_evt,
+    input  logic                                            i_idle,
+    output logic        [                NUM_CTX-1:0]       o_ctx_irq,
+    output logic                                            o_irq
 );
 
   localparam logic [PAGE_W-1:0] GLOBAL_PAGE = 4'd0;
@@ -52,40 +52,40 @@ module slr_csr
   localparam logic [PAGE_W-1:0] LAST_CTX_PAGE = 4'd8;
 
   // setup phase
-  logic                                setup;
-  logic                                access;
-  logic [PAGE_W-1:0]                   page;
-  logic [OFFSET_W-1:0]                 offset;
-  logic                                is_global;
-  logic                                is_context;
-  logic [CTX_W-1:0]                    ctx;
-  logic                                mapped;
-  logic                                read_only;
-  logic                                slot_block;
-  owner_t                              owner;
-  logic [7:0]                          way_mask;
-  logic [NUM_ERR-1:0]                  err;
-  csr_req_t                            req_r;
-  logic                                req_valid_r;
+  logic                                  setup;
+  logic                                  access;
+  logic     [  PAGE_W-1:0]               page;
+  logic     [OFFSET_W-1:0]               offset;
+  logic                                  is_global;
+  logic                                  is_context;
+  logic     [   CTX_W-1:0]               ctx;
+  logic                                  mapped;
+  logic                                  read_only;
+  logic                                  slot_block;
+  owner_t                                owner;
+  logic     [         7:0]               way_mask;
+  logic     [ NUM_ERR-1:0]               err;
+  csr_req_t                              req_r;
+  logic                                  req_valid_r;
 
   // access phase
-  logic                                wr_ok;
-  logic [CTX_W-1:0]                    req_ctx;
-  csr_wr_t                             glb_wr;
-  csr_wr_t                             slot_wr;
-  csr_wr_t [NUM_CTX-1:0]               ctx_wr;
-  logic [DATA_W-1:0]                   rdata;
+  logic                                  wr_ok;
+  logic     [   CTX_W-1:0]               req_ctx;
+  csr_wr_t                               glb_wr;
+  csr_wr_t                               slot_wr;
+  csr_wr_t  [ NUM_CTX-1:0]               ctx_wr;
+  logic     [  DATA_W-1:0]               rdata;
 
   // register banks
-  logic [DATA_W-1:0]                   glb_rdata;
-  logic [NUM_EYES-1:0][DATA_W-1:0]     pose_rdata;
-  logic [NUM_EYES-1:0][DATA_W-1:0]     bind_rdata;
-  logic [NUM_CTX-1:0][DATA_W-1:0]      ctx_rdata;
-  logic [NUM_EYES-1:0]                 pose_commit;
-  logic [NUM_CTX-1:0][NUM_EYES-1:0]    ctx_bind_commit;
-  logic [NUM_EYES-1:0]                 bind_commit;
-  logic [NUM_CTX-1:0]                  ctx_irq;
-  logic                                glb_irq;
+  logic     [  DATA_W-1:0]               glb_rdata;
+  logic     [NUM_EYES-1:0][  DATA_W-1:0] pose_rdata;
+  logic     [NUM_EYES-1:0][  DATA_W-1:0] bind_rdata;
+  logic     [ NUM_CTX-1:0][  DATA_W-1:0] ctx_rdata;
+  logic     [NUM_EYES-1:0]               pose_commit;
+  logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_commit;
+  logic     [NUM_EYES-1:0]               bind_commit;
+  logic     [ NUM_CTX-1:0]               ctx_irq;
+  logic                                  glb_irq;
 
   // Decide the whole access in the setup phase and keep only the verdict,
   // which holds because PADDR, PWDATA, PSTRB and PPROT are stable into the
@@ -110,14 +110,14 @@ module slr_csr
       (!i_pprot[0] || (offset == G_DISP_SECURE && i_pprot[1]));
   assign err[ERR_SECURE_PAGE] = is_context && o_ctx_cfg[ctx].secure && i_pprot[1];
   assign err[ERR_CTX_PRIV] = i_pwrite && is_context && ctx_privileged(offset) && !i_pprot[0];
-  assign err[ERR_STREAM_OPEN] = i_pwrite && is_context && offset == C_STREAM &&
-      o_ctx_cfg[ctx].open;
-  assign err[ERR_WAY_MASK] = i_pwrite && is_context && offset == C_POLICY &&
-      below_two_bits(way_mask);
+  assign err[ERR_STREAM_OPEN] = i_pwrite && is_context && offset == C_STREAM && o_ctx_cfg[ctx].open;
+  assign err[ERR_WAY_MASK] = i_pwrite && is_context && offset == C_POLICY && below_two_bits(
+      way_mask
+  );
   assign err[ERR_SLOT_OWNER] = is_context && slot_block && !(owner.valid && owner.ctx == ctx);
-  assign err[ERR_PROTECT] = i_pwrite && is_context && slot_block &&
-      block_word(offset) == 4'd0 && i_pstrb[0] && i_pwdata[BCTRL_PROTECT] &&
-      !o_ctx_cfg[ctx].secure;
+  assign err[ERR_PROTECT] = i_pwrite && is_context && slot_block && block_word(
+      offset
+  ) == 4'd0 && i_pstrb[0] && i_pwdata[BCTRL_PROTECT] && !o_ctx_cfg[ctx].secure;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,7 +139,7 @@ module slr_csr
   end
 
   // route the write
-  assign wr_ok = i_rst_n && access && req_valid_r && req_r.write && !req_r.err;
+  assign wr_ok   = i_rst_n && access && req_valid_r && req_r.write && !req_r.err;
   assign req_ctx = CTX_W'(req_r.page - FIRST_CTX_PAGE);
 
   always_comb begin
@@ -150,25 +150,26 @@ module slr_csr
     slot_wr.wr = wr_ok && in_slot_block(req_r.offset);
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_wr[c] = glb_wr;
-      ctx_wr[c].wr = wr_ok && req_r.page == FIRST_CTX_PAGE + c[PAGE_W-1:0] && !in_slot_block(req_r.offset);
+      ctx_wr[c].wr = wr_ok && req_r.page == FIRST_CTX_PAGE + c[PAGE_W-1:0] &&
+          !in_slot_block(req_r.offset);
     end
   end
 
   // global page and poses
   slr_csr_glb u_glb (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_wr             (glb_wr),
-    .i_rd_offset      (req_r.offset),
-    .o_rdata          (glb_rdata),
-    .o_glb            (o_glb),
-    .o_slot_owner     (o_slot_owner),
-    .o_pose_commit    (pose_commit),
-    .i_pose_pending   (o_pose_pending),
-    .i_underrun_evt   (i_underrun_evt),
-    .i_frame_done_evt (i_frame_done_evt),
-    .i_idle           (i_idle),
-    .o_irq            (glb_irq)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr            (glb_wr),
+      .i_rd_offset     (req_r.offset),
+      .o_rdata         (glb_rdata),
+      .o_glb           (o_glb),
+      .o_slot_owner    (o_slot_owner),
+      .o_pose_commit   (pose_commit),
+      .i_pose_pending  (o_pose_pending),
+      .i_underrun_evt  (i_underrun_evt),
+      .i_frame_done_evt(i_frame_done_evt),
+      .i_idle          (i_idle),
+      .o_irq           (glb_irq)
   );
 
   for (genvar e = 0; e < NUM_EYES; e++) begin : g_eye
@@ -183,60 +184,60 @@ module slr_csr
     end
 
     slr_csr_pose #(
-      .EYE (1'(e))
+        .EYE(1'(e))
     ) u_pose (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_wr        (pose_wr),
-      .i_rd_offset (req_r.offset),
-      .o_rdata     (pose_rdata[e]),
-      .i_commit    (pose_commit[e]),
-      .i_flip      (i_pose_flip[e]),
-      .o_pose      (o_pose[e]),
-      .o_bank      (o_pose_bank[e]),
-      .o_pending   (o_pose_pending[e])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_wr       (pose_wr),
+        .i_rd_offset(req_r.offset),
+        .o_rdata    (pose_rdata[e]),
+        .i_commit   (pose_commit[e]),
+        .i_flip     (i_pose_flip[e]),
+        .o_pose     (o_pose[e]),
+        .o_bank     (o_pose_bank[e]),
+        .o_pending  (o_pose_pending[e])
     );
 
     slr_csr_bind #(
-      .EYE (1'(e))
+        .EYE(1'(e))
     ) u_bind (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_wr        (bind_wr),
-      .i_rd_offset (req_r.offset),
-      .o_rdata     (bind_rdata[e]),
-      .i_commit    (bind_commit[e]),
-      .i_flip      (i_bind_flip[e]),
-      .o_bind      (o_bind[e]),
-      .o_bank      (o_bind_bank[e]),
-      .o_pending   (o_bind_pending[e])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_wr       (bind_wr),
+        .i_rd_offset(req_r.offset),
+        .o_rdata    (bind_rdata[e]),
+        .i_commit   (bind_commit[e]),
+        .i_flip     (i_bind_flip[e]),
+        .o_bind     (o_bind[e]),
+        .o_bank     (o_bind_bank[e]),
+        .o_pending  (o_bind_pending[e])
     );
   end
 
   // context pages
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     slr_csr_ctx u_ctx (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_wr             (ctx_wr[c]),
-      .i_rd_offset      (req_r.offset),
-      .o_rdata          (ctx_rdata[c]),
-      .o_cfg            (o_ctx_cfg[c]),
-      .o_ring           (o_ring[c]),
-      .o_doorbell       (o_doorbell[c]),
-      .o_reset_req      (o_ctx_reset_req[c]),
-      .o_bind_commit    (ctx_bind_commit[c]),
-      .i_bind_pending   (o_bind_pending),
-      .i_clear          (i_ctx_clear[c]),
-      .i_halted         (i_ctx_halted[c]),
-      .i_fault_info     (i_fault_info[c]),
-      .i_fault_evt      (i_fault_evt[c]),
-      .i_ring_cons      (i_ring_cons[c]),
-      .i_job_running    (i_job_running[c]),
-      .i_reset_busy     (i_reset_busy[c]),
-      .i_job_done_evt   (i_job_done_evt[c]),
-      .i_reset_done_evt (i_reset_done_evt[c]),
-      .o_irq            (ctx_irq[c])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_wr            (ctx_wr[c]),
+        .i_rd_offset     (req_r.offset),
+        .o_rdata         (ctx_rdata[c]),
+        .o_cfg           (o_ctx_cfg[c]),
+        .o_ring          (o_ring[c]),
+        .o_doorbell      (o_doorbell[c]),
+        .o_reset_req     (o_ctx_reset_req[c]),
+        .o_bind_commit   (ctx_bind_commit[c]),
+        .i_bind_pending  (o_bind_pending),
+        .i_clear         (i_ctx_clear[c]),
+        .i_halted        (i_ctx_halted[c]),
+        .i_fault_info    (i_fault_info[c]),
+        .i_fault_evt     (i_fault_evt[c]),
+        .i_ring_cons     (i_ring_cons[c]),
+        .i_job_running   (i_job_running[c]),
+        .i_reset_busy    (i_reset_busy[c]),
+        .i_job_done_evt  (i_job_done_evt[c]),
+        .i_reset_done_evt(i_reset_done_evt[c]),
+        .o_irq           (ctx_irq[c])
     );
   end
 
@@ -262,25 +263,39 @@ module slr_csr
   // APB response
   assign o_pready = i_rst_n && access;
   assign o_pslverr = i_rst_n && access && (!req_valid_r || req_r.err);
-  assign o_prdata = (i_rst_n && access && req_valid_r && !req_r.write && !req_r.err) ?
-      rdata : '0;
+  assign o_prdata = (i_rst_n && access && req_valid_r && !req_r.write && !req_r.err) ? rdata : '0;
 
   assign o_ctx_irq = ctx_irq;
   assign o_irq = glb_irq;
 
 `ifndef SYNTHESIS
-  a_access_follows_setup : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup |=> access);
-  a_setup_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup |=> $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pprot));
-  a_wdata_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (setup && i_pwrite) |=> $stable(i_pwdata) && $stable(i_pstrb));
-  a_ready_in_reset : assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_pready);
-  a_error_only_in_access : assert property (@(posedge i_clk)
-    o_pslverr |-> o_pready);
-  a_pose_commit_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|pose_commit) |=> (o_pose_pending & $past(pose_commit)) == $past(pose_commit));
+  a_access_follows_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
+  a_setup_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pprot
+  ));
+  a_wdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (setup && i_pwrite) |=> $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ));
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  a_error_only_in_access :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
+  a_pose_commit_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|pose_commit) |=> (o_pose_pending & $past(
+      pose_commit
+  )) == $past(
+      pose_commit
+  ));
 `endif
 
 endmodule

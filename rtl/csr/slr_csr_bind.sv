@@ -5,20 +5,21 @@ module slr_csr_bind
   import slr_reg_pkg::*;
   import slr_csr_pkg::*;
 #(
-  parameter logic EYE = 1'b0
+    parameter logic EYE = 1'b0
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  csr_wr_t                      i_wr,
-  input  logic [OFFSET_W-1:0]          i_rd_offset,
-  output logic [DATA_W-1:0]            o_rdata,
-  input  logic                         i_commit,
-  input  logic                         i_flip,
-  output bind_t [1:0][NUM_LAYERS-1:0]  o_bind,
-  output logic                         o_bank,
-  output logic                         o_pending
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  csr_wr_t                                i_wr,
+    input  logic    [OFFSET_W-1:0]                 i_rd_offset,
+    output logic    [  DATA_W-1:0]                 o_rdata,
+    input  logic                                   i_commit,
+    input  logic                                   i_flip,
+    output bind_t   [         1:0][NUM_LAYERS-1:0] o_bind,
+    output logic                                   o_bank,
+    output logic                                   o_pending
 );
 
+  localparam int SURFACE_COUNT_W = 5;
   localparam logic [3:0] WORD_CTRL = 4'd0;
   localparam logic [3:0] WORD_BASE_LO = 4'd1;
   localparam logic [3:0] WORD_BASE_HI = 4'd2;
@@ -30,15 +31,18 @@ module slr_csr_bind
   localparam logic [3:0] WORD_MESH_HI = 4'd8;
   localparam logic [3:0] WORD_BORDER = 4'd9;
 
-  bind_t [NUM_LAYERS-1:0]         shadow_r;
-  bind_t [NUM_LAYERS-1:0]         shadow_nxt;
-  bind_t [1:0][NUM_LAYERS-1:0]    bank_set_r;
-  logic                           bank_r;
-  logic                           pending_r;
-  logic                           wr_hit;
-  logic [1:0]                     wr_layer;
-  logic [3:0]                     wr_word;
-  logic                           rebind;
+  bind_t [NUM_LAYERS-1:0]                 shadow_r;
+  bind_t [NUM_LAYERS-1:0]                 shadow_nxt;
+  bind_t [           1:0][NUM_LAYERS-1:0] bank_set_r;
+  logic                                   bank_r;
+  logic                                   pending_r;
+  logic                                   wr_hit;
+  logic  [           1:0]                 wr_layer;
+  logic  [           3:0]                 wr_word;
+  logic                                   rebind;
+  logic                                   bump;
+  logic  [NUM_LAYERS-1:0]                 rebound_r;
+  logic  [NUM_LAYERS-1:0]                 rebound_nxt;
 
   // register view of one shadow word, which never shows the surface key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,7 +92,19 @@ module slr_csr_bind
   assign wr_hit = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
   assign wr_layer = i_wr.offset[7:6];
   assign wr_word = block_word(i_wr.offset);
-  assign rebind = |(surface_bits(wr_word) & lane_mask(i_wr.strb));
+  assign rebind = wr_hit && |(surface_bits(wr_word) & lane_mask(i_wr.strb));
+
+  // The key is the slot number over a 5-bit count, so no two slots of one
+  // context share a key, and it moves once per committed rebind so the
+  // count wraps as late as possible.
+  assign bump = rebind && (!rebound_r[wr_layer] || i_flip);
+
+  always_comb begin
+    rebound_nxt = i_flip ? '0 : rebound_r;
+    if (rebind) begin
+      rebound_nxt[wr_layer] = 1'b1;
+    end
+  end
 
   // merge the write into the addressed word
   always_comb begin
@@ -117,18 +133,24 @@ module slr_csr_bind
         WORD_BORDER:   shadow_nxt[wr_layer].border = value;
         default: ;
       endcase
-      if (rebind) begin
-        shadow_nxt[wr_layer].surface = shadow_r[wr_layer].surface + 8'd1;
+      if (bump) begin
+        shadow_nxt[wr_layer].surface[SURFACE_COUNT_W-1:0] =
+            shadow_r[wr_layer].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1);
       end
     end
   end
 
-  // shadow registers
+  // shadow registers, keys start at the slot number
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_r <= '0;
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        shadow_r[l].surface <= {EYE, l[1:0], SURFACE_COUNT_W'(1'b0)};
+      end
+      rebound_r <= '0;
     end else begin
-      shadow_r <= shadow_nxt;
+      shadow_r  <= shadow_nxt;
+      rebound_r <= rebound_nxt;
     end
   end
 
@@ -161,13 +183,21 @@ module slr_csr_bind
   assign o_pending = pending_r;
 
 `ifndef SYNTHESIS
-  a_flip_needs_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flip |-> pending_r);
-  a_flip_toggles_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flip |=> bank_r != $past(bank_r));
-  a_bank_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flip |=> $stable(bank_r) && $stable(bank_set_r));
-  a_low_bits_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_flip_needs_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> pending_r);
+  a_flip_toggles_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
+  a_bank_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(
+      bank_r
+  ) && $stable(
+      bank_set_r
+  ));
+  a_key_names_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_r[1].surface[7:SURFACE_COUNT_W] == {EYE, 2'd1});
+  a_low_bits_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     shadow_r[0].base[5:0] == '0 && shadow_r[0].pitch[5:0] == '0);
 `endif
 

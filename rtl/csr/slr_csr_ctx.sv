@@ -5,54 +5,54 @@ module slr_csr_ctx
   import slr_reg_pkg::*;
   import slr_csr_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  csr_wr_t              i_wr,
-  input  logic [OFFSET_W-1:0]  i_rd_offset,
-  output logic [DATA_W-1:0]    o_rdata,
-  output ctx_cfg_t             o_cfg,
-  output ring_cfg_t            o_ring,
-  output logic                 o_doorbell,
-  output logic                 o_reset_req,
-  output logic [NUM_EYES-1:0]  o_bind_commit,
-  input  logic [NUM_EYES-1:0]  i_bind_pending,
-  input  logic                 i_clear,
-  input  logic                 i_halted,
-  input  fault_info_t          i_fault_info,
-  input  logic                 i_fault_evt,
-  input  logic [15:0]          i_ring_cons,
-  input  logic                 i_job_running,
-  input  logic                 i_reset_busy,
-  input  logic                 i_job_done_evt,
-  input  logic                 i_reset_done_evt,
-  output logic                 o_irq
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  csr_wr_t                    i_wr,
+    input  logic        [OFFSET_W-1:0] i_rd_offset,
+    output logic        [  DATA_W-1:0] o_rdata,
+    output ctx_cfg_t                   o_cfg,
+    output ring_cfg_t                  o_ring,
+    output logic                       o_doorbell,
+    output logic                       o_reset_req,
+    output logic        [NUM_EYES-1:0] o_bind_commit,
+    input  logic        [NUM_EYES-1:0] i_bind_pending,
+    input  logic                       i_clear,
+    input  logic                       i_halted,
+    input  fault_info_t                i_fault_info,
+    input  logic                       i_fault_evt,
+    input  logic        [        15:0] i_ring_cons,
+    input  logic                       i_job_running,
+    input  logic                       i_reset_busy,
+    input  logic                       i_job_done_evt,
+    input  logic                       i_reset_done_evt,
+    output logic                       o_irq
 );
 
   localparam int NUM_IRQ = 3;
 
-  logic                    open_r;
-  logic [7:0]              weight_r;
-  logic [7:0]              way_mask_r;
-  logic                    be_class_r;
-  logic [SID_W-1:0]        sid_r;
-  logic [PROT_W-1:0]       prot_r;
-  logic [15:0]             rate_r;
-  logic [15:0]             depth_r;
-  logic [7:0]              out_cap_r;
-  logic [7:0]              mshr_cap_r;
-  logic [31:0]             fill_r;
-  logic [15:0]             watchdog_r;
-  logic [NUM_IRQ-1:0]      irq_status_r;
-  logic [NUM_IRQ-1:0]      irq_status_nxt;
-  logic [NUM_IRQ-1:0]      irq_enable_r;
-  logic [ADDR_W-1:6]       ring_base_r;
-  logic [3:0]              ring_size_r;
-  logic [15:0]             ring_prod_r;
-  logic                    doorbell_r;
-  logic                    reset_req_r;
-  logic [NUM_IRQ-1:0]      irq_events;
-  logic [DATA_W-1:0]       wr_value;
-  logic [NUM_IRQ-1:0]      wr_ones;
+  logic               open_r;
+  logic [        7:0] weight_r;
+  logic [        7:0] way_mask_r;
+  logic               be_class_r;
+  logic [  SID_W-1:0] sid_r;
+  logic [ PROT_W-1:0] prot_r;
+  logic [       15:0] rate_r;
+  logic [       15:0] depth_r;
+  logic [        7:0] out_cap_r;
+  logic [        7:0] mshr_cap_r;
+  logic [       31:0] fill_r;
+  logic [       15:0] watchdog_r;
+  logic [NUM_IRQ-1:0] irq_status_r;
+  logic [NUM_IRQ-1:0] irq_status_nxt;
+  logic [NUM_IRQ-1:0] irq_enable_r;
+  logic [ ADDR_W-1:6] ring_base_r;
+  logic [        3:0] ring_size_r;
+  logic [       15:0] ring_prod_r;
+  logic               doorbell_r;
+  logic               reset_req_r;
+  logic [NUM_IRQ-1:0] irq_events;
+  logic [ DATA_W-1:0] wr_value;
+  logic [NUM_IRQ-1:0] wr_ones;
 
   // register view of one offset
   function automatic logic [DATA_W-1:0] view(input logic [OFFSET_W-1:0] offset);
@@ -94,7 +94,7 @@ module slr_csr_ctx
 
   // merged value and the low ones written, for the addressed register
   assign wr_value = merge(view(i_wr.offset), i_wr.wdata, i_wr.strb);
-  assign wr_ones = i_wr.wdata[NUM_IRQ-1:0] & {NUM_IRQ{i_wr.strb[0]}};
+  assign wr_ones  = i_wr.wdata[NUM_IRQ-1:0] & {NUM_IRQ{i_wr.strb[0]}};
 
   // policy and stream
   always_ff @(posedge i_clk) begin
@@ -137,14 +137,14 @@ module slr_csr_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_prod_r <= '0;
-      doorbell_r <= 1'b0;
+      doorbell_r  <= 1'b0;
     end else begin
       doorbell_r <= 1'b0;
       if (i_clear) begin
         ring_prod_r <= '0;
       end else if (i_wr.wr && i_wr.offset == C_RING_PROD) begin
         ring_prod_r <= wr_value[15:0];
-        doorbell_r <= 1'b1;
+        doorbell_r  <= 1'b1;
       end
     end
   end
@@ -180,8 +180,7 @@ module slr_csr_ctx
   end
 
   // binding commit request
-  assign o_bind_commit = (i_wr.wr && i_wr.offset == C_BIND_COMMIT) ?
-      wr_ones[NUM_EYES-1:0] : '0;
+  assign o_bind_commit = (i_wr.wr && i_wr.offset == C_BIND_COMMIT) ? wr_ones[NUM_EYES-1:0] : '0;
 
   // outputs
   assign o_rdata = view(i_rd_offset);
@@ -214,13 +213,16 @@ module slr_csr_ctx
   end
 
 `ifndef SYNTHESIS
-  a_way_mask_two : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !below_two_bits(way_mask_r));
-  a_doorbell_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    doorbell_r |-> $past(i_wr.wr && i_wr.offset == C_RING_PROD));
-  a_reset_req_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reset_req_r |=> !reset_req_r);
-  a_stream_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_way_mask_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_two_bits(way_mask_r));
+  a_doorbell_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) doorbell_r |-> $past(
+      i_wr.wr && i_wr.offset == C_RING_PROD
+  ));
+  a_reset_req_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_req_r |=> !reset_req_r);
+  a_stream_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wr.wr && i_wr.offset == C_STREAM) |-> !open_r);
 `endif
 

@@ -5,53 +5,53 @@ module slr_csr_glb
   import slr_reg_pkg::*;
   import slr_csr_pkg::*;
 (
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
-  input  csr_wr_t                        i_wr,
-  input  logic [OFFSET_W-1:0]            i_rd_offset,
-  output logic [DATA_W-1:0]              o_rdata,
-  output glb_cfg_t                       o_glb,
-  output owner_t [NUM_SLOTS_BIND-1:0]    o_slot_owner,
-  output logic [NUM_EYES-1:0]            o_pose_commit,
-  input  logic [NUM_EYES-1:0]            i_pose_pending,
-  input  logic [NUM_EYES-1:0]            i_underrun_evt,
-  input  logic [NUM_EYES-1:0]            i_frame_done_evt,
-  input  logic                           i_idle,
-  output logic                           o_irq
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  csr_wr_t                       i_wr,
+    input  logic     [      OFFSET_W-1:0] i_rd_offset,
+    output logic     [        DATA_W-1:0] o_rdata,
+    output glb_cfg_t                      o_glb,
+    output owner_t   [NUM_SLOTS_BIND-1:0] o_slot_owner,
+    output logic     [      NUM_EYES-1:0] o_pose_commit,
+    input  logic     [      NUM_EYES-1:0] i_pose_pending,
+    input  logic     [      NUM_EYES-1:0] i_underrun_evt,
+    input  logic     [      NUM_EYES-1:0] i_frame_done_evt,
+    input  logic                          i_idle,
+    output logic                          o_irq
 );
 
   localparam int NUM_IRQ = 4;
   localparam int NUM_YUV_WORDS = 5;
   localparam int SHARP_K2_BITS = 17;
 
-  logic [3:0]                            ctrl_r;
-  logic [COORD_W-1:0]                    width_r;
-  logic [COORD_W-1:0]                    height_r;
-  logic [3:0]                            lead_target_r;
-  logic [11:0]                           cycles_per_us_r;
-  logic [15:0]                           be_quantum_r;
-  logic [31:0]                           w_thresh_r;
-  logic                                  disp_secure_r;
-  logic [PIX_W-1:0]                      underrun_color_r;
-  logic [NUM_EYES-1:0][31:0]             underrun_cnt_r;
-  logic [NUM_EYES-1:0][31:0]             underrun_cnt_nxt;
-  logic [NUM_IRQ-1:0]                    irq_status_r;
-  logic [NUM_IRQ-1:0]                    irq_status_nxt;
-  logic [NUM_IRQ-1:0]                    irq_enable_r;
-  logic [NUM_EYES-1:0][15:0]             frame_count_r;
-  logic [NUM_EYES-1:0][PIX_W-1:0]        bg_color_r;
-  logic [31:0]                           slot_owner_r;
-  logic [7:0]                            be_mshr_max_r;
-  logic [NUM_EYES-1:0][31:0]             sharp_k0_r;
-  logic [NUM_EYES-1:0][31:0]             sharp_k1_r;
-  logic [NUM_EYES-1:0][SHARP_K2_BITS-1:0] sharp_k2_r;
-  logic [NUM_YUV_WORDS-1:0][31:0]        yuv_m_r;
-  logic [31:0]                           yuv_offset_r;
-  logic [1:0]                            yuv_siting_r;
-  logic [DATA_W-1:0]                     wr_value;
-  logic [NUM_IRQ-1:0]                    wr_ones;
-  logic [DATA_W-1:0]                     wr_lanes;
-  logic [NUM_IRQ-1:0]                    irq_events;
+  logic [              3:0]                    ctrl_r;
+  logic [      COORD_W-1:0]                    width_r;
+  logic [      COORD_W-1:0]                    height_r;
+  logic [              3:0]                    lead_target_r;
+  logic [             11:0]                    cycles_per_us_r;
+  logic [             15:0]                    be_quantum_r;
+  logic [             31:0]                    w_thresh_r;
+  logic                                        disp_secure_r;
+  logic [        PIX_W-1:0]                    underrun_color_r;
+  logic [     NUM_EYES-1:0][             31:0] underrun_cnt_r;
+  logic [     NUM_EYES-1:0][             31:0] underrun_cnt_nxt;
+  logic [      NUM_IRQ-1:0]                    irq_status_r;
+  logic [      NUM_IRQ-1:0]                    irq_status_nxt;
+  logic [      NUM_IRQ-1:0]                    irq_enable_r;
+  logic [     NUM_EYES-1:0][             15:0] frame_count_r;
+  logic [     NUM_EYES-1:0][        PIX_W-1:0] bg_color_r;
+  logic [             31:0]                    slot_owner_r;
+  logic [              7:0]                    be_mshr_max_r;
+  logic [     NUM_EYES-1:0][             31:0] sharp_k0_r;
+  logic [     NUM_EYES-1:0][             31:0] sharp_k1_r;
+  logic [     NUM_EYES-1:0][SHARP_K2_BITS-1:0] sharp_k2_r;
+  logic [NUM_YUV_WORDS-1:0][             31:0] yuv_m_r;
+  logic [             31:0]                    yuv_offset_r;
+  logic [              1:0]                    yuv_siting_r;
+  logic [       DATA_W-1:0]                    wr_value;
+  logic [      NUM_IRQ-1:0]                    wr_ones;
+  logic [       DATA_W-1:0]                    wr_lanes;
+  logic [      NUM_IRQ-1:0]                    irq_events;
 
   // register view of one offset
   function automatic logic [DATA_W-1:0] view(input logic [OFFSET_W-1:0] offset);
@@ -101,7 +101,7 @@ module slr_csr_glb
 
   assign wr_value = merge(view(i_wr.offset), i_wr.wdata, i_wr.strb);
   assign wr_lanes = lane_mask(i_wr.strb);
-  assign wr_ones = i_wr.wdata[NUM_IRQ-1:0] & wr_lanes[NUM_IRQ-1:0];
+  assign wr_ones  = i_wr.wdata[NUM_IRQ-1:0] & wr_lanes[NUM_IRQ-1:0];
 
   // configuration registers
   always_ff @(posedge i_clk) begin
@@ -129,7 +129,7 @@ module slr_csr_glb
       case (i_wr.offset)
         G_CTRL:           ctrl_r <= wr_value[3:0];
         G_PANEL_SIZE: begin
-          width_r <= wr_value[11:0];
+          width_r  <= wr_value[11:0];
           height_r <= wr_value[27:16];
         end
         G_LEAD_TARGET:    lead_target_r <= wr_value[3:0];
@@ -156,7 +156,7 @@ module slr_csr_glb
         G_YUV_M8:         yuv_m_r[4] <= {16'd0, wr_value[15:0]};
         G_YUV_OFFSET:     yuv_offset_r <= wr_value & 32'h03FF_03FF;
         G_YUV_SITING:     yuv_siting_r <= wr_value[1:0];
-        default: ;
+        default:          ;
       endcase
     end
   end
@@ -189,11 +189,11 @@ module slr_csr_glb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       underrun_cnt_r <= '0;
-      irq_status_r <= '0;
-      frame_count_r <= '0;
+      irq_status_r   <= '0;
+      frame_count_r  <= '0;
     end else begin
       underrun_cnt_r <= underrun_cnt_nxt;
-      irq_status_r <= irq_status_nxt;
+      irq_status_r   <= irq_status_nxt;
       for (int e = 0; e < NUM_EYES; e++) begin
         if (i_frame_done_evt[e]) begin
           frame_count_r[e] <= frame_count_r[e] + 16'd1;
@@ -203,8 +203,7 @@ module slr_csr_glb
   end
 
   // pose commit request
-  assign o_pose_commit = (i_wr.wr && i_wr.offset == G_POSE_COMMIT) ?
-      wr_ones[NUM_EYES-1:0] : '0;
+  assign o_pose_commit = (i_wr.wr && i_wr.offset == G_POSE_COMMIT) ? wr_ones[NUM_EYES-1:0] : '0;
 
   assign o_rdata = view(i_rd_offset);
   assign o_irq = |(irq_status_r & irq_enable_r);
@@ -213,7 +212,7 @@ module slr_csr_glb
   always_comb begin
     for (int s = 0; s < NUM_SLOTS_BIND; s++) begin
       o_slot_owner[s].valid = slot_owner_r[4*s+3];
-      o_slot_owner[s].ctx = slot_owner_r[4*s+:CTX_W];
+      o_slot_owner[s].ctx   = slot_owner_r[4*s+:CTX_W];
     end
   end
 
@@ -251,16 +250,21 @@ module slr_csr_glb
     end
     o_glb.yuv.y_offset = yuv_offset_r[9:0];
     o_glb.yuv.c_offset = yuv_offset_r[25:16];
-    o_glb.yuv.site_x = yuv_siting_r[0];
-    o_glb.yuv.site_y = yuv_siting_r[1];
+    o_glb.yuv.site_x   = yuv_siting_r[0];
+    o_glb.yuv.site_y   = yuv_siting_r[1];
   end
 
 `ifndef SYNTHESIS
-  a_count_saturates : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_count_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (underrun_cnt_r[0] == '1 && !(i_wr.wr && i_wr.offset == G_UNDERRUN_CNT0))
     |=> underrun_cnt_r[0] == '1);
-  a_irq_event_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |irq_events |=> (irq_status_r & $past(irq_events)) == $past(irq_events));
+  a_irq_event_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_events |=> (irq_status_r & $past(
+      irq_events
+  )) == $past(
+      irq_events
+  ));
 `endif
 
 endmodule

@@ -4,32 +4,32 @@ module slr_csr_pose
   import slr_pkg::*;
   import slr_csr_pkg::*;
 #(
-  parameter logic EYE = 1'b0
+    parameter logic EYE = 1'b0
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  csr_wr_t                      i_wr,
-  input  logic [OFFSET_W-1:0]          i_rd_offset,
-  output logic [DATA_W-1:0]            o_rdata,
-  input  logic                         i_commit,
-  input  logic                         i_flip,
-  output pose_t [1:0][NUM_LAYERS-1:0]  o_pose,
-  output logic                         o_bank,
-  output logic                         o_pending
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  csr_wr_t                                i_wr,
+    input  logic    [OFFSET_W-1:0]                 i_rd_offset,
+    output logic    [  DATA_W-1:0]                 o_rdata,
+    input  logic                                   i_commit,
+    input  logic                                   i_flip,
+    output pose_t   [         1:0][NUM_LAYERS-1:0] o_pose,
+    output logic                                   o_bank,
+    output logic                                   o_pending
 );
 
   localparam logic [3:0] NUM_H = 4'd9;
   localparam logic [3:0] WORD_RECT0 = 4'd9;
   localparam logic [3:0] WORD_RECT1 = 4'd10;
 
-  pose_t [NUM_LAYERS-1:0]         shadow_r;
-  pose_t [NUM_LAYERS-1:0]         shadow_nxt;
-  pose_t [1:0][NUM_LAYERS-1:0]    bank_set_r;
-  logic                           bank_r;
-  logic                           pending_r;
-  logic                           wr_hit;
-  logic [1:0]                     wr_layer;
-  logic [3:0]                     wr_word;
+  pose_t [NUM_LAYERS-1:0]                 shadow_r;
+  pose_t [NUM_LAYERS-1:0]                 shadow_nxt;
+  pose_t [           1:0][NUM_LAYERS-1:0] bank_set_r;
+  logic                                   bank_r;
+  logic                                   pending_r;
+  logic                                   wr_hit;
+  logic  [           1:0]                 wr_layer;
+  logic  [           3:0]                 wr_word;
 
   // register views of one shadow word
   function automatic logic [DATA_W-1:0] word_view(input pose_t pose, input logic [3:0] word);
@@ -48,9 +48,9 @@ module slr_csr_pose
   endfunction
 
   // decode the shadow write
-  assign wr_hit = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
+  assign wr_hit   = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
   assign wr_layer = i_wr.offset[7:6];
-  assign wr_word = block_word(i_wr.offset);
+  assign wr_word  = block_word(i_wr.offset);
 
   // merge the write into the addressed word
   always_comb begin
@@ -108,12 +108,16 @@ module slr_csr_pose
   assign o_pending = pending_r;
 
 `ifndef SYNTHESIS
-  a_flip_needs_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flip |-> pending_r);
-  a_flip_toggles_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flip |=> bank_r != $past(bank_r));
-  a_bank_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flip |=> $stable(bank_r) && $stable(bank_set_r));
+  a_flip_needs_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> pending_r);
+  a_flip_toggles_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
+  a_bank_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(
+      bank_r
+  ) && $stable(
+      bank_set_r
+  ));
 `endif
 
 endmodule

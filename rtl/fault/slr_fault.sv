@@ -3,45 +3,45 @@
 module slr_fault
   import slr_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  // Only the microsecond length is taken from the global configuration.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  glb_cfg_t                            i_glb,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  ctx_cfg_t [NUM_CTX-1:0]              i_ctx_cfg,
-  input  logic                                i_rd_err_valid,
-  input  bus_err_t                            i_rd_err,
-  input  logic                                i_wr_err_valid,
-  input  bus_err_t                            i_wr_err,
-  input  logic                                i_desc_err_valid,
-  input  desc_err_t                           i_desc_err,
-  input  logic [NUM_CTX-1:0]                  i_rd_busy,
-  input  logic [NUM_CTX-1:0]                  i_rd_progress,
-  input  logic [NUM_CTX-1:0]                  i_job_running,
-  input  logic [NUM_CTX-1:0]                  i_job_progress,
-  input  logic [NUM_CTX-1:0]                  i_ctx_clear,
-  output logic [NUM_CTX-1:0]                  o_ctx_halted,
-  output fault_info_t [NUM_CTX-1:0]           o_fault_info,
-  output logic [NUM_CTX-1:0]                  o_fault_evt
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Only the microsecond length is taken from the global configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                  i_glb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_cfg_t    [NUM_CTX-1:0] i_ctx_cfg,
+    input  logic                      i_rd_err_valid,
+    input  bus_err_t                  i_rd_err,
+    input  logic                      i_wr_err_valid,
+    input  bus_err_t                  i_wr_err,
+    input  logic                      i_desc_err_valid,
+    input  desc_err_t                 i_desc_err,
+    input  logic        [NUM_CTX-1:0] i_rd_busy,
+    input  logic        [NUM_CTX-1:0] i_rd_progress,
+    input  logic        [NUM_CTX-1:0] i_job_running,
+    input  logic        [NUM_CTX-1:0] i_job_progress,
+    input  logic        [NUM_CTX-1:0] i_ctx_clear,
+    output logic        [NUM_CTX-1:0] o_ctx_halted,
+    output fault_info_t [NUM_CTX-1:0] o_fault_info,
+    output logic        [NUM_CTX-1:0] o_fault_evt
 );
 
   localparam int NUM_WATCHDOGS = 2;
   localparam int WD_READ = 0;
   localparam int WD_JOB = 1;
 
-  logic [NUM_CTX-1:0]                  halted_r;
-  fault_info_t [NUM_CTX-1:0]           info_r;
-  logic [NUM_CTX-1:0]                  evt_r;
-  logic [NUM_CTX-1:0]                  rd_hit;
-  logic [NUM_CTX-1:0]                  wr_hit;
-  logic [NUM_CTX-1:0]                  desc_hit;
-  logic [NUM_CTX-1:0][NUM_WATCHDOGS-1:0] wd_expired;
-  logic [NUM_CTX-1:0]                  any_hit;
-  fault_info_t [NUM_CTX-1:0]           first;
-  logic                                rd_is_error;
-  logic                                wr_is_error;
-  logic                                desc_is_error;
+  logic        [NUM_CTX-1:0]                    halted_r;
+  fault_info_t [NUM_CTX-1:0]                    info_r;
+  logic        [NUM_CTX-1:0]                    evt_r;
+  logic        [NUM_CTX-1:0]                    rd_hit;
+  logic        [NUM_CTX-1:0]                    wr_hit;
+  logic        [NUM_CTX-1:0]                    desc_hit;
+  logic        [NUM_CTX-1:0][NUM_WATCHDOGS-1:0] wd_expired;
+  logic        [NUM_CTX-1:0]                    any_hit;
+  fault_info_t [NUM_CTX-1:0]                    first;
+  logic                                         rd_is_error;
+  logic                                         wr_is_error;
+  logic                                         desc_is_error;
 
   // bus responses that count as faults
   assign rd_is_error = i_rd_err_valid &&
@@ -50,9 +50,9 @@ module slr_fault
       (i_wr_err.resp == AXI_RESP_SLVERR || i_wr_err.resp == AXI_RESP_DECERR);
 
   // A failed descriptor fetch arrives on the read error port as a read
-  // fault, so only the checked descriptor errors are taken here.
-  assign desc_is_error = i_desc_err_valid && i_desc_err.code != DESC_ERR_NONE &&
-      i_desc_err.code != DESC_ERR_READ;
+  // fault, so only the five checked descriptor errors are taken here.
+  assign desc_is_error = i_desc_err_valid && i_desc_err.code >= DESC_ERR_KIND &&
+      i_desc_err.code <= DESC_ERR_FORMAT;
 
   // watchdogs
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_wd
@@ -66,12 +66,12 @@ module slr_fault
 
     for (genvar w = 0; w < NUM_WATCHDOGS; w++) begin : g_kind
       slr_fault_watchdog u_watchdog (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_restart       (halted_r[c] || i_ctx_clear[c] || !active[w] || progress[w]),
-        .i_cycles_per_us (i_glb.cycles_per_us),
-        .i_limit_us      (i_ctx_cfg[c].watchdog_us),
-        .o_expired       (wd_expired[c][w])
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_restart      (halted_r[c] || i_ctx_clear[c] || !active[w] || progress[w]),
+          .i_cycles_per_us(i_glb.cycles_per_us),
+          .i_limit_us     (i_ctx_cfg[c].watchdog_us),
+          .o_expired      (wd_expired[c][w])
       );
     end
   end
@@ -113,7 +113,7 @@ module slr_fault
         evt_r[c] <= 1'b0;
         if (i_ctx_clear[c]) begin
           halted_r[c] <= 1'b0;
-          info_r[c] <= '0;
+          info_r[c]   <= '0;
         end else if (!halted_r[c] && any_hit[c]) begin
           halted_r[c] <= 1'b1;
           info_r[c] <= first[c];
@@ -125,15 +125,21 @@ module slr_fault
 
   assign o_ctx_halted = halted_r;
   assign o_fault_info = info_r;
-  assign o_fault_evt = evt_r;
+  assign o_fault_evt  = evt_r;
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
-    a_halt_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (halted_r[c] && !i_ctx_clear[c]) |=> halted_r[c] && $stable(info_r[c]));
-    a_evt_on_halt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      evt_r[c] |-> halted_r[c] && !$past(halted_r[c]));
-    a_code_when_halted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_halt_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (halted_r[c] && !i_ctx_clear[c]) |=> halted_r[c] && $stable(
+        info_r[c]
+    ));
+    a_evt_on_halt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_r[c] |-> halted_r[c] && !$past(
+        halted_r[c]
+    ));
+    a_code_when_halted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       halted_r[c] == (info_r[c].code != FAULT_NONE));
   end
 `endif

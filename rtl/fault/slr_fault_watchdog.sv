@@ -1,12 +1,12 @@
 // Microsecond watchdog
 
 module slr_fault_watchdog (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
-  input  logic        i_restart,
-  input  logic [11:0] i_cycles_per_us,
-  input  logic [15:0] i_limit_us,
-  output logic        o_expired
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_restart,
+    input  logic [11:0] i_cycles_per_us,
+    input  logic [15:0] i_limit_us,
+    output logic        o_expired
 );
 
   logic [11:0] cycle_r;
@@ -35,8 +35,10 @@ module slr_fault_watchdog (
   assign o_expired = enabled && us_r >= i_limit_us;
 
 `ifndef SYNTHESIS
-  a_cycle_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $stable(i_cycles_per_us) && i_cycles_per_us != '0 |-> cycle_r < i_cycles_per_us);
+  a_cycle_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      i_cycles_per_us
+  ) && i_cycles_per_us != '0 |-> cycle_r < i_cycles_per_us);
 `endif
 
 endmodule

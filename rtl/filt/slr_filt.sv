@@ -4,78 +4,78 @@ module slr_filt
   import slr_pkg::*;
   import slr_filt_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  // Only some fields of the shared configuration are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  glb_cfg_t               i_glb,
-  input  bind_set_t              i_bind,
-  input  ctx_cfg_t [NUM_CTX-1:0] i_ctx_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                   i_in_valid,
-  output logic                   o_in_ready,
-  input  tex_out_t               i_in,
-  output logic [NUM_EYES-1:0]    o_rt_valid,
-  input  logic [NUM_EYES-1:0]    i_rt_ready,
-  output rt_quad_t               o_rt,
-  output logic                   o_be_valid,
-  input  logic                   i_be_ready,
-  output be_quad_t               o_be,
-  output logic                   o_retire_valid,
-  output slot_t                  o_retire
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Only some fields of the shared configuration are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                 i_glb,
+    input  bind_set_t                i_bind,
+    input  ctx_cfg_t  [ NUM_CTX-1:0] i_ctx_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     i_in_valid,
+    output logic                     o_in_ready,
+    input  tex_out_t                 i_in,
+    output logic      [NUM_EYES-1:0] o_rt_valid,
+    input  logic      [NUM_EYES-1:0] i_rt_ready,
+    output rt_quad_t                 o_rt,
+    output logic                     o_be_valid,
+    input  logic                     i_be_ready,
+    output be_quad_t                 o_be,
+    output logic                     o_retire_valid,
+    output slot_t                    o_retire
 );
 
-  logic                                                   advance;
-  logic                                                   skid_ready;
-  logic                                                   skid_valid;
-  out_rec_t                                               skid_out;
-  out_rec_t                                               comp_out;
+  logic advance;
+  logic skid_ready;
+  logic skid_valid;
+  out_rec_t skid_out;
+  out_rec_t comp_out;
 
-  logic                                                   in_valid_r;
-  tex_out_t                                               in_r;
+  logic in_valid_r;
+  tex_out_t in_r;
 
-  logic                                                   tap_valid_r;
-  side_t                                                  tap_side_r;
-  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0][NUM_TAPS-1:0]   tap_r;
-  weight_t [NUM_SAMPLES-1:0]                              tap_wgt_r;
+  logic tap_valid_r;
+  side_t tap_side_r;
+  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0][NUM_TAPS-1:0] tap_r;
+  weight_t [NUM_SAMPLES-1:0] tap_wgt_r;
 
-  logic                                                   hprod_valid_r;
-  side_t                                                  hprod_side_r;
+  logic hprod_valid_r;
+  side_t hprod_side_r;
   logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][NUM_TAPS-1:0][HSUM_W-1:0] hprod_r;
-  weight_t [NUM_SAMPLES-1:0]                              hprod_wgt_r;
+  weight_t [NUM_SAMPLES-1:0] hprod_wgt_r;
 
-  logic                                                   hsum_valid_r;
-  side_t                                                  hsum_side_r;
+  logic hsum_valid_r;
+  side_t hsum_side_r;
   logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][1:0][HSUM_W-1:0] hsum_r;
-  weight_t [NUM_SAMPLES-1:0]                              hsum_wgt_r;
+  weight_t [NUM_SAMPLES-1:0] hsum_wgt_r;
 
-  logic                                                   vprod_valid_r;
-  side_t                                                  vprod_side_r;
+  logic vprod_valid_r;
+  side_t vprod_side_r;
   logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][1:0][VPROD_W-1:0] vprod_r;
 
-  logic                                                   filt_valid_r;
-  side_t                                                  filt_side_r;
-  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0]                 filt_r;
+  logic filt_valid_r;
+  side_t filt_side_r;
+  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] filt_r;
 
-  chan_t [NUM_SAMPLES-1:0]                                luma_r;
-  logic [NUM_SAMPLES-1:0]                                 luma_border_r;
+  chan_t [NUM_SAMPLES-1:0] luma_r;
+  logic [NUM_SAMPLES-1:0] luma_border_r;
 
-  logic                                                   conv_valid_r;
-  side_t                                                  conv_side_r;
-  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0]                 conv_filt_r;
-  logic signed [NUM_SAMPLES-1:0][2:0][YUV_PROD_W-1:0]     conv_prod_r;
+  logic conv_valid_r;
+  side_t conv_side_r;
+  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
+  logic [NUM_SAMPLES-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
 
-  logic                                                   rec_valid_r;
-  slot_rec_t                                              rec_r;
+  logic rec_valid_r;
+  slot_rec_t rec_r;
 
-  layer_t [NUM_LAYERS-1:0]                                coll_r;
-  logic [2:0]                                             coll_count_r;
-  logic [NUM_PIX-1:0]                                     coll_protect_r;
-  logic [NUM_PIX-1:0]                                     coll_mask_r;
-  logic [2:0]                                             coll_flags_r;
+  layer_t [NUM_LAYERS-1:0] coll_r;
+  logic [2:0] coll_count_r;
+  logic [NUM_PIX-1:0] coll_protect_r;
+  logic [NUM_PIX-1:0] coll_mask_r;
+  logic [2:0] coll_flags_r;
 
-  logic [COMP_STAGES:0]                                   comp_valid_r;
-  comp_t                                                  comp_r [COMP_STAGES+1];
+  logic [COMP_STAGES:0] comp_valid_r;
+  comp_t comp_r[COMP_STAGES+1];
 
   // The skid ready comes from a flop, so every stage enable is a short path.
   assign advance = !comp_valid_r[COMP_STAGES] || skid_ready;
@@ -154,7 +154,7 @@ module slr_filt
             tap_r[s][LANE_ALPHA][k] <= subst[CHAN_A];
           end else begin
             {tap_r[s][LANE_ALPHA][k], tap_r[s][LANE_COLOR][k]} <=
-              unpack(binding.fmt, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
+                unpack(binding.fmt, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
           end
         end
       end
@@ -165,7 +165,7 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance) begin
       hprod_side_r <= tap_side_r;
-      hprod_wgt_r <= tap_wgt_r;
+      hprod_wgt_r  <= tap_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
           for (int k = 0; k < NUM_TAPS; k++) begin
@@ -182,7 +182,7 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance) begin
       hsum_side_r <= hprod_side_r;
-      hsum_wgt_r <= hprod_wgt_r;
+      hsum_wgt_r  <= hprod_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
           hsum_r[s][l][0] <= hprod_r[s][l][0] + hprod_r[s][l][1];
@@ -243,7 +243,7 @@ module slr_filt
       end
       conv_filt_r <= filt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
-        logic signed [YUV_DIFF_W-1:0] diff[3];
+        logic signed [YUV_DIFF_W-1:0] diff [3];
         int                           chan;
         chan = s % NUM_CHAN;
         diff[0] = $signed({1'b0, luma_r[s]}) - $signed({1'b0, i_glb.yuv.y_offset});
@@ -261,12 +261,12 @@ module slr_filt
     if (advance) begin
       layer_t color;
       color.valid = conv_side_r.contrib;
-      color.mask = conv_side_r.slot.mask;
+      color.mask  = conv_side_r.slot.mask;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         logic signed [YUV_SUM_W-1:0] sum;
         logic signed [YUV_SUM_W-1:0] scaled;
-        sum = YUV_SUM_W'(conv_prod_r[s][0]) + YUV_SUM_W'(conv_prod_r[s][1])
-            + YUV_SUM_W'(conv_prod_r[s][2]) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
+        sum = YUV_SUM_W'($signed(conv_prod_r[s][0])) + YUV_SUM_W'($signed(conv_prod_r[s][1])) +
+            YUV_SUM_W'($signed(conv_prod_r[s][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
         scaled = sum >>> YUV_SHIFT;
         if (!conv_side_r.yuv_chroma) begin
           color.color[s] = conv_filt_r[s][LANE_COLOR];
@@ -281,7 +281,7 @@ module slr_filt
           color.alpha[s] = CH_MAX;
         end
       end
-      rec_r.side <= conv_side_r;
+      rec_r.side  <= conv_side_r;
       rec_r.layer <= color;
       for (int p = 0; p < NUM_PIX; p++) begin
         logic nonzero;
@@ -374,9 +374,9 @@ module slr_filt
         cur = comp_r[stage-1];
         for (int s = 0; s < NUM_SAMPLES; s++) begin
           logic [BLEND_W-1:0] biased;
-          logic [CH_W:0]      total;
+          logic [     CH_W:0] total;
           biased = cur.acc[s] + BLEND_W'(1 << (CH_W - 1));
-          total = {1'b0, cur.layer[LAYER].color[s]} + (CH_W + 1)'(cur.acc[s] >> CH_W);
+          total  = {1'b0, cur.layer[LAYER].color[s]} + (CH_W + 1)'(cur.acc[s] >> CH_W);
           if (STEP == 0) begin
             cur.acc[s] = BLEND_W'(CH_MAX - cur.layer[LAYER].alpha[s]) * BLEND_W'(cur.dst[s]);
           end else if (STEP == 1) begin
@@ -402,16 +402,16 @@ module slr_filt
   end
 
   slr_skid #(
-    .WIDTH($bits(out_rec_t))
+      .WIDTH($bits(out_rec_t))
   ) u_skid (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (comp_valid_r[COMP_STAGES]),
-    .o_ready (skid_ready),
-    .i_data  (comp_out),
-    .o_valid (skid_valid),
-    .i_ready (skid_out.hdr.be ? i_be_ready : i_rt_ready[skid_out.hdr.eye]),
-    .o_data  (skid_out)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(comp_valid_r[COMP_STAGES]),
+      .o_ready(skid_ready),
+      .i_data (comp_out),
+      .o_valid(skid_valid),
+      .i_ready(skid_out.hdr.be ? i_be_ready : i_rt_ready[skid_out.hdr.eye]),
+      .o_data (skid_out)
   );
 
   // route display and writeback quads
@@ -441,19 +441,30 @@ module slr_filt
   end
 
 `ifndef SYNTHESIS
-  a_no_ready_in_reset : assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_in_ready);
-  a_one_output : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_rt_valid, o_be_valid}));
-  a_rt_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|(o_rt_valid & ~i_rt_ready)) |=> ($stable(o_rt_valid) && $stable(o_rt)));
-  a_be_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_be_valid && !i_be_ready) |=> (o_be_valid && $stable(o_be)));
-  a_collect_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_in_ready);
+  a_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_rt_valid, o_be_valid}));
+  a_rt_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|(o_rt_valid & ~i_rt_ready)) |=> ($stable(
+      o_rt_valid
+  ) && $stable(
+      o_rt
+  )));
+  a_be_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_be_valid && !i_be_ready) |=> (o_be_valid && $stable(
+      o_be
+  )));
+  a_collect_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.layer.valid) |-> (coll_count_r < 3'(NUM_LAYERS)));
-  a_quad_starts_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_quad_starts_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.slot.first) |-> (coll_count_r == '0 && coll_mask_r == '0));
-  a_chroma_after_luma : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_chroma_after_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.yuv_chroma) |-> !rec_r.side.slot.first);
 `endif
 

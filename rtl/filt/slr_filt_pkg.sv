@@ -51,10 +51,10 @@ package slr_filt_pkg;
 
   // one filtered layer of a quad
   typedef struct packed {
-    logic                      valid;
-    logic [NUM_PIX-1:0]        mask;
-    chan_t [NUM_SAMPLES-1:0]   color;
-    chan_t [NUM_SAMPLES-1:0]   alpha;
+    logic                    valid;
+    logic [NUM_PIX-1:0]      mask;
+    chan_t [NUM_SAMPLES-1:0] color;
+    chan_t [NUM_SAMPLES-1:0] alpha;
   } layer_t;
 
   typedef struct packed {
@@ -79,11 +79,11 @@ package slr_filt_pkg;
 
   // a quad on its way through the blend stages
   typedef struct packed {
-    quad_hdr_t                            hdr;
-    logic [NUM_PIX-1:0]                   protect;
-    layer_t [NUM_LAYERS-1:0]              layer;
-    chan_t [NUM_SAMPLES-1:0]              dst;
-    logic [NUM_SAMPLES-1:0][BLEND_W-1:0]  acc;
+    quad_hdr_t                           hdr;
+    logic [NUM_PIX-1:0]                  protect;
+    layer_t [NUM_LAYERS-1:0]             layer;
+    chan_t [NUM_SAMPLES-1:0]             dst;
+    logic [NUM_SAMPLES-1:0][BLEND_W-1:0] acc;
   } comp_t;
 
   typedef struct packed {

@@ -1,1 +1,4 @@
+slr_out_pkg.sv
+slr_out_disp.sv
+slr_out_wb.sv
 slr_out.sv

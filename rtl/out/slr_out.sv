@@ -1,82 +1,129 @@
-// placeholder until the unit lands
+// Display outputs and writeback
 
 module slr_out
   import slr_pkg::*;
+  import slr_out_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  glb_cfg_t                            i_glb,
-  input  ctx_cfg_t [NUM_CTX-1:0]              i_ctx_cfg,
-  input  job_t [NUM_CTX-1:0]                  i_job,
-  input  logic [NUM_EYES-1:0]                 i_rows_valid,
-  output logic [NUM_EYES-1:0]                 o_rows_ready,
-  input  sharp_out_t [NUM_EYES-1:0]           i_rows,
-  input  logic                                i_be_valid,
-  output logic                                o_be_ready,
-  input  be_quad_t                            i_be,
-  output logic [NUM_EYES-1:0]                 o_disp_tvalid,
-  input  logic [NUM_EYES-1:0]                 i_disp_tready,
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  glb_cfg_t                             i_glb,
+  input  ctx_cfg_t [NUM_CTX-1:0]               i_ctx_cfg,
+  input  job_t [NUM_CTX-1:0]                   i_job,
+  input  logic [NUM_EYES-1:0]                  i_rows_valid,
+  output logic [NUM_EYES-1:0]                  o_rows_ready,
+  input  sharp_out_t [NUM_EYES-1:0]            i_rows,
+  input  logic                                 i_be_valid,
+  output logic                                 o_be_ready,
+  input  be_quad_t                             i_be,
+  output logic [NUM_EYES-1:0]                  o_disp_tvalid,
+  input  logic [NUM_EYES-1:0]                  i_disp_tready,
   output logic [NUM_EYES-1:0][AXIS_DATA_W-1:0] o_disp_tdata,
-  output logic [NUM_EYES-1:0]                 o_disp_tuser,
-  output logic [NUM_EYES-1:0]                 o_disp_tlast,
-  output logic                                o_awvalid,
-  input  logic                                i_awready,
-  output logic [ADDR_W-1:0]                   o_awaddr,
-  output logic [AXI_ID_W-1:0]                 o_awid,
-  output logic [7:0]                          o_awlen,
-  output logic [2:0]                          o_awsize,
-  output logic [1:0]                          o_awburst,
-  output logic [2:0]                          o_awprot,
-  output logic [3:0]                          o_awcache,
-  output logic [SID_W-1:0]                    o_awuser,
-  output logic                                o_wvalid,
-  input  logic                                i_wready,
-  output logic [AXI_DATA_W-1:0]               o_wdata,
-  output logic [AXI_STRB_W-1:0]               o_wstrb,
-  output logic                                o_wlast,
-  input  logic                                i_bvalid,
-  output logic                                o_bready,
-  input  logic [AXI_ID_W-1:0]                 i_bid,
-  input  logic [1:0]                          i_bresp,
-  output logic [NUM_EYES-1:0][15:0]           o_lines_consumed,
-  output logic [NUM_EYES-1:0]                 o_underrun_evt,
-  output logic [NUM_EYES-1:0]                 o_frame_done_evt,
-  output logic [NUM_CTX-1:0]                  o_job_done,
-  output logic [NUM_CTX-1:0]                  o_job_progress,
-  output logic [NUM_CTX-1:0]                  o_ctx_busy,
-  output logic                                o_err_valid,
-  output bus_err_t                            o_err,
-  output logic                                o_idle
+  output logic [NUM_EYES-1:0]                  o_disp_tuser,
+  output logic [NUM_EYES-1:0]                  o_disp_tlast,
+  output logic                                 o_awvalid,
+  input  logic                                 i_awready,
+  output logic [ADDR_W-1:0]                    o_awaddr,
+  output logic [AXI_ID_W-1:0]                  o_awid,
+  output logic [7:0]                           o_awlen,
+  output logic [2:0]                           o_awsize,
+  output logic [1:0]                           o_awburst,
+  output logic [2:0]                           o_awprot,
+  output logic [3:0]                           o_awcache,
+  output logic [SID_W-1:0]                     o_awuser,
+  output logic                                 o_wvalid,
+  input  logic                                 i_wready,
+  output logic [AXI_DATA_W-1:0]                o_wdata,
+  output logic [AXI_STRB_W-1:0]                o_wstrb,
+  output logic                                 o_wlast,
+  input  logic                                 i_bvalid,
+  output logic                                 o_bready,
+  input  logic [AXI_ID_W-1:0]                  i_bid,
+  input  logic [1:0]                           i_bresp,
+  output logic [NUM_EYES-1:0][15:0]            o_lines_consumed,
+  output logic [NUM_EYES-1:0]                  o_underrun_evt,
+  output logic [NUM_EYES-1:0]                  o_frame_done_evt,
+  output logic [NUM_CTX-1:0]                   o_job_done,
+  output logic [NUM_CTX-1:0]                   o_job_progress,
+  output logic [NUM_CTX-1:0]                   o_ctx_busy,
+  output logic                                 o_err_valid,
+  output bus_err_t                             o_err,
+  output logic                                 o_idle
 );
 
-  assign o_rows_ready = '0;
-  assign o_be_ready = '0;
-  assign o_disp_tvalid = '0;
-  assign o_disp_tdata = '0;
-  assign o_disp_tuser = '0;
-  assign o_disp_tlast = '0;
-  assign o_awvalid = '0;
-  assign o_awaddr = '0;
-  assign o_awid = '0;
-  assign o_awlen = '0;
-  assign o_awsize = '0;
-  assign o_awburst = '0;
-  assign o_awprot = '0;
-  assign o_awcache = '0;
-  assign o_awuser = '0;
-  assign o_wvalid = '0;
-  assign o_wdata = '0;
-  assign o_wstrb = '0;
-  assign o_wlast = '0;
-  assign o_bready = '0;
-  assign o_lines_consumed = '0;
-  assign o_underrun_evt = '0;
-  assign o_frame_done_evt = '0;
-  assign o_job_done = '0;
-  assign o_job_progress = '0;
-  assign o_ctx_busy = '0;
-  assign o_err_valid = '0;
-  assign o_err = '0;
-  assign o_idle = '0;
+  logic [NUM_EYES-1:0] first_ready;
+
+  // one display output per eye, paired in side-by-side layout
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_disp
+    slr_out_disp u_disp (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_width            (i_glb.width),
+      .i_height           (i_glb.height),
+      .i_sbs              (i_glb.layout_sbs),
+      .i_secure           (i_glb.disp_secure),
+      .i_underrun_color   (i_glb.underrun_color),
+      .i_rows_valid       (i_rows_valid[e]),
+      .o_rows_ready       (o_rows_ready[e]),
+      .i_rows             (i_rows[e]),
+      .o_first_ready      (first_ready[e]),
+      .i_peer_first_ready (first_ready[NUM_EYES-1-e]),
+      .o_tvalid           (o_disp_tvalid[e]),
+      .i_tready           (i_disp_tready[e]),
+      .o_tdata            (o_disp_tdata[e]),
+      .o_tuser            (o_disp_tuser[e]),
+      .o_tlast            (o_disp_tlast[e]),
+      .o_lines_consumed   (o_lines_consumed[e]),
+      .o_underrun_evt     (o_underrun_evt[e]),
+      .o_frame_done_evt   (o_frame_done_evt[e])
+    );
+  end
+
+  // writeback
+  slr_out_wb u_wb (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_width        (i_glb.width),
+    .i_height       (i_glb.height),
+    .i_ctx_cfg      (i_ctx_cfg),
+    .i_job          (i_job),
+    .i_be_valid     (i_be_valid),
+    .o_be_ready     (o_be_ready),
+    .i_be           (i_be),
+    .o_awvalid      (o_awvalid),
+    .i_awready      (i_awready),
+    .o_awaddr       (o_awaddr),
+    .o_awid         (o_awid),
+    .o_awlen        (o_awlen),
+    .o_awsize       (o_awsize),
+    .o_awburst      (o_awburst),
+    .o_awprot       (o_awprot),
+    .o_awcache      (o_awcache),
+    .o_awuser       (o_awuser),
+    .o_wvalid       (o_wvalid),
+    .i_wready       (i_wready),
+    .o_wdata        (o_wdata),
+    .o_wstrb        (o_wstrb),
+    .o_wlast        (o_wlast),
+    .i_bvalid       (i_bvalid),
+    .o_bready       (o_bready),
+    .i_bid          (i_bid),
+    .i_bresp        (i_bresp),
+    .o_job_done     (o_job_done),
+    .o_job_progress (o_job_progress),
+    .o_ctx_busy     (o_ctx_busy),
+    .o_err_valid    (o_err_valid),
+    .o_err          (o_err),
+    .o_idle         (o_idle)
+  );
+
+`ifndef SYNTHESIS
+  a_sbs_valid_together : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_glb.layout_sbs |-> (o_disp_tvalid[0] == o_disp_tvalid[1]));
+  a_sbs_same_position : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_glb.layout_sbs && o_disp_tvalid[0])
+    |-> ((o_disp_tuser[0] == o_disp_tuser[1]) && (o_disp_tlast[0] == o_disp_tlast[1])));
+  a_sbs_ready_together : assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_glb.layout_sbs |-> (i_disp_tready[0] == i_disp_tready[1]));
+`endif
 
 endmodule

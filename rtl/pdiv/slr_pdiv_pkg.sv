@@ -13,6 +13,7 @@ package slr_pdiv_pkg;
   localparam int X_PART_W = 14;
   localparam int R_PART_W = 12;
   localparam int PP_W = X_PART_W + R_PART_W + 1;
+  localparam int PAIR_W = X_PART_W + RECIP_W + 2;
 
   localparam logic signed [PROD_W-1:0] UV_MAX = PROD_W'((1 << (UV_W - 1)) - 1);
   localparam logic signed [PROD_W-1:0] UV_MIN = -PROD_W'(1 << (UV_W - 1));
@@ -29,8 +30,8 @@ package slr_pdiv_pkg;
   } carry_t;
 
   typedef struct packed {
-    slot_t                        slot;
-    carry_t [NUM_SAMPLES-1:0]     smp;
+    slot_t                    slot;
+    carry_t [NUM_SAMPLES-1:0] smp;
   } carry_slot_t;
 
   // six partial products of Xt x r
@@ -43,6 +44,16 @@ package slr_pdiv_pkg;
     logic               border;
   } mul_smp_t;
 
+  // Xt parts times the whole of r
+  typedef logic signed [2:0][PAIR_W-1:0] pair_t;
+
+  typedef struct packed {
+    pair_t              u;
+    pair_t              v;
+    logic [SHIFT_W-1:0] shift;
+    logic               border;
+  } pair_smp_t;
+
   typedef struct packed {
     logic signed [PROD_W-1:0] u;
     logic signed [PROD_W-1:0] v;
@@ -53,16 +64,16 @@ package slr_pdiv_pkg;
   // split Xt x r over three parts of Xt and two of r
   function automatic pprod_t split_mul(input logic [XT_W-1:0] x, input logic [RECIP_W-1:0] r);
     logic signed [X_PART_W-1:0] x_hi;
-    logic signed [X_PART_W:0]   x_mid;
-    logic signed [X_PART_W:0]   x_lo;
-    logic signed [R_PART_W:0]   r_hi;
-    logic signed [R_PART_W:0]   r_lo;
+    logic signed [  X_PART_W:0] x_mid;
+    logic signed [  X_PART_W:0] x_lo;
+    logic signed [  R_PART_W:0] r_hi;
+    logic signed [  R_PART_W:0] r_lo;
     pprod_t                     pp;
-    x_hi = x[XT_W-1:2*X_PART_W];
+    x_hi  = x[XT_W-1:2*X_PART_W];
     x_mid = {1'b0, x[2*X_PART_W-1:X_PART_W]};
-    x_lo = {1'b0, x[X_PART_W-1:0]};
-    r_hi = {1'b0, r[RECIP_W-1:R_PART_W]};
-    r_lo = {1'b0, r[R_PART_W-1:0]};
+    x_lo  = {1'b0, x[X_PART_W-1:0]};
+    r_hi  = {1'b0, r[RECIP_W-1:R_PART_W]};
+    r_lo  = {1'b0, r[R_PART_W-1:0]};
     pp[0] = x_lo * r_lo;
     pp[1] = x_lo * r_hi;
     pp[2] = x_mid * r_lo;
@@ -72,15 +83,18 @@ package slr_pdiv_pkg;
     return pp;
   endfunction
 
-  function automatic logic signed [PROD_W-1:0] join_mul(input pprod_t pp);
-    logic signed [PROD_W-1:0] part[6];
-    for (int k = 0; k < 6; k++) part[k] = PROD_W'($signed(pp[k]));
-    return part[0]
-         + (part[1] <<< R_PART_W)
-         + (part[2] <<< X_PART_W)
-         + (part[3] <<< (X_PART_W + R_PART_W))
-         + (part[4] <<< (2 * X_PART_W))
-         + (part[5] <<< (2 * X_PART_W + R_PART_W));
+  // join the products of each Xt part
+  function automatic pair_t join_pairs(input pprod_t pp);
+    pair_t pair;
+    for (int j = 0; j < 3; j++) begin
+      pair[j] = PAIR_W'($signed(pp[2*j])) + (PAIR_W'($signed(pp[2*j+1])) <<< R_PART_W);
+    end
+    return pair;
+  endfunction
+
+  function automatic logic signed [PROD_W-1:0] join_parts(input pair_t pair);
+    return PROD_W'($signed(pair[0])) + (PROD_W'($signed(pair[1])) <<< X_PART_W) +
+        (PROD_W'($signed(pair[2])) <<< (2 * X_PART_W));
   endfunction
 
   // arithmetic shift and clamp to the signed 24-bit range

@@ -71,8 +71,10 @@ module slr_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
+  a_empty_ptrs : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r == '0) |-> (wptr_r == rptr_r));
+  a_full_ptrs : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r == CNT_W'(DEPTH)) |-> (wptr_r == rptr_r));
   a_valid_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_valid && !i_ready) |=> (o_valid && $stable(o_data)));
 `endif

@@ -4,160 +4,179 @@ module slr_sched
   import slr_pkg::*;
   import slr_sched_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  glb_cfg_t                            i_glb,
-  input  ctx_cfg_t [NUM_CTX-1:0]              i_ctx_cfg,
-  input  pose_set_t                           i_pose,
-  input  logic [NUM_EYES-1:0]                 i_pose_bank,
-  input  logic [NUM_EYES-1:0]                 i_pose_pending,
-  output logic [NUM_EYES-1:0]                 o_pose_flip,
-  input  bind_set_t                           i_bind,
-  input  logic [NUM_EYES-1:0]                 i_bind_bank,
-  input  logic [NUM_EYES-1:0]                 i_bind_pending,
-  output logic [NUM_EYES-1:0]                 o_bind_flip,
-  input  owner_t [NUM_SLOTS_BIND-1:0]         i_slot_owner,
-  input  logic [NUM_EYES-1:0][15:0]           i_lines_consumed,
-  output logic                                o_pf_valid,
-  input  logic                                i_pf_ready,
-  output pf_req_t                             o_pf,
-  input  logic [NUM_EYES-1:0]                 i_pf_done,
-  output logic                                o_slot_valid,
-  input  logic                                i_slot_ready,
-  output slot_t                               o_slot,
-  input  logic                                i_retire_valid,
-  input  slot_t                               i_retire,
-  input  job_t [NUM_CTX-1:0]                  i_job,
-  input  logic [NUM_CTX-1:0]                  i_ctx_drain,
-  input  logic [NUM_CTX-1:0]                  i_ctx_halted,
-  output logic [NUM_CTX-1:0]                  o_ctx_busy
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // shared configuration and slot structs, of which only some fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                             i_glb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_cfg_t  [       NUM_CTX-1:0]       i_ctx_cfg,
+    input  pose_set_t                            i_pose,
+    input  logic      [      NUM_EYES-1:0]       i_pose_bank,
+    input  logic      [      NUM_EYES-1:0]       i_pose_pending,
+    output logic      [      NUM_EYES-1:0]       o_pose_flip,
+    input  bind_set_t                            i_bind,
+    input  logic      [      NUM_EYES-1:0]       i_bind_bank,
+    input  logic      [      NUM_EYES-1:0]       i_bind_pending,
+    output logic      [      NUM_EYES-1:0]       o_bind_flip,
+    input  owner_t    [NUM_SLOTS_BIND-1:0]       i_slot_owner,
+    input  logic      [      NUM_EYES-1:0][15:0] i_lines_consumed,
+    output logic                                 o_pf_valid,
+    input  logic                                 i_pf_ready,
+    output pf_req_t                              o_pf,
+    input  logic      [      NUM_EYES-1:0]       i_pf_done,
+    output logic                                 o_slot_valid,
+    input  logic                                 i_slot_ready,
+    output slot_t                                o_slot,
+    input  logic                                 i_retire_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                                i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  job_t      [       NUM_CTX-1:0]       i_job,
+    input  logic      [       NUM_CTX-1:0]       i_ctx_drain,
+    input  logic      [       NUM_CTX-1:0]       i_ctx_halted,
+    output logic      [       NUM_CTX-1:0]       o_ctx_busy
 );
 
   localparam int LEAD_W = 16;
   localparam int CTX_IDX_W = CTX_W;
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
+  localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
+  localparam logic [COORD_W-1:0] QUAD_STEP = COORD_W'(2);
+  localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
+  localparam logic [CREDIT_W-1:0] QUAD_CREDITS = CREDIT_W'(SLOTS_PER_QUAD);
 
   // pipeline between stage 0, coverage and issue
-  logic                               adv;
-  logic                               s0_valid_r;
-  quad_t                              s0_quad_r;
-  quad_t                              quad_nxt;
-  logic                               s1_valid;
-  cover_t                             s1_cover;
-  logic [NUM_CTX-1:0][SLOT_CNT_W-1:0] s1_ctx_inc;
-  logic                               push;
+  logic                                                       adv;
+  logic                                                       s0_valid_r;
+  quad_t                                                      s0_quad_r;
+  quad_t                                                      quad_nxt;
+  logic                                                       s1_valid;
+  cover_t                                                     s1_cover;
+  logic        [SLOT_CNT_W-1:0]                               s1_count;
+  logic        [   NUM_CTX-1:0][SLOT_CNT_W-1:0]               s1_ctx_inc;
+  logic                                                       push;
 
   // current work unit
-  logic                               unit_active_r;
-  logic                               unit_be_r;
-  logic                               unit_eye_r;
-  logic [CTX_IDX_W-1:0]               unit_ctx_r;
-  logic [1:0]                         unit_scale_r;
-  logic [TAG_W-1:0]                   unit_tag_r;
-  logic                               unit_pose_bank_r;
-  logic                               unit_bind_bank_r;
-  logic [COORD_W-1:0]                 rt_x_r;
-  logic [COORD_W-1:0]                 rt_y_r;
+  logic                                                       unit_active_r;
+  logic                                                       unit_be_r;
+  logic                                                       unit_eye_r;
+  logic        [ CTX_IDX_W-1:0]                               unit_ctx_r;
+  logic        [           1:0]                               unit_scale_r;
+  logic        [     TAG_W-1:0]                               unit_tag_r;
+  logic                                                       unit_pose_bank_r;
+  logic                                                       unit_bind_bank_r;
+  logic        [   COORD_W-1:0]                               rt_x_r;
+  logic        [   COORD_W-1:0]                               rt_y_r;
 
   // per-eye display state
-  logic [NUM_EYES-1:0][COORD_W-1:0]   row_y_r;
-  logic [NUM_EYES-1:0][LEAD_W-1:0]    produced_r;
-  logic [NUM_EYES-1:0][LEAD_W-1:0]    produced_nxt;
-  logic signed [NUM_EYES-1:0][LEAD_W-1:0] lead_r;
-  logic [NUM_EYES-1:0]                rt_pose_bank_r;
-  logic [NUM_EYES-1:0]                frame_bind_r;
-  logic [NUM_EYES-1:0]                next_bind_r;
-  pf_state_e [NUM_EYES-1:0]           pf_state_r;
-  logic [NUM_EYES-1:0][7:0]           pf_slice_r;
-  logic [NUM_EYES-1:0]                pf_frame_r;
-  logic                               tie_eye_r;
+  logic        [  NUM_EYES-1:0][   COORD_W-1:0]               row_y_r;
+  logic        [  NUM_EYES-1:0][    LEAD_W-1:0]               produced_r;
+  logic        [  NUM_EYES-1:0][    LEAD_W-1:0]               produced_nxt;
+  logic signed [    LEAD_W-1:0]                               lead_r           [NUM_EYES];
+  logic        [  NUM_EYES-1:0]                               rt_pose_bank_r;
+  logic        [  NUM_EYES-1:0]                               frame_bind_r;
+  logic        [  NUM_EYES-1:0]                               next_bind_r;
+  pf_state_e   [  NUM_EYES-1:0]                               pf_state_r;
+  logic        [  NUM_EYES-1:0][           7:0]               pf_slice_r;
+  logic        [  NUM_EYES-1:0]                               pf_frame_r;
+  logic                                                       tie_eye_r;
 
   // per-context best-effort state
-  be_pos_t [NUM_CTX-1:0]              be_pos_r;
-  logic [NUM_CTX-1:0]                 be_done_r;
-  logic signed [NUM_CTX-1:0][DEFICIT_W-1:0] deficit_r;
-  logic [NUM_CTX-1:0][QW_W-1:0]       grant_r;
-  logic [CTX_IDX_W-1:0]               grant_index_r;
-  logic [NUM_CTX-1:0][COORD_W-1:0]    dst_w_r;
-  logic [NUM_CTX-1:0][COORD_W-1:0]    dst_h_r;
-  logic [CTX_IDX_W-1:0]               rr_ptr_r;
-  logic [NUM_CTX-1:0][CREDIT_W-1:0]   be_used_r;
+  be_pos_t     [   NUM_CTX-1:0]                               be_pos_r;
+  logic        [   NUM_CTX-1:0]                               be_done_r;
+  logic signed [ DEFICIT_W-1:0]                               deficit_r        [ NUM_CTX];
+  logic        [   NUM_CTX-1:0][      QW_W-1:0]               grant_r;
+  logic        [ CTX_IDX_W-1:0]                               grant_index_r;
+  logic        [   NUM_CTX-1:0][   COORD_W-1:0]               dst_w_r;
+  logic        [   NUM_CTX-1:0][   COORD_W-1:0]               dst_h_r;
+  logic        [   NUM_CTX-1:0][   COORD_W-1:0]               quads_w1_r;
+  logic        [   NUM_CTX-1:0][   COORD_W-1:0]               quads_h1_r;
+  logic        [ CTX_IDX_W-1:0]                               rr_ptr_r;
+  logic        [   NUM_CTX-1:0][  CREDIT_W-1:0]               be_used_r;
 
   // slots in flight
-  logic [NUM_EYES-1:0][1:0][FLIGHT_W-1:0] pose_cnt_r;
-  logic [NUM_EYES-1:0][1:0][FLIGHT_W-1:0] bind_cnt_r;
-  logic [NUM_CTX-1:0][FLIGHT_W-1:0]       ctx_cnt_r;
+  logic        [  NUM_EYES-1:0][           1:0][FLIGHT_W-1:0] pose_cnt_r;
+  logic        [  NUM_EYES-1:0][           1:0][FLIGHT_W-1:0] bind_cnt_r;
+  logic        [   NUM_CTX-1:0][  FLIGHT_W-1:0]               ctx_cnt_r;
 
   // decision terms
-  logic [NUM_EYES-1:0]                due;
-  logic [NUM_EYES-1:0]                slice_start;
-  logic [NUM_EYES-1:0]                pose_free;
-  logic [NUM_EYES-1:0]                bind_free;
-  logic [NUM_EYES-1:0]                rt_ok;
-  logic [NUM_CTX-1:0]                 runnable;
-  logic [NUM_CTX-1:0]                 credit_ok;
-  logic [NUM_CTX-1:0]                 be_ok;
-  logic                               rt_pick;
-  logic                               rt_eye;
-  logic                               be_pick;
-  logic [CTX_IDX_W-1:0]               be_ctx;
-  logic                               be_visit;
-  logic                               decide;
-  logic                               gen;
-  logic                               unit_end;
+  logic        [  NUM_EYES-1:0]                               due;
+  logic        [  NUM_EYES-1:0]                               slice_start;
+  logic        [  NUM_EYES-1:0]                               pose_free;
+  logic        [  NUM_EYES-1:0]                               bind_free;
+  logic        [  NUM_EYES-1:0]                               rt_ok;
+  logic        [   NUM_CTX-1:0]                               runnable;
+  logic        [   NUM_CTX-1:0]                               credit_ok;
+  logic        [   NUM_CTX-1:0]                               be_ok;
+  logic                                                       rt_pick;
+  logic                                                       rt_eye;
+  logic                                                       be_pick;
+  logic        [ CTX_IDX_W-1:0]                               be_ctx;
+  logic        [   NUM_CTX-1:0]                               be_visit;
+  logic signed [ DEFICIT_W-1:0]                               deficit_after    [ NUM_CTX];
+  logic        [   NUM_CTX-1:0][ CTX_IDX_W-1:0]               rr_order;
+  logic                                                       decide;
+  logic                                                       gen;
+  logic                                                       unit_end;
 
   // best-effort walk of the current unit
-  be_pos_t                            pos;
-  be_pos_t                            pos_nxt;
-  logic [COORD_W-1:0]                 quads_w1;
-  logic [COORD_W-1:0]                 quads_h1;
-  logic [TILE_W-1:0]                  last_tile_x;
-  logic [TILE_W-1:0]                  last_tile_y;
-  logic [2:0]                         last_quad_x;
-  logic [2:0]                         last_quad_y;
-  logic                               tile_end;
-  logic                               job_end;
-  logic                               be_can_gen;
-  logic [COORD_W-1:0]                 dst_x;
-  logic [COORD_W-1:0]                 dst_y;
-  logic                               rt_last;
+  be_pos_t                                                    pos;
+  be_pos_t                                                    pos_nxt;
+  logic        [   COORD_W-1:0]                               quads_w1;
+  logic        [   COORD_W-1:0]                               quads_h1;
+  logic        [    TILE_W-1:0]                               last_tile_x;
+  logic        [    TILE_W-1:0]                               last_tile_y;
+  logic        [           2:0]                               last_quad_x;
+  logic        [           2:0]                               last_quad_y;
+  logic                                                       tile_end;
+  logic                                                       job_end;
+  logic                                                       be_can_gen;
+  logic        [   COORD_W-1:0]                               dst_x;
+  logic        [   COORD_W-1:0]                               dst_y;
+  logic                                                       rt_last;
+  logic        [   COORD_W+3:0]                               col0_scaled;
+  logic        [   COORD_W+3:0]                               col1_scaled;
+  logic        [   COORD_W+3:0]                               row0_scaled;
+  logic        [   COORD_W+3:0]                               row1_scaled;
 
   // prefetch
-  logic [NUM_EYES-1:0]                pf_can;
-  logic                               pf_launch;
-  logic                               pf_eye;
-  logic                               pf_bank;
-  logic                               pf_valid_r;
-  pf_req_t                            pf_r;
+  logic        [  NUM_EYES-1:0]                               pf_can;
+  logic                                                       pf_launch;
+  logic                                                       pf_eye;
+  logic                                                       pf_bank;
+  logic                                                       pf_valid_r;
+  pf_req_t                                                    pf_r;
 
   // coverage stage
   slr_sched_cover u_cover (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_adv        (adv),
-    .i_valid      (s0_valid_r),
-    .i_quad       (s0_quad_r),
-    .i_pose       (i_pose),
-    .i_bind       (i_bind),
-    .i_slot_owner (i_slot_owner),
-    .i_ctx_cfg    (i_ctx_cfg),
-    .i_ctx_halted (i_ctx_halted),
-    .i_ctx_drain  (i_ctx_drain),
-    .o_valid      (s1_valid),
-    .o_cover      (s1_cover),
-    .o_ctx_inc    (s1_ctx_inc)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv),
+      .i_valid     (s0_valid_r),
+      .i_quad      (s0_quad_r),
+      .i_pose      (i_pose),
+      .i_bind      (i_bind),
+      .i_slot_owner(i_slot_owner),
+      .i_ctx_cfg   (i_ctx_cfg),
+      .i_ctx_halted(i_ctx_halted),
+      .i_ctx_drain (i_ctx_drain),
+      .o_valid     (s1_valid),
+      .o_cover     (s1_cover),
+      .o_count     (s1_count),
+      .o_ctx_inc   (s1_ctx_inc)
   );
 
   // queue and slot issue
   slr_sched_issue u_issue (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_push       (push),
-    .o_ready      (adv),
-    .i_cover      (s1_cover),
-    .o_slot_valid (o_slot_valid),
-    .i_slot_ready (i_slot_ready),
-    .o_slot       (o_slot)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (push),
+      .o_ready     (adv),
+      .i_cover     (s1_cover),
+      .o_slot_valid(o_slot_valid),
+      .i_slot_ready(i_slot_ready),
+      .o_slot      (o_slot)
   );
 
   assign push = adv && s1_valid;
@@ -201,10 +220,10 @@ module slr_sched
   // walk the current best-effort tile
   always_comb begin
     pos = be_pos_r[unit_ctx_r];
-    quads_w1 = (dst_w_r[unit_ctx_r] >> 1) - 1'b1;
-    quads_h1 = (dst_h_r[unit_ctx_r] >> 1) - 1'b1;
-    last_tile_x = quads_w1[COORD_W-1:3];
-    last_tile_y = quads_h1[COORD_W-1:3];
+    quads_w1 = quads_w1_r[unit_ctx_r];
+    quads_h1 = quads_h1_r[unit_ctx_r];
+    last_tile_x = TILE_W'(quads_w1 >> 3);
+    last_tile_y = TILE_W'(quads_h1 >> 3);
     last_quad_x = (pos.tile_x == last_tile_x) ? quads_w1[2:0] : 3'd7;
     last_quad_y = (pos.tile_y == last_tile_y) ? quads_h1[2:0] : 3'd7;
     tile_end = (pos.quad_x == last_quad_x) && (pos.quad_y == last_quad_y);
@@ -232,7 +251,7 @@ module slr_sched
     end
   end
 
-  assign rt_last = (rt_x_r + COORD_W'(2) >= i_glb.width);
+  assign rt_last = (rt_x_r + QUAD_STEP >= i_glb.width);
 
   // step the current unit
   always_comb begin
@@ -241,30 +260,18 @@ module slr_sched
     decide = adv && (!unit_active_r || unit_end);
   end
 
+  // panel sample points of a writeback quad
+  assign col0_scaled = {3'd0, dst_x, 1'b1} << unit_scale_r;
+  assign col1_scaled = {3'd0, dst_x[COORD_W-1:1], 2'b11} << unit_scale_r;
+  assign row0_scaled = {3'd0, dst_y, 1'b1} << unit_scale_r;
+  assign row1_scaled = {3'd0, dst_y[COORD_W-1:1], 2'b11} << unit_scale_r;
+
   // build the next quad
   always_comb begin
     quad_nxt = '0;
     quad_nxt.be = unit_be_r;
     quad_nxt.eye = unit_eye_r;
     if (unit_be_r) begin
-      logic [COORD_W:0]   col0_point;
-      logic [COORD_W:0]   col1_point;
-      logic [COORD_W:0]   row0_point;
-      logic [COORD_W:0]   row1_point;
-      logic [COORD_W+3:0] col0_scaled;
-      logic [COORD_W+3:0] col1_scaled;
-      logic [COORD_W+3:0] row0_scaled;
-      logic [COORD_W+3:0] row1_scaled;
-
-      col0_point = {dst_x, 1'b1};
-      col1_point = {dst_x[COORD_W-1:1], 2'b11};
-      row0_point = {dst_y, 1'b1};
-      row1_point = {dst_y[COORD_W-1:1], 2'b11};
-      col0_scaled = {3'd0, col0_point} << unit_scale_r;
-      col1_scaled = {3'd0, col1_point} << unit_scale_r;
-      row0_scaled = {3'd0, row0_point} << unit_scale_r;
-      row1_scaled = {3'd0, row1_point} << unit_scale_r;
-
       quad_nxt.x = dst_x;
       quad_nxt.y = dst_y;
       quad_nxt.scale = unit_scale_r;
@@ -273,10 +280,10 @@ module slr_sched
       quad_nxt.pose_bank = i_pose_bank[unit_eye_r];
       quad_nxt.bind_bank = i_bind_bank[unit_eye_r];
       quad_nxt.eof = job_end;
-      quad_nxt.col0 = col0_scaled[COORD_W:1];
-      quad_nxt.col1 = col1_scaled[COORD_W:1];
-      quad_nxt.row0 = row0_scaled[COORD_W:1];
-      quad_nxt.row1 = row1_scaled[COORD_W:1];
+      quad_nxt.col0 = COORD_W'(col0_scaled >> 1);
+      quad_nxt.col1 = COORD_W'(col1_scaled >> 1);
+      quad_nxt.row0 = COORD_W'(row0_scaled >> 1);
+      quad_nxt.row1 = COORD_W'(row1_scaled >> 1);
       quad_nxt.pix_mask[0] = (dst_x < dst_w_r[unit_ctx_r]) && (dst_y < dst_h_r[unit_ctx_r]);
       quad_nxt.pix_mask[1] = ({dst_x[COORD_W-1:1], 1'b1} < dst_w_r[unit_ctx_r])
                              && (dst_y < dst_h_r[unit_ctx_r]);
@@ -291,7 +298,7 @@ module slr_sched
       quad_nxt.bind_bank = unit_bind_bank_r;
       quad_nxt.sof = (rt_x_r == '0) && (rt_y_r == '0);
       quad_nxt.eol = rt_last;
-      quad_nxt.eof = rt_last && (rt_y_r + COORD_W'(2) >= i_glb.height);
+      quad_nxt.eof = rt_last && (rt_y_r + QUAD_STEP >= i_glb.height);
       quad_nxt.col0 = rt_x_r;
       quad_nxt.col1 = {rt_x_r[COORD_W-1:1], 1'b1};
       quad_nxt.row0 = rt_y_r;
@@ -300,10 +307,17 @@ module slr_sched
     end
   end
 
+  // contexts in round-robin order after the current one
+  always_comb begin
+    for (int k = 0; k < NUM_CTX; k++) begin
+      rr_order[k] = rr_ptr_r + CTX_IDX_W'($unsigned(k + 1));
+    end
+  end
+
   // pick the next work unit: a due eye by least lead, else a tile by deficit round robin
   always_comb begin
     rt_pick = 1'b0;
-    rt_eye = 1'b0;
+    rt_eye  = 1'b0;
     if (rt_ok[0] && rt_ok[1]) begin
       rt_pick = 1'b1;
       if (lead_r[0] < lead_r[1]) begin
@@ -315,7 +329,7 @@ module slr_sched
       end
     end else if (rt_ok[0] || rt_ok[1]) begin
       rt_pick = 1'b1;
-      rt_eye = rt_ok[1];
+      rt_eye  = rt_ok[1];
     end
 
     // a context that finished its job in this cycle is not picked again
@@ -324,20 +338,37 @@ module slr_sched
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c));
     end
 
-    be_pick = 1'b0;
-    be_ctx = rr_ptr_r;
-    be_visit = 1'b0;
+    // keep the current context while it has deficit, else visit the others in turn
+    be_pick  = 1'b0;
+    be_ctx   = rr_ptr_r;
+    be_visit = '0;
     if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0)) begin
       be_pick = 1'b1;
     end else begin
-      for (int k = NUM_CTX; k >= 1; k--) begin
-        logic [CTX_IDX_W-1:0] c;
-        c = rr_ptr_r + CTX_IDX_W'(k);
-        if (be_ok[c]) begin
-          be_pick = 1'b1;
-          be_visit = 1'b1;
-          be_ctx = c;
+      for (int k = 0; k < NUM_CTX; k++) begin
+        if (!be_pick && be_ok[rr_order[k]]) begin
+          be_visit[rr_order[k]] = 1'b1;
+          if (deficit_after[rr_order[k]] > 0) begin
+            be_pick = 1'b1;
+            be_ctx  = rr_order[k];
+          end
         end
+      end
+    end
+  end
+
+  // deficit of each context after a visit grants its quantum
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic signed [DEFICIT_W-1:0] grant;
+      logic signed [DEFICIT_W-1:0] limit;
+      grant = $signed({{(DEFICIT_W - QW_W) {1'b0}}, grant_r[c]});
+      limit = $signed({{(DEFICIT_W - QW_W - 1) {1'b0}}, grant_r[c], 1'b0});
+      deficit_after[c] = deficit_r[c] + grant;
+
+      // cap what a throttled context can save up to two quanta
+      if (deficit_after[c] > limit) begin
+        deficit_after[c] = limit;
       end
     end
   end
@@ -350,7 +381,7 @@ module slr_sched
     for (int e = 0; e < NUM_EYES; e++) begin
       produced_nxt[e] = produced_r[e];
       if (decide && rt_pick && (rt_eye == e[0])) begin
-        produced_nxt[e] = produced_r[e] + LEAD_W'(2);
+        produced_nxt[e] = produced_r[e] + ROW_PAIR_LINES;
       end
     end
   end
@@ -373,7 +404,7 @@ module slr_sched
     end else if (adv) begin
       s0_valid_r <= gen;
       if (gen && !unit_be_r) begin
-        rt_x_r <= rt_x_r + COORD_W'(2);
+        rt_x_r <= rt_x_r + QUAD_STEP;
       end
       if (decide) begin
         unit_active_r <= rt_pick || be_pick;
@@ -415,7 +446,6 @@ module slr_sched
     if (!i_rst_n) begin
       row_y_r <= '0;
       produced_r <= '0;
-      lead_r <= '0;
       rt_pose_bank_r <= '0;
       frame_bind_r <= '0;
       next_bind_r <= '0;
@@ -425,11 +455,12 @@ module slr_sched
       pf_r <= '0;
       for (int e = 0; e < NUM_EYES; e++) begin
         pf_state_r[e] <= PF_NEED;
+        lead_r[e] <= '0;
       end
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
         produced_r[e] <= produced_nxt[e];
-        lead_r[e] <= produced_nxt[e] - i_lines_consumed[e];
+        lead_r[e] <= $signed(produced_nxt[e] - i_lines_consumed[e]);
 
         if (i_pf_done[e] && (pf_state_r[e] == PF_SENT)) begin
           pf_state_r[e] <= PF_READY;
@@ -437,14 +468,14 @@ module slr_sched
 
         if (decide && rt_pick && (rt_eye == e[0])) begin
           logic [COORD_W-1:0] next_y;
-          next_y = row_y_r[e] + COORD_W'(2);
+          next_y = row_y_r[e] + QUAD_STEP;
           row_y_r[e] <= (next_y >= i_glb.height) ? '0 : next_y;
           if (row_y_r[e] == '0) begin
             frame_bind_r[e] <= next_bind_r[e];
           end
           if (slice_start[e]) begin
             logic [COORD_W-1:0] next_slice_y;
-            next_slice_y = row_y_r[e] + COORD_W'(SLICE_LINES);
+            next_slice_y = row_y_r[e] + SLICE_STEP;
             rt_pose_bank_r[e] <= i_pose_bank[e] ^ i_pose_pending[e];
             pf_state_r[e] <= PF_NEED;
             pf_frame_r[e] <= (next_slice_y >= i_glb.height);
@@ -462,9 +493,9 @@ module slr_sched
 
       if (pf_launch) begin
         pf_valid_r <= 1'b1;
-        pf_r.eye <= pf_eye;
+        pf_r.eye   <= pf_eye;
         pf_r.slice <= pf_slice_r[pf_eye];
-        pf_r.bank <= pf_bank;
+        pf_r.bank  <= pf_bank;
       end else if (i_pf_ready) begin
         pf_valid_r <= 1'b0;
       end
@@ -495,18 +526,20 @@ module slr_sched
   // best-effort positions, deficits and credits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      be_pos_r <= '0;
+      be_pos_r  <= '0;
       be_done_r <= '0;
-      deficit_r <= '0;
-      rr_ptr_r <= '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        deficit_r[c] <= '0;
+      end
+      rr_ptr_r  <= '0;
       be_used_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [DEFICIT_W-1:0] deficit;
-        logic [CREDIT_W-1:0]         used;
+        logic        [ CREDIT_W-1:0] used;
 
         if (!i_job[c].valid) begin
-          be_pos_r[c] <= '0;
+          be_pos_r[c]  <= '0;
           be_done_r[c] <= 1'b0;
         end else if (gen && unit_be_r && (int'(unit_ctx_r) == c)) begin
           be_pos_r[c] <= pos_nxt;
@@ -517,21 +550,27 @@ module slr_sched
 
         // charge issued slots, grant a quantum on a visit
         deficit = deficit_r[c];
+        if (decide && !rt_pick && be_visit[c]) begin
+          deficit = deficit_after[c];
+        end
         if (push && s1_cover.quad.be && (int'(s1_cover.quad.ctx) == c)) begin
-          deficit = deficit - DEFICIT_W'(s1_cover.count);
+          deficit = deficit - $signed(DEFICIT_W'(s1_count));
         end
-        if (decide && !rt_pick && be_visit && (int'(be_ctx) == c) && (deficit_r[c] <= 0)) begin
-          deficit = deficit + $signed({{(DEFICIT_W - QW_W) {1'b0}}, grant_r[c]});
+
+        // keep the deficit between jobs, since the cap bounds it
+        if (i_ctx_cfg[c].open && i_ctx_cfg[c].be_class && !i_ctx_halted[c]) begin
+          deficit_r[c] <= deficit;
+        end else begin
+          deficit_r[c] <= '0;
         end
-        deficit_r[c] <= i_job[c].valid ? deficit : '0;
 
         // reserve a whole quad at stage 0, refund the unused part at the queue
         used = be_used_r[c];
         if (gen && unit_be_r && (int'(unit_ctx_r) == c)) begin
-          used = used + CREDIT_W'(SLOTS_PER_QUAD);
+          used = used + QUAD_CREDITS;
         end
         if (push && s1_cover.quad.be && (int'(s1_cover.quad.ctx) == c)) begin
-          used = used - CREDIT_W'(SLOTS_PER_QUAD) + CREDIT_W'(s1_cover.count);
+          used = used - QUAD_CREDITS + CREDIT_W'(s1_count);
         end
         if (i_retire_valid && i_retire.be && (int'(i_retire.ctx) == c)) begin
           used = used - 1'b1;
@@ -551,12 +590,16 @@ module slr_sched
       grant_r <= '0;
       dst_w_r <= '0;
       dst_h_r <= '0;
+      quads_w1_r <= '0;
+      quads_h1_r <= '0;
     end else begin
       grant_index_r <= grant_index_r + 1'b1;
-      grant_r[grant_index_r] <= i_glb.be_quantum * i_ctx_cfg[grant_index_r].weight;
+      grant_r[grant_index_r] <= QW_W'(i_glb.be_quantum) * QW_W'(i_ctx_cfg[grant_index_r].weight);
       for (int c = 0; c < NUM_CTX; c++) begin
         dst_w_r[c] <= i_glb.width >> i_job[c].scale;
         dst_h_r[c] <= i_glb.height >> i_job[c].scale;
+        quads_w1_r[c] <= (i_glb.width >> ({1'b0, i_job[c].scale} + 3'd1)) - 1'b1;
+        quads_h1_r[c] <= (i_glb.height >> ({1'b0, i_job[c].scale} + 3'd1)) - 1'b1;
       end
     end
   end
@@ -566,7 +609,7 @@ module slr_sched
     if (!i_rst_n) begin
       pose_cnt_r <= '0;
       bind_cnt_r <= '0;
-      ctx_cnt_r <= '0;
+      ctx_cnt_r  <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
         for (int b = 0; b < 2; b++) begin
@@ -577,10 +620,10 @@ module slr_sched
           bind_count = bind_cnt_r[e][b];
           if (push && (s1_cover.quad.eye == e[0])) begin
             if (s1_cover.quad.pose_bank == b[0]) begin
-              pose_count = pose_count + FLIGHT_W'(s1_cover.count);
+              pose_count = pose_count + FLIGHT_W'(s1_count);
             end
             if (s1_cover.quad.bind_bank == b[0]) begin
-              bind_count = bind_count + FLIGHT_W'(s1_cover.count);
+              bind_count = bind_count + FLIGHT_W'(s1_count);
             end
           end
           if (i_retire_valid && (i_retire.eye == e[0])) begin
@@ -647,9 +690,9 @@ module slr_sched
         order_y_r[o_slot.eye] <= '0;
       end else if (o_slot.eol) begin
         order_x_r[o_slot.eye] <= '0;
-        order_y_r[o_slot.eye] <= o_slot.y + COORD_W'(2);
+        order_y_r[o_slot.eye] <= o_slot.y + QUAD_STEP;
       end else begin
-        order_x_r[o_slot.eye] <= o_slot.x + COORD_W'(2);
+        order_x_r[o_slot.eye] <= o_slot.x + QUAD_STEP;
         order_y_r[o_slot.eye] <= o_slot.y;
       end
     end
@@ -666,32 +709,37 @@ module slr_sched
                          || (push && (s1_ctx_inc[i_retire.ctx] != '0));
   assign retire_credit_ok = !i_retire.be || (be_used_r[i_retire.ctx] != '0);
 
-  a_rt_raster_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rt_first |-> rt_in_order);
-  a_pose_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire_valid |-> retire_pose_ok);
-  a_bind_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire_valid |-> retire_bind_ok);
-  a_ctx_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire_valid |-> retire_ctx_ok);
-  a_credit_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire_valid |-> retire_credit_ok);
-  a_pf_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_pf_valid && !i_pf_ready) |=> (o_pf_valid && $stable(o_pf)));
-  a_pose_flip_one_eye : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_pose_flip));
-  a_bind_flip_one_eye : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_bind_flip));
-  a_pf_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rt_raster_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rt_first |-> rt_in_order);
+  a_pose_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_pose_ok);
+  a_bind_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_bind_ok);
+  a_ctx_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_ctx_ok);
+  a_credit_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_credit_ok);
+  a_pf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pf_valid && !i_pf_ready) |=> (o_pf_valid && $stable(
+      o_pf
+  )));
+  a_pose_flip_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pose_flip));
+  a_bind_flip_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bind_flip));
+  a_pf_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pf_done[0] |-> (pf_state_r[0] == PF_SENT));
-  a_pf_done_expected_1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pf_done_expected_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pf_done[1] |-> (pf_state_r[1] == PF_SENT));
-  a_one_unit_quad : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gen |-> unit_active_r);
+  a_one_unit_quad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen |-> unit_active_r);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
-    a_credit_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(be_used_r[c]) <= BE_CREDITS);
+    a_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(be_used_r[c]) <= BE_CREDITS);
   end
 `endif
 

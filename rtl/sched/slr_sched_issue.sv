@@ -4,50 +4,50 @@ module slr_sched_issue
   import slr_pkg::*;
   import slr_sched_pkg::*;
 (
-  input  logic   i_clk,
-  input  logic   i_rst_n,
-  input  logic   i_push,
-  output logic   o_ready,
-  input  cover_t i_cover,
-  output logic   o_slot_valid,
-  input  logic   i_slot_ready,
-  output slot_t  o_slot
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  logic   i_push,
+    output logic   o_ready,
+    input  cover_t i_cover,
+    output logic   o_slot_valid,
+    input  logic   i_slot_ready,
+    output slot_t  o_slot
 );
 
   localparam int CNT_W = $clog2(QUAD_FIFO_DEPTH + 1);
   localparam int INDEX_W = $clog2(SLOTS_PER_QUAD);
 
-  logic                      head_valid;
-  cover_t                    head;
-  logic                      pop;
-  logic [CNT_W-1:0]          queued;
-  logic                      started_r;
-  logic [SLOTS_PER_QUAD-1:0] rest_r;
-  logic [SLOTS_PER_QUAD-1:0] rest;
-  logic [SLOTS_PER_QUAD-1:0] pick;
-  logic [SLOTS_PER_QUAD-1:0] rest_after;
-  logic [INDEX_W-1:0]        index;
-  logic [1:0]                layer;
-  logic                      background;
-  logic                      last;
-  logic                      load;
-  slot_t                     slot_nxt;
-  logic                      out_valid_r;
-  slot_t                     out_slot_r;
+  logic                        head_valid;
+  cover_t                      head;
+  logic                        pop;
+  logic   [         CNT_W-1:0] queued;
+  logic                        started_r;
+  logic   [SLOTS_PER_QUAD-1:0] rest_r;
+  logic   [SLOTS_PER_QUAD-1:0] rest;
+  logic   [SLOTS_PER_QUAD-1:0] pick;
+  logic   [SLOTS_PER_QUAD-1:0] rest_after;
+  logic   [       INDEX_W-1:0] index;
+  logic   [               1:0] layer;
+  logic                        background;
+  logic                        last;
+  logic                        load;
+  slot_t                       slot_nxt;
+  logic                        out_valid_r;
+  slot_t                       out_slot_r;
 
   slr_fifo #(
-    .DEPTH (QUAD_FIFO_DEPTH),
-    .WIDTH ($bits(cover_t))
+      .DEPTH(QUAD_FIFO_DEPTH),
+      .WIDTH($bits(cover_t))
   ) u_queue (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (i_push),
-    .o_ready (o_ready),
-    .i_data  (i_cover),
-    .o_valid (head_valid),
-    .i_ready (pop),
-    .o_data  (head),
-    .o_count (queued)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_push),
+      .o_ready(o_ready),
+      .i_data (i_cover),
+      .o_valid(head_valid),
+      .i_ready(pop),
+      .o_data (head),
+      .o_count(queued)
   );
 
   // pick the lowest remaining layer plane of the head quad
@@ -61,7 +61,7 @@ module slr_sched_issue
     index = '0;
     for (int k = SLOTS_PER_QUAD - 1; k >= 0; k--) begin
       if (pick[k]) begin
-        index = INDEX_W'(k);
+        index = INDEX_W'($unsigned(k));
       end
     end
   end
@@ -97,7 +97,7 @@ module slr_sched_issue
 
   // i_slot_ready only enables the output register
   assign load = !out_valid_r || i_slot_ready;
-  assign pop = load && head_valid && last;
+  assign pop  = load && head_valid && last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,12 +123,16 @@ module slr_sched_issue
   assign o_slot = out_slot_r;
 
 `ifndef SYNTHESIS
-  a_slot_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_slot_valid && !i_slot_ready) |=> (o_slot_valid && $stable(o_slot)));
-  a_started_has_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_slot_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_slot_valid && !i_slot_ready) |=> (o_slot_valid && $stable(
+      o_slot
+  )));
+  a_started_has_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     started_r |-> head_valid && (rest_r != '0));
-  a_queue_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(queued) <= QUAD_FIFO_DEPTH);
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= QUAD_FIFO_DEPTH);
 `endif
 
 endmodule

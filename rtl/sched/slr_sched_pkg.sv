@@ -11,7 +11,6 @@ package slr_sched_pkg;
   localparam int CREDIT_W = $clog2(BE_CREDITS + 1);
   localparam int DEFICIT_W = 26;
   localparam int QW_W = 24;
-  localparam int TILE_QUADS = TILE_PIX / 2;
   localparam int TILE_W = COORD_W - 4;
   localparam int QUAD_FIFO_DEPTH = 4;
 
@@ -43,7 +42,6 @@ package slr_sched_pkg;
     logic [NUM_LAYERS-1:0][CTX_W-1:0]   owner;
     logic [NUM_LAYERS-1:0]              fill;
     logic [SLOTS_PER_QUAD-1:0]          slots;
-    logic [SLOT_CNT_W-1:0]              count;
   } cover_t;
 
   // best-effort job position, in tiles and quads

@@ -67,6 +67,7 @@ module slr_tcache_mshr
   logic [ADDR_W-1:0]         p2_base_r;
   logic [ROWOFF_W-1:0]       p2_rowoff_r;
   logic                      fifo_ready;
+  logic                      req_fifo_valid;
   logic [FIFO_CNT_W-1:0]     fifo_count;
   rd_req_t                   p2_req;
   logic [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
@@ -186,6 +187,9 @@ module slr_tcache_mshr
     p2_req_r.tag <= {p1_mshr_r, p1_row_r};
   end
 
+  // nothing is offered in a cycle that samples reset
+  assign o_rd_req_valid = req_fifo_valid && i_rst_n;
+
   always_comb begin
     p2_req = p2_req_r;
     p2_req.addr = p2_base_r + ADDR_W'(p2_rowoff_r);
@@ -200,8 +204,8 @@ module slr_tcache_mshr
     .i_valid (p2_valid_r),
     .o_ready (fifo_ready),
     .i_data  (p2_req),
-    .o_valid (o_rd_req_valid),
-    .i_ready (i_rd_req_ready),
+    .o_valid (req_fifo_valid),
+    .i_ready (i_rd_req_ready && i_rst_n),
     .o_data  (o_rd_req),
     .o_count (fifo_count)
   );

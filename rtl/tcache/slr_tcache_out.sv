@@ -57,6 +57,7 @@ module slr_tcache_out
   tex_out_t                              out_data;
   logic                                  out_push;
   logic                                  out_fifo_ready;
+  logic                                  out_fifo_valid;
   logic [OUT_CNT_W-1:0]                  out_count;
 
   // head readiness: every line filled, or the slot leaves as fill
@@ -205,6 +206,9 @@ module slr_tcache_out
     out_data.texel = out_data.slot.fill ? '0 : merged;
   end
 
+  // nothing is offered in a cycle that samples reset
+  assign o_out_valid = out_fifo_valid && i_rst_n;
+
   slr_fifo #(
     .DEPTH (OUT_DEPTH),
     .WIDTH ($bits(tex_out_t))
@@ -214,8 +218,8 @@ module slr_tcache_out
     .i_valid (out_push),
     .o_ready (out_fifo_ready),
     .i_data  (out_data),
-    .o_valid (o_out_valid),
-    .i_ready (i_out_ready),
+    .o_valid (out_fifo_valid),
+    .i_ready (i_out_ready && i_rst_n),
     .o_data  (o_out),
     .o_count (out_count)
   );

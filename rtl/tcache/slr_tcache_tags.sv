@@ -389,6 +389,46 @@ module slr_tcache_tags
 
 `ifndef SYNTHESIS
   logic [TC_BANKS-1:0] unpin_zero;
+  logic [TC_BANKS-1:0] row_stale;
+  logic [TC_BANKS-1:0] line_twice;
+  logic [TC_BANKS-1:0][BANK_SETS-1:0][TAG_ROW_W-1:0] shadow_r;
+
+  // flop copy of the tag RAMs, to check the rows the compare uses
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (tag_we[b]) begin
+        shadow_r[b][req_r[b].set] <= tag_wdata[b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      row_stale[b] = 1'b0;
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (want[b] && (state_r[b][{req_r[b].set, WAY_W'(w)}] inside {LINE_VALID, LINE_PENDING})
+            && (row[b][w*LINE_TAG_W+:LINE_TAG_W]
+                != shadow_r[b][req_r[b].set][w*LINE_TAG_W+:LINE_TAG_W])) begin
+          row_stale[b] = 1'b1;
+        end
+      end
+      line_twice[b] = 1'b0;
+      for (int v = 0; v < TC_WAYS; v++) begin
+        for (int w = v + 1; w < TC_WAYS; w++) begin
+          if ((state_r[b][{req_r[b].set, WAY_W'(v)}] inside {LINE_VALID, LINE_PENDING})
+              && (state_r[b][{req_r[b].set, WAY_W'(w)}] inside {LINE_VALID, LINE_PENDING})
+              && (row[b][v*LINE_TAG_W+:LINE_TAG_W] == row[b][w*LINE_TAG_W+:LINE_TAG_W])) begin
+            line_twice[b] = want[b];
+          end
+        end
+      end
+    end
+  end
+
+  a_row_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_stale == '0);
+  a_line_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_twice == '0);
 
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin

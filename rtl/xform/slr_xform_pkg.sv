@@ -29,9 +29,9 @@ package slr_xform_pkg;
   // split h x p into partial products
   function automatic pprod_t split_mul(input logic [HCOEF_W-1:0] h, input logic [POS_W-1:0] p);
     logic signed [HCOEF_W-H_LO_W-1:0] h_hi;
-    logic signed [H_LO_W:0]           h_lo;
-    logic signed [POS_W-P_LO_W-1:0]   p_hi;
-    logic signed [P_LO_W:0]           p_lo;
+    logic signed [          H_LO_W:0] h_lo;
+    logic signed [  POS_W-P_LO_W-1:0] p_hi;
+    logic signed [          P_LO_W:0] p_lo;
     pprod_t                           pp;
     h_hi = h[HCOEF_W-1:H_LO_W];
     h_lo = {1'b0, h[H_LO_W-1:0]};

@@ -13,12 +13,12 @@ package slr_csr_model_pkg;
   } acc_e;
 
   typedef struct {
-    string       name;
-    int          offset;
-    acc_e        acc;
-    bit [31:0]   reset;
-    bit [31:0]   mask;
-    bit          privileged;
+    string     name;
+    int        offset;
+    acc_e      acc;
+    bit [31:0] reset;
+    bit [31:0] mask;
+    bit        privileged;
   } reg_desc_t;
 
   localparam int POSE_WORDS = 11;
@@ -63,7 +63,7 @@ package slr_csr_model_pkg;
     for (int s = 0; s < 8; s++) begin
       for (int k = 0; k < 9; k++) begin
         t.push_back('{$sformatf("H%0d[%0d]", k, s), 'h100 + 'h40 * s + 4 * k, ACC_RW, 0,
-                      32'hFFFFFFFF, 0});
+                    32'hFFFFFFFF, 0});
       end
       t.push_back('{$sformatf("RECT0[%0d]", s), 'h124 + 'h40 * s, ACC_RW, 0, 32'h0FFF0FFF, 0});
       t.push_back('{$sformatf("RECT1[%0d]", s), 'h128 + 'h40 * s, ACC_RW, 0, 32'h0FFF0FFF, 0});
@@ -136,12 +136,12 @@ package slr_csr_model_pkg;
 
   // hardware inputs seen in one cycle
   typedef struct {
-    bit       idle;
-    bit [7:0] halted;
-    bit [7:0] job_running;
-    bit [7:0] reset_busy;
-    bit [3:0] fault_code[8];
-    bit [3:0] fault_desc[8];
+    bit        idle;
+    bit [7:0]  halted;
+    bit [7:0]  job_running;
+    bit [7:0]  reset_busy;
+    bit [3:0]  fault_code[8];
+    bit [3:0]  fault_desc[8];
     bit [39:0] fault_addr[8];
     bit [15:0] ring_cons[8];
   } hw_state_t;
@@ -167,34 +167,35 @@ package slr_csr_model_pkg;
   } apb_access_t;
 
   class csr_model;
-    reg_desc_t gt[$];
-    reg_desc_t ct[$];
-    reg_desc_t bt[$];
+    reg_desc_t        gt           [$];
+    reg_desc_t        ct           [$];
+    reg_desc_t        bt           [$];
 
     // register state
-    bit [31:0] g[int];
-    bit [31:0] c[8][int];
-    bit [31:0] b[8][int];
-    bit [7:0]  surface[8];
-    bit [31:0] underrun_cnt[2];
-    bit [3:0]  irq_status;
-    bit [15:0] frame_count[2];
-    bit [1:0]  pose_pending;
-    bit [1:0]  bind_pending;
-    bit [2:0]  c_irq_status[8];
+    bit        [31:0] g[int];
+    bit        [31:0] c            [8][int];
+    bit        [31:0] b            [8][int];
+    bit        [ 7:0] surface      [8];
+    bit               rebound      [8];
+    bit        [31:0] underrun_cnt [2];
+    bit        [ 3:0] irq_status;
+    bit        [15:0] frame_count  [2];
+    bit        [ 1:0] pose_pending;
+    bit        [ 1:0] bind_pending;
+    bit        [ 2:0] c_irq_status [8];
 
     // banks
-    bit        pose_sel[2];
-    bit [31:0] pose_bank[2][2][4][POSE_WORDS];
-    bit        bind_sel[2];
-    bit [31:0] bind_bank[2][2][4][BIND_WORDS];
-    bit [7:0]  bind_surface[2][2][4];
+    bit               pose_sel     [2];
+    bit        [31:0] pose_bank    [2]      [2][4] [POSE_WORDS];
+    bit               bind_sel     [2];
+    bit        [31:0] bind_bank    [2]      [2][4] [BIND_WORDS];
+    bit        [ 7:0] bind_surface [2]      [2][4];
 
     // pulses expected in the next cycle
-    bit [7:0]  doorbell;
-    bit [7:0]  reset_req;
+    bit        [ 7:0] doorbell;
+    bit        [ 7:0] reset_req;
 
-    hw_state_t hw;
+    hw_state_t        hw;
 
     function new();
       global_table(gt);
@@ -211,7 +212,8 @@ package slr_csr_model_pkg;
         foreach (ct[i]) c[x][ct[i].offset] = ct[i].reset;
         b[x].delete();
         foreach (bt[i]) b[x][bt[i].offset] = bt[i].reset;
-        surface[x] = 0;
+        surface[x] = 8'(x << 5);
+        rebound[x] = 0;
         c_irq_status[x] = 0;
       end
       underrun_cnt = '{0, 0};
@@ -224,7 +226,7 @@ package slr_csr_model_pkg;
       foreach (pose_bank[e, k, l, w]) pose_bank[e][k][l][w] = 0;
       foreach (bind_bank[e, k, l, w]) bind_bank[e][k][l][w] = 0;
       foreach (bind_surface[e, k, l]) bind_surface[e][k][l] = 0;
-      doorbell = 0;
+      doorbell  = 0;
       reset_req = 0;
     endfunction
 
@@ -239,8 +241,8 @@ package slr_csr_model_pkg;
     endfunction
 
     // address decode shared by the rules and the accessors
-    function void decode(bit [15:0] addr, output int page, output int offset,
-                         output bit in_block, output int slot, output int word);
+    function void decode(bit [15:0] addr, output int page, output int offset, output bit in_block,
+                         output int slot, output int word);
       page = addr[15:12];
       offset = addr[11:0];
       in_block = offset >= 'h100 && offset < 'h300;
@@ -300,25 +302,25 @@ package slr_csr_model_pkg;
       x = page - 1;
       if (page == 0) begin
         case (offset)
-          'h008: return {31'd0, hw.idle};
-          'h028: return underrun_cnt[0];
-          'h02C: return underrun_cnt[1];
-          'h030: return {28'd0, irq_status};
-          'h038: return {30'd0, pose_pending};
-          'h03C: return {frame_count[1], frame_count[0]};
+          'h008:   return {31'd0, hw.idle};
+          'h028:   return underrun_cnt[0];
+          'h02C:   return underrun_cnt[1];
+          'h030:   return {28'd0, irq_status};
+          'h038:   return {30'd0, pose_pending};
+          'h03C:   return {frame_count[1], frame_count[0]};
           default: return g[offset];
         endcase
       end
       if (in_block) return b[slot][word];
       case (offset)
-        'h01C: return {28'd0, hw.job_running[x], hw.reset_busy[x], hw.halted[x], c[x]['h000][0]};
-        'h020: return {29'd0, c_irq_status[x]};
-        'h028: return {31'd0, hw.reset_busy[x]};
-        'h02C: return {20'd0, hw.fault_desc[x], 4'd0, hw.fault_code[x]};
-        'h030: return hw.fault_addr[x][31:0];
-        'h034: return {24'd0, hw.fault_addr[x][39:32]};
-        'h050: return {16'd0, hw.ring_cons[x]};
-        'h054: return {30'd0, bind_pending};
+        'h01C:   return {28'd0, hw.job_running[x], hw.reset_busy[x], hw.halted[x], c[x]['h000][0]};
+        'h020:   return {29'd0, c_irq_status[x]};
+        'h028:   return {31'd0, hw.reset_busy[x]};
+        'h02C:   return {20'd0, hw.fault_desc[x], 4'd0, hw.fault_code[x]};
+        'h030:   return hw.fault_addr[x][31:0];
+        'h034:   return {24'd0, hw.fault_addr[x][39:32]};
+        'h050:   return {16'd0, hw.ring_cons[x]};
+        'h054:   return {30'd0, bind_pending};
         default: return c[x][offset];
       endcase
     endfunction
@@ -326,12 +328,12 @@ package slr_csr_model_pkg;
     // one clock edge: flips, then the access, then the events
     function void cycle(apb_access_t a, hw_events_t ev);
       bit [31:0] underrun_clear[2] = '{0, 0};
-      bit [3:0]  irq_clear = 0;
-      bit [2:0]  c_irq_clear[8];
-      bit [1:0]  pose_set = 0;
-      bit [1:0]  bind_set = 0;
-      bit [7:0]  doorbell_nxt = 0;
-      bit [7:0]  reset_req_nxt = 0;
+      bit [3:0] irq_clear = 0;
+      bit [2:0] c_irq_clear[8];
+      bit [1:0] pose_set = 0;
+      bit [1:0] bind_set = 0;
+      bit [7:0] doorbell_nxt = 0;
+      bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
 
       // flips copy the shadow from before this cycle's write
@@ -339,7 +341,7 @@ package slr_csr_model_pkg;
         if (ev.pose_flip[e]) begin
           for (int l = 0; l < 4; l++) begin
             for (int w = 0; w < POSE_WORDS; w++) begin
-              pose_bank[e][!pose_sel[e]][l][w] = g['h100 + 'h40 * (4 * e + l) + 4 * w];
+              pose_bank[e][!pose_sel[e]][l][w] = g['h100+'h40*(4*e+l)+4*w];
             end
           end
           pose_sel[e] = !pose_sel[e];
@@ -347,9 +349,10 @@ package slr_csr_model_pkg;
         if (ev.bind_flip[e]) begin
           for (int l = 0; l < 4; l++) begin
             for (int w = 0; w < BIND_WORDS; w++) begin
-              bind_bank[e][!bind_sel[e]][l][w] = b[4 * e + l][4 * w];
+              bind_bank[e][!bind_sel[e]][l][w] = b[4*e+l][4*w];
             end
-            bind_surface[e][!bind_sel[e]][l] = surface[4 * e + l];
+            bind_surface[e][!bind_sel[e]][l] = surface[4*e+l];
+            rebound[4*e+l] = 0;
           end
           bind_sel[e] = !bind_sel[e];
         end
@@ -370,12 +373,16 @@ package slr_csr_model_pkg;
             ACC_RW: g[offset] = ((g[offset] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
             ACC_W1C: irq_clear = ones[3:0];
             ACC_W1S: pose_set = ones[1:0];
-            ACC_WC: underrun_clear[offset == 'h028 ? 0 : 1] = lanes(a.strb);
+            ACC_WC: underrun_clear[(offset-'h028)/4] = lanes(a.strb);
             default: ;
           endcase
         end else if (in_block) begin
           b[slot][word] = ((b[slot][word] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
-          if ((surface_field(word) & lanes(a.strb)) != 0) surface[slot]++;
+          // a surface change takes a new key once per commit, the slot in its top bits
+          if ((surface_field(word) & lanes(a.strb)) != 0) begin
+            if (!rebound[slot]) surface[slot] = {surface[slot][7:5], 5'(surface[slot][4:0] + 1)};
+            rebound[slot] = 1;
+          end
         end else begin
           case (d.acc)
             ACC_RW: begin
@@ -412,7 +419,7 @@ package slr_csr_model_pkg;
           doorbell_nxt[x] = 0;
         end
       end
-      doorbell = doorbell_nxt;
+      doorbell  = doorbell_nxt;
       reset_req = reset_req_nxt;
     endfunction
 
@@ -434,9 +441,9 @@ package slr_csr_model_pkg;
       o.bg_color[1] = g['h044][29:0];
       o.be_mshr_max = g['h04C][7:0];
       for (int e = 0; e < 2; e++) begin
-        bit [31:0] k0 = g['h050 + 'h10 * e];
-        bit [31:0] k1 = g['h054 + 'h10 * e];
-        bit [31:0] k2 = g['h058 + 'h10 * e];
+        bit [31:0] k0 = g['h050+'h10*e];
+        bit [31:0] k1 = g['h054+'h10*e];
+        bit [31:0] k2 = g['h058+'h10*e];
         o.sharp[e].k00 = k0[7:0];
         o.sharp[e].k01 = k0[15:8];
         o.sharp[e].k02 = k0[23:16];
@@ -450,20 +457,20 @@ package slr_csr_model_pkg;
         o.sharp[e].enable = k2[16];
       end
       for (int m = 0; m < 9; m++) begin
-        bit [31:0] w = g['h070 + 4 * (m / 2)];
+        bit [31:0] w = g['h070+4*(m/2)];
         o.yuv.coef[m] = (m % 2) ? w[31:16] : w[15:0];
       end
       o.yuv.y_offset = g['h084][9:0];
       o.yuv.c_offset = g['h084][25:16];
-      o.yuv.site_x = g['h088][0];
-      o.yuv.site_y = g['h088][1];
+      o.yuv.site_x   = g['h088][0];
+      o.yuv.site_y   = g['h088][1];
       return o;
     endfunction
 
     function owner_t exp_owner(int slot);
       owner_t o;
       o.valid = g['h048][4*slot+3];
-      o.ctx = g['h048][4*slot+:3];
+      o.ctx   = g['h048][4*slot+:3];
       return o;
     endfunction
 

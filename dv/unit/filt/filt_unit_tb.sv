@@ -8,40 +8,40 @@ module filt_unit_tb;
   localparam int QUADS_PER_EPOCH = 700;
   localparam int WATCHDOG_CYCLES = 400000;
 
-  logic                   clk;
-  logic                   rst_n;
-  glb_cfg_t               glb;
-  bind_set_t              binds;
-  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
-  logic                   in_valid;
-  logic                   in_ready;
-  tex_out_t               in_data;
-  logic [NUM_EYES-1:0]    rt_valid;
-  logic [NUM_EYES-1:0]    rt_ready;
-  rt_quad_t               rt_quad;
-  logic                   be_valid;
-  logic                   be_ready;
-  be_quad_t               be_quad;
-  logic                   retire_valid;
-  slot_t                  retire;
+  logic                     clk;
+  logic                     rst_n;
+  glb_cfg_t                 glb;
+  bind_set_t                binds;
+  ctx_cfg_t  [ NUM_CTX-1:0] ctx_cfg;
+  logic                     in_valid;
+  logic                     in_ready;
+  tex_out_t                 in_data;
+  logic      [NUM_EYES-1:0] rt_valid;
+  logic      [NUM_EYES-1:0] rt_ready;
+  rt_quad_t                 rt_quad;
+  logic                     be_valid;
+  logic                     be_ready;
+  be_quad_t                 be_quad;
+  logic                     retire_valid;
+  slot_t                    retire;
 
   slr_filt u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_glb          (glb),
-    .i_bind         (binds),
-    .i_ctx_cfg      (ctx_cfg),
-    .i_in_valid     (in_valid),
-    .o_in_ready     (in_ready),
-    .i_in           (in_data),
-    .o_rt_valid     (rt_valid),
-    .i_rt_ready     (rt_ready),
-    .o_rt           (rt_quad),
-    .o_be_valid     (be_valid),
-    .i_be_ready     (be_ready),
-    .o_be           (be_quad),
-    .o_retire_valid (retire_valid),
-    .o_retire       (retire)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_glb         (glb),
+      .i_bind        (binds),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_in_valid    (in_valid),
+      .o_in_ready    (in_ready),
+      .i_in          (in_data),
+      .o_rt_valid    (rt_valid),
+      .i_rt_ready    (rt_ready),
+      .o_rt          (rt_quad),
+      .o_be_valid    (be_valid),
+      .i_be_ready    (be_ready),
+      .o_be          (be_quad),
+      .o_retire_valid(retire_valid),
+      .o_retire      (retire)
   );
 
   initial clk = 1'b0;
@@ -55,8 +55,8 @@ module filt_unit_tb;
     be_quad_t bq;
   } expect_t;
 
-  expect_t  expected_q[$];
-  tex_out_t slot_q[$];
+  expect_t  expected_q        [$];
+  tex_out_t slot_q            [$];
   int       quads_made;
   int       slots_sent;
   int       retired;
@@ -65,6 +65,8 @@ module filt_unit_tb;
   int       errors;
   int       cycles;
   int       in_rate;
+  int       rate_cycles;
+  int       rate_stalls;
   int       rt_rate;
   int       be_rate;
   bit       driving;
@@ -78,15 +80,16 @@ module filt_unit_tb;
   int       n_border;
   int       n_fill;
   int       n_bg;
-  int       n_layers[5];
+  int       n_layers          [5];
   int       n_partial;
   int       n_prot_zero_alpha;
   int       n_be_prot;
+  int       n_be_prot_only;
   int       n_yuv;
   int       n_yuv_border;
   int       n_rgb10;
   int       n_rgba8;
-  int       n_rt[2];
+  int       n_rt              [2];
   int       n_be;
   int       n_stall_rt;
   int       n_stall_be;
@@ -171,24 +174,28 @@ module filt_unit_tb;
 
   // composite a whole quad from its slots
   function automatic expect_t model_quad(input tex_out_t slots[$]);
-    expect_t e;
-    int      dst[12];
-    bit      prot[4];
-    int      luma[12];
-    bit      luma_border[12];
-    bit      eye;
-    logic [3:0] mask_all;
+    expect_t       e;
+    int            dst        [12];
+    bit            prot       [ 4];
+    bit            prot_rule  [ 4];
+    int            luma       [12];
+    bit            luma_border[12];
+    bit            eye;
+    logic    [3:0] mask_all;
     eye = slots[0].slot.eye;
     mask_all = '0;
     for (int s = 0; s < 12; s++) dst[s] = int'(glb.bg_color[eye][10*(s%3)+:10]);
-    for (int p = 0; p < 4; p++) prot[p] = 0;
+    for (int p = 0; p < 4; p++) begin
+      prot[p] = 0;
+      prot_rule[p] = 0;
+    end
     foreach (slots[i]) begin
-      tex_out_t  sl;
-      bind_t     b;
-      int        col[12];
-      int        alp[12];
-      bit        yuv;
-      bit        be_rule;
+      tex_out_t sl;
+      bind_t    b;
+      int       col     [12];
+      int       alp     [12];
+      bit       yuv;
+      bit       be_rule;
       sl = slots[i];
       mask_all |= sl.slot.mask;
       if (sl.slot.bg) continue;
@@ -222,9 +229,8 @@ module filt_unit_tb;
             y = luma[s] - int'(glb.yuv.y_offset);
             cb = sample_value(sl, s, 0) - int'(glb.yuv.c_offset);
             cr = sample_value(sl, s, 1) - int'(glb.yuv.c_offset);
-            acc = longint'($signed(glb.yuv.coef[3*c])) * y
-                + longint'($signed(glb.yuv.coef[3*c+1])) * cb
-                + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 512;
+            acc = longint'($signed(glb.yuv.coef[3*c])) * y + longint'($signed(glb.yuv.coef[3*c+1]))
+                * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 512;
             col[s] = sat10(floor_div(acc, 1024));
             if (floor_div(acc, 1024) > 1023 || floor_div(acc, 1024) < 0) n_sat_yuv++;
             alp[s] = 1023;
@@ -249,10 +255,12 @@ module filt_unit_tb;
         end
         if (b.protect && nonzero) begin
           prot[p] = 1;
+          prot_rule[p] = 1;
           if (alpha_zero) n_prot_zero_alpha++;
         end
       end
     end
+    for (int p = 0; p < 4; p++) if (prot[p] && !prot_rule[p]) n_be_prot_only++;
     e.be = slots[0].slot.be;
     e.eye = eye;
     e.rt.x = slots[0].slot.x;
@@ -276,7 +284,9 @@ module filt_unit_tb;
   endfunction
 
   function automatic logic [7:0] pick_frac();
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return 8'd0;
       1: return 8'd255;
       2: return 8'd128;
@@ -285,7 +295,9 @@ module filt_unit_tb;
   endfunction
 
   function automatic logic [3:0] pick_mask();
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0, 1, 2: return 4'hf;
       default: return 4'($urandom_range(1, 15));
     endcase
@@ -293,7 +305,7 @@ module filt_unit_tb;
 
   // make the slots of one quad and its expected output
   task automatic make_quad();
-    tex_out_t slots[$];
+    tex_out_t slots      [$];
     slot_t    base;
     int       n;
     int       layer;
@@ -322,10 +334,10 @@ module filt_unit_tb;
     end
     layer = 0;
     for (int i = 0; i < n; i++) begin
-      bind_t      b;
-      slot_t      sl;
-      tap_info_t  info[NUM_SAMPLES];
-      int         planes;
+      bind_t     b;
+      slot_t     sl;
+      tap_info_t info   [NUM_SAMPLES];
+      int        planes;
       layer = $urandom_range(layer, NUM_LAYERS - (n - i));
       sl = base;
       sl.layer = 2'(layer);
@@ -343,8 +355,8 @@ module filt_unit_tb;
         info[s].fx = pick_frac();
         info[s].fy = pick_frac();
         info[s].border = ($urandom_range(0, 9) == 0);
-        info[s].outside = (b.fmt == FMT_YUV420) ? 4'h0
-                        : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
+        info[s].outside = (b.fmt == FMT_YUV420) ?
+            4'h0 : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
         if (info[s].fx == 0 || info[s].fy == 0) n_w0++;
         if (info[s].fx == 255 || info[s].fy == 255) n_w255++;
         if (info[s].outside != 0) n_outside++;
@@ -389,15 +401,15 @@ module filt_unit_tb;
     for (int e = 0; e < NUM_EYES; e++) glb.bg_color[e] = PIX_W'($urandom());
     if (epoch % 2 == 0) begin
       // studio-range BT.709 with 10 fraction bits
-      glb.yuv.coef[0] = 16'sd1196;
-      glb.yuv.coef[1] = 16'sd0;
-      glb.yuv.coef[2] = 16'sd1842;
-      glb.yuv.coef[3] = 16'sd1196;
-      glb.yuv.coef[4] = -16'sd219;
-      glb.yuv.coef[5] = -16'sd547;
-      glb.yuv.coef[6] = 16'sd1196;
-      glb.yuv.coef[7] = 16'sd2171;
-      glb.yuv.coef[8] = 16'sd0;
+      glb.yuv.coef[0]  = 16'sd1196;
+      glb.yuv.coef[1]  = 16'sd0;
+      glb.yuv.coef[2]  = 16'sd1842;
+      glb.yuv.coef[3]  = 16'sd1196;
+      glb.yuv.coef[4]  = -16'sd219;
+      glb.yuv.coef[5]  = -16'sd547;
+      glb.yuv.coef[6]  = 16'sd1196;
+      glb.yuv.coef[7]  = 16'sd2171;
+      glb.yuv.coef[8]  = 16'sd0;
       glb.yuv.y_offset = 10'd64;
       glb.yuv.c_offset = 10'd512;
     end else begin
@@ -410,7 +422,9 @@ module filt_unit_tb;
         for (int l = 0; l < NUM_LAYERS; l++) begin
           bind_t b;
           b = bind_t'({8{$urandom()}});
-          case ($urandom_range(0, 2))
+          case ($urandom_range(
+              0, 2
+          ))
             0: b.fmt = FMT_RGBA8;
             1: b.fmt = FMT_RGB10A2;
             default: b.fmt = FMT_YUV420;
@@ -422,6 +436,7 @@ module filt_unit_tb;
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c] = ctx_cfg_t'({8{$urandom()}});
       ctx_cfg[c].secure = $urandom_range(0, 1);
+      if ($urandom_range(0, 2) == 0) ctx_cfg[c].fill = '0;
     end
   endtask
 
@@ -447,8 +462,14 @@ module filt_unit_tb;
     end else begin
       // retire follows every accepted slot
       if (retire_valid !== (in_valid && in_ready)) begin
-        $display("TEST FAILED: retire valid %0d for transfer %0d", retire_valid, in_valid && in_ready);
+        $display("TEST FAILED: retire valid %0d for transfer %0d", retire_valid,
+                 in_valid && in_ready);
         errors++;
+      end
+      // at full rate every offered slot must be taken
+      if (driving && in_rate == 100 && rt_rate == 100 && be_rate == 100 && in_valid) begin
+        rate_cycles++;
+        if (!in_ready) rate_stalls++;
       end
       if (in_valid && in_ready) begin
         if (retire !== in_data.slot) begin
@@ -462,7 +483,7 @@ module filt_unit_tb;
       if (!in_valid || in_ready) begin
         if (driving && slot_q.size() != 0 && ($urandom_range(0, 99) < in_rate)) begin
           in_valid <= 1'b1;
-          in_data <= slot_q[0];
+          in_data  <= slot_q[0];
         end else begin
           in_valid <= 1'b0;
         end
@@ -476,7 +497,7 @@ module filt_unit_tb;
         end else begin
           expect_t e;
           bit      bad;
-          e = expected_q.pop_front();
+          e   = expected_q.pop_front();
           bad = 0;
           if (e.be) begin
             if (!(be_valid && be_ready) || rt_valid != 0) bad = 1;
@@ -492,11 +513,14 @@ module filt_unit_tb;
                        e.eye, e.rt.x, e.rt.y);
               $display("  rt_valid %b be_valid %0d", rt_valid, be_valid);
               for (int p = 0; p < 4; p++)
-                $display("  pixel %0d got %h prot %0d, expected %h prot %0d", p,
-                         e.be ? be_quad.pix[p] : 40'(rt_quad.pix[p]),
-                         e.be ? be_quad.protect[p] : rt_quad.protect[p],
-                         e.be ? e.bq.pix[p] : 40'(e.rt.pix[p]),
-                         e.be ? e.bq.protect[p] : e.rt.protect[p]);
+              $display(
+                  "  pixel %0d got %h prot %0d, expected %h prot %0d",
+                  p,
+                  e.be ? be_quad.pix[p] : 40'(rt_quad.pix[p]),
+                  e.be ? be_quad.protect[p] : rt_quad.protect[p],
+                  e.be ? e.bq.pix[p] : 40'(e.rt.pix[p]),
+                  e.be ? e.bq.protect[p] : e.rt.protect[p]
+              );
               if (e.be) $display("  got mask %h expected %h", be_quad.mask, e.bq.mask);
             end
           end
@@ -598,18 +622,24 @@ module filt_unit_tb;
              n_layers[1], n_layers[2], n_layers[3], n_layers[4], n_partial);
     $display("corners: weight 0 %0d, weight 255 %0d, outside %0d, border %0d, fill %0d, bg %0d",
              n_w0, n_w255, n_outside, n_border, n_fill, n_bg);
-    $display("corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d, YUV border %0d, YUV clamped %0d",
-             n_rgba8, n_rgb10, n_yuv, n_yuv_border, n_sat_yuv);
+    $display("corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d, YUV border %0d, YUV clamped %0d", n_rgba8,
+             n_rgb10, n_yuv, n_yuv_border, n_sat_yuv);
     $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
              n_be_prot);
+    $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
     if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w255 == 0
         || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
-        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_rt[0] == 0 || n_rt[1] == 0
+        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_rt[0] == 0 || n_rt[1] == 0
         || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0) begin
       $display("TEST FAILED: a corner was not reached");
+      errors++;
+    end
+    $display("full rate: %0d cycles offered, %0d stalls", rate_cycles, rate_stalls);
+    if (rate_cycles == 0 || rate_stalls != 0) begin
+      $display("TEST FAILED: not one slot per clock at full rate");
       errors++;
     end
     $display("quads %0d, dropped by reset %0d, checked %0d, slots %0d, retired %0d, errors %0d",

@@ -35,6 +35,46 @@ module slr_model_self_tb;
     end
   end
 
+  // Frames are rendered by one process, so the model is compiled once rather than at every call.
+  ref_eye_t job_cfg;
+  bit job_writeback;
+  int job_scale;
+  int job_fmt;
+  int job_ctx;
+  int unsigned job_pix[];
+  bit job_prot[];
+  event job_start;
+  event job_done;
+
+  always begin
+    @(job_start);
+    if (job_writeback) render_writeback(job_cfg, job_scale, job_fmt, job_ctx, job_pix, job_prot);
+    else render_eye(job_cfg, job_pix, job_prot);
+    ->job_done;
+  end
+
+  task automatic render(input ref_eye_t cfg, output int unsigned pix[], output bit prot[]);
+    job_cfg = cfg;
+    job_writeback = 0;
+    ->job_start;
+    @(job_done);
+    pix = job_pix;
+    prot = job_prot;
+  endtask
+
+  task automatic writeback(input ref_eye_t cfg, input int scale, input int fmt, input int ctx,
+                           output int unsigned words[], output bit prot[]);
+    job_cfg = cfg;
+    job_writeback = 1;
+    job_scale = scale;
+    job_fmt = fmt;
+    job_ctx = ctx;
+    ->job_start;
+    @(job_done);
+    words = job_pix;
+    prot = job_prot;
+  endtask
+
   task automatic check(string name, longint got, longint expected);
     checks++;
     if (got !== expected) begin
@@ -117,7 +157,7 @@ module slr_model_self_tb;
     check("identity u", u, 3 * 256 + 128);
     check("identity v", v, 2 * 256 + 128);
     check("identity border", border, 0);
-    render_eye(base_cfg, pix, prot);
+    render(base_cfg, pix, prot);
     check_pixel("identity (3,2)", pix[2*8+3], 305, 706, 56);
     for (int p = 0; p < 64; p++) begin
       int unsigned texel;
@@ -140,7 +180,7 @@ module slr_model_self_tb;
     sample_uv(cfg, 0, 7, 5, 0, border, u, v);
     check("unit u", u, 3 * 256 + 127);
     check("unit v", v, 2 * 256 + 127);
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check("unit (3,2) R", pix[2*8+3] & 32'h3ff, 304);
     check_pixel("unit (0,0)", pix[0], 0, 797, 0);
     @(posedge clk);
@@ -152,7 +192,7 @@ module slr_model_self_tb;
     cfg = base_cfg;
     cfg.layer[0].h[2] = 32'h0000_8000;
     cfg.layer[0].border = BORDER;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check("half (3,2) R", pix[2*8+3] & 32'h3ff, 313);
     check("half (7,2) R", pix[2*8+7] & 32'h3ff, 281);
     @(posedge clk);
@@ -166,7 +206,7 @@ module slr_model_self_tb;
     cfg.layer[0].h[8] = 32'h00ff_fffe;
     sample_uv(cfg, 0, 7, 5, 0, border, u, v);
     check("threshold border", border, 1);
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("threshold (3,2)", pix[2*8+3], 192, 128, 64);
 
     // one LSB above the threshold is the exact identity again
@@ -185,6 +225,46 @@ module slr_model_self_tb;
     check("negative W border", border, 1);
     @(posedge clk);
 
+    // RGB10A2 at a 40-bit address: R 100, G 200, B 300 and 2-bit alpha 1, which expands to 341,
+    // over background blue 1023. B t = 682 1023 = 697686, (698198 + 681) >> 10 = 682, so
+    // B = 300 + 682 = 982. A slot without a valid owner, or disabled, covers nothing.
+    $display("RGB10A2 texel, owner and enable");
+    for (int j = 0; j < 2; j++) begin
+      for (int i = 0; i < 2; i++) begin
+        slr_tb_mem_pkg::write32(64'h80_0000_5000 + j * TEX_PITCH + i * 4,
+                                {2'b01, 10'd300, 10'd200, 10'd100});
+      end
+    end
+    cfg = default_eye(16, 16);
+    cfg.bg = pack_pixel(0, 0, 1023);
+    cfg.layer[2] = texture_layer(0, 0, 2, 2);
+    cfg.layer[2].fmt = FMT_RGB10A2;
+    cfg.layer[2].base = 64'h80_0000_5000;
+    cfg.layer[2].width = 2;
+    cfg.layer[2].height = 2;
+    render(cfg, pix, prot);
+    check_pixel("rgb10a2 (1,1)", pix[1*16+1], 100, 200, 982);
+    cfg.layer[2].owner_valid = 0;
+    render(cfg, pix, prot);
+    check_pixel("no owner (1,1)", pix[1*16+1], 0, 0, 1023);
+    cfg.layer[2].owner_valid = 1;
+    cfg.layer[2].enable = 0;
+    render(cfg, pix, prot);
+    check_pixel("disabled (1,1)", pix[1*16+1], 0, 0, 1023);
+    @(posedge clk);
+
+    // Saturation of u: h2 = 0x7fffffff adds almost 2^15 texels and u clamps to 2^23 - 1. With
+    // h2 = 0x80000000, Xt = 2^17 - 2^33 and u = 2^7 - 2^23 = -8388480, still in range.
+    $display("u saturation");
+    cfg = base_cfg;
+    cfg.layer[0].h[2] = 32'h7fff_ffff;
+    sample_uv(cfg, 0, 1, 1, 0, border, u, v);
+    check("u saturated", u, 8388607);
+    cfg.layer[0].h[2] = 32'h8000_0000;
+    sample_uv(cfg, 0, 1, 1, 0, border, u, v);
+    check("u negative", u, -8388480);
+    @(posedge clk);
+
     // Protected layer with colour but no alpha: texel R 4 (16), A 0 over background 300. With
     // a = 0, t = 1023 300 = 306900 and (307412 + 300) >> 10 = 300, so R = 316 and the other
     // channels stay 300. Any non-zero colour marks the pixel.
@@ -201,7 +281,7 @@ module slr_model_self_tb;
     cfg.layer[1].width = 2;
     cfg.layer[1].height = 2;
     cfg.layer[1].protect = 1;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("protected (1,1)", pix[1*16+1], 316, 300, 300);
     check("protected (1,1) flag", prot[1*16+1], 1);
     check_pixel("uncovered (2,2)", pix[2*16+2], 300, 300, 300);
@@ -209,14 +289,14 @@ module slr_model_self_tb;
 
     // an all-zero texel gives nothing, so the pixel is not protected
     slr_tb_mem_pkg::write32(FLAT_BASE, 32'h0);
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("zero texel (0,0)", pix[0], 300, 300, 300);
     check("zero texel (0,0) flag", prot[0], 0);
     check("zero texel (1,1) flag", prot[1*16+1], 1);
 
     // the same colour without PROTECT is not marked
     cfg.layer[1].protect = 0;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check("unprotected (1,1) flag", prot[1*16+1], 0);
     @(posedge clk);
 
@@ -258,6 +338,16 @@ module slr_model_self_tb;
     check("cross (1,1) R", pix[1*4+1] & 32'h3ff, 110);
     check("cross (0,0) R", pix[0] & 32'h3ff, 0);
     check("cross (1,1) G", (pix[1*4+1] >> 10) & 32'h3ff, 500);
+
+    // single taps: k01 reads the pixel above, (1, 2) gets (1, 1) = 110; k12 reads the pixel to the
+    // right, (1, 2) gets (2, 2) = 220 and (3, 2) its replicated self, 230
+    cfg.sharp_k = '{0, 1, 0, 0, 0, 0, 0, 0, 0};
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    check("above (1,2) R", pix[2*4+1] & 32'h3ff, 110);
+    cfg.sharp_k = '{0, 0, 0, 0, 0, 1, 0, 0, 0};
+    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    check("right (1,2) R", pix[2*4+1] & 32'h3ff, 220);
+    check("right (3,2) R", pix[2*4+3] & 32'h3ff, 230);
     @(posedge clk);
 
     // YUV with a limited-range matrix (1192, 0, 1634 / 1192, -401, -833 / 1192, 2066, 0),
@@ -288,12 +378,12 @@ module slr_model_self_tb;
     cfg.layer[0].width = 5;
     cfg.layer[0].height = 2;
     cfg.layer[0].border = BORDER;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("yuv centred (4,0)", pix[4], 508, 485, 625);
     check_pixel("yuv outside (5,0)", pix[5], 192, 128, 64);
     check_pixel("yuv outside (0,2)", pix[2*16], 192, 128, 64);
     cfg.site_x = 1;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("yuv co-sited (4,0)", pix[4], 508, 481, 645);
 
     // A flat 601 pixel: Y 500, Cb 600, Cr 400 gives R (519712 - 1634 112 + 512) >> 10 = 329,
@@ -301,7 +391,7 @@ module slr_model_self_tb;
     for (int i = 0; i < 3; i++) begin
       slr_tb_mem_pkg::write32(CHROMA_BASE + i * 4, {10'd400, 6'd0, 10'd600, 6'd0});
     end
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("yuv flat (2,1)", pix[1*16+2], 329, 564, 685);
     @(posedge clk);
 
@@ -313,7 +403,7 @@ module slr_model_self_tb;
     cfg.bg = pack_pixel(1000, 500, 0);
     cfg.ctx_halted[1] = 1;
     cfg.ctx_fill[1] = 32'h8040_2010;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("fill (3,2)", pix[2*8+3], 562, 377, 257);
     check_pixel("fill (7,7)", pix[7*8+7], 562, 377, 257);
     @(posedge clk);
@@ -346,7 +436,7 @@ module slr_model_self_tb;
       check("mesh green x", px, 31 * 512);
       check("mesh green y", py, 31 * 512);
     end
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check_pixel("mesh (3,2)", pix[2*16+3], 321, 706, 56);
     @(posedge clk);
 
@@ -354,6 +444,28 @@ module slr_model_self_tb;
     // limited to x 2..5, y 1..3. At (3, 2): t = 509 305 = 155245, (155757 + 152) >> 10 = 152,
     // so R = 257 + 152 = 409. (1, 2) is outside the top layer and keeps its texel R 68, which
     // expands to 273. An empty rectangle covers nothing.
+    // The over step rounds (1023 - a) d / 1023 to the nearest integer, ties up, for every a and
+    // d, which (2t + 1023) / 2046 gives independently. For a = 2, d = 767: t = 783107,
+    // (783619 + 765) >> 10 = 766, and 783107 / 1023 = 765.5005.
+    $display("over step against exact rounding");
+    check("over a 2 d 767", over(0, 2, 767), 766);
+    begin
+      int over_errors;
+      over_errors = 0;
+      for (int a = 0; a < 1024; a++) begin
+        for (int d = 0; d < 1024; d++) begin
+          int t;
+          int expected;
+          t = (1023 - a) * d;
+          expected = 5 + (2 * t + 1023) / 2046;
+          if (expected > 1023) expected = 1023;
+          if (over(5, a, d) != expected) over_errors++;
+        end
+      end
+      check("over sweep mismatches", over_errors, 0);
+    end
+    @(posedge clk);
+
     $display("two layers with partial alpha");
     for (int j = 0; j < 8; j++) begin
       for (int i = 0; i < 8; i++) begin
@@ -363,12 +475,12 @@ module slr_model_self_tb;
     cfg = base_cfg;
     cfg.layer[3] = texture_layer(2, 1, 6, 4);
     cfg.layer[3].base = FLAT_BASE;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check("over (3,2) R", pix[2*8+3] & 32'h3ff, 409);
     check("over (1,2) R", pix[2*8+1] & 32'h3ff, 273);
     check("over (6,2) R", pix[2*8+6] & 32'h3ff, widen(4 * 6 + 64));
     cfg.layer[3].x1 = 2;
-    render_eye(cfg, pix, prot);
+    render(cfg, pix, prot);
     check("empty rect (3,2) R", pix[2*8+3] & 32'h3ff, 305);
     @(posedge clk);
 
@@ -377,20 +489,20 @@ module slr_model_self_tb;
     // 16384 + 32768 >> 16 = 361; G (738 + 706) / 2 = 722; B (56 + 84) / 2 = 70. RGBA8 keeps the
     // top 8 bits: 0xff11b45a.
     $display("writeback at scale 1/2");
-    render_writeback(base_cfg, 1, FMT_RGBA8, 1, words, prot);
+    writeback(base_cfg, 1, FMT_RGBA8, 1, words, prot);
     check("writeback size", words.size(), 16);
     check("writeback rgba8 (1,1)", words[1*4+1], 32'hff11_b45a);
-    render_writeback(base_cfg, 1, FMT_RGB10A2, 1, words, prot);
+    writeback(base_cfg, 1, FMT_RGB10A2, 1, words, prot);
     check("writeback rgb10a2 (1,1)", words[1*4+1], {2'b11, 10'd70, 10'd722, 10'd361});
 
     // a non-secure job skips a protected layer and writes its pixels black
     cfg = base_cfg;
     cfg.layer[0].protect = 1;
-    render_writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
+    writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
     check("writeback blanked (1,1)", words[1*4+1], 32'hff00_0000);
     check("writeback blanked flag", prot[1*4+1], 1);
     cfg.ctx_secure[1] = 1;
-    render_writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
+    writeback(cfg, 1, FMT_RGBA8, 1, words, prot);
     check("writeback secure (1,1)", words[1*4+1], 32'hff11_b45a);
     check("writeback secure flag", prot[1*4+1], 1);
     @(posedge clk);

@@ -8,38 +8,40 @@ module pdiv_unit_tb;
   localparam int SLOTS_PER_EPOCH = 1500;
   localparam int WATCHDOG_CYCLES = 300000;
 
-  logic              clk;
-  logic              rst_n;
+  logic               clk;
+  logic               rst_n;
   logic signed [31:0] w_thresh;
-  logic              in_valid;
-  logic              in_ready;
-  xform_out_t        in_data;
-  logic              out_valid;
-  logic              out_ready;
-  pdiv_out_t         out_data;
+  logic               in_valid;
+  logic               in_ready;
+  xform_out_t         in_data;
+  logic               out_valid;
+  logic               out_ready;
+  pdiv_out_t          out_data;
 
   slr_pdiv u_dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_w_thresh  (w_thresh),
-    .i_in_valid  (in_valid),
-    .o_in_ready  (in_ready),
-    .i_in        (in_data),
-    .o_out_valid (out_valid),
-    .i_out_ready (out_ready),
-    .o_out       (out_data)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_w_thresh (w_thresh),
+      .i_in_valid (in_valid),
+      .o_in_ready (in_ready),
+      .i_in       (in_data),
+      .o_out_valid(out_valid),
+      .i_out_ready(out_ready),
+      .o_out      (out_data)
   );
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  pdiv_out_t expected_q[$];
+  pdiv_out_t expected_q      [$];
   int        sent;
   int        checked;
   int        dropped;
   int        errors;
   int        cycles;
   int        in_rate;
+  int        rate_cycles;
+  int        rate_stalls;
   int        out_rate;
   bit        driving;
   bit        release_pending;
@@ -60,7 +62,9 @@ module pdiv_unit_tb;
   endfunction
 
   function automatic logic [XT_W-1:0] pick_xt();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return {1'b1, {(XT_W - 1) {1'b0}}};
       1: return {1'b0, {(XT_W - 1) {1'b1}}};
       2: return '0;
@@ -76,7 +80,9 @@ module pdiv_unit_tb;
     longint w;
     int     k;
     th = longint'(w_thresh) * (longint'(1) << 26);
-    case ($urandom_range(0, 15))
+    case ($urandom_range(
+        0, 15
+    ))
       0: w = th;
       1: w = th + 1;
       2: w = th - 1;
@@ -131,7 +137,7 @@ module pdiv_unit_tb;
       if (n == 57) n_lead57++;
       m = (n >= 23) ? (w >> (n - 23)) : (w << (23 - n));
       if (m == (longint'(1) << 23)) n_pow2++;
-      r = ((longint'(1) << 47) - 1) / m;
+      r   = ((longint'(1) << 47) - 1) / m;
       lim = 128'sd1 <<< 23;
       for (int c = 0; c < 2; c++) begin
         logic signed [UV_W-1:0] res;
@@ -167,7 +173,8 @@ module pdiv_unit_tb;
       if (err > worst_real_err) worst_real_err = err;
       if (err > 2.0 + 1.0e-6 * (ideal < 0 ? -ideal : ideal)) begin
         errors++;
-        if (errors < 10) $display("TEST FAILED: u %0d far from X/W %f", $signed(got.uv[s].u), ideal);
+        if (errors < 10)
+          $display("TEST FAILED: u %0d far from X/W %f", $signed(got.uv[s].u), ideal);
       end
     end
   endtask
@@ -192,14 +199,19 @@ module pdiv_unit_tb;
       $finish;
     end
     if (!rst_n) begin
-      in_valid <= release_pending;
-      in_data <= random_input();
+      in_valid  <= release_pending;
+      in_data   <= random_input();
       out_ready <= 1'b0;
       if (in_ready) begin
         $display("TEST FAILED: input ready in reset");
         errors++;
       end
     end else begin
+      // at full rate every offered slot must be taken
+      if (driving && in_rate == 100 && out_rate == 100 && in_valid) begin
+        rate_cycles++;
+        if (!in_ready) rate_stalls++;
+      end
       if (in_valid && in_ready) begin
         expected_q.push_back(model(in_data));
         sent_q.push_back(in_data);
@@ -207,7 +219,7 @@ module pdiv_unit_tb;
       end
       if (!in_valid || in_ready) begin
         in_valid <= driving && ($urandom_range(0, 99) < in_rate);
-        in_data <= random_input();
+        in_data  <= random_input();
       end
       if (out_valid && out_ready) begin
         if (expected_q.size() == 0) begin
@@ -223,10 +235,19 @@ module pdiv_unit_tb;
             if (errors < 10) begin
               $display("TEST FAILED: slot %0d mismatch", checked);
               for (int s = 0; s < NUM_SAMPLES; s++)
-                if (out_data.uv[s] !== e.uv[s])
-                  $display("  sample %0d W %h Xt %h: got u %h v %h b %0d, expected u %h v %h b %0d",
-                           s, t.trip[s].w, t.trip[s].x, out_data.uv[s].u, out_data.uv[s].v,
-                           out_data.uv[s].border, e.uv[s].u, e.uv[s].v, e.uv[s].border);
+              if (out_data.uv[s] !== e.uv[s])
+                $display(
+                    "  sample %0d W %h Xt %h: got u %h v %h b %0d, expected u %h v %h b %0d",
+                    s,
+                    t.trip[s].w,
+                    t.trip[s].x,
+                    out_data.uv[s].u,
+                    out_data.uv[s].v,
+                    out_data.uv[s].border,
+                    e.uv[s].u,
+                    e.uv[s].v,
+                    e.uv[s].border
+                );
             end
           end
           check_real(t, out_data);
@@ -268,11 +289,11 @@ module pdiv_unit_tb;
         2: w_thresh = -$signed(32'($urandom_range(1, 1 << 30)));
         default: w_thresh = $signed(32'($urandom_range(0, 1 << 30)));
       endcase
-      in_rate = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
+      in_rate  = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
       out_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
       $display("epoch %0d: W_THRESH %h, input rate %0d%%, output ready %0d%%", epoch, w_thresh,
                in_rate, out_rate);
-      target = sent + SLOTS_PER_EPOCH;
+      target  = sent + SLOTS_PER_EPOCH;
       driving = 1;
       while (sent < target) @(posedge clk);
       driving = 0;
@@ -281,9 +302,9 @@ module pdiv_unit_tb;
 
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
-    in_rate = 100;
+    in_rate  = 100;
     out_rate = 50;
-    driving = 1;
+    driving  = 1;
     repeat (60) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
@@ -318,6 +339,11 @@ module pdiv_unit_tb;
     if (n_border == 0 || n_sat == 0 || n_lead16 == 0 || n_lead57 == 0 || n_pow2 == 0
         || n_at_thresh == 0 || n_above_thresh == 0) begin
       $display("TEST FAILED: a corner was not reached");
+      errors++;
+    end
+    $display("full rate: %0d cycles offered, %0d stalls", rate_cycles, rate_stalls);
+    if (rate_cycles == 0 || rate_stalls != 0) begin
+      $display("TEST FAILED: not one slot per clock at full rate");
       errors++;
     end
     $display("sent %0d, dropped by reset %0d, checked %0d, errors %0d", sent, dropped, checked,

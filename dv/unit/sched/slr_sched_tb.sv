@@ -18,129 +18,143 @@ module slr_sched_tb;
     int dy;
   } dst_quad_t;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n;
-  glb_cfg_t                    glb;
-  ctx_cfg_t [NUM_CTX-1:0]      ctx_cfg;
-  pose_set_t                   pose;
-  logic [NUM_EYES-1:0]         pose_bank;
-  logic [NUM_EYES-1:0]         pose_pending;
-  logic [NUM_EYES-1:0]         pose_flip;
-  bind_set_t                   bind_cfg;
-  logic [NUM_EYES-1:0]         bind_bank;
-  logic [NUM_EYES-1:0]         bind_pending;
-  logic [NUM_EYES-1:0]         bind_flip;
-  owner_t [NUM_SLOTS_BIND-1:0] slot_owner;
-  logic [NUM_EYES-1:0][15:0]   lines_consumed;
-  logic                        pf_valid;
-  logic                        pf_ready;
-  pf_req_t                     pf_req;
-  logic [NUM_EYES-1:0]         pf_done;
-  logic                        slot_valid;
-  logic                        slot_ready;
-  slot_t                       slot;
-  logic                        retire_valid;
-  slot_t                       retire;
-  job_t [NUM_CTX-1:0]          job;
-  logic [NUM_CTX-1:0]          ctx_drain;
-  logic [NUM_CTX-1:0]          ctx_halted;
-  logic [NUM_CTX-1:0]          ctx_busy;
+  logic                                 clk = 1'b0;
+  logic                                 rst_n;
+  glb_cfg_t                             glb;
+  ctx_cfg_t  [       NUM_CTX-1:0]       ctx_cfg;
+  pose_set_t                            pose;
+  logic      [      NUM_EYES-1:0]       pose_bank;
+  logic      [      NUM_EYES-1:0]       pose_pending;
+  logic      [      NUM_EYES-1:0]       pose_flip;
+  bind_set_t                            bind_cfg;
+  logic      [      NUM_EYES-1:0]       bind_bank;
+  logic      [      NUM_EYES-1:0]       bind_pending;
+  logic      [      NUM_EYES-1:0]       bind_flip;
+  owner_t    [NUM_SLOTS_BIND-1:0]       slot_owner;
+  logic      [      NUM_EYES-1:0][15:0] lines_consumed;
+  logic                                 pf_valid;
+  logic                                 pf_ready;
+  pf_req_t                              pf_req;
+  logic      [      NUM_EYES-1:0]       pf_done;
+  logic                                 slot_valid;
+  logic                                 slot_ready;
+  slot_t                                slot;
+  logic                                 retire_valid;
+  slot_t                                retire;
+  job_t      [       NUM_CTX-1:0]       job;
+  logic      [       NUM_CTX-1:0]       ctx_drain;
+  logic      [       NUM_CTX-1:0]       ctx_halted;
+  logic      [       NUM_CTX-1:0]       ctx_busy;
 
   always #1 clk = ~clk;
 
   slr_sched u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_glb            (glb),
-    .i_ctx_cfg        (ctx_cfg),
-    .i_pose           (pose),
-    .i_pose_bank      (pose_bank),
-    .i_pose_pending   (pose_pending),
-    .o_pose_flip      (pose_flip),
-    .i_bind           (bind_cfg),
-    .i_bind_bank      (bind_bank),
-    .i_bind_pending   (bind_pending),
-    .o_bind_flip      (bind_flip),
-    .i_slot_owner     (slot_owner),
-    .i_lines_consumed (lines_consumed),
-    .o_pf_valid       (pf_valid),
-    .i_pf_ready       (pf_ready),
-    .o_pf             (pf_req),
-    .i_pf_done        (pf_done),
-    .o_slot_valid     (slot_valid),
-    .i_slot_ready     (slot_ready),
-    .o_slot           (slot),
-    .i_retire_valid   (retire_valid),
-    .i_retire         (retire),
-    .i_job            (job),
-    .i_ctx_drain      (ctx_drain),
-    .i_ctx_halted     (ctx_halted),
-    .o_ctx_busy       (ctx_busy)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_glb           (glb),
+      .i_ctx_cfg       (ctx_cfg),
+      .i_pose          (pose),
+      .i_pose_bank     (pose_bank),
+      .i_pose_pending  (pose_pending),
+      .o_pose_flip     (pose_flip),
+      .i_bind          (bind_cfg),
+      .i_bind_bank     (bind_bank),
+      .i_bind_pending  (bind_pending),
+      .o_bind_flip     (bind_flip),
+      .i_slot_owner    (slot_owner),
+      .i_lines_consumed(lines_consumed),
+      .o_pf_valid      (pf_valid),
+      .i_pf_ready      (pf_ready),
+      .o_pf            (pf_req),
+      .i_pf_done       (pf_done),
+      .o_slot_valid    (slot_valid),
+      .i_slot_ready    (slot_ready),
+      .o_slot          (slot),
+      .i_retire_valid  (retire_valid),
+      .i_retire        (retire),
+      .i_job           (job),
+      .i_ctx_drain     (ctx_drain),
+      .i_ctx_halted    (ctx_halted),
+      .o_ctx_busy      (ctx_busy)
   );
 
   // test control
-  string       test_name;
-  int          errors;
-  longint      cyc;
-  int unsigned rng;
-  bit          models_on;
-  int          ready_pct;
-  int          retire_max;
-  int          consume_pct;
-  bit          consume_auto;
-  bit          be_on;
+  string                                      test_name;
+  int                                         errors;
+  longint                                     cyc;
+  int unsigned                                rng;
+  bit                                         models_on;
+  int                                         ready_pct;
+  int                                         retire_max;
+  int                                         consume_pct;
+  bit                                         consume_auto;
+  bit                                         be_on;
+  longint                                     retire_hold_until;
+  bit                                         job_fixed;
+  int                                         retire_pct;
+  int                                         issued_slots      [ NUM_CTX];
 
   // pose and binding shadow registers, copied on a flip
-  pose_t [NUM_EYES-1:0][NUM_LAYERS-1:0] pose_shadow;
-  bind_t [NUM_EYES-1:0][NUM_LAYERS-1:0] bind_shadow;
-  longint      pose_raise_at[NUM_EYES];
-  longint      bind_raise_at[NUM_EYES];
+  pose_t       [NUM_EYES-1:0][NUM_LAYERS-1:0] pose_shadow;
+  bind_t       [NUM_EYES-1:0][NUM_LAYERS-1:0] bind_shadow;
+  longint                                     pose_raise_at     [NUM_EYES];
+  longint                                     bind_raise_at     [NUM_EYES];
 
   // observations
-  flight_t     flight_q[$];
-  int          pf_wait[NUM_EYES];
-  bit          pf_busy[NUM_EYES];
-  int          completed_lines[NUM_EYES];
-  int          produced_lines[NUM_EYES];
-  int          frames_done[NUM_EYES];
-  int          slices_seen[NUM_EYES];
-  int          rt_next_x[NUM_EYES];
-  int          rt_next_y[NUM_EYES];
-  bit          exp_pose_bank[NUM_EYES];
-  bit          exp_bind_bank[NUM_EYES];
-  int          pose_switch_slice[NUM_EYES];
-  int          bind_switch_frame[NUM_EYES];
-  bit          learn_pose[NUM_EYES];
-  bit          learn_bind[NUM_EYES];
-  int          learned_slice[NUM_EYES];
-  int          learned_frame[NUM_EYES];
-  int          pose_flips[NUM_EYES];
-  int          bind_flips[NUM_EYES];
-  longint      pose_flip_at[NUM_EYES];
-  longint      bind_flip_at[NUM_EYES];
-  longint      first_pose_flip_at[NUM_EYES];
-  bit          launch_due;
-  bit          launch_eye;
-  bit          launch_bank;
-  int          flight_pose[NUM_EYES][2];
-  int          flight_bind[NUM_EYES][2];
-  int          flight_be[NUM_CTX];
-  int          flight_counted[NUM_CTX];
-  slot_t       exp_q[$];
-  bit          in_quad;
-  bit          last_rt;
-  bit          last_eye;
-  int          quads_checked;
-  int          slots_checked;
-  int          order_checks;
+  flight_t                                    flight_q          [       $];
+  int                                         pf_wait           [NUM_EYES];
+  bit                                         pf_busy           [NUM_EYES];
+  int                                         completed_lines   [NUM_EYES];
+  int                                         produced_lines    [NUM_EYES];
+  int                                         frames_done       [NUM_EYES];
+  int                                         slices_seen       [NUM_EYES];
+  int                                         rt_next_x         [NUM_EYES];
+  int                                         rt_next_y         [NUM_EYES];
+  bit                                         exp_pose_bank     [NUM_EYES];
+  bit                                         exp_bind_bank     [NUM_EYES];
+  int                                         pose_switch_slice [NUM_EYES];
+  int                                         bind_switch_frame [NUM_EYES];
+  bit                                         learn_pose        [NUM_EYES];
+  bit                                         learn_bind        [NUM_EYES];
+  int                                         learned_slice     [NUM_EYES];
+  int                                         learned_frame     [NUM_EYES];
+  int                                         pose_flips        [NUM_EYES];
+  int                                         bind_flips        [NUM_EYES];
+  longint                                     pose_flip_at      [NUM_EYES];
+  longint                                     bind_flip_at      [NUM_EYES];
+  longint                                     first_pose_flip_at[NUM_EYES];
+  bit                                         launch_due;
+  bit                                         launch_eye;
+  bit                                         launch_bank;
+  int                                         flight_pose       [NUM_EYES] [2];
+  int                                         flight_bind       [NUM_EYES] [2];
+  int                                         flight_be         [ NUM_CTX];
+  int                                         flight_counted    [ NUM_CTX];
+  slot_t                                      exp_q             [       $];
+  bit                                         in_quad;
+  bit                                         last_rt;
+  bit                                         last_eye;
+  logic        [   CTX_W-1:0]                 last_ctx;
+  int                                         quads_checked;
+  int                                         slots_checked;
+  int                                         order_checks;
+  int                                         seen_yuv;
+  int                                         seen_rt_fill;
+  int                                         seen_be_fill;
+  int                                         seen_rt_bg;
+  int                                         seen_be_bg;
+  int                                         seen_partial;
+  int                                         seen_switch;
+  int                                         busy_cycles;
+  int                                         valid_cycles;
 
   // best-effort jobs
-  bit          job_live[NUM_CTX];
-  bit          job_issued_all[NUM_CTX];
-  int          job_gap[NUM_CTX];
-  int          jobs_done[NUM_CTX];
-  dst_quad_t   be_quads[NUM_CTX][$];
-  int          be_quads_total[NUM_CTX];
+  bit                                         job_live          [ NUM_CTX];
+  bit                                         job_issued_all    [ NUM_CTX];
+  int                                         job_gap           [ NUM_CTX];
+  int                                         jobs_done         [ NUM_CTX];
+  dst_quad_t                                  be_quads          [ NUM_CTX] [$];
+  int                                         be_quads_total    [ NUM_CTX];
 
   // xorshift stimulus, reseeded for each pass so passes replay exactly
   function automatic int unsigned next_rand(ref int unsigned state);
@@ -170,15 +184,15 @@ module slr_sched_tb;
     bind_t  b;
     pose_t  p;
     own = slot_owner[NUM_LAYERS*eye+layer];
-    b = bind_cfg[eye][bbank][layer];
-    p = pose[eye][pbank][layer];
+    b   = bind_cfg[eye][bbank][layer];
+    p   = pose[eye][pbank][layer];
     return own.valid && b.enable && (px >= int'(p.x0)) && (px < int'(p.x1))
            && (py >= int'(p.y0)) && (py < int'(p.y1));
   endfunction
 
   // expected slots of one quad
-  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag,
-                             bit pbank, bit bbank, bit sof, bit eol, bit eof);
+  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, bit pbank,
+                             bit bbank, bit sof, bit eol, bit eof);
     slot_t s;
     slot_t list[$];
     logic [3:0] in_image;
@@ -194,7 +208,7 @@ module slr_sched_tb;
       owner_t own;
       bind_t b;
       own = slot_owner[NUM_LAYERS*eye+l];
-      b = bind_cfg[eye][bbank][l];
+      b   = bind_cfg[eye][bbank][l];
       for (int p = 0; p < 4; p++) begin
         int px;
         int py;
@@ -274,10 +288,28 @@ module slr_sched_tb;
   endtask
 
   function automatic string slot_str(slot_t s);
-    return $sformatf("be%0d eye%0d (%0d,%0d) L%0d P%0d bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
-                     s.be, s.eye, s.x, s.y, s.layer, s.plane, s.bg, s.fill, s.mask, s.ctx,
-                     s.scale, s.tag, s.first, s.last, s.pose_bank, s.bind_bank, s.sof, s.eol,
-                     s.eof);
+    return $sformatf(
+        "be%0d eye%0d (%0d,%0d) L%0d P%0d bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
+        s.be,
+        s.eye,
+        s.x,
+        s.y,
+        s.layer,
+        s.plane,
+        s.bg,
+        s.fill,
+        s.mask,
+        s.ctx,
+        s.scale,
+        s.tag,
+        s.first,
+        s.last,
+        s.pose_bank,
+        s.bind_bank,
+        s.sof,
+        s.eol,
+        s.eof
+    );
   endfunction
 
   function automatic int lead_of(int e);
@@ -305,12 +337,12 @@ module slr_sched_tb;
               int o;
               o = 1 - e;
               order_checks++;
-              check(due_of(e), $sformatf("eye %0d issued with lead %0d, target %0d", e,
-                                         lead_of(e), glb.lead_target));
+              check(due_of(e), $sformatf(
+                    "eye %0d issued with lead %0d, target %0d", e, lead_of(e), glb.lead_target));
               if (due_of(o) && glb.eye_en[o]) begin
-                check(lead_of(e) <= lead_of(o),
-                      $sformatf("eye %0d lead %0d went before eye %0d lead %0d", e,
-                                lead_of(e), o, lead_of(o)));
+                check(lead_of(e) <= lead_of(o), $sformatf(
+                      "eye %0d lead %0d went before eye %0d lead %0d", e, lead_of(e), o, lead_of(o)
+                      ));
               end
             end
             produced_lines[e] += 2;
@@ -338,9 +370,8 @@ module slr_sched_tb;
               end
             end
           end
-          expect_quad(0, e, rt_next_x[e], rt_next_y[e], 0, 0, 0, exp_pose_bank[e],
-                      exp_bind_bank[e], (rt_next_x[e] == 0) && (rt_next_y[e] == 0),
-                      rt_next_x[e] == WIDTH - 2,
+          expect_quad(0, e, rt_next_x[e], rt_next_y[e], 0, 0, 0, exp_pose_bank[e], exp_bind_bank[e],
+                      (rt_next_x[e] == 0) && (rt_next_y[e] == 0), rt_next_x[e] == WIDTH - 2,
                       (rt_next_x[e] == WIDTH - 2) && (rt_next_y[e] == HEIGHT - 2));
           rt_next_x[e] += 2;
           if (rt_next_x[e] == WIDTH) begin
@@ -352,16 +383,19 @@ module slr_sched_tb;
               frames_done[e]++;
             end
           end
-          last_rt = 1'b1;
+          last_rt  = 1'b1;
           last_eye = e[0];
         end else begin
           int c;
           c = slot.ctx;
-          check(job_live[c] && (be_quads[c].size() != 0),
-                $sformatf("best-effort quad of context %0d without work", c));
+          check(job_live[c] && (be_quads[c].size() != 0), $sformatf(
+                "best-effort quad of context %0d without work", c));
           if (job_live[c] && (be_quads[c].size() != 0)) begin
             dst_quad_t q;
             q = be_quads[c].pop_front();
+            if ((q.dx % 16 != 0) || (q.dy % 16 != 0)) begin
+              seen_switch += int'(last_rt || (last_ctx != c[CTX_W-1:0]));
+            end
             expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag,
                         pose_bank[job[c].eye], bind_bank[job[c].eye], 1'b0, 1'b0,
                         be_quads[c].size() == 0);
@@ -369,7 +403,8 @@ module slr_sched_tb;
               job_issued_all[c] = 1'b1;
             end
           end
-          last_rt = 1'b0;
+          last_rt  = 1'b0;
+          last_ctx = c[CTX_W-1:0];
         end
         quads_checked++;
       end
@@ -380,10 +415,16 @@ module slr_sched_tb;
         slot_t e_slot;
         e_slot = exp_q.pop_front();
         if (slot != e_slot) begin
-          check(0, $sformatf("slot mismatch\n  got  %s\n  want %s", slot_str(slot),
-                             slot_str(e_slot)));
+          check(0, $sformatf("slot mismatch\n  got  %s\n  want %s", slot_str(slot), slot_str(e_slot)
+                ));
         end
         slots_checked++;
+        seen_yuv += int'(slot.plane);
+        seen_rt_fill += int'(!slot.be && slot.fill);
+        seen_be_fill += int'(slot.be && slot.fill);
+        seen_rt_bg += int'(!slot.be && slot.bg);
+        seen_be_bg += int'(slot.be && slot.bg);
+        seen_partial += int'((slot.mask != 4'hF) && !slot.bg);
         in_quad = !slot.last;
         if (slot.last) begin
           check(exp_q.size() == 0, "quad ended early");
@@ -397,17 +438,22 @@ module slr_sched_tb;
     if (rst_n && models_on) begin
       // the flip cycle launches the slice-0 prefetch with the new bank
       if (launch_due) begin
-        check(pf_valid && (pf_req.eye == launch_eye) && (pf_req.slice == 8'd0)
-              && (pf_req.bank == launch_bank), "binding flip without its slice-0 prefetch");
+        check(
+            pf_valid && (pf_req.eye == launch_eye) && (pf_req.slice == 8'd0)
+              && (pf_req.bank == launch_bank),
+            "binding flip without its slice-0 prefetch");
         launch_due = 1'b0;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (pose_flip[e]) begin
           int target;
           target = !pose_bank[e];
-          check(flight_pose[e][target] == 0,
-                $sformatf("pose flip of eye %0d with %0d slots of bank %0d in flight", e,
-                          flight_pose[e][target], target));
+          check(flight_pose[e][target] == 0, $sformatf(
+                "pose flip of eye %0d with %0d slots of bank %0d in flight",
+                e,
+                flight_pose[e][target],
+                target
+                ));
           check(pose_pending[e], "pose flip without a pending commit");
           if (pose_flips[e] == 0) begin
             first_pose_flip_at[e] = cyc;
@@ -439,12 +485,13 @@ module slr_sched_tb;
       if (slot_valid && slot_ready) begin
         flight_t f;
         f.slot = slot;
-        f.due = cyc + longint'(urange(3, retire_max));
+        f.due  = cyc + longint'(urange(3, retire_max));
         flight_q.push_back(f);
         flight_pose[slot.eye][slot.pose_bank]++;
         flight_bind[slot.eye][slot.bind_bank]++;
         if (slot.be) begin
           flight_be[slot.ctx]++;
+          issued_slots[slot.ctx]++;
           check(flight_be[slot.ctx] <= BE_CREDITS, "best-effort credits exceeded");
         end
         if (slot.be || (!slot.bg && !slot.fill)) begin
@@ -461,7 +508,9 @@ module slr_sched_tb;
           flight_counted[retire.ctx]--;
         end
       end
-      if ((flight_q.size() != 0) && (flight_q[0].due <= cyc) && (urange(0, 3) != 0)) begin
+      if ((flight_q.size() != 0) && (flight_q[0].due <= cyc) && (urange(
+              0, 99
+          ) < retire_pct) && (cyc >= retire_hold_until)) begin
         flight_t f;
         f = flight_q.pop_front();
         retire_valid <= 1'b1;
@@ -525,11 +574,11 @@ module slr_sched_tb;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (be_on && ctx_cfg[c].open && ctx_cfg[c].be_class) begin
           if (job_live[c]) begin
-            if (job_issued_all[c] && (flight_be[c] == 0)) begin
+            if (job_issued_all[c] && (job_fixed || (flight_be[c] == 0))) begin
               job_live[c] = 1'b0;
               job[c].valid <= 1'b0;
               jobs_done[c]++;
-              job_gap[c] = urange(2, 12);
+              job_gap[c] = job_fixed ? 0 : urange(2, 12);
             end
           end else if (job_gap[c] > 0) begin
             job_gap[c]--;
@@ -537,8 +586,8 @@ module slr_sched_tb;
             job_t j;
             j = '0;
             j.valid = 1'b1;
-            j.eye = urange(0, 1);
-            j.scale = 2'(urange(0, 3));
+            j.eye = job_fixed ? 1'b0 : 1'(urange(0, 1));
+            j.scale = job_fixed ? 2'd0 : 2'(urange(0, 3));
             j.tag = TAG_W'(urange(0, 65535));
             job[c] <= j;
             job[c] = j;
@@ -557,6 +606,8 @@ module slr_sched_tb;
   // busy must cover every counted slot in flight
   always @(posedge clk) begin
     if (rst_n && models_on) begin
+      busy_cycles++;
+      valid_cycles += int'(slot_valid);
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flight_counted[c] > 0) begin
           check(ctx_busy[c], $sformatf("context %0d has slots in flight but is not busy", c));
@@ -596,7 +647,7 @@ module slr_sched_tb;
 
     ctx_cfg = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_cfg[c].open = 1'b1;
+      ctx_cfg[c].open   = 1'b1;
       ctx_cfg[c].weight = 8'd1;
       ctx_cfg[c].secure = 1'b1;
     end
@@ -667,6 +718,7 @@ module slr_sched_tb;
     lines_consumed = '0;
     flight_q.delete();
     exp_q.delete();
+    retire_hold_until = 0;
     in_quad = 1'b0;
     launch_due = 1'b0;
     last_rt = 1'b0;
@@ -700,6 +752,7 @@ module slr_sched_tb;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       flight_be[c] = 0;
+      issued_slots[c] = 0;
       flight_counted[c] = 0;
       job_live[c] = 1'b0;
       job_issued_all[c] = 1'b0;
@@ -707,6 +760,8 @@ module slr_sched_tb;
       jobs_done[c] = 0;
       be_quads[c].delete();
     end
+    job_fixed  = 1'b0;
+    retire_pct = 75;
     repeat (3) @(posedge clk);
     cyc = 0;
     rst_n <= 1'b1;
@@ -755,12 +810,33 @@ module slr_sched_tb;
     while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3)
             || (jobs_done[6] < 3) || (jobs_done[7] < 3)) && (cyc < WATCHDOG)) begin
       run_cycles(1000);
-      $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked",
-               cyc, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
+      $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked", cyc,
+               frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
                quads_checked, slots_checked);
     end
     check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
     check(quads_checked > 0, "no quad was checked");
+    $display(
+        "seen: %0d chroma, %0d/%0d fill, %0d/%0d background, %0d partial, %0d mid-tile resumes",
+        seen_yuv, seen_rt_fill, seen_be_fill, seen_rt_bg, seen_be_bg, seen_partial, seen_switch);
+    check(
+        (seen_yuv > 0) && (seen_rt_fill > 0) && (seen_be_fill > 0) && (seen_rt_bg > 0)
+          && (seen_be_bg > 0) && (seen_partial > 0) && (seen_switch > 0),
+        "a walker case did not occur");
+
+    // full rate: display work with the sinks always taking lines and the slot port always ready
+    start_pass(32'h0000_beef);
+    ready_pct = 100;
+    retire_max = 30;
+    consume_pct = 100;
+    consume_auto = 1'b1;
+    be_on = 1'b0;
+    run_cycles(500);
+    busy_cycles  = 0;
+    valid_cycles = 0;
+    run_cycles(6000);
+    $display("full rate: o_slot_valid in %0d of %0d cycles", valid_cycles, busy_cycles);
+    check(valid_cycles * 100 >= busy_cycles * 99, "slot port below one slot per clock");
   endtask
 
   task automatic test_slack();
@@ -772,9 +848,8 @@ module slr_sched_tb;
     for (int step = 0; step < 40; step++) begin
       wait_quiet();
       for (int e = 0; e < NUM_EYES; e++) begin
-        check(lead_of(e) == settled_lead(lead_of(e)),
-              $sformatf("eye %0d stopped at lead %0d with target %0d", e, lead_of(e),
-                        glb.lead_target));
+        check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
+              "eye %0d stopped at lead %0d with target %0d", e, lead_of(e), glb.lead_target));
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
@@ -818,6 +893,7 @@ module slr_sched_tb;
         second = 1'b1;
         pose_shadow[0][1] = rect(0, 5, 20, 25);
         pose_raise_at[0] = cyc + 2;
+        retire_hold_until = cyc + 1500;
       end
     end
     check(pose_flips[0] == 2, $sformatf("pose flips %0d, want 2", pose_flips[0]));
@@ -843,17 +919,17 @@ module slr_sched_tb;
   endtask
 
   task automatic test_commit();
-    longint flip_cycle;
-    longint launch;
-    int     slice_index;
-    int     frame_index;
+    longint      flip_cycle;
+    longint      launch;
+    int          slice_index;
+    int          frame_index;
     int unsigned seed;
 
     seed = 32'h5eed_0001;
 
     // calibrate: the slice start that a commit raised at cycle 2500 lands on
     pose_pass(2500, 0, 1'b1, seed);
-    flip_cycle = first_pose_flip_at[0];
+    flip_cycle  = first_pose_flip_at[0];
     slice_index = learned_slice[0];
     check(flip_cycle >= 2500, "pose flip before the request was visible");
     check(slice_index > 0, "no slice carried the new pose");
@@ -877,8 +953,8 @@ module slr_sched_tb;
     launch = bind_flip_at[1];
     frame_index = learned_frame[1];
     check(frame_index > 0, "no frame carried the new binding");
-    $display("binding calibration: raised at 2300, flip at cycle %0d, first new frame %0d",
-             launch, frame_index);
+    $display("binding calibration: raised at 2300, flip at cycle %0d, first new frame %0d", launch,
+             frame_index);
 
     for (int offset = -1; offset <= 1; offset++) begin
       bind_pass(launch + offset, (offset <= 0) ? frame_index : frame_index + 1, 1'b0, seed + 1);
@@ -890,6 +966,46 @@ module slr_sched_tb;
         check(bind_flip_at[1] > launch, "binding flip taken by a commit point before it");
       end
     end
+  endtask
+
+  // weighted shares of three backlogged writeback contexts
+  task automatic test_drr();
+    int total;
+    int weight_sum;
+    start_pass(32'h00d0_0d1e);
+    glb.eye_en = 2'b00;
+    glb.be_quantum = 16'd64;
+    ready_pct = 100;
+    retire_max = 20;
+    consume_auto = 1'b0;
+    be_on = 1'b1;
+    job_fixed = 1'b1;
+    retire_pct = 100;
+    run_cycles(2000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      issued_slots[c] = 0;
+    end
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(20000);
+      $display("cycle %0d: slots %0d/%0d/%0d, %0d quads checked", cyc, issued_slots[5],
+               issued_slots[6], issued_slots[7], quads_checked);
+    end
+    total = issued_slots[5] + issued_slots[6] + issued_slots[7];
+    weight_sum = 0;
+    for (int c = 5; c < NUM_CTX; c++) begin
+      weight_sum += int'(ctx_cfg[c].weight);
+    end
+    for (int c = 5; c < NUM_CTX; c++) begin
+      real share;
+      real want;
+      share = real'(issued_slots[c]) / real'(total);
+      want  = real'(ctx_cfg[c].weight) / real'(weight_sum);
+      $display("context %0d weight %0d: share %0.4f, want %0.4f", c, ctx_cfg[c].weight, share,
+               want);
+      check((share >= want * 0.95) && (share <= want * 1.05), $sformatf(
+            "context %0d share off by more than 5%%", c));
+    end
+    check(total > 100000, "too few writeback slots in the share run");
   endtask
 
   initial begin
@@ -913,6 +1029,7 @@ module slr_sched_tb;
       "walker": test_walker();
       "slack": test_slack();
       "commit": test_commit();
+      "drr": test_drr();
       default: check(0, {"unknown test ", test_name});
     endcase
     $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);

@@ -56,6 +56,7 @@ module tb_tcache;
   logic [NUM_CTX-1:0]     ctx_busy;
 
   string                  test_name;
+  bit                     debug;
   longint                 cycle;
   longint                 last_out_cycle;
   int                     errors;
@@ -69,7 +70,7 @@ module tb_tcache;
   sent_t                  expect_q[3][$];
   mem_req_t               mem_q[$];
   plane_t                 planes[$];
-  bit                     tag_out[256];
+  bit                     tag_out[NUM_CTX * 256];
   int                     halt_epoch[NUM_CTX];
   int                     in_rate;
   int                     out_rate;
@@ -79,6 +80,8 @@ module tb_tcache;
   int                     lat_max;
   int                     cur_stream;
   bit                     in_quad;
+  bit                     hold_in_reset;
+  longint                 reset_cycles;
   int                     reads_ctx[NUM_CTX];
 
   slr_tcache u_dut (
@@ -124,6 +127,17 @@ module tb_tcache;
     end
   end
 
+  // no transfer is offered or taken while the unit is in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2) begin
+      reset_cycles <= reset_cycles + 1;
+      if (in_ready) fail("slot input ready during reset");
+      if (out_valid) fail("slot output valid during reset");
+      if (rd_req_valid) fail("read request valid during reset");
+      if (rd_rsp_ready) fail("read response ready during reset");
+    end
+  end
+
   function automatic int pending_slots();
     return expect_q[0].size() + expect_q[1].size() + expect_q[2].size();
   endfunction
@@ -134,7 +148,7 @@ module tb_tcache;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= 20) begin
+    if (errors <= 40) begin
       $display("ERROR cycle %0d: %s", cycle, msg);
     end
   endfunction
@@ -232,7 +246,7 @@ module tb_tcache;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_valid <= 1'b0;
+      if (!hold_in_reset) in_valid <= 1'b0;
     end else begin
       if (in_valid && in_ready) begin
         sent_t e;
@@ -351,9 +365,10 @@ module tb_tcache;
   // memory model: random latency, reordering, backpressure
   // ------------------------------------------------------------------
 
-  function automatic bit plane_of(longint unsigned addr, output int index, output int row);
+  function automatic bit plane_of(longint unsigned addr, int ctx, output int index, output int row);
     foreach (planes[p]) begin
-      if (addr >= planes[p].base && addr < planes[p].base + longint'(planes[p].pitch) * 4096) begin
+      if (planes[p].ctx == ctx && addr >= planes[p].base
+          && addr < planes[p].base + longint'(planes[p].pitch) * planes[p].height) begin
         index = p;
         row = int'((addr - planes[p].base) / planes[p].pitch);
         return 1;
@@ -377,10 +392,14 @@ module tb_tcache;
         reads_ctx[rd_req.ctx]++;
         if (rd_req.len != 0) fail("read with a length other than one beat");
         if (rd_req.addr[4:0] != 0) fail("read not aligned to a beat");
-        if (tag_out[rd_req.tag]) fail($sformatf("read tag %0d sent twice while outstanding", rd_req.tag));
+        if (tag_out[256*rd_req.ctx+rd_req.tag]) begin
+          fail($sformatf("read tag %0d of context %0d sent twice while outstanding", rd_req.tag,
+                         rd_req.ctx));
+        end
         if (rd_req.rt == ctx_cfg[rd_req.ctx].be_class) fail("read class does not match its context");
-        if (!plane_of(rd_req.addr, p, row)) begin
-          fail($sformatf("read of %h outside every plane", rd_req.addr));
+        if (!plane_of(rd_req.addr, int'(rd_req.ctx), p, row)) begin
+          fail($sformatf("read of %h by context %0d outside its planes, past a last row or before a base",
+                         rd_req.addr, rd_req.ctx));
         end else begin
           col = int'((rd_req.addr - planes[p].base) % planes[p].pitch);
           if (row >= planes[p].height) begin
@@ -390,11 +409,9 @@ module tb_tcache;
           if (col >= planes[p].width * planes[p].bytes) begin
             fail($sformatf("read at column byte %0d past the plane width", col));
           end
-          if (planes[p].ctx != int'(rd_req.ctx)) begin
-            fail($sformatf("read of plane %0d carries context %0d", p, rd_req.ctx));
-          end
         end
-        tag_out[rd_req.tag] = 1'b1;
+        if (debug) $display("[%0d] req addr %h tag %0d ctx %0d", cycle, rd_req.addr, rd_req.tag, rd_req.ctx);
+        tag_out[256*rd_req.ctx+rd_req.tag] = 1'b1;
         r.addr = rd_req.addr;
         r.tag = int'(rd_req.tag);
         r.ctx = int'(rd_req.ctx);
@@ -406,18 +423,22 @@ module tb_tcache;
       rd_rsp_valid <= 1'b0;
       if (rd_rsp_valid && !rd_rsp_ready) fail("read response not accepted");
       if ($urandom_range(99) < rsp_rate) begin
-        int due_idx[$];
+        int       due_idx[$];
+        int       k;
+        mem_req_t r;
+        due_idx.delete();
         foreach (mem_q[k]) begin
           if (mem_q[k].due <= cycle) due_idx.push_back(k);
         end
         if (due_idx.size() != 0) begin
-          int       k = due_idx[$urandom_range(due_idx.size() - 1)];
-          mem_req_t r = mem_q[k];
+          k = due_idx[$urandom_range(due_idx.size() - 1)];
+          r = mem_q[k];
           mem_q.delete(k);
-          tag_out[r.tag] = 1'b0;
+          tag_out[256*r.ctx+r.tag] = 1'b0;
           for (int w = 0; w < 8; w++) begin
             rd_rsp.data[32*w+:32] <= read32(r.addr + 4 * w);
           end
+          if (debug) $display("[%0d] rsp addr %h tag %0d ctx %0d", cycle, r.addr, r.tag, r.ctx);
           rd_rsp.tag <= 8'(r.tag);
           rd_rsp.ctx <= CTX_W'(r.ctx);
           rd_rsp.resp <= axi_resp_e'(resp_of(r.addr));
@@ -524,6 +545,51 @@ module tb_tcache;
              reads, errors);
   endtask
 
+  // block reset together with the memory model, a slot waiting at the input throughout
+  task automatic reset_mid_traffic(pdiv_out_t first);
+    int slots_inside = pending_slots();
+    int in_memory = mem_q.size();
+    hold_in_reset = 1'b1;
+    rst_n <= 1'b0;
+    stim.delete();
+    @(posedge clk);
+    in_data <= first;
+    in_valid <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int q = 0; q < 3; q++) expect_q[q].delete();
+    mem_q.delete();
+    foreach (tag_out[k]) tag_out[k] = 1'b0;
+    in_quad = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    hold_in_reset = 1'b0;
+    last_out_cycle = cycle;
+    $display("[%0d] reset with %0d slots inside and %0d reads in memory", cycle, slots_inside, in_memory);
+    @(posedge clk);
+    if (expect_q[0].size() != 1) fail("slot offered in the first cycle after reset was not taken");
+  endtask
+
+  // rows a set of RGBA8 slots must read, whatever the cache holds
+  bit        shared_rows[longint unsigned];
+  pdiv_out_t stim_copy[$];
+
+  task automatic note_rows(pdiv_out_t d, int w, int h, longint unsigned base, int pitch);
+    stim_copy.push_back(d);
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      longint i0 = floor_div(longint'(d.uv[s].u) - 128, 256);
+      longint j0 = floor_div(longint'(d.uv[s].v) - 128, 256);
+      for (int k = 0; k < NUM_TAPS; k++) begin
+        longint i = i0 + (k % 2);
+        longint j = j0 + (k / 2);
+        if (i >= 0 && j >= 0 && i < w && j < h) begin
+          longint unsigned row0 = base + longint'((j / 2) * 2) * pitch + longint'(i / 8) * 32;
+          shared_rows[row0] = 1'b1;
+          if ((j / 2) * 2 + 1 < h) shared_rows[row0 + pitch] = 1'b1;
+        end
+      end
+    end
+  endtask
+
   task automatic wait_stim(int keep);
     while (stim.size() > keep) @(posedge clk);
   endtask
@@ -558,6 +624,13 @@ module tb_tcache;
     $display("[%0d] basic: whole layer, 1.5x minification", cycle);
     random_walk(3000, 3, 1, 0, 200, 150, 384, 210, 160);
     drain("whole layer");
+    $display("[%0d] basic: reset in mid-traffic", cycle);
+    random_walk(800, 3, 1, 0, 200, 150, 384, 210, 160);
+    while (slots_out < 6300) @(posedge clk);
+    reset_mid_traffic(make_slot(0, 1'b0, 1, 0, 0, 0, 100, 1'b1, 1'b1, 20 * 256, 20 * 256, 256, 0, 0,
+                                256, 40));
+    random_walk(500, 3, 1, 0, 200, 150, 256, 64, 32);
+    drain("after reset");
     $display("[%0d] basic: border samples and fill slots", cycle);
     for (int k = 0; k < 400; k++) begin
       pdiv_out_t d = make_slot(k % 2, 1'b0, 1, 0, 0, 2 * k, 0, 1'b1, 1'b1,
@@ -654,6 +727,14 @@ module tb_tcache;
     end
     drain("minified");
 
+    $display("[%0d] ctx: warm a region of context 1", cycle);
+    for (int k = 0; k < 400; k++) begin
+      longint cu = longint'($urandom_range(64 * 256));
+      longint cv = longint'($urandom_range(32 * 256));
+      stim.push_back(make_slot(0, 1'b0, 1, 0, 0, 2 * k, 8, 1'b1, 1'b1, cu, cv, 256, 0, 0, 256, 60));
+    end
+    drain("warm");
+
     $display("[%0d] ctx: halt context 1 with reads outstanding", cycle);
     lat_min = 300;
     lat_max = 900;
@@ -684,20 +765,48 @@ module tb_tcache;
     @(posedge clk);
     fill_plane(base1, 4096, w * 4, h, 77);
     for (int k = 0; k < 800; k++) begin
-      longint cu = longint'($urandom_range(200 * 256));
-      longint cv = longint'($urandom_range(100 * 256));
+      longint cu = longint'($urandom_range(64 * 256));
+      longint cv = longint'($urandom_range(32 * 256));
       stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv,
-                               2 * 256, 0, 0, 2 * 256, 100));
+                               256, 0, 0, 256, 60));
     end
     drain("after clear");
 
+    // same surface key and address for both contexts: each must fetch its own lines
+    $display("[%0d] ctx: one surface bound by both contexts", cycle);
+    bind_layer(0, 2, 1, FMT_RGBA8, base1 + 40'h200_0000, 0, 1024, 128, 64, 8'h64, 11);
+    bind_layer(1, 2, 2, FMT_RGBA8, base1 + 40'h200_0000, 0, 1024, 128, 64, 8'h64, 11);
+    shared_rows.delete();
+    for (int k = 0; k < 200; k++) begin
+      longint cu = longint'($urandom_range(40 * 256));
+      longint cv = longint'($urandom_range(20 * 256));
+      stim.push_back(make_slot(0, 1'b0, 1, 2, 0, 2 * k, 10, 1'b1, 1'b1, cu, cv, 256, 0, 0, 256, 0));
+      note_rows(stim[$], 128, 64, base1 + 40'h200_0000, 1024);
+    end
+    drain("shared surface, context 1");
+    begin
+      int reads_before = reads_ctx[2];
+      for (int k = 0; k < 200; k++) begin
+        stim.push_back(stim_copy[k]);
+        stim[$].slot.eye = 1'b1;
+        stim[$].slot.ctx = CTX_W'(2);
+      end
+      drain("shared surface, context 2");
+      $display("[%0d] context 2 read %0d rows of the shared surface, %0d distinct rows needed",
+               cycle, reads_ctx[2] - reads_before, shared_rows.size());
+      if (reads_ctx[2] - reads_before < shared_rows.size()) begin
+        fail("context 2 was served lines that context 1 filled");
+      end
+    end
+
     $display("[%0d] ctx: read errors release slots as fill", cycle);
-    add_err_range(base2 + 64 * 4096, base2 + 96 * 4096 - 1, 2'b11);
+    bind_layer(1, 1, 2, FMT_RGBA8, base2 + 40'h100_0000, 0, 1024, 256, 128, 8'h63, 9);
+    add_err_range(base2 + 40'h100_0000 + 64 * 1024, base2 + 40'h100_0000 + 96 * 1024 - 1, 2'b11);
     for (int k = 0; k < 600; k++) begin
-      longint cu = longint'($urandom_range(300 * 256));
+      longint cu = longint'($urandom_range(200 * 256));
       longint cv = longint'($urandom_range(60 * 256)) + 50 * 256;
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv, 300,
-                               40, -40, 300, 60));
+      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, k % 2, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv,
+                               300, 40, -40, 300, 60));
     end
     drain("read errors");
     err_ranges.delete();
@@ -745,6 +854,7 @@ module tb_tcache;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tcache_basic";
+    debug = $test$plusargs("debug");
     $display("[0] %s: start", test_name);
     cycle = 0;
     last_out_cycle = 0;
@@ -757,6 +867,8 @@ module tb_tcache;
     lat_max = 400;
     in_quad = 0;
     cur_stream = 0;
+    hold_in_reset = 0;
+    reset_cycles = 0;
     glb = '0;
     glb.be_mshr_max = 8'd64;
     bind_cfg = '0;

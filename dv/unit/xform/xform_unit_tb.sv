@@ -19,26 +19,28 @@ module xform_unit_tb;
   xform_out_t out_data;
 
   slr_xform u_dut (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_pose     (pose),
-    .i_in_valid (in_valid),
-    .o_in_ready (in_ready),
-    .i_in       (in_data),
-    .o_out_valid(out_valid),
-    .i_out_ready(out_ready),
-    .o_out      (out_data)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_pose     (pose),
+      .i_in_valid (in_valid),
+      .o_in_ready (in_ready),
+      .i_in       (in_data),
+      .o_out_valid(out_valid),
+      .i_out_ready(out_ready),
+      .o_out      (out_data)
   );
 
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  xform_out_t expected_q[$];
+  xform_out_t expected_q      [$];
   int         sent;
   int         checked;
   int         errors;
   int         cycles;
   int         in_rate;
+  int         rate_cycles;
+  int         rate_stalls;
   int         out_rate;
   bit         driving;
   bit         release_pending;
@@ -46,7 +48,9 @@ module xform_unit_tb;
 
   // pick a value that is often an extreme
   function automatic logic [31:0] pick32();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return 32'h8000_0000;
       1: return 32'h7fff_ffff;
       2: return 32'h0;
@@ -57,7 +61,9 @@ module xform_unit_tb;
   endfunction
 
   function automatic logic [POS_W-1:0] pick24();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return 24'h80_0000;
       1: return 24'h7f_ffff;
       2: return 24'h0;
@@ -69,7 +75,7 @@ module xform_unit_tb;
 
   // X, Y and W from the specification with 64-bit integers
   function automatic triple_t model(input pose_t p, input pos_t pos);
-    longint  h[9];
+    longint  h  [9];
     longint  px;
     longint  py;
     longint  x;
@@ -77,11 +83,11 @@ module xform_unit_tb;
     longint  w;
     triple_t t;
     for (int k = 0; k < 9; k++) h[k] = longint'($signed(p.h[k]));
-    px = longint'(pos.x);
-    py = longint'(pos.y);
-    x = h[0] * px + h[1] * py + h[2] * (longint'(1) << 18);
-    y = h[3] * px + h[4] * py + h[5] * (longint'(1) << 18);
-    w = h[6] * px + h[7] * py + h[8] * (longint'(1) << 26);
+    px  = longint'(pos.x);
+    py  = longint'(pos.y);
+    x   = h[0] * px + h[1] * py + h[2] * (longint'(1) << 18);
+    y   = h[3] * px + h[4] * py + h[5] * (longint'(1) << 18);
+    w   = h[6] * px + h[7] * py + h[8] * (longint'(1) << 26);
     t.x = XT_W'(x >>> 16);
     t.y = XT_W'(y >>> 16);
     t.w = WF_W'(w);
@@ -131,14 +137,19 @@ module xform_unit_tb;
       $finish;
     end
     if (!rst_n) begin
-      in_valid <= release_pending;
-      in_data <= random_input();
+      in_valid  <= release_pending;
+      in_data   <= random_input();
       out_ready <= 1'b0;
       if (in_ready || out_valid) begin
         $display("TEST FAILED: handshake active in reset");
         errors++;
       end
     end else begin
+      // at full rate every offered slot must be taken
+      if (driving && in_rate == 100 && out_rate == 100 && in_valid) begin
+        rate_cycles++;
+        if (!in_ready) rate_stalls++;
+      end
       if (in_valid && in_ready) begin
         expected_q.push_back(expect_of(in_data));
         sent++;
@@ -146,10 +157,10 @@ module xform_unit_tb;
       if (!in_valid || in_ready) begin
         if (driving && ($urandom_range(0, 99) < in_rate)) begin
           in_valid <= 1'b1;
-          in_data <= random_input();
+          in_data  <= random_input();
         end else begin
           in_valid <= 1'b0;
-          in_data <= random_input();
+          in_data  <= random_input();
         end
       end
       if (out_valid && out_ready) begin
@@ -164,10 +175,17 @@ module xform_unit_tb;
             if (errors < 10) begin
               $display("TEST FAILED: slot %0d mismatch", checked);
               for (int s = 0; s < NUM_SAMPLES; s++)
-                if (out_data.trip[s] !== e.trip[s])
-                  $display("  sample %0d got x %h y %h w %h, expected x %h y %h w %h", s,
-                           out_data.trip[s].x, out_data.trip[s].y, out_data.trip[s].w,
-                           e.trip[s].x, e.trip[s].y, e.trip[s].w);
+              if (out_data.trip[s] !== e.trip[s])
+                $display(
+                    "  sample %0d got x %h y %h w %h, expected x %h y %h w %h",
+                    s,
+                    out_data.trip[s].x,
+                    out_data.trip[s].y,
+                    out_data.trip[s].w,
+                    e.trip[s].x,
+                    e.trip[s].y,
+                    e.trip[s].w
+                );
               if (out_data.slot !== e.slot) $display("  slot fields differ");
             end
           end
@@ -203,10 +221,10 @@ module xform_unit_tb;
     for (int epoch = 0; epoch < NUM_EPOCHS; epoch++) begin
       int target;
       randomize_pose();
-      in_rate = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
+      in_rate  = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
       out_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
       $display("epoch %0d: input rate %0d%%, output ready %0d%%", epoch, in_rate, out_rate);
-      target = sent + SLOTS_PER_EPOCH;
+      target  = sent + SLOTS_PER_EPOCH;
       driving = 1;
       while (sent < target) @(posedge clk);
       driving = 0;
@@ -215,9 +233,9 @@ module xform_unit_tb;
 
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
-    in_rate = 100;
+    in_rate  = 100;
     out_rate = 50;
-    driving = 1;
+    driving  = 1;
     repeat (40) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
@@ -243,6 +261,11 @@ module xform_unit_tb;
     driving = 0;
     wait_drain();
 
+    $display("full rate: %0d cycles offered, %0d stalls", rate_cycles, rate_stalls);
+    if (rate_cycles == 0 || rate_stalls != 0) begin
+      $display("TEST FAILED: not one slot per clock at full rate");
+      errors++;
+    end
     $display("sent %0d, dropped by reset %0d, checked %0d, errors %0d", sent, dropped, checked,
              errors);
     if (errors == 0 && checked == sent - dropped && checked > 0) $display("TEST PASSED");

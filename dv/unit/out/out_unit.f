@@ -1,0 +1,3 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/prim/prim.f
+-F ../../../rtl/out/out.f

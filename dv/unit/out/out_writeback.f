@@ -1,0 +1,2 @@
+-F out_unit.f
+tb_out_writeback.sv

@@ -1,0 +1,421 @@
+// Display output testbench
+
+module tb_out_display;
+
+  import slr_pkg::*;
+
+  localparam int MAX_W = 64;
+  localparam int MAX_H = 32;
+  localparam int SLOTS = 4;
+  localparam int WATCHDOG = 300000;
+  localparam logic [PIX_W-1:0] FILL = 30'h1555_5755;
+
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b0;
+  glb_cfg_t                             glb;
+  logic [NUM_EYES-1:0]                  rows_valid;
+  logic [NUM_EYES-1:0]                  rows_ready;
+  sharp_out_t [NUM_EYES-1:0]            rows;
+  logic [NUM_EYES-1:0]                  tvalid;
+  logic [NUM_EYES-1:0]                  tready;
+  logic [NUM_EYES-1:0][AXIS_DATA_W-1:0] tdata;
+  logic [NUM_EYES-1:0]                  tuser;
+  logic [NUM_EYES-1:0]                  tlast;
+  logic [NUM_EYES-1:0][15:0]            lines_consumed;
+  logic [NUM_EYES-1:0]                  underrun_evt;
+  logic [NUM_EYES-1:0]                  frame_done_evt;
+  logic                                 awvalid;
+  logic                                 wvalid;
+  logic                                 bready;
+  logic                                 be_ready;
+  logic [NUM_CTX-1:0]                   job_done;
+  logic                                 err_valid;
+  logic                                 idle;
+
+  // stimulus images per eye and frame slot
+  int  img [NUM_EYES][SLOTS][MAX_H][MAX_W];
+  bit  prot [NUM_EYES][SLOTS][MAX_H][MAX_W];
+  int  width;
+  int  height;
+
+  // sink timing and checker state per output
+  int  hblank [NUM_EYES];
+  int  vblank;
+  int  hcnt [NUM_EYES];
+  int  vcnt [NUM_EYES];
+  int  out_frame [NUM_EYES];
+  int  out_line [NUM_EYES];
+  int  out_beat [NUM_EYES];
+  int  fills [NUM_EYES];
+  int  underruns [NUM_EYES];
+  int  frames_done [NUM_EYES];
+  int  beats [NUM_EYES];
+  int  blanked [NUM_EYES];
+  int  src_frame [NUM_EYES];
+  int  errors;
+  int  cycle;
+  int  total_beats;
+  bit  run_sink;
+  bit  was_reset;
+  int  first_takes;
+  bit  drive_now [NUM_EYES];
+
+  always #5 clk = ~clk;
+
+  slr_out u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_glb            (glb),
+    .i_ctx_cfg        ('0),
+    .i_job            ('0),
+    .i_rows_valid     (rows_valid),
+    .o_rows_ready     (rows_ready),
+    .i_rows           (rows),
+    .i_be_valid       (1'b0),
+    .o_be_ready       (be_ready),
+    .i_be             ('0),
+    .o_disp_tvalid    (tvalid),
+    .i_disp_tready    (tready),
+    .o_disp_tdata     (tdata),
+    .o_disp_tuser     (tuser),
+    .o_disp_tlast     (tlast),
+    .o_awvalid        (awvalid),
+    .i_awready        (1'b0),
+    .o_awaddr         (),
+    .o_awid           (),
+    .o_awlen          (),
+    .o_awsize         (),
+    .o_awburst        (),
+    .o_awprot         (),
+    .o_awcache        (),
+    .o_awuser         (),
+    .o_wvalid         (wvalid),
+    .i_wready         (1'b0),
+    .o_wdata          (),
+    .o_wstrb          (),
+    .o_wlast          (),
+    .i_bvalid         (1'b0),
+    .o_bready         (bready),
+    .i_bid            ('0),
+    .i_bresp          ('0),
+    .o_lines_consumed (lines_consumed),
+    .o_underrun_evt   (underrun_evt),
+    .o_frame_done_evt (frame_done_evt),
+    .o_job_done       (job_done),
+    .o_job_progress   (),
+    .o_ctx_busy       (),
+    .o_err_valid      (err_valid),
+    .o_err            (),
+    .o_idle           (idle)
+  );
+
+  // Pixels never have bit 9 set and the fill colour does, so a fill beat
+  // can be told from data.
+  task automatic make_frame(int e, int s);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        img[e][s][y][x] = int'($urandom() & 32'h3fff_fdff);
+        prot[e][s][y][x] = ($urandom_range(99) < 20);
+      end
+    end
+  endtask
+
+  // send rows in the order sharpen produces them
+  task automatic send_beat(int e, int s, int y, int x, logic [1:0] row_valid, bit eof, int rate);
+    while (!drive_now[e] && $urandom_range(99) >= rate) begin
+      @(negedge clk);
+      rows_valid[e] = 1'b0;
+    end
+    if (drive_now[e]) begin
+      drive_now[e] = 1'b0;
+    end else begin
+      @(negedge clk);
+    end
+    rows[e] = '0;
+    rows[e].x = COORD_W'(x);
+    rows[e].y = COORD_W'(y);
+    rows[e].row_valid = row_valid;
+    rows[e].eof = eof;
+    for (int r = 0; r < 2; r++) begin
+      int line;
+      line = y - 1 + r;
+      if (row_valid[r]) begin
+        for (int c = 0; c < 2; c++) begin
+          rows[e].pix[2*r+c] = PIX_W'(img[e][s][line][x+c]);
+          rows[e].protect[2*r+c] = prot[e][s][line][x+c];
+        end
+      end
+    end
+    rows_valid[e] = 1'b1;
+    #2;
+    while (!rows_ready[e]) begin
+      @(negedge clk);
+      #2;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic source(int e, int frames, int rate, int stall_frame, int stall_y, int stall_len);
+    for (int f = 0; f < frames; f++) begin
+      int s;
+      s = f % SLOTS;
+      while (src_frame[e] - frames_done[e] >= SLOTS - 1) @(negedge clk);
+      make_frame(e, s);
+      for (int y = 0; y <= height; y += 2) begin
+        logic [1:0] rv;
+        rv = (y == 0) ? 2'b10 : ((y == height) ? 2'b01 : 2'b11);
+        if (f == stall_frame && y == stall_y) begin
+          @(negedge clk);
+          rows_valid[e] = 1'b0;
+          repeat (stall_len) @(negedge clk);
+        end
+        for (int x = 0; x < width; x += 2) begin
+          send_beat(e, s, y, x, rv, (y == height) && (x == width - 2), rate);
+        end
+      end
+      src_frame[e]++;
+    end
+    @(negedge clk);
+    rows_valid[e] = 1'b0;
+  endtask
+
+  // panel timing and checks, decided at the falling edge
+  always @(negedge clk) begin
+    cycle = cycle + 1;
+    for (int o = 0; o < NUM_EYES; o++) begin
+      int t;
+      t = (glb.layout_sbs) ? 0 : o;
+      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2);
+    end
+    #1;
+    if (!rst_n) begin
+      if (tvalid != '0 || rows_ready != '0 || awvalid || wvalid || bready || be_ready) begin
+        $display("ERROR: valid or ready high in reset");
+        errors++;
+      end
+    end else begin
+      if (was_reset) begin
+        if (rows_valid[0] && rows_ready[0]) begin
+          first_takes++;
+        end else begin
+          $display("ERROR: rows offered in the first cycle after reset were not taken");
+          errors++;
+        end
+      end
+      if (glb.layout_sbs && tvalid[0] != tvalid[1]) begin
+        $display("ERROR: side-by-side tvalid differs at cycle %0d", cycle);
+        errors++;
+      end
+      if (glb.layout_sbs && tvalid[0] && tready[0]
+          && (out_line[0] != out_line[1] || out_beat[0] != out_beat[1] || !tready[1])) begin
+        $display("ERROR: side-by-side outputs at different positions");
+        errors++;
+      end
+      for (int o = 0; o < NUM_EYES; o++) begin
+        underruns[o] += int'(underrun_evt[o]);
+        frames_done[o] += int'(frame_done_evt[o]);
+        if (tvalid[o] && tready[o]) begin
+          check_beat(o);
+        end
+      end
+    end
+    was_reset = !rst_n;
+    for (int o = 0; o < NUM_EYES; o++) begin
+      if (run_sink) begin
+        hcnt[o]++;
+        if (hcnt[o] == width / 2 + hblank[o]) begin
+          hcnt[o] = 0;
+          vcnt[o] = (vcnt[o] == height + vblank - 1) ? 0 : vcnt[o] + 1;
+        end
+      end
+    end
+    if (cycle > WATCHDOG) begin
+      $display("ERROR: watchdog expired at cycle %0d", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic check_beat(int o);
+    int s;
+    int f;
+    int l;
+    int k;
+    logic [PIX_W-1:0] got [2];
+    f = out_frame[o];
+    l = out_line[o];
+    k = out_beat[o];
+    s = f % SLOTS;
+    got[0] = tdata[o][PIX_W-1:0];
+    got[1] = tdata[o][2*PIX_W-1:PIX_W];
+    beats[o]++;
+    total_beats++;
+    if (tdata[o][AXIS_DATA_W-1:2*PIX_W] != '0) begin
+      $display("ERROR: output %0d upper tdata bits set", o);
+      errors++;
+    end
+    if (tuser[o] != (l == 0 && k == 0) || tlast[o] != (k == width / 2 - 1)) begin
+      $display("ERROR: output %0d frame %0d line %0d beat %0d tuser %0b tlast %0b", o, f, l, k,
+               tuser[o], tlast[o]);
+      errors++;
+    end
+    if (got[0] == FILL && got[1] == FILL) begin
+      fills[o]++;
+      if (l == 0 && k == 0) begin
+        $display("ERROR: output %0d filled the first beat of frame %0d", o, f);
+        errors++;
+      end
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        logic [PIX_W-1:0] expv;
+        bit               hide;
+        hide = prot[o][s][l][2*k+c] && !glb.disp_secure;
+        expv = hide ? '0 : PIX_W'(img[o][s][l][2*k+c]);
+        blanked[o] += int'(hide);
+        if (got[c] != expv) begin
+          if (errors < 20) begin
+            $display("ERROR: output %0d frame %0d pixel (%0d,%0d) got %08x expected %08x", o, f,
+                     2 * k + c, l, got[c], expv);
+          end
+          errors++;
+        end
+      end
+    end
+    out_beat[o]++;
+    if (out_beat[o] == width / 2) begin
+      out_beat[o] = 0;
+      out_line[o]++;
+      if (out_line[o] == height) begin
+        out_line[o] = 0;
+        out_frame[o]++;
+      end
+    end
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = 1'b0;
+    run_sink = 1'b0;
+    rows_valid = '0;
+    repeat (3) @(negedge clk);
+    for (int o = 0; o < NUM_EYES; o++) begin
+      hcnt[o] = 0;
+      vcnt[o] = height;
+      out_frame[o] = 0;
+      out_line[o] = 0;
+      out_beat[o] = 0;
+      fills[o] = 0;
+      underruns[o] = 0;
+      frames_done[o] = 0;
+      beats[o] = 0;
+      blanked[o] = 0;
+      src_frame[o] = 0;
+      drive_now[o] = 1'b1;
+    end
+  endtask
+
+  task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
+                           int stall_eye, int stall_len, int expect_fill);
+    width = w;
+    height = h;
+    reset_all();
+    glb.width = COORD_W'(w);
+    glb.height = COORD_W'(h);
+    glb.layout_sbs = sbs;
+    glb.disp_secure = secure;
+    rst_n = 1'b1;
+    run_sink = 1'b1;
+    $display("phase %s: %0dx%0d sbs %0b secure %0b rate %0d%%", name, w, h, sbs, secure, rate);
+    fork
+      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, h / 2, stall_len);
+      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, h / 2, stall_len);
+      begin
+        while (out_frame[0] < frames || out_frame[1] < frames) @(negedge clk);
+        repeat (4) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    for (int o = 0; o < NUM_EYES; o++) begin
+      $display("  output %0d: %0d frames, %0d beats, %0d filled, %0d underrun events, %0d blanked",
+               o, out_frame[o], beats[o], fills[o], underruns[o], blanked[o]);
+      if (underruns[o] != fills[o]) begin
+        $display("ERROR: output %0d underrun events %0d for %0d filled beats", o, underruns[o],
+                 fills[o]);
+        errors++;
+      end
+      if (frames_done[o] != out_frame[o]) begin
+        $display("ERROR: output %0d frame done events %0d for %0d frames", o, frames_done[o],
+                 out_frame[o]);
+        errors++;
+      end
+      if (int'(lines_consumed[o]) != out_frame[o] * h + out_line[o]) begin
+        $display("ERROR: output %0d lines consumed %0d, expected %0d", o, lines_consumed[o],
+                 out_frame[o] * h + out_line[o]);
+        errors++;
+      end
+      if ((expect_fill == 0 && fills[o] != 0) || (expect_fill == 1 && stall_eye == o
+                                                  && fills[o] == 0)) begin
+        $display("ERROR: output %0d filled %0d beats against expectation %0d", o, fills[o],
+                 expect_fill);
+        errors++;
+      end
+      if (!secure && blanked[o] == 0) begin
+        $display("ERROR: output %0d had no protected pixel to blank", o);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(32'h0d15_0001));
+    glb = '0;
+    glb.underrun_color = FILL;
+    rows = '0;
+    rows_valid = '0;
+    tready = '0;
+    hblank[0] = 8;
+    hblank[1] = 13;
+    vblank = 6;
+    width = 32;
+    height = 16;
+
+    run_phase("two panels, fast source", 32, 16, 1'b0, 1'b0, 3, 100, -1, 0, 0);
+    run_phase("two panels, secure display", 32, 16, 1'b0, 1'b1, 3, 100, -1, 0, 0);
+    run_phase("two panels, random source rate", 32, 16, 1'b0, 1'b0, 4, 75, -1, 0, 2);
+    run_phase("two panels, eye 0 stalls", 32, 16, 1'b0, 1'b0, 3, 100, 0, 400, 1);
+    run_phase("two panels, eye 1 stalls", 64, 32, 1'b0, 1'b0, 3, 90, 1, 900, 1);
+    run_phase("side by side, fast source", 32, 16, 1'b1, 1'b0, 3, 100, -1, 0, 0);
+    run_phase("side by side, eye 1 stalls", 32, 16, 1'b1, 1'b1, 3, 100, 1, 400, 1);
+    run_phase("side by side, random rate", 64, 16, 1'b1, 1'b0, 3, 70, -1, 0, 2);
+
+    $display("reset in mid-frame");
+    width = 32;
+    height = 16;
+    reset_all();
+    glb.width = 12'd32;
+    glb.height = 12'd16;
+    glb.layout_sbs = 1'b0;
+    rst_n = 1'b1;
+    run_sink = 1'b1;
+    fork
+      source(0, 3, 100, -1, 0, 0);
+      source(1, 3, 100, -1, 0, 0);
+    join_none
+    repeat (500) @(negedge clk);
+    disable fork;
+    run_phase("after reset", 32, 16, 1'b0, 1'b0, 2, 100, -1, 0, 0);
+
+    $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
+    if (first_takes != 10) begin
+      $display("ERROR: expected 10 first-cycle takes, saw %0d", first_takes);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,310 @@
+// Display output of one eye
+
+module slr_out_disp
+  import slr_pkg::*;
+  import slr_out_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic [COORD_W-1:0]     i_width,
+  input  logic [COORD_W-1:0]     i_height,
+  input  logic                   i_sbs,
+  input  logic                   i_secure,
+  input  logic [PIX_W-1:0]       i_underrun_color,
+  input  logic                   i_rows_valid,
+  output logic                   o_rows_ready,
+  input  sharp_out_t             i_rows,
+  output logic                   o_first_ready,
+  input  logic                   i_peer_first_ready,
+  output logic                   o_tvalid,
+  input  logic                   i_tready,
+  output logic [AXIS_DATA_W-1:0] o_tdata,
+  output logic                   o_tuser,
+  output logic                   o_tlast,
+  output logic [GLINE_W-1:0]     o_lines_consumed,
+  output logic                   o_underrun_evt,
+  output logic                   o_frame_done_evt
+);
+
+  // line geometry
+  logic [BEAT_W-1:0] beats_per_line;
+
+  // write side
+  logic [GLINE_W-1:0]                   wbase_r;
+  logic [1:0][GLINE_W-1:0]              row_line;
+  logic [1:0][GLINE_W-1:0]              row_dist;
+  logic [1:0]                           row_room;
+  logic [1:0]                           row_late;
+  logic [1:0]                           row_we;
+  logic [BEAT_W-1:0]                    in_beat;
+  logic                                 rows_take;
+  logic [1:0]                           lf_we;
+  logic [1:0][LF_ADDR_W-1:0]            lf_waddr;
+  logic [1:0][$bits(lf_word_t)-1:0]     lf_wdata;
+  logic [1:0]                           lf_re;
+  logic [LF_ADDR_W-1:0]                 lf_raddr;
+  logic [1:0][$bits(lf_word_t)-1:0]     lf_rdata;
+  logic [LINE_FIFO_LINES-1:0][BEAT_W-1:0] written_r;
+
+  // send side
+  lf_pos_t            send_r;
+  logic [COORD_W-1:0] send_fl_r;
+  logic               in_frame_r;
+  logic               last_beat;
+  logic               last_line;
+  logic               have;
+  logic               fire;
+  logic               fill;
+  logic               send_real;
+  lf_word_t           head_word;
+  lf_word_t           landing;
+  logic               underrun_r;
+  logic               frame_done_r;
+
+  // prefetch
+  lf_pos_t                 rd_r;
+  lf_pos_t                 rd_next;
+  lf_pos_t                 rd_next2;
+  lf_pos_t                 cand;
+  lf_pos_t                 cand_next;
+  logic                    avail_cur;
+  logic                    avail_next;
+  logic                    issue;
+  logic                    inflight_r;
+  logic                    inflight_odd_r;
+  logic                    head_push;
+  logic                    head_pop;
+  logic                    head_valid;
+  logic                    head_push_ready;
+  lf_word_t                head_data;
+  logic [HEAD_CNT_W-1:0]   head_count;
+
+  assign beats_per_line = BEAT_W'(i_width >> 1);
+
+  function automatic lf_pos_t pos_inc(lf_pos_t pos, logic [BEAT_W-1:0] beats);
+    lf_pos_t next;
+    next = pos;
+    if (pos.beat == beats - BEAT_W'(1)) begin
+      next.beat = '0;
+      next.line = pos.line + GLINE_W'(1);
+    end else begin
+      next.beat = pos.beat + BEAT_W'(1);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [LF_ADDR_W-1:0] lf_addr(lf_pos_t pos);
+    return LF_ADDR_W'(pos.line[SLOT_W-1:1]) * LF_ADDR_W'(LINE_BEATS) + LF_ADDR_W'(pos.beat);
+  endfunction
+
+  // place each row of the beat against the send position
+  assign in_beat = BEAT_W'(i_rows.x >> 1);
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
+      row_dist[r] = row_line[r] - send_r.line;
+      row_room[r] = !i_rows.row_valid[r]
+                    || ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
+      row_late[r] = $signed(row_dist[r]) < 0
+                    || ((row_dist[r] == 0)
+                        && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
+    end
+  end
+
+  assign o_rows_ready = i_rst_n && (&row_room);
+  assign rows_take = i_rows_valid && o_rows_ready;
+
+  // Drop rows the output has already passed, including the beat it fills
+  // in this very cycle, so a frame keeps its length after an underrun.
+  always_comb begin
+    lf_we = '0;
+    lf_waddr = '0;
+    lf_wdata = '0;
+    for (int r = 0; r < 2; r++) begin
+      lf_word_t word;
+      lf_pos_t  pos;
+      row_we[r] = rows_take && i_rows.row_valid[r] && !row_late[r];
+      word.pix = i_rows.pix[2*r+:2];
+      word.protect = i_rows.protect[2*r+:2];
+      pos.line = row_line[r];
+      pos.beat = in_beat;
+      if (row_we[r]) begin
+        lf_we[row_line[r][0]] = 1'b1;
+        lf_waddr[row_line[r][0]] = lf_addr(pos);
+        lf_wdata[row_line[r][0]] = word;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbase_r <= '0;
+    end else if (rows_take && i_rows.eof) begin
+      wbase_r <= wbase_r + GLINE_W'(i_rows.y);
+    end
+  end
+
+  // beats written per line slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else begin
+      if (fire && last_beat) begin
+        written_r[send_r.line[SLOT_W-1:0]] <= '0;
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (row_we[r]) begin
+          written_r[row_line[r][SLOT_W-1:0]] <= in_beat + BEAT_W'(1);
+        end
+      end
+    end
+  end
+
+  // even and odd line RAMs
+  for (genvar q = 0; q < 2; q++) begin : g_lines
+    slr_ram_1r1w #(
+      .DEPTH (LF_DEPTH),
+      .WIDTH ($bits(lf_word_t))
+    ) u_lines (
+      .i_clk   (i_clk),
+      .i_we    (lf_we[q]),
+      .i_waddr (lf_waddr[q]),
+      .i_wdata (lf_wdata[q]),
+      .i_re    (lf_re[q]),
+      .i_raddr (lf_raddr),
+      .o_rdata (lf_rdata[q])
+    );
+  end
+
+  // select the head beat: queued, landing from the RAM, or none
+  assign landing = lf_word_t'(lf_rdata[inflight_odd_r]);
+  assign have = head_valid || inflight_r;
+  assign head_word = head_valid ? head_data : landing;
+  assign last_beat = (send_r.beat == beats_per_line - BEAT_W'(1));
+  assign last_line = (send_fl_r == i_height - COORD_W'(1));
+
+  // A frame starts only on a real first beat. Once it has started, every
+  // ready cycle sends a beat, filled with the underrun colour when the next
+  // one is not here, and the fill can be replaced by real data while tready
+  // is low because the sink takes nothing from such a cycle.
+  assign o_first_ready = !in_frame_r && have;
+  assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
+  assign fire = o_tvalid && i_tready;
+  assign fill = fire && !have;
+  assign send_real = fire && have;
+
+  always_comb begin
+    o_tdata = '0;
+    for (int p = 0; p < AXIS_PIX; p++) begin
+      if (!have) begin
+        o_tdata[p*PIX_W+:PIX_W] = i_underrun_color;
+      end else if (head_word.protect[p] && !i_secure) begin
+        o_tdata[p*PIX_W+:PIX_W] = '0;
+      end else begin
+        o_tdata[p*PIX_W+:PIX_W] = head_word.pix[p];
+      end
+    end
+  end
+
+  assign o_tuser = !in_frame_r;
+  assign o_tlast = last_beat;
+
+  // advance the send position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_r <= '0;
+      send_fl_r <= '0;
+      in_frame_r <= 1'b0;
+      underrun_r <= 1'b0;
+      frame_done_r <= 1'b0;
+    end else begin
+      underrun_r <= fill;
+      frame_done_r <= fire && last_beat && last_line;
+      if (fire) begin
+        send_r <= pos_inc(send_r, beats_per_line);
+        in_frame_r <= !(last_beat && last_line);
+        if (last_beat) begin
+          send_fl_r <= last_line ? '0 : send_fl_r + COORD_W'(1);
+        end
+      end
+    end
+  end
+
+  // Prefetch ahead of the send position. A fill skips the position being
+  // filled in the same cycle, so the read after an underrun is not late too.
+  assign rd_next = pos_inc(rd_r, beats_per_line);
+  assign rd_next2 = pos_inc(rd_next, beats_per_line);
+  assign avail_cur = rd_r.beat < written_r[rd_r.line[SLOT_W-1:0]];
+  assign avail_next = rd_next.beat < written_r[rd_next.line[SLOT_W-1:0]];
+  assign cand = fill ? rd_next : rd_r;
+  assign cand_next = fill ? rd_next2 : rd_next;
+  assign issue = (head_count + HEAD_CNT_W'(inflight_r) < HEAD_CNT_W'(HEAD_DEPTH))
+                 && (fill ? avail_next : avail_cur);
+  assign lf_raddr = lf_addr(cand);
+
+  always_comb begin
+    lf_re = '0;
+    lf_re[cand.line[0]] = issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_r <= '0;
+      inflight_r <= 1'b0;
+      inflight_odd_r <= 1'b0;
+    end else begin
+      inflight_r <= issue;
+      if (issue) begin
+        inflight_odd_r <= cand.line[0];
+        rd_r <= cand_next;
+      end else if (fill) begin
+        rd_r <= rd_next;
+      end
+    end
+  end
+
+  // beats read ahead of the output
+  assign head_pop = send_real && head_valid;
+  assign head_push = inflight_r && !(send_real && !head_valid);
+
+  slr_fifo #(
+    .DEPTH (HEAD_DEPTH),
+    .WIDTH ($bits(lf_word_t))
+  ) u_head (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (head_push),
+    .o_ready (head_push_ready),
+    .i_data  (landing),
+    .o_valid (head_valid),
+    .i_ready (head_pop),
+    .o_data  (head_data),
+    .o_count (head_count)
+  );
+
+  assign o_lines_consumed = send_r.line;
+  assign o_underrun_evt = underrun_r;
+  assign o_frame_done_evt = frame_done_r;
+
+`ifndef SYNTHESIS
+  a_head_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_push |-> head_push_ready);
+  a_fill_at_read_pos : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill |-> (rd_r == send_r));
+  a_first_never_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fire && !in_frame_r) |-> have);
+  a_rows_one_per_ram : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (row_we == 2'b11) |-> (row_line[0][0] != row_line[1][0]));
+  a_no_write_to_freed_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fire && last_beat) |-> !((row_we[0] && row_line[0][SLOT_W-1:0] == send_r.line[SLOT_W-1:0])
+                           || (row_we[1] && row_line[1][SLOT_W-1:0] == send_r.line[SLOT_W-1:0])));
+  a_read_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> ((cand.line - send_r.line) < GLINE_W'(2)));
+  a_tdata_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tvalid && !i_tready && have) |=> (o_tvalid && ($stable(o_tdata) || $changed(i_secure))));
+  a_rows_stable : assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(i_rows)));
+`endif
+
+endmodule
