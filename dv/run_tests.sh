@@ -9,21 +9,22 @@ jobs=${JOBS:-$(nproc)}
 select=${TESTS:-}
 out=build/sim
 mkdir -p "$out"
+run=$(mktemp -d "$out/run.XXXXXX")
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -O2 -j 2 ${VFLAGS:-})
 
 # collect the selected tests
-grep -v '^\s*#' "$list" | grep -v '^\s*$' > "$out/all.list"
+grep -v '^\s*#' "$list" | grep -v '^\s*$' > "$run/all.list"
 if [ -n "$select" ]; then
-  : > "$out/sel.list"
+  : > "$run/sel.list"
   for t in $select; do
-    awk -v t="$t" '$1 == t' "$out/all.list" >> "$out/sel.list"
+    awk -v t="$t" '$1 == t' "$run/all.list" >> "$run/sel.list"
   done
 else
-  cp "$out/all.list" "$out/sel.list"
+  cp "$run/all.list" "$run/sel.list"
 fi
-if [ ! -s "$out/sel.list" ]; then
+if [ ! -s "$run/sel.list" ]; then
   echo "no test selected"
   exit 1
 fi
@@ -44,11 +45,11 @@ build_one() {
 }
 export -f build_one
 export out
-awk '{print $2, $3}' "$out/sel.list" | sort -u > "$out/builds.list"
+awk '{print $2, $3}' "$run/sel.list" | sort -u > "$run/builds.list"
 while read -r flist top; do
   build_one "$flist" "$top" &
   while [ "$(jobs -r | wc -l)" -ge "$(( (jobs + 1) / 2 ))" ]; do sleep 1; done
-done < "$out/builds.list"
+done < "$run/builds.list"
 wait
 
 # run every test against its build
@@ -72,7 +73,7 @@ run_one() {
 export -f run_one
 while read -r line; do
   echo "$line"
-done < "$out/sel.list" | xargs -P "$jobs" -I{} bash -c 'run_one {}' > "$out/results.txt"
+done < "$run/sel.list" | xargs -P "$jobs" -I{} bash -c 'run_one {}' > "$run/results.txt"
 
 # report, with listed known failures kept apart
 passed=0
@@ -91,7 +92,7 @@ while read -r status name rest; do
     echo "$status $name $rest"
     if [ "$status" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
   fi
-done < <(sort -k2 "$out/results.txt")
+done < <(sort -k2 "$run/results.txt")
 echo "known failures (listed in $known): $xfail"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

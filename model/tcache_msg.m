@@ -5,8 +5,7 @@ const
   NUM_ADDR: 2;
   NUM_WAYS: 2;
   NUM_MSHRS: 2;
-  NUM_IDS: 3;
-  LEND_ID: 2;
+  NUM_IDS: 2;
   NUM_SLOTS: 3;
   NUM_STREAMS: 1;
   NUM_HALVES: 1;
@@ -98,15 +97,10 @@ begin
   return exists w: Way do line_match(w, c, a) end;
 end;
 
+-- every ID is lendable here, to get reordering within one context
 function id_allowed(i: Id; c: Ctx): boolean;
 begin
-  if i = c then
-    return true;
-  end;
-  if i = LEND_ID then
-    return ids[i].count = 0 | ids[i].entry[0].ctx = c;
-  end;
-  return false;
+  return ids[i].count = 0 | ids[i].entry[0].ctx = c;
 end;
 
 function ctx_has_reads(c: Ctx): boolean;

@@ -81,7 +81,7 @@ def load_memory(path):
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             token = line.strip()
-            if not token:
+            if not token or token.startswith("#"):
                 continue
             try:
                 if token.startswith("@"):

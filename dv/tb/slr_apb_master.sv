@@ -1,5 +1,46 @@
 // APB4 master BFM
 
+package slr_apb_pkg;
+
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic [2:0]  prot;
+    bit          expect_err;
+    bit          check;
+    logic [31:0] expected;
+    logic [31:0] mask;
+  } request_t;
+
+  // Request queue of the BFM. Its methods stay out of line in Verilator, which
+  // keeps a test with hundreds of register writes quick to compile.
+  class request_queue;
+    request_t    requests[$];
+    int unsigned issued = 0;
+    int unsigned completed = 0;
+
+    function void post(bit write, logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                       logic [2:0] prot, bit expect_err, bit check, logic [31:0] expected,
+                       logic [31:0] mask);
+      request_t req;
+      req.write = write;
+      req.addr = addr;
+      req.data = data;
+      req.strb = strb;
+      req.prot = prot;
+      req.expect_err = expect_err;
+      req.check = check;
+      req.expected = expected;
+      req.mask = mask;
+      issued++;
+      requests.push_back(req);
+    endfunction
+  endclass
+
+endpackage
+
 module slr_apb_master (
   input  logic        i_clk,
   input  logic        i_rst_n,
@@ -15,19 +56,6 @@ module slr_apb_master (
   input  logic        i_pslverr
 );
 
-  typedef struct {
-    bit          write;
-    logic [15:0] addr;
-    logic [31:0] data;
-    logic [3:0]  strb;
-    logic [2:0]  prot;
-    bit          expect_err;
-    bit          check;
-    logic [31:0] expected;
-    logic [31:0] mask;
-    string       what;
-  } request_t;
-
   typedef enum int {
     S_IDLE,
     S_SETUP,
@@ -40,10 +68,8 @@ module slr_apb_master (
   longint unsigned cycle = 0;
   bit              verbose = 1'b0;
 
-  request_t        requests[$];
+  slr_apb_pkg::request_queue queue = new;
   logic [31:0]     last_rdata = '0;
-  int unsigned     issued = 0;
-  int unsigned     completed = 0;
   state_e          state = S_IDLE;
   int              waits = 0;
 
@@ -57,7 +83,7 @@ module slr_apb_master (
     o_pprot = '0;
   end
 
-  function automatic void drive_setup(request_t req);
+  function automatic void drive_setup(slr_apb_pkg::request_t req);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite <= req.write;
@@ -67,7 +93,7 @@ module slr_apb_master (
     o_pprot <= req.prot;
   endfunction
 
-  function automatic void finish(request_t req);
+  function automatic void finish(slr_apb_pkg::request_t req);
     last_rdata = i_prdata;
     if (waits != 0) begin
       $display("ERROR apb: %0d wait cycles at addr 0x%04h, expected none", waits, req.addr);
@@ -85,8 +111,8 @@ module slr_apb_master (
       errors++;
     end
     if (req.check && (i_prdata & req.mask) !== (req.expected & req.mask)) begin
-      $display("ERROR apb: %s read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", req.what,
-               req.addr, i_prdata, req.expected, req.mask);
+      $display("ERROR apb: read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", req.addr,
+               i_prdata, req.expected, req.mask);
       errors++;
     end
     if (verbose) begin
@@ -108,19 +134,19 @@ module slr_apb_master (
       end
       S_ACCESS: begin
         if (i_pready) begin
-          finish(requests[0]);
-          void'(requests.pop_front());
-          completed++;
+          finish(queue.requests[0]);
+          void'(queue.requests.pop_front());
+          queue.completed++;
           state = S_IDLE;
         end else begin
           waits++;
           if (waits > max_wait) begin
             $display("ERROR apb: no PREADY within %0d cycles at addr 0x%04h", max_wait,
-                     requests[0].addr);
+                     queue.requests[0].addr);
             errors++;
-            void'(requests.pop_front());
+            void'(queue.requests.pop_front());
             last_rdata = 32'hDEAD_BEEF;
-            completed++;
+            queue.completed++;
             state = S_IDLE;
           end
         end
@@ -128,8 +154,8 @@ module slr_apb_master (
       default: ;
     endcase
     if (state == S_IDLE) begin
-      if (requests.size() != 0) begin
-        drive_setup(requests[0]);
+      if (queue.requests.size() != 0) begin
+        drive_setup(queue.requests[0]);
         state = S_SETUP;
       end else begin
         o_psel <= 1'b0;
@@ -144,16 +170,7 @@ module slr_apb_master (
                                      input logic [3:0] strb = 4'hF,
                                      input logic [2:0] prot = 3'b001,
                                      input bit expect_err = 1'b0);
-    request_t req;
-    req.write = 1'b1;
-    req.addr = addr;
-    req.data = data;
-    req.strb = strb;
-    req.prot = prot;
-    req.expect_err = expect_err;
-    req.check = 1'b0;
-    issued++;
-    requests.push_back(req);
+    queue.post(1'b1, addr, data, strb, prot, expect_err, 1'b0, 32'h0, 32'h0);
   endfunction
 
   // Queue a read that is compared under a mask when it completes.
@@ -161,43 +178,25 @@ module slr_apb_master (
                                           input logic [31:0] mask = 32'hFFFF_FFFF,
                                           input logic [2:0] prot = 3'b001,
                                           input string what = "");
-    request_t req;
-    req.write = 1'b0;
-    req.addr = addr;
-    req.data = 32'h0;
-    req.strb = 4'h0;
-    req.prot = prot;
-    req.expect_err = 1'b0;
-    req.check = 1'b1;
-    req.expected = expected;
-    req.mask = mask;
-    req.what = what;
-    issued++;
-    requests.push_back(req);
+    if (verbose) begin
+      $display("apb: queued check of %s", what);
+    end
+    queue.post(1'b0, addr, 32'h0, 4'h0, prot, 1'b0, 1'b1, expected, mask);
   endfunction
 
   task automatic flush();
-    wait (completed == issued);
+    while (queue.completed != queue.issued) @(posedge i_clk);
   endtask
 
   // Queue a transfer away from the clock edge and wait for its end.
   task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, input logic [2:0] prot, input bit expect_err,
                           output logic [31:0] rdata);
-    request_t req;
     int unsigned ticket;
-    req.write = write;
-    req.addr = addr;
-    req.data = wdata;
-    req.strb = strb;
-    req.prot = prot;
-    req.expect_err = expect_err;
-    req.check = 1'b0;
     @(negedge i_clk);
-    ticket = issued;
-    issued++;
-    requests.push_back(req);
-    wait (completed > ticket);
+    ticket = queue.issued;
+    queue.post(write, addr, wdata, strb, prot, expect_err, 1'b0, 32'h0, 32'h0);
+    while (queue.completed <= ticket) @(posedge i_clk);
     rdata = last_rdata;
   endtask
 

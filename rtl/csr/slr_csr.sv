@@ -53,6 +53,7 @@ module slr_csr
 
   // setup phase
   logic                                  setup;
+  logic                                  write_setup;
   logic                                  access;
   logic     [  PAGE_W-1:0]               page;
   logic     [OFFSET_W-1:0]               offset;
@@ -64,6 +65,8 @@ module slr_csr
   logic                                  slot_block;
   owner_t                                owner;
   logic     [         7:0]               way_mask;
+  logic                                  few_ways;
+  logic                                  bind_ctrl;
   logic     [ NUM_ERR-1:0]               err;
   csr_req_t                              req_r;
   logic                                  req_valid_r;
@@ -91,6 +94,7 @@ module slr_csr
   // which holds because PADDR, PWDATA, PSTRB and PPROT are stable into the
   // access phase and only APB writes change the state the rules read.
   assign setup = i_psel && !i_penable;
+  assign write_setup = setup && i_pwrite;
   assign access = i_psel && i_penable;
   assign page = i_paddr[15:12];
   assign offset = i_paddr[11:0];
@@ -102,6 +106,8 @@ module slr_csr
   assign mapped = (is_global && glb_mapped(offset)) || (is_context && ctx_mapped(offset));
   assign read_only = is_global ? glb_read_only(offset) : ctx_read_only(offset);
   assign way_mask = i_pstrb[1] ? i_pwdata[15:8] : o_ctx_cfg[ctx].way_mask;
+  assign few_ways = below_two_bits(way_mask);
+  assign bind_ctrl = slot_block && block_word(offset) == 4'd0;
 
   // access rules
   assign err[ERR_UNMAPPED] = !mapped;
@@ -111,14 +117,12 @@ module slr_csr
   assign err[ERR_SECURE_PAGE] = is_context && o_ctx_cfg[ctx].secure && i_pprot[1];
   assign err[ERR_CTX_PRIV] = i_pwrite && is_context && ctx_privileged(offset) && !i_pprot[0];
   assign err[ERR_STREAM_OPEN] = i_pwrite && is_context && offset == C_STREAM && o_ctx_cfg[ctx].open;
-  assign err[ERR_WAY_MASK] = i_pwrite && is_context && offset == C_POLICY && below_two_bits(
-      way_mask
-  );
+  assign err[ERR_WAY_MASK] = i_pwrite && is_context && offset == C_POLICY && few_ways;
   assign err[ERR_SLOT_OWNER] = is_context && slot_block && !(owner.valid && owner.ctx == ctx);
-  assign err[ERR_PROTECT] = i_pwrite && is_context && slot_block && block_word(
-      offset
-  ) == 4'd0 && i_pstrb[0] && i_pwdata[BCTRL_PROTECT] && !o_ctx_cfg[ctx].secure;
+  assign err[ERR_PROTECT] = i_pwrite && is_context && bind_ctrl && i_pstrb[0] &&
+      i_pwdata[BCTRL_PROTECT] && !o_ctx_cfg[ctx].secure;
 
+  // capture the request and its verdict
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
@@ -271,31 +275,24 @@ module slr_csr
 `ifndef SYNTHESIS
   a_access_follows_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
-  a_setup_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ) && $stable(
-      i_pprot
-  ));
+  a_addr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable(i_paddr));
+  a_kind_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> $stable({i_pwrite, i_pprot}));
   a_wdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (setup && i_pwrite) |=> $stable(
-      i_pwdata
-  ) && $stable(
-      i_pstrb
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_setup |=> $stable(i_pwdata));
+  a_strb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_setup |=> $stable(i_pstrb));
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
   a_error_only_in_access :
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
-  a_pose_commit_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|pose_commit) |=> (o_pose_pending & $past(
-      pose_commit
-  )) == $past(
-      pose_commit
-  ));
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_check
+    a_pose_commit_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> o_pose_pending[e]);
+    a_bind_commit_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bind_commit[e] |=> o_bind_pending[e]);
+  end
 `endif
 
 endmodule

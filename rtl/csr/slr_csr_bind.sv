@@ -188,11 +188,9 @@ module slr_csr_bind
   a_flip_toggles_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
   a_bank_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(
-      bank_r
-  ) && $stable(
-      bank_set_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_r));
+  a_set_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_set_r));
   a_key_names_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       shadow_r[1].surface[7:SURFACE_COUNT_W] == {EYE, 2'd1});

@@ -132,6 +132,8 @@ module slr_csr_ctx
     end
   end
 
+  assign prod_write = i_wr.wr && i_wr.offset == C_RING_PROD;
+
   // Let a context clear win over a doorbell in the same cycle, so the ring
   // leaves the reset empty and no fetch starts from stale indices.
   always_ff @(posedge i_clk) begin
@@ -142,7 +144,7 @@ module slr_csr_ctx
       doorbell_r <= 1'b0;
       if (i_clear) begin
         ring_prod_r <= '0;
-      end else if (i_wr.wr && i_wr.offset == C_RING_PROD) begin
+      end else if (prod_write) begin
         ring_prod_r <= wr_value[15:0];
         doorbell_r  <= 1'b1;
       end
@@ -216,9 +218,7 @@ module slr_csr_ctx
   a_way_mask_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_two_bits(way_mask_r));
   a_doorbell_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) doorbell_r |-> $past(
-      i_wr.wr && i_wr.offset == C_RING_PROD
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) doorbell_r |-> $past(prod_write));
   a_reset_req_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reset_req_r |=> !reset_req_r);
   a_stream_closed :

@@ -259,12 +259,10 @@ module slr_csr_glb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (underrun_cnt_r[0] == '1 && !(i_wr.wr && i_wr.offset == G_UNDERRUN_CNT0))
     |=> underrun_cnt_r[0] == '1);
-  a_irq_event_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_events |=> (irq_status_r & $past(
-      irq_events
-  )) == $past(
-      irq_events
-  ));
+  for (genvar i = 0; i < NUM_IRQ; i++) begin : g_check
+    a_irq_event_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_events[i] |=> irq_status_r[i]);
+  end
 `endif
 
 endmodule

@@ -113,11 +113,9 @@ module slr_csr_pose
   a_flip_toggles_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
   a_bank_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(
-      bank_r
-  ) && $stable(
-      bank_set_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_r));
+  a_set_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_set_r));
 `endif
 
 endmodule

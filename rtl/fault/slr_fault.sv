@@ -123,21 +123,21 @@ module slr_fault
     end
   end
 
+  assign halt_kept = halted_r & ~i_ctx_clear;
   assign o_ctx_halted = halted_r;
   assign o_fault_info = info_r;
-  assign o_fault_evt  = evt_r;
+  assign o_fault_evt = evt_r;
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     a_halt_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (halted_r[c] && !i_ctx_clear[c]) |=> halted_r[c] && $stable(
-        info_r[c]
-    ));
-    a_evt_on_halt :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_r[c] |-> halted_r[c] && !$past(
-        halted_r[c]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_kept[c] |=> halted_r[c]);
+    a_record_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_kept[c] |=> $stable(info_r[c]));
+    a_evt_when_halted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_r[c] |-> halted_r[c]);
+    a_evt_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_r[c] |-> !$past(halted_r[c]));
     a_code_when_halted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       halted_r[c] == (info_r[c].code != FAULT_NONE));

@@ -35,10 +35,15 @@ module slr_fault_watchdog (
   assign o_expired = enabled && us_r >= i_limit_us;
 
 `ifndef SYNTHESIS
+  logic [11:0] cycles_per_us_q;
+
+  always_ff @(posedge i_clk) begin
+    cycles_per_us_q <= i_cycles_per_us;
+  end
+
   a_cycle_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
-      i_cycles_per_us
-  ) && i_cycles_per_us != '0 |-> cycle_r < i_cycles_per_us);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cycles_per_us == cycles_per_us_q && i_cycles_per_us != '0) |-> cycle_r < i_cycles_per_us);
 `endif
 
 endmodule

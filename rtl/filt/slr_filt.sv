@@ -71,7 +71,6 @@ module slr_filt
   layer_t [NUM_LAYERS-1:0] coll_r;
   logic [2:0] coll_count_r;
   logic [NUM_PIX-1:0] coll_protect_r;
-  logic [NUM_PIX-1:0] coll_mask_r;
   logic [2:0] coll_flags_r;
 
   logic [COMP_STAGES:0] comp_valid_r;
@@ -299,22 +298,19 @@ module slr_filt
   // collect the layers of a quad until its last slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      coll_count_r <= '0;
+      coll_count_r   <= '0;
       coll_protect_r <= '0;
-      coll_mask_r <= '0;
-      coll_flags_r <= '0;
+      coll_flags_r   <= '0;
     end else if (advance && rec_valid_r) begin
       if (rec_r.side.slot.last) begin
-        coll_count_r <= '0;
+        coll_count_r   <= '0;
         coll_protect_r <= '0;
-        coll_mask_r <= '0;
-        coll_flags_r <= '0;
+        coll_flags_r   <= '0;
       end else begin
         if (rec_r.layer.valid) begin
           coll_count_r <= coll_count_r + 1'b1;
         end
         coll_protect_r <= coll_protect_r | rec_r.protect;
-        coll_mask_r <= coll_mask_r | rec_r.side.slot.mask;
         coll_flags_r <= coll_flags_r
                       | {rec_r.side.slot.sof, rec_r.side.slot.eol, rec_r.side.slot.eof};
       end
@@ -331,16 +327,34 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance) begin
       /* verilator lint_off UNUSEDSIGNAL */
-      slot_t slot;
+      slot_t               slot;
       /* verilator lint_on UNUSEDSIGNAL */
+      logic  [COORD_W-1:0] dst_width;
+      logic  [COORD_W-1:0] dst_height;
+      logic  [COORD_W-1:0] col_odd;
+      logic  [COORD_W-1:0] row_odd;
+
       slot = rec_r.side.slot;
+      dst_width = i_glb.width >> slot.scale;
+      dst_height = i_glb.height >> slot.scale;
+      col_odd = {slot.x[COORD_W-1:1], 1'b1};
+      row_odd = {slot.y[COORD_W-1:1], 1'b1};
+
       comp_r[0].hdr.be <= slot.be;
       comp_r[0].hdr.eye <= slot.eye;
       comp_r[0].hdr.x <= slot.x;
       comp_r[0].hdr.y <= slot.y;
       comp_r[0].hdr.ctx <= slot.ctx;
       comp_r[0].hdr.tag <= slot.tag;
-      comp_r[0].hdr.mask <= coll_mask_r | slot.mask;
+
+      // Write only pixels inside the destination image. The slot masks cannot
+      // be used because pixels that only the background covers are in none.
+      comp_r[0].hdr.mask <= {
+        (col_odd < dst_width) && (row_odd < dst_height),
+        (slot.x < dst_width) && (row_odd < dst_height),
+        (col_odd < dst_width) && (slot.y < dst_height),
+        (slot.x < dst_width) && (slot.y < dst_height)
+      };
       {comp_r[0].hdr.sof, comp_r[0].hdr.eol, comp_r[0].hdr.eof} <=
         coll_flags_r | {slot.sof, slot.eol, slot.eof};
       comp_r[0].protect <= coll_protect_r | rec_r.protect;
@@ -462,7 +476,7 @@ module slr_filt
     (rec_valid_r && rec_r.layer.valid) |-> (coll_count_r < 3'(NUM_LAYERS)));
   a_quad_starts_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_valid_r && rec_r.side.slot.first) |-> (coll_count_r == '0 && coll_mask_r == '0));
+    (rec_valid_r && rec_r.side.slot.first) |-> (coll_count_r == '0));
   a_chroma_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.yuv_chroma) |-> !rec_r.side.slot.first);

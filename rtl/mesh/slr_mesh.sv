@@ -5,7 +5,7 @@ module slr_mesh
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    // inputs of the mesh fetch, which is not built yet
+    // inputs of the mesh fetch, which is not built
     /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                 i_glb,
     input  bind_set_t                i_bind,
@@ -38,6 +38,7 @@ module slr_mesh
   localparam int POS_SHIFT = POS_FRAC - 1;
 
   mesh_out_t                out_nxt;
+  logic                     out_valid;
   logic      [NUM_EYES-1:0] pf_done_r;
 
   // take every prefetch at once and answer it in the next cycle
@@ -54,7 +55,7 @@ module slr_mesh
     end
   end
 
-  assign o_pf_done = pf_done_r;
+  assign o_pf_done = pf_done_r & {NUM_EYES{i_rst_n}};
 
   // pixel-centre positions, the same for the three channels
   always_comb begin
@@ -91,10 +92,12 @@ module slr_mesh
       .i_valid(i_slot_valid),
       .o_ready(o_slot_ready),
       .i_data (out_nxt),
-      .o_valid(o_out_valid),
+      .o_valid(out_valid),
       .i_ready(i_out_ready),
       .o_data (o_out)
   );
+
+  assign o_out_valid = out_valid && i_rst_n;
 
   // mesh mode fetch is not built, so the read client stays idle
   assign o_rd_req_valid = 1'b0;

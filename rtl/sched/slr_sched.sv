@@ -73,7 +73,7 @@ module slr_sched
   logic        [  NUM_EYES-1:0][   COORD_W-1:0]               row_y_r;
   logic        [  NUM_EYES-1:0][    LEAD_W-1:0]               produced_r;
   logic        [  NUM_EYES-1:0][    LEAD_W-1:0]               produced_nxt;
-  logic signed [    LEAD_W-1:0]                               lead_r           [NUM_EYES];
+  logic signed [    LEAD_W-1:0]                               lead             [NUM_EYES];
   logic        [  NUM_EYES-1:0]                               rt_pose_bank_r;
   logic        [  NUM_EYES-1:0]                               frame_bind_r;
   logic        [  NUM_EYES-1:0]                               next_bind_r;
@@ -181,13 +181,20 @@ module slr_sched
 
   assign push = adv && s1_valid;
 
+  // lead of each eye against the lines the sink has taken
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
+    end
+  end
+
   // check which eyes are due and may start
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       logic old_pose;
       logic old_bind;
 
-      due[e] = (lead_r[e] < $signed({12'd0, i_glb.lead_target})) && (lead_r[e] <= LEAD_ROOM);
+      due[e] = (lead[e] < $signed({12'd0, i_glb.lead_target})) && (lead[e] <= LEAD_ROOM);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
       old_pose = !i_pose_bank[e];
@@ -320,9 +327,9 @@ module slr_sched
     rt_eye  = 1'b0;
     if (rt_ok[0] && rt_ok[1]) begin
       rt_pick = 1'b1;
-      if (lead_r[0] < lead_r[1]) begin
+      if (lead[0] < lead[1]) begin
         rt_eye = 1'b0;
-      end else if (lead_r[1] < lead_r[0]) begin
+      end else if (lead[1] < lead[0]) begin
         rt_eye = 1'b1;
       end else begin
         rt_eye = tie_eye_r;
@@ -455,12 +462,10 @@ module slr_sched
       pf_r <= '0;
       for (int e = 0; e < NUM_EYES; e++) begin
         pf_state_r[e] <= PF_NEED;
-        lead_r[e] <= '0;
       end
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
         produced_r[e] <= produced_nxt[e];
-        lead_r[e] <= $signed(produced_nxt[e] - i_lines_consumed[e]);
 
         if (i_pf_done[e] && (pf_state_r[e] == PF_SENT)) begin
           pf_state_r[e] <= PF_READY;
@@ -508,7 +513,7 @@ module slr_sched
       pf_can[e] = i_glb.engine_en && i_glb.eye_en[e] && (pf_state_r[e] == PF_NEED)
                   && !(pf_frame_r[e] && i_bind_pending[e] && !bind_free[e]);
     end
-    pf_launch = !pf_valid_r && (pf_can != '0);
+    pf_launch = i_rst_n && !pf_valid_r && (pf_can != '0);
     pf_eye = !pf_can[0];
     if (pf_frame_r[pf_eye]) begin
       pf_bank = i_bind_bank[pf_eye] ^ i_bind_pending[pf_eye];
@@ -520,7 +525,7 @@ module slr_sched
     end
   end
 
-  assign o_pf_valid = pf_valid_r;
+  assign o_pf_valid = pf_valid_r && i_rst_n;
   assign o_pf = pf_r;
 
   // best-effort positions, deficits and credits

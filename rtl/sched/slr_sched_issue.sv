@@ -119,7 +119,7 @@ module slr_sched_issue
     end
   end
 
-  assign o_slot_valid = out_valid_r;
+  assign o_slot_valid = out_valid_r && i_rst_n;
   assign o_slot = out_slot_r;
 
 `ifndef SYNTHESIS

@@ -172,7 +172,7 @@ module slr_tcache
     ) u_queue (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_push  (push && (push_queue == QUEUE_W'(q))),
+      .i_push  (push && (push_queue == q[QUEUE_W-1:0])),
       .i_data  (push_entry),
       .o_room  (queue_room[q]),
       .o_valid (head_valid[q]),
@@ -218,8 +218,8 @@ module slr_tcache
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         slots_r[c] <= slots_r[c]
-            + SLOT_CNT_W'(i_in_valid && o_in_ready && (i_in.slot.ctx == CTX_W'(c)))
-            - SLOT_CNT_W'(o_out_valid && i_out_ready && (o_out.slot.ctx == CTX_W'(c)));
+            + SLOT_CNT_W'(i_in_valid && o_in_ready && (i_in.slot.ctx == c[CTX_W-1:0]))
+            - SLOT_CNT_W'(o_out_valid && i_out_ready && (o_out.slot.ctx == c[CTX_W-1:0]));
       end
     end
   end

@@ -20,7 +20,7 @@ module slr_tcache_data
         .WIDTH (ROW_W)
       ) u_ram (
         .i_clk   (i_clk),
-        .i_we    (i_fill_valid && (i_fill.bank == BANK_W'(b)) && (i_fill.row == 1'(r))),
+        .i_we    (i_fill_valid && (int'(i_fill.bank) == b) && (int'(i_fill.row) == r)),
         .i_waddr (i_fill.line),
         .i_wdata (i_fill.data),
         .i_re    (i_re[b]),

@@ -6,7 +6,10 @@ module slr_tcache_foot
 (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
+  // Only some fields of the shared configuration are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  glb_cfg_t                               i_glb,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  bind_set_t                              i_bind,
   input  logic [NUM_CTX-1:0]                     i_ctx_stop,
   input  logic                                   i_valid,
@@ -23,10 +26,15 @@ module slr_tcache_foot
   localparam int SU_W = UV_W + 2;
   localparam int IDX_W = SU_W - UV_FRAC;
   localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(128);
+  localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
+  localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
 
   logic      in_valid_r;
   pdiv_out_t in_r;
+  // The binding also holds fields for the filter and the mesh.
+  /* verilator lint_off UNUSEDSIGNAL */
   bind_t     layer;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      yuv;
   logic      chroma;
   logic      skip;
@@ -56,8 +64,8 @@ module slr_tcache_foot
   assign layer = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
   assign yuv = (layer.fmt == FMT_YUV420);
   assign chroma = yuv && in_r.slot.plane;
-  assign plane_w = chroma ? LSIZE_W'((LSIZE_W + 1)'(layer.width) + 1'b1 >> 1) : layer.width;
-  assign plane_h = chroma ? LSIZE_W'((LSIZE_W + 1)'(layer.height) + 1'b1 >> 1) : layer.height;
+  assign plane_w = chroma ? LSIZE_W'(((LSIZE_W + 1)'(layer.width) + 1'b1) >> 1) : layer.width;
+  assign plane_h = chroma ? LSIZE_W'(((LSIZE_W + 1)'(layer.height) + 1'b1) >> 1) : layer.height;
 
   // A stopped context fetches nothing and leaves as fill.
   assign skip = in_r.slot.bg || in_r.slot.fill || i_ctx_stop[in_r.slot.ctx];
@@ -93,8 +101,8 @@ module slr_tcache_foot
 
       // chroma position with siting
       if (chroma) begin
-        u_full = (u_full + (i_glb.yuv.site_x ? HALF_TEXEL : '0)) >>> 1;
-        v_full = (v_full + (i_glb.yuv.site_y ? HALF_TEXEL : '0)) >>> 1;
+        u_full = (u_full + (i_glb.yuv.site_x ? HALF_TEXEL : NO_SHIFT)) >>> 1;
+        v_full = (v_full + (i_glb.yuv.site_y ? HALF_TEXEL : NO_SHIFT)) >>> 1;
       end
 
       su = u_full - HALF_TEXEL;
@@ -107,8 +115,8 @@ module slr_tcache_foot
       o_info[s].border = sample_border;
 
       for (int k = 0; k < NUM_TAPS; k++) begin
-        ti = i0 + IDX_W'(k & 1);
-        tj = j0 + IDX_W'(k >> 1);
+        ti = k[0] ? i0 + ONE_TEXEL : i0;
+        tj = k[1] ? j0 + ONE_TEXEL : j0;
         tap_out = (ti < 0) || (tj < 0) || (ti >= $signed(IDX_W'(plane_w)))
             || (tj >= $signed(IDX_W'(plane_h)));
 
@@ -117,19 +125,19 @@ module slr_tcache_foot
           if (ti < 0) begin
             ti = '0;
           end else if (ti >= $signed(IDX_W'(plane_w))) begin
-            ti = IDX_W'(plane_w) - 1'b1;
+            ti = $signed(IDX_W'(plane_w) - 1'b1);
           end
           if (tj < 0) begin
             tj = '0;
           end else if (tj >= $signed(IDX_W'(plane_h))) begin
-            tj = IDX_W'(plane_h) - 1'b1;
+            tj = $signed(IDX_W'(plane_h) - 1'b1);
           end
         end
 
         o_info[s].outside[k] = !yuv && tap_out;
         o_tap[NUM_TAPS*s+k].need = !skip && !sample_border && (yuv || !tap_out);
-        o_tap[NUM_TAPS*s+k].i = TEXCOORD_W'(ti);
-        o_tap[NUM_TAPS*s+k].j = TEXCOORD_W'(tj);
+        o_tap[NUM_TAPS*s+k].i = TEXCOORD_W'($unsigned(ti));
+        o_tap[NUM_TAPS*s+k].j = TEXCOORD_W'($unsigned(tj));
       end
     end
   end

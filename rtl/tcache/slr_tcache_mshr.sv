@@ -22,7 +22,10 @@ module slr_tcache_mshr
   output rd_req_t                              o_rd_req,
   input  logic                                 i_rd_rsp_valid,
   output logic                                 o_rd_rsp_ready,
+  // Every fill read is one beat, so the last flag carries nothing new.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  rd_rsp_t                              i_rd_rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // fills and line completion
   output logic                                 o_fill_valid,
@@ -61,7 +64,10 @@ module slr_tcache_mshr
   logic                      p1_valid_r;
   logic [MSHR_W-1:0]         p1_mshr_r;
   logic                      p1_row_r;
+  // The line and row fields of an entry are not needed for the address.
+  /* verilator lint_off UNUSEDSIGNAL */
   mshr_alloc_t               p1_info_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      p2_valid_r;
   rd_req_t                   p2_req_r;
   logic [ADDR_W-1:0]         p2_base_r;
@@ -89,7 +95,7 @@ module slr_tcache_mshr
       for (int k = MSHR_PER_BANK - 1; k >= 0; k--) begin
         if (!busy_r[b*MSHR_PER_BANK+k]) begin
           o_free[b] = 1'b1;
-          free_k[b] = MSHR_K_W'(k);
+          free_k[b] = k[MSHR_K_W-1:0];
         end
       end
     end
@@ -139,16 +145,16 @@ module slr_tcache_mshr
     for (int m = TC_MSHRS - 1; m >= 0; m--) begin
       if (issue_req[m]) begin
         pick_valid = 1'b1;
-        if (MSHR_W'(m) >= ptr_r) begin
+        if (m[MSHR_W-1:0] >= ptr_r) begin
           found_hi = 1'b1;
-          pick = MSHR_W'(m);
+          pick = m[MSHR_W-1:0];
         end else if (!found_hi) begin
-          pick = MSHR_W'(m);
+          pick = m[MSHR_W-1:0];
         end
       end
     end
     pick_valid = pick_valid
-        && ((32'(fifo_count) + 32'(p1_valid_r) + 32'(p2_valid_r)) < REQ_FIFO_DEPTH);
+        && ((int'(fifo_count) + int'(p1_valid_r) + int'(p2_valid_r)) < REQ_FIFO_DEPTH);
     pick_row = !pend0_r[pick];
   end
 
@@ -168,7 +174,10 @@ module slr_tcache_mshr
   end
 
   always_ff @(posedge i_clk) begin
+    // The binding also holds fields for the filter and the mesh.
+    /* verilator lint_off UNUSEDSIGNAL */
     bind_t layer;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (pick_valid) begin
       p1_mshr_r <= pick;
@@ -224,14 +233,14 @@ module slr_tcache_mshr
           busy_r[m] <= 1'b0;
           pend0_r[m] <= 1'b0;
           pend1_r[m] <= 1'b0;
-        end else if (rsp_take && !rsp_drop && (rsp_mshr == MSHR_W'(m))) begin
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
           recv_r[m] <= recv_r[m] + 1'b1;
           err_r[m] <= err_r[m] || i_rd_rsp.resp[1];
           if (rsp_last) begin
             busy_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == MSHR_W'(m))) begin
+        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
           if (pend0_r[m]) begin
             pend0_r[m] <= 1'b0;
           end else begin
@@ -275,14 +284,14 @@ module slr_tcache_mshr
         added = '0;
         added_be = '0;
         for (int b = 0; b < TC_BANKS; b++) begin
-          if (i_alloc[b] && (i_alloc_info[b].ctx == CTX_W'(c))) begin
+          if (i_alloc[b] && (i_alloc_info[b].ctx == c[CTX_W-1:0])) begin
             added = added + 1'b1;
             if (!i_alloc_info[b].rt) begin
               added_be = added_be + 1'b1;
             end
           end
         end
-        freed = o_done_valid && (info_r[rsp_mshr].ctx == CTX_W'(c));
+        freed = o_done_valid && (info_r[rsp_mshr].ctx == c[CTX_W-1:0]);
         freed_be = freed && !info_r[rsp_mshr].rt;
         if (i_ctx_halted[c]) begin
           count_r[c] <= '0;
@@ -293,8 +302,8 @@ module slr_tcache_mshr
         end
 
         inflight_r[c] <= inflight_r[c]
-            + INFLIGHT_W'(pick_valid && (info_r[pick].ctx == CTX_W'(c)))
-            - INFLIGHT_W'(o_rd_req_valid && i_rd_req_ready && (o_rd_req.ctx == CTX_W'(c)));
+            + INFLIGHT_W'(pick_valid && (info_r[pick].ctx == c[CTX_W-1:0]))
+            - INFLIGHT_W'(o_rd_req_valid && i_rd_req_ready && (o_rd_req.ctx == c[CTX_W-1:0]));
       end
     end
   end

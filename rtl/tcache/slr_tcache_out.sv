@@ -73,6 +73,7 @@ module slr_tcache_out
           case (i_line_state[b][i_head[q].bank_line[b]])
             LINE_PENDING: pending = 1'b1;
             LINE_VALID: ;
+            LINE_INVALID, LINE_ERROR: lost = 1'b1;
             default: lost = 1'b1;
           endcase
         end
@@ -103,20 +104,20 @@ module slr_tcache_out
       sel = lock_queue_r;
       sel_valid = ready[lock_queue_r];
     end else if (cand[0] && cand[1]) begin
-      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
+      sel = last_eye_r ? 2'd0 : 2'd1;
     end else if (cand[0]) begin
-      sel = QUEUE_W'(0);
+      sel = 2'd0;
     end else if (cand[1]) begin
-      sel = QUEUE_W'(1);
+      sel = 2'd1;
     end else begin
-      sel = QUEUE_W'(QUEUE_BE);
+      sel = QUEUE_BE;
       sel_valid = cand[QUEUE_BE];
     end
   end
 
   assign head = i_head[sel];
   assign credit = !head.last
-      || ((32'(out_count) + 32'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
+      || ((int'(out_count) + int'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
   assign pop = sel_valid && credit;
 
   always_comb begin
@@ -141,14 +142,14 @@ module slr_tcache_out
       if (pop) begin
         locked_r <= !(head.last && head.slot.last);
         lock_queue_r <= sel;
-        if (!locked_r && (sel != QUEUE_W'(QUEUE_BE))) begin
+        if (!locked_r && (sel != QUEUE_BE)) begin
           last_eye_r <= sel[0];
         end
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         quads_r[q] <= quads_r[q]
-            + QUAD_CNT_W'(i_push && i_push_quad_end && (i_push_queue == QUEUE_W'(q)))
-            - QUAD_CNT_W'(pop && (sel == QUEUE_W'(q)) && head.last && head.slot.last);
+            + QUAD_CNT_W'(i_push && i_push_quad_end && (i_push_queue == q[QUEUE_W-1:0]))
+            - QUAD_CNT_W'(pop && (sel == q[QUEUE_W-1:0]) && head.last && head.slot.last);
       end
     end
   end
@@ -175,7 +176,7 @@ module slr_tcache_out
 
     for (int t = 0; t < NUM_TEXELS; t++) begin
       word = {{TEXEL_W{1'b0}}, i_rdata[o1_r.tap_bank[t]][o1_r.tap_row[t]]};
-      lane = word[16*o1_r.tap_half[t]+:TEXEL_W];
+      lane = word[16*int'(o1_r.tap_half[t])+:TEXEL_W];
       if (o1_r.luma) begin
         lane[TEXEL_W-1:16] = '0;
       end
@@ -203,7 +204,10 @@ module slr_tcache_out
     out_data.slot = o1_r.slot;
     out_data.slot.fill = o1_r.slot.fill || o1_release_r || asm_release_r;
     out_data.info = o1_r.info;
-    out_data.texel = out_data.slot.fill ? '0 : merged;
+    out_data.texel = merged;
+    if (out_data.slot.fill) begin
+      out_data.texel = '0;
+    end
   end
 
   // nothing is offered in a cycle that samples reset

@@ -96,7 +96,7 @@ module slr_tcache_pass
     sel_ty = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       for (int t = NUM_TEXELS - 1; t >= 0; t--) begin
-        if (remain_r[t] && (tap_bank[t] == BANK_W'(b))) begin
+        if (remain_r[t] && (tap_bank[t] == b[BANK_W-1:0])) begin
           sel_found[b] = 1'b1;
           sel_tx[b] = tap_tx[t];
           sel_ty[b] = tap_ty[t];
@@ -161,7 +161,7 @@ module slr_tcache_pass
       line_tx = $signed(BOX_W'(sel_tx[b]));
       line_ty = $signed(BOX_W'(sel_ty[b]));
       o_req[b].used = sel_found[b];
-      o_req[b].set = set_hash(sel_tx[b], sel_ty[b], ctx_r.surface, ctx_r.plane);
+      o_req[b].set = set_hash(sel_tx[b][7:2], sel_ty[b][3:2], ctx_r.surface, ctx_r.plane);
       o_req[b].tag.ctx = ctx_r.ctx;
       o_req[b].tag.surface = ctx_r.surface;
       o_req[b].tag.plane = ctx_r.plane;

@@ -28,8 +28,8 @@ package slr_tcache_pkg;
 
   // reorder queues
   localparam int NUM_QUEUES = 3;
-  localparam int QUEUE_BE = 2;
   localparam int QUEUE_W = 2;
+  localparam logic [QUEUE_W-1:0] QUEUE_BE = 2'd2;
   localparam int RT_QUEUE_DEPTH = TC_RT_POOL;
   localparam int BE_QUEUE_DEPTH = 64;
   localparam int PIN_W = 11;
@@ -121,11 +121,11 @@ package slr_tcache_pkg;
   } fill_wr_t;
 
   // set index within a bank
-  function automatic logic [SET_W-1:0] set_hash(input logic [TX_W-1:0] tx,
-                                                input logic [TY_W-1:0] ty,
+  function automatic logic [SET_W-1:0] set_hash(input logic [5:0] tx_mid,
+                                                input logic [1:0] ty_mid,
                                                 input logic [7:0] surface,
                                                 input logic plane);
-    return tx[5:2] ^ {tx[7:6], ty[3:2]} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
+    return tx_mid[3:0] ^ {tx_mid[5:4], ty_mid} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 
 endpackage

@@ -17,6 +17,7 @@ module slr_tcache_queue #(
 );
 
   localparam int BUF_DEPTH = 2;
+  localparam int LAST = DEPTH - 1;
 
   logic [PTR_W-1:0] wptr_r;
   logic [PTR_W-1:0] rptr_r;
@@ -29,9 +30,9 @@ module slr_tcache_queue #(
   logic [1:0]       buf_count;
 
   // entries in RAM, one read in flight, and a small head buffer in flops
-  assign o_room = (count_r != CNT_W'(DEPTH)) && i_rst_n;
+  assign o_room = (count_r != DEPTH[CNT_W-1:0]) && i_rst_n;
   assign read = (ram_count_r != '0)
-      && ((32'(buf_count) + 32'(read_r) - 32'(i_pop && o_valid)) < BUF_DEPTH);
+      && ((int'(buf_count) + int'(read_r) - int'(i_pop && o_valid)) < BUF_DEPTH);
 
   slr_ram_1r1w #(
     .DEPTH (DEPTH),
@@ -56,10 +57,10 @@ module slr_tcache_queue #(
     end else begin
       read_r <= read;
       if (i_push) begin
-        wptr_r <= (wptr_r == PTR_W'(DEPTH - 1)) ? '0 : wptr_r + 1'b1;
+        wptr_r <= (wptr_r == LAST[PTR_W-1:0]) ? '0 : wptr_r + 1'b1;
       end
       if (read) begin
-        rptr_r <= (rptr_r == PTR_W'(DEPTH - 1)) ? '0 : rptr_r + 1'b1;
+        rptr_r <= (rptr_r == LAST[PTR_W-1:0]) ? '0 : rptr_r + 1'b1;
       end
       ram_count_r <= ram_count_r + CNT_W'(i_push) - CNT_W'(read);
       count_r <= count_r + CNT_W'(i_push) - CNT_W'(i_pop && o_valid);

@@ -6,7 +6,10 @@ module slr_tcache_tags
 (
   input  logic                                         i_clk,
   input  logic                                         i_rst_n,
+  // Only some fields of the shared configuration are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  glb_cfg_t                                     i_glb,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  ctx_cfg_t [NUM_CTX-1:0]                       i_ctx_cfg,
   input  logic [NUM_CTX-1:0]                           i_ctx_rd_ok,
   input  logic [NUM_CTX-1:0]                           i_ctx_halted,
@@ -97,7 +100,7 @@ module slr_tcache_tags
 
   assign ctx = pass_r.slot.ctx;
   assign rt = !pass_r.slot.be;
-  assign queue = pass_r.slot.be ? QUEUE_W'(QUEUE_BE) : QUEUE_W'(pass_r.slot.eye);
+  assign queue = pass_r.slot.be ? QUEUE_BE : QUEUE_W'(pass_r.slot.eye);
   assign o_ctx_stop = i_ctx_halted | clearing_r;
   assign o_ctx_clearing = clearing_r;
   assign o_line_state = state_r;
@@ -176,12 +179,12 @@ module slr_tcache_tags
       victim_way[b] = '0;
       best = '0;
       for (int w = 0; w < TC_WAYS; w++) begin
-        line = {req_r[b].set, WAY_W'(w)};
+        line = {req_r[b].set, w[WAY_W-1:0]};
         way_tag = row[b][w*LINE_TAG_W+:LINE_TAG_W];
         if (((state_r[b][line] == LINE_VALID) || (state_r[b][line] == LINE_PENDING))
             && (way_tag == req_r[b].tag)) begin
           hit[b] = 1'b1;
-          hit_way[b] = WAY_W'(w);
+          hit_way[b] = w[WAY_W-1:0];
         end
 
         // invalid first, then lines the next row pair will not touch, then LRU
@@ -196,7 +199,7 @@ module slr_tcache_tags
           end
           if (!victim_found[b] || (key > best)) begin
             victim_found[b] = 1'b1;
-            victim_way[b] = WAY_W'(w);
+            victim_way[b] = w[WAY_W-1:0];
             best = key;
           end
         end
@@ -230,7 +233,7 @@ module slr_tcache_tags
       miss_ready[b] = want[b] && !hit[b] && victim_found[b] && i_mshr_free[b];
       miss_go[b] = miss_ready[b] && (taken < room) && go && !stop;
       if (miss_go[b]) begin
-        taken = taken + 1'b1;
+        taken = taken + ROOM_W'(1);
       end
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
       commit_way[b] = hit[b] ? hit_way[b] : victim_way[b];
@@ -243,7 +246,7 @@ module slr_tcache_tags
     for (int b = 0; b < TC_BANKS; b++) begin
       tag_we[b] = miss_go[b];
       tag_wdata[b] = row[b];
-      tag_wdata[b][victim_way[b]*LINE_TAG_W+:LINE_TAG_W] = req_r[b].tag;
+      tag_wdata[b][int'(victim_way[b])*LINE_TAG_W+:LINE_TAG_W] = req_r[b].tag;
     end
   end
 
@@ -267,8 +270,8 @@ module slr_tcache_tags
     for (int b = 0; b < TC_BANKS; b++) begin
       o_alloc[b] = miss_go[b];
       o_alloc_info[b].line = commit_line[b];
-      o_alloc_info[b].tx = {req_r[b].tag.txh, 2'(b >> 2)};
-      o_alloc_info[b].ty = {req_r[b].tag.tyh, 2'(b & 3)};
+      o_alloc_info[b].tx = {req_r[b].tag.txh, b[3:2]};
+      o_alloc_info[b].ty = {req_r[b].tag.tyh, b[1:0]};
       o_alloc_info[b].eye = pass_r.slot.eye;
       o_alloc_info[b].bind_bank = pass_r.slot.bind_bank;
       o_alloc_info[b].layer = pass_r.slot.layer;
@@ -337,8 +340,8 @@ module slr_tcache_tags
           logic touch;
           logic release_pin;
 
-          touch = commit[b] && (commit_line[b] == LINE_W'(l));
-          release_pin = i_unpin[b] && (i_unpin_line[b] == LINE_W'(l));
+          touch = commit[b] && (commit_line[b] == l[LINE_W-1:0]);
+          release_pin = i_unpin[b] && (i_unpin_line[b] == l[LINE_W-1:0]);
           pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
           if (touch) begin
             reuse_r[b][l] <= req_r[b].reuse;
@@ -347,8 +350,8 @@ module slr_tcache_tags
           if (touch && !hit[b]) begin
             state_r[b][l] <= LINE_PENDING;
             owner_r[b][l] <= ctx;
-          end else if (i_done_valid && (i_done_bank == BANK_W'(b))
-                       && (i_done_line == LINE_W'(l))) begin
+          end else if (i_done_valid && (i_done_bank == b[BANK_W-1:0])
+                       && (i_done_line == l[LINE_W-1:0])) begin
             state_r[b][l] <= i_done_state;
           end else if ((state_r[b][l] == LINE_PENDING) && i_ctx_halted[owner_r[b][l]]) begin
             // abandoned with its MSHR, so late responses never land here
@@ -368,7 +371,7 @@ module slr_tcache_tags
       for (int b = 0; b < TC_BANKS; b++) begin
         for (int s = 0; s < BANK_SETS; s++) begin
           for (int w = 0; w < TC_WAYS; w++) begin
-            age_r[b][s][w] <= WAY_W'(w);
+            age_r[b][s][w] <= w[WAY_W-1:0];
           end
         end
       end
@@ -376,7 +379,7 @@ module slr_tcache_tags
       for (int b = 0; b < TC_BANKS; b++) begin
         if (commit[b]) begin
           for (int w = 0; w < TC_WAYS; w++) begin
-            if (WAY_W'(w) == commit_way[b]) begin
+            if (w[WAY_W-1:0] == commit_way[b]) begin
               age_r[b][req_r[b].set][w] <= '0;
             end else if (age_r[b][req_r[b].set][w] < age_r[b][req_r[b].set][commit_way[b]]) begin
               age_r[b][req_r[b].set][w] <= age_r[b][req_r[b].set][w] + 1'b1;
@@ -406,7 +409,7 @@ module slr_tcache_tags
     for (int b = 0; b < TC_BANKS; b++) begin
       row_stale[b] = 1'b0;
       for (int w = 0; w < TC_WAYS; w++) begin
-        if (want[b] && (state_r[b][{req_r[b].set, WAY_W'(w)}] inside {LINE_VALID, LINE_PENDING})
+        if (want[b] && (state_r[b][{req_r[b].set, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
             && (row[b][w*LINE_TAG_W+:LINE_TAG_W]
                 != shadow_r[b][req_r[b].set][w*LINE_TAG_W+:LINE_TAG_W])) begin
           row_stale[b] = 1'b1;
@@ -416,7 +419,7 @@ module slr_tcache_tags
       for (int v = 0; v < TC_WAYS; v++) begin
         for (int w = v + 1; w < TC_WAYS; w++) begin
           if ((state_r[b][{req_r[b].set, WAY_W'(v)}] inside {LINE_VALID, LINE_PENDING})
-              && (state_r[b][{req_r[b].set, WAY_W'(w)}] inside {LINE_VALID, LINE_PENDING})
+              && (state_r[b][{req_r[b].set, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
               && (row[b][v*LINE_TAG_W+:LINE_TAG_W] == row[b][w*LINE_TAG_W+:LINE_TAG_W])) begin
             line_twice[b] = want[b];
           end

@@ -1037,6 +1037,28 @@ module slr_csr_tb;
       check(!bind_pending[eye] && bind_bank[eye] != key[0], "one binding bank change");
     end
 
+    $display("commit: surface keys of two slots of one context, one step per rebind");
+    wr_expect(16'h048, owners_one_to_one() & ~32'h000F_0000 | 32'h0008_0000, 0);
+    for (int eye = 0; eye < NUM_EYES; eye++) begin
+      wr_expect(16'(bind_addr(0, 4 * eye, 'h04)), 32'h0010_0000, 0);
+      wr_expect(16'(bind_addr(0, 4 * eye, 'h0C)), 32'h0000_2200, 0);
+    end
+    wr_expect(16'(ctx_addr(0, 'h054)), 32'h3, 0);
+    flip(1, 0);
+    flip(1, 1);
+    check(bind_out[0][bind_bank[0]][0].surface != bind_out[1][bind_bank[1]][0].surface,
+          "same binding in two slots gets two keys");
+    key = bind_out[0][bind_bank[0]][0].surface;
+    wr_expect(16'(bind_addr(0, 0, 'h04)), 32'h0020_0000, 0);
+    wr_expect(16'(bind_addr(0, 0, 'h0C)), 32'h0000_4400, 0);
+    wr_expect(16'(bind_addr(0, 0, 'h10)), 32'h0080_0080, 0);
+    wr_expect(16'(ctx_addr(0, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    check(bind_out[0][bind_bank[0]][0].surface == {key[7:5], 5'(key[4:0] + 1)},
+          "one key step for a rebind of three writes");
+
+    wr_expect(16'h048, owners_one_to_one(), 0);
+
     $display("commit: random shadow writes, commits and flips");
     random_flips = 1;
     for (int pct = 5; pct <= 80; pct = pct * 2) begin

@@ -85,6 +85,7 @@ module filt_unit_tb;
   int       n_prot_zero_alpha;
   int       n_be_prot;
   int       n_be_prot_only;
+  int       n_outside_image;
   int       n_yuv;
   int       n_yuv_border;
   int       n_rgb10;
@@ -174,16 +175,14 @@ module filt_unit_tb;
 
   // composite a whole quad from its slots
   function automatic expect_t model_quad(input tex_out_t slots[$]);
-    expect_t       e;
-    int            dst        [12];
-    bit            prot       [ 4];
-    bit            prot_rule  [ 4];
-    int            luma       [12];
-    bit            luma_border[12];
-    bit            eye;
-    logic    [3:0] mask_all;
+    expect_t e;
+    int      dst        [12];
+    bit      prot       [ 4];
+    bit      prot_rule  [ 4];
+    int      luma       [12];
+    bit      luma_border[12];
+    bit      eye;
     eye = slots[0].slot.eye;
-    mask_all = '0;
     for (int s = 0; s < 12; s++) dst[s] = int'(glb.bg_color[eye][10*(s%3)+:10]);
     for (int p = 0; p < 4; p++) begin
       prot[p] = 0;
@@ -197,7 +196,6 @@ module filt_unit_tb;
       bit       yuv;
       bit       be_rule;
       sl = slots[i];
-      mask_all |= sl.slot.mask;
       if (sl.slot.bg) continue;
       b = binds[sl.slot.eye][sl.slot.bind_bank][sl.slot.layer];
       yuv = (b.fmt == FMT_YUV420);
@@ -275,9 +273,17 @@ module filt_unit_tb;
     end
     e.bq.ctx = slots[0].slot.ctx;
     e.bq.tag = slots[0].slot.tag;
-    e.bq.x = slots[0].slot.x;
-    e.bq.y = slots[0].slot.y;
-    e.bq.mask = mask_all;
+    e.bq.x   = slots[0].slot.x;
+    e.bq.y   = slots[0].slot.y;
+    for (int p = 0; p < 4; p++) begin
+      int dx;
+      int dy;
+      dx = int'(slots[0].slot.x) + p % 2;
+      dy = int'(slots[0].slot.y) + p / 2;
+      e.bq.mask[p] = (dx < (int'(glb.width) >> slots[0].slot.scale))
+                  && (dy < (int'(glb.height) >> slots[0].slot.scale));
+      if (e.be && !e.bq.mask[p]) n_outside_image++;
+    end
     e.bq.protect = e.rt.protect;
     e.bq.eof = slots[0].slot.eof;
     return e;
@@ -312,6 +318,12 @@ module filt_unit_tb;
     bit       zero_alpha;
     base = slot_t'({$urandom(), $urandom()});
     base.be = ($urandom_range(0, 3) == 0);
+    base.x[0] = 1'b0;
+    base.y[0] = 1'b0;
+    if (base.be) begin
+      base.x = COORD_W'($urandom_range(0, (int'(glb.width) >> base.scale) / 2 + 8) * 2);
+      base.y = COORD_W'($urandom_range(0, (int'(glb.height) >> base.scale) / 2 + 8) * 2);
+    end
     base.bg = 0;
     base.fill = 0;
     base.plane = 0;
@@ -398,6 +410,8 @@ module filt_unit_tb;
 
   task automatic randomize_config(input int epoch);
     glb = glb_cfg_t'({16{$urandom()}});
+    glb.width = COORD_W'($urandom_range(1, MAX_PANEL / 16) * 16);
+    glb.height = COORD_W'($urandom_range(1, MAX_PANEL / 16) * 16);
     for (int e = 0; e < NUM_EYES; e++) glb.bg_color[e] = PIX_W'($urandom());
     if (epoch % 2 == 0) begin
       // studio-range BT.709 with 10 fraction bits
@@ -627,12 +641,13 @@ module filt_unit_tb;
     $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
              n_be_prot);
     $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
+    $display("corners: writeback pixels outside the image %0d", n_outside_image);
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
     if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w255 == 0
         || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
-        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_rt[0] == 0 || n_rt[1] == 0
+        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0 || n_rt[0] == 0 || n_rt[1] == 0
         || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0) begin
       $display("TEST FAILED: a corner was not reached");
       errors++;

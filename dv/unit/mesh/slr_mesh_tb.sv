@@ -50,6 +50,7 @@ module slr_mesh_tb;
   );
 
   int     errors;
+  int     resets;
   longint cyc;
   int     sent;
   int     received;
@@ -211,8 +212,25 @@ module slr_mesh_tb;
     end
   end
 
+  // reset in mid-traffic: nothing offered or taken while it is low, traffic again right after
+  task automatic mid_reset();
+    $display("cycle %0d: reset in mid-traffic with %0d slots inside", cyc, exp_q.size());
+    rst_n <= 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!out_valid && !in_ready && !pf_ready && (pf_done == '0),
+            "a port is active during reset");
+    end
+    pf_sent -= pf_expect.size();
+    exp_q.delete();
+    pf_expect.delete();
+    pf_eye_q.delete();
+    rst_n <= 1'b1;
+    resets++;
+  endtask
+
   task automatic run_until_drained();
-    while (((received < target) || (exp_q.size() != 0)) && (cyc < WATCHDOG)) begin
+    while (((sent < target) || (exp_q.size() != 0)) && (cyc < WATCHDOG)) begin
       @(posedge clk);
     end
   endtask
@@ -220,6 +238,7 @@ module slr_mesh_tb;
   initial begin
     int start_cycle;
     errors = 0;
+    resets = 0;
     cyc = 0;
     sent = 0;
     received = 0;
@@ -241,8 +260,11 @@ module slr_mesh_tb;
 
     // random slots with backpressure on both sides
     $display("random phase: %0d slots", RANDOM_SLOTS);
-    while ((received < target) && (cyc < WATCHDOG)) begin
+    while ((sent < target) && (cyc < WATCHDOG)) begin
       repeat (2000) @(posedge clk);
+      if (resets == 0) begin
+        mid_reset();
+      end
       $display("cycle %0d: %0d sent, %0d checked, %0d prefetches answered", cyc, sent, received,
                pf_answered);
     end
@@ -261,6 +283,7 @@ module slr_mesh_tb;
     repeat (5) @(posedge clk);
     check(cyc < WATCHDOG, "cycle watchdog expired");
     check(pf_answered == pf_sent, "prefetch requests left unanswered");
+    check(resets == 1, "the reset in mid-traffic did not run");
     check(
         (rt_checked > 0) && (be_checked[0] > 0) && (be_checked[1] > 0) && (be_checked[2] > 0)
           && (be_checked[3] > 0),

@@ -265,6 +265,18 @@ module slr_model_self_tb;
     check("u negative", u, -8388480);
     @(posedge clk);
 
+    // Small W takes the left-shift branch: h0 = 128, h6 = -129024, h8 = 1 give, at x = 0
+    // (px = 512), X = 2^16 and W = 2^26 - 66060288 = 2^20, so n = 20, m = W << 3 = 2^23,
+    // r = 2^24 - 1, Xt = 1 and u = (2^24 - 1) >> 4 = 1048575.
+    $display("small W below 2^23");
+    cfg = base_cfg;
+    cfg.w_thresh = -1;
+    cfg.layer[0].h = '{128, 0, 0, 0, 0, 0, -129024, 0, 1};
+    sample_uv(cfg, 0, 1, 1, 0, border, u, v);
+    check("small W border", border, 0);
+    check("small W u", u, 1048575);
+    @(posedge clk);
+
     // Protected layer with colour but no alpha: texel R 4 (16), A 0 over background 300. With
     // a = 0, t = 1023 300 = 306900 and (307412 + 300) >> 10 = 300, so R = 316 and the other
     // channels stay 300. Any non-zero colour marks the pixel.
@@ -438,6 +450,24 @@ module slr_model_self_tb;
     end
     render(cfg, pix, prot);
     check_pixel("mesh (3,2)", pix[2*16+3], 321, 706, 56);
+
+    // Moving R.x one pixel left makes vertex (0, j) negative: at tx = 1, p = 512 - 1024 = -512,
+    // so red of pixel (0, 0) samples u = -128 and puts the whole weight on the outside tap
+    // i = -1, which reads border R 192.
+    for (int j = 0; j <= 1; j++) begin
+      for (int i = 0; i <= 1; i++) begin
+        slr_tb_mem_pkg::write32(MESH_BASE + (j * 2 + i) * 32, (16 * i - 1) << 16);
+      end
+    end
+    cfg.layer[0].border = BORDER;
+    begin
+      int px;
+      int py;
+      sample_position(cfg, 0, 1, 1, 0, px, py);
+      check("mesh negative x", px, -512);
+    end
+    render(cfg, pix, prot);
+    check("mesh negative (0,0) R", pix[0] & 32'h3ff, 192);
     @(posedge clk);
 
     // Two layers: opaque texture under a constant premultiplied RGBA8 0x80000040 (R 257, A 514)

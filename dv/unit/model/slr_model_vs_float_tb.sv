@@ -4,6 +4,8 @@ module slr_model_vs_float_tb;
 
   import slr_ref_types_pkg::*;
   import slr_ref_pkg::*;
+  import slr_ref_scene_pkg::load_memory;
+  import slr_ref_scene_pkg::load_scene;
 
   localparam int WATCHDOG_CYCLES = 100000;
 
@@ -27,124 +29,6 @@ module slr_model_vs_float_tb;
     $display("  ERROR %s", message);
   endfunction
 
-  // load "@address" and word lines into the testbench memory
-  function automatic int load_memory(string path);
-    int fd;
-    int words;
-    string token;
-    longint unsigned address;
-    int unsigned word;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", path});
-      return 0;
-    end
-    words = 0;
-    address = 0;
-    while ($fscanf(fd, "%s", token) == 1) begin
-      if (token.substr(0, 0) == "@") begin
-        if ($sscanf(token.substr(1, token.len() - 1), "%h", address) != 1) begin
-          fail({"bad address ", token});
-        end
-      end else if ($sscanf(token, "%h", word) == 1) begin
-        slr_tb_mem_pkg::write32(address, word);
-        address += 4;
-        words++;
-      end else begin
-        fail({"bad word ", token});
-      end
-    end
-    $fclose(fd);
-    return words;
-  endfunction
-
-  // read a scene file into an eye configuration
-  function automatic int load_scene(string path, output ref_eye_t cfg);
-    int fd;
-    int layers;
-    string line;
-    string key;
-    int l;
-    int count;
-
-    cfg = default_eye(16, 16);
-    layers = 0;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", path});
-      return 0;
-    end
-
-    while ($fgets(line, fd) != 0) begin
-      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
-      void'($sscanf(line, "%s", key));
-      case (key)
-        "frame": count = $sscanf(line, "frame %d %d", cfg.width, cfg.height) - 2;
-        "bg": count = $sscanf(line, "bg %h", cfg.bg) - 1;
-        "w_thresh": count = $sscanf(line, "w_thresh %h", cfg.w_thresh) - 1;
-        "sharpen": begin
-          int enable;
-          count = $sscanf(line, "sharpen %d %d %d %d %d %d %d %d %d %d %d", enable,
-                          cfg.sharp_k[0], cfg.sharp_k[1], cfg.sharp_k[2], cfg.sharp_k[3],
-                          cfg.sharp_k[4], cfg.sharp_k[5], cfg.sharp_k[6], cfg.sharp_k[7],
-                          cfg.sharp_k[8], cfg.sharp_shift) - 11;
-          cfg.sharp_en = enable[0];
-        end
-        "yuv": begin
-          int site_x;
-          int site_y;
-          count = $sscanf(line, "yuv %d %d %d %d %d %d %d %d %d %d %d %d %d", cfg.yuv_m[0],
-                          cfg.yuv_m[1], cfg.yuv_m[2], cfg.yuv_m[3], cfg.yuv_m[4], cfg.yuv_m[5],
-                          cfg.yuv_m[6], cfg.yuv_m[7], cfg.yuv_m[8], cfg.yuv_y_offset,
-                          cfg.yuv_c_offset, site_x, site_y) - 13;
-          cfg.site_x = site_x[0];
-          cfg.site_y = site_y[0];
-        end
-        "ctx": begin
-          int c;
-          int halted;
-          int unsigned fill;
-          int secure;
-          count = $sscanf(line, "ctx %d %d %h %d", c, halted, fill, secure) - 4;
-          cfg.ctx_halted[c&7] = halted[0];
-          cfg.ctx_fill[c&7] = fill;
-          cfg.ctx_secure[c&7] = secure[0];
-        end
-        "layer": begin
-          int owner_valid;
-          int enable;
-          int mesh_mode;
-          int protect;
-          ref_layer_t layer;
-          layer = default_layer();
-          count = $sscanf(line, "layer %d %d %d %d %d %d %d %h %h %h %d %d %d %h %d %d %d %d", l,
-                          owner_valid, layer.owner_ctx, enable, layer.fmt, mesh_mode, protect,
-                          layer.base, layer.chroma_base, layer.mesh_base, layer.pitch,
-                          layer.width, layer.height, layer.border, layer.x0, layer.y0, layer.x1,
-                          layer.y1) - 18;
-          layer.owner_valid = owner_valid[0];
-          layer.enable = enable[0];
-          layer.mesh_mode = mesh_mode[0];
-          layer.protect = protect[0];
-          layer.h = cfg.layer[l&3].h;
-          cfg.layer[l&3] = layer;
-          layers++;
-        end
-        "h": begin
-          int h[9];
-          count = $sscanf(line, "h %d %h %h %h %h %h %h %h %h %h", l, h[0], h[1], h[2], h[3],
-                          h[4], h[5], h[6], h[7], h[8]) - 10;
-          cfg.layer[l&3].h = h;
-        end
-        default: count = -1;
-      endcase
-      if (count != 0) fail({"unparsed scene line: ", line});
-    end
-    $fclose(fd);
-    return layers;
-  endfunction
-
   initial begin
     string case_dir;
     string case_list;
@@ -164,14 +48,17 @@ module slr_model_vs_float_tb;
     end
 
     cases = 0;
-    while ($fscanf(list_fd, "%s", name) == 1) begin
+    while ($fgets(name, list_fd) != 0) begin
       ref_eye_t cfg;
       int unsigned pix[];
       bit prot[];
       int words;
       int layers;
-      int dump_fd;
       string dump_path;
+
+      // skip comments and blank lines, drop the newline
+      if (name.len() < 2 || name.substr(0, 0) == "#") continue;
+      void'($sscanf(name, "%s", name));
 
       @(posedge clk);
       slr_tb_mem_pkg::clear();
@@ -182,15 +69,8 @@ module slr_model_vs_float_tb;
       render_eye(cfg, pix, prot);
       if (pix.size() != cfg.width * cfg.height) fail({name, ": frame size"});
 
-      // one hex pixel word per line, raster order
       dump_path = {dump_prefix, ".", name, ".hex"};
-      dump_fd = $fopen(dump_path, "w");
-      if (dump_fd == 0) begin
-        fail({"cannot write ", dump_path});
-      end else begin
-        foreach (pix[p]) $fdisplay(dump_fd, "%08x", pix[p]);
-        $fclose(dump_fd);
-      end
+      void'(slr_ref_scene_pkg::write_frame(dump_path, pix));
       $display("case %s: %0d words, %0d layers, %0dx%0d frame", name, words, layers, cfg.width,
                cfg.height);
       $display("float_case %s/%s.scene %s", case_dir, name, dump_path);
@@ -199,6 +79,7 @@ module slr_model_vs_float_tb;
     $fclose(list_fd);
 
     if (cases == 0) fail("case list is empty");
+    errors += slr_ref_scene_pkg::errors;
     $display("%0d cases rendered, %0d errors", cases, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

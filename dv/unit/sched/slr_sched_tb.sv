@@ -91,6 +91,10 @@ module slr_sched_tb;
   bit                                         be_on;
   longint                                     retire_hold_until;
   bit                                         job_fixed;
+  longint                                     quad_seen_at      [       8];
+  int                                         quad_seen_index;
+  int                                         held_ctx;
+  int                                         peak_held;
   int                                         retire_pct;
   int                                         issued_slots      [ NUM_CTX];
 
@@ -396,9 +400,24 @@ module slr_sched_tb;
             if ((q.dx % 16 != 0) || (q.dy % 16 != 0)) begin
               seen_switch += int'(last_rt || (last_ctx != c[CTX_W-1:0]));
             end
-            expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag,
-                        pose_bank[job[c].eye], bind_bank[job[c].eye], 1'b0, 1'b0,
-                        be_quads[c].size() == 0);
+            // a writeback quad takes the banks current when stage 0 built it, which can be
+            // up to eight quads before it leaves, so a flip inside that window allows either
+            begin
+              bit     pbank;
+              bit     bbank;
+              longint window;
+              window = quad_seen_at[quad_seen_index];
+              pbank  = pose_bank[job[c].eye];
+              bbank  = bind_bank[job[c].eye];
+              if (pose_flip_at[job[c].eye] >= window - 1) begin
+                pbank = slot.pose_bank;
+              end
+              if (bind_flip_at[job[c].eye] >= window - 1) begin
+                bbank = slot.bind_bank;
+              end
+              expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, pbank, bbank,
+                          1'b0, 1'b0, be_quads[c].size() == 0);
+            end
             if (be_quads[c].size() == 0) begin
               job_issued_all[c] = 1'b1;
             end
@@ -407,6 +426,8 @@ module slr_sched_tb;
           last_ctx = c[CTX_W-1:0];
         end
         quads_checked++;
+        quad_seen_at[quad_seen_index] = cyc;
+        quad_seen_index = (quad_seen_index + 1) % 8;
       end
       if (exp_q.size() == 0) begin
         check(0, $sformatf("unexpected slot %s", slot_str(slot)));
@@ -508,16 +529,27 @@ module slr_sched_tb;
           flight_counted[retire.ctx]--;
         end
       end
-      if ((flight_q.size() != 0) && (flight_q[0].due <= cyc) && (urange(
-              0, 99
-          ) < retire_pct) && (cyc >= retire_hold_until)) begin
-        flight_t f;
-        f = flight_q.pop_front();
-        retire_valid <= 1'b1;
-        retire <= f.slot;
-      end else begin
-        retire_valid <= 1'b0;
-        retire <= '0;
+      // retire the oldest due slot, skipping a throttled context
+      begin
+        int pick;
+        pick = -1;
+        foreach (flight_q[i]) begin
+          if ((pick < 0) && (flight_q[i].due <= cyc)
+              && !(flight_q[i].slot.be && (int'(flight_q[i].slot.ctx) == held_ctx))) begin
+            pick = i;
+          end
+        end
+        if ((pick >= 0) && (urange(0, 99) < retire_pct) && (cyc >= retire_hold_until)) begin
+          retire_valid <= 1'b1;
+          retire <= flight_q[pick].slot;
+          flight_q.delete(pick);
+        end else begin
+          retire_valid <= 1'b0;
+          retire <= '0;
+        end
+      end
+      if (held_ctx >= 0) begin
+        peak_held = (flight_be[held_ctx] > peak_held) ? flight_be[held_ctx] : peak_held;
       end
 
       slot_ready <= (urange(0, 99) < ready_pct);
@@ -600,6 +632,14 @@ module slr_sched_tb;
     end
     if (rst_n) begin
       cyc <= cyc + 1;
+    end
+  end
+
+  // nothing is offered while the engine is in reset
+  always @(posedge clk) begin
+    if (!rst_n && (cyc > 0)) begin
+      check(!slot_valid && !pf_valid && (pose_flip == '0) && (bind_flip == '0),
+            "an output is active during reset");
     end
   end
 
@@ -760,7 +800,11 @@ module slr_sched_tb;
       jobs_done[c] = 0;
       be_quads[c].delete();
     end
-    job_fixed  = 1'b0;
+    job_fixed = 1'b0;
+    quad_seen_at = '{default: 0};
+    quad_seen_index = 0;
+    held_ctx = -1;
+    peak_held = 0;
     retire_pct = 75;
     repeat (3) @(posedge clk);
     cyc = 0;
@@ -823,6 +867,33 @@ module slr_sched_tb;
         (seen_yuv > 0) && (seen_rt_fill > 0) && (seen_be_fill > 0) && (seen_rt_bg > 0)
           && (seen_be_bg > 0) && (seen_partial > 0) && (seen_switch > 0),
         "a walker case did not occur");
+
+    // hold the retires of context 5 so that it runs out of credits mid-job
+    begin
+      int frames_before[NUM_EYES];
+      int jobs_before  [ NUM_CTX];
+      frames_before = frames_done;
+      jobs_before   = jobs_done;
+      while (!job_live[5] || (be_quads[5].size() < 100)) begin
+        @(posedge clk);
+      end
+      held_ctx = 5;
+      run_cycles(6000);
+      $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d",
+               peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7]);
+      check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
+      check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
+            "display stalled behind a throttled context");
+      check((jobs_done[6] > jobs_before[6]) && (jobs_done[7] > jobs_before[7]),
+            "writeback stalled behind a throttled context");
+      held_ctx = -1;
+      jobs_before = jobs_done;
+      while ((jobs_done[5] == jobs_before[5]) && (cyc < WATCHDOG)) begin
+        run_cycles(100);
+      end
+      check(jobs_done[5] > jobs_before[5], "throttled context did not resume");
+      $display("context 5 resumed and finished its job at cycle %0d", cyc);
+    end
 
     // full rate: display work with the sinks always taking lines and the slot port always ready
     start_pass(32'h0000_beef);
