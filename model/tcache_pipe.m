@@ -149,11 +149,12 @@ begin
 end;
 
 -- Halt releases the context's queued slots as fill and abandons its MSHRs.
-procedure halt(c: Ctx);
+-- It acts on the entries registered before the clock edge only.
+procedure halt(c: Ctx; old_count: QueueCount; old_busy: array [Mshr] of boolean);
 begin
   halted[c] := true;
   for k: 0..QUEUE_DEPTH-1 do
-    if k < queue.count then
+    if k < old_count then
       if !queue.entry[k].fill & queue.entry[k].line.ctx = c then
         pins[queue.entry[k].way] := pins[queue.entry[k].way] - 1;
         queue.entry[k].fill := true;
@@ -165,7 +166,7 @@ begin
     end;
   end;
   for m: Mshr do
-    if mshrs[m].busy & mshrs[m].line.ctx = c then
+    if old_busy[m] & mshrs[m].busy & mshrs[m].line.ctx = c then
       assert pins[mshrs[m].way] = 0 "abandoned line still pinned";
       clear_tag(tags[mshrs[m].way]);
       undefine data[mshrs[m].way];
@@ -234,8 +235,12 @@ ruleset nc: NewChoice; rc: RspChoice; hc: HaltChoice do
     best_id: Id;
     c: Ctx;
     old_count: QueueCount;
+    old_busy: array [Mshr] of boolean;
     head_was_ready: boolean;
   begin
+    for m: Mshr do
+      old_busy[m] := mshrs[m].busy;
+    end;
     -- registered queue state seen by the wakeup and output logic
     old_count := queue.count;
     head_was_ready := false;
@@ -246,9 +251,6 @@ ruleset nc: NewChoice; rc: RspChoice; hc: HaltChoice do
     for k: Ctx do
       halt_now[k] := hc != HALT_NONE & hc - 1 = k;
     end;
-
-    -- sample the tag RAM before any write of this cycle
-    read_tags := tags;
 
     -- read response
     if rc != RSP_NONE then
@@ -378,9 +380,14 @@ ruleset nc: NewChoice; rc: RspChoice; hc: HaltChoice do
     -- halt takes effect at the clock edge
     for k: Ctx do
       if halt_now[k] then
-        halt(k);
+        halt(k, old_count, old_busy);
       end;
     end;
+
+    -- The tag read returns the words written in the same cycle (fill,
+    -- allocation and halt), so a slot never compares against a line state
+    -- that changed while it was being read.
+    read_tags := tags;
 
     -- advance the tag read stage
     if s1_done then

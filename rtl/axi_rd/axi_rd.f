@@ -1,1 +1,2 @@
+slr_axi_rd_pkg.sv
 slr_axi_rd.sv

@@ -49,6 +49,7 @@ module slr_csr_ctx
   logic [        3:0] ring_size_r;
   logic [       15:0] ring_prod_r;
   logic               doorbell_r;
+  logic               prod_write;
   logic               reset_req_r;
   logic [NUM_IRQ-1:0] irq_events;
   logic [ DATA_W-1:0] wr_value;

@@ -33,6 +33,7 @@ module slr_fault
   logic        [NUM_CTX-1:0]                    halted_r;
   fault_info_t [NUM_CTX-1:0]                    info_r;
   logic        [NUM_CTX-1:0]                    evt_r;
+  logic        [NUM_CTX-1:0]                    halt_kept;
   logic        [NUM_CTX-1:0]                    rd_hit;
   logic        [NUM_CTX-1:0]                    wr_hit;
   logic        [NUM_CTX-1:0]                    desc_hit;

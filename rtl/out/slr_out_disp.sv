@@ -4,80 +4,80 @@ module slr_out_disp
   import slr_pkg::*;
   import slr_out_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic [COORD_W-1:0]     i_width,
-  input  logic [COORD_W-1:0]     i_height,
-  input  logic                   i_sbs,
-  input  logic                   i_secure,
-  input  logic [PIX_W-1:0]       i_underrun_color,
-  input  logic                   i_rows_valid,
-  output logic                   o_rows_ready,
-  input  sharp_out_t             i_rows,
-  output logic                   o_first_ready,
-  input  logic                   i_peer_first_ready,
-  output logic                   o_tvalid,
-  input  logic                   i_tready,
-  output logic [AXIS_DATA_W-1:0] o_tdata,
-  output logic                   o_tuser,
-  output logic                   o_tlast,
-  output logic [GLINE_W-1:0]     o_lines_consumed,
-  output logic                   o_underrun_evt,
-  output logic                   o_frame_done_evt
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic       [    COORD_W-1:0] i_width,
+    input  logic       [    COORD_W-1:0] i_height,
+    input  logic                         i_sbs,
+    input  logic                         i_secure,
+    input  logic       [      PIX_W-1:0] i_underrun_color,
+    input  logic                         i_rows_valid,
+    output logic                         o_rows_ready,
+    input  sharp_out_t                   i_rows,
+    output logic                         o_first_ready,
+    input  logic                         i_peer_first_ready,
+    output logic                         o_tvalid,
+    input  logic                         i_tready,
+    output logic       [AXIS_DATA_W-1:0] o_tdata,
+    output logic                         o_tuser,
+    output logic                         o_tlast,
+    output logic       [    GLINE_W-1:0] o_lines_consumed,
+    output logic                         o_underrun_evt,
+    output logic                         o_frame_done_evt
 );
 
   // line geometry
-  logic [BEAT_W-1:0] beats_per_line;
+  logic     [         BEAT_W-1:0]                       beats_per_line;
 
   // write side
-  logic [GLINE_W-1:0]                   wbase_r;
-  logic [1:0][GLINE_W-1:0]              row_line;
-  logic [1:0][GLINE_W-1:0]              row_dist;
-  logic [1:0]                           row_room;
-  logic [1:0]                           row_late;
-  logic [1:0]                           row_we;
-  logic [BEAT_W-1:0]                    in_beat;
-  logic                                 rows_take;
-  logic [1:0]                           lf_we;
-  logic [1:0][LF_ADDR_W-1:0]            lf_waddr;
-  logic [1:0][$bits(lf_word_t)-1:0]     lf_wdata;
-  logic [1:0]                           lf_re;
-  logic [LF_ADDR_W-1:0]                 lf_raddr;
-  logic [1:0][$bits(lf_word_t)-1:0]     lf_rdata;
-  logic [LINE_FIFO_LINES-1:0][BEAT_W-1:0] written_r;
+  logic     [        GLINE_W-1:0]                       wbase_r;
+  logic     [                1:0][         GLINE_W-1:0] row_line;
+  logic     [                1:0][         GLINE_W-1:0] row_dist;
+  logic     [                1:0]                       row_room;
+  logic     [                1:0]                       row_late;
+  logic     [                1:0]                       row_we;
+  logic     [         BEAT_W-1:0]                       in_beat;
+  logic                                                 rows_take;
+  logic     [                1:0]                       lf_we;
+  logic     [                1:0][       LF_ADDR_W-1:0] lf_waddr;
+  logic     [                1:0][$bits(lf_word_t)-1:0] lf_wdata;
+  logic     [                1:0]                       lf_re;
+  logic     [      LF_ADDR_W-1:0]                       lf_raddr;
+  logic     [                1:0][$bits(lf_word_t)-1:0] lf_rdata;
+  logic     [LINE_FIFO_LINES-1:0][          BEAT_W-1:0] written_r;
 
   // send side
-  lf_pos_t            send_r;
-  logic [COORD_W-1:0] send_fl_r;
-  logic               in_frame_r;
-  logic               last_beat;
-  logic               last_line;
-  logic               have;
-  logic               fire;
-  logic               fill;
-  logic               send_real;
-  lf_word_t           head_word;
-  lf_word_t           landing;
-  logic               underrun_r;
-  logic               frame_done_r;
+  lf_pos_t                                              send_r;
+  logic     [        COORD_W-1:0]                       send_fl_r;
+  logic                                                 in_frame_r;
+  logic                                                 last_beat;
+  logic                                                 last_line;
+  logic                                                 have;
+  logic                                                 fire;
+  logic                                                 fill;
+  logic                                                 send_real;
+  lf_word_t                                             head_word;
+  lf_word_t                                             landing;
+  logic                                                 underrun_r;
+  logic                                                 frame_done_r;
 
   // prefetch
-  lf_pos_t                 rd_r;
-  lf_pos_t                 rd_next;
-  lf_pos_t                 rd_next2;
-  lf_pos_t                 cand;
-  lf_pos_t                 cand_next;
-  logic                    avail_cur;
-  logic                    avail_next;
-  logic                    issue;
-  logic                    inflight_r;
-  logic                    inflight_odd_r;
-  logic                    head_push;
-  logic                    head_pop;
-  logic                    head_valid;
-  logic                    head_push_ready;
-  lf_word_t                head_data;
-  logic [HEAD_CNT_W-1:0]   head_count;
+  lf_pos_t                                              rd_r;
+  lf_pos_t                                              rd_next;
+  lf_pos_t                                              rd_next2;
+  lf_pos_t                                              cand;
+  lf_pos_t                                              cand_next;
+  logic                                                 avail_cur;
+  logic                                                 avail_next;
+  logic                                                 issue;
+  logic                                                 inflight_r;
+  logic                                                 inflight_odd_r;
+  logic                                                 head_push;
+  logic                                                 head_pop;
+  logic                                                 head_valid;
+  logic                                                 head_push_ready;
+  lf_word_t                                             head_data;
+  logic     [     HEAD_CNT_W-1:0]                       head_count;
 
   assign beats_per_line = BEAT_W'(i_width >> 1);
 
@@ -104,11 +104,10 @@ module slr_out_disp
     for (int r = 0; r < 2; r++) begin
       row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
       row_dist[r] = row_line[r] - send_r.line;
-      row_room[r] = !i_rows.row_valid[r]
-                    || ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
-      row_late[r] = $signed(row_dist[r]) < 0
-                    || ((row_dist[r] == 0)
-                        && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
+      row_room[r] = !i_rows.row_valid[r] ||
+          ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
+      row_late[r] = $signed(row_dist[r]) < 0 ||
+          ((row_dist[r] == 0) && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
     end
   end
 
@@ -164,16 +163,16 @@ module slr_out_disp
   // even and odd line RAMs
   for (genvar q = 0; q < 2; q++) begin : g_lines
     slr_ram_1r1w #(
-      .DEPTH (LF_DEPTH),
-      .WIDTH ($bits(lf_word_t))
+        .DEPTH(LF_DEPTH),
+        .WIDTH($bits(lf_word_t))
     ) u_lines (
-      .i_clk   (i_clk),
-      .i_we    (lf_we[q]),
-      .i_waddr (lf_waddr[q]),
-      .i_wdata (lf_wdata[q]),
-      .i_re    (lf_re[q]),
-      .i_raddr (lf_raddr),
-      .o_rdata (lf_rdata[q])
+        .i_clk  (i_clk),
+        .i_we   (lf_we[q]),
+        .i_waddr(lf_waddr[q]),
+        .i_wdata(lf_wdata[q]),
+        .i_re   (lf_re[q]),
+        .i_raddr(lf_raddr),
+        .o_rdata(lf_rdata[q])
     );
   end
 
@@ -219,7 +218,7 @@ module slr_out_disp
       underrun_r <= 1'b0;
       frame_done_r <= 1'b0;
     end else begin
-      underrun_r <= fill;
+      underrun_r   <= fill;
       frame_done_r <= fire && last_beat && last_line;
       if (fire) begin
         send_r <= pos_inc(send_r, beats_per_line);
@@ -265,46 +264,57 @@ module slr_out_disp
   end
 
   // beats read ahead of the output
-  assign head_pop = send_real && head_valid;
+  assign head_pop  = send_real && head_valid;
   assign head_push = inflight_r && !(send_real && !head_valid);
 
   slr_fifo #(
-    .DEPTH (HEAD_DEPTH),
-    .WIDTH ($bits(lf_word_t))
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH($bits(lf_word_t))
   ) u_head (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (head_push),
-    .o_ready (head_push_ready),
-    .i_data  (landing),
-    .o_valid (head_valid),
-    .i_ready (head_pop),
-    .o_data  (head_data),
-    .o_count (head_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_push),
+      .o_ready(head_push_ready),
+      .i_data (landing),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head_data),
+      .o_count(head_count)
   );
 
   assign o_lines_consumed = send_r.line;
-  assign o_underrun_evt = underrun_r;
+  assign o_underrun_evt   = underrun_r;
   assign o_frame_done_evt = frame_done_r;
 
 `ifndef SYNTHESIS
-  a_head_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_push |-> head_push_ready);
-  a_fill_at_read_pos : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill |-> (rd_r == send_r));
-  a_first_never_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fire && !in_frame_r) |-> have);
-  a_rows_one_per_ram : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_head_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
+  a_fill_at_read_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill |-> (rd_r == send_r));
+  a_first_never_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && !in_frame_r) |-> have);
+  a_rows_one_per_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (row_we == 2'b11) |-> (row_line[0][0] != row_line[1][0]));
-  a_no_write_to_freed_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_write_to_freed_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fire && last_beat) |-> !((row_we[0] && row_line[0][SLOT_W-1:0] == send_r.line[SLOT_W-1:0])
                            || (row_we[1] && row_line[1][SLOT_W-1:0] == send_r.line[SLOT_W-1:0])));
-  a_read_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_read_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((cand.line - send_r.line) < GLINE_W'(2)));
-  a_tdata_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tvalid && !i_tready && have) |=> (o_tvalid && ($stable(o_tdata) || $changed(i_secure))));
-  a_rows_stable : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(i_rows)));
+  a_tdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tvalid && !i_tready && have) |=> (o_tvalid && ($stable(
+      o_tdata
+  ) || $changed(
+      i_secure
+  ))));
+  a_rows_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(
+      i_rows
+  )));
 `endif
 
 endmodule

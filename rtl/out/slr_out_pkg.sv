@@ -40,19 +40,18 @@ package slr_out_pkg;
 
   // one row pair of a tile, as two bursts of two beats
   typedef struct packed {
-    logic [CTX_W-1:0]                   ctx;
-    logic [ADDR_W-1:0]                  addr0;
-    logic [ADDR_W-1:0]                  addr1;
-    logic                               two_rows;
-    logic                               tile_end;
-    logic [TILE_PIX-1:0]                pix_mask;
+    logic [CTX_W-1:0]                    ctx;
+    logic [ADDR_W-1:0]                   addr0;
+    logic [ADDR_W-1:0]                   addr1;
+    logic                                two_rows;
+    logic                                tile_end;
+    logic [TILE_PIX-1:0]                 pix_mask;
     logic [WB_BEATS-1:0][AXI_DATA_W-1:0] data;
   } wb_pair_t;
 
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [COORD_W-1:0] x;
-    logic [COORD_W-1:0] y;
     logic [COORD_W-1:0] dst_w;
     logic               two_rows;
     logic               tile_end;

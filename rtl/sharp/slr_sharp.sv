@@ -4,85 +4,85 @@ module slr_sharp
   import slr_pkg::*;
   import slr_sharp_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  sharp_cfg_t         i_cfg,
-  input  logic [COORD_W-1:0] i_width,
-  input  logic [COORD_W-1:0] i_height,
-  input  logic               i_in_valid,
-  output logic               o_in_ready,
-  input  rt_quad_t           i_in,
-  output logic               o_out_valid,
-  input  logic               i_out_ready,
-  output sharp_out_t         o_out
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  sharp_cfg_t               i_cfg,
+    input  logic       [COORD_W-1:0] i_width,
+    input  logic       [COORD_W-1:0] i_height,
+    input  logic                     i_in_valid,
+    output logic                     o_in_ready,
+    input  rt_quad_t                 i_in,
+    output logic                     o_out_valid,
+    input  logic                     i_out_ready,
+    output sharp_out_t               o_out
 );
 
   // frame settings
-  sharp_cfg_t         cfg_r;
-  logic [COORD_W-1:0] width_r;
-  logic [COORD_W-1:0] height_r;
-  logic [COORD_W-1:0] width_eff;
-  logic [COORD_W-1:0] height_eff;
-  kernel_t            kernel;
-  logic [3:0]         shift;
+  sharp_cfg_t                                                     cfg_r;
+  logic       [            COORD_W-1:0]                           width_r;
+  logic       [            COORD_W-1:0]                           height_r;
+  logic       [            COORD_W-1:0]                           width_eff;
+  logic       [            COORD_W-1:0]                           height_eff;
+  kernel_t                                                        kernel;
+  logic       [                    3:0]                           shift;
 
   // source stage
-  logic                   expect_sof_r;
-  logic                   flush_r;
-  logic [COORD_W-1:0]     flush_x_r;
-  logic                   wr_bank_r;
-  logic [CREDIT_W-1:0]    credit_r;
-  logic                   credit_ok;
-  logic                   pipe_busy;
-  logic                   in_take;
-  logic                   flush_take;
-  logic                   tok_valid;
-  token_t                 tok;
-  logic                   last_pair;
-  lb_word_t               lb_wdata;
-  logic [LB_ADDR_W-1:0]   lb_addr;
-  logic [1:0]             lb_we;
-  logic [1:0]             lb_re;
-  logic [1:0][LB_WORD_W-1:0] lb_rdata;
+  logic                                                           expect_sof_r;
+  logic                                                           flush_r;
+  logic       [            COORD_W-1:0]                           flush_x_r;
+  logic                                                           wr_bank_r;
+  logic       [           CREDIT_W-1:0]                           credit_r;
+  logic                                                           credit_ok;
+  logic                                                           pipe_busy;
+  logic                                                           in_take;
+  logic                                                           flush_take;
+  logic                                                           tok_valid;
+  token_t                                                         tok;
+  logic                                                           last_pair;
+  lb_word_t                                                       lb_wdata;
+  logic       [          LB_ADDR_W-1:0]                           lb_addr;
+  logic       [                    1:0]                           lb_we;
+  logic       [                    1:0]                           lb_re;
+  logic       [                    1:0][LB_WORD_W-1:0]            lb_rdata;
 
   // line buffer read stage
-  logic     s1_valid_r;
-  token_t   s1_tok_r;
-  lb_word_t s1_quad_r;
-  logic     s1_bank_r;
-  lb_word_t s1_lb;
-  block_t   s1_block;
+  logic                                                           s1_valid_r;
+  token_t                                                         s1_tok_r;
+  lb_word_t                                                       s1_quad_r;
+  logic                                                           s1_bank_r;
+  lb_word_t                                                       s1_lb;
+  block_t                                                         s1_block;
 
   // window stage
-  column_t  prev_col_r;
-  block_t   cur_r;
+  column_t                                                        prev_col_r;
+  block_t                                                         cur_r;
   // the row flags of the held token are not used past the line buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  token_t   cur_tok_r;
+  token_t                                                         cur_tok_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     cur_valid_r;
-  logic     emit;
-  column_t  left_col;
-  column_t  right_col;
+  logic                                                           cur_valid_r;
+  logic                                                           emit;
+  column_t                                                        left_col;
+  column_t                                                        right_col;
 
   // array input
-  logic                                          s2_valid_r;
-  logic [WIN_ROWS-1:0][WIN_COLS-1:0][PIX_W-1:0]  s2_win_r;
-  beat_meta_t                                    s2_meta_r;
-  logic [WIN_ROWS-1:0][WIN_COLS-1:0]             win_prot;
-  logic [NUM_PIX-1:0]                            beat_prot;
+  logic                                                           s2_valid_r;
+  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0][PIX_W-1:0] s2_win_r;
+  beat_meta_t                                                     s2_meta_r;
+  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0]            win_prot;
+  logic       [            NUM_PIX-1:0]                           beat_prot;
 
   // output queue
-  logic       arr_valid;
-  logic       arr_busy;
-  sharp_out_t arr_beat;
-  logic       out_push_ready;
-  logic       out_fifo_valid;
-  logic       out_pop;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic                                                           arr_valid;
+  logic                                                           arr_busy;
+  sharp_out_t                                                     arr_beat;
+  logic                                                           out_push_ready;
+  logic                                                           out_fifo_valid;
+  logic                                                           out_pop;
+  logic       [$clog2(OUT_DEPTH+1)-1:0]                           out_count;
 
   // latch settings at the first quad of a frame
-  assign width_eff = expect_sof_r ? i_width : width_r;
+  assign width_eff  = expect_sof_r ? i_width : width_r;
   assign height_eff = expect_sof_r ? i_height : height_r;
 
   always_ff @(posedge i_clk) begin
@@ -159,7 +159,7 @@ module slr_sharp
           wr_bank_r <= !wr_bank_r;
         end
         if (last_pair) begin
-          flush_r <= 1'b1;
+          flush_r   <= 1'b1;
           flush_x_r <= '0;
         end
       end
@@ -198,16 +198,16 @@ module slr_sharp
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     slr_ram_1r1w #(
-      .DEPTH (LB_DEPTH),
-      .WIDTH (LB_WORD_W)
+        .DEPTH(LB_DEPTH),
+        .WIDTH(LB_WORD_W)
     ) u_line (
-      .i_clk   (i_clk),
-      .i_we    (lb_we[b]),
-      .i_waddr (lb_addr),
-      .i_wdata (lb_wdata),
-      .i_re    (lb_re[b]),
-      .i_raddr (lb_addr),
-      .o_rdata (lb_rdata[b])
+        .i_clk  (i_clk),
+        .i_we   (lb_we[b]),
+        .i_waddr(lb_addr),
+        .i_wdata(lb_wdata),
+        .i_re   (lb_re[b]),
+        .i_raddr(lb_addr),
+        .o_rdata(lb_rdata[b])
     );
   end
 
@@ -222,7 +222,7 @@ module slr_sharp
 
   always_ff @(posedge i_clk) begin
     if (tok_valid) begin
-      s1_tok_r <= tok;
+      s1_tok_r  <= tok;
       s1_quad_r <= lb_wdata;
       s1_bank_r <= !wr_bank_r;
     end
@@ -322,59 +322,67 @@ module slr_sharp
 
   // systolic array, normalization and saturation
   slr_sharp_array u_array (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_kernel (kernel),
-    .i_shift  (shift),
-    .i_valid  (s2_valid_r),
-    .i_win    (s2_win_r),
-    .i_meta   (s2_meta_r),
-    .o_valid  (arr_valid),
-    .o_busy   (arr_busy),
-    .o_beat   (arr_beat)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_kernel(kernel),
+      .i_shift (shift),
+      .i_valid (s2_valid_r),
+      .i_win   (s2_win_r),
+      .i_meta  (s2_meta_r),
+      .o_valid (arr_valid),
+      .o_busy  (arr_busy),
+      .o_beat  (arr_beat)
   );
 
   // output queue, sized by the credit count so it never overflows
   slr_fifo #(
-    .DEPTH (OUT_DEPTH),
-    .WIDTH ($bits(sharp_out_t))
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(sharp_out_t))
   ) u_out_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (arr_valid),
-    .o_ready (out_push_ready),
-    .i_data  (arr_beat),
-    .o_valid (out_fifo_valid),
-    .i_ready (i_out_ready),
-    .o_data  (o_out),
-    .o_count (out_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(arr_valid),
+      .o_ready(out_push_ready),
+      .i_data (arr_beat),
+      .o_valid(out_fifo_valid),
+      .i_ready(i_out_ready),
+      .o_data (o_out),
+      .o_count(out_count)
   );
 
   assign o_out_valid = out_fifo_valid && i_rst_n;
   assign out_pop = o_out_valid && i_out_ready;
 
 `ifndef SYNTHESIS
-  a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    arr_valid |-> out_push_ready);
-  a_credit_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    credit_r <= CREDIT_W'(OUT_DEPTH));
-  a_queue_within_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    CREDIT_W'(out_count) <= credit_r);
-  a_in_stable : assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_in_valid && !o_in_ready) |=> (i_in_valid && $stable(i_in)));
-  a_sof_at_frame_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_take |-> (i_in.sof == expect_sof_r));
-  a_eof_at_last_pair : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_take |-> (i_in.eof == last_pair));
-  a_eol_at_last_col : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_take |-> (i_in.eol == tok.last_col));
-  a_columns_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_valid |-> out_push_ready);
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(OUT_DEPTH));
+  a_queue_within_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count <= credit_r);
+  a_in_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_in_valid && !o_in_ready) |=> (i_in_valid && $stable(
+      i_in
+  )));
+  a_sof_at_frame_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.sof == expect_sof_r));
+  a_eof_at_last_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.eof == last_pair));
+  a_eol_at_last_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.eol == tok.last_col));
+  a_columns_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s1_valid_r && cur_valid_r && !cur_tok_r.last_col)
     |-> (s1_tok_r.x == cur_tok_r.x + COORD_W'(2)));
-  a_row_start_after_tail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_row_start_after_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s1_valid_r && cur_valid_r && cur_tok_r.last_col) |-> s1_tok_r.first_col);
-  a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(o_out)));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+      o_out
+  )));
 `endif
 
 endmodule

@@ -49,6 +49,7 @@ package slr_sharp_pkg;
     logic               eof;
   } beat_meta_t;
 
-  typedef logic signed [KERN-1:0][KERN-1:0][7:0] kernel_t;
+  typedef logic signed [7:0] coef_t;
+  typedef coef_t [KERN-1:0][KERN-1:0] kernel_t;
 
 endpackage

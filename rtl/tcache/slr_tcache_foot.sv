@@ -4,23 +4,23 @@ module slr_tcache_foot
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  // Only some fields of the shared configuration are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  glb_cfg_t                               i_glb,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  bind_set_t                              i_bind,
-  input  logic [NUM_CTX-1:0]                     i_ctx_stop,
-  input  logic                                   i_valid,
-  output logic                                   o_ready,
-  input  pdiv_out_t                              i_in,
-  output logic                                   o_valid,
-  input  logic                                   i_ready,
-  output slot_t                                  o_slot,
-  output tap_info_t [NUM_SAMPLES-1:0]            o_info,
-  output tap_t [NUM_TEXELS-1:0]                  o_tap,
-  output slot_ctx_t                              o_ctx
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // Only some fields of the shared configuration are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                    i_glb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bind_set_t                   i_bind,
+    input  logic      [    NUM_CTX-1:0] i_ctx_stop,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  pdiv_out_t                   i_in,
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output slot_t                       o_slot,
+    output tap_info_t [NUM_SAMPLES-1:0] o_info,
+    output tap_t      [ NUM_TEXELS-1:0] o_tap,
+    output slot_ctx_t                   o_ctx
 );
 
   localparam int SU_W = UV_W + 2;
@@ -29,18 +29,18 @@ module slr_tcache_foot
   localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
   localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
 
-  logic      in_valid_r;
-  pdiv_out_t in_r;
+  logic                    in_valid_r;
+  pdiv_out_t               in_r;
   // The binding also holds fields for the filter and the mesh.
   /* verilator lint_off UNUSEDSIGNAL */
-  bind_t     layer;
+  bind_t                   layer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      yuv;
-  logic      chroma;
-  logic      skip;
+  logic                    yuv;
+  logic                    chroma;
+  logic                    skip;
 
-  logic [LSIZE_W-1:0] plane_w;
-  logic [LSIZE_W-1:0] plane_h;
+  logic      [LSIZE_W-1:0] plane_w;
+  logic      [LSIZE_W-1:0] plane_h;
 
   // input register
   assign o_ready = (!in_valid_r || i_ready) && i_rst_n;
@@ -77,10 +77,10 @@ module slr_tcache_foot
 
   // taps of every sample
   always_comb begin
-    logic signed [SU_W-1:0]  u_full;
-    logic signed [SU_W-1:0]  v_full;
-    logic signed [SU_W-1:0]  su;
-    logic signed [SU_W-1:0]  sv;
+    logic signed [ SU_W-1:0] u_full;
+    logic signed [ SU_W-1:0] v_full;
+    logic signed [ SU_W-1:0] su;
+    logic signed [ SU_W-1:0] sv;
     logic signed [IDX_W-1:0] i0;
     logic signed [IDX_W-1:0] j0;
     logic signed [IDX_W-1:0] ti;
@@ -94,8 +94,7 @@ module slr_tcache_foot
       v_full = SU_W'(in_r.uv[s].v);
 
       // YUV range check on the luma position
-      out_of_range = (u_full < 0) || (v_full < 0)
-          || (u_full > $signed(SU_W'({layer.width, 8'd0})))
+      out_of_range = (u_full < 0) || (v_full < 0) || (u_full > $signed(SU_W'({layer.width, 8'd0})))
           || (v_full > $signed(SU_W'({layer.height, 8'd0})));
       sample_border = in_r.uv[s].border || (yuv && out_of_range);
 
@@ -117,8 +116,8 @@ module slr_tcache_foot
       for (int k = 0; k < NUM_TAPS; k++) begin
         ti = k[0] ? i0 + ONE_TEXEL : i0;
         tj = k[1] ? j0 + ONE_TEXEL : j0;
-        tap_out = (ti < 0) || (tj < 0) || (ti >= $signed(IDX_W'(plane_w)))
-            || (tj >= $signed(IDX_W'(plane_h)));
+        tap_out = (ti < 0) || (tj < 0) || (ti >= $signed(IDX_W'(plane_w))) ||
+            (tj >= $signed(IDX_W'(plane_h)));
 
         // clamp YUV taps to the plane
         if (yuv) begin
@@ -159,8 +158,11 @@ module slr_tcache_foot
   end
 
 `ifndef SYNTHESIS
-  a_out_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable(in_r)));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !i_ready) |=> (o_valid && $stable(
+      in_r
+  )));
 `endif
 
 endmodule

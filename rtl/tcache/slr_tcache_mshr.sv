@@ -4,38 +4,38 @@ module slr_tcache_mshr
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  bind_set_t                            i_bind,
-  input  logic [NUM_CTX-1:0]                   i_ctx_halted,
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input bind_set_t               i_bind,
+    input logic      [NUM_CTX-1:0] i_ctx_halted,
 
-  // allocation from the tag stage
-  output logic [TC_BANKS-1:0]                  o_free,
-  input  logic [TC_BANKS-1:0]                  i_alloc,
-  input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
-  output logic [NUM_CTX-1:0][MSHR_W:0]         o_count,
-  output logic [MSHR_W:0]                      o_be_count,
+    // allocation from the tag stage
+    output logic        [TC_BANKS-1:0]           o_free,
+    input  logic        [TC_BANKS-1:0]           i_alloc,
+    input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
+    output logic        [ NUM_CTX-1:0][MSHR_W:0] o_count,
+    output logic        [    MSHR_W:0]           o_be_count,
 
-  // reads
-  output logic                                 o_rd_req_valid,
-  input  logic                                 i_rd_req_ready,
-  output rd_req_t                              o_rd_req,
-  input  logic                                 i_rd_rsp_valid,
-  output logic                                 o_rd_rsp_ready,
-  // Every fill read is one beat, so the last flag carries nothing new.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  rd_rsp_t                              i_rd_rsp,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // reads
+    output logic    o_rd_req_valid,
+    input  logic    i_rd_req_ready,
+    output rd_req_t o_rd_req,
+    input  logic    i_rd_rsp_valid,
+    output logic    o_rd_rsp_ready,
+    // Every fill read is one beat, so the last flag carries nothing new.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_rsp_t i_rd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // fills and line completion
-  output logic                                 o_fill_valid,
-  output fill_wr_t                             o_fill,
-  output logic                                 o_done_valid,
-  output logic [BANK_W-1:0]                    o_done_bank,
-  output logic [LINE_W-1:0]                    o_done_line,
-  output line_state_e                          o_done_state,
+    // fills and line completion
+    output logic                     o_fill_valid,
+    output fill_wr_t                 o_fill,
+    output logic                     o_done_valid,
+    output logic        [BANK_W-1:0] o_done_bank,
+    output logic        [LINE_W-1:0] o_done_line,
+    output line_state_e              o_done_state,
 
-  output logic [NUM_CTX-1:0]                   o_ctx_busy
+    output logic [NUM_CTX-1:0] o_ctx_busy
 );
 
   localparam int REQ_FIFO_DEPTH = 4;
@@ -45,48 +45,48 @@ module slr_tcache_mshr
   localparam int ROWOFF_W = TY_W + 1 + PITCH_W;
 
   // entries
-  logic [TC_MSHRS-1:0]       busy_r;
-  logic [TC_MSHRS-1:0]       pend0_r;
-  logic [TC_MSHRS-1:0]       pend1_r;
-  logic [TC_MSHRS-1:0][1:0]  recv_r;
-  logic [TC_MSHRS-1:0]       err_r;
-  mshr_alloc_t [TC_MSHRS-1:0] info_r;
+  logic        [  TC_MSHRS-1:0]                 busy_r;
+  logic        [  TC_MSHRS-1:0]                 pend0_r;
+  logic        [  TC_MSHRS-1:0]                 pend1_r;
+  logic        [  TC_MSHRS-1:0][           1:0] recv_r;
+  logic        [  TC_MSHRS-1:0]                 err_r;
+  mshr_alloc_t [  TC_MSHRS-1:0]                 info_r;
 
-  logic [NUM_CTX-1:0][CNT_W-1:0] count_r;
-  logic [NUM_CTX-1:0][CNT_W-1:0] be_count_r;
+  logic        [   NUM_CTX-1:0][     CNT_W-1:0] count_r;
+  logic        [   NUM_CTX-1:0][     CNT_W-1:0] be_count_r;
 
   // issue pipeline
-  logic [TC_MSHRS-1:0]       issue_req;
-  logic                      pick_valid;
-  logic [MSHR_W-1:0]         pick;
-  logic                      pick_row;
-  logic [MSHR_W-1:0]         ptr_r;
-  logic                      p1_valid_r;
-  logic [MSHR_W-1:0]         p1_mshr_r;
-  logic                      p1_row_r;
+  logic        [  TC_MSHRS-1:0]                 issue_req;
+  logic                                         pick_valid;
+  logic        [    MSHR_W-1:0]                 pick;
+  logic                                         pick_row;
+  logic        [    MSHR_W-1:0]                 ptr_r;
+  logic                                         p1_valid_r;
+  logic        [    MSHR_W-1:0]                 p1_mshr_r;
+  logic                                         p1_row_r;
   // The line and row fields of an entry are not needed for the address.
   /* verilator lint_off UNUSEDSIGNAL */
-  mshr_alloc_t               p1_info_r;
+  mshr_alloc_t                                  p1_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      p2_valid_r;
-  rd_req_t                   p2_req_r;
-  logic [ADDR_W-1:0]         p2_base_r;
-  logic [ROWOFF_W-1:0]       p2_rowoff_r;
-  logic                      fifo_ready;
-  logic                      req_fifo_valid;
-  logic [FIFO_CNT_W-1:0]     fifo_count;
-  rd_req_t                   p2_req;
-  logic [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
+  logic                                         p2_valid_r;
+  rd_req_t                                      p2_req_r;
+  logic        [    ADDR_W-1:0]                 p2_base_r;
+  logic        [  ROWOFF_W-1:0]                 p2_rowoff_r;
+  logic                                         fifo_ready;
+  logic                                         req_fifo_valid;
+  logic        [FIFO_CNT_W-1:0]                 fifo_count;
+  rd_req_t                                      p2_req;
+  logic        [   NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
 
   // responses
-  logic                      rsp_take;
-  logic [MSHR_W-1:0]         rsp_mshr;
-  logic                      rsp_row;
-  logic                      rsp_drop;
-  logic                      rsp_last;
+  logic                                         rsp_take;
+  logic        [    MSHR_W-1:0]                 rsp_mshr;
+  logic                                         rsp_row;
+  logic                                         rsp_drop;
+  logic                                         rsp_last;
 
   // free entry of each bank
-  logic [TC_BANKS-1:0][MSHR_K_W-1:0] free_k;
+  logic        [  TC_BANKS-1:0][  MSHR_K_W-1:0] free_k;
 
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -181,13 +181,12 @@ module slr_tcache_mshr
 
     if (pick_valid) begin
       p1_mshr_r <= pick;
-      p1_row_r <= pick_row;
+      p1_row_r  <= pick_row;
       p1_info_r <= info_r[pick];
     end
 
     layer = i_bind[p1_info_r.eye][p1_info_r.bind_bank][p1_info_r.layer];
-    p2_base_r <= (p1_info_r.plane ? layer.chroma_base : layer.base)
-        + ADDR_W'({p1_info_r.tx, 5'd0});
+    p2_base_r <= (p1_info_r.plane ? layer.chroma_base : layer.base) + ADDR_W'({p1_info_r.tx, 5'd0});
     p2_rowoff_r <= ROWOFF_W'({p1_info_r.ty, p1_row_r}) * ROWOFF_W'(layer.pitch);
     p2_req_r.addr <= '0;
     p2_req_r.len <= '0;
@@ -205,37 +204,37 @@ module slr_tcache_mshr
   end
 
   slr_fifo #(
-    .DEPTH (REQ_FIFO_DEPTH),
-    .WIDTH ($bits(rd_req_t))
+      .DEPTH(REQ_FIFO_DEPTH),
+      .WIDTH($bits(rd_req_t))
   ) u_req_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (p2_valid_r),
-    .o_ready (fifo_ready),
-    .i_data  (p2_req),
-    .o_valid (req_fifo_valid),
-    .i_ready (i_rd_req_ready && i_rst_n),
-    .o_data  (o_rd_req),
-    .o_count (fifo_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p2_valid_r),
+      .o_ready(fifo_ready),
+      .i_data (p2_req),
+      .o_valid(req_fifo_valid),
+      .i_ready(i_rd_req_ready && i_rst_n),
+      .o_data (o_rd_req),
+      .o_count(fifo_count)
   );
 
   // entry updates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
+      busy_r  <= '0;
       pend0_r <= '0;
       pend1_r <= '0;
-      recv_r <= '0;
-      err_r <= '0;
+      recv_r  <= '0;
+      err_r   <= '0;
     end else begin
       for (int m = 0; m < TC_MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
-          busy_r[m] <= 1'b0;
+          busy_r[m]  <= 1'b0;
           pend0_r[m] <= 1'b0;
           pend1_r[m] <= 1'b0;
         end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
           recv_r[m] <= recv_r[m] + 1'b1;
-          err_r[m] <= err_r[m] || i_rd_rsp.resp[1];
+          err_r[m]  <= err_r[m] || i_rd_rsp.resp[1];
           if (rsp_last) begin
             busy_r[m] <= 1'b0;
           end
@@ -250,11 +249,11 @@ module slr_tcache_mshr
       end
       for (int b = 0; b < TC_BANKS; b++) begin
         if (i_alloc[b]) begin
-          busy_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
+          busy_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= 1'b1;
           pend0_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
           pend1_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
-          recv_r[b*MSHR_PER_BANK+int'(free_k[b])] <= '0;
-          err_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b0;
+          recv_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= '0;
+          err_r[b*MSHR_PER_BANK+int'(free_k[b])]   <= 1'b0;
         end
       end
     end
@@ -315,12 +314,55 @@ module slr_tcache_mshr
   end
 
 `ifndef SYNTHESIS
+  // reads of each entry in flight, set when sent and cleared by the response
+  logic [TC_MSHRS-1:0] out0_r;
+  logic [TC_MSHRS-1:0] out1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out0_r <= '0;
+      out1_r <= '0;
+    end else begin
+      for (int m = 0; m < TC_MSHRS; m++) begin
+        if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
+          out0_r[m] <= 1'b0;
+          out1_r[m] <= 1'b0;
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
+          if (rsp_row) begin
+            out1_r[m] <= 1'b0;
+          end else begin
+            out0_r[m] <= 1'b0;
+          end
+        end
+        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
+          if (pick_row) begin
+            out1_r[m] <= 1'b1;
+          end else begin
+            out0_r[m] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a live response answers a read in flight, and the last one leaves none behind
+  a_rsp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rsp_take && !rsp_drop) |-> (rsp_row ? out1_r[rsp_mshr] : out0_r[rsp_mshr]));
+  a_free_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done_valid |-> (!pend0_r[rsp_mshr] && !pend1_r[rsp_mshr]
+          && (rsp_row ? !out0_r[rsp_mshr] : !out1_r[rsp_mshr])));
+  a_alloc_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_alloc != '0) |-> ((out0_r | out1_r) & ~busy_r) == '0);
+
   logic [TC_BANKS-1:0] alloc_busy;
   logic [CNT_W-1:0]    busy_total;
   logic [CNT_W-1:0]    count_total;
 
   always_comb begin
-    busy_total = '0;
+    busy_total  = '0;
     count_total = '0;
     for (int m = 0; m < TC_MSHRS; m++) begin
       busy_total = busy_total + CNT_W'(busy_r[m]);
@@ -334,22 +376,29 @@ module slr_tcache_mshr
   end
 
   // every live response finds its MSHR busy, from its context, once per row
-  a_rsp_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop) |-> busy_r[rsp_mshr]);
-  a_rsp_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop) |-> (info_r[rsp_mshr].ctx == i_rd_rsp.ctx));
-  a_rsp_issued : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop) |-> !(rsp_row ? pend1_r[rsp_mshr] : pend0_r[rsp_mshr]));
-  a_rsp_row1 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_row1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop && rsp_row) |-> info_r[rsp_mshr].row1);
-  a_alloc_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_busy == '0);
-  a_count_match : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_total == count_total);
-  a_fifo_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_valid_r |-> fifo_ready);
-  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(o_rd_req)));
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_busy == '0);
+  a_count_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_total == count_total);
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> fifo_ready);
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(
+      o_rd_req
+  )));
 `endif
 
 endmodule

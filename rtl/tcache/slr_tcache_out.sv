@@ -4,61 +4,61 @@ module slr_tcache_out
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
-  input  logic [NUM_CTX-1:0]                           i_ctx_halted,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [NUM_CTX-1:0] i_ctx_halted,
 
-  // passes entering the queues
-  input  logic                                         i_push,
-  input  logic [QUEUE_W-1:0]                           i_push_queue,
-  input  logic                                         i_push_quad_end,
+    // passes entering the queues
+    input logic               i_push,
+    input logic [QUEUE_W-1:0] i_push_queue,
+    input logic               i_push_quad_end,
 
-  // queue heads
-  input  logic [NUM_QUEUES-1:0]                        i_head_valid,
-  input  qentry_t [NUM_QUEUES-1:0]                     i_head,
-  output logic [NUM_QUEUES-1:0]                        o_pop,
+    // queue heads
+    input  logic    [NUM_QUEUES-1:0] i_head_valid,
+    input  qentry_t [NUM_QUEUES-1:0] i_head,
+    output logic    [NUM_QUEUES-1:0] o_pop,
 
-  // line state and pins
-  input  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]   i_line_state,
-  output logic [TC_BANKS-1:0]                          o_unpin,
-  output logic [TC_BANKS-1:0][LINE_W-1:0]              o_unpin_line,
+    // line state and pins
+    input  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] i_line_state,
+    output logic        [TC_BANKS-1:0]                 o_unpin,
+    output logic        [TC_BANKS-1:0][    LINE_W-1:0] o_unpin_line,
 
-  // data banks
-  output logic [TC_BANKS-1:0]                          o_re,
-  output logic [TC_BANKS-1:0][LINE_W-1:0]              o_raddr,
-  input  logic [TC_BANKS-1:0][1:0][ROW_W-1:0]          i_rdata,
+    // data banks
+    output logic [TC_BANKS-1:0]                        o_re,
+    output logic [TC_BANKS-1:0][LINE_W-1:0]            o_raddr,
+    input  logic [TC_BANKS-1:0][       1:0][ROW_W-1:0] i_rdata,
 
-  output logic                                         o_out_valid,
-  input  logic                                         i_out_ready,
-  output tex_out_t                                     o_out
+    output logic     o_out_valid,
+    input  logic     i_out_ready,
+    output tex_out_t o_out
 );
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  logic [NUM_QUEUES-1:0][QUAD_CNT_W-1:0] quads_r;
-  logic [NUM_QUEUES-1:0]                 ready;
-  logic [NUM_QUEUES-1:0]                 release_fill;
-  logic                                  locked_r;
-  logic [QUEUE_W-1:0]                    lock_queue_r;
-  logic                                  last_eye_r;
-  logic                                  sel_valid;
-  logic [QUEUE_W-1:0]                    sel;
-  qentry_t                               head;
-  logic                                  credit;
-  logic                                  pop;
+  logic     [NUM_QUEUES-1:0][QUAD_CNT_W-1:0] quads_r;
+  logic     [NUM_QUEUES-1:0]                 ready;
+  logic     [NUM_QUEUES-1:0]                 release_fill;
+  logic                                      locked_r;
+  logic     [   QUEUE_W-1:0]                 lock_queue_r;
+  logic                                      last_eye_r;
+  logic                                      sel_valid;
+  logic     [   QUEUE_W-1:0]                 sel;
+  qentry_t                                   head;
+  logic                                      credit;
+  logic                                      pop;
 
-  logic                                  o1_valid_r;
-  qentry_t                               o1_r;
-  logic                                  o1_release_r;
-  logic [NUM_TEXELS-1:0][TEXEL_W-1:0]    asm_r;
-  logic                                  asm_release_r;
-  logic [NUM_TEXELS-1:0][TEXEL_W-1:0]    merged;
-  tex_out_t                              out_data;
-  logic                                  out_push;
-  logic                                  out_fifo_ready;
-  logic                                  out_fifo_valid;
-  logic [OUT_CNT_W-1:0]                  out_count;
+  logic                                      o1_valid_r;
+  qentry_t                                   o1_r;
+  logic                                      o1_release_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_r;
+  logic                                      asm_release_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] merged;
+  tex_out_t                                  out_data;
+  logic                                      out_push;
+  logic                                      out_fifo_ready;
+  logic                                      out_fifo_valid;
+  logic     [ OUT_CNT_W-1:0]                 out_count;
 
   // head readiness: every line filled, or the slot leaves as fill
   always_comb begin
@@ -116,8 +116,7 @@ module slr_tcache_out
   end
 
   assign head = i_head[sel];
-  assign credit = !head.last
-      || ((int'(out_count) + int'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
+  assign credit = !head.last || ((int'(out_count) + int'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
   assign pop = sel_valid && credit;
 
   always_comb begin
@@ -172,7 +171,7 @@ module slr_tcache_out
 
   always_comb begin
     logic [ROW_W+TEXEL_W-1:0] word;
-    logic [TEXEL_W-1:0]       lane;
+    logic [      TEXEL_W-1:0] lane;
 
     for (int t = 0; t < NUM_TEXELS; t++) begin
       word = {{TEXEL_W{1'b0}}, i_rdata[o1_r.tap_bank[t]][o1_r.tap_row[t]]};
@@ -214,26 +213,28 @@ module slr_tcache_out
   assign o_out_valid = out_fifo_valid && i_rst_n;
 
   slr_fifo #(
-    .DEPTH (OUT_DEPTH),
-    .WIDTH ($bits(tex_out_t))
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(tex_out_t))
   ) u_out_fifo (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (out_push),
-    .o_ready (out_fifo_ready),
-    .i_data  (out_data),
-    .o_valid (out_fifo_valid),
-    .i_ready (i_out_ready && i_rst_n),
-    .o_data  (o_out),
-    .o_count (out_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_fifo_ready),
+      .i_data (out_data),
+      .o_valid(out_fifo_valid),
+      .i_ready(i_out_ready && i_rst_n),
+      .o_data (o_out),
+      .o_count(out_count)
   );
 
 `ifndef SYNTHESIS
-  a_out_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_push |-> out_fifo_ready);
-  a_lock_same_queue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
+  a_lock_same_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && locked_r) |-> (sel == lock_queue_r));
-  a_quad_starts_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_quad_starts_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && !locked_r && !head.slot.bg) |-> head.slot.first);
 `endif
 

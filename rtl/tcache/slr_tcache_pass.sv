@@ -4,46 +4,46 @@ module slr_tcache_pass
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic                                 i_valid,
-  output logic                                 o_ready,
-  input  slot_t                                i_slot,
-  input  tap_info_t [NUM_SAMPLES-1:0]          i_info,
-  input  tap_t [NUM_TEXELS-1:0]                i_tap,
-  input  slot_ctx_t                            i_ctx,
-  output logic                                 o_valid,
-  input  logic                                 i_ready,
-  output qentry_t                              o_pass,
-  output bank_req_t [TC_BANKS-1:0]             o_req
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  slot_t                       i_slot,
+    input  tap_info_t [NUM_SAMPLES-1:0] i_info,
+    input  tap_t      [ NUM_TEXELS-1:0] i_tap,
+    input  slot_ctx_t                   i_ctx,
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output qentry_t                     o_pass,
+    output bank_req_t [   TC_BANKS-1:0] o_req
 );
 
   localparam int BOX_W = TEXCOORD_W + 4;
 
-  logic                              valid_r;
-  slot_t                             slot_r;
-  tap_info_t [NUM_SAMPLES-1:0]       info_r;
-  tap_t [NUM_TEXELS-1:0]             tap_r;
-  slot_ctx_t                         ctx_r;
-  logic [NUM_TEXELS-1:0]             remain_r;
-  logic [NUM_TEXELS-1:0]             remain_nxt;
-  logic                              take;
+  logic                                      valid_r;
+  slot_t                                     slot_r;
+  tap_info_t   [NUM_SAMPLES-1:0]             info_r;
+  tap_t        [ NUM_TEXELS-1:0]             tap_r;
+  slot_ctx_t                                 ctx_r;
+  logic        [ NUM_TEXELS-1:0]             remain_r;
+  logic        [ NUM_TEXELS-1:0]             remain_nxt;
+  logic                                      take;
 
-  logic [NUM_TEXELS-1:0][TX_W-1:0]   tap_tx;
-  logic [NUM_TEXELS-1:0][TY_W-1:0]   tap_ty;
-  logic [NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
-  logic [NUM_TEXELS-1:0]             tap_row;
-  logic [NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
+  logic        [ NUM_TEXELS-1:0][  TX_W-1:0] tap_tx;
+  logic        [ NUM_TEXELS-1:0][  TY_W-1:0] tap_ty;
+  logic        [ NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
+  logic        [ NUM_TEXELS-1:0]             tap_row;
+  logic        [ NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
 
-  logic [TC_BANKS-1:0]               sel_found;
-  logic [TC_BANKS-1:0][TX_W-1:0]     sel_tx;
-  logic [TC_BANKS-1:0][TY_W-1:0]     sel_ty;
-  logic [NUM_TEXELS-1:0]             served;
+  logic        [   TC_BANKS-1:0]             sel_found;
+  logic        [   TC_BANKS-1:0][  TX_W-1:0] sel_tx;
+  logic        [   TC_BANKS-1:0][  TY_W-1:0] sel_ty;
+  logic        [ NUM_TEXELS-1:0]             served;
 
-  logic signed [BOX_W-1:0]           pred_tx_lo;
-  logic signed [BOX_W-1:0]           pred_tx_hi;
-  logic signed [BOX_W-1:0]           pred_ty_lo;
-  logic signed [BOX_W-1:0]           pred_ty_hi;
+  logic signed [      BOX_W-1:0]             pred_tx_lo;
+  logic signed [      BOX_W-1:0]             pred_tx_hi;
+  logic signed [      BOX_W-1:0]             pred_ty_lo;
+  logic signed [      BOX_W-1:0]             pred_ty_hi;
 
   // slot register, held over the passes of one slot
   assign take = !valid_r || (i_ready && (remain_nxt == '0));
@@ -52,7 +52,7 @@ module slr_tcache_pass
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= 1'b0;
+      valid_r  <= 1'b0;
       remain_r <= '0;
     end else if (take) begin
       valid_r <= i_valid;
@@ -68,8 +68,8 @@ module slr_tcache_pass
     if (take && i_valid) begin
       slot_r <= i_slot;
       info_r <= i_info;
-      tap_r <= i_tap;
-      ctx_r <= i_ctx;
+      tap_r  <= i_tap;
+      ctx_r  <= i_ctx;
     end
   end
 
@@ -77,14 +77,14 @@ module slr_tcache_pass
   always_comb begin
     for (int t = 0; t < NUM_TEXELS; t++) begin
       if (ctx_r.luma) begin
-        tap_tx[t] = TX_W'(tap_r[t].i >> 4);
+        tap_tx[t]   = TX_W'(tap_r[t].i >> 4);
         tap_half[t] = tap_r[t].i[3:0];
       end else begin
-        tap_tx[t] = TX_W'(tap_r[t].i >> 3);
+        tap_tx[t]   = TX_W'(tap_r[t].i >> 3);
         tap_half[t] = {tap_r[t].i[2:0], 1'b0};
       end
-      tap_ty[t] = TY_W'(tap_r[t].j >> 1);
-      tap_row[t] = tap_r[t].j[0];
+      tap_ty[t]   = TY_W'(tap_r[t].j >> 1);
+      tap_row[t]  = tap_r[t].j[0];
       tap_bank[t] = {tap_tx[t][1:0], tap_ty[t][1:0]};
     end
   end
@@ -174,9 +174,11 @@ module slr_tcache_pass
   end
 
 `ifndef SYNTHESIS
-  a_pass_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pass_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (valid_r && remain_r != '0) |-> (served != '0));
-  a_served_subset : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_served_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r |-> ((served & ~remain_r) == '0));
 `endif
 

@@ -63,13 +63,13 @@ package slr_tcache_pkg;
 
   // per-slot layer facts carried down the lookup
   typedef struct packed {
-    logic                 luma;
-    logic [CTX_W-1:0]     ctx;
-    logic [7:0]           surface;
-    logic                 plane;
-    logic [LSIZE_W-1:0]   plane_height;
-    logic signed [15:0]   step_i;
-    logic signed [15:0]   step_j;
+    logic               luma;
+    logic [CTX_W-1:0]   ctx;
+    logic [7:0]         surface;
+    logic               plane;
+    logic [LSIZE_W-1:0] plane_height;
+    logic signed [15:0] step_i;
+    logic signed [15:0] step_j;
   } slot_ctx_t;
 
   // line wanted from one bank in one pass
@@ -83,17 +83,17 @@ package slr_tcache_pkg;
 
   // one pass of a slot: at most one line per bank
   typedef struct packed {
-    slot_t                                slot;
-    tap_info_t [NUM_SAMPLES-1:0]          info;
-    logic                                 luma;
-    logic                                 fill;
-    logic                                 last;
-    logic [NUM_TEXELS-1:0]                served;
-    logic [NUM_TEXELS-1:0][BANK_W-1:0]    tap_bank;
-    logic [NUM_TEXELS-1:0]                tap_row;
-    logic [NUM_TEXELS-1:0][HALF_W-1:0]    tap_half;
-    logic [TC_BANKS-1:0]                  bank_used;
-    logic [TC_BANKS-1:0][LINE_W-1:0]      bank_line;
+    slot_t                             slot;
+    tap_info_t [NUM_SAMPLES-1:0]       info;
+    logic                              luma;
+    logic                              fill;
+    logic                              last;
+    logic [NUM_TEXELS-1:0]             served;
+    logic [NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
+    logic [NUM_TEXELS-1:0]             tap_row;
+    logic [NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
+    logic [TC_BANKS-1:0]               bank_used;
+    logic [TC_BANKS-1:0][LINE_W-1:0]   bank_line;
   } qentry_t;
 
   localparam int QENTRY_W = $bits(qentry_t);
@@ -121,10 +121,8 @@ package slr_tcache_pkg;
   } fill_wr_t;
 
   // set index within a bank
-  function automatic logic [SET_W-1:0] set_hash(input logic [5:0] tx_mid,
-                                                input logic [1:0] ty_mid,
-                                                input logic [7:0] surface,
-                                                input logic plane);
+  function automatic logic [SET_W-1:0] set_hash(input logic [5:0] tx_mid, input logic [1:0] ty_mid,
+                                                input logic [7:0] surface, input logic plane);
     return tx_mid[3:0] ^ {tx_mid[5:4], ty_mid} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 

@@ -1,19 +1,19 @@
 // Texel cache reorder queue
 
 module slr_tcache_queue #(
-  parameter int DEPTH = 512,
-  parameter int WIDTH = 64,
-  localparam int PTR_W = $clog2(DEPTH),
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int DEPTH = 512,
+    parameter  int WIDTH = 64,
+    localparam int PTR_W = $clog2(DEPTH),
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_room,
-  output logic             o_valid,
-  input  logic             i_pop,
-  output logic [WIDTH-1:0] o_data
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_room,
+    output logic             o_valid,
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_data
 );
 
   localparam int BUF_DEPTH = 2;
@@ -27,7 +27,7 @@ module slr_tcache_queue #(
   logic             read;
   logic [WIDTH-1:0] ram_data;
   logic             buf_ready;
-  logic [1:0]       buf_count;
+  logic [      1:0] buf_count;
 
   // entries in RAM, one read in flight, and a small head buffer in flops
   assign o_room = (count_r != DEPTH[CNT_W-1:0]) && i_rst_n;
@@ -35,16 +35,16 @@ module slr_tcache_queue #(
       && ((int'(buf_count) + int'(read_r) - int'(i_pop && o_valid)) < BUF_DEPTH);
 
   slr_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
   ) u_ram (
-    .i_clk   (i_clk),
-    .i_we    (i_push),
-    .i_waddr (wptr_r),
-    .i_wdata (i_data),
-    .i_re    (read),
-    .i_raddr (rptr_r),
-    .o_rdata (ram_data)
+      .i_clk  (i_clk),
+      .i_we   (i_push),
+      .i_waddr(wptr_r),
+      .i_wdata(i_data),
+      .i_re   (read),
+      .i_raddr(rptr_r),
+      .o_rdata(ram_data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -68,27 +68,48 @@ module slr_tcache_queue #(
   end
 
   slr_fifo #(
-    .DEPTH (BUF_DEPTH),
-    .WIDTH (WIDTH)
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(WIDTH)
   ) u_head (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (read_r),
-    .o_ready (buf_ready),
-    .i_data  (ram_data),
-    .o_valid (o_valid),
-    .i_ready (i_pop),
-    .o_data  (o_data),
-    .o_count (buf_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read_r),
+      .o_ready(buf_ready),
+      .i_data (ram_data),
+      .o_valid(o_valid),
+      .i_ready(i_pop),
+      .o_data (o_data),
+      .o_count(buf_count)
   );
 
 `ifndef SYNTHESIS
-  a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> o_room);
-  a_head_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_r |-> buf_ready);
-  a_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> o_valid);
+  // model of the queue, to check that entries leave in push order and unchanged
+  logic [WIDTH-1:0] model_q  [$];
+  logic             order_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_q.delete();
+    end else begin
+      if (i_pop && o_valid) begin
+        void'(model_q.pop_front());
+      end
+      if (i_push) begin
+        model_q.push_back(i_data);
+      end
+    end
+  end
+
+  assign order_ok = !o_valid || ((model_q.size() != 0) && (model_q[0] == o_data));
+
+  a_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room);
+  a_head_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> buf_ready);
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
 `endif
 
 endmodule

@@ -4,99 +4,99 @@ module slr_tcache_tags
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
-  // Only some fields of the shared configuration are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  glb_cfg_t                                     i_glb,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  ctx_cfg_t [NUM_CTX-1:0]                       i_ctx_cfg,
-  input  logic [NUM_CTX-1:0]                           i_ctx_rd_ok,
-  input  logic [NUM_CTX-1:0]                           i_ctx_halted,
-  input  logic [NUM_CTX-1:0]                           i_ctx_clear,
-  output logic [NUM_CTX-1:0]                           o_ctx_stop,
-  output logic [NUM_CTX-1:0]                           o_ctx_clearing,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // Only some fields of the shared configuration are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t               i_glb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_cfg_t [NUM_CTX-1:0] i_ctx_cfg,
+    input  logic     [NUM_CTX-1:0] i_ctx_rd_ok,
+    input  logic     [NUM_CTX-1:0] i_ctx_halted,
+    input  logic     [NUM_CTX-1:0] i_ctx_clear,
+    output logic     [NUM_CTX-1:0] o_ctx_stop,
+    output logic     [NUM_CTX-1:0] o_ctx_clearing,
 
-  // pass from line selection
-  input  logic                                         i_valid,
-  output logic                                         o_ready,
-  input  qentry_t                                      i_pass,
-  input  bank_req_t [TC_BANKS-1:0]                     i_req,
+    // pass from line selection
+    input  logic                     i_valid,
+    output logic                     o_ready,
+    input  qentry_t                  i_pass,
+    input  bank_req_t [TC_BANKS-1:0] i_req,
 
-  // looked-up pass toward the reorder queues
-  input  logic [NUM_QUEUES-1:0]                        i_queue_room,
-  output logic                                         o_push,
-  output logic [QUEUE_W-1:0]                           o_push_queue,
-  output qentry_t                                      o_push_entry,
+    // looked-up pass toward the reorder queues
+    input  logic    [NUM_QUEUES-1:0] i_queue_room,
+    output logic                     o_push,
+    output logic    [   QUEUE_W-1:0] o_push_queue,
+    output qentry_t                  o_push_entry,
 
-  // MSHR allocation
-  input  logic [TC_BANKS-1:0]                          i_mshr_free,
-  input  logic [NUM_CTX-1:0][MSHR_W:0]                 i_mshr_count,
-  input  logic [MSHR_W:0]                              i_mshr_be_count,
-  output logic [TC_BANKS-1:0]                          o_alloc,
-  output mshr_alloc_t [TC_BANKS-1:0]                   o_alloc_info,
+    // MSHR allocation
+    input  logic        [TC_BANKS-1:0]           i_mshr_free,
+    input  logic        [ NUM_CTX-1:0][MSHR_W:0] i_mshr_count,
+    input  logic        [    MSHR_W:0]           i_mshr_be_count,
+    output logic        [TC_BANKS-1:0]           o_alloc,
+    output mshr_alloc_t [TC_BANKS-1:0]           o_alloc_info,
 
-  // line completion from the MSHRs
-  input  logic                                         i_done_valid,
-  input  logic [BANK_W-1:0]                            i_done_bank,
-  input  logic [LINE_W-1:0]                            i_done_line,
-  input  line_state_e                                  i_done_state,
+    // line completion from the MSHRs
+    input logic                     i_done_valid,
+    input logic        [BANK_W-1:0] i_done_bank,
+    input logic        [LINE_W-1:0] i_done_line,
+    input line_state_e              i_done_state,
 
-  // pins released by the data read
-  input  logic [TC_BANKS-1:0]                          i_unpin,
-  input  logic [TC_BANKS-1:0][LINE_W-1:0]              i_unpin_line,
+    // pins released by the data read
+    input logic [TC_BANKS-1:0]             i_unpin,
+    input logic [TC_BANKS-1:0][LINE_W-1:0] i_unpin_line,
 
-  output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]   o_line_state
+    output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] o_line_state
 );
 
   localparam int KEY_W = 2 + WAY_W;
   localparam int ROOM_W = MSHR_W + 3;
 
   // pass in the tag stage
-  logic                                   valid_r;
-  logic                                   fresh_r;
-  qentry_t                                pass_r;
-  bank_req_t [TC_BANKS-1:0]               req_r;
-  logic [TC_BANKS-1:0]                    done_r;
-  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     held_r;
-  logic [TC_BANKS-1:0][LINE_W-1:0]        line_r;
+  logic                                                               valid_r;
+  logic                                                               fresh_r;
+  qentry_t                                                            pass_r;
+  bank_req_t   [TC_BANKS-1:0]                                         req_r;
+  logic        [TC_BANKS-1:0]                                         done_r;
+  logic        [TC_BANKS-1:0][ TAG_ROW_W-1:0]                         held_r;
+  logic        [TC_BANKS-1:0][    LINE_W-1:0]                         line_r;
 
   // previous tag writes, for rows read in the same cycle
-  logic [TC_BANKS-1:0]                    wr_prev_r;
-  logic [TC_BANKS-1:0][SET_W-1:0]         wr_prev_set_r;
-  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     wr_prev_row_r;
+  logic        [TC_BANKS-1:0]                                         wr_prev_r;
+  logic        [TC_BANKS-1:0][     SET_W-1:0]                         wr_prev_set_r;
+  logic        [TC_BANKS-1:0][ TAG_ROW_W-1:0]                         wr_prev_row_r;
 
   // line state
-  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]       state_r;
-  logic [TC_BANKS-1:0][BANK_LINES-1:0][CTX_W-1:0]   owner_r;
-  logic [TC_BANKS-1:0][BANK_LINES-1:0][PIN_W-1:0]   pins_r;
-  logic [TC_BANKS-1:0][BANK_LINES-1:0]              reuse_r;
-  logic [TC_BANKS-1:0][BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
-  logic [NUM_CTX-1:0]                               clearing_r;
+  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0]                         state_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][  CTX_W-1:0]            owner_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][  PIN_W-1:0]            pins_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
+  logic        [TC_BANKS-1:0][ BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
+  logic        [ NUM_CTX-1:0]                                         clearing_r;
 
-  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     ram_row;
-  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     row;
-  logic [TC_BANKS-1:0]                    hit;
-  logic [TC_BANKS-1:0][WAY_W-1:0]         hit_way;
-  logic [TC_BANKS-1:0]                    victim_found;
-  logic [TC_BANKS-1:0][WAY_W-1:0]         victim_way;
-  logic [TC_BANKS-1:0]                    want;
-  logic [TC_BANKS-1:0]                    miss_ready;
-  logic [TC_BANKS-1:0]                    miss_go;
-  logic [TC_BANKS-1:0]                    commit;
-  logic [TC_BANKS-1:0][WAY_W-1:0]         commit_way;
-  logic [TC_BANKS-1:0][LINE_W-1:0]        commit_line;
-  logic [TC_BANKS-1:0]                    tag_we;
-  logic [TC_BANKS-1:0][TAG_ROW_W-1:0]     tag_wdata;
+  logic        [TC_BANKS-1:0][ TAG_ROW_W-1:0]                         ram_row;
+  logic        [TC_BANKS-1:0][ TAG_ROW_W-1:0]                         row;
+  logic        [TC_BANKS-1:0]                                         hit;
+  logic        [TC_BANKS-1:0][     WAY_W-1:0]                         hit_way;
+  logic        [TC_BANKS-1:0]                                         victim_found;
+  logic        [TC_BANKS-1:0][     WAY_W-1:0]                         victim_way;
+  logic        [TC_BANKS-1:0]                                         want;
+  logic        [TC_BANKS-1:0]                                         miss_ready;
+  logic        [TC_BANKS-1:0]                                         miss_go;
+  logic        [TC_BANKS-1:0]                                         commit;
+  logic        [TC_BANKS-1:0][     WAY_W-1:0]                         commit_way;
+  logic        [TC_BANKS-1:0][    LINE_W-1:0]                         commit_line;
+  logic        [TC_BANKS-1:0]                                         tag_we;
+  logic        [TC_BANKS-1:0][ TAG_ROW_W-1:0]                         tag_wdata;
 
-  logic [CTX_W-1:0]                       ctx;
-  logic                                   rt;
-  logic [QUEUE_W-1:0]                     queue;
-  logic                                   stop;
-  logic                                   go;
-  logic                                   finish;
-  logic signed [ROOM_W-1:0]               room;
-  logic [NUM_CTX-1:0]                     line_live;
+  logic        [   CTX_W-1:0]                                         ctx;
+  logic                                                               rt;
+  logic        [ QUEUE_W-1:0]                                         queue;
+  logic                                                               stop;
+  logic                                                               go;
+  logic                                                               finish;
+  logic signed [  ROOM_W-1:0]                                         room;
+  logic        [ NUM_CTX-1:0]                                         line_live;
 
   assign ctx = pass_r.slot.ctx;
   assign rt = !pass_r.slot.be;
@@ -108,16 +108,16 @@ module slr_tcache_tags
   // tag rows, one RAM per bank, read by the set of the pass behind
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_tag_ram
     slr_ram_1r1w #(
-      .DEPTH (BANK_SETS),
-      .WIDTH (TAG_ROW_W)
+        .DEPTH(BANK_SETS),
+        .WIDTH(TAG_ROW_W)
     ) u_tag_ram (
-      .i_clk   (i_clk),
-      .i_we    (tag_we[b]),
-      .i_waddr (req_r[b].set),
-      .i_wdata (tag_wdata[b]),
-      .i_re    (1'b1),
-      .i_raddr (i_req[b].set),
-      .o_rdata (ram_row[b])
+        .i_clk  (i_clk),
+        .i_we   (tag_we[b]),
+        .i_waddr(req_r[b].set),
+        .i_wdata(tag_wdata[b]),
+        .i_re   (1'b1),
+        .i_raddr(i_req[b].set),
+        .o_rdata(ram_row[b])
     );
   end
 
@@ -129,15 +129,15 @@ module slr_tcache_tags
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       fresh_r <= 1'b0;
-      done_r <= '0;
+      done_r  <= '0;
     end else begin
       if (o_ready) begin
         valid_r <= i_valid;
         fresh_r <= i_valid;
-        done_r <= '0;
+        done_r  <= '0;
       end else begin
         fresh_r <= 1'b0;
-        done_r <= done_r | commit;
+        done_r  <= done_r | commit;
       end
     end
   end
@@ -145,7 +145,7 @@ module slr_tcache_tags
   always_ff @(posedge i_clk) begin
     if (o_ready && i_valid) begin
       pass_r <= i_pass;
-      req_r <= i_req;
+      req_r  <= i_req;
     end
     held_r <= row;
   end
@@ -166,10 +166,10 @@ module slr_tcache_tags
 
   // compare ways and pick a victim
   always_comb begin
-    logic [LINE_W-1:0] line;
-    logic [KEY_W-1:0]  key;
-    logic [KEY_W-1:0]  best;
-    line_tag_t         way_tag;
+    logic      [LINE_W-1:0] line;
+    logic      [ KEY_W-1:0] key;
+    logic      [ KEY_W-1:0] best;
+    line_tag_t              way_tag;
 
     key = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -330,7 +330,7 @@ module slr_tcache_tags
         for (int l = 0; l < BANK_LINES; l++) begin
           state_r[b][l] <= LINE_INVALID;
           owner_r[b][l] <= '0;
-          pins_r[b][l] <= '0;
+          pins_r[b][l]  <= '0;
           reuse_r[b][l] <= 1'b0;
         end
       end
@@ -428,10 +428,10 @@ module slr_tcache_tags
     end
   end
 
-  a_row_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_stale == '0);
-  a_line_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    line_twice == '0);
+  a_row_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_stale == '0);
+  a_line_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_twice == '0);
 
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -439,14 +439,16 @@ module slr_tcache_tags
     end
   end
 
-  a_pin_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    unpin_zero == '0);
-  a_done_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pin_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpin_zero == '0);
+  a_done_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done_valid |-> (state_r[i_done_bank][i_done_line] == LINE_PENDING));
-  a_victim_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_victim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (miss_go != '0) |-> ((miss_go & ~i_mshr_free) == '0));
-  a_no_double_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (commit & ~hit & ~miss_go) == '0);
+  a_no_double_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
 `endif
 
 endmodule

@@ -559,6 +559,12 @@ module slr_csr_tb;
     rd_expect(16'h02C, 32'h0, 0);
     wr_expect(16'h030, 32'hF, 0);
 
+    frame_done_evt[0] = 1'b1;
+    repeat (65538) @(negedge clk);
+    frame_done_evt[0] = 1'b0;
+    rd_expect(16'h03C, 32'h0002_0002, 0);
+    wr_expect(16'h030, 32'hF, 0);
+
     job_done_evt[2] = 1'b1;
     fault_evt[2] = 1'b1;
     reset_done_evt[2] = 1'b1;
@@ -1083,8 +1089,9 @@ module slr_csr_tb;
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     idle_cycles(4);
-    $display("%0d accesses (%0d failed as expected by the model), %0d checks, %0d errors",
-             accesses, failed_accesses, checks, errors);
+    $display(
+        "%0d cycles, %0d accesses (%0d failed as expected by the model), %0d checks, %0d errors",
+        cycle_count, accesses, failed_accesses, checks, errors);
     if (errors == 0 && checks > 0 && accesses > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

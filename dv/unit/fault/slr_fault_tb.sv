@@ -265,6 +265,32 @@ module slr_fault_tb;
     check(ctx_halted[5] && fault_info[5].code == FAULT_WR_SLVERR, "new fault after the clear");
     clear_all();
 
+    $display("fault: faults of three contexts in one cycle");
+    rd_err_valid = 1'b1;
+    rd_err = '{ctx: 3'd1, resp: AXI_RESP_DECERR, addr: 40'h01_0000_0040};
+    wr_err_valid = 1'b1;
+    wr_err = '{ctx: 3'd2, resp: AXI_RESP_SLVERR, addr: 40'h02_0000_0080};
+    desc_err_valid = 1'b1;
+    desc_err = '{ctx: 3'd3, code: DESC_ERR_FORMAT};
+    @(negedge clk);
+    rd_err_valid   = 1'b0;
+    wr_err_valid   = 1'b0;
+    desc_err_valid = 1'b0;
+    check(ctx_halted == 8'h0E && fault_evt == 8'h0E, "three contexts halt together");
+    check(fault_info[1].code == FAULT_RD_DECERR && fault_info[1].addr == 40'h01_0000_0040,
+          "context 1 keeps its read fault");
+    check(fault_info[2].code == FAULT_WR_SLVERR && fault_info[2].addr == 40'h02_0000_0080,
+          "context 2 keeps its write fault");
+    check(fault_info[3].code == FAULT_DESC && fault_info[3].desc == DESC_ERR_FORMAT,
+          "context 3 keeps its descriptor fault");
+    @(negedge clk);
+    check(fault_evt == '0, "fault events are one cycle");
+    ctx_clear = 8'h04;
+    @(negedge clk);
+    ctx_clear = '0;
+    check(ctx_halted == 8'h0A, "clearing context 2 leaves 1 and 3 halted");
+    clear_all();
+
     $display("fault: descriptor error in the cycle a watchdog expires");
     glb.cycles_per_us = 12'd5;
     ctx_cfg[6].watchdog_us = 16'd2;

@@ -10,103 +10,107 @@ module tb_out_display;
   localparam int WATCHDOG = 300000;
   localparam logic [PIX_W-1:0] FILL = 30'h1555_5755;
 
-  logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
-  glb_cfg_t                             glb;
-  logic [NUM_EYES-1:0]                  rows_valid;
-  logic [NUM_EYES-1:0]                  rows_ready;
-  sharp_out_t [NUM_EYES-1:0]            rows;
-  logic [NUM_EYES-1:0]                  tvalid;
-  logic [NUM_EYES-1:0]                  tready;
-  logic [NUM_EYES-1:0][AXIS_DATA_W-1:0] tdata;
-  logic [NUM_EYES-1:0]                  tuser;
-  logic [NUM_EYES-1:0]                  tlast;
-  logic [NUM_EYES-1:0][15:0]            lines_consumed;
-  logic [NUM_EYES-1:0]                  underrun_evt;
-  logic [NUM_EYES-1:0]                  frame_done_evt;
-  logic                                 awvalid;
-  logic                                 wvalid;
-  logic                                 bready;
-  logic                                 be_ready;
-  logic [NUM_CTX-1:0]                   job_done;
-  logic                                 err_valid;
-  logic                                 idle;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
+  glb_cfg_t                                   glb;
+  logic       [NUM_EYES-1:0]                  rows_valid;
+  logic       [NUM_EYES-1:0]                  rows_ready;
+  sharp_out_t [NUM_EYES-1:0]                  rows;
+  logic       [NUM_EYES-1:0]                  tvalid;
+  logic       [NUM_EYES-1:0]                  tready;
+  logic       [NUM_EYES-1:0][AXIS_DATA_W-1:0] tdata;
+  logic       [NUM_EYES-1:0]                  tuser;
+  logic       [NUM_EYES-1:0]                  tlast;
+  logic       [NUM_EYES-1:0][           15:0] lines_consumed;
+  logic       [NUM_EYES-1:0]                  underrun_evt;
+  logic       [NUM_EYES-1:0]                  frame_done_evt;
+  logic                                       awvalid;
+  logic                                       wvalid;
+  logic                                       bready;
+  logic                                       be_ready;
+  logic       [ NUM_CTX-1:0]                  job_done;
+  logic                                       err_valid;
+  logic                                       idle;
 
   // stimulus images per eye and frame slot
-  int  img [NUM_EYES][SLOTS][MAX_H][MAX_W];
-  bit  prot [NUM_EYES][SLOTS][MAX_H][MAX_W];
-  int  width;
-  int  height;
+  int                                         img              [NUM_EYES] [SLOTS][MAX_H][MAX_W];
+  bit                                         prot             [NUM_EYES] [SLOTS][MAX_H][MAX_W];
+  int                                         width;
+  int                                         height;
 
   // sink timing and checker state per output
-  int  hblank [NUM_EYES];
-  int  vblank;
-  int  hcnt [NUM_EYES];
-  int  vcnt [NUM_EYES];
-  int  out_frame [NUM_EYES];
-  int  out_line [NUM_EYES];
-  int  out_beat [NUM_EYES];
-  int  fills [NUM_EYES];
-  int  underruns [NUM_EYES];
-  int  frames_done [NUM_EYES];
-  int  beats [NUM_EYES];
-  int  blanked [NUM_EYES];
-  int  src_frame [NUM_EYES];
-  int  errors;
-  int  cycle;
-  int  total_beats;
-  bit  run_sink;
-  bit  was_reset;
-  int  first_takes;
-  bit  drive_now [NUM_EYES];
+  int                                         hblank           [NUM_EYES];
+  int                                         vblank;
+  int                                         same_cycle_drops;
+  int                                         same_cycle_last;
+  int                                         jitter;
+  bit                                         jitter_ok;
+  int                                         hcnt             [NUM_EYES];
+  int                                         vcnt             [NUM_EYES];
+  int                                         out_frame        [NUM_EYES];
+  int                                         out_line         [NUM_EYES];
+  int                                         out_beat         [NUM_EYES];
+  int                                         fills            [NUM_EYES];
+  int                                         underruns        [NUM_EYES];
+  int                                         frames_done      [NUM_EYES];
+  int                                         beats            [NUM_EYES];
+  int                                         blanked          [NUM_EYES];
+  int                                         src_frame        [NUM_EYES];
+  int                                         errors;
+  int                                         cycle;
+  int                                         total_beats;
+  bit                                         run_sink;
+  bit                                         was_reset;
+  int                                         first_takes;
+  bit                                         drive_now        [NUM_EYES];
 
   always #5 clk = ~clk;
 
   slr_out u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_glb            (glb),
-    .i_ctx_cfg        ('0),
-    .i_job            ('0),
-    .i_rows_valid     (rows_valid),
-    .o_rows_ready     (rows_ready),
-    .i_rows           (rows),
-    .i_be_valid       (1'b0),
-    .o_be_ready       (be_ready),
-    .i_be             ('0),
-    .o_disp_tvalid    (tvalid),
-    .i_disp_tready    (tready),
-    .o_disp_tdata     (tdata),
-    .o_disp_tuser     (tuser),
-    .o_disp_tlast     (tlast),
-    .o_awvalid        (awvalid),
-    .i_awready        (1'b0),
-    .o_awaddr         (),
-    .o_awid           (),
-    .o_awlen          (),
-    .o_awsize         (),
-    .o_awburst        (),
-    .o_awprot         (),
-    .o_awcache        (),
-    .o_awuser         (),
-    .o_wvalid         (wvalid),
-    .i_wready         (1'b0),
-    .o_wdata          (),
-    .o_wstrb          (),
-    .o_wlast          (),
-    .i_bvalid         (1'b0),
-    .o_bready         (bready),
-    .i_bid            ('0),
-    .i_bresp          ('0),
-    .o_lines_consumed (lines_consumed),
-    .o_underrun_evt   (underrun_evt),
-    .o_frame_done_evt (frame_done_evt),
-    .o_job_done       (job_done),
-    .o_job_progress   (),
-    .o_ctx_busy       (),
-    .o_err_valid      (err_valid),
-    .o_err            (),
-    .o_idle           (idle)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_glb           (glb),
+      .i_ctx_cfg       ('0),
+      .i_job           ('0),
+      .i_rows_valid    (rows_valid),
+      .o_rows_ready    (rows_ready),
+      .i_rows          (rows),
+      .i_be_valid      (1'b0),
+      .o_be_ready      (be_ready),
+      .i_be            ('0),
+      .o_disp_tvalid   (tvalid),
+      .i_disp_tready   (tready),
+      .o_disp_tdata    (tdata),
+      .o_disp_tuser    (tuser),
+      .o_disp_tlast    (tlast),
+      .o_awvalid       (awvalid),
+      .i_awready       (1'b0),
+      .o_awaddr        (),
+      .o_awid          (),
+      .o_awlen         (),
+      .o_awsize        (),
+      .o_awburst       (),
+      .o_awprot        (),
+      .o_awcache       (),
+      .o_awuser        (),
+      .o_wvalid        (wvalid),
+      .i_wready        (1'b0),
+      .o_wdata         (),
+      .o_wstrb         (),
+      .o_wlast         (),
+      .i_bvalid        (1'b0),
+      .o_bready        (bready),
+      .i_bid           ('0),
+      .i_bresp         ('0),
+      .o_lines_consumed(lines_consumed),
+      .o_underrun_evt  (underrun_evt),
+      .o_frame_done_evt(frame_done_evt),
+      .o_job_done      (job_done),
+      .o_job_progress  (),
+      .o_ctx_busy      (),
+      .o_err_valid     (err_valid),
+      .o_err           (),
+      .o_idle          (idle)
   );
 
   // Pixels never have bit 9 set and the fill colour does, so a fill beat
@@ -114,7 +118,7 @@ module tb_out_display;
   task automatic make_frame(int e, int s);
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
-        img[e][s][y][x] = int'($urandom() & 32'h3fff_fdff);
+        img[e][s][y][x]  = int'($urandom() & 32'h3fff_fdff);
         prot[e][s][y][x] = ($urandom_range(99) < 20);
       end
     end
@@ -122,7 +126,9 @@ module tb_out_display;
 
   // send rows in the order sharpen produces them
   task automatic send_beat(int e, int s, int y, int x, logic [1:0] row_valid, bit eof, int rate);
-    while (!drive_now[e] && $urandom_range(99) >= rate) begin
+    while (!drive_now[e] && $urandom_range(
+        99
+    ) >= rate) begin
       @(negedge clk);
       rows_valid[e] = 1'b0;
     end
@@ -185,7 +191,10 @@ module tb_out_display;
     for (int o = 0; o < NUM_EYES; o++) begin
       int t;
       t = (glb.layout_sbs) ? 0 : o;
-      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2);
+      if (o == 0 || !glb.layout_sbs) begin
+        jitter_ok = ($urandom_range(99) >= jitter);
+      end
+      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2) && jitter_ok;
     end
     #1;
     if (!rst_n) begin
@@ -212,6 +221,13 @@ module tb_out_display;
         errors++;
       end
       for (int o = 0; o < NUM_EYES; o++) begin
+        if (rows_valid[o] && rows_ready[o] && tvalid[o] && tready[o]
+            && int'(rows[o].x) / 2 == out_beat[o]
+            && ((rows[o].row_valid[1] && int'(rows[o].y) == out_line[o])
+                || (rows[o].row_valid[0] && int'(rows[o].y) - 1 == out_line[o]))) begin
+          same_cycle_drops += int'(tdata[o][PIX_W-1:0] == FILL);
+          same_cycle_last += int'(tdata[o][PIX_W-1:0] == FILL && tlast[o]);
+        end
         underruns[o] += int'(underrun_evt[o]);
         frames_done[o] += int'(frame_done_evt[o]);
         if (tvalid[o] && tready[o]) begin
@@ -241,7 +257,7 @@ module tb_out_display;
     int f;
     int l;
     int k;
-    logic [PIX_W-1:0] got [2];
+    logic [PIX_W-1:0] got[2];
     f = out_frame[o];
     l = out_line[o];
     k = out_beat[o];
@@ -316,7 +332,7 @@ module tb_out_display;
 
   task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
                            int stall_eye, int stall_len, int expect_fill);
-    width = w;
+    width  = w;
     height = h;
     reset_all();
     glb.width = COORD_W'(w);
@@ -388,8 +404,15 @@ module tb_out_display;
     run_phase("side by side, eye 1 stalls", 32, 16, 1'b1, 1'b1, 3, 100, 1, 400, 1);
     run_phase("side by side, random rate", 64, 16, 1'b1, 1'b0, 3, 70, -1, 0, 2);
 
+    // A source slower than a jittery sink keeps crossing the output position,
+    // so rows often arrive in the very cycle their beat is filled.
+    jitter = 20;
+    run_phase("two panels, slow source, jittery sink", 32, 16, 1'b0, 1'b0, 12, 30, -1, 0, 2);
+    run_phase("side by side, slow source, jittery sink", 32, 16, 1'b1, 1'b1, 8, 30, -1, 0, 2);
+    jitter = 0;
+
     $display("reset in mid-frame");
-    width = 32;
+    width  = 32;
     height = 16;
     reset_all();
     glb.width = 12'd32;
@@ -406,8 +429,10 @@ module tb_out_display;
     run_phase("after reset", 32, 16, 1'b0, 1'b0, 2, 100, -1, 0, 0);
 
     $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
-    if (first_takes != 10) begin
-      $display("ERROR: expected 10 first-cycle takes, saw %0d", first_takes);
+    $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
+             same_cycle_drops, same_cycle_last);
+    if (first_takes != 12 || same_cycle_drops == 0) begin
+      $display("ERROR: expected 12 first-cycle takes, saw %0d, and a same-cycle drop", first_takes);
       errors++;
     end
     if (errors == 0) begin

@@ -13,74 +13,74 @@ module tb_out_writeback;
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
   glb_cfg_t                  glb;
-  ctx_cfg_t [NUM_CTX-1:0]    ctx_cfg;
-  job_t [NUM_CTX-1:0]        job;
+  ctx_cfg_t [   NUM_CTX-1:0] ctx_cfg;
+  job_t     [   NUM_CTX-1:0] job;
   logic                      be_valid;
   logic                      be_ready;
   be_quad_t                  be;
-  logic [NUM_EYES-1:0]       rows_ready;
-  logic [NUM_EYES-1:0]       tvalid;
+  logic     [  NUM_EYES-1:0] rows_ready;
+  logic     [  NUM_EYES-1:0] tvalid;
   logic                      awvalid;
   logic                      awready;
-  logic [ADDR_W-1:0]         awaddr;
-  logic [AXI_ID_W-1:0]       awid;
-  logic [7:0]                awlen;
-  logic [2:0]                awsize;
-  logic [1:0]                awburst;
-  logic [2:0]                awprot;
-  logic [3:0]                awcache;
-  logic [SID_W-1:0]          awuser;
+  logic     [    ADDR_W-1:0] awaddr;
+  logic     [  AXI_ID_W-1:0] awid;
+  logic     [           7:0] awlen;
+  logic     [           2:0] awsize;
+  logic     [           1:0] awburst;
+  logic     [           2:0] awprot;
+  logic     [           3:0] awcache;
+  logic     [     SID_W-1:0] awuser;
   logic                      wvalid;
   logic                      wready;
-  logic [AXI_DATA_W-1:0]     wdata;
-  logic [AXI_STRB_W-1:0]     wstrb;
+  logic     [AXI_DATA_W-1:0] wdata;
+  logic     [AXI_STRB_W-1:0] wstrb;
   logic                      wlast;
   logic                      bvalid;
   logic                      bready;
-  logic [AXI_ID_W-1:0]       bid;
-  logic [1:0]                bresp;
-  logic [NUM_CTX-1:0]        job_done;
-  logic [NUM_CTX-1:0]        job_progress;
-  logic [NUM_CTX-1:0]        ctx_busy;
+  logic     [  AXI_ID_W-1:0] bid;
+  logic     [           1:0] bresp;
+  logic     [   NUM_CTX-1:0] job_done;
+  logic     [   NUM_CTX-1:0] job_progress;
+  logic     [   NUM_CTX-1:0] ctx_busy;
   logic                      err_valid;
   bus_err_t                  err;
   logic                      idle;
 
   // jobs under test
   typedef struct {
-    int               ctx;
-    int               scale;
-    int               fmt;
-    bit               secure;
-    bit               all_quads;
-    longint           dst;
-    int               pitch;
-    int               dw;
-    int               dh;
-    int               tiles;
-    int               bursts;
-    int               sent_quads;
-    int               quads;
-    int               done_pulses;
-    int               progress;
-    int               bursts_seen;
+    int     ctx;
+    int     scale;
+    int     fmt;
+    bit     secure;
+    bit     all_quads;
+    longint dst;
+    int     pitch;
+    int     dw;
+    int     dh;
+    int     tiles;
+    int     bursts;
+    int     sent_quads;
+    int     quads;
+    int     done_pulses;
+    int     progress;
+    int     bursts_seen;
   } job_rec_t;
 
   // source pixels kept apart from the records, which are copied often
-  job_rec_t          jobs [MAX_JOBS];
-  logic [RGBA_W-1:0] job_pix [MAX_JOBS][PANEL_H][PANEL_W];
-  bit                job_prot [MAX_JOBS][PANEL_H][PANEL_W];
-  int       job_of_ctx [NUM_CTX];
-  int       num_jobs;
+  job_rec_t                  jobs            [MAX_JOBS];
+  logic         [RGBA_W-1:0] job_pix         [MAX_JOBS] [PANEL_H][PANEL_W];
+  bit                        job_prot        [MAX_JOBS] [PANEL_H][PANEL_W];
+  int                        job_of_ctx      [ NUM_CTX];
+  int                        num_jobs;
 
   // memory model
-  byte unsigned mem [longint];
-  int           wr_count [longint];
-  longint       err_lo;
-  longint       err_hi;
-  logic [1:0]   err_resp;
-  int           errors_injected;
-  int           errors_reported;
+  byte unsigned              mem             [longint];
+  int                        wr_count        [longint];
+  longint                    err_lo;
+  longint                    err_hi;
+  logic         [       1:0] err_resp;
+  int                        errors_injected;
+  int                        errors_reported;
 
   // write channel model state
   typedef struct {
@@ -95,65 +95,66 @@ module tb_out_writeback;
     longint addr;
   } b_rec_t;
 
-  aw_rec_t  aw_q [$];
-  b_rec_t   b_q [NUM_CTX][$];
-  int       outstanding [NUM_CTX];
-  int       aw_ready_pct;
-  int       w_ready_pct;
-  int       b_delay_max;
-  int       cycle;
-  int       errors;
-  bit       was_reset;
-  int       first_takes;
-  bit       drive_now;
+  aw_rec_t aw_q         [      $];
+  b_rec_t  b_q          [NUM_CTX] [$];
+  int      outstanding  [NUM_CTX];
+  int      aw_ready_pct;
+  int      w_ready_pct;
+  int      b_delay_max;
+  int      cycle;
+  int      errors;
+  bit      was_reset;
+  int      first_takes;
+  bit      drive_now;
+  bit      b_taken;
 
   always #5 clk = ~clk;
 
   slr_out u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_glb            (glb),
-    .i_ctx_cfg        (ctx_cfg),
-    .i_job            (job),
-    .i_rows_valid     ('0),
-    .o_rows_ready     (rows_ready),
-    .i_rows           ('0),
-    .i_be_valid       (be_valid),
-    .o_be_ready       (be_ready),
-    .i_be             (be),
-    .o_disp_tvalid    (tvalid),
-    .i_disp_tready    ('0),
-    .o_disp_tdata     (),
-    .o_disp_tuser     (),
-    .o_disp_tlast     (),
-    .o_awvalid        (awvalid),
-    .i_awready        (awready),
-    .o_awaddr         (awaddr),
-    .o_awid           (awid),
-    .o_awlen          (awlen),
-    .o_awsize         (awsize),
-    .o_awburst        (awburst),
-    .o_awprot         (awprot),
-    .o_awcache        (awcache),
-    .o_awuser         (awuser),
-    .o_wvalid         (wvalid),
-    .i_wready         (wready),
-    .o_wdata          (wdata),
-    .o_wstrb          (wstrb),
-    .o_wlast          (wlast),
-    .i_bvalid         (bvalid),
-    .o_bready         (bready),
-    .i_bid            (bid),
-    .i_bresp          (bresp),
-    .o_lines_consumed (),
-    .o_underrun_evt   (),
-    .o_frame_done_evt (),
-    .o_job_done       (job_done),
-    .o_job_progress   (job_progress),
-    .o_ctx_busy       (ctx_busy),
-    .o_err_valid      (err_valid),
-    .o_err            (err),
-    .o_idle           (idle)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_glb           (glb),
+      .i_ctx_cfg       (ctx_cfg),
+      .i_job           (job),
+      .i_rows_valid    ('0),
+      .o_rows_ready    (rows_ready),
+      .i_rows          ('0),
+      .i_be_valid      (be_valid),
+      .o_be_ready      (be_ready),
+      .i_be            (be),
+      .o_disp_tvalid   (tvalid),
+      .i_disp_tready   ('0),
+      .o_disp_tdata    (),
+      .o_disp_tuser    (),
+      .o_disp_tlast    (),
+      .o_awvalid       (awvalid),
+      .i_awready       (awready),
+      .o_awaddr        (awaddr),
+      .o_awid          (awid),
+      .o_awlen         (awlen),
+      .o_awsize        (awsize),
+      .o_awburst       (awburst),
+      .o_awprot        (awprot),
+      .o_awcache       (awcache),
+      .o_awuser        (awuser),
+      .o_wvalid        (wvalid),
+      .i_wready        (wready),
+      .o_wdata         (wdata),
+      .o_wstrb         (wstrb),
+      .o_wlast         (wlast),
+      .i_bvalid        (bvalid),
+      .o_bready        (bready),
+      .i_bid           (bid),
+      .i_bresp         (bresp),
+      .o_lines_consumed(),
+      .o_underrun_evt  (),
+      .o_frame_done_evt(),
+      .o_job_done      (job_done),
+      .o_job_progress  (job_progress),
+      .o_ctx_busy      (ctx_busy),
+      .o_err_valid     (err_valid),
+      .o_err           (err),
+      .o_idle          (idle)
   );
 
   // expected texel from the writeback format rules
@@ -191,7 +192,7 @@ module tb_out_writeback;
     jobs[j].quads = 0;
     for (int y = 0; y < PANEL_H; y++) begin
       for (int x = 0; x < PANEL_W; x++) begin
-        job_pix[j][y][x] = {$urandom(), $urandom()};
+        job_pix[j][y][x]  = {$urandom(), $urandom()};
         job_prot[j][y][x] = ($urandom_range(99) < 15);
       end
     end
@@ -234,11 +235,11 @@ module tb_out_writeback;
   endfunction
 
   // drive quads of several jobs, interleaved at quad boundaries
-  task automatic send_jobs(int list [$], int gap_pct);
-    int pos [$];
+  task automatic send_jobs(int list[$], int gap_pct);
+    int pos[$];
     foreach (list[i]) pos.push_back(next_index(list[i], 0));
     forever begin
-      int live [$];
+      int live[$];
       int pick;
       int j;
       int qx;
@@ -247,11 +248,13 @@ module tb_out_writeback;
       int nxt;
       foreach (list[i]) if (pos[i] < total_quads(list[i])) live.push_back(i);
       if (live.size() == 0) break;
-      pick = live[$urandom_range(live.size() - 1)];
+      pick = live[$urandom_range(live.size()-1)];
       j = list[pick];
       in_image = quad_at(j, pos[pick], qx, qy);
       nxt = next_index(j, pos[pick] + 1);
-      while (!drive_now && $urandom_range(99) < gap_pct) begin
+      while (!drive_now && $urandom_range(
+          99
+      ) < gap_pct) begin
         @(negedge clk);
         be_valid = 1'b0;
       end
@@ -293,11 +296,15 @@ module tb_out_writeback;
 
   // AXI write slave, decided at the falling edge
   always @(negedge clk) begin
-    cycle = cycle + 1;
+    cycle   = cycle + 1;
     awready = ($urandom_range(99) < aw_ready_pct);
-    wready = ($urandom_range(99) < w_ready_pct);
+    wready  = ($urandom_range(99) < w_ready_pct);
+    if (b_taken) begin
+      bvalid  = 1'b0;
+      b_taken = 1'b0;
+    end
     if (!bvalid) begin
-      int order [$];
+      int order[$];
       for (int c = 0; c < NUM_CTX; c++) order.push_back(c);
       order.shuffle();
       foreach (order[i]) begin
@@ -332,7 +339,7 @@ module tb_out_writeback;
         c = int'(bid);
         void'(b_q[c].pop_front());
         outstanding[c]--;
-        bvalid = 1'b0;
+        b_taken = 1'b1;
       end
       watch_events();
     end
@@ -349,22 +356,22 @@ module tb_out_writeback;
     int c;
     int j;
     c = int'(awid);
-    j = job_of_ctx[c % NUM_CTX];
+    j = job_of_ctx[c%NUM_CTX];
     if (awlen != 8'd1 || awsize != 3'd5 || awburst != 2'b01 || awcache != 4'b0011
         || awid >= AXI_ID_W'(NUM_CTX) || awaddr[5:0] != '0) begin
-      $display("ERROR: burst fields len %0d size %0d burst %0d cache %0h id %0d addr %010h",
-               awlen, awsize, awburst, awcache, awid, awaddr);
+      $display("ERROR: burst fields len %0d size %0d burst %0d cache %0h id %0d addr %010h", awlen,
+               awsize, awburst, awcache, awid, awaddr);
       errors++;
     end
-    if (awuser != ctx_cfg[c % NUM_CTX].sid || awprot != ctx_cfg[c % NUM_CTX].prot) begin
+    if (awuser != ctx_cfg[c%NUM_CTX].sid || awprot != ctx_cfg[c%NUM_CTX].prot) begin
       $display("ERROR: context %0d burst with user %02h prot %0d", c, awuser, awprot);
       errors++;
     end
     a.addr = longint'(awaddr);
-    a.id = c;
+    a.id   = c;
     a.beat = 0;
     aw_q.push_back(a);
-    outstanding[c % NUM_CTX]++;
+    outstanding[c%NUM_CTX]++;
     jobs[j].bursts_seen++;
   endtask
 
@@ -442,7 +449,7 @@ module tb_out_writeback;
   task automatic check_job(int j);
     int bad;
     int bytes;
-    bad = 0;
+    bad   = 0;
     bytes = 0;
     for (int y = 0; y < jobs[j].dh; y++) begin
       for (int x = 0; x < jobs[j].dw; x++) begin
@@ -475,8 +482,8 @@ module tb_out_writeback;
       bad++;
     end
     if (jobs[j].done_pulses != 1 || jobs[j].progress != jobs[j].tiles) begin
-      $display("ERROR: job %0d done pulses %0d, progress %0d of %0d tiles", j,
-               jobs[j].done_pulses, jobs[j].progress, jobs[j].tiles);
+      $display("ERROR: job %0d done pulses %0d, progress %0d of %0d tiles", j, jobs[j].done_pulses,
+               jobs[j].progress, jobs[j].tiles);
       bad++;
     end
     errors += bad;
@@ -485,7 +492,7 @@ module tb_out_writeback;
              jobs[j].quads, jobs[j].bursts_seen, (bad == 0) ? "image matches" : "MISMATCH");
   endtask
 
-  task automatic wait_jobs(int list [$]);
+  task automatic wait_jobs(int list[$]);
     bit busy;
     do begin
       @(negedge clk);
@@ -508,11 +515,12 @@ module tb_out_writeback;
     rst_n = 1'b0;
     be_valid = 1'b0;
     bvalid = 1'b0;
+    b_taken = 1'b0;
     aw_q.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       b_q[c].delete();
       outstanding[c] = 0;
-      job_of_ctx[c] = -1;
+      job_of_ctx[c]  = -1;
     end
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -520,7 +528,7 @@ module tb_out_writeback;
   endtask
 
   initial begin
-    int list [$];
+    int list[$];
     int j;
     void'($urandom(32'h0b0b_0002));
     glb = '0;
@@ -580,8 +588,11 @@ module tb_out_writeback;
     aw_ready_pct = 30;
     w_ready_pct = 40;
     b_delay_max = 150;
-    list = '{new_job(6, 0, 1, 1'b0, 1'b0, 0), new_job(7, 3, 0, 1'b1, 1'b1, 1),
-             new_job(0, 2, 1, 1'b0, 1'b0, 3)};
+    list = '{
+        new_job(6, 0, 1, 1'b0, 1'b0, 0),
+        new_job(7, 3, 0, 1'b1, 1'b1, 1),
+        new_job(0, 2, 1, 1'b0, 1'b0, 3)
+    };
     send_jobs(list, 5);
     wait_jobs(list);
 

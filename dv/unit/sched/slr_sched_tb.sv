@@ -91,6 +91,8 @@ module slr_sched_tb;
   bit                                         be_on;
   longint                                     retire_hold_until;
   bit                                         job_fixed;
+  longint                                     drain_changed_at  [ NUM_CTX];
+  bit                                         idle_seen         [ NUM_CTX];
   longint                                     quad_seen_at      [       8];
   int                                         quad_seen_index;
   int                                         held_ctx;
@@ -435,6 +437,24 @@ module slr_sched_tb;
       end else begin
         slot_t e_slot;
         e_slot = exp_q.pop_front();
+
+        // a drain that changed within the last eight quads may or may not show as fill
+        begin
+          longint last_change;
+          last_change = -1000;
+          foreach (drain_changed_at[c]) begin
+            last_change = (drain_changed_at[c] > last_change) ? drain_changed_at[c] : last_change;
+          end
+          if (!slot.bg && (last_change >= quad_seen_at[quad_seen_index] - 1)) begin
+            e_slot.fill = slot.fill;
+          end
+        end
+
+        // once busy has fallen for a draining context, none of its counted slots may follow
+        if ((slot.be || (!slot.bg && !slot.fill)) && ctx_drain[slot.ctx] && idle_seen[slot.ctx])
+        begin
+          check(0, $sformatf("context %0d issued a slot after its busy fell", slot.ctx));
+        end
         if (slot != e_slot) begin
           check(0, $sformatf("slot mismatch\n  got  %s\n  want %s", slot_str(slot), slot_str(e_slot)
                 ));
@@ -646,6 +666,11 @@ module slr_sched_tb;
   // busy must cover every counted slot in flight
   always @(posedge clk) begin
     if (rst_n && models_on) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_drain[c] && !ctx_busy[c]) begin
+          idle_seen[c] = 1'b1;
+        end
+      end
       busy_cycles++;
       valid_cycles += int'(slot_valid);
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -801,6 +826,8 @@ module slr_sched_tb;
       be_quads[c].delete();
     end
     job_fixed = 1'b0;
+    drain_changed_at = '{default: -1000};
+    idle_seen = '{default: 0};
     quad_seen_at = '{default: 0};
     quad_seen_index = 0;
     held_ctx = -1;
@@ -894,6 +921,70 @@ module slr_sched_tb;
       check(jobs_done[5] > jobs_before[5], "throttled context did not resume");
       $display("context 5 resumed and finished its job at cycle %0d", cyc);
     end
+
+    // drain a writeback context mid-job and a display layer owner, wait for busy to fall
+    begin
+      int waited;
+      while (!job_live[5] || (be_quads[5].size() < 60)) begin
+        @(posedge clk);
+      end
+      @(posedge clk);
+      ctx_drain[5] <= 1'b1;
+      ctx_drain[1] <= 1'b1;
+      drain_changed_at[5] = cyc;
+      drain_changed_at[1] = cyc;
+      waited = 0;
+      while ((ctx_busy[5] || ctx_busy[1] || !ctx_drain[5]) && (waited < 5000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("drain of contexts 1 and 5: busy fell after %0d cycles", waited);
+      check(waited < 5000, "busy did not fall during a drain");
+      run_cycles(2000);
+      check(idle_seen[5] && idle_seen[1], "drain idle not observed");
+      @(posedge clk);
+      ctx_drain[5] <= 1'b0;
+      ctx_drain[1] <= 1'b0;
+      drain_changed_at[5] = cyc;
+      drain_changed_at[1] = cyc;
+      idle_seen[5] = 1'b0;
+      idle_seen[1] = 1'b0;
+      run_cycles(3000);
+    end
+
+    // many short drains at random moments with fast retires
+    retire_max = 6;
+    for (int k = 0; k < 300; k++) begin
+      int c;
+      int waited;
+      c = (k % 2 == 0) ? 3 : 7;
+      run_cycles(urange(5, 60));
+      ctx_drain[c] <= 1'b1;
+      drain_changed_at[c] = cyc;
+      waited = 0;
+      while ((ctx_busy[c] || !ctx_drain[c]) && (waited < 5000)) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 5000, "busy did not fall during a short drain");
+      run_cycles(urange(1, 20));
+      ctx_drain[c] <= 1'b0;
+      drain_changed_at[c] = cyc;
+      @(posedge clk);
+      idle_seen[c] = 1'b0;
+    end
+    $display("300 short drains done at cycle %0d", cyc);
+
+    // stop all work and check that every in-flight count returns to zero
+    be_on = 1'b0;
+    while ((job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
+      run_cycles(100);
+    end
+    glb.engine_en <= 1'b0;
+    run_cycles(2000);
+    $display("engine stopped: %0d slots in flight, busy %b", flight_q.size(), ctx_busy);
+    check(flight_q.size() == 0, "slots still in flight after the engine stopped");
+    check(ctx_busy == '0, "context busy left set after every slot retired");
 
     // full rate: display work with the sinks always taking lines and the slot port always ready
     start_pass(32'h0000_beef);

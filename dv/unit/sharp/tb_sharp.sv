@@ -9,55 +9,58 @@ module tb_sharp;
   localparam int SLOTS = 4;
   localparam int WATCHDOG = 400000;
 
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
-  sharp_cfg_t         cfg;
-  logic [COORD_W-1:0] width;
-  logic [COORD_W-1:0] height;
-  logic               in_valid;
-  logic               in_ready;
-  rt_quad_t           in_quad;
-  logic               out_valid;
-  logic               out_ready;
-  sharp_out_t         out_beat;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  sharp_cfg_t               cfg;
+  logic       [COORD_W-1:0] width;
+  logic       [COORD_W-1:0] height;
+  logic                     in_valid;
+  logic                     in_ready;
+  rt_quad_t                 in_quad;
+  logic                     out_valid;
+  logic                     out_ready;
+  sharp_out_t               out_beat;
 
   // per-frame stimulus and settings, kept until the frame is checked
-  int                 img [SLOTS][MAX_H][MAX_W];
-  bit                 prot [SLOTS][MAX_H][MAX_W];
-  int                 fw [SLOTS];
-  int                 fh [SLOTS];
-  sharp_cfg_t         fcfg [SLOTS];
-  int                 seen [MAX_H][MAX_W];
+  int                       img               [SLOTS] [MAX_H] [MAX_W];
+  bit                       prot              [SLOTS] [MAX_H] [MAX_W];
+  int                       fw                [SLOTS];
+  int                       fh                [SLOTS];
+  sharp_cfg_t               fcfg              [SLOTS];
+  int                       seen              [MAX_H] [MAX_W];
 
-  int                 frames_sent;
-  int                 frames_checked;
-  int                 errors;
-  int                 beats;
-  int                 pixels_checked;
-  int                 sat_high;
-  int                 sat_low;
-  int                 prot_out;
-  int                 ready_pct;
-  int                 cycle;
-  bit                 monitor_on;
-  bit                 drive_now;
-  bit                 was_reset;
-  int                 first_cycle_takes;
+  int                       frames_sent;
+  int                       frames_checked;
+  int                       errors;
+  int                       beats;
+  int                       pixels_checked;
+  int                       sat_high;
+  int                       sat_low;
+  int                       prot_out;
+  int                       ready_pct;
+  int                       cycle;
+  bit                       monitor_on;
+  bit                       drive_now;
+  bit                       was_reset;
+  bit                       measure;
+  int                       stalls;
+  int                       measured_quads;
+  int                       first_cycle_takes;
 
   always #5 clk = ~clk;
 
   slr_sharp u_dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_cfg       (cfg),
-    .i_width     (width),
-    .i_height    (height),
-    .i_in_valid  (in_valid),
-    .o_in_ready  (in_ready),
-    .i_in        (in_quad),
-    .o_out_valid (out_valid),
-    .i_out_ready (out_ready),
-    .o_out       (out_beat)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_width    (width),
+      .i_height   (height),
+      .i_in_valid (in_valid),
+      .o_in_ready (in_ready),
+      .i_in       (in_quad),
+      .o_out_valid(out_valid),
+      .i_out_ready(out_ready),
+      .o_out      (out_beat)
   );
 
   // plain 3x3 model from the sharpen arithmetic
@@ -86,7 +89,7 @@ module tb_sharp;
     p = 1'b0;
     for (int i = 0; i < 3; i++) begin
       for (int j = 0; j < 3; j++) begin
-        p |= prot[s][clampi(y + i - 1, 0, fh[s] - 1)][clampi(x + j - 1, 0, fw[s] - 1)];
+        p |= prot[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)];
       end
     end
     if (!fcfg[s].enable) begin
@@ -97,11 +100,11 @@ module tb_sharp;
       longint sum;
       int sh;
       sum = 0;
-      sh = int'(fcfg[s].shift);
+      sh  = int'(fcfg[s].shift);
       for (int i = 0; i < 3; i++) begin
         for (int j = 0; j < 3; j++) begin
           int d;
-          d = (img[s][clampi(y + i - 1, 0, fh[s] - 1)][clampi(x + j - 1, 0, fw[s] - 1)] >> (10 * ch)) & 1023;
+          d = (img[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)] >> (10 * ch)) & 1023;
           sum += longint'(coef(fcfg[s], i, j)) * longint'(d);
         end
       end
@@ -123,8 +126,8 @@ module tb_sharp;
 
   // fill one frame slot
   task automatic make_frame(int s, int w, int h, sharp_cfg_t c, int prot_pct, int style);
-    fw[s] = w;
-    fh[s] = h;
+    fw[s]   = w;
+    fh[s]   = h;
     fcfg[s] = c;
     for (int y = 0; y < h; y++) begin
       for (int x = 0; x < w; x++) begin
@@ -132,9 +135,10 @@ module tb_sharp;
         case (style)
           0: v = int'($urandom() & 32'h3fff_ffff);
           1: v = (($urandom_range(1) != 0) ? 1023 : 0) * 32'h0010_0401;
-          default: v = ((x * 37 + y * 101) & 1023) | (((x * 5) & 1023) << 10) | (((y * 29) & 1023) << 20);
+          default:
+          v = ((x * 37 + y * 101) & 1023) | (((x * 5) & 1023) << 10) | (((y * 29) & 1023) << 20);
         endcase
-        img[s][y][x] = v;
+        img[s][y][x]  = v;
         prot[s][y][x] = ($urandom_range(99) < prot_pct);
       end
     end
@@ -144,7 +148,9 @@ module tb_sharp;
   task automatic send_frame(int s, int gap_pct);
     for (int y = 0; y < fh[s]; y += 2) begin
       for (int x = 0; x < fw[s]; x += 2) begin
-        while ($urandom_range(99) < gap_pct) begin
+        while ($urandom_range(
+            99
+        ) < gap_pct) begin
           @(negedge clk);
           in_valid = 1'b0;
         end
@@ -182,8 +188,8 @@ module tb_sharp;
     frames_sent++;
   endtask
 
-  function automatic sharp_cfg_t kern(int k00, int k01, int k02, int k10, int k11, int k12,
-                                      int k20, int k21, int k22, int sh, bit en);
+  function automatic sharp_cfg_t kern(int k00, int k01, int k02, int k10, int k11, int k12, int k20,
+                                      int k21, int k22, int sh, bit en);
     sharp_cfg_t c;
     c.k00 = 8'(k00);
     c.k01 = 8'(k01);
@@ -221,6 +227,10 @@ module tb_sharp;
       end
     end
     was_reset = !rst_n;
+    if (measure && in_valid && !in_quad.sof) begin
+      measured_quads += int'(in_ready);
+      stalls += int'(!in_ready);
+    end
     if (!rst_n) begin
       if (out_valid || in_ready) begin
         $display("ERROR: valid or ready high in reset");
@@ -345,18 +355,29 @@ module tb_sharp;
     run_frame(16, 16, kern(127, 127, 127, 127, 127, 127, 127, 127, 127, 0, 1'b1), 0, 0, 0, 100);
     run_frame(16, 16, kern(-128, -128, -128, -128, -128, -128, -128, -128, -128, 0, 1'b1), 0, 0, 0,
               100);
-    run_frame(16, 16, kern(-128, 127, -128, 127, 127, 127, -128, 127, -128, 15, 1'b1), 0, 1, 0, 100);
+    run_frame(16, 16, kern(-128, 127, -128, 127, 127, 127, -128, 127, -128, 15, 1'b1), 0, 1, 0,
+              100);
     $display("edges with a position-coded image");
     run_frame(16, 8, kern(1, 2, 3, 4, 5, 6, 7, 8, 9, 5, 1'b1), 0, 2, 0, 100);
     run_frame(64, 32, kern(0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 1'b1), 0, 2, 0, 100);
     run_frame(64, 32, kern(0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 1'b1), 0, 2, 0, 100);
+    $display("throughput, back-to-back frames with no backpressure");
+    run_frame(64, 32, kern(1, -2, 1, -2, 8, -2, 1, -2, 1, 2, 1'b1), 5, 0, 0, 100);
+    measure = 1'b1;
+    run_frame(64, 32, kern(1, -2, 1, -2, 8, -2, 1, -2, 1, 2, 1'b1), 5, 0, 0, 100);
+    measure = 1'b0;
+    $display("%0d quads after the first took %0d stall cycles", measured_quads, stalls);
+    if (stalls != 0 || measured_quads != 511) begin
+      $display("ERROR: quads after the first of a frame must go at one per clock");
+      errors++;
+    end
     $display("protected windows");
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b1), 2, 0, 0, 100);
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b0), 30, 0, 0, 100);
     $display("random kernels, sizes and backpressure");
     for (int n = 0; n < 24; n++) begin
-      run_frame(16 * $urandom_range(1, 4), 2 * $urandom_range(1, 16), kern_random(),
-                $urandom_range(10), $urandom_range(2), $urandom_range(40), $urandom_range(20, 100));
+      run_frame(16 * $urandom_range(1, 4), 2 * $urandom_range(1, 16), kern_random(), $urandom_range(
+                10), $urandom_range(2), $urandom_range(40), $urandom_range(20, 100));
     end
     wait_checked();
 

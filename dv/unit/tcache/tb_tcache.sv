@@ -7,6 +7,7 @@ module tb_tcache;
 
   localparam int MAX_CYCLES = 400000;
   localparam int HANG_CYCLES = 20000;
+  localparam int NUM_STREAMS = NUM_EYES + NUM_CTX;
 
   // plane of a layer, as the testbench knows it
   typedef struct {
@@ -33,79 +34,80 @@ module tb_tcache;
     bit        stopped;
   } sent_t;
 
-  logic                   clk;
-  logic                   rst_n;
-  glb_cfg_t               glb;
-  bind_set_t              bind_cfg;
-  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
-  logic                   in_valid;
-  logic                   in_ready;
-  pdiv_out_t              in_data;
-  logic                   out_valid;
-  logic                   out_ready;
-  tex_out_t               out_data;
-  logic                   rd_req_valid;
-  logic                   rd_req_ready;
-  rd_req_t                rd_req;
-  logic                   rd_rsp_valid;
-  logic                   rd_rsp_ready;
-  rd_rsp_t                rd_rsp;
-  logic [NUM_CTX-1:0]     ctx_rd_ok;
-  logic [NUM_CTX-1:0]     ctx_halted;
-  logic [NUM_CTX-1:0]     ctx_clear;
-  logic [NUM_CTX-1:0]     ctx_busy;
+  logic                    clk;
+  logic                    rst_n;
+  glb_cfg_t                glb;
+  bind_set_t               bind_cfg;
+  ctx_cfg_t  [NUM_CTX-1:0] ctx_cfg;
+  logic                    in_valid;
+  logic                    in_ready;
+  pdiv_out_t               in_data;
+  logic                    out_valid;
+  logic                    out_ready;
+  tex_out_t                out_data;
+  logic                    rd_req_valid;
+  logic                    rd_req_ready;
+  rd_req_t                 rd_req;
+  logic                    rd_rsp_valid;
+  logic                    rd_rsp_ready;
+  rd_rsp_t                 rd_rsp;
+  logic      [NUM_CTX-1:0] ctx_rd_ok;
+  logic      [NUM_CTX-1:0] ctx_halted;
+  logic      [NUM_CTX-1:0] ctx_clear;
+  logic      [NUM_CTX-1:0] ctx_busy;
 
-  string                  test_name;
-  bit                     debug;
-  longint                 cycle;
-  longint                 last_out_cycle;
-  int                     errors;
-  int                     slots_out;
-  int                     fills_out;
-  int                     reads;
-  int                     texels_checked;
+  string                   test_name;
+  bit                      debug;
+  longint                  cycle;
+  longint                  last_out_cycle;
+  int                      errors;
+  int                      slots_out;
+  int                      fills_out;
+  int                      reads;
+  int                      texels_checked;
 
   // stimulus and expectations per stream (eye 0, eye 1, best effort)
-  pdiv_out_t              stim[$];
-  sent_t                  expect_q[3][$];
-  mem_req_t               mem_q[$];
-  plane_t                 planes[$];
-  bit                     tag_out[NUM_CTX * 256];
-  int                     halt_epoch[NUM_CTX];
-  int                     in_rate;
-  int                     out_rate;
-  int                     req_rate;
-  int                     rsp_rate;
-  int                     lat_min;
-  int                     lat_max;
-  int                     cur_stream;
-  bit                     in_quad;
-  bit                     hold_in_reset;
-  longint                 reset_cycles;
-  int                     reads_ctx[NUM_CTX];
+  pdiv_out_t               stim           [            $];
+  sent_t                   expect_q       [            3] [$];
+  mem_req_t                mem_q          [            $];
+  plane_t                  planes         [            $];
+  bit                      tag_out        [NUM_CTX * 256];
+  int                      halt_epoch     [      NUM_CTX];
+  int                      in_rate;
+  int                      out_rate;
+  int                      req_rate;
+  int                      rsp_rate;
+  int                      lat_min;
+  int                      lat_max;
+  int                      cur_stream;
+  bit                      in_quad;
+  bit                      hold_in_reset;
+  bit                      toggle_rd_ok;
+  longint                  reset_cycles;
+  int                      reads_ctx      [      NUM_CTX];
 
   slr_tcache u_dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_glb          (glb),
-    .i_bind         (bind_cfg),
-    .i_ctx_cfg      (ctx_cfg),
-    .i_in_valid     (in_valid),
-    .o_in_ready     (in_ready),
-    .i_in           (in_data),
-    .o_out_valid    (out_valid),
-    .i_out_ready    (out_ready),
-    .o_out          (out_data),
-    .o_rd_req_valid (rd_req_valid),
-    .i_rd_req_ready (rd_req_ready),
-    .o_rd_req       (rd_req),
-    .i_rd_rsp_valid (rd_rsp_valid),
-    .o_rd_rsp_ready (rd_rsp_ready),
-    .i_rd_rsp       (rd_rsp),
-    .i_ctx_rd_ok    (ctx_rd_ok),
-    .i_ctx_halted   (ctx_halted),
-    .i_ctx_clear    (ctx_clear),
-    .o_ctx_busy     (ctx_busy)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_glb         (glb),
+      .i_bind        (bind_cfg),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_in_valid    (in_valid),
+      .o_in_ready    (in_ready),
+      .i_in          (in_data),
+      .o_out_valid   (out_valid),
+      .i_out_ready   (out_ready),
+      .o_out         (out_data),
+      .o_rd_req_valid(rd_req_valid),
+      .i_rd_req_ready(rd_req_ready),
+      .o_rd_req      (rd_req),
+      .i_rd_rsp_valid(rd_rsp_valid),
+      .o_rd_rsp_ready(rd_rsp_ready),
+      .i_rd_rsp      (rd_rsp),
+      .i_ctx_rd_ok   (ctx_rd_ok),
+      .i_ctx_halted  (ctx_halted),
+      .i_ctx_clear   (ctx_clear),
+      .o_ctx_busy    (ctx_busy)
   );
 
   initial begin
@@ -121,8 +123,8 @@ module tb_tcache;
       $finish;
     end
     if (pending_slots() != 0 && (cycle - last_out_cycle) > HANG_CYCLES) begin
-      $display("TEST FAILED %s: no output for %0d cycles with %0d slots inside",
-               test_name, HANG_CYCLES, pending_slots());
+      $display("TEST FAILED %s: no output for %0d cycles with %0d slots inside", test_name,
+               HANG_CYCLES, pending_slots());
       $finish;
     end
   end
@@ -139,11 +141,14 @@ module tb_tcache;
   end
 
   function automatic int pending_slots();
-    return expect_q[0].size() + expect_q[1].size() + expect_q[2].size();
+    int n = 0;
+    for (int q = 0; q < NUM_STREAMS; q++) n += expect_q[q].size();
+    return n;
   endfunction
 
+  // order is kept per eye for display slots and per context for writeback slots
   function automatic int stream_of(slot_t s);
-    return s.be ? 2 : int'(s.eye);
+    return s.be ? NUM_EYES + int'(s.ctx) : int'(s.eye);
   endfunction
 
   function automatic void fail(string msg);
@@ -181,11 +186,11 @@ module tb_tcache;
 
   task automatic ref_slot(input pdiv_out_t in, output tap_info_t info[NUM_SAMPLES],
                           output bit [31:0] tex[NUM_TEXELS], output bit err_touch);
-    bind_t  b;
-    bit     yuv;
-    bit     chroma;
-    int     pw;
-    int     ph;
+    bind_t           b;
+    bit              yuv;
+    bit              chroma;
+    int              pw;
+    int              ph;
     longint unsigned base;
     b = bind_cfg[in.slot.eye][in.slot.bind_bank][in.slot.layer];
     yuv = (b.fmt == FMT_YUV420);
@@ -254,11 +259,21 @@ module tb_tcache;
         e.epoch = halt_epoch[in_data.slot.ctx];
         e.stopped = ctx_halted[in_data.slot.ctx];
         expect_q[stream_of(in_data.slot)].push_back(e);
+        if (debug) $display("[%0d] in x %0d y %0d be %0d ctx %0d layer %0d stream %0d", cycle, in_data.slot.x, in_data.slot.y, in_data.slot.be, in_data.slot.ctx, in_data.slot.layer, stream_of(in_data.slot));
         in_valid <= 1'b0;
       end
       if ((!in_valid || in_ready) && stim.size() != 0 && ($urandom_range(99) < in_rate)) begin
-        in_data <= stim.pop_front();
+        in_data  <= stim.pop_front();
         in_valid <= 1'b1;
+      end
+    end
+  end
+
+  // best-effort read permission, toggled at random while enabled
+  always @(posedge clk) begin
+    if (toggle_rd_ok) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_cfg[c].be_class) ctx_rd_ok[c] <= ($urandom_range(99) < 40);
       end
     end
   end
@@ -280,14 +295,14 @@ module tb_tcache;
   end
 
   task automatic check_out(tex_out_t o);
-    int        st = stream_of(o.slot);
-    sent_t     e;
-    slot_t     exp_slot;
-    tap_info_t info[NUM_SAMPLES];
-    bit [31:0] tex[NUM_TEXELS];
-    bit        err_touch;
-    bit        may_fill;
-    int        c;
+    int               st = stream_of(o.slot);
+    sent_t            e;
+    slot_t            exp_slot;
+    tap_info_t        info                   [NUM_SAMPLES];
+    bit        [31:0] tex                    [ NUM_TEXELS];
+    bit               err_touch;
+    bit               may_fill;
+    int               c;
 
     slots_out++;
     if (expect_q[st].size() == 0) begin
@@ -307,9 +322,19 @@ module tb_tcache;
     c = int'(exp_slot.ctx);
     exp_slot.fill = o.slot.fill;
     if (o.slot != exp_slot) begin
-      fail($sformatf("stream %0d order: got x %0d y %0d layer %0d plane %0d, expected x %0d y %0d layer %0d plane %0d",
-                     st, o.slot.x, o.slot.y, o.slot.layer, o.slot.plane, e.in.slot.x, e.in.slot.y,
-                     e.in.slot.layer, e.in.slot.plane));
+      if (debug) $display("got %p\nexp %p", o.slot, exp_slot);
+      fail($sformatf(
+           "stream %0d order: got x %0d y %0d layer %0d plane %0d, expected x %0d y %0d layer %0d plane %0d",
+           st,
+           o.slot.x,
+           o.slot.y,
+           o.slot.layer,
+           o.slot.plane,
+           e.in.slot.x,
+           e.in.slot.y,
+           e.in.slot.layer,
+           e.in.slot.plane
+           ));
       return;
     end
     if (e.in.slot.bg) begin
@@ -328,34 +353,61 @@ module tb_tcache;
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
     if (err_touch && !o.slot.fill) begin
-      fail($sformatf("slot at x %0d y %0d on a line with a read error was not released as fill",
-                     o.slot.x, o.slot.y));
+      fail($sformatf(
+           "slot at x %0d y %0d on a line with a read error was not released as fill",
+           o.slot.x,
+           o.slot.y
+           ));
     end
     if (o.slot.fill) begin
       fills_out++;
       if (!may_fill) begin
-        fail($sformatf("slot of context %0d at x %0d y %0d released as fill without cause",
-                       c, o.slot.x, o.slot.y));
+        fail($sformatf(
+             "slot of context %0d at x %0d y %0d released as fill without cause",
+             c,
+             o.slot.x,
+             o.slot.y
+             ));
       end
       return;
     end
 
     for (int s = 0; s < NUM_SAMPLES; s++) begin
       if (o.info[s].border != info[s].border) begin
-        fail($sformatf("x %0d y %0d sample %0d border %0d, expected %0d", o.slot.x, o.slot.y, s,
-                       o.info[s].border, info[s].border));
+        fail($sformatf(
+             "x %0d y %0d sample %0d border %0d, expected %0d",
+             o.slot.x,
+             o.slot.y,
+             s,
+             o.info[s].border,
+             info[s].border
+             ));
       end
       if (!info[s].border) begin
         if (o.info[s] != info[s]) begin
-          fail($sformatf("x %0d y %0d sample %0d tap info %h, expected %h", o.slot.x, o.slot.y,
-                         s, o.info[s], info[s]));
+          fail($sformatf(
+               "x %0d y %0d sample %0d tap info %h, expected %h",
+               o.slot.x,
+               o.slot.y,
+               s,
+               o.info[s],
+               info[s]
+               ));
         end
       end
       for (int k = 0; k < NUM_TAPS; k++) begin
         texels_checked++;
         if (o.texel[4*s+k] !== tex[4*s+k]) begin
-          fail($sformatf("x %0d y %0d plane %0d sample %0d tap %0d texel %h, expected %h",
-                         o.slot.x, o.slot.y, o.slot.plane, s, k, o.texel[4*s+k], tex[4*s+k]));
+          fail($sformatf(
+               "x %0d y %0d plane %0d sample %0d tap %0d texel %h, expected %h",
+               o.slot.x,
+               o.slot.y,
+               o.slot.plane,
+               s,
+               k,
+               o.texel[4*s+k],
+               tex[4*s+k]
+               ));
         end
       end
     end
@@ -365,12 +417,30 @@ module tb_tcache;
   // memory model: random latency, reordering, backpressure
   // ------------------------------------------------------------------
 
+  // two reads per MSHR at most, under the context's cap and the best-effort cap
+  function automatic void check_caps(int c);
+    int n_ctx = 1;
+    int n_be = ctx_cfg[c].be_class ? 1 : 0;
+    foreach (mem_q[k]) begin
+      if (mem_q[k].ctx == c) n_ctx++;
+      if (ctx_cfg[mem_q[k].ctx].be_class && !ctx_halted[mem_q[k].ctx]) n_be++;
+    end
+    if (!ctx_halted[c] && n_ctx > 2 * int'(ctx_cfg[c].mshr_cap)) begin
+      fail($sformatf("context %0d has %0d reads out, over twice its MSHR cap %0d", c, n_ctx,
+                     ctx_cfg[c].mshr_cap));
+    end
+    if (n_be > 2 * int'(glb.be_mshr_max)) begin
+      fail($sformatf("best-effort contexts have %0d reads out, over twice the cap %0d", n_be,
+                     glb.be_mshr_max));
+    end
+  endfunction
+
   function automatic bit plane_of(longint unsigned addr, int ctx, output int index, output int row);
     foreach (planes[p]) begin
       if (planes[p].ctx == ctx && addr >= planes[p].base
           && addr < planes[p].base + longint'(planes[p].pitch) * planes[p].height) begin
         index = p;
-        row = int'((addr - planes[p].base) / planes[p].pitch);
+        row   = int'((addr - planes[p].base) / planes[p].pitch);
         return 1;
       end
     end
@@ -393,25 +463,32 @@ module tb_tcache;
         if (rd_req.len != 0) fail("read with a length other than one beat");
         if (rd_req.addr[4:0] != 0) fail("read not aligned to a beat");
         if (tag_out[256*rd_req.ctx+rd_req.tag]) begin
-          fail($sformatf("read tag %0d of context %0d sent twice while outstanding", rd_req.tag,
-                         rd_req.ctx));
+          fail($sformatf(
+               "read tag %0d of context %0d sent twice while outstanding", rd_req.tag, rd_req.ctx));
         end
-        if (rd_req.rt == ctx_cfg[rd_req.ctx].be_class) fail("read class does not match its context");
+        if (rd_req.rt == ctx_cfg[rd_req.ctx].be_class)
+          fail("read class does not match its context");
         if (!plane_of(rd_req.addr, int'(rd_req.ctx), p, row)) begin
-          fail($sformatf("read of %h by context %0d outside its planes, past a last row or before a base",
-                         rd_req.addr, rd_req.ctx));
+          fail($sformatf(
+               "read of %h by context %0d outside its planes, past a last row or before a base",
+               rd_req.addr,
+               rd_req.ctx
+               ));
         end else begin
           col = int'((rd_req.addr - planes[p].base) % planes[p].pitch);
           if (row >= planes[p].height) begin
-            fail($sformatf("read of row %0d past the last row %0d of plane %0d", row,
-                           planes[p].height - 1, p));
+            fail($sformatf(
+                 "read of row %0d past the last row %0d of plane %0d", row, planes[p].height - 1, p
+                 ));
           end
           if (col >= planes[p].width * planes[p].bytes) begin
             fail($sformatf("read at column byte %0d past the plane width", col));
           end
         end
-        if (debug) $display("[%0d] req addr %h tag %0d ctx %0d", cycle, rd_req.addr, rd_req.tag, rd_req.ctx);
+        if (debug)
+          $display("[%0d] req addr %h tag %0d ctx %0d", cycle, rd_req.addr, rd_req.tag, rd_req.ctx);
         tag_out[256*rd_req.ctx+rd_req.tag] = 1'b1;
+        check_caps(int'(rd_req.ctx));
         r.addr = rd_req.addr;
         r.tag = int'(rd_req.tag);
         r.ctx = int'(rd_req.ctx);
@@ -431,7 +508,7 @@ module tb_tcache;
           if (mem_q[k].due <= cycle) due_idx.push_back(k);
         end
         if (due_idx.size() != 0) begin
-          k = due_idx[$urandom_range(due_idx.size() - 1)];
+          k = due_idx[$urandom_range(due_idx.size()-1)];
           r = mem_q[k];
           mem_q.delete(k);
           tag_out[256*r.ctx+r.tag] = 1'b0;
@@ -439,10 +516,10 @@ module tb_tcache;
             rd_rsp.data[32*w+:32] <= read32(r.addr + 4 * w);
           end
           if (debug) $display("[%0d] rsp addr %h tag %0d ctx %0d", cycle, r.addr, r.tag, r.ctx);
-          rd_rsp.tag <= 8'(r.tag);
-          rd_rsp.ctx <= CTX_W'(r.ctx);
-          rd_rsp.resp <= axi_resp_e'(resp_of(r.addr));
-          rd_rsp.last <= 1'b1;
+          rd_rsp.tag   <= 8'(r.tag);
+          rd_rsp.ctx   <= CTX_W'(r.ctx);
+          rd_rsp.resp  <= axi_resp_e'(resp_of(r.addr));
+          rd_rsp.last  <= 1'b1;
           rd_rsp_valid <= 1'b1;
         end
       end
@@ -463,9 +540,8 @@ module tb_tcache;
 
   // bind a layer in both binding banks and fill its planes with a pattern
   task automatic bind_layer(int eye, int layer, int c, fmt_e fmt, longint unsigned base,
-                            longint unsigned cbase, int pitch, int w, int h, int surface,
-                            int seed);
-    bind_t b = '0;
+                            longint unsigned cbase, int pitch, int w, int h, int surface, int seed);
+    bind_t  b = '0;
     plane_t p;
     b.enable = 1'b1;
     b.fmt = fmt;
@@ -486,10 +562,10 @@ module tb_tcache;
     planes.push_back(p);
     fill_plane(base, pitch, w * p.bytes, h, seed);
     if (fmt == FMT_YUV420) begin
-      p.base = cbase;
-      p.width = (w + 1) / 2;
+      p.base   = cbase;
+      p.width  = (w + 1) / 2;
       p.height = (h + 1) / 2;
-      p.bytes = 4;
+      p.bytes  = 4;
       planes.push_back(p);
       fill_plane(cbase, pitch, p.width * 4, p.height, seed + 1);
     end
@@ -506,10 +582,9 @@ module tb_tcache;
 
   // one slot: quad at (x, y), texel footprint centred at (cu, cv) in 1/256 texel,
   // pixel step (dux, dvx) along x and (duy, dvy) along y, channel spread ca
-  function automatic pdiv_out_t make_slot(int eye, bit be, int c, int layer, int plane, int x,
-                                          int y, bit first, bit last, longint cu, longint cv,
-                                          longint dux, longint dvx, longint duy, longint dvy,
-                                          longint ca);
+  function automatic pdiv_out_t make_slot(
+      int eye, bit be, int c, int layer, int plane, int x, int y, bit first, bit last, longint cu,
+      longint cv, longint dux, longint dvx, longint duy, longint dvy, longint ca);
     pdiv_out_t d = '0;
     d.slot.be = be;
     d.slot.eye = 1'(eye);
@@ -553,25 +628,26 @@ module tb_tcache;
     rst_n <= 1'b0;
     stim.delete();
     @(posedge clk);
-    in_data <= first;
+    in_data  <= first;
     in_valid <= 1'b1;
     repeat (3) @(posedge clk);
-    for (int q = 0; q < 3; q++) expect_q[q].delete();
+    for (int q = 0; q < NUM_STREAMS; q++) expect_q[q].delete();
     mem_q.delete();
     foreach (tag_out[k]) tag_out[k] = 1'b0;
     in_quad = 0;
     rst_n <= 1'b1;
     @(posedge clk);
-    hold_in_reset = 1'b0;
+    hold_in_reset  = 1'b0;
     last_out_cycle = cycle;
-    $display("[%0d] reset with %0d slots inside and %0d reads in memory", cycle, slots_inside, in_memory);
+    $display("[%0d] reset with %0d slots inside and %0d reads in memory", cycle, slots_inside,
+             in_memory);
     @(posedge clk);
     if (expect_q[0].size() != 1) fail("slot offered in the first cycle after reset was not taken");
   endtask
 
   // rows a set of RGBA8 slots must read, whatever the cache holds
   bit        shared_rows[longint unsigned];
-  pdiv_out_t stim_copy[$];
+  pdiv_out_t stim_copy  [$];
 
   task automatic note_rows(pdiv_out_t d, int w, int h, longint unsigned base, int pitch);
     stim_copy.push_back(d);
@@ -584,7 +660,7 @@ module tb_tcache;
         if (i >= 0 && j >= 0 && i < w && j < h) begin
           longint unsigned row0 = base + longint'((j / 2) * 2) * pitch + longint'(i / 8) * 32;
           shared_rows[row0] = 1'b1;
-          if ((j / 2) * 2 + 1 < h) shared_rows[row0 + pitch] = 1'b1;
+          if ((j / 2) * 2 + 1 < h) shared_rows[row0+pitch] = 1'b1;
         end
       end
     end
@@ -606,8 +682,25 @@ module tb_tcache;
       longint cu = longint'($urandom_range(window_w * 256 - 1)) - 512;
       longint cv = longint'($urandom_range(window_h * 256 - 1)) - 512;
       longint rot = longint'($urandom_range(64)) - 32;
-      stim.push_back(make_slot(eye, 1'b0, c, layer, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1,
-                               cu, cv, scale, rot, -rot, scale, longint'($urandom_range(80))));
+      stim.push_back(make_slot(
+                     eye,
+                     1'b0,
+                     c,
+                     layer,
+                     0,
+                     2 * (k % 500),
+                     2 * (k / 500),
+                     1'b1,
+                     1'b1,
+                     cu,
+                     cv,
+                     scale,
+                     rot,
+                     -rot,
+                     scale,
+                     longint'($urandom_range(
+                         80))
+                     ));
       if (k % 1000 == 999) begin
         wait_stim(200);
         $display("[%0d] %0d slots queued, %0d out, %0d reads", cycle, k + 1, slots_out, reads);
@@ -621,27 +714,75 @@ module tb_tcache;
     $display("[%0d] basic: hot window, unit scale", cycle);
     random_walk(3000, 3, 1, 0, 200, 150, 256, 48, 24);
     drain("hot window");
+    measure_hit_rate();
     $display("[%0d] basic: whole layer, 1.5x minification", cycle);
     random_walk(3000, 3, 1, 0, 200, 150, 384, 210, 160);
     drain("whole layer");
     $display("[%0d] basic: reset in mid-traffic", cycle);
     random_walk(800, 3, 1, 0, 200, 150, 384, 210, 160);
     while (slots_out < 6300) @(posedge clk);
-    reset_mid_traffic(make_slot(0, 1'b0, 1, 0, 0, 0, 100, 1'b1, 1'b1, 20 * 256, 20 * 256, 256, 0, 0,
-                                256, 40));
+    reset_mid_traffic(
+        make_slot(0, 1'b0, 1, 0, 0, 0, 100, 1'b1, 1'b1, 20 * 256, 20 * 256, 256, 0, 0, 256, 40));
     random_walk(500, 3, 1, 0, 200, 150, 256, 64, 32);
     drain("after reset");
     $display("[%0d] basic: border samples and fill slots", cycle);
     for (int k = 0; k < 400; k++) begin
-      pdiv_out_t d = make_slot(k % 2, 1'b0, 1, 0, 0, 2 * k, 0, 1'b1, 1'b1,
-                               longint'($urandom_range(60 * 256)), longint'($urandom_range(40 * 256)),
-                               200, 30, -30, 200, 40);
+      pdiv_out_t d = make_slot(
+          k % 2,
+          1'b0,
+          1,
+          0,
+          0,
+          2 * k,
+          0,
+          1'b1,
+          1'b1,
+          longint'($urandom_range(
+              60 * 256
+          )),
+          longint'($urandom_range(
+              40 * 256
+          )),
+          200,
+          30,
+          -30,
+          200,
+          40
+      );
       for (int s = 0; s < NUM_SAMPLES; s++) d.uv[s].border = ($urandom_range(3) == 0);
       d.slot.fill = (k % 7 == 3);
-      d.slot.bg = (k % 11 == 5);
+      d.slot.bg   = (k % 11 == 5);
       stim.push_back(d);
     end
     drain("border and fill");
+  endtask
+
+  // every slot hits in a warm window: the unit must take and deliver one slot per clock
+  task automatic measure_hit_rate();
+    longint start;
+    int     first_out;
+    int     first_reads;
+    real    rate;
+    in_rate = 100;
+    out_rate = 100;
+    for (int k = 0; k < 2000; k++) begin
+      longint cu = longint'($urandom_range(40 * 256)) + 256;
+      longint cv = longint'($urandom_range(16 * 256)) + 256;
+      stim.push_back(make_slot(k % 2, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
+                               cv, 200, 20, -20, 200, 30));
+    end
+    start = cycle;
+    first_out = slots_out;
+    first_reads = reads;
+    wait_stim(0);
+    drain("hit rate");
+    rate = real'(slots_out - first_out) / real'(cycle - start);
+    $display("[%0d] hit rate: %0d slots in %0d cycles, %0.3f slots per clock", cycle,
+             slots_out - first_out, cycle - start, rate);
+    if (reads != first_reads) fail("slots of the warm window missed");
+    if (rate < 0.95) fail($sformatf("hit rate %0.3f slots per clock, target one", rate));
+    in_rate = 80;
+    out_rate = 85;
   endtask
 
   task automatic test_straddle();
@@ -671,8 +812,9 @@ module tb_tcache;
     for (int k = 0; k < 300; k++) begin
       longint cu = longint'($urandom_range(40 * 256));
       longint cv = longint'($urandom_range(20 * 256));
-      stim.push_back(make_slot(0, 1'b0, 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv, 32 * 256, 0, 0,
-                               8 * 256, 16 * 256));
+      stim.push_back(
+          make_slot(
+          0, 1'b0, 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv, 32 * 256, 0, 0, 8 * 256, 16 * 256));
     end
     drain("bank conflicts");
     $display("[%0d] straddle: random spread with backpressure", cycle);
@@ -689,8 +831,9 @@ module tb_tcache;
     for (int k = 0; k < 1500; k++) begin
       longint cu = longint'($urandom_range(100 * 256));
       longint cv = longint'($urandom_range(8 * 256)) + 31 * 256;
-      stim.push_back(make_slot(0, 1'b0, 3, 0, 0, 2 * (k % 100), 2 * (k / 100), 1'b1, 1'b1, cu, cv,
-                               200, 0, 0, 200, 60));
+      stim.push_back(
+          make_slot(
+          0, 1'b0, 3, 0, 0, 2 * (k % 100), 2 * (k / 100), 1'b1, 1'b1, cu, cv, 200, 0, 0, 200, 60));
     end
     drain("odd height");
     $display("[%0d] oddheight: a layer one row tall", cycle);
@@ -718,8 +861,24 @@ module tb_tcache;
       longint scale = (k % 2) ? 32 * 256 : 8 * 256;
       longint cu = longint'($urandom_range((w - 80) * 256));
       longint cv = longint'($urandom_range((h - 80) * 256));
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 0, 1'b1, 1'b1, cu, cv, scale,
-                               scale / 8, -scale / 8, scale, scale / 4));
+      stim.push_back(make_slot(
+                     k % 2,
+                     1'b0,
+                     1 + k % 2,
+                     0,
+                     0,
+                     2 * k,
+                     0,
+                     1'b1,
+                     1'b1,
+                     cu,
+                     cv,
+                     scale,
+                     scale / 8,
+                     -scale / 8,
+                     scale,
+                     scale / 4
+                     ));
       if (k % 300 == 299) begin
         wait_stim(50);
         $display("[%0d] %0d slots queued, %0d out, %0d reads", cycle, k + 1, slots_out, reads);
@@ -741,8 +900,24 @@ module tb_tcache;
     for (int k = 0; k < 600; k++) begin
       longint cu = longint'($urandom_range((w - 80) * 256));
       longint cv = longint'($urandom_range((h - 80) * 256));
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 2, 1'b1, 1'b1, cu, cv,
-                               4 * 256, 256, -256, 4 * 256, 300));
+      stim.push_back(make_slot(
+                     k % 2,
+                     1'b0,
+                     1 + k % 2,
+                     0,
+                     0,
+                     2 * k,
+                     2,
+                     1'b1,
+                     1'b1,
+                     cu,
+                     cv,
+                     4 * 256,
+                     256,
+                     -256,
+                     4 * 256,
+                     300
+                     ));
     end
     wait_stim(300);
     while (reads_ctx[1] == 0 || !ctx_busy[1]) @(posedge clk);
@@ -767,8 +942,9 @@ module tb_tcache;
     for (int k = 0; k < 800; k++) begin
       longint cu = longint'($urandom_range(64 * 256));
       longint cv = longint'($urandom_range(32 * 256));
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv,
-                               256, 0, 0, 256, 60));
+      stim.push_back(make_slot(
+                     k % 2, 1'b0, 1 + k % 2, 0, 0, 2 * k, 4, 1'b1, 1'b1, cu, cv, 256, 0, 0, 256, 60
+                     ));
     end
     drain("after clear");
 
@@ -805,8 +981,9 @@ module tb_tcache;
     for (int k = 0; k < 600; k++) begin
       longint cu = longint'($urandom_range(200 * 256));
       longint cv = longint'($urandom_range(60 * 256)) + 50 * 256;
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + k % 2, k % 2, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv,
-                               300, 40, -40, 300, 60));
+      stim.push_back(
+          make_slot(
+          k % 2, 1'b0, 1 + k % 2, k % 2, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv, 300, 40, -40, 300, 60));
     end
     drain("read errors");
     err_ranges.delete();
@@ -839,13 +1016,115 @@ module tb_tcache;
           cu = longint'($urandom_range(w * 256));
           cv = longint'($urandom_range(h * 256));
         end
-        stim.push_back(make_slot(0, 1'b0, 4, 2, 0, 2 * k, 0, 1'b1, 1'b0, cu, cv, 150, 20, -20, 150,
-                                 40));
-        stim.push_back(make_slot(0, 1'b0, 4, 2, 1, 2 * k, 0, 1'b0, 1'b1, cu, cv, 150, 20, -20, 150,
-                                 40));
+        stim.push_back(make_slot(
+                       0, 1'b0, 4, 2, 0, 2 * k, 0, 1'b1, 1'b0, cu, cv, 150, 20, -20, 150, 40));
+        stim.push_back(make_slot(
+                       0, 1'b0, 4, 2, 1, 2 * k, 0, 1'b0, 1'b1, cu, cv, 150, 20, -20, 150, 40));
       end
       drain("yuv siting");
     end
+  endtask
+
+  // Eye 0 pins both ways of one set with lines still filling, then an eye 1
+  // quad hits on its first slot and needs a third line of that set on its
+  // second. The eye 1 quad must not start before the eye 0 quads drain.
+  task automatic test_twoeye();
+    longint base = 40'h60_0000_0000;
+    int     pitch = 1024;
+    open_ctx(5, 1'b0, 8'b1100_0000, 64);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
+    for (int round = 0; round < 8; round++) begin
+      $display("[%0d] twoeye: round %0d, warm line of the eye 1 quad", cycle, round);
+      lat_min = 20;
+      lat_max = 40;
+      stim.push_back(
+          make_slot(
+          1, 1'b0, 5, 3, 0, 0, 4 * round, 1'b1, 1'b1, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
+      drain("warm");
+      // rows 0, 32 and 64 of tile column 0: one bank and one set whatever the hash
+      lat_min = 300;
+      lat_max = 400;
+      for (int k = 0; k < 4; k++) begin
+        pdiv_out_t d = make_slot(
+            0,
+            1'b0,
+            5,
+            3,
+            0,
+            2 * k,
+            4 * round,
+            1'b1,
+            1'b1,
+            2 * 256,
+            0 * 256 + 160 + 8 * round,
+            0,
+            0,
+            0,
+            0,
+            0
+        );
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
+        stim.push_back(d);
+      end
+      stim.push_back(
+          make_slot(
+          1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b1, 1'b0, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
+      stim.push_back(
+          make_slot(
+          1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b0, 1'b1, 2 * 256, 64 * 256 + 160, 0, 0, 0, 0, 0));
+      drain("pinned set");
+      // lines of this round must miss again in the next one
+      bind_cfg[0][0][3].surface = 8'(8'h35 + 16 * (round + 1));
+      bind_cfg[0][1][3].surface = bind_cfg[0][0][3].surface;
+      bind_cfg[1][0][3].surface = bind_cfg[0][0][3].surface;
+      bind_cfg[1][1][3].surface = bind_cfg[0][0][3].surface;
+    end
+  endtask
+
+  // display slots of one eye mixed at quad boundaries with two best-effort contexts
+  task automatic test_be();
+    longint base = 40'h70_0000_0000;
+    plane_t p;
+    open_ctx(1, 1'b0, 8'hff, 32);
+    open_ctx(6, 1'b1, 8'b0000_1111, 3);
+    open_ctx(7, 1'b1, 8'b1111_0000, 5);
+    glb.be_mshr_max = 8'd6;
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 2048, 400, 200, 8'h21, 13);
+    bind_layer(0, 1, 6, FMT_RGB10A2, base + 40'h10_0000, 0, 1024, 200, 100, 8'h22, 14);
+    bind_layer(1, 0, 7, FMT_RGBA8, base + 40'h20_0000, 0, 1024, 256, 100, 8'h23, 15);
+    p = planes[0];
+    p.ctx = 6;
+    planes.push_back(p);
+    toggle_rd_ok = 1'b1;
+    for (int k = 0; k < 3000; k++) begin
+      int     kind = int'($urandom_range(3));
+      longint cu = longint'($urandom_range(180 * 256));
+      longint cv = longint'($urandom_range(90 * 256));
+      if (kind < 2) begin
+        stim.push_back(make_slot(0, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
+                                 cv, 300, 30, -30, 300, 50));
+      end else if (kind == 2) begin
+        stim.push_back(make_slot(0, 1'b1, 6, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b0, cu,
+                                 cv, 512, 0, 0, 512, 0));
+        stim.push_back(make_slot(0, 1'b1, 6, 1, 0, 2 * (k % 500), 2 * (k / 500), 1'b0, 1'b1, cu,
+                                 cv, 512, 0, 0, 512, 0));
+        stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
+      end else begin
+        stim.push_back(make_slot(1, 1'b1, 7, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
+                                 cv, 400, 0, 0, 400, 20));
+      end
+      if (k % 1000 == 999) begin
+        wait_stim(200);
+        $display("[%0d] %0d quads queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
+                 reads);
+      end
+    end
+    drain("best effort");
+    toggle_rd_ok = 1'b0;
+    $display("[%0d] reads per context: 1 %0d, 6 %0d, 7 %0d", cycle, reads_ctx[1], reads_ctx[6],
+             reads_ctx[7]);
+    if (reads_ctx[6] == 0 || reads_ctx[7] == 0) fail("a best-effort context read nothing");
   endtask
 
   // ------------------------------------------------------------------
@@ -868,6 +1147,8 @@ module tb_tcache;
     in_quad = 0;
     cur_stream = 0;
     hold_in_reset = 0;
+    toggle_rd_ok = 0;
+    toggle_rd_ok = 0;
     reset_cycles = 0;
     glb = '0;
     glb.be_mshr_max = 8'd64;
@@ -891,11 +1172,13 @@ module tb_tcache;
       "tcache_oddheight": test_oddheight();
       "tcache_ctx": test_ctx();
       "tcache_yuv": test_yuv();
+      "tcache_twoeye": test_twoeye();
+      "tcache_be": test_be();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("[%0d] %s: %0d slots out, %0d released as fill, %0d texels checked, %0d reads",
-             cycle, test_name, slots_out, fills_out, texels_checked, reads);
+    $display("[%0d] %s: %0d slots out, %0d released as fill, %0d texels checked, %0d reads", cycle,
+             test_name, slots_out, fills_out, texels_checked, reads);
     if (slots_out == 0 || texels_checked == 0) fail("nothing was checked");
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);

@@ -1,0 +1,640 @@
+// AXI read master unit test
+
+module tb_axi_rd;
+
+  import slr_pkg::*;
+
+  localparam int NUM_CLIENTS = 3;
+  localparam int CYCLES_PER_US = 20;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RATE_CTX = 5;
+  localparam int RATE_BYTES = 160;
+  localparam int RATE_DEPTH = 512;
+  localparam longint unsigned ADDR_BASE = 40'h10_0000_0000;
+
+  // one request as the testbench expects it to come back
+  typedef struct {
+    int              ctx;
+    int              client;
+    int              tag;
+    longint unsigned addr;
+    int              len;
+    bit              issued;
+    int              beats;
+    bit [1:0]        resp;
+  } read_t;
+
+  // one burst waiting in the memory model
+  typedef struct {
+    int              key;
+    longint unsigned addr;
+    int              len;
+    int              ctx;
+    longint          due;
+  } burst_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  glb_cfg_t               glb;
+  ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
+  logic [NUM_CTX-1:0]     ctx_halted;
+  logic [2:0]             req_valid;
+  logic [2:0]             req_ready;
+  rd_req_t [2:0]          req;
+  logic [2:0]             rsp_valid;
+  logic [2:0]             rsp_ready;
+  rd_rsp_t                rsp;
+  logic                   arvalid;
+  logic                   arready;
+  logic [ADDR_W-1:0]      araddr;
+  logic [AXI_ID_W-1:0]    arid;
+  logic [7:0]             arlen;
+  logic [2:0]             arsize;
+  logic [1:0]             arburst;
+  logic [2:0]             arprot;
+  logic [3:0]             arcache;
+  logic [SID_W-1:0]       aruser;
+  logic                   rvalid;
+  logic                   rready;
+  logic [AXI_DATA_W-1:0]  rdata;
+  logic [AXI_ID_W-1:0]    rid;
+  logic [1:0]             rresp;
+  logic                   rlast;
+  logic [NUM_CTX-1:0]     ctx_rd_ok;
+  logic [NUM_CTX-1:0]     ctx_busy;
+  logic [NUM_CTX-1:0]     ctx_progress;
+  logic                   err_valid;
+  bus_err_t               err;
+  logic                   idle;
+
+  slr_axi_rd u_dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_glb         (glb),
+    .i_ctx_cfg     (ctx_cfg),
+    .i_ctx_halted  (ctx_halted),
+    .i_req_valid   (req_valid),
+    .o_req_ready   (req_ready),
+    .i_req         (req),
+    .o_rsp_valid   (rsp_valid),
+    .i_rsp_ready   (rsp_ready),
+    .o_rsp         (rsp),
+    .o_arvalid     (arvalid),
+    .i_arready     (arready),
+    .o_araddr      (araddr),
+    .o_arid        (arid),
+    .o_arlen       (arlen),
+    .o_arsize      (arsize),
+    .o_arburst     (arburst),
+    .o_arprot      (arprot),
+    .o_arcache     (arcache),
+    .o_aruser      (aruser),
+    .i_rvalid      (rvalid),
+    .o_rready      (rready),
+    .i_rdata       (rdata),
+    .i_rid         (rid),
+    .i_rresp       (rresp),
+    .i_rlast       (rlast),
+    .o_ctx_rd_ok   (ctx_rd_ok),
+    .o_ctx_busy    (ctx_busy),
+    .o_ctx_progress(ctx_progress),
+    .o_err_valid   (err_valid),
+    .o_err         (err),
+    .o_idle        (idle)
+  );
+
+  always #1 clk = ~clk;
+
+  // testbench state
+  longint cycle = 0;
+  int     errors = 0;
+  read_t  reads[int];
+  burst_t id_q[16][$];
+  int     id_out_cnt[16];
+  int     id_out_ctx[16];
+  int     ctx_out[NUM_CTX];
+  int     ctx_done[NUM_CTX];
+  int     ctx_progress_seen[NUM_CTX];
+  bus_err_t err_expected[$];
+  int     errors_reported = 0;
+  int     next_tag[NUM_CLIENTS];
+  bit     client_on[NUM_CLIENTS];
+  int     client_ctx_mask[NUM_CLIENTS];
+  int     valid_pct = 60;
+  int     arready_pct = 70;
+  int     rsp_ready_pct = 80;
+  int     lat_min = 4;
+  int     lat_max = 60;
+  int     stall_ctx = -1;
+  int     max_len = 3;
+  bit     hold_ar = 1'b0;
+  int     ar_order[$];
+  longint rate_bytes = 0;
+  bit     rate_window = 1'b0;
+  bit     polite = 1'b0;
+  bit     req_taken[NUM_CLIENTS];
+  bit     r_taken = 1'b0;
+  bit     inject = 1'b0;
+
+  // memory model burst in progress
+  bit     burst_on = 1'b0;
+  burst_t burst;
+  int     burst_id;
+  int     burst_beat;
+
+  function automatic void fail(string msg);
+    $display("[%0d] ERROR %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic int key_of(int client, int tag);
+    return client * 256 + tag;
+  endfunction
+
+  // the address names its context, client and tag
+  function automatic longint unsigned addr_of(int ctx, int client, int tag);
+    return ADDR_BASE | (longint'(ctx) << 24) | (longint'(client) << 20) | (longint'(tag) << 12);
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] data_of(longint unsigned addr);
+    logic [AXI_DATA_W-1:0] d;
+    for (int w = 0; w < 8; w++) begin
+      d[32*w+:32] = addr[31:0] ^ (32'h9e37_79b9 * (w + 1)) ^ {8'(addr >> 32), 24'h0};
+    end
+    return d;
+  endfunction
+
+  function automatic bit is_rt(int ctx);
+    return !ctx_cfg[ctx].be_class;
+  endfunction
+
+  // configuration: contexts 0 to 3 real-time, 4 to 7 best-effort
+  task automatic configure();
+    glb = '0;
+    glb.cycles_per_us = 12'(CYCLES_PER_US);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_cfg[c] = '0;
+      ctx_cfg[c].open = 1'b1;
+      ctx_cfg[c].be_class = (c >= 4);
+      ctx_cfg[c].sid = 8'(8'h40 + c * 7);
+      ctx_cfg[c].prot = 3'(c % 8);
+      ctx_cfg[c].out_cap = 8'(3 + 2 * c);
+      ctx_cfg[c].rate = '0;
+      ctx_cfg[c].depth = '0;
+    end
+    ctx_cfg[RATE_CTX].rate = 16'(RATE_BYTES);
+    ctx_cfg[RATE_CTX].depth = 16'(RATE_DEPTH);
+    ctx_halted = '0;
+    slr_tb_mem_pkg::clear();
+    // context 6, client 0 tags 0x40 to 0x4f answer SLVERR
+    slr_tb_mem_pkg::add_err_range(addr_of(6, 0, 8'h40), addr_of(6, 0, 8'h4f) + 4095, 2'b10);
+    // context 2, client 1 tags 0x80 to 0x87 answer DECERR
+    slr_tb_mem_pkg::add_err_range(addr_of(2, 1, 8'h80), addr_of(2, 1, 8'h87) + 4095, 2'b11);
+  endtask
+
+  // client drivers
+  always @(negedge clk) begin
+    logic [2:0] valid_now;
+    valid_now = req_valid;
+    for (int k = 0; k < NUM_CLIENTS; k++) begin
+      if (req_taken[k]) begin
+        valid_now[k] = 1'b0;
+        req_taken[k] = 1'b0;
+      end
+    end
+    req_valid <= valid_now;
+    if (!rst_n) begin
+      req_taken = '{default: 1'b0};
+      if (inject) begin
+        // a request waiting for the first cycle after reset
+        req_valid <= 3'b001;
+        req[0].addr <= addr_of(1, 0, 200);
+        req[0].len <= 4'd1;
+        req[0].ctx <= 3'd1;
+        req[0].rt <= 1'b1;
+        req[0].tag <= 8'd200;
+      end else begin
+        req_valid <= '0;
+        req <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        if (!valid_now[k] && client_on[k] && ($urandom % 100) < valid_pct) begin
+          int ctx;
+          int tag;
+          int len;
+          int tries;
+          ctx = $urandom % NUM_CTX;
+          tries = 0;
+          while ((!client_ctx_mask[k][ctx] || (polite && !ctx_rd_ok[ctx])) && tries < 64) begin
+            ctx = $urandom % NUM_CTX;
+            tries++;
+          end
+          tag = next_tag[k];
+          tries = 0;
+          while (reads.exists(key_of(k, tag)) && tries < 256) begin
+            tag = (tag + 1) % 256;
+            tries++;
+          end
+          if (client_ctx_mask[k][ctx] && !(polite && !ctx_rd_ok[ctx])
+              && !reads.exists(key_of(k, tag))) begin
+            read_t r;
+            next_tag[k] = (tag + 1) % 256;
+            len = $urandom % (max_len + 1);
+            r.ctx = ctx;
+            r.client = k;
+            r.tag = tag;
+            r.addr = addr_of(ctx, k, tag);
+            r.len = len;
+            r.issued = 1'b0;
+            r.beats = 0;
+            r.resp = slr_tb_mem_pkg::resp_of(r.addr);
+            reads[key_of(k, tag)] = r;
+            req_valid[k] <= 1'b1;
+            req[k].addr <= r.addr;
+            req[k].len <= 4'(len);
+            req[k].ctx <= 3'(ctx);
+            req[k].rt <= is_rt(ctx);
+            req[k].tag <= 8'(tag);
+          end
+        end
+      end
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        rsp_ready[k] <= ($urandom % 100) < rsp_ready_pct;
+      end
+      arready <= !hold_ar && (($urandom % 100) < arready_pct);
+    end
+  end
+
+  // memory model R channel
+  always @(negedge clk) begin
+    logic rvalid_now;
+    rvalid_now = rvalid && !r_taken;
+    r_taken = 1'b0;
+    rvalid <= rvalid_now;
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      rlast <= 1'b0;
+      rid <= '0;
+      rresp <= '0;
+      rdata <= '0;
+    end else if (!rvalid_now) begin
+      if (!burst_on) begin
+        int cand[$];
+        cand.delete();
+        for (int i = 0; i < 16; i++) begin
+          if (id_q[i].size() > 0 && id_q[i][0].due <= cycle && id_q[i][0].ctx != stall_ctx) begin
+            cand.push_back(i);
+          end
+        end
+        if (cand.size() > 0) begin
+          burst_id = cand[$urandom % cand.size()];
+          burst = id_q[burst_id][0];
+          burst_beat = 0;
+          burst_on = 1'b1;
+          if ($test$plusargs("trace")) $display("[%0d] start id %0d addr %h q %0d", cycle, burst_id, burst.addr, id_q[burst_id].size());
+        end
+      end
+      if (burst_on && ($urandom % 100) < 85) begin
+        longint unsigned a;
+        a = burst.addr + 32 * burst_beat;
+        rvalid <= 1'b1;
+        rid <= 4'(burst_id);
+        rdata <= data_of(a);
+        rresp <= slr_tb_mem_pkg::resp_of(burst.addr);
+        rlast <= (burst_beat == burst.len);
+      end
+    end
+  end
+
+  // monitor and checks
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (arvalid || rready || req_ready != '0 || rsp_valid != '0) begin
+        fail("a handshake signal is high in reset");
+      end
+    end else begin
+      // request handshakes
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        if (req_valid[k] && req_ready[k]) begin
+          req_taken[k] = 1'b1;
+        end
+      end
+
+      if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+      if ($test$plusargs("trace") && rvalid) $display("[%0d] R id %0d last %0d rready %0d cnt %0d", cycle, rid, rlast, rready, u_dut.id_cnt_r[rid]);
+      // AR handshake
+      if (arvalid && arready) begin
+        int ctx;
+        int client;
+        int tag;
+        int key;
+        burst_t b;
+        ctx = int'(araddr[26:24]);
+        client = int'(araddr[21:20]);
+        tag = int'(araddr[19:12]);
+        key = key_of(client, tag);
+        if (!reads.exists(key) || reads[key].issued || reads[key].addr != araddr) begin
+          fail($sformatf("AR for an unknown read addr %h", araddr));
+        end else begin
+          reads[key].issued = 1'b1;
+          if (int'(arlen) != reads[key].len) fail($sformatf("arlen %0d for len %0d", arlen, reads[key].len));
+          if (aruser != ctx_cfg[ctx].sid) fail($sformatf("aruser %h for ctx %0d", aruser, ctx));
+          if (arprot != ctx_cfg[ctx].prot) fail($sformatf("arprot %0d for ctx %0d", arprot, ctx));
+          if (arsize != 3'd5 || arburst != 2'b01 || arcache != 4'b0011) fail("arsize, arburst or arcache");
+          if (id_out_cnt[arid] > 0 && id_out_ctx[arid] != ctx) begin
+            fail($sformatf("ID %0d carries ctx %0d and %0d", arid, id_out_ctx[arid], ctx));
+          end
+          if (!is_rt(ctx) && int'(arid) != ctx) fail($sformatf("BE ctx %0d on ID %0d", ctx, arid));
+          if (is_rt(ctx) && int'(arid) != ctx && arid < 8) fail($sformatf("RT ctx %0d on ID %0d", ctx, arid));
+          ctx_out[ctx]++;
+          if (ctx_out[ctx] > int'(ctx_cfg[ctx].out_cap)) begin
+            fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", ctx, ctx_out[ctx], ctx_cfg[ctx].out_cap));
+          end
+          id_out_cnt[arid]++;
+          id_out_ctx[arid] = ctx;
+          b.key = key;
+          b.addr = araddr;
+          b.len = int'(arlen);
+          b.ctx = ctx;
+          b.due = cycle + lat_min + $urandom % (lat_max - lat_min + 1);
+          id_q[arid].push_back(b);
+          ar_order.push_back(ctx);
+          if (rate_window && ctx == RATE_CTX) rate_bytes += 32 * (arlen + 1);
+        end
+      end
+
+      // R handshake
+      if (rvalid && rready) begin
+        if (burst_beat == 0 && slr_tb_mem_pkg::resp_of(burst.addr) >= 2) begin
+          bus_err_t e;
+          e.ctx = 3'(burst.ctx);
+          e.resp = axi_resp_e'(slr_tb_mem_pkg::resp_of(burst.addr));
+          e.addr = burst.addr;
+          err_expected.push_back(e);
+        end
+        r_taken = 1'b1;
+        if (rlast) begin
+          void'(id_q[burst_id].pop_front());
+          id_out_cnt[burst_id]--;
+          ctx_out[burst.ctx]--;
+          burst_on = 1'b0;
+        end else begin
+          burst_beat++;
+        end
+      end
+
+      // response to the client
+      if (rsp_valid != '0 && !$onehot(rsp_valid)) fail("two clients get one beat");
+      if (rsp_valid != '0 && !rvalid) fail("response valid without rvalid");
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        if (rsp_valid[k] && rsp_ready[k]) begin
+          int key;
+          key = key_of(k, int'(rsp.tag));
+          if (!rready) fail("client took a beat that R did not");
+          if (!reads.exists(key) || !reads[key].issued) begin
+            fail($sformatf("client %0d got tag %0d it has not asked for", k, rsp.tag));
+          end else begin
+            read_t r;
+            r = reads[key];
+            if (int'(rsp.ctx) != r.ctx) fail($sformatf("tag %0d ctx %0d expected %0d", rsp.tag, rsp.ctx, r.ctx));
+            if (rsp.data != data_of(r.addr + 32 * r.beats)) fail($sformatf("client %0d tag %0d beat %0d data", k, rsp.tag, r.beats));
+            if (rsp.resp != r.resp) fail($sformatf("client %0d tag %0d resp %0d", k, rsp.tag, rsp.resp));
+            if (rsp.last != (r.beats == r.len)) fail($sformatf("client %0d tag %0d last on beat %0d", k, rsp.tag, r.beats));
+            if (r.beats == r.len) begin
+              ctx_done[r.ctx]++;
+              reads.delete(key);
+            end else begin
+              reads[key].beats++;
+            end
+          end
+        end
+      end
+
+      // error reports
+      if (err_valid) begin
+        errors_reported++;
+        if (err_expected.size() == 0) begin
+          fail("error reported without a failing read");
+        end else begin
+          bus_err_t e;
+          e = err_expected.pop_front();
+          if (err != e) fail($sformatf("error ctx %0d resp %0d addr %h, expected ctx %0d resp %0d addr %h",
+                                       err.ctx, err.resp, err.addr, e.ctx, e.resp, e.addr));
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_progress[c]) ctx_progress_seen[c]++;
+      end
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("TEST FAILED: watchdog at cycle %0d", cycle);
+        $finish;
+      end
+    end
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic stop_clients_and_drain(int limit);
+    int waited;
+    client_on = '{default: 1'b0};
+    waited = 0;
+    while ((reads.size() != 0 || req_valid != '0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reads.size() != 0) fail($sformatf("%0d reads did not complete", reads.size()));
+    wait_cycles(4);
+  endtask
+
+  task automatic reset_state();
+    reads.delete();
+    for (int i = 0; i < 16; i++) begin
+      id_q[i].delete();
+      id_out_cnt[i] = 0;
+      id_out_ctx[i] = -1;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_out[c] = 0;
+      ctx_done[c] = 0;
+      ctx_progress_seen[c] = 0;
+    end
+    err_expected.delete();
+    burst_on = 1'b0;
+  endtask
+
+  function automatic void check_counts(string phase);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_progress_seen[c] != ctx_done[c]) begin
+        fail($sformatf("%s: ctx %0d progress pulses %0d, reads done %0d", phase, c, ctx_progress_seen[c], ctx_done[c]));
+      end
+    end
+    if (err_expected.size() != 0) fail($sformatf("%s: %0d errors not reported", phase, err_expected.size()));
+    if (!idle || ctx_busy != '0) fail($sformatf("%s: not idle after draining", phase));
+  endfunction
+
+  initial begin
+    int done_before[NUM_CTX];
+    int rt_seen;
+    int be_seen;
+    int first;
+    bit order_ok;
+    longint window_start;
+    longint window_cycles;
+    longint bound_hi;
+    longint bound_lo;
+
+    configure();
+    reset_state();
+    client_on = '{default: 1'b0};
+    client_ctx_mask = '{default: 8'hff};
+    next_tag = '{default: 0};
+    arready = 1'b0;
+    rsp_ready = '0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // random traffic from all clients
+    $display("phase 1: random traffic, reordering, errors and backpressure");
+    client_on = '{default: 1'b1};
+    client_ctx_mask[1] = 8'h0f;
+    wait_cycles(30000);
+    stop_clients_and_drain(20000);
+    begin
+      int total;
+      total = 0;
+      for (int c = 0; c < NUM_CTX; c++) total += ctx_done[c];
+      $display("phase 1: %0d reads completed, %0d errors reported", total, errors_reported);
+      if (total < 2000) fail("too few reads completed in phase 1");
+      if (errors_reported == 0) fail("no error injected in phase 1");
+    end
+    check_counts("phase 1");
+
+    // real-time reads leave before best-effort ones
+    $display("phase 2: real-time first");
+    hold_ar = 1'b1;
+    ar_order.delete();
+    max_len = 0;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[0] = 8'h01;
+    client_ctx_mask[2] = 8'h10;
+    ctx_cfg[0].out_cap = 8'd16;
+    ctx_cfg[4].out_cap = 8'd16;
+    client_on[0] = 1'b1;
+    client_on[2] = 1'b1;
+    wait_cycles(60);
+    client_on = '{default: 1'b0};
+    wait_cycles(4);
+    hold_ar = 1'b0;
+    stop_clients_and_drain(5000);
+    first = 1;
+    order_ok = 1'b1;
+    rt_seen = 0;
+    be_seen = 0;
+    // the first read was loaded before the queues filled
+    for (int n = 1; n < ar_order.size(); n++) begin
+      if (ar_order[n] == 4) be_seen++;
+      if (ar_order[n] == 0) begin
+        rt_seen++;
+        if (be_seen > 0) order_ok = 1'b0;
+      end
+    end
+    $display("phase 2: %0d reads, %0d real-time after the first", ar_order.size(), rt_seen);
+    if (!order_ok) fail("a best-effort read went out while a real-time read was waiting");
+    if (rt_seen < 3 || be_seen < 3) fail("phase 2 did not queue both classes");
+    check_counts("phase 2");
+
+    // token bucket over a long window
+    $display("phase 3: token bucket of ctx %0d, %0d bytes per us", RATE_CTX, RATE_BYTES);
+    max_len = 3;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[2] = 1 << RATE_CTX;
+    client_on = '{default: 1'b0};
+    client_on[2] = 1'b1;
+    valid_pct = 100;
+    wait_cycles(2000);
+    rate_bytes = 0;
+    rate_window = 1'b1;
+    window_start = cycle;
+    wait_cycles(40000);
+    rate_window = 1'b0;
+    window_cycles = cycle - window_start;
+    valid_pct = 60;
+    stop_clients_and_drain(40000);
+    bound_hi = RATE_DEPTH + RATE_BYTES * (window_cycles / CYCLES_PER_US + 1);
+    bound_lo = RATE_BYTES * (window_cycles / CYCLES_PER_US) - RATE_DEPTH - 512;
+    $display("phase 3: %0d bytes in %0d cycles, allowed %0d to %0d", rate_bytes, window_cycles, bound_lo, bound_hi);
+    if (rate_bytes > bound_hi) fail("token bucket let too many bytes through");
+    if (rate_bytes < bound_lo) fail("token bucket held back a saturating context");
+    check_counts("phase 3");
+
+    // a read that never returns blocks only its own context
+    $display("phase 4: a stuck read on ctx 6 does not block the others");
+    client_ctx_mask = '{default: 8'hff};
+    client_ctx_mask[1] = 8'h0f;
+    for (int c = 0; c < NUM_CTX; c++) done_before[c] = ctx_done[c];
+    stall_ctx = 6;
+    polite = 1'b1;
+    client_on = '{default: 1'b1};
+    wait_cycles(20000);
+    client_on = '{default: 1'b0};
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (c != 6 && ctx_done[c] - done_before[c] < 40) begin
+        fail($sformatf("ctx %0d completed only %0d reads while ctx 6 was stuck", c, ctx_done[c] - done_before[c]));
+      end
+    end
+    if (ctx_done[6] != done_before[6]) fail("ctx 6 completed a read while stuck");
+    if (!ctx_busy[6]) fail("ctx 6 not busy with a stuck read");
+    $display("phase 4: others completed, ctx 6 busy");
+    stall_ctx = -1;
+    polite = 1'b0;
+    stop_clients_and_drain(20000);
+    check_counts("phase 4");
+
+    // block reset in mid-traffic, together with the memory model
+    $display("phase 5: reset in mid-traffic and a request right after it");
+    client_on = '{default: 1'b1};
+    wait_cycles(3000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    client_on = '{default: 1'b0};
+    wait_cycles(3);
+    reset_state();
+    inject = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    inject = 1'b0;
+    // a request in the first cycle after reset
+    begin
+      read_t r;
+      r.ctx = 1;
+      r.client = 0;
+      r.tag = 200;
+      r.addr = addr_of(1, 0, 200);
+      r.len = 1;
+      r.issued = 1'b0;
+      r.beats = 0;
+      r.resp = 2'b00;
+      reads[key_of(0, 200)] = r;
+      @(posedge clk);
+      if (!req_valid[0] || !req_ready[0]) fail("request in the first cycle after reset not taken");
+    end
+    stop_clients_and_drain(5000);
+    if (ctx_done[1] != 1) fail("read after reset did not complete");
+    check_counts("phase 5");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,52 @@
+// AXI read master types
+
+package slr_axi_rd_pkg;
+
+  import slr_pkg::*;
+
+  localparam int NUM_CLIENTS = 3;
+  localparam int CLIENT_W = 2;
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int FIRST_LEND_ID = NUM_CTX;
+  localparam int CTX_QUEUE_DEPTH = 4;
+  localparam int ID_DEPTH = 16;
+  localparam int ID_PTR_W = $clog2(ID_DEPTH);
+  localparam int ID_CNT_W = $clog2(ID_DEPTH + 1);
+  localparam int OUT_CNT_W = 8;
+  localparam int TOKEN_W = 16;
+  localparam int BEAT_BYTES_LOG2 = 5;
+  localparam int READ_BYTES_W = 4 + BEAT_BYTES_LOG2 + 1;
+  localparam int US_CNT_W = 12;
+
+  // bytes and reads a two-beat line fill needs
+  localparam int FILL_BYTES = LINE_BYTES;
+  localparam int FILL_READS = 2;
+
+  // one queued read of a context
+  typedef struct packed {
+    logic [ADDR_W-1:0]   addr;
+    logic [3:0]          len;
+    logic [CLIENT_W-1:0] client;
+    logic [7:0]          tag;
+  } ctx_req_t;
+
+  // routing fields of one outstanding read
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    logic [7:0]          tag;
+  } track_t;
+
+  // next set bit of a request vector after the last grant, wrapping
+  function automatic int unsigned rr_pick(input logic [NUM_CTX-1:0] request,
+                                          input logic [CTX_W-1:0] last);
+    int unsigned pick;
+    pick = 0;
+    for (int step = NUM_CTX; step >= 1; step--) begin
+      if (request[(int'(last) + step) % NUM_CTX]) begin
+        pick = (int'(last) + step) % NUM_CTX;
+      end
+    end
+    return pick;
+  endfunction
+
+endpackage
