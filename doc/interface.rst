@@ -284,13 +284,16 @@ For a sample that is not border, su = u - 128 and sv = v - 128,
 i0 = su >> 8, fx = su & 255, j0 = sv >> 8, fy = sv & 255. The four taps
 are (i0, j0), (i0 + 1, j0), (i0, j0 + 1) and (i0 + 1, j0 + 1) with weights
 (256 - fx)(256 - fy), fx (256 - fy), (256 - fx) fy and fx fy. A filtered
-10-bit component is
+component keeps four fraction bits beyond the 10-bit texel, to avoid
+adding a rounding step before the YUV matrix and between layers:
 
-  f = (w0 t0 + w1 t1 + w2 t2 + w3 t3 + 2^15) >> 16
+  f = (w0 t0 + w1 t1 + w2 t2 + w3 t3 + 2^11) >> 12
+
+so f runs from 0 to 16368 (1023 x 16).
 
 For RGBA8 and RGB10A2 layers, a tap outside the layer (i < 0, i >= width,
 j < 0 or j >= height) reads as the layer's border colour. A border sample
-gives the border colour itself.
+gives the border colour itself, as b << 4 for each 10-bit component b.
 
 Channel c of a pixel filters component c and alpha at sample s = 3p + c.
 
@@ -307,25 +310,30 @@ and chroma at
 with the bilinear rule above, except that taps clamp to the plane's edges
 in both planes. ``SITE_X`` = 0 places chroma sample i at luma x = 2i + 1
 (centred), and 1 places it at 2i + 0.5 (co-sited with luma column 2i).
-``SITE_Y`` is the same for rows. Channel c is then
+``SITE_Y`` is the same for rows. With the filtered Y, Cb and Cr of four
+fraction bits, channel c is
 
-  sat10((m[3c] (Y - yo) + m[3c + 1] (Cb - co) + m[3c + 2] (Cr - co) + 512) >> 10)
+  k = sat10((m[3c] (Y - 16 yo) + m[3c + 1] (Cb - 16 co) + m[3c + 2] (Cr - 16 co) + 2^13) >> 14)
 
 with the signed 16-bit coefficients m[0] to m[8] (10 fraction bits) and
-the offsets yo and co of ``YUV_*``, where sat10 clamps to 0 to 1023.
-Alpha is 1023.
+the offsets yo and co of ``YUV_*``, where sat10 clamps to 0 to 1023. The
+layer's colour is then s = k << 4 and its alpha a = 16368.
 
 Composition
 ~~~~~~~~~~~
 
-Each channel of a pixel starts at the eye's background colour
-(``BG_COLORe``) and each covering layer, bottom to top, is composited with
-its filtered colour s and alpha a of that channel:
+Composition runs with four fraction bits. Each channel of a pixel starts
+at d = b << 4 for the eye's background colour b (``BG_COLORe``), and each
+covering layer, bottom to top, is composited with its filtered colour s
+and alpha a of that channel:
 
-  t = (1023 - a) d, d = min(1023, s + ((t + 512 + ((t + 512) >> 10)) >> 10))
+  t = (16368 - a) d, q = (t + 8) >> 4, d = min(16368, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
+
+The output component is min(1023, (d + 8) >> 4).
 
 A layer whose context is halted, or is being reset, is composited with the
-context's fill colour and reads no memory.
+context's fill colour (each 10-bit component c as s = c << 4) and reads
+no memory.
 
 A composited pixel is protected when a covering layer whose binding has
 ``PROTECT`` set gave any non-zero filtered colour or alpha to it. A

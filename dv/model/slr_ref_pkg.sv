@@ -13,10 +13,12 @@ package slr_ref_pkg;
   localparam int FMT_YUV420 = 2;
 
   localparam int CH_MAX = 1023;
+  localparam int FRAC_BITS = 4;
+  localparam int WIDE_MAX = CH_MAX << FRAC_BITS;
   localparam int POS_MAX = 8388607;
   localparam int POS_MIN = -8388608;
 
-  // 4-tap filter result of one sample, 10-bit R, G, B, A
+  // R, G, B, A of one texel (10 bits) or one filtered sample (four more fraction bits)
   typedef int rgba_t[4];
 
   // small arithmetic
@@ -68,6 +70,22 @@ package slr_ref_pkg;
     color[2] = int'(word[29:20]);
     color[3] = expand2(int'(word[31:30]));
     return color;
+  endfunction
+
+  // give each 10-bit component four fraction bits
+  function automatic rgba_t widen_color(rgba_t color);
+    rgba_t result;
+    for (int k = 0; k < 4; k++) begin
+      result[k] = color[k] << FRAC_BITS;
+    end
+    return result;
+  endfunction
+
+  // round a composited component back to 10 bits
+  function automatic int narrow(int value);
+    int rounded;
+    rounded = (value + (1 << (FRAC_BITS - 1))) >>> FRAC_BITS;
+    return (rounded > CH_MAX) ? CH_MAX : rounded;
   endfunction
 
   function automatic int channel_of(int unsigned word, int c);
@@ -263,8 +281,9 @@ package slr_ref_pkg;
     weight[3] = fx * fy;
   endfunction
 
+  // drop 12 of the 16 weight bits, keeping four fraction bits
   function automatic int filter_round(longint sum);
-    return int'((sum + 32768) >>> 16);
+    return int'((sum + 2048) >>> 12);
   endfunction
 
   // RGBA8 or RGB10A2 layer at (u, v), border taps outside
@@ -276,7 +295,7 @@ package slr_ref_pkg;
     int j0;
     int weight[4];
 
-    if (border) return unpack_rgba8(layer.border);
+    if (border) return widen_color(unpack_rgba8(layer.border));
 
     bilinear_taps(u, v, i0, j0, weight);
     sum = '{default: 0};
@@ -327,7 +346,7 @@ package slr_ref_pkg;
     return result;
   endfunction
 
-  // matrix row c applied to filtered Y, Cb, Cr
+  // matrix row c applied to filtered Y, Cb, Cr, 10-bit result
   function automatic int yuv_to_channel(ref_eye_t cfg, rgba_t ycc, int c);
     /* verilator no_inline_task */
     longint sum;
@@ -338,19 +357,19 @@ package slr_ref_pkg;
       m = shortint'(cfg.yuv_m[3 * c + k]);
       coef[k] = longint'(m);
     end
-    centred[0] = ycc[0] - cfg.yuv_y_offset;
-    centred[1] = ycc[1] - cfg.yuv_c_offset;
-    centred[2] = ycc[2] - cfg.yuv_c_offset;
-    sum = 512;
+    centred[0] = ycc[0] - (cfg.yuv_y_offset << FRAC_BITS);
+    centred[1] = ycc[1] - (cfg.yuv_c_offset << FRAC_BITS);
+    centred[2] = ycc[2] - (cfg.yuv_c_offset << FRAC_BITS);
+    sum = 8192;
     for (int k = 0; k < 3; k++) begin
       sum += coef[k] * longint'(centred[k]);
     end
-    return sat10(sum >>> 10);
+    return sat10(sum >>> 14);
   endfunction
 
   // one layer, one channel
 
-  // filtered colour s and alpha a of channel c of a layer
+  // filtered colour s and alpha a of channel c of a layer, four fraction bits
   function automatic void sample_layer(input ref_eye_t cfg, input int layer_index, input int tx,
                                        input int ty, input int c, output int s, output int a);
     ref_layer_t layer;
@@ -363,7 +382,7 @@ package slr_ref_pkg;
 
     // halted or resetting owner shows its fill colour
     if (cfg.ctx_halted[layer.owner_ctx & 7]) begin
-      color = unpack_rgba8(cfg.ctx_fill[layer.owner_ctx & 7]);
+      color = widen_color(unpack_rgba8(cfg.ctx_fill[layer.owner_ctx & 7]));
       s = color[c];
       a = color[3];
       return;
@@ -373,13 +392,13 @@ package slr_ref_pkg;
 
     if (layer.fmt == FMT_YUV420) begin
       if (border || u < 0 || u > 256 * layer.width || v < 0 || v > 256 * layer.height) begin
-        color = unpack_rgba8(layer.border);
+        color = widen_color(unpack_rgba8(layer.border));
         s = color[c];
         a = color[3];
       end else begin
         color = filter_yuv_planes(cfg, layer, u, v);
-        s = yuv_to_channel(cfg, color, c);
-        a = CH_MAX;
+        s = yuv_to_channel(cfg, color, c) << FRAC_BITS;
+        a = WIDE_MAX;
       end
       return;
     end
@@ -391,12 +410,15 @@ package slr_ref_pkg;
 
   // composition
 
+  // blend one layer over d, all with four fraction bits
   function automatic int over(int s, int a, int d);
     int t;
     int q;
-    t = (CH_MAX - a) * d;
-    q = (t + 512 + ((t + 512) >> 10)) >> 10;
-    return (s + q > CH_MAX) ? CH_MAX : s + q;
+    int scaled;
+    t = (WIDE_MAX - a) * d;
+    q = (t + 8) >> 4;
+    scaled = (q + 512 + ((q + 512) >> 10)) >> 10;
+    return (s + scaled > WIDE_MAX) ? WIDE_MAX : s + scaled;
   endfunction
 
   function automatic bit layer_covers(ref_eye_t cfg, int layer_index, int x, int y);
@@ -415,7 +437,7 @@ package slr_ref_pkg;
     int d[3];
     prot = 0;
     for (int c = 0; c < 3; c++) begin
-      d[c] = channel_of(cfg.bg, c);
+      d[c] = channel_of(cfg.bg, c) << FRAC_BITS;
     end
 
     for (int l = 0; l < 4; l++) begin
@@ -436,7 +458,7 @@ package slr_ref_pkg;
       if (cfg.layer[l].protect && gave) prot = 1;
     end
 
-    word = pack_pixel(d[0], d[1], d[2]);
+    word = pack_pixel(narrow(d[0]), narrow(d[1]), narrow(d[2]));
   endfunction
 
   // composited display pixel (x, y) before sharpen

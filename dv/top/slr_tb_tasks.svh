@@ -1,91 +1,90 @@
-// Driver tasks, register mirror and scoreboards of tb_top
-
-// register mirror
-ref_eye_t        shadow_cfg[2];
-ref_eye_t        active_cfg[2];
-bit              disp_secure = 1'b0;
-bit              layout_sbs = 1'b0;
-bit [1:0]        eyes_on = 2'b00;
-bit              engine_on = 1'b0;
-int unsigned     slot_owner_reg = 0;
-int unsigned     underrun_color = 32'h2AB5_A5C7;
-int              ctx_sid[8];
-bit [2:0]        ctx_prot[8];
-bit              ctx_be[8];
-int              ctx_out_cap[8];
-bit              ctx_is_open[8];
-longint unsigned ring_base[8];
-int              ring_size_log2[8];
-int              ring_prod[8];
-
-// scoreboard state
-typedef struct {
-  longint unsigned lo;
-  longint unsigned hi;
-  bit [7:0]        owners;
-  int              eye;
-  int              reads;
-  string           what;
-} range_t;
-
-range_t      rd_ranges[$];
-range_t      wr_ranges[$];
-int          id_owner[16][$];
-int          ctx_outstanding[8];
-int          ctx_max_outstanding[8];
-int unsigned sb_errors = 0;
-int unsigned check_errors = 0;
-int unsigned checks_done = 0;
-int unsigned reads_seen = 0;
-int unsigned writes_seen = 0;
-int unsigned protected_checked = 0;
-bit          expect_no_underrun = 1'b1;
+// Module-level tasks of tb_top
 
 // ---------------------------------------------------------------------------
-// messages
+// driver calls with the sinks and the APB BFM
 
 function automatic void note(string msg);
-  $display("[cycle %0d] %s", cycle, msg);
+  env.note(msg);
 endfunction
 
-function automatic void sb_fail(string msg);
-  sb_errors++;
-  if (sb_errors <= 30) begin
-    $display("ERROR scoreboard: %s", msg);
+function automatic void panel_setup(input int width, input int height, input bit sbs = 1'b0);
+  env.panel_setup(width, height, sbs);
+  sink0.width = width;
+  sink0.height = height;
+  sink1.width = width;
+  sink1.height = height;
+  sink0.underrun_color = env.underrun_color;
+  sink1.underrun_color = env.underrun_color;
+endfunction
+
+function automatic void engine_start(input bit [1:0] eyes);
+  env.engine_start(eyes);
+  first_frame[0] = frames_of(0);
+  first_frame[1] = frames_of(1);
+  if (eyes[0] || env.layout_sbs) begin
+    sink0.start();
+  end
+  if (eyes[1] || env.layout_sbs) begin
+    sink1.start();
   end
 endfunction
 
-function automatic void check_fail(string msg);
-  check_errors++;
-  $display("ERROR check: %s", msg);
+function automatic void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
+                                 input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
+                                 input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
+                                 input int depth = 4096, input int out_cap = 32,
+                                 input int mshr_cap = 32, input int unsigned fill = 32'hFF00_0000,
+                                 input int watchdog_us = 0);
+  env.ctx_open(ctx, weight, ways, rd_bytes_per_us, sid, prot, best_effort, depth, out_cap,
+               mshr_cap, fill, watchdog_us);
 endfunction
 
-// ---------------------------------------------------------------------------
-// register access
-
-function automatic logic [15:0] gaddr(logic [11:0] offset);
-  return {4'h0, offset};
+function automatic void layer_bind(input int ctx, input eye_e eye, input int layer,
+                                   input tex_fmt_e fmt = RGBA8, input longint unsigned base = 0,
+                                   input int pitch = 0, input int w = 0, input int h = 0,
+                                   input longint unsigned mesh = 0, input warp_e warp = WARP_AUTO,
+                                   input longint unsigned chroma = 0,
+                                   input int unsigned border = 0, input bit protect = 1'b0,
+                                   input bit enable = 1'b1, input bit commit = 1'b1,
+                                   input logic [2:0] apb_prot = APB_PRIV_SECURE,
+                                   input bit expect_err = 1'b0);
+  env.layer_bind(ctx, eye, layer, fmt, base, pitch, w, h, mesh, warp, chroma, border, protect,
+                 enable, commit, apb_prot, expect_err);
 endfunction
 
-function automatic logic [15:0] caddr(int ctx, logic [11:0] offset);
-  return 16'((ctx + 1) * 4096) | {4'h0, offset};
+// The commit applies from the next 16-line slice, never inside one.
+function automatic void pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
+                                   input int x0 = 0, input int y0 = 0, input int x1 = -1,
+                                   input int y1 = -1, input bit commit = 1'b1);
+  env.pose_write(eye, h, layer, x0, y0, x1, y1, commit);
 endfunction
 
-function automatic logic [15:0] pose_addr(int slot, logic [11:0] offset);
-  return gaddr(G_POSE_BASE + 12'(slot) * G_POSE_STRIDE + offset);
+function automatic void job_submit(input int ctx, input int kind = WRITEBACK,
+                                   input longint unsigned dst = 0, input scale_e scale = FULL,
+                                   input eye_e eye = LEFT, input tex_fmt_e fmt = RGBA8,
+                                   input int pitch = 0, input int tag = 0,
+                                   input bit doorbell = 1'b1);
+  env.job_submit(ctx, kind, dst, scale, eye, fmt, pitch, tag, doorbell);
 endfunction
 
-function automatic logic [15:0] bind_addr(int ctx, int slot, logic [11:0] offset);
-  return caddr(ctx, C_BIND_BASE + 12'(slot) * C_BIND_STRIDE + offset);
-endfunction
-
-// Secure contexts need a secure access, so the driver uses privileged secure
-// accesses unless a test asks otherwise. Writes are queued in the BFM, and
-// reads and apb_flush wait for every earlier write.
-function automatic void reg_write(input logic [15:0] addr, input logic [31:0] data,
-                                  input logic [2:0] prot = APB_PRIV_SECURE,
-                                  input bit expect_err = 1'b0);
-  apb.post_write(addr, data, 4'hF, prot, expect_err);
+// Compare a captured frame, the last one by default, with an expected frame.
+// Underrun fill is allowed only in the first frame after the engine starts,
+// while the cache and line FIFO are cold.
+function automatic int compare_frame(input int eye, input int frame, input int unsigned exp_pix[],
+                                     input bit exp_prot[], input int tol_lsb,
+                                     input int row_lo = 0, input int row_hi = -1,
+                                     input bit quiet = 1'b0);
+  int unsigned seen[];
+  int index = (frame < 0) ? frames_of(eye) - 1 : frame;
+  bit got = (eye == 0) ? sink0.get_frame(index, seen) : sink1.get_frame(index, seen);
+  if (!got) begin
+    if (!quiet) begin
+      env.check_fail($sformatf("eye %0d frame %0d is not held by the sink", eye, index));
+    end
+    return -1;
+  end
+  return env.compare_frame(eye, index, seen, exp_pix, exp_prot, tol_lsb, row_lo, row_hi, quiet,
+                           index == first_frame[eye]);
 endfunction
 
 task automatic apb_flush();
@@ -97,429 +96,25 @@ task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
   apb.read(addr, data, prot, expect_err);
 endtask
 
-// ---------------------------------------------------------------------------
-// mirror
-
-function automatic void mirror_reset();
-  ref_eye_t cfg;
-  cfg.width = 2160;
-  cfg.height = 2160;
-  cfg.bg = 0;
-  cfg.w_thresh = 32'h0000_0100;
-  for (int l = 0; l < 4; l++) begin
-    cfg.layer[l].owner_valid = 1'b0;
-    cfg.layer[l].owner_ctx = 0;
-    cfg.layer[l].enable = 1'b0;
-    cfg.layer[l].fmt = 0;
-    cfg.layer[l].mesh_mode = 1'b0;
-    cfg.layer[l].protect = 1'b0;
-    cfg.layer[l].base = 0;
-    cfg.layer[l].chroma_base = 0;
-    cfg.layer[l].mesh_base = 0;
-    cfg.layer[l].pitch = 0;
-    cfg.layer[l].width = 0;
-    cfg.layer[l].height = 0;
-    cfg.layer[l].border = 0;
-    for (int i = 0; i < 9; i++) begin
-      cfg.layer[l].h[i] = 0;
-    end
-    cfg.layer[l].x0 = 0;
-    cfg.layer[l].y0 = 0;
-    cfg.layer[l].x1 = 0;
-    cfg.layer[l].y1 = 0;
-  end
-  cfg.sharp_en = 1'b0;
-  for (int i = 0; i < 9; i++) begin
-    cfg.sharp_k[i] = (i == 4) ? 1 : 0;
-    cfg.yuv_m[i] = 0;
-  end
-  cfg.sharp_shift = 0;
-  cfg.yuv_y_offset = 0;
-  cfg.yuv_c_offset = 0;
-  cfg.site_x = 1'b0;
-  cfg.site_y = 1'b0;
-  for (int c = 0; c < 8; c++) begin
-    cfg.ctx_halted[c] = 1'b0;
-    cfg.ctx_fill[c] = 0;
-    cfg.ctx_secure[c] = 1'b1;
-    ctx_sid[c] = 0;
-    ctx_prot[c] = 3'b000;
-    ctx_be[c] = 1'b0;
-    ctx_out_cap[c] = 32;
-    ctx_is_open[c] = 1'b0;
-    ring_base[c] = 0;
-    ring_size_log2[c] = 0;
-    ring_prod[c] = 0;
-  end
-  shadow_cfg[0] = cfg;
-  shadow_cfg[1] = cfg;
-  active_cfg[0] = cfg;
-  active_cfg[1] = cfg;
-  disp_secure = 1'b0;
-  layout_sbs = 1'b0;
-  eyes_on = 2'b00;
-  engine_on = 1'b0;
-  slot_owner_reg = 0;
-endfunction
-
-function automatic void scoreboard_reset();
-  for (int i = 0; i < 16; i++) begin
-    id_owner[i].delete();
-  end
-  for (int c = 0; c < 8; c++) begin
-    ctx_outstanding[c] = 0;
-  end
-endfunction
-
-// Copy the global fields that are not shadowed into both mirrors.
-function automatic void mirror_global(int eye, ref_eye_t cfg);
-  shadow_cfg[eye].width = cfg.width;
-  shadow_cfg[eye].height = cfg.height;
-  active_cfg[eye].width = cfg.width;
-  active_cfg[eye].height = cfg.height;
-endfunction
-
-// ---------------------------------------------------------------------------
-// global setup
-
-function automatic void panel_setup(input int width, input int height, input bit sbs = 1'b0);
-  reg_write(gaddr(G_PANEL_SIZE), (32'(height) << 16) | 32'(width));
-  for (int e = 0; e < 2; e++) begin
-    shadow_cfg[e].width = width;
-    shadow_cfg[e].height = height;
-    active_cfg[e].width = width;
-    active_cfg[e].height = height;
-  end
-  layout_sbs = sbs;
-  sink0.width = width;
-  sink0.height = height;
-  sink1.width = width;
-  sink1.height = height;
-  reg_write(gaddr(G_UNDERRUN_COLOR), underrun_color);
-  sink0.underrun_color = underrun_color;
-  sink1.underrun_color = underrun_color;
-  note($sformatf("panel %0dx%0d, %s layout", width, height, sbs ? "side-by-side" : "two-panel"));
-endfunction
-
-function automatic void bg_color(input eye_e eye, input int unsigned color);
-  reg_write(gaddr(eye == LEFT ? G_BG_COLOR0 : G_BG_COLOR1), color);
-  shadow_cfg[eye].bg = color;
-  active_cfg[eye].bg = color;
-endfunction
-
-function automatic void w_threshold(input int value);
-  reg_write(gaddr(G_W_THRESH), value);
-  for (int e = 0; e < 2; e++) begin
-    shadow_cfg[e].w_thresh = value;
-    active_cfg[e].w_thresh = value;
-  end
-endfunction
-
-function automatic void sharpen(input eye_e eye, input int k[9], input int shift, input bit enable);
-  logic [31:0] k0;
-  logic [31:0] k1;
-  logic [31:0] k2;
-  k0 = {8'(k[3]), 8'(k[2]), 8'(k[1]), 8'(k[0])};
-  k1 = {8'(k[7]), 8'(k[6]), 8'(k[5]), 8'(k[4])};
-  k2 = {15'h0, enable, 4'h0, 4'(shift), 8'(k[8])};
-  reg_write(gaddr(eye == LEFT ? G_SHARP0_K0 : G_SHARP1_K0), k0);
-  reg_write(gaddr(eye == LEFT ? G_SHARP0_K1 : G_SHARP1_K1), k1);
-  reg_write(gaddr(eye == LEFT ? G_SHARP0_K2 : G_SHARP1_K2), k2);
-  foreach (k[i]) begin
-    shadow_cfg[eye].sharp_k[i] = k[i];
-    active_cfg[eye].sharp_k[i] = k[i];
-  end
-  shadow_cfg[eye].sharp_shift = shift;
-  active_cfg[eye].sharp_shift = shift;
-  shadow_cfg[eye].sharp_en = enable;
-  active_cfg[eye].sharp_en = enable;
-endfunction
-
-function automatic void set_disp_secure(input bit secure);
-  reg_write(gaddr(G_DISP_SECURE), 32'(secure), APB_PRIV_SECURE);
-  disp_secure = secure;
-endfunction
-
-// ---------------------------------------------------------------------------
-// contexts
-
-function automatic void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
-                        input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
-                        input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
-                        input int depth = 4096, input int out_cap = 32, input int mshr_cap = 32,
-                        input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0);
-  reg_write(caddr(ctx, C_POLICY), {15'h0, best_effort, ways, 8'(weight)});
-  reg_write(caddr(ctx, C_STREAM), {21'h0, prot, sid});
-  reg_write(caddr(ctx, C_RATE), {16'(depth), 16'(rd_bytes_per_us)});
-  reg_write(caddr(ctx, C_CAP), {16'h0, 8'(mshr_cap), 8'(out_cap)});
-  reg_write(caddr(ctx, C_FILL), fill);
-  reg_write(caddr(ctx, C_WATCHDOG), 32'(watchdog_us));
-  reg_write(caddr(ctx, C_CTRL), 32'h1);
-  ctx_sid[ctx] = sid;
-  ctx_prot[ctx] = prot;
-  ctx_be[ctx] = best_effort;
-  ctx_out_cap[ctx] = out_cap;
-  ctx_is_open[ctx] = 1'b1;
-  for (int e = 0; e < 2; e++) begin
-    shadow_cfg[e].ctx_fill[ctx] = fill;
-    active_cfg[e].ctx_fill[ctx] = fill;
-    shadow_cfg[e].ctx_secure[ctx] = !prot[1];
-    active_cfg[e].ctx_secure[ctx] = !prot[1];
-  end
-  note($sformatf("ctx_open %0d sid 0x%02h prot %03b ways %08b rate %0d", ctx, sid, prot, ways,
-                 rd_bytes_per_us));
-endfunction
-
-// ---------------------------------------------------------------------------
-// layers
-
-function automatic void add_rd_range(longint unsigned lo, longint unsigned bytes, int ctx,
-                                     int eye, string what);
-  range_t r;
-  r.lo = lo;
-  r.hi = lo + bytes - 1;
-  r.owners = 8'h1 << ctx;
-  r.eye = eye;
-  r.reads = 0;
-  r.what = what;
-  rd_ranges.push_back(r);
-endfunction
-
-function automatic void layer_bind(input int ctx, input eye_e eye, input int layer,
-                          input tex_fmt_e fmt = RGBA8, input longint unsigned base = 0,
-                          input int pitch = 0, input int w = 0, input int h = 0,
-                          input longint unsigned mesh = 0, input warp_e warp = WARP_AUTO,
-                          input longint unsigned chroma = 0, input int unsigned border = 0,
-                          input bit protect = 1'b0, input bit enable = 1'b1,
-                          input bit commit = 1'b1, input logic [2:0] apb_prot = APB_PRIV_SECURE,
-                          input bit expect_err = 1'b0);
-  int  slot = 4 * eye + layer;
-  bit  mesh_mode = (warp == MESH) || (warp == WARP_AUTO && mesh != 0);
-  logic [31:0] ctrl;
-
-  // claim the slot in the owner table
-  if (!expect_err) begin
-    slot_owner_reg &= ~(32'hF << (4 * slot));
-    slot_owner_reg |= (32'h8 | 32'(ctx)) << (4 * slot);
-    reg_write(gaddr(G_SLOT_OWNER), slot_owner_reg);
-  end
-
-  // write the binding shadow
-  ctrl = {26'h0, protect, mesh_mode, 3'(fmt), enable};
-  reg_write(bind_addr(ctx, slot, B_BASE_LO), base[31:0] & 32'hFFFF_FFC0, apb_prot);
-  reg_write(bind_addr(ctx, slot, B_BASE_HI), 32'(base[39:32]), apb_prot);
-  reg_write(bind_addr(ctx, slot, B_PITCH), 32'(pitch) & 32'h0000_FFC0, apb_prot);
-  reg_write(bind_addr(ctx, slot, B_SIZE), (32'(h) << 16) | 32'(w), apb_prot);
-  reg_write(bind_addr(ctx, slot, B_CBASE_LO), chroma[31:0] & 32'hFFFF_FFC0, apb_prot);
-  reg_write(bind_addr(ctx, slot, B_CBASE_HI), 32'(chroma[39:32]), apb_prot);
-  reg_write(bind_addr(ctx, slot, B_MESH_LO), mesh[31:0] & 32'hFFFF_FFC0, apb_prot);
-  reg_write(bind_addr(ctx, slot, B_MESH_HI), 32'(mesh[39:32]), apb_prot);
-  reg_write(bind_addr(ctx, slot, B_BORDER), border, apb_prot);
-  reg_write(bind_addr(ctx, slot, B_CTRL), ctrl, apb_prot, expect_err);
-  if (expect_err) begin
-    note($sformatf("layer_bind ctx %0d slot %0d refused as expected", ctx, slot));
-    return;
-  end
-
-  shadow_cfg[eye].layer[layer].owner_valid = 1'b1;
-  shadow_cfg[eye].layer[layer].owner_ctx = ctx;
-  shadow_cfg[eye].layer[layer].enable = enable;
-  shadow_cfg[eye].layer[layer].fmt = fmt;
-  shadow_cfg[eye].layer[layer].mesh_mode = mesh_mode;
-  shadow_cfg[eye].layer[layer].protect = protect;
-  shadow_cfg[eye].layer[layer].base = base;
-  shadow_cfg[eye].layer[layer].chroma_base = chroma;
-  shadow_cfg[eye].layer[layer].mesh_base = mesh;
-  shadow_cfg[eye].layer[layer].pitch = pitch;
-  shadow_cfg[eye].layer[layer].width = w;
-  shadow_cfg[eye].layer[layer].height = h;
-  shadow_cfg[eye].layer[layer].border = border;
-
-  // The owner table is not shadowed, so both copies see the new owner.
-  active_cfg[eye].layer[layer].owner_valid = 1'b1;
-  active_cfg[eye].layer[layer].owner_ctx = ctx;
-
-  // register the surfaces for the stream checks
-  add_rd_range(base, longint'(pitch) * (h + 1), ctx, eye, $sformatf("slot %0d texture", slot));
-  if (fmt == YUV420) begin
-    add_rd_range(chroma, longint'(pitch) * ((h + 1) / 2 + 1), ctx, eye,
-                 $sformatf("slot %0d chroma", slot));
-  end
-  if (mesh_mode) begin
-    add_rd_range(mesh, longint'(shadow_cfg[eye].width / 16 + 1) *
-                 (shadow_cfg[eye].height / 16 + 1) * 32, ctx, eye,
-                 $sformatf("slot %0d mesh", slot));
-  end
-  note($sformatf("layer_bind ctx %0d eye %0d layer %0d fmt %0d base 0x%010h %0dx%0d pitch %0d",
-                 ctx, eye, layer, fmt, base, w, h, pitch));
-  if (commit) begin
-    bind_commit(ctx, eye);
-  end
-endfunction
-
-function automatic void bind_commit(input int ctx, input eye_e eye);
-  reg_write(caddr(ctx, C_BIND_COMMIT), 32'h1 << eye);
-  for (int l = 0; l < 4; l++) begin
-    bit owner_valid = active_cfg[eye].layer[l].owner_valid;
-    int owner_ctx = active_cfg[eye].layer[l].owner_ctx;
-    int h[9] = active_cfg[eye].layer[l].h;
-    int x0 = active_cfg[eye].layer[l].x0;
-    int y0 = active_cfg[eye].layer[l].y0;
-    int x1 = active_cfg[eye].layer[l].x1;
-    int y1 = active_cfg[eye].layer[l].y1;
-    active_cfg[eye].layer[l] = shadow_cfg[eye].layer[l];
-    active_cfg[eye].layer[l].owner_valid = owner_valid;
-    active_cfg[eye].layer[l].owner_ctx = owner_ctx;
-    active_cfg[eye].layer[l].h = h;
-    active_cfg[eye].layer[l].x0 = x0;
-    active_cfg[eye].layer[l].y0 = y0;
-    active_cfg[eye].layer[l].x1 = x1;
-    active_cfg[eye].layer[l].y1 = y1;
-  end
-endfunction
-
-// ---------------------------------------------------------------------------
-// poses
-
-// Write the shadow pose of one layer. The commit applies from the next
-// 16-line slice, never inside one. A negative x1 or y1 means the panel edge.
-function automatic void pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
-                          input int x0 = 0, input int y0 = 0, input int x1 = -1,
-                          input int y1 = -1, input bit commit = 1'b1);
-  int slot = 4 * eye + layer;
-  int rx1 = (x1 < 0) ? shadow_cfg[eye].width : x1;
-  int ry1 = (y1 < 0) ? shadow_cfg[eye].height : y1;
-  for (int i = 0; i < 9; i++) begin
-    reg_write(pose_addr(slot, P_H0 + 12'(4 * i)), h[i]);
-    shadow_cfg[eye].layer[layer].h[i] = h[i];
-  end
-  reg_write(pose_addr(slot, P_RECT0), ((32'(y0) & 32'hFFF) << 16) | (32'(x0) & 32'hFFF));
-  reg_write(pose_addr(slot, P_RECT1), ((32'(ry1) & 32'hFFF) << 16) | (32'(rx1) & 32'hFFF));
-  shadow_cfg[eye].layer[layer].x0 = x0;
-  shadow_cfg[eye].layer[layer].y0 = y0;
-  shadow_cfg[eye].layer[layer].x1 = rx1;
-  shadow_cfg[eye].layer[layer].y1 = ry1;
-  if (commit) begin
-    pose_commit(eye);
-  end
-endfunction
-
-function automatic void pose_commit(input eye_e eye);
-  reg_write(gaddr(G_POSE_COMMIT), 32'h1 << eye);
-  pose_take(eye);
-endfunction
-
-function automatic void pose_take(int eye);
-  for (int l = 0; l < 4; l++) begin
-    active_cfg[eye].layer[l].h = shadow_cfg[eye].layer[l].h;
-    active_cfg[eye].layer[l].x0 = shadow_cfg[eye].layer[l].x0;
-    active_cfg[eye].layer[l].y0 = shadow_cfg[eye].layer[l].y0;
-    active_cfg[eye].layer[l].x1 = shadow_cfg[eye].layer[l].x1;
-    active_cfg[eye].layer[l].y1 = shadow_cfg[eye].layer[l].y1;
-  end
-endfunction
-
-// ---------------------------------------------------------------------------
-// rings and jobs
-
-function automatic void ring_setup(input int ctx, input longint unsigned base, input int size_log2);
-  reg_write(caddr(ctx, C_RING_BASE_LO), base[31:0] & 32'hFFFF_FFC0);
-  reg_write(caddr(ctx, C_RING_BASE_HI), 32'(base[39:32]));
-  reg_write(caddr(ctx, C_RING_SIZE), 32'(size_log2));
-  ring_base[ctx] = base;
-  ring_size_log2[ctx] = size_log2;
-  add_rd_range(base, 64 << size_log2, ctx, -1, $sformatf("ring of ctx %0d", ctx));
-endfunction
-
-// Place a descriptor in the ring and ring the doorbell.
-function automatic void job_submit(input int ctx, input int kind = WRITEBACK,
-                          input longint unsigned dst = 0, input scale_e scale = FULL,
-                          input eye_e eye = LEFT, input tex_fmt_e fmt = RGBA8,
-                          input int pitch = 0, input int tag = 0, input bit doorbell = 1'b1);
-  longint unsigned entry;
-  int dst_w = shadow_cfg[eye].width >> scale;
-  int dst_h = shadow_cfg[eye].height >> scale;
-  int dst_pitch = (pitch != 0) ? pitch : ((4 * dst_w + 63) / 64) * 64;
-  range_t r;
-
-  entry = ring_base[ctx] + 64 * (ring_prod[ctx] % (1 << ring_size_log2[ctx]));
-  slr_tb_mem_pkg::write32(entry + 0, (32'(tag) << 16) | (32'(fmt) << 12) | (32'(scale) << 10) |
-                                     (32'(eye) << 8) | 32'(kind));
-  slr_tb_mem_pkg::write32(entry + 4, dst[31:0]);
-  slr_tb_mem_pkg::write32(entry + 8, 32'(dst[39:32]));
-  slr_tb_mem_pkg::write32(entry + 12, 32'(dst_pitch));
-  for (int w = 4; w < 16; w++) begin
-    slr_tb_mem_pkg::write32(entry + 4 * w, 0);
-  end
-
-  // the job reads the eye's surfaces as its own context
-  foreach (rd_ranges[i]) begin
-    if (rd_ranges[i].eye == eye) begin
-      rd_ranges[i].owners |= 8'h1 << ctx;
-    end
-  end
-  r.lo = dst;
-  r.hi = dst + longint'(dst_pitch) * dst_h - 1;
-  r.owners = 8'h1 << ctx;
-  r.eye = eye;
-  r.reads = 0;
-  r.what = $sformatf("writeback of ctx %0d", ctx);
-  wr_ranges.push_back(r);
-
-  ring_prod[ctx] = (ring_prod[ctx] + 1) & 16'hFFFF;
-  if (doorbell) begin
-    reg_write(caddr(ctx, C_RING_PROD), 32'(ring_prod[ctx]));
-  end
-  note($sformatf("job_submit ctx %0d kind %0d eye %0d scale %0d dst 0x%010h pitch %0d", ctx, kind,
-                 eye, scale, dst, dst_pitch));
-endfunction
-
-// ---------------------------------------------------------------------------
-// running
-
-// Program the sinks with the line period of a 2160-line panel at the given
-// refresh rate, so a small test panel keeps the real line time and lead.
+// Program the sinks with the pixel rate of a 2250 x 2250 total raster at the
+// given refresh rate. Horizontal blanking is twice the active time, so a
+// small test panel keeps a lead of several hundred cycles per line against
+// memory latency, and vertical blanking is two lines.
 task automatic sink_timing_hz(input int hz);
-  real line_cycles = CLOCK_HZ / (hz * 2250.0);
   real beat_rate = (2250.0 * 2250.0 * hz / 2.0) / CLOCK_HZ;
   int  rate = int'(beat_rate * 256.0);
-  int  active = int'((shadow_cfg[0].width / 2) / beat_rate) + 1;
-  int  hblank = int'(line_cycles) - active;
-  sink_timing(rate, hblank < 8 ? 8 : hblank, 2 * int'(line_cycles));
+  int  active = int'((env.shadow_cfg[0].width / 2) / beat_rate) + 1;
+  int  hblank = (2 * active < 64) ? 64 : 2 * active;
+  sink_timing(rate, hblank, 2 * (active + hblank));
 endtask
 
 task automatic sink_timing(input int rate, input int hblank, input int vblank);
-  sink0.configure(shadow_cfg[0].width, shadow_cfg[0].height, rate, hblank, vblank);
-  sink1.configure(shadow_cfg[1].width, shadow_cfg[1].height, rate, hblank, vblank);
+  sink0.configure(env.shadow_cfg[0].width, env.shadow_cfg[0].height, rate, hblank, vblank);
+  sink1.configure(env.shadow_cfg[1].width, env.shadow_cfg[1].height, rate, hblank, vblank);
   sink_configured = 1'b1;
   note($sformatf("sink timing: %0d beats per 256 cycles, hblank %0d, vblank %0d", rate, hblank,
                  vblank));
 endtask
-
-function automatic void engine_start(input bit [1:0] eyes);
-  eyes_on = eyes;
-  if (eyes[0] || layout_sbs) begin
-    sink0.start();
-  end
-  if (eyes[1] || layout_sbs) begin
-    sink1.start();
-  end
-  reg_write(gaddr(G_CTRL), {28'h0, layout_sbs, eyes, 1'b1});
-  engine_on = 1'b1;
-  note($sformatf("engine on, eyes %02b", eyes));
-endfunction
-
-function automatic bit [1:0] bound_eyes();
-  bit [1:0] eyes = 2'b00;
-  for (int e = 0; e < 2; e++) begin
-    for (int l = 0; l < 4; l++) begin
-      if (active_cfg[e].layer[l].owner_valid) begin
-        eyes[e] = 1'b1;
-      end
-    end
-  end
-  return eyes == 2'b00 ? 2'b01 : eyes;
-endfunction
 
 function automatic int frames_of(int eye);
   return eye == 0 ? sink0.frames_done : sink1.frames_done;
@@ -532,8 +127,8 @@ task automatic run_frames(input int n, input int hz = 120);
   if (!sink_configured) begin
     sink_timing_hz(hz);
   end
-  if (!engine_on) begin
-    engine_start(bound_eyes());
+  if (!env.engine_on) begin
+    engine_start(env.bound_eyes());
   end
   apb_flush();
   start[0] = frames_of(0);
@@ -543,7 +138,7 @@ task automatic run_frames(input int n, input int hz = 120);
     @(posedge clk);
     done = 1'b1;
     for (int e = 0; e < 2; e++) begin
-      if ((eyes_on[e] || layout_sbs) && frames_of(e) < start[e] + n) begin
+      if ((env.eyes_on[e] || env.layout_sbs) && frames_of(e) < start[e] + n) begin
         done = 1'b0;
       end
     end
@@ -555,360 +150,48 @@ task automatic wait_cycles(input int n);
   repeat (n) @(posedge clk);
 endtask
 
-// ---------------------------------------------------------------------------
-// frame checks
-
-task automatic render(input int eye, input ref_eye_t cfg, output int unsigned pix[],
-                     output bit prot[]);
-  slr_ref_pkg::render_eye(cfg, pix, prot);
-  if (pix.size() != cfg.width * cfg.height || prot.size() != cfg.width * cfg.height) begin
-    check_fail($sformatf("model returned %0d pixels and %0d flags for a %0dx%0d frame",
-                         pix.size(), prot.size(), cfg.width, cfg.height));
-  end
-endtask
-
-// Compare one captured frame with an expected frame. Protected pixels must be
-// black on a non-secure display whatever the tolerance.
-function automatic int compare_frame(input int eye, input int frame, input int unsigned exp_pix[],
-                                     input bit exp_prot[], input int tol_lsb,
-                                     input int row_lo = 0, input int row_hi = -1,
-                                     input bit quiet = 1'b0);
-  int unsigned seen[];
-  int width = active_cfg[eye].width;
-  int height = active_cfg[eye].height;
-  int index = (frame < 0) ? frames_of(eye) - 1 : frame;
-  int mismatches = 0;
-  int leaks = 0;
-  int max_diff = 0;
-  int protected_count = 0;
-  bit got;
-
-  if (row_hi < 0) begin
-    row_hi = height;
-  end
-  got = (eye == 0) ? sink0.get_frame(index, seen) : sink1.get_frame(index, seen);
-  if (!got || seen.size() != width * height) begin
-    if (!quiet) begin
-      check_fail($sformatf("eye %0d frame %0d not captured (%0d pixels)", eye, index, seen.size()));
-    end
-    return -1;
-  end
-  if (exp_pix.size() != width * height || exp_prot.size() != width * height) begin
-    if (!quiet) begin
-      check_fail($sformatf("eye %0d expected frame has the wrong size", eye));
-    end
-    return -1;
-  end
-
-  for (int y = row_lo; y < row_hi; y++) begin
-    for (int x = 0; x < width; x++) begin
-      int i = y * width + x;
-      int unsigned expected = (exp_prot[i] && !disp_secure) ? 0 : exp_pix[i];
-      int diff = 0;
-      for (int c = 0; c < 3; c++) begin
-        int d = abs_int(chan(seen[i], c) - chan(expected, c));
-        if (d > diff) begin
-          diff = d;
-        end
-      end
-      if (diff > max_diff) begin
-        max_diff = diff;
-      end
-      if (exp_prot[i] && !disp_secure) begin
-        protected_count++;
-        if (seen[i] != 0) begin
-          leaks++;
-          if (!quiet && leaks <= 5) begin
-            $display("ERROR protected: eye %0d frame %0d pixel (%0d,%0d) sent 0x%08h on a non-secure display",
-                     eye, index, x, y, seen[i]);
-          end
-        end
-      end
-      if (diff > tol_lsb) begin
-        mismatches++;
-        if (!quiet && mismatches <= 10) begin
-          $display("  mismatch eye %0d frame %0d (%0d,%0d): expected r%0d g%0d b%0d seen r%0d g%0d b%0d%s",
-                   eye, index, x, y, chan(expected, 0), chan(expected, 1), chan(expected, 2),
-                   chan(seen[i], 0), chan(seen[i], 1), chan(seen[i], 2),
-                   exp_prot[i] ? " protected" : "");
-        end
-      end
-    end
-  end
-
-  if (!quiet) begin
-    checks_done++;
-    protected_checked += protected_count;
-    if (leaks != 0) begin
-      sb_fail($sformatf("%0d protected pixels reached non-secure display %0d in frame %0d", leaks,
-                        eye, index));
-    end
-    if (mismatches != 0) begin
-      check_fail($sformatf("eye %0d frame %0d rows %0d to %0d: %0d pixels beyond %0d LSB (max %0d)",
-                           eye, index, row_lo, row_hi - 1, mismatches, tol_lsb, max_diff));
-    end else begin
-      note($sformatf("eye %0d frame %0d matches the model within %0d LSB (max %0d, %0d protected)",
-                     eye, index, tol_lsb, max_diff, protected_count));
-    end
-  end
-  return mismatches + leaks;
-endfunction
-
 task automatic check_frame(input eye_e eye, input int tol_lsb = 1, input int frame = -1);
   int unsigned exp_pix[];
   bit exp_prot[];
-  render(eye, active_cfg[eye], exp_pix, exp_prot);
+  env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
   void'(compare_frame(eye, frame, exp_pix, exp_prot, tol_lsb));
 endtask
 
-// Compare a writeback image with the model at scale 1, which equals the
-// display frame when sharpen is off.
-task automatic check_writeback(input eye_e eye, input longint unsigned dst, input int pitch,
-                               input tex_fmt_e fmt, input int guard_word = 0);
-  int unsigned exp_pix[];
-  bit exp_prot[];
-  int width = active_cfg[eye].width;
-  int height = active_cfg[eye].height;
-  int mismatches = 0;
-  int guard_errors = 0;
-
-  if (active_cfg[eye].sharp_en) begin
-    check_fail("check_writeback needs sharpen off");
-    return;
-  end
-  render(eye, active_cfg[eye], exp_pix, exp_prot);
-  for (int y = 0; y < height; y++) begin
-    for (int x = 0; x < width; x++) begin
-      int unsigned seen = slr_tb_mem_pkg::read32(dst + y * pitch + 4 * x);
-      int unsigned p = exp_pix[y * width + x];
-      int unsigned expected;
-      if (fmt == RGBA8) begin
-        expected = 32'hFF00_0000 | ((p >> 22 & 8'hFF) << 16) | ((p >> 12 & 8'hFF) << 8) |
-                   (p >> 2 & 8'hFF);
-      end else begin
-        expected = 32'hC000_0000 | p;
-      end
-      if (seen != expected) begin
-        mismatches++;
-        if (mismatches <= 10) begin
-          $display("  writeback mismatch (%0d,%0d): expected 0x%08h seen 0x%08h", x, y,
-                   expected, seen);
-        end
-      end
-    end
-    for (int x = width; x < pitch / 4; x++) begin
-      if (slr_tb_mem_pkg::read32(dst + y * pitch + 4 * x) != guard_word) begin
-        guard_errors++;
-      end
-    end
-  end
-  checks_done++;
-  if (mismatches != 0) begin
-    check_fail($sformatf("writeback of eye %0d: %0d pixels differ from the model", eye,
-                         mismatches));
-  end else begin
-    note($sformatf("writeback of eye %0d matches the model", eye));
-  end
-  if (guard_errors != 0) begin
-    check_fail($sformatf("writeback wrote %0d words past the image width", guard_errors));
-  end
-endtask
-
-// ---------------------------------------------------------------------------
-// memory contents
-
-// Fill a layer texture. Style 0 is opaque noise, 1 translucent premultiplied
-// noise, 2 an opaque gradient with a grid, 3 translucent noise with blocks of
-// zero-alpha texels that still carry colour.
-function automatic void fill_texture(tex_fmt_e fmt, longint unsigned base, int pitch, int w, int h,
-                                     int style);
-  for (int j = 0; j < h; j++) begin
-    for (int i = 0; i < w; i++) begin
-      int unsigned word;
-      int a;
-      int r;
-      int g;
-      int b;
-      int amax = (fmt == RGBA8) ? 255 : 3;
-      int cmax = (fmt == RGBA8) ? 255 : 1023;
-      case (style)
-        0: begin
-          a = amax;
-          r = $urandom_range(cmax);
-          g = $urandom_range(cmax);
-          b = $urandom_range(cmax);
-        end
-        2: begin
-          a = amax;
-          r = (i * cmax) / (w > 1 ? w - 1 : 1);
-          g = (j * cmax) / (h > 1 ? h - 1 : 1);
-          b = ((i % 8) == 0 || (j % 8) == 0) ? cmax : cmax / 4;
-        end
-        default: begin
-          int alpha10;
-          a = $urandom_range(amax);
-          if (style == 3 && ((i / 4) % 3) == 1 && ((j / 4) % 3) == 1) begin
-            a = 0;
-          end
-          alpha10 = (fmt == RGBA8) ? a : a * 341;
-          if (fmt == RGBA8) begin
-            r = $urandom_range(alpha10);
-            g = $urandom_range(alpha10);
-            b = $urandom_range(alpha10);
-          end else begin
-            r = $urandom_range(alpha10);
-            g = $urandom_range(alpha10);
-            b = $urandom_range(alpha10);
-          end
-          if (style == 3 && a == 0) begin
-            r = $urandom_range(cmax, 1);
-            g = $urandom_range(cmax);
-            b = $urandom_range(cmax);
-          end
-        end
-      endcase
-      if (fmt == RGBA8) begin
-        word = (32'(a) << 24) | (32'(b) << 16) | (32'(g) << 8) | 32'(r);
-      end else begin
-        word = (32'(a) << 30) | (32'(b) << 20) | (32'(g) << 10) | 32'(r);
-      end
-      slr_tb_mem_pkg::write32(base + longint'(j) * pitch + 4 * i, word);
-    end
-  end
-endfunction
-
-// ---------------------------------------------------------------------------
-// stream and order scoreboards
-
-function automatic int find_range(ref range_t ranges[$], input longint unsigned lo,
-                                  input longint unsigned hi);
-  foreach (ranges[i]) begin
-    if (lo >= ranges[i].lo && hi <= ranges[i].hi) begin
-      return i;
-    end
-  end
-  return -1;
-endfunction
-
-function automatic void sb_read_issue(longint unsigned addr, int len, int id, int user, int prot);
-  longint unsigned hi = addr + (longint'(len) + 1) * 32 - 1;
-  int r = find_range(rd_ranges, addr, hi);
-  int owner = -1;
-
-  reads_seen++;
-  if (r < 0) begin
-    sb_fail($sformatf("read 0x%010h len %0d lies in no configured surface, mesh or ring", addr,
-                      len));
-    owner = (id < 8) ? id : 0;
-  end else begin
-    rd_ranges[r].reads++;
-    for (int c = 0; c < 8; c++) begin
-      if (rd_ranges[r].owners[c] && ctx_sid[c] == user && int'(ctx_prot[c]) == prot) begin
-        owner = c;
-      end
-    end
-    if (owner < 0) begin
-      sb_fail($sformatf("read 0x%010h of %s carries ARUSER 0x%02h ARPROT %03b, owners %08b expect %s",
-                        addr, rd_ranges[r].what, user, prot[2:0], rd_ranges[r].owners,
-                        owner_streams(rd_ranges[r].owners)));
-      owner = (id < 8) ? id : 0;
-    end
-  end
-
-  // ID rules
-  if (id < 8 && id != owner) begin
-    sb_fail($sformatf("read 0x%010h of ctx %0d on ID %0d, which is reserved for ctx %0d", addr,
-                      owner, id, id));
-  end
-  if (id >= 8 && ctx_be[owner]) begin
-    sb_fail($sformatf("read 0x%010h of best-effort ctx %0d on lendable ID %0d", addr, owner, id));
-  end
-  if (id_owner[id].size() != 0 && id_owner[id][0] != owner) begin
-    sb_fail($sformatf("ID %0d carries reads of ctx %0d and ctx %0d at once", id, id_owner[id][0],
-                      owner));
-  end
-  id_owner[id].push_back(owner);
-
-  // outstanding cap
-  ctx_outstanding[owner]++;
-  if (ctx_outstanding[owner] > ctx_max_outstanding[owner]) begin
-    ctx_max_outstanding[owner] = ctx_outstanding[owner];
-  end
-  if (ctx_outstanding[owner] > ctx_out_cap[owner]) begin
-    sb_fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", owner,
-                      ctx_outstanding[owner], ctx_out_cap[owner]));
-  end
-endfunction
-
-function automatic string owner_streams(bit [7:0] owners);
-  string s = "";
-  for (int c = 0; c < 8; c++) begin
-    if (owners[c]) begin
-      s = {s, $sformatf("[ctx %0d: 0x%02h %03b]", c, ctx_sid[c], ctx_prot[c])};
-    end
-  end
-  return s;
-endfunction
-
-function automatic void sb_read_done(int id);
-  int owner;
-  if (id_owner[id].size() == 0) begin
-    sb_fail($sformatf("read response on ID %0d with no read outstanding", id));
-    return;
-  end
-  owner = id_owner[id].pop_front();
-  ctx_outstanding[owner]--;
-endfunction
-
-function automatic void sb_write_issue(longint unsigned addr, int user, int prot);
-  int r = find_range(wr_ranges, addr, addr + 63);
-  bit ok = 1'b0;
-  writes_seen++;
-  if (r < 0) begin
-    sb_fail($sformatf("write 0x%010h lies in no writeback destination", addr));
-    return;
-  end
-  for (int c = 0; c < 8; c++) begin
-    if (wr_ranges[r].owners[c] && ctx_sid[c] == user && int'(ctx_prot[c]) == prot) begin
-      ok = 1'b1;
-    end
-  end
-  if (!ok) begin
-    sb_fail($sformatf("write 0x%010h carries AWUSER 0x%02h AWPROT %03b, expect %s", addr, user,
-                      prot[2:0], owner_streams(wr_ranges[r].owners)));
-  end
-endfunction
-
-// ---------------------------------------------------------------------------
-// end of test
-
 task automatic final_checks();
   logic [31:0] data;
+  logic [31:0] irq_status;
   int seen_lo;
   int seen_hi;
 
   // frame counter against the sinks
   for (int e = 0; e < 2; e++) begin
-    if (eyes_on[e] || layout_sbs) begin
+    if (env.eyes_on[e] || env.layout_sbs) begin
       int count;
       seen_lo = frames_of(e) - frames_before_reset[e];
-      reg_read(gaddr(G_FRAME_COUNT), data);
+      reg_read(env.gaddr(G_FRAME_COUNT), data);
       seen_hi = frames_of(e) - frames_before_reset[e];
       count = (e == 0) ? int'(data[15:0]) : int'(data[31:16]);
       if (count < (seen_lo & 16'hFFFF) || count > (seen_hi & 16'hFFFF)) begin
-        sb_fail($sformatf("FRAME_COUNT of output %0d reads %0d, the sink saw %0d to %0d", e,
+        env.sb_fail($sformatf("FRAME_COUNT of output %0d reads %0d, the sink saw %0d to %0d", e,
                           count, seen_lo, seen_hi));
       end
     end
   end
 
-  // underruns
+  // underruns: the counter, the interrupt bit and the fill beats seen agree
+  reg_read(env.gaddr(G_IRQ_STATUS), irq_status);
   for (int e = 0; e < 2; e++) begin
     int sink_count = (e == 0) ? sink0.underrun_beats : sink1.underrun_beats;
-    reg_read(gaddr(e == 0 ? G_UNDERRUN_CNT0 : G_UNDERRUN_CNT1), data);
-    if (expect_no_underrun && (data != 0 || sink_count != 0)) begin
-      check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, %0d beats of the underrun colour", e,
-                           data, sink_count));
+    reg_read(env.gaddr(e == 0 ? G_UNDERRUN_CNT0 : G_UNDERRUN_CNT1), data);
+    note($sformatf("output %0d: UNDERRUN_CNT %0d, %0d beats of the underrun colour", e, data,
+                   sink_count));
+    if (data != sink_count - underruns_before_reset[e]) begin
+      env.check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, but %0d underrun beats were sent",
+                               e, data, sink_count - underruns_before_reset[e]));
+    end
+    if (irq_status[e] != (data != 0)) begin
+      env.check_fail($sformatf("output %0d: IRQ_STATUS.UNDERRUN %b with UNDERRUN_CNT %0d", e,
+                               irq_status[e], data));
     end
   end
 endtask
@@ -917,21 +200,21 @@ task automatic finish_test();
   int unsigned total;
 
   apb_flush();
-  if (engine_on) begin
+  if (env.engine_on) begin
     final_checks();
   end
   note($sformatf("reads %0d (max outstanding per ctx %0d %0d %0d %0d), writes %0d, read bytes %0d",
-                 reads_seen, ctx_max_outstanding[0], ctx_max_outstanding[1],
-                 ctx_max_outstanding[2], ctx_max_outstanding[3], writes_seen, mem.bytes_read));
+                 env.reads_seen, env.ctx_max_outstanding[0], env.ctx_max_outstanding[1],
+                 env.ctx_max_outstanding[2], env.ctx_max_outstanding[3], env.writes_seen, mem.bytes_read));
   note($sformatf("frames %0d and %0d, protected pixels checked %0d, reordered bursts %0d",
-                 frames_of(0), frames_of(1), protected_checked, mem.reordered));
-  if (checks_done == 0) begin
-    check_fail("the test compared nothing");
+                 frames_of(0), frames_of(1), env.protected_checked, mem.reordered));
+  if (env.checks_done == 0) begin
+    env.check_fail("the test compared nothing");
   end
-  total = apb.errors + mem.errors + sink0.errors + sink1.errors + sb_errors + check_errors +
+  total = apb.errors + mem.errors + sink0.errors + sink1.errors + env.sb_errors + env.check_errors +
           port_errors;
   $display("errors: apb %0d, memory %0d, sinks %0d %0d, scoreboards %0d, checks %0d, ports %0d",
-           apb.errors, mem.errors, sink0.errors, sink1.errors, sb_errors, check_errors,
+           apb.errors, mem.errors, sink0.errors, sink1.errors, env.sb_errors, env.check_errors,
            port_errors);
   if (total == 0) begin
     $display("TEST PASSED %s", test_name);

@@ -5,6 +5,7 @@
 ../model/slr_ref_pkg.sv
 slr_tb_pkg.sv
 ../tb/slr_apb_master.sv
+slr_tb_env_pkg.sv
 ../tb/slr_axi_mem.sv
 ../tb/slr_disp_sink.sv
 tb_top.sv

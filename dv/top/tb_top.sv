@@ -5,6 +5,7 @@ module tb_top;
   import slr_reg_pkg::*;
   import slr_ref_types_pkg::*;
   import slr_tb_pkg::*;
+  import slr_tb_env_pkg::*;
 
   // The specification makes the engine bit-exact to its arithmetic, so frames
   // are compared with the model at zero tolerance.
@@ -18,16 +19,23 @@ module tb_top;
   string test_name = "";
   bit sink_configured = 1'b0;
   int frames_before_reset[2] = '{0, 0};
+  int underruns_before_reset[2] = '{0, 0};
+  int first_frame[2] = '{-1, -1};
   int unsigned port_errors = 0;
   bit strict_reset_ports = 1'b0;
   int reset_edges = 0;
+  slr_tb_env env;
 
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    env.cycle = cycle + 1;
     if (cycle == watchdog_cycles) begin
       $display("ERROR watchdog: no end of test after %0d cycles", watchdog_cycles);
+      $display("  frames %0d and %0d, reads %0d with %0d outstanding, writes %0d, APB %0d of %0d done",
+               sink0.frames_done, sink1.frames_done, env.reads_seen, mem.outstanding_reads(),
+               env.writes_seen, apb.queue.completed, apb.queue.issued);
       $display("TEST FAILED %s (watchdog)", test_name);
       $fatal(1, "watchdog");
     end
@@ -226,7 +234,7 @@ module tb_top;
     .i_tdata         (disp_tdata[1]),
     .i_tuser         (disp_tuser[1]),
     .i_tlast         (disp_tlast[1]),
-    .i_follow        (layout_sbs),
+    .i_follow        (env.layout_sbs),
     .i_follow_ready  (disp_tready[0])
   );
 
@@ -237,13 +245,13 @@ module tb_top;
   always @(posedge clk) begin
     if (rst_n && mem_rst_n) begin
       if (rvalid && rready && rlast) begin
-        sb_read_done(int'(rid));
+        env.sb_read_done(int'(rid));
       end
       if (arvalid && arready) begin
-        sb_read_issue(araddr, int'(arlen), int'(arid), int'(aruser), int'(arprot));
+        env.sb_read_issue(araddr, int'(arlen), int'(arid), int'(aruser), int'(arprot));
       end
       if (awvalid && awready) begin
-        sb_write_issue(awaddr, int'(awuser), int'(awprot));
+        env.sb_write_issue(awaddr, int'(awuser), int'(awprot));
       end
     end
   end
@@ -268,13 +276,13 @@ module tb_top;
 
   // side-by-side outputs move together
   always @(negedge clk) begin
-    if (rst_n && layout_sbs && engine_on) begin
+    if (rst_n && env.layout_sbs && env.engine_on) begin
       if (disp_tvalid[0] !== disp_tvalid[1]) begin
-        sb_fail($sformatf("side-by-side TVALID %b on output 0 and %b on output 1",
+        env.sb_fail($sformatf("side-by-side TVALID %b on output 0 and %b on output 1",
                           disp_tvalid[0], disp_tvalid[1]));
       end
       if (sink0.line != sink1.line || sink0.beat != sink1.beat) begin
-        sb_fail($sformatf("side-by-side outputs at line %0d beat %0d and line %0d beat %0d",
+        env.sb_fail($sformatf("side-by-side outputs at line %0d beat %0d and line %0d beat %0d",
                           sink0.line, sink0.beat, sink1.line, sink1.beat));
       end
     end
@@ -288,6 +296,8 @@ module tb_top;
     note("block reset");
     frames_before_reset[0] = frames_of(0);
     frames_before_reset[1] = frames_of(1);
+    underruns_before_reset[0] = sink0.underrun_beats;
+    underruns_before_reset[1] = sink1.underrun_beats;
     rst_n <= 1'b0;
     if (with_memory) begin
       mem_rst_n <= 1'b0;
@@ -295,8 +305,8 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     mem_rst_n <= 1'b1;
-    mirror_reset();
-    scoreboard_reset();
+    env.mirror_reset();
+    env.scoreboard_reset();
 
     // Return before the edge that samples reset high, so a request queued
     // now starts its setup phase in the first cycle after reset.
@@ -322,9 +332,9 @@ module tb_top;
     int tex_h = height + height / 2;
     int pitch = ((4 * tex_w + 63) / 64) * 64;
     panel_setup(width, height);
-    bg_color(LEFT, pix_word(40, 80, 120));
+    env.bg_color(LEFT, pix_word(40, 80, 120));
     if (fill) begin
-      fill_texture(fmt, TEX0, pitch, tex_w, tex_h, style);
+      env.fill_texture(fmt, TEX0, pitch, tex_w, tex_h, style);
     end
     ctx_open(0, .weight(1), .ways(8'b0000_1111), .rd_bytes_per_us(4000), .sid(sid),
              .prot(prot), .depth(4096), .out_cap(24));
@@ -338,20 +348,24 @@ module tb_top;
   // tests
 
   task automatic test_e2e_rgba8();
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     single_layer_setup(128, 64, 7.0, 1.1);
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 2));
     check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 1));
+    if (env.reads_seen == 0 || mem.reordered == 0) begin
+      env.check_fail($sformatf("%0d reads and %0d reordered bursts, so reordering was not exercised",
+                               env.reads_seen, mem.reordered));
+    end
   endtask
 
   task automatic two_eye_setup(input bit sbs);
     hmat_t h;
     panel_setup(64, 64, sbs);
-    bg_color(LEFT, pix_word(10, 20, 30));
-    bg_color(RIGHT, pix_word(30, 20, 10));
-    fill_texture(RGBA8, TEX0, 384, 96, 96, 0);
-    fill_texture(RGBA8, TEX1, 384, 96, 96, 2);
+    env.bg_color(LEFT, pix_word(10, 20, 30));
+    env.bg_color(RIGHT, pix_word(30, 20, 10));
+    env.fill_texture(RGBA8, TEX0, 384, 96, 96, 0);
+    env.fill_texture(RGBA8, TEX1, 384, 96, 96, 2);
     ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(8'h10), .prot(NONSECURE));
     ctx_open(1, .weight(1), .ways(8'b1111_0000), .sid(8'h11), .prot(NONSECURE));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(96), .h(96));
@@ -364,7 +378,7 @@ module tb_top;
   endtask
 
   task automatic test_two_panels();
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     two_eye_setup(1'b0);
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
@@ -372,7 +386,7 @@ module tb_top;
   endtask
 
   task automatic test_sbs();
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     two_eye_setup(1'b1);
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
@@ -381,9 +395,9 @@ module tb_top;
 
   task automatic test_rgb10a2();
     hmat_t h;
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     single_layer_setup(64, 64, 10.0, 0.8, RGB10A2, 2);
-    fill_texture(RGB10A2, TEX1, 384, 80, 80, 1);
+    env.fill_texture(RGB10A2, TEX1, 384, 80, 80, 1);
     layer_bind(0, .eye(LEFT), .layer(1), .fmt(RGB10A2), .base(TEX1), .pitch(384), .w(80),
                .h(80), .border(32'h8040_2010));
     make_homography(h, -3.0, 1.3, 32.0, 32.0, 40.0, 40.0);
@@ -394,13 +408,13 @@ module tb_top;
 
   task automatic test_layers();
     hmat_t h;
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     panel_setup(64, 64);
-    bg_color(LEFT, pix_word(100, 0, 200));
-    fill_texture(RGBA8, TEX0, 384, 80, 80, 0);
-    fill_texture(RGBA8, TEX1, 256, 48, 48, 1);
-    fill_texture(RGB10A2, TEX2, 256, 40, 40, 1);
-    fill_texture(RGBA8, TEX3, 128, 24, 24, 1);
+    env.bg_color(LEFT, pix_word(100, 0, 200));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 0);
+    env.fill_texture(RGBA8, TEX1, 256, 48, 48, 1);
+    env.fill_texture(RGB10A2, TEX2, 256, 40, 40, 1);
+    env.fill_texture(RGBA8, TEX3, 128, 24, 24, 1);
     ctx_open(0, .ways(8'b0000_0011), .sid(8'h30), .prot(NONSECURE));
     ctx_open(1, .ways(8'b0000_1100), .sid(8'h31), .prot(NONSECURE));
     ctx_open(2, .ways(8'b1111_0000), .sid(8'h32), .prot(NONSECURE));
@@ -426,11 +440,11 @@ module tb_top;
 
   task automatic test_offpanel();
     hmat_t h;
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     single_layer_setup(64, 64, 2.0, 1.0);
-    fill_texture(RGBA8, TEX1, 256, 64, 64, 0);
-    fill_texture(RGBA8, TEX2, 256, 64, 64, 0);
-    fill_texture(RGBA8, TEX3, 256, 64, 64, 0);
+    env.fill_texture(RGBA8, TEX1, 256, 64, 64, 0);
+    env.fill_texture(RGBA8, TEX2, 256, 64, 64, 0);
+    env.fill_texture(RGBA8, TEX3, 256, 64, 64, 0);
     make_homography(h, 0.0, 1.0, 32.0, 32.0, 32.0, 32.0);
     layer_bind(0, .eye(LEFT), .layer(1), .fmt(RGBA8), .base(TEX1), .pitch(256), .w(64), .h(64));
     pose_write(.eye(LEFT), .h(h), .layer(1), .x0(80), .y0(8), .x1(120), .y1(40));
@@ -442,8 +456,8 @@ module tb_top;
     check_frame(.eye(LEFT), .tol_lsb(TOL));
 
     // report memory traffic of layers that cover nothing
-    foreach (rd_ranges[i]) begin
-      note($sformatf("%s: %0d reads", rd_ranges[i].what, rd_ranges[i].reads));
+    foreach (env.rd_ranges[i]) begin
+      note($sformatf("%s: %0d reads", env.rd_ranges[i].what, env.rd_ranges[i].reads));
     end
   endtask
 
@@ -453,14 +467,14 @@ module tb_top;
     hmat_t h;
     real g = 0.0015;
     real p0 = 24.0;
-    watchdog_cycles = 800_000;
+    watchdog_cycles = 200_000;
     panel_setup(64, 64);
-    bg_color(LEFT, pix_word(0, 0, 0));
-    fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
+    env.bg_color(LEFT, pix_word(0, 0, 0));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
     ctx_open(0, .ways(8'b0000_1111), .sid(8'h40), .prot(NONSECURE));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80),
                .border(32'hFF20_80C0));
-    w_threshold(round_fixed(0.01, 24));
+    env.w_threshold(round_fixed(0.01, 24));
     h[0] = round_fixed(40.0 * g, 24);
     h[1] = 0;
     h[2] = round_fixed(-40.0 * g * p0 + 0.05, 16);
@@ -478,11 +492,11 @@ module tb_top;
   task automatic test_protected();
     hmat_t h;
     logic [31:0] data;
-    watchdog_cycles = 1_500_000;
+    watchdog_cycles = 300_000;
     panel_setup(64, 64);
-    bg_color(LEFT, pix_word(0, 0, 0));
-    fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
-    fill_texture(RGBA8, TEX1, 256, 48, 48, 3);
+    env.bg_color(LEFT, pix_word(0, 0, 0));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
+    env.fill_texture(RGBA8, TEX1, 256, 48, 48, 3);
     ctx_open(2, .ways(8'b0000_1111), .sid(8'h62), .prot(NONSECURE));
     ctx_open(1, .ways(8'b1111_0000), .sid(8'h51), .prot(SECURE));
     layer_bind(2, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80));
@@ -493,11 +507,11 @@ module tb_top;
     note("access checks");
     layer_bind(2, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80),
                .protect(1'b1), .commit(1'b0), .expect_err(1'b1));
-    reg_read(caddr(1, C_STREAM), data, APB_PRIV_NONSECURE, 1'b1);
-    reg_write(caddr(1, C_FILL), 32'h1234_5678, APB_PRIV_NONSECURE, 1'b1);
-    reg_write(gaddr(G_DISP_SECURE), 32'h1, APB_PRIV_NONSECURE, 1'b1);
-    apb.post_read_check(gaddr(G_DISP_SECURE), 32'h0, 32'h1, APB_PRIV_SECURE, "DISP_SECURE");
-    apb.post_read_check(caddr(1, C_STREAM), {21'h0, SECURE, 8'h51}, 32'h7FF, APB_PRIV_SECURE,
+    reg_read(env.caddr(1, C_STREAM), data, APB_PRIV_NONSECURE, 1'b1);
+    env.reg_write(env.caddr(1, C_FILL), 32'h1234_5678, APB_PRIV_NONSECURE, 1'b1);
+    env.reg_write(env.gaddr(G_DISP_SECURE), 32'h1, APB_PRIV_NONSECURE, 1'b1);
+    apb.post_read_check(env.gaddr(G_DISP_SECURE), 32'h0, 32'h1, APB_PRIV_SECURE, "DISP_SECURE");
+    apb.post_read_check(env.caddr(1, C_STREAM), {21'h0, SECURE, 8'h51}, 32'h7FF, APB_PRIV_SECURE,
                         "C_STREAM");
 
     // protected layer of the secure context, partly covering the panel
@@ -509,13 +523,13 @@ module tb_top;
     note("non-secure display");
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
-    if (protected_checked == 0) begin
-      check_fail("the model marked no pixel protected, so blanking was not exercised");
+    if (env.protected_checked == 0) begin
+      env.check_fail("the model marked no pixel protected, so blanking was not exercised");
     end
 
     // The first frame after the change may mix both settings, so check the next.
     note("secure display");
-    set_disp_secure(1'b1);
+    env.set_disp_secure(1'b1);
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
@@ -523,42 +537,42 @@ module tb_top;
   task automatic test_reset_mid();
     hmat_t h;
     logic [31:0] data;
-    watchdog_cycles = 1_500_000;
+    watchdog_cycles = 300_000;
     strict_reset_ports = 1'b1;
     single_layer_setup(64, 64, 6.0, 1.2);
     run_frames(1, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
 
     // reset in the middle of the next frame with reads in flight
-    wait_cycles(30_000);
+    wait_cycles(4_000);
     note($sformatf("reads outstanding at reset: %0d", mem.outstanding_reads()));
     block_reset(8, 1'b1);
 
     // every register back at its reset value
     note("reset values");
-    apb.post_read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
-    apb.post_read_check(gaddr(G_CTRL), 32'h0, 32'hF, APB_PRIV_SECURE, "CTRL");
-    apb.post_read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
-    apb.post_read_check(gaddr(G_PANEL_SIZE), 32'h0870_0870, 32'h0FFF_0FFF, APB_PRIV_SECURE,
+    apb.post_read_check(env.gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
+    apb.post_read_check(env.gaddr(G_CTRL), 32'h0, 32'hF, APB_PRIV_SECURE, "CTRL");
+    apb.post_read_check(env.gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
+    apb.post_read_check(env.gaddr(G_PANEL_SIZE), 32'h0870_0870, 32'h0FFF_0FFF, APB_PRIV_SECURE,
                         "PANEL_SIZE");
-    apb.post_read_check(gaddr(G_LEAD_TARGET), 32'd6, 32'hF, APB_PRIV_SECURE, "LEAD_TARGET");
-    apb.post_read_check(gaddr(G_CYCLES_PER_US), 32'd450, 32'hFFF, APB_PRIV_SECURE, "CYCLES_PER_US");
-    apb.post_read_check(gaddr(G_W_THRESH), 32'h100, 32'hFFFF_FFFF, APB_PRIV_SECURE, "W_THRESH");
-    apb.post_read_check(gaddr(G_UNDERRUN_COLOR), 32'h0, 32'h3FFF_FFFF, APB_PRIV_SECURE,
+    apb.post_read_check(env.gaddr(G_LEAD_TARGET), 32'd6, 32'hF, APB_PRIV_SECURE, "LEAD_TARGET");
+    apb.post_read_check(env.gaddr(G_CYCLES_PER_US), 32'd450, 32'hFFF, APB_PRIV_SECURE, "CYCLES_PER_US");
+    apb.post_read_check(env.gaddr(G_W_THRESH), 32'h100, 32'hFFFF_FFFF, APB_PRIV_SECURE, "W_THRESH");
+    apb.post_read_check(env.gaddr(G_UNDERRUN_COLOR), 32'h0, 32'h3FFF_FFFF, APB_PRIV_SECURE,
                         "UNDERRUN_COLOR");
-    apb.post_read_check(gaddr(G_IRQ_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "IRQ_STATUS");
-    apb.post_read_check(gaddr(G_POSE_COMMIT), 32'h0, 32'h3, APB_PRIV_SECURE, "POSE_COMMIT");
-    apb.post_read_check(gaddr(G_FRAME_COUNT), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "FRAME_COUNT");
-    apb.post_read_check(gaddr(G_SLOT_OWNER), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SLOT_OWNER");
-    apb.post_read_check(gaddr(G_SHARP0_K1), 32'h1, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SHARP0_K1");
-    apb.post_read_check(gaddr(G_POSE_BASE + P_H0), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "H0");
-    apb.post_read_check(caddr(0, C_CTRL), 32'h0, 32'h1, APB_PRIV_SECURE, "C_CTRL");
-    apb.post_read_check(caddr(0, C_POLICY), 32'h0000_FF01, 32'h1_FFFF, APB_PRIV_SECURE, "C_POLICY");
-    apb.post_read_check(caddr(0, C_STREAM), 32'h0, 32'h7FF, APB_PRIV_SECURE, "C_STREAM");
-    apb.post_read_check(caddr(0, C_CAP), 32'h0000_2020, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
-    apb.post_read_check(caddr(0, C_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "C_STATUS");
-    apb.post_read_check(caddr(0, C_RING_CONS), 32'h0, 32'hFFFF, APB_PRIV_SECURE, "C_RING_CONS");
-    reg_read(bind_addr(0, 0, B_CTRL), data, APB_PRIV_SECURE, 1'b1);
+    apb.post_read_check(env.gaddr(G_IRQ_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "IRQ_STATUS");
+    apb.post_read_check(env.gaddr(G_POSE_COMMIT), 32'h0, 32'h3, APB_PRIV_SECURE, "POSE_COMMIT");
+    apb.post_read_check(env.gaddr(G_FRAME_COUNT), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "FRAME_COUNT");
+    apb.post_read_check(env.gaddr(G_SLOT_OWNER), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SLOT_OWNER");
+    apb.post_read_check(env.gaddr(G_SHARP0_K1), 32'h1, 32'hFFFF_FFFF, APB_PRIV_SECURE, "SHARP0_K1");
+    apb.post_read_check(env.gaddr(G_POSE_BASE + P_H0), 32'h0, 32'hFFFF_FFFF, APB_PRIV_SECURE, "H0");
+    apb.post_read_check(env.caddr(0, C_CTRL), 32'h0, 32'h1, APB_PRIV_SECURE, "C_CTRL");
+    apb.post_read_check(env.caddr(0, C_POLICY), 32'h0000_FF01, 32'h1_FFFF, APB_PRIV_SECURE, "C_POLICY");
+    apb.post_read_check(env.caddr(0, C_STREAM), 32'h0, 32'h7FF, APB_PRIV_SECURE, "C_STREAM");
+    apb.post_read_check(env.caddr(0, C_CAP), 32'h0000_2020, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
+    apb.post_read_check(env.caddr(0, C_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "C_STATUS");
+    apb.post_read_check(env.caddr(0, C_RING_CONS), 32'h0, 32'hFFFF, APB_PRIV_SECURE, "C_RING_CONS");
+    reg_read(env.bind_addr(0, 0, B_CTRL), data, APB_PRIV_SECURE, 1'b1);
 
     // a fresh frame with a new pose
     note("fresh start");
@@ -573,19 +587,19 @@ module tb_top;
     logic [31:0] data;
     longint unsigned entry = 0;
     int pitch = 320;
-    watchdog_cycles = 1_500_000;
+    watchdog_cycles = 300_000;
     strict_reset_ports = 1'b1;
 
     note("read in the first cycle");
     block_reset(4, 1'b1);
-    apb.post_read_check(gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
-    apb.post_read_check(gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
+    apb.post_read_check(env.gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
+    apb.post_read_check(env.gaddr(G_STATUS), 32'h1, 32'h1, APB_PRIV_SECURE, "STATUS");
     apb_flush();
 
     note("write in the first cycle");
     block_reset(4, 1'b1);
-    reg_write(gaddr(G_BG_COLOR0), pix_word(1, 2, 3));
-    apb.post_read_check(gaddr(G_BG_COLOR0), pix_word(1, 2, 3), 32'h3FFF_FFFF, APB_PRIV_SECURE,
+    env.reg_write(env.gaddr(G_BG_COLOR0), pix_word(1, 2, 3));
+    apb.post_read_check(env.gaddr(G_BG_COLOR0), pix_word(1, 2, 3), 32'h3FFF_FFFF, APB_PRIV_SECURE,
                              "BG_COLOR0");
     apb_flush();
 
@@ -598,33 +612,33 @@ module tb_top;
       end
     end
     block_reset(4, 1'b1);
-    ring_size_log2[0] = 0;
-    ring_base[0] = 0;
-    add_rd_range(0, 64, 0, -1, "ring of ctx 0");
+    env.ring_size_log2[0] = 0;
+    env.ring_base[0] = 0;
+    env.add_rd_range(0, 64, 0, -1, "ring of ctx 0");
     job_submit(0, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
                .pitch(pitch), .tag(16'h5A), .doorbell(1'b1));
-    apb.post_read_check(caddr(0, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE, "C_RING_PROD");
+    apb.post_read_check(env.caddr(0, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE, "C_RING_PROD");
 
     // context 0 keeps its reset stream (ID 0, secure) so an early fetch matches
     single_layer_setup(64, 64, 5.0, 1.0, .sid(8'h00), .prot(SECURE));
-    foreach (rd_ranges[i]) begin
-      if (rd_ranges[i].eye == LEFT) begin
-        rd_ranges[i].owners |= 8'h1;
+    foreach (env.rd_ranges[i]) begin
+      if (env.rd_ranges[i].eye == LEFT) begin
+        env.rd_ranges[i].owners |= 8'h1;
       end
     end
     run_frames(1, .hz(120));
 
     // wait for the job
     do begin
-      reg_read(caddr(0, C_RING_CONS), data);
+      reg_read(env.caddr(0, C_RING_CONS), data);
       if (data[15:0] != 16'd1) begin
         wait_cycles(500);
       end
     end while (data[15:0] != 16'd1);
     note("job done");
-    apb.post_read_check(caddr(0, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE, "C_IRQ_STATUS");
-    apb.post_read_check(caddr(0, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE, "C_FAULT_CODE");
-    check_writeback(LEFT, WB_DST, pitch, RGBA8, 32'hA5A5_A5A5);
+    apb.post_read_check(env.caddr(0, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE, "C_IRQ_STATUS");
+    apb.post_read_check(env.caddr(0, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE, "C_FAULT_CODE");
+    env.check_writeback(LEFT, WB_DST, pitch, RGBA8, 32'hA5A5_A5A5);
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
 
@@ -640,10 +654,10 @@ module tb_top;
   hmat_t       pose_a;
   hmat_t       pose_b;
 
-  // Run frame 0 with pose A and commit pose B so that the commit's access
-  // phase completes "delay" cycles after the engine was enabled. Returns the
-  // first slice of frame 0 that uses pose B (4 when none does) and whether
-  // every slice matched one pose with A before B.
+  // Start the engine with pose A and, once frame 0 is out and the cache is
+  // warm, commit pose B so that the commit's access phase completes "delay"
+  // cycles later. Returns the first slice of frame 1 that uses pose B (4 when
+  // none does) and whether every slice matched one pose with A before B.
   task automatic pose_trial(input int delay, output int first_b, output bit valid,
                             output longint unsigned commit_cycle);
     longint unsigned start;
@@ -655,25 +669,28 @@ module tb_top;
     single_layer_setup(64, 64, 0.0, 1.0, .fill(1'b0));
     pose_write(.eye(LEFT), .h(pose_a));
     sink_timing(173, POSE_LINE_CYCLES - 48, 2 * POSE_LINE_CYCLES);
-    frame = frames_of(0);
     engine_start(2'b01);
+    frame = frames_of(0) + 1;
     apb_flush();
+    while (frames_of(0) < frame) begin
+      @(posedge clk);
+    end
     start = apb.cycle;
     pose_write(.eye(LEFT), .h(pose_b), .commit(1'b0));
     apb_flush();
     if (apb.cycle + 2 > start + delay) begin
-      check_fail($sformatf("pose trial delay %0d too short for the shadow writes", delay));
+      env.check_fail($sformatf("pose trial delay %0d too short for the shadow writes", delay));
     end
     while (apb.cycle + 2 < start + delay) begin
       @(posedge clk);
     end
-    apb.write(gaddr(G_POSE_COMMIT), 32'h1, 4'hF, APB_PRIV_SECURE);
+    apb.write(env.gaddr(G_POSE_COMMIT), 32'h1, 4'hF, APB_PRIV_SECURE);
     commit_cycle = apb.last_done_cycle - start;
     while (frames_of(0) <= frame) begin
       @(posedge clk);
     end
 
-    // classify each slice of frame 0
+    // classify each slice of frame 1
     valid = 1'b1;
     first_b = slices;
     for (int s = 0; s < slices; s++) begin
@@ -710,17 +727,17 @@ module tb_top;
     longint unsigned done_hi;
     longint unsigned done;
     int trials = 0;
-    watchdog_cycles = 3_000_000;
+    watchdog_cycles = 800_000;
 
     // expected frames for both poses
     make_homography(pose_a, 4.0, 1.0, 32.0, 32.0, 40.0, 48.0);
     make_homography(pose_b, -5.0, 1.1, 32.0, 32.0, 43.0, 45.0);
     single_layer_setup(64, 64, 0.0, 1.0);
-    cfg = active_cfg[0];
+    cfg = env.active_cfg[0];
     cfg.layer[0].h = pose_a;
-    render(0, cfg, pose_pix_a, pose_prot_a);
+    env.render(0, cfg, pose_pix_a, pose_prot_a);
     cfg.layer[0].h = pose_b;
-    render(0, cfg, pose_pix_b, pose_prot_b);
+    env.render(0, cfg, pose_pix_b, pose_prot_b);
 
     // bracket a slice boundary
     lo = 60;
@@ -728,17 +745,17 @@ module tb_top;
     pose_trial(lo, k_lo, valid, done_lo);
     trials++;
     if (!valid) begin
-      check_fail("frame 0 of the early commit is not split at a slice boundary");
+      env.check_fail("frame 1 of the early commit is not split at a slice boundary");
       return;
     end
     pose_trial(hi, k_hi, valid, done_hi);
     trials++;
     if (!valid) begin
-      check_fail("frame 0 of the late commit is not split at a slice boundary");
+      env.check_fail("frame 1 of the late commit is not split at a slice boundary");
       return;
     end
     if (k_hi <= k_lo) begin
-      check_fail($sformatf("a later commit did not move the switch (slice %0d, then %0d)", k_lo,
+      env.check_fail($sformatf("a later commit did not move the switch (slice %0d, then %0d)", k_lo,
                            k_hi));
       return;
     end
@@ -749,7 +766,7 @@ module tb_top;
       pose_trial(mid, k, valid, done);
       trials++;
       if (!valid) begin
-        check_fail($sformatf("commit at delay %0d tore a slice", mid));
+        env.check_fail($sformatf("commit at delay %0d tore a slice", mid));
         return;
       end
       if (k == k_lo) begin
@@ -763,18 +780,18 @@ module tb_top;
     end
     note($sformatf("after %0d trials: commit done at %0d switches at slice %0d, at %0d at slice %0d",
                    trials, done_lo, k_lo, done_hi, k_hi));
-    checks_done++;
+    env.checks_done++;
     if (k_hi != k_lo + 1) begin
-      check_fail($sformatf("one cycle later the switch moved from slice %0d to %0d", k_lo, k_hi));
+      env.check_fail($sformatf("one cycle later the switch moved from slice %0d to %0d", k_lo, k_hi));
     end
     if (done_hi != done_lo + 1) begin
-      check_fail($sformatf("bracketing commits completed %0d cycles apart", done_hi - done_lo));
+      env.check_fail($sformatf("bracketing commits completed %0d cycles apart", done_hi - done_lo));
     end
 
     // rerun the last-cycle commit and check the following frame is all pose B
     pose_trial(lo, k, valid, done);
     if (!valid || k != k_lo) begin
-      check_fail($sformatf("rerun of delay %0d switched at slice %0d, first run %0d", lo, k, k_lo));
+      env.check_fail($sformatf("rerun of delay %0d switched at slice %0d, first run %0d", lo, k, k_lo));
     end
     run_frames(1, .hz(120));
     void'(compare_frame(0, frames_of(0) - 1, pose_pix_b, pose_prot_b, TOL));
@@ -784,13 +801,12 @@ module tb_top;
   // test selection
 
   initial begin
+    env = new(apb.queue);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       $display("TEST FAILED: no +TEST given");
       $fatal(1, "no test");
     end
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
-    mirror_reset();
-    scoreboard_reset();
     note($sformatf("test %s", test_name));
 
     rst_n = 1'b0;

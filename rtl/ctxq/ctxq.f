@@ -1,1 +1,2 @@
+slr_ctxq_pkg.sv
 slr_ctxq.sv

@@ -55,14 +55,19 @@ module slr_filt
 
   logic filt_valid_r;
   side_t filt_side_r;
-  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] filt_r;
+  fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] filt_r;
 
-  chan_t [NUM_SAMPLES-1:0] luma_r;
+  fchan_t [NUM_SAMPLES-1:0] luma_r;
   logic [NUM_SAMPLES-1:0] luma_border_r;
+
+  logic diff_valid_r;
+  side_t diff_side_r;
+  fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] diff_filt_r;
+  logic [NUM_SAMPLES-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
 
   logic conv_valid_r;
   side_t conv_side_r;
-  chan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
+  fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
   logic [NUM_SAMPLES-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
 
   logic rec_valid_r;
@@ -93,6 +98,7 @@ module slr_filt
       hsum_valid_r <= 1'b0;
       vprod_valid_r <= 1'b0;
       filt_valid_r <= 1'b0;
+      diff_valid_r <= 1'b0;
       conv_valid_r <= 1'b0;
       rec_valid_r <= 1'b0;
       comp_valid_r <= '0;
@@ -103,7 +109,8 @@ module slr_filt
       hsum_valid_r <= hprod_valid_r;
       vprod_valid_r <= hsum_valid_r;
       filt_valid_r <= vprod_valid_r;
-      conv_valid_r <= filt_valid_r;
+      diff_valid_r <= filt_valid_r;
+      conv_valid_r <= diff_valid_r;
       rec_valid_r <= conv_valid_r;
       comp_valid_r <= {comp_valid_r[COMP_STAGES-1:0], rec_valid_r && rec_r.side.slot.last};
     end
@@ -204,19 +211,16 @@ module slr_filt
     end
   end
 
-  // round to 10 bits
+  // round to four fraction bits
   always_ff @(posedge i_clk) begin
     if (advance) begin
       filt_side_r <= vprod_side_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
-          // The rounding shift drops the low 16 bits.
-          /* verilator lint_off UNUSEDSIGNAL */
           logic [FSUM_W-1:0] sum;
-          /* verilator lint_on UNUSEDSIGNAL */
           sum = FSUM_W'(vprod_r[s][l][0]) + FSUM_W'(vprod_r[s][l][1])
               + FSUM_W'(1 << (FILT_SHIFT - 1));
-          filt_r[s][l] <= sum[FILT_SHIFT+:CH_W];
+          filt_r[s][l] <= FCH_W'(sum >> FILT_SHIFT);
         end
       end
     end
@@ -233,23 +237,37 @@ module slr_filt
     end
   end
 
+  // subtract the matrix offsets
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      logic signed [YUV_DIFF_W-1:0] y_offset;
+      logic signed [YUV_DIFF_W-1:0] c_offset;
+
+      y_offset = $signed({1'b0, i_glb.yuv.y_offset, FRAC_W'(0)});
+      c_offset = $signed({1'b0, i_glb.yuv.c_offset, FRAC_W'(0)});
+
+      diff_side_r <= filt_side_r;
+      if (filt_side_r.yuv_chroma) begin
+        diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
+      end
+      diff_filt_r <= filt_r;
+      for (int s = 0; s < NUM_SAMPLES; s++) begin
+        diff_r[s][0] <= $signed({1'b0, luma_r[s]}) - y_offset;
+        diff_r[s][1] <= $signed({1'b0, filt_r[s][LANE_COLOR]}) - c_offset;
+        diff_r[s][2] <= $signed({1'b0, filt_r[s][LANE_ALPHA]}) - c_offset;
+      end
+    end
+  end
+
   // colour matrix products
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      conv_side_r <= filt_side_r;
-      if (filt_side_r.yuv_chroma) begin
-        conv_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
-      end
-      conv_filt_r <= filt_r;
+      conv_side_r <= diff_side_r;
+      conv_filt_r <= diff_filt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
-        logic signed [YUV_DIFF_W-1:0] diff [3];
-        int                           chan;
-        chan = s % NUM_CHAN;
-        diff[0] = $signed({1'b0, luma_r[s]}) - $signed({1'b0, i_glb.yuv.y_offset});
-        diff[1] = $signed({1'b0, filt_r[s][LANE_COLOR]}) - $signed({1'b0, i_glb.yuv.c_offset});
-        diff[2] = $signed({1'b0, filt_r[s][LANE_ALPHA]}) - $signed({1'b0, i_glb.yuv.c_offset});
         for (int k = 0; k < 3; k++) begin
-          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*chan+k]) * diff[k];
+          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*(s%NUM_CHAN)+k])
+                             * $signed(diff_r[s][k]);
         end
       end
     end
@@ -271,13 +289,13 @@ module slr_filt
           color.color[s] = conv_filt_r[s][LANE_COLOR];
           color.alpha[s] = conv_filt_r[s][LANE_ALPHA];
         end else if (conv_side_r.smp_border[s]) begin
-          color.color[s] = conv_side_r.border[s%NUM_CHAN];
-          color.alpha[s] = conv_side_r.border[CHAN_A];
+          color.color[s] = {conv_side_r.border[s%NUM_CHAN], FRAC_W'(0)};
+          color.alpha[s] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
         end else begin
           if (scaled < 0) color.color[s] = '0;
-          else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[s] = CH_MAX;
-          else color.color[s] = scaled[CH_W-1:0];
-          color.alpha[s] = CH_MAX;
+          else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[s] = FCH_MAX;
+          else color.color[s] = {scaled[CH_W-1:0], FRAC_W'(0)};
+          color.alpha[s] = FCH_MAX;
         end
       end
       rec_r.side  <= conv_side_r;
@@ -360,24 +378,27 @@ module slr_filt
       comp_r[0].protect <= coll_protect_r | rec_r.protect;
       for (int l = 0; l < NUM_LAYERS; l++) begin
         if (3'(l) < coll_count_r) begin
-          comp_r[0].layer[l] <= coll_r[l];
+          comp_r[0].layer[l] <= blend_layer(coll_r[l]);
         end else if (3'(l) == coll_count_r) begin
-          comp_r[0].layer[l] <= rec_r.layer;
+          comp_r[0].layer[l] <= blend_layer(rec_r.layer);
         end else begin
           comp_r[0].layer[l] <= '0;
         end
       end
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
-          comp_r[0].dst[NUM_CHAN*p+c] <= i_glb.bg_color[slot.eye][CH_W*c+:CH_W];
+          comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
         end
       end
-      comp_r[0].acc <= '0;
+      comp_r[0].part <= '0;
+      comp_r[0].acc  <= '0;
     end
   end
 
-  // Blend one layer per three stages: product, rounding, then the add with
-  // its clamp. The rounding adds (t + 512) >> 10 to t + 512 before the shift.
+  // Blend one layer per four stages: two partial products of (16368 - a) d,
+  // their sum with the rounding of q and the bias of 512, the rounding shift,
+  // then the add with its clamp. Fields that later stages no longer read are
+  // cleared, so synthesis drops their flops.
   for (genvar stage = 1; stage <= COMP_STAGES; stage++) begin : g_blend
     localparam int LAYER = (stage - 1) / BLEND_STEPS;
     localparam int STEP = (stage - 1) % BLEND_STEPS;
@@ -387,30 +408,52 @@ module slr_filt
         comp_t cur;
         cur = comp_r[stage-1];
         for (int s = 0; s < NUM_SAMPLES; s++) begin
-          logic [BLEND_W-1:0] biased;
-          logic [     CH_W:0] total;
-          biased = cur.acc[s] + BLEND_W'(1 << (CH_W - 1));
-          total  = {1'b0, cur.layer[LAYER].color[s]} + (CH_W + 1)'(cur.acc[s] >> CH_W);
-          if (STEP == 0) begin
-            cur.acc[s] = BLEND_W'(CH_MAX - cur.layer[LAYER].alpha[s]) * BLEND_W'(cur.dst[s]);
-          end else if (STEP == 1) begin
-            cur.acc[s] = biased + (biased >> CH_W);
-          end else if (cur.layer[LAYER].valid && cur.layer[LAYER].mask[s/NUM_CHAN]) begin
-            cur.dst[s] = (total > (CH_W + 1)'(CH_MAX)) ? CH_MAX : total[CH_W-1:0];
-          end
+          logic [PROD_W-1:0] prod;
+          logic [ BIAS_W-1:0] biased;
+          logic [   FCH_W:0] total;
+          prod = (PROD_W'(cur.part[s][1]) << SPLIT_W) + PROD_W'(cur.part[s][0])
+               + PROD_W'(BLEND_ROUND);
+          biased = cur.acc[s] + (cur.acc[s] >> CH_W);
+          total = {1'b0, cur.layer[LAYER].color[s]} + (FCH_W + 1)'(cur.acc[s]);
+          case (STEP)
+            0: begin
+              cur.part[s][0] = PART_W'(cur.layer[LAYER].transp[s])
+                             * PART_W'(cur.dst[s][SPLIT_W-1:0]);
+              cur.part[s][1] = PART_W'(cur.layer[LAYER].transp[s])
+                             * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
+            end
+            1: begin
+              cur.acc[s]  = BIAS_W'(prod >> FRAC_W);
+              cur.part[s] = '0;
+            end
+            2: begin
+              cur.acc[s] = BIAS_W'(biased >> CH_W);
+            end
+            default: begin
+              if (cur.layer[LAYER].valid && cur.layer[LAYER].mask[s/NUM_CHAN]) begin
+                cur.dst[s] = (total > (FCH_W + 1)'(FCH_MAX)) ? FCH_MAX : total[FCH_W-1:0];
+              end
+              cur.acc[s] = '0;
+            end
+          endcase
+        end
+        if (STEP == BLEND_STEPS - 1) begin
+          cur.layer[LAYER] = '0;
         end
         comp_r[stage] <= cur;
       end
     end
   end
 
-  // pack the output record
+  // round the output to 10 bits
   always_comb begin
     comp_out.hdr = comp_r[COMP_STAGES].hdr;
     comp_out.protect = comp_r[COMP_STAGES].protect;
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int c = 0; c < NUM_CHAN; c++) begin
-        comp_out.pix[p][CH_W*c+:CH_W] = comp_r[COMP_STAGES].dst[NUM_CHAN*p+c];
+        logic [FCH_W:0] rounded;
+        rounded = {1'b0, comp_r[COMP_STAGES].dst[NUM_CHAN*p+c]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
+        comp_out.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
       end
     end
   end

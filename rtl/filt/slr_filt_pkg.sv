@@ -7,25 +7,41 @@ package slr_filt_pkg;
   localparam int NUM_LANES = 2;
   localparam int LANE_COLOR = 0;
   localparam int LANE_ALPHA = 1;
+  localparam int CHAN_A = 3;
+
+  // bilinear filter
   localparam int WGT_W = WEIGHT_W + 1;
   localparam int WGT_ONE = 1 << WEIGHT_W;
   localparam int HSUM_W = WGT_W + CH_W - 1;
   localparam int VPROD_W = 2 * WGT_W + CH_W - 2;
   localparam int FSUM_W = VPROD_W + 1;
-  localparam int FILT_SHIFT = 2 * WEIGHT_W;
+  localparam int FRAC_W = 4;
+  localparam int FCH_W = CH_W + FRAC_W;
+  localparam int FILT_SHIFT = 2 * WEIGHT_W - FRAC_W;
+
+  // colour matrix
   localparam int COEF_W = 16;
-  localparam int YUV_DIFF_W = CH_W + 1;
+  localparam int YUV_DIFF_W = FCH_W + 1;
   localparam int YUV_PROD_W = COEF_W + YUV_DIFF_W;
   localparam int YUV_SUM_W = YUV_PROD_W + 2;
-  localparam int YUV_SHIFT = 10;
-  localparam int BLEND_W = 2 * CH_W;
-  localparam int BLEND_STEPS = 3;
+  localparam int YUV_SHIFT = CH_W + FRAC_W;
+
+  // blend
+  localparam int SPLIT_W = FCH_W / 2;
+  localparam int PART_W = FCH_W + SPLIT_W;
+  localparam int PROD_W = 2 * FCH_W;
+  localparam int BIAS_W = PROD_W - FRAC_W;
+  localparam int BLEND_ROUND = (1 << (FRAC_W - 1)) + (1 << (CH_W + FRAC_W - 1));
+  localparam int BLEND_STEPS = 4;
   localparam int COMP_STAGES = NUM_LAYERS * BLEND_STEPS;
-  localparam int CHAN_A = 3;
 
   localparam logic [CH_W-1:0] CH_MAX = {CH_W{1'b1}};
+  localparam logic [FCH_W-1:0] FCH_MAX = {CH_MAX, FRAC_W'(0)};
 
   typedef logic [CH_W-1:0] chan_t;
+
+  // component with four fraction bits
+  typedef logic [FCH_W-1:0] fchan_t;
 
   // R, G, B, A
   typedef chan_t [3:0] rgba_t;
@@ -51,11 +67,19 @@ package slr_filt_pkg;
 
   // one filtered layer of a quad
   typedef struct packed {
-    logic                    valid;
-    logic [NUM_PIX-1:0]      mask;
-    chan_t [NUM_SAMPLES-1:0] color;
-    chan_t [NUM_SAMPLES-1:0] alpha;
+    logic                     valid;
+    logic [NUM_PIX-1:0]       mask;
+    fchan_t [NUM_SAMPLES-1:0] color;
+    fchan_t [NUM_SAMPLES-1:0] alpha;
   } layer_t;
+
+  // a layer ready to blend, with 16368 - alpha in place of alpha
+  typedef struct packed {
+    logic                     valid;
+    logic [NUM_PIX-1:0]       mask;
+    fchan_t [NUM_SAMPLES-1:0] color;
+    fchan_t [NUM_SAMPLES-1:0] transp;
+  } blend_layer_t;
 
   typedef struct packed {
     logic               be;
@@ -79,11 +103,12 @@ package slr_filt_pkg;
 
   // a quad on its way through the blend stages
   typedef struct packed {
-    quad_hdr_t                           hdr;
-    logic [NUM_PIX-1:0]                  protect;
-    layer_t [NUM_LAYERS-1:0]             layer;
-    chan_t [NUM_SAMPLES-1:0]             dst;
-    logic [NUM_SAMPLES-1:0][BLEND_W-1:0] acc;
+    quad_hdr_t                                hdr;
+    logic [NUM_PIX-1:0]                       protect;
+    blend_layer_t [NUM_LAYERS-1:0]            layer;
+    fchan_t [NUM_SAMPLES-1:0]                 dst;
+    logic [NUM_SAMPLES-1:0][1:0][PART_W-1:0] part;
+    logic [NUM_SAMPLES-1:0][BIAS_W-1:0]       acc;
   } comp_t;
 
   typedef struct packed {
@@ -91,6 +116,15 @@ package slr_filt_pkg;
     logic [NUM_PIX-1:0]            protect;
     logic [NUM_PIX-1:0][PIX_W-1:0] pix;
   } out_rec_t;
+
+  function automatic blend_layer_t blend_layer(input layer_t layer);
+    blend_layer_t b;
+    b.valid = layer.valid;
+    b.mask  = layer.mask;
+    b.color = layer.color;
+    for (int s = 0; s < NUM_SAMPLES; s++) b.transp[s] = FCH_MAX - layer.alpha[s];
+    return b;
+  endfunction
 
   function automatic rgba_t expand_rgba8(input logic [31:0] word);
     rgba_t c;

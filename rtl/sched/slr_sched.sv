@@ -660,11 +660,12 @@ module slr_sched
   end
 
   // busy from stage 0 to retire
+  // A draining context stops generating in the cycle its drain is seen, so a loaded unit
+  // needs no term of its own. Display quads in stage 0 take fill in the coverage stage.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       o_ctx_busy[c] = (ctx_cnt_r[c] != '0) || (s1_ctx_inc[c] != '0)
-                      || (s0_valid_r && s0_quad_r.be && (int'(s0_quad_r.ctx) == c))
-                      || (unit_active_r && unit_be_r && (int'(unit_ctx_r) == c));
+                      || (s0_valid_r && s0_quad_r.be && (int'(s0_quad_r.ctx) == c));
     end
   end
 

@@ -218,6 +218,7 @@ module slr_top
     .i_ctx_cfg        (ctx_cfg),
     .i_ring           (ring_cfg),
     .i_doorbell       (doorbell),
+    .i_width          (glb.width),
     .o_rd_req_valid   (rd_req_valid[RD_CLIENT_CTXQ]),
     .i_rd_req_ready   (rd_req_ready[RD_CLIENT_CTXQ]),
     .o_rd_req         (rd_req[RD_CLIENT_CTXQ]),

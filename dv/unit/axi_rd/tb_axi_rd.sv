@@ -136,6 +136,10 @@ module tb_axi_rd;
   bit     req_taken[NUM_CLIENTS];
   bit     r_taken = 1'b0;
   bit     inject = 1'b0;
+  int     snap_cnt[16];
+  int     snap_ctx[16];
+  bit     ar_new = 1'b1;
+  int     least_loaded_checks = 0;
 
   // memory model burst in progress
   bit     burst_on = 1'b0;
@@ -325,6 +329,21 @@ module tb_axi_rd;
 
       if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if ($test$plusargs("trace") && rvalid) $display("[%0d] R id %0d last %0d rready %0d cnt %0d", cycle, rid, rlast, rready, u_dut.id_cnt_r[rid]);
+      // a real-time read takes one of its least loaded IDs
+      if (arvalid && ar_new && is_rt(int'(araddr[26:24]))) begin
+        int ctx;
+        int best;
+        ctx = int'(araddr[26:24]);
+        best = snap_cnt[ctx];
+        for (int i = 8; i < 16; i++) begin
+          if ((snap_cnt[i] == 0 || snap_ctx[i] == ctx) && snap_cnt[i] < best) best = snap_cnt[i];
+        end
+        if (snap_cnt[arid] != best) begin
+          fail($sformatf("RT ctx %0d took ID %0d with %0d reads out, least is %0d", ctx, arid, snap_cnt[arid], best));
+        end
+        least_loaded_checks++;
+      end
+
       // AR handshake
       if (arvalid && arready) begin
         int ctx;
@@ -365,6 +384,13 @@ module tb_axi_rd;
           if (rate_window && ctx == RATE_CTX) rate_bytes += 32 * (arlen + 1);
         end
       end
+
+      // ID counts as the master saw them when it picked the next read
+      for (int i = 0; i < 16; i++) begin
+        snap_cnt[i] = id_out_cnt[i];
+        snap_ctx[i] = id_out_ctx[i];
+      end
+      ar_new = !arvalid || arready;
 
       // R handshake
       if (rvalid && rready) begin
@@ -509,7 +535,9 @@ module tb_axi_rd;
       int total;
       total = 0;
       for (int c = 0; c < NUM_CTX; c++) total += ctx_done[c];
-      $display("phase 1: %0d reads completed, %0d errors reported", total, errors_reported);
+      $display("phase 1: %0d reads completed, %0d errors reported, %0d ID choices checked",
+               total, errors_reported, least_loaded_checks);
+      if (least_loaded_checks < 1000) fail("too few ID choices checked");
       if (total < 2000) fail("too few reads completed in phase 1");
       if (errors_reported == 0) fail("no error injected in phase 1");
     end

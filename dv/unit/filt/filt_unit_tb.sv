@@ -6,6 +6,7 @@ module filt_unit_tb;
 
   localparam int NUM_EPOCHS = 8;
   localparam int QUADS_PER_EPOCH = 700;
+  localparam int ROUND_QUADS = 48;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                     clk;
@@ -95,6 +96,20 @@ module filt_unit_tb;
   int       n_stall_rt;
   int       n_stall_be;
   int       n_sat_yuv;
+  int       n_color_max;
+  int       n_alpha_max;
+  int       n_blend_sat;
+  int       n_round_half;
+  int       n_white;
+  int       n_q_round;
+  int       n_q_round_out;
+  int       n_round_quads;
+
+  // set by the model: quiet stops its corner counts, the others flag the
+  // last over step whose +8 in q changed d and a quad whose output shows it
+  bit       quiet;
+  bit       q_decided;
+  bit       q_hit;
 
   // 10-bit colour from an RGBA8 word, index 0 R to 3 A
   function automatic void expand_word(input logic [31:0] word, output int c[4]);
@@ -121,11 +136,12 @@ module filt_unit_tb;
     endcase
   endfunction
 
+  // filtered component with four fraction bits, 0 to 16368
   function automatic int bilinear(input int t[4], input int fx, input int fy);
     longint acc;
     acc = longint'((256 - fx) * (256 - fy)) * t[0] + longint'(fx * (256 - fy)) * t[1]
-        + longint'((256 - fx) * fy) * t[2] + longint'(fx * fy) * t[3] + 32768;
-    return int'(acc / 65536);
+        + longint'((256 - fx) * fy) * t[2] + longint'(fx * fy) * t[3] + 2048;
+    return int'(acc / 4096);
   endfunction
 
   function automatic int sat10(input longint v);
@@ -141,11 +157,30 @@ module filt_unit_tb;
     return int'(q);
   endfunction
 
+  // one over step with four fraction bits
   function automatic int blend(input int src, input int alpha, input int dst);
-    int t;
+    longint t;
+    longint q;
+    longint r;
+    longint q_trunc;
+    longint r_trunc;
+    t = longint'(16368 - alpha) * dst;
+    q = (t + 8) / 16;
+    r = src + ((q + 512 + ((q + 512) / 1024)) / 1024);
+    if (r > 16368) r = 16368;
+    q_trunc = t / 16;
+    r_trunc = src + ((q_trunc + 512 + ((q_trunc + 512) / 1024)) / 1024);
+    if (r_trunc > 16368) r_trunc = 16368;
+    q_decided = (r != r_trunc);
+    if (src + ((q + 512 + ((q + 512) / 1024)) / 1024) > 16368 && !quiet) n_blend_sat++;
+    return int'(r);
+  endfunction
+
+  // output component from a composited one
+  function automatic int out10(input int d);
     int r;
-    t = (1023 - alpha) * dst;
-    r = src + ((t + 512 + ((t + 512) / 1024)) / 1024);
+    if (d % 16 == 8 && !quiet) n_round_half++;
+    r = (d + 8) / 16;
     return (r > 1023) ? 1023 : r;
   endfunction
 
@@ -155,10 +190,13 @@ module filt_unit_tb;
     int    subst[4];
     int    taps[4];
     int    chan;
+    int    f;
     b = binds[slot.slot.eye][slot.slot.bind_bank][slot.slot.layer];
     chan = s % 3;
     if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.ctx].fill, subst);
     else expand_word(b.border, subst);
+    // fill and border samples take the colour itself, shifted up
+    if (slot.slot.fill || slot.info[s].border) return 16 * ((lane == 0) ? subst[chan] : subst[3]);
     for (int k = 0; k < 4; k++) begin
       logic [31:0] t;
       t = slot.texel[4*s+k];
@@ -170,7 +208,10 @@ module filt_unit_tb;
         taps[k] = texel_comp(b.fmt, t, (lane == 0) ? chan : 3);
       end
     end
-    return bilinear(taps, int'(slot.info[s].fx), int'(slot.info[s].fy));
+    f = bilinear(taps, int'(slot.info[s].fx), int'(slot.info[s].fy));
+    if (f == 16368 && lane == 0 && !quiet) n_color_max++;
+    if (f == 16368 && lane == 1 && !quiet) n_alpha_max++;
+    return f;
   endfunction
 
   // composite a whole quad from its slots
@@ -181,9 +222,12 @@ module filt_unit_tb;
     bit      prot_rule  [ 4];
     int      luma       [12];
     bit      luma_border[12];
+    bit      decided    [12];
     bit      eye;
     eye = slots[0].slot.eye;
-    for (int s = 0; s < 12; s++) dst[s] = int'(glb.bg_color[eye][10*(s%3)+:10]);
+    q_hit = 0;
+    for (int s = 0; s < 12; s++) decided[s] = 0;
+    for (int s = 0; s < 12; s++) dst[s] = 16 * int'(glb.bg_color[eye][10*(s%3)+:10]);
     for (int p = 0; p < 4; p++) begin
       prot[p] = 0;
       prot_rule[p] = 0;
@@ -217,21 +261,23 @@ module filt_unit_tb;
           c = s % 3;
           expand_word(b.border, bc);
           if (sl.info[s].border || luma_border[s]) begin
-            col[s] = bc[c];
-            alp[s] = bc[3];
+            col[s] = 16 * bc[c];
+            alp[s] = 16 * bc[3];
           end else begin
             longint y;
             longint cb;
             longint cr;
             longint acc;
-            y = luma[s] - int'(glb.yuv.y_offset);
-            cb = sample_value(sl, s, 0) - int'(glb.yuv.c_offset);
-            cr = sample_value(sl, s, 1) - int'(glb.yuv.c_offset);
+            int     k;
+            y = luma[s] - 16 * int'(glb.yuv.y_offset);
+            cb = sample_value(sl, s, 0) - 16 * int'(glb.yuv.c_offset);
+            cr = sample_value(sl, s, 1) - 16 * int'(glb.yuv.c_offset);
             acc = longint'($signed(glb.yuv.coef[3*c])) * y + longint'($signed(glb.yuv.coef[3*c+1]))
-                * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 512;
-            col[s] = sat10(floor_div(acc, 1024));
-            if (floor_div(acc, 1024) > 1023 || floor_div(acc, 1024) < 0) n_sat_yuv++;
-            alp[s] = 1023;
+                * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 8192;
+            k = floor_div(acc, 16384);
+            if ((k > 1023 || k < 0) && !quiet) n_sat_yuv++;
+            col[s] = 16 * sat10(k);
+            alp[s] = 16368;
           end
         end else begin
           col[s] = sample_value(sl, s, 0);
@@ -250,15 +296,23 @@ module filt_unit_tb;
           if (col[s] != 0 || alp[s] != 0) nonzero = 1;
           if (alp[s] != 0) alpha_zero = 0;
           dst[s] = blend(col[s], alp[s], dst[s]);
+          decided[s] = q_decided;
+          if (q_decided && !quiet) n_q_round++;
         end
         if (b.protect && nonzero) begin
           prot[p] = 1;
           prot_rule[p] = 1;
-          if (alpha_zero) n_prot_zero_alpha++;
+          if (alpha_zero && !quiet) n_prot_zero_alpha++;
         end
       end
     end
-    for (int p = 0; p < 4; p++) if (prot[p] && !prot_rule[p]) n_be_prot_only++;
+    for (int p = 0; p < 4; p++) if (prot[p] && !prot_rule[p] && !quiet) n_be_prot_only++;
+    for (int s = 0; s < 12; s++) begin
+      if (decided[s] && dst[s] % 16 == 8) begin
+        q_hit = 1;
+        if (!quiet) n_q_round_out++;
+      end
+    end
     e.be = slots[0].slot.be;
     e.eye = eye;
     e.rt.x = slots[0].slot.x;
@@ -268,7 +322,7 @@ module filt_unit_tb;
     e.rt.eof = slots[0].slot.eof;
     for (int p = 0; p < 4; p++) begin
       e.rt.protect[p] = prot[p];
-      e.rt.pix[p] = {10'(dst[3*p+2]), 10'(dst[3*p+1]), 10'(dst[3*p])};
+      e.rt.pix[p] = {10'(out10(dst[3*p+2])), 10'(out10(dst[3*p+1])), 10'(out10(dst[3*p]))};
       e.bq.pix[p] = {10'd1023, e.rt.pix[p]};
     end
     e.bq.ctx = slots[0].slot.ctx;
@@ -282,7 +336,7 @@ module filt_unit_tb;
       dy = int'(slots[0].slot.y) + p / 2;
       e.bq.mask[p] = (dx < (int'(glb.width) >> slots[0].slot.scale))
                   && (dy < (int'(glb.height) >> slots[0].slot.scale));
-      if (e.be && !e.bq.mask[p]) n_outside_image++;
+      if (e.be && !e.bq.mask[p] && !quiet) n_outside_image++;
     end
     e.bq.protect = e.rt.protect;
     e.bq.eof = slots[0].slot.eof;
@@ -316,6 +370,7 @@ module filt_unit_tb;
     int       n;
     int       layer;
     bit       zero_alpha;
+    bit       white;
     base = slot_t'({$urandom(), $urandom()});
     base.be = ($urandom_range(0, 3) == 0);
     base.x[0] = 1'b0;
@@ -363,6 +418,8 @@ module filt_unit_tb;
       end
       if (sl.fill) n_fill++;
       zero_alpha = ($urandom_range(0, 99) < zero_alpha_layers);
+      white = !zero_alpha && ($urandom_range(0, 19) == 0);
+      if (white) n_white++;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         info[s].fx = pick_frac();
         info[s].fy = pick_frac();
@@ -387,7 +444,7 @@ module filt_unit_tb;
         t.slot.plane = 1'(pl);
         for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
         for (int k = 0; k < NUM_TEXELS; k++) begin
-          t.texel[k] = $urandom();
+          t.texel[k] = white ? 32'hffff_ffff : $urandom();
           if (zero_alpha) begin
             if (b.fmt == FMT_RGB10A2) t.texel[k][31:30] = 2'b00;
             else if (b.fmt == FMT_RGBA8) t.texel[k][31:24] = 8'h00;
@@ -406,6 +463,53 @@ module filt_unit_tb;
     expected_q.push_back(model_quad(slots));
     foreach (slots[i]) slot_q.push_back(slots[i]);
     quads_made++;
+  endtask
+
+  // Make a two-layer RGB10A2 quad whose output is decided by the +8 in q.
+  // Random candidates are tried quietly until the model flags one.
+  task automatic make_round_quad();
+    tex_out_t slots[$];
+    slot_t    base;
+    int       tries;
+    tries = 0;
+    quiet = 1;
+    do begin
+      slots.delete();
+      base = slot_t'({$urandom(), $urandom()});
+      base.be = 0;
+      base.x[0] = 1'b0;
+      base.y[0] = 1'b0;
+      base.bg = 0;
+      base.fill = 0;
+      base.plane = 0;
+      base.mask = 4'hf;
+      for (int i = 0; i < 2; i++) begin
+        tex_out_t t;
+        t.slot = base;
+        t.slot.layer = 2'((i == 0) ? 0 : $urandom_range(1, NUM_LAYERS - 1));
+        t.slot.first = (i == 0);
+        t.slot.last = (i == 1);
+        for (int s = 0; s < NUM_SAMPLES; s++) begin
+          t.info[s].fx = 8'($urandom());
+          t.info[s].fy = 8'($urandom());
+          t.info[s].border = 1'b0;
+          t.info[s].outside = 4'h0;
+        end
+        for (int k = 0; k < NUM_TEXELS; k++) t.texel[k] = $urandom();
+        slots.push_back(t);
+      end
+      void'(model_quad(slots));
+      tries++;
+    end while (!q_hit && tries < 100000);
+    quiet = 0;
+    if (!q_hit) begin
+      $display("TEST FAILED: no two-layer quad decided by the rounding of q in %0d tries", tries);
+      errors++;
+    end
+    expected_q.push_back(model_quad(slots));
+    foreach (slots[i]) slot_q.push_back(slots[i]);
+    quads_made++;
+    n_round_quads++;
   endtask
 
   task automatic randomize_config(input int epoch);
@@ -549,6 +653,40 @@ module filt_unit_tb;
     end
   end
 
+  // Clear the counters explicitly, because the simulator starts every variable at a random value.
+  function automatic void clear_corners();
+    n_w0 = 0;
+    n_w255 = 0;
+    n_outside = 0;
+    n_border = 0;
+    n_fill = 0;
+    n_bg = 0;
+    foreach (n_layers[i]) n_layers[i] = 0;
+    n_partial = 0;
+    n_prot_zero_alpha = 0;
+    n_be_prot = 0;
+    n_be_prot_only = 0;
+    n_outside_image = 0;
+    n_yuv = 0;
+    n_yuv_border = 0;
+    n_rgb10 = 0;
+    n_rgba8 = 0;
+    n_rt[0] = 0;
+    n_rt[1] = 0;
+    n_be = 0;
+    n_stall_rt = 0;
+    n_stall_be = 0;
+    n_sat_yuv = 0;
+    n_color_max = 0;
+    n_alpha_max = 0;
+    n_blend_sat = 0;
+    n_round_half = 0;
+    n_white = 0;
+    n_q_round = 0;
+    n_q_round_out = 0;
+    n_round_quads = 0;
+  endfunction
+
   task automatic wait_drain();
     while (expected_q.size() != 0 || slot_q.size() != 0 || in_valid) @(posedge clk);
     repeat (5) @(posedge clk);
@@ -565,6 +703,10 @@ module filt_unit_tb;
     driving = 0;
     release_pending = 0;
     zero_alpha_layers = 0;
+    rate_cycles = 0;
+    rate_stalls = 0;
+    clear_corners();
+    quiet = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     rt_ready = '0;
@@ -587,6 +729,20 @@ module filt_unit_tb;
       wait_drain();
       driving = 0;
     end
+
+    // quads whose output depends on the rounding of q
+    randomize_config(0);
+    for (int e = 0; e < NUM_EYES; e++)
+      for (int bk = 0; bk < 2; bk++)
+        for (int l = 0; l < NUM_LAYERS; l++) binds[e][bk][l].fmt = FMT_RGB10A2;
+    in_rate = 100;
+    rt_rate = 100;
+    be_rate = 100;
+    $display("rounding of q: making %0d directed quads", ROUND_QUADS);
+    for (int q = 0; q < ROUND_QUADS; q++) make_round_quad();
+    driving = 1;
+    wait_drain();
+    driving = 0;
 
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
@@ -642,13 +798,21 @@ module filt_unit_tb;
              n_be_prot);
     $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
     $display("corners: writeback pixels outside the image %0d", n_outside_image);
+    $display("corners: white layers %0d, colour 16368 %0d, alpha 16368 %0d", n_white,
+             n_color_max, n_alpha_max);
+    $display("corners: over clamped at 16368 %0d, output rounded at one half %0d", n_blend_sat,
+             n_round_half);
+    $display("corners: over steps decided by the rounding of q %0d, outputs %0d in %0d quads",
+             n_q_round, n_q_round_out, n_round_quads);
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
     if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w255 == 0
         || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
         || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0 || n_rt[0] == 0 || n_rt[1] == 0
-        || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0) begin
+        || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0 || n_color_max == 0 || n_alpha_max == 0
+        || n_blend_sat == 0 || n_round_half == 0 || n_q_round == 0
+        || n_q_round_out < ROUND_QUADS) begin
       $display("TEST FAILED: a corner was not reached");
       errors++;
     end

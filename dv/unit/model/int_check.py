@@ -14,6 +14,8 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 from slr_float_model import load_memory, parse_scene  # noqa: E402
 
 RGBA8, RGB10A2, YUV420 = 0, 1, 2
+FRACTION = 4
+WIDE_MAX = 1023 << FRACTION
 
 
 def signed(value, bits):
@@ -35,6 +37,10 @@ def expand8(c):
 
 def rgba8(word):
     return [expand8((word >> (8 * k)) & 255) for k in range(4)]
+
+
+def widened(color):
+    return [k << FRACTION for k in color]
 
 
 def rgb10a2(word):
@@ -95,16 +101,16 @@ class Eye:
         taps = ((i0, j0, (256 - fx) * (256 - fy)), (i0 + 1, j0, fx * (256 - fy)),
                 (i0, j0 + 1, (256 - fx) * fy), (i0 + 1, j0 + 1, fx * fy))
         values = [fetch(i, j) for i, j, _ in taps]
-        return [(sum(t[2] * val[k] for t, val in zip(taps, values)) + (1 << 15)) >> 16
+        return [(sum(t[2] * val[k] for t, val in zip(taps, values)) + (1 << 11)) >> 12
                 for k in range(len(values[0]))]
 
     def sample(self, layer, tx, ty, c):
-        """Filtered colour and alpha of channel c."""
+        """Filtered colour and alpha of channel c, with four fraction bits."""
         ctx = self.scene["ctx"].get(layer["owner"], {"halted": 0})
         if ctx["halted"]:
-            fill = rgba8(ctx["fill"])
+            fill = widened(rgba8(ctx["fill"]))
             return fill[c], fill[3]
-        border = rgba8(layer["border"])
+        border = widened(rgba8(layer["border"]))
         width, height = layer["width"], layer["height"]
         point = self.texel_point(layer, *self.position(layer, tx, ty, c))
 
@@ -129,16 +135,18 @@ class Eye:
             (y_val,) = self.filtered(u, v, luma)
             cb, cr = self.filtered((u + 128 * site_x) >> 1, (v + 128 * site_y) >> 1, chroma)
             m = [signed(k, 16) for k in yuv[0:9]]
-            total = (m[3 * c] * (y_val - yuv[9]) + m[3 * c + 1] * (cb - yuv[10])
-                     + m[3 * c + 2] * (cr - yuv[10]) + 512)
-            return clamp(total >> 10, 0, 1023), 1023
+            total = (m[3 * c] * (y_val - 16 * yuv[9]) + m[3 * c + 1] * (cb - 16 * yuv[10])
+                     + m[3 * c + 2] * (cr - 16 * yuv[10]) + (1 << 13))
+            return clamp(total >> 14, 0, 1023) << FRACTION, WIDE_MAX
 
         if point is None:
             return border[c], border[3]
 
+        border_texel = rgba8(layer["border"])
+
         def texel(i, j):
             if not (0 <= i < width and 0 <= j < height):
-                return border
+                return border_texel
             word = self.word(layer["base"] + j * layer["pitch"] + 4 * i)
             return rgb10a2(word) if layer["fmt"] == RGB10A2 else rgba8(word)
 
@@ -148,7 +156,7 @@ class Eye:
     # composition and sharpen
 
     def composite(self, x, y):
-        d = [(self.scene["bg"] >> (10 * c)) & 1023 for c in range(3)]
+        d = [((self.scene["bg"] >> (10 * c)) & 1023) << FRACTION for c in range(3)]
         for index in sorted(self.scene["layers"]):
             layer = self.scene["layers"][index]
             x0, y0, x1, y1 = layer["rect"]
@@ -156,9 +164,10 @@ class Eye:
                 continue
             for c in range(3):
                 s, a = self.sample(layer, 2 * x + 1, 2 * y + 1, c)
-                t = (1023 - a) * d[c]
-                d[c] = min(1023, s + ((t + 512 + ((t + 512) >> 10)) >> 10))
-        return d
+                t = (WIDE_MAX - a) * d[c]
+                q = (t + 8) >> 4
+                d[c] = min(WIDE_MAX, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
+        return [min(1023, (value + 8) >> 4) for value in d]
 
     def frame(self):
         width, height = self.scene["width"], self.scene["height"]

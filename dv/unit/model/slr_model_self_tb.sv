@@ -12,6 +12,7 @@ module slr_model_self_tb;
   localparam longint unsigned LUMA_BASE = 64'h3000;
   localparam longint unsigned CHROMA_BASE = 64'h3400;
   localparam longint unsigned MESH_BASE = 64'h4000;
+  localparam longint unsigned BLEND_BASE = 64'h6000;
   localparam int TEX_PITCH = 64;
   localparam int unsigned BORDER = 32'hff10_2030;
 
@@ -151,7 +152,8 @@ module slr_model_self_tb;
     // Identity with exact reciprocal: h8 = 2^24 - 1 gives W = 2^50 - 2^26, n = 49,
     // m = 2^24 - 1, r = floor((2^47 - 1) / m) = 2^23, so u = Xt 2^23 >> 33 = 256 x + 128 exactly
     // and every pixel is its texel. Texel (3, 2) is R 76, G 176, B 14, which expand to 305, 706
-    // and 56. The layer is opaque, so the background does not show.
+    // and 56. One tap of weight 2^16 gives f = 16 t and alpha 16368, so the background does not
+    // show and the output (16 t + 8) >> 4 is t again.
     $display("identity homography gives the texture");
     sample_uv(base_cfg, 0, 7, 5, 0, border, u, v);
     check("identity u", u, 3 * 256 + 128);
@@ -170,10 +172,10 @@ module slr_model_self_tb;
 
     // Identity with h8 = 1.0: W = 2^50, m = 2^23, r = 2^24 - 1, so u = (x + 0.5) 256 - 1 after the
     // floor. su = 256 x - 1 gives i0 = x - 1 and fx = 255, weights 1, 255, 255, 65025. At (3, 2)
-    // R taps are 160, 176, 289, 305: (160 + 255 176 + 255 289 + 65025 305 + 32768) >> 16
-    // = 19984128 >> 16 = 304. At (0, 0) three taps are border (0) and G is
-    // (65025 803 + 32768) >> 16 = 797, alpha (65025 1023 + 32768) >> 16 = 1015, over a black
-    // background.
+    // R taps are 160, 176, 289, 305: 160 + 255 176 + 255 289 + 65025 305 = 19951360,
+    // f = (19951360 + 2048) >> 12 = 4871 with alpha 16368, and (4871 + 8) >> 4 = 304. At (0, 0)
+    // three taps are border (0) and G is f = (65025 803 + 2048) >> 12 = 12748, alpha
+    // (65025 1023 + 2048) >> 12 = 16240, over a black background, and (12748 + 8) >> 4 = 797.
     $display("identity with h8 = 1.0 lands 1/256 texel short");
     cfg = base_cfg;
     cfg.layer[0].h = H_UNIT;
@@ -186,8 +188,9 @@ module slr_model_self_tb;
     @(posedge clk);
 
     // Half-texel shift: h2 = 0.5 (0x8000) moves u to 256 (x + 1), so fx = 128 and
-    // f = (32768 (a + b) + 32768) >> 16. At (3, 2) R is (305 + 321 + 1) >> 1 = 313. At (7, 2)
-    // the right tap is outside and reads border R 0x30 = 192: (369 + 192 + 1) >> 1 = 281.
+    // f = (32768 (a + b) + 2048) >> 12 = 8 (a + b). At (3, 2) R is 8 (305 + 321) = 5008, and
+    // (5008 + 8) >> 4 = 313. At (7, 2) the right tap is outside and reads border R 0x30 = 192 with
+    // alpha 1023: f = 8 (369 + 192) = 4488, alpha 16368, and (4488 + 8) >> 4 = 281.
     $display("half-texel shift averages neighbours");
     cfg = base_cfg;
     cfg.layer[0].h[2] = 32'h0000_8000;
@@ -198,7 +201,8 @@ module slr_model_self_tb;
     @(posedge clk);
 
     // W threshold: W_THRESH = 0xfffffe and h8 = 0xfffffe put W exactly at W_THRESH << 26, which is
-    // border. The border colour 0xff102030 expands to R 192, G 128, B 64, alpha 1023.
+    // border. The border colour 0xff102030 expands to R 192, G 128, B 64, alpha 1023, and the
+    // sample is s = 3072, 2048, 1024 with a = 16368, which comes out as the border colour.
     $display("W at the threshold is border");
     cfg = base_cfg;
     cfg.layer[0].border = BORDER;
@@ -226,8 +230,10 @@ module slr_model_self_tb;
     @(posedge clk);
 
     // RGB10A2 at a 40-bit address: R 100, G 200, B 300 and 2-bit alpha 1, which expands to 341,
-    // over background blue 1023. B t = 682 1023 = 697686, (698198 + 681) >> 10 = 682, so
-    // B = 300 + 682 = 982. A slot without a valid owner, or disabled, covers nothing.
+    // give s = 1600, 3200, 4800 and a = 5456 over background blue, d = 16368. B: t = 10912 16368
+    // = 178607616, q = (t + 8) >> 4 = 11162976, (11163488 + 10901) >> 10 = 10912, so
+    // d = 4800 + 10912 = 15712 and B = (15712 + 8) >> 4 = 982. A slot without a valid owner, or
+    // disabled, covers nothing.
     $display("RGB10A2 texel, owner and enable");
     for (int j = 0; j < 2; j++) begin
       for (int i = 0; i < 2; i++) begin
@@ -277,9 +283,10 @@ module slr_model_self_tb;
     check("small W u", u, 1048575);
     @(posedge clk);
 
-    // Protected layer with colour but no alpha: texel R 4 (16), A 0 over background 300. With
-    // a = 0, t = 1023 300 = 306900 and (307412 + 300) >> 10 = 300, so R = 316 and the other
-    // channels stay 300. Any non-zero colour marks the pixel.
+    // Protected layer with colour but no alpha: texel R 4 (16), A 0 gives s = 256, a = 0 over
+    // background 300 (d = 4800). t = 16368 4800 = 78566400, q = 4910400,
+    // (4910912 + 4795) >> 10 = 4800, so d = 5056 and R = (5056 + 8) >> 4 = 316. The other
+    // channels keep d = 4800 and give 300. Any non-zero colour marks the pixel.
     $display("protected zero-alpha colour is protected");
     for (int j = 0; j < 2; j++) begin
       for (int i = 0; i < 2; i++) begin
@@ -364,12 +371,15 @@ module slr_model_self_tb;
 
     // YUV with a limited-range matrix (1192, 0, 1634 / 1192, -401, -833 / 1192, 2066, 0),
     // offsets 64 and 512, on a 5x2 luma plane of 500 and a 3x1 chroma plane with Cb 500, 540, 580
-    // and Cr 512. At pixel (4, 0), u = 1152 and v = 128. Luma is flat, Y - 64 = 436 and
-    // 1192 436 = 519712. Centred chroma: uc = 576, i0 = 1, fx = 192, Cb = (64 540 + 192 580) / 256
-    // = 570 exactly, so R = (519712 + 512) >> 10 = 508, G = (519712 - 401 58 + 512) >> 10 = 485
-    // and B = (519712 + 2066 58 + 512) >> 10 = 625. Co-sited chroma: uc = 640, i0 = 2, fx = 0,
-    // Cb = 580, G = (519712 - 401 68 + 512) >> 10 = 481, B = (519712 + 2066 68 + 512) >> 10 = 645.
-    // Pixel (5, 0) has u = 1408 > 256 5 and gives the border colour.
+    // and Cr 512. At pixel (4, 0), u = 1152 and v = 128. Luma is flat, Y = 16 500 = 8000,
+    // Y - 16 64 = 6976 and 1192 6976 = 8315392. Centred chroma: uc = 576, i0 = 1, fx = 192, and
+    // vc = 64 puts both rows on row 0, so Cb = (256 (64 540 + 192 580) + 2048) >> 12 = 9120.
+    // Cb - 16 512 = 928 and Cr - 16 512 = 0, so R = (8315392 + 8192) >> 14 = 508,
+    // G = (8315392 - 401 928 + 8192) >> 14 = 485 and B = (8315392 + 2066 928 + 8192) >> 14 = 625.
+    // Co-sited chroma: uc = 640, i0 = 2, fx = 0, Cb = 16 580 = 9280, Cb - 8192 = 1088,
+    // G = (8315392 - 401 1088 + 8192) >> 14 = 481, B = (8315392 + 2066 1088 + 8192) >> 14 = 645.
+    // The layer is opaque (a = 16368) over black, so each output is k. Pixel (5, 0) has
+    // u = 1408 > 256 5 and gives the border colour.
     $display("YUV matrix, siting, clamp and range");
     for (int i = 0; i < 5; i++) begin
       for (int j = 0; j < 2; j++) begin
@@ -398,8 +408,19 @@ module slr_model_self_tb;
     render(cfg, pix, prot);
     check_pixel("yuv co-sited (4,0)", pix[4], 508, 481, 645);
 
-    // A flat 601 pixel: Y 500, Cb 600, Cr 400 gives R (519712 - 1634 112 + 512) >> 10 = 329,
-    // G (519712 - 401 88 + 833 112 + 512) >> 10 = 564, B (519712 + 2066 88 + 512) >> 10 = 685.
+    // Chroma fraction bits reach the matrix: with Cb 543 in column 1, centred
+    // Cb = (256 (64 543 + 192 580) + 2048) >> 12 = 9132 (570.75), Cb - 8192 = 940,
+    // G = (8315392 - 401 940 + 8192) >> 14 = 485 and B = (8315392 + 2066 940 + 8192) >> 14 = 626.
+    // Cb rounded to 571 first would give 484 and 627.
+    slr_tb_mem_pkg::write32(CHROMA_BASE + 4, {10'd512, 6'd0, 10'd543, 6'd0});
+    cfg.site_x = 0;
+    render(cfg, pix, prot);
+    check_pixel("yuv chroma fraction (4,0)", pix[4], 508, 485, 626);
+    cfg.site_x = 1;
+
+    // A flat 601 pixel: Y 500, Cb 600, Cr 400 gives Cb - 8192 = 1408 and Cr - 8192 = -1792, so
+    // R = (8315392 - 1634 1792 + 8192) >> 14 = 329, G = (8315392 - 401 1408 + 833 1792 + 8192)
+    // >> 14 = 564 and B = (8315392 + 2066 1408 + 8192) >> 14 = 685.
     for (int i = 0; i < 3; i++) begin
       slr_tb_mem_pkg::write32(CHROMA_BASE + i * 4, {10'd400, 6'd0, 10'd600, 6'd0});
     end
@@ -407,9 +428,11 @@ module slr_model_self_tb;
     check_pixel("yuv flat (2,1)", pix[1*16+2], 329, 564, 685);
     @(posedge clk);
 
-    // Fill of a halted owner: 0x80402010 expands to R 64, G 128, B 257, A 514. Over background
-    // (1000, 500, 0): R t = 509000, (509512 + 497) >> 10 = 498, so 562; G t = 254500,
-    // (255012 + 249) >> 10 = 249, so 377; B stays 257.
+    // Fill of a halted owner: 0x80402010 expands to R 64, G 128, B 257, A 514, so s = 1024, 2048,
+    // 4112 and a = 8224. Over background (1000, 500, 0), d = 16000, 8000, 0 and 16368 - a = 8144.
+    // R: t = 130304000, q = 8144000, (8144512 + 7953) >> 10 = 7961, d = 8985, and
+    // (8985 + 8) >> 4 = 562. G: t = 65152000, q = 4072000, (4072512 + 3977) >> 10 = 3980,
+    // d = 6028, so 377. B: d = 4112 gives 257.
     $display("halted context shows its fill colour");
     cfg = base_cfg;
     cfg.bg = pack_pixel(1000, 500, 0);
@@ -470,29 +493,43 @@ module slr_model_self_tb;
     check("mesh negative (0,0) R", pix[0] & 32'h3ff, 192);
     @(posedge clk);
 
-    // Two layers: opaque texture under a constant premultiplied RGBA8 0x80000040 (R 257, A 514)
-    // limited to x 2..5, y 1..3. At (3, 2): t = 509 305 = 155245, (155757 + 152) >> 10 = 152,
-    // so R = 257 + 152 = 409. (1, 2) is outside the top layer and keeps its texel R 68, which
+    // Two layers: opaque texture under a constant premultiplied RGBA8 0x80000040 (R 257, A 514,
+    // so s = 4112 and a = 8224) limited to x 2..5, y 1..3. At (3, 2), d = 16 305 = 4880:
+    // t = 8144 4880 = 39742720, q = 2483920, (2484432 + 2426) >> 10 = 2428, d = 6540 and
+    // R = (6540 + 8) >> 4 = 409. (1, 2) is outside the top layer and keeps its texel R 68, which
     // expands to 273. An empty rectangle covers nothing.
-    // The over step rounds (1023 - a) d / 1023 to the nearest integer, ties up, for every a and
-    // d, which (2t + 1023) / 2046 gives independently. For a = 2, d = 767: t = 783107,
-    // (783619 + 765) >> 10 = 766, and 783107 / 1023 = 765.5005.
+    // The over step lands within one step (1/16 LSB) of (16368 - a) d / 16368 rounded to the
+    // nearest, ties up, which (2t + 16368) / 32736 gives independently. For a = 32, d = 12272:
+    // t = 16336 12272 = 200475392, q = 12529712, (12530224 + 12236) >> 10 = 12248, and
+    // t / 16368 = 12248.008. For a = 16, d = 15856 it lands one step low: t = 16352 15856
+    // = 259277312, q = 16204832, (16205344 + 15825) >> 10 = 15840, and t / 16368 = 15840.5005.
+    // A full colour over a full background saturates at 16368.
     $display("over step against exact rounding");
-    check("over a 2 d 767", over(0, 2, 767), 766);
+    check("over a 32 d 12272", over(0, 32, 12272), 12248);
+    check("over a 16 d 15856", over(0, 16, 15856), 15840);
+    check("over saturated", over(16368, 0, 16368), 16368);
     begin
-      int over_errors;
-      over_errors = 0;
-      for (int a = 0; a < 1024; a++) begin
-        for (int d = 0; d < 1024; d++) begin
-          int t;
+      int beyond_one;
+      int off_by_one;
+      beyond_one = 0;
+      off_by_one = 0;
+      for (int a = 0; a <= 16368; a++) begin
+        for (int d = 0; d <= 16368; d++) begin
+          longint t;
           int expected;
-          t = (1023 - a) * d;
-          expected = 5 + (2 * t + 1023) / 2046;
-          if (expected > 1023) expected = 1023;
-          if (over(5, a, d) != expected) over_errors++;
+          int got;
+          t = longint'(16368 - a) * longint'(d);
+          expected = 80 + int'((2 * t + 16368) / 32736);
+          if (expected > 16368) expected = 16368;
+          got = over(80, a, d);
+          if (got != expected) off_by_one++;
+          if (got > expected + 1 || got < expected - 1) beyond_one++;
         end
+        if (a % 4096 == 0) $display("  over sweep at a = %0d", a);
       end
-      check("over sweep mismatches", over_errors, 0);
+      $display("  over sweep: %0d of %0d pairs differ from exact rounding", off_by_one,
+               16369 * 16369);
+      check("over sweep beyond one step", beyond_one, 0);
     end
     @(posedge clk);
 
@@ -514,10 +551,32 @@ module slr_model_self_tb;
     check("empty rect (3,2) R", pix[2*8+3] & 32'h3ff, 305);
     @(posedge clk);
 
+    // Fraction bits of a filtered colour reach the over step. A 2x1 layer of 0x8000ff3f and
+    // 0x8100ff40 (R 252, 257, G 1023, 1023, A 514, 518) shifted by half a texel samples pixel
+    // (0, 0) at fx = 128: R f = 8 (252 + 257) = 4072 and a = 8 (514 + 518) = 8256. Over
+    // background R 42 (d = 672): t = 8112 672 = 5451264, q = 340704, (341216 + 333) >> 10 = 333,
+    // d = 4405 and R = (4405 + 8) >> 4 = 275. Rounding f and a to 10 bits first would give 276.
+    // G f = 16368 over background G 1023 saturates at 16368 and gives 1023.
+    $display("fraction bits through the over step");
+    slr_tb_mem_pkg::write32(BLEND_BASE, 32'h8000_ff3f);
+    slr_tb_mem_pkg::write32(BLEND_BASE + 4, 32'h8100_ff40);
+    cfg = base_cfg;
+    cfg.bg = pack_pixel(42, 1023, 0);
+    cfg.layer[0].base = BLEND_BASE;
+    cfg.layer[0].width = 2;
+    cfg.layer[0].height = 1;
+    cfg.layer[0].h[2] = 32'h0000_8000;
+    cfg.layer[0].x1 = 1;
+    cfg.layer[0].y1 = 1;
+    render(cfg, pix, prot);
+    check_pixel("blend fraction (0,0)", pix[0], 275, 1023, 0);
+    @(posedge clk);
+
     // Writeback at 1/2: destination (1, 1) samples panel point (3.0, 3.0), u = v = 768, so
-    // fx = fy = 128 and the four texels (2..3, 2..3) are averaged. R: (289 + 305 + 417 + 433)
-    // 16384 + 32768 >> 16 = 361; G (738 + 706) / 2 = 722; B (56 + 84) / 2 = 70. RGBA8 keeps the
-    // top 8 bits: 0xff11b45a.
+    // fx = fy = 128 and the four texels (2..3, 2..3) have weight 16384 each. R: f = (16384 (289
+    // + 305 + 417 + 433) + 2048) >> 12 = 5776 and (5776 + 8) >> 4 = 361. G: f = 4 (2 738
+    // + 2 706) = 11552 gives 722. B: f = 4 (2 56 + 2 84) = 1120 gives 70. RGBA8 keeps the top
+    // 8 bits: 0xff11b45a.
     $display("writeback at scale 1/2");
     writeback(base_cfg, 1, FMT_RGBA8, 1, words, prot);
     check("writeback size", words.size(), 16);

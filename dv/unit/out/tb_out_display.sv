@@ -405,10 +405,11 @@ module tb_out_display;
     run_phase("side by side, random rate", 64, 16, 1'b1, 1'b0, 3, 70, -1, 0, 2);
 
     // A source slower than a jittery sink keeps crossing the output position,
-    // so rows often arrive in the very cycle their beat is filled.
+    // so rows often arrive in the very cycle their beat is filled. Each source
+    // beat carries two lines, hence the low rates.
     jitter = 20;
-    run_phase("two panels, slow source, jittery sink", 32, 16, 1'b0, 1'b0, 12, 30, -1, 0, 2);
-    run_phase("side by side, slow source, jittery sink", 32, 16, 1'b1, 1'b1, 8, 30, -1, 0, 2);
+    run_phase("two panels, slow source, jittery sink", 32, 16, 1'b0, 1'b0, 40, 22, -1, 0, 2);
+    run_phase("side by side, slow source, jittery sink", 32, 16, 1'b1, 1'b1, 30, 20, -1, 0, 2);
     jitter = 0;
 
     $display("reset in mid-frame");
@@ -431,8 +432,9 @@ module tb_out_display;
     $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
     $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
              same_cycle_drops, same_cycle_last);
-    if (first_takes != 12 || same_cycle_drops == 0) begin
-      $display("ERROR: expected 12 first-cycle takes, saw %0d, and a same-cycle drop", first_takes);
+    if (first_takes != 12 || same_cycle_last == 0) begin
+      $display("ERROR: expected 12 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+               first_takes);
       errors++;
     end
     if (errors == 0) begin

@@ -180,7 +180,7 @@ module tb_out_writeback;
     jobs[j].secure = secure;
     jobs[j].all_quads = all_quads;
     jobs[j].dw = PANEL_W >> scale;
-    jobs[j].dh = PANEL_H >> scale;
+    jobs[j].dh = int'(glb.height) >> scale;
     jobs[j].pitch = ((jobs[j].dw * 4 + 63) / 64 + pitch_extra) * 64;
     jobs[j].dst = longint'(DST_BASE) + longint'(j) * 64'h10_0000;
     jobs[j].tiles = ((jobs[j].dw + 15) / 16) * ((jobs[j].dh + 15) / 16);
@@ -612,6 +612,16 @@ module tb_out_writeback;
     list = '{j};
     send_jobs(list, 0);
     wait_jobs(list);
+
+    // Panel heights are multiples of 16, so only a height outside the
+    // specified range gives an odd destination height and a lone top row.
+    $display("odd destination height from a 46-line panel at scale 1/2");
+    glb.height = 12'd46;
+    j = new_job(3, 1, 0, 1'b0, 1'b1, 0);
+    list = '{j};
+    send_jobs(list, 0);
+    wait_jobs(list);
+    glb.height = COORD_W'(PANEL_H);
 
     $display("%0d error responses injected, %0d reported", errors_injected, errors_reported);
     if (errors_injected != 2 || errors_reported != errors_injected) begin

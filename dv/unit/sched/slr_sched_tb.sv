@@ -3,8 +3,9 @@
 module slr_sched_tb;
   import slr_pkg::*;
 
-  localparam int WIDTH = 64;
-  localparam int HEIGHT = 32;
+  // panel size, set from +width and +height
+  int WIDTH = 64;
+  int HEIGHT = 32;
   localparam int WATCHDOG = 400000;
   localparam int BE_CREDITS = 64;
 
@@ -1186,6 +1187,9 @@ module slr_sched_tb;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "walker";
     end
+    void'($value$plusargs("width=%d", WIDTH));
+    void'($value$plusargs("height=%d", HEIGHT));
+    $display("panel %0d x %0d", WIDTH, HEIGHT);
     $display("slr_sched_tb: test %s", test_name);
     case (test_name)
       "walker": test_walker();

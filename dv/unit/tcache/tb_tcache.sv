@@ -68,7 +68,7 @@ module tb_tcache;
 
   // stimulus and expectations per stream (eye 0, eye 1, best effort)
   pdiv_out_t               stim           [            $];
-  sent_t                   expect_q       [            3] [$];
+  sent_t                   expect_q       [  NUM_STREAMS] [$];
   mem_req_t                mem_q          [            $];
   plane_t                  planes         [            $];
   bit                      tag_out        [NUM_CTX * 256];
@@ -137,6 +137,23 @@ module tb_tcache;
       if (out_valid) fail("slot output valid during reset");
       if (rd_req_valid) fail("read request valid during reset");
       if (rd_rsp_ready) fail("read response ready during reset");
+    end
+  end
+
+  // a context is busy while it has slots inside or reads of a live MSHR out
+  always @(posedge clk) begin
+    if (rst_n && !hold_in_reset) begin
+      bit want_busy[NUM_CTX];
+      for (int c = 0; c < NUM_CTX; c++) want_busy[c] = 0;
+      for (int q = 0; q < NUM_STREAMS; q++) begin
+        foreach (expect_q[q][k]) want_busy[expect_q[q][k].in.slot.ctx] = 1;
+      end
+      foreach (mem_q[k]) begin
+        if (!ctx_halted[mem_q[k].ctx]) want_busy[mem_q[k].ctx] = 1;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (want_busy[c] && !ctx_busy[c]) fail($sformatf("context %0d not busy with work inside", c));
+      end
     end
   end
 
@@ -259,7 +276,19 @@ module tb_tcache;
         e.epoch = halt_epoch[in_data.slot.ctx];
         e.stopped = ctx_halted[in_data.slot.ctx];
         expect_q[stream_of(in_data.slot)].push_back(e);
-        if (debug) $display("[%0d] in x %0d y %0d be %0d ctx %0d layer %0d stream %0d", cycle, in_data.slot.x, in_data.slot.y, in_data.slot.be, in_data.slot.ctx, in_data.slot.layer, stream_of(in_data.slot));
+        if (debug)
+          $display(
+              "[%0d] in x %0d y %0d be %0d ctx %0d layer %0d stream %0d",
+              cycle,
+              in_data.slot.x,
+              in_data.slot.y,
+              in_data.slot.be,
+              in_data.slot.ctx,
+              in_data.slot.layer,
+              stream_of(
+                  in_data.slot
+              )
+          );
         in_valid <= 1'b0;
       end
       if ((!in_valid || in_ready) && stim.size() != 0 && ($urandom_range(99) < in_rate)) begin
@@ -269,12 +298,28 @@ module tb_tcache;
     end
   end
 
-  // best-effort read permission, toggled at random while enabled
+  // Best-effort read permission: 300 cycles on, 600 off, offset per context.
+  // A miss allocated while on is sent within the window below, so a first-row
+  // read long after the permission fell shows an MSHR taken without it.
+  localparam int RD_OK_WINDOW = 400;
+  longint rd_ok_low_since[NUM_CTX];
+
   always @(posedge clk) begin
     if (toggle_rd_ok) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (ctx_cfg[c].be_class) ctx_rd_ok[c] <= ($urandom_range(99) < 40);
+        if (ctx_cfg[c].be_class) begin
+          ctx_rd_ok[c] <= (((cycle + 200 * c) % 900) < 300);
+          if (ctx_rd_ok[c] && !(((cycle + 200 * c) % 900) < 300)) rd_ok_low_since[c] <= cycle;
+        end
       end
+    end
+    if (rd_req_valid && rd_req_ready && !rd_req.rt && !rd_req.tag[0] && toggle_rd_ok
+        && !ctx_rd_ok[rd_req.ctx] && (cycle - rd_ok_low_since[rd_req.ctx] > RD_OK_WINDOW)) begin
+      fail($sformatf(
+           "best-effort read of context %0d %0d cycles after its permission fell",
+           rd_req.ctx,
+           cycle - rd_ok_low_since[rd_req.ctx]
+           ));
     end
   end
 
@@ -426,12 +471,17 @@ module tb_tcache;
       if (ctx_cfg[mem_q[k].ctx].be_class && !ctx_halted[mem_q[k].ctx]) n_be++;
     end
     if (!ctx_halted[c] && n_ctx > 2 * int'(ctx_cfg[c].mshr_cap)) begin
-      fail($sformatf("context %0d has %0d reads out, over twice its MSHR cap %0d", c, n_ctx,
-                     ctx_cfg[c].mshr_cap));
+      fail($sformatf(
+           "context %0d has %0d reads out, over twice its MSHR cap %0d",
+           c,
+           n_ctx,
+           ctx_cfg[c].mshr_cap
+           ));
     end
     if (n_be > 2 * int'(glb.be_mshr_max)) begin
-      fail($sformatf("best-effort contexts have %0d reads out, over twice the cap %0d", n_be,
-                     glb.be_mshr_max));
+      fail($sformatf(
+           "best-effort contexts have %0d reads out, over twice the cap %0d", n_be, glb.be_mshr_max
+           ));
     end
   endfunction
 
@@ -490,9 +540,9 @@ module tb_tcache;
         tag_out[256*rd_req.ctx+rd_req.tag] = 1'b1;
         check_caps(int'(rd_req.ctx));
         r.addr = rd_req.addr;
-        r.tag = int'(rd_req.tag);
-        r.ctx = int'(rd_req.ctx);
-        r.due = cycle + longint'($urandom_range(lat_max, lat_min));
+        r.tag  = int'(rd_req.tag);
+        r.ctx  = int'(rd_req.ctx);
+        r.due  = cycle + longint'($urandom_range(lat_max, lat_min));
         mem_q.push_back(r);
       end
 
@@ -763,13 +813,29 @@ module tb_tcache;
     int     first_out;
     int     first_reads;
     real    rate;
-    in_rate = 100;
+    in_rate  = 100;
     out_rate = 100;
     for (int k = 0; k < 2000; k++) begin
       longint cu = longint'($urandom_range(40 * 256)) + 256;
       longint cv = longint'($urandom_range(16 * 256)) + 256;
-      stim.push_back(make_slot(k % 2, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
-                               cv, 200, 20, -20, 200, 30));
+      stim.push_back(make_slot(
+                     k % 2,
+                     1'b0,
+                     1,
+                     0,
+                     0,
+                     2 * (k % 500),
+                     2 * (k / 500),
+                     1'b1,
+                     1'b1,
+                     cu,
+                     cv,
+                     200,
+                     20,
+                     -20,
+                     200,
+                     30
+                     ));
     end
     start = cycle;
     first_out = slots_out;
@@ -781,7 +847,7 @@ module tb_tcache;
              slots_out - first_out, cycle - start, rate);
     if (reads != first_reads) fail("slots of the warm window missed");
     if (rate < 0.95) fail($sformatf("hit rate %0.3f slots per clock, target one", rate));
-    in_rate = 80;
+    in_rate  = 80;
     out_rate = 85;
   endtask
 
@@ -1097,25 +1163,47 @@ module tb_tcache;
     p.ctx = 6;
     planes.push_back(p);
     toggle_rd_ok = 1'b1;
-    for (int k = 0; k < 3000; k++) begin
-      int     kind = int'($urandom_range(3));
+    lat_min = 20;
+    lat_max = 150;
+    for (int k = 0; k < 1500; k++) begin
+      int     kind = int'($urandom_range(7));
       longint cu = longint'($urandom_range(180 * 256));
       longint cv = longint'($urandom_range(90 * 256));
-      if (kind < 2) begin
-        stim.push_back(make_slot(0, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
-                                 cv, 300, 30, -30, 300, 50));
-      end else if (kind == 2) begin
-        stim.push_back(make_slot(0, 1'b1, 6, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b0, cu,
-                                 cv, 512, 0, 0, 512, 0));
-        stim.push_back(make_slot(0, 1'b1, 6, 1, 0, 2 * (k % 500), 2 * (k / 500), 1'b0, 1'b1, cu,
-                                 cv, 512, 0, 0, 512, 0));
+      if (kind < 6) begin
+        stim.push_back(make_slot(
+                       0,
+                       1'b0,
+                       1,
+                       0,
+                       0,
+                       2 * (k % 500),
+                       2 * (k / 500),
+                       1'b1,
+                       1'b1,
+                       cu,
+                       cv,
+                       300,
+                       30,
+                       -30,
+                       300,
+                       50
+                       ));
+      end else if (kind == 6) begin
+        stim.push_back(
+            make_slot(
+            0, 1'b1, 6, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b0, cu, cv, 512, 0, 0, 512, 0));
+        stim.push_back(
+            make_slot(
+            0, 1'b1, 6, 1, 0, 2 * (k % 500), 2 * (k / 500), 1'b0, 1'b1, cu, cv, 512, 0, 0, 512, 0));
         stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
       end else begin
-        stim.push_back(make_slot(1, 1'b1, 7, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu,
-                                 cv, 400, 0, 0, 400, 20));
+        stim.push_back(
+            make_slot(
+            1, 1'b1, 7, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu, cv, 400, 0, 0, 400, 20
+            ));
       end
-      if (k % 1000 == 999) begin
-        wait_stim(200);
+      if (k % 250 == 249) begin
+        wait_stim(100);
         $display("[%0d] %0d quads queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
                  reads);
       end
@@ -1147,7 +1235,6 @@ module tb_tcache;
     in_quad = 0;
     cur_stream = 0;
     hold_in_reset = 0;
-    toggle_rd_ok = 0;
     toggle_rd_ok = 0;
     reset_cycles = 0;
     glb = '0;
