@@ -64,9 +64,12 @@ Rules
    invalid. Its reads stay in the read tracker. Their responses arrive
    with the context and are dropped because the context is halted.
 #. An error response on a fill is treated by the cache as a halt of that
-   context in the same cycle, without waiting for the fault unit. A slot of
-   the halted context that is in the compare stage in that cycle is passed
-   on as fill and allocates nothing.
+   context in the same cycle, without waiting for the fault unit. The
+   cache keeps the context marked halted from then on, until the context
+   reset clear, so later responses of the context are dropped even before
+   the fault unit's halt arrives. A slot of the halted context that is in
+   the compare stage in that cycle is passed on as fill and allocates
+   nothing.
 #. A context stays halted until its context reset clears it, and the
    reset clears only after the context has no slot in the cache, no MSHR
    and no read outstanding. So a late response can never meet a new MSHR
@@ -134,20 +137,23 @@ Both models check the following in every reachable state:
   stream must leave its queue in lookup order. In ``tcache_pipe`` the
   queue is a plain FIFO.
 * Deadlock freedom: from every state the cache can drain. A quiesce rule
-  stops new slots, faults and resets, after which every step consumes
-  work, so a quiesced state that cannot reach the drained state is
-  reported as a deadlock.
+  stops new slots, faults and resets. After it every step consumes work,
+  so a quiesced state that is not drained and has no step other than
+  idling is reported as a deadlock.
 
 What the models leave out
 -------------------------
 
-* A fill is one read in both models. The design sends two single-beat
-  reads per line, and the first may fail while the second is still out.
-  Rule 5 covers the second response, which is dropped because the context
-  has halted.
+* A fill is one read in both models as ``make model`` runs them. The
+  design sends two single-beat reads per line, and the first may fail
+  while the second is still out. A run of ``tcache_msg`` with two reads
+  per fill (4.1 million states) found no error.
 * One stream. A run of ``tcache_msg`` with two streams (3.6 million
-  states, no error) took more than three minutes on a loaded machine, so
-  ``make model`` keeps one.
+  states) found no error.
+* Both of those runs took more than three minutes on a loaded machine, so
+  ``make model`` keeps the smaller sizes. You can repeat them by setting
+  ``NUM_HALVES`` to 2 and ``QUEUE_MAX`` to 4, or ``NUM_STREAMS`` to 2, in
+  a copy of ``tcache_msg.m``.
 * Every ID may be lent to either context. The reserved and lendable ID
   split of the read master is not modelled.
 * Way masks, the BE MSHR share and caps, the retry buffer, the replacement
@@ -156,6 +162,24 @@ What the models leave out
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.
 
+Decisions
+---------
+
+The models fixed these choices, which the texel cache RTL must follow:
+
+* Halt frees the context's MSHRs at once instead of holding them until
+  the late responses return (rule 5). A read that never returns then
+  costs the other contexts no MSHR. The price is rule 7, which keeps the
+  halt in force until the reads have drained.
+* The cache acts on an error response itself (rule 6). Waiting for the
+  fault unit's halt would let the failed MSHR look like a pending line for
+  a few cycles.
+* A stalled slot reads the tags again every cycle rather than keeping its
+  first read (rule 2).
+* Tag writes are forwarded into the tag read of the same cycle (rule 9).
+  The architecture names only the fill bypass of rule 8, and the model
+  shows that it is not enough.
+
 Counterexamples
 ---------------
 
@@ -163,7 +187,8 @@ The pipeline model found two faults in a pipeline that had only the
 stalls and bypasses of the architecture (the fill bypass, the pinned
 victim stall and the halt check in the compare stage). Rule 9 fixes both.
 With rule 9 in place, removing any one of the three architecture items
-again gives a counterexample, and each of those is listed as well. Every
+from a copy of the model again gives a counterexample, and each of those
+is listed as well. These copies are not part of ``make model``. Every
 case below is a test for the texel cache testbench.
 
 .. list-table::

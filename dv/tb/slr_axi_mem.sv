@@ -73,6 +73,7 @@ module slr_axi_mem (
   int unsigned b_lat_max = 60;
   int unsigned b_gap_pct = 10;
   bit          reorder = 1'b1;
+  int unsigned write_trace = 0;
   int unsigned seed = 32'h1234_5678;
 
   // counters
@@ -187,6 +188,7 @@ module slr_axi_mem (
     end
     if ($value$plusargs("MEM_LAT_MIN=%d", lat_min)) $display("mem: latency min %0d", lat_min);
     if ($value$plusargs("MEM_LAT_MAX=%d", lat_max)) $display("mem: latency max %0d", lat_max);
+    void'($value$plusargs("MEM_WRITE_TRACE=%d", write_trace));
     clear_state();
     o_arready = 1'b0;
     o_rvalid = 1'b0;
@@ -205,6 +207,8 @@ module slr_axi_mem (
     req_t req;
     int   candidates[$];
     int   pick;
+    longint unsigned addr;
+    bit [1:0] resp;
 
     cycle++;
     if (!i_rst_n) begin
@@ -319,8 +323,12 @@ module slr_axi_mem (
           $display("ERROR mem: write data without a write address");
           errors++;
         end else begin
-          longint unsigned addr = aw_queue[0].addr + longint'(w_beat) * BEAT_BYTES;
-          bit [1:0] resp = slr_tb_mem_pkg::resp_of(aw_queue[0].addr);
+          addr = aw_queue[0].addr + longint'(w_beat) * BEAT_BYTES;
+          resp = slr_tb_mem_pkg::resp_of(aw_queue[0].addr);
+          if (write_trace > 0) begin
+            write_trace--;
+            $display("mem: write beat 0x%010h strb %08h resp %0d", addr, i_wstrb, resp);
+          end
           if (resp == 2'b00) begin
             for (int b = 0; b < BEAT_BYTES; b++) begin
               if (i_wstrb[b]) begin

@@ -206,6 +206,7 @@ task automatic finish_test();
   note($sformatf("reads %0d (max outstanding per ctx %0d %0d %0d %0d), writes %0d, read bytes %0d",
                  env.reads_seen, env.ctx_max_outstanding[0], env.ctx_max_outstanding[1],
                  env.ctx_max_outstanding[2], env.ctx_max_outstanding[3], env.writes_seen, mem.bytes_read));
+  note($sformatf("bytes written %0d", mem.bytes_written));
   note($sformatf("frames %0d and %0d, protected pixels checked %0d, reordered bursts %0d",
                  frames_of(0), frames_of(1), env.protected_checked, mem.reordered));
   if (env.checks_done == 0) begin

@@ -585,7 +585,6 @@ module tb_top;
   // after the edge that samples reset high.
   task automatic test_apb_after_reset();
     logic [31:0] data;
-    longint unsigned entry = 0;
     int pitch = 320;
     watchdog_cycles = 300_000;
     strict_reset_ports = 1'b1;
@@ -612,33 +611,49 @@ module tb_top;
       end
     end
     block_reset(4, 1'b1);
-    env.ring_size_log2[0] = 0;
-    env.ring_base[0] = 0;
-    env.add_rd_range(0, 64, 0, -1, "ring of ctx 0");
-    job_submit(0, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
+    env.ring_size_log2[1] = 0;
+    env.ring_base[1] = 0;
+    env.add_rd_range(0, 64, 1, -1, "ring of ctx 1");
+    job_submit(1, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
                .pitch(pitch), .tag(16'h5A), .doorbell(1'b1));
-    apb.post_read_check(env.caddr(0, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE, "C_RING_PROD");
+    apb.post_read_check(env.caddr(1, C_RING_PROD), 32'h1, 32'hFFFF, APB_PRIV_SECURE,
+                        "C_RING_PROD");
 
-    // context 0 keeps its reset stream (ID 0, secure) so an early fetch matches
-    single_layer_setup(64, 64, 5.0, 1.0, .sid(8'h00), .prot(SECURE));
+    // The display belongs to context 0. The job's context 1 becomes best-effort
+    // and keeps its reset stream (ID 0, secure), so an early fetch matches too.
+    single_layer_setup(64, 64, 5.0, 1.0);
+    ctx_open(1, .weight(1), .ways(8'b1111_0000), .sid(8'h00), .prot(SECURE),
+             .best_effort(1'b1));
     foreach (env.rd_ranges[i]) begin
       if (env.rd_ranges[i].eye == LEFT) begin
-        env.rd_ranges[i].owners |= 8'h1;
+        env.rd_ranges[i].owners |= 8'h2;
       end
     end
     run_frames(1, .hz(120));
 
-    // wait for the job
-    do begin
-      reg_read(env.caddr(0, C_RING_CONS), data);
-      if (data[15:0] != 16'd1) begin
-        wait_cycles(500);
+    // wait for the job, about ten frames at most
+    for (int poll = 0; poll < 200; poll++) begin
+      reg_read(env.caddr(1, C_RING_CONS), data);
+      if (data[15:0] == 16'd1) begin
+        break;
       end
-    end while (data[15:0] != 16'd1);
-    note("job done");
-    apb.post_read_check(env.caddr(0, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE, "C_IRQ_STATUS");
-    apb.post_read_check(env.caddr(0, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE, "C_FAULT_CODE");
-    env.check_writeback(LEFT, WB_DST, pitch, RGBA8, 32'hA5A5_A5A5);
+      wait_cycles(500);
+    end
+    if (data[15:0] != 16'd1) begin
+      logic [31:0] status;
+      logic [31:0] fault;
+      reg_read(env.caddr(1, C_STATUS), status);
+      reg_read(env.caddr(1, C_FAULT_CODE), fault);
+      env.check_fail($sformatf("job not done: RING_CONS %0d, C_STATUS 0x%0h, C_FAULT_CODE 0x%0h, %0d writes",
+                               data[15:0], status, fault, env.writes_seen));
+    end else begin
+      note("job done");
+      apb.post_read_check(env.caddr(1, C_IRQ_STATUS), 32'h1, 32'h3, APB_PRIV_SECURE,
+                          "C_IRQ_STATUS");
+      apb.post_read_check(env.caddr(1, C_FAULT_CODE), 32'h0, 32'hF, APB_PRIV_SECURE,
+                          "C_FAULT_CODE");
+      env.check_writeback(LEFT, WB_DST, pitch, RGBA8, 32'hA5A5_A5A5);
+    end
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
 

@@ -4,117 +4,116 @@ module slr_axi_rd
   import slr_pkg::*;
   import slr_axi_rd_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  // Only the microsecond length is used. Reads of a halted context still
-  // go out and retire, so the context drains, and its clients drop them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  glb_cfg_t                            i_glb,
-  input  ctx_cfg_t [NUM_CTX-1:0]              i_ctx_cfg,
-  input  logic [NUM_CTX-1:0]                  i_ctx_halted,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [2:0]                          i_req_valid,
-  output logic [2:0]                          o_req_ready,
-  input  rd_req_t [2:0]                       i_req,
-  output logic [2:0]                          o_rsp_valid,
-  input  logic [2:0]                          i_rsp_ready,
-  output rd_rsp_t                             o_rsp,
-  output logic                                o_arvalid,
-  input  logic                                i_arready,
-  output logic [ADDR_W-1:0]                   o_araddr,
-  output logic [AXI_ID_W-1:0]                 o_arid,
-  output logic [7:0]                          o_arlen,
-  output logic [2:0]                          o_arsize,
-  output logic [1:0]                          o_arburst,
-  output logic [2:0]                          o_arprot,
-  output logic [3:0]                          o_arcache,
-  output logic [SID_W-1:0]                    o_aruser,
-  input  logic                                i_rvalid,
-  output logic                                o_rready,
-  input  logic [AXI_DATA_W-1:0]               i_rdata,
-  input  logic [AXI_ID_W-1:0]                 i_rid,
-  input  logic [1:0]                          i_rresp,
-  input  logic                                i_rlast,
-  output logic [NUM_CTX-1:0]                  o_ctx_rd_ok,
-  output logic [NUM_CTX-1:0]                  o_ctx_busy,
-  output logic [NUM_CTX-1:0]                  o_ctx_progress,
-  output logic                                o_err_valid,
-  output bus_err_t                            o_err,
-  output logic                                o_idle
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Only the microsecond length is used. Reads of a halted context still
+    // go out and retire, so the context drains, and its clients drop them.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                  i_glb,
+    input  ctx_cfg_t [   NUM_CTX-1:0] i_ctx_cfg,
+    input  logic     [   NUM_CTX-1:0] i_ctx_halted,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [           2:0] i_req_valid,
+    output logic     [           2:0] o_req_ready,
+    input  rd_req_t  [           2:0] i_req,
+    output logic     [           2:0] o_rsp_valid,
+    input  logic     [           2:0] i_rsp_ready,
+    output rd_rsp_t                   o_rsp,
+    output logic                      o_arvalid,
+    input  logic                      i_arready,
+    output logic     [    ADDR_W-1:0] o_araddr,
+    output logic     [  AXI_ID_W-1:0] o_arid,
+    output logic     [           7:0] o_arlen,
+    output logic     [           2:0] o_arsize,
+    output logic     [           1:0] o_arburst,
+    output logic     [           2:0] o_arprot,
+    output logic     [           3:0] o_arcache,
+    output logic     [     SID_W-1:0] o_aruser,
+    input  logic                      i_rvalid,
+    output logic                      o_rready,
+    input  logic     [AXI_DATA_W-1:0] i_rdata,
+    input  logic     [  AXI_ID_W-1:0] i_rid,
+    input  logic     [           1:0] i_rresp,
+    input  logic                      i_rlast,
+    output logic     [   NUM_CTX-1:0] o_ctx_rd_ok,
+    output logic     [   NUM_CTX-1:0] o_ctx_busy,
+    output logic     [   NUM_CTX-1:0] o_ctx_progress,
+    output logic                      o_err_valid,
+    output bus_err_t                  o_err,
+    output logic                      o_idle
 );
 
   localparam int QCNT_W = $clog2(CTX_QUEUE_DEPTH + 1);
-  localparam int TRACK_ADDR_W = AXI_ID_W + ID_PTR_W;
 
   // microsecond tick
-  logic [US_CNT_W-1:0]                    us_cnt_r;
-  logic                                   us_tick;
+  logic      [   US_CNT_W-1:0]                   us_cnt_r;
+  logic                                          us_tick;
 
   // client intake
-  logic [NUM_CLIENTS-1:0]                 client_ok;
-  logic [CLIENT_W-1:0]                    client_last_r;
-  logic                                   intake;
-  logic [CLIENT_W-1:0]                    intake_client;
-  ctx_req_t                               intake_entry;
+  logic      [NUM_CLIENTS-1:0]                   client_ok;
+  logic      [   CLIENT_W-1:0]                   client_last_r;
+  logic                                          intake;
+  logic      [   CLIENT_W-1:0]                   intake_client;
+  ctx_req_t                                      intake_entry;
 
   // per-context request queues
-  logic [NUM_CTX-1:0]                     q_push;
-  logic [NUM_CTX-1:0]                     q_push_ready;
-  logic [NUM_CTX-1:0]                     q_valid;
-  logic [NUM_CTX-1:0]                     q_pop;
-  ctx_req_t [NUM_CTX-1:0]                 q_head;
-  logic [NUM_CTX-1:0][QCNT_W-1:0]         q_count;
+  logic      [    NUM_CTX-1:0]                   q_push;
+  logic      [    NUM_CTX-1:0]                   q_push_ready;
+  logic      [    NUM_CTX-1:0]                   q_valid;
+  logic      [    NUM_CTX-1:0]                   q_pop;
+  ctx_req_t  [    NUM_CTX-1:0]                   q_head;
+  logic      [    NUM_CTX-1:0][      QCNT_W-1:0] q_count;
 
   // regulator
-  logic [NUM_CTX-1:0][TOKEN_W-1:0]        tokens_r;
-  logic [NUM_CTX-1:0][TOKEN_W-1:0]        tokens_nxt;
-  logic [NUM_CTX-1:0][OUT_CNT_W-1:0]      out_cnt_r;
-  logic [NUM_CTX-1:0][OUT_CNT_W-1:0]      out_cnt_nxt;
-  logic [NUM_CTX-1:0][READ_BYTES_W-1:0]   head_bytes;
-  logic [NUM_CTX-1:0]                     bucket_ok;
-  logic [NUM_CTX-1:0]                     cap_ok;
+  logic      [    NUM_CTX-1:0][     TOKEN_W-1:0] tokens_r;
+  logic      [    NUM_CTX-1:0][     TOKEN_W-1:0] tokens_nxt;
+  logic      [    NUM_CTX-1:0][   OUT_CNT_W-1:0] out_cnt_r;
+  logic      [    NUM_CTX-1:0][   OUT_CNT_W-1:0] out_cnt_nxt;
+  logic      [    NUM_CTX-1:0][READ_BYTES_W-1:0] head_bytes;
+  logic      [    NUM_CTX-1:0]                   bucket_ok;
+  logic      [    NUM_CTX-1:0]                   cap_ok;
 
   // ID tracker
-  logic [NUM_IDS-1:0][ID_CNT_W-1:0]       id_cnt_r;
-  logic [NUM_IDS-1:0][ID_CNT_W-1:0]       id_cnt_nxt;
-  logic [NUM_IDS-1:0][CTX_W-1:0]          id_ctx_r;
-  logic [NUM_IDS-1:0][ID_PTR_W-1:0]       id_wptr_r;
-  logic [NUM_IDS-1:0][ID_PTR_W-1:0]       id_rptr_r;
-  track_t [NUM_IDS-1:0][ID_DEPTH-1:0]     track_r;
-  logic [NUM_IDS-1:0]                     err_seen_r;
-  logic [NUM_CTX-1:0]                     id_ok;
-  logic [NUM_CTX-1:0][AXI_ID_W-1:0]       best_id;
+  logic      [    NUM_IDS-1:0][    ID_CNT_W-1:0] id_cnt_r;
+  logic      [    NUM_IDS-1:0][    ID_CNT_W-1:0] id_cnt_nxt;
+  logic      [    NUM_IDS-1:0][       CTX_W-1:0] id_ctx_r;
+  logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_wptr_r;
+  logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_rptr_r;
+  track_t    [    NUM_IDS-1:0][    ID_DEPTH-1:0] track_r;
+  logic      [    NUM_IDS-1:0]                   err_seen_r;
+  logic      [    NUM_CTX-1:0]                   id_ok;
+  logic      [    NUM_CTX-1:0][    AXI_ID_W-1:0] best_id;
 
   // issue
-  logic                                   ar_free;
-  logic [NUM_CTX-1:0]                     eligible;
-  logic [NUM_CTX-1:0]                     rt_eligible;
-  logic [NUM_CTX-1:0]                     be_eligible;
-  logic                                   issue;
-  logic [CTX_W-1:0]                       issue_ctx;
-  logic [AXI_ID_W-1:0]                    issue_id;
-  logic [CTX_W-1:0]                       rt_last_r;
-  logic [CTX_W-1:0]                       be_last_r;
+  logic                                          ar_free;
+  logic      [    NUM_CTX-1:0]                   eligible;
+  logic      [    NUM_CTX-1:0]                   rt_eligible;
+  logic      [    NUM_CTX-1:0]                   be_eligible;
+  logic                                          issue;
+  logic      [      CTX_W-1:0]                   issue_ctx;
+  logic      [   AXI_ID_W-1:0]                   issue_id;
+  logic      [      CTX_W-1:0]                   rt_last_r;
+  logic      [      CTX_W-1:0]                   be_last_r;
 
   // AR register
-  logic                                   ar_valid_r;
-  logic [ADDR_W-1:0]                      ar_addr_r;
-  logic [AXI_ID_W-1:0]                    ar_id_r;
-  logic [3:0]                             ar_len_r;
-  logic [PROT_W-1:0]                      ar_prot_r;
-  logic [SID_W-1:0]                       ar_user_r;
+  logic                                          ar_valid_r;
+  logic      [     ADDR_W-1:0]                   ar_addr_r;
+  logic      [   AXI_ID_W-1:0]                   ar_id_r;
+  logic      [            3:0]                   ar_len_r;
+  logic      [     PROT_W-1:0]                   ar_prot_r;
+  logic      [      SID_W-1:0]                   ar_user_r;
 
   // responses
-  track_t                                 rsp_head;
-  logic                                   rsp_fire;
-  logic                                   retire;
-  logic [CTX_W-1:0]                       rsp_ctx;
-  logic                                   beat_err;
-  logic                                   err_valid_r;
-  logic [CTX_W-1:0]                       err_ctx_r;
-  axi_resp_e                              err_resp_r;
-  logic [ADDR_W-1:0]                      err_addr;
-  logic [NUM_CTX-1:0]                     progress_r;
+  track_t                                        rsp_head;
+  logic                                          rsp_fire;
+  logic                                          retire;
+  logic      [      CTX_W-1:0]                   rsp_ctx;
+  logic                                          beat_err;
+  logic                                          err_valid_r;
+  logic      [      CTX_W-1:0]                   err_ctx_r;
+  axi_resp_e                                     err_resp_r;
+  logic      [     ADDR_W-1:0]                   err_addr;
+  logic      [    NUM_CTX-1:0]                   progress_r;
 
   // count cycles to one microsecond
   assign us_tick = (us_cnt_r + 1'b1 >= i_glb.cycles_per_us);
@@ -137,9 +136,9 @@ module slr_axi_rd
     intake = 1'b0;
     intake_client = '0;
     for (int step = NUM_CLIENTS; step >= 1; step--) begin
-      if (client_ok[(int'(client_last_r) + step) % NUM_CLIENTS]) begin
+      if (client_ok[(int'(client_last_r)+step)%NUM_CLIENTS]) begin
         intake = 1'b1;
-        intake_client = CLIENT_W'((int'(client_last_r) + step) % NUM_CLIENTS);
+        intake_client = CLIENT_W'(unsigned'((int'(client_last_r) + step) % NUM_CLIENTS));
       end
     end
     intake = intake && i_rst_n;
@@ -157,7 +156,7 @@ module slr_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      client_last_r <= CLIENT_W'(NUM_CLIENTS - 1);
+      client_last_r <= CLIENT_W'(unsigned'(NUM_CLIENTS - 1));
     end else if (intake) begin
       client_last_r <= intake_client;
     end
@@ -165,21 +164,21 @@ module slr_axi_rd
 
   // per-context request queues
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_queue
-    assign q_push[c] = intake && (i_req[intake_client].ctx == CTX_W'(c));
+    assign q_push[c] = intake && (i_req[intake_client].ctx == CTX_W'(unsigned'(c)));
 
     slr_fifo #(
-      .DEPTH(CTX_QUEUE_DEPTH),
-      .WIDTH($bits(ctx_req_t))
+        .DEPTH(CTX_QUEUE_DEPTH),
+        .WIDTH($bits(ctx_req_t))
     ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(q_push[c]),
-      .o_ready(q_push_ready[c]),
-      .i_data (intake_entry),
-      .o_valid(q_valid[c]),
-      .i_ready(q_pop[c]),
-      .o_data (q_head[c]),
-      .o_count(q_count[c])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(q_push[c]),
+        .o_ready(q_push_ready[c]),
+        .i_data (intake_entry),
+        .o_valid(q_valid[c]),
+        .i_ready(q_pop[c]),
+        .o_data (q_head[c]),
+        .o_count(q_count[c])
     );
   end
 
@@ -196,7 +195,7 @@ module slr_axi_rd
 
   // Each context gets its ID candidate in parallel. A real-time context
   // takes the least loaded of its reserved ID and the lendable IDs that are
-  // idle or already its own; ties go to the lower ID.
+  // idle or already its own. Ties go to the lower ID.
   always_comb begin
     logic [NUM_IDS-1:0]               cand;
     logic [NUM_IDS-1:0][ID_CNT_W-1:0] cnt;
@@ -208,34 +207,34 @@ module slr_axi_rd
         if (i == c) begin
           cand[i] = 1'b1;
         end else if (i >= FIRST_LEND_ID && !i_ctx_cfg[c].be_class) begin
-          cand[i] = (id_cnt_r[i] == '0) || (id_ctx_r[i] == CTX_W'(c));
+          cand[i] = (id_cnt_r[i] == '0) || (id_ctx_r[i] == CTX_W'(unsigned'(c)));
         end
-        ok[i] = cand[i] && (id_cnt_r[i] < ID_CNT_W'(ID_DEPTH));
+        ok[i]  = cand[i] && (id_cnt_r[i] < ID_CNT_W'(unsigned'(ID_DEPTH)));
         cnt[i] = id_cnt_r[i];
-        idx[i] = AXI_ID_W'(i);
+        idx[i] = AXI_ID_W'(unsigned'(i));
       end
 
       // reduce pairwise, four levels for sixteen IDs
       for (int width = NUM_IDS / 2; width >= 1; width = width / 2) begin
         for (int j = 0; j < width; j++) begin
           if (!ok[2*j] || (ok[2*j+1] && cnt[2*j+1] < cnt[2*j])) begin
-            ok[j] = ok[2*j+1];
+            ok[j]  = ok[2*j+1];
             cnt[j] = cnt[2*j+1];
             idx[j] = idx[2*j+1];
           end else begin
-            ok[j] = ok[2*j];
+            ok[j]  = ok[2*j];
             cnt[j] = cnt[2*j];
             idx[j] = idx[2*j];
           end
         end
       end
-      id_ok[c] = ok[0];
+      id_ok[c]   = ok[0];
       best_id[c] = idx[0];
     end
   end
 
   // pick one context, real-time first
-  assign ar_free = !ar_valid_r || i_arready;
+  assign ar_free  = !ar_valid_r || i_arready;
   assign eligible = q_valid & bucket_ok & cap_ok & id_ok;
 
   always_comb begin
@@ -246,8 +245,11 @@ module slr_axi_rd
   end
 
   assign issue = ar_free && (eligible != '0) && i_rst_n;
-  assign issue_ctx = (rt_eligible != '0) ? CTX_W'(rr_pick(rt_eligible, rt_last_r))
-                                         : CTX_W'(rr_pick(be_eligible, be_last_r));
+  assign issue_ctx = (rt_eligible != '0) ? CTX_W'(rr_pick(
+      rt_eligible, rt_last_r
+  )) : CTX_W'(rr_pick(
+      be_eligible, be_last_r
+  ));
   assign issue_id = best_id[issue_ctx];
 
   always_comb begin
@@ -257,8 +259,8 @@ module slr_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rt_last_r <= CTX_W'(NUM_CTX - 1);
-      be_last_r <= CTX_W'(NUM_CTX - 1);
+      rt_last_r <= CTX_W'(unsigned'(NUM_CTX - 1));
+      be_last_r <= CTX_W'(unsigned'(NUM_CTX - 1));
     end else if (issue) begin
       if (rt_eligible != '0) begin
         rt_last_r <= issue_ctx;
@@ -280,8 +282,8 @@ module slr_axi_rd
   always_ff @(posedge i_clk) begin
     if (issue) begin
       ar_addr_r <= q_head[issue_ctx].addr;
-      ar_id_r <= issue_id;
-      ar_len_r <= q_head[issue_ctx].len;
+      ar_id_r   <= issue_id;
+      ar_len_r  <= q_head[issue_ctx].len;
       ar_prot_r <= i_ctx_cfg[issue_ctx].prot;
       ar_user_r <= i_ctx_cfg[issue_ctx].sid;
     end
@@ -311,8 +313,8 @@ module slr_axi_rd
   end
 
   assign o_rsp.data = i_rdata;
-  assign o_rsp.tag = rsp_head.tag;
-  assign o_rsp.ctx = rsp_ctx;
+  assign o_rsp.tag  = rsp_head.tag;
+  assign o_rsp.ctx  = rsp_ctx;
   assign o_rsp.resp = axi_resp_e'(i_rresp);
   assign o_rsp.last = i_rlast;
 
@@ -320,10 +322,10 @@ module slr_axi_rd
   always_comb begin
     for (int i = 0; i < NUM_IDS; i++) begin
       id_cnt_nxt[i] = id_cnt_r[i];
-      if (issue && issue_id == AXI_ID_W'(i)) begin
+      if (issue && issue_id == AXI_ID_W'(unsigned'(i))) begin
         id_cnt_nxt[i] = id_cnt_nxt[i] + 1'b1;
       end
-      if (retire && i_rid == AXI_ID_W'(i)) begin
+      if (retire && i_rid == AXI_ID_W'(unsigned'(i))) begin
         id_cnt_nxt[i] = id_cnt_nxt[i] - 1'b1;
       end
     end
@@ -331,15 +333,15 @@ module slr_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      id_cnt_r <= '0;
-      id_ctx_r <= '0;
-      id_wptr_r <= '0;
-      id_rptr_r <= '0;
+      id_cnt_r   <= '0;
+      id_ctx_r   <= '0;
+      id_wptr_r  <= '0;
+      id_rptr_r  <= '0;
       err_seen_r <= '0;
     end else begin
       id_cnt_r <= id_cnt_nxt;
       if (issue) begin
-        id_ctx_r[issue_id] <= issue_ctx;
+        id_ctx_r[issue_id]  <= issue_ctx;
         id_wptr_r[issue_id] <= id_wptr_r[issue_id] + 1'b1;
       end
       if (retire) begin
@@ -365,26 +367,26 @@ module slr_axi_rd
   // The start address is only needed for an error report, so it sits in
   // a RAM read in the cycle of the beat and reported one cycle later.
   slr_ram_1r1w #(
-    .DEPTH(NUM_IDS * ID_DEPTH),
-    .WIDTH(ADDR_W)
+      .DEPTH(NUM_IDS * ID_DEPTH),
+      .WIDTH(ADDR_W)
   ) u_addr_ram (
-    .i_clk  (i_clk),
-    .i_we   (issue),
-    .i_waddr(TRACK_ADDR_W'({issue_id, id_wptr_r[issue_id]})),
-    .i_wdata(q_head[issue_ctx].addr),
-    .i_re   (beat_err),
-    .i_raddr(TRACK_ADDR_W'({i_rid, id_rptr_r[i_rid]})),
-    .o_rdata(err_addr)
+      .i_clk  (i_clk),
+      .i_we   (issue),
+      .i_waddr({issue_id, id_wptr_r[issue_id]}),
+      .i_wdata(q_head[issue_ctx].addr),
+      .i_re   (beat_err),
+      .i_raddr({i_rid, id_rptr_r[i_rid]}),
+      .o_rdata(err_addr)
   );
 
   // error report and progress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
-      progress_r <= '0;
+      progress_r  <= '0;
     end else begin
       err_valid_r <= beat_err;
-      progress_r <= '0;
+      progress_r  <= '0;
       if (retire) begin
         progress_r[rsp_ctx] <= 1'b1;
       end
@@ -393,7 +395,7 @@ module slr_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (beat_err) begin
-      err_ctx_r <= rsp_ctx;
+      err_ctx_r  <= rsp_ctx;
       err_resp_r <= axi_resp_e'(i_rresp);
     end
   end
@@ -409,7 +411,7 @@ module slr_axi_rd
     logic [TOKEN_W:0] level;
     for (int c = 0; c < NUM_CTX; c++) begin
       level = {1'b0, tokens_r[c]};
-      if (issue && issue_ctx == CTX_W'(c) && i_ctx_cfg[c].rate != '0) begin
+      if (issue && issue_ctx == CTX_W'(unsigned'(c)) && i_ctx_cfg[c].rate != '0) begin
         level = level - (TOKEN_W + 1)'(head_bytes[c]);
       end
       if (us_tick && i_ctx_cfg[c].rate != '0) begin
@@ -418,13 +420,13 @@ module slr_axi_rd
       if (level > {1'b0, i_ctx_cfg[c].depth}) begin
         level = {1'b0, i_ctx_cfg[c].depth};
       end
-      tokens_nxt[c] = level[TOKEN_W-1:0];
+      tokens_nxt[c]  = level[TOKEN_W-1:0];
 
       out_cnt_nxt[c] = out_cnt_r[c];
-      if (issue && issue_ctx == CTX_W'(c)) begin
+      if (issue && issue_ctx == CTX_W'(unsigned'(c))) begin
         out_cnt_nxt[c] = out_cnt_nxt[c] + 1'b1;
       end
-      if (retire && rsp_ctx == CTX_W'(c)) begin
+      if (retire && rsp_ctx == CTX_W'(unsigned'(c))) begin
         out_cnt_nxt[c] = out_cnt_nxt[c] - 1'b1;
       end
     end
@@ -432,10 +434,10 @@ module slr_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tokens_r <= '0;
+      tokens_r  <= '0;
       out_cnt_r <= '0;
     end else begin
-      tokens_r <= tokens_nxt;
+      tokens_r  <= tokens_nxt;
       out_cnt_r <= out_cnt_nxt;
     end
   end
@@ -445,8 +447,8 @@ module slr_axi_rd
     for (int c = 0; c < NUM_CTX; c++) begin
       o_ctx_rd_ok[c] = (q_count[c] == '0)
                        && ((i_ctx_cfg[c].rate == '0)
-                           || (tokens_r[c] >= TOKEN_W'(FILL_BYTES)))
-                       && ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(FILL_READS)
+                           || (tokens_r[c] >= TOKEN_W'(unsigned'(FILL_BYTES))))
+                       && ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(unsigned'(FILL_READS))
                            <= {1'b0, i_ctx_cfg[c].out_cap});
       o_ctx_busy[c] = (out_cnt_r[c] != '0) || (q_count[c] != '0);
     end
@@ -455,27 +457,37 @@ module slr_axi_rd
   assign o_idle = (out_cnt_r == '0) && (q_valid == '0) && !ar_valid_r;
 
 `ifndef SYNTHESIS
-  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_arvalid && !i_arready) |=> (o_arvalid && $stable({o_araddr, o_arid, o_arlen,
-                                                         o_arprot, o_aruser})));
-  a_issue_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_arvalid && !i_arready) |=> (o_arvalid && $stable(
+      {o_araddr, o_arid, o_arlen, o_arprot, o_aruser}
+  )));
+  a_issue_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (out_cnt_r[issue_ctx] < i_ctx_cfg[issue_ctx].out_cap));
-  a_issue_bucket : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> bucket_ok[issue_ctx]);
-  a_id_one_ctx : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_issue_bucket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> bucket_ok[issue_ctx]);
+  a_id_one_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((id_cnt_r[issue_id] == '0) || (id_ctx_r[issue_id] == issue_ctx)));
-  a_be_own_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_be_own_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && i_ctx_cfg[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));
-  a_lend_rt_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_lend_rt_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((issue_id == AXI_ID_W'(issue_ctx))
                || (int'(issue_id) >= FIRST_LEND_ID && !i_ctx_cfg[issue_ctx].be_class)));
-  a_id_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> (id_cnt_r[issue_id] < ID_CNT_W'(ID_DEPTH)));
-  a_r_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rvalid |-> (id_cnt_r[i_rid] != '0));
-  a_rsp_onehot : assert property (@(posedge i_clk) $onehot0(o_rsp_valid));
-  a_req_onehot : assert property (@(posedge i_clk) $onehot0(o_req_ready));
-  a_quiet_in_reset : assert property (@(posedge i_clk)
+  a_id_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> (id_cnt_r[issue_id] < ID_CNT_W'(unsigned'(ID_DEPTH))));
+  a_r_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> (id_cnt_r[i_rid] != '0));
+  a_rsp_onehot :
+  assert property (@(posedge i_clk) $onehot0(o_rsp_valid));
+  a_req_onehot :
+  assert property (@(posedge i_clk) $onehot0(o_req_ready));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
     !i_rst_n |-> (!o_arvalid && !o_rready && (o_req_ready == '0) && (o_rsp_valid == '0)));
 `endif
 

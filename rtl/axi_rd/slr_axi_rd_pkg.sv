@@ -9,7 +9,7 @@ package slr_axi_rd_pkg;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int FIRST_LEND_ID = NUM_CTX;
   localparam int CTX_QUEUE_DEPTH = 4;
-  localparam int ID_DEPTH = 16;
+  localparam int ID_DEPTH = 32;
   localparam int ID_PTR_W = $clog2(ID_DEPTH);
   localparam int ID_CNT_W = $clog2(ID_DEPTH + 1);
   localparam int OUT_CNT_W = 8;
@@ -42,8 +42,8 @@ package slr_axi_rd_pkg;
     int unsigned pick;
     pick = 0;
     for (int step = NUM_CTX; step >= 1; step--) begin
-      if (request[(int'(last) + step) % NUM_CTX]) begin
-        pick = (int'(last) + step) % NUM_CTX;
+      if (request[(int'(last)+step)%NUM_CTX]) begin
+        pick = unsigned'((int'(last) + step) % NUM_CTX);
       end
     end
     return pick;

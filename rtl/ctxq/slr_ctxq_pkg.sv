@@ -30,11 +30,10 @@ package slr_ctxq_pkg;
   typedef logic [DESC_HEAD_WORDS-1:0][31:0] desc_head_t;
 
   // lowest detail code wins when a descriptor breaks several rules
-  function automatic desc_err_e desc_check(input desc_head_t word,
-                                           input logic reserved_tail,
+  function automatic desc_err_e desc_check(input desc_head_t word, input logic reserved_tail,
                                            input logic [COORD_W-1:0] width);
-    logic [23:0]        pitch;
-    logic [1:0]         scale;
+    logic [       23:0] pitch;
+    logic [        1:0] scale;
     logic [COORD_W+1:0] min_pitch;
     pitch = word[3][23:0];
     scale = word[0][11:10];

@@ -185,8 +185,9 @@ module slr_out_disp
 
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
-  // one is not here, and the fill can be replaced by real data while tready
-  // is low because the sink takes nothing from such a cycle.
+  // one is not here. A fill shown while tready is low is replaced as soon as
+  // real data lands, which departs from the AXI4-Stream rule that data holds
+  // until taken. The panel-timed sink takes nothing in such a cycle.
   assign o_first_ready = !in_frame_r && have;
   assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;

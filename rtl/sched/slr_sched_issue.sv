@@ -123,6 +123,10 @@ module slr_sched_issue
   assign o_slot = out_slot_r;
 
 `ifndef SYNTHESIS
+  a_one_plane_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
+  a_pop_ends_quad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> slot_nxt.last);
   a_slot_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_slot_valid && !i_slot_ready) |=> (o_slot_valid && $stable(

@@ -278,7 +278,8 @@ module slr_sharp
     end
   end
 
-  // gather the 4x4 window and its protect flags
+  // Gather the 4x4 window. A disabled stage passes each pixel's own protect
+  // flag, as it passes its colour.
   always_comb begin
     for (int r = 0; r < WIN_ROWS; r++) begin
       win_prot[r][0] = left_col.protect[r];
@@ -287,10 +288,10 @@ module slr_sharp
       win_prot[r][3] = right_col.protect[r];
     end
     for (int p = 0; p < NUM_PIX; p++) begin
-      beat_prot[p] = 1'b0;
+      beat_prot[p] = win_prot[p/2+1][p%2+1];
       for (int i = 0; i < KERN; i++) begin
         for (int j = 0; j < KERN; j++) begin
-          beat_prot[p] = beat_prot[p] | win_prot[p/2+i][p%2+j];
+          beat_prot[p] = beat_prot[p] | (cfg_r.enable && win_prot[p/2+i][p%2+j]);
         end
       end
     end

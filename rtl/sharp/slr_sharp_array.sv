@@ -89,8 +89,8 @@ module slr_sharp_array
     end
   end
 
-  // Normalize and saturate, after the saturation correction unit of the
-  // same report (section 3.9.7), widened to 10 bits and to negative sums.
+  // Normalize and saturate to 10 bits, after the saturation correction unit
+  // of the same report, section 3.9.7.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int ch = 0; ch < NUM_CHAN; ch++) begin

@@ -61,7 +61,6 @@ module slr_tcache
   logic                                                     done_valid;
   logic        [     BANK_W-1:0]                            done_bank;
   logic        [     LINE_W-1:0]                            done_line;
-  line_state_e                                              done_state;
   logic                                                     fill_valid;
   fill_wr_t                                                 fill;
   logic        [    NUM_CTX-1:0]                            mshr_busy;
@@ -77,10 +76,15 @@ module slr_tcache
   logic        [   TC_BANKS-1:0][    LINE_W-1:0]            bank_raddr;
   logic        [   TC_BANKS-1:0][           1:0][ROW_W-1:0] bank_rdata;
 
+  // halt after a read error, until the context reset clears the context
+  logic        [    NUM_CTX-1:0]                            err_halt_r;
+  logic        [    NUM_CTX-1:0]                            err_now;
+  logic        [    NUM_CTX-1:0]                            halted;
+
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
 
-  // The skid keeps the lookup stalls off the input ready.
+  // Register the input so that lookup stalls never reach the input ready.
   slr_skid #(
       .WIDTH($bits(pdiv_out_t))
   ) u_in_skid (
@@ -132,7 +136,7 @@ module slr_tcache
       .i_glb          (i_glb),
       .i_ctx_cfg      (i_ctx_cfg),
       .i_ctx_rd_ok    (i_ctx_rd_ok),
-      .i_ctx_halted   (i_ctx_halted),
+      .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
@@ -152,7 +156,6 @@ module slr_tcache
       .i_done_valid   (done_valid),
       .i_done_bank    (done_bank),
       .i_done_line    (done_line),
-      .i_done_state   (done_state),
       .i_unpin        (unpin),
       .i_unpin_line   (unpin_line),
       .o_line_state   (line_state)
@@ -162,7 +165,7 @@ module slr_tcache
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_bind        (i_bind),
-      .i_ctx_halted  (i_ctx_halted),
+      .i_ctx_halted  (halted),
       .o_free        (mshr_free),
       .i_alloc       (alloc),
       .i_alloc_info  (alloc_info),
@@ -179,11 +182,10 @@ module slr_tcache
       .o_done_valid  (done_valid),
       .o_done_bank   (done_bank),
       .o_done_line   (done_line),
-      .o_done_state  (done_state),
       .o_ctx_busy    (mshr_busy)
   );
 
-  // reorder queues: one per eye, one for best effort
+  // queue passes per eye and for best effort
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     slr_tcache_queue #(
         .DEPTH((q == QUEUE_BE) ? BE_QUEUE_DEPTH : RT_QUEUE_DEPTH),
@@ -212,7 +214,7 @@ module slr_tcache
   slr_tcache_out u_out (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_ctx_halted   (i_ctx_halted),
+      .i_ctx_halted   (halted),
       .i_push         (push),
       .i_push_queue   (push_queue),
       .i_push_quad_end(push_entry.last && push_entry.slot.last),
@@ -230,7 +232,26 @@ module slr_tcache
       .o_out          (o_out)
   );
 
-  // context busy: slots inside, MSHRs or reads outstanding, invalidation running
+  // An error response halts its context in the same cycle, ahead of the
+  // fault unit, so the failed line never looks pending to a new lookup.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      err_now[c] = i_rd_rsp_valid && o_rd_rsp_ready && i_rd_rsp.resp[1]
+          && (i_rd_rsp.ctx == c[CTX_W-1:0]);
+    end
+  end
+
+  assign halted = i_ctx_halted | err_halt_r | err_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_halt_r <= '0;
+    end else begin
+      err_halt_r <= (err_halt_r | err_now) & ~i_ctx_clear;
+    end
+  end
+
+  // count slots inside per context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slots_r <= '0;
@@ -243,6 +264,7 @@ module slr_tcache
     end
   end
 
+  // hold a context busy while it has slots, MSHRs, unsent reads or an invalidation
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       o_ctx_busy[c] = (slots_r[c] != '0) || mshr_busy[c] || ctx_clearing[c];

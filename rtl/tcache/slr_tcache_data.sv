@@ -12,7 +12,7 @@ module slr_tcache_data
     output logic     [TC_BANKS-1:0][       1:0][ROW_W-1:0] o_rdata
 );
 
-  // one RAM per bank and texel row, written a row at a time by fills
+  // keep one RAM per bank and texel row
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_bank
     for (genvar r = 0; r < 2; r++) begin : g_row
       slr_ram_1r1w #(

@@ -42,7 +42,7 @@ module slr_tcache_foot
   logic      [LSIZE_W-1:0] plane_w;
   logic      [LSIZE_W-1:0] plane_h;
 
-  // input register
+  // register the input
   assign o_ready = (!in_valid_r || i_ready) && i_rst_n;
   assign o_valid = in_valid_r;
 
@@ -60,7 +60,7 @@ module slr_tcache_foot
     end
   end
 
-  // layer of the slot
+  // select the layer and the plane size
   assign layer = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
   assign yuv = (layer.fmt == FMT_YUV420);
   assign chroma = yuv && in_r.slot.plane;
@@ -75,7 +75,7 @@ module slr_tcache_foot
     o_slot.fill = in_r.slot.fill || (!in_r.slot.bg && i_ctx_stop[in_r.slot.ctx]);
   end
 
-  // taps of every sample
+  // find the four taps of every sample
   always_comb begin
     logic signed [ SU_W-1:0] u_full;
     logic signed [ SU_W-1:0] v_full;
@@ -93,12 +93,12 @@ module slr_tcache_foot
       u_full = SU_W'(in_r.uv[s].u);
       v_full = SU_W'(in_r.uv[s].v);
 
-      // YUV range check on the luma position
+      // check the luma position of a YUV sample
       out_of_range = (u_full < 0) || (v_full < 0) || (u_full > $signed(SU_W'({layer.width, 8'd0})))
           || (v_full > $signed(SU_W'({layer.height, 8'd0})));
       sample_border = in_r.uv[s].border || (yuv && out_of_range);
 
-      // chroma position with siting
+      // move to the chroma grid with siting
       if (chroma) begin
         u_full = (u_full + (i_glb.yuv.site_x ? HALF_TEXEL : NO_SHIFT)) >>> 1;
         v_full = (v_full + (i_glb.yuv.site_y ? HALF_TEXEL : NO_SHIFT)) >>> 1;
@@ -141,7 +141,7 @@ module slr_tcache_foot
     end
   end
 
-  // slot facts and the vertical step of two rows, from pixel 0 to pixel 2 (green)
+  // measure the step of two rows, from pixel 0 to pixel 2 (green)
   always_comb begin
     logic signed [SU_W-1:0] du;
     logic signed [SU_W-1:0] dv;

@@ -28,12 +28,11 @@ module slr_tcache_mshr
     /* verilator lint_on UNUSEDSIGNAL */
 
     // fills and line completion
-    output logic                     o_fill_valid,
-    output fill_wr_t                 o_fill,
-    output logic                     o_done_valid,
-    output logic        [BANK_W-1:0] o_done_bank,
-    output logic        [LINE_W-1:0] o_done_line,
-    output line_state_e              o_done_state,
+    output logic                  o_fill_valid,
+    output fill_wr_t              o_fill,
+    output logic                  o_done_valid,
+    output logic     [BANK_W-1:0] o_done_bank,
+    output logic     [LINE_W-1:0] o_done_line,
 
     output logic [NUM_CTX-1:0] o_ctx_busy
 );
@@ -49,7 +48,6 @@ module slr_tcache_mshr
   logic        [  TC_MSHRS-1:0]                 pend0_r;
   logic        [  TC_MSHRS-1:0]                 pend1_r;
   logic        [  TC_MSHRS-1:0][           1:0] recv_r;
-  logic        [  TC_MSHRS-1:0]                 err_r;
   mshr_alloc_t [  TC_MSHRS-1:0]                 info_r;
 
   logic        [   NUM_CTX-1:0][     CNT_W-1:0] count_r;
@@ -85,7 +83,7 @@ module slr_tcache_mshr
   logic                                         rsp_drop;
   logic                                         rsp_last;
 
-  // free entry of each bank
+  // find a free entry in each bank
   logic        [  TC_BANKS-1:0][  MSHR_K_W-1:0] free_k;
 
   always_comb begin
@@ -101,7 +99,7 @@ module slr_tcache_mshr
     end
   end
 
-  // counts per context
+  // sum the best-effort counts
   always_comb begin
     o_count = count_r;
     o_be_count = '0;
@@ -110,7 +108,7 @@ module slr_tcache_mshr
     end
   end
 
-  // response decode
+  // decode the response
   assign o_rd_rsp_ready = i_rst_n;
   assign rsp_take = i_rd_rsp_valid && i_rst_n;
   assign rsp_mshr = i_rd_rsp.tag[MSHR_W:1];
@@ -130,9 +128,8 @@ module slr_tcache_mshr
   assign o_done_valid = o_fill_valid && rsp_last;
   assign o_done_bank = o_fill.bank;
   assign o_done_line = o_fill.line;
-  assign o_done_state = (err_r[rsp_mshr] || i_rd_rsp.resp[1]) ? LINE_ERROR : LINE_VALID;
 
-  // round-robin pick of a read to send
+  // pick a read to send, round robin
   always_comb begin
     logic found_hi;
 
@@ -158,7 +155,7 @@ module slr_tcache_mshr
     pick_row = !pend0_r[pick];
   end
 
-  // row address: base + (2 ty + row) pitch + 32 tx
+  // compute the row address, base + (2 ty + row) pitch + 32 tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r <= 1'b0;
@@ -195,7 +192,7 @@ module slr_tcache_mshr
     p2_req_r.tag <= {p1_mshr_r, p1_row_r};
   end
 
-  // nothing is offered in a cycle that samples reset
+  // offer nothing in a cycle that samples reset
   assign o_rd_req_valid = req_fifo_valid && i_rst_n;
 
   always_comb begin
@@ -218,14 +215,13 @@ module slr_tcache_mshr
       .o_count(fifo_count)
   );
 
-  // entry updates
+  // update the entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r  <= '0;
       pend0_r <= '0;
       pend1_r <= '0;
       recv_r  <= '0;
-      err_r   <= '0;
     end else begin
       for (int m = 0; m < TC_MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
@@ -234,7 +230,6 @@ module slr_tcache_mshr
           pend1_r[m] <= 1'b0;
         end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
           recv_r[m] <= recv_r[m] + 1'b1;
-          err_r[m]  <= err_r[m] || i_rd_rsp.resp[1];
           if (rsp_last) begin
             busy_r[m] <= 1'b0;
           end
@@ -253,7 +248,6 @@ module slr_tcache_mshr
           pend0_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
           pend1_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
           recv_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= '0;
-          err_r[b*MSHR_PER_BANK+int'(free_k[b])]   <= 1'b0;
         end
       end
     end
@@ -267,7 +261,7 @@ module slr_tcache_mshr
     end
   end
 
-  // context counts and reads not yet handed on
+  // count MSHRs and unsent reads per context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -314,7 +308,7 @@ module slr_tcache_mshr
   end
 
 `ifndef SYNTHESIS
-  // reads of each entry in flight, set when sent and cleared by the response
+  // track the reads in flight of each entry
   logic [TC_MSHRS-1:0] out0_r;
   logic [TC_MSHRS-1:0] out1_r;
 
@@ -345,7 +339,7 @@ module slr_tcache_mshr
     end
   end
 
-  // a live response answers a read in flight, and the last one leaves none behind
+  // check that a live response answers a read in flight
   a_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rsp_take && !rsp_drop) |-> (rsp_row ? out1_r[rsp_mshr] : out0_r[rsp_mshr]));
@@ -375,7 +369,7 @@ module slr_tcache_mshr
     end
   end
 
-  // every live response finds its MSHR busy, from its context, once per row
+  // check each live response against its entry
   a_rsp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop) |-> busy_r[rsp_mshr]);

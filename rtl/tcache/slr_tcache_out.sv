@@ -60,7 +60,7 @@ module slr_tcache_out
   logic                                      out_fifo_valid;
   logic     [ OUT_CNT_W-1:0]                 out_count;
 
-  // head readiness: every line filled, or the slot leaves as fill
+  // check that the lines of each head are filled, or release it as fill
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic pending;
@@ -70,12 +70,11 @@ module slr_tcache_out
       lost = 1'b0;
       for (int b = 0; b < TC_BANKS; b++) begin
         if (i_head[q].bank_used[b]) begin
-          case (i_line_state[b][i_head[q].bank_line[b]])
-            LINE_PENDING: pending = 1'b1;
-            LINE_VALID: ;
-            LINE_INVALID, LINE_ERROR: lost = 1'b1;
-            default: lost = 1'b1;
-          endcase
+          if (i_line_state[b][i_head[q].bank_line[b]] == LINE_PENDING) begin
+            pending = 1'b1;
+          end else if (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID) begin
+            lost = 1'b1;
+          end
         end
       end
       release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx] || lost;
@@ -130,7 +129,7 @@ module slr_tcache_out
     end
   end
 
-  // quad lock and complete quads per queue
+  // hold the queue for the quad and count complete quads
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_r <= 1'b0;
@@ -153,7 +152,7 @@ module slr_tcache_out
     end
   end
 
-  // texel select and slot assembly
+  // select texels and assemble the slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o1_valid_r <= 1'b0;
@@ -209,7 +208,7 @@ module slr_tcache_out
     end
   end
 
-  // nothing is offered in a cycle that samples reset
+  // offer nothing in a cycle that samples reset
   assign o_out_valid = out_fifo_valid && i_rst_n;
 
   slr_fifo #(

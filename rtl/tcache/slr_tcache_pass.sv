@@ -45,7 +45,7 @@ module slr_tcache_pass
   logic signed [      BOX_W-1:0]             pred_ty_lo;
   logic signed [      BOX_W-1:0]             pred_ty_hi;
 
-  // slot register, held over the passes of one slot
+  // hold the slot over its passes
   assign take = !valid_r || (i_ready && (remain_nxt == '0));
   assign o_ready = take && i_rst_n;
   assign o_valid = valid_r;
@@ -73,7 +73,7 @@ module slr_tcache_pass
     end
   end
 
-  // tile, bank and place in the line of every tap
+  // place every tap in its tile and bank
   always_comb begin
     for (int t = 0; t < NUM_TEXELS; t++) begin
       if (ctx_r.luma) begin
@@ -89,7 +89,7 @@ module slr_tcache_pass
     end
   end
 
-  // first remaining tap of each bank picks the bank's line for this pass
+  // let the first remaining tap of each bank pick its line
   always_comb begin
     sel_found = '0;
     sel_tx = '0;
@@ -111,7 +111,7 @@ module slr_tcache_pass
 
   assign remain_nxt = remain_r & ~served;
 
-  // footprint box of the next row pair, in tiles
+  // predict the footprint box of the next row pair, in tiles
   always_comb begin
     logic [TEXCOORD_W-1:0] i_min;
     logic [TEXCOORD_W-1:0] i_max;
@@ -141,7 +141,7 @@ module slr_tcache_pass
     pred_ty_hi = shifted >>> 1;
   end
 
-  // pass toward the tag stage
+  // build the pass for the tag stage
   always_comb begin
     logic signed [BOX_W-1:0] line_tx;
     logic signed [BOX_W-1:0] line_ty;

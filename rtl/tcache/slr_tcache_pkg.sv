@@ -39,8 +39,7 @@ package slr_tcache_pkg;
   typedef enum logic [1:0] {
     LINE_INVALID = 2'd0,
     LINE_PENDING = 2'd1,
-    LINE_VALID   = 2'd2,
-    LINE_ERROR   = 2'd3
+    LINE_VALID   = 2'd2
   } line_state_e;
 
   typedef struct packed {

@@ -29,7 +29,7 @@ module slr_tcache_queue #(
   logic             buf_ready;
   logic [      1:0] buf_count;
 
-  // entries in RAM, one read in flight, and a small head buffer in flops
+  // keep entries in RAM and the head in flops
   assign o_room = (count_r != DEPTH[CNT_W-1:0]) && i_rst_n;
   assign read = (ram_count_r != '0)
       && ((int'(buf_count) + int'(read_r) - int'(i_pop && o_valid)) < BUF_DEPTH);
@@ -83,7 +83,7 @@ module slr_tcache_queue #(
   );
 
 `ifndef SYNTHESIS
-  // model of the queue, to check that entries leave in push order and unchanged
+  // model the queue to check order and contents
   logic [WIDTH-1:0] model_q  [$];
   logic             order_ok;
 

@@ -37,10 +37,9 @@ module slr_tcache_tags
     output mshr_alloc_t [TC_BANKS-1:0]           o_alloc_info,
 
     // line completion from the MSHRs
-    input logic                     i_done_valid,
-    input logic        [BANK_W-1:0] i_done_bank,
-    input logic        [LINE_W-1:0] i_done_line,
-    input line_state_e              i_done_state,
+    input logic              i_done_valid,
+    input logic [BANK_W-1:0] i_done_bank,
+    input logic [LINE_W-1:0] i_done_line,
 
     // pins released by the data read
     input logic [TC_BANKS-1:0]             i_unpin,
@@ -105,7 +104,7 @@ module slr_tcache_tags
   assign o_ctx_clearing = clearing_r;
   assign o_line_state = state_r;
 
-  // tag rows, one RAM per bank, read by the set of the pass behind
+  // read tag rows for the pass behind
   for (genvar b = 0; b < TC_BANKS; b++) begin : g_tag_ram
     slr_ram_1r1w #(
         .DEPTH(BANK_SETS),
@@ -121,7 +120,7 @@ module slr_tcache_tags
     );
   end
 
-  // pass register
+  // register the pass
   assign finish = valid_r && go && (stop || (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used));
   assign o_ready = (!valid_r || finish) && i_rst_n;
 
@@ -190,7 +189,7 @@ module slr_tcache_tags
         // invalid first, then lines the next row pair will not touch, then LRU
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
-          if ((state_r[b][line] == LINE_INVALID) || (state_r[b][line] == LINE_ERROR)) begin
+          if (state_r[b][line] == LINE_INVALID) begin
             key = {2'd3, age_r[b][req_r[b].set][w]};
           end else if (!reuse_r[b][line]) begin
             key = {2'd2, age_r[b][req_r[b].set][w]};
@@ -207,7 +206,7 @@ module slr_tcache_tags
     end
   end
 
-  // MSHR room of the context
+  // find the MSHR room of the context
   always_comb begin
     logic signed [ROOM_W-1:0] be_room;
 
@@ -223,25 +222,30 @@ module slr_tcache_tags
 
   // commit hits, and misses in bank order while the room lasts
   always_comb begin
-    logic signed [ROOM_W-1:0] taken;
+    logic signed [ROOM_W-1:0] ahead;
 
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
-    go = i_queue_room[queue];
+    go   = i_queue_room[queue];
     want = valid_r ? (pass_r.bank_used & ~done_r) : '0;
-    taken = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b] && i_mshr_free[b];
-      miss_go[b] = miss_ready[b] && (taken < room) && go && !stop;
-      if (miss_go[b]) begin
-        taken = taken + ROOM_W'(1);
+    end
+
+    // A miss goes when fewer ready misses than the room lie in lower banks,
+    // counted in parallel rather than as a chain through the banks.
+    for (int b = 0; b < TC_BANKS; b++) begin
+      ahead = '0;
+      for (int a = 0; a < b; a++) begin
+        ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
       end
+      miss_go[b] = miss_ready[b] && (ahead < room) && go && !stop;
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
       commit_way[b] = hit[b] ? hit_way[b] : victim_way[b];
       commit_line[b] = {req_r[b].set, commit_way[b]};
     end
   end
 
-  // tag writes for new lines
+  // write tags of new lines
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
       tag_we[b] = miss_go[b];
@@ -265,7 +269,7 @@ module slr_tcache_tags
     end
   end
 
-  // MSHR requests
+  // request MSHRs
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
       o_alloc[b] = miss_go[b];
@@ -294,7 +298,7 @@ module slr_tcache_tags
     end
   end
 
-  // line of each bank once committed
+  // remember the line of each committed bank
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < TC_BANKS; b++) begin
       if (commit[b]) begin
@@ -303,7 +307,7 @@ module slr_tcache_tags
     end
   end
 
-  // lines still held per context
+  // find contexts that still hold lines
   always_comb begin
     line_live = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -323,7 +327,7 @@ module slr_tcache_tags
     end
   end
 
-  // line state updates
+  // update line state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < TC_BANKS; b++) begin
@@ -352,12 +356,12 @@ module slr_tcache_tags
             owner_r[b][l] <= ctx;
           end else if (i_done_valid && (i_done_bank == b[BANK_W-1:0])
                        && (i_done_line == l[LINE_W-1:0])) begin
-            state_r[b][l] <= i_done_state;
+            state_r[b][l] <= LINE_VALID;
           end else if ((state_r[b][l] == LINE_PENDING) && i_ctx_halted[owner_r[b][l]]) begin
-            // abandoned with its MSHR, so late responses never land here
+            // drop a pending line of a halted context with its MSHR
             state_r[b][l] <= LINE_INVALID;
           end else if (clearing_r[owner_r[b][l]] && !touch && (pins_r[b][l] == '0)
-                       && ((state_r[b][l] == LINE_VALID) || (state_r[b][l] == LINE_ERROR))) begin
+                       && (state_r[b][l] == LINE_VALID)) begin
             state_r[b][l] <= LINE_INVALID;
           end
         end
@@ -365,7 +369,7 @@ module slr_tcache_tags
     end
   end
 
-  // LRU ages, a permutation of the ways in every set
+  // age the ways, a permutation in every set
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int b = 0; b < TC_BANKS; b++) begin
@@ -396,7 +400,7 @@ module slr_tcache_tags
   logic [TC_BANKS-1:0] line_twice;
   logic [TC_BANKS-1:0][BANK_SETS-1:0][TAG_ROW_W-1:0] shadow_r;
 
-  // flop copy of the tag RAMs, to check the rows the compare uses
+  // copy the tag RAMs in flops to check the rows the compare uses
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < TC_BANKS; b++) begin
       if (tag_we[b]) begin

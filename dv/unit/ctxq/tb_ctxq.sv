@@ -115,6 +115,7 @@ module tb_ctxq;
   int       rsp_index = -1;
   bit       mem_ready_random = 1'b1;
   bit       feeding = 1'b0;
+  bit       feed_active = 1'b0;
 
   function automatic void fail(string msg);
     $display("[%0d] ERROR %s", cycle, msg);
@@ -380,11 +381,13 @@ module tb_ctxq;
 
   // keep contexts 0 and 3 busy in the background
   task automatic feed();
+    feed_active = 1'b1;
     while (feeding) begin
       submit(0, 1);
       if (rsp_hold[3] == 1'b0 && !ctx_drain[3] && !ctx_halted[3]) submit(3, 1);
       wait_cycles(3);
     end
+    feed_active = 1'b0;
   endtask
 
   // context reset as software and the fault unit see it
@@ -593,6 +596,38 @@ module tb_ctxq;
     // reset of an idle context
     $display("phase 6: reset of an idle context");
     context_reset(5, 0);
+
+    // block reset in mid-traffic, then a doorbell in the first cycle after it
+    $display("phase 7: block reset with jobs running, doorbell right after");
+    feeding = 1'b1;
+    fork
+      feed();
+    join_none
+    wait_cycles(300);
+    feeding = 1'b0;
+    while (feed_active) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      expected[c].delete();
+      prod[c] = 0;
+      cons_model[c] = 0;
+      fetch_count[c] = 0;
+      job_seen[c] = 1'b0;
+      jobs_done[c] = 0;
+      done_evts[c] = 0;
+    end
+    fetches.delete();
+    rsp_index = -1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    submit(2, 1);
+    wait_cycles(2);
+    if (!rd_req_valid || rd_req.ctx != 3'd2) fail("no fetch right after the block reset");
+    wait_jobs(2, 1, 2000);
+    if (jobs_done[0] != 0 || jobs_done[3] != 0) fail("a job survived the block reset");
+    $display("phase 7: first job after reset done");
 
     wait_cycles(20);
     for (int c = 0; c < NUM_CTX; c++) begin

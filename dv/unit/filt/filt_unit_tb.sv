@@ -104,6 +104,7 @@ module filt_unit_tb;
   int       n_q_round;
   int       n_q_round_out;
   int       n_round_quads;
+  int       n_prot_faint;
 
   // set by the model: quiet stops its corner counts, the others flag the
   // last over step whose +8 in q changed d and a quad whose output shows it
@@ -287,14 +288,17 @@ module filt_unit_tb;
       for (int p = 0; p < 4; p++) begin
         bit nonzero;
         bit alpha_zero;
+        bit faint;
         if (!sl.slot.mask[p]) continue;
         nonzero = 0;
         alpha_zero = 1;
+        faint = 1;
         for (int c = 0; c < 3; c++) begin
           int s;
           s = 3 * p + c;
           if (col[s] != 0 || alp[s] != 0) nonzero = 1;
           if (alp[s] != 0) alpha_zero = 0;
+          if (col[s] >= 16 || alp[s] >= 16) faint = 0;
           dst[s] = blend(col[s], alp[s], dst[s]);
           decided[s] = q_decided;
           if (q_decided && !quiet) n_q_round++;
@@ -303,6 +307,7 @@ module filt_unit_tb;
           prot[p] = 1;
           prot_rule[p] = 1;
           if (alpha_zero && !quiet) n_prot_zero_alpha++;
+          if (faint && !quiet) n_prot_faint++;
         end
       end
     end
@@ -371,6 +376,7 @@ module filt_unit_tb;
     int       layer;
     bit       zero_alpha;
     bit       white;
+    bit       faint;
     base = slot_t'({$urandom(), $urandom()});
     base.be = ($urandom_range(0, 3) == 0);
     base.x[0] = 1'b0;
@@ -420,6 +426,7 @@ module filt_unit_tb;
       zero_alpha = ($urandom_range(0, 99) < zero_alpha_layers);
       white = !zero_alpha && ($urandom_range(0, 19) == 0);
       if (white) n_white++;
+      faint = zero_alpha && ($urandom_range(0, 1) == 0);
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         info[s].fx = pick_frac();
         info[s].fy = pick_frac();
@@ -445,6 +452,8 @@ module filt_unit_tb;
         for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
         for (int k = 0; k < NUM_TEXELS; k++) begin
           t.texel[k] = white ? 32'hffff_ffff : $urandom();
+          // keep only the lowest bit of each colour so filtered values stay under 16
+          if (faint) t.texel[k] &= (b.fmt == FMT_RGB10A2) ? 32'h0010_0401 : 32'h0001_0101;
           if (zero_alpha) begin
             if (b.fmt == FMT_RGB10A2) t.texel[k][31:30] = 2'b00;
             else if (b.fmt == FMT_RGBA8) t.texel[k][31:24] = 8'h00;
@@ -685,6 +694,7 @@ module filt_unit_tb;
     n_q_round = 0;
     n_q_round_out = 0;
     n_round_quads = 0;
+    n_prot_faint = 0;
   endfunction
 
   task automatic wait_drain();
@@ -797,6 +807,7 @@ module filt_unit_tb;
     $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
              n_be_prot);
     $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
+    $display("corners: protected by filtered values under 16 only %0d", n_prot_faint);
     $display("corners: writeback pixels outside the image %0d", n_outside_image);
     $display("corners: white layers %0d, colour 16368 %0d, alpha 16368 %0d", n_white,
              n_color_max, n_alpha_max);
@@ -812,7 +823,7 @@ module filt_unit_tb;
         || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0 || n_rt[0] == 0 || n_rt[1] == 0
         || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0 || n_color_max == 0 || n_alpha_max == 0
         || n_blend_sat == 0 || n_round_half == 0 || n_q_round == 0
-        || n_q_round_out < ROUND_QUADS) begin
+        || n_q_round_out < ROUND_QUADS || n_prot_faint == 0) begin
       $display("TEST FAILED: a corner was not reached");
       errors++;
     end

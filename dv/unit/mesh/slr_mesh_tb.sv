@@ -153,6 +153,11 @@ module slr_mesh_tb;
     if (rst_n) begin
       cyc <= cyc + 1;
     end
+    if (cyc > WATCHDOG) begin
+      $display("ERROR cycle watchdog: %0d cycles", cyc);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
   // check positions and pass-through against the model
@@ -267,6 +272,7 @@ module slr_mesh_tb;
       end
       $display("cycle %0d: %0d sent, %0d checked, %0d prefetches answered", cyc, sent, received,
                pf_answered);
+      $fflush();
     end
     run_until_drained();
 

@@ -8,6 +8,7 @@ module slr_sched_tb;
   int HEIGHT = 32;
   localparam int WATCHDOG = 400000;
   localparam int BE_CREDITS = 64;
+  localparam int TOTAL_WATCHDOG = 2000000;
 
   typedef struct {
     slot_t  slot;
@@ -92,6 +93,7 @@ module slr_sched_tb;
   bit                                         be_on;
   longint                                     retire_hold_until;
   bit                                         job_fixed;
+  int                                         total_cycles = 0;
   longint                                     drain_changed_at  [ NUM_CTX];
   bit                                         idle_seen         [ NUM_CTX];
   longint                                     quad_seen_at      [       8];
@@ -654,6 +656,14 @@ module slr_sched_tb;
     if (rst_n) begin
       cyc <= cyc + 1;
     end
+
+    // cycle watchdog over the whole run
+    total_cycles++;
+    if (total_cycles > TOTAL_WATCHDOG) begin
+      $display("ERROR cycle watchdog: %0d cycles", total_cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
   // nothing is offered while the engine is in reset
@@ -885,6 +895,7 @@ module slr_sched_tb;
       $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked", cyc,
                frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
                quads_checked, slots_checked);
+      $fflush();
     end
     check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
     check(quads_checked > 0, "no quad was checked");
@@ -902,13 +913,14 @@ module slr_sched_tb;
       int jobs_before  [ NUM_CTX];
       frames_before = frames_done;
       jobs_before   = jobs_done;
-      while (!job_live[5] || (be_quads[5].size() < 100)) begin
+      while ((!job_live[5] || (be_quads[5].size() < 100)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
       held_ctx = 5;
       run_cycles(6000);
       $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d",
                peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7]);
+      $fflush();
       check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
       check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
             "display stalled behind a throttled context");
@@ -926,7 +938,7 @@ module slr_sched_tb;
     // drain a writeback context mid-job and a display layer owner, wait for busy to fall
     begin
       int waited;
-      while (!job_live[5] || (be_quads[5].size() < 60)) begin
+      while ((!job_live[5] || (be_quads[5].size() < 60)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
       @(posedge clk);
@@ -940,6 +952,7 @@ module slr_sched_tb;
         waited++;
       end
       $display("drain of contexts 1 and 5: busy fell after %0d cycles", waited);
+      $fflush();
       check(waited < 5000, "busy did not fall during a drain");
       run_cycles(2000);
       check(idle_seen[5] && idle_seen[1], "drain idle not observed");
@@ -1016,6 +1029,7 @@ module slr_sched_tb;
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
+      $fflush();
       @(posedge clk);
       if (step == 10) begin
         glb.lead_target <= 4'd15;
@@ -1098,12 +1112,14 @@ module slr_sched_tb;
     check(slice_index > 0, "no slice carried the new pose");
     $display("pose calibration: raised at 2500, flip at cycle %0d, first new slice %0d",
              flip_cycle, slice_index);
+    $fflush();
 
     // the same run with the request visible one cycle before, at and after that start
     for (int offset = -1; offset <= 1; offset++) begin
       pose_pass(flip_cycle + offset, (offset <= 0) ? slice_index : slice_index + 1, 1'b0, seed);
       $display("pose pass: visible from cycle %0d, flip at %0d, %0d slots checked",
                flip_cycle + offset, first_pose_flip_at[0], slots_checked);
+      $fflush();
       if (offset <= 0) begin
         check(first_pose_flip_at[0] == flip_cycle, "pose flip not at the slice start");
       end else begin
@@ -1118,11 +1134,13 @@ module slr_sched_tb;
     check(frame_index > 0, "no frame carried the new binding");
     $display("binding calibration: raised at 2300, flip at cycle %0d, first new frame %0d", launch,
              frame_index);
+    $fflush();
 
     for (int offset = -1; offset <= 1; offset++) begin
       bind_pass(launch + offset, (offset <= 0) ? frame_index : frame_index + 1, 1'b0, seed + 1);
       $display("binding pass: visible from cycle %0d, flip at %0d, %0d slots checked",
                launch + offset, bind_flip_at[1], slots_checked);
+      $fflush();
       if (offset <= 0) begin
         check(bind_flip_at[1] == launch, "binding flip not at the frame commit point");
       end else begin
@@ -1152,6 +1170,7 @@ module slr_sched_tb;
       run_cycles(20000);
       $display("cycle %0d: slots %0d/%0d/%0d, %0d quads checked", cyc, issued_slots[5],
                issued_slots[6], issued_slots[7], quads_checked);
+      $fflush();
     end
     total = issued_slots[5] + issued_slots[6] + issued_slots[7];
     weight_sum = 0;

@@ -93,6 +93,7 @@ module tb_sharp;
       end
     end
     if (!fcfg[s].enable) begin
+      p = prot[s][y][x];
       return img[s][y][x];
     end
     result = 0;

@@ -8,6 +8,8 @@ module tb_tcache;
   localparam int MAX_CYCLES = 400000;
   localparam int HANG_CYCLES = 20000;
   localparam int NUM_STREAMS = NUM_EYES + NUM_CTX;
+  // reads already picked when a context halts may still leave for this long
+  localparam int HALT_DRAIN = 40;
 
   // plane of a layer, as the testbench knows it
   typedef struct {
@@ -68,7 +70,7 @@ module tb_tcache;
 
   // stimulus and expectations per stream (eye 0, eye 1, best effort)
   pdiv_out_t               stim           [            $];
-  sent_t                   expect_q       [  NUM_STREAMS] [$];
+  sent_t                   expect_q       [  NUM_STREAMS]    [$];
   mem_req_t                mem_q          [            $];
   plane_t                  planes         [            $];
   bit                      tag_out        [NUM_CTX * 256];
@@ -83,6 +85,9 @@ module tb_tcache;
   bit                      in_quad;
   bit                      hold_in_reset;
   bit                      toggle_rd_ok;
+  bit                      err_halted     [      NUM_CTX];
+  longint                  halt_since     [      NUM_CTX];
+  int                      line_reads     [longint unsigned];
   longint                  reset_cycles;
   int                      reads_ctx      [      NUM_CTX];
 
@@ -149,13 +154,19 @@ module tb_tcache;
         foreach (expect_q[q][k]) want_busy[expect_q[q][k].in.slot.ctx] = 1;
       end
       foreach (mem_q[k]) begin
-        if (!ctx_halted[mem_q[k].ctx]) want_busy[mem_q[k].ctx] = 1;
+        if (!halted_now(mem_q[k].ctx)) want_busy[mem_q[k].ctx] = 1;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (want_busy[c] && !ctx_busy[c]) fail($sformatf("context %0d not busy with work inside", c));
+        if (want_busy[c] && !ctx_busy[c])
+          fail($sformatf("context %0d not busy with work inside", c));
       end
     end
   end
+
+  // a context is halted by the fault unit or by an error response of its own
+  function automatic bit halted_now(int c);
+    return ctx_halted[c] || err_halted[c];
+  endfunction
 
   function automatic int pending_slots();
     int n = 0;
@@ -274,7 +285,7 @@ module tb_tcache;
         sent_t e;
         e.in = in_data;
         e.epoch = halt_epoch[in_data.slot.ctx];
-        e.stopped = ctx_halted[in_data.slot.ctx];
+        e.stopped = halted_now(int'(in_data.slot.ctx));
         expect_q[stream_of(in_data.slot)].push_back(e);
         if (debug)
           $display(
@@ -393,7 +404,7 @@ module tb_tcache;
     end
 
     ref_slot(e.in, info, tex, err_touch);
-    may_fill = e.stopped || ctx_halted[c] || (halt_epoch[c] != e.epoch) || err_touch;
+    may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch;
     if (e.stopped && !o.slot.fill) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
@@ -468,9 +479,9 @@ module tb_tcache;
     int n_be = ctx_cfg[c].be_class ? 1 : 0;
     foreach (mem_q[k]) begin
       if (mem_q[k].ctx == c) n_ctx++;
-      if (ctx_cfg[mem_q[k].ctx].be_class && !ctx_halted[mem_q[k].ctx]) n_be++;
+      if (ctx_cfg[mem_q[k].ctx].be_class && !halted_now(mem_q[k].ctx)) n_be++;
     end
-    if (!ctx_halted[c] && n_ctx > 2 * int'(ctx_cfg[c].mshr_cap)) begin
+    if (!halted_now(c) && n_ctx > 2 * int'(ctx_cfg[c].mshr_cap)) begin
       fail($sformatf(
            "context %0d has %0d reads out, over twice its MSHR cap %0d",
            c,
@@ -539,6 +550,15 @@ module tb_tcache;
           $display("[%0d] req addr %h tag %0d ctx %0d", cycle, rd_req.addr, rd_req.tag, rd_req.ctx);
         tag_out[256*rd_req.ctx+rd_req.tag] = 1'b1;
         check_caps(int'(rd_req.ctx));
+        if (halted_now(int'(rd_req.ctx)) && cycle - halt_since[rd_req.ctx] > HALT_DRAIN) begin
+          fail($sformatf(
+               "read of context %0d %0d cycles after it halted",
+               rd_req.ctx,
+               cycle - halt_since[rd_req.ctx]
+               ));
+        end
+        if (line_reads.exists(rd_req.addr)) line_reads[rd_req.addr]++;
+        else line_reads[rd_req.addr] = 1;
         r.addr = rd_req.addr;
         r.tag  = int'(rd_req.tag);
         r.ctx  = int'(rd_req.ctx);
@@ -566,9 +586,14 @@ module tb_tcache;
             rd_rsp.data[32*w+:32] <= read32(r.addr + 4 * w);
           end
           if (debug) $display("[%0d] rsp addr %h tag %0d ctx %0d", cycle, r.addr, r.tag, r.ctx);
-          rd_rsp.tag   <= 8'(r.tag);
-          rd_rsp.ctx   <= CTX_W'(r.ctx);
-          rd_rsp.resp  <= axi_resp_e'(resp_of(r.addr));
+          rd_rsp.tag  <= 8'(r.tag);
+          rd_rsp.ctx  <= CTX_W'(r.ctx);
+          rd_rsp.resp <= axi_resp_e'(resp_of(r.addr));
+          if (resp_of(r.addr) != 2'b00 && !halted_now(r.ctx)) begin
+            err_halted[r.ctx] = 1'b1;
+            halt_epoch[r.ctx]++;
+            halt_since[r.ctx] = cycle;
+          end
           rd_rsp.last  <= 1'b1;
           rd_rsp_valid <= 1'b1;
         end
@@ -988,8 +1013,7 @@ module tb_tcache;
     wait_stim(300);
     while (reads_ctx[1] == 0 || !ctx_busy[1]) @(posedge clk);
     repeat (50) @(posedge clk);
-    halt_epoch[1]++;
-    ctx_halted[1] <= 1'b1;
+    halt_context(1);
     $display("[%0d] context 1 halted, %0d reads in memory", cycle, mem_q.size());
     lat_min = 20;
     lat_max = 400;
@@ -997,13 +1021,7 @@ module tb_tcache;
     drain("halted");
 
     $display("[%0d] ctx: clear context 1 and rewrite its surface", cycle);
-    ctx_clear[1] <= 1'b1;
-    @(posedge clk);
-    ctx_clear[1] <= 1'b0;
-    repeat (2) @(posedge clk);
-    while (ctx_busy[1]) @(posedge clk);
-    ctx_halted[1] <= 1'b0;
-    @(posedge clk);
+    clear_context(1);
     fill_plane(base1, 4096, w * 4, h, 77);
     for (int k = 0; k < 800; k++) begin
       longint cu = longint'($urandom_range(64 * 256));
@@ -1052,7 +1070,29 @@ module tb_tcache;
           k % 2, 1'b0, 1 + k % 2, k % 2, 0, 2 * k, 6, 1'b1, 1'b1, cu, cv, 300, 40, -40, 300, 60));
     end
     drain("read errors");
+    if (!err_halted[2]) fail("read errors did not halt context 2");
     err_ranges.delete();
+    clear_context(2);
+  endtask
+
+  // halt from the fault unit
+  task automatic halt_context(int c);
+    halt_epoch[c]++;
+    halt_since[c] = cycle;
+    ctx_halted[c] <= 1'b1;
+  endtask
+
+  // context reset after its reads drained: clear, wait for idle, release the halt
+  task automatic clear_context(int c);
+    ctx_clear[c] <= 1'b1;
+    @(posedge clk);
+    ctx_clear[c] <= 1'b0;
+    err_halted[c] = 1'b0;
+    repeat (2) @(posedge clk);
+    while (ctx_busy[c]) @(posedge clk);
+    ctx_halted[c] <= 1'b0;
+    @(posedge clk);
+    $display("[%0d] context %0d cleared", cycle, c);
   endtask
 
   task automatic test_yuv();
@@ -1215,6 +1255,92 @@ module tb_tcache;
     if (reads_ctx[6] == 0 || reads_ctx[7] == 0) fail("a best-effort context read nothing");
   endtask
 
+  // one slot whose every tap lies in tile (tx, ty) of a 32-bit layer
+  function automatic pdiv_out_t line_slot(int eye, int c, int layer, int x, int tx, int ty);
+    return make_slot(
+        eye,
+        1'b0,
+        c,
+        layer,
+        0,
+        x,
+        0,
+        1'b1,
+        1'b1,
+        longint'(tx * 8 + 2) * 256 + 100,
+        longint'(ty * 2) * 256 + 160,
+        0,
+        0,
+        0,
+        0,
+        40
+    );
+  endfunction
+
+  // every line of the phase was read exactly once per row
+  task automatic check_single_reads(string what, int expected_rows);
+    int rows = 0;
+    foreach (line_reads[a]) begin
+      rows++;
+      if (line_reads[a] != 1) begin
+        fail($sformatf("%s: row at %h read %0d times", what, a, line_reads[a]));
+      end
+    end
+    $display("[%0d] %s: %0d rows read, %0d expected", cycle, what, rows, expected_rows);
+    if (rows != expected_rows)
+      fail($sformatf("%s: %0d rows read, expected %0d", what, rows, expected_rows));
+    line_reads.delete();
+  endtask
+
+  // cases from the cache protocol models, in the order they are listed there
+  task automatic test_protocol();
+    longint base = 40'h80_0000_0000;
+    int     pitch = 2048;
+    open_ctx(3, 1'b0, 8'b0000_0011, 32);
+    bind_layer(0, 1, 3, FMT_RGBA8, base, 0, pitch, 512, 256, 8'h55, 16);
+    in_rate = 100;
+
+    // back-to-back miss: two consecutive slots need the same absent line
+    $display("[%0d] protocol: back-to-back miss", cycle);
+    line_reads.delete();
+    for (int k = 0; k < 100; k++) begin
+      stim.push_back(line_slot(0, 3, 1, 2 * k, k % 60, 10 + k / 60));
+      stim.push_back(line_slot(0, 3, 1, 2 * k + 1, k % 60, 10 + k / 60));
+    end
+    drain("back-to-back miss");
+    check_single_reads("back-to-back miss", 200);
+
+    // fill during the tag read or the compare: a second slot follows the
+    // first by about the fixed fill latency, at every offset around it
+    $display("[%0d] protocol: fill during the tag read and the compare", cycle);
+    lat_min  = 30;
+    lat_max  = 30;
+    rsp_rate = 100;
+    req_rate = 100;
+    for (int k = 0; k < 60; k++) begin
+      stim.push_back(line_slot(0, 3, 1, 0, k, 40));
+      repeat (24 + k % 20) @(posedge clk);
+      stim.push_back(line_slot(0, 3, 1, 2, k, 40));
+      drain("fill race");
+    end
+    check_single_reads("fill during the tag read and the compare", 120);
+    lat_min  = 20;
+    lat_max  = 400;
+    rsp_rate = 90;
+    req_rate = 80;
+
+    // halt during the compare: halts at every offset after a burst of misses
+    $display("[%0d] protocol: halt during the compare", cycle);
+    for (int k = 0; k < 24; k++) begin
+      for (int n = 0; n < 12; n++) stim.push_back(line_slot(0, 3, 1, 2 * n, 4 * n + k % 4, 60 + k));
+      repeat (4 + k) @(posedge clk);
+      halt_context(3);
+      drain("halt race");
+      clear_context(3);
+    end
+    in_rate = 80;
+  endtask
+
   // ------------------------------------------------------------------
   // main
   // ------------------------------------------------------------------
@@ -1261,6 +1387,7 @@ module tb_tcache;
       "tcache_yuv": test_yuv();
       "tcache_twoeye": test_twoeye();
       "tcache_be": test_be();
+      "tcache_protocol": test_protocol();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
