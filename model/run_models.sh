@@ -1,11 +1,6 @@
 #!/usr/bin/env bash
 # Model-check the texel cache protocol with rumur
 set -u
-cd "$(dirname "$0")/.."
-
-out=build/model
-limit=${MODEL_TIMEOUT:-300}
-mkdir -p "$out"
 
 if ! command -v rumur > /dev/null; then
   echo "rumur not found (install the rumur package)"
@@ -15,6 +10,11 @@ if ! command -v cc > /dev/null; then
   echo "cc not found"
   exit 1
 fi
+
+cd "$(dirname "$0")/.."
+out=build/model
+limit=300
+mkdir -p "$out"
 
 # generate, compile and run one model
 check_model() {

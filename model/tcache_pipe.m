@@ -204,7 +204,9 @@ end;
 
 -- One clock. The inputs of the cycle are a new slot, a read response and
 -- a halt, each possibly absent. Every stage works on the state before
--- the clock edge.
+-- the clock edge. A new slot nc > 0 is context (nc - 1) / 2 and address
+-- (nc - 1) % 2, a response rc > 0 is on ID (rc - 1) / 2 and is an error
+-- when (rc - 1) % 2 = 1, and a halt hc > 0 names context hc - 1.
 ruleset nc: NewChoice; rc: RspChoice; hc: HaltChoice do
   rule "cycle"
     (!quiesce | (nc = NEW_NONE & hc = HALT_NONE))

@@ -9,6 +9,7 @@ module slr_mesh
     /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                 i_glb,
     input  bind_set_t                i_bind,
+    input  owner_t [NUM_SLOTS_BIND-1:0] i_slot_owner,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_pf_valid,
     output logic                     o_pf_ready,

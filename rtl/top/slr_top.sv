@@ -281,6 +281,7 @@ module slr_top
     .i_rst_n          (i_rst_n),
     .i_glb            (glb),
     .i_bind           (bind_cfg),
+    .i_slot_owner     (slot_owner),
     .i_pf_valid       (pf_valid),
     .o_pf_ready       (pf_ready),
     .i_pf             (pf_req),

@@ -10,6 +10,7 @@ module slr_mesh_tb;
   logic                     rst_n;
   glb_cfg_t                 glb;
   bind_set_t                bind_cfg;
+  owner_t [NUM_SLOTS_BIND-1:0] slot_owner;
   logic                     pf_valid;
   logic                     pf_ready;
   pf_req_t                  pf_req;
@@ -31,6 +32,7 @@ module slr_mesh_tb;
       .i_rst_n       (rst_n),
       .i_glb         (glb),
       .i_bind        (bind_cfg),
+      .i_slot_owner  (slot_owner),
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),
@@ -255,6 +257,7 @@ module slr_mesh_tb;
     glb.width = 12'd2160;
     glb.height = 12'd2160;
     bind_cfg = '0;
+    slot_owner = '0;
     rst_n = 1'b0;
     in_pct = 70;
     out_pct = 60;
