@@ -34,6 +34,7 @@ build_one() {
   local flist=$1 top=$2
   local dir="$out/$(basename "$flist" .f)_$top"
   mkdir -p "$dir"
+  rm -f "$dir/sim"
   echo "building $top from $flist"
   if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" -F "$flist" -o sim \
       > "$dir/build.log" 2>&1; then

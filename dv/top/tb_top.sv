@@ -326,7 +326,7 @@ module tb_top;
                                     input real scale, input tex_fmt_e fmt = RGBA8,
                                     input int style = 0, input bit fill = 1'b1,
                                     input bit [7:0] sid = 8'h23,
-                                    input bit [2:0] prot = NONSECURE);
+                                    input bit [2:0] prot = NONSECURE, input int out_cap = 24);
     hmat_t h;
     int tex_w = width + width / 4;
     int tex_h = height + height / 2;
@@ -337,7 +337,7 @@ module tb_top;
       env.fill_texture(fmt, TEX0, pitch, tex_w, tex_h, style);
     end
     ctx_open(0, .weight(1), .ways(8'b0000_1111), .rd_bytes_per_us(4000), .sid(sid),
-             .prot(prot), .depth(4096), .out_cap(24));
+             .prot(prot), .depth(4096), .out_cap(out_cap));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(fmt), .base(TEX0), .pitch(pitch), .w(tex_w),
                .h(tex_h), .border(32'hFF30_6090));
     make_homography(h, angle, scale, width / 2.0, height / 2.0, tex_w / 2.0, tex_h / 2.0);
@@ -396,7 +396,9 @@ module tb_top;
   task automatic test_rgb10a2();
     hmat_t h;
     watchdog_cycles = 200_000;
-    single_layer_setup(64, 64, 10.0, 0.8, RGB10A2, 2);
+    // Two layers at 150 to 400 cycles of latency need more than 24 reads in
+    // flight, or the context's own cap starves the display.
+    single_layer_setup(64, 64, 10.0, 0.8, RGB10A2, 2, .out_cap(64));
     env.fill_texture(RGB10A2, TEX1, 384, 80, 80, 1);
     layer_bind(0, .eye(LEFT), .layer(1), .fmt(RGB10A2), .base(TEX1), .pitch(384), .w(80),
                .h(80), .border(32'h8040_2010));
@@ -487,6 +489,23 @@ module tb_top;
     pose_write(.eye(LEFT), .h(h));
     run_frames(2, .hz(120));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
+
+    // the model must see both border and sampled pixels, or the case is void
+    begin
+      int unsigned pix[];
+      bit prot[];
+      int border_count = 0;
+      env.render(0, env.active_cfg[0], pix, prot);
+      foreach (pix[i]) begin
+        if (pix[i] == pix_word(771, 514, 128)) begin
+          border_count++;
+        end
+      end
+      note($sformatf("%0d of %0d pixels show the border colour", border_count, pix.size()));
+      if (border_count == 0 || border_count == pix.size()) begin
+        env.check_fail("the pose does not split the panel into border and sampled pixels");
+      end
+    end
   endtask
 
   task automatic test_protected();

@@ -266,8 +266,8 @@ module slr_filt
       conv_filt_r <= diff_filt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int k = 0; k < 3; k++) begin
-          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*(s%NUM_CHAN)+k])
-                             * $signed(diff_r[s][k]);
+          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*(s%NUM_CHAN)+k]) *
+              $signed(diff_r[s][k]);
         end
       end
     end

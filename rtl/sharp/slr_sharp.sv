@@ -132,6 +132,7 @@ module slr_sharp
     tok.x = flush_r ? flush_x_r : i_in.x;
     tok.first_col = (tok.x == '0);
     tok.last_col = ({1'b0, tok.x} + (COORD_W + 1)'(2)) >= {1'b0, width_eff};
+    // The flush beat carries row H-1 in the y-1 half, with y = H.
     if (flush_r) begin
       tok.y = height_r;
       tok.row_valid = 2'b01;

@@ -140,8 +140,12 @@ module filt_unit_tb;
   // filtered component with four fraction bits, 0 to 16368
   function automatic int bilinear(input int t[4], input int fx, input int fy);
     longint acc;
-    acc = longint'((256 - fx) * (256 - fy)) * t[0] + longint'(fx * (256 - fy)) * t[1]
-        + longint'((256 - fx) * fy) * t[2] + longint'(fx * fy) * t[3] + 2048;
+    longint wx;
+    longint wy;
+    wx = longint'(fx);
+    wy = longint'(fy);
+    acc = (256 - wx) * (256 - wy) * t[0] + wx * (256 - wy) * t[1] + (256 - wx) * wy * t[2]
+        + wx * wy * t[3] + 2048;
     return int'(acc / 4096);
   endfunction
 
@@ -165,15 +169,16 @@ module filt_unit_tb;
     longint r;
     longint q_trunc;
     longint r_trunc;
-    t = longint'(16368 - alpha) * dst;
+    t = (64'sd16368 - longint'(alpha)) * longint'(dst);
     q = (t + 8) / 16;
-    r = src + ((q + 512 + ((q + 512) / 1024)) / 1024);
+    r = longint'(src) + ((q + 512 + ((q + 512) / 1024)) / 1024);
+    if (r > 16368 && !quiet) n_blend_sat++;
     if (r > 16368) r = 16368;
+    // flag a step that a plain t >> 4 would have ended differently
     q_trunc = t / 16;
-    r_trunc = src + ((q_trunc + 512 + ((q_trunc + 512) / 1024)) / 1024);
+    r_trunc = longint'(src) + ((q_trunc + 512 + ((q_trunc + 512) / 1024)) / 1024);
     if (r_trunc > 16368) r_trunc = 16368;
     q_decided = (r != r_trunc);
-    if (src + ((q + 512 + ((q + 512) / 1024)) / 1024) > 16368 && !quiet) n_blend_sat++;
     return int'(r);
   endfunction
 
@@ -225,7 +230,7 @@ module filt_unit_tb;
     bit      luma_border[12];
     bit      decided    [12];
     bit      eye;
-    eye = slots[0].slot.eye;
+    eye   = slots[0].slot.eye;
     q_hit = 0;
     for (int s = 0; s < 12; s++) decided[s] = 0;
     for (int s = 0; s < 12; s++) dst[s] = 16 * int'(glb.bg_color[eye][10*(s%3)+:10]);
@@ -270,14 +275,14 @@ module filt_unit_tb;
             longint cr;
             longint acc;
             int     k;
-            y = luma[s] - 16 * int'(glb.yuv.y_offset);
-            cb = sample_value(sl, s, 0) - 16 * int'(glb.yuv.c_offset);
-            cr = sample_value(sl, s, 1) - 16 * int'(glb.yuv.c_offset);
+            y = longint'(luma[s]) - 16 * longint'(glb.yuv.y_offset);
+            cb = longint'(sample_value(sl, s, 0)) - 16 * longint'(glb.yuv.c_offset);
+            cr = longint'(sample_value(sl, s, 1)) - 16 * longint'(glb.yuv.c_offset);
             acc = longint'($signed(glb.yuv.coef[3*c])) * y + longint'($signed(glb.yuv.coef[3*c+1]))
                 * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 8192;
             k = floor_div(acc, 16384);
             if ((k > 1023 || k < 0) && !quiet) n_sat_yuv++;
-            col[s] = 16 * sat10(k);
+            col[s] = 16 * sat10(longint'(k));
             alp[s] = 16368;
           end
         end else begin
@@ -477,7 +482,7 @@ module filt_unit_tb;
   // Make a two-layer RGB10A2 quad whose output is decided by the +8 in q.
   // Random candidates are tried quietly until the model flags one.
   task automatic make_round_quad();
-    tex_out_t slots[$];
+    tex_out_t slots [$];
     slot_t    base;
     int       tries;
     tries = 0;
@@ -562,7 +567,7 @@ module filt_unit_tb;
         end
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_cfg[c] = ctx_cfg_t'({8{$urandom()}});
-      ctx_cfg[c].secure = $urandom_range(0, 1);
+      ctx_cfg[c].secure = 1'($urandom_range(0, 1));
       if ($urandom_range(0, 2) == 0) ctx_cfg[c].fill = '0;
     end
   endtask
@@ -743,8 +748,8 @@ module filt_unit_tb;
     // quads whose output depends on the rounding of q
     randomize_config(0);
     for (int e = 0; e < NUM_EYES; e++)
-      for (int bk = 0; bk < 2; bk++)
-        for (int l = 0; l < NUM_LAYERS; l++) binds[e][bk][l].fmt = FMT_RGB10A2;
+    for (int bk = 0; bk < 2; bk++)
+    for (int l = 0; l < NUM_LAYERS; l++) binds[e][bk][l].fmt = FMT_RGB10A2;
     in_rate = 100;
     rt_rate = 100;
     be_rate = 100;
@@ -809,8 +814,8 @@ module filt_unit_tb;
     $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
     $display("corners: protected by filtered values under 16 only %0d", n_prot_faint);
     $display("corners: writeback pixels outside the image %0d", n_outside_image);
-    $display("corners: white layers %0d, colour 16368 %0d, alpha 16368 %0d", n_white,
-             n_color_max, n_alpha_max);
+    $display("corners: white layers %0d, colour 16368 %0d, alpha 16368 %0d", n_white, n_color_max,
+             n_alpha_max);
     $display("corners: over clamped at 16368 %0d, output rounded at one half %0d", n_blend_sat,
              n_round_half);
     $display("corners: over steps decided by the rounding of q %0d, outputs %0d in %0d quads",

@@ -68,7 +68,7 @@ module tb_tcache;
   int                      reads;
   int                      texels_checked;
 
-  // stimulus and expectations per stream (eye 0, eye 1, best effort)
+  // stimulus and expectations per stream (eye 0, eye 1, one per best-effort context)
   pdiv_out_t               stim           [            $];
   sent_t                   expect_q       [  NUM_STREAMS]    [$];
   mem_req_t                mem_q          [            $];
@@ -200,7 +200,7 @@ module tb_tcache;
     return a - floor_div(a, b) * b;
   endfunction
 
-  // byte address of row j of a plane, column byte offset
+  // a row of the tap's line lies in an error range
   function automatic bit line_has_error(longint unsigned base, int pitch, int ph, int i, int j,
                                         int bytes);
     int tile_w = (bytes == 2) ? 16 : 8;
@@ -881,7 +881,7 @@ module tb_tcache;
     int w = 256;
     int h = 64;
     bind_layer(0, 0, 2, FMT_RGB10A2, base, 0, 1024, w, h, 8'h47, 3);
-    // one sample pair straddling four banks and two lines: taps at i 7..8, j 1..2
+    // the taps of every sample straddle a tile corner: four lines in four banks
     $display("[%0d] straddle: every sample on a tile corner", cycle);
     for (int k = 0; k < 64; k++) begin
       int     tx = 1 + (k % 8) * 3;
