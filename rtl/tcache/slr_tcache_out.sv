@@ -63,22 +63,16 @@ module slr_tcache_out
   // check that the lines of each head are filled, or release it as fill
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic pending;
-      logic lost;
+      logic waiting;
 
-      pending = 1'b0;
-      lost = 1'b0;
+      waiting = 1'b0;
       for (int b = 0; b < TC_BANKS; b++) begin
-        if (i_head[q].bank_used[b]) begin
-          if (i_line_state[b][i_head[q].bank_line[b]] == LINE_PENDING) begin
-            pending = 1'b1;
-          end else if (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID) begin
-            lost = 1'b1;
-          end
+        if (i_head[q].bank_used[b] && (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID)) begin
+          waiting = 1'b1;
         end
       end
-      release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx] || lost;
-      ready[q] = i_head_valid[q] && (release_fill[q] || !pending);
+      release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx];
+      ready[q] = i_head_valid[q] && (release_fill[q] || !waiting);
     end
   end
 
@@ -227,6 +221,23 @@ module slr_tcache_out
   );
 
 `ifndef SYNTHESIS
+  // a pinned line loses its data only with a halt of its context
+  logic [NUM_QUEUES-1:0] head_lost;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_lost[q] = 1'b0;
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (i_head_valid[q] && i_head[q].bank_used[b] && !release_fill[q]
+            && (i_line_state[b][i_head[q].bank_line[b]] == LINE_INVALID)) begin
+          head_lost[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_head_lines_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_lost == '0);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
   a_lock_same_queue :
