@@ -97,8 +97,8 @@ package slr_tb_env_pkg;
     // accesses unless a test asks otherwise. Writes are queued in the BFM, and
     // reads and flushes wait for every earlier write.
     function void reg_write(input logic [15:0] addr, input logic [31:0] data,
-                                      input logic [2:0] prot = APB_PRIV_SECURE,
-                                      input bit expect_err = 1'b0);
+                            input logic [2:0] prot = APB_PRIV_SECURE,
+                            input bit expect_err = 1'b0);
       apb_queue.post(1'b1, addr, data, 4'hF, prot, expect_err, 1'b0, 32'h0, 32'h0);
     endfunction
 
@@ -226,10 +226,10 @@ package slr_tb_env_pkg;
     endfunction
 
     function void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
-                            input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
-                            input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
-                            input int depth = 4096, input int out_cap = 32, input int mshr_cap = 32,
-                            input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0);
+                           input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
+                           input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
+                           input int depth = 4096, input int out_cap = 32, input int mshr_cap = 32,
+                           input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0);
       reg_write(caddr(ctx, C_POLICY), {15'h0, best_effort, ways, 8'(weight)});
       reg_write(caddr(ctx, C_STREAM), {21'h0, prot, sid});
       reg_write(caddr(ctx, C_RATE), {16'(depth), 16'(rd_bytes_per_us)});
@@ -253,7 +253,7 @@ package slr_tb_env_pkg;
     endfunction
 
     function void add_rd_range(longint unsigned lo, longint unsigned bytes, int ctx,
-                                         int eye, string what);
+                               int eye, string what);
       range_t r;
       r.lo = lo;
       r.hi = lo + bytes - 1;
@@ -265,13 +265,13 @@ package slr_tb_env_pkg;
     endfunction
 
     function void layer_bind(input int ctx, input eye_e eye, input int layer,
-                              input tex_fmt_e fmt = RGBA8, input longint unsigned base = 0,
-                              input int pitch = 0, input int w = 0, input int h = 0,
-                              input longint unsigned mesh = 0, input warp_e warp = WARP_AUTO,
-                              input longint unsigned chroma = 0, input int unsigned border = 0,
-                              input bit protect = 1'b0, input bit enable = 1'b1,
-                              input bit commit = 1'b1, input logic [2:0] apb_prot = APB_PRIV_SECURE,
-                              input bit expect_err = 1'b0);
+                             input tex_fmt_e fmt = RGBA8, input longint unsigned base = 0,
+                             input int pitch = 0, input int w = 0, input int h = 0,
+                             input longint unsigned mesh = 0, input warp_e warp = WARP_AUTO,
+                             input longint unsigned chroma = 0, input int unsigned border = 0,
+                             input bit protect = 1'b0, input bit enable = 1'b1,
+                             input bit commit = 1'b1, input logic [2:0] apb_prot = APB_PRIV_SECURE,
+                             input bit expect_err = 1'b0);
       int  slot = 4 * eye + layer;
       bit  mesh_mode = (warp == MESH) || (warp == WARP_AUTO && mesh != 0);
       logic [31:0] ctrl;
@@ -360,8 +360,8 @@ package slr_tb_env_pkg;
     // Write the shadow pose of one layer. The commit applies from the next
     // 16-line slice, never inside one. A negative x1 or y1 means the panel edge.
     function void pose_write(input eye_e eye, input hmat_t h, input int layer = 0,
-                              input int x0 = 0, input int y0 = 0, input int x1 = -1,
-                              input int y1 = -1, input bit commit = 1'b1);
+                             input int x0 = 0, input int y0 = 0, input int x1 = -1,
+                             input int y1 = -1, input bit commit = 1'b1);
       int slot = 4 * eye + layer;
       int rx1 = (x1 < 0) ? shadow_cfg[eye].width : x1;
       int ry1 = (y1 < 0) ? shadow_cfg[eye].height : y1;
@@ -406,9 +406,9 @@ package slr_tb_env_pkg;
 
     // Place a descriptor in the ring and ring the doorbell.
     function void job_submit(input int ctx, input int kind = WRITEBACK,
-                              input longint unsigned dst = 0, input scale_e scale = FULL,
-                              input eye_e eye = LEFT, input tex_fmt_e fmt = RGBA8,
-                              input int pitch = 0, input int tag = 0, input bit doorbell = 1'b1);
+                             input longint unsigned dst = 0, input scale_e scale = FULL,
+                             input eye_e eye = LEFT, input tex_fmt_e fmt = RGBA8,
+                             input int pitch = 0, input int tag = 0, input bit doorbell = 1'b1);
       longint unsigned entry;
       int dst_w = shadow_cfg[eye].width >> scale;
       int dst_h = shadow_cfg[eye].height >> scale;
@@ -575,7 +575,7 @@ package slr_tb_env_pkg;
     // Compare a writeback image with the model at scale 1, which equals the
     // display frame when sharpen is off.
     function void check_writeback(input eye_e eye, input longint unsigned dst, input int pitch,
-                                   input tex_fmt_e fmt, input int guard_word = 0);
+                                  input tex_fmt_e fmt, input int guard_word = 0);
       int unsigned exp_pix[];
       bit exp_prot[];
       int width = active_cfg[eye].width;
@@ -629,7 +629,7 @@ package slr_tb_env_pkg;
     // noise, 2 an opaque gradient with a grid, 3 translucent noise with blocks of
     // zero-alpha texels that still carry colour.
     function void fill_texture(tex_fmt_e fmt, longint unsigned base, int pitch, int w, int h,
-                                         int style);
+                               int style);
       for (int j = 0; j < h; j++) begin
         for (int i = 0; i < w; i++) begin
           int unsigned word;
@@ -686,7 +686,7 @@ package slr_tb_env_pkg;
     endfunction
 
     function int find_range(ref range_t ranges[$], input longint unsigned lo,
-                                      input longint unsigned hi);
+                            input longint unsigned hi);
       foreach (ranges[i]) begin
         if (lo >= ranges[i].lo && hi <= ranges[i].hi) begin
           return i;

@@ -311,6 +311,24 @@ module tb_perf;
   slice_start_t   slice_pending[2][$];
   slice_latency_t slice_results[$];
 
+  int dbg = 0;
+  always @(posedge clk) begin
+    if (rst_n && dbg < 60) begin
+      if (u_dut.slot_valid && u_dut.slot_ready && u_dut.slot.x == '0) begin
+        dbg++;
+        $display("DBG slot %p", u_dut.slot);
+      end
+      if (u_dut.rows_valid[0] && u_dut.rows_ready[0] && u_dut.rows[0].x == '0) begin
+        dbg++;
+        $display("DBG rows0 x %0d y %0d rv %b", u_dut.rows[0].x, u_dut.rows[0].y, u_dut.rows[0].row_valid);
+      end
+      if (u_dut.rows_valid[1] && u_dut.rows_ready[1] && u_dut.rows[1].x == '0) begin
+        dbg++;
+        $display("DBG rows1 x %0d y %0d rv %b", u_dut.rows[1].x, u_dut.rows[1].y, u_dut.rows[1].row_valid);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && latency_on) begin
 

@@ -498,6 +498,25 @@ module slr_filt
   end
 
 `ifndef SYNTHESIS
+  logic filt_in_range;
+  logic dst_in_range;
+
+  always_comb begin
+    filt_in_range = 1'b1;
+    dst_in_range  = 1'b1;
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        filt_in_range &= (filt_r[s][l] <= FCH_MAX);
+      end
+      dst_in_range &= (comp_r[COMP_STAGES].dst[s] <= FCH_MAX);
+    end
+  end
+
+  a_filt_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filt_valid_r |-> filt_in_range);
+  a_dst_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp_valid_r[COMP_STAGES] |-> dst_in_range);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_ready);
   a_one_output :

@@ -106,8 +106,9 @@ module filt_unit_tb;
   int       n_round_quads;
   int       n_prot_faint;
 
-  // set by the model: quiet stops its corner counts, the others flag the
-  // last over step whose +8 in q changed d and a quad whose output shows it
+  // Quiet stops the model's corner counts while candidate quads are searched.
+  // The model sets q_decided when the +8 in q changed an over step, and q_hit
+  // when such a step shows at the output of its quad.
   bit       quiet;
   bit       q_decided;
   bit       q_hit;
