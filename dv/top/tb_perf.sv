@@ -297,6 +297,7 @@ module tb_perf;
     int              frame;
     int              y;
     longint unsigned issued;
+    int unsigned     reads;
   } slice_start_t;
 
   typedef struct {
@@ -304,71 +305,69 @@ module tb_perf;
     int frame;
     int y;
     int cycles;
+    int reads;
   } slice_latency_t;
 
-  bit             latency_on = 1'b0;
+  bit             probe_on = 1'b0;
+  bit [7:0]       eye_sid[2] = '{8'h00, 8'h00};
   int             slice_frame[2] = '{-1, -1};
+  int             slice_count[2] = '{0, 0};
+  int             slice_last_y[2] = '{-1, -1};
   slice_start_t   slice_pending[2][$];
   slice_latency_t slice_results[$];
 
-  int dbg = 0;
+  function automatic void slice_begin(input int eye, input int y);
+    slice_start_t start;
+    if (y == 0) begin
+      slice_frame[eye]++;
+    end
+    start.eye = eye;
+    start.frame = slice_frame[eye];
+    start.y = y;
+    start.issued = cycle;
+    start.reads = mem.reads_of_user[eye_sid[eye]];
+    slice_pending[eye].push_back(start);
+    slice_count[eye]++;
+    slice_last_y[eye] = y;
+  endfunction
+
+  function automatic void slice_end(input int eye, input int y);
+    slice_start_t start;
+    slice_latency_t result;
+    if (slice_pending[eye].size() == 0) begin
+      env.check_fail($sformatf("eye %0d row %0d left sharpen with no slice start seen", eye, y));
+      return;
+    end
+    if (slice_pending[eye][0].y != y) begin
+      env.check_fail($sformatf("eye %0d row %0d left sharpen while slice %0d was pending", eye, y,
+                               slice_pending[eye][0].y));
+      return;
+    end
+    start = slice_pending[eye].pop_front();
+    result.eye = eye;
+    result.frame = start.frame;
+    result.y = y;
+    result.cycles = int'(cycle - start.issued);
+    result.reads = int'(mem.reads_of_user[eye_sid[eye]] - start.reads);
+    slice_results.push_back(result);
+    note($sformatf("slice eye %0d frame %0d y %0d: first pixel %0d cycles after its first slot, %0d reads of the eye meanwhile",
+                   eye, result.frame, y, result.cycles, result.reads));
+  endfunction
+
+  // slice start at the walker output
   always @(posedge clk) begin
-    if (rst_n && dbg < 60) begin
-      if (u_dut.slot_valid && u_dut.slot_ready && u_dut.slot.x == '0) begin
-        dbg++;
-        $display("DBG slot %p", u_dut.slot);
-      end
-      if (u_dut.rows_valid[0] && u_dut.rows_ready[0] && u_dut.rows[0].x == '0) begin
-        dbg++;
-        $display("DBG rows0 x %0d y %0d rv %b", u_dut.rows[0].x, u_dut.rows[0].y, u_dut.rows[0].row_valid);
-      end
-      if (u_dut.rows_valid[1] && u_dut.rows_ready[1] && u_dut.rows[1].x == '0) begin
-        dbg++;
-        $display("DBG rows1 x %0d y %0d rv %b", u_dut.rows[1].x, u_dut.rows[1].y, u_dut.rows[1].row_valid);
-      end
+    if (rst_n && probe_on && u_dut.slot_valid && u_dut.slot_ready && u_dut.slot.first &&
+        !u_dut.slot.be && u_dut.slot.x == '0 && u_dut.slot.y[3:0] == 4'd0) begin
+      slice_begin(int'(u_dut.slot.eye), int'(u_dut.slot.y));
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && latency_on) begin
-
-      // slice start at the walker output
-      if (u_dut.slot_valid && u_dut.slot_ready && u_dut.slot.first && !u_dut.slot.be &&
-          u_dut.slot.x == '0 && u_dut.slot.y[3:0] == 4'd0) begin
-        slice_start_t start;
-        int eye = int'(u_dut.slot.eye);
-        if (u_dut.slot.y == '0) begin
-          slice_frame[eye]++;
-        end
-        start.eye = eye;
-        start.frame = slice_frame[eye];
-        start.y = int'(u_dut.slot.y);
-        start.issued = cycle;
-        slice_pending[eye].push_back(start);
-      end
-
-      // first pixel of the slice toward the line FIFO
-      for (int e = 0; e < NUM_EYES; e++) begin
-        if (u_dut.rows_valid[e] && u_dut.rows_ready[e] && u_dut.rows[e].x == '0 &&
-            u_dut.rows[e].row_valid[1] && u_dut.rows[e].y[3:0] == 4'd0) begin
-          int y = int'(u_dut.rows[e].y);
-          if (slice_pending[e].size() == 0) begin
-            env.check_fail($sformatf("eye %0d row %0d left sharpen with no slice start seen", e, y));
-          end else if (slice_pending[e][0].y != y) begin
-            env.check_fail($sformatf("eye %0d row %0d left sharpen while slice %0d was pending", e,
-                                     y, slice_pending[e][0].y));
-          end else begin
-            slice_start_t start = slice_pending[e].pop_front();
-            slice_latency_t result;
-            result.eye = e;
-            result.frame = start.frame;
-            result.y = y;
-            result.cycles = int'(cycle - start.issued);
-            slice_results.push_back(result);
-            note($sformatf("slice eye %0d frame %0d y %0d: first pixel %0d cycles after its first slot",
-                           e, result.frame, y, result.cycles));
-          end
-        end
+  // first pixel of the slice toward the line FIFO
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_row_probe
+    always @(posedge clk) begin
+      if (rst_n && probe_on && u_dut.rows_valid[e] && u_dut.rows_ready[e] &&
+          u_dut.rows[e].x == '0 && u_dut.rows[e].row_valid[1] && u_dut.rows[e].y[3:0] == 4'd0) begin
+        slice_end(e, int'(u_dut.rows[e].y));
       end
     end
   end
@@ -397,6 +396,7 @@ module tb_perf;
   localparam longint unsigned TEX0 = 40'h80_0000_0000;
   localparam longint unsigned TEX1 = 40'h80_1000_0000;
   localparam longint unsigned TEX2 = 40'h80_2000_0000;
+  localparam longint unsigned TEX3 = 40'h80_3000_0000;
 
   task automatic wait_frames(input int eye, input int count);
     while (frames_of(eye) < count) begin
@@ -415,78 +415,131 @@ module tb_perf;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // first-pixel latency, warm eye 0 beside an eye 1 that misses
+  // two-eye scene: eye 0 static, eye 1 sliding along a wide texture
 
-  task automatic test_latency();
+  localparam int SLIDE_FRAMES = 4;
+  localparam int SLIDE_TEX_W = 448;
+  localparam int SLIDE_PITCH = 4 * SLIDE_TEX_W;
+  localparam bit [7:0] SLIDE_SID0 = 8'h10;
+  localparam bit [7:0] SLIDE_SID1 = 8'h11;
+
+  hmat_t       slide_pose[$];
+  int unsigned slide_reads[2][$];
+  int unsigned slide_last_reads[2];
+
+  function automatic void slide_setup();
     hmat_t h;
-    int unsigned exp_pix[2][];
-    bit exp_prot[2][];
-    int unsigned reads_frame[2][$];
-    int unsigned last_reads[2];
-    int worst = -1;
-    int worst_other = -1;
-    int measured = 0;
-    localparam int FRAMES = 4;
-    localparam bit [7:0] SID0 = 8'h10;
-    localparam bit [7:0] SID1 = 8'h11;
-    watchdog_cycles = 400_000;
-
-    // warm eye 0 and thrashing eye 1
     panel_setup(64, 64);
     env.bg_color(LEFT, pix_word(10, 20, 30));
     env.bg_color(RIGHT, pix_word(30, 20, 10));
     env.fill_texture(RGBA8, TEX0, 384, 96, 96, 0);
-    env.fill_texture(RGBA8, TEX1, 768, 192, 192, 0);
-    ctx_open(0, .ways(8'b0000_1111), .sid(SID0), .prot(NONSECURE), .out_cap(64));
-    ctx_open(1, .ways(8'b0011_0000), .sid(SID1), .prot(NONSECURE), .out_cap(96), .mshr_cap(64));
+    env.fill_texture(RGBA8, TEX1, SLIDE_PITCH, SLIDE_TEX_W, 96, 2);
+    ctx_open(0, .ways(8'b0000_1111), .sid(SLIDE_SID0), .prot(NONSECURE));
+    ctx_open(1, .ways(8'b1111_0000), .sid(SLIDE_SID1), .prot(NONSECURE), .out_cap(64));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(96), .h(96));
-    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(768), .w(192),
-               .h(192));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(SLIDE_PITCH),
+               .w(SLIDE_TEX_W), .h(96));
     make_homography(h, 5.0, 1.0, 32.0, 32.0, 48.0, 48.0);
     pose_write(.eye(LEFT), .h(h));
-
-    // Eye 1 samples 128 x 128 texels (64 KB) through two ways (32 KB), so
-    // least-recently-used replacement misses on every line in every frame.
-    make_homography(h, -7.0, 2.0, 32.0, 32.0, 96.0, 96.0);
-    pose_write(.eye(RIGHT), .h(h));
-
-    // run with the probe armed
-    latency_on = 1'b1;
-    last_reads[0] = mem.reads_of_user[SID0];
-    last_reads[1] = mem.reads_of_user[SID1];
-    for (int f = 0; f < FRAMES; f++) begin
-      run_frames(1, .hz(120));
-      reads_frame[0].push_back(mem.reads_of_user[SID0] - last_reads[0]);
-      reads_frame[1].push_back(mem.reads_of_user[SID1] - last_reads[1]);
-      last_reads[0] = mem.reads_of_user[SID0];
-      last_reads[1] = mem.reads_of_user[SID1];
-      note($sformatf("frame %0d: reads of eye 0 %0d, of eye 1 %0d", f, reads_frame[0][f],
-                     reads_frame[1][f]));
+    for (int p = 0; p <= SLIDE_FRAMES; p++) begin
+      make_homography(h, -5.0, 1.0, 32.0, 32.0, 48.0 + 64.0 * p, 48.0);
+      slide_pose.push_back(h);
     end
-    latency_on = 1'b0;
+    pose_write(.eye(RIGHT), .h(slide_pose[0]));
+    eye_sid[0] = SLIDE_SID0;
+    eye_sid[1] = SLIDE_SID1;
+    slide_last_reads[0] = mem.reads_of_user[SLIDE_SID0];
+    slide_last_reads[1] = mem.reads_of_user[SLIDE_SID1];
+  endfunction
 
-    // frames against the model
+  // Once slice 0 of frame f has started, move eye 1 by 64 texels, so slices
+  // 1 to 3 of frame f and slice 0 of frame f + 1 read lines never fetched.
+  task automatic slide_frame(input int f);
+    int starts;
+    while (slice_frame[1] < f) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    starts = slice_count[1];
+    if (slice_frame[1] != f || slice_last_y[1] != 0) begin
+      env.check_fail($sformatf("eye 1 was at slice %0d of frame %0d when its pose for frame %0d was due",
+                               slice_last_y[1], slice_frame[1], f));
+    end
+    pose_write(.eye(RIGHT), .h(slide_pose[f + 1]));
+    apb_flush();
+    if (slice_count[1] != starts) begin
+      env.check_fail($sformatf("eye 1 started slice %0d of frame %0d before its pose commit completed",
+                               slice_last_y[1], slice_frame[1]));
+    end
+    wait_frames(0, f + 1);
+    wait_frames(1, f + 1);
     for (int e = 0; e < 2; e++) begin
-      env.render(e, env.active_cfg[e], exp_pix[e], exp_prot[e]);
-      for (int f = 1; f < FRAMES; f++) begin
-        void'(compare_frame(e, f, exp_pix[e], exp_prot[e], TOL));
-      end
+      slide_reads[e].push_back(mem.reads_of_user[eye_sid[e]] - slide_last_reads[e]);
+      slide_last_reads[e] = mem.reads_of_user[eye_sid[e]];
     end
+    note($sformatf("frame %0d done, %0d reads of eye 0, %0d of eye 1", f, slide_reads[0][f],
+                   slide_reads[1][f]));
+  endtask
 
-    // the conditions of the measurement held
-    for (int f = 2; f < FRAMES; f++) begin
-      if (2 * reads_frame[1][f] < reads_frame[1][0]) begin
+  // Compare held frame f of an eye over rows row_lo to row_hi - 1.
+  function automatic void check_held(input int eye, input int f, input int unsigned exp_pix[],
+                                     input bit exp_prot[], input int row_lo, input int row_hi,
+                                     input bit fill_allowed);
+    int unsigned seen[];
+    bit got = (eye == 0) ? sink0.get_frame(f, seen) : sink1.get_frame(f, seen);
+    if (!got) begin
+      env.check_fail($sformatf("eye %0d frame %0d is not held by the sink", eye, f));
+      return;
+    end
+    void'(env.compare_frame(eye, f, seen, exp_pix, exp_prot, TOL, row_lo, row_hi, 1'b0,
+                            fill_allowed));
+  endfunction
+
+  // Slice 0 of frame f took pose f of eye 1 and the other slices pose f + 1.
+  function automatic void slide_check(input int f, input bit fill_allowed);
+    ref_eye_t cfg;
+    int unsigned exp_pix[];
+    bit exp_prot[];
+    env.render(0, env.active_cfg[0], exp_pix, exp_prot);
+    check_held(0, f, exp_pix, exp_prot, 0, 64, fill_allowed);
+    cfg = env.active_cfg[1];
+    cfg.layer[0].h = slide_pose[f];
+    env.render(1, cfg, exp_pix, exp_prot);
+    check_held(1, f, exp_pix, exp_prot, 0, SLICE_LINES, fill_allowed);
+    cfg.layer[0].h = slide_pose[f + 1];
+    env.render(1, cfg, exp_pix, exp_prot);
+    check_held(1, f, exp_pix, exp_prot, SLICE_LINES, 64, fill_allowed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // first-pixel latency, static eye 0 beside an eye 1 that misses
+
+  task automatic test_latency();
+    int worst = -1;
+    int worst_other = -1;
+    int measured = 0;
+    watchdog_cycles = 400_000;
+
+    slide_setup();
+    probe_on = 1'b1;
+    run_frames(0);
+    for (int f = 0; f < SLIDE_FRAMES; f++) begin
+      slide_frame(f);
+      slide_check(f, f == 0);
+    end
+    probe_on = 1'b0;
+
+    // eye 1 kept missing
+    for (int f = 1; f < SLIDE_FRAMES; f++) begin
+      if (2 * slide_reads[1][f] < slide_reads[1][0]) begin
         env.check_fail($sformatf("eye 1 read %0d bursts in frame %0d against %0d cold, so its lines did not miss",
-                                 reads_frame[1][f], f, reads_frame[1][0]));
-      end
-      if (reads_frame[0][f] != 0) begin
-        note($sformatf("eye 0 still read %0d bursts in frame %0d", reads_frame[0][f], f));
+                                 slide_reads[1][f], f, slide_reads[1][0]));
       end
     end
 
-    // worst case over the warm slices
+    // worst case over slices of the second and later frames
     foreach (slice_results[i]) begin
-      if (slice_results[i].frame >= 1 && slice_results[i].frame < FRAMES) begin
+      if (slice_results[i].frame >= 1 && slice_results[i].frame < SLIDE_FRAMES) begin
         if (slice_results[i].eye == 0) begin
           measured++;
           if (slice_results[i].cycles > worst) begin
@@ -498,9 +551,9 @@ module tb_perf;
       end
     end
     env.checks_done++;
-    if (measured != (FRAMES - 1) * 64 / SLICE_LINES) begin
-      env.check_fail($sformatf("%0d warm slices measured, expected %0d", measured,
-                               (FRAMES - 1) * 64 / SLICE_LINES));
+    if (measured != (SLIDE_FRAMES - 1) * 64 / SLICE_LINES) begin
+      env.check_fail($sformatf("%0d slices of eye 0 measured, expected %0d", measured,
+                               (SLIDE_FRAMES - 1) * 64 / SLICE_LINES));
     end
     note($sformatf("eye 1 (missing lines) worst %0d cycles", worst_other));
     $display("first-pixel latency worst %0d cycles (target %0d)", worst, LATENCY_TARGET);
@@ -679,42 +732,30 @@ module tb_perf;
   // sinks faster than the engine
 
   task automatic test_underrun();
-    hmat_t h;
-    int unsigned exp_pix[2][];
-    bit exp_prot[2][];
     logic [31:0] irq_status;
     logic [31:0] count;
     localparam int FRAMES = 3;
     watchdog_cycles = 300_000;
 
-    panel_setup(64, 64);
-    env.bg_color(LEFT, pix_word(10, 20, 30));
-    env.bg_color(RIGHT, pix_word(30, 20, 10));
-    env.fill_texture(RGBA8, TEX0, 768, 192, 192, 0);
-    env.fill_texture(RGBA8, TEX1, 768, 192, 192, 2);
+    // The engine needs 32 cycles a line for the two eyes and the sinks take a
+    // line every 40 cycles, so each burst of misses on eye 1 opens a gap that
+    // closes over the next lines. Vertical blanking is long so the counters
+    // are read while no underrun can occur.
+    slide_setup();
     env.reg_write(env.gaddr(G_LEAD_TARGET), 32'd2);
-    ctx_open(0, .ways(8'b0000_0011), .sid(8'h70), .prot(NONSECURE));
-    ctx_open(1, .ways(8'b0000_1100), .sid(8'h71), .prot(NONSECURE));
-    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(768), .w(192), .h(192));
-    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(768), .w(192),
-               .h(192));
-    make_homography(h, 9.0, 2.5, 32.0, 32.0, 96.0, 96.0);
-    pose_write(.eye(LEFT), .h(h));
-    make_homography(h, -9.0, 2.5, 32.0, 32.0, 96.0, 96.0);
-    pose_write(.eye(RIGHT), .h(h));
-
-    // One beat per cycle with almost no blanking asks for four pixels per
-    // clock from both eyes of minified layers. Vertical blanking is long so the
-    // counters are read while no underrun can occur.
-    sink_timing(256, 4, 2000);
-    run_frames(FRAMES);
+    sink_timing(256, 8, 2000);
+    probe_on = 1'b1;
+    run_frames(0);
+    for (int f = 0; f < FRAMES; f++) begin
+      slide_frame(f);
+    end
 
     // counters, interrupt bits and fill beats agree
     reg_read(env.gaddr(G_IRQ_STATUS), irq_status);
     for (int e = 0; e < 2; e++) begin
       int fill_total = 0;
       int sink_beats = (e == 0) ? sink0.underrun_beats : sink1.underrun_beats;
-      env.render(e, env.active_cfg[e], exp_pix[e], exp_prot[e]);
+      reg_read(env.gaddr(e == 0 ? G_UNDERRUN_CNT0 : G_UNDERRUN_CNT1), count);
       for (int f = 0; f < FRAMES; f++) begin
         int unsigned seen[];
         int fills;
@@ -725,18 +766,20 @@ module tb_perf;
         end
         fills = fill_beats_of(seen, 64);
         fill_total += fills;
-        note($sformatf("eye %0d frame %0d: %0d fill beats", e, f, fills));
+        note($sformatf("eye %0d frame %0d: %0d of 2048 beats filled", e, f, fills));
         if (seen[0] == env.underrun_color && seen[1] == env.underrun_color) begin
           env.check_fail($sformatf("eye %0d frame %0d starts with a fill beat", e, f));
         end
-        void'(env.compare_frame(e, f, seen, exp_pix[e], exp_prot[e], TOL, 0, -1, 1'b0, 1'b1));
       end
-      reg_read(env.gaddr(e == 0 ? G_UNDERRUN_CNT0 : G_UNDERRUN_CNT1), count);
       note($sformatf("output %0d: UNDERRUN_CNT %0d, sink counted %0d, %0d fill beats in the frames",
                      e, count, sink_beats, fill_total));
       env.checks_done++;
       if (fill_total == 0) begin
         env.check_fail($sformatf("output %0d never underran, so the fill path was not exercised", e));
+      end
+      if (fill_total >= FRAMES * 2047) begin
+        env.check_fail($sformatf("output %0d filled every beat but the first, so no late pixel was dropped",
+                                 e));
       end
       if (count != fill_total || sink_beats != fill_total) begin
         env.check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, sink %0d, fill beats %0d", e, count,
@@ -745,6 +788,11 @@ module tb_perf;
       if (!irq_status[e]) begin
         env.check_fail($sformatf("IRQ_STATUS.UNDERRUN%0d is clear after underruns", e));
       end
+    end
+
+    // the beats that were not filled hold the model pixels
+    for (int f = 0; f < FRAMES; f++) begin
+      slide_check(f, 1'b1);
     end
   endtask
 

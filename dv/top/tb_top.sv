@@ -745,7 +745,7 @@ module tb_top;
         valid = 1'b0;
       end
     end
-    note($sformatf("pose trial: commit done %0d cycles after enable, slices %s", commit_cycle,
+    note($sformatf("pose trial: commit done %0d cycles after frame 0, slices of frame 1 %s", commit_cycle,
                    bands));
   endtask
 

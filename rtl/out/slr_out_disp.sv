@@ -239,7 +239,7 @@ module slr_out_disp
   assign avail_next = rd_next.beat < written_r[rd_next.line[SLOT_W-1:0]];
   assign cand = fill ? rd_next : rd_r;
   assign cand_next = fill ? rd_next2 : rd_next;
-  assign issue = (head_count + HEAD_CNT_W'(inflight_r) < HEAD_CNT_W'(HEAD_DEPTH))
+  assign issue = i_rst_n && (head_count + HEAD_CNT_W'(inflight_r) < HEAD_CNT_W'(HEAD_DEPTH))
                  && (fill ? avail_next : avail_cur);
   assign lf_raddr = lf_addr(cand);
 

@@ -47,6 +47,9 @@ module slr_tcache
   logic                                                     pass_ready;
   qentry_t                                                  pass;
   bank_req_t   [   TC_BANKS-1:0]                            pass_req;
+  lookup_t                                                  lookup;
+  logic                                                     lookup_valid;
+  logic                                                     lookup_ready;
 
   // tags to queues and MSHRs
   logic        [ NUM_QUEUES-1:0]                            queue_room;
@@ -130,6 +133,21 @@ module slr_tcache
       .o_req  (pass_req)
   );
 
+  // The skid holds the next pass and its tag address in flops, so the tag
+  // stage's finish decision does not reach the line selection and footprint.
+  slr_skid #(
+      .WIDTH($bits(lookup_t))
+  ) u_pass_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pass_valid),
+      .o_ready(pass_ready),
+      .i_data ({pass, pass_req}),
+      .o_valid(lookup_valid),
+      .i_ready(lookup_ready),
+      .o_data (lookup)
+  );
+
   slr_tcache_tags u_tags (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -140,10 +158,10 @@ module slr_tcache
       .i_ctx_clear    (i_ctx_clear),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
-      .i_valid        (pass_valid),
-      .o_ready        (pass_ready),
-      .i_pass         (pass),
-      .i_req          (pass_req),
+      .i_valid        (lookup_valid),
+      .o_ready        (lookup_ready),
+      .i_pass         (lookup.pass),
+      .i_req          (lookup.req),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),

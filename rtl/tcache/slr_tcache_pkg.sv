@@ -97,6 +97,12 @@ package slr_tcache_pkg;
 
   localparam int QENTRY_W = $bits(qentry_t);
 
+  // pass with its lines, on the way to the tag stage
+  typedef struct packed {
+    qentry_t                  pass;
+    bank_req_t [TC_BANKS-1:0] req;
+  } lookup_t;
+
   // MSHR allocation from the lookup
   typedef struct packed {
     logic [LINE_W-1:0] line;

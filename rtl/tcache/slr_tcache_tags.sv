@@ -150,7 +150,9 @@ module slr_tcache_tags
   end
 
   // The RAM returns a row without the write of the cycle it was read in, so
-  // the first cycle of a pass takes that write from the copy kept here.
+  // the first cycle of a pass takes that write from the copy kept here. A
+  // stalled pass keeps its rows, which stay current because only this stage
+  // writes tags and a bank it has not committed is never written meanwhile.
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
       if (!fresh_r) begin
