@@ -14,8 +14,7 @@ lint:
 	@echo "lint: verilator -Wall"
 	verilator --lint-only -Wall rtl/lint.vlt -F $(RTL_F) --top-module $(TOP)
 	@echo "lint: slang"
-	slang -F $(RTL_F) --top $(TOP) -Weverything -Wno-unused -Wno-padding \
-	  -Wno-implicit-conv -Wno-unconnected-port --error-limit 50
+	slang -F $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit 50
 	@echo "lint passed"
 
 # Yosys reads the whole design and checks for latches, loops and drivers

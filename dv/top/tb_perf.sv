@@ -404,9 +404,9 @@ module tb_perf;
     end
   endtask
 
-  function automatic int fill_beats_of(input int unsigned pix[], input int width);
+  function automatic int fill_beats_of(input int unsigned pix[], input int first = 0);
     int count = 0;
-    for (int i = 0; i + 1 < pix.size(); i += 2) begin
+    for (int i = first; i + 1 < pix.size(); i += 2) begin
       if (pix[i] == env.underrun_color && pix[i + 1] == env.underrun_color) begin
         count++;
       end
@@ -427,7 +427,7 @@ module tb_perf;
   int unsigned slide_reads[2][$];
   int unsigned slide_last_reads[2];
 
-  function automatic void slide_setup();
+  function automatic void slide_setup(input real left_scale);
     hmat_t h;
     panel_setup(64, 64);
     env.bg_color(LEFT, pix_word(10, 20, 30));
@@ -439,7 +439,7 @@ module tb_perf;
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(96), .h(96));
     layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(SLIDE_PITCH),
                .w(SLIDE_TEX_W), .h(96));
-    make_homography(h, 5.0, 1.0, 32.0, 32.0, 48.0, 48.0);
+    make_homography(h, 5.0, left_scale, 32.0, 32.0, 48.0, 48.0);
     pose_write(.eye(LEFT), .h(h));
     for (int p = 0; p <= SLIDE_FRAMES; p++) begin
       make_homography(h, -5.0, 1.0, 32.0, 32.0, 48.0 + 64.0 * p, 48.0);
@@ -511,6 +511,20 @@ module tb_perf;
     check_held(1, f, exp_pix, exp_prot, SLICE_LINES, 64, fill_allowed);
   endfunction
 
+  function automatic string fills_by_line(input int unsigned pix[], input int width);
+    string text = "";
+    for (int y = 0; y < pix.size() / width; y++) begin
+      int count = 0;
+      for (int x = 0; x < width; x += 2) begin
+        if (pix[y * width + x] == env.underrun_color && pix[y * width + x + 1] == env.underrun_color) begin
+          count++;
+        end
+      end
+      text = {text, $sformatf(" %0d", count)};
+    end
+    return text;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // first-pixel latency, static eye 0 beside an eye 1 that misses
 
@@ -520,7 +534,7 @@ module tb_perf;
     int measured = 0;
     watchdog_cycles = 400_000;
 
-    slide_setup();
+    slide_setup(1.0);
     probe_on = 1'b1;
     run_frames(0);
     for (int f = 0; f < SLIDE_FRAMES; f++) begin
@@ -573,6 +587,7 @@ module tb_perf;
     real per_pixel;
     real per_pixel_ar;
     longint unsigned pixels;
+    longint unsigned first_bytes;
     localparam int WIDTH = 2160;
     localparam int HEIGHT = 48;
     localparam int TEX_SIZE = 2176;
@@ -600,10 +615,18 @@ module tb_perf;
     // 120 Hz line time of a 2250-pixel raster, vertical blanking of two lines
     sink_timing(173, 67, 3334);
 
-    // count over the frames after the first
-    run_frames(1);
+    // count from the start, then over the frames after the first
     bytes_on = 1'b1;
-    run_frames(MEASURED_FRAMES);
+    run_frames(1);
+    first_bytes = r_bytes;
+    r_bytes = 0;
+    ar_bytes = 0;
+    for (int f = 1; f <= MEASURED_FRAMES; f++) begin
+      longint unsigned frame_start = r_bytes;
+      run_frames(1);
+      note($sformatf("frame %0d: %0d read bytes, %0.2f per output pixel", f, r_bytes - frame_start,
+                     real'(r_bytes - frame_start) / real'(WIDTH * HEIGHT)));
+    end
     bytes_on = 1'b0;
     pixels = longint'(MEASURED_FRAMES) * WIDTH * HEIGHT;
     per_pixel = real'(r_bytes) / real'(pixels);
@@ -611,8 +634,12 @@ module tb_perf;
     note($sformatf("%0d read data bytes and %0d requested bytes over %0d output pixels", r_bytes,
                    ar_bytes, pixels));
     $display("read bytes per output pixel at %0d degrees: %0.2f", angle, per_pixel);
-    note($sformatf("requested bytes per output pixel: %0.2f, texel footprint %0.2f", per_pixel_ar,
-                   4.0 / (1.3 * 1.3)));
+
+    // A 48-line frame leaves part of its texels cached for the next frame,
+    // which a full-height frame would not, so the cold first frame is printed
+    // beside the figure.
+    note($sformatf("requested bytes per output pixel %0.2f, first frame %0.2f, texel area %0.2f",
+                   per_pixel_ar, real'(first_bytes) / real'(WIDTH * HEIGHT), 4.0 / (1.3 * 1.3)));
     if (r_bytes == 0) begin
       env.check_fail("no read data counted");
     end
@@ -734,16 +761,18 @@ module tb_perf;
   task automatic test_underrun();
     logic [31:0] irq_status;
     logic [31:0] count;
+    int resumed = 0;
     localparam int FRAMES = 3;
     watchdog_cycles = 300_000;
 
-    // The engine needs 32 cycles a line for the two eyes and the sinks take a
-    // line every 40 cycles, so each burst of misses on eye 1 opens a gap that
-    // closes over the next lines. Vertical blanking is long so the counters
-    // are read while no underrun can occur.
-    slide_setup();
+    // The sinks take a beat every other cycle with 8 cycles of blanking, and
+    // the scheduler keeps only two lines of lead, so the misses of eye 1 open
+    // gaps in both outputs. Eye 0 samples a 32 x 32 texel area that stays
+    // cached, so its output can resume between gaps. Vertical blanking is long
+    // so the counters are read while no underrun can occur.
+    slide_setup(0.5);
     env.reg_write(env.gaddr(G_LEAD_TARGET), 32'd2);
-    sink_timing(256, 8, 2000);
+    sink_timing(128, 8, 2000);
     probe_on = 1'b1;
     run_frames(0);
     for (int f = 0; f < FRAMES; f++) begin
@@ -764,9 +793,11 @@ module tb_perf;
           env.check_fail($sformatf("eye %0d frame %0d not held with 4096 pixels", e, f));
           continue;
         end
-        fills = fill_beats_of(seen, 64);
+        fills = fill_beats_of(seen);
         fill_total += fills;
-        note($sformatf("eye %0d frame %0d: %0d of 2048 beats filled", e, f, fills));
+        resumed += 32 * 63 - fill_beats_of(seen, 64);
+        note($sformatf("eye %0d frame %0d: %0d of 2048 beats filled, by line %s", e, f, fills,
+                       fills_by_line(seen, 64)));
         if (seen[0] == env.underrun_color && seen[1] == env.underrun_color) begin
           env.check_fail($sformatf("eye %0d frame %0d starts with a fill beat", e, f));
         end
@@ -777,10 +808,6 @@ module tb_perf;
       if (fill_total == 0) begin
         env.check_fail($sformatf("output %0d never underran, so the fill path was not exercised", e));
       end
-      if (fill_total >= FRAMES * 2047) begin
-        env.check_fail($sformatf("output %0d filled every beat but the first, so no late pixel was dropped",
-                                 e));
-      end
       if (count != fill_total || sink_beats != fill_total) begin
         env.check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, sink %0d, fill beats %0d", e, count,
                                  sink_beats, fill_total));
@@ -788,6 +815,12 @@ module tb_perf;
       if (!irq_status[e]) begin
         env.check_fail($sformatf("IRQ_STATUS.UNDERRUN%0d is clear after underruns", e));
       end
+    end
+
+    // some lines after the first carry pixels again after a gap
+    note($sformatf("%0d beats sent from the engine below line 0", resumed));
+    if (resumed == 0) begin
+      env.check_fail("no output resumed below line 0, so dropping late pixels was not exercised");
     end
 
     // the beats that were not filled hold the model pixels

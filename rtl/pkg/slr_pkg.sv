@@ -203,6 +203,7 @@ package slr_pkg;
     logic               plane;
     logic               bg;
     logic               fill;
+    logic               released;
     logic [NUM_PIX-1:0] mask;
     logic [CTX_W-1:0]   ctx;
     logic [1:0]         scale;

@@ -78,6 +78,7 @@ module slr_sched_issue
     slot_nxt.plane = background ? 1'b0 : index[0];
     slot_nxt.bg = background;
     slot_nxt.fill = background ? 1'b0 : head.fill[layer];
+    slot_nxt.released = 1'b0;
     slot_nxt.mask = background ? head.quad.pix_mask : head.mask[layer];
     if (head.quad.be) begin
       slot_nxt.ctx = head.quad.ctx;

@@ -72,7 +72,7 @@ module slr_tcache_foot
 
   always_comb begin
     o_slot = in_r.slot;
-    o_slot.fill = in_r.slot.fill || (!in_r.slot.bg && i_ctx_stop[in_r.slot.ctx]);
+    o_slot.released = in_r.slot.released || (!in_r.slot.bg && !in_r.slot.fill && i_ctx_stop[in_r.slot.ctx]);
   end
 
   // find the four taps of every sample

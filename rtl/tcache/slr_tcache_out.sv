@@ -194,10 +194,10 @@ module slr_tcache_out
   always_comb begin
     out_push = o1_valid_r && o1_r.last;
     out_data.slot = o1_r.slot;
-    out_data.slot.fill = o1_r.slot.fill || o1_release_r || asm_release_r;
+    out_data.slot.released = o1_r.slot.released || ((o1_release_r || asm_release_r) && !o1_r.slot.fill && !o1_r.slot.bg);
     out_data.info = o1_r.info;
     out_data.texel = merged;
-    if (out_data.slot.fill) begin
+    if (out_data.slot.fill || out_data.slot.released) begin
       out_data.texel = '0;
     end
   end

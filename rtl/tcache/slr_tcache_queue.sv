@@ -100,7 +100,9 @@ module slr_tcache_queue #(
     end
   end
 
-  assign order_ok = !o_valid || ((model_q.size() != 0) && (model_q[0] == o_data));
+  always_comb begin
+    order_ok = !o_valid || ((model_q.size() != 0) && (model_q[0] == o_data));
+  end
 
   a_pop_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);

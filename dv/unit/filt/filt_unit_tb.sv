@@ -393,6 +393,7 @@ module filt_unit_tb;
     end
     base.bg = 0;
     base.fill = 0;
+    base.released = 0;
     base.plane = 0;
     base.first = 0;
     base.last = 0;
@@ -496,6 +497,7 @@ module filt_unit_tb;
       base.y[0] = 1'b0;
       base.bg = 0;
       base.fill = 0;
+      base.released = 0;
       base.plane = 0;
       base.mask = 4'hf;
       for (int i = 0; i < 2; i++) begin

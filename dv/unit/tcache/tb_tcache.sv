@@ -376,7 +376,7 @@ module tb_tcache;
     e = expect_q[st].pop_front();
     exp_slot = e.in.slot;
     c = int'(exp_slot.ctx);
-    exp_slot.fill = o.slot.fill;
+    exp_slot.released = o.slot.released;
     if (o.slot != exp_slot) begin
       if (debug) $display("got %p\nexp %p", o.slot, exp_slot);
       fail($sformatf(
@@ -405,17 +405,17 @@ module tb_tcache;
 
     ref_slot(e.in, info, tex, err_touch);
     may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch;
-    if (e.stopped && !o.slot.fill) begin
+    if (e.stopped && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
-    if (err_touch && !o.slot.fill) begin
+    if (err_touch && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf(
            "slot at x %0d y %0d on a line with a read error was not released as fill",
            o.slot.x,
            o.slot.y
            ));
     end
-    if (o.slot.fill) begin
+    if (o.slot.fill || o.slot.released) begin
       fills_out++;
       if (!may_fill) begin
         fail($sformatf(
