@@ -54,10 +54,11 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|else)\b|valid|ready|state|count|cnt|ptr|pending|busy|"
-    r"flip|done|full|empty|credit|halt|drain|grant|req|en\b|_en|enable")
+    r"flip|done|full|empty|credit|halt|drain|grant|req|en\b|_en|enable|"
+    r"push|pop|take|seen|intake|doorbell|<= 1'b|<= '0")
 
 SKIP = re.compile(
-    r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|"
+    r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|for\s*\(|"
     r"typedef|logic|genvar|end|begin|function|endfunction|always|assign\s+\w+\s*=\s*'0;)")
 
 
