@@ -156,6 +156,10 @@ pixels of that beat are dropped when they are produced later, so the
 frame keeps its length and line order. The first beat of a frame is never
 filled.
 
+A fill beat shown while ``tready`` is low is replaced by the real beat as
+soon as its pixels arrive, which is the one exception to AXI4-Stream data
+stability on these outputs.
+
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.
 
@@ -350,8 +354,10 @@ coefficients k00 to k22 and a shift. For each channel
 
 with rnd = 1 << (shift - 1) when shift > 0 and 0 otherwise, and with
 coordinates outside the frame replaced by the nearest edge pixel. When
-``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged. A sharpened
-pixel is protected when any pixel of its 3x3 window is.
+``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged and each keeps
+its own protected flag. A sharpened pixel is protected when any pixel of
+its 3x3 window is. The sharpen registers and the panel size are taken at
+the first quad of each frame.
 
 Slices, poses and commits
 -------------------------
@@ -400,7 +406,7 @@ Each context's reads are limited by a token bucket in bytes, refilled
 every microsecond (``CYCLES_PER_US`` cycles) by ``C_RATE.RATE`` bytes up to
 ``C_RATE.DEPTH`` bytes, and by ``C_CAP.OUT_CAP`` reads outstanding. A read
 is issued only when the bucket holds at least its bytes. A rate of zero
-disables the bucket. At no time does a context have more than
+disables the bucket. Buckets are empty after reset. At no time does a context have more than
 ``OUT_CAP`` reads outstanding.
 
 Read IDs
@@ -481,7 +487,10 @@ Faults
 A context faults on a read or write response of SLVERR or DECERR, a
 descriptor error, or a watchdog timeout (the context has had a read
 outstanding, or a job running, with no read completed or tile finished for
-``C_WATCHDOG`` microseconds; zero disables it). The first fault is kept in
+``C_WATCHDOG`` microseconds; zero disables it). A microsecond is
+``CYCLES_PER_US`` cycles, and a value of 0 counts as 1. The halt is seen
+C_WATCHDOG x CYCLES_PER_US + 1 cycles after the first cycle without
+progress. The first fault is kept in
 ``C_FAULT_CODE`` and ``C_FAULT_ADDR``. The context halts: it takes no new
 job, its running job stops, its layers show its fill colour from the next
 quad issued on, and quads already waiting on its reads are completed with
@@ -523,8 +532,14 @@ Access rules, in order:
    fails.
 
 A failed access answers with ``o_pslverr`` high, changes nothing and reads
-zero. Reads have no side effects. Writes honour ``i_pstrb`` byte by byte.
-Bits not listed read zero and ignore writes.
+zero. Reads have no side effects. Writes honour ``i_pstrb`` byte by byte,
+and a WC register clears only its strobed bytes. An address that is not a
+multiple of 4 is unmapped. The access checks are decided in the setup
+phase, and the way-mask and ``PROTECT`` checks look at the register value
+that the write would leave (``PROTECT`` is set only when ``PSTRB[0]`` and
+``PWDATA[5]`` are both set). Bits not listed read zero and ignore writes.
+A doorbell or a context reset request takes effect in the cycle after its
+write completes.
 
 Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S
 write 1 to set (reads the pending bits), WC any write clears.
@@ -858,6 +873,11 @@ Where requests meet
      - Accepted in any order.
    * - Doorbell and job completion of one context in one cycle
      - Both take effect.
+   * - Context reset (its clear step) and a ``C_RING_PROD`` write or a fault
+       of that context in one cycle
+     - The clear wins: no doorbell and no fault are recorded.
+   * - Descriptor breaking several rules
+     - The lowest detail code is reported.
    * - Context reset requested while a fault of that context is pending
      - The reset proceeds and clears the fault record at its end.
    * - Display quads and writeback quads

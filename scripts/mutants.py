@@ -6,6 +6,7 @@ copy of the tree under build/mutants/, never to the product.
 """
 
 import argparse
+import concurrent.futures
 import os
 import random
 import re
@@ -155,44 +156,50 @@ def draw(args):
     save_table(rows)
 
 
+def run_one(row):
+    """Apply one row to a copy of the tree and run its tests there."""
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part),
+                        ignore=shutil.ignore_patterns("build"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        text = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(text) or text[index].strip() != row["old"]:
+        return row, "gone"
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    env = dict(os.environ, TESTS=row["tests"], JOBS="2")
+    result = subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env=env,
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "result.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if "BUILD FAILED" in result.stdout:
+        return row, "no build"
+    if result.returncode != 0:
+        return row, "killed"
+    return row, "SURVIVED"
+
+
 def run(args):
     rows = load_table()
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
-    killed = survived = gone = 0
-    for row in rows:
-        work = os.path.join(ROOT, "build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for part in ("rtl", "dv"):
-            shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            text = handle.readlines()
-        index = int(row["line"]) - 1
-        if index >= len(text) or text[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line gone, row to be removed")
-            gone += 1
-            continue
-        indent = text[index][:len(text[index]) - len(text[index].lstrip())]
-        text[index] = indent + row["new"] + "\n"
-        with open(target, "w") as handle:
-            handle.writelines(text)
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} running {row['tests']}")
-        env = dict(os.environ, TESTS=row["tests"], JOBS="2")
-        result = subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env=env,
-                                capture_output=True, text=True)
-        output = result.stdout
-        if "BUILD FAILED" in output:
-            print(f"mutant {row['id']}: does not build, row to be removed")
-            gone += 1
-        elif result.returncode != 0:
-            print(f"mutant {row['id']}: killed")
-            killed += 1
-        else:
-            print(f"mutant {row['id']}: SURVIVED")
-            survived += 1
-    print(f"mutants: {killed} killed, {survived} survived, {gone} not applicable")
-    return 1 if survived or gone else 0
+    counts = {}
+    print(f"running {len(rows)} mutants, {args.jobs} at a time")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}", flush=True)
+    killed = counts.get("killed", 0)
+    survived = counts.get("SURVIVED", 0)
+    other = len(rows) - killed - survived
+    print(f"mutants: {killed} killed, {survived} survived, {other} not applicable")
+    return 1 if survived or other else 0
 
 
 def main():
@@ -203,6 +210,7 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("units", nargs="+")
     running = sub.add_parser("run")
+    running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     running.add_argument("units", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

@@ -395,8 +395,6 @@ module tb_perf;
 
   localparam longint unsigned TEX0 = 40'h80_0000_0000;
   localparam longint unsigned TEX1 = 40'h80_1000_0000;
-  localparam longint unsigned TEX2 = 40'h80_2000_0000;
-  localparam longint unsigned TEX3 = 40'h80_3000_0000;
 
   task automatic wait_frames(input int eye, input int count);
     while (frames_of(eye) < count) begin
@@ -608,6 +606,8 @@ module tb_perf;
              .mshr_cap(128));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGB10A2), .base(TEX0), .pitch(PITCH),
                .w(TEX_SIZE), .h(TEX_SIZE), .border(32'hFF30_6090));
+
+    // A magnification of 1.3 steps 1 / 1.3 texel per panel pixel.
     make_homography(h, real'(angle), 1.0 / 1.3, WIDTH / 2.0, HEIGHT / 2.0, TEX_SIZE / 2.0,
                     TEX_SIZE / 2.0);
     pose_write(.eye(LEFT), .h(h));
