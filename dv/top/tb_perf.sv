@@ -354,7 +354,7 @@ module tb_perf;
                    eye, result.frame, y, result.cycles, result.reads));
   endfunction
 
-  // slice start at the walker output
+  // catch the first slot of each slice
   always @(posedge clk) begin
     if (rst_n && probe_on && u_dut.slot_valid && u_dut.slot_ready && u_dut.slot.first &&
         !u_dut.slot.be && u_dut.slot.x == '0 && u_dut.slot.y[3:0] == 4'd0) begin
@@ -362,7 +362,7 @@ module tb_perf;
     end
   end
 
-  // first pixel of the slice toward the line FIFO
+  // catch the first pixel of each slice toward the line FIFO
   for (genvar e = 0; e < NUM_EYES; e++) begin : g_row_probe
     always @(posedge clk) begin
       if (rst_n && probe_on && u_dut.rows_valid[e] && u_dut.rows_ready[e] &&
@@ -541,7 +541,7 @@ module tb_perf;
     end
     probe_on = 1'b0;
 
-    // eye 1 kept missing
+    // check that eye 1 kept missing
     for (int f = 1; f < SLIDE_FRAMES; f++) begin
       if (2 * slide_reads[1][f] < slide_reads[1][0]) begin
         env.check_fail($sformatf("eye 1 read %0d bursts in frame %0d against %0d cold, so its lines did not miss",
@@ -549,7 +549,7 @@ module tb_perf;
       end
     end
 
-    // worst case over slices of the second and later frames
+    // take the worst case over slices of the second and later frames
     foreach (slice_results[i]) begin
       if (slice_results[i].frame >= 1 && slice_results[i].frame < SLIDE_FRAMES) begin
         if (slice_results[i].eye == 0) begin
@@ -595,9 +595,9 @@ module tb_perf;
     localparam int MEASURED_FRAMES = 3;
     watchdog_cycles = 1_500_000;
 
-    // Only the band of texel rows that the rotated panel samples is filled,
-    // which keeps the sparse memory small. Both the design and the model read
-    // zero elsewhere.
+    // Fill only the band of texel rows that the rotated panel samples, to keep
+    // the sparse memory small. Both the design and the model read zero
+    // elsewhere.
     panel_setup(WIDTH, HEIGHT);
     env.bg_color(LEFT, pix_word(40, 80, 120));
     env.fill_texture(RGB10A2, TEX0 + longint'(BAND_LO) * PITCH, PITCH, TEX_SIZE, BAND_ROWS, 0);
@@ -612,7 +612,7 @@ module tb_perf;
                     TEX_SIZE / 2.0);
     pose_write(.eye(LEFT), .h(h));
 
-    // 120 Hz line time of a 2250-pixel raster, vertical blanking of two lines
+    // drain at the 120 Hz line time of a 2250-pixel raster
     sink_timing(173, 67, 3334);
 
     // count from the start, then over the frames after the first
@@ -644,7 +644,7 @@ module tb_perf;
       env.check_fail("no read data counted");
     end
 
-    // the last two frames against the model
+    // compare the last two frames with the model
     note("rendering the model frame");
     env.render(0, env.active_cfg[0], exp_pix, exp_prot);
     void'(compare_frame(0, frames_of(0) - 2, exp_pix, exp_prot, TOL));
@@ -682,7 +682,7 @@ module tb_perf;
     env.reg_write(env.caddr(0, C_IRQ_ENABLE), 32'h7);
     env.reg_write(env.caddr(1, C_IRQ_ENABLE), 32'h7);
 
-    // full-panel layer of ctx 0 under a partial layer of ctx 1
+    // place a full-panel layer of ctx 0 under a partial layer of ctx 1
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80));
     layer_bind(1, .eye(LEFT), .layer(1), .fmt(RGBA8), .base(TEX1), .pitch(TEX1_PITCH),
                .w(TEX1_SIZE), .h(TEX1_SIZE), .border(32'h4020_1008));
@@ -691,7 +691,7 @@ module tb_perf;
     make_homography(h, -6.0, 0.9, 32.0, 32.0, 24.0, 24.0);
     pose_write(.eye(LEFT), .h(h), .layer(1), .x0(12), .y0(8), .x1(52), .y1(56));
 
-    // first frame: the fault
+    // run the first frame, which takes the fault
     run_frames(1, .hz(120));
 
     // Clear the underrun record of the cold first frame in vertical blanking,
@@ -703,7 +703,7 @@ module tb_perf;
     underruns_before_reset[1] = sink1.underrun_beats;
     note($sformatf("underrun beats of the cold first frame: %0d", underruns_before_reset[0]));
 
-    // fault record of ctx 1
+    // check the fault record of ctx 1
     note("fault record");
     apb.post_read_check(env.caddr(1, C_STATUS), 32'h3, 32'hF, APB_PRIV_SECURE, "ctx 1 C_STATUS");
     apb.post_read_check(env.caddr(1, C_FAULT_CODE), 32'(FAULT_RD_DECERR), 32'hF, APB_PRIV_SECURE,
@@ -727,7 +727,7 @@ module tb_perf;
       env.check_fail($sformatf("o_ctx_irq is %08b, expected only ctx 1", ctx_irq));
     end
 
-    // three more frames with ctx 1 halted
+    // run three more frames with ctx 1 halted
     reads_after_halt = mem.reads_of_user[SID1];
     run_frames(3, .hz(120));
     env.checks_done++;
@@ -738,7 +738,7 @@ module tb_perf;
     note($sformatf("reads of ctx 0 %0d, of ctx 1 %0d in all", mem.reads_of_user[SID0],
                    mem.reads_of_user[SID1]));
 
-    // every held frame shows ctx 1 in its fill colour
+    // check that every held frame shows ctx 1 in its fill colour
     cfg = env.active_cfg[0];
     cfg.ctx_halted[1] = 1'b1;
     env.render(0, cfg, exp_pix, exp_prot);
@@ -746,7 +746,7 @@ module tb_perf;
       void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
     end
 
-    // no underrun since the first frame
+    // check for underruns since the first frame
     reg_read(env.gaddr(G_UNDERRUN_CNT0), data);
     env.checks_done++;
     if (data != 0 || sink0.underrun_beats != underruns_before_reset[0]) begin
@@ -779,7 +779,7 @@ module tb_perf;
       slide_frame(f);
     end
 
-    // counters, interrupt bits and fill beats agree
+    // check that counters, interrupt bits and fill beats agree
     reg_read(env.gaddr(G_IRQ_STATUS), irq_status);
     for (int e = 0; e < 2; e++) begin
       int fill_total = 0;
@@ -817,13 +817,13 @@ module tb_perf;
       end
     end
 
-    // some lines after the first carry pixels again after a gap
+    // check that some lines below line 0 carry pixels again
     note($sformatf("%0d beats sent from the engine below line 0", resumed));
     if (resumed == 0) begin
       env.check_fail("no output resumed below line 0, so dropping late pixels was not exercised");
     end
 
-    // the beats that were not filled hold the model pixels
+    // compare the beats that were not filled with the model
     for (int f = 0; f < FRAMES; f++) begin
       slide_check(f, 1'b1);
     end
