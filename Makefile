@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model formal clean
+.PHONY: all lint elab test model mutants clean
 
 all: lint test elab
 
@@ -33,3 +33,7 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate RTL faults of dv/mutants.tsv, each on a copy of the tree
+mutants:
+	python3 scripts/mutants.py run

@@ -63,8 +63,11 @@ run_one() {
     echo "FAIL $name (no build)"
     return
   fi
-  if timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "$@" > "$log" 2>&1 \
-      && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
+  timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "$@" > "$log" 2>&1
+  local status=$?
+  if [ "$status" -eq 124 ]; then
+    echo "FAIL $name (wall-clock time-out, see $log)"
+  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
       && { [ ! -f "dv/post/$name.sh" ] || bash "dv/post/$name.sh" "$log" >> "$log" 2>&1; }; then
     echo "PASS $name"
   else

@@ -173,33 +173,74 @@ def run_one(row):
     text[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(text)
-    env = dict(os.environ, TESTS=row["tests"], JOBS="2")
+    env = dict(os.environ, TESTS=row["tests"], JOBS="2", TEST_TIMEOUT="600")
     result = subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env=env,
                             capture_output=True, text=True)
     with open(os.path.join(work, "result.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     if "BUILD FAILED" in result.stdout:
         return row, "no build"
+    if "wall-clock time-out" in result.stdout:
+        return row, "time-out, no kill"
     if result.returncode != 0:
         return row, "killed"
     return row, "SURVIVED"
 
 
+def load_resolved(name):
+    """Rows proved equivalent or waived, keyed by id."""
+    path = os.path.join(ROOT, "dv", name)
+    resolved = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                resolved[fields[0]] = fields
+    return resolved
+
+
+def run_resolved(row, equivalent, waived):
+    """Run a row's equivalence proof, or report its waiver."""
+    if row["id"] in equivalent:
+        result = subprocess.run(["bash", "scripts/mutant_equiv.sh", row["id"]], cwd=ROOT,
+                                capture_output=True, text=True)
+        log = os.path.join(ROOT, "build", "mutants", f"equiv_{row['id']}.log")
+        os.makedirs(os.path.dirname(log), exist_ok=True)
+        with open(log, "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        return row, "proved equivalent" if result.returncode == 0 else "PROOF FAILED"
+    return row, "waived: " + waived[row["id"]][1]
+
+
 def run(args):
     rows = load_table()
+    equivalent = load_resolved("mutants_equiv.tsv")
+    waived = load_resolved("mutants_waived.tsv")
+    if len(waived) > 2:
+        print(f"{len(waived)} mutants waived, at most 2 may be")
+        return 1
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     counts = {}
     print(f"running {len(rows)} mutants, {args.jobs} at a time")
+    def dispatch(row):
+        if row["id"] in equivalent or row["id"] in waived:
+            return run_resolved(row, equivalent, waived)
+        return run_one(row)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
+        for row, verdict in pool.map(dispatch, rows):
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}", flush=True)
     killed = counts.get("killed", 0)
-    survived = counts.get("SURVIVED", 0)
-    other = len(rows) - killed - survived
-    print(f"mutants: {killed} killed, {survived} survived, {other} not applicable")
-    return 1 if survived or other else 0
+    proved = counts.get("proved equivalent", 0)
+    excused = sum(v for k, v in counts.items() if k.startswith("waived"))
+    failed = len(rows) - killed - proved - excused
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {excused} waived, "
+          f"{failed} survived or not applicable")
+    return 1 if failed else 0
 
 
 def main():
