@@ -24,35 +24,37 @@ First review
      - high
      - Bank bits {tx[1:0], ty[1:0]} plus four bits hashed from tx[7:2],
        ty[3:2] and the surface, so a tile row spreads over 64 sets.
-     - Read bytes per output pixel at the reference load at 0 and 10
-       degrees, and the underrun run. Not yet built.
+     - top_bytes_0deg and top_bytes_10deg (read bytes per output pixel
+       on a full-width layer). The underrun run at the reference load is
+       not yet built.
    * - At 10 degrees the two eyes' interleaved row pairs touch about 2,400
        lines between reuses, more than the 2,048 the cache holds, so LRU
        traffic reaches 18.5 to 20 GB/s.
      - high
      - Replacement first evicts unpinned lines that the eye's next row
        pair is not predicted to touch, then the least recently used.
-     - Bytes per pixel at 10 degrees. Not yet built.
+     - top_bytes_10deg.
    * - One ARID per context makes every display fill wait for the slowest
        earlier read of its context, so 128 MSHRs carry about 9 GB/s.
      - high
      - Reads take the least-loaded ID from a pool, and the tracker keeps
        context and client per entry.
-     - axi_rd_unit (reordering across IDs), fill latency from the underrun
-       run (not yet built).
+     - axi_rd_unit (reordering across IDs). Fill latency at the
+       reference load is not yet measured.
    * - A throttled best-effort context takes MSHRs at lookup while its
        reads wait for tokens, fills all 128 and stalls real-time lookups.
      - high
      - A best-effort miss takes an MSHR only when its read can leave at
        once, under a per-context cap and a shared best-effort cap.
-     - tcache_ctx, and the isolation run (not yet built).
+     - tcache_be (caps and read permission). The isolation run with a
+       thrashing context is not yet built.
    * - A best-effort tile of a throttled context holds the walker, so a
        due row pair waits about 60 microseconds.
      - high
      - A tile out of credits is suspended at a quad boundary and resumed
        later.
-     - The bounded-grant proof and a directed throttled-tile test. Not
-       yet built.
+     - sched_walker (a context starved of credits while display and other
+       contexts go on). The bounded-grant proof is not yet built.
    * - Layer coverage cannot be decided at the walker because the pose is
        latched downstream, and issuing every layer on every quad costs
        124% of the slot rate.
@@ -74,16 +76,17 @@ First review
      - high
      - Whole-line bank words, 16 banks of 128 x 512 bits chosen by
        {tx[1:0], ty[1:0]}.
-     - tcache_straddle. Slots per clock in mesh mode are not yet
-       measured.
+     - tcache_straddle. Mesh mode is not yet built, so slots per clock
+       with chromatic aberration are not measured.
    * - With one real-time queue for both eyes, a warm slice's first slot
        waits behind the other eye's missing tail, so the first pixel
        leaves after more than 410 cycles.
      - medium
      - One real-time queue and one sharpen instance per eye, interleaved
        at quad boundaries.
-     - First-pixel latency measurement with the other eye missing. Not
-       yet built.
+     - top_latency (the other eye's lines missing). It measures 483
+       cycles against the 300-cycle target and is a listed known
+       failure.
    * - After a block reset, responses to reads and writes issued before
        it match new requests on the same IDs.
      - high
@@ -95,13 +98,14 @@ First review
      - high
      - Way masks have at least two ways and the lookup never deadlocks.
      - csr_access (way-mask check), tcache_ctx (two-way mask at 8x and
-       32x minification).
+       32x minification), tcache_twoeye.
    * - A parked best-effort slot is passed by later slots of its context
        that hit.
      - high
      - Once a slot of a context is parked, later slots of that context
        queue behind it.
-     - Per-context order check in the thrashing run. Not yet built.
+     - Not yet built. The cache keeps one best-effort queue in order
+       across contexts and has no retry buffer yet.
    * - Best-effort reads of other contexts' surfaces carry the job
        context's stream ID.
      - none
