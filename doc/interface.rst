@@ -383,8 +383,10 @@ page requests a binding commit for eye e, which is taken at the eye's next
 frame commit point, with the same cycle rule. The frame commit point is
 reached before the first quad of the eye's next frame is issued and before
 that frame's mesh rows are fetched. Quads of the old frame still in flight
-keep their old bindings. Writeback jobs use the eye's bindings and poses
-current when each of their quads is issued.
+keep their old bindings. A writeback job renders the eye's bindings and
+poses as they were when the job started, for the whole job, so a job that
+spans a frame commit still captures one frame. You must keep the job's
+layer buffers and meshes unchanged until the job completes.
 
 Contexts
 --------
@@ -422,6 +424,11 @@ fewest reads outstanding. A best-effort context uses its reserved ID.
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
 ``BE_MSHR_MAX``.
+
+A real-time context whose reads are held by its own bucket or cap must not
+make another context's display underrun. When an eye's lead falls below
+two lines, quads of that eye that wait on reads of a context over its
+limits are completed with that context's fill colour.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~

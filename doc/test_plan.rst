@@ -1,0 +1,112 @@
+Test plan
+=========
+
+Every test is self-checking and runs in Verilator 5.052 from
+``dv/tests.list`` with a fixed seed and random initial state. Expected
+values come from the bit-exact model in ``dv/model/`` or from a model inside
+the unit's testbench, written from ``doc/interface.rst``. Every top-level
+test runs three scoreboards: each output pixel exactly once per frame in
+raster order, the owner's stream ID, protection and outstanding cap on every
+read, and no protected pixel on a non-secure display.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``csr_regs``, ``csr_access``, ``csr_commit``
+     - reset values and access types, every access rule, commits one cycle
+       before, at and after the boundary, reset in mid-traffic
+   * - ``fault_unit``
+     - capture priority, halt until clear, watchdog timing
+   * - ``sched_walker``, ``sched_walker_tall``, ``sched_commit``,
+       ``sched_commit_small``, ``sched_slack``, ``sched_drr``
+     - walker order and coverage, YUV and background slots, writeback tiles,
+       credits and suspension, commit cycles, lead order, DRR shares
+   * - ``mesh_pos``
+     - homography-only positions for display and writeback scales
+   * - ``xform_unit``, ``pdiv_unit``
+     - homography and divide against integer models, threshold corners
+   * - ``filt_unit``
+     - formats, border and fill, YUV matrix, over step, protected rules
+   * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
+       ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
+       ``tcache_protocol``
+     - hits and misses under reordering, bank straddles, fills inside the
+       plane, way masks and halts, chroma edges, lookup deadlock, caps,
+       the Murphi counterexamples
+   * - ``axi_rd_unit``
+     - ID ownership and lending, buckets, caps, a read that never returns
+   * - ``ctxq_unit``
+     - ring order, descriptor errors, context reset beside running contexts
+   * - ``sharp_unit``, ``out_display``, ``out_writeback``
+     - 3x3 arithmetic and edges, line FIFO, underrun fill, blanking,
+       layouts, writeback bursts and strobes
+   * - ``model_self``, ``model_vs_float``, ``model_vs_float_mix``,
+       ``model_int_check``
+     - the bit-exact model against hand-worked values, a second integer
+       implementation and the floating-point model
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``top_e2e_rgba8``
+     - one context, one RGBA8 layer with rotation, random latency and
+       reordering, one output
+   * - ``top_two_panels``, ``top_sbs``
+     - both panels, side-by-side layout in lockstep
+   * - ``top_rgb10a2``, ``top_layers``, ``top_offpanel``
+     - RGB10A2, four layers with partial rectangles, layers off the panel
+   * - ``top_w_border``
+     - W at and below the threshold
+   * - ``top_pose_last_cycle``
+     - a pose commit in the last cycle before a slice start
+   * - ``top_reset_mid``, ``top_apb_after_reset``
+     - block reset in mid-traffic with the memory reset, accesses and a
+       doorbell in the first cycle after reset
+   * - ``top_protected``
+     - protected layers, including zero-alpha colour, on both displays
+   * - ``top_latency``, ``top_bytes_0deg``, ``top_bytes_10deg``
+     - first-pixel latency, read bytes per output pixel
+   * - ``top_decerr``, ``top_underrun``
+     - DECERR containment, underrun fill and counters
+
+Planned cases
+-------------
+
+These cases are specified but have no test yet, because the logic behind
+them is not built or the run is not written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - A real-time context limited to 2000 bytes per microsecond owns a
+       full-panel RGB10A2 layer beside another context's base layer
+     - the other context's display has no underrun, and the limited
+       context's quads come out in its fill colour once the lead is below
+       two lines
+   * - A writeback job of 1.17 million quads spanning a frame commit, with a
+       tile suspended across it
+     - the captured image equals one frame
+   * - Zero underruns over 64 slices per eye at 120 Hz, base layer and quad,
+       10 degrees, latency 150 to 400 cycles, three writeback jobs
+     - no underrun
+   * - Best-effort shares with a DECERR context and a context thrashing at
+       8x minification
+     - the others' throughput moves by under 5% and no underrun
+   * - Mesh mode with a chromatic-aberration mesh, and a rebind with the
+       commit in the last cycle before the frame commit point
+     - frames equal the model, one slot per clock at the lookup
+   * - A context reset with reads outstanding, interleaved out of order with
+       another context's, at the top level
+     - the reset completes and the other context's pixels stay right

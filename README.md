@@ -23,7 +23,8 @@ interrupt.
 
 The specification is `doc/interface.rst` (ports, registers, number formats,
 commit rules, and the outcome wherever requests meet). The plan's review
-is in `doc/design_review.rst` and the texel cache protocol in
+is in `doc/design_review.rst`, the tests in `doc/test_plan.rst`, and the
+texel cache protocol in
 `doc/cache_protocol.rst`. The register header for software is
 `include/slr_regs.h`.
 
@@ -116,10 +117,11 @@ listed in `dv/known_failures.list`.
   display slots included, and one best-effort context can wait behind
   another.
 - A real-time context limited below its layer's bandwidth can hold its eye's
-  queue and make the other contexts' display underrun. Completing starved
-  slots with fill colour below a lead floor is not built.
-- A writeback job uses the eye's bindings and poses current at each quad, so
-  a job spanning a frame commit mixes two frames.
+  queue and make the other contexts' display underrun. The specified fill
+  of starved quads below a two-line lead is not built.
+- A writeback job uses the eye's bindings and poses current at each quad,
+  not those at its start as specified, so a job spanning a frame commit
+  mixes two frames.
 - A client of the read master whose request names a context with a full
   queue stalls its other contexts' requests too.
 - The surface key of a slot wraps after 32 rebinds, after which a line left
