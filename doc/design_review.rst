@@ -142,9 +142,10 @@ Second review
        thrashing at 8x minification, holds the eye's in-order queue and
        all MSHRs, so the other contexts' display underruns.
      - high
-     - MSHR caps apply to every context. Completing starved slots with
-       fill colour below a lead floor is not yet built.
-     - Not yet built.
+     - MSHR caps apply to every context. Below a two-line lead, quads
+       waiting on a context over its limits complete with its fill colour.
+       This fill is specified but not yet built.
+     - A planned case in the test plan. Not yet built.
    * - In side-by-side layout one output must carry 560 million beats per
        second at 120 Hz, above the 450 MHz beat rate.
      - high
@@ -154,8 +155,10 @@ Second review
    * - A writeback job spans a frame commit, so the captured image mixes
        two frames, and a suspended tile can resume with another mesh.
      - medium
-     - None yet. Writeback uses the eye's banks current at each quad.
-     - Not yet built.
+     - The specification now has a job render the bindings and poses of
+       its start, with the buffers kept until it completes. The design does
+       not do this yet.
+     - A planned case in the test plan. Not yet built.
    * - A layer with an odd height is filled past its last row, and the
        read can hit an unmapped page and halt the context.
      - medium
