@@ -29,7 +29,8 @@ UNIT_TESTS = {
     "filt": "filt_unit",
     "sharp": "sharp_unit",
     "out": "out_display out_writeback",
-    "tcache": "tcache_basic tcache_straddle tcache_oddheight tcache_ctx tcache_yuv",
+    "tcache": "tcache_basic tcache_straddle tcache_oddheight tcache_ctx tcache_yuv "
+              "tcache_quadlock tcache_becap",
     "axi_rd": "axi_rd_unit",
     "ctxq": "ctxq_unit",
 }

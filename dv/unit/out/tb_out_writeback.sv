@@ -8,6 +8,7 @@ module tb_out_writeback;
   localparam int PANEL_H = 48;
   localparam int MAX_JOBS = 8;
   localparam int WATCHDOG = 200000;
+  localparam int STALL_LIMIT = 2000;
   localparam logic [ADDR_W-1:0] DST_BASE = 40'h10_0000_0000;
 
   logic                      clk = 1'b0;
@@ -107,6 +108,7 @@ module tb_out_writeback;
   int      first_takes;
   bit      drive_now;
   bit      b_taken;
+  int      stall_cycles;
 
   always #5 clk = ~clk;
 
@@ -305,6 +307,9 @@ module tb_out_writeback;
     end
     if (!bvalid) begin
       int order[$];
+      // Empty the order first. It is a static variable of this block and
+      // keeps the previous cycle's entries, which slows every cycle down.
+      order.delete();
       for (int c = 0; c < NUM_CTX; c++) order.push_back(c);
       order.shuffle();
       foreach (order[i]) begin
@@ -342,6 +347,7 @@ module tb_out_writeback;
         b_taken = 1'b1;
       end
       watch_events();
+      check_progress();
     end
     was_reset = !rst_n;
     if (cycle > WATCHDOG) begin
@@ -350,6 +356,26 @@ module tb_out_writeback;
       $finish;
     end
   end
+
+  // fail a job that makes no handshake for STALL_LIMIT cycles
+  task automatic check_progress();
+    bit pending;
+    pending = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) if (job_of_ctx[c] >= 0) pending = 1'b1;
+    if (!pending || (be_valid && be_ready) || (awvalid && awready) || (wvalid && wready)
+        || (bvalid && bready)) begin
+      stall_cycles = 0;
+    end else begin
+      stall_cycles++;
+    end
+    if (stall_cycles > STALL_LIMIT) begin
+      $display("ERROR: no quad, address, data or response moved for %0d cycles at cycle %0d",
+               stall_cycles, cycle);
+      $display("  %0d bursts without all their data, quads offered %0b", aw_q.size(), be_valid);
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
 
   task automatic take_aw();
     aw_rec_t a;
@@ -516,6 +542,7 @@ module tb_out_writeback;
     be_valid = 1'b0;
     bvalid = 1'b0;
     b_taken = 1'b0;
+    stall_cycles = 0;
     aw_q.delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       b_q[c].delete();

@@ -602,6 +602,71 @@ module tb_tcache;
   end
 
   // ------------------------------------------------------------------
+  // misses in flight at the ports, against the MSHR caps
+  // ------------------------------------------------------------------
+
+  // read of a line, keyed by context and tag while it is out
+  typedef struct {
+    longint unsigned line;
+    int              ctx;
+    int              epoch;
+  } miss_read_t;
+
+  miss_read_t miss_reads   [int];
+  int         miss_peak_be;
+  int         miss_peak_ctx[NUM_CTX];
+
+  // Both row reads of a line belong to one miss, so a miss is counted once
+  // per line. The count is a lower bound of the MSHRs held, because an MSHR
+  // is taken before its first read and freed after its last response.
+  function automatic longint unsigned line_of(longint unsigned addr, int ctx);
+    int p;
+    int row;
+    if (!plane_of(addr, ctx, p, row)) return addr;
+    return planes[p].base + longint'((row / 2) * 2) * planes[p].pitch
+        + (addr - planes[p].base) % planes[p].pitch;
+  endfunction
+
+  function automatic void check_miss_caps();
+    bit lines_ctx[NUM_CTX][longint unsigned];
+    int n_be = 0;
+    foreach (miss_reads[k]) begin
+      int c = miss_reads[k].ctx;
+      if (!halted_now(c) && miss_reads[k].epoch == halt_epoch[c]) lines_ctx[c][miss_reads[k].line] = 1;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      int n = lines_ctx[c].size();
+      if (n > miss_peak_ctx[c]) miss_peak_ctx[c] = n;
+      if (ctx_cfg[c].be_class) n_be += n;
+      if (n > int'(ctx_cfg[c].mshr_cap)) begin
+        fail($sformatf("context %0d has %0d misses in flight, over its MSHR cap %0d", c, n,
+                       ctx_cfg[c].mshr_cap));
+      end
+    end
+    if (n_be > miss_peak_be) miss_peak_be = n_be;
+    if (n_be > int'(glb.be_mshr_max)) begin
+      fail($sformatf("best-effort contexts have %0d misses in flight, over the cap %0d", n_be,
+                     glb.be_mshr_max));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_reads.delete();
+    end else begin
+      if (rd_rsp_valid && rd_rsp_ready) miss_reads.delete(256 * int'(rd_rsp.ctx) + int'(rd_rsp.tag));
+      if (rd_req_valid && rd_req_ready) begin
+        miss_read_t m;
+        m.ctx = int'(rd_req.ctx);
+        m.line = line_of(rd_req.addr, m.ctx);
+        m.epoch = halt_epoch[m.ctx];
+        miss_reads[256*m.ctx+int'(rd_req.tag)] = m;
+      end
+      check_miss_caps();
+    end
+  end
+
+  // ------------------------------------------------------------------
   // configuration helpers
   // ------------------------------------------------------------------
 
@@ -1341,6 +1406,133 @@ module tb_tcache;
     in_rate = 80;
   endtask
 
+  // One queue holds complete quads whose lines pin both ways of a set while
+  // they fill. Another queue then gets a quad that hits on its first slot and
+  // needs a third line of that set on its second, so it must wait for the
+  // complete quads. Rounds alternate the pinning eye, and odd rounds put the
+  // waiting quad in the best-effort queue.
+  task automatic test_quadlock();
+    longint base = 40'hA0_0000_0000;
+    int     pitch = 1024;
+    plane_t p;
+    open_ctx(5, 1'b0, 8'b1100_0000, 64);
+    open_ctx(6, 1'b1, 8'b1100_0000, 64);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
+    p = planes[$];
+    p.ctx = 6;
+    planes.push_back(p);
+
+    for (int round = 0; round < 8; round++) begin
+      int pin_eye = (round % 4 < 2) ? 1 : 0;
+      int wait_eye = 1 - pin_eye;
+      bit wait_be = (round % 2 == 1);
+      int wait_ctx = wait_be ? 6 : 5;
+      string queue_name = wait_be ? "best-effort" : $sformatf("eye %0d", wait_eye);
+
+      $display("[%0d] quadlock: round %0d, eye %0d pins, %s quad waits", cycle, round, pin_eye,
+               queue_name);
+
+      // warm the line of the first slot of the waiting quad
+      lat_min = 20;
+      lat_max = 40;
+      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round, 1'b1, 1'b1,
+                               44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
+      drain("warm");
+
+      // pin rows 0 and 32 of tile column 0 while they fill
+      lat_min = 300;
+      lat_max = 400;
+      for (int k = 0; k < 4; k++) begin
+        pdiv_out_t d = make_slot(pin_eye, 1'b0, 5, 3, 0, 2 * k, 4 * round, 1'b1, 1'b1, 2 * 256,
+                                 160 + 8 * round, 0, 0, 0, 0, 0);
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
+        stim.push_back(d);
+      end
+
+      // hit first, then row 64 of the same set
+      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round + 2, 1'b1, 1'b0,
+                               44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
+      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round + 2, 1'b0, 1'b1,
+                               2 * 256, 64 * 256 + 160, 0, 0, 0, 0, 0));
+      stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
+      drain("pinned set");
+
+      // move to a new surface key so the next round misses again
+      for (int eye = 0; eye < NUM_EYES; eye++) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          bind_cfg[eye][bank][3].surface = 8'(8'h45 + 16 * (round + 1));
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Three best-effort contexts whose own caps add up to twice the shared
+  // cap, all missing on every slot while reads stay out for hundreds of
+  // cycles, so the shared cap is the one that holds them back.
+  task automatic test_becap();
+    int caps[3] = '{8, 8, 8};
+    int ctxs[3] = '{4, 5, 6};
+    int eyes[3] = '{0, 1, 0};
+    int layers[3] = '{2, 2, 3};
+    longint base = 40'h90_0000_0000;
+    int w = 512;
+    int h = 256;
+    open_ctx(4, 1'b1, 8'b0000_1111, caps[0]);
+    open_ctx(5, 1'b1, 8'b0011_1100, caps[1]);
+    open_ctx(6, 1'b1, 8'b1111_0000, caps[2]);
+    glb.be_mshr_max = 8'd12;
+    for (int i = 0; i < 3; i++) begin
+      bind_layer(eyes[i], layers[i], ctxs[i], FMT_RGBA8, base + 40'h10_0000 * i, 0, 2048, w, h,
+                 8'h90 + i, 20 + i);
+    end
+    @(posedge clk);
+
+    // raise the shared cap above the sum of the own caps after the first phase
+    for (int phase = 0; phase < 2; phase++) begin
+      $display("[%0d] becap: shared cap %0d, own caps %0d %0d %0d", cycle, glb.be_mshr_max,
+               caps[0], caps[1], caps[2]);
+      miss_peak_be = 0;
+      for (int c = 0; c < NUM_CTX; c++) miss_peak_ctx[c] = 0;
+      in_rate  = 100;
+      lat_min  = 200;
+      lat_max  = 300;
+      rsp_rate = 100;
+      req_rate = 100;
+      for (int k = 0; k < 240; k++) begin
+        int     i = k % 3;
+        longint cu = longint'($urandom_range((w - 40) * 256));
+        longint cv = longint'($urandom_range((h - 40) * 256));
+        stim.push_back(make_slot(eyes[i], 1'b1, ctxs[i], layers[i], 0, 2 * (k / 3), 2 * phase,
+                                 1'b1, 1'b1, cu, cv, 8 * 256, 256, -256, 8 * 256, 2 * 256));
+        if (k % 60 == 59) begin
+          wait_stim(20);
+          $display("[%0d] %0d slots queued, %0d out, %0d reads, peak %0d best-effort misses",
+                   cycle, k + 1, slots_out, reads, miss_peak_be);
+        end
+      end
+      drain("best-effort misses");
+      $display("[%0d] becap: peak %0d best-effort misses, per context %0d %0d %0d", cycle,
+               miss_peak_be, miss_peak_ctx[4], miss_peak_ctx[5], miss_peak_ctx[6]);
+      if (phase == 0 && miss_peak_be < int'(glb.be_mshr_max)) begin
+        fail($sformatf("best-effort misses peaked at %0d, the cap %0d was never reached",
+                       miss_peak_be, glb.be_mshr_max));
+      end
+      if (phase == 1 && miss_peak_be < caps[0] + caps[1] + caps[2] - 4) begin
+        fail($sformatf("best-effort misses peaked at %0d with the shared cap out of the way",
+                       miss_peak_be));
+      end
+      glb.be_mshr_max = 8'd64;
+      @(posedge clk);
+    end
+    in_rate  = 80;
+    lat_min  = 20;
+    lat_max  = 400;
+    rsp_rate = 90;
+    req_rate = 80;
+  endtask
+
   // ------------------------------------------------------------------
   // main
   // ------------------------------------------------------------------
@@ -1388,6 +1580,8 @@ module tb_tcache;
       "tcache_twoeye": test_twoeye();
       "tcache_be": test_be();
       "tcache_protocol": test_protocol();
+      "tcache_becap": test_becap();
+      "tcache_quadlock": test_quadlock();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
