@@ -61,6 +61,7 @@ if [[ $proof == *.eqy ]]; then
 else
   echo "mutant $id: sby $(basename "$proof")"
   cp "$proof" proof.sby
+  export GOLD_RTL=$work/gold GATE_RTL=$work/gate
   if sby -f proof.sby >sby.log 2>&1 && grep -q "DONE (PASS" sby.log; then
     status=0
   fi
