@@ -46,7 +46,11 @@ text[index] = indent + new + "\n"
 with open(path, "w") as handle:
     handle.writelines(text)
 PY
-cp "$root"/syn/eqy/*.sv "$work"/ 2>/dev/null || true
+cp "$root"/syn/eqy/*.sv "$work"/
+
+# rename the mutated module so a miter can hold both copies
+unit=$(basename "$file" .sv)
+sed "s/^module $unit\b/module ${unit}_gate/" "$work/gate/${file#rtl/}" >"$work/gate_unit.sv"
 
 # run the proof
 start=$(date +%s)
@@ -61,7 +65,7 @@ if [[ $proof == *.eqy ]]; then
 else
   echo "mutant $id: sby $(basename "$proof")"
   cp "$proof" proof.sby
-  export GOLD_RTL=$work/gold GATE_RTL=$work/gate
+  export GOLD_RTL=$work/gold
   if sby -f proof.sby >sby.log 2>&1 && grep -q "DONE (PASS" sby.log; then
     status=0
   fi

@@ -1,4 +1,5 @@
 slr_csr_pkg.sv
+slr_csr_bank.sv
 slr_csr_pose.sv
 slr_csr_bind.sv
 slr_csr_ctx.sv

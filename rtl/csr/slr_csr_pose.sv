@@ -24,9 +24,7 @@ module slr_csr_pose
 
   pose_t [NUM_LAYERS-1:0]                 shadow_r;
   pose_t [NUM_LAYERS-1:0]                 shadow_nxt;
-  pose_t [           1:0][NUM_LAYERS-1:0] bank_set_r;
-  logic                                   bank_r;
-  logic                                   pending_r;
+  pose_t [           1:0][NUM_LAYERS-1:0] bank_set;
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
@@ -79,21 +77,19 @@ module slr_csr_pose
     end
   end
 
-  // Copy the shadow as it stood before this cycle's write, and keep a
-  // request that lands in the flip cycle pending for the next slice.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_set_r <= '0;
-      bank_r <= 1'b0;
-      pending_r <= 1'b0;
-    end else begin
-      if (i_flip) begin
-        bank_set_r[!bank_r] <= shadow_r;
-        bank_r <= !bank_r;
-      end
-      pending_r <= (pending_r && !i_flip) || i_commit;
-    end
-  end
+  // hold two banks and the pending request
+  slr_csr_bank #(
+      .WIDTH($bits(shadow_r))
+  ) u_bank (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_shadow (shadow_r),
+      .i_commit (i_commit),
+      .i_flip   (i_flip),
+      .o_set    (bank_set),
+      .o_bank   (o_bank),
+      .o_pending(o_pending)
+  );
 
   // read the shadow
   always_comb begin
@@ -103,19 +99,6 @@ module slr_csr_pose
     end
   end
 
-  assign o_pose = bank_set_r;
-  assign o_bank = bank_r;
-  assign o_pending = pending_r;
-
-`ifndef SYNTHESIS
-  a_flip_needs_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> pending_r);
-  a_flip_toggles_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
-  a_bank_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_r));
-  a_set_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_set_r));
-`endif
+  assign o_pose = bank_set;
 
 endmodule

@@ -6,22 +6,12 @@ depth 4
 abc pdr
 
 [script]
-read_slang -F gold/slr.f --top slr_ctxq -DSYNTHESIS
-hierarchy -top slr_ctxq
-proc
-flatten
-rename slr_ctxq slr_ctxq_gold
-hierarchy -top slr_ctxq_gold
-read_slang -F gate/slr.f --top slr_ctxq -DSYNTHESIS
-proc
-flatten slr_ctxq
-rename slr_ctxq slr_ctxq_gate
-read_slang --ignore-unknown-modules gold/pkg/slr_pkg.sv slr_miter_ctxq.sv --top slr_miter_ctxq
+read_slang -F gold/slr.f gate_unit.sv slr_miter_ctxq.sv --top slr_miter_ctxq -DSYNTHESIS
 hierarchy -top slr_miter_ctxq
 proc
 flatten
 
 [files]
 gold ${GOLD_RTL}
-gate ${GATE_RTL}
+gate_unit.sv
 slr_miter_ctxq.sv

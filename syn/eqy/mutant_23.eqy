@@ -1,14 +1,12 @@
 [gold]
-read_slang -F gold/slr.f --top slr_csr -DSYNTHESIS
+read_slang -F gold/slr.f --top slr_csr -DSYNTHESIS --blackboxed-module slr_csr_glb --blackboxed-module slr_csr_pose --blackboxed-module slr_csr_bind --blackboxed-module slr_csr_ctx
 hierarchy -top slr_csr
 proc
-flatten
 
 [gate]
-read_slang -F gate/slr.f --top slr_csr -DSYNTHESIS
+read_slang -F gate/slr.f --top slr_csr -DSYNTHESIS --blackboxed-module slr_csr_glb --blackboxed-module slr_csr_pose --blackboxed-module slr_csr_bind --blackboxed-module slr_csr_ctx
 hierarchy -top slr_csr
 proc
-flatten
 
 [strategy sat]
 use sat

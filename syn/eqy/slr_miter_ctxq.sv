@@ -42,7 +42,7 @@ module slr_miter_ctxq
   logic   started_r = 1'b0;
 
   // both copies under one reset
-  slr_ctxq_gold u_gold (
+  slr_ctxq u_gold (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ctx_cfg       (i_ctx_cfg),
