@@ -10,6 +10,7 @@ read_slang -F gold/slr.f gate_unit.sv slr_miter_ctxq.sv --top slr_miter_ctxq -DS
 hierarchy -top slr_miter_ctxq
 proc
 flatten
+setundef -zero -init
 
 [files]
 gold ${GOLD_RTL}

@@ -605,7 +605,7 @@ module tb_tcache;
   // misses in flight at the ports, against the MSHR caps
   // ------------------------------------------------------------------
 
-  // read of a line, keyed by context and tag while it is out
+  // track each read out by context and tag
   typedef struct {
     longint unsigned line;
     int              ctx;
@@ -627,34 +627,41 @@ module tb_tcache;
         + (addr - planes[p].base) % planes[p].pitch;
   endfunction
 
+  // compare lines with reads out against the caps
   function automatic void check_miss_caps();
     bit lines_ctx[NUM_CTX][longint unsigned];
     int n_be = 0;
     foreach (miss_reads[k]) begin
       int c = miss_reads[k].ctx;
-      if (!halted_now(c) && miss_reads[k].epoch == halt_epoch[c]) lines_ctx[c][miss_reads[k].line] = 1;
+      if (!halted_now(c) && miss_reads[k].epoch == halt_epoch[c])
+        lines_ctx[c][miss_reads[k].line] = 1;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       int n = lines_ctx[c].size();
       if (n > miss_peak_ctx[c]) miss_peak_ctx[c] = n;
       if (ctx_cfg[c].be_class) n_be += n;
       if (n > int'(ctx_cfg[c].mshr_cap)) begin
-        fail($sformatf("context %0d has %0d misses in flight, over its MSHR cap %0d", c, n,
-                       ctx_cfg[c].mshr_cap));
+        fail(
+            $sformatf(
+            "context %0d has %0d misses in flight, over its MSHR cap %0d", c, n, ctx_cfg[c].mshr_cap
+            ));
       end
     end
     if (n_be > miss_peak_be) miss_peak_be = n_be;
     if (n_be > int'(glb.be_mshr_max)) begin
-      fail($sformatf("best-effort contexts have %0d misses in flight, over the cap %0d", n_be,
-                     glb.be_mshr_max));
+      fail($sformatf(
+           "best-effort contexts have %0d misses in flight, over the cap %0d", n_be, glb.be_mshr_max
+           ));
     end
   endfunction
 
+  // update the reads out from both ports
   always @(posedge clk) begin
     if (!rst_n) begin
       miss_reads.delete();
     end else begin
-      if (rd_rsp_valid && rd_rsp_ready) miss_reads.delete(256 * int'(rd_rsp.ctx) + int'(rd_rsp.tag));
+      if (rd_rsp_valid && rd_rsp_ready)
+        miss_reads.delete(256 * int'(rd_rsp.ctx) + int'(rd_rsp.tag));
       if (rd_req_valid && rd_req_ready) begin
         miss_read_t m;
         m.ctx = int'(rd_req.ctx);
@@ -1436,25 +1443,89 @@ module tb_tcache;
       // warm the line of the first slot of the waiting quad
       lat_min = 20;
       lat_max = 40;
-      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round, 1'b1, 1'b1,
-                               44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
+      stim.push_back(make_slot(
+                     wait_eye,
+                     wait_be,
+                     wait_ctx,
+                     3,
+                     0,
+                     0,
+                     4 * round,
+                     1'b1,
+                     1'b1,
+                     44 * 256,
+                     11 * 256 + 64,
+                     0,
+                     0,
+                     0,
+                     0,
+                     0
+                     ));
       drain("warm");
 
       // pin rows 0 and 32 of tile column 0 while they fill
       lat_min = 300;
       lat_max = 400;
       for (int k = 0; k < 4; k++) begin
-        pdiv_out_t d = make_slot(pin_eye, 1'b0, 5, 3, 0, 2 * k, 4 * round, 1'b1, 1'b1, 2 * 256,
-                                 160 + 8 * round, 0, 0, 0, 0, 0);
+        pdiv_out_t d = make_slot(
+            pin_eye,
+            1'b0,
+            5,
+            3,
+            0,
+            2 * k,
+            4 * round,
+            1'b1,
+            1'b1,
+            2 * 256,
+            160 + 8 * round,
+            0,
+            0,
+            0,
+            0,
+            0
+        );
         for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
         stim.push_back(d);
       end
 
-      // hit first, then row 64 of the same set
-      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round + 2, 1'b1, 1'b0,
-                               44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
-      stim.push_back(make_slot(wait_eye, wait_be, wait_ctx, 3, 0, 0, 4 * round + 2, 1'b0, 1'b1,
-                               2 * 256, 64 * 256 + 160, 0, 0, 0, 0, 0));
+      // queue a hit, then row 64 of the same set
+      stim.push_back(make_slot(
+                     wait_eye,
+                     wait_be,
+                     wait_ctx,
+                     3,
+                     0,
+                     0,
+                     4 * round + 2,
+                     1'b1,
+                     1'b0,
+                     44 * 256,
+                     11 * 256 + 64,
+                     0,
+                     0,
+                     0,
+                     0,
+                     0
+                     ));
+      stim.push_back(make_slot(
+                     wait_eye,
+                     wait_be,
+                     wait_ctx,
+                     3,
+                     0,
+                     0,
+                     4 * round + 2,
+                     1'b0,
+                     1'b1,
+                     2 * 256,
+                     64 * 256 + 160,
+                     0,
+                     0,
+                     0,
+                     0,
+                     0
+                     ));
       stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
       drain("pinned set");
 
@@ -1489,7 +1560,7 @@ module tb_tcache;
     end
     @(posedge clk);
 
-    // raise the shared cap above the sum of the own caps after the first phase
+    // run at the shared cap, then with it above the sum of the own caps
     for (int phase = 0; phase < 2; phase++) begin
       $display("[%0d] becap: shared cap %0d, own caps %0d %0d %0d", cycle, glb.be_mshr_max,
                caps[0], caps[1], caps[2]);
@@ -1504,8 +1575,24 @@ module tb_tcache;
         int     i = k % 3;
         longint cu = longint'($urandom_range((w - 40) * 256));
         longint cv = longint'($urandom_range((h - 40) * 256));
-        stim.push_back(make_slot(eyes[i], 1'b1, ctxs[i], layers[i], 0, 2 * (k / 3), 2 * phase,
-                                 1'b1, 1'b1, cu, cv, 8 * 256, 256, -256, 8 * 256, 2 * 256));
+        stim.push_back(make_slot(
+                       eyes[i],
+                       1'b1,
+                       ctxs[i],
+                       layers[i],
+                       0,
+                       2 * (k / 3),
+                       2 * phase,
+                       1'b1,
+                       1'b1,
+                       cu,
+                       cv,
+                       8 * 256,
+                       256,
+                       -256,
+                       8 * 256,
+                       2 * 256
+                       ));
         if (k % 60 == 59) begin
           wait_stim(20);
           $display("[%0d] %0d slots queued, %0d out, %0d reads, peak %0d best-effort misses",
@@ -1516,12 +1603,15 @@ module tb_tcache;
       $display("[%0d] becap: peak %0d best-effort misses, per context %0d %0d %0d", cycle,
                miss_peak_be, miss_peak_ctx[4], miss_peak_ctx[5], miss_peak_ctx[6]);
       if (phase == 0 && miss_peak_be < int'(glb.be_mshr_max)) begin
-        fail($sformatf("best-effort misses peaked at %0d, the cap %0d was never reached",
-                       miss_peak_be, glb.be_mshr_max));
+        fail($sformatf(
+             "best-effort misses peaked at %0d, the cap %0d was never reached",
+             miss_peak_be,
+             glb.be_mshr_max
+             ));
       end
       if (phase == 1 && miss_peak_be < caps[0] + caps[1] + caps[2] - 4) begin
-        fail($sformatf("best-effort misses peaked at %0d with the shared cap out of the way",
-                       miss_peak_be));
+        fail($sformatf(
+             "best-effort misses peaked at %0d with the shared cap out of the way", miss_peak_be));
       end
       glb.be_mshr_max = 8'd64;
       @(posedge clk);
