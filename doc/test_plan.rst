@@ -34,10 +34,11 @@ Unit tests
      - formats, border and fill, YUV matrix, over step, protected rules
    * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
        ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
-       ``tcache_protocol``
+       ``tcache_protocol``, ``tcache_becap``, ``tcache_quadlock``
      - hits and misses under reordering, bank straddles, fills inside the
-       plane, way masks and halts, chroma edges, lookup deadlock, caps,
-       the Murphi counterexamples
+       plane, way masks and halts, chroma edges, lookup deadlock, caps
+       counted from the read ports, quad-boundary arbitration, the Murphi
+       counterexamples
    * - ``axi_rd_unit``
      - ID ownership and lending, buckets, caps, a read that never returns
    * - ``ctxq_unit``

@@ -22,15 +22,15 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "tests"]
 UNIT_TESTS = {
     "csr": "csr_regs csr_access csr_commit",
     "fault": "fault_unit",
-    "sched": "sched_walker sched_commit sched_slack",
+    "sched": "sched_walker sched_walker_tall sched_commit sched_commit_small sched_slack sched_drr",
     "mesh": "mesh_pos",
     "xform": "xform_unit",
     "pdiv": "pdiv_unit",
     "filt": "filt_unit",
     "sharp": "sharp_unit",
     "out": "out_display out_writeback",
-    "tcache": "tcache_basic tcache_straddle tcache_oddheight tcache_ctx tcache_yuv "
-              "tcache_quadlock tcache_becap",
+    "tcache": ("tcache_basic tcache_straddle tcache_oddheight tcache_ctx tcache_yuv "
+               "tcache_twoeye tcache_be tcache_protocol tcache_quadlock tcache_becap"),
     "axi_rd": "axi_rd_unit",
     "ctxq": "ctxq_unit",
 }
