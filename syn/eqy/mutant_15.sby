@@ -1,3 +1,5 @@
+# Mutant 15 reset value of err_r
+
 [options]
 mode prove
 depth 4

@@ -3,38 +3,38 @@
 module slr_miter_ctxq
   import slr_pkg::*;
 (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input ctx_cfg_t  [NUM_CTX-1:0]       i_ctx_cfg,
-    input ring_cfg_t [NUM_CTX-1:0]       i_ring,
-    input logic      [NUM_CTX-1:0]       i_doorbell,
-    input logic      [COORD_W-1:0]       i_width,
-    input logic                          i_rd_req_ready,
-    input logic                          i_rd_rsp_valid,
-    input rd_rsp_t                       i_rd_rsp,
-    input logic      [NUM_CTX-1:0]       i_job_done,
-    input logic      [NUM_CTX-1:0]       i_ctx_reset_req,
-    input logic      [NUM_CTX-1:0]       i_ctx_halted,
-    input logic      [NUM_CTX-1:0]       i_sched_busy,
-    input logic      [NUM_CTX-1:0]       i_tcache_busy,
-    input logic      [NUM_CTX-1:0]       i_rd_busy,
-    input logic      [NUM_CTX-1:0]       i_wr_busy
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input ctx_cfg_t  [NUM_CTX-1:0] i_ctx_cfg,
+    input ring_cfg_t [NUM_CTX-1:0] i_ring,
+    input logic      [NUM_CTX-1:0] i_doorbell,
+    input logic      [COORD_W-1:0] i_width,
+    input logic                    i_rd_req_ready,
+    input logic                    i_rd_rsp_valid,
+    input rd_rsp_t                 i_rd_rsp,
+    input logic      [NUM_CTX-1:0] i_job_done,
+    input logic      [NUM_CTX-1:0] i_ctx_reset_req,
+    input logic      [NUM_CTX-1:0] i_ctx_halted,
+    input logic      [NUM_CTX-1:0] i_sched_busy,
+    input logic      [NUM_CTX-1:0] i_tcache_busy,
+    input logic      [NUM_CTX-1:0] i_rd_busy,
+    input logic      [NUM_CTX-1:0] i_wr_busy
 );
 
   typedef struct packed {
-    logic                          rd_req_valid;
-    rd_req_t                       rd_req;
-    logic                          rd_rsp_ready;
-    job_t      [NUM_CTX-1:0]       job;
-    logic      [NUM_CTX-1:0]       job_running;
-    logic      [NUM_CTX-1:0][15:0] ring_cons;
-    logic      [NUM_CTX-1:0]       job_done_evt;
-    logic                          desc_err_valid;
-    desc_err_t                     desc_err;
-    logic      [NUM_CTX-1:0]       ctx_drain;
-    logic      [NUM_CTX-1:0]       ctx_clear;
-    logic      [NUM_CTX-1:0]       reset_busy;
-    logic      [NUM_CTX-1:0]       reset_done_evt;
+    logic                     rd_req_valid;
+    rd_req_t                  rd_req;
+    logic                     rd_rsp_ready;
+    job_t [NUM_CTX-1:0]       job;
+    logic [NUM_CTX-1:0]       job_running;
+    logic [NUM_CTX-1:0][15:0] ring_cons;
+    logic [NUM_CTX-1:0]       job_done_evt;
+    logic                     desc_err_valid;
+    desc_err_t                desc_err;
+    logic [NUM_CTX-1:0]       ctx_drain;
+    logic [NUM_CTX-1:0]       ctx_clear;
+    logic [NUM_CTX-1:0]       reset_busy;
+    logic [NUM_CTX-1:0]       reset_done_evt;
   } ports_t;
 
   ports_t gold;

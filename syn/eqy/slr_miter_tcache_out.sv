@@ -1,0 +1,95 @@
+// Texel cache output order reset-value miter
+
+module slr_miter_tcache_out
+  import slr_pkg::*;
+  import slr_tcache_pkg::*;
+(
+    input logic                                                    i_clk,
+    input logic                                                    i_rst_n,
+    input logic        [   NUM_CTX-1:0]                            i_ctx_halted,
+    input logic                                                    i_push,
+    input logic        [   QUEUE_W-1:0]                            i_push_queue,
+    input logic                                                    i_push_quad_end,
+    input logic        [NUM_QUEUES-1:0]                            i_head_valid,
+    input qentry_t     [NUM_QUEUES-1:0]                            i_head,
+    input line_state_e [  TC_BANKS-1:0][BANK_LINES-1:0]            i_line_state,
+    input logic        [  TC_BANKS-1:0][           1:0][ROW_W-1:0] i_rdata,
+    input logic                                                    i_out_ready
+);
+
+  typedef struct packed {
+    logic [NUM_QUEUES-1:0]           pop;
+    logic [TC_BANKS-1:0]             unpin;
+    logic [TC_BANKS-1:0][LINE_W-1:0] unpin_line;
+    logic [TC_BANKS-1:0]             re;
+    logic [TC_BANKS-1:0][LINE_W-1:0] raddr;
+    logic                            out_valid;
+    tex_out_t                        out;
+  } ports_t;
+
+  ports_t gold;
+  ports_t gate;
+  logic   started_r = 1'b0;
+
+  // both copies under one reset
+  slr_tcache_out u_gold (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx_halted   (i_ctx_halted),
+      .i_push         (i_push),
+      .i_push_queue   (i_push_queue),
+      .i_push_quad_end(i_push_quad_end),
+      .i_head_valid   (i_head_valid),
+      .i_head         (i_head),
+      .o_pop          (gold.pop),
+      .i_line_state   (i_line_state),
+      .o_unpin        (gold.unpin),
+      .o_unpin_line   (gold.unpin_line),
+      .o_re           (gold.re),
+      .o_raddr        (gold.raddr),
+      .i_rdata        (i_rdata),
+      .o_out_valid    (gold.out_valid),
+      .i_out_ready    (i_out_ready),
+      .o_out          (gold.out)
+  );
+
+  slr_tcache_out_gate u_gate (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx_halted   (i_ctx_halted),
+      .i_push         (i_push),
+      .i_push_queue   (i_push_queue),
+      .i_push_quad_end(i_push_quad_end),
+      .i_head_valid   (i_head_valid),
+      .i_head         (i_head),
+      .o_pop          (gate.pop),
+      .i_line_state   (i_line_state),
+      .o_unpin        (gate.unpin),
+      .o_unpin_line   (gate.unpin_line),
+      .o_re           (gate.re),
+      .o_raddr        (gate.raddr),
+      .i_rdata        (i_rdata),
+      .o_out_valid    (gate.out_valid),
+      .i_out_ready    (i_out_ready),
+      .o_out          (gate.out)
+  );
+
+  // start in reset
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // compare every output
+  always_comb begin
+    if (started_r) begin
+      assert (gold == gate);
+    end
+  end
+
+endmodule

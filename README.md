@@ -38,17 +38,18 @@ texel cache protocol in
 | `include/` | C register header |
 | `model/` | Murphi models of the texel cache protocol |
 | `syn/` | Yosys elaboration script |
-| `scripts/` | mutant drawing and running |
+| `scripts/` | mutant drawing, running and equivalence proofs |
 
 ## Use
 
-The test command is `make lint elab test`, which `.ci/run` calls.
+The test command is `make lint elab test mutants`, which `.ci/run` calls.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/slr.f`, waivers in `rtl/lint.vlt` with reasons |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
+| `make mutants` | the 30 deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys and Python 3 with NumPy and SciPy.
@@ -132,7 +133,11 @@ listed in `dv/known_failures.list`.
 - No synthesis, timing or layout has been run (`make synth` and `make pnr`
   are not built). The read master's response path and the cache's tag stage
   are the paths expected to be longest.
-- SymbiYosys proofs, line and branch coverage, and the top-level underrun
+- Of the 30 mutants, 25 are killed by tests, rows 23 and 15 are proved
+  equivalent, rows 5 and 30 are waived with the reasons in
+  `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
+  undecided after 15 minutes (`dv/mutants_open.tsv`).
+- SymbiYosys proofs of the three stated properties, line and branch coverage, and the top-level underrun
   and isolation runs are not built.
 - A late-underrunning eye stays behind the scanout line for the rest of the
   frame, filling every line, although the engine is faster than the sink
