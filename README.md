@@ -24,9 +24,8 @@ interrupt.
 The specification is `doc/interface.rst` (ports, registers, number formats,
 commit rules, and the outcome wherever requests meet). The plan's review
 is in `doc/design_review.rst`, the tests in `doc/test_plan.rst`, and the
-texel cache protocol in
-`doc/cache_protocol.rst`. The register header for software is
-`include/slr_regs.h`.
+texel cache protocol in `doc/cache_protocol.rst`. The register header for
+software is `include/slr_regs.h`.
 
 ## Layout
 
@@ -37,7 +36,7 @@ texel cache protocol in
 | `doc/` | specification and design documents (reStructuredText) |
 | `include/` | C register header |
 | `model/` | Murphi models of the texel cache protocol |
-| `syn/` | Yosys elaboration script |
+| `syn/` | Yosys elaboration script, equivalence proofs of mutants in `syn/eqy/` |
 | `scripts/` | mutant drawing, running and equivalence proofs |
 
 ## Use
@@ -52,7 +51,8 @@ The test command is `make lint elab test mutants`, which `.ci/run` calls.
 | `make mutants` | the 30 deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make model` | Murphi models with rumur (outside CI) |
 
-Tests need Verilator, slang, Yosys and Python 3 with NumPy and SciPy.
+Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
+and SciPy.
 Failing tests that are known are listed in `dv/known_failures.list` and
 reported apart. They do not fail the run.
 
