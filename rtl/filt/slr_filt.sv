@@ -133,16 +133,18 @@ module slr_filt
       rgba_t    border;
       rgba_t    subst;
       logic     is_yuv;
+      logic     use_fill;
 
+      use_fill = in_r.slot.fill || in_r.slot.released;
       binding = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
       ctx = i_ctx_cfg[in_r.slot.ctx];
       border = expand_rgba8(binding.border);
-      subst = (in_r.slot.fill || in_r.slot.released) ? expand_rgba8(ctx.fill) : border;
+      subst = use_fill ? expand_rgba8(ctx.fill) : border;
       is_yuv = (binding.fmt == FMT_YUV420);
 
       tap_side_r.slot <= in_r.slot;
-      tap_side_r.yuv_luma <= is_yuv && !(in_r.slot.fill || in_r.slot.released) && !in_r.slot.plane;
-      tap_side_r.yuv_chroma <= is_yuv && !(in_r.slot.fill || in_r.slot.released) && in_r.slot.plane;
+      tap_side_r.yuv_luma <= is_yuv && !use_fill && !in_r.slot.plane;
+      tap_side_r.yuv_chroma <= is_yuv && !use_fill && in_r.slot.plane;
       tap_side_r.contrib <= !in_r.slot.bg && !(is_yuv && !in_r.slot.plane);
       tap_side_r.protect <= binding.protect && !in_r.slot.bg;
       tap_side_r.be_protect <= in_r.slot.be && binding.protect && !ctx.secure && !in_r.slot.bg;
@@ -155,7 +157,7 @@ module slr_filt
         tap_wgt_r[s].y0 <= WGT_W'(WGT_ONE) - WGT_W'(in_r.info[s].fy);
         tap_wgt_r[s].y1 <= WGT_W'(in_r.info[s].fy);
         for (int k = 0; k < NUM_TAPS; k++) begin
-          if ((in_r.slot.fill || in_r.slot.released) || in_r.info[s].border || in_r.info[s].outside[k]) begin
+          if (use_fill || in_r.info[s].border || in_r.info[s].outside[k]) begin
             tap_r[s][LANE_COLOR][k] <= subst[s%NUM_CHAN];
             tap_r[s][LANE_ALPHA][k] <= subst[CHAN_A];
           end else begin
