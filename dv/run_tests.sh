@@ -7,7 +7,7 @@ list=dv/tests.list
 known=dv/known_failures.list
 jobs=${JOBS:-$(nproc)}
 select=${TESTS:-}
-out=build/sim
+out=${SIM_OUT:-build/sim}
 mkdir -p "$out"
 run=$(mktemp -d "$out/run.XXXXXX")
 

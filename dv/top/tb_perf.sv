@@ -548,6 +548,11 @@ module tb_perf;
   // ---------------------------------------------------------------------------
   // test selection
 
+  // ---------------------------------------------------------------------------
+  // target runs
+
+  `include "perf_targets.svh"
+
   initial begin
     env = new(apb.queue);
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -571,8 +576,13 @@ module tb_perf;
       "top_decerr": test_decerr();
       "top_underrun": test_underrun();
       default: begin
-        $display("TEST FAILED: unknown test %s", test_name);
-        $fatal(1, "unknown test");
+        bit found;
+        found = 1'b0;
+        run_target_test(test_name, found);
+        if (!found) begin
+          $display("TEST FAILED: unknown test %s", test_name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     finish_test();

@@ -547,6 +547,13 @@ module tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // tests by area
+
+  `include "tests_wb.svh"
+  `include "tests_iso.svh"
+  `include "tests_mesh.svh"
+
+  // ---------------------------------------------------------------------------
   // test selection
 
   initial begin
@@ -578,8 +585,15 @@ module tb_top;
       "top_apb_after_reset": test_apb_after_reset();
       "top_protected": test_protected();
       default: begin
-        $display("TEST FAILED: unknown test %s", test_name);
-        $fatal(1, "unknown test");
+        bit found;
+        found = 1'b0;
+        if (!found) run_wb_test(test_name, found);
+        if (!found) run_iso_test(test_name, found);
+        if (!found) run_mesh_test(test_name, found);
+        if (!found) begin
+          $display("TEST FAILED: unknown test %s", test_name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     finish_test();

@@ -1,0 +1,8 @@
+// Isolation, fault and reset tests
+
+task automatic run_iso_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

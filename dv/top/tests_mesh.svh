@@ -1,0 +1,8 @@
+// Mesh-mode tests
+
+task automatic run_mesh_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
