@@ -249,6 +249,11 @@ coordinate of channel c is
 
 where V is that coordinate of channel c in the vertex.
 
+The mesh holds (width / 16 + 1) x (height / 16 + 1) vertices of the panel
+size, and the reserved bytes of a vertex are ignored. The two pixels of a
+quad row share i and the two rows share j at every scale, so a quad uses
+the four vertices of one cell.
+
 Homography
 ~~~~~~~~~~
 
@@ -387,6 +392,42 @@ keep their old bindings. A writeback job renders the eye's bindings and
 poses as they were when the job started, for the whole job, so a job that
 spans a frame commit still captures one frame. You must keep the job's
 layer buffers and meshes unchanged until the job completes.
+
+Mesh fetch
+~~~~~~~~~~
+
+A layer is in mesh mode when its slot has a valid owner and its binding
+has ``ENABLE`` and ``MESH`` set. Only the mesh of a layer in mesh mode is
+read. Mesh reads go out in the owner's context, with its stream ID and
+protection and within its token bucket and outstanding cap, as INCR bursts
+of up to 16 beats. A beat carries exactly one vertex, and no burst crosses
+a 4 KB boundary.
+
+For display work, slice j uses vertex rows j and j + 1. Both rows of every
+layer in mesh mode are read before the first quad of the slice is issued,
+with the bindings that the slice uses. The rows of slice 0 are read at the
+frame commit point. The rows of slice j + 1 are read while slice j runs,
+once the first quad of slice j has been issued, so a slice does not wait
+for its mesh when memory keeps up.
+
+For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
+uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows
+ty << k to min((ty << k) + 2^k, height / 16). When the first slot of a
+layer in mesh mode of a tile reaches the mesh stage, the engine reads
+those vertices of every layer of the eye that is in mesh mode, in the
+job's context, and holds the slot path, display slots included, until they
+have arrived. A tile that resumes after another context's tile reads them
+again.
+
+The mesh base is 64-byte aligned because ``B_MESH_LO`` bits 5:0 are not
+stored. Vertex addresses are computed modulo 2^40 and are not checked
+against any range. A mesh read answered with SLVERR or DECERR faults the
+owner as a texel read does, with fault code 1 or 2 and the burst's start
+address in ``C_FAULT_ADDR``. The quads of that layer that use the failed
+rows, in that slice or tile, are completed with the owner's fill colour,
+including those issued before the halt takes effect. A layer in mesh mode
+whose owner is halted or being reset when its rows are due is not read,
+and its quads in that slice or tile also get the fill colour.
 
 Contexts
 --------
