@@ -416,8 +416,8 @@ ty << k to min((ty << k) + 2^k, height / 16). When the first slot of a
 layer in mesh mode of a tile reaches the mesh stage, the engine reads
 those vertices of every layer of the eye that is in mesh mode, in the
 job's context, and holds the slot path, display slots included, until they
-have arrived. A tile that resumes after another context's tile reads them
-again.
+have arrived. A tile that resumes after another context's tile, or after
+a frame commit point of its eye, reads them again.
 
 The mesh base is 64-byte aligned because ``B_MESH_LO`` bits 5:0 are not
 stored. Vertex addresses are computed modulo 2^40 and are not checked
