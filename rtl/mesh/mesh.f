@@ -1,1 +1,4 @@
+slr_mesh_pkg.sv
+slr_mesh_fetch.sv
+slr_mesh_interp.sv
 slr_mesh.sv

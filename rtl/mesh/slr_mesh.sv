@@ -2,114 +2,121 @@
 
 module slr_mesh
   import slr_pkg::*;
+  import slr_mesh_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    // inputs of the mesh fetch, which is not built
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                 i_glb,
-    input  bind_set_t                i_bind,
-    input  owner_t [NUM_SLOTS_BIND-1:0] i_slot_owner,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     i_pf_valid,
-    output logic                     o_pf_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  pf_req_t                  i_pf,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [NUM_EYES-1:0] o_pf_done,
-    input  logic                     i_slot_valid,
-    output logic                     o_slot_ready,
-    input  slot_t                    i_slot,
-    output logic                     o_out_valid,
-    input  logic                     i_out_ready,
-    output mesh_out_t                o_out,
-    output logic                     o_rd_req_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                     i_rd_req_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output rd_req_t                  o_rd_req,
-    input  logic                     i_rd_rsp_valid,
-    output logic                     o_rd_rsp_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_rsp_t                  i_rd_rsp
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  glb_cfg_t                       i_glb,
+    input  bind_set_t                      i_bind,
+    input  owner_t    [NUM_SLOTS_BIND-1:0] i_slot_owner,
+    input  logic      [       NUM_CTX-1:0] i_ctx_halted,
+    input  logic      [       NUM_CTX-1:0] i_ctx_drain,
+    input  logic                           i_pf_valid,
+    output logic                           o_pf_ready,
+    input  pf_req_t                        i_pf,
+    output logic      [      NUM_EYES-1:0] o_pf_done,
+    input  logic                           i_slot_valid,
+    output logic                           o_slot_ready,
+    input  slot_t                          i_slot,
+    output logic                           o_out_valid,
+    input  logic                           i_out_ready,
+    output mesh_out_t                      o_out,
+    output logic                           o_rd_req_valid,
+    input  logic                           i_rd_req_ready,
+    output rd_req_t                        o_rd_req,
+    input  logic                           i_rd_rsp_valid,
+    output logic                           o_rd_rsp_ready,
+    input  rd_rsp_t                        i_rd_rsp
 );
 
-  localparam int POINT_W = COORD_W + 4;
-  localparam int POS_SHIFT = POS_FRAC - 1;
+  logic     [   NUM_EYES-1:0]                      slice_start;
+  logic                                            be_valid;
+  be_tile_t                                        be_tile;
+  logic                                            be_done;
+  logic     [   NUM_EYES-1:0]                      frame_commit;
+  logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison;
+  logic     [ NUM_LAYERS-1:0]                      be_poison;
+  logic     [NUM_VB_RAMS-1:0]                      vb_we;
+  logic     [  VB_ADDR_W-1:0]                      vb_waddr;
+  vertex_t                                         vb_wdata;
+  logic     [NUM_VB_RAMS-1:0]                      vb_re;
+  logic     [NUM_VB_RAMS-1:0][VB_ADDR_W-1:0]       vb_raddr;
+  vertex_t  [NUM_VB_RAMS-1:0]                      vb_rdata;
 
-  mesh_out_t                out_nxt;
-  logic                     out_valid;
-  logic      [NUM_EYES-1:0] pf_done_r;
-
-  // take every prefetch at once and answer it in the next cycle
-  assign o_pf_ready = i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf_done_r <= '0;
-    end else begin
-      pf_done_r <= '0;
-      if (i_pf_valid) begin
-        pf_done_r[i_pf.eye] <= 1'b1;
-      end
-    end
-  end
-
-  assign o_pf_done = pf_done_r & {NUM_EYES{i_rst_n}};
-
-  // pixel-centre positions, the same for the three channels
-  always_comb begin
-    out_nxt.slot = i_slot;
-    for (int p = 0; p < NUM_PIX; p++) begin
-      logic [COORD_W-1:0] pixel_x;
-      logic [COORD_W-1:0] pixel_y;
-      logic [POINT_W-1:0] point_x;
-      logic [POINT_W-1:0] point_y;
-      pos_t               position;
-
-      pixel_x = {i_slot.x[COORD_W-1:1], i_slot.x[0] | p[0]};
-      pixel_y = {i_slot.y[COORD_W-1:1], i_slot.y[0] | p[1]};
-      point_x = {3'd0, pixel_x, 1'b1};
-      point_y = {3'd0, pixel_y, 1'b1};
-      if (i_slot.be) begin
-        point_x = point_x << i_slot.scale;
-        point_y = point_y << i_slot.scale;
-      end
-      position.x = $signed(POS_W'({point_x, POS_SHIFT'(0)}));
-      position.y = $signed(POS_W'({point_y, POS_SHIFT'(0)}));
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        out_nxt.pos[NUM_CHAN*p+c] = position;
-      end
-    end
-  end
-
-  // register the output behind a skid buffer
-  slr_skid #(
-      .WIDTH($bits(mesh_out_t))
-  ) u_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_slot_valid),
-      .o_ready(o_slot_ready),
-      .i_data (out_nxt),
-      .o_valid(out_valid),
-      .i_ready(i_out_ready),
-      .o_data (o_out)
+  // fetch vertices into the buffer
+  slr_mesh_fetch u_fetch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_glb         (i_glb),
+      .i_bind        (i_bind),
+      .i_slot_owner  (i_slot_owner),
+      .i_ctx_halted  (i_ctx_halted),
+      .i_ctx_drain   (i_ctx_drain),
+      .i_pf_valid    (i_pf_valid),
+      .o_pf_ready    (o_pf_ready),
+      .i_pf          (i_pf),
+      .o_pf_done     (o_pf_done),
+      .i_slice_start (slice_start),
+      .i_be_valid    (be_valid),
+      .i_be          (be_tile),
+      .o_be_done     (be_done),
+      .o_frame_commit(frame_commit),
+      .o_rd_req_valid(o_rd_req_valid),
+      .i_rd_req_ready(i_rd_req_ready),
+      .o_rd_req      (o_rd_req),
+      .i_rd_rsp_valid(i_rd_rsp_valid),
+      .o_rd_rsp_ready(o_rd_rsp_ready),
+      .i_rd_rsp      (i_rd_rsp),
+      .o_vb_we       (vb_we),
+      .o_vb_addr     (vb_waddr),
+      .o_vb_data     (vb_wdata),
+      .o_rt_poison   (rt_poison),
+      .o_be_poison   (be_poison)
   );
 
-  assign o_out_valid = out_valid && i_rst_n;
+  // vertex buffer, one RAM per column and row parity
+  for (genvar r = 0; r < NUM_VB_RAMS; r++) begin : g_vb
+    slr_ram_1r1w #(
+        .DEPTH(VB_DEPTH),
+        .WIDTH(VERTEX_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (vb_we[r]),
+        .i_waddr(vb_waddr),
+        .i_wdata(vb_wdata),
+        .i_re   (vb_re[r]),
+        .i_raddr(vb_raddr[r]),
+        .o_rdata(vb_rdata[r])
+    );
+  end
 
-  // mesh mode fetch is not built, so the read client stays idle
-  assign o_rd_req_valid = 1'b0;
-  assign o_rd_req = '0;
-  assign o_rd_rsp_ready = i_rst_n;
+  // interpolate the positions of each slot
+  slr_mesh_interp u_interp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bind       (i_bind),
+      .i_slot_valid (i_slot_valid),
+      .o_slot_ready (o_slot_ready),
+      .i_slot       (i_slot),
+      .o_out_valid  (o_out_valid),
+      .i_out_ready  (i_out_ready),
+      .o_out        (o_out),
+      .o_vb_re      (vb_re),
+      .o_vb_raddr   (vb_raddr),
+      .i_vb_rdata   (vb_rdata),
+      .o_slice_start(slice_start),
+      .o_be_valid   (be_valid),
+      .o_be         (be_tile),
+      .i_be_done    (be_done),
+      .i_frame_commit(frame_commit),
+      .i_rt_poison  (rt_poison),
+      .i_be_poison  (be_poison)
+  );
 
 `ifndef SYNTHESIS
-  a_pf_done_one_eye :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pf_done));
-  a_no_read_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_rsp_valid);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> (!o_out_valid && !o_slot_ready && !o_pf_ready && !o_rd_req_valid && !o_rd_rsp_ready));
 `endif
 
 endmodule

@@ -282,6 +282,8 @@ module slr_top
     .i_glb            (glb),
     .i_bind           (bind_cfg),
     .i_slot_owner     (slot_owner),
+    .i_ctx_halted     (ctx_halted),
+    .i_ctx_drain      (ctx_drain),
     .i_pf_valid       (pf_valid),
     .o_pf_ready       (pf_ready),
     .i_pf             (pf_req),

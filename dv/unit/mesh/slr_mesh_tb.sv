@@ -3,27 +3,63 @@
 module slr_mesh_tb;
   import slr_pkg::*;
 
-  localparam int WATCHDOG = 100000;
-  localparam int RANDOM_SLOTS = 20000;
+  localparam int WATCHDOG = 3000000;
 
-  logic                     clk = 1'b0;
-  logic                     rst_n;
-  glb_cfg_t                 glb;
-  bind_set_t                bind_cfg;
-  owner_t [NUM_SLOTS_BIND-1:0] slot_owner;
-  logic                     pf_valid;
-  logic                     pf_ready;
-  pf_req_t                  pf_req;
-  logic      [NUM_EYES-1:0] pf_done;
-  logic                     in_valid;
-  logic                     in_ready;
-  slot_t                    in_slot;
-  logic                     out_valid;
-  logic                     out_ready;
-  mesh_out_t                out;
-  logic                     rd_req_valid;
-  rd_req_t                  rd_req;
-  logic                     rd_rsp_ready;
+  typedef enum int {
+    PF_NEED,
+    PF_SENT,
+    PF_READY
+  } pf_state_e;
+
+  // one mesh in memory, or an area no read may touch
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    int              ctx;
+    bit              forbidden;
+  } region_t;
+
+  // one read waiting for its data
+  typedef struct {
+    longint unsigned addr;
+    int              beats;
+    int              tag;
+    longint          due;
+    bit              err;
+  } read_t;
+
+  // a writeback job walked tile by tile
+  typedef struct {
+    int eye;
+    int scale;
+    int ctx;
+    int tile;
+    int quad;
+  } be_job_t;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n;
+  glb_cfg_t                       glb;
+  bind_set_t                      bind_cfg;
+  owner_t    [NUM_SLOTS_BIND-1:0] slot_owner;
+  logic      [       NUM_CTX-1:0] ctx_halted;
+  logic      [       NUM_CTX-1:0] ctx_drain;
+  logic                           pf_valid;
+  logic                           pf_ready;
+  pf_req_t                        pf_req;
+  logic      [      NUM_EYES-1:0] pf_done;
+  logic                           in_valid;
+  logic                           in_ready;
+  slot_t                          in_slot;
+  logic                           out_valid;
+  logic                           out_ready;
+  mesh_out_t                      out;
+  logic                           rd_req_valid;
+  logic                           rd_req_ready;
+  rd_req_t                        rd_req;
+  logic                           rd_rsp_valid;
+  logic                           rd_rsp_ready;
+  rd_rsp_t                        rd_rsp;
 
   always #1 clk = ~clk;
 
@@ -33,6 +69,8 @@ module slr_mesh_tb;
       .i_glb         (glb),
       .i_bind        (bind_cfg),
       .i_slot_owner  (slot_owner),
+      .i_ctx_halted  (ctx_halted),
+      .i_ctx_drain   (ctx_drain),
       .i_pf_valid    (pf_valid),
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),
@@ -44,29 +82,77 @@ module slr_mesh_tb;
       .i_out_ready   (out_ready),
       .o_out         (out),
       .o_rd_req_valid(rd_req_valid),
-      .i_rd_req_ready(1'b1),
+      .i_rd_req_ready(rd_req_ready),
       .o_rd_req      (rd_req),
-      .i_rd_rsp_valid(1'b0),
+      .i_rd_rsp_valid(rd_rsp_valid),
       .o_rd_rsp_ready(rd_rsp_ready),
-      .i_rd_rsp      ('0)
+      .i_rd_rsp      (rd_rsp)
   );
 
-  int     errors;
-  int     resets;
-  longint cyc;
-  int     sent;
-  int     received;
-  int     in_pct;
-  int     out_pct;
-  int     pf_pct;
-  int     pf_sent;
-  int     pf_answered;
-  int     target;
-  int     rt_checked;
-  int     be_checked  [4];
-  slot_t  exp_q       [$];
-  int     pf_expect   [$];
-  int     pf_eye_q    [$];
+  // test setup
+  string           test_name;
+  int              width;
+  int              height;
+  bit              use_mesh_layers;
+  bit              rebind;
+  bit              use_be;
+  bit              inject_err;
+  int              lat_min;
+  int              lat_max;
+  int              in_pct;
+  int              out_pct;
+  int              req_pct;
+  int              rsp_pct;
+  int              queue_max;
+  int              frames_target;
+  int              be_tiles_target;
+
+  // memory and meshes
+  int unsigned     mem          [longint unsigned];
+  region_t         regions      [$];
+  longint unsigned next_base;
+  longint unsigned err_vertex;
+  int              err_eye;
+  int              err_layer;
+  int              err_row;
+  int              err_col;
+  longint unsigned err_base;
+
+  // walker state
+  int              frame_bank   [NUM_EYES];
+  int              commit_bank  [NUM_EYES];
+  bit              bound        [NUM_EYES];
+  int              row_y        [NUM_EYES];
+  int              frames_done  [NUM_EYES];
+  pf_state_e       pf_state     [NUM_EYES];
+  int              pf_slice     [NUM_EYES];
+  int              bank_slots   [NUM_EYES][2];
+  int              tie_eye;
+  be_job_t         be_jobs      [2];
+  int              be_tiles_done;
+  slot_t           slot_q       [$];
+
+  // counters and checks
+  int              errors;
+  longint          cyc;
+  int              sent;
+  int              received;
+  int              mesh_checked;
+  int              centre_checked;
+  int              be_mesh_checked;
+  int              saturated;
+  int              released_seen;
+  int              released_expected;
+  int              reads;
+  int              read_errors;
+  int              slice_waits;
+  int              count_waits;
+  int              be_pending     [NUM_CTX];
+  slot_t           exp_q          [$];
+  read_t           pending        [$];
+  read_t           active;
+  bit              active_valid;
+  int              active_beat;
 
   task automatic check(bit cond, string what);
     if (!cond) begin
@@ -77,229 +163,794 @@ module slr_mesh_tb;
     end
   endtask
 
-  // position of one pixel from the sampling rule
-  function automatic int position(int coord, bit be, int scale);
-    int t;
-    t = 2 * coord + 1;
-    if (be) begin
-      t = t << scale;
+  // memory words, random where never written
+  function automatic int unsigned read_word(longint unsigned addr);
+    if (!mem.exists(addr >> 2)) begin
+      mem[addr>>2] = $urandom();
     end
-    return t * 512;
+    return mem[addr>>2];
   endfunction
 
-  function automatic slot_t random_slot();
+  function automatic longint unsigned mesh_bytes();
+    return longint'(width / 16 + 1) * longint'(height / 16 + 1) * 32;
+  endfunction
+
+  // place a region at a random 64-byte offset inside a fresh 8 KB stretch
+  function automatic longint unsigned new_region(int ctx, bit forbidden);
+    region_t r;
+    r.base = next_base + 64 * longint'($urandom_range(0, 63));
+    r.size = mesh_bytes();
+    r.ctx = ctx;
+    r.forbidden = forbidden;
+    regions.push_back(r);
+    next_base = (r.base + r.size + 8191) & ~longint'(4095);
+    return r.base;
+  endfunction
+
+  // Write a mesh near the identity with a per-channel shift. About one
+  // value in twelve is pushed far outside the panel to reach saturation.
+  task automatic write_mesh(longint unsigned base);
+    for (int j = 0; j <= height / 16; j++) begin
+      for (int i = 0; i <= width / 16; i++) begin
+        longint unsigned vertex;
+        vertex = base + (longint'(j) * (width / 16 + 1) + i) * 32;
+        for (int k = 0; k < 8; k++) begin
+          int value;
+          if (k >= 6) begin
+            value = int'($urandom());
+          end else if ($urandom_range(0, 11) == 0) begin
+            value = ($urandom_range(0, 1) == 0) ? int'($urandom_range(32'h4000_0000, 32'h7fff_ffff))
+                                                : -int'($urandom_range(32'h4000_0000, 32'h7fff_ffff));
+          end else begin
+            value = (((k % 2 == 0) ? i : j) * 16 + $urandom_range(0, 6) - 3) * 65536
+                    + int'($urandom_range(0, 65535)) + (k / 2 - 1) * 40000;
+          end
+          mem[(vertex+4*k)>>2] = int'(value);
+        end
+      end
+    end
+  endtask
+
+  // bind one layer of one bank, with a forbidden base when no mesh is read
+  task automatic bind_layer(int eye, int bank, int layer, bit enable, bit mesh_mode);
+    bind_t b;
+    int    ctx;
+    ctx = int'(slot_owner[NUM_LAYERS*eye+layer].ctx);
+    b = '0;
+    b.enable = enable;
+    b.mesh_mode = mesh_mode;
+    b.fmt = ($urandom_range(0, 3) == 0) ? FMT_YUV420 : FMT_RGBA8;
+    if (enable && mesh_mode && slot_owner[NUM_LAYERS*eye+layer].valid) begin
+      b.mesh_base = ADDR_W'(new_region(ctx, 1'b0));
+      write_mesh(b.mesh_base);
+    end else begin
+      b.mesh_base = ADDR_W'(new_region(ctx, 1'b1));
+    end
+    bind_cfg[eye][bank][layer] = b;
+  endtask
+
+  task automatic bind_bank_random(int eye, int bank);
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      bit enable;
+      bit mesh_mode;
+      enable = ($urandom_range(0, 4) != 0);
+      mesh_mode = use_mesh_layers && ($urandom_range(0, 2) != 0);
+      if (inject_err && (eye == err_eye) && (l == err_layer)) begin
+        enable = 1'b1;
+        mesh_mode = 1'b1;
+      end
+      if (!inject_err || (eye != err_eye) || (l != err_layer) || (err_base == 0)) begin
+        bind_layer(eye, bank, l, enable, mesh_mode);
+      end else begin
+        bind_cfg[eye][bank][l] = bind_cfg[eye][1-bank][l];
+      end
+    end
+  endtask
+
+  // expected position of one sample, from the interface rules
+  function automatic void expect_position(slot_t s, int p, int c, output int px, output int py,
+                                          output bit sat);
+    int    scale;
+    int    tx;
+    int    ty;
+    bind_t b;
+    scale = s.be ? int'(s.scale) : 0;
+    tx = (2 * (int'(s.x) + p % 2) + 1) << scale;
+    ty = (2 * (int'(s.y) + p / 2) + 1) << scale;
+    b = bind_cfg[s.eye][s.bind_bank][s.layer];
+    sat = 1'b0;
+    if (s.bg || s.fill || !b.enable || !b.mesh_mode) begin
+      px = tx * 512;
+      py = ty * 512;
+    end else begin
+      int     i;
+      int     j;
+      int     ax;
+      int     ay;
+      longint sum_x;
+      longint sum_y;
+      i = tx / 32;
+      j = ty / 32;
+      ax = tx % 32;
+      ay = ty % 32;
+      sum_x = 0;
+      sum_y = 0;
+      for (int corner = 0; corner < 4; corner++) begin
+        int              di;
+        int              dj;
+        longint          weight;
+        longint unsigned vertex;
+        di = corner % 2;
+        dj = corner / 2;
+        weight = longint'(di ? ax : 32 - ax) * longint'(dj ? ay : 32 - ay);
+        vertex = longint'(b.mesh_base) + (longint'(j + dj) * (width / 16 + 1) + (i + di)) * 32;
+        sum_x += weight * longint'(int'(read_word(vertex + 8 * c)));
+        sum_y += weight * longint'(int'(read_word(vertex + 8 * c + 4)));
+      end
+      px = clamp24(sum_x >>> 16, sat);
+      py = clamp24(sum_y >>> 16, sat);
+    end
+  endfunction
+
+  function automatic int clamp24(longint value, inout bit sat);
+    if (value > longint'(8388607)) begin
+      sat = 1'b1;
+      return 8388607;
+    end else if (value < -longint'(8388608)) begin
+      sat = 1'b1;
+      return -8388608;
+    end
+    return int'(value);
+  endfunction
+
+  // quads of a slot that use the vertex that returns an error
+  function automatic bit expect_released(slot_t s);
+    bind_t b;
+    b = bind_cfg[s.eye][s.bind_bank][s.layer];
+    if (!inject_err || s.bg || s.fill || !b.enable || !b.mesh_mode) begin
+      return 1'b0;
+    end
+    if ((int'(s.eye) != err_eye) || (int'(s.layer) != err_layer)) begin
+      return 1'b0;
+    end
+    if (!s.be) begin
+      return (int'(s.y) / 16 == err_row) || (int'(s.y) / 16 == err_row - 1);
+    end else begin
+      int k;
+      int i0;
+      int j0;
+      k = int'(s.scale);
+      i0 = (int'(s.x) / 16) << k;
+      j0 = (int'(s.y) / 16) << k;
+      return (err_col >= i0) && (err_col <= i0 + (1 << k)) && (err_row >= j0)
+             && (err_row <= j0 + (1 << k));
+    end
+  endfunction
+
+  function automatic slot_t base_slot();
     slot_t s;
     s = '0;
-    s.be = ($urandom_range(0, 2) == 0);
-    s.eye = 1'($urandom_range(0, 1));
-    s.scale = s.be ? 2'($urandom_range(0, 3)) : 2'd0;
-    s.x = COORD_W'(2 * $urandom_range(0, (2160 >> (s.scale + 1)) - 1));
-    s.y = COORD_W'(2 * $urandom_range(0, (2160 >> (s.scale + 1)) - 1));
-    s.layer = 2'($urandom_range(0, 3));
-    s.plane = 1'($urandom_range(0, 1));
-    s.bg = ($urandom_range(0, 7) == 0);
-    s.fill = ($urandom_range(0, 7) == 0);
-    s.mask = 4'($urandom_range(1, 15));
-    s.ctx = CTX_W'($urandom_range(0, 7));
-    s.tag = TAG_W'($urandom_range(0, 65535));
-    s.first = 1'($urandom_range(0, 1));
-    s.last = 1'($urandom_range(0, 1));
+    s.tag = TAG_W'($urandom());
     s.pose_bank = 1'($urandom_range(0, 1));
-    s.bind_bank = 1'($urandom_range(0, 1));
-    s.sof = 1'($urandom_range(0, 1));
-    s.eol = 1'($urandom_range(0, 1));
-    s.eof = 1'($urandom_range(0, 1));
     return s;
   endfunction
 
-  // drive slots and prefetches, keeping each offer until it is taken
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid  <= 1'b0;
-      pf_valid  <= 1'b0;
-      out_ready <= 1'b0;
-    end else begin
-      if (in_valid && in_ready) begin
-        exp_q.push_back(in_slot);
-        sent++;
+  // queue the slots of one quad, a layer per slot and two for YUV
+  task automatic push_quad(slot_t quad);
+    slot_t slots[$];
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      bind_t b;
+      b = bind_cfg[quad.eye][quad.bind_bank][l];
+      if (b.enable && slot_owner[NUM_LAYERS*int'(quad.eye)+l].valid) begin
+        slot_t s;
+        s = quad;
+        s.layer = 2'(l);
+        s.mask = 4'($urandom_range(1, 15));
+        s.ctx = quad.be ? quad.ctx : slot_owner[NUM_LAYERS*int'(quad.eye)+l].ctx;
+        s.fill = ($urandom_range(0, 15) == 0);
+        slots.push_back(s);
+        if (b.fmt == FMT_YUV420) begin
+          s.plane = 1'b1;
+          slots.push_back(s);
+        end
       end
-      if (!in_valid || in_ready) begin
-        if ((sent + int'(in_valid && in_ready) < target) && ($urandom_range(0, 99) < in_pct)) begin
-          in_valid <= 1'b1;
-          in_slot  <= random_slot();
-        end else begin
-          in_valid <= 1'b0;
+    end
+    if (slots.size() == 0) begin
+      slot_t s;
+      s = quad;
+      s.bg = 1'b1;
+      s.mask = '1;
+      slots.push_back(s);
+    end
+    foreach (slots[k]) begin
+      slots[k].first = (k == 0);
+      slots[k].last = (k == slots.size() - 1);
+      slot_q.push_back(slots[k]);
+      bank_slots[slots[k].eye][slots[k].bind_bank]++;
+    end
+  endtask
+
+  // a display row pair in quad raster order
+  task automatic push_row_pair(int eye);
+    for (int x = 0; x < width; x += 2) begin
+      slot_t q;
+      q = base_slot();
+      q.eye = 1'(eye);
+      q.x = COORD_W'(x);
+      q.y = COORD_W'(row_y[eye]);
+      q.bind_bank = 1'(frame_bank[eye]);
+      q.sof = (x == 0) && (row_y[eye] == 0);
+      q.eol = (x + 2 >= width);
+      q.eof = q.eol && (row_y[eye] + 2 >= height);
+      push_quad(q);
+    end
+  endtask
+
+  // some quads of a writeback job, never past the end of its tile
+  task automatic push_be_quads(int index);
+    int dst_w;
+    int dst_h;
+    int tiles_x;
+    int tiles_y;
+    int count;
+    dst_w = width >> be_jobs[index].scale;
+    dst_h = height >> be_jobs[index].scale;
+    tiles_x = (dst_w + 15) / 16;
+    tiles_y = (dst_h + 15) / 16;
+    count = $urandom_range(1, 64);
+    while (count > 0) begin
+      int tile_x;
+      int tile_y;
+      int x;
+      int y;
+      tile_x = be_jobs[index].tile % tiles_x;
+      tile_y = be_jobs[index].tile / tiles_x;
+      x = tile_x * 16 + 2 * (be_jobs[index].quad % 8);
+      y = tile_y * 16 + 2 * (be_jobs[index].quad / 8);
+      if ((x < dst_w) && (y < dst_h)) begin
+        slot_t q;
+        q = base_slot();
+        q.be = 1'b1;
+        q.eye = 1'(be_jobs[index].eye);
+        q.x = COORD_W'(x);
+        q.y = COORD_W'(y);
+        q.scale = 2'(be_jobs[index].scale);
+        q.ctx = CTX_W'(be_jobs[index].ctx);
+        q.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
+        push_quad(q);
+      end
+      count--;
+      be_jobs[index].quad++;
+      if (be_jobs[index].quad == 64) begin
+        be_jobs[index].quad = 0;
+        be_jobs[index].tile++;
+        be_tiles_done++;
+        count = 0;
+        if (be_jobs[index].tile == tiles_x * tiles_y) begin
+          be_jobs[index].tile = 0;
+          be_jobs[index].scale = $urandom_range(0, 3);
+          be_jobs[index].eye = $urandom_range(0, 1);
+        end
+      end
+    end
+  endtask
+
+  function automatic region_t find_region(longint unsigned addr, longint unsigned bytes,
+                                          output bit found);
+    region_t none;
+    found = 1'b0;
+    none = '{0, 0, 0, 1'b1};
+    foreach (regions[k]) begin
+      if ((addr >= regions[k].base) && (addr + bytes <= regions[k].base + regions[k].size)) begin
+        found = 1'b1;
+        return regions[k];
+      end
+    end
+    return none;
+  endfunction
+
+  // walker: prefetch per slice, row pairs by eye, writeback quads between them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (pf_done[e]) begin
+          check(pf_state[e] == PF_SENT, $sformatf("prefetch done for eye %0d without a request", e));
+          pf_state[e] = PF_READY;
         end
       end
 
       if (pf_valid && pf_ready) begin
-        pf_expect.push_back(int'(cyc) + 1);
-        pf_eye_q.push_back(int'(pf_req.eye));
-        pf_sent++;
+        pf_valid <= 1'b0;
       end
       if (!pf_valid || pf_ready) begin
-        if ($urandom_range(0, 99) < pf_pct) begin
-          pf_req_t r;
-          r.eye   = 1'($urandom_range(0, 1));
-          r.slice = 8'($urandom_range(0, 134));
-          r.bank  = 1'($urandom_range(0, 1));
-          pf_valid <= 1'b1;
-          pf_req   <= r;
-        end else begin
-          pf_valid <= 1'b0;
+        for (int e = 0; e < NUM_EYES; e++) begin
+          if ((pf_state[e] == PF_NEED) && !(pf_valid && pf_ready && pf_req.eye == e[0])) begin
+            bit frame_start;
+            int bank;
+            frame_start = (pf_slice[e] == 0);
+            bank = frame_start ? 1 - commit_bank[e] : commit_bank[e];
+            if (!frame_start || (bank_slots[e][bank] == 0)) begin
+              pf_state[e] = PF_SENT;
+              if (frame_start) begin
+                if (rebind || !bound[e]) begin
+                  bind_bank_random(e, bank);
+                  bound[e] = 1'b1;
+                end else begin
+                  bind_cfg[e][bank] = bind_cfg[e][1-bank];
+                end
+                commit_bank[e] = bank;
+              end
+              pf_valid <= 1'b1;
+              pf_req.eye <= 1'(e);
+              pf_req.slice <= 8'(pf_slice[e]);
+              pf_req.bank <= 1'(bank);
+              break;
+            end
+          end
         end
       end
 
+      if (slot_q.size() < queue_max) begin
+        int  pick;
+        bit  ready[NUM_EYES];
+        bit  be_turn;
+        pick = -1;
+        for (int e = 0; e < NUM_EYES; e++) begin
+          ready[e] = (frames_done[e] < frames_target)
+                     && ((row_y[e] % 16 != 0) || (pf_state[e] == PF_READY));
+          if ((frames_done[e] < frames_target) && (row_y[e] % 16 == 0)
+              && (pf_state[e] != PF_READY) && count_waits) begin
+            slice_waits++;
+          end
+        end
+        be_turn = use_be && (be_tiles_done < be_tiles_target) && ($urandom_range(0, 3) == 0);
+        if (!be_turn) begin
+          if (ready[tie_eye]) begin
+            pick = tie_eye;
+          end else if (ready[1-tie_eye]) begin
+            pick = 1 - tie_eye;
+          end
+        end
+        if (pick >= 0) begin
+          tie_eye = 1 - pick;
+          if (row_y[pick] == 0) begin
+            frame_bank[pick] = commit_bank[pick];
+          end
+          if (row_y[pick] % 16 == 0) begin
+            pf_state[pick] = PF_NEED;
+            pf_slice[pick] = (row_y[pick] + 16 >= height) ? 0 : (row_y[pick] / 16 + 1);
+          end
+          push_row_pair(pick);
+          row_y[pick] += 2;
+          if (row_y[pick] >= height) begin
+            row_y[pick] = 0;
+            frames_done[pick]++;
+          end
+        end else if (use_be && (be_tiles_done < be_tiles_target)) begin
+          push_be_quads($urandom_range(0, 1));
+        end
+      end
+
+      // offer queued slots
+      if (in_valid && in_ready) begin
+        exp_q.push_back(in_slot);
+        if (in_slot.be) begin
+          be_pending[in_slot.ctx]++;
+        end
+        sent++;
+      end
+      if (!in_valid || in_ready) begin
+        if ((slot_q.size() != 0) && ($urandom_range(0, 99) < in_pct)) begin
+          in_valid <= 1'b1;
+          in_slot  <= slot_q.pop_front();
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
       out_ready <= ($urandom_range(0, 99) < out_pct);
     end
+  end
+
+  // read responder: in-order beats per read, reads returned out of order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_t           r;
+        region_t         region;
+        bit              found;
+        longint unsigned bytes;
+        r.addr = longint'(rd_req.addr);
+        r.beats = int'(rd_req.len) + 1;
+        r.tag = int'(rd_req.tag);
+        r.due = cyc + longint'($urandom_range(lat_min, lat_max));
+        bytes = longint'(r.beats) * 32;
+        r.err = inject_err && (err_vertex >= r.addr) && (err_vertex < r.addr + bytes);
+        region = find_region(r.addr, bytes, found);
+        check(r.addr % 32 == 0, $sformatf("read at 0x%0h not aligned to 32 bytes", r.addr));
+        check((r.addr % 4096) + bytes <= 4096,
+              $sformatf("read at 0x%0h of %0d beats crosses 4 KB", r.addr, r.beats));
+        check(found && !region.forbidden,
+              $sformatf("read at 0x%0h of %0d beats outside every mesh in use", r.addr, r.beats));
+        if (rd_req.rt) begin
+          check(found && (int'(rd_req.ctx) == region.ctx),
+                $sformatf("display mesh read at 0x%0h in context %0d", r.addr, rd_req.ctx));
+        end else begin
+          check(be_pending[rd_req.ctx] > 0,
+                $sformatf("writeback mesh read at 0x%0h in context %0d without its slots", r.addr,
+                          rd_req.ctx));
+        end
+        foreach (pending[k]) begin
+          check(pending[k].tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
+        end
+        if (active_valid) begin
+          check(active.tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
+        end
+        pending.push_back(r);
+        reads++;
+        read_errors += int'(r.err);
+      end
+      rd_req_ready <= ($urandom_range(0, 99) < req_pct);
+
+      if (rd_rsp_valid) begin
+        check(rd_rsp_ready, "mesh response not taken");
+        active_beat++;
+        if (active_beat == active.beats) begin
+          active_valid = 1'b0;
+        end
+      end
+      if (!active_valid && (pending.size() != 0)) begin
+        int choice;
+        choice = -1;
+        for (int k = 0; k < pending.size() && k < 4; k++) begin
+          if ((pending[k].due <= cyc) && ((choice < 0) || ($urandom_range(0, 1) == 0))) begin
+            choice = k;
+          end
+        end
+        if (choice >= 0) begin
+          active = pending[choice];
+          pending.delete(choice);
+          active_valid = 1'b1;
+          active_beat = 0;
+        end
+      end
+      rd_rsp_valid <= 1'b0;
+      if (active_valid && ($urandom_range(0, 99) < rsp_pct)) begin
+        rd_rsp_t         rsp;
+        longint unsigned beat_addr;
+        beat_addr = active.addr + 32 * longint'(active_beat);
+        for (int w = 0; w < 8; w++) begin
+          rsp.data[32*w+:32] = read_word(beat_addr + 4 * w);
+        end
+        rsp.tag = 8'(active.tag);
+        rsp.ctx = CTX_W'($urandom());
+        rsp.resp = active.err ? ((active.addr % 64 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR)
+                              : AXI_RESP_OKAY;
+        rsp.last = (active_beat == active.beats - 1);
+        rd_rsp_valid <= 1'b1;
+        rd_rsp <= rsp;
+      end
+    end
+  end
+
+  // compare every output slot with the positions the rules give
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      slot_t s;
+      check(exp_q.size() != 0, "output without input");
+      if (exp_q.size() != 0) begin
+        slot_t want_slot;
+        bit    release_want;
+        bind_t b;
+        bit    mesh_slot;
+        s = exp_q.pop_front();
+        bank_slots[s.eye][s.bind_bank]--;
+        if (s.be) begin
+          be_pending[s.ctx]--;
+        end
+        b = bind_cfg[s.eye][s.bind_bank][s.layer];
+        mesh_slot = !s.bg && !s.fill && b.enable && b.mesh_mode;
+        release_want = expect_released(s);
+        want_slot = s;
+        want_slot.released = release_want;
+        check(out.slot == want_slot, $sformatf(
+              "slot (%0d,%0d) eye %0d layer %0d be %0d: fields changed, released %0d want %0d",
+              s.x, s.y, s.eye, s.layer, s.be, out.slot.released, release_want));
+        released_seen += int'(out.slot.released);
+        released_expected += int'(release_want);
+        if (!release_want) begin
+          for (int p = 0; p < NUM_PIX; p++) begin
+            for (int c = 0; c < NUM_CHAN; c++) begin
+              int want_x;
+              int want_y;
+              bit sat;
+              int got_x;
+              int got_y;
+              expect_position(s, p, c, want_x, want_y, sat);
+              saturated += int'(sat);
+              got_x = int'($signed(out.pos[3*p+c].x));
+              got_y = int'($signed(out.pos[3*p+c].y));
+              if ((got_x != want_x) || (got_y != want_y)) begin
+                check(0, $sformatf(
+                      "sample %0d of (%0d,%0d) eye %0d layer %0d be %0d scale %0d mesh %0d: got (%0d,%0d) want (%0d,%0d)",
+                      3 * p + c, s.x, s.y, s.eye, s.layer, s.be, s.scale, mesh_slot,
+                      got_x, got_y, want_x, want_y));
+              end
+            end
+          end
+          if (mesh_slot) begin
+            mesh_checked++;
+            be_mesh_checked += int'(s.be);
+          end else begin
+            centre_checked++;
+          end
+        end
+      end
+      received++;
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst_n) begin
       cyc <= cyc + 1;
     end
     if (cyc > WATCHDOG) begin
-      $display("ERROR cycle watchdog: %0d cycles", cyc);
+      $display("ERROR cycle watchdog: %0d cycles, %0d slots sent, %0d checked", cyc, sent,
+               received);
       $display("TEST FAILED");
       $finish;
     end
   end
 
-  // check positions and pass-through against the model
-  always @(posedge clk) begin
-    if (rst_n) begin
-      check(!rd_req_valid, "read request in homography-only mode");
-      if (out_valid && out_ready) begin
-        slot_t s;
-        check(exp_q.size() != 0, "output without input");
-        if (exp_q.size() != 0) begin
-          s = exp_q.pop_front();
-          check(out.slot == s, "slot not passed through unchanged");
-          for (int p = 0; p < NUM_PIX; p++) begin
-            int want_x;
-            int want_y;
-            want_x = position(int'(s.x) + p % 2, s.be, int'(s.scale));
-            want_y = position(int'(s.y) + p / 2, s.be, int'(s.scale));
-            for (int c = 0; c < NUM_CHAN; c++) begin
-              if ((int'(out.pos[3*p+c].x) != want_x) || (int'(out.pos[3*p+c].y) != want_y)) begin
-                check(0, $sformatf(
-                      "sample %0d of (%0d,%0d) be %0d scale %0d: got (%0d,%0d) want (%0d,%0d)",
-                      3 * p + c,
-                      s.x,
-                      s.y,
-                      s.be,
-                      s.scale,
-                      out.pos[3*p+c].x,
-                      out.pos[3*p+c].y,
-                      want_x,
-                      want_y
-                      ));
-              end
-            end
-          end
-          if (s.be) begin
-            be_checked[s.scale]++;
-          end else begin
-            rt_checked++;
-          end
-        end
-        received++;
-      end
-
-      // each accepted prefetch is answered in the next cycle for its eye
-      if (pf_done != '0) begin
-        check(pf_expect.size() != 0, "prefetch done without a request");
-        if (pf_expect.size() != 0) begin
-          check(pf_expect[0] == int'(cyc), "prefetch done late");
-          check(pf_done == (2'b01 << pf_eye_q[0]), "prefetch done for the wrong eye");
-          void'(pf_expect.pop_front());
-          void'(pf_eye_q.pop_front());
-          pf_answered++;
-        end
-      end else if (pf_expect.size() != 0) begin
-        check(pf_expect[0] > int'(cyc), "prefetch not answered");
-      end
-    end
-  end
-
-  // reset in mid-traffic: nothing offered or taken while it is low, traffic again right after
-  task automatic mid_reset();
-    $display("cycle %0d: reset in mid-traffic with %0d slots inside", cyc, exp_q.size());
-    rst_n <= 1'b0;
-    repeat (3) begin
-      @(posedge clk);
-      check(!out_valid && !in_ready && !pf_ready && (pf_done == '0),
-            "a port is active during reset");
-    end
-    pf_sent -= pf_expect.size();
+  // clear the walker and the memory side for a fresh start after reset
+  task automatic clear_state();
+    slot_q.delete();
     exp_q.delete();
-    pf_expect.delete();
-    pf_eye_q.delete();
-    rst_n <= 1'b1;
-    resets++;
+    pending.delete();
+    active_valid = 1'b0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      row_y[e] = 0;
+      pf_state[e] = PF_NEED;
+      pf_slice[e] = 0;
+      bank_slots[e][0] = 0;
+      bank_slots[e][1] = 0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      be_pending[c] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      be_jobs[k].quad = 0;
+    end
+    in_valid <= 1'b0;
+    pf_valid <= 1'b0;
+    rd_rsp_valid <= 1'b0;
   endtask
 
-  task automatic run_until_drained();
-    while (((sent < target) || (exp_q.size() != 0)) && (cyc < WATCHDOG)) begin
+  // reset with slots, prefetches and reads in flight
+  task automatic mid_reset();
+    $display("cycle %0d: reset with %0d slots and %0d reads in flight", cyc, exp_q.size(),
+             pending.size() + int'(active_valid));
+    rst_n <= 1'b0;
+    @(posedge clk);
+    clear_state();
+    repeat (3) begin
       @(posedge clk);
+      check(!out_valid && !in_ready && !pf_ready && (pf_done == '0) && !rd_req_valid,
+            "a port is active during reset");
     end
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_until_done();
+    longint next_report;
+    next_report = cyc + 20000;
+    while (((frames_done[0] < frames_target) || (frames_done[1] < frames_target)
+            || (use_be && (be_tiles_done < be_tiles_target)) || (slot_q.size() != 0)
+            || (exp_q.size() != 0) || in_valid) && (cyc < WATCHDOG)) begin
+      @(posedge clk);
+      if (cyc >= next_report) begin
+        $display("cycle %0d: frames %0d/%0d, %0d tiles, %0d slots checked, %0d reads", cyc,
+                 frames_done[0], frames_done[1], be_tiles_done, received, reads);
+        $fflush();
+        next_report += 20000;
+      end
+    end
+  endtask
+
+  task automatic setup_owners();
+    for (int s = 0; s < NUM_SLOTS_BIND; s++) begin
+      slot_owner[s].valid = ($urandom_range(0, 7) != 0);
+      slot_owner[s].ctx = CTX_W'($urandom_range(0, 3));
+    end
+    slot_owner[0].valid = 1'b1;
+    slot_owner[NUM_LAYERS].valid = 1'b1;
   endtask
 
   initial begin
     int start_cycle;
+    int start_received;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "mesh_pos";
+    end
     errors = 0;
-    resets = 0;
     cyc = 0;
     sent = 0;
     received = 0;
-    pf_sent = 0;
-    pf_answered = 0;
-    rt_checked = 0;
-    be_checked = '{0, 0, 0, 0};
-    glb = '0;
-    glb.width = 12'd2160;
-    glb.height = 12'd2160;
-    bind_cfg = '0;
-    slot_owner = '0;
-    rst_n = 1'b0;
+    mesh_checked = 0;
+    centre_checked = 0;
+    be_mesh_checked = 0;
+    saturated = 0;
+    released_seen = 0;
+    released_expected = 0;
+    reads = 0;
+    read_errors = 0;
+    slice_waits = 0;
+    count_waits = 0;
+    tie_eye = 0;
+    be_tiles_done = 0;
+    next_base = 64'h00_8123_4000;
+    err_base = 0;
+    inject_err = 1'b0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      frames_done[e] = 0;
+      frame_bank[e] = 1;
+      commit_bank[e] = 1;
+      bound[e] = 1'b0;
+    end
+    be_jobs[0] = '{eye: 0, scale: 0, ctx: 5, tile: 0, quad: 0};
+    be_jobs[1] = '{eye: 1, scale: 2, ctx: 6, tile: 0, quad: 0};
+    clear_state();
+
+    // defaults, then the test's own choices
+    width = 96;
+    height = 64;
+    use_mesh_layers = 1'b1;
+    rebind = 1'b1;
+    use_be = 1'b0;
+    lat_min = 4;
+    lat_max = 120;
     in_pct = 70;
     out_pct = 60;
-    pf_pct = 10;
-    target = RANDOM_SLOTS;
+    req_pct = 70;
+    rsp_pct = 80;
+    queue_max = 48;
+    frames_target = 6;
+    be_tiles_target = 0;
+    case (test_name)
+      "mesh_pos": begin
+        use_mesh_layers = 1'b0;
+        use_be = 1'b1;
+        be_tiles_target = 60;
+      end
+      "mesh_rt": begin
+        frames_target = 8;
+      end
+      "mesh_wide": begin
+        width = 2160;
+        height = 32;
+        frames_target = 2;
+        in_pct = 100;
+        out_pct = 100;
+        req_pct = 100;
+        rsp_pct = 100;
+        lat_min = 100;
+        lat_max = 300;
+      end
+      "mesh_bank": begin
+        lat_min = 1;
+        lat_max = 6;
+        in_pct = 100;
+        out_pct = 15;
+        req_pct = 100;
+        rsp_pct = 100;
+        queue_max = 300;
+        frames_target = 6;
+      end
+      "mesh_be": begin
+        use_be = 1'b1;
+        be_tiles_target = 150;
+        frames_target = 4;
+      end
+      "mesh_err": begin
+        inject_err = 1'b1;
+        use_be = 1'b1;
+        be_tiles_target = 80;
+        rebind = 1'b0;
+        frames_target = 4;
+      end
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+    $display("test %s: panel %0dx%0d, %0d frames, %0d writeback tiles, mesh layers %0d", test_name,
+             width, height, frames_target, be_tiles_target, use_mesh_layers);
+
+    glb = '0;
+    glb.width = COORD_W'(width);
+    glb.height = COORD_W'(height);
+    bind_cfg = '0;
+    ctx_halted = '0;
+    ctx_drain = '0;
+    setup_owners();
+    if (inject_err) begin
+      err_eye = 0;
+      err_layer = $urandom_range(0, 3);
+      err_row = $urandom_range(1, height / 16);
+      err_col = $urandom_range(0, width / 16);
+      slot_owner[NUM_LAYERS*err_eye+err_layer].valid = 1'b1;
+      bind_layer(err_eye, 0, err_layer, 1'b1, 1'b1);
+      err_base = bind_cfg[err_eye][0][err_layer].mesh_base;
+      bind_cfg[err_eye][1][err_layer] = bind_cfg[err_eye][0][err_layer];
+      err_vertex = err_base + (longint'(err_row) * (width / 16 + 1) + err_col) * 32;
+      $display("error on vertex (%0d,%0d) of eye %0d layer %0d at 0x%0h", err_col, err_row,
+               err_eye, err_layer, err_vertex);
+    end
+    rst_n = 1'b0;
+    rd_req_ready = 1'b0;
+    out_ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    // random slots with backpressure on both sides
-    $display("random phase: %0d slots", RANDOM_SLOTS);
-    while ((sent < target) && (cyc < WATCHDOG)) begin
-      repeat (2000) @(posedge clk);
-      if (resets == 0) begin
-        mid_reset();
+    // random traffic with backpressure on every port
+    if ((test_name == "mesh_rt") || (test_name == "mesh_pos")) begin
+      repeat (3000) @(posedge clk);
+      while (use_mesh_layers && (pending.size() == 0) && (cyc < WATCHDOG)) begin
+        @(posedge clk);
       end
-      $display("cycle %0d: %0d sent, %0d checked, %0d prefetches answered", cyc, sent, received,
-               pf_answered);
-      $fflush();
+      mid_reset();
+      for (int e = 0; e < NUM_EYES; e++) begin
+        frames_done[e] = 0;
+      end
     end
-    run_until_drained();
+    run_until_done();
 
-    // full rate: one slot per clock with the output always ready
-    pf_pct = 0;
-    in_pct = 100;
-    out_pct = 100;
-    target = received + 3000;
-    start_cycle = int'(cyc);
-    run_until_drained();
-    $display("full rate: 3000 slots in %0d cycles", int'(cyc) - start_cycle);
-    check(int'(cyc) - start_cycle <= 3000 + 8, "slot path below one slot per clock");
+    // full rate: no slice may wait for its mesh once both eyes run
+    if ((test_name == "mesh_rt") || (test_name == "mesh_wide")) begin
+      in_pct = 100;
+      out_pct = 100;
+      req_pct = 100;
+      rsp_pct = 100;
+      lat_min = 100;
+      lat_max = 300;
+      queue_max = 8;
+      rebind = 1'b0;
+      frames_target += 2;
+      start_received = received;
+      start_cycle = int'(cyc);
+      repeat (400) @(posedge clk);
+      count_waits = 1;
+      run_until_done();
+      count_waits = 0;
+      $display("full rate: %0d slots in %0d cycles, %0d cycles a slice waited for its mesh",
+               received - start_received, int'(cyc) - start_cycle, slice_waits);
+      check(slice_waits == 0, "a slice waited for its mesh at full rate");
+    end
 
-    repeat (5) @(posedge clk);
+    repeat (20) @(posedge clk);
     check(cyc < WATCHDOG, "cycle watchdog expired");
-    check(pf_answered == pf_sent, "prefetch requests left unanswered");
-    check(resets == 1, "the reset in mid-traffic did not run");
-    check(
-        (rt_checked > 0) && (be_checked[0] > 0) && (be_checked[1] > 0) && (be_checked[2] > 0)
-          && (be_checked[3] > 0),
-        "a slot kind was not checked");
-    $display("%0d display and %0d/%0d/%0d/%0d writeback slots checked, %0d prefetches, %0d errors",
-             rt_checked, be_checked[0], be_checked[1], be_checked[2], be_checked[3], pf_answered,
-             errors);
+    check(exp_q.size() == 0, "slots left inside");
+    check((pending.size() == 0) && !active_valid, "reads left unanswered");
+    check(centre_checked > 0, "no pixel-centre slot was checked");
+    if (use_mesh_layers) begin
+      check(mesh_checked > 0, "no mesh slot was checked");
+      check(saturated > 0, "no position saturated");
+      check(reads > 0, "no mesh was read");
+    end else begin
+      check(reads == 0, "a mesh was read with no layer in mesh mode");
+    end
+    if (use_be && use_mesh_layers) begin
+      check(be_mesh_checked > 0, "no writeback mesh slot was checked");
+    end
+    if (inject_err) begin
+      check(read_errors > 0, "no read returned an error");
+      check(released_expected > 0, "no slot used the failed rows");
+    end
+    check(released_seen == released_expected, "released slots differ from the failed rows");
+    $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots, %0d saturated values",
+             mesh_checked, be_mesh_checked, centre_checked, saturated);
+    $display("%0d reads, %0d with errors, %0d slots released, %0d errors", reads, read_errors,
+             released_seen, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,0 +1,362 @@
+// Mesh interpolation of sample positions
+
+module slr_mesh_interp
+  import slr_pkg::*;
+  import slr_mesh_pkg::*;
+(
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    // only the bindings' enable and mesh mode are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bind_set_t                                            i_bind,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                 i_slot_valid,
+    output logic                                                 o_slot_ready,
+    input  slot_t                                                i_slot,
+    output logic                                                 o_out_valid,
+    input  logic                                                 i_out_ready,
+    output mesh_out_t                                            o_out,
+    output logic      [NUM_VB_RAMS-1:0]                          o_vb_re,
+    output logic      [NUM_VB_RAMS-1:0][VB_ADDR_W-1:0]           o_vb_raddr,
+    input  vertex_t   [NUM_VB_RAMS-1:0]                          i_vb_rdata,
+    output logic      [   NUM_EYES-1:0]                          o_slice_start,
+    output logic                                                 o_be_valid,
+    output be_tile_t                                             o_be,
+    input  logic                                                 i_be_done,
+    input  logic      [   NUM_EYES-1:0]                          i_frame_commit,
+    input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
+    input  logic      [ NUM_LAYERS-1:0]                          i_be_poison
+);
+
+  localparam int BLEND_W = VERTEX_VALUE_W + 6;
+  localparam int SUM_W = BLEND_W + 6;
+  localparam int POINT_W = COORD_W + 4;
+  localparam int POS_SHIFT = POS_FRAC - 1;
+  localparam int MESH_SHIFT = 16;
+  localparam int SCALED_W = SUM_W - MESH_SHIFT;
+  localparam logic signed [SCALED_W-1:0] POS_MAX = SCALED_W'((1 << (POS_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] POS_MIN = -SCALED_W'(1 << (POS_W - 1));
+
+  typedef logic [1:0][4:0] frac_pair_t;
+
+  logic                                                  advance;
+  logic                                                  skid_ready;
+  logic                                                  skid_valid;
+
+  // stage 0: cell, weights and vertex addresses
+  logic                                                  s0_valid_r;
+  slot_t                                                 s0_slot_r;
+  logic                                                  s0_fetched_r;
+  logic                                                  s0_move;
+  logic                                                  s0_wait;
+  logic       [      NUM_EYES-1:0]                       rd_bank_r;
+  logic                                                  box_valid_r;
+  be_tile_t                                              box_tag_r;
+  logic       [               1:0]                       scale;
+  logic       [  VINDEX_W-1:0]                           cell_i;
+  logic       [  VINDEX_W-1:0]                           cell_j;
+  frac_pair_t                                            frac_x;
+  frac_pair_t                                            frac_y;
+  logic                                                  use_mesh;
+  logic                                                  slice_start;
+  logic                                                  vbank;
+  logic                                                  tile_first;
+  be_tile_t                                              tile;
+  logic                                                  be_miss;
+  logic                                                  poison;
+  slot_t                                                 s0_out_slot;
+
+  // stage 1: vertex words, blend along x
+  logic                                                  s1_valid_r;
+  slot_t                                                 s1_slot_r;
+  logic                                                  s1_mesh_r;
+  logic                                                  s1_odd_i_r;
+  logic                                                  s1_odd_j_r;
+  frac_pair_t                                            s1_frac_x_r;
+  frac_pair_t                                            s1_frac_y_r;
+  logic signed [1:0][1:0][VERTEX_COORDS-1:0][BLEND_W-1:0] row_blend;
+
+  // stage 2: blend along y
+  logic                                                  s2_valid_r;
+  slot_t                                                 s2_slot_r;
+  logic                                                  s2_mesh_r;
+  frac_pair_t                                            s2_frac_y_r;
+  logic signed [1:0][1:0][VERTEX_COORDS-1:0][BLEND_W-1:0] s2_blend_r;
+  logic signed [NUM_PIX-1:0][VERTEX_COORDS-1:0][SUM_W-1:0] pix_sum;
+
+  // stage 3: saturate or take the pixel centre
+  logic                                                  s3_valid_r;
+  slot_t                                                 s3_slot_r;
+  logic                                                  s3_mesh_r;
+  logic signed [NUM_PIX-1:0][VERTEX_COORDS-1:0][SCALED_W-1:0] s3_sum_r;
+  mesh_out_t                                             out_nxt;
+
+  assign advance = skid_ready;
+
+  // locate the quad's cell; both pixels of a row share it at every scale
+  always_comb begin
+    logic [POINT_W-1:0] tx0;
+    logic [POINT_W-1:0] ty0;
+    logic [4:0]         tx1;
+    logic [4:0]         ty1;
+
+    scale = s0_slot_r.be ? s0_slot_r.scale : 2'd0;
+    tx0 = POINT_W'({s0_slot_r.x, 1'b1}) << scale;
+    ty0 = POINT_W'({s0_slot_r.y, 1'b1}) << scale;
+    tx1 = {s0_slot_r.x[3:1], 2'b11} << scale;
+    ty1 = {s0_slot_r.y[3:1], 2'b11} << scale;
+    cell_i = tx0[POINT_W-1:CELL_LOG2+1];
+    cell_j = ty0[POINT_W-1:CELL_LOG2+1];
+    frac_x = {tx1, tx0[4:0]};
+    frac_y = {ty1, ty0[4:0]};
+
+    use_mesh = !s0_slot_r.bg && !s0_slot_r.fill
+               && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].enable
+               && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].mesh_mode;
+    slice_start = !s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x == '0)
+                  && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
+    vbank = slice_start ? !rd_bank_r[s0_slot_r.eye] : rd_bank_r[s0_slot_r.eye];
+
+    tile.eye = s0_slot_r.eye;
+    tile.bind_bank = s0_slot_r.bind_bank;
+    tile.ctx = s0_slot_r.ctx;
+    tile.scale = s0_slot_r.scale;
+    tile.tile_x = s0_slot_r.x[COORD_W-1:CELL_LOG2];
+    tile.tile_y = s0_slot_r.y[COORD_W-1:CELL_LOG2];
+    tile_first = s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x[CELL_LOG2-1:0] == '0)
+                 && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
+    be_miss = s0_slot_r.be && use_mesh && !s0_fetched_r
+              && (tile_first || !box_valid_r || (box_tag_r != tile));
+
+    poison = s0_slot_r.be ? i_be_poison[s0_slot_r.layer]
+                          : i_rt_poison[s0_slot_r.eye][vbank][s0_slot_r.layer];
+    s0_out_slot = s0_slot_r;
+    s0_out_slot.released = s0_slot_r.released || (use_mesh && poison);
+  end
+
+  // vertex addresses; RAM {row parity, column parity} gets exactly one corner
+  always_comb begin
+    logic [VINDEX_W-2:0] first_half_i;
+    logic [VINDEX_W-2:0] first_half_j;
+    first_half_i = (VINDEX_W - 1)'((VINDEX_W'(tile.tile_x) << scale) >> 1);
+    first_half_j = (VINDEX_W - 1)'((VINDEX_W'(tile.tile_y) << scale) >> 1);
+    for (int r = 0; r < NUM_VB_RAMS; r++) begin
+      logic [VINDEX_W-2:0] half_i;
+      logic [VINDEX_W-2:0] half_j;
+      half_i = (VINDEX_W - 1)'((cell_i + VINDEX_W'(r[0] ^ cell_i[0])) >> 1);
+      half_j = (VINDEX_W - 1)'((cell_j + VINDEX_W'(r[1] ^ cell_j[0])) >> 1);
+      if (s0_slot_r.be) begin
+        half_i = half_i - first_half_i;
+        half_j = half_j - first_half_j;
+        if (half_i > (VINDEX_W - 1)'(BE_SIDE - 1)) begin
+          half_i = (VINDEX_W - 1)'(BE_SIDE - 1);
+        end
+        if (half_j > (VINDEX_W - 1)'(BE_SIDE - 1)) begin
+          half_j = (VINDEX_W - 1)'(BE_SIDE - 1);
+        end
+        o_vb_raddr[r] = be_row(s0_slot_r.layer, 3'(half_j)) + VB_ADDR_W'(half_i);
+      end else begin
+        if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
+          half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
+        end
+        o_vb_raddr[r] = rt_region(s0_slot_r.eye, vbank, s0_slot_r.layer) + VB_ADDR_W'(half_i);
+      end
+    end
+  end
+
+  // stage 0 holds a writeback slot until its tile's vertices are in
+  assign s0_wait = s0_valid_r && be_miss;
+  assign s0_move = s0_valid_r && !s0_wait && advance && i_rst_n;
+  assign o_slot_ready = i_rst_n && (!s0_valid_r || s0_move);
+  assign o_vb_re = {NUM_VB_RAMS{s0_move}};
+  assign o_be_valid = s0_wait;
+  assign o_be = tile;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      o_slice_start[e] = s0_move && slice_start && (s0_slot_r.eye == e[0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+      s0_fetched_r <= 1'b0;
+      rd_bank_r <= '1;
+      box_valid_r <= 1'b0;
+    end else begin
+      if (o_slot_ready) begin
+        s0_valid_r <= i_slot_valid;
+        s0_fetched_r <= 1'b0;
+      end else if (i_be_done) begin
+        s0_fetched_r <= 1'b1;
+      end
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (o_slice_start[e]) begin
+          rd_bank_r[e] <= !rd_bank_r[e];
+        end
+      end
+      // A commit lets the bank behind the held tile be reloaded at the next
+      // one, so the held vertices are dropped at every commit of their eye.
+      if (i_be_done) begin
+        box_valid_r <= 1'b1;
+      end else if ((s0_move && tile_first && !s0_fetched_r) || i_frame_commit[box_tag_r.eye]) begin
+        box_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_slot_ready && i_slot_valid) begin
+      s0_slot_r <= i_slot;
+    end
+    if (i_be_done) begin
+      box_tag_r <= tile;
+    end
+  end
+
+  // stage 1 sees the RAM words, which hold while the pipeline stalls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else if (advance) begin
+      s1_valid_r <= s0_move;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s1_slot_r <= s0_out_slot;
+      s1_mesh_r <= use_mesh;
+      s1_odd_i_r <= cell_i[0];
+      s1_odd_j_r <= cell_j[0];
+      s1_frac_x_r <= frac_x;
+      s1_frac_y_r <= frac_y;
+    end
+  end
+
+  // blend each cell row at both pixel columns
+  always_comb begin
+    for (int dj = 0; dj < 2; dj++) begin
+      for (int col = 0; col < 2; col++) begin
+        logic signed [BLEND_W-1:0] weight_left;
+        logic signed [BLEND_W-1:0] weight_right;
+        weight_right = BLEND_W'(s1_frac_x_r[col]);
+        weight_left = BLEND_W'(6'd32 - {1'b0, s1_frac_x_r[col]});
+        for (int c = 0; c < VERTEX_COORDS; c++) begin
+          logic signed [BLEND_W-1:0] left;
+          logic signed [BLEND_W-1:0] right;
+          left = BLEND_W'($signed(i_vb_rdata[{dj[0] ^ s1_odd_j_r, s1_odd_i_r}][c]));
+          right = BLEND_W'($signed(i_vb_rdata[{dj[0] ^ s1_odd_j_r, !s1_odd_i_r}][c]));
+          row_blend[dj][col][c] = weight_left * left + weight_right * right;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s2_slot_r <= s1_slot_r;
+      s2_mesh_r <= s1_mesh_r;
+      s2_frac_y_r <= s1_frac_y_r;
+      s2_blend_r <= row_blend;
+    end
+  end
+
+  // blend the two cell rows at each pixel
+  always_comb begin
+    for (int p = 0; p < NUM_PIX; p++) begin
+      logic signed [SUM_W-1:0] weight_bottom;
+      logic signed [SUM_W-1:0] weight_top;
+      weight_bottom = SUM_W'(s2_frac_y_r[p/2]);
+      weight_top = SUM_W'(6'd32 - {1'b0, s2_frac_y_r[p/2]});
+      for (int c = 0; c < VERTEX_COORDS; c++) begin
+        logic signed [SUM_W-1:0] top;
+        logic signed [SUM_W-1:0] bottom;
+        top = SUM_W'($signed(s2_blend_r[0][p%2][c]));
+        bottom = SUM_W'($signed(s2_blend_r[1][p%2][c]));
+        pix_sum[p][c] = weight_top * top + weight_bottom * bottom;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s3_slot_r <= s2_slot_r;
+      s3_mesh_r <= s2_mesh_r;
+      for (int p = 0; p < NUM_PIX; p++) begin
+        for (int c = 0; c < VERTEX_COORDS; c++) begin
+          s3_sum_r[p][c] <= pix_sum[p][c][SUM_W-1:MESH_SHIFT];
+        end
+      end
+    end
+  end
+
+  // scale to 10 fraction bits and saturate, or take the pixel centre
+  always_comb begin
+    logic [1:0] out_scale;
+    out_nxt.slot = s3_slot_r;
+    out_scale = s3_slot_r.be ? s3_slot_r.scale : 2'd0;
+    for (int p = 0; p < NUM_PIX; p++) begin
+      logic [POINT_W-1:0] point_x;
+      logic [POINT_W-1:0] point_y;
+      point_x = POINT_W'({s3_slot_r.x[COORD_W-1:1], s3_slot_r.x[0] | p[0], 1'b1}) << out_scale;
+      point_y = POINT_W'({s3_slot_r.y[COORD_W-1:1], s3_slot_r.y[0] | p[1], 1'b1}) << out_scale;
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (s3_mesh_r) begin
+          out_nxt.pos[NUM_CHAN*p+c].x = sat_pos(s3_sum_r[p][2*c]);
+          out_nxt.pos[NUM_CHAN*p+c].y = sat_pos(s3_sum_r[p][2*c+1]);
+        end else begin
+          out_nxt.pos[NUM_CHAN*p+c].x = $signed(POS_W'({point_x, POS_SHIFT'(0)}));
+          out_nxt.pos[NUM_CHAN*p+c].y = $signed(POS_W'({point_y, POS_SHIFT'(0)}));
+        end
+      end
+    end
+  end
+
+  function automatic logic signed [POS_W-1:0] sat_pos(input logic signed [SCALED_W-1:0] scaled);
+    if (scaled > POS_MAX) begin
+      return POS_MAX[POS_W-1:0];
+    end else if (scaled < POS_MIN) begin
+      return POS_MIN[POS_W-1:0];
+    end
+    return scaled[POS_W-1:0];
+  endfunction
+
+  // register the output behind a skid buffer
+  slr_skid #(
+      .WIDTH($bits(mesh_out_t))
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s3_valid_r),
+      .o_ready(skid_ready),
+      .i_data (out_nxt),
+      .o_valid(skid_valid),
+      .i_ready(i_out_ready),
+      .o_data (o_out)
+  );
+
+  assign o_out_valid = skid_valid && i_rst_n;
+
+`ifndef SYNTHESIS
+  a_one_pixel_cell_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid_r |-> (frac_x[1] >= frac_x[0]));
+  a_one_pixel_cell_y :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid_r |-> (frac_y[1] >= frac_y[0]));
+  a_wait_only_be :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_wait |-> s0_slot_r.be);
+  a_be_done_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_done |-> s0_wait);
+  a_be_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_be_valid && !i_be_done) |=> (o_be_valid && $stable(o_be)));
+`endif
+
+endmodule

@@ -1,0 +1,88 @@
+// Mesh unit types
+
+package slr_mesh_pkg;
+
+  import slr_pkg::*;
+
+  // vertex layout
+  localparam int VERTEX_COORDS = 2 * NUM_CHAN;
+  localparam int VERTEX_VALUE_W = 32;
+  localparam int VERTEX_W = VERTEX_COORDS * VERTEX_VALUE_W;
+  localparam int VERTEX_BYTES_LOG2 = 5;
+  localparam int CELL_LOG2 = 4;
+  localparam int TX_W = COORD_W + 4;
+  localparam int VINDEX_W = TX_W - CELL_LOG2 - 1;
+
+  // vertex buffer: four RAMs chosen by the parities of column and row
+  localparam int NUM_VB_RAMS = 4;
+  localparam int ROW_VERTICES = MAX_PANEL / TILE_PIX + 1;
+  localparam int HALF_ROW = (ROW_VERTICES + 1) / 2;
+  localparam int NUM_RT_REGIONS = NUM_EYES * 2 * NUM_LAYERS;
+  localparam int BE_SIDE = 5;
+  localparam int BE_LAYER_WORDS = BE_SIDE * BE_SIDE;
+  localparam int BE_BASE = NUM_RT_REGIONS * HALF_ROW;
+  localparam int VB_DEPTH = BE_BASE + NUM_LAYERS * BE_LAYER_WORDS;
+  localparam int VB_ADDR_W = $clog2(VB_DEPTH);
+
+  // reads in flight
+  localparam int NUM_READS = 16;
+  localparam int READ_IDX_W = $clog2(NUM_READS);
+  localparam int READ_CNT_W = $clog2(NUM_READS + 1);
+  localparam int MAX_BURST = 16;
+  localparam int BEAT_W = $clog2(MAX_BURST);
+  localparam int PAGE_BEATS = 4096 >> VERTEX_BYTES_LOG2;
+
+  // fetch jobs: one per eye for display slices, one for writeback tiles
+  localparam int NUM_JOBS = NUM_EYES + 1;
+  localparam int JOB_W = 2;
+  localparam logic [JOB_W-1:0] JOB_BE = JOB_W'(NUM_EYES);
+
+  localparam int TILE_INDEX_W = COORD_W - CELL_LOG2;
+
+  localparam int AHEAD_W = 4;
+
+  typedef logic signed [VERTEX_COORDS-1:0][VERTEX_VALUE_W-1:0] vertex_t;
+
+  typedef enum logic [2:0] {
+    FETCH_IDLE  = 3'd0,
+    FETCH_LAYER = 3'd1,
+    FETCH_ROW   = 3'd2,
+    FETCH_ADDR  = 3'd3,
+    FETCH_BURST = 3'd4
+  } fetch_state_e;
+
+  // writeback tile whose vertices the buffer holds
+  typedef struct packed {
+    logic                    eye;
+    logic                    bind_bank;
+    logic [CTX_W-1:0]        ctx;
+    logic [1:0]              scale;
+    logic [TILE_INDEX_W-1:0] tile_x;
+    logic [TILE_INDEX_W-1:0] tile_y;
+  } be_tile_t;
+
+  // where the beats of one read go
+  typedef struct packed {
+    logic [JOB_W-1:0]      job;
+    logic                  vbank;
+    logic [1:0]            layer;
+    logic                  row_parity;
+    logic [VB_ADDR_W-1:0]  base;
+    logic [VINDEX_W-2:0]   first_half;
+    logic [VINDEX_W-1:0]   column;
+  } read_entry_t;
+
+  // first word of a display region: eye, vertex bank and layer
+  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic vbank,
+                                                    input logic [1:0] layer);
+    return VB_ADDR_W'({eye, vbank, layer}) * VB_ADDR_W'(HALF_ROW);
+  endfunction
+
+  // first word of a writeback row of one layer
+  function automatic logic [VB_ADDR_W-1:0] be_row(input logic [1:0] layer,
+                                                 input logic [2:0] half_row);
+    return VB_ADDR_W'(BE_BASE) + VB_ADDR_W'(layer) * VB_ADDR_W'(BE_LAYER_WORDS)
+           + VB_ADDR_W'(half_row) * VB_ADDR_W'(BE_SIDE);
+  endfunction
+
+endpackage
