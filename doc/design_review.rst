@@ -76,8 +76,8 @@ First review
      - high
      - Whole-line bank words, 16 banks of 128 x 512 bits chosen by
        {tx[1:0], ty[1:0]}.
-     - tcache_straddle. Mesh mode is not yet built, so slots per clock
-       with chromatic aberration are not measured.
+     - tcache_straddle. Slots per clock in mesh mode with chromatic
+       aberration are not yet measured at the top level.
    * - With one real-time queue for both eyes, a warm slice's first slot
        waits behind the other eye's missing tail, so the first pixel
        leaves after more than 410 cycles.

@@ -27,7 +27,21 @@ Unit tests
      - walker order and coverage, YUV and background slots, writeback tiles,
        credits and suspension, commit cycles, lead order, DRR shares
    * - ``mesh_pos``
-     - homography-only positions for display and writeback scales
+     - pixel-centre positions for display and writeback scales with no
+       layer in mesh mode, no mesh read, reset in mid-traffic
+   * - ``mesh_rt``, ``mesh_wide``, ``mesh_bank``
+     - display slices with layers switched between mesh and homography
+       mode at each frame, vertices far outside the panel, positions
+       against an interpolation written in the testbench, reads out of
+       order with 4 KB splits at 2160 pixels, a reset with reads in flight,
+       no slice waiting for its mesh at full rate, and vertex banks
+       reloaded while the previous slice drains slowly
+   * - ``mesh_be``
+     - writeback tiles at every scale interleaved between contexts and
+       display row pairs, each read in the job's context
+   * - ``mesh_err``
+     - a read answered with SLVERR or DECERR releases exactly the quads
+       of that layer whose slice or tile uses the failed rows
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
