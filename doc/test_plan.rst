@@ -42,6 +42,8 @@ Unit tests
    * - ``mesh_err``
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows
+   * - ``mesh_halt``
+     - no mesh read for a layer whose owner is halted or being reset
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``

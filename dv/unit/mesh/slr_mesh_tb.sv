@@ -347,7 +347,7 @@ module slr_mesh_tb;
         s.layer = 2'(l);
         s.mask = 4'($urandom_range(1, 15));
         s.ctx = quad.be ? quad.ctx : slot_owner[NUM_LAYERS*int'(quad.eye)+l].ctx;
-        s.fill = ($urandom_range(0, 15) == 0);
+        s.fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
         slots.push_back(s);
         if (b.fmt == FMT_YUV420) begin
           s.plane = 1'b1;
@@ -571,6 +571,9 @@ module slr_mesh_tb;
               $sformatf("read at 0x%0h of %0d beats crosses 4 KB", r.addr, r.beats));
         check(found && !region.forbidden,
               $sformatf("read at 0x%0h of %0d beats outside every mesh in use", r.addr, r.beats));
+        check(!ctx_halted[rd_req.ctx] && !ctx_drain[rd_req.ctx],
+              $sformatf("mesh read at 0x%0h for halted or resetting context %0d", r.addr,
+                        rd_req.ctx));
         if (rd_req.rt) begin
           check(found && (int'(rd_req.ctx) == region.ctx),
                 $sformatf("display mesh read at 0x%0h in context %0d", r.addr, rd_req.ctx));
@@ -845,6 +848,9 @@ module slr_mesh_tb;
         queue_max = 300;
         frames_target = 6;
       end
+      "mesh_halt": begin
+        frames_target = 4;
+      end
       "mesh_be": begin
         use_be = 1'b1;
         be_tiles_target = 150;
@@ -873,6 +879,20 @@ module slr_mesh_tb;
     ctx_halted = '0;
     ctx_drain = '0;
     setup_owners();
+    if (test_name == "mesh_halt") begin
+      int halted_layer;
+      int drain_layer;
+      halted_layer = $urandom_range(0, 3);
+      drain_layer = $urandom_range(0, 3);
+      for (int e = 0; e < NUM_EYES; e++) begin
+        slot_owner[NUM_LAYERS*e+halted_layer] = '{valid: 1'b1, ctx: CTX_W'(6)};
+        slot_owner[NUM_LAYERS*(1-e)+drain_layer] = '{valid: 1'b1, ctx: CTX_W'(7)};
+      end
+      ctx_halted[6] = 1'b1;
+      ctx_drain[7] = 1'b1;
+      $display("context 6 halted on layer %0d, context 7 resetting on layer %0d", halted_layer,
+               drain_layer);
+    end
     if (inject_err) begin
       err_eye = 0;
       err_layer = $urandom_range(0, 3);
