@@ -333,7 +333,8 @@ and alpha a of that channel:
 
   t = (16368 - a) d, q = (t + 8) >> 4, d = min(16368, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
 
-The output component is min(1023, (d + 8) >> 4).
+The output component is min(1023, (d + 8) >> 4). Writeback images take
+this component, and the display outputs take the sharpen stage's result.
 
 A layer whose context is halted, or is being reset, is composited with the
 context's fill colour (each 10-bit component c as s = c << 4) and reads
@@ -348,16 +349,25 @@ Sharpen
 ~~~~~~~
 
 Each eye has a 3x3 sharpen stage after composition, with signed 8-bit
-coefficients k00 to k22 and a shift. For each channel
+coefficients k00 to k22 (k(i, j) for row i and column j) and a 4-bit
+shift. It takes each channel's composited d with its four fraction bits,
+before the output rounding of composition, so d runs from 0 to 16368. For
+each channel
 
-  o(x, y) = sat10((sum of k(i, j) d(x + j - 1, y + i - 1) + rnd) >> shift)
+  S = sum over i, j = 0 to 2 of k(i, j) d(x + j - 1, y + i - 1)
 
-with rnd = 1 << (shift - 1) when shift > 0 and 0 otherwise, and with
-coordinates outside the frame replaced by the nearest edge pixel. When
-``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged and each keeps
-its own protected flag. A sharpened pixel is protected when any pixel of
-its 3x3 window is. The sharpen registers and the panel size are taken at
-the first quad of each frame.
+  o(x, y) = sat10((S + 2^(shift + 3)) >> (shift + 4))
+
+where S is exact and sat10 clamps to 0 to 1023. Coordinates outside the
+frame are replaced by the nearest edge pixel. With k11 = 1, every other
+coefficient 0 and a shift of 0, o equals the output component of
+composition.
+
+When ``SHARPk_K2.ENABLE`` is 0 the stage passes each pixel as the output
+component of composition, min(1023, (d + 8) >> 4), and each pixel keeps
+its own protected flag. When it is 1, a sharpened pixel is protected when
+any pixel of its 3x3 window is. The sharpen
+registers and the panel size are taken at the first quad of each frame.
 
 Slices, poses and commits
 -------------------------
