@@ -447,15 +447,13 @@ module slr_filt
     end
   end
 
-  // round the output to 10 bits
+  // pass the composite with its fraction bits
   always_comb begin
     comp_out.hdr = comp_r[COMP_STAGES].hdr;
     comp_out.protect = comp_r[COMP_STAGES].protect;
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int c = 0; c < NUM_CHAN; c++) begin
-        logic [FCH_W:0] rounded;
-        rounded = {1'b0, comp_r[COMP_STAGES].dst[NUM_CHAN*p+c]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
-        comp_out.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
+        comp_out.pix[p][FCH_W*c+:FCH_W] = comp_r[COMP_STAGES].dst[NUM_CHAN*p+c];
       end
     end
   end
@@ -492,8 +490,15 @@ module slr_filt
     o_be.x = skid_out.hdr.x;
     o_be.y = skid_out.hdr.y;
     o_be.mask = skid_out.hdr.mask;
+
+    // round writeback pixels to 10 bits
     for (int p = 0; p < NUM_PIX; p++) begin
-      o_be.pix[p] = {CH_MAX, skid_out.pix[p]};
+      o_be.pix[p] = {CH_MAX, PIX_W'(0)};
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        logic [FCH_W:0] rounded;
+        rounded = {1'b0, skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
+        o_be.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
+      end
     end
     o_be.protect = skid_out.protect;
     o_be.eof = skid_out.hdr.eof;

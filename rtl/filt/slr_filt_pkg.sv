@@ -15,8 +15,8 @@ package slr_filt_pkg;
   localparam int HSUM_W = WGT_W + CH_W - 1;
   localparam int VPROD_W = 2 * WGT_W + CH_W - 2;
   localparam int FSUM_W = VPROD_W + 1;
-  localparam int FRAC_W = 4;
-  localparam int FCH_W = CH_W + FRAC_W;
+  localparam int FRAC_W = COMP_FRAC_W;
+  localparam int FCH_W = COMP_CH_W;
   localparam int FILT_SHIFT = 2 * WEIGHT_W - FRAC_W;
 
   // colour matrix
@@ -112,9 +112,9 @@ package slr_filt_pkg;
   } comp_t;
 
   typedef struct packed {
-    quad_hdr_t                     hdr;
-    logic [NUM_PIX-1:0]            protect;
-    logic [NUM_PIX-1:0][PIX_W-1:0] pix;
+    quad_hdr_t                          hdr;
+    logic [NUM_PIX-1:0]                 protect;
+    logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
   } out_rec_t;
 
   function automatic blend_layer_t blend_layer(input layer_t layer);

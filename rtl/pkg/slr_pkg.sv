@@ -36,6 +36,9 @@ package slr_pkg;
   localparam int CH_W = 10;
   localparam int PIX_W = NUM_CHAN * CH_W;
   localparam int RGBA_W = 4 * CH_W;
+  localparam int COMP_FRAC_W = 4;
+  localparam int COMP_CH_W = CH_W + COMP_FRAC_W;
+  localparam int COMP_PIX_W = NUM_CHAN * COMP_CH_W;
   localparam int TEXEL_W = 32;
 
   // AXI
@@ -263,15 +266,15 @@ package slr_pkg;
     logic [NUM_TEXELS-1:0][TEXEL_W-1:0] texel;
   } tex_out_t;
 
-  // composited quad toward sharpen
+  // composited quad toward sharpen, four fraction bits per channel
   typedef struct packed {
-    logic [COORD_W-1:0]            x;
-    logic [COORD_W-1:0]            y;
-    logic [NUM_PIX-1:0][PIX_W-1:0] pix;
-    logic [NUM_PIX-1:0]            protect;
-    logic                          sof;
-    logic                          eol;
-    logic                          eof;
+    logic [COORD_W-1:0]                 x;
+    logic [COORD_W-1:0]                 y;
+    logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
+    logic [NUM_PIX-1:0]                 protect;
+    logic                               sof;
+    logic                               eol;
+    logic                               eof;
   } rt_quad_t;
 
   // two pixels of rows y-1 and y after sharpen

@@ -18,68 +18,68 @@ module slr_sharp
 );
 
   // frame settings
-  sharp_cfg_t                                                     cfg_r;
-  logic       [            COORD_W-1:0]                           width_r;
-  logic       [            COORD_W-1:0]                           height_r;
-  logic       [            COORD_W-1:0]                           width_eff;
-  logic       [            COORD_W-1:0]                           height_eff;
-  kernel_t                                                        kernel;
-  logic       [                    3:0]                           shift;
+  sharp_cfg_t                                                          cfg_r;
+  logic       [            COORD_W-1:0]                                width_r;
+  logic       [            COORD_W-1:0]                                height_r;
+  logic       [            COORD_W-1:0]                                width_eff;
+  logic       [            COORD_W-1:0]                                height_eff;
+  kernel_t                                                             kernel;
+  logic       [                    3:0]                                shift;
 
   // source stage
-  logic                                                           expect_sof_r;
-  logic                                                           flush_r;
-  logic       [            COORD_W-1:0]                           flush_x_r;
-  logic                                                           wr_bank_r;
-  logic       [           CREDIT_W-1:0]                           credit_r;
-  logic                                                           credit_ok;
-  logic                                                           pipe_busy;
-  logic                                                           in_take;
-  logic                                                           flush_take;
-  logic                                                           tok_valid;
-  token_t                                                         tok;
-  logic                                                           last_pair;
-  lb_word_t                                                       lb_wdata;
-  logic       [          LB_ADDR_W-1:0]                           lb_addr;
-  logic       [                    1:0]                           lb_we;
-  logic       [                    1:0]                           lb_re;
-  logic       [                    1:0][LB_WORD_W-1:0]            lb_rdata;
+  logic                                                                expect_sof_r;
+  logic                                                                flush_r;
+  logic       [            COORD_W-1:0]                                flush_x_r;
+  logic                                                                wr_bank_r;
+  logic       [           CREDIT_W-1:0]                                credit_r;
+  logic                                                                credit_ok;
+  logic                                                                pipe_busy;
+  logic                                                                in_take;
+  logic                                                                flush_take;
+  logic                                                                tok_valid;
+  token_t                                                              tok;
+  logic                                                                last_pair;
+  lb_word_t                                                            lb_wdata;
+  logic       [          LB_ADDR_W-1:0]                                lb_addr;
+  logic       [                    1:0]                                lb_we;
+  logic       [                    1:0]                                lb_re;
+  logic       [                    1:0][LB_WORD_W-1:0]                 lb_rdata;
 
   // line buffer read stage
-  logic                                                           s1_valid_r;
-  token_t                                                         s1_tok_r;
-  lb_word_t                                                       s1_quad_r;
-  logic                                                           s1_bank_r;
-  lb_word_t                                                       s1_lb;
-  block_t                                                         s1_block;
+  logic                                                                s1_valid_r;
+  token_t                                                              s1_tok_r;
+  lb_word_t                                                            s1_quad_r;
+  logic                                                                s1_bank_r;
+  lb_word_t                                                            s1_lb;
+  block_t                                                              s1_block;
 
   // window stage
-  column_t                                                        prev_col_r;
-  block_t                                                         cur_r;
+  column_t                                                             prev_col_r;
+  block_t                                                              cur_r;
   // the row flags of the held token are not used past the line buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  token_t                                                         cur_tok_r;
+  token_t                                                              cur_tok_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                           cur_valid_r;
-  logic                                                           emit;
-  column_t                                                        left_col;
-  column_t                                                        right_col;
+  logic                                                                cur_valid_r;
+  logic                                                                emit;
+  column_t                                                             left_col;
+  column_t                                                             right_col;
 
   // array input
-  logic                                                           s2_valid_r;
-  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0][PIX_W-1:0] s2_win_r;
-  beat_meta_t                                                     s2_meta_r;
-  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0]            win_prot;
-  logic       [            NUM_PIX-1:0]                           beat_prot;
+  logic                                                                s2_valid_r;
+  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0][COMP_PIX_W-1:0] s2_win_r;
+  beat_meta_t                                                          s2_meta_r;
+  logic       [           WIN_ROWS-1:0][ WIN_COLS-1:0]                 win_prot;
+  logic       [            NUM_PIX-1:0]                                beat_prot;
 
   // output queue
-  logic                                                           arr_valid;
-  logic                                                           arr_busy;
-  sharp_out_t                                                     arr_beat;
-  logic                                                           out_push_ready;
-  logic                                                           out_fifo_valid;
-  logic                                                           out_pop;
-  logic       [$clog2(OUT_DEPTH+1)-1:0]                           out_count;
+  logic                                                                arr_valid;
+  logic                                                                arr_busy;
+  sharp_out_t                                                          arr_beat;
+  logic                                                                out_push_ready;
+  logic                                                                out_fifo_valid;
+  logic                                                                out_pop;
+  logic       [$clog2(OUT_DEPTH+1)-1:0]                                out_count;
 
   // latch settings at the first quad of a frame
   assign width_eff  = expect_sof_r ? i_width : width_r;

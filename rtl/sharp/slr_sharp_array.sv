@@ -4,16 +4,16 @@ module slr_sharp_array
   import slr_pkg::*;
   import slr_sharp_pkg::*;
 (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  kernel_t                                            i_kernel,
-    input  logic       [         3:0]                          i_shift,
-    input  logic                                               i_valid,
-    input  logic       [WIN_ROWS-1:0][WIN_COLS-1:0][PIX_W-1:0] i_win,
-    input  beat_meta_t                                         i_meta,
-    output logic                                               o_valid,
-    output logic                                               o_busy,
-    output sharp_out_t                                         o_beat
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  kernel_t                                                 i_kernel,
+    input  logic       [         3:0]                               i_shift,
+    input  logic                                                    i_valid,
+    input  logic       [WIN_ROWS-1:0][WIN_COLS-1:0][COMP_PIX_W-1:0] i_win,
+    input  beat_meta_t                                              i_meta,
+    output logic                                                    o_valid,
+    output logic                                                    o_busy,
+    output sharp_out_t                                              o_beat
 );
 
   localparam int DEPTH = KERN + 2;
@@ -24,14 +24,14 @@ module slr_sharp_array
   // Using Systolic Array", section 3.6: each kernel row is a linear systolic
   // row of three PEs with a register on every partial-sum edge, so the pixel
   // inputs of PE j are delayed by j stages to stay on the same cut.
-  logic       [WIN_ROWS-1:0][WIN_COLS-2:0][PIX_W-1:0]           win_d1_r;
-  logic       [WIN_ROWS-1:0][WIN_COLS-3:0][PIX_W-1:0]           win_d2_r;
-  acc_t       [ NUM_PIX-1:0][NUM_CHAN-1:0][ KERN-1:0][KERN-1:0] psum;
-  acc_t       [ NUM_PIX-1:0][NUM_CHAN-1:0]                      total_r;
-  logic       [ NUM_PIX-1:0][   PIX_W-1:0]                      result_r;
-  acc_t                                                         rnd;
-  logic       [   DEPTH-1:0]                                    valid_r;
-  beat_meta_t [   DEPTH-1:0]                                    meta_r;
+  logic       [WIN_ROWS-1:0][WIN_COLS-2:0][COMP_PIX_W-1:0]           win_d1_r;
+  logic       [WIN_ROWS-1:0][WIN_COLS-3:0][COMP_PIX_W-1:0]           win_d2_r;
+  acc_t       [ NUM_PIX-1:0][NUM_CHAN-1:0][      KERN-1:0][KERN-1:0] psum;
+  acc_t       [ NUM_PIX-1:0][NUM_CHAN-1:0]                           total_r;
+  logic       [ NUM_PIX-1:0][   PIX_W-1:0]                           result_r;
+  acc_t                                                              rnd;
+  logic       [   DEPTH-1:0]                                         valid_r;
+  beat_meta_t [   DEPTH-1:0]                                         meta_r;
 
   // delay window columns onto the cuts
   always_ff @(posedge i_clk) begin
@@ -54,7 +54,7 @@ module slr_sharp_array
         slr_sharp_pe u_pe0 (
             .i_clk  (i_clk),
             .i_coef (i_kernel[i][0]),
-            .i_pixel(i_win[RO+i][CO][ch*CH_W+:CH_W]),
+            .i_pixel(i_win[RO+i][CO][ch*COMP_CH_W+:COMP_CH_W]),
             .i_sum  ('0),
             .o_sum  (psum[p][ch][i][0])
         );
@@ -62,7 +62,7 @@ module slr_sharp_array
         slr_sharp_pe u_pe1 (
             .i_clk  (i_clk),
             .i_coef (i_kernel[i][1]),
-            .i_pixel(win_d1_r[RO+i][CO][ch*CH_W+:CH_W]),
+            .i_pixel(win_d1_r[RO+i][CO][ch*COMP_CH_W+:COMP_CH_W]),
             .i_sum  (psum[p][ch][i][0]),
             .o_sum  (psum[p][ch][i][1])
         );
@@ -70,7 +70,7 @@ module slr_sharp_array
         slr_sharp_pe u_pe2 (
             .i_clk  (i_clk),
             .i_coef (i_kernel[i][2]),
-            .i_pixel(win_d2_r[RO+i][CO][ch*CH_W+:CH_W]),
+            .i_pixel(win_d2_r[RO+i][CO][ch*COMP_CH_W+:COMP_CH_W]),
             .i_sum  (psum[p][ch][i][1]),
             .o_sum  (psum[p][ch][i][2])
         );
@@ -79,7 +79,7 @@ module slr_sharp_array
   end
 
   // add the three rows and the rounding constant
-  assign rnd = (i_shift == '0) ? $signed(ACC_W'(0)) : $signed(ACC_W'(1) << (i_shift - 4'd1));
+  assign rnd = $signed(ACC_W'(1) << (i_shift + 5'(COMP_FRAC_W - 1)));
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PIX; p++) begin
@@ -90,12 +90,13 @@ module slr_sharp_array
   end
 
   // Normalize and saturate to 10 bits, after the saturation correction unit
-  // of the same report, section 3.9.7.
+  // of the same report, section 3.9.7. The shift also drops the four fraction
+  // bits of the composite.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
         acc_t shifted;
-        shifted = total_r[p][ch] >>> i_shift;
+        shifted = total_r[p][ch] >>> (i_shift + 5'(COMP_FRAC_W));
         if (shifted < 0) begin
           result_r[p][ch*CH_W+:CH_W] <= '0;
         end else if (shifted > acc_t'(1023)) begin

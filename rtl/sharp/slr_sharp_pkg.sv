@@ -7,17 +7,17 @@ package slr_sharp_pkg;
   localparam int WIN_ROWS = 4;
   localparam int WIN_COLS = 4;
   localparam int KERN = 3;
-  localparam int ACC_W = 22;
+  localparam int ACC_W = COMP_CH_W + 13;
   localparam int OUT_DEPTH = 16;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int LB_DEPTH = MAX_PANEL / 2;
   localparam int LB_ADDR_W = $clog2(LB_DEPTH);
-  localparam int LB_WORD_W = NUM_PIX * (PIX_W + 1);
+  localparam int LB_WORD_W = NUM_PIX * (COMP_PIX_W + 1);
 
   // one pixel column of the four rows y-2 to y+1
   typedef struct packed {
-    logic [WIN_ROWS-1:0][PIX_W-1:0] pix;
-    logic [WIN_ROWS-1:0]            protect;
+    logic [WIN_ROWS-1:0][COMP_PIX_W-1:0] pix;
+    logic [WIN_ROWS-1:0]                 protect;
   } column_t;
 
   typedef column_t [1:0] block_t;
@@ -36,8 +36,8 @@ package slr_sharp_pkg;
 
   // line buffer word: rows y and y+1 at x and x+1
   typedef struct packed {
-    logic [NUM_PIX-1:0][PIX_W-1:0] pix;
-    logic [NUM_PIX-1:0]            protect;
+    logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
+    logic [NUM_PIX-1:0]                 protect;
   } lb_word_t;
 
   // beat position carried beside the window

@@ -331,10 +331,16 @@ module filt_unit_tb;
     e.rt.sof = slots[0].slot.sof;
     e.rt.eol = slots[0].slot.eol;
     e.rt.eof = slots[0].slot.eof;
+    // display quads keep the fraction bits, writeback quads are rounded
     for (int p = 0; p < 4; p++) begin
+      bit quiet_display;
       e.rt.protect[p] = prot[p];
-      e.rt.pix[p] = {10'(out10(dst[3*p+2])), 10'(out10(dst[3*p+1])), 10'(out10(dst[3*p]))};
-      e.bq.pix[p] = {10'd1023, e.rt.pix[p]};
+      e.rt.pix[p] = {14'(dst[3*p+2]), 14'(dst[3*p+1]), 14'(dst[3*p])};
+      quiet_display = quiet;
+      if (!e.be) quiet = 1;
+      e.bq.pix[p] = {10'd1023, 10'(out10(dst[3*p+2])), 10'(out10(dst[3*p+1])),
+                     10'(out10(dst[3*p]))};
+      quiet = quiet_display;
     end
     e.bq.ctx = slots[0].slot.ctx;
     e.bq.tag = slots[0].slot.tag;
@@ -651,9 +657,9 @@ module filt_unit_tb;
               $display(
                   "  pixel %0d got %h prot %0d, expected %h prot %0d",
                   p,
-                  e.be ? be_quad.pix[p] : 40'(rt_quad.pix[p]),
+                  e.be ? 56'(be_quad.pix[p]) : 56'(rt_quad.pix[p]),
                   e.be ? be_quad.protect[p] : rt_quad.protect[p],
-                  e.be ? e.bq.pix[p] : 40'(e.rt.pix[p]),
+                  e.be ? 56'(e.bq.pix[p]) : 56'(e.rt.pix[p]),
                   e.be ? e.bq.protect[p] : e.rt.protect[p]
               );
               if (e.be) $display("  got mask %h expected %h", be_quad.mask, e.bq.mask);

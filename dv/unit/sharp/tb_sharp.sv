@@ -22,11 +22,12 @@ module tb_sharp;
   sharp_out_t               out_beat;
 
   // per-frame stimulus and settings, kept until the frame is checked
-  int                       img               [SLOTS] [MAX_H] [MAX_W];
+  longint                   img               [SLOTS] [MAX_H] [MAX_W];
   bit                       prot              [SLOTS] [MAX_H] [MAX_W];
   int                       fw                [SLOTS];
   int                       fh                [SLOTS];
   sharp_cfg_t               fcfg              [SLOTS];
+  int                       fskip             [SLOTS];
   int                       seen              [MAX_H] [MAX_W];
 
   int                       frames_sent;
@@ -84,6 +85,11 @@ module tb_sharp;
     return int'(k);
   endfunction
 
+  // composite channel c of a stimulus pixel, four fraction bits
+  function automatic longint comp(longint v, int c);
+    return (v >> (COMP_CH_W * c)) & ((longint'(1) << COMP_CH_W) - 1);
+  endfunction
+
   function automatic int model_pixel(int s, int x, int y, output bit p);
     int result;
     p = 1'b0;
@@ -92,11 +98,14 @@ module tb_sharp;
         p |= prot[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)];
       end
     end
+    result = 0;
     if (!fcfg[s].enable) begin
       p = prot[s][y][x];
-      return img[s][y][x];
+      for (int ch = 0; ch < 3; ch++) begin
+        result |= int'(clampi(int'((comp(img[s][y][x], ch) + 8) >> 4), 0, 1023)) << (10 * ch);
+      end
+      return result;
     end
-    result = 0;
     for (int ch = 0; ch < 3; ch++) begin
       longint sum;
       int sh;
@@ -104,15 +113,13 @@ module tb_sharp;
       sh  = int'(fcfg[s].shift);
       for (int i = 0; i < 3; i++) begin
         for (int j = 0; j < 3; j++) begin
-          int d;
-          d = (img[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)] >> (10 * ch)) & 1023;
-          sum += longint'(coef(fcfg[s], i, j)) * longint'(d);
+          longint d;
+          d = comp(img[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)], ch);
+          sum += longint'(coef(fcfg[s], i, j)) * d;
         end
       end
-      if (sh > 0) begin
-        sum += longint'(1) << (sh - 1);
-      end
-      sum = sum >>> sh;
+      sum += longint'(1) << (sh + 3);
+      sum = sum >>> (sh + 4);
       if (sum < 0) begin
         sum = 0;
         sat_low++;
@@ -132,13 +139,17 @@ module tb_sharp;
     fcfg[s] = c;
     for (int y = 0; y < h; y++) begin
       for (int x = 0; x < w; x++) begin
-        int v;
-        case (style)
-          0: v = int'($urandom() & 32'h3fff_ffff);
-          1: v = (($urandom_range(1) != 0) ? 1023 : 0) * 32'h0010_0401;
-          default:
-          v = ((x * 37 + y * 101) & 1023) | (((x * 5) & 1023) << 10) | (((y * 29) & 1023) << 20);
-        endcase
+        longint v;
+        v = 0;
+        for (int ch = 0; ch < 3; ch++) begin
+          longint d;
+          case (style)
+            0: d = longint'($urandom_range(16368));
+            1: d = ($urandom_range(1) != 0) ? 16368 : 0;
+            default: d = ((x * (37 + 5 * ch) + y * (101 - 29 * ch)) * 7) % 16369;
+          endcase
+          v |= d << (COMP_CH_W * ch);
+        end
         img[s][y][x]  = v;
         prot[s][y][x] = ($urandom_range(99) < prot_pct);
       end
@@ -148,6 +159,7 @@ module tb_sharp;
   // send one frame as quads in row-pair raster order
   task automatic send_frame(int s, int gap_pct);
     for (int y = 0; y < fh[s]; y += 2) begin
+      if (y == fskip[s]) continue;
       for (int x = 0; x < fw[s]; x += 2) begin
         while ($urandom_range(
             99
@@ -167,10 +179,10 @@ module tb_sharp;
         end
         in_quad.x = COORD_W'(x);
         in_quad.y = COORD_W'(y);
-        in_quad.pix[0] = PIX_W'(img[s][y][x]);
-        in_quad.pix[1] = PIX_W'(img[s][y][x+1]);
-        in_quad.pix[2] = PIX_W'(img[s][y+1][x]);
-        in_quad.pix[3] = PIX_W'(img[s][y+1][x+1]);
+        in_quad.pix[0] = COMP_PIX_W'(img[s][y][x]);
+        in_quad.pix[1] = COMP_PIX_W'(img[s][y][x+1]);
+        in_quad.pix[2] = COMP_PIX_W'(img[s][y+1][x]);
+        in_quad.pix[3] = COMP_PIX_W'(img[s][y+1][x+1]);
         in_quad.protect = {prot[s][y+1][x+1], prot[s][y+1][x], prot[s][y][x+1], prot[s][y][x]};
         in_quad.sof = (x == 0) && (y == 0);
         in_quad.eol = (x == fw[s] - 2);
@@ -272,6 +284,8 @@ module tb_sharp;
               x = int'(out_beat.x) + c;
               expv = model_pixel(s, x, row, expp);
               seen[row][x]++;
+              // the two rows after a skipped row pair have undefined values
+              if (fskip[s] >= 0 && (row == fskip[s] + 1 || row == fskip[s] + 2)) continue;
               pixels_checked++;
               if (expp) prot_out++;
               if (int'(out_beat.pix[2*r+c]) != expv || out_beat.protect[2*r+c] != expp) begin
@@ -293,7 +307,9 @@ module tb_sharp;
       if (out_beat.eof) begin
         for (int y = 0; y < h; y++) begin
           for (int x = 0; x < w; x++) begin
-            if (seen[y][x] != 1) begin
+            int times;
+            times = (fskip[s] >= 0 && (y == fskip[s] - 1 || y == fskip[s])) ? 0 : 1;
+            if (seen[y][x] != times) begin
               $display("ERROR: frame %0d pixel (%0d,%0d) seen %0d times", frames_checked, x, y,
                        seen[y][x]);
               errors++;
@@ -314,12 +330,13 @@ module tb_sharp;
   end
 
   task automatic run_frame(int w, int h, sharp_cfg_t c, int prot_pct, int style, int gap_pct,
-                           int rdy);
+                           int rdy, int skip = -1);
     int s;
     s = frames_sent % SLOTS;
     while (frames_sent - frames_checked >= SLOTS - 1) @(posedge clk);
     ready_pct = rdy;
     make_frame(s, w, h, c, prot_pct, style);
+    fskip[s] = skip;
     send_frame(s, gap_pct);
   endtask
 
@@ -375,6 +392,14 @@ module tb_sharp;
     $display("protected windows");
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b1), 2, 0, 0, 100);
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b0), 30, 0, 0, 100);
+    // The scheduler skips a late row pair other than a frame's first and last.
+    $display("skipped row pairs, then whole frames");
+    run_frame(32, 16, kern(-1, -2, -1, -2, 28, -2, -1, -2, -1, 4, 1'b1), 10, 0, 0, 100, 2);
+    run_frame(32, 16, kern(1, 2, 1, 2, 4, 2, 1, 2, 1, 4, 1'b1), 10, 0, 20, 60, 8);
+    run_frame(16, 8, kern(-1, -1, -1, -1, 9, -1, -1, -1, -1, 0, 1'b1), 10, 0, 0, 100, 4);
+    run_frame(32, 16, kern(-1, -1, -1, -1, 9, -1, -1, -1, -1, 0, 1'b0), 10, 0, 0, 100, 12);
+    run_frame(32, 16, kern(-1, -2, -1, -2, 28, -2, -1, -2, -1, 4, 1'b1), 10, 0, 0, 100);
+    run_frame(16, 8, kern(1, 2, 1, 2, 4, 2, 1, 2, 1, 4, 1'b1), 10, 0, 10, 80);
     $display("random kernels, sizes and backpressure");
     for (int n = 0; n < 24; n++) begin
       run_frame(16 * $urandom_range(1, 4), 2 * $urandom_range(1, 16), kern_random(), $urandom_range(
