@@ -21,6 +21,11 @@ value, every queue empties, ``o_pready`` is low, ``o_rready`` and
 ``o_bready`` are low, and every valid output (``o_arvalid``,
 ``o_awvalid``, ``o_wvalid``, ``o_disp_tvalid``) is low. The first APB
 access can start in the first cycle after ``i_rst_n`` is sampled high.
+The display outputs and the write master drop their valid and ready
+outputs as soon as ``i_rst_n`` is low, even in the middle of a frame or a
+burst, and do not take ``i_disp_tready``, ``i_awready``, ``i_wready`` or
+``i_bvalid`` in such a cycle. A write burst that was started before the
+reset is not finished after it.
 
 A read or write issued before a reset must not be answered after it,
 because its ID would match a new request. You must reset the block
@@ -495,8 +500,18 @@ A writeback job renders the eye's composition at the given scale,
 in tiles of 16 x 16 pixels, in tile raster order. Each tile row is one
 64-byte write burst. Pixels outside the image are not written (their
 strobes are low). RGBA8 writes each 10-bit channel's top 8 bits and alpha
-255, RGB10A2 writes the channels and alpha 3. The job completes when every
-write response has returned.
+255, RGB10A2 writes the channels and alpha 3. When the job's context is not
+secure, a protected pixel is written black: its colour channels are zero
+and its alpha is 255 (RGBA8) or 3 (RGB10A2). A secure context's job writes
+protected pixels as they are.
+
+The job completes once the last write response of its image has returned,
+provided every response of the job was OKAY. ``RING_CONS`` then
+advances and ``C_IRQ_STATUS.JOB_DONE`` is set. A write response of SLVERR
+or DECERR faults the job's context instead (see Faults), and the job never
+completes: ``RING_CONS`` stays at the job's index and ``JOB_DONE`` is not
+raised. Bursts of the job that were queued before the fault may still be
+written, and their responses are taken. Jobs of other contexts carry on.
 
 Faults
 ~~~~~~
