@@ -288,6 +288,8 @@ module slr_out_disp
   assign o_frame_done_evt = frame_done_r;
 
 `ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :

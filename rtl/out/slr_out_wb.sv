@@ -86,6 +86,7 @@ module slr_out_wb
   logic     [                NUM_CTX-1:0][        WB_OUT_W-1:0] out_cnt_r;
   logic     [                NUM_CTX-1:0][   WB_PAIR_CNT_W-1:0] pend_cnt_r;
   logic     [                NUM_CTX-1:0]                       eof_seen_r;
+  logic     [                NUM_CTX-1:0]                       err_seen_r;
   logic     [                NUM_CTX-1:0]                       progress_r;
   logic     [                NUM_CTX-1:0]                       done;
   logic     [                NUM_CTX-1:0][        WB_PTR_W-1:0] addr_tail_r;
@@ -105,8 +106,11 @@ module slr_out_wb
     green = rgb[1*CH_W+:CH_W];
     blue  = rgb[2*CH_W+:CH_W];
     if (blank) begin
-      return '0;
-    end else if (fmt == FMT_RGB10A2) begin
+      red   = '0;
+      green = '0;
+      blue  = '0;
+    end
+    if (fmt == FMT_RGB10A2) begin
       return {2'b11, blue, green, red};
     end else begin
       return {8'hff, blue[CH_W-1-:8], green[CH_W-1-:8], red[CH_W-1-:8]};
@@ -321,10 +325,12 @@ module slr_out_wb
   assign o_err.resp  = axi_resp_e'(b_resp_r);
   assign o_err.addr  = b_addr;
 
-  // job completion once the last quad is out and answered
+  // Complete a job once its last quad is out and answered, unless a response
+  // failed. A failed job is left to the fault, and its state clears when the
+  // job is no longer valid.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      done[c] = eof_seen_r[c] && (pend_cnt_r[c] == '0) && (out_cnt_r[c] == '0);
+      done[c] = eof_seen_r[c] && !err_seen_r[c] && (pend_cnt_r[c] == '0) && (out_cnt_r[c] == '0);
     end
   end
 
@@ -332,6 +338,7 @@ module slr_out_wb
     if (!i_rst_n) begin
       pend_cnt_r <= '0;
       eof_seen_r <= '0;
+      err_seen_r <= '0;
       progress_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -341,10 +348,15 @@ module slr_out_wb
         gone = pair_pop && (head.ctx == CTX_W'(c));
         pend_cnt_r[c] <= pend_cnt_r[c] + WB_PAIR_CNT_W'(mine && completing) - WB_PAIR_CNT_W'(gone);
         progress_r[c] <= gone && head.tile_end;
-        if (mine && i_be.eof) begin
-          eof_seen_r[c] <= 1'b1;
-        end else if (done[c]) begin
+        if (!i_job[c].valid || done[c]) begin
           eof_seen_r[c] <= 1'b0;
+        end else if (mine && i_be.eof) begin
+          eof_seen_r[c] <= 1'b1;
+        end
+        if (!i_job[c].valid) begin
+          err_seen_r[c] <= 1'b0;
+        end else if (b_fire && (b_ctx == CTX_W'(c)) && i_bresp[1]) begin
+          err_seen_r[c] <= 1'b1;
         end
       end
     end
@@ -362,6 +374,8 @@ module slr_out_wb
   assign o_idle = (pend_cnt_r == '0) && (out_cnt_r == '0);
 
 `ifndef SYNTHESIS
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_awvalid || o_wvalid || o_bready || o_be_ready));
   a_pair_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> pair_push_ready);
   a_aw_stable :

@@ -53,6 +53,7 @@ module tb_out_writeback;
     int     scale;
     int     fmt;
     bit     secure;
+    bit     faulted;
     bit     all_quads;
     longint dst;
     int     pitch;
@@ -82,6 +83,7 @@ module tb_out_writeback;
   logic         [       1:0] err_resp;
   int                        errors_injected;
   int                        errors_reported;
+  int                        errors_planned;
 
   // write channel model state
   typedef struct {
@@ -164,7 +166,7 @@ module tb_out_writeback;
     logic [RGBA_W-1:0] p;
     p = job_pix[j][y][x];
     if (job_prot[j][y][x] && !jobs[j].secure) begin
-      return 32'h0;
+      return (jobs[j].fmt == 1) ? 32'hc000_0000 : 32'hff00_0000;
     end
     if (jobs[j].fmt == 1) begin
       return {2'b11, p[29:20], p[19:10], p[9:0]};
@@ -180,6 +182,7 @@ module tb_out_writeback;
     jobs[j].scale = scale;
     jobs[j].fmt = fmt;
     jobs[j].secure = secure;
+    jobs[j].faulted = 1'b0;
     jobs[j].all_quads = all_quads;
     jobs[j].dw = PANEL_W >> scale;
     jobs[j].dh = int'(glb.height) >> scale;
@@ -448,6 +451,10 @@ module tb_out_writeback;
           errors++;
         end else begin
           jobs[j].done_pulses++;
+          if (jobs[j].faulted) begin
+            $display("ERROR: job %0d completed after an error response", j);
+            errors++;
+          end
           if (outstanding[c] != 0 || b_q[c].size() != 0 || jobs[j].bursts_seen != jobs[j].bursts) begin
             $display("ERROR: job %0d done with %0d responses owed, %0d of %0d bursts", j,
                      outstanding[c], jobs[j].bursts_seen, jobs[j].bursts);
@@ -507,15 +514,28 @@ module tb_out_writeback;
                jobs[j].dw * jobs[j].dh * 4);
       bad++;
     end
-    if (jobs[j].done_pulses != 1 || jobs[j].progress != jobs[j].tiles) begin
+    if (jobs[j].done_pulses != int'(!jobs[j].faulted) || jobs[j].progress != jobs[j].tiles) begin
       $display("ERROR: job %0d done pulses %0d, progress %0d of %0d tiles", j, jobs[j].done_pulses,
                jobs[j].progress, jobs[j].tiles);
       bad++;
     end
     errors += bad;
-    $display("  job %0d ctx %0d scale %0d fmt %0d secure %0b: %0dx%0d, %0d quads, %0d bursts, %0s",
-             j, jobs[j].ctx, jobs[j].scale, jobs[j].fmt, jobs[j].secure, jobs[j].dw, jobs[j].dh,
-             jobs[j].quads, jobs[j].bursts_seen, (bad == 0) ? "image matches" : "MISMATCH");
+    $display("  job %0d ctx %0d scale %0d fmt %0d secure %0b faulted %0b: %0dx%0d, %0d quads, %0d bursts, %0s",
+             j, jobs[j].ctx, jobs[j].scale, jobs[j].fmt, jobs[j].secure, jobs[j].faulted,
+             jobs[j].dw, jobs[j].dh, jobs[j].quads, jobs[j].bursts_seen,
+             (bad == 0) ? "image matches" : "MISMATCH");
+  endtask
+
+  // A faulted job never completes, so wait for its last response instead.
+  // Each job's context then leaves it, as the ring does, which clears the
+  // job's fields.
+  // answer the burst of one tile row with an error
+  task automatic plan_error(int j, int row, int tile_col, logic [1:0] resp);
+    err_lo = jobs[j].dst + longint'(row) * jobs[j].pitch + longint'(tile_col) * 64;
+    err_hi = err_lo + 64;
+    err_resp = resp;
+    jobs[j].faulted = 1'b1;
+    errors_planned++;
   endtask
 
   task automatic wait_jobs(int list[$]);
@@ -523,13 +543,25 @@ module tb_out_writeback;
     do begin
       @(negedge clk);
       busy = 1'b0;
-      foreach (list[i]) if (jobs[list[i]].done_pulses == 0) busy = 1'b1;
+      foreach (list[i]) begin
+        int j;
+        int c;
+        j = list[i];
+        c = jobs[j].ctx;
+        if (jobs[j].faulted) begin
+          if (jobs[j].bursts_seen != jobs[j].bursts || outstanding[c] != 0) busy = 1'b1;
+        end else if (jobs[j].done_pulses == 0) begin
+          busy = 1'b1;
+        end
+      end
     end while (busy);
     repeat (20) @(negedge clk);
     foreach (list[i]) begin
       check_job(list[i]);
       job_of_ctx[jobs[list[i]].ctx] = -1;
+      job[jobs[list[i]].ctx].valid = 1'b0;
     end
+    @(negedge clk);
     if (!idle || ctx_busy != '0) begin
       $display("ERROR: idle %0b busy %b after the jobs completed", idle, ctx_busy);
       errors++;
@@ -569,6 +601,7 @@ module tb_out_writeback;
     bid = '0;
     bresp = '0;
     num_jobs = 0;
+    errors_planned = 0;
     err_lo = 0;
     err_hi = 0;
     err_resp = 2'b10;
@@ -595,18 +628,31 @@ module tb_out_writeback;
     $display("scale 1/8 with an error response, slow responses");
     b_delay_max = 300;
     j = new_job(3, 3, 1, 1'b0, 1'b0, 2);
-    err_lo = jobs[j].dst + longint'(3 * jobs[j].pitch);
-    err_hi = err_lo + 64;
-    err_resp = 2'b10;
+    plan_error(j, 3, 0, 2'b10);
     list = '{j};
     send_jobs(list, 0);
     wait_jobs(list);
-    err_resp = 2'b11;
     j = new_job(4, 1, 0, 1'b1, 1'b1, 0);
-    err_lo = jobs[j].dst + longint'(17 * jobs[j].pitch) + 64;
-    err_hi = err_lo + 64;
+    plan_error(j, 17, 1, 2'b11);
     list = '{j};
     send_jobs(list, 10);
+    wait_jobs(list);
+
+    $display("error on the last response of a job, next to two jobs that complete");
+    aw_ready_pct = 70;
+    w_ready_pct = 60;
+    b_delay_max = 60;
+    list = '{
+        new_job(5, 2, 0, 1'b0, 1'b0, 0),
+        new_job(2, 1, 1, 1'b1, 1'b1, 1),
+        new_job(6, 3, 1, 1'b0, 1'b1, 0)
+    };
+    plan_error(list[0], jobs[list[0]].dh - 1, (jobs[list[0]].dw + 15) / 16 - 1, 2'b10);
+    send_jobs(list, 10);
+    wait_jobs(list);
+    list = '{new_job(5, 0, 1, 1'b0, 1'b0, 0), new_job(7, 0, 0, 1'b0, 1'b0, 0)};
+    plan_error(list[0], jobs[list[0]].dh - 1, (jobs[list[0]].dw + 15) / 16 - 1, 2'b11);
+    send_jobs(list, 0);
     wait_jobs(list);
     err_lo = 0;
     err_hi = 0;
@@ -651,8 +697,8 @@ module tb_out_writeback;
     glb.height = COORD_W'(PANEL_H);
 
     $display("%0d error responses injected, %0d reported", errors_injected, errors_reported);
-    if (errors_injected != 2 || errors_reported != errors_injected) begin
-      $display("ERROR: expected two reported error responses");
+    if (errors_injected != errors_planned || errors_reported != errors_injected) begin
+      $display("ERROR: expected %0d reported error responses", errors_planned);
       errors++;
     end
     if (first_takes != 2) begin
