@@ -31,7 +31,8 @@ Unit tests
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
-     - formats, border and fill, YUV matrix, over step, protected rules
+     - formats, border and fill, YUV matrix, over step, composite with four
+       fraction bits to sharpen and rounded to writeback, protected rules
    * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
        ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
        ``tcache_protocol``, ``tcache_becap``, ``tcache_quadlock``
@@ -44,8 +45,11 @@ Unit tests
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
-     - 3x3 arithmetic and edges, line FIFO, underrun fill, blanking,
-       layouts, writeback bursts and strobes
+     - 3x3 arithmetic on the composite with four fraction bits, edges,
+       skipped row pairs, line FIFO, underrun fill with stale rows dropped,
+       blanking, layouts, writeback bursts and strobes at every scale and
+       format, black protected pixels, error responses that fault one job
+       while others complete
    * - ``model_self``, ``model_vs_float``, ``model_vs_float_mix``,
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer

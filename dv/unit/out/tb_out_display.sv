@@ -63,6 +63,8 @@ module tb_out_display;
   bit                                         was_reset;
   int                                         first_takes;
   bit                                         drive_now        [NUM_EYES];
+  bit                                         skip_late;
+  int                                         skipped          [NUM_EYES];
 
   always #5 clk = ~clk;
 
@@ -125,7 +127,8 @@ module tb_out_display;
   endtask
 
   // send rows in the order sharpen produces them
-  task automatic send_beat(int e, int s, int y, int x, logic [1:0] row_valid, bit eof, int rate);
+  task automatic send_beat(int e, int s, int y, int x, logic [1:0] row_valid, bit eof, int rate,
+                           bit stale_top);
     while (!drive_now[e] && $urandom_range(
         99
     ) >= rate) begin
@@ -147,7 +150,7 @@ module tb_out_display;
       line = y - 1 + r;
       if (row_valid[r]) begin
         for (int c = 0; c < 2; c++) begin
-          rows[e].pix[2*r+c] = PIX_W'(img[e][s][line][x+c]);
+          rows[e].pix[2*r+c] = PIX_W'(img[e][s][line][x+c]) ^ PIX_W'(r == 0 && stale_top);
           rows[e].protect[2*r+c] = prot[e][s][line][x+c];
         end
       end
@@ -161,10 +164,19 @@ module tb_out_display;
     @(posedge clk);
   endtask
 
+  function automatic bit line_sent(int e, int f, int l);
+    return (out_frame[e] > f) || (out_frame[e] == f && out_line[e] > l);
+  endfunction
+
+  // With skip_late set, a row pair other than the first and last is skipped
+  // when both its lines have been sent, as the scheduler does. The beat after
+  // it then carries a stale line above, which must be dropped as late.
   task automatic source(int e, int frames, int rate, int stall_frame, int stall_y, int stall_len);
     for (int f = 0; f < frames; f++) begin
       int s;
+      bit after_skip;
       s = f % SLOTS;
+      after_skip = 1'b0;
       while (src_frame[e] - frames_done[e] >= SLOTS - 1) @(negedge clk);
       make_frame(e, s);
       for (int y = 0; y <= height; y += 2) begin
@@ -175,9 +187,15 @@ module tb_out_display;
           rows_valid[e] = 1'b0;
           repeat (stall_len) @(negedge clk);
         end
-        for (int x = 0; x < width; x += 2) begin
-          send_beat(e, s, y, x, rv, (y == height) && (x == width - 2), rate);
+        if (skip_late && y >= 2 && y <= height - 4 && line_sent(e, f, y + 1)) begin
+          skipped[e]++;
+          after_skip = 1'b1;
+          continue;
         end
+        for (int x = 0; x < width; x += 2) begin
+          send_beat(e, s, y, x, rv, (y == height) && (x == width - 2), rate, after_skip);
+        end
+        after_skip = 1'b0;
       end
       src_frame[e]++;
     end
@@ -326,6 +344,7 @@ module tb_out_display;
       beats[o] = 0;
       blanked[o] = 0;
       src_frame[o] = 0;
+      skipped[o] = 0;
       drive_now[o] = 1'b1;
     end
   endtask
@@ -354,6 +373,13 @@ module tb_out_display;
     for (int o = 0; o < NUM_EYES; o++) begin
       $display("  output %0d: %0d frames, %0d beats, %0d filled, %0d underrun events, %0d blanked",
                o, out_frame[o], beats[o], fills[o], underruns[o], blanked[o]);
+      if (skip_late) begin
+        $display("  output %0d: %0d row pairs skipped", o, skipped[o]);
+        if (o == stall_eye && skipped[o] == 0) begin
+          $display("ERROR: output %0d stalled but no row pair was skipped", o);
+          errors++;
+        end
+      end
       if (underruns[o] != fills[o]) begin
         $display("ERROR: output %0d underrun events %0d for %0d filled beats", o, underruns[o],
                  fills[o]);
@@ -385,6 +411,7 @@ module tb_out_display;
   initial begin
     void'($urandom(32'h0d15_0001));
     glb = '0;
+    skip_late = 1'b0;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -403,6 +430,15 @@ module tb_out_display;
     run_phase("side by side, fast source", 32, 16, 1'b1, 1'b0, 3, 100, -1, 0, 0);
     run_phase("side by side, eye 1 stalls", 32, 16, 1'b1, 1'b1, 3, 100, 1, 400, 1);
     run_phase("side by side, random rate", 64, 16, 1'b1, 1'b0, 3, 70, -1, 0, 2);
+
+    skip_late = 1'b1;
+    run_phase("two panels, eye 0 stalls, late row pairs skipped", 64, 32, 1'b0, 1'b0, 3, 100, 0,
+              600, 1);
+    run_phase("two panels, eye 1 stalls long, late row pairs skipped", 64, 32, 1'b0, 1'b1, 3, 80,
+              1, 700, 1);
+    run_phase("side by side, eye 0 stalls, late row pairs skipped", 64, 32, 1'b1, 1'b0, 3, 100, 0,
+              900, 1);
+    skip_late = 1'b0;
 
     // A source slower than a jittery sink keeps crossing the output position,
     // so rows often arrive in the very cycle their beat is filled. Each source
@@ -432,8 +468,8 @@ module tb_out_display;
     $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
     $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
              same_cycle_drops, same_cycle_last);
-    if (first_takes != 12 || same_cycle_last == 0) begin
-      $display("ERROR: expected 12 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 15 || same_cycle_last == 0) begin
+      $display("ERROR: expected 15 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end
