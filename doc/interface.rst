@@ -371,8 +371,8 @@ composition.
 When ``SHARPk_K2.ENABLE`` is 0 the stage passes each pixel as the output
 component of composition, min(1023, (d + 8) >> 4), and each pixel keeps
 its own protected flag. When it is 1, a sharpened pixel is protected when
-any pixel of its 3x3 window is. The sharpen
-registers and the panel size are taken at the first quad of each frame.
+any pixel of its 3x3 window is. The sharpen registers and the panel size
+are taken at the first quad of each frame.
 
 Slices, poses and commits
 -------------------------
