@@ -510,8 +510,14 @@ provided every response of the job was OKAY. ``RING_CONS`` then
 advances and ``C_IRQ_STATUS.JOB_DONE`` is set. A write response of SLVERR
 or DECERR faults the job's context instead (see Faults), and the job never
 completes: ``RING_CONS`` stays at the job's index and ``JOB_DONE`` is not
-raised. Bursts of the job that were queued before the fault may still be
-written, and their responses are taken. Jobs of other contexts carry on.
+raised. Jobs of other contexts carry on.
+
+From the cycle a context halts, for any fault, no write address of its job
+is issued. Rows of the job that have not been addressed are dropped, the
+data of every burst whose address went out is still sent, and the
+responses of those bursts are taken whenever they return. A halted
+context's writes therefore never hold back the display outputs or another
+context's writes.
 
 Faults
 ~~~~~~
