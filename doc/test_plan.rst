@@ -49,7 +49,8 @@ Unit tests
        skipped row pairs, line FIFO, underrun fill with stale rows dropped,
        blanking, layouts, writeback bursts and strobes at every scale and
        format, black protected pixels, error responses that fault one job
-       while others complete
+       while others complete, a context halted with its responses held
+       while another context's job completes
    * - ``model_self``, ``model_vs_float``, ``model_vs_float_mix``,
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer

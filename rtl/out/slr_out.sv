@@ -12,6 +12,7 @@ module slr_out
     /* verilator lint_on UNUSEDSIGNAL */
     input  ctx_cfg_t   [   NUM_CTX-1:0]                  i_ctx_cfg,
     input  job_t       [   NUM_CTX-1:0]                  i_job,
+    input  logic       [   NUM_CTX-1:0]                  i_ctx_halted,
     input  logic       [  NUM_EYES-1:0]                  i_rows_valid,
     output logic       [  NUM_EYES-1:0]                  o_rows_ready,
     input  sharp_out_t [  NUM_EYES-1:0]                  i_rows,
@@ -89,6 +90,7 @@ module slr_out
       .i_height      (i_glb.height),
       .i_ctx_cfg     (i_ctx_cfg),
       .i_job         (i_job),
+      .i_ctx_halted  (i_ctx_halted),
       .i_be_valid    (i_be_valid),
       .o_be_ready    (o_be_ready),
       .i_be          (i_be),

@@ -10,6 +10,7 @@ module slr_out_wb
     input  logic     [   COORD_W-1:0] i_height,
     input  ctx_cfg_t [   NUM_CTX-1:0] i_ctx_cfg,
     input  job_t     [   NUM_CTX-1:0] i_job,
+    input  logic     [   NUM_CTX-1:0] i_ctx_halted,
     input  logic                      i_be_valid,
     output logic                      o_be_ready,
     input  be_quad_t                  i_be,
@@ -80,6 +81,8 @@ module slr_out_wb
   logic                                                         w_fire;
   logic                                                         w_last_beat;
   logic                                                         pair_pop;
+  logic                                                         head_drop;
+  logic                                                         pair_leave;
   logic     [$clog2(WB_PAIR_DEPTH+1)-1:0]                       pair_count;
 
   // per-context accounting
@@ -126,7 +129,7 @@ module slr_out_wb
   assign in_col = i_be.x[3:1];
   assign row_end = (in_col == 3'(TILE_QUADS - 1))
                    || ({1'b0, i_be.x} + (COORD_W + 1)'(2) >= {1'b0, in_dst_w});
-  assign completing = in_image && row_end;
+  assign completing = in_image && row_end && !i_ctx_halted[i_be.ctx];
 
   // Take quads only while a whole row pair can still be queued, so a
   // completed row pair never waits on the bursts ahead of it.
@@ -144,7 +147,7 @@ module slr_out_wb
 
   always_comb begin
     bank_we = '0;
-    bank_we[in_col] = be_take && in_image;
+    bank_we[in_col] = be_take && in_image && !i_ctx_halted[i_be.ctx];
   end
 
   for (genvar b = 0; b < TILE_QUADS; b++) begin : g_bank
@@ -219,16 +222,19 @@ module slr_out_wb
       .o_ready(pair_push_ready),
       .i_data (pair),
       .o_valid(head_valid),
-      .i_ready(pair_pop),
+      .i_ready(pair_leave),
       .o_data (head),
       .o_count(pair_count)
   );
 
   // Send a burst's data only after its address has gone, and hold an
-  // address while its context has every response slot in use.
+  // address while its context has every response slot in use. A halted
+  // context gets no new address, and its row pair leaves the queue once the
+  // data of its addressed bursts is out, so it cannot block the other
+  // contexts or the filter.
   assign bursts = head.two_rows ? 2'd2 : 2'd1;
   assign o_awvalid = i_rst_n && head_valid && (aw_idx_r < bursts)
-                     && (out_cnt_r[head.ctx] < WB_OUT_W'(WB_MAX_OUT));
+                     && (out_cnt_r[head.ctx] < WB_OUT_W'(WB_MAX_OUT)) && !i_ctx_halted[head.ctx];
   assign o_awaddr = aw_idx_r[0] ? head.addr1 : head.addr0;
   assign o_awid = AXI_ID_W'(head.ctx);
   assign o_awlen = 8'd1;
@@ -244,7 +250,10 @@ module slr_out_wb
   assign o_wlast = w_idx_r[0];
   assign w_fire = o_wvalid && i_wready;
   assign w_last_beat = (w_idx_r == {bursts, 1'b0} - 3'd1);
+  assign head_drop = head_valid && i_ctx_halted[head.ctx] && (w_idx_r == {aw_idx_r, 1'b0})
+                     && (aw_idx_r < bursts);
   assign pair_pop = w_fire && w_last_beat;
+  assign pair_leave = pair_pop || head_drop;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
@@ -257,7 +266,7 @@ module slr_out_wb
       aw_idx_r <= '0;
       w_idx_r  <= '0;
     end else begin
-      if (pair_pop) begin
+      if (pair_leave) begin
         aw_idx_r <= '0;
         w_idx_r  <= '0;
       end else begin
@@ -345,7 +354,7 @@ module slr_out_wb
         logic mine;
         logic gone;
         mine = be_take && (i_be.ctx == CTX_W'(c));
-        gone = pair_pop && (head.ctx == CTX_W'(c));
+        gone = pair_leave && (head.ctx == CTX_W'(c));
         pend_cnt_r[c] <= pend_cnt_r[c] + WB_PAIR_CNT_W'(mine && completing) - WB_PAIR_CNT_W'(gone);
         progress_r[c] <= gone && head.tile_end;
         if (!i_job[c].valid || done[c]) begin

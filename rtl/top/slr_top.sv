@@ -432,6 +432,7 @@ module slr_top
     .i_glb            (glb),
     .i_ctx_cfg        (ctx_cfg),
     .i_job            (job),
+    .i_ctx_halted     (ctx_halted),
     .i_rows_valid     (rows_valid),
     .o_rows_ready     (rows_ready),
     .i_rows           (rows),

@@ -74,6 +74,7 @@ module tb_out_display;
       .i_glb           (glb),
       .i_ctx_cfg       ('0),
       .i_job           ('0),
+      .i_ctx_halted    ('0),
       .i_rows_valid    (rows_valid),
       .o_rows_ready    (rows_ready),
       .i_rows          (rows),

@@ -16,6 +16,7 @@ module tb_out_writeback;
   glb_cfg_t                  glb;
   ctx_cfg_t [   NUM_CTX-1:0] ctx_cfg;
   job_t     [   NUM_CTX-1:0] job;
+  logic     [   NUM_CTX-1:0] ctx_halted;
   logic                      be_valid;
   logic                      be_ready;
   be_quad_t                  be;
@@ -54,6 +55,7 @@ module tb_out_writeback;
     int     fmt;
     bit     secure;
     bit     faulted;
+    bit     halted;
     bit     all_quads;
     longint dst;
     int     pitch;
@@ -104,6 +106,7 @@ module tb_out_writeback;
   int      aw_ready_pct;
   int      w_ready_pct;
   int      b_delay_max;
+  int      hold_ctx;
   int      cycle;
   int      errors;
   bit      was_reset;
@@ -120,6 +123,7 @@ module tb_out_writeback;
       .i_glb           (glb),
       .i_ctx_cfg       (ctx_cfg),
       .i_job           (job),
+      .i_ctx_halted    (ctx_halted),
       .i_rows_valid    ('0),
       .o_rows_ready    (rows_ready),
       .i_rows          ('0),
@@ -183,6 +187,7 @@ module tb_out_writeback;
     jobs[j].fmt = fmt;
     jobs[j].secure = secure;
     jobs[j].faulted = 1'b0;
+    jobs[j].halted = 1'b0;
     jobs[j].all_quads = all_quads;
     jobs[j].dw = PANEL_W >> scale;
     jobs[j].dh = int'(glb.height) >> scale;
@@ -392,6 +397,10 @@ module tb_out_writeback;
                awsize, awburst, awcache, awid, awaddr);
       errors++;
     end
+    if (ctx_halted[c%NUM_CTX]) begin
+      $display("ERROR: write address of halted context %0d", c);
+      errors++;
+    end
     if (awuser != ctx_cfg[c%NUM_CTX].sid || awprot != ctx_cfg[c%NUM_CTX].prot) begin
       $display("ERROR: context %0d burst with user %02h prot %0d", c, awuser, awprot);
       errors++;
@@ -427,6 +436,7 @@ module tb_out_writeback;
     if (aw_q[0].beat == 2) begin
       b_rec_t r;
       r.ready_at = cycle + $urandom_range(2, b_delay_max);
+      if (aw_q[0].id == hold_ctx) r.ready_at = 32'h7fff_ffff;
       r.addr = aw_q[0].addr;
       r.resp = 0;
       if (aw_q[0].addr >= err_lo && aw_q[0].addr < err_hi) begin
@@ -489,18 +499,29 @@ module tb_out_writeback;
         logic [31:0] expv;
         logic [31:0] got;
         longint a;
+        int once;
+        int untouched;
         expv = texel(j, x, y);
         a = jobs[j].dst + longint'(y) * jobs[j].pitch + longint'(x) * 4;
+        once = 0;
+        untouched = 0;
+        got = '0;
         for (int b = 0; b < 4; b++) begin
-          if (!mem.exists(a + b) || wr_count[a+b] != 1) begin
-            got[8*b+:8] = 8'hxx;
+          if (!mem.exists(a + b)) begin
+            untouched++;
           end else begin
             got[8*b+:8] = mem[a+b];
+            if (wr_count[a+b] == 1) once++;
           end
         end
-        if (got !== expv) begin
+        // a halted job leaves the rows it had not addressed unwritten
+        if (jobs[j].halted && untouched == 4) begin
+          continue;
+        end
+        if (once != 4 || got !== expv) begin
           if (bad < 5) begin
-            $display("ERROR: job %0d pixel (%0d,%0d) got %08h expected %08h", j, x, y, got, expv);
+            $display("ERROR: job %0d pixel (%0d,%0d) got %08h expected %08h, %0d bytes written once",
+                     j, x, y, got, expv, once);
           end
           bad++;
         end
@@ -509,12 +530,14 @@ module tb_out_writeback;
     foreach (wr_count[a]) begin
       if (a >= jobs[j].dst && a < jobs[j].dst + 64'h10_0000) bytes++;
     end
-    if (bytes != jobs[j].dw * jobs[j].dh * 4) begin
+    if (jobs[j].halted ? (bytes == 0 || bytes >= jobs[j].dw * jobs[j].dh * 4)
+                       : (bytes != jobs[j].dw * jobs[j].dh * 4)) begin
       $display("ERROR: job %0d wrote %0d bytes, image has %0d", j, bytes,
                jobs[j].dw * jobs[j].dh * 4);
       bad++;
     end
-    if (jobs[j].done_pulses != int'(!jobs[j].faulted) || jobs[j].progress != jobs[j].tiles) begin
+    if (jobs[j].done_pulses != int'(!jobs[j].faulted)
+        || (!jobs[j].halted && jobs[j].progress != jobs[j].tiles)) begin
       $display("ERROR: job %0d done pulses %0d, progress %0d of %0d tiles", j, jobs[j].done_pulses,
                jobs[j].progress, jobs[j].tiles);
       bad++;
@@ -538,6 +561,26 @@ module tb_out_writeback;
     errors_planned++;
   endtask
 
+  // Halt a context once it has held every response slot for a while, as a
+  // job watchdog would, then release its held responses after the other
+  // jobs are done.
+  task automatic halt_when_stuck(int c);
+    int at_cap;
+    at_cap = 0;
+    while (at_cap < 300) begin
+      @(negedge clk);
+      at_cap = (outstanding[c] >= 32) ? at_cap + 1 : 0;
+    end
+    ctx_halted[c] = 1'b1;
+    job[c].valid = 1'b0;
+    $display("  context %0d halted at cycle %0d with %0d responses held", c, cycle, outstanding[c]);
+  endtask
+
+  task automatic release_held(int c);
+    foreach (b_q[c][i]) b_q[c][i].ready_at = cycle + 2;
+    hold_ctx = -1;
+  endtask
+
   task automatic wait_jobs(int list[$]);
     bit busy;
     do begin
@@ -548,7 +591,9 @@ module tb_out_writeback;
         int c;
         j = list[i];
         c = jobs[j].ctx;
-        if (jobs[j].faulted) begin
+        if (jobs[j].halted) begin
+          if (outstanding[c] != 0) busy = 1'b1;
+        end else if (jobs[j].faulted) begin
           if (jobs[j].bursts_seen != jobs[j].bursts || outstanding[c] != 0) busy = 1'b1;
         end else if (jobs[j].done_pulses == 0) begin
           busy = 1'b1;
@@ -562,7 +607,7 @@ module tb_out_writeback;
       job[jobs[list[i]].ctx].valid = 1'b0;
     end
     @(negedge clk);
-    if (!idle || ctx_busy != '0) begin
+    if (hold_ctx < 0 && (!idle || ctx_busy != '0)) begin
       $display("ERROR: idle %0b busy %b after the jobs completed", idle, ctx_busy);
       errors++;
     end
@@ -595,6 +640,8 @@ module tb_out_writeback;
     glb.height = COORD_W'(PANEL_H);
     ctx_cfg = '0;
     job = '0;
+    ctx_halted = '0;
+    hold_ctx = -1;
     be = '0;
     be_valid = 1'b0;
     bvalid = 1'b0;
@@ -656,6 +703,35 @@ module tb_out_writeback;
     wait_jobs(list);
     err_lo = 0;
     err_hi = 0;
+
+    $display("responses of one context held until it halts, the other context carries on");
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    b_delay_max = 40;
+    begin
+      int held;
+      int running;
+      held = new_job(1, 0, 0, 1'b0, 1'b1, 0);
+      running = new_job(4, 1, 1, 1'b1, 1'b1, 0);
+      jobs[held].faulted = 1'b1;
+      jobs[held].halted = 1'b1;
+      hold_ctx = 1;
+      list = '{held, running};
+      fork
+        send_jobs(list, 0);
+        halt_when_stuck(1);
+      join
+      list = '{running};
+      wait_jobs(list);
+      if (!ctx_halted[1] || outstanding[1] < 32) begin
+        $display("ERROR: context 1 was not halted at its response cap");
+        errors++;
+      end
+      release_held(1);
+      list = '{held};
+      wait_jobs(list);
+      ctx_halted[1] = 1'b0;
+    end
 
     $display("three contexts, every scale mix, heavy backpressure");
     aw_ready_pct = 30;
