@@ -430,6 +430,27 @@ make another context's display underrun. When an eye's lead falls below
 two lines, quads of that eye that wait on reads of a context over its
 limits are completed with that context's fill colour.
 
+Texel cache
+~~~~~~~~~~~
+
+The texel cache holds lines of 8 x 2 texels of a 32-bit plane, or 16 x 2
+samples of a luma plane, in 16 banks of 16 sets of 8 ways. Texel (i, j)
+lies in tile (tx, ty) with tx = i >> 3 (i >> 4 for luma) and ty = j >> 1.
+The tile's bank and set are
+
+.. code-block:: none
+
+   bank = {tx[1:0], ty[1:0]}
+   set  = tx[5:2] ^ {ty[3:2], ty[5:4]} ^ {ty[7:6], ty[9:8]} ^ {ty[10], tx[8:6]}
+          ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
+
+where key is the binding's surface key and plane is 1 for a chroma plane.
+Every tile-coordinate bit takes part, so a small layer spreads over every
+set. For one ty, the 16 tiles of a bank between two multiples of 64 in tx
+take 16 different sets, so one tile row of a wide layer spreads over 64
+sets of its four banks. A context allocates only in the ways of its
+``WAY_MASK``.
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
