@@ -451,6 +451,31 @@ take 16 different sets, so one tile row of a wide layer spreads over 64
 sets of its four banks. A context allocates only in the ways of its
 ``WAY_MASK``.
 
+A slot is looked up in passes, each taking at most one line per bank.
+Looked-up passes wait in reorder queues until their lines are valid. Each
+eye has its own queue of 512 passes. Each best-effort context has its own
+queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
+best-effort context never waits behind another. At a quad boundary the
+output takes a complete quad of an eye first, alternating between the
+eyes, and otherwise a complete quad of the best-effort queues in round
+robin.
+
+A real-time pass that cannot take a line (no MSHR free in its bank, its
+context at ``MSHR_CAP``, or no way to replace) waits in the compare stage.
+A best-effort pass instead leaves the lookup for its context's retry
+buffer when, in its first compare cycle, any of its lines cannot be taken
+(no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
+full. The misses it could take keep their MSHRs, but it holds no pin.
+While a context's retry buffer holds a pass, every later pass of that
+context goes into the buffer behind it without a lookup, so the
+context's order is kept. The oldest pass of a buffer is looked up again
+once its context has room (below both MSHR caps, read permission high
+and queue room) or is halted. A retry takes the compare stage in a cycle
+in which no new pass waits, or when no retry has taken it in the seven
+cycles before, so retries take at most one compare cycle in eight from
+the eyes. Each retry buffer holds 64 passes. A best-effort pass that
+finds its buffer full waits in the compare stage.
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
