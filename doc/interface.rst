@@ -476,6 +476,52 @@ cycles before, so retries take at most one compare cycle in eight from
 the eyes. Each retry buffer holds 64 passes. A best-effort pass that
 finds its buffer full waits in the compare stage.
 
+The cache takes the lead floor and the surface-key sweep on these
+internal ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From or to
+     - Meaning
+   * - ``i_lead_low`` [1:0]
+     - scheduler ``o_lead_low``
+     - eye e has less than two lines of lead over its display sink
+   * - ``i_ctx_limited`` [7:0]
+     - read master ``o_ctx_limited``
+     - context c has a read waiting that its bucket or ``OUT_CAP`` holds
+   * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
+     - register file
+     - sweep request for a surface key
+   * - ``o_sweep_ready``
+     - register file
+     - high while no sweep runs, so the request is taken in that cycle
+   * - ``o_sweep_done``
+     - register file
+     - one-cycle pulse when the sweep is complete
+
+A context is limited while ``i_ctx_limited`` is high for it or it holds
+``MSHR_CAP`` misses. While ``i_lead_low`` is high for an eye, a pass of
+that eye waits for nothing that a limited context owes it. A pass at the
+head of the eye's queue that waits on a line of a limited context, and a
+real-time pass of the eye in the compare stage whose limited context
+cannot take all its lines, complete as fill with the ``released`` bit set,
+as the passes of a halted context do, so the filter shows the context's
+fill colour. Their lines keep filling and stay in the cache. Best-effort
+passes are not affected.
+
+A sweep removes a surface key from the cache, so that the key can be given
+to a new binding. You must request it only for a key that no binding bank
+holds. From the request on, every line with that key in its tag (of any
+context) becomes invalid as soon as it is valid and has no pin. Passes
+already in the lookup can still hit and allocate such lines, which then
+follow the same rule. ``o_sweep_done`` pulses once no line holds the key
+in any state, no pass carrying the key is in the line selection or the
+compare stage, and every pass that was in a retry buffer at the request,
+or parked there later with the key, has left it. Only then may the key
+be reused. One sweep runs at a time.
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
