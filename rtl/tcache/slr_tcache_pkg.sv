@@ -126,9 +126,12 @@ package slr_tcache_pkg;
   } fill_wr_t;
 
   // set index within a bank
-  function automatic logic [SET_W-1:0] set_hash(input logic [5:0] tx_mid, input logic [1:0] ty_mid,
+  function automatic logic [SET_W-1:0] set_hash(input logic [TXH_W-1:0] txh,
+                                                input logic [TYH_W-1:0] tyh,
                                                 input logic [7:0] surface, input logic plane);
-    return tx_mid[3:0] ^ {tx_mid[5:4], ty_mid} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
+    return txh[3:0] ^ {txh[5:4], tyh[1:0]} ^ {tyh[3] ^ tyh[2], tyh[2], tyh[5:4]}
+        ^ {tyh[7:6], txh[6], tyh[8]}
+        ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 
 endpackage

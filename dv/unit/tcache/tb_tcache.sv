@@ -334,6 +334,27 @@ module tb_tcache;
     end
   end
 
+  // every line request takes the set that the specification gives its tile
+  always @(posedge clk) begin
+    if (rst_n && u_dut.lookup_valid && u_dut.lookup_ready) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.lookup.req[b].used) begin
+          int tx;
+          int ty;
+          int want;
+          tx = int'({u_dut.lookup.req[b].tag.txh, 2'(b >> 2)});
+          ty = int'({u_dut.lookup.req[b].tag.tyh, 2'(b)});
+          want = spec_set(tx, ty, int'(u_dut.lookup.req[b].tag.surface),
+                          int'(u_dut.lookup.req[b].tag.plane));
+          if (int'(u_dut.lookup.req[b].set) != want) begin
+            fail($sformatf("tile (%0d, %0d) in set %0d, expected %0d", tx, ty,
+                           u_dut.lookup.req[b].set, want));
+          end
+        end
+      end
+    end
+  end
+
   // ------------------------------------------------------------------
   // output checker
   // ------------------------------------------------------------------
@@ -1203,16 +1224,47 @@ module tb_tcache;
     end
   endtask
 
+  // set of a tile as the specification states it
+  function automatic int spec_set(int tx, int ty, int key, int plane);
+    int set = (tx >> 2) & 15;
+    set ^= (((tx >> 6) & 3) << 2) | ((ty >> 2) & 3);
+    set ^= ((((ty >> 5) ^ (ty >> 4)) & 1) << 3) | (((ty >> 4) & 1) << 2) | ((ty >> 6) & 3);
+    set ^= (((ty >> 8) & 3) << 2) | (((tx >> 8) & 1) << 1) | ((ty >> 10) & 1);
+    set ^= (key & 15) ^ ((key >> 4) & 15) ^ plane;
+    return set;
+  endfunction
+
+  // find three tiles of bank 0 in one set, the first at tile (0, 0)
+  task automatic same_set_tiles(int tiles_w, int tiles_h, int key, output int tx[3],
+                                output int ty[3]);
+    int found = 0;
+    for (int y = 0; y < tiles_h && found < 3; y += 4) begin
+      for (int x = 0; x < tiles_w && found < 3; x += 4) begin
+        if (spec_set(x, y, key, 0) == spec_set(0, 0, key, 0)) begin
+          tx[found] = x;
+          ty[found] = y;
+          found++;
+        end
+      end
+    end
+    if (found != 3) fail("no three tiles of one set in the layer");
+    $display("[%0d] tiles (%0d, %0d), (%0d, %0d) and (%0d, %0d) share bank 0 and set %0d", cycle,
+             tx[0], ty[0], tx[1], ty[1], tx[2], ty[2], spec_set(0, 0, key, 0));
+  endtask
+
   // Eye 0 pins both ways of one set with lines still filling, then an eye 1
   // quad hits on its first slot and needs a third line of that set on its
   // second. The eye 1 quad must not start before the eye 0 quads drain.
   task automatic test_twoeye();
     longint base = 40'h60_0000_0000;
     int     pitch = 1024;
+    int     tx[3];
+    int     ty[3];
     open_ctx(5, 1'b0, 8'b1100_0000, 64);
-    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
-    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h35, 12);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h35, 12);
     for (int round = 0; round < 8; round++) begin
+      same_set_tiles(12, 40, int'(bind_cfg[0][0][3].surface), tx, ty);
       $display("[%0d] twoeye: round %0d, warm line of the eye 1 quad", cycle, round);
       lat_min = 20;
       lat_max = 40;
@@ -1220,7 +1272,7 @@ module tb_tcache;
           make_slot(
           1, 1'b0, 5, 3, 0, 0, 4 * round, 1'b1, 1'b1, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
       drain("warm");
-      // rows 0, 32 and 64 of tile column 0: one bank and one set whatever the hash
+      // three tiles of one bank and set
       lat_min = 300;
       lat_max = 400;
       for (int k = 0; k < 4; k++) begin
@@ -1234,23 +1286,41 @@ module tb_tcache;
             4 * round,
             1'b1,
             1'b1,
-            2 * 256,
-            0 * 256 + 160 + 8 * round,
+            longint'(tx[0] * 8 + 2) * 256,
+            longint'(ty[0] * 2) * 256 + 160 + 8 * round,
             0,
             0,
             0,
             0,
             0
         );
-        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
+          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
+          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
+        end
         stim.push_back(d);
       end
       stim.push_back(
           make_slot(
           1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b1, 1'b0, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
-      stim.push_back(
-          make_slot(
-          1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b0, 1'b1, 2 * 256, 64 * 256 + 160, 0, 0, 0, 0, 0));
+      stim.push_back(make_slot(
+                     1,
+                     1'b0,
+                     5,
+                     3,
+                     0,
+                     0,
+                     4 * round + 2,
+                     1'b0,
+                     1'b1,
+                     longint'(tx[2] * 8 + 2) * 256,
+                     longint'(ty[2] * 2) * 256 + 160,
+                     0,
+                     0,
+                     0,
+                     0,
+                     0
+                     ));
       drain("pinned set");
       // lines of this round must miss again in the next one
       bind_cfg[0][0][3].surface = 8'(8'h35 + 16 * (round + 1));
@@ -1424,8 +1494,8 @@ module tb_tcache;
     plane_t p;
     open_ctx(5, 1'b0, 8'b1100_0000, 64);
     open_ctx(6, 1'b1, 8'b1100_0000, 64);
-    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
-    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h45, 17);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h45, 17);
     p = planes[$];
     p.ctx = 6;
     planes.push_back(p);
@@ -1436,6 +1506,8 @@ module tb_tcache;
       bit wait_be = (round % 2 == 1);
       int wait_ctx = wait_be ? 6 : 5;
       string queue_name = wait_be ? "best-effort" : $sformatf("eye %0d", wait_eye);
+      int tx[3];
+      int ty[3];
 
       $display("[%0d] quadlock: round %0d, eye %0d pins, %s quad waits", cycle, round, pin_eye,
                queue_name);
@@ -1463,7 +1535,8 @@ module tb_tcache;
                      ));
       drain("warm");
 
-      // pin rows 0 and 32 of tile column 0 while they fill
+      // pin two tiles of one set while they fill
+      same_set_tiles(12, 40, int'(bind_cfg[0][0][3].surface), tx, ty);
       lat_min = 300;
       lat_max = 400;
       for (int k = 0; k < 4; k++) begin
@@ -1477,19 +1550,22 @@ module tb_tcache;
             4 * round,
             1'b1,
             1'b1,
-            2 * 256,
-            160 + 8 * round,
+            longint'(tx[0] * 8 + 2) * 256,
+            longint'(ty[0] * 2) * 256 + 160 + 8 * round,
             0,
             0,
             0,
             0,
             0
         );
-        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
+          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
+          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
+        end
         stim.push_back(d);
       end
 
-      // queue a hit, then row 64 of the same set
+      // queue a hit, then a third tile of the same set
       stim.push_back(make_slot(
                      wait_eye,
                      wait_be,
@@ -1518,8 +1594,8 @@ module tb_tcache;
                      4 * round + 2,
                      1'b0,
                      1'b1,
-                     2 * 256,
-                     64 * 256 + 160,
+                     longint'(tx[2] * 8 + 2) * 256,
+                     longint'(ty[2] * 2) * 256 + 160,
                      0,
                      0,
                      0,
