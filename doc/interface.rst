@@ -441,8 +441,8 @@ The tile's bank and set are
 .. code-block:: none
 
    bank = {tx[1:0], ty[1:0]}
-   set  = tx[5:2] ^ {ty[3:2], ty[5:4]} ^ {ty[7:6], ty[9:8]} ^ {ty[10], tx[8:6]}
-          ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
+   set  = tx[5:2] ^ {tx[7:6], ty[3:2]} ^ {ty[5] ^ ty[4], ty[4], ty[7:6]}
+          ^ {ty[9:8], tx[8], ty[10]} ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
 
 where key is the binding's surface key and plane is 1 for a chroma plane.
 Every tile-coordinate bit takes part, so a small layer spreads over every
