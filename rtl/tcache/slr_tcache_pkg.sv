@@ -26,12 +26,18 @@ package slr_tcache_pkg;
   localparam int MSHR_K_W = $clog2(MSHR_PER_BANK);
   localparam int MSHR_W = $clog2(TC_MSHRS);
 
-  // reorder queues
-  localparam int NUM_QUEUES = 3;
-  localparam int QUEUE_W = 2;
-  localparam logic [QUEUE_W-1:0] QUEUE_BE = 2'd2;
+  // reorder queues, one per eye, then one per best-effort context
+  localparam int NUM_QUEUES = NUM_EYES + NUM_CTX;
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam logic [QUEUE_W-1:0] QUEUE_BE = QUEUE_W'(NUM_EYES);
   localparam int RT_QUEUE_DEPTH = TC_RT_POOL;
-  localparam int BE_QUEUE_DEPTH = 64;
+  localparam int BE_POOL = 512;
+  localparam int BE_QUEUE_DEPTH = BE_POOL / NUM_CTX;
+
+  // best-effort retry buffers
+  localparam int RETRY_DEPTH = 64;
+  localparam int RETRY_GAP = 8;
+  localparam int GAP_W = $clog2(RETRY_GAP);
   localparam int PIN_W = 11;
   localparam int QUAD_CNT_W = 10;
   localparam int SLOT_CNT_W = 11;
