@@ -473,8 +473,10 @@ once its context has room (below both MSHR caps, read permission high
 and queue room) or is halted. A retry takes the compare stage in a cycle
 in which no new pass waits, or when no retry has taken it in the seven
 cycles before, so retries take at most one compare cycle in eight from
-the eyes. Each retry buffer holds 64 passes. A best-effort pass that
-finds its buffer full waits in the compare stage.
+the eyes. Each retry buffer holds 64 passes. A best-effort pass enters the
+compare stage only while its buffer has room for two more passes, so it
+can always leave in its first cycle. Otherwise it waits in front of the
+compare stage, and the passes behind it wait too.
 
 The cache takes the lead floor and the surface-key sweep on these
 internal ports:
