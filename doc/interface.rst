@@ -378,15 +378,89 @@ in cycle t does not see. Several requests before one slice start are taken
 once. ``POSE_COMMIT`` reads the pending requests.
 
 Layer bindings (``B_*`` of a slot) are written in the owner's context page
-into shadow registers. Writing 1 to ``BIND_COMMIT.EYEe`` of any context
-page requests a binding commit for eye e, which is taken at the eye's next
-frame commit point, with the same cycle rule. The frame commit point is
-reached before the first quad of the eye's next frame is issued and before
-that frame's mesh rows are fetched. Quads of the old frame still in flight
-keep their old bindings. A writeback job renders the eye's bindings and
-poses as they were when the job started, for the whole job, so a job that
-spans a frame commit still captures one frame. You must keep the job's
-layer buffers and meshes unchanged until the job completes.
+into shadow registers. Writing 1 to ``C_BIND_COMMIT.EYEe`` in the page of
+context c requests a binding commit of the slots of eye e that context c
+owns, and leaves the other slots of the eye alone. A request from a context
+that owns no slot of the eye has no effect. The request is taken at the
+eye's next frame commit point, with the same cycle rule. The frame commit
+point is reached before the first quad of the eye's next frame is issued
+and before that frame's mesh rows are fetched. Quads of the old frame still
+in flight keep their old bindings.
+
+A writeback job renders the eye's bindings and poses as they were when the
+job started, for the whole job, so a job that spans a frame commit still
+captures one frame. You must keep the job's layer buffers and meshes
+unchanged until the job completes. The job starts when its first tile is
+picked, and then copies the eye's active bindings and poses into a capture
+bank. Each eye has two capture banks, so at most two writeback jobs per eye,
+four in all, hold captures at once. A job whose eye has no free capture bank
+does not start. It waits, issuing nothing, until a job of that eye has
+completed or stopped and its last quad has left the engine. The slot-owner
+table is not captured, and a job sees slot owners as they are when each quad
+is issued.
+
+Slot ownership
+~~~~~~~~~~~~~~
+
+A write to ``SLOT_OWNER`` that changes the ``VALID`` or ``CTX`` field of a
+slot clears that slot. In the cycle after the write completes, the slot's
+shadow binding reads its reset values, its active binding is disabled, any
+binding commit pending for the slot is dropped, and the slot takes a new
+surface key. No quad issued after that cycle uses the slot until its new
+owner has written a binding and committed it. Quads already issued complete
+with the old binding. A write that leaves a slot's fields unchanged does not
+clear it, so you can rewrite the whole table when one slot changes hands.
+
+Surface keys
+~~~~~~~~~~~~
+
+The texture cache tags its lines with a surface key, which the engine keeps
+per slot and which you never see. A slot's key names the slot in bits 7:5
+and counts in bits 4:0, so two slots never share a key. The count steps by
+one when the slot changes owner, and when a binding write changes the value
+of a field that describes the surface: ``FORMAT``, ``B_BASE``, ``B_CBASE``,
+``B_PITCH`` or ``B_SIZE``. It steps at most once between two binding commits
+of the slot that are taken. A write that leaves those fields as they were
+keeps the key, so a driver that rewrites its bindings every frame keeps its
+cache lines.
+
+A key value is used for a new binding only while no cache line and no fill
+carries it from an earlier binding. After reset every key is clean. A key
+value that a slot takes for the second time or later since reset is first
+swept: the engine asks the cache to drop every line of that key and waits
+for its answer. The engine sweeps a slot's next key ahead, once no active or
+captured binding of an enabled layer still holds it, so a sweep normally
+ends long before it is needed. One sweep runs at a time.
+
+A binding commit waits for the sweep of every key it would make active. At a
+frame commit point where a requested slot's key is not yet swept, the eye's
+request stays pending and the eye keeps its old bindings for that frame.
+
+Lead and underrun recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An eye's lead is the number of its lines whose quads have been issued minus
+the number of lines that its display output has sent completely. The
+scheduler issues a row pair for an eye while the lead is below
+``LEAD_TARGET`` and at most six. The lead floor is two lines: while an eye's
+lead is below two, reads of contexts held by their own limits do not hold
+that eye's quads back (see Read IDs).
+
+When the scheduler comes to a row pair whose two lines have both been sent
+already (a lead of -2 or less), it skips the row pair. It issues no quad for
+it, and the output keeps filling those lines as for any underrun. A frame's
+first and last row pairs are never skipped. A pose commit is taken at a
+skipped slice start as at any other. The line after a skipped row pair is
+sharpened with undefined values in place of the skipped line above it, and
+that line is normally late and filled too.
+
+Skipping bounds the recovery from a stall. The first row pair issued after a
+stall ends has a lead of -1 or more, and the output fills no line that
+starts more than two lines after the stall ends, provided the eye issues a
+row pair in less than one line time of the sink and its quads reach the
+output within one line time. From there the lead grows by
+2 - 2 x Tpair / Tline lines per row pair, where Tpair is the time to issue a
+row pair and Tline the sink's line time.
 
 Contexts
 --------
@@ -651,7 +725,8 @@ Global page
      - SLOT_OWNER
      - RW
      - 0
-     - for slot s: bit 4s + 3 VALID, bits 4s + 2 to 4s CTX
+     - for slot s: bit 4s + 3 VALID, bits 4s + 2 to 4s CTX, a change
+       clears the slot
    * - 0x04C
      - BE_MSHR_MAX
      - RW
@@ -803,7 +878,8 @@ Context page
      - C_BIND_COMMIT
      - W1S
      - 0
-     - 0 EYE0, 1 EYE1
+     - 0 EYE0, 1 EYE1, reads 1 while a commit of a slot of that eye
+       owned by this context is pending
    * - 0x100 + 0x40 s
      - B_CTRL
      - RW
@@ -864,7 +940,11 @@ Where requests meet
    * - Two commit requests before one boundary
      - One commit, of the shadow values at the boundary.
    * - Binding commit requests for one eye from two contexts
-     - One commit for the eye.
+     - Each request commits its own context's slots, at the same frame
+       commit point when both are pending there.
+   * - ``SLOT_OWNER`` change and a binding commit of that slot taken in one
+       cycle
+     - The slot is cleared and disabled, and its commit is dropped.
    * - Event and W1C clear of the same bit in one cycle
      - The bit stays set.
    * - Counter event and clearing write in one cycle
