@@ -86,7 +86,10 @@ module slr_csr
   logic     [ NUM_CTX-1:0][  DATA_W-1:0] ctx_rdata;
   logic     [NUM_EYES-1:0]               pose_commit;
   logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_commit;
-  logic     [NUM_EYES-1:0]               bind_commit;
+  logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_pending;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_commit;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_pending;
+  logic     [NUM_SLOTS_BIND-1:0]           owner_change;
   logic     [ NUM_CTX-1:0]               ctx_irq;
   logic                                  glb_irq;
 
@@ -168,6 +171,7 @@ module slr_csr
       .o_rdata         (glb_rdata),
       .o_glb           (o_glb),
       .o_slot_owner    (o_slot_owner),
+      .o_owner_change  (owner_change),
       .o_pose_commit   (pose_commit),
       .i_pose_pending  (o_pose_pending),
       .i_underrun_evt  (i_underrun_evt),
@@ -210,12 +214,15 @@ module slr_csr
         .i_wr       (bind_wr),
         .i_rd_offset(req_r.offset),
         .o_rdata    (bind_rdata[e]),
-        .i_commit   (bind_commit[e]),
-        .i_flip     (i_bind_flip[e]),
-        .o_bind     (o_bind[e]),
-        .o_bank     (o_bind_bank[e]),
-        .o_pending  (o_bind_pending[e])
+        .i_commit      (slot_commit[e]),
+        .i_owner_change(owner_change[NUM_LAYERS*e+:NUM_LAYERS]),
+        .i_flip        (i_bind_flip[e]),
+        .o_bind        (o_bind[e]),
+        .o_bank        (o_bind_bank[e]),
+        .o_pending     (slot_pending[e])
     );
+
+    assign o_bind_pending[e] = |slot_pending[e];
   end
 
   // context pages
@@ -231,7 +238,7 @@ module slr_csr
         .o_doorbell      (o_doorbell[c]),
         .o_reset_req     (o_ctx_reset_req[c]),
         .o_bind_commit   (ctx_bind_commit[c]),
-        .i_bind_pending  (o_bind_pending),
+        .i_bind_pending  (ctx_bind_pending[c]),
         .i_clear         (i_ctx_clear[c]),
         .i_halted        (i_ctx_halted[c]),
         .i_fault_info    (i_fault_info[c]),
@@ -245,11 +252,22 @@ module slr_csr
     );
   end
 
-  // binding commit from any context page
+  // Route a binding commit to the slots its context owns, and show each
+  // context only its own pending slots.
   always_comb begin
-    bind_commit = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      bind_commit = bind_commit | ctx_bind_commit[c];
+    slot_commit = '0;
+    ctx_bind_pending = '0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        owner_t slot_owner;
+        slot_owner = o_slot_owner[NUM_LAYERS*e+l];
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (slot_owner.valid && int'(slot_owner.ctx) == c) begin
+            slot_commit[e][l] = slot_commit[e][l] | ctx_bind_commit[c][e];
+            ctx_bind_pending[c][e] = ctx_bind_pending[c][e] | slot_pending[e][l];
+          end
+        end
+      end
     end
   end
 
@@ -291,7 +309,8 @@ module slr_csr
     a_pose_commit_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> o_pose_pending[e]);
     a_bind_commit_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bind_commit[e] |=> o_bind_pending[e]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_commit[e] != '0) && (owner_change[NUM_LAYERS*e+:NUM_LAYERS] == '0) |=> o_bind_pending[e]);
   end
 `endif
 

@@ -12,11 +12,12 @@ module slr_csr_bind
     input  csr_wr_t                                i_wr,
     input  logic    [OFFSET_W-1:0]                 i_rd_offset,
     output logic    [  DATA_W-1:0]                 o_rdata,
-    input  logic                                   i_commit,
+    input  logic    [NUM_LAYERS-1:0]               i_commit,
+    input  logic    [NUM_LAYERS-1:0]               i_owner_change,
     input  logic                                   i_flip,
     output bind_t   [         1:0][NUM_LAYERS-1:0] o_bind,
     output logic                                   o_bank,
-    output logic                                   o_pending
+    output logic    [NUM_LAYERS-1:0]               o_pending
 );
 
   localparam int SURFACE_COUNT_W = 5;
@@ -37,8 +38,10 @@ module slr_csr_bind
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
-  logic                                   rebind;
-  logic                                   bump;
+  bind_t [NUM_LAYERS-1:0]                 written;
+  logic  [NUM_LAYERS-1:0]                 surface_change;
+  logic  [NUM_LAYERS-1:0]                 taken;
+  logic  [NUM_LAYERS-1:0]                 step;
   logic  [NUM_LAYERS-1:0]                 rebound_r;
   logic  [NUM_LAYERS-1:0]                 rebound_nxt;
 
@@ -72,68 +75,72 @@ module slr_csr_bind
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // bits that describe the surface, whose rewrite changes the surface key
-  function automatic logic [DATA_W-1:0] surface_bits(input logic [3:0] word);
-    logic [DATA_W-1:0] mask;
-    case (word)
-      WORD_CTRL:                   mask = 32'h0000_000E;
-      WORD_BASE_LO, WORD_CBASE_LO: mask = 32'hFFFF_FFC0;
-      WORD_BASE_HI, WORD_CBASE_HI: mask = 32'h0000_00FF;
-      WORD_PITCH:                  mask = 32'h0000_FFC0;
-      WORD_SIZE:                   mask = 32'h1FFF_1FFF;
-      default:                     mask = '0;
-    endcase
-    return mask;
+  // fields that describe the surface, whose change moves the surface key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_surface(input bind_t a, input bind_t b);
+    return a.fmt == b.fmt && a.base == b.base && a.chroma_base == b.chroma_base
+        && a.pitch == b.pitch && a.width == b.width && a.height == b.height;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // decode the shadow write
   assign wr_hit = i_wr.wr && in_slot_block(i_wr.offset) && i_wr.offset[9] == EYE;
   assign wr_layer = i_wr.offset[7:6];
   assign wr_word = block_word(i_wr.offset);
-  assign rebind = wr_hit && |(surface_bits(wr_word) & lane_mask(i_wr.strb));
 
-  // The key is the slot number over a 5-bit count, so no two slots of one
-  // context share a key, and it moves once per committed rebind so the
-  // count wraps as late as possible.
-  assign bump = rebind && (!rebound_r[wr_layer] || i_flip);
+  // The key is the slot number over a 5-bit count, so no two slots share
+  // a key. It steps once per commit window of the slot, when the
+  // surface changes value or the slot changes owner.
+  assign taken = {NUM_LAYERS{i_flip}} & o_pending;
 
   always_comb begin
-    rebound_nxt = i_flip ? '0 : rebound_r;
-    if (rebind) begin
-      rebound_nxt[wr_layer] = 1'b1;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      surface_change[l] = !same_surface(written[l], shadow_r[l]);
+      step[l] = (surface_change[l] || i_owner_change[l]) && (!rebound_r[l] || taken[l]);
+      rebound_nxt[l] = (rebound_r[l] && !taken[l]) || surface_change[l] || i_owner_change[l];
     end
   end
 
   // merge the write into the addressed word
   always_comb begin
     logic [DATA_W-1:0] value;
-    shadow_nxt = shadow_r;
+    written = shadow_r;
     value = merge(word_view(shadow_r[wr_layer], wr_word), i_wr.wdata, i_wr.strb);
     if (wr_hit) begin
       case (wr_word)
         WORD_CTRL: begin
-          shadow_nxt[wr_layer].enable = value[BCTRL_ENABLE];
-          shadow_nxt[wr_layer].fmt = fmt_e'(value[BCTRL_FMT_LSB+:3]);
-          shadow_nxt[wr_layer].mesh_mode = value[BCTRL_MESH];
-          shadow_nxt[wr_layer].protect = value[BCTRL_PROTECT];
+          written[wr_layer].enable = value[BCTRL_ENABLE];
+          written[wr_layer].fmt = fmt_e'(value[BCTRL_FMT_LSB+:3]);
+          written[wr_layer].mesh_mode = value[BCTRL_MESH];
+          written[wr_layer].protect = value[BCTRL_PROTECT];
         end
-        WORD_BASE_LO:  shadow_nxt[wr_layer].base[31:0] = {value[31:6], 6'd0};
-        WORD_BASE_HI:  shadow_nxt[wr_layer].base[39:32] = value[7:0];
-        WORD_PITCH:    shadow_nxt[wr_layer].pitch = {value[15:6], 6'd0};
+        WORD_BASE_LO:  written[wr_layer].base[31:0] = {value[31:6], 6'd0};
+        WORD_BASE_HI:  written[wr_layer].base[39:32] = value[7:0];
+        WORD_PITCH:    written[wr_layer].pitch = {value[15:6], 6'd0};
         WORD_SIZE: begin
-          shadow_nxt[wr_layer].width = value[12:0];
-          shadow_nxt[wr_layer].height = value[28:16];
+          written[wr_layer].width = value[12:0];
+          written[wr_layer].height = value[28:16];
         end
-        WORD_CBASE_LO: shadow_nxt[wr_layer].chroma_base[31:0] = {value[31:6], 6'd0};
-        WORD_CBASE_HI: shadow_nxt[wr_layer].chroma_base[39:32] = value[7:0];
-        WORD_MESH_LO:  shadow_nxt[wr_layer].mesh_base[31:0] = {value[31:6], 6'd0};
-        WORD_MESH_HI:  shadow_nxt[wr_layer].mesh_base[39:32] = value[7:0];
-        WORD_BORDER:   shadow_nxt[wr_layer].border = value;
+        WORD_CBASE_LO: written[wr_layer].chroma_base[31:0] = {value[31:6], 6'd0};
+        WORD_CBASE_HI: written[wr_layer].chroma_base[39:32] = value[7:0];
+        WORD_MESH_LO:  written[wr_layer].mesh_base[31:0] = {value[31:6], 6'd0};
+        WORD_MESH_HI:  written[wr_layer].mesh_base[39:32] = value[7:0];
+        WORD_BORDER:   written[wr_layer].border = value;
         default: ;
       endcase
-      if (bump) begin
-        shadow_nxt[wr_layer].surface[SURFACE_COUNT_W-1:0] =
-            shadow_r[wr_layer].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1);
+    end
+  end
+
+  // step keys, then clear slots that change owner down to their key
+  always_comb begin
+    shadow_nxt = written;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (step[l]) begin
+        shadow_nxt[l].surface[SURFACE_COUNT_W-1:0] =
+            shadow_r[l].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1);
+      end
+      if (i_owner_change[l]) begin
+        shadow_nxt[l] = '{surface: shadow_nxt[l].surface, fmt: FMT_RGBA8, default: '0};
       end
     end
   end
@@ -154,12 +161,14 @@ module slr_csr_bind
 
   // hold two banks and the pending request
   slr_csr_bank #(
-      .WIDTH($bits(shadow_r))
+      .WIDTH  ($bits(bind_t)),
+      .ENTRIES(NUM_LAYERS)
   ) u_bank (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_shadow (shadow_r),
       .i_commit (i_commit),
+      .i_drop   (i_owner_change),
       .i_flip   (i_flip),
       .o_set    (bank_set),
       .o_bank   (o_bank),

@@ -12,6 +12,7 @@ module slr_csr_glb
     output logic     [        DATA_W-1:0] o_rdata,
     output glb_cfg_t                      o_glb,
     output owner_t   [NUM_SLOTS_BIND-1:0] o_slot_owner,
+    output logic     [NUM_SLOTS_BIND-1:0] o_owner_change,
     output logic     [      NUM_EYES-1:0] o_pose_commit,
     input  logic     [      NUM_EYES-1:0] i_pose_pending,
     input  logic     [      NUM_EYES-1:0] i_underrun_evt,
@@ -213,6 +214,14 @@ module slr_csr_glb
     for (int s = 0; s < NUM_SLOTS_BIND; s++) begin
       o_slot_owner[s].valid = slot_owner_r[4*s+3];
       o_slot_owner[s].ctx   = slot_owner_r[4*s+:CTX_W];
+    end
+  end
+
+  // slots whose owner field a write changes
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS_BIND; s++) begin
+      o_owner_change[s] = i_wr.wr && i_wr.offset == G_SLOT_OWNER
+                          && wr_value[4*s+:4] != slot_owner_r[4*s+:4];
     end
   end
 

@@ -28,6 +28,7 @@ module slr_csr_pose
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
+  logic  [NUM_LAYERS-1:0]                 pending;
 
   // register views of one shadow word
   function automatic logic [DATA_W-1:0] word_view(input pose_t pose, input logic [3:0] word);
@@ -79,17 +80,22 @@ module slr_csr_pose
 
   // hold two banks and the pending request
   slr_csr_bank #(
-      .WIDTH($bits(shadow_r))
+      .WIDTH  ($bits(pose_t)),
+      .ENTRIES(NUM_LAYERS)
   ) u_bank (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_shadow (shadow_r),
-      .i_commit (i_commit),
+      .i_commit ({NUM_LAYERS{i_commit}}),
+      .i_drop   ('0),
       .i_flip   (i_flip),
       .o_set    (bank_set),
       .o_bank   (o_bank),
-      .o_pending(o_pending)
+      .o_pending(pending)
   );
+
+  // the layers of an eye commit together
+  assign o_pending = |pending;
 
   // read the shadow
   always_comb begin

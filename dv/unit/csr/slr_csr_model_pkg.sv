@@ -182,6 +182,7 @@ package slr_csr_model_pkg;
     bit        [15:0] frame_count  [2];
     bit        [ 1:0] pose_pending;
     bit        [ 1:0] bind_pending;
+    bit        [ 7:0] slot_pending;
     bit        [ 2:0] c_irq_status [8];
 
     // banks
@@ -221,6 +222,7 @@ package slr_csr_model_pkg;
       frame_count = '{0, 0};
       pose_pending = 0;
       bind_pending = 0;
+      slot_pending = 0;
       pose_sel = '{0, 0};
       bind_sel = '{0, 0};
       foreach (pose_bank[e, k, l, w]) pose_bank[e][k][l][w] = 0;
@@ -294,6 +296,13 @@ package slr_csr_model_pkg;
       return 0;
     endfunction
 
+    // eyes with a pending commit of a slot that context x owns
+    function bit [1:0] own_pending(int x);
+      bit [1:0] p = 0;
+      for (int s = 0; s < 8; s++) if (slot_pending[s] && owns(x, s)) p[s/4] = 1;
+      return p;
+    endfunction
+
     // value a successful read returns
     function bit [31:0] read(bit [15:0] addr);
       int page, offset, slot, word, x;
@@ -320,9 +329,15 @@ package slr_csr_model_pkg;
         'h030:   return hw.fault_addr[x][31:0];
         'h034:   return {24'd0, hw.fault_addr[x][39:32]};
         'h050:   return {16'd0, hw.ring_cons[x]};
-        'h054:   return {30'd0, bind_pending};
+        'h054:   return {30'd0, own_pending(x)};
         default: return c[x][offset];
       endcase
+    endfunction
+
+    // step a slot's key at most once between two of its commits, the slot in its top bits
+    function void step_key(int s);
+      if (!rebound[s]) surface[s] = {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+      rebound[s] = 1;
     endfunction
 
     // one clock edge: flips, then the access, then the events
@@ -331,7 +346,6 @@ package slr_csr_model_pkg;
       bit [3:0] irq_clear = 0;
       bit [2:0] c_irq_clear[8];
       bit [1:0] pose_set = 0;
-      bit [1:0] bind_set = 0;
       bit [7:0] doorbell_nxt = 0;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
@@ -346,13 +360,20 @@ package slr_csr_model_pkg;
           end
           pose_sel[e] = !pose_sel[e];
         end
+        // a binding flip moves the pending slots and carries the others over
         if (ev.bind_flip[e]) begin
           for (int l = 0; l < 4; l++) begin
-            for (int w = 0; w < BIND_WORDS; w++) begin
-              bind_bank[e][!bind_sel[e]][l][w] = b[4*e+l][4*w];
+            if (slot_pending[4*e+l]) begin
+              for (int w = 0; w < BIND_WORDS; w++) begin
+                bind_bank[e][!bind_sel[e]][l][w] = b[4*e+l][4*w];
+              end
+              bind_surface[e][!bind_sel[e]][l] = surface[4*e+l];
+              rebound[4*e+l] = 0;
+            end else begin
+              bind_bank[e][!bind_sel[e]][l] = bind_bank[e][bind_sel[e]][l];
+              bind_surface[e][!bind_sel[e]][l] = bind_surface[e][bind_sel[e]][l];
             end
-            bind_surface[e][!bind_sel[e]][l] = surface[4*e+l];
-            rebound[4*e+l] = 0;
+            slot_pending[4*e+l] = 0;
           end
           bind_sel[e] = !bind_sel[e];
         end
@@ -369,6 +390,7 @@ package slr_csr_model_pkg;
         x = page - 1;
         ones = a.wdata & lanes(a.strb) & d.mask;
         if (page == 0) begin
+          bit [31:0] owners_before = g['h048];
           case (d.acc)
             ACC_RW: g[offset] = ((g[offset] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
             ACC_W1C: irq_clear = ones[3:0];
@@ -376,13 +398,21 @@ package slr_csr_model_pkg;
             ACC_WC: underrun_clear[(offset-'h028)/4] = lanes(a.strb);
             default: ;
           endcase
-        end else if (in_block) begin
-          b[slot][word] = ((b[slot][word] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
-          // a surface change takes a new key once per commit, the slot in its top bits
-          if ((surface_field(word) & lanes(a.strb)) != 0) begin
-            if (!rebound[slot]) surface[slot] = {surface[slot][7:5], 5'(surface[slot][4:0] + 1)};
-            rebound[slot] = 1;
+
+          // a slot that changes owner is cleared, disabled and takes a new key
+          for (int s = 0; s < 8; s++) begin
+            if (g['h048][4*s+:4] != owners_before[4*s+:4]) begin
+              foreach (bt[i]) b[s][bt[i].offset] = bt[i].reset;
+              step_key(s);
+              slot_pending[s] = 0;
+              for (int k = 0; k < 2; k++) bind_bank[s/4][k][s%4][0][0] = 0;
+            end
           end
+        end else if (in_block) begin
+          bit [31:0] old_word = b[slot][word];
+          b[slot][word] = ((b[slot][word] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
+          // a change of the surface value takes a new key once per commit
+          if (((old_word ^ b[slot][word]) & surface_field(word)) != 0) step_key(slot);
         end else begin
           case (d.acc)
             ACC_RW: begin
@@ -392,7 +422,9 @@ package slr_csr_model_pkg;
             ACC_W1C: c_irq_clear[x] = ones[2:0];
             ACC_W1S: begin
               if (offset == 'h028 && ones[0] && !hw.reset_busy[x]) reset_req_nxt[x] = 1;
-              if (offset == 'h054) bind_set |= ones[1:0];
+              if (offset == 'h054) begin
+                for (int s = 0; s < 8; s++) if (ones[s/4] && owns(x, s)) slot_pending[s] = 1;
+              end
             end
             default: ;
           endcase
@@ -401,7 +433,7 @@ package slr_csr_model_pkg;
 
       // pending requests
       pose_pending = (pose_pending & ~ev.pose_flip) | pose_set;
-      bind_pending = (bind_pending & ~ev.bind_flip) | bind_set;
+      for (int e = 0; e < 2; e++) bind_pending[e] = |slot_pending[4*e+:4];
 
       // events after clears
       for (int e = 0; e < 2; e++) begin

@@ -361,11 +361,18 @@ module slr_csr_tb;
       else if (r < 80) begin
         if ($urandom_range(9) != 0) x = s;
         addr = bind_addr(x, s, pick(m.bt).offset);
-      end else if (r < 90) addr = 16'('h038);
+      end else if (r < 88) addr = 16'('h038);
+      else if (r < 92) addr = 16'('h048);
       else addr = ctx_addr(x, 'h054);
     end
     write = $urandom_range(1);
     data  = $urandom;
+
+    // hand one slot to another owner, or keep it
+    if (addr == 16'h048) begin
+      data = m.g['h048];
+      if ($urandom_range(3) != 0) data[4*s+:4] = 4'($urandom);
+    end
     strb  = ($urandom_range(9) < 7) ? 4'hF : 4'($urandom);
     prot  = ($urandom_range(9) < 7) ? PRIV_SEC : 3'($urandom);
     if (write) wr(addr, data, err, prot, strb);
@@ -598,13 +605,14 @@ module slr_csr_tb;
     @(negedge clk);
     pose_flip = 2'b00;
     rd_expect(16'h038, 32'h0, 0);
-    wr_expect(ctx_addr(3, 'h054), 32'h2, 0);
+    wr_expect(ctx_addr(5, 'h054), 32'h2, 0);
     rd_expect(ctx_addr(5, 'h054), 32'h2, 0);
+    rd_expect(ctx_addr(4, 'h054), 32'h0, 0);
     rd_expect(16'h038, 32'h0, 0);
     bind_flip = 2'b10;
     @(negedge clk);
     bind_flip = 2'b00;
-    rd_expect(ctx_addr(3, 'h054), 32'h0, 0);
+    rd_expect(ctx_addr(5, 'h054), 32'h0, 0);
     wr_expect(ctx_addr(4, 'h028), 32'h1, 0);
     check(ctx_reset_req == 8'h10, "reset request pulse of context 4");
     @(negedge clk);
@@ -834,7 +842,7 @@ module slr_csr_tb;
     rd_expect(bind_addr(3, 3, 'h04), 32'h0, 1);
     wr_expect(bind_addr(3, 3, 'h24), 32'hFFFF_FFFF, 1);
     wr_expect(16'h048, (owners_one_to_one() & ~32'h0000_F000) | 32'h0000_A000, 0);
-    rd_expect(bind_addr(2, 3, 'h04), 32'h0000_1000, 0);
+    rd_expect(bind_addr(2, 3, 'h04), 32'h0, 0);
     rd_expect(bind_addr(3, 3, 'h04), 32'h0, 1);
     rd_expect(bind_addr(2, 2, 'h04), 32'h0, 0);
     wr_expect(16'h048, owners_one_to_one(), 0);
@@ -997,7 +1005,7 @@ module slr_csr_tb;
       wr_expect(border, 32'hB000_0002, 0);
       wr_expect(commit, 32'(1 << eye), 0);
       wr_expect(border, 32'hB000_0003, 0);
-      commit_flip(1, eye, 16'(ctx_addr(0, 'h054)), 32'(1 << eye), 0);
+      commit_flip(1, eye, 16'(ctx_addr(s, 'h054)), 32'(1 << eye), 0);
       check(live_border(eye, layer) == 32'hB000_0003, "binding flip takes the shadow");
       check(bind_pending[eye], "binding request of the flip cycle pending");
       wr_expect(border, 32'hB000_0004, 0);
@@ -1034,14 +1042,74 @@ module slr_csr_tb;
             "surface key after the write");
 
       $display("commit: binding eye %0d, requests from two contexts before one flip", eye);
-      wr_expect(16'(ctx_addr(6, 'h054)), 32'(1 << eye), 0);
+      wr_expect(16'(ctx_addr(4 * eye, 'h054)), 32'(1 << eye), 0);
       wr_expect(border, 32'hB000_0006, 0);
-      wr_expect(16'(ctx_addr(7, 'h054)), 32'(1 << eye), 0);
+      wr_expect(16'(ctx_addr(s, 'h054)), 32'(1 << eye), 0);
       key = 8'(bind_bank[eye]);
       flip(1, eye);
       check(live_border(eye, layer) == 32'hB000_0006, "one binding commit at the flip");
       check(!bind_pending[eye] && bind_bank[eye] != key[0], "one binding bank change");
     end
+
+    $display("commit: a context's binding commit moves its own slots only");
+    wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hC000_0001, 0);
+    wr_expect(16'(bind_addr(2, 2, 'h24)), 32'hC000_0002, 0);
+    wr_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
+    rd_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
+    rd_expect(16'(ctx_addr(2, 'h054)), 32'h0, 0);
+    flip(1, 0);
+    check(live_border(0, 1) == 32'hC000_0001, "slot 1 taken on its owner's commit");
+    check(live_border(0, 2) != 32'hC000_0002, "slot 2 left alone by another context's commit");
+    wr_expect(16'(ctx_addr(5, 'h054)), 32'h1, 0);
+    check(!bind_pending[0], "commit of a context without a slot of the eye has no effect");
+    wr_expect(16'(ctx_addr(2, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    check(live_border(0, 1) == 32'hC000_0001, "slot 1 carried over");
+    check(live_border(0, 2) == 32'hC000_0002, "slot 2 taken on its owner's commit");
+
+    $display("commit: a slot that changes owner is cleared");
+    wr_expect(16'(bind_addr(2, 2, 'h04)), 32'h0123_4540, 0);
+    wr_expect(16'(bind_addr(2, 2, 'h10)), 32'h0040_0040, 0);
+    wr_expect(16'(bind_addr(2, 2, 'h00)), 32'h0000_0001, 0);
+    wr_expect(16'(ctx_addr(2, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    check(bind_out[0][bind_bank[0]][2].enable, "slot 2 enabled by its first owner");
+    key = bind_out[0][bind_bank[0]][2].surface;
+    wr_expect(16'(bind_addr(2, 2, 'h24)), 32'hC000_0003, 0);
+    wr_expect(16'(ctx_addr(2, 'h054)), 32'h1, 0);
+    wr_expect(16'h048, owners_one_to_one() & ~32'h0000_0F00 | 32'h0000_0E00, 0);
+    check(!bind_pending[0], "pending commit of the old owner dropped");
+    check(!bind_out[0][0][2].enable && !bind_out[0][1][2].enable, "slot disabled in both banks");
+    foreach (m.bt[i]) rd_expect(bind_addr(6, 2, m.bt[i].offset), m.bt[i].reset, 0);
+    rd_expect(bind_addr(2, 2, 'h04), 32'h0, 1);
+    wr_expect(16'(bind_addr(6, 2, 'h24)), 32'hD000_0001, 0);
+    wr_expect(16'(ctx_addr(6, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    check(!bind_out[0][bind_bank[0]][2].enable, "new owner's commit without ENABLE stays disabled");
+    check(bind_out[0][bind_bank[0]][2].base == '0 && bind_out[0][bind_bank[0]][2].width == '0,
+          "new owner sees none of the old surface");
+    check(bind_out[0][bind_bank[0]][2].surface != key, "new owner's binding has a new key");
+    wr_expect(16'h048, owners_one_to_one(), 0);
+
+    $display("commit: rewriting a binding with its own value keeps the key");
+    wr_expect(16'(bind_addr(3, 3, 'h04)), 32'h0777_0000, 0);
+    wr_expect(16'(bind_addr(3, 3, 'h10)), 32'h0020_0030, 0);
+    wr_expect(16'(ctx_addr(3, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    key = bind_out[0][bind_bank[0]][3].surface;
+    repeat (3) begin
+      wr_expect(16'(bind_addr(3, 3, 'h04)), 32'h0777_0000, 0);
+      wr_expect(16'(bind_addr(3, 3, 'h10)), 32'h0020_0030, 0);
+      wr_expect(16'(bind_addr(3, 3, 'h00)), 32'h0000_0001, 0);
+      wr_expect(16'(ctx_addr(3, 'h054)), 32'h1, 0);
+      flip(1, 0);
+      check(bind_out[0][bind_bank[0]][3].surface == key, "same surface keeps its key");
+    end
+    wr_expect(16'(bind_addr(3, 3, 'h08)), 32'h0000_0001, 0);
+    wr_expect(16'(ctx_addr(3, 'h054)), 32'h1, 0);
+    flip(1, 0);
+    check(bind_out[0][bind_bank[0]][3].surface == {key[7:5], 5'(key[4:0] + 1)},
+          "changed base takes the next key");
 
     $display("commit: surface keys of two slots of one context, one step per rebind");
     wr_expect(16'h048, owners_one_to_one() & ~32'h000F_0000 | 32'h0008_0000, 0);
