@@ -21,6 +21,7 @@ module slr_sched
     output logic      [      NUM_EYES-1:0]       o_bind_flip,
     input  owner_t    [NUM_SLOTS_BIND-1:0]       i_slot_owner,
     input  logic      [      NUM_EYES-1:0][15:0] i_lines_consumed,
+    output logic      [      NUM_EYES-1:0]       o_lead_low,
     output logic                                 o_pf_valid,
     input  logic                                 i_pf_ready,
     output pf_req_t                              o_pf,
@@ -42,6 +43,7 @@ module slr_sched
   localparam int CTX_IDX_W = CTX_W;
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
+  localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
   localparam logic [COORD_W-1:0] QUAD_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [CREDIT_W-1:0] QUAD_CREDITS = CREDIT_W'(SLOTS_PER_QUAD);
@@ -81,6 +83,7 @@ module slr_sched
   logic        [  NUM_EYES-1:0][           7:0]               pf_slice_r;
   logic        [  NUM_EYES-1:0]                               pf_frame_r;
   logic                                                       tie_eye_r;
+  logic        [  NUM_EYES-1:0]                               lead_low_r;
 
   // per-context best-effort state
   be_pos_t     [   NUM_CTX-1:0]                               be_pos_r;
@@ -187,6 +190,19 @@ module slr_sched
       lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
     end
   end
+
+  // flag eyes below the lead floor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_low_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        lead_low_r[e] <= lead[e] < LEAD_FLOOR;
+      end
+    end
+  end
+
+  assign o_lead_low = lead_low_r;
 
   // check which eyes are due and may start
   always_comb begin

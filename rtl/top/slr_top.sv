@@ -120,6 +120,9 @@ module slr_top
 
   // display progress
   logic [NUM_EYES-1:0][15:0]         lines_consumed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_EYES-1:0]               lead_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               underrun_evt;
   logic [NUM_EYES-1:0]               frame_done_evt;
   logic                              rd_idle;
@@ -260,6 +263,7 @@ module slr_top
     .o_bind_flip      (bind_flip),
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
+    .o_lead_low       (lead_low),
     .o_pf_valid       (pf_valid),
     .i_pf_ready       (pf_ready),
     .o_pf             (pf_req),

@@ -47,6 +47,7 @@ module slr_sched_tb;
   logic      [       NUM_CTX-1:0]       ctx_drain;
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
+  logic      [      NUM_EYES-1:0]       lead_low;
 
   always #1 clk = ~clk;
 
@@ -65,6 +66,7 @@ module slr_sched_tb;
       .o_bind_flip     (bind_flip),
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
+      .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (pf_ready),
       .o_pf            (pf_req),
@@ -324,6 +326,29 @@ module slr_sched_tb;
   function automatic int lead_of(int e);
     return produced_lines[e] - int'(lines_consumed[e]);
   endfunction
+
+  // The scheduler counts a row pair when it decides it, at most one row pair
+  // before its first slot shows here, so only a settled lead is exact.
+  int lead_prev      [NUM_EYES];
+  int floor_checks   [2];
+
+  always @(negedge clk) begin
+    if (rst_n && models_on) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        int cur;
+        cur = lead_of(e);
+        if (cur == lead_prev[e] && cur >= 2) begin
+          check(!lead_low[e], $sformatf("eye %0d lead floor flag with lead %0d", e, cur));
+          floor_checks[0]++;
+        end
+        if (cur == lead_prev[e] && cur < 0) begin
+          check(lead_low[e], $sformatf("eye %0d no lead floor flag with lead %0d", e, cur));
+          floor_checks[1]++;
+        end
+        lead_prev[e] = cur;
+      end
+    end
+  end
 
   function automatic bit due_of(int e);
     return (lead_of(e) < int'(glb.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
@@ -1026,6 +1051,9 @@ module slr_sched_tb;
       for (int e = 0; e < NUM_EYES; e++) begin
         check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
               "eye %0d stopped at lead %0d with target %0d", e, lead_of(e), glb.lead_target));
+        check(lead_low[e] == (lead_of(e) < 2), $sformatf(
+              "eye %0d lead floor flag %0d at settled lead %0d", e, lead_low[e], lead_of(e)));
+        floor_checks[lead_low[e]]++;
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
@@ -1033,6 +1061,8 @@ module slr_sched_tb;
       @(posedge clk);
       if (step == 10) begin
         glb.lead_target <= 4'd15;
+      end else if (step >= 30 && step < 34) begin
+        glb.lead_target <= 4'(step - 30);
       end else if (step > 10 && (step % 5 == 0)) begin
         glb.lead_target <= 4'(urange(1, 15));
       end
@@ -1043,11 +1073,18 @@ module slr_sched_tb;
         for (int e = 0; e < NUM_EYES; e++) begin
           int room;
           room = completed_lines[e] - int'(lines_consumed[e]);
-          lines_consumed[e] <= lines_consumed[e] + 16'(urange(0, room));
+          if (step >= 30 && step < 34) begin
+            lines_consumed[e] <= lines_consumed[e] + 16'(room - step % 2);
+          end else begin
+            lines_consumed[e] <= lines_consumed[e] + 16'(urange(0, room));
+          end
         end
       end
     end
     check(order_checks > 50, "too few row pair starts checked");
+    check(floor_checks[0] > 0 && floor_checks[1] > 0, $sformatf(
+          "lead floor flag seen low %0d and high %0d times", floor_checks[0], floor_checks[1]));
+    $display("lead floor flag checked low %0d and high %0d times", floor_checks[0], floor_checks[1]);
     check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
   endtask
 
