@@ -392,12 +392,14 @@ job started, for the whole job, so a job that spans a frame commit still
 captures one frame. You must keep the job's layer buffers and meshes
 unchanged until the job completes. The job starts when its first tile is
 picked, and then copies the eye's active bindings and poses into a capture
-bank. Each eye has two capture banks, so at most two writeback jobs per eye,
-four in all, hold captures at once. A job whose eye has no free capture bank
-does not start. It waits, issuing nothing, until a job of that eye has
-completed or stopped and its last quad has left the engine. The slot-owner
-table is not captured, and a job sees slot owners as they are when each quad
-is issued.
+bank. Jobs of one eye that start with no pose commit, binding commit or
+``SLOT_OWNER`` change of that eye taken between them share one capture.
+Each eye has two capture banks, so jobs of at most two distinct captures
+per eye, four in all, run at once. A job that can neither share a capture
+nor find a free capture bank of its eye does not start. It waits, issuing
+nothing, until every job of a capture has completed or stopped and its last
+quad has left the engine. The slot-owner table is not captured, and a job
+sees slot owners as they are when each quad is issued.
 
 Slot ownership
 ~~~~~~~~~~~~~~
