@@ -29,6 +29,8 @@ module slr_csr
     output logic        [               NUM_EYES-1:0]       o_pose_bank,
     output logic        [               NUM_EYES-1:0]       o_pose_pending,
     input  logic        [               NUM_EYES-1:0]       i_pose_flip,
+    input  logic        [               NUM_EYES-1:0]       i_capture,
+    input  logic        [               NUM_EYES-1:0][CAPTURE_W-1:0] i_capture_bank,
     output owner_t      [         NUM_SLOTS_BIND-1:0]       o_slot_owner,
     output logic        [                NUM_CTX-1:0]       o_ctx_reset_req,
     input  logic        [                NUM_CTX-1:0]       i_ctx_clear,
@@ -194,16 +196,18 @@ module slr_csr
     slr_csr_pose #(
         .EYE(1'(e))
     ) u_pose (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_wr       (pose_wr),
-        .i_rd_offset(req_r.offset),
-        .o_rdata    (pose_rdata[e]),
-        .i_commit   (pose_commit[e]),
-        .i_flip     (i_pose_flip[e]),
-        .o_pose     (o_pose[e]),
-        .o_bank     (o_pose_bank[e]),
-        .o_pending  (o_pose_pending[e])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_wr          (pose_wr),
+        .i_rd_offset   (req_r.offset),
+        .o_rdata       (pose_rdata[e]),
+        .i_commit      (pose_commit[e]),
+        .i_flip        (i_pose_flip[e]),
+        .i_capture     (i_capture[e]),
+        .i_capture_bank(i_capture_bank[e]),
+        .o_pose        (o_pose[e]),
+        .o_bank        (o_pose_bank[e]),
+        .o_pending     (o_pose_pending[e])
     );
 
     slr_csr_bind #(
@@ -217,6 +221,8 @@ module slr_csr
         .i_commit      (slot_commit[e]),
         .i_owner_change(owner_change[NUM_LAYERS*e+:NUM_LAYERS]),
         .i_flip        (i_bind_flip[e]),
+        .i_capture     (i_capture[e]),
+        .i_capture_bank(i_capture_bank[e]),
         .o_bind        (o_bind[e]),
         .o_bank        (o_bind_bank[e]),
         .o_pending     (slot_pending[e])

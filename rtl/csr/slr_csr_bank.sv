@@ -1,24 +1,28 @@
-// Double-banked shadow copy
+// Display banks and writeback captures of a shadow copy
 
-module slr_csr_bank #(
+module slr_csr_bank
+  import slr_pkg::*;
+#(
     parameter int WIDTH   = 8,
     parameter int ENTRIES = 4
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic [ENTRIES-1:0][WIDTH-1:0]           i_shadow,
-    input  logic [ENTRIES-1:0]                      i_commit,
-    input  logic [ENTRIES-1:0]                      i_drop,
-    input  logic                                    i_flip,
-    output logic [        1:0][ENTRIES-1:0][WIDTH-1:0] o_set,
-    output logic                                    o_bank,
-    output logic [ENTRIES-1:0]                      o_pending
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic [  ENTRIES-1:0][  WIDTH-1:0]                 i_shadow,
+    input  logic [  ENTRIES-1:0]                              i_commit,
+    input  logic [  ENTRIES-1:0]                              i_drop,
+    input  logic                                              i_flip,
+    input  logic                                              i_capture,
+    input  logic [CAPTURE_W-1:0]                              i_capture_bank,
+    output logic [SET_BANKS-1:0][ENTRIES-1:0][WIDTH-1:0]      o_set,
+    output logic                                              o_bank,
+    output logic [  ENTRIES-1:0]                              o_pending
 );
 
-  logic [1:0][ENTRIES-1:0][WIDTH-1:0] set_r;
-  logic [1:0][ENTRIES-1:0][WIDTH-1:0] set_nxt;
-  logic                               bank_r;
-  logic [ENTRIES-1:0]                 pending_r;
+  logic [SET_BANKS-1:0][ENTRIES-1:0][WIDTH-1:0] set_r;
+  logic [SET_BANKS-1:0][ENTRIES-1:0][WIDTH-1:0] set_nxt;
+  logic                                         bank_r;
+  logic [  ENTRIES-1:0]                         pending_r;
 
   // Copy the pending entries of the shadow as it stood before this cycle's
   // write and carry the others over, so a commit only moves what was asked.
@@ -30,7 +34,12 @@ module slr_csr_bank #(
       end
     end
 
-    // disable dropped entries in both banks, the top bit being the enable
+    // a capture takes the active bank from before a flip in the same cycle
+    if (i_capture) begin
+      set_nxt[2+int'(i_capture_bank)] = set_r[bank_r];
+    end
+
+    // disable dropped entries in both display banks, the top bit being the enable
     for (int b = 0; b < 2; b++) begin
       for (int n = 0; n < ENTRIES; n++) begin
         if (i_drop[n]) begin
@@ -66,8 +75,12 @@ module slr_csr_bank #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |=> bank_r != $past(bank_r));
   a_bank_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip |=> $stable(bank_r));
-  a_set_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flip && (i_drop == '0) |=> $stable(set_r));
+  a_display_set_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_flip && (i_drop == '0) |=> $stable(set_r[1:0]));
+  a_capture_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_capture |=> $stable(set_r[SET_BANKS-1:2]));
 `endif
 
 endmodule

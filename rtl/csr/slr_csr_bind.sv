@@ -15,7 +15,9 @@ module slr_csr_bind
     input  logic    [NUM_LAYERS-1:0]               i_commit,
     input  logic    [NUM_LAYERS-1:0]               i_owner_change,
     input  logic                                   i_flip,
-    output bind_t   [         1:0][NUM_LAYERS-1:0] o_bind,
+    input  logic                                   i_capture,
+    input  logic    [CAPTURE_W-1:0]                i_capture_bank,
+    output bind_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_bind,
     output logic                                   o_bank,
     output logic    [NUM_LAYERS-1:0]               o_pending
 );
@@ -34,7 +36,7 @@ module slr_csr_bind
 
   bind_t [NUM_LAYERS-1:0]                 shadow_r;
   bind_t [NUM_LAYERS-1:0]                 shadow_nxt;
-  bind_t [           1:0][NUM_LAYERS-1:0] bank_set;
+  bind_t [ SET_BANKS-1:0][NUM_LAYERS-1:0] bank_set;
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
@@ -164,15 +166,17 @@ module slr_csr_bind
       .WIDTH  ($bits(bind_t)),
       .ENTRIES(NUM_LAYERS)
   ) u_bank (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_shadow (shadow_r),
-      .i_commit (i_commit),
-      .i_drop   (i_owner_change),
-      .i_flip   (i_flip),
-      .o_set    (bank_set),
-      .o_bank   (o_bank),
-      .o_pending(o_pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_shadow      (shadow_r),
+      .i_commit      (i_commit),
+      .i_drop        (i_owner_change),
+      .i_flip        (i_flip),
+      .i_capture     (i_capture),
+      .i_capture_bank(i_capture_bank),
+      .o_set         (bank_set),
+      .o_bank        (o_bank),
+      .o_pending     (o_pending)
   );
 
   // read the shadow

@@ -13,7 +13,9 @@ module slr_csr_pose
     output logic    [  DATA_W-1:0]                 o_rdata,
     input  logic                                   i_commit,
     input  logic                                   i_flip,
-    output pose_t   [         1:0][NUM_LAYERS-1:0] o_pose,
+    input  logic                                   i_capture,
+    input  logic    [CAPTURE_W-1:0]                i_capture_bank,
+    output pose_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_pose,
     output logic                                   o_bank,
     output logic                                   o_pending
 );
@@ -24,7 +26,7 @@ module slr_csr_pose
 
   pose_t [NUM_LAYERS-1:0]                 shadow_r;
   pose_t [NUM_LAYERS-1:0]                 shadow_nxt;
-  pose_t [           1:0][NUM_LAYERS-1:0] bank_set;
+  pose_t [ SET_BANKS-1:0][NUM_LAYERS-1:0] bank_set;
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
@@ -83,15 +85,17 @@ module slr_csr_pose
       .WIDTH  ($bits(pose_t)),
       .ENTRIES(NUM_LAYERS)
   ) u_bank (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_shadow (shadow_r),
-      .i_commit ({NUM_LAYERS{i_commit}}),
-      .i_drop   ('0),
-      .i_flip   (i_flip),
-      .o_set    (bank_set),
-      .o_bank   (o_bank),
-      .o_pending(pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_shadow      (shadow_r),
+      .i_commit      ({NUM_LAYERS{i_commit}}),
+      .i_drop        ('0),
+      .i_flip        (i_flip),
+      .i_capture     (i_capture),
+      .i_capture_bank(i_capture_bank),
+      .o_set         (bank_set),
+      .o_bank        (o_bank),
+      .o_pending     (pending)
   );
 
   // the layers of an eye commit together

@@ -58,6 +58,12 @@ package slr_pkg;
   localparam int SLICE_LINES = 16;
   localparam int TILE_PIX = 16;
 
+  // binding and pose banks per eye: two for the display, then the writeback captures
+  localparam int NUM_CAPTURE = 2;
+  localparam int CAPTURE_W = $clog2(NUM_CAPTURE);
+  localparam int SET_BANKS = 2 + NUM_CAPTURE;
+  localparam int SET_BANK_W = $clog2(SET_BANKS);
+
   // read clients
   typedef enum logic [1:0] {
     RD_CLIENT_TCACHE = 2'd0,
@@ -190,8 +196,8 @@ package slr_pkg;
     logic [COORD_W-1:0]             y1;
   } pose_t;
 
-  typedef bind_t [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] bind_set_t;
-  typedef pose_t [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] pose_set_t;
+  typedef bind_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] bind_set_t;
+  typedef pose_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] pose_set_t;
 
   // slot: one quad sampled from one layer
   typedef struct packed {
@@ -210,8 +216,8 @@ package slr_pkg;
     logic [TAG_W-1:0]   tag;
     logic               first;
     logic               last;
-    logic               pose_bank;
-    logic               bind_bank;
+    logic [SET_BANK_W-1:0] pose_bank;
+    logic [SET_BANK_W-1:0] bind_bank;
     logic               sof;
     logic               eol;
     logic               eof;

@@ -19,6 +19,8 @@ module slr_sched
     input  logic      [      NUM_EYES-1:0]       i_bind_bank,
     input  logic      [      NUM_EYES-1:0]       i_bind_pending,
     output logic      [      NUM_EYES-1:0]       o_bind_flip,
+    output logic      [      NUM_EYES-1:0]       o_capture,
+    output logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] o_capture_bank,
     input  owner_t    [NUM_SLOTS_BIND-1:0]       i_slot_owner,
     input  logic      [      NUM_EYES-1:0][15:0] i_lines_consumed,
     output logic      [      NUM_EYES-1:0]       o_lead_low,
@@ -66,8 +68,8 @@ module slr_sched
   logic        [ CTX_IDX_W-1:0]                               unit_ctx_r;
   logic        [           1:0]                               unit_scale_r;
   logic        [     TAG_W-1:0]                               unit_tag_r;
-  logic                                                       unit_pose_bank_r;
-  logic                                                       unit_bind_bank_r;
+  logic        [SET_BANK_W-1:0]                               unit_pose_bank_r;
+  logic        [SET_BANK_W-1:0]                               unit_bind_bank_r;
   logic        [   COORD_W-1:0]                               rt_x_r;
   logic        [   COORD_W-1:0]                               rt_y_r;
 
@@ -99,8 +101,24 @@ module slr_sched
   logic        [   NUM_CTX-1:0][  CREDIT_W-1:0]               be_used_r;
 
   // slots in flight
-  logic        [  NUM_EYES-1:0][           1:0][FLIGHT_W-1:0] pose_cnt_r;
-  logic        [  NUM_EYES-1:0][           1:0][FLIGHT_W-1:0] bind_cnt_r;
+  logic        [  NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
+  logic        [  NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] bind_cnt_r;
+
+  // writeback captures, shared by jobs that start with no commit between them
+  logic        [   NUM_CTX-1:0]                               cap_held_r;
+  logic        [   NUM_CTX-1:0][ CAPTURE_W-1:0]               cap_index_r;
+  logic        [   NUM_CTX-1:0]                               cap_eye_r;
+  logic        [  NUM_EYES-1:0][NUM_CAPTURE-1:0][CTX_W:0]     cap_refs_r;
+  logic        [  NUM_EYES-1:0]                               fresh_r;
+  logic        [  NUM_EYES-1:0][ CAPTURE_W-1:0]               fresh_index_r;
+  owner_t      [NUM_SLOTS_BIND-1:0]                           owner_seen_r;
+  logic        [  NUM_EYES-1:0][NUM_CAPTURE-1:0]              cap_free;
+  logic        [  NUM_EYES-1:0]                               cap_avail;
+  logic        [  NUM_EYES-1:0][ CAPTURE_W-1:0]               cap_pick;
+  logic                                                       cap_start;
+  logic                                                       cap_eye;
+  logic        [ CAPTURE_W-1:0]                               cap_index;
+  logic        [SET_BANK_W-1:0]                               be_bank;
   logic        [   NUM_CTX-1:0][  FLIGHT_W-1:0]               ctx_cnt_r;
 
   // decision terms
@@ -215,14 +233,16 @@ module slr_sched
 
       old_pose = !i_pose_bank[e];
       pose_free[e] = (pose_cnt_r[e][old_pose] == '0)
-                     && !(s0_valid_r && (s0_quad_r.eye == e[0]) && (s0_quad_r.pose_bank == old_pose))
+                     && !(s0_valid_r && (s0_quad_r.eye == e[0])
+                          && (s0_quad_r.pose_bank == SET_BANK_W'(old_pose)))
                      && !(s1_valid && (s1_cover.quad.eye == e[0])
-                          && (s1_cover.quad.pose_bank == old_pose));
+                          && (s1_cover.quad.pose_bank == SET_BANK_W'(old_pose)));
       old_bind = !i_bind_bank[e];
       bind_free[e] = (bind_cnt_r[e][old_bind] == '0)
-                     && !(s0_valid_r && (s0_quad_r.eye == e[0]) && (s0_quad_r.bind_bank == old_bind))
+                     && !(s0_valid_r && (s0_quad_r.eye == e[0])
+                          && (s0_quad_r.bind_bank == SET_BANK_W'(old_bind)))
                      && !(s1_valid && (s1_cover.quad.eye == e[0])
-                          && (s1_cover.quad.bind_bank == old_bind));
+                          && (s1_cover.quad.bind_bank == SET_BANK_W'(old_bind)));
 
       rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e]
                  && (!slice_start[e]
@@ -300,8 +320,8 @@ module slr_sched
       quad_nxt.scale = unit_scale_r;
       quad_nxt.ctx = unit_ctx_r;
       quad_nxt.tag = unit_tag_r;
-      quad_nxt.pose_bank = i_pose_bank[unit_eye_r];
-      quad_nxt.bind_bank = i_bind_bank[unit_eye_r];
+      quad_nxt.pose_bank = unit_pose_bank_r;
+      quad_nxt.bind_bank = unit_bind_bank_r;
       quad_nxt.eof = job_end;
       quad_nxt.col0 = COORD_W'(col0_scaled >> 1);
       quad_nxt.col1 = COORD_W'(col1_scaled >> 1);
@@ -355,10 +375,12 @@ module slr_sched
       rt_eye  = rt_ok[1];
     end
 
-    // a context that finished its job in this cycle is not picked again
+    // a context that finished its job in this cycle is not picked again, and a
+    // job that has not started waits for a capture of its eye
     for (int c = 0; c < NUM_CTX; c++) begin
       be_ok[c] = runnable[c] && credit_ok[c]
-                 && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c));
+                 && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
+                 && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
 
     // keep the current context while it has deficit, else visit the others in turn
@@ -419,8 +441,8 @@ module slr_sched
       unit_ctx_r <= '0;
       unit_scale_r <= '0;
       unit_tag_r <= '0;
-      unit_pose_bank_r <= 1'b0;
-      unit_bind_bank_r <= 1'b0;
+      unit_pose_bank_r <= '0;
+      unit_bind_bank_r <= '0;
       rt_x_r <= '0;
       rt_y_r <= '0;
       tie_eye_r <= 1'b0;
@@ -438,14 +460,14 @@ module slr_sched
           rt_y_r <= row_y_r[rt_eye];
           tie_eye_r <= !rt_eye;
           if (slice_start[rt_eye]) begin
-            unit_pose_bank_r <= i_pose_bank[rt_eye] ^ i_pose_pending[rt_eye];
+            unit_pose_bank_r <= SET_BANK_W'(i_pose_bank[rt_eye] ^ i_pose_pending[rt_eye]);
           end else begin
-            unit_pose_bank_r <= rt_pose_bank_r[rt_eye];
+            unit_pose_bank_r <= SET_BANK_W'(rt_pose_bank_r[rt_eye]);
           end
           if (row_y_r[rt_eye] == '0) begin
-            unit_bind_bank_r <= next_bind_r[rt_eye];
+            unit_bind_bank_r <= SET_BANK_W'(next_bind_r[rt_eye]);
           end else begin
-            unit_bind_bank_r <= frame_bind_r[rt_eye];
+            unit_bind_bank_r <= SET_BANK_W'(frame_bind_r[rt_eye]);
           end
         end else if (be_pick) begin
           unit_be_r <= 1'b1;
@@ -453,6 +475,8 @@ module slr_sched
           unit_eye_r <= i_job[be_ctx].eye;
           unit_scale_r <= i_job[be_ctx].scale;
           unit_tag_r <= i_job[be_ctx].tag;
+          unit_pose_bank_r <= be_bank;
+          unit_bind_bank_r <= be_bank;
         end
       end
     end
@@ -604,6 +628,95 @@ module slr_sched
     end
   end
 
+  // A capture is free once no job holds it and no quad of it is left in the
+  // engine. The eye's fresh capture still matches its active banks, so a job
+  // that starts now shares it.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      cap_pick[e] = '0;
+      for (int k = NUM_CAPTURE - 1; k >= 0; k--) begin
+        logic [SET_BANK_W-1:0] bank;
+        bank = SET_BANK_W'(2 + k);
+        cap_free[e][k] = (cap_refs_r[e][k] == '0)
+                         && (pose_cnt_r[e][2+k] == '0) && (bind_cnt_r[e][2+k] == '0)
+                         && !(s0_valid_r && s0_quad_r.be && (s0_quad_r.eye == e[0])
+                              && (s0_quad_r.pose_bank == bank))
+                         && !(s1_valid && s1_cover.quad.be && (s1_cover.quad.eye == e[0])
+                              && (s1_cover.quad.pose_bank == bank));
+        if (cap_free[e][k]) begin
+          cap_pick[e] = CAPTURE_W'(k);
+        end
+      end
+      cap_avail[e] = fresh_r[e] || (cap_free[e] != '0);
+    end
+
+    cap_eye = i_job[be_ctx].eye;
+    cap_start = decide && !rt_pick && be_pick && !cap_held_r[be_ctx];
+    if (cap_held_r[be_ctx]) begin
+      cap_index = cap_index_r[be_ctx];
+    end else if (fresh_r[cap_eye]) begin
+      cap_index = fresh_index_r[cap_eye];
+    end else begin
+      cap_index = cap_pick[cap_eye];
+    end
+    be_bank = SET_BANK_W'(2 + int'(cap_index));
+
+    for (int e = 0; e < NUM_EYES; e++) begin
+      o_capture[e] = cap_start && (cap_eye == e[0]) && !fresh_r[e];
+      o_capture_bank[e] = cap_index;
+    end
+  end
+
+  // hold, share and release captures
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_held_r <= '0;
+      cap_index_r <= '0;
+      cap_eye_r <= '0;
+      cap_refs_r <= '0;
+      fresh_r <= '0;
+      fresh_index_r <= '0;
+      owner_seen_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        for (int k = 0; k < NUM_CAPTURE; k++) begin
+          logic [CTX_W:0] refs;
+          refs = cap_refs_r[e][k];
+          if (cap_start && (cap_eye == e[0]) && (int'(cap_index) == k)) begin
+            refs = refs + 1'b1;
+          end
+          for (int c = 0; c < NUM_CTX; c++) begin
+            if (cap_held_r[c] && !i_job[c].valid && (cap_eye_r[c] == e[0])
+                && (int'(cap_index_r[c]) == k)) begin
+              refs = refs - 1'b1;
+            end
+          end
+          cap_refs_r[e][k] <= refs;
+        end
+
+        // any commit or owner change of the eye ends sharing
+        if (o_pose_flip[e] || o_bind_flip[e]
+            || (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS] != i_slot_owner[NUM_LAYERS*e+:NUM_LAYERS])) begin
+          fresh_r[e] <= 1'b0;
+        end else if (o_capture[e]) begin
+          fresh_r[e] <= 1'b1;
+          fresh_index_r[e] <= o_capture_bank[e];
+        end
+      end
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!i_job[c].valid) begin
+          cap_held_r[c] <= 1'b0;
+        end else if (cap_start && (int'(be_ctx) == c)) begin
+          cap_held_r[c] <= 1'b1;
+          cap_index_r[c] <= cap_index;
+          cap_eye_r[c] <= cap_eye;
+        end
+      end
+      owner_seen_r <= i_slot_owner;
+    end
+  end
+
   // job sizes and quantum grants, one context per cycle for the multiply
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -633,25 +746,25 @@ module slr_sched
       ctx_cnt_r  <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
-        for (int b = 0; b < 2; b++) begin
+        for (int b = 0; b < SET_BANKS; b++) begin
           logic [FLIGHT_W-1:0] pose_count;
           logic [FLIGHT_W-1:0] bind_count;
 
           pose_count = pose_cnt_r[e][b];
           bind_count = bind_cnt_r[e][b];
           if (push && (s1_cover.quad.eye == e[0])) begin
-            if (s1_cover.quad.pose_bank == b[0]) begin
+            if (s1_cover.quad.pose_bank == b[SET_BANK_W-1:0]) begin
               pose_count = pose_count + FLIGHT_W'(s1_count);
             end
-            if (s1_cover.quad.bind_bank == b[0]) begin
+            if (s1_cover.quad.bind_bank == b[SET_BANK_W-1:0]) begin
               bind_count = bind_count + FLIGHT_W'(s1_count);
             end
           end
           if (i_retire_valid && (i_retire.eye == e[0])) begin
-            if (i_retire.pose_bank == b[0]) begin
+            if (i_retire.pose_bank == b[SET_BANK_W-1:0]) begin
               pose_count = pose_count - 1'b1;
             end
-            if (i_retire.bind_bank == b[0]) begin
+            if (i_retire.bind_bank == b[SET_BANK_W-1:0]) begin
               bind_count = bind_count - 1'b1;
             end
           end

@@ -109,7 +109,7 @@ package slr_tcache_pkg;
     logic [TX_W-1:0]   tx;
     logic [TY_W-1:0]   ty;
     logic              eye;
-    logic              bind_bank;
+    logic [SET_BANK_W-1:0] bind_bank;
     logic [1:0]        layer;
     logic              plane;
     logic [CTX_W-1:0]  ctx;

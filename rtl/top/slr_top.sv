@@ -84,6 +84,8 @@ module slr_top
   logic [NUM_EYES-1:0]               pose_bank;
   logic [NUM_EYES-1:0]               pose_pending;
   logic [NUM_EYES-1:0]               pose_flip;
+  logic [NUM_EYES-1:0]               capture;
+  logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
@@ -196,6 +198,8 @@ module slr_top
     .o_pose_bank      (pose_bank),
     .o_pose_pending   (pose_pending),
     .i_pose_flip      (pose_flip),
+    .i_capture        (capture),
+    .i_capture_bank   (capture_bank),
     .o_slot_owner     (slot_owner),
     .o_ctx_reset_req  (ctx_reset_req),
     .i_ctx_clear      (ctx_clear),
@@ -261,6 +265,8 @@ module slr_top
     .i_bind_bank      (bind_bank),
     .i_bind_pending   (bind_pending),
     .o_bind_flip      (bind_flip),
+    .o_capture        (capture),
+    .o_capture_bank   (capture_bank),
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
     .o_lead_low       (lead_low),

@@ -155,6 +155,8 @@ package slr_csr_model_pkg;
     bit [1:0] frame_done;
     bit [1:0] pose_flip;
     bit [1:0] bind_flip;
+    bit [1:0] capture;
+    bit       capture_bank [2];
   } hw_events_t;
 
   typedef struct {
@@ -187,10 +189,10 @@ package slr_csr_model_pkg;
 
     // banks
     bit               pose_sel     [2];
-    bit        [31:0] pose_bank    [2]      [2][4] [POSE_WORDS];
+    bit        [31:0] pose_bank    [2]      [4][4] [POSE_WORDS];
     bit               bind_sel     [2];
-    bit        [31:0] bind_bank    [2]      [2][4] [BIND_WORDS];
-    bit        [ 7:0] bind_surface [2]      [2][4];
+    bit        [31:0] bind_bank    [2]      [4][4] [BIND_WORDS];
+    bit        [ 7:0] bind_surface [2]      [4][4];
 
     // pulses expected in the next cycle
     bit        [ 7:0] doorbell;
@@ -349,6 +351,16 @@ package slr_csr_model_pkg;
       bit [7:0] doorbell_nxt = 0;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
+
+      // captures copy the active banks from before this cycle's flip
+      for (int e = 0; e < 2; e++) begin
+        if (ev.capture[e]) begin
+          int k = 2 + ev.capture_bank[e];
+          pose_bank[e][k] = pose_bank[e][pose_sel[e]];
+          bind_bank[e][k] = bind_bank[e][bind_sel[e]];
+          bind_surface[e][k] = bind_surface[e][bind_sel[e]];
+        end
+      end
 
       // flips copy the shadow from before this cycle's write
       for (int e = 0; e < 2; e++) begin

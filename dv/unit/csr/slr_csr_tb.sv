@@ -35,6 +35,8 @@ module slr_csr_tb;
   logic        [      NUM_EYES-1:0]       pose_bank;
   logic        [      NUM_EYES-1:0]       pose_pending;
   logic        [      NUM_EYES-1:0]       pose_flip = '0;
+  logic        [      NUM_EYES-1:0]       capture = '0;
+  logic        [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank = '0;
   owner_t      [NUM_SLOTS_BIND-1:0]       slot_owner;
   logic        [       NUM_CTX-1:0]       ctx_reset_req;
   logic        [       NUM_CTX-1:0]       ctx_clear = '0;
@@ -77,6 +79,8 @@ module slr_csr_tb;
       .o_pose_bank     (pose_bank),
       .o_pose_pending  (pose_pending),
       .i_pose_flip     (pose_flip),
+      .i_capture       (capture),
+      .i_capture_bank  (capture_bank),
       .o_slot_owner    (slot_owner),
       .o_ctx_reset_req (ctx_reset_req),
       .i_ctx_clear     (ctx_clear),
@@ -152,7 +156,7 @@ module slr_csr_tb;
       check(pose_pending[e] == m.pose_pending[e], $sformatf("o_pose_pending[%0d]", e));
       check(bind_bank[e] == m.bind_sel[e], $sformatf("o_bind_bank[%0d]", e));
       check(bind_pending[e] == m.bind_pending[e], $sformatf("o_bind_pending[%0d]", e));
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < SET_BANKS; k++) begin
         for (int l = 0; l < NUM_LAYERS; l++) begin
           pose_t ep = m.exp_pose(e, k, l);
           bind_t eb = m.exp_bind(e, k, l);
@@ -189,6 +193,8 @@ module slr_csr_tb;
     ev.frame_done = frame_done_evt;
     ev.pose_flip = pose_flip;
     ev.bind_flip = bind_flip;
+    ev.capture = capture;
+    for (int e = 0; e < NUM_EYES; e++) ev.capture_bank[e] = capture_bank[e];
     a.valid = psel && penable;
     a.write = pwrite;
     a.addr = paddr;
@@ -245,6 +251,8 @@ module slr_csr_tb;
       for (int e = 0; e < NUM_EYES; e++) begin
         pose_flip[e] = pose_pending[e] && ($urandom_range(99) < flip_pct);
         bind_flip[e] = bind_pending[e] && ($urandom_range(99) < flip_pct);
+        capture[e] = ($urandom_range(99) < flip_pct / 2);
+        capture_bank[e] = CAPTURE_W'($urandom);
       end
     end
     if (random_hw && $urandom_range(15) == 0) begin
@@ -676,6 +684,7 @@ module slr_csr_tb;
     random_flips = 0;
     random_hw = 0;
     @(negedge clk);
+    capture = '0;
     underrun_evt = '0;
     frame_done_evt = '0;
     job_done_evt = '0;
@@ -1111,6 +1120,43 @@ module slr_csr_tb;
     check(bind_out[0][bind_bank[0]][3].surface == {key[7:5], 5'(key[4:0] + 1)},
           "changed base takes the next key");
 
+    $display("commit: writeback captures keep the active banks across commits");
+    wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hE000_0001, 0);
+    wr_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
+    wr_expect(16'h100 + 16'h40, 32'hE100_0001, 0);
+    wr_expect(16'h038, 32'h1, 0);
+    flip(1, 0);
+    flip(0, 0);
+    capture[0] = 1'b1;
+    capture_bank[0] = 1'b0;
+    @(negedge clk);
+    capture = '0;
+    wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hE000_0002, 0);
+    wr_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
+    wr_expect(16'h100 + 16'h40, 32'hE100_0002, 0);
+    wr_expect(16'h038, 32'h1, 0);
+    fork
+      flip(1, 0);
+      flip(0, 0);
+      begin
+        capture[0] = 1'b1;
+        capture_bank[0] = 1'b1;
+        @(negedge clk);
+        capture = '0;
+      end
+    join
+    check(live_border(0, 1) == 32'hE000_0002 && live_h0(0, 1) == 32'hE100_0002,
+          "display banks take the new commit");
+    check(bind_out[0][2][1].border == 32'hE000_0001 && pose_out[0][2][1].h[0] == 32'hE100_0001,
+          "first capture keeps the values of its start");
+    check(bind_out[0][3][1].border == 32'hE000_0001 && pose_out[0][3][1].h[0] == 32'hE100_0001,
+          "capture in a flip cycle takes the values from before the flip");
+    key = bind_out[0][2][1].surface;
+    wr_expect(16'h048, owners_one_to_one() & ~32'h0000_00F0, 0);
+    check(bind_out[0][2][1].border == 32'hE000_0001 && bind_out[0][2][1].surface == key,
+          "an owner change leaves the captures alone");
+    wr_expect(16'h048, owners_one_to_one(), 0);
+
     $display("commit: surface keys of two slots of one context, one step per rebind");
     wr_expect(16'h048, owners_one_to_one() & ~32'h000F_0000 | 32'h0008_0000, 0);
     for (int eye = 0; eye < NUM_EYES; eye++) begin
@@ -1143,6 +1189,7 @@ module slr_csr_tb;
     @(negedge clk);
     pose_flip = '0;
     bind_flip = '0;
+    capture = '0;
   endtask
 
   initial begin

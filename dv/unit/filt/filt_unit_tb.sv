@@ -383,7 +383,7 @@ module filt_unit_tb;
     bit       zero_alpha;
     bit       white;
     bit       faint;
-    base = slot_t'({$urandom(), $urandom()});
+    base = slot_t'({$urandom(), $urandom(), $urandom()});
     base.be = ($urandom_range(0, 3) == 0);
     base.x[0] = 1'b0;
     base.y[0] = 1'b0;
@@ -491,7 +491,7 @@ module filt_unit_tb;
     quiet = 1;
     do begin
       slots.delete();
-      base = slot_t'({$urandom(), $urandom()});
+      base = slot_t'({$urandom(), $urandom(), $urandom()});
       base.be = 0;
       base.x[0] = 1'b0;
       base.y[0] = 1'b0;
@@ -553,7 +553,7 @@ module filt_unit_tb;
       glb.yuv.c_offset = 10'($urandom());
     end
     for (int e = 0; e < NUM_EYES; e++)
-      for (int bk = 0; bk < 2; bk++)
+      for (int bk = 0; bk < SET_BANKS; bk++)
         for (int l = 0; l < NUM_LAYERS; l++) begin
           bind_t b;
           b = bind_t'({8{$urandom()}});
@@ -751,7 +751,7 @@ module filt_unit_tb;
     // quads whose output depends on the rounding of q
     randomize_config(0);
     for (int e = 0; e < NUM_EYES; e++)
-    for (int bk = 0; bk < 2; bk++)
+    for (int bk = 0; bk < SET_BANKS; bk++)
     for (int l = 0; l < NUM_LAYERS; l++) binds[e][bk][l].fmt = FMT_RGB10A2;
     in_rate = 100;
     rt_rate = 100;

@@ -181,7 +181,7 @@ module pdiv_unit_tb;
 
   function automatic xform_out_t random_input();
     xform_out_t t;
-    t.slot = slot_t'({$urandom(), $urandom()});
+    t.slot = slot_t'({$urandom(), $urandom(), $urandom()});
     for (int s = 0; s < NUM_SAMPLES; s++) begin
       t.trip[s].x = pick_xt();
       t.trip[s].y = pick_xt();

@@ -48,6 +48,8 @@ module slr_sched_tb;
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
   logic      [      NUM_EYES-1:0]       lead_low;
+  logic      [      NUM_EYES-1:0]       capture;
+  logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
 
   always #1 clk = ~clk;
 
@@ -64,6 +66,8 @@ module slr_sched_tb;
       .i_bind_bank     (bind_bank),
       .i_bind_pending  (bind_pending),
       .o_bind_flip     (bind_flip),
+      .o_capture       (capture),
+      .o_capture_bank  (capture_bank),
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
       .o_lead_low      (lead_low),
@@ -137,8 +141,17 @@ module slr_sched_tb;
   bit                                         launch_due;
   bit                                         launch_eye;
   bit                                         launch_bank;
-  int                                         flight_pose       [NUM_EYES] [2];
-  int                                         flight_bind       [NUM_EYES] [2];
+  int                                         flight_pose       [NUM_EYES] [SET_BANKS];
+  int                                         flight_bind       [NUM_EYES] [SET_BANKS];
+
+  // writeback captures: when each was taken, and the bank and start of each job
+  longint                                     capture_at        [NUM_EYES] [NUM_CAPTURE];
+  longint                                     eye_flip_at       [NUM_EYES];
+  longint                                     job_flip_seen     [ NUM_CTX];
+  int                                         job_bank          [ NUM_CTX];
+  longint                                     job_seen_at       [ NUM_CTX];
+  int                                         captures_taken;
+  int                                         captures_shared;
   int                                         flight_be         [ NUM_CTX];
   int                                         flight_counted    [ NUM_CTX];
   slot_t                                      exp_q             [       $];
@@ -202,8 +215,8 @@ module slr_sched_tb;
   endfunction
 
   // expected slots of one quad
-  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, bit pbank,
-                             bit bbank, bit sof, bit eol, bit eof);
+  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, int pbank,
+                             int bbank, bit sof, bit eol, bit eof);
     slot_t s;
     slot_t list[$];
     logic [3:0] in_image;
@@ -263,8 +276,8 @@ module slr_sched_tb;
     foreach (list[k]) begin
       list[k].scale = 2'(scale);
       list[k].tag = be ? TAG_W'(tag) : '0;
-      list[k].pose_bank = pbank;
-      list[k].bind_bank = bbank;
+      list[k].pose_bank = SET_BANK_W'(pbank);
+      list[k].bind_bank = SET_BANK_W'(bbank);
       list[k].sof = sof;
       list[k].eol = eol;
       list[k].eof = eof;
@@ -430,24 +443,32 @@ module slr_sched_tb;
             if ((q.dx % 16 != 0) || (q.dy % 16 != 0)) begin
               seen_switch += int'(last_rt || (last_ctx != c[CTX_W-1:0]));
             end
-            // a writeback quad takes the banks current when stage 0 built it, which can be
-            // up to eight quads before it leaves, so a flip inside that window allows either
-            begin
-              bit     pbank;
-              bit     bbank;
-              longint window;
-              window = quad_seen_at[quad_seen_index];
-              pbank  = pose_bank[job[c].eye];
-              bbank  = bind_bank[job[c].eye];
-              if (pose_flip_at[job[c].eye] >= window - 1) begin
-                pbank = slot.pose_bank;
+            // A job keeps the capture bank of its first quad. A capture taken before
+            // the job arrived is shared, which is right only with no commit between.
+            if (be_quads[c].size() + 1 == be_quads_total[c]) begin
+              int e;
+              int k;
+              e = job[c].eye;
+              k = int'(slot.pose_bank) - 2;
+              job_bank[c] = slot.pose_bank;
+              check((k >= 0) && (slot.bind_bank == slot.pose_bank), $sformatf(
+                    "job of context %0d starts on banks %0d and %0d", c, slot.pose_bank,
+                    slot.bind_bank));
+              if (k >= 0) begin
+                check(capture_at[e][k] >= 0, "job starts on a capture never taken");
+                if (capture_at[e][k] < job_seen_at[c]) begin
+                  captures_shared++;
+                  check(job_flip_seen[c] < capture_at[e][k], $sformatf(
+                        "context %0d shares capture %0d of eye %0d taken at %0d across a commit at %0d",
+                        c, k, e, capture_at[e][k], job_flip_seen[c]));
+                end
               end
-              if (bind_flip_at[job[c].eye] >= window - 1) begin
-                bbank = slot.bind_bank;
-              end
-              expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, pbank, bbank,
-                          1'b0, 1'b0, be_quads[c].size() == 0);
             end
+            check(slot.pose_bank == job_bank[c] && slot.bind_bank == job_bank[c], $sformatf(
+                  "context %0d quad on banks %0d and %0d, job started on %0d", c, slot.pose_bank,
+                  slot.bind_bank, job_bank[c]));
+            expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, job_bank[c],
+                        job_bank[c], 1'b0, 1'b0, be_quads[c].size() == 0);
             if (be_quads[c].size() == 0) begin
               job_issued_all[c] = 1'b1;
             end
@@ -529,11 +550,25 @@ module slr_sched_tb;
           end
           pose_flips[e]++;
           pose_flip_at[e] = cyc;
+          eye_flip_at[e] = cyc;
+        end
+        if (capture[e]) begin
+          int k;
+          k = capture_bank[e];
+          captures_taken++;
+          foreach (job_live[c]) begin
+            if (job_live[c] && (job[c].eye == e[0]) && (be_quads[c].size() != be_quads_total[c])) begin
+              check(job_bank[c] != 2 + k, $sformatf(
+                    "capture %0d of eye %0d taken again while context %0d renders from it", k, e, c));
+            end
+          end
+          capture_at[e][k] = cyc;
         end
         if (bind_flip[e]) begin
           check(bind_pending[e], "binding flip without a pending commit");
           bind_flips[e]++;
           bind_flip_at[e] = cyc;
+          eye_flip_at[e] = cyc;
           launch_due = 1'b1;
           launch_eye = e[0];
           launch_bank = !bind_bank[e];
@@ -631,6 +666,10 @@ module slr_sched_tb;
         if (pose_raise_at[e] == cyc + 1) begin
           pose_pending[e] <= 1'b1;
         end
+        if (capture[e]) begin
+          pose[e][2+capture_bank[e]] <= pose[e][pose_bank[e]];
+          bind_cfg[e][2+capture_bank[e]] <= bind_cfg[e][bind_bank[e]];
+        end
         if (bind_flip[e]) begin
           bind_cfg[e][!bind_bank[e]] <= bind_shadow[e];
           bind_bank[e] <= !bind_bank[e];
@@ -673,6 +712,8 @@ module slr_sched_tb;
             job[c] = j;
             plan_job(c);
             job_live[c] = 1'b1;
+            job_seen_at[c] = cyc + 1;
+            job_flip_seen[c] = eye_flip_at[j.eye];
             job_issued_all[c] = 1'b0;
           end
         end
@@ -848,8 +889,10 @@ module slr_sched_tb;
       pose_raise_at[e] = -1;
       bind_raise_at[e] = -1;
       first_pose_flip_at[e] = -1;
-      flight_pose[e] = '{0, 0};
-      flight_bind[e] = '{0, 0};
+      flight_pose[e] = '{default: 0};
+      flight_bind[e] = '{default: 0};
+      capture_at[e] = '{default: -1};
+      eye_flip_at[e] = -1;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       flight_be[c] = 0;
@@ -1014,6 +1057,29 @@ module slr_sched_tb;
     end
     $display("300 short drains done at cycle %0d", cyc);
 
+    // commits while writeback jobs run, so jobs span commits and captures are taken again
+    retire_max = 120;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      learn_pose[e] = 1'b1;
+      learn_bind[e] = 1'b1;
+    end
+    for (int k = 0; k < 40; k++) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        int x0;
+        int y0;
+        x0 = urange(0, WIDTH - 8);
+        y0 = urange(0, HEIGHT - 8);
+        pose_shadow[e][urange(0, 3)] = rect(x0, y0, x0 + urange(1, WIDTH), y0 + urange(1, HEIGHT));
+        pose_raise_at[e] = cyc + urange(2, 40);
+        if (k % 4 == 0) begin
+          bind_raise_at[e] = cyc + urange(2, 40);
+        end
+      end
+      run_cycles(urange(200, 700));
+    end
+    $display("commits during writeback done at cycle %0d: %0d captures taken, %0d shared",
+             cyc, captures_taken, captures_shared);
+
     // stop all work and check that every in-flight count returns to zero
     be_on = 1'b0;
     while ((job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
@@ -1038,6 +1104,9 @@ module slr_sched_tb;
     run_cycles(6000);
     $display("full rate: o_slot_valid in %0d of %0d cycles", valid_cycles, busy_cycles);
     check(valid_cycles * 100 >= busy_cycles * 99, "slot port below one slot per clock");
+    $display("writeback captures: %0d taken, %0d job starts shared one", captures_taken,
+             captures_shared);
+    check(captures_taken > 0 && captures_shared > 0, "captures not exercised");
   endtask
 
   task automatic test_slack();

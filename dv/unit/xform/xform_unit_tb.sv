@@ -100,7 +100,7 @@ module xform_unit_tb;
 
   function automatic mesh_out_t random_input();
     mesh_out_t m;
-    m.slot = slot_t'({$urandom(), $urandom()});
+    m.slot = slot_t'({$urandom(), $urandom(), $urandom()});
     for (int s = 0; s < NUM_SAMPLES; s++) begin
       m.pos[s].x = pick24();
       m.pos[s].y = pick24();
@@ -119,7 +119,7 @@ module xform_unit_tb;
 
   task automatic randomize_pose();
     for (int e = 0; e < NUM_EYES; e++)
-      for (int b = 0; b < 2; b++)
+      for (int b = 0; b < SET_BANKS; b++)
         for (int l = 0; l < NUM_LAYERS; l++) begin
           for (int k = 0; k < 9; k++) pose[e][b][l].h[k] = pick32();
           pose[e][b][l].x0 = COORD_W'($urandom());
