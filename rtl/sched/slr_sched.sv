@@ -46,6 +46,7 @@ module slr_sched
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
   localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
+  localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(2);
   localparam logic [COORD_W-1:0] QUAD_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [CREDIT_W-1:0] QUAD_CREDITS = CREDIT_W'(SLOTS_PER_QUAD);
@@ -124,6 +125,7 @@ module slr_sched
   // decision terms
   logic        [  NUM_EYES-1:0]                               due;
   logic        [  NUM_EYES-1:0]                               slice_start;
+  logic        [  NUM_EYES-1:0]                               late;
   logic        [  NUM_EYES-1:0]                               pose_free;
   logic        [  NUM_EYES-1:0]                               bind_free;
   logic        [  NUM_EYES-1:0]                               rt_ok;
@@ -230,6 +232,11 @@ module slr_sched
 
       due[e] = (lead[e] < $signed({12'd0, i_glb.lead_target})) && (lead[e] <= LEAD_ROOM);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
+
+      // A row pair the sink has already passed is skipped, except a frame's
+      // first and last, which carry its start and end.
+      late[e] = (lead[e] <= LEAD_LATE) && (row_y_r[e] != '0)
+                && (row_y_r[e] + QUAD_STEP < i_glb.height);
 
       old_pose = !i_pose_bank[e];
       pose_free[e] = (pose_cnt_r[e][old_pose] == '0)
@@ -452,7 +459,7 @@ module slr_sched
         rt_x_r <= rt_x_r + QUAD_STEP;
       end
       if (decide) begin
-        unit_active_r <= rt_pick || be_pick;
+        unit_active_r <= rt_pick ? !late[rt_eye] : be_pick;
         if (rt_pick) begin
           unit_be_r <= 1'b0;
           unit_eye_r <= rt_eye;
@@ -813,7 +820,9 @@ module slr_sched
   assign rt_first = o_slot_valid && i_slot_ready && !o_slot.be && o_slot.first;
   assign rt_in_order = !order_known_r[o_slot.eye]
                        || ((o_slot.x == order_x_r[o_slot.eye]) && (o_slot.y == order_y_r[o_slot.eye]))
-                       || ((o_slot.x == '0) && (o_slot.y == '0));
+                       || ((o_slot.x == '0) && (o_slot.y == '0))
+                       || ((o_slot.x == '0) && (order_x_r[o_slot.eye] == '0)
+                           && (o_slot.y > order_y_r[o_slot.eye]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

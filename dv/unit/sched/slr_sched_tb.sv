@@ -151,6 +151,8 @@ module slr_sched_tb;
   int                                         job_bank          [ NUM_CTX];
   longint                                     job_seen_at       [ NUM_CTX];
   int                                         captures_taken;
+  bit                                         skip_check_on;
+  int                                         skipped_pairs;
   int                                         captures_shared;
   int                                         flight_be         [ NUM_CTX];
   int                                         flight_counted    [ NUM_CTX];
@@ -354,7 +356,7 @@ module slr_sched_tb;
           check(!lead_low[e], $sformatf("eye %0d lead floor flag with lead %0d", e, cur));
           floor_checks[0]++;
         end
-        if (cur == lead_prev[e] && cur < 0) begin
+        if (cur == lead_prev[e] && cur < 0 && !skip_check_on) begin
           check(lead_low[e], $sformatf("eye %0d no lead floor flag with lead %0d", e, cur));
           floor_checks[1]++;
         end
@@ -379,6 +381,27 @@ module slr_sched_tb;
           if (rt_next_x[e] != 0) begin
             check(last_rt && (last_eye == e[0]), "row pair interrupted by another stream");
           end else begin
+            // Row pairs skipped since the last one must have been passed by the
+            // sink, and neither a frame's first nor its last.
+            while ((int'(slot.y) > rt_next_y[e]) && (slot.x == '0)) begin
+              check((rt_next_y[e] != 0) && (rt_next_y[e] + 2 < HEIGHT), $sformatf(
+                    "eye %0d skipped row pair %0d at a frame edge", e, rt_next_y[e]));
+              check(produced_lines[e] + 1 < int'(lines_consumed[e]), $sformatf(
+                    "eye %0d skipped row pair %0d at line %0d with %0d lines sent", e,
+                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
+              if (rt_next_y[e] % SLICE_LINES == 0) begin
+                slices_seen[e]++;
+              end
+              produced_lines[e] += 2;
+              completed_lines[e] += 2;
+              rt_next_y[e] += 2;
+              skipped_pairs++;
+            end
+            if (skip_check_on && (rt_next_y[e] != 0) && (rt_next_y[e] + 2 < HEIGHT)) begin
+              check(produced_lines[e] + 1 >= int'(lines_consumed[e]), $sformatf(
+                    "eye %0d issued row pair %0d at line %0d with %0d lines sent", e,
+                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
+            end
             // slack rule at each row pair start
             if (test_name == "slack") begin
               int o;
@@ -858,6 +881,8 @@ module slr_sched_tb;
     bind_bank = '0;
     bind_pending = '0;
     lines_consumed = '0;
+    skip_check_on = 1'b0;
+    skipped_pairs = 0;
     flight_q.delete();
     exp_q.delete();
     retire_hold_until = 0;
@@ -1157,6 +1182,39 @@ module slr_sched_tb;
     check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
   endtask
 
+  // stall the slot port while the sinks run ahead, then check the skip and the recovery
+  task automatic test_recover();
+    start_pass(32'h5eed_0004);
+    ready_pct = 100;
+    retire_max = 30;
+    consume_auto = 1'b0;
+    be_on = 1'b0;
+    skip_check_on = 1'b1;
+    wait_quiet();
+    for (int round = 0; round < 30; round++) begin
+      int skipped_before;
+      skipped_before = skipped_pairs;
+      ready_pct = 0;
+      run_cycles(20);
+      for (int e = 0; e < NUM_EYES; e++) begin
+        lines_consumed[e] <= 16'(produced_lines[e] + urange(0, 3 * SLICE_LINES));
+      end
+      run_cycles(urange(20, 200));
+      ready_pct = (round % 3 == 0) ? 100 : 60;
+      wait_quiet();
+      for (int e = 0; e < NUM_EYES; e++) begin
+        check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
+              "eye %0d recovered to lead %0d with target %0d", e, lead_of(e), glb.lead_target));
+      end
+      $display("round %0d cycle %0d: %0d row pairs skipped, leads %0d and %0d", round, cyc,
+               skipped_pairs - skipped_before, lead_of(0), lead_of(1));
+      $fflush();
+    end
+    check(skipped_pairs > 20, $sformatf("only %0d row pairs skipped", skipped_pairs));
+    check(frames_done[0] > 0 && frames_done[1] > 0, "no frame completed across the stalls");
+    check(cyc < WATCHDOG, "cycle watchdog expired in the recovery test");
+  endtask
+
   // pose commit raised at a given cycle, a second one right after the first flip
   task automatic pose_pass(longint raise, int switch_slice, bit learn, int unsigned seed);
     bit second;
@@ -1321,6 +1379,7 @@ module slr_sched_tb;
       "slack": test_slack();
       "commit": test_commit();
       "drr": test_drr();
+      "recover": test_recover();
       default: check(0, {"unknown test ", test_name});
     endcase
     $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);
