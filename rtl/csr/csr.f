@@ -4,4 +4,5 @@ slr_csr_pose.sv
 slr_csr_bind.sv
 slr_csr_ctx.sv
 slr_csr_glb.sv
+slr_csr_sweep.sv
 slr_csr.sv

@@ -31,6 +31,11 @@ module slr_csr
     input  logic        [               NUM_EYES-1:0]       i_pose_flip,
     input  logic        [               NUM_EYES-1:0]       i_capture,
     input  logic        [               NUM_EYES-1:0][CAPTURE_W-1:0] i_capture_bank,
+    input  logic        [               NUM_EYES-1:0][NUM_CAPTURE-1:0] i_capture_busy,
+    output logic                                            o_sweep_valid,
+    output logic        [                        7:0]       o_sweep_key,
+    input  logic                                            i_sweep_ready,
+    input  logic                                            i_sweep_done,
     output owner_t      [         NUM_SLOTS_BIND-1:0]       o_slot_owner,
     output logic        [                NUM_CTX-1:0]       o_ctx_reset_req,
     input  logic        [                NUM_CTX-1:0]       i_ctx_clear,
@@ -92,6 +97,11 @@ module slr_csr
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_commit;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_pending;
   logic     [NUM_SLOTS_BIND-1:0]           owner_change;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_clean;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] sweep_want;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0][7:0] sweep_key;
+  logic                                    sweep_done;
+  logic     [         7:0]                 sweep_done_key;
   logic     [ NUM_CTX-1:0]               ctx_irq;
   logic                                  glb_irq;
 
@@ -213,23 +223,44 @@ module slr_csr
     slr_csr_bind #(
         .EYE(1'(e))
     ) u_bind (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_wr       (bind_wr),
-        .i_rd_offset(req_r.offset),
-        .o_rdata    (bind_rdata[e]),
-        .i_commit      (slot_commit[e]),
-        .i_owner_change(owner_change[NUM_LAYERS*e+:NUM_LAYERS]),
-        .i_flip        (i_bind_flip[e]),
-        .i_capture     (i_capture[e]),
-        .i_capture_bank(i_capture_bank[e]),
-        .o_bind        (o_bind[e]),
-        .o_bank        (o_bind_bank[e]),
-        .o_pending     (slot_pending[e])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_wr            (bind_wr),
+        .i_rd_offset     (req_r.offset),
+        .o_rdata         (bind_rdata[e]),
+        .i_commit        (slot_commit[e]),
+        .i_owner_change  (owner_change[NUM_LAYERS*e+:NUM_LAYERS]),
+        .i_flip          (i_bind_flip[e]),
+        .i_capture       (i_capture[e]),
+        .i_capture_bank  (i_capture_bank[e]),
+        .o_bind          (o_bind[e]),
+        .o_bank          (o_bind_bank[e]),
+        .o_pending       (slot_pending[e]),
+        .o_clean         (slot_clean[e]),
+        .i_capture_busy  (i_capture_busy[e]),
+        .o_sweep_want    (sweep_want[e]),
+        .o_sweep_key     (sweep_key[e]),
+        .i_sweep_done    (sweep_done),
+        .i_sweep_done_key(sweep_done_key)
     );
 
-    assign o_bind_pending[e] = |slot_pending[e];
+    // a commit waits until every key it would make active is swept
+    assign o_bind_pending[e] = (slot_pending[e] != '0) && ((slot_pending[e] & ~slot_clean[e]) == '0);
   end
+
+  // sweep keys before their reuse
+  slr_csr_sweep u_sweep (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_want       (sweep_want),
+      .i_key        (sweep_key),
+      .o_sweep_valid(o_sweep_valid),
+      .o_sweep_key  (o_sweep_key),
+      .i_sweep_ready(i_sweep_ready),
+      .i_sweep_done (i_sweep_done),
+      .o_done       (sweep_done),
+      .o_done_key   (sweep_done_key)
+  );
 
   // context pages
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
@@ -316,7 +347,8 @@ module slr_csr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> o_pose_pending[e]);
     a_bind_commit_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (slot_commit[e] != '0) && (owner_change[NUM_LAYERS*e+:NUM_LAYERS] == '0) |=> o_bind_pending[e]);
+      (slot_commit[e] != '0) && (owner_change[NUM_LAYERS*e+:NUM_LAYERS] == '0)
+      |=> (slot_pending[e] != '0));
   end
 `endif
 

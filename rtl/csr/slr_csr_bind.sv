@@ -19,7 +19,13 @@ module slr_csr_bind
     input  logic    [CAPTURE_W-1:0]                i_capture_bank,
     output bind_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_bind,
     output logic                                   o_bank,
-    output logic    [NUM_LAYERS-1:0]               o_pending
+    output logic    [NUM_LAYERS-1:0]               o_pending,
+    output logic    [NUM_LAYERS-1:0]               o_clean,
+    input  logic    [NUM_CAPTURE-1:0]              i_capture_busy,
+    output logic    [NUM_LAYERS-1:0]               o_sweep_want,
+    output logic    [NUM_LAYERS-1:0][7:0]          o_sweep_key,
+    input  logic                                   i_sweep_done,
+    input  logic    [           7:0]               i_sweep_done_key
 );
 
   localparam int SURFACE_COUNT_W = 5;
@@ -46,6 +52,15 @@ module slr_csr_bind
   logic  [NUM_LAYERS-1:0]                 step;
   logic  [NUM_LAYERS-1:0]                 rebound_r;
   logic  [NUM_LAYERS-1:0]                 rebound_nxt;
+
+  // key cleanliness: the current key and the next one are free of old lines
+  logic  [NUM_LAYERS-1:0]                 wrapped_r;
+  logic  [NUM_LAYERS-1:0]                 cur_clean_r;
+  logic  [NUM_LAYERS-1:0]                 next_clean_r;
+  logic  [NUM_LAYERS-1:0][7:0]            cur_key;
+  logic  [NUM_LAYERS-1:0][7:0]            next_key;
+  logic  [NUM_LAYERS-1:0]                 cur_held;
+  logic  [NUM_LAYERS-1:0]                 next_held;
 
   // register view of one shadow word, which never shows the surface key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,6 +176,57 @@ module slr_csr_bind
     end
   end
 
+  // Keys not yet used since reset need no sweep, because reset empties the
+  // cache. A key is held while an enabled display or busy capture entry
+  // carries it, and is swept only once nothing holds it.
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      cur_key[l] = shadow_r[l].surface;
+      next_key[l] = {shadow_r[l].surface[7:SURFACE_COUNT_W],
+                     shadow_r[l].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1)};
+      cur_held[l] = 1'b0;
+      next_held[l] = 1'b0;
+      for (int b = 0; b < SET_BANKS; b++) begin
+        logic live;
+        live = bank_set[b][l].enable && ((b < 2) || i_capture_busy[(b+NUM_CAPTURE-2)%NUM_CAPTURE]);
+        cur_held[l] = cur_held[l] || (live && bank_set[b][l].surface == cur_key[l]);
+        next_held[l] = next_held[l] || (live && bank_set[b][l].surface == next_key[l]);
+      end
+      o_sweep_want[l] = (!cur_clean_r[l] && !cur_held[l]) || (!next_clean_r[l] && !next_held[l]);
+      o_sweep_key[l] = !cur_clean_r[l] ? cur_key[l] : next_key[l];
+      if (!cur_clean_r[l] && cur_held[l]) begin
+        o_sweep_want[l] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wrapped_r <= '0;
+      cur_clean_r <= '1;
+      next_clean_r <= '1;
+    end else begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        logic cur_done;
+        logic next_done;
+        logic [SURFACE_COUNT_W-1:0] count;
+        cur_done = i_sweep_done && i_sweep_done_key == cur_key[l];
+        next_done = i_sweep_done && i_sweep_done_key == next_key[l];
+        count = next_key[l][SURFACE_COUNT_W-1:0];
+        if (step[l]) begin
+          wrapped_r[l] <= wrapped_r[l] || (count == '0);
+          cur_clean_r[l] <= next_clean_r[l] || next_done;
+          next_clean_r[l] <= !wrapped_r[l] && (count != '0) && (count != '1);
+        end else begin
+          cur_clean_r[l] <= cur_clean_r[l] || cur_done;
+          next_clean_r[l] <= next_clean_r[l] || next_done;
+        end
+      end
+    end
+  end
+
+  assign o_clean = cur_clean_r;
+
   // hold two banks and the pending request
   slr_csr_bank #(
       .WIDTH  ($bits(bind_t)),
@@ -190,6 +256,10 @@ module slr_csr_bind
   assign o_bind = bank_set;
 
 `ifndef SYNTHESIS
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_check
+    a_commit_clean_key :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip && o_pending[l] |-> cur_clean_r[l]);
+  end
   a_key_names_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       shadow_r[1].surface[7:SURFACE_COUNT_W] == {EYE, 2'd1});

@@ -21,6 +21,7 @@ module slr_sched
     output logic      [      NUM_EYES-1:0]       o_bind_flip,
     output logic      [      NUM_EYES-1:0]       o_capture,
     output logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] o_capture_bank,
+    output logic      [      NUM_EYES-1:0][NUM_CAPTURE-1:0] o_capture_busy,
     input  owner_t    [NUM_SLOTS_BIND-1:0]       i_slot_owner,
     input  logic      [      NUM_EYES-1:0][15:0] i_lines_consumed,
     output logic      [      NUM_EYES-1:0]       o_lead_low,
@@ -673,6 +674,8 @@ module slr_sched
       o_capture_bank[e] = cap_index;
     end
   end
+
+  assign o_capture_busy = ~cap_free;
 
   // hold, share and release captures
   always_ff @(posedge i_clk) begin

@@ -86,6 +86,13 @@ module slr_top
   logic [NUM_EYES-1:0]               pose_flip;
   logic [NUM_EYES-1:0]               capture;
   logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
+  logic [NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              sweep_valid;
+  logic [7:0]                        sweep_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              sweep_ready;
+  logic                              sweep_done;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
@@ -200,6 +207,11 @@ module slr_top
     .i_pose_flip      (pose_flip),
     .i_capture        (capture),
     .i_capture_bank   (capture_bank),
+    .i_capture_busy   (capture_busy),
+    .o_sweep_valid    (sweep_valid),
+    .o_sweep_key      (sweep_key),
+    .i_sweep_ready    (sweep_ready),
+    .i_sweep_done     (sweep_done),
     .o_slot_owner     (slot_owner),
     .o_ctx_reset_req  (ctx_reset_req),
     .i_ctx_clear      (ctx_clear),
@@ -251,6 +263,11 @@ module slr_top
     .o_reset_done_evt (reset_done_evt)
   );
 
+  // The texture cache does not answer sweeps yet, so they are tied off and a
+  // binding commit that needs a swept key waits.
+  assign sweep_ready = 1'b0;
+  assign sweep_done  = 1'b0;
+
   // slice scheduler and quad walker
   slr_sched u_sched (
     .i_clk            (i_clk),
@@ -267,6 +284,7 @@ module slr_top
     .o_bind_flip      (bind_flip),
     .o_capture        (capture),
     .o_capture_bank   (capture_bank),
+    .o_capture_busy   (capture_busy),
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
     .o_lead_low       (lead_low),

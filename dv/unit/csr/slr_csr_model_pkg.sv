@@ -157,6 +157,8 @@ package slr_csr_model_pkg;
     bit [1:0] bind_flip;
     bit [1:0] capture;
     bit       capture_bank [2];
+    bit       sweep_done;
+    bit [7:0] sweep_done_key;
   } hw_events_t;
 
   typedef struct {
@@ -178,6 +180,9 @@ package slr_csr_model_pkg;
     bit        [31:0] c            [8][int];
     bit        [31:0] b            [8][int];
     bit        [ 7:0] surface      [8];
+    bit               wrapped      [8];
+    bit               cur_clean    [8];
+    bit               next_clean   [8];
     bit               rebound      [8];
     bit        [31:0] underrun_cnt [2];
     bit        [ 3:0] irq_status;
@@ -216,6 +221,9 @@ package slr_csr_model_pkg;
         b[x].delete();
         foreach (bt[i]) b[x][bt[i].offset] = bt[i].reset;
         surface[x] = 8'(x << 5);
+        wrapped[x] = 0;
+        cur_clean[x] = 1;
+        next_clean[x] = 1;
         rebound[x] = 0;
         c_irq_status[x] = 0;
       end
@@ -337,9 +345,32 @@ package slr_csr_model_pkg;
     endfunction
 
     // step a slot's key at most once between two of its commits, the slot in its top bits
+    // A key value not used since reset is clean, since reset empties the
+    // cache, and any other becomes clean when a sweep of it is answered.
     function void step_key(int s);
-      if (!rebound[s]) surface[s] = {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+      if (!rebound[s]) begin
+        surface[s] = {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+        if (surface[s][4:0] == 0) wrapped[s] = 1;
+        cur_clean[s] = next_clean[s];
+        next_clean[s] = !wrapped[s] && surface[s][4:0] != 31;
+      end
       rebound[s] = 1;
+    endfunction
+
+    function bit [7:0] next_key(int s);
+      return {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+    endfunction
+
+    // an enabled display entry or a capture in use carries the key
+    function bit held(bit [7:0] key, bit [1:0][1:0] capture_busy);
+      int s = key[7:5];
+      int e = s / 4;
+      int l = s % 4;
+      for (int k = 0; k < 4; k++) begin
+        if (k >= 2 && !capture_busy[e][k-2]) continue;
+        if (bind_bank[e][k][l][0][0] && bind_surface[e][k][l] == key) return 1;
+      end
+      return 0;
     endfunction
 
     // one clock edge: flips, then the access, then the events
@@ -351,6 +382,14 @@ package slr_csr_model_pkg;
       bit [7:0] doorbell_nxt = 0;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
+
+      // a sweep answer cleans its key
+      if (ev.sweep_done) begin
+        for (int x = 0; x < 8; x++) begin
+          if (ev.sweep_done_key == surface[x]) cur_clean[x] = 1;
+          if (ev.sweep_done_key == next_key(x)) next_clean[x] = 1;
+        end
+      end
 
       // captures copy the active banks from before this cycle's flip
       for (int e = 0; e < 2; e++) begin
@@ -445,7 +484,12 @@ package slr_csr_model_pkg;
 
       // pending requests
       pose_pending = (pose_pending & ~ev.pose_flip) | pose_set;
-      for (int e = 0; e < 2; e++) bind_pending[e] = |slot_pending[4*e+:4];
+      for (int e = 0; e < 2; e++) begin
+        bind_pending[e] = |slot_pending[4*e+:4];
+        for (int l = 0; l < 4; l++) begin
+          if (slot_pending[4*e+l] && !cur_clean[4*e+l]) bind_pending[e] = 0;
+        end
+      end
 
       // events after clears
       for (int e = 0; e < 2; e++) begin

@@ -37,6 +37,11 @@ module slr_csr_tb;
   logic        [      NUM_EYES-1:0]       pose_flip = '0;
   logic        [      NUM_EYES-1:0]       capture = '0;
   logic        [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank = '0;
+  logic        [      NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy = '0;
+  logic                                   sweep_valid;
+  logic        [               7:0]       sweep_key;
+  logic                                   sweep_ready = 1'b0;
+  logic                                   sweep_done = 1'b0;
   owner_t      [NUM_SLOTS_BIND-1:0]       slot_owner;
   logic        [       NUM_CTX-1:0]       ctx_reset_req;
   logic        [       NUM_CTX-1:0]       ctx_clear = '0;
@@ -81,6 +86,11 @@ module slr_csr_tb;
       .i_pose_flip     (pose_flip),
       .i_capture       (capture),
       .i_capture_bank  (capture_bank),
+      .i_capture_busy  (capture_busy),
+      .o_sweep_valid   (sweep_valid),
+      .o_sweep_key     (sweep_key),
+      .i_sweep_ready   (sweep_ready),
+      .i_sweep_done    (sweep_done),
       .o_slot_owner    (slot_owner),
       .o_ctx_reset_req (ctx_reset_req),
       .i_ctx_clear     (ctx_clear),
@@ -114,6 +124,37 @@ module slr_csr_tb;
 
   always #1 clk = !clk;
 
+  // sweep stub: takes a request after a random wait and answers after a random latency
+  int       sweep_latency_max = 6;
+  bit       sweep_hold = 0;
+  bit       stub_busy = 0;
+  bit [7:0] stub_key;
+  int       stub_wait;
+  bit       stub_same_cycle;
+  int       sweeps_taken = 0;
+  int       sweeps_answered = 0;
+  bit       key_dirty [256];
+  bit       key_used_in_sweep [256];
+  bit       key_sweeping [256];
+
+  always @(negedge clk) begin
+    sweep_done = 1'b0;
+    sweep_ready = 1'b0;
+    stub_same_cycle = 1'b0;
+    if (rst_n) begin
+      if (stub_busy && !sweep_hold) begin
+        if (stub_wait == 0) sweep_done = 1'b1;
+        else stub_wait--;
+      end
+      if (sweep_valid && !stub_busy && $urandom_range(3) != 0) begin
+        sweep_ready = 1'b1;
+        if ($urandom_range(7) == 0 && !sweep_hold) begin
+          sweep_done = 1'b1;
+          stub_same_cycle = 1'b1;
+        end
+      end
+    end
+  end
   // cycle watchdog
   always @(posedge clk) begin
     cycle_count++;
@@ -195,6 +236,8 @@ module slr_csr_tb;
     ev.bind_flip = bind_flip;
     ev.capture = capture;
     for (int e = 0; e < NUM_EYES; e++) ev.capture_bank[e] = capture_bank[e];
+    ev.sweep_done = rst_n && sweep_done;
+    ev.sweep_done_key = stub_same_cycle ? sweep_key : stub_key;
     a.valid = psel && penable;
     a.write = pwrite;
     a.addr = paddr;
@@ -202,6 +245,9 @@ module slr_csr_tb;
     a.strb = pstrb;
     a.prot = pprot;
     if (!rst_n) begin
+      key_dirty = '{default: 0};
+      key_sweeping = '{default: 0};
+      stub_busy = 0;
       check(!pready, "o_pready high in reset");
       m.reset();
     end else begin
@@ -223,9 +269,66 @@ module slr_csr_tb;
         check(prdata == exp_data, $sformatf(
               "read %h: o_prdata %h expected %h", a.addr, prdata, exp_data));
       end
+      sweep_checks();
       m.cycle(a, ev);
     end
   end
+
+  // Check every sweep request against the key rules and every commit against
+  // the history of its key: a key that carried lines must have been swept
+  // after its last use before it becomes active again.
+  function automatic void sweep_checks();
+    bit [1:0][1:0] busy;
+    for (int e = 0; e < NUM_EYES; e++) busy[e] = capture_busy[e];
+    for (int e = 0; e < NUM_EYES; e++) begin
+      for (int k = 0; k < SET_BANKS; k++) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          if (bind_out[e][k][l].enable && (k < 2 || capture_busy[e][k-2])) begin
+            key_dirty[bind_out[e][k][l].surface] = 1;
+            key_used_in_sweep[bind_out[e][k][l].surface] = 1;
+          end
+        end
+      end
+    end
+    if (sweep_valid && sweep_ready) begin
+      int s = sweep_key[7:5];
+      check((sweep_key == m.surface[s] && !m.cur_clean[s])
+              || (sweep_key == m.next_key(s) && !m.next_clean[s]),
+            $sformatf("sweep of key %h that needs none", sweep_key));
+      check(!m.held(sweep_key, busy), $sformatf("sweep of key %h while a binding holds it",
+                                                 sweep_key));
+      sweeps_taken++;
+      key_sweeping[sweep_key] = 1;
+      key_used_in_sweep[sweep_key] = 0;
+      stub_key = sweep_key;
+      stub_busy = !stub_same_cycle;
+      stub_wait = $urandom_range(sweep_latency_max);
+    end
+    if (sweep_done) begin
+      bit [7:0] key = stub_same_cycle ? sweep_key : stub_key;
+      check(key_sweeping[key], $sformatf("sweep answer for key %h without a request", key));
+      if (!key_used_in_sweep[key]) key_dirty[key] = 0;
+      key_sweeping[key] = 0;
+      stub_busy = 0;
+      sweeps_answered++;
+    end
+    for (int e = 0; e < NUM_EYES; e++) begin
+      if (bind_flip[e]) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          int s = NUM_LAYERS * e + l;
+          bit active = 0;
+          for (int k = 0; k < 2; k++) begin
+            active |= bind_out[e][k][l].enable && bind_out[e][k][l].surface == m.surface[s];
+          end
+          if (m.slot_pending[s] && !active) begin
+            check(!key_dirty[m.surface[s]], $sformatf(
+                  "slot %0d commits key %h, which still has lines of an earlier binding", s,
+                  m.surface[s]));
+          end
+        end
+      end
+    end
+  endfunction
 
   // random events, flips and status inputs
   always @(negedge clk) begin
@@ -1192,6 +1295,114 @@ module slr_csr_tb;
     capture = '0;
   endtask
 
+  // rebind slot s once with a new base, commit, and flip when the commit may be taken
+  task automatic rebind(input int s, input int value, input int wait_max, output int waited);
+    int e = s / NUM_LAYERS;
+    wr_expect(16'(bind_addr(s, s, 'h04)), 32'(value) << 6, 0);
+    wr_expect(16'(ctx_addr(s, 'h054)), 32'(1 << e), 0);
+    waited = 0;
+    while (!bind_pending[e] && waited < wait_max) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (bind_pending[e]) flip(1, e);
+  endtask
+
+  task automatic test_sweep();
+    int waited;
+    bit [7:0] key;
+    wr_expect(16'h048, owners_one_to_one(), 0);
+    wr_expect(16'(bind_addr(0, 0, 'h00)), 32'h1, 0);
+    wr_expect(16'(bind_addr(5, 5, 'h00)), 32'h1, 0);
+
+    $display("sweep: 31 rebinds of slot 0 use fresh keys and need no sweep");
+    for (int i = 1; i <= 31; i++) begin
+      rebind(0, i, 50, waited);
+      check(waited == 0, $sformatf("rebind %0d waited %0d cycles with a fresh key", i, waited));
+      check(bind_out[0][bind_bank[0]][0].surface == 8'(i), $sformatf("key after rebind %0d", i));
+    end
+    check(sweeps_taken > 0, "no sweep ahead of the key wrap");
+
+    $display("sweep: keys wrap, each reuse swept first (%0d sweeps so far)", sweeps_taken);
+    for (int i = 32; i <= 100; i++) begin
+      rebind(0, i, 2000, waited);
+      check(bind_out[0][bind_bank[0]][0].surface == 8'(i % 32), $sformatf("key after rebind %0d", i));
+    end
+
+    $display("sweep: a commit waits for a slow sweep");
+    sweep_hold = 1;
+    idle_cycles(40);
+    rebind(0, 101, 300, waited);
+    check(waited == 300 && bind_out[0][bind_bank[0]][0].surface != 8'(101 % 32),
+          "commit taken before its key was swept");
+    check(bind_pending[0] == 0 && m.slot_pending[0], "request held pending");
+    sweep_hold = 0;
+    waited = 0;
+    while (!bind_pending[0] && waited < 300) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(bind_pending[0], "commit not released by the sweep answer");
+    flip(1, 0);
+    check(bind_out[0][bind_bank[0]][0].surface == 8'(101 % 32), "key after the slow sweep");
+
+    $display("sweep: a capture in use holds its key until released");
+    key = bind_out[0][bind_bank[0]][0].surface;
+    capture[0] = 1'b1;
+    capture_bank[0] = 1'b0;
+    @(negedge clk);
+    capture = '0;
+    capture_busy[0][0] = 1'b1;
+    for (int i = 102; i <= 132; i++) begin
+      rebind(0, i, 2000, waited);
+    end
+    check(m.next_key(0) == key && !m.next_clean[0], "held key is the next one and not swept");
+    rebind(0, 133, 400, waited);
+    check(waited == 400, "commit of a key held by a capture in use");
+    capture_busy[0][0] = 1'b0;
+    waited = 0;
+    while (!bind_pending[0] && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(bind_pending[0], "commit not released after the capture was freed");
+    flip(1, 0);
+    check(bind_out[0][bind_bank[0]][0].surface == key, "held key used after its sweep");
+
+    $display("sweep: owner changes step the key once per commit window");
+    wr_expect(16'(ctx_addr(5, 'h054)), 32'h2, 0);
+    flip(1, 1);
+    key = m.surface[5];
+    wr_expect(16'h048, owners_one_to_one() & ~32'h00F0_0000 | 32'h0090_0000, 0);
+    wr_expect(16'h048, owners_one_to_one(), 0);
+    wr_expect(16'(bind_addr(5, 5, 'h00)), 32'h1, 0);
+    wr_expect(16'(ctx_addr(5, 'h054)), 32'h2, 0);
+    waited = 0;
+    while (!bind_pending[1] && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    flip(1, 1);
+    check(bind_out[1][bind_bank[1]][1].surface == {key[7:5], 5'(key[4:0] + 1)},
+          "two owner changes before a commit step the key once");
+
+    $display("sweep: random traffic with slow answers and captures in use");
+    random_flips = 1;
+    sweep_latency_max = 40;
+    for (int k = 0; k < 6000; k++) begin
+      random_access(1);
+      if ($urandom_range(99) == 0) capture_busy = 4'($urandom);
+    end
+    random_flips = 0;
+    capture_busy = '0;
+    @(negedge clk);
+    pose_flip = '0;
+    bind_flip = '0;
+    capture = '0;
+    $display("sweep: %0d sweeps requested, %0d answered", sweeps_taken, sweeps_answered);
+    check(sweeps_answered > 50, "too few sweeps");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     $display("csr testbench: test %s", test_name);
@@ -1201,6 +1412,7 @@ module slr_csr_tb;
       "regs":   test_regs();
       "access": test_access();
       "commit": test_commit();
+      "sweep":  test_sweep();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     idle_cycles(4);

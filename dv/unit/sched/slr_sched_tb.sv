@@ -68,6 +68,7 @@ module slr_sched_tb;
       .o_bind_flip     (bind_flip),
       .o_capture       (capture),
       .o_capture_bank  (capture_bank),
+      .o_capture_busy  (),
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
       .o_lead_low      (lead_low),
