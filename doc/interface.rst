@@ -564,6 +564,11 @@ strobes are low). RGBA8 writes each 10-bit channel's top 8 bits and alpha
 255, RGB10A2 writes the channels and alpha 3. The job completes when every
 write response has returned.
 
+Writeback jobs run in the quad slots that display work leaves free. Jobs of
+real-time and best-effort contexts alike share those slots by deficit round
+robin, in proportion to their contexts' ``WEIGHT``. A job's reads keep its
+context's class.
+
 Faults
 ~~~~~~
 
@@ -574,7 +579,7 @@ outstanding, or a job running, with no read completed or tile finished for
 ``CYCLES_PER_US`` cycles, and a value of 0 counts as 1. The halt is seen
 C_WATCHDOG x CYCLES_PER_US + 1 cycles after the first cycle without
 progress. The first fault is kept in
-``C_FAULT_CODE`` and ``C_FAULT_ADDR``. The context halts: it takes no new
+``C_FAULT_CODE`` and ``C_FAULT_ADDR``. A watchdog fault records address 0. The context halts: it takes no new
 job, its running job stops, its layers show its fill colour from the next
 quad issued on, and quads already waiting on its reads are completed with
 its fill colour. Responses that arrive later for its reads are dropped. It
@@ -587,9 +592,18 @@ Writing 1 to ``C_RESET.RESET`` starts a context reset. The context takes
 no new work and its layers show its fill colour, its in-flight quads,
 reads and writes drain, its cache lines are invalidated, its ring indices,
 job state and fault record clear, and then ``C_STATUS.RESETTING`` falls and
-``C_IRQ_STATUS.RESET_DONE`` is set. The context's policy, stream, ring base
-and bindings are kept. A reset request while one is running is ignored.
-The rest of the engine keeps running.
+``C_IRQ_STATUS.RESET_DONE`` is set. The context's ``C_CTRL.OPEN``, policy,
+stream, ring base and bindings are kept. A reset request while one is
+running is ignored. The rest of the engine keeps running.
+
+Quads of the context issued before the request complete normally, and the
+reads they need can still be issued during the drain, within the context's
+own bucket and caps. Quads issued from the cycle after the request show the
+fill colour and read nothing. ``RESET_DONE`` is set at most 32 cycles after
+the last of these events: the request, the retire of the context's last
+quad issued before it, and the return of the last response to a read or
+write of the context. Because the drain waits for memory, the time from the
+request depends on the responses still owed to the context.
 
 Registers
 ---------
