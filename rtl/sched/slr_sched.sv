@@ -262,8 +262,7 @@ module slr_sched
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       runnable[c] = i_glb.engine_en && i_job[c].valid && i_ctx_cfg[c].open
-                    && i_ctx_cfg[c].be_class && !i_ctx_halted[c] && !i_ctx_drain[c]
-                    && !be_done_r[c];
+                    && !i_ctx_halted[c] && !i_ctx_drain[c] && !be_done_r[c];
       credit_ok[c] = (int'(be_used_r[c]) <= BE_CREDITS - SLOTS_PER_QUAD);
     end
   end
@@ -611,7 +610,7 @@ module slr_sched
         end
 
         // keep the deficit between jobs, since the cap bounds it
-        if (i_ctx_cfg[c].open && i_ctx_cfg[c].be_class && !i_ctx_halted[c]) begin
+        if (i_ctx_cfg[c].open && !i_ctx_halted[c]) begin
           deficit_r[c] <= deficit;
         end else begin
           deficit_r[c] <= '0;

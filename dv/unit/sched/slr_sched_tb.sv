@@ -153,6 +153,7 @@ module slr_sched_tb;
   longint                                     job_seen_at       [ NUM_CTX];
   int                                         captures_taken;
   bit                                         skip_check_on;
+  bit                                         rt_jobs;
   int                                         skipped_pairs;
   int                                         captures_shared;
   int                                         flight_be         [ NUM_CTX];
@@ -715,7 +716,7 @@ module slr_sched_tb;
 
       // best-effort jobs: present, wait for the last quad and its retire, then the next
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (be_on && ctx_cfg[c].open && ctx_cfg[c].be_class) begin
+        if (be_on && ctx_cfg[c].open && (ctx_cfg[c].be_class || (rt_jobs && c == 2))) begin
           if (job_live[c]) begin
             if (job_issued_all[c] && (job_fixed || (flight_be[c] == 0))) begin
               job_live[c] = 1'b0;
@@ -884,6 +885,7 @@ module slr_sched_tb;
     lines_consumed = '0;
     skip_check_on = 1'b0;
     skipped_pairs = 0;
+    rt_jobs = 1'b0;
     flight_q.delete();
     exp_q.delete();
     retire_hold_until = 0;
@@ -983,7 +985,8 @@ module slr_sched_tb;
     consume_pct = 1;
     consume_auto = 1'b1;
     be_on = 1'b1;
-    while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3)
+    rt_jobs = 1'b1;
+    while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3) || (jobs_done[2] < 2)
             || (jobs_done[6] < 3) || (jobs_done[7] < 3)) && (cyc < WATCHDOG)) begin
       run_cycles(1000);
       $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked", cyc,
@@ -992,6 +995,7 @@ module slr_sched_tb;
       $fflush();
     end
     check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
+    $display("jobs of real-time context 2 done: %0d", jobs_done[2]);
     check(quads_checked > 0, "no quad was checked");
     $display(
         "seen: %0d chroma, %0d/%0d fill, %0d/%0d background, %0d partial, %0d mid-tile resumes",
@@ -1108,7 +1112,7 @@ module slr_sched_tb;
 
     // stop all work and check that every in-flight count returns to zero
     be_on = 1'b0;
-    while ((job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
+    while ((job_live[2] || job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
       run_cycles(100);
     end
     glb.engine_en <= 1'b0;
