@@ -158,7 +158,8 @@ Second review
      - The specification now has a job render the bindings and poses of
        its start, with the buffers kept until it completes. The design does
        not do this yet.
-     - A planned case in the test plan. Not yet built.
+     - sched_walker (jobs across pose and binding commits on capture
+       banks) and csr_commit (captures kept across commits), unit level.
    * - A layer with an odd height is filled past its last row, and the
        read can hit an unmapped page and halt the context.
      - medium

@@ -19,13 +19,25 @@ Unit tests
      - What it covers
    * - ``csr_regs``, ``csr_access``, ``csr_commit``
      - reset values and access types, every access rule, commits one cycle
-       before, at and after the boundary, reset in mid-traffic
+       before, at and after the boundary, reset in mid-traffic, binding
+       commits of the writer's own slots, slot clearing on an owner change,
+       keys kept by same-value rewrites, writeback captures
+   * - ``csr_sweep``
+     - surface-key sweeps answered by a stub with random latency: fresh keys
+       without a sweep, reuse after the wrap only once swept, a commit
+       waiting on a slow sweep or on a key held by a capture in use, and a
+       check of every commit against its key's history
    * - ``fault_unit``
      - capture priority, halt until clear, watchdog timing
    * - ``sched_walker``, ``sched_walker_tall``, ``sched_commit``,
        ``sched_commit_small``, ``sched_slack``, ``sched_drr``
      - walker order and coverage, YUV and background slots, writeback tiles,
-       credits and suspension, commit cycles, lead order, DRR shares
+       credits and suspension, commit cycles, lead order, DRR shares, the
+       lead floor flag, writeback captures across commits, jobs of a
+       real-time context
+   * - ``sched_recover``
+     - row pairs skipped after the sinks pass a stalled engine, never a
+       frame's first or last, and the lead regained afterwards
    * - ``mesh_pos``
      - homography-only positions for display and writeback scales
    * - ``xform_unit``, ``pdiv_unit``
