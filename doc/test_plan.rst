@@ -39,11 +39,28 @@ Unit tests
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
    * - ``mesh_pos``
-     - homography-only positions for display and writeback scales
+     - pixel-centre positions for display and writeback scales with no
+       layer in mesh mode, no mesh read, reset in mid-traffic
+   * - ``mesh_rt``, ``mesh_wide``, ``mesh_bank``
+     - display slices with layers switched between mesh and homography
+       mode at each frame, vertices far outside the panel, positions
+       against an interpolation written in the testbench, reads out of
+       order with 4 KB splits at 2160 pixels, a reset with reads in flight,
+       no slice waiting for its mesh at full rate, and vertex banks
+       reloaded while the previous slice drains slowly
+   * - ``mesh_be``
+     - writeback tiles at every scale interleaved between contexts and
+       display row pairs, each read in the job's context
+   * - ``mesh_err``
+     - a read answered with SLVERR or DECERR releases exactly the quads
+       of that layer whose slice or tile uses the failed rows
+   * - ``mesh_halt``
+     - no mesh read for a layer whose owner is halted or being reset
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
-     - formats, border and fill, YUV matrix, over step, protected rules
+     - formats, border and fill, YUV matrix, over step, composite with four
+       fraction bits to sharpen and rounded to writeback, protected rules
    * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
        ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
        ``tcache_protocol``, ``tcache_becap``, ``tcache_quadlock``
@@ -56,8 +73,12 @@ Unit tests
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
-     - 3x3 arithmetic and edges, line FIFO, underrun fill, blanking,
-       layouts, writeback bursts and strobes
+     - 3x3 arithmetic on the composite with four fraction bits, edges,
+       skipped row pairs, line FIFO, underrun fill with stale rows dropped,
+       blanking, layouts, writeback bursts and strobes at every scale and
+       format, black protected pixels, error responses that fault one job
+       while others complete, a context halted with its responses held
+       while another context's job completes
    * - ``model_self``, ``model_vs_float``, ``model_vs_float_mix``,
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer
