@@ -471,16 +471,18 @@ that eye's quads back (see Read IDs).
 When the scheduler comes to a row pair whose two lines have both been sent
 already (a lead of -2 or less), it skips the row pair. It issues no quad for
 it, and the output keeps filling those lines as for any underrun. A frame's
-first and last row pairs are never skipped. A pose commit is taken at a
-skipped slice start as at any other. The line after a skipped row pair is
+first and last row pairs and the first row pair of each slice are never
+skipped, because they carry the frame's start and end and the slice's pose
+commit and mesh rows. The line after a skipped row pair is
 sharpened with undefined values in place of the skipped line above it, and
 that line is normally late and filled too.
 
-Skipping bounds the recovery from a stall. The first row pair issued after a
-stall ends has a lead of -1 or more, and the output fills no line that
-starts more than two lines after the stall ends, provided the eye issues a
-row pair in less than one line time of the sink and its quads reach the
-output within one line time. From there the lead grows by
+Skipping bounds the recovery from a stall. After a stall ends, the first row
+pair issued that is not a slice's first has a lead of -1 or more. The output
+fills no line that starts more than 2 + k lines after the stall ends, where
+k is the number of slice starts that the sink passed during the stall,
+provided the eye issues a row pair in less than one line time of the sink
+and its quads reach the output within one line time. From there the lead grows by
 2 - 2 x Tpair / Tline lines per row pair, where Tpair is the time to issue a
 row pair and Tline the sink's line time.
 
