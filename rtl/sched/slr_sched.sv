@@ -235,8 +235,9 @@ module slr_sched
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
       // A row pair the sink has already passed is skipped, except a frame's
-      // first and last, which carry its start and end.
-      late[e] = (lead[e] <= LEAD_LATE) && (row_y_r[e] != '0)
+      // first and last and a slice's first, which the mesh and the sharpen
+      // and output stages need to see.
+      late[e] = (lead[e] <= LEAD_LATE) && !slice_start[e]
                 && (row_y_r[e] + QUAD_STEP < i_glb.height);
 
       old_pose = !i_pose_bank[e];
