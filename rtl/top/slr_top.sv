@@ -87,12 +87,6 @@ module slr_top
   logic [NUM_EYES-1:0]               capture;
   logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic [NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              sweep_valid;
-  logic [7:0]                        sweep_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              sweep_ready;
-  logic                              sweep_done;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
@@ -129,9 +123,7 @@ module slr_top
 
   // display progress
   logic [NUM_EYES-1:0][15:0]         lines_consumed;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               lead_low;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               underrun_evt;
   logic [NUM_EYES-1:0]               frame_done_evt;
   logic                              rd_idle;
@@ -178,6 +170,16 @@ module slr_top
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_valid;
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_ready;
   rd_rsp_t                           rd_rsp;
+
+  // lead floor and surface-key sweep
+  logic [NUM_CTX-1:0]                ctx_limited;
+  logic                              sweep_valid;
+  logic [7:0]                        sweep_key;
+  logic                              sweep_ready;
+  logic                              sweep_done;
+
+  // The read master does not drive this in this build.
+  assign ctx_limited = '0;
 
   // registers
   slr_csr u_csr (
@@ -262,11 +264,6 @@ module slr_top
     .o_reset_busy     (reset_busy),
     .o_reset_done_evt (reset_done_evt)
   );
-
-  // The texture cache does not answer sweeps yet, so they are tied off and a
-  // binding commit that needs a swept key waits.
-  assign sweep_ready = 1'b0;
-  assign sweep_done  = 1'b0;
 
   // slice scheduler and quad walker
   slr_sched u_sched (
@@ -378,7 +375,13 @@ module slr_top
     .i_ctx_rd_ok      (rd_ctx_ok),
     .i_ctx_halted     (ctx_halted),
     .i_ctx_clear      (ctx_clear),
-    .o_ctx_busy       (tcache_ctx_busy)
+    .o_ctx_busy       (tcache_ctx_busy),
+    .i_lead_low       (lead_low),
+    .i_ctx_limited    (ctx_limited),
+    .i_sweep_valid    (sweep_valid),
+    .i_sweep_key      (sweep_key),
+    .o_sweep_ready    (sweep_ready),
+    .o_sweep_done     (sweep_done)
   );
 
   // AXI read master
