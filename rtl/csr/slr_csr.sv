@@ -29,6 +29,13 @@ module slr_csr
     output logic        [               NUM_EYES-1:0]       o_pose_bank,
     output logic        [               NUM_EYES-1:0]       o_pose_pending,
     input  logic        [               NUM_EYES-1:0]       i_pose_flip,
+    input  logic        [               NUM_EYES-1:0]       i_capture,
+    input  logic        [               NUM_EYES-1:0][CAPTURE_W-1:0] i_capture_bank,
+    input  logic        [               NUM_EYES-1:0][NUM_CAPTURE-1:0] i_capture_busy,
+    output logic                                            o_sweep_valid,
+    output logic        [                        7:0]       o_sweep_key,
+    input  logic                                            i_sweep_ready,
+    input  logic                                            i_sweep_done,
     output owner_t      [         NUM_SLOTS_BIND-1:0]       o_slot_owner,
     output logic        [                NUM_CTX-1:0]       o_ctx_reset_req,
     input  logic        [                NUM_CTX-1:0]       i_ctx_clear,
@@ -86,7 +93,15 @@ module slr_csr
   logic     [ NUM_CTX-1:0][  DATA_W-1:0] ctx_rdata;
   logic     [NUM_EYES-1:0]               pose_commit;
   logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_commit;
-  logic     [NUM_EYES-1:0]               bind_commit;
+  logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_pending;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_commit;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_pending;
+  logic     [NUM_SLOTS_BIND-1:0]           owner_change;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_clean;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] sweep_want;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0][7:0] sweep_key;
+  logic                                    sweep_done;
+  logic     [         7:0]                 sweep_done_key;
   logic     [ NUM_CTX-1:0]               ctx_irq;
   logic                                  glb_irq;
 
@@ -168,6 +183,7 @@ module slr_csr
       .o_rdata         (glb_rdata),
       .o_glb           (o_glb),
       .o_slot_owner    (o_slot_owner),
+      .o_owner_change  (owner_change),
       .o_pose_commit   (pose_commit),
       .i_pose_pending  (o_pose_pending),
       .i_underrun_evt  (i_underrun_evt),
@@ -190,33 +206,61 @@ module slr_csr
     slr_csr_pose #(
         .EYE(1'(e))
     ) u_pose (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_wr       (pose_wr),
-        .i_rd_offset(req_r.offset),
-        .o_rdata    (pose_rdata[e]),
-        .i_commit   (pose_commit[e]),
-        .i_flip     (i_pose_flip[e]),
-        .o_pose     (o_pose[e]),
-        .o_bank     (o_pose_bank[e]),
-        .o_pending  (o_pose_pending[e])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_wr          (pose_wr),
+        .i_rd_offset   (req_r.offset),
+        .o_rdata       (pose_rdata[e]),
+        .i_commit      (pose_commit[e]),
+        .i_flip        (i_pose_flip[e]),
+        .i_capture     (i_capture[e]),
+        .i_capture_bank(i_capture_bank[e]),
+        .o_pose        (o_pose[e]),
+        .o_bank        (o_pose_bank[e]),
+        .o_pending     (o_pose_pending[e])
     );
 
     slr_csr_bind #(
         .EYE(1'(e))
     ) u_bind (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_wr       (bind_wr),
-        .i_rd_offset(req_r.offset),
-        .o_rdata    (bind_rdata[e]),
-        .i_commit   (bind_commit[e]),
-        .i_flip     (i_bind_flip[e]),
-        .o_bind     (o_bind[e]),
-        .o_bank     (o_bind_bank[e]),
-        .o_pending  (o_bind_pending[e])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_wr            (bind_wr),
+        .i_rd_offset     (req_r.offset),
+        .o_rdata         (bind_rdata[e]),
+        .i_commit        (slot_commit[e]),
+        .i_owner_change  (owner_change[NUM_LAYERS*e+:NUM_LAYERS]),
+        .i_flip          (i_bind_flip[e]),
+        .i_capture       (i_capture[e]),
+        .i_capture_bank  (i_capture_bank[e]),
+        .o_bind          (o_bind[e]),
+        .o_bank          (o_bind_bank[e]),
+        .o_pending       (slot_pending[e]),
+        .o_clean         (slot_clean[e]),
+        .i_capture_busy  (i_capture_busy[e]),
+        .o_sweep_want    (sweep_want[e]),
+        .o_sweep_key     (sweep_key[e]),
+        .i_sweep_done    (sweep_done),
+        .i_sweep_done_key(sweep_done_key)
     );
+
+    // a commit waits until every key it would make active is swept
+    assign o_bind_pending[e] = (slot_pending[e] != '0) && ((slot_pending[e] & ~slot_clean[e]) == '0);
   end
+
+  // sweep keys before their reuse
+  slr_csr_sweep u_sweep (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_want       (sweep_want),
+      .i_key        (sweep_key),
+      .o_sweep_valid(o_sweep_valid),
+      .o_sweep_key  (o_sweep_key),
+      .i_sweep_ready(i_sweep_ready),
+      .i_sweep_done (i_sweep_done),
+      .o_done       (sweep_done),
+      .o_done_key   (sweep_done_key)
+  );
 
   // context pages
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
@@ -231,7 +275,7 @@ module slr_csr
         .o_doorbell      (o_doorbell[c]),
         .o_reset_req     (o_ctx_reset_req[c]),
         .o_bind_commit   (ctx_bind_commit[c]),
-        .i_bind_pending  (o_bind_pending),
+        .i_bind_pending  (ctx_bind_pending[c]),
         .i_clear         (i_ctx_clear[c]),
         .i_halted        (i_ctx_halted[c]),
         .i_fault_info    (i_fault_info[c]),
@@ -245,11 +289,22 @@ module slr_csr
     );
   end
 
-  // binding commit from any context page
+  // Route a binding commit to the slots its context owns, and show each
+  // context only its own pending slots.
   always_comb begin
-    bind_commit = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      bind_commit = bind_commit | ctx_bind_commit[c];
+    slot_commit = '0;
+    ctx_bind_pending = '0;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        owner_t slot_owner;
+        slot_owner = o_slot_owner[NUM_LAYERS*e+l];
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (slot_owner.valid && int'(slot_owner.ctx) == c) begin
+            slot_commit[e][l] = slot_commit[e][l] | ctx_bind_commit[c][e];
+            ctx_bind_pending[c][e] = ctx_bind_pending[c][e] | slot_pending[e][l];
+          end
+        end
+      end
     end
   end
 
@@ -291,7 +346,9 @@ module slr_csr
     a_pose_commit_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> o_pose_pending[e]);
     a_bind_commit_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bind_commit[e] |=> o_bind_pending[e]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slot_commit[e] != '0) && (owner_change[NUM_LAYERS*e+:NUM_LAYERS] == '0)
+      |=> (slot_pending[e] != '0));
   end
 `endif
 

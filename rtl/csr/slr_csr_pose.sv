@@ -13,7 +13,9 @@ module slr_csr_pose
     output logic    [  DATA_W-1:0]                 o_rdata,
     input  logic                                   i_commit,
     input  logic                                   i_flip,
-    output pose_t   [         1:0][NUM_LAYERS-1:0] o_pose,
+    input  logic                                   i_capture,
+    input  logic    [CAPTURE_W-1:0]                i_capture_bank,
+    output pose_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_pose,
     output logic                                   o_bank,
     output logic                                   o_pending
 );
@@ -24,10 +26,11 @@ module slr_csr_pose
 
   pose_t [NUM_LAYERS-1:0]                 shadow_r;
   pose_t [NUM_LAYERS-1:0]                 shadow_nxt;
-  pose_t [           1:0][NUM_LAYERS-1:0] bank_set;
+  pose_t [ SET_BANKS-1:0][NUM_LAYERS-1:0] bank_set;
   logic                                   wr_hit;
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
+  logic  [NUM_LAYERS-1:0]                 pending;
 
   // register views of one shadow word
   function automatic logic [DATA_W-1:0] word_view(input pose_t pose, input logic [3:0] word);
@@ -79,17 +82,24 @@ module slr_csr_pose
 
   // hold two banks and the pending request
   slr_csr_bank #(
-      .WIDTH($bits(shadow_r))
+      .WIDTH  ($bits(pose_t)),
+      .ENTRIES(NUM_LAYERS)
   ) u_bank (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_shadow (shadow_r),
-      .i_commit (i_commit),
-      .i_flip   (i_flip),
-      .o_set    (bank_set),
-      .o_bank   (o_bank),
-      .o_pending(o_pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_shadow      (shadow_r),
+      .i_commit      ({NUM_LAYERS{i_commit}}),
+      .i_drop        ('0),
+      .i_flip        (i_flip),
+      .i_capture     (i_capture),
+      .i_capture_bank(i_capture_bank),
+      .o_set         (bank_set),
+      .o_bank        (o_bank),
+      .o_pending     (pending)
   );
+
+  // the layers of an eye commit together
+  assign o_pending = |pending;
 
   // read the shadow
   always_comb begin

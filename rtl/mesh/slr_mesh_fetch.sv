@@ -55,7 +55,7 @@ module slr_mesh_fetch
   logic                                           start;
   logic         [   JOB_W-1:0]                    start_job;
   logic                                           start_eye;
-  logic                                           start_bind;
+  logic                   [SET_BANK_W-1:0]        start_bind;
   logic         [NUM_LAYERS-1:0]                  start_mesh;
   logic         [NUM_LAYERS-1:0]                  start_fetch;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       start_ctx;
@@ -64,7 +64,7 @@ module slr_mesh_fetch
   fetch_state_e                                   state_r;
   logic         [   JOB_W-1:0]                    job_r;
   logic                                           job_eye_r;
-  logic                                           job_bind_r;
+  logic                   [SET_BANK_W-1:0]        job_bind_r;
   logic                                           job_vbank_r;
   logic         [NUM_LAYERS-1:0]                  job_fetch_r;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       job_ctx_r;
@@ -153,7 +153,7 @@ module slr_mesh_fetch
         start = 1'b1;
         start_eye = !pf_can_start[0];
         start_job = JOB_W'(start_eye);
-        start_bind = pf_bind_r[start_eye];
+        start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
       end
     end
     start = start && i_rst_n;

@@ -54,7 +54,7 @@ package slr_mesh_pkg;
   // writeback tile whose vertices the buffer holds
   typedef struct packed {
     logic                    eye;
-    logic                    bind_bank;
+    logic [SET_BANK_W-1:0]   bind_bank;
     logic [CTX_W-1:0]        ctx;
     logic [1:0]              scale;
     logic [TILE_INDEX_W-1:0] tile_x;

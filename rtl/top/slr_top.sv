@@ -84,6 +84,9 @@ module slr_top
   logic [NUM_EYES-1:0]               pose_bank;
   logic [NUM_EYES-1:0]               pose_pending;
   logic [NUM_EYES-1:0]               pose_flip;
+  logic [NUM_EYES-1:0]               capture;
+  logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
+  logic [NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
@@ -120,9 +123,7 @@ module slr_top
 
   // display progress
   logic [NUM_EYES-1:0][15:0]         lines_consumed;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               lead_low;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               underrun_evt;
   logic [NUM_EYES-1:0]               frame_done_evt;
   logic                              rd_idle;
@@ -174,16 +175,11 @@ module slr_top
   logic [NUM_CTX-1:0]                ctx_limited;
   logic                              sweep_valid;
   logic [7:0]                        sweep_key;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                              sweep_ready;
   logic                              sweep_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The scheduler, read master and register file do not drive these in this build.
-  assign lead_low    = '0;
+  // The read master does not drive this in this build.
   assign ctx_limited = '0;
-  assign sweep_valid = 1'b0;
-  assign sweep_key   = '0;
 
   // registers
   slr_csr u_csr (
@@ -211,6 +207,13 @@ module slr_top
     .o_pose_bank      (pose_bank),
     .o_pose_pending   (pose_pending),
     .i_pose_flip      (pose_flip),
+    .i_capture        (capture),
+    .i_capture_bank   (capture_bank),
+    .i_capture_busy   (capture_busy),
+    .o_sweep_valid    (sweep_valid),
+    .o_sweep_key      (sweep_key),
+    .i_sweep_ready    (sweep_ready),
+    .i_sweep_done     (sweep_done),
     .o_slot_owner     (slot_owner),
     .o_ctx_reset_req  (ctx_reset_req),
     .i_ctx_clear      (ctx_clear),
@@ -276,8 +279,12 @@ module slr_top
     .i_bind_bank      (bind_bank),
     .i_bind_pending   (bind_pending),
     .o_bind_flip      (bind_flip),
+    .o_capture        (capture),
+    .o_capture_bank   (capture_bank),
+    .o_capture_busy   (capture_busy),
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
+    .o_lead_low       (lead_low),
     .o_pf_valid       (pf_valid),
     .i_pf_ready       (pf_ready),
     .o_pf             (pf_req),

@@ -155,6 +155,10 @@ package slr_csr_model_pkg;
     bit [1:0] frame_done;
     bit [1:0] pose_flip;
     bit [1:0] bind_flip;
+    bit [1:0] capture;
+    bit       capture_bank [2];
+    bit       sweep_done;
+    bit [7:0] sweep_done_key;
   } hw_events_t;
 
   typedef struct {
@@ -176,20 +180,24 @@ package slr_csr_model_pkg;
     bit        [31:0] c            [8][int];
     bit        [31:0] b            [8][int];
     bit        [ 7:0] surface      [8];
+    bit               wrapped      [8];
+    bit               cur_clean    [8];
+    bit               next_clean   [8];
     bit               rebound      [8];
     bit        [31:0] underrun_cnt [2];
     bit        [ 3:0] irq_status;
     bit        [15:0] frame_count  [2];
     bit        [ 1:0] pose_pending;
     bit        [ 1:0] bind_pending;
+    bit        [ 7:0] slot_pending;
     bit        [ 2:0] c_irq_status [8];
 
     // banks
     bit               pose_sel     [2];
-    bit        [31:0] pose_bank    [2]      [2][4] [POSE_WORDS];
+    bit        [31:0] pose_bank    [2]      [4][4] [POSE_WORDS];
     bit               bind_sel     [2];
-    bit        [31:0] bind_bank    [2]      [2][4] [BIND_WORDS];
-    bit        [ 7:0] bind_surface [2]      [2][4];
+    bit        [31:0] bind_bank    [2]      [4][4] [BIND_WORDS];
+    bit        [ 7:0] bind_surface [2]      [4][4];
 
     // pulses expected in the next cycle
     bit        [ 7:0] doorbell;
@@ -213,6 +221,9 @@ package slr_csr_model_pkg;
         b[x].delete();
         foreach (bt[i]) b[x][bt[i].offset] = bt[i].reset;
         surface[x] = 8'(x << 5);
+        wrapped[x] = 0;
+        cur_clean[x] = 1;
+        next_clean[x] = 1;
         rebound[x] = 0;
         c_irq_status[x] = 0;
       end
@@ -221,6 +232,7 @@ package slr_csr_model_pkg;
       frame_count = '{0, 0};
       pose_pending = 0;
       bind_pending = 0;
+      slot_pending = 0;
       pose_sel = '{0, 0};
       bind_sel = '{0, 0};
       foreach (pose_bank[e, k, l, w]) pose_bank[e][k][l][w] = 0;
@@ -294,6 +306,13 @@ package slr_csr_model_pkg;
       return 0;
     endfunction
 
+    // eyes with a pending commit of a slot that context x owns
+    function bit [1:0] own_pending(int x);
+      bit [1:0] p = 0;
+      for (int s = 0; s < 8; s++) if (slot_pending[s] && owns(x, s)) p[s/4] = 1;
+      return p;
+    endfunction
+
     // value a successful read returns
     function bit [31:0] read(bit [15:0] addr);
       int page, offset, slot, word, x;
@@ -320,9 +339,38 @@ package slr_csr_model_pkg;
         'h030:   return hw.fault_addr[x][31:0];
         'h034:   return {24'd0, hw.fault_addr[x][39:32]};
         'h050:   return {16'd0, hw.ring_cons[x]};
-        'h054:   return {30'd0, bind_pending};
+        'h054:   return {30'd0, own_pending(x)};
         default: return c[x][offset];
       endcase
+    endfunction
+
+    // step a slot's key at most once between two of its commits, the slot in its top bits
+    // A key value not used since reset is clean, since reset empties the
+    // cache, and any other becomes clean when a sweep of it is answered.
+    function void step_key(int s);
+      if (!rebound[s]) begin
+        surface[s] = {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+        if (surface[s][4:0] == 0) wrapped[s] = 1;
+        cur_clean[s] = next_clean[s];
+        next_clean[s] = !wrapped[s] && surface[s][4:0] != 31;
+      end
+      rebound[s] = 1;
+    endfunction
+
+    function bit [7:0] next_key(int s);
+      return {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+    endfunction
+
+    // an enabled display entry or a capture in use carries the key
+    function bit held(bit [7:0] key, bit [1:0][1:0] capture_busy);
+      int s = key[7:5];
+      int e = s / 4;
+      int l = s % 4;
+      for (int k = 0; k < 4; k++) begin
+        if (k >= 2 && !capture_busy[e][k-2]) continue;
+        if (bind_bank[e][k][l][0][0] && bind_surface[e][k][l] == key) return 1;
+      end
+      return 0;
     endfunction
 
     // one clock edge: flips, then the access, then the events
@@ -331,10 +379,27 @@ package slr_csr_model_pkg;
       bit [3:0] irq_clear = 0;
       bit [2:0] c_irq_clear[8];
       bit [1:0] pose_set = 0;
-      bit [1:0] bind_set = 0;
       bit [7:0] doorbell_nxt = 0;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
+
+      // a sweep answer cleans its key
+      if (ev.sweep_done) begin
+        for (int x = 0; x < 8; x++) begin
+          if (ev.sweep_done_key == surface[x]) cur_clean[x] = 1;
+          if (ev.sweep_done_key == next_key(x)) next_clean[x] = 1;
+        end
+      end
+
+      // captures copy the active banks from before this cycle's flip
+      for (int e = 0; e < 2; e++) begin
+        if (ev.capture[e]) begin
+          int k = 2 + ev.capture_bank[e];
+          pose_bank[e][k] = pose_bank[e][pose_sel[e]];
+          bind_bank[e][k] = bind_bank[e][bind_sel[e]];
+          bind_surface[e][k] = bind_surface[e][bind_sel[e]];
+        end
+      end
 
       // flips copy the shadow from before this cycle's write
       for (int e = 0; e < 2; e++) begin
@@ -346,13 +411,20 @@ package slr_csr_model_pkg;
           end
           pose_sel[e] = !pose_sel[e];
         end
+        // a binding flip moves the pending slots and carries the others over
         if (ev.bind_flip[e]) begin
           for (int l = 0; l < 4; l++) begin
-            for (int w = 0; w < BIND_WORDS; w++) begin
-              bind_bank[e][!bind_sel[e]][l][w] = b[4*e+l][4*w];
+            if (slot_pending[4*e+l]) begin
+              for (int w = 0; w < BIND_WORDS; w++) begin
+                bind_bank[e][!bind_sel[e]][l][w] = b[4*e+l][4*w];
+              end
+              bind_surface[e][!bind_sel[e]][l] = surface[4*e+l];
+              rebound[4*e+l] = 0;
+            end else begin
+              bind_bank[e][!bind_sel[e]][l] = bind_bank[e][bind_sel[e]][l];
+              bind_surface[e][!bind_sel[e]][l] = bind_surface[e][bind_sel[e]][l];
             end
-            bind_surface[e][!bind_sel[e]][l] = surface[4*e+l];
-            rebound[4*e+l] = 0;
+            slot_pending[4*e+l] = 0;
           end
           bind_sel[e] = !bind_sel[e];
         end
@@ -369,6 +441,7 @@ package slr_csr_model_pkg;
         x = page - 1;
         ones = a.wdata & lanes(a.strb) & d.mask;
         if (page == 0) begin
+          bit [31:0] owners_before = g['h048];
           case (d.acc)
             ACC_RW: g[offset] = ((g[offset] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
             ACC_W1C: irq_clear = ones[3:0];
@@ -376,13 +449,21 @@ package slr_csr_model_pkg;
             ACC_WC: underrun_clear[(offset-'h028)/4] = lanes(a.strb);
             default: ;
           endcase
-        end else if (in_block) begin
-          b[slot][word] = ((b[slot][word] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
-          // a surface change takes a new key once per commit, the slot in its top bits
-          if ((surface_field(word) & lanes(a.strb)) != 0) begin
-            if (!rebound[slot]) surface[slot] = {surface[slot][7:5], 5'(surface[slot][4:0] + 1)};
-            rebound[slot] = 1;
+
+          // a slot that changes owner is cleared, disabled and takes a new key
+          for (int s = 0; s < 8; s++) begin
+            if (g['h048][4*s+:4] != owners_before[4*s+:4]) begin
+              foreach (bt[i]) b[s][bt[i].offset] = bt[i].reset;
+              step_key(s);
+              slot_pending[s] = 0;
+              for (int k = 0; k < 2; k++) bind_bank[s/4][k][s%4][0][0] = 0;
+            end
           end
+        end else if (in_block) begin
+          bit [31:0] old_word = b[slot][word];
+          b[slot][word] = ((b[slot][word] & ~lanes(a.strb)) | (a.wdata & lanes(a.strb))) & d.mask;
+          // a change of the surface value takes a new key once per commit
+          if (((old_word ^ b[slot][word]) & surface_field(word)) != 0) step_key(slot);
         end else begin
           case (d.acc)
             ACC_RW: begin
@@ -392,7 +473,9 @@ package slr_csr_model_pkg;
             ACC_W1C: c_irq_clear[x] = ones[2:0];
             ACC_W1S: begin
               if (offset == 'h028 && ones[0] && !hw.reset_busy[x]) reset_req_nxt[x] = 1;
-              if (offset == 'h054) bind_set |= ones[1:0];
+              if (offset == 'h054) begin
+                for (int s = 0; s < 8; s++) if (ones[s/4] && owns(x, s)) slot_pending[s] = 1;
+              end
             end
             default: ;
           endcase
@@ -401,7 +484,12 @@ package slr_csr_model_pkg;
 
       // pending requests
       pose_pending = (pose_pending & ~ev.pose_flip) | pose_set;
-      bind_pending = (bind_pending & ~ev.bind_flip) | bind_set;
+      for (int e = 0; e < 2; e++) begin
+        bind_pending[e] = |slot_pending[4*e+:4];
+        for (int l = 0; l < 4; l++) begin
+          if (slot_pending[4*e+l] && !cur_clean[4*e+l]) bind_pending[e] = 0;
+        end
+      end
 
       // events after clears
       for (int e = 0; e < 2; e++) begin

@@ -47,6 +47,9 @@ module slr_sched_tb;
   logic      [       NUM_CTX-1:0]       ctx_drain;
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
+  logic      [      NUM_EYES-1:0]       lead_low;
+  logic      [      NUM_EYES-1:0]       capture;
+  logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
 
   always #1 clk = ~clk;
 
@@ -63,8 +66,12 @@ module slr_sched_tb;
       .i_bind_bank     (bind_bank),
       .i_bind_pending  (bind_pending),
       .o_bind_flip     (bind_flip),
+      .o_capture       (capture),
+      .o_capture_bank  (capture_bank),
+      .o_capture_busy  (),
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
+      .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (pf_ready),
       .o_pf            (pf_req),
@@ -135,8 +142,20 @@ module slr_sched_tb;
   bit                                         launch_due;
   bit                                         launch_eye;
   bit                                         launch_bank;
-  int                                         flight_pose       [NUM_EYES] [2];
-  int                                         flight_bind       [NUM_EYES] [2];
+  int                                         flight_pose       [NUM_EYES] [SET_BANKS];
+  int                                         flight_bind       [NUM_EYES] [SET_BANKS];
+
+  // writeback captures: when each was taken, and the bank and start of each job
+  longint                                     capture_at        [NUM_EYES] [NUM_CAPTURE];
+  longint                                     eye_flip_at       [NUM_EYES];
+  longint                                     job_flip_seen     [ NUM_CTX];
+  int                                         job_bank          [ NUM_CTX];
+  longint                                     job_seen_at       [ NUM_CTX];
+  int                                         captures_taken;
+  bit                                         skip_check_on;
+  bit                                         rt_jobs;
+  int                                         skipped_pairs;
+  int                                         captures_shared;
   int                                         flight_be         [ NUM_CTX];
   int                                         flight_counted    [ NUM_CTX];
   slot_t                                      exp_q             [       $];
@@ -200,8 +219,8 @@ module slr_sched_tb;
   endfunction
 
   // expected slots of one quad
-  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, bit pbank,
-                             bit bbank, bit sof, bit eol, bit eof);
+  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, int pbank,
+                             int bbank, bit sof, bit eol, bit eof);
     slot_t s;
     slot_t list[$];
     logic [3:0] in_image;
@@ -261,8 +280,8 @@ module slr_sched_tb;
     foreach (list[k]) begin
       list[k].scale = 2'(scale);
       list[k].tag = be ? TAG_W'(tag) : '0;
-      list[k].pose_bank = pbank;
-      list[k].bind_bank = bbank;
+      list[k].pose_bank = SET_BANK_W'(pbank);
+      list[k].bind_bank = SET_BANK_W'(bbank);
       list[k].sof = sof;
       list[k].eol = eol;
       list[k].eof = eof;
@@ -325,6 +344,29 @@ module slr_sched_tb;
     return produced_lines[e] - int'(lines_consumed[e]);
   endfunction
 
+  // The scheduler counts a row pair when it decides it, at most one row pair
+  // before its first slot shows here, so only a settled lead is exact.
+  int lead_prev      [NUM_EYES];
+  int floor_checks   [2];
+
+  always @(negedge clk) begin
+    if (rst_n && models_on) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        int cur;
+        cur = lead_of(e);
+        if (cur == lead_prev[e] && cur >= 2) begin
+          check(!lead_low[e], $sformatf("eye %0d lead floor flag with lead %0d", e, cur));
+          floor_checks[0]++;
+        end
+        if (cur == lead_prev[e] && cur < 0 && !skip_check_on) begin
+          check(lead_low[e], $sformatf("eye %0d no lead floor flag with lead %0d", e, cur));
+          floor_checks[1]++;
+        end
+        lead_prev[e] = cur;
+      end
+    end
+  end
+
   function automatic bit due_of(int e);
     return (lead_of(e) < int'(glb.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
   endfunction
@@ -341,6 +383,25 @@ module slr_sched_tb;
           if (rt_next_x[e] != 0) begin
             check(last_rt && (last_eye == e[0]), "row pair interrupted by another stream");
           end else begin
+            // Row pairs skipped since the last one must have been passed by the
+            // sink, and neither a frame's first nor its last.
+            while ((int'(slot.y) > rt_next_y[e]) && (slot.x == '0)) begin
+              check((rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT), $sformatf(
+                    "eye %0d skipped row pair %0d at a frame edge or slice start", e,
+                    rt_next_y[e]));
+              check(produced_lines[e] + 1 < int'(lines_consumed[e]), $sformatf(
+                    "eye %0d skipped row pair %0d at line %0d with %0d lines sent", e,
+                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
+              produced_lines[e] += 2;
+              completed_lines[e] += 2;
+              rt_next_y[e] += 2;
+              skipped_pairs++;
+            end
+            if (skip_check_on && (rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT)) begin
+              check(produced_lines[e] + 1 >= int'(lines_consumed[e]), $sformatf(
+                    "eye %0d issued row pair %0d at line %0d with %0d lines sent", e,
+                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
+            end
             // slack rule at each row pair start
             if (test_name == "slack") begin
               int o;
@@ -405,24 +466,32 @@ module slr_sched_tb;
             if ((q.dx % 16 != 0) || (q.dy % 16 != 0)) begin
               seen_switch += int'(last_rt || (last_ctx != c[CTX_W-1:0]));
             end
-            // a writeback quad takes the banks current when stage 0 built it, which can be
-            // up to eight quads before it leaves, so a flip inside that window allows either
-            begin
-              bit     pbank;
-              bit     bbank;
-              longint window;
-              window = quad_seen_at[quad_seen_index];
-              pbank  = pose_bank[job[c].eye];
-              bbank  = bind_bank[job[c].eye];
-              if (pose_flip_at[job[c].eye] >= window - 1) begin
-                pbank = slot.pose_bank;
+            // A job keeps the capture bank of its first quad. A capture taken before
+            // the job arrived is shared, which is right only with no commit between.
+            if (be_quads[c].size() + 1 == be_quads_total[c]) begin
+              int e;
+              int k;
+              e = job[c].eye;
+              k = int'(slot.pose_bank) - 2;
+              job_bank[c] = slot.pose_bank;
+              check((k >= 0) && (slot.bind_bank == slot.pose_bank), $sformatf(
+                    "job of context %0d starts on banks %0d and %0d", c, slot.pose_bank,
+                    slot.bind_bank));
+              if (k >= 0) begin
+                check(capture_at[e][k] >= 0, "job starts on a capture never taken");
+                if (capture_at[e][k] < job_seen_at[c]) begin
+                  captures_shared++;
+                  check(job_flip_seen[c] < capture_at[e][k], $sformatf(
+                        "context %0d shares capture %0d of eye %0d taken at %0d across a commit at %0d",
+                        c, k, e, capture_at[e][k], job_flip_seen[c]));
+                end
               end
-              if (bind_flip_at[job[c].eye] >= window - 1) begin
-                bbank = slot.bind_bank;
-              end
-              expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, pbank, bbank,
-                          1'b0, 1'b0, be_quads[c].size() == 0);
             end
+            check(slot.pose_bank == job_bank[c] && slot.bind_bank == job_bank[c], $sformatf(
+                  "context %0d quad on banks %0d and %0d, job started on %0d", c, slot.pose_bank,
+                  slot.bind_bank, job_bank[c]));
+            expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, job_bank[c],
+                        job_bank[c], 1'b0, 1'b0, be_quads[c].size() == 0);
             if (be_quads[c].size() == 0) begin
               job_issued_all[c] = 1'b1;
             end
@@ -504,11 +573,25 @@ module slr_sched_tb;
           end
           pose_flips[e]++;
           pose_flip_at[e] = cyc;
+          eye_flip_at[e] = cyc;
+        end
+        if (capture[e]) begin
+          int k;
+          k = capture_bank[e];
+          captures_taken++;
+          foreach (job_live[c]) begin
+            if (job_live[c] && (job[c].eye == e[0]) && (be_quads[c].size() != be_quads_total[c])) begin
+              check(job_bank[c] != 2 + k, $sformatf(
+                    "capture %0d of eye %0d taken again while context %0d renders from it", k, e, c));
+            end
+          end
+          capture_at[e][k] = cyc;
         end
         if (bind_flip[e]) begin
           check(bind_pending[e], "binding flip without a pending commit");
           bind_flips[e]++;
           bind_flip_at[e] = cyc;
+          eye_flip_at[e] = cyc;
           launch_due = 1'b1;
           launch_eye = e[0];
           launch_bank = !bind_bank[e];
@@ -606,6 +689,10 @@ module slr_sched_tb;
         if (pose_raise_at[e] == cyc + 1) begin
           pose_pending[e] <= 1'b1;
         end
+        if (capture[e]) begin
+          pose[e][2+capture_bank[e]] <= pose[e][pose_bank[e]];
+          bind_cfg[e][2+capture_bank[e]] <= bind_cfg[e][bind_bank[e]];
+        end
         if (bind_flip[e]) begin
           bind_cfg[e][!bind_bank[e]] <= bind_shadow[e];
           bind_bank[e] <= !bind_bank[e];
@@ -627,7 +714,7 @@ module slr_sched_tb;
 
       // best-effort jobs: present, wait for the last quad and its retire, then the next
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (be_on && ctx_cfg[c].open && ctx_cfg[c].be_class) begin
+        if (be_on && ctx_cfg[c].open && (ctx_cfg[c].be_class || (rt_jobs && c == 2))) begin
           if (job_live[c]) begin
             if (job_issued_all[c] && (job_fixed || (flight_be[c] == 0))) begin
               job_live[c] = 1'b0;
@@ -648,6 +735,8 @@ module slr_sched_tb;
             job[c] = j;
             plan_job(c);
             job_live[c] = 1'b1;
+            job_seen_at[c] = cyc + 1;
+            job_flip_seen[c] = eye_flip_at[j.eye];
             job_issued_all[c] = 1'b0;
           end
         end
@@ -792,6 +881,9 @@ module slr_sched_tb;
     bind_bank = '0;
     bind_pending = '0;
     lines_consumed = '0;
+    skip_check_on = 1'b0;
+    skipped_pairs = 0;
+    rt_jobs = 1'b0;
     flight_q.delete();
     exp_q.delete();
     retire_hold_until = 0;
@@ -823,8 +915,10 @@ module slr_sched_tb;
       pose_raise_at[e] = -1;
       bind_raise_at[e] = -1;
       first_pose_flip_at[e] = -1;
-      flight_pose[e] = '{0, 0};
-      flight_bind[e] = '{0, 0};
+      flight_pose[e] = '{default: 0};
+      flight_bind[e] = '{default: 0};
+      capture_at[e] = '{default: -1};
+      eye_flip_at[e] = -1;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       flight_be[c] = 0;
@@ -889,7 +983,8 @@ module slr_sched_tb;
     consume_pct = 1;
     consume_auto = 1'b1;
     be_on = 1'b1;
-    while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3)
+    rt_jobs = 1'b1;
+    while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3) || (jobs_done[2] < 2)
             || (jobs_done[6] < 3) || (jobs_done[7] < 3)) && (cyc < WATCHDOG)) begin
       run_cycles(1000);
       $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked", cyc,
@@ -898,6 +993,7 @@ module slr_sched_tb;
       $fflush();
     end
     check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
+    $display("jobs of real-time context 2 done: %0d", jobs_done[2]);
     check(quads_checked > 0, "no quad was checked");
     $display(
         "seen: %0d chroma, %0d/%0d fill, %0d/%0d background, %0d partial, %0d mid-tile resumes",
@@ -989,9 +1085,32 @@ module slr_sched_tb;
     end
     $display("300 short drains done at cycle %0d", cyc);
 
+    // commits while writeback jobs run, so jobs span commits and captures are taken again
+    retire_max = 120;
+    for (int e = 0; e < NUM_EYES; e++) begin
+      learn_pose[e] = 1'b1;
+      learn_bind[e] = 1'b1;
+    end
+    for (int k = 0; k < 40; k++) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        int x0;
+        int y0;
+        x0 = urange(0, WIDTH - 8);
+        y0 = urange(0, HEIGHT - 8);
+        pose_shadow[e][urange(0, 3)] = rect(x0, y0, x0 + urange(1, WIDTH), y0 + urange(1, HEIGHT));
+        pose_raise_at[e] = cyc + urange(2, 40);
+        if (k % 4 == 0) begin
+          bind_raise_at[e] = cyc + urange(2, 40);
+        end
+      end
+      run_cycles(urange(200, 700));
+    end
+    $display("commits during writeback done at cycle %0d: %0d captures taken, %0d shared",
+             cyc, captures_taken, captures_shared);
+
     // stop all work and check that every in-flight count returns to zero
     be_on = 1'b0;
-    while ((job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
+    while ((job_live[2] || job_live[5] || job_live[6] || job_live[7]) && (cyc < WATCHDOG)) begin
       run_cycles(100);
     end
     glb.engine_en <= 1'b0;
@@ -1013,6 +1132,9 @@ module slr_sched_tb;
     run_cycles(6000);
     $display("full rate: o_slot_valid in %0d of %0d cycles", valid_cycles, busy_cycles);
     check(valid_cycles * 100 >= busy_cycles * 99, "slot port below one slot per clock");
+    $display("writeback captures: %0d taken, %0d job starts shared one", captures_taken,
+             captures_shared);
+    check(captures_taken > 0 && captures_shared > 0, "captures not exercised");
   endtask
 
   task automatic test_slack();
@@ -1026,6 +1148,9 @@ module slr_sched_tb;
       for (int e = 0; e < NUM_EYES; e++) begin
         check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
               "eye %0d stopped at lead %0d with target %0d", e, lead_of(e), glb.lead_target));
+        check(lead_low[e] == (lead_of(e) < 2), $sformatf(
+              "eye %0d lead floor flag %0d at settled lead %0d", e, lead_low[e], lead_of(e)));
+        floor_checks[lead_low[e]]++;
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
@@ -1033,6 +1158,8 @@ module slr_sched_tb;
       @(posedge clk);
       if (step == 10) begin
         glb.lead_target <= 4'd15;
+      end else if (step >= 30 && step < 34) begin
+        glb.lead_target <= 4'(step - 30);
       end else if (step > 10 && (step % 5 == 0)) begin
         glb.lead_target <= 4'(urange(1, 15));
       end
@@ -1043,12 +1170,52 @@ module slr_sched_tb;
         for (int e = 0; e < NUM_EYES; e++) begin
           int room;
           room = completed_lines[e] - int'(lines_consumed[e]);
-          lines_consumed[e] <= lines_consumed[e] + 16'(urange(0, room));
+          if (step >= 30 && step < 34) begin
+            lines_consumed[e] <= lines_consumed[e] + 16'(room - step % 2);
+          end else begin
+            lines_consumed[e] <= lines_consumed[e] + 16'(urange(0, room));
+          end
         end
       end
     end
     check(order_checks > 50, "too few row pair starts checked");
+    check(floor_checks[0] > 0 && floor_checks[1] > 0, $sformatf(
+          "lead floor flag seen low %0d and high %0d times", floor_checks[0], floor_checks[1]));
+    $display("lead floor flag checked low %0d and high %0d times", floor_checks[0], floor_checks[1]);
     check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
+  endtask
+
+  // stall the slot port while the sinks run ahead, then check the skip and the recovery
+  task automatic test_recover();
+    start_pass(32'h5eed_0004);
+    ready_pct = 100;
+    retire_max = 30;
+    consume_auto = 1'b0;
+    be_on = 1'b0;
+    skip_check_on = 1'b1;
+    wait_quiet();
+    for (int round = 0; round < 30; round++) begin
+      int skipped_before;
+      skipped_before = skipped_pairs;
+      ready_pct = 0;
+      run_cycles(20);
+      for (int e = 0; e < NUM_EYES; e++) begin
+        lines_consumed[e] <= 16'(produced_lines[e] + urange(0, 3 * SLICE_LINES));
+      end
+      run_cycles(urange(20, 200));
+      ready_pct = (round % 3 == 0) ? 100 : 60;
+      wait_quiet();
+      for (int e = 0; e < NUM_EYES; e++) begin
+        check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
+              "eye %0d recovered to lead %0d with target %0d", e, lead_of(e), glb.lead_target));
+      end
+      $display("round %0d cycle %0d: %0d row pairs skipped, leads %0d and %0d", round, cyc,
+               skipped_pairs - skipped_before, lead_of(0), lead_of(1));
+      $fflush();
+    end
+    check(skipped_pairs > 20, $sformatf("only %0d row pairs skipped", skipped_pairs));
+    check(frames_done[0] > 0 && frames_done[1] > 0, "no frame completed across the stalls");
+    check(cyc < WATCHDOG, "cycle watchdog expired in the recovery test");
   endtask
 
   // pose commit raised at a given cycle, a second one right after the first flip
@@ -1215,6 +1382,7 @@ module slr_sched_tb;
       "slack": test_slack();
       "commit": test_commit();
       "drr": test_drr();
+      "recover": test_recover();
       default: check(0, {"unknown test ", test_name});
     endcase
     $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);
