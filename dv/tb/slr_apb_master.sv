@@ -63,6 +63,7 @@ module slr_apb_master (
   } state_e;
 
   int unsigned     errors = 0;
+  int unsigned     aborted = 0;
   int unsigned     max_wait = 16;
   longint unsigned last_done_cycle = 0;
   longint unsigned cycle = 0;
@@ -126,40 +127,56 @@ module slr_apb_master (
   // and back-to-back requests follow each access phase without an idle cycle.
   always @(posedge i_clk) begin
     cycle++;
-    case (state)
-      S_SETUP: begin
-        o_penable <= 1'b1;
-        state = S_ACCESS;
-        waits = 0;
+
+    // Reset ends a transfer in progress without a response, and queued
+    // requests wait until the first cycle after reset.
+    if (!i_rst_n) begin
+      if (state != S_IDLE) begin
+        $display("apb: reset cuts the access to 0x%04h", queue.requests[0].addr);
+        void'(queue.requests.pop_front());
+        queue.completed++;
+        aborted++;
+        last_rdata = 32'hDEAD_BEEF;
       end
-      S_ACCESS: begin
-        if (i_pready) begin
-          finish(queue.requests[0]);
-          void'(queue.requests.pop_front());
-          queue.completed++;
-          state = S_IDLE;
-        end else begin
-          waits++;
-          if (waits > max_wait) begin
-            $display("ERROR apb: no PREADY within %0d cycles at addr 0x%04h", max_wait,
-                     queue.requests[0].addr);
-            errors++;
+      state = S_IDLE;
+      o_psel <= 1'b0;
+      o_penable <= 1'b0;
+    end else begin
+      case (state)
+        S_SETUP: begin
+          o_penable <= 1'b1;
+          state = S_ACCESS;
+          waits = 0;
+        end
+        S_ACCESS: begin
+          if (i_pready) begin
+            finish(queue.requests[0]);
             void'(queue.requests.pop_front());
-            last_rdata = 32'hDEAD_BEEF;
             queue.completed++;
             state = S_IDLE;
+          end else begin
+            waits++;
+            if (waits > max_wait) begin
+              $display("ERROR apb: no PREADY within %0d cycles at addr 0x%04h", max_wait,
+                       queue.requests[0].addr);
+              errors++;
+              void'(queue.requests.pop_front());
+              last_rdata = 32'hDEAD_BEEF;
+              queue.completed++;
+              state = S_IDLE;
+            end
           end
         end
-      end
-      default: ;
-    endcase
-    if (state == S_IDLE) begin
-      if (queue.requests.size() != 0) begin
-        drive_setup(queue.requests[0]);
-        state = S_SETUP;
-      end else begin
-        o_psel <= 1'b0;
-        o_penable <= 1'b0;
+        default: ;
+      endcase
+      if (state == S_IDLE) begin
+        if (queue.requests.size() != 0) begin
+          drive_setup(queue.requests[0]);
+          state = S_SETUP;
+        end else begin
+          o_psel <= 1'b0;
+          o_penable <= 1'b0;
+        end
       end
     end
   end

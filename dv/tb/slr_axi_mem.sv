@@ -269,7 +269,8 @@ module slr_axi_mem (
         if (!r_busy) begin
           candidates.delete();
           for (int i = 0; i < NUM_IDS; i++) begin
-            if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle) begin
+            if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle &&
+                !slr_tb_mem_pkg::held(rd_queue[i][0].addr)) begin
               candidates.push_back(i);
             end
           end
@@ -361,7 +362,8 @@ module slr_axi_mem (
       if (!(o_bvalid && !i_bready)) begin
         candidates.delete();
         for (int i = 0; i < NUM_IDS; i++) begin
-          if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle) begin
+          if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle &&
+              !slr_tb_mem_pkg::held(b_queue[i][0].addr)) begin
             candidates.push_back(i);
           end
         end

@@ -14,6 +14,9 @@ package slr_tb_mem_pkg;
 
   err_range_t err_ranges[$];
 
+  // address ranges whose reads and write responses are held until released
+  err_range_t hold_ranges[$];
+
   function automatic void write32(longint unsigned addr, int unsigned data);
     words[addr >> 2] = data;
   endfunction
@@ -65,9 +68,31 @@ package slr_tb_mem_pkg;
     err_ranges.push_back(r);
   endfunction
 
+  function automatic void add_hold_range(longint unsigned lo, longint unsigned hi);
+    err_range_t r;
+    r.lo = lo;
+    r.hi = hi;
+    r.resp = 2'b00;
+    hold_ranges.push_back(r);
+  endfunction
+
+  function automatic void release_holds();
+    hold_ranges.delete();
+  endfunction
+
+  function automatic bit held(longint unsigned addr);
+    foreach (hold_ranges[i]) begin
+      if (addr >= hold_ranges[i].lo && addr <= hold_ranges[i].hi) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void clear();
     words.delete();
     err_ranges.delete();
+    hold_ranges.delete();
   endfunction
 
 endpackage
