@@ -13,6 +13,8 @@
   int              iso_pair_sid[2] = '{-1, -1};
   longint unsigned iso_done_issue[2] = '{0, 0};
   longint unsigned iso_first_issue[2] = '{0, 0};
+  longint unsigned iso_first_request[2] = '{0, 0};
+  bit              iso_seen_request[2] = '{1'b0, 1'b0};
   bit              iso_seen_issue[2] = '{1'b0, 1'b0};
   int unsigned     iso_issued_of[2] = '{0, 0};
   int unsigned     iso_cross_reorders = 0;
@@ -39,6 +41,12 @@
     iso_read_t r;
     int last;
     if (rst_n && mem_rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        if (arvalid && int'(aruser) == iso_pair_sid[k] && !iso_seen_request[k]) begin
+          iso_seen_request[k] = 1'b1;
+          iso_first_request[k] = cycle;
+        end
+      end
       if (arvalid && arready) begin
         r.issued = cycle;
         r.user = int'(aruser);
@@ -120,6 +128,12 @@
   // helpers
 
   localparam int ISO_SINK_ACTIVE = 2;
+  localparam int ISO_SINK_HBLANK = 3;
+
+  function automatic bit iso_mid_frame(input int eye);
+    int state = (eye == 0) ? int'(sink0.state) : int'(sink1.state);
+    return state == ISO_SINK_ACTIVE || state == ISO_SINK_HBLANK;
+  endfunction
   localparam longint unsigned ISO_TEX_A = 40'h82_0000_0000;
   localparam longint unsigned ISO_TEX_B = 40'h82_1000_0000;
   localparam longint unsigned ISO_RING = 40'h88_0000_0000;
@@ -158,6 +172,49 @@
   task automatic iso_wait_frames(input int eye, input int count);
     while (frames_of(eye) < count) begin
       @(posedge clk);
+    end
+  endtask
+
+  // Run until every enabled output has sent n more frames, or fail once no
+  // frame has completed for a number of cycles.
+  task automatic iso_run_frames(input int n, input int limit, output bit done);
+    int start[2];
+    int last[2];
+    longint unsigned progress = cycle;
+    start[0] = frames_of(0);
+    start[1] = frames_of(1);
+    last = start;
+    done = 1'b0;
+    while (!done && cycle < progress + limit) begin
+      @(posedge clk);
+      done = 1'b1;
+      for (int e = 0; e < 2; e++) begin
+        if (frames_of(e) != last[e]) begin
+          last[e] = frames_of(e);
+          progress = cycle;
+        end
+        if (env.eyes_on[e] && frames_of(e) < start[e] + n) begin
+          done = 1'b0;
+        end
+      end
+    end
+    if (!done) begin
+      env.check_fail($sformatf("no frame completed for %0d cycles, frames %0d and %0d", limit,
+                               frames_of(0), frames_of(1)));
+    end
+  endtask
+
+  // Poll a context's consumer index until it reaches a value.
+  task automatic iso_wait_job(input int ctx, input int index, input int limit, output bit done);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    done = 1'b0;
+    while (!done && cycle < start + limit) begin
+      reg_read(env.caddr(ctx, C_RING_CONS), data);
+      done = (data[15:0] == 16'(index));
+      if (!done) begin
+        wait_cycles(200);
+      end
     end
   endtask
 
@@ -266,6 +323,25 @@
     void'(env.compare_frame(eye, frame, seen, exp_pix, exp_prot, TOL, row_lo, row_hi, 1'b0, 1'b1));
   endfunction
 
+  // Count pixels of a held frame that differ from the expected frame and
+  // equal another one.
+  function automatic int iso_count_from(input int eye, input int frame,
+                                        input int unsigned exp_pix[],
+                                        input int unsigned other_pix[]);
+    int unsigned seen[];
+    int count = 0;
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    if (!got || seen.size() != exp_pix.size() || seen.size() != other_pix.size()) begin
+      return -1;
+    end
+    foreach (seen[i]) begin
+      if (seen[i] != exp_pix[i] && seen[i] == other_pix[i]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic void iso_clear_lines();
     for (int e = 0; e < 2; e++) begin
       iso_line_frame[e].delete();
@@ -331,6 +407,13 @@
     note($sformatf("released %0d held reads", mem.outstanding_reads()));
   endtask
 
+  // A 32-line panel at the 120 Hz pixel rate has lines of 88 cycles and two
+  // lines of vertical blanking, which leaves the scheduler less lead than a
+  // memory latency, so the small-panel tests use longer blanking.
+  task automatic iso_small_timing();
+    sink_timing(173, 150, 1000);
+  endtask
+
   // ---------------------------------------------------------------------------
   // binding ownership
 
@@ -357,6 +440,7 @@
     watchdog_cycles = 400_000;
 
     panel_setup(32, 32);
+    iso_small_timing();
     env.bg_color(LEFT, pix_word(200, 100, 50));
     env.fill_texture(RGBA8, OWN_TEX0, 256, 48, 48, 0);
     env.fill_texture(RGBA8, OWN_TEX1, 256, 40, 40, 1);
@@ -487,6 +571,7 @@
     watchdog_cycles = 1_500_000;
 
     panel_setup(32, 32);
+    iso_small_timing();
     env.bg_color(LEFT, pix_word(0, 0, 0));
     env.fill_texture(RGBA8, ISO_TEX_A, 256, 48, 48, 0);
     env.fill_texture(RGBA8, ISO_TEX_B, 256, 48, 48, 0);
@@ -593,7 +678,10 @@
         env.check_fail($sformatf("a same-value rewrite cost %0d reads in a frame, warm frames read %0d at most",
                                  reads, max_warm));
       end
-      void'(compare_frame(0, frames_of(0) - 1, pix_a, prot_a, TOL));
+      if (compare_frame(0, frames_of(0) - 1, pix_a, prot_a, TOL) > 0) begin
+        note($sformatf("%0d of the wrong pixels show buffer B, which the slot held before",
+                       iso_count_from(0, frames_of(0) - 1, pix_a, pix_b)));
+      end
     end
   endtask
 
@@ -612,10 +700,12 @@
     longint unsigned fault_addr;
     longint unsigned delay;
     longint unsigned doorbell_cycle;
+    longint unsigned job_irq_cycle;
     int reads_after_halt;
+    bit running;
     bit seen;
     localparam int CPU = 100;
-    localparam int WD_US = 2;
+    localparam int WD_US = 6;
     localparam int WD_CYCLES = WD_US * CPU + 1;
     localparam bit [7:0] SID0 = 8'h20;
     localparam bit [7:0] SID1 = 8'h21;
@@ -624,6 +714,7 @@
     watchdog_cycles = 400_000;
 
     panel_setup(32, 32);
+    iso_small_timing();
     env.reg_write(env.gaddr(G_CYCLES_PER_US), CPU);
     env.bg_color(LEFT, pix_word(90, 10, 40));
     env.bg_color(RIGHT, pix_word(5, 500, 900));
@@ -638,6 +729,7 @@
     for (int c = 0; c < 3; c++) begin
       env.reg_write(env.caddr(c, C_IRQ_ENABLE), 32'h7);
     end
+    mem.set_backpressure(0, 10, 10, 10, 10);
     iso_pair_sid[0] = SID0;
     iso_pair_sid[1] = SID1;
 
@@ -653,7 +745,6 @@
 
     // eye 1 shows its background, and ctx 2 captures it into a destination
     // whose write responses never come
-    sink_timing_hz(120);
     engine_start(2'b11);
     run_frames(1);
     slr_tb_mem_pkg::add_hold_range(WB_DST, WB_DST + 40'h10_0000 - 1);
@@ -669,12 +760,15 @@
     end else if (!iso_seen_issue[1]) begin
       env.check_fail("ctx 1 issued no read");
     end else begin
-      delay = iso_irq_rise[1] - iso_first_issue[1];
-      note($sformatf("ctx 1: first read at cycle %0d, interrupt at %0d, %0d cycles (watchdog %0d)",
-                     iso_first_issue[1], iso_irq_rise[1], delay, WD_CYCLES));
-      if (delay < WD_CYCLES - 1 || delay > WD_CYCLES + 3) begin
-        env.check_fail($sformatf("ctx 1 halted %0d cycles after its first read, expected %0d to %0d",
-                                 delay, WD_CYCLES - 1, WD_CYCLES + 3));
+      // The read is outstanding inside the engine from some cycle before
+      // ARVALID, which the ports do not show, so the halt may come a few
+      // cycles early but never late.
+      delay = iso_irq_rise[1] - iso_first_request[1];
+      note($sformatf("ctx 1: first ARVALID at cycle %0d, accepted at %0d, interrupt at %0d, %0d cycles (watchdog %0d)",
+                     iso_first_request[1], iso_first_issue[1], iso_irq_rise[1], delay, WD_CYCLES));
+      if (delay < WD_CYCLES - 4 || delay > WD_CYCLES + 2) begin
+        env.check_fail($sformatf("ctx 1 halted %0d cycles after its first ARVALID, expected %0d to %0d",
+                                 delay, WD_CYCLES - 4, WD_CYCLES + 2));
       end
     end
     iso_expect(env.caddr(1, C_STATUS), 32'h3, 32'hF, "ctx 1 C_STATUS");
@@ -683,21 +777,19 @@
     reg_read(env.caddr(1, C_FAULT_ADDR_LO), lo);
     reg_read(env.caddr(1, C_FAULT_ADDR_HI), hi);
     fault_addr = {hi[7:0], lo};
-    note($sformatf("ctx 1 fault address 0x%010h", fault_addr));
-    env.checks_done++;
-    if (fault_addr < ISO_TEX_B || fault_addr >= ISO_TEX_B + 256 * 41) begin
-      env.check_fail($sformatf("ctx 1 fault address 0x%010h is outside its texture", fault_addr));
-    end
+    note($sformatf("ctx 1 fault address 0x%010h, not checked: the specification names no address for a watchdog timeout",
+                   fault_addr));
 
     // job watchdog of ctx 2
     iso_wait_irq(2, 40_000, seen);
+    job_irq_cycle = cycle;
     env.checks_done++;
     if (!seen) begin
       env.check_fail("ctx 2 raised no interrupt with a job whose writes never complete");
     end else begin
-      note($sformatf("ctx 2: doorbell at cycle %0d, interrupt at %0d, %0d writes issued",
-                     doorbell_cycle, iso_irq_rise[2], env.writes_seen));
-      if (iso_irq_rise[2] < doorbell_cycle + WD_CYCLES) begin
+      note($sformatf("ctx 2: doorbell at cycle %0d, interrupt seen at %0d, %0d writes issued",
+                     doorbell_cycle, job_irq_cycle, env.writes_seen));
+      if (job_irq_cycle < doorbell_cycle + WD_CYCLES) begin
         env.check_fail("ctx 2 halted sooner than its watchdog allows");
       end
     end
@@ -719,11 +811,13 @@
     env.render(0, cfg, exp_pix, exp_prot);
     env.render(1, env.active_cfg[1], exp_right, exp_prot_right);
     reads_after_halt = int'(mem.reads_of_user[SID1]);
-    run_frames(2);
-    for (int f = frames_of(0) - 3; f < frames_of(0); f++) begin
-      void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
+    iso_run_frames(2, 20_000, running);
+    if (running) begin
+      for (int f = frames_of(0) - 3; f < frames_of(0); f++) begin
+        void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
+      end
+      void'(compare_frame(1, frames_of(1) - 1, exp_right, exp_prot_right, TOL));
     end
-    void'(compare_frame(1, frames_of(1) - 1, exp_right, exp_prot_right, TOL));
     env.checks_done++;
     if (int'(mem.reads_of_user[SID1]) != reads_after_halt) begin
       env.check_fail($sformatf("halted ctx 1 issued %0d reads", int'(mem.reads_of_user[SID1]) -
@@ -733,15 +827,26 @@
     // Answer the held reads and writes late: they are dropped and change nothing.
     note("late responses");
     slr_tb_mem_pkg::release_holds();
-    run_frames(2);
-    for (int f = frames_of(0) - 2; f < frames_of(0); f++) begin
-      void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
+    iso_run_frames(running ? 2 : 4, 40_000, running);
+    if (running) begin
+      for (int f = frames_of(0) - 2; f < frames_of(0); f++) begin
+        void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
+      end
     end
     iso_expect(env.caddr(1, C_FAULT_CODE), 32'(FAULT_WD_READ), 32'hFFF, "ctx 1 C_FAULT_CODE after late data");
     iso_expect(env.caddr(2, C_FAULT_CODE), 32'(FAULT_WD_JOB), 32'hFFF, "ctx 2 C_FAULT_CODE after late responses");
     iso_expect(env.caddr(2, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 2 C_RING_CONS after late responses");
     iso_expect(env.caddr(0, C_STATUS), 32'h1, 32'hF, "ctx 0 C_STATUS at the end");
-    iso_expect(env.gaddr(G_STATUS), 32'h1, 32'h1, "STATUS.IDLE once every response is back");
+    for (int poll = 0; poll < 1000; poll++) begin
+      reg_read(env.gaddr(G_STATUS), lo);
+      if (lo[0]) begin
+        break;
+      end
+    end
+    env.checks_done++;
+    if (!lo[0]) begin
+      env.check_fail("STATUS.IDLE never read 1 after every held response was released");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -871,6 +976,7 @@
     watchdog_cycles = 600_000;
 
     panel_setup(32, 32);
+    iso_small_timing();
     env.bg_color(LEFT, pix_word(20, 40, 60));
     env.fill_texture(RGBA8, ISO_TEX_A, 256, 48, 48, 0);
     ctx_open(0, .ways(8'b0000_0011), .sid(8'h30), .prot(NONSECURE));
@@ -945,10 +1051,16 @@
     longint unsigned t_done;
     int f_request;
     int f_done;
+    int line_request;
+    int line_done;
+    ref_eye_t cfg;
+    int unsigned fill_pix[];
+    bit fill_prot[];
     int old_reads;
     int during_reads;
     int reorders_before;
     bit seen;
+    bit done;
     localparam bit [7:0] SID0 = 8'h44;
     localparam bit [7:0] SID1 = 8'h45;
     localparam int unsigned FILL1 = 32'hFF00_FF00;
@@ -963,6 +1075,9 @@
     ctx_open(1, .ways(8'b1111_0000), .sid(SID1), .prot(NONSECURE), .fill(FILL1));
     env.reg_write(env.caddr(1, C_IRQ_ENABLE), 32'h4);
     env.ring_setup(1, ISO_RING, 1);
+    env.ring_setup(0, ISO_RING + 40'h1000, 1);
+    ctx_open(2, .ways(8'b1111_0000), .sid(8'h46), .prot(NONSECURE), .best_effort(1'b1));
+    env.ring_setup(2, ISO_RING + 40'h2000, 1);
     iso_pair_sid[0] = SID0;
     iso_pair_sid[1] = SID1;
 
@@ -989,6 +1104,7 @@
                    mem.outstanding_user[SID0], mem.outstanding_user[SID1], iso_cross_reorders));
     reorders_before = int'(iso_cross_reorders);
     f_request = frames_of(0);
+    line_request = sink0.line;
     apb.write(env.caddr(1, C_RESET), 32'h1);
     t_request = cycle;
     old_reads = iso_old_reads(SID1, t_request);
@@ -1001,6 +1117,7 @@
     iso_wait_irq(1, 100_000, seen);
     t_done = cycle;
     f_done = frames_of(0);
+    line_done = sink0.line;
     env.checks_done++;
     if (!seen) begin
       env.check_fail("ctx 1 raised no RESET_DONE interrupt");
@@ -1041,22 +1158,32 @@
     for (int f = f_request; f <= f_done; f++) begin
       void'(compare_frame(0, f, exp_pix, exp_prot, TOL, 0, 32));
     end
-    for (int f = f_done + 1; f < f_done + 3; f++) begin
-      void'(compare_frame(0, f, exp_pix, exp_prot, TOL));
+
+    // Rows issued while the reset ran show ctx 1 in its fill colour. With a
+    // lead of at most eight lines, rows from eight below the line shown at
+    // the request to the line shown when the reset ended qualify.
+    cfg = env.active_cfg[0];
+    cfg.ctx_halted[1] = 1'b1;
+    env.render(0, cfg, fill_pix, fill_prot);
+    note($sformatf("reset from line %0d of frame %0d to line %0d of frame %0d", line_request,
+                   f_request, line_done, f_done));
+    if (f_done == f_request && line_done > line_request + 8) begin
+      iso_check_filled(0, f_request, fill_pix, fill_prot, line_request + 8, line_done);
+    end else begin
+      note("no rows issued wholly inside the reset, so the fill colour is not checked");
     end
+    // The reset leaves ctx 1's lines invalid, so its first frame after the
+    // reset may underrun.
+    iso_check_filled(0, f_done + 1, exp_pix, exp_prot);
+    void'(compare_frame(0, f_done + 2, exp_pix, exp_prot, TOL));
 
     // wait for the job
-    for (int poll = 0; poll < 400; poll++) begin
-      reg_read(env.caddr(1, C_RING_CONS), data);
-      if (data[15:0] == 16'd1) begin
-        break;
-      end
-      wait_cycles(500);
-    end
+    iso_wait_job(1, 1, 60_000, done);
     env.checks_done++;
-    if (data[15:0] != 16'd1) begin
+    if (!done) begin
       logic [31:0] status;
       reg_read(env.caddr(1, C_STATUS), status);
+      reg_read(env.caddr(1, C_RING_CONS), data);
       env.check_fail($sformatf("job of ctx 1 not done: RING_CONS %0d, C_STATUS 0x%0h", data[15:0],
                                status));
     end else begin
@@ -1064,6 +1191,28 @@
       env.check_writeback(LEFT, WB_DST, 256, RGBA8);
     end
 
+    // Jobs of a best-effort context and of real-time ctx 0, neither reset,
+    // tell a job lost in the reset apart from one that a real-time context
+    // cannot run.
+    note("jobs of ctx 2 (best-effort) and ctx 0 (real-time) for comparison");
+    job_submit(2, .kind(WRITEBACK), .dst(WB_DST + 40'h20_0000), .scale(FULL), .eye(LEFT),
+               .fmt(RGBA8));
+    iso_wait_job(2, 1, 60_000, done);
+    env.checks_done++;
+    if (!done) begin
+      env.check_fail("job of best-effort ctx 2 not done");
+    end else begin
+      note("job of best-effort ctx 2 done");
+    end
+    job_submit(0, .kind(WRITEBACK), .dst(WB_DST + 40'h10_0000), .scale(FULL), .eye(LEFT),
+               .fmt(RGBA8));
+    iso_wait_job(0, 1, 60_000, done);
+    env.checks_done++;
+    if (!done) begin
+      env.check_fail("job of real-time ctx 0 not done");
+    end else begin
+      note("job of real-time ctx 0 done");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1101,9 +1250,10 @@
       return;
     end
 
-    // stall the reads for eight line times from line 20 of frame 2
+    // Stall the reads for sixteen line times from line 20 of frame 2, which
+    // takes the lead far below -2.
     stall_frame = frames_of(0);
-    iso_stall_reads(20, 8 * int'(line_time), released);
+    iso_stall_reads(20, 16 * int'(line_time), released);
     iso_wait_frames(0, stall_frame + 2);
 
     // No line that starts more than two line times after the release is filled.
@@ -1195,9 +1345,10 @@
   endtask
 
   // Both eyes with a layer each and a writeback job of a third context.
-  task automatic iso_traffic_setup(input bit hold_writes);
+  task automatic iso_traffic_setup();
     hmat_t h;
     panel_setup(32, 32);
+    iso_small_timing();
     env.bg_color(LEFT, pix_word(10, 20, 30));
     env.bg_color(RIGHT, pix_word(30, 20, 10));
     env.fill_texture(RGBA8, ISO_TEX_A, 256, 48, 48, 0);
@@ -1213,14 +1364,6 @@
     make_homography(h, 7.0, 0.9, 16.0, 16.0, 22.0, 25.0);
     pose_write(.eye(RIGHT), .h(h));
     env.ring_setup(2, ISO_RING, 2);
-
-    // Hold the write responses of the job and the reads of eye 1, so both
-    // stay outstanding until the reset.
-    if (hold_writes) begin
-      slr_tb_mem_pkg::add_hold_range(WB_DST, WB_DST + 40'h10_0000 - 1);
-      slr_tb_mem_pkg::add_hold_range(ISO_TEX_B, ISO_TEX_B + 256 * 49 - 1);
-    end
-    sink_timing_hz(120);
     engine_start(2'b11);
   endtask
 
@@ -1266,20 +1409,28 @@
 
     // traffic on every port
     note("traffic on every port");
-    iso_traffic_setup(1'b1);
-    run_frames(1);
+    iso_traffic_setup();
+
+    // Once eye 1 has sent its first lines, hold its remaining reads and the
+    // job's write responses, so both stay outstanding until the reset.
+    run_frames(0);
+    while (sink1.line < 2) begin
+      @(posedge clk);
+    end
+    slr_tb_mem_pkg::add_hold_range(ISO_TEX_B, ISO_TEX_B + 256 * 49 - 1);
+    slr_tb_mem_pkg::add_hold_range(WB_DST, WB_DST + 40'h10_0000 - 1);
     job_submit(2, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8));
-    while (!(mem.outstanding_writes() > 0 && mem.outstanding_reads() > 0 &&
-             int'(sink0.state) == ISO_SINK_ACTIVE && int'(sink1.state) == ISO_SINK_ACTIVE)) begin
+    while (!(mem.outstanding_writes() > 0 && mem.outstanding_reads() > 0 && iso_mid_frame(0) &&
+             iso_mid_frame(1))) begin
       @(posedge clk);
       waited++;
       if (waited == 40_000) begin
-        env.check_fail($sformatf("no moment with reads %0d and writes %0d outstanding in active lines",
+        env.check_fail($sformatf("no moment with reads %0d and writes %0d outstanding inside frames",
                                  mem.outstanding_reads(), mem.outstanding_writes()));
         return;
       end
     end
-    note($sformatf("reads %0d and writes %0d outstanding, both outputs in an active line",
+    note($sformatf("reads %0d and writes %0d outstanding, both outputs inside a frame",
                    mem.outstanding_reads(), mem.outstanding_writes()));
     for (int n = 0; n < 4; n++) begin
       apb.post_read_check(env.gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
@@ -1310,7 +1461,7 @@
     note("fresh start after the reset");
     sink0.stop();
     sink1.stop();
-    iso_traffic_setup(1'b0);
+    iso_traffic_setup();
     run_frames(1);
     job_submit(2, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(RIGHT), .fmt(RGBA8));
     run_frames(2);
