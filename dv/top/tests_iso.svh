@@ -1213,6 +1213,35 @@
     end else begin
       note("job of real-time ctx 0 done");
     end
+
+    // Reset best-effort ctx 2, whose jobs run, and submit its next job in
+    // the first cycle after the RESET_DONE interrupt.
+    note("context reset of best-effort ctx 2 and a job in the first cycle after it");
+    env.reg_write(env.caddr(2, C_IRQ_ENABLE), 32'h4);
+    env.reg_write(env.caddr(2, C_RESET), 32'h1);
+    apb_flush();
+    iso_wait_irq(2, 100_000, seen);
+    env.checks_done++;
+    if (!seen) begin
+      env.check_fail("ctx 2 raised no RESET_DONE interrupt");
+    end else begin
+      env.ring_prod[2] = 0;
+      for (int y = 0; y < 64; y++) begin
+        for (int x = 0; x < 64; x++) begin
+          slr_tb_mem_pkg::write32(WB_DST + 40'h30_0000 + y * 256 + 4 * x, 32'h0);
+        end
+      end
+      job_submit(2, .kind(WRITEBACK), .dst(WB_DST + 40'h30_0000), .scale(FULL), .eye(LEFT),
+                 .fmt(RGBA8));
+      iso_wait_job(2, 1, 60_000, done);
+      env.checks_done++;
+      if (!done) begin
+        env.check_fail("job of ctx 2 submitted in the first cycle after its reset not done");
+      end else begin
+        iso_expect(env.caddr(2, C_FAULT_CODE), 32'h0, 32'hFFF, "ctx 2 C_FAULT_CODE after the job");
+        env.check_writeback(LEFT, WB_DST + 40'h30_0000, 256, RGBA8);
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1435,7 +1464,7 @@
     for (int n = 0; n < 4; n++) begin
       apb.post_read_check(env.gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
     end
-    iso_reset_in_access(8);
+    iso_reset_in_access(24);
     env.checks_done++;
     note($sformatf("in reset the memory offered read data in %0d cycles and write responses in %0d",
                    iso_rvalid_in_reset, iso_bvalid_in_reset));
