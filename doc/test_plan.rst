@@ -79,6 +79,32 @@ Top-level tests
      - first-pixel latency, read bytes per output pixel
    * - ``top_decerr``, ``top_underrun``
      - DECERR containment, underrun fill and counters
+   * - ``top_iso_owner``
+     - binding commits that take only the writer's own slots, a slot
+       cleared on an owner change, access through a page that does not own
+       the slot
+   * - ``top_iso_surface_keys``
+     - 40 rebinds alternating between two buffers, rewrites of unchanged
+       bindings that keep the cache warm
+   * - ``top_iso_watchdog``
+     - a read that never returns and a job whose writes never complete,
+       watchdog timing, fill colour, late responses dropped
+   * - ``top_iso_desc_err``
+     - every descriptor error detail, the lowest detail of several, a read
+       fault on the descriptor fetch, context reset of the halted contexts
+   * - ``top_iso_ctx_reset``
+     - context reset with reads outstanding and interleaved out of order
+       with another context's, drain, fill colour, invalidated lines, a job
+       in the first cycle after RESET_DONE
+   * - ``top_iso_underrun_recover``
+     - a read stall of sixteen line times, no filled line starting more than
+       two lines after the stall ends
+   * - ``top_iso_block_reset``
+     - block reset alone and during an APB access with reads, writes and
+       both outputs active, quiet ports in reset, accesses in the first cycle
+   * - ``top_iso_irq``
+     - every context interrupt source and the global FRAME and UNDERRUN
+       sources with their enables and clears
 
 Planned cases
 -------------
@@ -108,6 +134,3 @@ them is not built or the run is not written.
    * - Mesh mode with a chromatic-aberration mesh, and a rebind with the
        commit in the last cycle before the frame commit point
      - frames equal the model, one slot per clock at the lookup
-   * - A context reset with reads outstanding, interleaved out of order with
-       another context's, at the top level
-     - the reset completes and the other context's pixels stay right

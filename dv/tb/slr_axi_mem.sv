@@ -154,6 +154,14 @@ module slr_axi_mem (
     return total;
   endfunction
 
+  function automatic int pending_write_responses();
+    int total = 0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      total += b_queue[i].size();
+    end
+    return total;
+  endfunction
+
   function automatic logic [255:0] beat_data(longint unsigned addr);
     logic [255:0] data;
     for (int w = 0; w < 8; w++) begin
