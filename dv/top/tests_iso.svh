@@ -1323,7 +1323,8 @@
 
   // Assert reset at the edge that starts the access phase of the next APB
   // transfer, with the memory kept running for all but the last two cycles
-  // so that it offers responses to a block in reset.
+  // so that it offers responses to a block in reset. Write responses come 10
+  // to 60 cycles after their data, so the reset must be longer than that.
   task automatic iso_reset_in_access(input int cycles);
     frames_before_reset[0] = frames_of(0);
     frames_before_reset[1] = frames_of(1);
@@ -1449,8 +1450,8 @@
     slr_tb_mem_pkg::add_hold_range(ISO_TEX_B, ISO_TEX_B + 256 * 49 - 1);
     slr_tb_mem_pkg::add_hold_range(WB_DST, WB_DST + 40'h10_0000 - 1);
     job_submit(2, .kind(WRITEBACK), .dst(WB_DST), .scale(FULL), .eye(LEFT), .fmt(RGBA8));
-    while (!(mem.outstanding_writes() > 0 && mem.outstanding_reads() > 0 && iso_mid_frame(0) &&
-             iso_mid_frame(1))) begin
+    while (!(mem.pending_write_responses() > 0 && mem.outstanding_reads() > 0 &&
+             iso_mid_frame(0) && iso_mid_frame(1))) begin
       @(posedge clk);
       waited++;
       if (waited == 40_000) begin
@@ -1459,20 +1460,21 @@
         return;
       end
     end
-    note($sformatf("reads %0d and writes %0d outstanding, both outputs inside a frame",
-                   mem.outstanding_reads(), mem.outstanding_writes()));
+    note($sformatf("reads %0d and writes %0d outstanding (%0d write responses held), both outputs inside a frame",
+                   mem.outstanding_reads(), mem.outstanding_writes(),
+                   mem.pending_write_responses()));
     for (int n = 0; n < 4; n++) begin
       apb.post_read_check(env.gaddr(G_ID), SLR_ID_VALUE, 32'hFFFF_FFFF, APB_PRIV_SECURE, "ID");
     end
-    iso_reset_in_access(24);
+    iso_reset_in_access(80);
     env.checks_done++;
     note($sformatf("in reset the memory offered read data in %0d cycles and write responses in %0d",
                    iso_rvalid_in_reset, iso_bvalid_in_reset));
     if (apb.aborted != 1) begin
       env.check_fail($sformatf("%0d APB accesses cut by the reset, expected 1", apb.aborted));
     end
-    if (iso_rvalid_in_reset == 0 && iso_bvalid_in_reset == 0) begin
-      env.check_fail("the memory offered no response during reset");
+    if (iso_rvalid_in_reset == 0 || iso_bvalid_in_reset == 0) begin
+      env.check_fail("the memory did not offer both read data and a write response during reset");
     end
     if (iso_irq_in_reset != 0) begin
       env.check_fail($sformatf("interrupt outputs high in %0d cycles of reset", iso_irq_in_reset));
