@@ -16,6 +16,7 @@ module tb_out_writeback;
   glb_cfg_t                  glb;
   ctx_cfg_t [   NUM_CTX-1:0] ctx_cfg;
   job_t     [   NUM_CTX-1:0] job;
+  logic     [   NUM_CTX-1:0] ctx_halted;
   logic                      be_valid;
   logic                      be_ready;
   be_quad_t                  be;
@@ -53,6 +54,8 @@ module tb_out_writeback;
     int     scale;
     int     fmt;
     bit     secure;
+    bit     faulted;
+    bit     halted;
     bit     all_quads;
     longint dst;
     int     pitch;
@@ -82,6 +85,7 @@ module tb_out_writeback;
   logic         [       1:0] err_resp;
   int                        errors_injected;
   int                        errors_reported;
+  int                        errors_planned;
 
   // write channel model state
   typedef struct {
@@ -102,6 +106,7 @@ module tb_out_writeback;
   int      aw_ready_pct;
   int      w_ready_pct;
   int      b_delay_max;
+  int      hold_ctx;
   int      cycle;
   int      errors;
   bit      was_reset;
@@ -118,6 +123,7 @@ module tb_out_writeback;
       .i_glb           (glb),
       .i_ctx_cfg       (ctx_cfg),
       .i_job           (job),
+      .i_ctx_halted    (ctx_halted),
       .i_rows_valid    ('0),
       .o_rows_ready    (rows_ready),
       .i_rows          ('0),
@@ -164,7 +170,7 @@ module tb_out_writeback;
     logic [RGBA_W-1:0] p;
     p = job_pix[j][y][x];
     if (job_prot[j][y][x] && !jobs[j].secure) begin
-      return 32'h0;
+      return (jobs[j].fmt == 1) ? 32'hc000_0000 : 32'hff00_0000;
     end
     if (jobs[j].fmt == 1) begin
       return {2'b11, p[29:20], p[19:10], p[9:0]};
@@ -180,6 +186,8 @@ module tb_out_writeback;
     jobs[j].scale = scale;
     jobs[j].fmt = fmt;
     jobs[j].secure = secure;
+    jobs[j].faulted = 1'b0;
+    jobs[j].halted = 1'b0;
     jobs[j].all_quads = all_quads;
     jobs[j].dw = PANEL_W >> scale;
     jobs[j].dh = int'(glb.height) >> scale;
@@ -389,6 +397,10 @@ module tb_out_writeback;
                awsize, awburst, awcache, awid, awaddr);
       errors++;
     end
+    if (ctx_halted[c%NUM_CTX]) begin
+      $display("ERROR: write address of halted context %0d", c);
+      errors++;
+    end
     if (awuser != ctx_cfg[c%NUM_CTX].sid || awprot != ctx_cfg[c%NUM_CTX].prot) begin
       $display("ERROR: context %0d burst with user %02h prot %0d", c, awuser, awprot);
       errors++;
@@ -424,6 +436,7 @@ module tb_out_writeback;
     if (aw_q[0].beat == 2) begin
       b_rec_t r;
       r.ready_at = cycle + $urandom_range(2, b_delay_max);
+      if (aw_q[0].id == hold_ctx) r.ready_at = 32'h7fff_ffff;
       r.addr = aw_q[0].addr;
       r.resp = 0;
       if (aw_q[0].addr >= err_lo && aw_q[0].addr < err_hi) begin
@@ -448,6 +461,10 @@ module tb_out_writeback;
           errors++;
         end else begin
           jobs[j].done_pulses++;
+          if (jobs[j].faulted) begin
+            $display("ERROR: job %0d completed after an error response", j);
+            errors++;
+          end
           if (outstanding[c] != 0 || b_q[c].size() != 0 || jobs[j].bursts_seen != jobs[j].bursts) begin
             $display("ERROR: job %0d done with %0d responses owed, %0d of %0d bursts", j,
                      outstanding[c], jobs[j].bursts_seen, jobs[j].bursts);
@@ -482,18 +499,29 @@ module tb_out_writeback;
         logic [31:0] expv;
         logic [31:0] got;
         longint a;
+        int once;
+        int untouched;
         expv = texel(j, x, y);
         a = jobs[j].dst + longint'(y) * jobs[j].pitch + longint'(x) * 4;
+        once = 0;
+        untouched = 0;
+        got = '0;
         for (int b = 0; b < 4; b++) begin
-          if (!mem.exists(a + b) || wr_count[a+b] != 1) begin
-            got[8*b+:8] = 8'hxx;
+          if (!mem.exists(a + b)) begin
+            untouched++;
           end else begin
             got[8*b+:8] = mem[a+b];
+            if (wr_count[a+b] == 1) once++;
           end
         end
-        if (got !== expv) begin
+        // a halted job leaves the rows it had not addressed unwritten
+        if (jobs[j].halted && untouched == 4) begin
+          continue;
+        end
+        if (once != 4 || got !== expv) begin
           if (bad < 5) begin
-            $display("ERROR: job %0d pixel (%0d,%0d) got %08h expected %08h", j, x, y, got, expv);
+            $display("ERROR: job %0d pixel (%0d,%0d) got %08h expected %08h, %0d bytes written once",
+                     j, x, y, got, expv, once);
           end
           bad++;
         end
@@ -502,20 +530,55 @@ module tb_out_writeback;
     foreach (wr_count[a]) begin
       if (a >= jobs[j].dst && a < jobs[j].dst + 64'h10_0000) bytes++;
     end
-    if (bytes != jobs[j].dw * jobs[j].dh * 4) begin
+    if (jobs[j].halted ? (bytes == 0 || bytes >= jobs[j].dw * jobs[j].dh * 4)
+                       : (bytes != jobs[j].dw * jobs[j].dh * 4)) begin
       $display("ERROR: job %0d wrote %0d bytes, image has %0d", j, bytes,
                jobs[j].dw * jobs[j].dh * 4);
       bad++;
     end
-    if (jobs[j].done_pulses != 1 || jobs[j].progress != jobs[j].tiles) begin
+    if (jobs[j].done_pulses != int'(!jobs[j].faulted)
+        || (!jobs[j].halted && jobs[j].progress != jobs[j].tiles)) begin
       $display("ERROR: job %0d done pulses %0d, progress %0d of %0d tiles", j, jobs[j].done_pulses,
                jobs[j].progress, jobs[j].tiles);
       bad++;
     end
     errors += bad;
-    $display("  job %0d ctx %0d scale %0d fmt %0d secure %0b: %0dx%0d, %0d quads, %0d bursts, %0s",
-             j, jobs[j].ctx, jobs[j].scale, jobs[j].fmt, jobs[j].secure, jobs[j].dw, jobs[j].dh,
-             jobs[j].quads, jobs[j].bursts_seen, (bad == 0) ? "image matches" : "MISMATCH");
+    $display("  job %0d ctx %0d scale %0d fmt %0d secure %0b faulted %0b: %0dx%0d, %0d quads, %0d bursts, %0s",
+             j, jobs[j].ctx, jobs[j].scale, jobs[j].fmt, jobs[j].secure, jobs[j].faulted,
+             jobs[j].dw, jobs[j].dh, jobs[j].quads, jobs[j].bursts_seen,
+             (bad == 0) ? "image matches" : "MISMATCH");
+  endtask
+
+  // A faulted job never completes, so wait for its last response instead.
+  // Each job's context then leaves it, as the ring does, which clears the
+  // job's fields.
+  // answer the burst of one tile row with an error
+  task automatic plan_error(int j, int row, int tile_col, logic [1:0] resp);
+    err_lo = jobs[j].dst + longint'(row) * jobs[j].pitch + longint'(tile_col) * 64;
+    err_hi = err_lo + 64;
+    err_resp = resp;
+    jobs[j].faulted = 1'b1;
+    errors_planned++;
+  endtask
+
+  // Halt a context once it has held every response slot for a while, as a
+  // job watchdog would, then release its held responses after the other
+  // jobs are done.
+  task automatic halt_when_stuck(int c);
+    int at_cap;
+    at_cap = 0;
+    while (at_cap < 300) begin
+      @(negedge clk);
+      at_cap = (outstanding[c] >= 32) ? at_cap + 1 : 0;
+    end
+    ctx_halted[c] = 1'b1;
+    job[c].valid = 1'b0;
+    $display("  context %0d halted at cycle %0d with %0d responses held", c, cycle, outstanding[c]);
+  endtask
+
+  task automatic release_held(int c);
+    foreach (b_q[c][i]) b_q[c][i].ready_at = cycle + 2;
+    hold_ctx = -1;
   endtask
 
   task automatic wait_jobs(int list[$]);
@@ -523,14 +586,28 @@ module tb_out_writeback;
     do begin
       @(negedge clk);
       busy = 1'b0;
-      foreach (list[i]) if (jobs[list[i]].done_pulses == 0) busy = 1'b1;
+      foreach (list[i]) begin
+        int j;
+        int c;
+        j = list[i];
+        c = jobs[j].ctx;
+        if (jobs[j].halted) begin
+          if (outstanding[c] != 0) busy = 1'b1;
+        end else if (jobs[j].faulted) begin
+          if (jobs[j].bursts_seen != jobs[j].bursts || outstanding[c] != 0) busy = 1'b1;
+        end else if (jobs[j].done_pulses == 0) begin
+          busy = 1'b1;
+        end
+      end
     end while (busy);
     repeat (20) @(negedge clk);
     foreach (list[i]) begin
       check_job(list[i]);
       job_of_ctx[jobs[list[i]].ctx] = -1;
+      job[jobs[list[i]].ctx].valid = 1'b0;
     end
-    if (!idle || ctx_busy != '0) begin
+    @(negedge clk);
+    if (hold_ctx < 0 && (!idle || ctx_busy != '0)) begin
       $display("ERROR: idle %0b busy %b after the jobs completed", idle, ctx_busy);
       errors++;
     end
@@ -563,12 +640,15 @@ module tb_out_writeback;
     glb.height = COORD_W'(PANEL_H);
     ctx_cfg = '0;
     job = '0;
+    ctx_halted = '0;
+    hold_ctx = -1;
     be = '0;
     be_valid = 1'b0;
     bvalid = 1'b0;
     bid = '0;
     bresp = '0;
     num_jobs = 0;
+    errors_planned = 0;
     err_lo = 0;
     err_hi = 0;
     err_resp = 2'b10;
@@ -595,21 +675,63 @@ module tb_out_writeback;
     $display("scale 1/8 with an error response, slow responses");
     b_delay_max = 300;
     j = new_job(3, 3, 1, 1'b0, 1'b0, 2);
-    err_lo = jobs[j].dst + longint'(3 * jobs[j].pitch);
-    err_hi = err_lo + 64;
-    err_resp = 2'b10;
+    plan_error(j, 3, 0, 2'b10);
     list = '{j};
     send_jobs(list, 0);
     wait_jobs(list);
-    err_resp = 2'b11;
     j = new_job(4, 1, 0, 1'b1, 1'b1, 0);
-    err_lo = jobs[j].dst + longint'(17 * jobs[j].pitch) + 64;
-    err_hi = err_lo + 64;
+    plan_error(j, 17, 1, 2'b11);
     list = '{j};
     send_jobs(list, 10);
     wait_jobs(list);
+
+    $display("error on the last response of a job, next to two jobs that complete");
+    aw_ready_pct = 70;
+    w_ready_pct = 60;
+    b_delay_max = 60;
+    list = '{
+        new_job(5, 2, 0, 1'b0, 1'b0, 0),
+        new_job(2, 1, 1, 1'b1, 1'b1, 1),
+        new_job(6, 3, 1, 1'b0, 1'b1, 0)
+    };
+    plan_error(list[0], jobs[list[0]].dh - 1, (jobs[list[0]].dw + 15) / 16 - 1, 2'b10);
+    send_jobs(list, 10);
+    wait_jobs(list);
+    list = '{new_job(5, 0, 1, 1'b0, 1'b0, 0), new_job(7, 0, 0, 1'b0, 1'b0, 0)};
+    plan_error(list[0], jobs[list[0]].dh - 1, (jobs[list[0]].dw + 15) / 16 - 1, 2'b11);
+    send_jobs(list, 0);
+    wait_jobs(list);
     err_lo = 0;
     err_hi = 0;
+
+    $display("responses of one context held until it halts, the other context carries on");
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    b_delay_max = 40;
+    begin
+      int held;
+      int running;
+      held = new_job(1, 0, 0, 1'b0, 1'b1, 0);
+      running = new_job(4, 1, 1, 1'b1, 1'b1, 0);
+      jobs[held].faulted = 1'b1;
+      jobs[held].halted = 1'b1;
+      hold_ctx = 1;
+      list = '{held, running};
+      fork
+        send_jobs(list, 0);
+        halt_when_stuck(1);
+      join
+      list = '{running};
+      wait_jobs(list);
+      if (!ctx_halted[1] || outstanding[1] < 32) begin
+        $display("ERROR: context 1 was not halted at its response cap");
+        errors++;
+      end
+      release_held(1);
+      list = '{held};
+      wait_jobs(list);
+      ctx_halted[1] = 1'b0;
+    end
 
     $display("three contexts, every scale mix, heavy backpressure");
     aw_ready_pct = 30;
@@ -651,8 +773,8 @@ module tb_out_writeback;
     glb.height = COORD_W'(PANEL_H);
 
     $display("%0d error responses injected, %0d reported", errors_injected, errors_reported);
-    if (errors_injected != 2 || errors_reported != errors_injected) begin
-      $display("ERROR: expected two reported error responses");
+    if (errors_injected != errors_planned || errors_reported != errors_injected) begin
+      $display("ERROR: expected %0d reported error responses", errors_planned);
       errors++;
     end
     if (first_takes != 2) begin
