@@ -18,6 +18,7 @@
   bit              iso_seen_issue[2] = '{1'b0, 1'b0};
   int unsigned     iso_issued_of[2] = '{0, 0};
   int unsigned     iso_cross_reorders = 0;
+  longint unsigned iso_last_done[2] = '{0, 0};
 
   // display lines: frame, line, start cycle and fill beats of each line
   bit              iso_track_lines = 1'b0;
@@ -65,6 +66,7 @@
         r = iso_reads[rid].pop_front();
         for (int k = 0; k < 2; k++) begin
           if (r.user == iso_pair_sid[k]) begin
+            iso_last_done[k] = cycle;
             if (iso_done_issue[1-k] > r.issued) begin
               iso_cross_reorders++;
             end
@@ -777,8 +779,10 @@
     reg_read(env.caddr(1, C_FAULT_ADDR_LO), lo);
     reg_read(env.caddr(1, C_FAULT_ADDR_HI), hi);
     fault_addr = {hi[7:0], lo};
-    note($sformatf("ctx 1 fault address 0x%010h, not checked: the specification names no address for a watchdog timeout",
-                   fault_addr));
+    env.checks_done++;
+    if (fault_addr != 0) begin
+      env.check_fail($sformatf("ctx 1 fault address 0x%010h, a watchdog fault records 0", fault_addr));
+    end
 
     // job watchdog of ctx 2
     iso_wait_irq(2, 40_000, seen);
@@ -795,6 +799,8 @@
     end
     iso_expect(env.caddr(2, C_STATUS), 32'h3, 32'hF, "ctx 2 C_STATUS");
     iso_expect(env.caddr(2, C_FAULT_CODE), 32'(FAULT_WD_JOB), 32'hF, "ctx 2 C_FAULT_CODE");
+    iso_expect(env.caddr(2, C_FAULT_ADDR_LO), 32'h0, 32'hFFFF_FFFF, "ctx 2 C_FAULT_ADDR_LO");
+    iso_expect(env.caddr(2, C_FAULT_ADDR_HI), 32'h0, 32'hFF, "ctx 2 C_FAULT_ADDR_HI");
     iso_expect(env.caddr(2, C_IRQ_STATUS), 32'h2, 32'h7, "ctx 2 C_IRQ_STATUS");
     iso_expect(env.caddr(2, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 2 C_RING_CONS");
 
@@ -1132,10 +1138,16 @@
     during_reads = int'(iso_issued_of[1]) - during_reads;
     note($sformatf("reset done after %0d cycles; ctx 1 issued %0d reads during the reset",
                    t_done - t_request, during_reads));
-    note("drain time not checked against a bound: the specification states none");
-    if (iso_old_reads(SID1, t_request) != 0) begin
-      env.check_fail($sformatf("RESET_DONE with %0d reads of ctx 1 from before the reset in flight",
-                               iso_old_reads(SID1, t_request)));
+    // RESET_DONE comes after the last response owed to the context. The
+    // 32-cycle bound after the last of the request, that response and the
+    // retire of the last quad issued before the request is not checked,
+    // because the retire is not visible at the ports.
+    note($sformatf("RESET_DONE %0d cycles after the last response to ctx 1", t_done -
+                   iso_last_done[1]));
+    env.checks_done++;
+    if (iso_old_reads(SID1, t_done - 2) != 0) begin
+      env.check_fail($sformatf("RESET_DONE with %0d reads of ctx 1 from before it in flight",
+                               iso_old_reads(SID1, t_done - 2)));
     end
     note($sformatf("cross-context reorders during the reset: %0d",
                    int'(iso_cross_reorders) - reorders_before));
