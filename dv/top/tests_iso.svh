@@ -1059,6 +1059,8 @@
     int f_done;
     int line_request;
     int line_done;
+    longint unsigned retire_limit;
+    longint unsigned drain_limit;
     ref_eye_t cfg;
     int unsigned fill_pix[];
     bit fill_prot[];
@@ -1095,6 +1097,8 @@
     pose_write(.eye(LEFT), .h(h), .layer(0));
     make_homography(h, -8.0, 1.2, 32.0, 48.0, 40.0, 24.0);
     pose_write(.eye(LEFT), .h(h), .layer(1), .x0(0), .y0(32), .x1(64), .y1(64));
+
+    iso_track_lines = 1'b1;
 
     // Start the first, cold frame and reset ctx 1 while both contexts have
     // reads in flight.
@@ -1138,13 +1142,36 @@
     during_reads = int'(iso_issued_of[1]) - during_reads;
     note($sformatf("reset done after %0d cycles; ctx 1 issued %0d reads during the reset",
                    t_done - t_request, during_reads));
-    // RESET_DONE comes after the last response owed to the context. The
-    // 32-cycle bound after the last of the request, that response and the
-    // retire of the last quad issued before the request is not checked,
-    // because the retire is not visible at the ports.
-    note($sformatf("RESET_DONE %0d cycles after the last response to ctx 1", t_done -
-                   iso_last_done[1]));
+    // RESET_DONE comes after the last response owed to the context, and at
+    // most 32 cycles after the last of the request, that response and the
+    // retire of the last quad issued before the request. The retire is not
+    // visible at the ports, so the end of the last row that can hold such a
+    // quad stands in for it: with a lead of at most eight lines that row is
+    // eight below the line shown at the request, and it has retired once the
+    // display has sent it. Two cycles cover the sampling of the interrupt.
+    retire_limit = 0;
+    for (int i = 0; i < iso_line_start[0].size(); i++) begin
+      if (iso_line_frame[0][i] == f_request && iso_line_index[0][i] == line_request + 10) begin
+        retire_limit = iso_line_start[0][i];
+      end
+    end
+    drain_limit = t_request;
+    if (iso_last_done[1] > drain_limit) begin
+      drain_limit = iso_last_done[1];
+    end
+    if (retire_limit > drain_limit) begin
+      drain_limit = retire_limit;
+    end
+    note($sformatf("RESET_DONE at %0d: request %0d, last response %0d, line %0d sent by %0d",
+                   t_done, t_request, iso_last_done[1], line_request + 9, retire_limit));
     env.checks_done++;
+    if (retire_limit == 0) begin
+      env.check_fail($sformatf("line %0d of frame %0d was not seen, so the drain bound cannot be checked",
+                               line_request + 10, f_request));
+    end else if (t_done > drain_limit + 32 + 2) begin
+      env.check_fail($sformatf("RESET_DONE %0d cycles after the last drain event, bound 32",
+                               t_done - drain_limit));
+    end
     if (iso_old_reads(SID1, t_done - 2) != 0) begin
       env.check_fail($sformatf("RESET_DONE with %0d reads of ctx 1 from before it in flight",
                                iso_old_reads(SID1, t_done - 2)));
