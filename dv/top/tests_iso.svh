@@ -373,7 +373,7 @@
     return count;
   endfunction
 
-  // Place a descriptor and patch its words before the doorbell.
+  // address of the descriptor placed last in a context's ring
   function automatic longint unsigned iso_entry(input int ctx);
     return env.ring_base[ctx] + 64 * ((env.ring_prod[ctx] - 1) % (1 << env.ring_size_log2[ctx]));
   endfunction
@@ -1145,10 +1145,10 @@
     // RESET_DONE comes after the last response owed to the context, and at
     // most 32 cycles after the last of the request, that response and the
     // retire of the last quad issued before the request. The retire is not
-    // visible at the ports, so the end of the last row that can hold such a
-    // quad stands in for it: with a lead of at most eight lines that row is
-    // eight below the line shown at the request, and it has retired once the
-    // display has sent it. Two cycles cover the sampling of the interrupt.
+    // visible at the ports, so the end of a row that no such quad can lie
+    // below stands in for it. The lead is at most seven lines, and two more
+    // rows are added as margin. A quad has retired once the display has sent
+    // its row. Two cycles cover the sampling of the interrupt.
     retire_limit = 0;
     for (int i = 0; i < iso_line_start[0].size(); i++) begin
       if (iso_line_frame[0][i] == f_request && iso_line_index[0][i] == line_request + 10) begin
