@@ -41,15 +41,6 @@ also holds the index of its MSHR.
    * - Context reset clear
      - any line of the context, no pin
      - invalid
-   * - Best-effort pass parks for retry after a primary miss
-     - invalid, or valid with no pin
-     - pending, no pin
-   * - Slot leaves the reorder queue as fill below the lead floor
-     - pending
-     - pending, one pin fewer
-   * - Sweep of the surface key in the tag
-     - valid, no pin
-     - invalid
 
 Any other event on a way is a protocol error. In particular a fill for a
 way that is not pending on the same line, and a response for an MSHR that
@@ -89,13 +80,6 @@ Rules
 #. The tag read returns the words written in the same cycle (allocation,
    fill and halt invalidation), so a slot never compares against a tag
    that changed while it was being read.
-#. A best-effort pass that parks in its retry buffer keeps the MSHRs it
-   allocated but holds no pin, so a pending way can have no pin. It is
-   still never a victim while pending, and its fill makes it valid as
-   usual.
-#. A sweep invalidates only valid ways without a pin. A pending or pinned
-   way of the swept key is invalidated once it is valid and unpinned, and
-   the sweep is not done before then.
 
 Models
 ------
@@ -172,10 +156,9 @@ What the models leave out
   a copy of ``tcache_msg.m``.
 * Every ID may be lent to either context. The reserved and lendable ID
   split of the read master is not modelled.
-* Way masks, the BE MSHR share and caps, the retry buffer, the
-  lead-floor fill, the surface-key sweep, the replacement order (the
-  models take any qualifying way), multi-line footprints and bank
-  conflicts.
+* Way masks, the BE MSHR share and caps, the retry buffer, the replacement
+  order (the models take any qualifying way), multi-line footprints and
+  bank conflicts.
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.
 

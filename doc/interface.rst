@@ -521,100 +521,6 @@ make another context's display underrun. When an eye's lead falls below
 two lines, quads of that eye that wait on reads of a context over its
 limits are completed with that context's fill colour.
 
-Texel cache
-~~~~~~~~~~~
-
-The texel cache holds lines of 8 x 2 texels of a 32-bit plane, or 16 x 2
-samples of a luma plane, in 16 banks of 16 sets of 8 ways. Texel (i, j)
-lies in tile (tx, ty) with tx = i >> 3 (i >> 4 for luma) and ty = j >> 1.
-The tile's bank and set are
-
-.. code-block:: none
-
-   bank = {tx[1:0], ty[1:0]}
-   set  = tx[5:2] ^ {tx[7:6], ty[3:2]} ^ {ty[5] ^ ty[4], ty[4], ty[7:6]}
-          ^ {ty[9:8], tx[8], ty[10]} ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
-
-where key is the binding's surface key and plane is 1 for a chroma plane.
-Every tile-coordinate bit takes part, so a small layer spreads over every
-set. For one ty, the 16 tiles of a bank between two multiples of 64 in tx
-take 16 different sets, so one tile row of a wide layer spreads over 64
-sets of its four banks. A context allocates only in the ways of its
-``WAY_MASK``.
-
-A slot is looked up in passes, each taking at most one line per bank.
-Looked-up passes wait in reorder queues until their lines are valid. Each
-eye has its own queue of 512 passes. Each best-effort context has its own
-queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
-best-effort context never waits behind another. At a quad boundary the
-output takes a complete quad of an eye first, alternating between the
-eyes, and otherwise a complete quad of the best-effort queues in round
-robin.
-
-A real-time pass that cannot take a line (no MSHR free in its bank, its
-context at ``MSHR_CAP``, or no way to replace) waits in the compare stage.
-A best-effort pass instead leaves the lookup for its context's retry
-buffer when, in its first compare cycle, any of its lines cannot be taken
-(no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
-full. The misses it could take keep their MSHRs, but it holds no pin.
-While a context's retry buffer holds a pass, every later pass of that
-context goes into the buffer behind it without a lookup, so the
-context's order is kept. The oldest pass of a buffer is looked up again
-once its context has room (below both MSHR caps, read permission high
-and queue room) or is halted. A retry takes the compare stage in a cycle
-in which no new pass waits, or when no retry has taken it in the seven
-cycles before, so retries take at most one compare cycle in eight from
-the eyes. Each retry buffer holds 64 passes. A best-effort pass enters the
-compare stage only while its buffer has room for two more passes, so it
-can always leave in its first cycle. Otherwise it waits in front of the
-compare stage, and the passes behind it wait too.
-
-The cache takes the lead floor and the surface-key sweep on these
-internal ports:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - From or to
-     - Meaning
-   * - ``i_lead_low`` [1:0]
-     - scheduler ``o_lead_low``
-     - eye e has less than two lines of lead over its display sink
-   * - ``i_ctx_limited`` [7:0]
-     - read master ``o_ctx_limited``
-     - context c has a read waiting that its bucket or ``OUT_CAP`` holds
-   * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
-     - register file
-     - sweep request for a surface key
-   * - ``o_sweep_ready``
-     - register file
-     - high while no sweep runs, so the request is taken in that cycle
-   * - ``o_sweep_done``
-     - register file
-     - one-cycle pulse when the sweep is complete
-
-A context is limited while ``i_ctx_limited`` is high for it or it holds
-``MSHR_CAP`` misses. While ``i_lead_low`` is high for an eye, a pass of
-that eye waits for nothing that a limited context owes it. A pass at the
-head of the eye's queue that waits on a line of a limited context, and a
-real-time pass of the eye in the compare stage whose limited context
-cannot take all its lines, complete as fill with the ``released`` bit set,
-as the passes of a halted context do, so the filter shows the context's
-fill colour. Their lines keep filling and stay in the cache. Best-effort
-passes are not affected.
-
-A sweep removes a surface key from the cache, so that the key can be given
-to a new binding. You must request it only for a key that no binding bank
-holds. From the request on, every line with that key in its tag (of any
-context) becomes invalid as soon as it is valid and has no pin. Passes
-already in the lookup can still hit and allocate such lines, which then
-follow the same rule. ``o_sweep_done`` pulses once no line holds the key
-in any state, no pass carrying the key is in the line selection or the
-compare stage, and every pass that was in a retry buffer at the request,
-or parked there later with the key, has left it. Only then may the key
-be reused. One sweep runs at a time.
-
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 

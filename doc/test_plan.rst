@@ -40,17 +40,6 @@ Unit tests
        plane, way masks and halts, chroma edges, lookup deadlock, caps
        counted from the read ports, quad-boundary arbitration, the Murphi
        counterexamples
-   * - ``tcache_retry``
-     - a best-effort context with its reads held, read permission low and
-       its MSHR cap reached, beside both eyes and another best-effort
-       context at full rate (see the bound below)
-   * - ``tcache_leadfill``
-     - a real-time context whose reads are held and limited, below and
-       above the lead floor of its eye (see the bound below)
-   * - ``tcache_sweep``
-     - a surface key held by two contexts, swept with misses on it still
-       filling, then given to a binding of other memory at the same texel
-       positions, and a sweep of a key no line holds
    * - ``axi_rd_unit``
      - ID ownership and lending, buckets, caps, a read that never returns
    * - ``ctxq_unit``
@@ -66,28 +55,6 @@ Unit tests
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer
        implementation and the floating-point model
-
-In ``tcache_retry`` the same list of 3,000 hit slots (a third each for
-eye 0, eye 1 and best-effort context 6) runs twice at full input and
-output rate, first alone and then with 40 slots of a blocked context 7
-mixed in, after 8 others have taken it to its MSHR cap. For each of the three streams the rate is its slots out divided
-by the clocks of the run less the clocks in which the input took a slot
-of context 7. The test fails when any stream's rate with context 7
-blocked is below 0.98 times its rate without it, or when a slot of
-context 7 leaves before its reads are released.
-
-``tcache_leadfill`` measures the same three rates with 100 slots of a
-limited real-time context 2 mixed into eye 0 while eye 0's lead is low.
-It fails when a rate is below 0.98 times its rate without them, when
-other than those 100 slots leave as fill, or when a slot of context 2
-leaves as fill with the lead above the floor. With the lead above the
-floor, no slot of eye 0 may leave in 2,000 cycles behind a waiting slot
-of context 2.
-
-``tcache_sweep`` fails when a sweep does not complete within 20,000
-cycles, completes while slots on the key are inside, reads no line again
-for the rebound key, or returns a texel of the old memory. A sweep of a
-key that no line holds must complete within 20 cycles.
 
 Top-level tests
 ---------------

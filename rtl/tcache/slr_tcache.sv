@@ -24,13 +24,7 @@ module slr_tcache
     input  logic      [NUM_CTX-1:0] i_ctx_rd_ok,
     input  logic      [NUM_CTX-1:0] i_ctx_halted,
     input  logic      [NUM_CTX-1:0] i_ctx_clear,
-    output logic      [NUM_CTX-1:0] o_ctx_busy,
-    input  logic      [NUM_EYES-1:0] i_lead_low,
-    input  logic      [NUM_CTX-1:0] i_ctx_limited,
-    input  logic                    i_sweep_valid,
-    input  logic      [        7:0] i_sweep_key,
-    output logic                    o_sweep_ready,
-    output logic                    o_sweep_done
+    output logic      [NUM_CTX-1:0] o_ctx_busy
 );
 
   // input skid to footprint
@@ -56,26 +50,6 @@ module slr_tcache
   lookup_t                                                  lookup;
   logic                                                     lookup_valid;
   logic                                                     lookup_ready;
-
-  // retry buffers to tags
-  logic                                                     park;
-  lookup_t                                                  park_entry;
-  logic                                                     retry_pop;
-  logic        [    NUM_CTX-1:0]                            retry_room;
-  logic        [    NUM_CTX-1:0]                            retry_held;
-  logic        [    NUM_CTX-1:0]                            retry_valid;
-  lookup_t     [    NUM_CTX-1:0]                            retry_head;
-  logic        [    NUM_CTX-1:0]                            retry_busy;
-  logic        [    NUM_CTX-1:0]                            room_ok;
-  logic        [    NUM_CTX-1:0]                            retry_want;
-  logic                                                     retry_sel;
-  logic        [      CTX_W-1:0]                            retry_ctx;
-  logic        [      CTX_W-1:0]                            retry_ptr_r;
-  logic        [      GAP_W-1:0]                            retry_gap_r;
-  logic                                                     tags_valid;
-  logic                                                     retry_full;
-  logic                                                     tags_ready;
-  lookup_t                                                  tags_in;
 
   // tags to queues and MSHRs
   logic        [ NUM_QUEUES-1:0]                            queue_room;
@@ -109,25 +83,6 @@ module slr_tcache
   logic        [    NUM_CTX-1:0]                            err_halt_r;
   logic        [    NUM_CTX-1:0]                            err_now;
   logic        [    NUM_CTX-1:0]                            halted;
-
-  // surface-key sweep
-  localparam int RETRY_CNT_W = $clog2(RETRY_DEPTH + 1);
-
-  logic                                                     sweep_active_r;
-  logic        [            7:0]                            sweep_key_r;
-  logic                                                     sweep_lines;
-  logic                                                     tags_key_busy;
-  logic                                                     pipe_key_busy;
-  logic                                                     pipe_key_busy_r;
-  logic        [    NUM_CTX-1:0][RETRY_CNT_W-1:0]           retry_count_r;
-  logic        [    NUM_CTX-1:0][RETRY_CNT_W-1:0]           sweep_older_r;
-  logic        [RETRY_CNT_W+CTX_W-1:0]                      sweep_parked_r;
-  logic                                                     park_key;
-  logic                                                     pop_newer;
-  logic                                                     sweep_clear;
-
-  // contexts held by the read master or at their own MSHR cap
-  logic        [    NUM_CTX-1:0]                            limited_r;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -193,71 +148,6 @@ module slr_tcache
       .o_data (lookup)
   );
 
-  // pick a retry buffer whose context has room, round robin
-  always_comb begin
-    logic [CTX_W-1:0] next;
-
-    retry_want = retry_valid & room_ok & ~retry_busy;
-    retry_ctx  = retry_ptr_r;
-    for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      next = retry_ptr_r + CTX_W'(k);
-      if (retry_want[next]) begin
-        retry_ctx = next;
-      end
-    end
-  end
-
-  // Retries take the compare stage when no new pass waits, or once in
-  // RETRY_GAP cycles, so a context that keeps failing its retries costs the
-  // display passes at most that share.
-  assign retry_sel = (retry_want != '0) && (!lookup_valid || (retry_gap_r == '0));
-  assign tags_valid = retry_sel || (lookup_valid && !retry_full);
-  assign tags_in = retry_sel ? retry_head[retry_ctx] : lookup;
-  assign lookup_ready = tags_ready && !retry_sel && !retry_full;
-
-  // A best-effort pass enters the compare stage only with room for it and
-  // the pass ahead in its retry buffer, so it can always leave in its first
-  // cycle. Otherwise it would hold the stage that the buffer drains through.
-  always_comb begin
-    retry_full = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (lookup.pass.slot.be && (lookup.pass.slot.ctx == c[CTX_W-1:0])
-          && (int'(retry_count_r[c]) >= RETRY_DEPTH - 1)) begin
-        retry_full = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retry_ptr_r <= '0;
-      retry_gap_r <= '0;
-    end else if (retry_sel && tags_ready) begin
-      retry_ptr_r <= retry_ctx + 1'b1;
-      retry_gap_r <= GAP_W'(RETRY_GAP - 1);
-    end else if (retry_gap_r != '0) begin
-      retry_gap_r <= retry_gap_r - 1'b1;
-    end
-  end
-
-  // hold parked best-effort passes per context
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_retry
-    slr_tcache_queue #(
-        .DEPTH(RETRY_DEPTH),
-        .WIDTH($bits(lookup_t))
-    ) u_retry (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (park && (park_entry.pass.slot.ctx == c[CTX_W-1:0])),
-        .i_data (park_entry),
-        .o_room (retry_room[c]),
-        .o_held (retry_held[c]),
-        .o_valid(retry_valid[c]),
-        .i_pop  (retry_pop && retry_busy[c]),
-        .o_data (retry_head[c])
-    );
-  end
-
   slr_tcache_tags u_tags (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -266,22 +156,12 @@ module slr_tcache
       .i_ctx_rd_ok    (i_ctx_rd_ok),
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
-      .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (limited_r),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
-      .i_valid        (tags_valid),
-      .o_ready        (tags_ready),
-      .i_pass         (tags_in.pass),
-      .i_req          (tags_in.req),
-      .i_retry        (retry_sel),
-      .i_retry_room   (retry_room),
-      .i_retry_held   (retry_held),
-      .o_park         (park),
-      .o_park_entry   (park_entry),
-      .o_retry_pop    (retry_pop),
-      .o_retry_busy   (retry_busy),
-      .o_room_ok      (room_ok),
+      .i_valid        (lookup_valid),
+      .o_ready        (lookup_ready),
+      .i_pass         (lookup.pass),
+      .i_req          (lookup.req),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),
@@ -296,11 +176,7 @@ module slr_tcache
       .i_done_line    (done_line),
       .i_unpin        (unpin),
       .i_unpin_line   (unpin_line),
-      .o_line_state   (line_state),
-      .i_sweep_active (sweep_active_r),
-      .i_sweep_key    (sweep_key_r),
-      .o_sweep_lines  (sweep_lines),
-      .o_key_busy     (tags_key_busy)
+      .o_line_state   (line_state)
   );
 
   slr_tcache_mshr u_mshr (
@@ -327,15 +203,10 @@ module slr_tcache
       .o_ctx_busy    (mshr_busy)
   );
 
-  // queue passes per eye and per best-effort context
-  // Only the retry buffers use their fill level.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] queue_held;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // queue passes per eye and for best effort
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     slr_tcache_queue #(
-        .DEPTH((q >= NUM_EYES) ? BE_QUEUE_DEPTH : RT_QUEUE_DEPTH),
+        .DEPTH((q == QUEUE_BE) ? BE_QUEUE_DEPTH : RT_QUEUE_DEPTH),
         .WIDTH(QENTRY_W)
     ) u_queue (
         .i_clk  (i_clk),
@@ -343,7 +214,6 @@ module slr_tcache
         .i_push (push && (push_queue == q[QUEUE_W-1:0])),
         .i_data (push_entry),
         .o_room (queue_room[q]),
-        .o_held (queue_held[q]),
         .o_valid(head_valid[q]),
         .i_pop  (pop[q]),
         .o_data (head[q])
@@ -363,9 +233,6 @@ module slr_tcache
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
-      .i_retry_held   (retry_held),
-      .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (limited_r),
       .i_push         (push),
       .i_push_queue   (push_queue),
       .i_push_quad_end(push_entry.last && push_entry.slot.last),
@@ -383,90 +250,6 @@ module slr_tcache
       .o_out          (o_out)
   );
 
-  // A pass left of the compare stage carries the key when any of its lines
-  // does. The second skid entry cannot be seen, so a full skid counts too.
-  always_comb begin
-    pipe_key_busy = tags_key_busy || !pass_ready;
-    park_key = 1'b0;
-    for (int b = 0; b < TC_BANKS; b++) begin
-      if (pass_valid && pass_req[b].used && (pass_req[b].tag.surface == sweep_key_r)) begin
-        pipe_key_busy = 1'b1;
-      end
-      if (lookup_valid && lookup.req[b].used && (lookup.req[b].tag.surface == sweep_key_r)) begin
-        pipe_key_busy = 1'b1;
-      end
-      if (park_entry.req[b].used && (park_entry.req[b].tag.surface == sweep_key_r)) begin
-        park_key = 1'b1;
-      end
-    end
-  end
-
-  // a retry leaving its buffer was parked after the request
-  always_comb begin
-    pop_newer = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (retry_busy[c] && (sweep_older_r[c] == '0)) begin
-        pop_newer = 1'b1;
-      end
-    end
-  end
-
-  // count the passes of each retry buffer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retry_count_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        retry_count_r[c] <= retry_count_r[c]
-            + RETRY_CNT_W'(park && (park_entry.pass.slot.ctx == c[CTX_W-1:0]))
-            - RETRY_CNT_W'(retry_pop && retry_busy[c]);
-      end
-    end
-  end
-
-  // Passes in a retry buffer at the request must leave it, and so must
-  // those parked later with the key. Order within a buffer tells them apart.
-  assign sweep_clear = !sweep_lines && !pipe_key_busy && !pipe_key_busy_r
-      && (sweep_older_r == '0) && (sweep_parked_r == '0);
-  assign o_sweep_ready = !sweep_active_r && i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_active_r  <= 1'b0;
-      sweep_key_r     <= '0;
-      sweep_older_r   <= '0;
-      sweep_parked_r  <= '0;
-      pipe_key_busy_r <= 1'b0;
-      o_sweep_done    <= 1'b0;
-    end else begin
-      o_sweep_done    <= 1'b0;
-      pipe_key_busy_r <= pipe_key_busy && sweep_active_r;
-      if (i_sweep_valid && o_sweep_ready) begin
-        sweep_active_r <= 1'b1;
-        sweep_key_r    <= i_sweep_key;
-        sweep_parked_r <= '0;
-        pipe_key_busy_r <= 1'b1;
-        for (int c = 0; c < NUM_CTX; c++) begin
-          sweep_older_r[c] <= retry_count_r[c]
-              + RETRY_CNT_W'(park && (park_entry.pass.slot.ctx == c[CTX_W-1:0]))
-              - RETRY_CNT_W'(retry_pop && retry_busy[c]);
-        end
-      end else if (sweep_active_r) begin
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (retry_pop && retry_busy[c] && (sweep_older_r[c] != '0)) begin
-            sweep_older_r[c] <= sweep_older_r[c] - 1'b1;
-          end
-        end
-        sweep_parked_r <= sweep_parked_r + (RETRY_CNT_W + CTX_W)'(park && park_key)
-            - (RETRY_CNT_W + CTX_W)'(retry_pop && tags_key_busy && pop_newer);
-        if (sweep_clear) begin
-          sweep_active_r <= 1'b0;
-          o_sweep_done   <= 1'b1;
-        end
-      end
-    end
-  end
-
   // An error response halts its context in the same cycle, ahead of the
   // fault unit, so the failed line never looks pending to a new lookup.
   always_comb begin
@@ -483,16 +266,6 @@ module slr_tcache
       err_halt_r <= '0;
     end else begin
       err_halt_r <= (err_halt_r | err_now) & ~i_ctx_clear;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      limited_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        limited_r[c] <= i_ctx_limited[c] || (mshr_count[c] >= i_ctx_cfg[c].mshr_cap);
-      end
     end
   end
 

@@ -7,9 +7,6 @@ module slr_tcache_out
     input logic               i_clk,
     input logic               i_rst_n,
     input logic [NUM_CTX-1:0] i_ctx_halted,
-    input logic [NUM_CTX-1:0] i_retry_held,
-    input logic [NUM_EYES-1:0] i_lead_low,
-    input logic [NUM_CTX-1:0] i_ctx_limited,
 
     // passes entering the queues
     input logic               i_push,
@@ -45,7 +42,6 @@ module slr_tcache_out
   logic                                      locked_r;
   logic     [   QUEUE_W-1:0]                 lock_queue_r;
   logic                                      last_eye_r;
-  logic     [     CTX_W-1:0]                 be_ptr_r;
   logic                                      sel_valid;
   logic     [   QUEUE_W-1:0]                 sel;
   qentry_t                                   head;
@@ -76,12 +72,6 @@ module slr_tcache_out
         end
       end
       release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx];
-
-      // drop a display wait on a limited context below the lead floor
-      if (q < NUM_EYES) begin
-        release_fill[q] = release_fill[q]
-            || (waiting && i_lead_low[q] && i_ctx_limited[i_head[q].slot.ctx]);
-      end
       ready[q] = i_head_valid[q] && (release_fill[q] || !waiting);
     end
   end
@@ -90,9 +80,6 @@ module slr_tcache_out
   always_comb begin
     logic [NUM_QUEUES-1:0] cand;
     logic                  any_quad;
-    logic [     CTX_W-1:0] be_pick;
-    logic [     CTX_W-1:0] be_next;
-    logic                  be_found;
 
     any_quad = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -101,26 +88,8 @@ module slr_tcache_out
 
     // A quad still in lookup may start only when no other quad is complete,
     // because its later slots can wait on pins that only this stage frees.
-    // A best-effort quad with passes parked for retry does not start, so
-    // that a context without room cannot hold the output.
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
-    end
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_retry_held[c] && (quads_r[NUM_EYES+c] == '0)) begin
-        cand[NUM_EYES+c] = 1'b0;
-      end
-    end
-
-    // rotate over the best-effort queues
-    be_found = 1'b0;
-    be_pick  = be_ptr_r;
-    for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      be_next = be_ptr_r + CTX_W'(k);
-      if (cand[QUEUE_BE+QUEUE_W'(be_next)]) begin
-        be_found = 1'b1;
-        be_pick  = be_next;
-      end
     end
 
     sel_valid = 1'b1;
@@ -128,14 +97,14 @@ module slr_tcache_out
       sel = lock_queue_r;
       sel_valid = ready[lock_queue_r];
     end else if (cand[0] && cand[1]) begin
-      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
+      sel = last_eye_r ? 2'd0 : 2'd1;
     end else if (cand[0]) begin
-      sel = QUEUE_W'(0);
+      sel = 2'd0;
     end else if (cand[1]) begin
-      sel = QUEUE_W'(1);
+      sel = 2'd1;
     end else begin
-      sel = QUEUE_BE + QUEUE_W'(be_pick);
-      sel_valid = be_found;
+      sel = QUEUE_BE;
+      sel_valid = cand[QUEUE_BE];
     end
   end
 
@@ -160,17 +129,13 @@ module slr_tcache_out
       locked_r <= 1'b0;
       lock_queue_r <= '0;
       last_eye_r <= 1'b0;
-      be_ptr_r <= '0;
       quads_r <= '0;
     end else begin
       if (pop) begin
         locked_r <= !(head.last && head.slot.last);
         lock_queue_r <= sel;
-        if (!locked_r && (sel < QUEUE_BE)) begin
+        if (!locked_r && (sel != QUEUE_BE)) begin
           last_eye_r <= sel[0];
-        end
-        if (!locked_r && (sel >= QUEUE_BE)) begin
-          be_ptr_r <= CTX_W'(sel - QUEUE_BE) + 1'b1;
         end
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin

@@ -161,7 +161,7 @@ module slr_tcache_pass
       line_tx = $signed(BOX_W'(sel_tx[b]));
       line_ty = $signed(BOX_W'(sel_ty[b]));
       o_req[b].used = sel_found[b];
-      o_req[b].set = set_hash(sel_tx[b][TX_W-1:2], sel_ty[b][TY_W-1:2], ctx_r.surface, ctx_r.plane);
+      o_req[b].set = set_hash(sel_tx[b][7:2], sel_ty[b][3:2], ctx_r.surface, ctx_r.plane);
       o_req[b].tag.ctx = ctx_r.ctx;
       o_req[b].tag.surface = ctx_r.surface;
       o_req[b].tag.plane = ctx_r.plane;

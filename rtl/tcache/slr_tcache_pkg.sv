@@ -26,18 +26,12 @@ package slr_tcache_pkg;
   localparam int MSHR_K_W = $clog2(MSHR_PER_BANK);
   localparam int MSHR_W = $clog2(TC_MSHRS);
 
-  // reorder queues, one per eye, then one per best-effort context
-  localparam int NUM_QUEUES = NUM_EYES + NUM_CTX;
-  localparam int QUEUE_W = $clog2(NUM_QUEUES);
-  localparam logic [QUEUE_W-1:0] QUEUE_BE = QUEUE_W'(NUM_EYES);
+  // reorder queues
+  localparam int NUM_QUEUES = 3;
+  localparam int QUEUE_W = 2;
+  localparam logic [QUEUE_W-1:0] QUEUE_BE = 2'd2;
   localparam int RT_QUEUE_DEPTH = TC_RT_POOL;
-  localparam int BE_POOL = 512;
-  localparam int BE_QUEUE_DEPTH = BE_POOL / NUM_CTX;
-
-  // best-effort retry buffers
-  localparam int RETRY_DEPTH = 64;
-  localparam int RETRY_GAP = 8;
-  localparam int GAP_W = $clog2(RETRY_GAP);
+  localparam int BE_QUEUE_DEPTH = 64;
   localparam int PIN_W = 11;
   localparam int QUAD_CNT_W = 10;
   localparam int SLOT_CNT_W = 11;
@@ -132,12 +126,9 @@ package slr_tcache_pkg;
   } fill_wr_t;
 
   // set index within a bank
-  function automatic logic [SET_W-1:0] set_hash(input logic [TXH_W-1:0] txh,
-                                                input logic [TYH_W-1:0] tyh,
+  function automatic logic [SET_W-1:0] set_hash(input logic [5:0] tx_mid, input logic [1:0] ty_mid,
                                                 input logic [7:0] surface, input logic plane);
-    return txh[3:0] ^ {txh[5:4], tyh[1:0]} ^ {tyh[3] ^ tyh[2], tyh[2], tyh[5:4]}
-        ^ {tyh[7:6], txh[6], tyh[8]}
-        ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
+    return tx_mid[3:0] ^ {tx_mid[5:4], ty_mid} ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 
 endpackage

@@ -11,7 +11,6 @@ module slr_tcache_queue #(
     input  logic             i_push,
     input  logic [WIDTH-1:0] i_data,
     output logic             o_room,
-    output logic             o_held,
     output logic             o_valid,
     input  logic             i_pop,
     output logic [WIDTH-1:0] o_data
@@ -32,7 +31,6 @@ module slr_tcache_queue #(
 
   // keep entries in RAM and the head in flops
   assign o_room = (count_r != DEPTH[CNT_W-1:0]) && i_rst_n;
-  assign o_held = (count_r != '0);
   assign read = (ram_count_r != '0)
       && ((int'(buf_count) + int'(read_r) - int'(i_pop && o_valid)) < BUF_DEPTH);
 

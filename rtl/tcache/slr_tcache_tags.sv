@@ -14,26 +14,14 @@ module slr_tcache_tags
     input  logic     [NUM_CTX-1:0] i_ctx_rd_ok,
     input  logic     [NUM_CTX-1:0] i_ctx_halted,
     input  logic     [NUM_CTX-1:0] i_ctx_clear,
-    input  logic     [NUM_EYES-1:0] i_lead_low,
-    input  logic     [NUM_CTX-1:0] i_ctx_limited,
     output logic     [NUM_CTX-1:0] o_ctx_stop,
     output logic     [NUM_CTX-1:0] o_ctx_clearing,
 
-    // pass from line selection or from a retry buffer
+    // pass from line selection
     input  logic                     i_valid,
     output logic                     o_ready,
     input  qentry_t                  i_pass,
     input  bank_req_t [TC_BANKS-1:0] i_req,
-    input  logic                     i_retry,
-
-    // best-effort retry buffers
-    input  logic    [NUM_CTX-1:0] i_retry_room,
-    input  logic    [NUM_CTX-1:0] i_retry_held,
-    output logic                  o_park,
-    output lookup_t               o_park_entry,
-    output logic                  o_retry_pop,
-    output logic    [NUM_CTX-1:0] o_retry_busy,
-    output logic    [NUM_CTX-1:0] o_room_ok,
 
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
@@ -57,13 +45,7 @@ module slr_tcache_tags
     input logic [TC_BANKS-1:0]             i_unpin,
     input logic [TC_BANKS-1:0][LINE_W-1:0] i_unpin_line,
 
-    output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] o_line_state,
-
-    // surface-key sweep
-    input  logic       i_sweep_active,
-    input  logic [7:0] i_sweep_key,
-    output logic       o_sweep_lines,
-    output logic       o_key_busy
+    output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] o_line_state
 );
 
   localparam int KEY_W = 2 + WAY_W;
@@ -72,7 +54,6 @@ module slr_tcache_tags
   // pass in the tag stage
   logic                                                               valid_r;
   logic                                                               fresh_r;
-  logic                                                               retry_r;
   qentry_t                                                            pass_r;
   bank_req_t   [TC_BANKS-1:0]                                         req_r;
   logic        [TC_BANKS-1:0]                                         done_r;
@@ -89,9 +70,6 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  CTX_W-1:0]            owner_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  PIN_W-1:0]            pins_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
-  logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
-  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         swept;
-  logic                                                               sweep_lines_r;
   logic        [TC_BANKS-1:0][ BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
   logic        [ NUM_CTX-1:0]                                         clearing_r;
 
@@ -114,20 +92,14 @@ module slr_tcache_tags
   logic                                                               rt;
   logic        [ QUEUE_W-1:0]                                         queue;
   logic                                                               stop;
-  logic                                                               lead_drop;
-  logic                                                               complete;
   logic                                                               go;
-  logic                                                               behind;
-  logic                                                               finish_ok;
   logic                                                               finish;
-  logic                                                               park;
-  logic        [ NUM_CTX-1:0]                                         room_ok_r;
   logic signed [  ROOM_W-1:0]                                         room;
   logic        [ NUM_CTX-1:0]                                         line_live;
 
   assign ctx = pass_r.slot.ctx;
   assign rt = !pass_r.slot.be;
-  assign queue = pass_r.slot.be ? (QUEUE_BE + QUEUE_W'(ctx)) : QUEUE_W'(pass_r.slot.eye);
+  assign queue = pass_r.slot.be ? QUEUE_BE : QUEUE_W'(pass_r.slot.eye);
   assign o_ctx_stop = i_ctx_halted | clearing_r;
   assign o_ctx_clearing = clearing_r;
   assign o_line_state = state_r;
@@ -148,26 +120,19 @@ module slr_tcache_tags
     );
   end
 
-  // A best-effort pass that cannot finish leaves for its retry buffer, but
-  // only while it holds no pin from an earlier cycle.
-  assign complete = (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used);
-  assign finish_ok = go && !behind && (stop || lead_drop || complete);
-  assign finish = valid_r && finish_ok;
-  assign park = valid_r && !finish_ok && pass_r.slot.be && (done_r == '0)
-      && (retry_r || i_retry_room[ctx]);
-  assign o_ready = (!valid_r || finish || park) && i_rst_n;
+  // register the pass
+  assign finish = valid_r && go && (stop || (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used));
+  assign o_ready = (!valid_r || finish) && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       fresh_r <= 1'b0;
-      retry_r <= 1'b0;
       done_r  <= '0;
     end else begin
       if (o_ready) begin
         valid_r <= i_valid;
         fresh_r <= i_valid;
-        retry_r <= i_valid && i_retry;
         done_r  <= '0;
       end else begin
         fresh_r <= 1'b0;
@@ -261,12 +226,9 @@ module slr_tcache_tags
   always_comb begin
     logic signed [ROOM_W-1:0] ahead;
 
-    // keep a context's order behind its retry buffer
-    behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
-    lead_drop = rt && !pass_r.slot.bg && i_lead_low[pass_r.slot.eye] && i_ctx_limited[ctx];
-    go = i_queue_room[queue];
-    want = (valid_r && !behind) ? (pass_r.bank_used & ~done_r) : '0;
+    go   = i_queue_room[queue];
+    want = valid_r ? (pass_r.bank_used & ~done_r) : '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b] && i_mshr_free[b];
     end
@@ -331,38 +293,12 @@ module slr_tcache_tags
     o_push = finish;
     o_push_queue = queue;
     o_push_entry = pass_r;
-    o_push_entry.fill = pass_r.fill || stop || !complete;
-    o_push_entry.bank_used = pass_r.bank_used & (done_r | commit);
+    o_push_entry.fill = pass_r.fill || stop;
+    o_push_entry.bank_used = stop ? done_r : pass_r.bank_used;
     for (int b = 0; b < TC_BANKS; b++) begin
       o_push_entry.bank_line[b] = commit[b] ? commit_line[b] : line_r[b];
     end
   end
-
-  // send a parked pass to its retry buffer, or leave a retried one at its head
-  assign o_park = park && !retry_r;
-  assign o_park_entry = '{pass: pass_r, req: req_r};
-  assign o_retry_pop = finish && retry_r;
-
-  always_comb begin
-    o_retry_busy = '0;
-    o_retry_busy[ctx] = valid_r && retry_r;
-  end
-
-  // A retry is worth a compare cycle only once its context has room again.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      room_ok_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        room_ok_r[c] <= o_ctx_stop[c] || (i_ctx_rd_ok[c]
-            && (i_mshr_count[c] < i_ctx_cfg[c].mshr_cap)
-            && (i_mshr_be_count < i_glb.be_mshr_max)
-            && i_queue_room[int'(QUEUE_BE)+c]);
-      end
-    end
-  end
-
-  assign o_room_ok = room_ok_r;
 
   // remember the line of each committed bank
   always_ff @(posedge i_clk) begin
@@ -407,25 +343,19 @@ module slr_tcache_tags
     end else begin
       for (int b = 0; b < TC_BANKS; b++) begin
         for (int l = 0; l < BANK_LINES; l++) begin
-          logic here;
           logic touch;
           logic release_pin;
 
-          // A parked pass keeps its allocations but takes no pin.
-          here = commit[b] && (commit_line[b] == l[LINE_W-1:0]);
-          touch = here && !park;
+          touch = commit[b] && (commit_line[b] == l[LINE_W-1:0]);
           release_pin = i_unpin[b] && (i_unpin_line[b] == l[LINE_W-1:0]);
           pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
           if (touch) begin
             reuse_r[b][l] <= req_r[b].reuse;
           end
 
-          if (here && !hit[b]) begin
+          if (touch && !hit[b]) begin
             state_r[b][l] <= LINE_PENDING;
             owner_r[b][l] <= ctx;
-          end else if (swept[b][l] && !here && (pins_r[b][l] == '0)
-                       && (state_r[b][l] == LINE_VALID)) begin
-            state_r[b][l] <= LINE_INVALID;
           end else if (i_done_valid && (i_done_bank == b[BANK_W-1:0])
                        && (i_done_line == l[LINE_W-1:0])) begin
             state_r[b][l] <= LINE_VALID;
@@ -437,54 +367,6 @@ module slr_tcache_tags
             state_r[b][l] <= LINE_INVALID;
           end
         end
-      end
-    end
-  end
-
-  // keep the surface key of every line
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < TC_BANKS; b++) begin
-      for (int l = 0; l < BANK_LINES; l++) begin
-        if (commit[b] && !hit[b] && (commit_line[b] == l[LINE_W-1:0])) begin
-          key_r[b][l] <= req_r[b].tag.surface;
-        end
-      end
-    end
-  end
-
-  // find lines of the swept key, in any state
-  always_comb begin
-    for (int b = 0; b < TC_BANKS; b++) begin
-      for (int l = 0; l < BANK_LINES; l++) begin
-        swept[b][l] = i_sweep_active && (key_r[b][l] == i_sweep_key);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic any;
-
-    any = 1'b0;
-    for (int b = 0; b < TC_BANKS; b++) begin
-      for (int l = 0; l < BANK_LINES; l++) begin
-        any = any || (swept[b][l] && (state_r[b][l] != LINE_INVALID));
-      end
-    end
-    if (!i_rst_n) begin
-      sweep_lines_r <= 1'b0;
-    end else begin
-      sweep_lines_r <= any;
-    end
-  end
-
-  assign o_sweep_lines = sweep_lines_r;
-
-  // flag a pass in this stage that carries the swept key
-  always_comb begin
-    o_key_busy = 1'b0;
-    for (int b = 0; b < TC_BANKS; b++) begin
-      if (valid_r && pass_r.bank_used[b] && (req_r[b].tag.surface == i_sweep_key)) begin
-        o_key_busy = 1'b1;
       end
     end
   end

@@ -179,21 +179,6 @@ module slr_top
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_ready;
   rd_rsp_t                           rd_rsp;
 
-  // lead floor and surface-key sweep
-  logic [NUM_CTX-1:0]                ctx_limited;
-  logic                              sweep_valid;
-  logic [7:0]                        sweep_key;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              sweep_ready;
-  logic                              sweep_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The scheduler, read master and register file do not drive these in this build.
-  assign lead_low    = '0;
-  assign ctx_limited = '0;
-  assign sweep_valid = 1'b0;
-  assign sweep_key   = '0;
-
   // registers
   slr_csr u_csr (
     .i_clk            (i_clk),
@@ -391,13 +376,7 @@ module slr_top
     .i_ctx_rd_ok      (rd_ctx_ok),
     .i_ctx_halted     (ctx_halted),
     .i_ctx_clear      (ctx_clear),
-    .o_ctx_busy       (tcache_ctx_busy),
-    .i_lead_low       (lead_low),
-    .i_ctx_limited    (ctx_limited),
-    .i_sweep_valid    (sweep_valid),
-    .i_sweep_key      (sweep_key),
-    .o_sweep_ready    (sweep_ready),
-    .o_sweep_done     (sweep_done)
+    .o_ctx_busy       (tcache_ctx_busy)
   );
 
   // AXI read master

@@ -57,13 +57,6 @@ module tb_tcache;
   logic      [NUM_CTX-1:0] ctx_halted;
   logic      [NUM_CTX-1:0] ctx_clear;
   logic      [NUM_CTX-1:0] ctx_busy;
-  logic     [NUM_EYES-1:0] lead_low;
-  logic      [NUM_CTX-1:0] ctx_limited;
-  logic                    sweep_valid;
-  logic      [        7:0] sweep_key;
-  logic                    sweep_ready;
-  logic                    sweep_done;
-  int                      sweep_dones;
 
   string                   test_name;
   bit                      debug;
@@ -97,9 +90,6 @@ module tb_tcache;
   int                      line_reads     [longint unsigned];
   longint                  reset_cycles;
   int                      reads_ctx      [      NUM_CTX];
-  bit                      hold_rsp       [      NUM_CTX];
-  bit                      lead_fill_ok   [      NUM_CTX];
-  int                      out_stream     [  NUM_STREAMS];
 
   slr_tcache u_dut (
       .i_clk         (clk),
@@ -122,13 +112,7 @@ module tb_tcache;
       .i_ctx_rd_ok   (ctx_rd_ok),
       .i_ctx_halted  (ctx_halted),
       .i_ctx_clear   (ctx_clear),
-      .o_ctx_busy    (ctx_busy),
-      .i_lead_low    (lead_low),
-      .i_ctx_limited (ctx_limited),
-      .i_sweep_valid (sweep_valid),
-      .i_sweep_key   (sweep_key),
-      .o_sweep_ready (sweep_ready),
-      .o_sweep_done  (sweep_done)
+      .o_ctx_busy    (ctx_busy)
   );
 
   initial begin
@@ -350,53 +334,6 @@ module tb_tcache;
     end
   end
 
-  // a display slot of a limited context may leave as fill once an eye's lead was low
-  always @(posedge clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (lead_low != '0 && ctx_limited[c]) lead_fill_ok[c] = 1'b1;
-    end
-  end
-
-  // count sweep completions, and no completion without a sweep
-  bit sweep_running;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sweep_running <= 1'b0;
-    end else begin
-      if (sweep_done) begin
-        sweep_dones++;
-        if (!sweep_running) fail("sweep done without a sweep running");
-        sweep_running <= 1'b0;
-      end
-      if (sweep_valid && sweep_ready) begin
-        if (sweep_running) fail("sweep taken while one runs");
-        sweep_running <= 1'b1;
-      end
-    end
-  end
-
-  // every line request takes the set that the specification gives its tile
-  always @(posedge clk) begin
-    if (rst_n && u_dut.lookup_valid && u_dut.lookup_ready) begin
-      for (int b = 0; b < TC_BANKS; b++) begin
-        if (u_dut.lookup.req[b].used) begin
-          int tx;
-          int ty;
-          int want;
-          tx = int'({u_dut.lookup.req[b].tag.txh, 2'(b >> 2)});
-          ty = int'({u_dut.lookup.req[b].tag.tyh, 2'(b)});
-          want = spec_set(tx, ty, int'(u_dut.lookup.req[b].tag.surface),
-                          int'(u_dut.lookup.req[b].tag.plane));
-          if (int'(u_dut.lookup.req[b].set) != want) begin
-            fail($sformatf("tile (%0d, %0d) in set %0d, expected %0d", tx, ty,
-                           u_dut.lookup.req[b].set, want));
-          end
-        end
-      end
-    end
-  end
-
   // ------------------------------------------------------------------
   // output checker
   // ------------------------------------------------------------------
@@ -424,7 +361,6 @@ module tb_tcache;
     int               c;
 
     slots_out++;
-    out_stream[st]++;
     if (expect_q[st].size() == 0) begin
       fail($sformatf("slot out of stream %0d that holds nothing", st));
       return;
@@ -468,8 +404,7 @@ module tb_tcache;
     end
 
     ref_slot(e.in, info, tex, err_touch);
-    may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch
-        || (!exp_slot.be && lead_fill_ok[c]);
+    may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch;
     if (e.stopped && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
@@ -640,7 +575,7 @@ module tb_tcache;
         mem_req_t r;
         due_idx.delete();
         foreach (mem_q[k]) begin
-          if (mem_q[k].due <= cycle && !hold_rsp[mem_q[k].ctx]) due_idx.push_back(k);
+          if (mem_q[k].due <= cycle) due_idx.push_back(k);
         end
         if (due_idx.size() != 0) begin
           k = due_idx[$urandom_range(due_idx.size()-1)];
@@ -1268,47 +1203,16 @@ module tb_tcache;
     end
   endtask
 
-  // set of a tile as the specification states it
-  function automatic int spec_set(int tx, int ty, int key, int plane);
-    int set = (tx >> 2) & 15;
-    set ^= (((tx >> 6) & 3) << 2) | ((ty >> 2) & 3);
-    set ^= ((((ty >> 5) ^ (ty >> 4)) & 1) << 3) | (((ty >> 4) & 1) << 2) | ((ty >> 6) & 3);
-    set ^= (((ty >> 8) & 3) << 2) | (((tx >> 8) & 1) << 1) | ((ty >> 10) & 1);
-    set ^= (key & 15) ^ ((key >> 4) & 15) ^ plane;
-    return set;
-  endfunction
-
-  // find three tiles of bank 0 in one set, the first at tile (0, 0)
-  task automatic same_set_tiles(int tiles_w, int tiles_h, int key, output int tx[3],
-                                output int ty[3]);
-    int found = 0;
-    for (int y = 0; y < tiles_h && found < 3; y += 4) begin
-      for (int x = 0; x < tiles_w && found < 3; x += 4) begin
-        if (spec_set(x, y, key, 0) == spec_set(0, 0, key, 0)) begin
-          tx[found] = x;
-          ty[found] = y;
-          found++;
-        end
-      end
-    end
-    if (found != 3) fail("no three tiles of one set in the layer");
-    $display("[%0d] tiles (%0d, %0d), (%0d, %0d) and (%0d, %0d) share bank 0 and set %0d", cycle,
-             tx[0], ty[0], tx[1], ty[1], tx[2], ty[2], spec_set(0, 0, key, 0));
-  endtask
-
   // Eye 0 pins both ways of one set with lines still filling, then an eye 1
   // quad hits on its first slot and needs a third line of that set on its
   // second. The eye 1 quad must not start before the eye 0 quads drain.
   task automatic test_twoeye();
     longint base = 40'h60_0000_0000;
     int     pitch = 1024;
-    int     tx[3];
-    int     ty[3];
     open_ctx(5, 1'b0, 8'b1100_0000, 64);
-    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h35, 12);
-    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h35, 12);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h35, 12);
     for (int round = 0; round < 8; round++) begin
-      same_set_tiles(12, 40, int'(bind_cfg[0][0][3].surface), tx, ty);
       $display("[%0d] twoeye: round %0d, warm line of the eye 1 quad", cycle, round);
       lat_min = 20;
       lat_max = 40;
@@ -1316,7 +1220,7 @@ module tb_tcache;
           make_slot(
           1, 1'b0, 5, 3, 0, 0, 4 * round, 1'b1, 1'b1, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
       drain("warm");
-      // three tiles of one bank and set
+      // rows 0, 32 and 64 of tile column 0: one bank and one set whatever the hash
       lat_min = 300;
       lat_max = 400;
       for (int k = 0; k < 4; k++) begin
@@ -1330,41 +1234,23 @@ module tb_tcache;
             4 * round,
             1'b1,
             1'b1,
-            longint'(tx[0] * 8 + 2) * 256,
-            longint'(ty[0] * 2) * 256 + 160 + 8 * round,
+            2 * 256,
+            0 * 256 + 160 + 8 * round,
             0,
             0,
             0,
             0,
             0
         );
-        for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
-          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
-          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
-        end
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
         stim.push_back(d);
       end
       stim.push_back(
           make_slot(
           1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b1, 1'b0, 44 * 256, 11 * 256 + 64, 0, 0, 0, 0, 0));
-      stim.push_back(make_slot(
-                     1,
-                     1'b0,
-                     5,
-                     3,
-                     0,
-                     0,
-                     4 * round + 2,
-                     1'b0,
-                     1'b1,
-                     longint'(tx[2] * 8 + 2) * 256,
-                     longint'(ty[2] * 2) * 256 + 160,
-                     0,
-                     0,
-                     0,
-                     0,
-                     0
-                     ));
+      stim.push_back(
+          make_slot(
+          1, 1'b0, 5, 3, 0, 0, 4 * round + 2, 1'b0, 1'b1, 2 * 256, 64 * 256 + 160, 0, 0, 0, 0, 0));
       drain("pinned set");
       // lines of this round must miss again in the next one
       bind_cfg[0][0][3].surface = 8'(8'h35 + 16 * (round + 1));
@@ -1538,8 +1424,8 @@ module tb_tcache;
     plane_t p;
     open_ctx(5, 1'b0, 8'b1100_0000, 64);
     open_ctx(6, 1'b1, 8'b1100_0000, 64);
-    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h45, 17);
-    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 96, 80, 8'h45, 17);
+    bind_layer(0, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
+    bind_layer(1, 3, 5, FMT_RGBA8, base, 0, pitch, 64, 80, 8'h45, 17);
     p = planes[$];
     p.ctx = 6;
     planes.push_back(p);
@@ -1550,8 +1436,6 @@ module tb_tcache;
       bit wait_be = (round % 2 == 1);
       int wait_ctx = wait_be ? 6 : 5;
       string queue_name = wait_be ? "best-effort" : $sformatf("eye %0d", wait_eye);
-      int tx[3];
-      int ty[3];
 
       $display("[%0d] quadlock: round %0d, eye %0d pins, %s quad waits", cycle, round, pin_eye,
                queue_name);
@@ -1579,8 +1463,7 @@ module tb_tcache;
                      ));
       drain("warm");
 
-      // pin two tiles of one set while they fill
-      same_set_tiles(12, 40, int'(bind_cfg[0][0][3].surface), tx, ty);
+      // pin rows 0 and 32 of tile column 0 while they fill
       lat_min = 300;
       lat_max = 400;
       for (int k = 0; k < 4; k++) begin
@@ -1594,22 +1477,19 @@ module tb_tcache;
             4 * round,
             1'b1,
             1'b1,
-            longint'(tx[0] * 8 + 2) * 256,
-            longint'(ty[0] * 2) * 256 + 160 + 8 * round,
+            2 * 256,
+            160 + 8 * round,
             0,
             0,
             0,
             0,
             0
         );
-        for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
-          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
-          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
-        end
+        for (int smp = 6; smp < NUM_SAMPLES; smp++) d.uv[smp].v = UV_W'(32 * 256 + 160 + 8 * round);
         stim.push_back(d);
       end
 
-      // queue a hit, then a third tile of the same set
+      // queue a hit, then row 64 of the same set
       stim.push_back(make_slot(
                      wait_eye,
                      wait_be,
@@ -1638,8 +1518,8 @@ module tb_tcache;
                      4 * round + 2,
                      1'b0,
                      1'b1,
-                     longint'(tx[2] * 8 + 2) * 256,
-                     longint'(ty[2] * 2) * 256 + 160,
+                     2 * 256,
+                     64 * 256 + 160,
                      0,
                      0,
                      0,
@@ -1743,301 +1623,6 @@ module tb_tcache;
     req_rate = 80;
   endtask
 
-  // hit slots of the two eyes (context 1) and of best-effort context 6
-  function automatic pdiv_out_t hit_slot(int kind, int k);
-    longint cu = longint'($urandom_range(40 * 256)) + 256;
-    longint cv = longint'($urandom_range(16 * 256)) + 256;
-    if (kind < 2) begin
-      return make_slot(kind, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu, cv, 200,
-                       20, -20, 200, 30);
-    end
-    return make_slot(0, 1'b1, 6, 1, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu, cv, 200, 20,
-                     -20, 200, 30);
-  endfunction
-
-  // run a slot list at full rate and return the rates of eye 0, eye 1 and
-  // context 6, in slots per clock not taken by a slot of the other context
-  task automatic run_rates(pdiv_out_t list[$], int other, string what, output real rate[3]);
-    longint start;
-    int     start_out[3];
-    int     other_out[3];
-    int     blocked_in;
-    int     streams[3] = '{0, 1, NUM_EYES + 6};
-    foreach (streams[i]) begin
-      start_out[i] = out_stream[streams[i]];
-      other_out[i] = 0;
-    end
-    blocked_in = 0;
-    foreach (list[k]) begin
-      if (list[k].slot.ctx == CTX_W'(other)) begin
-        blocked_in++;
-        foreach (streams[i]) begin
-          if (stream_of(list[k].slot) == streams[i]) other_out[i]++;
-        end
-      end
-    end
-    start = cycle;
-    foreach (list[k]) stim.push_back(list[k]);
-    while (stim.size() != 0 || in_valid || expect_q[0].size() != 0 || expect_q[1].size() != 0
-           || expect_q[NUM_EYES+6].size() != 0) begin
-      @(posedge clk);
-    end
-    foreach (streams[i]) begin
-      rate[i] = real'(out_stream[streams[i]] - start_out[i] - other_out[i])
-          / real'(cycle - start - blocked_in);
-    end
-    $display("[%0d] %s: %0d cycles, %0d slots of context %0d taken, eye 0 %0.4f, eye 1 %0.4f, context 6 %0.4f slots per clock",
-             cycle, what, cycle - start, blocked_in, other, rate[0], rate[1], rate[2]);
-  endtask
-
-  // A best-effort context (7) whose reads are held, with its read permission
-  // low and its MSHR cap reached, takes slots beside both eyes and another
-  // best-effort context (6) at full rate. Its passes must wait in its retry
-  // buffer without slowing the others.
-  localparam real RETRY_RATE_TOLERANCE = 0.02;
-
-  task automatic test_retry();
-    longint    base = 40'hB0_0000_0000;
-    pdiv_out_t list      [$];
-    pdiv_out_t mixed     [$];
-    real       free_rate [3];
-    real       held_rate [3];
-    int        blocked_slots;
-    open_ctx(1, 1'b0, 8'b0000_1111, 32);
-    open_ctx(6, 1'b1, 8'b0011_0000, 16);
-    open_ctx(7, 1'b1, 8'b1100_0000, 4);
-    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h31, 31);
-    bind_cfg[1][0][0] = bind_cfg[0][0][0];
-    bind_cfg[1][1][0] = bind_cfg[0][1][0];
-    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h32, 32);
-    bind_layer(1, 1, 7, FMT_RGBA8, base + 40'h20_0000, 0, 2048, 400, 300, 8'h33, 33);
-    in_rate  = 100;
-    out_rate = 100;
-
-    // build one list of hits, a third for each stream
-    for (int k = 0; k < 3000; k++) list.push_back(hit_slot(k % 3, k));
-
-    $display("[%0d] retry: warm the windows", cycle);
-    foreach (list[k]) stim.push_back(list[k]);
-    drain("warm");
-    $display("[%0d] retry: the list without context 7", cycle);
-    run_rates(list, 7, "free", free_rate);
-
-    // take context 7 to its MSHR cap with its reads held, then drop its permission
-    $display("[%0d] retry: hold the reads of context 7 until its MSHR cap is reached", cycle);
-    hold_rsp[7] = 1'b1;
-    blocked_slots = 0;
-    for (int k = 0; k < 8; k++) begin
-      stim.push_back(make_slot(1, 1'b1, 7, 1, 0, 2 * k, 0, 1'b1, 1'b1,
-                               longint'(k * 40 + 10) * 256, 20 * 256, 512, 0, 0, 512, 0));
-      blocked_slots++;
-    end
-    while (miss_peak_ctx[7] < 4) @(posedge clk);
-    repeat (50) @(posedge clk);
-    ctx_rd_ok[7] <= 1'b0;
-    @(posedge clk);
-
-    // mix 40 more slots of context 7 into the same list, half of them on
-    // the lines of its first slot, which would hit
-    for (int k = 0; k < list.size(); k++) begin
-      mixed.push_back(list[k]);
-      if (k % 75 == 40) begin
-        if ((k / 75) % 2 == 0) begin
-          mixed.push_back(make_slot(1, 1'b1, 7, 1, 0, 2 * (k % 500), 2, 1'b1, 1'b1, 10 * 256,
-                                    20 * 256, 512, 0, 0, 512, 0));
-        end else begin
-          mixed.push_back(make_slot(1, 1'b1, 7, 1, 0, 2 * (k % 500), 2, 1'b1, 1'b1,
-                                    longint'((k / 75) * 9 + 10) * 256, 80 * 256, 512, 0, 0, 512,
-                                    0));
-        end
-        blocked_slots++;
-      end
-    end
-    run_rates(mixed, 7, "context 7 blocked", held_rate);
-    if (expect_q[NUM_EYES+7].size() != blocked_slots) begin
-      fail($sformatf("%0d slots of context 7 inside, expected all %0d", expect_q[NUM_EYES+7].size(),
-                     blocked_slots));
-    end
-
-    // hold each rate to within the tolerance of the free run
-    for (int i = 0; i < 3; i++) begin
-      if (held_rate[i] < free_rate[i] * (1.0 - RETRY_RATE_TOLERANCE)) begin
-        fail($sformatf("stream %0d rate %0.4f with context 7 blocked, %0.4f without", i,
-                       held_rate[i], free_rate[i]));
-      end
-    end
-
-    // release context 7 and check its slots
-    $display("[%0d] retry: release context 7", cycle);
-    hold_rsp[7] = 1'b0;
-    ctx_rd_ok[7] <= 1'b1;
-    drain("released");
-    in_rate  = 80;
-    out_rate = 85;
-  endtask
-
-  // Context 2 owns a second layer of eye 0, and its reads are held by the
-  // read master (limited). Below the lead floor its quads must leave as fill
-  // and the eyes keep their rate. Above it they wait.
-  task automatic test_leadfill();
-    longint    base = 40'hC0_0000_0000;
-    pdiv_out_t list      [$];
-    pdiv_out_t mixed     [$];
-    real       free_rate [3];
-    real       low_rate  [3];
-    int        limited_slots;
-    int        released_before;
-    int        eye0_before;
-    open_ctx(1, 1'b0, 8'b0000_1111, 32);
-    open_ctx(2, 1'b0, 8'b1111_0000, 8);
-    open_ctx(6, 1'b1, 8'b0011_0000, 16);
-    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h41, 41);
-    bind_cfg[1][0][0] = bind_cfg[0][0][0];
-    bind_cfg[1][1][0] = bind_cfg[0][1][0];
-    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h42, 42);
-    bind_layer(0, 2, 2, FMT_RGBA8, base + 40'h20_0000, 0, 2048, 400, 300, 8'h43, 43);
-    in_rate  = 100;
-    out_rate = 100;
-    for (int k = 0; k < 3000; k++) list.push_back(hit_slot(k % 3, k));
-
-    $display("[%0d] leadfill: warm the windows", cycle);
-    foreach (list[k]) stim.push_back(list[k]);
-    drain("warm");
-    run_rates(list, 2, "free", free_rate);
-
-    // mix quads of context 2 into eye 0, every one a miss that never fills
-    for (int k = 0; k < list.size(); k++) begin
-      mixed.push_back(list[k]);
-      if (k % 30 == 7) begin
-        mixed.push_back(make_slot(0, 1'b0, 2, 2, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1,
-                                  longint'((k / 30) * 3 + 10) * 256, 100 * 256, 512, 0, 0, 512, 0));
-      end
-    end
-    limited_slots = 0;
-    foreach (mixed[k]) begin
-      if (mixed[k].slot.ctx == CTX_W'(2)) limited_slots++;
-    end
-
-    $display("[%0d] leadfill: eye 0 below the lead floor, context 2 limited", cycle);
-    hold_rsp[2] = 1'b1;
-    ctx_limited[2] <= 1'b1;
-    lead_low[0] <= 1'b1;
-    @(posedge clk);
-    released_before = fills_out;
-    run_rates(mixed, 2, "lead low", low_rate);
-    if (expect_q[0].size() != 0) fail("eye 0 slots still inside below the lead floor");
-    if (fills_out - released_before != limited_slots) begin
-      fail($sformatf("%0d slots released as fill, expected the %0d of context 2",
-                     fills_out - released_before, limited_slots));
-    end
-    for (int i = 0; i < 3; i++) begin
-      if (low_rate[i] < free_rate[i] * (1.0 - RETRY_RATE_TOLERANCE)) begin
-        fail($sformatf("stream %0d rate %0.4f below the lead floor, %0.4f without context 2", i,
-                       low_rate[i], free_rate[i]));
-      end
-    end
-
-    // above the floor the quads of context 2 wait for their lines
-    $display("[%0d] leadfill: eye 0 above the lead floor", cycle);
-    lead_low[0] <= 1'b0;
-    ctx_limited[2] <= 1'b0;
-    repeat (2) @(posedge clk);
-    for (int k = 0; k < NUM_CTX; k++) lead_fill_ok[k] = 1'b0;
-    eye0_before = out_stream[0];
-    for (int k = 0; k < 4; k++) begin
-      stim.push_back(make_slot(0, 1'b0, 2, 2, 0, 2 * k, 40, 1'b1, 1'b1,
-                               longint'(k * 40 + 200) * 256, 200 * 256, 512, 0, 0, 512, 0));
-      stim.push_back(hit_slot(0, k));
-    end
-    repeat (2000) @(posedge clk);
-    if (out_stream[0] != eye0_before) begin
-      fail($sformatf("%0d eye 0 slots left ahead of a waiting quad above the lead floor",
-                     out_stream[0] - eye0_before));
-    end
-    hold_rsp[2] = 1'b0;
-    drain("lines of context 2 released");
-    in_rate  = 80;
-    out_rate = 85;
-  endtask
-
-  // request a sweep of one key and wait for it to complete
-  task automatic sweep(int key, output longint took);
-    longint start = cycle;
-    int     dones = sweep_dones;
-    sweep_key   <= 8'(key);
-    sweep_valid <= 1'b1;
-    @(posedge clk);
-    while (!sweep_ready) @(posedge clk);
-    sweep_valid <= 1'b0;
-    while (sweep_dones == dones && cycle - start < 20000) @(posedge clk);
-    took = cycle - start;
-    if (sweep_dones != dones + 1) fail($sformatf("sweep of key %0h did not complete", key));
-    $display("[%0d] sweep of key %0h done after %0d cycles", cycle, key, took);
-  endtask
-
-  // slots over a 40 x 16 texel window of one layer
-  task automatic window_slots(int eye, int c, int layer, int n, int y);
-    for (int k = 0; k < n; k++) begin
-      longint cu = longint'($urandom_range(40 * 256)) + 256;
-      longint cv = longint'($urandom_range(16 * 256)) + 256;
-      stim.push_back(make_slot(eye, 1'b0, c, layer, 0, 2 * (k % 500), y, 1'b1, 1'b1, cu, cv, 200,
-                               20, -20, 200, 30));
-    end
-  endtask
-
-  // Two contexts cache lines under one surface key. The key is swept while
-  // misses on it are still filling, then given to a binding of other memory
-  // at the same texel positions, which must read that memory.
-  task automatic test_sweep();
-    longint base = 40'hD0_0000_0000;
-    longint took;
-    int     key = 8'h5c;
-    int     reads_before;
-    open_ctx(1, 1'b0, 8'b0000_1111, 32);
-    open_ctx(3, 1'b0, 8'b1111_0000, 32);
-    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, key, 51);
-    bind_layer(1, 0, 3, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, key, 52);
-
-    $display("[%0d] sweep: warm both layers under key %0h", cycle, key);
-    window_slots(0, 1, 0, 800, 0);
-    window_slots(1, 3, 0, 800, 0);
-    drain("warm");
-
-    $display("[%0d] sweep: misses on the key in flight at the request", cycle);
-    lat_min = 600;
-    lat_max = 900;
-    for (int k = 0; k < 40; k++) begin
-      stim.push_back(make_slot(k % 2, 1'b0, 1 + 2 * (k % 2), 0, 0, 2 * k, 4, 1'b1, 1'b1,
-                               longint'(60 + 3 * k) * 256, 100 * 256, 256, 0, 0, 256, 20));
-    end
-    // let every slot reach the compare stage before the key leaves the bindings
-    wait_stim(0);
-    while (in_valid) @(posedge clk);
-    repeat (30) @(posedge clk);
-    if (mem_q.size() == 0) fail("no miss on the key in flight at the sweep request");
-    for (int eye = 0; eye < NUM_EYES; eye++) begin
-      bind_cfg[eye][0][0].surface = 8'(key + 1);
-      bind_cfg[eye][1][0].surface = 8'(key + 1);
-    end
-    @(posedge clk);
-    sweep(key, took);
-    if (pending_slots() != 0) fail("sweep done with slots on the key still inside");
-    lat_min = 20;
-    lat_max = 400;
-    drain("in flight");
-
-    $display("[%0d] sweep: key %0h given to other memory at the same positions", cycle, key);
-    bind_layer(0, 0, 1, FMT_RGBA8, base + 40'h20_0000, 0, 1024, 200, 150, key, 53);
-    reads_before = reads_ctx[1];
-    window_slots(0, 1, 0, 400, 2);
-    drain("rebound key");
-    if (reads_ctx[1] == reads_before) fail("no line was read again after the sweep");
-
-    $display("[%0d] sweep: an idle sweep of an unused key", cycle);
-    sweep(8'hee, took);
-    if (took > 20) fail($sformatf("sweep of an unused key took %0d cycles", took));
-  endtask
-
   // ------------------------------------------------------------------
   // main
   // ------------------------------------------------------------------
@@ -2060,14 +1645,6 @@ module tb_tcache;
     hold_in_reset = 0;
     toggle_rd_ok = 0;
     reset_cycles = 0;
-    foreach (hold_rsp[c]) hold_rsp[c] = 1'b0;
-    foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
-    lead_low = '0;
-    ctx_limited = '0;
-    sweep_valid = 1'b0;
-    sweep_key = '0;
-    sweep_dones = 0;
-    foreach (out_stream[q]) out_stream[q] = 0;
     glb = '0;
     glb.be_mshr_max = 8'd64;
     bind_cfg = '0;
@@ -2095,9 +1672,6 @@ module tb_tcache;
       "tcache_protocol": test_protocol();
       "tcache_becap": test_becap();
       "tcache_quadlock": test_quadlock();
-      "tcache_retry": test_retry();
-      "tcache_leadfill": test_leadfill();
-      "tcache_sweep": test_sweep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
