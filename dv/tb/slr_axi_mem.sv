@@ -154,6 +154,14 @@ module slr_axi_mem (
     return total;
   endfunction
 
+  function automatic int pending_write_responses();
+    int total = 0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      total += b_queue[i].size();
+    end
+    return total;
+  endfunction
+
   function automatic logic [255:0] beat_data(longint unsigned addr);
     logic [255:0] data;
     for (int w = 0; w < 8; w++) begin
@@ -269,7 +277,8 @@ module slr_axi_mem (
         if (!r_busy) begin
           candidates.delete();
           for (int i = 0; i < NUM_IDS; i++) begin
-            if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle) begin
+            if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle &&
+                !slr_tb_mem_pkg::held(rd_queue[i][0].addr)) begin
               candidates.push_back(i);
             end
           end
@@ -361,7 +370,8 @@ module slr_axi_mem (
       if (!(o_bvalid && !i_bready)) begin
         candidates.delete();
         for (int i = 0; i < NUM_IDS; i++) begin
-          if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle) begin
+          if (b_queue[i].size() != 0 && b_queue[i][0].due <= cycle &&
+              !slr_tb_mem_pkg::held(b_queue[i][0].addr)) begin
             candidates.push_back(i);
           end
         end
