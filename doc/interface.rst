@@ -421,6 +421,23 @@ own context. A real-time context sends each read on whichever of its
 reserved ID and the lendable IDs that are idle or already its own has the
 fewest reads outstanding. A best-effort context uses its reserved ID.
 
+Read queues
+~~~~~~~~~~~
+
+The read master keeps a queue of waiting reads for each context. A queue
+holds 259 reads, three at its head and 256 behind them in RAM, which is two
+reads for each of the cache's 128 MSHRs. The read master takes at most one
+client request per cycle, round robin over the clients, and refuses a
+request only while the queue of the context it names is full. A context
+whose bucket is empty or whose cap is reached holds only its own reads, and
+a client whose request is refused holds only the requests behind it. The
+cache never has more than 256 reads waiting and a ring has at most one
+descriptor read waiting, so neither is refused for a full queue.
+
+``o_ctx_limited[c]`` of the read master is registered. It is high while the
+read at the head of context c's queue waits on that context's own bucket or
+outstanding cap, one cycle after the condition.
+
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
 ``BE_MSHR_MAX``.
