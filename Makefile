@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model mutants clean synth
 
 all: lint test elab
 
@@ -22,6 +22,10 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	@echo "elab passed"
+
+# ASAP7 synthesis in the layout flow, then OpenSTA at 450 MHz
+synth:
+	bash syn/run_synth.sh
 
 # self-checking unit and top-level tests
 test:

@@ -27,7 +27,7 @@ module slr_pdiv
   xform_out_t                                 in_r;
 
   logic        [   CARRY_LAST:0]              carry_valid_r;
-  carry_slot_t                                carry_r       [CARRY_LAST+1];
+  carry_slot_t [CARRY_LAST:0]                 carry_r;
   logic        [NUM_SAMPLES-1:0][   WF_W-2:0] w_r;
   logic        [NUM_SAMPLES-1:0][RECIP_W-1:0] divisor_r;
   logic        [NUM_SAMPLES-1:0][RECIP_W-1:0] recip;

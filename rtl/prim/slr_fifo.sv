@@ -17,7 +17,8 @@ module slr_fifo #(
   output logic [CNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  // A packed array keeps synthesis from treating the entries as a RAM.
+  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
   logic [PTR_W-1:0] wptr_r;
   logic [PTR_W-1:0] wptr_nxt;
   logic [PTR_W-1:0] rptr_r;

@@ -1,0 +1,29 @@
+# Sylvite-LSR synthesis on ASAP7
+
+export DESIGN_NAME = slr_top
+export DESIGN_NICKNAME = slr_top
+export PLATFORM = asap7
+
+# expand the shipped file list
+SLR_UNIT_LISTS := $(shell sed -n 's/^-F //p' $(SLR_ROOT)/rtl/slr.f)
+export VERILOG_FILES = $(foreach list,$(SLR_UNIT_LISTS),$(addprefix $(SLR_ROOT)/rtl/$(dir $(list)),$(shell cat $(SLR_ROOT)/rtl/$(list))))
+export VERILOG_DEFINES = -D SLR_ASAP7_MACROS
+export SDC_FILE = $(SLR_ROOT)/syn/asap7/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# register-file tiles behind slr_ram_1r1w
+SLR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SLR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SLR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE =
