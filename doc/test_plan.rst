@@ -40,7 +40,8 @@ Unit tests
        counted from the read ports, quad-boundary arbitration, the Murphi
        counterexamples
    * - ``axi_rd_unit``
-     - ID ownership and lending, buckets, caps, a read that never returns
+     - ID ownership and lending, buckets, caps, a read that never returns,
+       queue isolation and the limited-context output (below)
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
@@ -50,6 +51,36 @@ Unit tests
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer
        implementation and the floating-point model
+
+Read queue isolation
+~~~~~~~~~~~~~~~~~~~~
+
+``axi_rd_unit`` empties the bucket of context 1 (rate 1, depth 0) while
+client 0 sends reads of contexts 1 and 2, client 1 reads of context 3 and
+client 2 reads of context 5, the last two at 160 bytes per microsecond.
+Over 8,000 cycles the test measures how long a request of context 2 waits
+at client 0 and the bytes each context sends. It then fills context 1's
+queue from clients 0 and 1 and measures context 5 over 6,000 more cycles.
+The pass conditions are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Bound
+   * - Wait of a context 2 request at the shared client
+     - at most 16 cycles
+   * - Bytes of contexts 3 and 5 over a window T
+     - at least rate x T - bucket depth - 512 bytes
+   * - Reads of context 1 sent
+     - none
+   * - Reads of context 1 held when its queue is full
+     - exactly 259
+   * - ``o_ctx_limited[1]``
+     - high in at least 99% of the first window and in all but one cycle
+       of the second
+   * - ``o_ctx_limited`` of contexts without reads
+     - never high
 
 Top-level tests
 ---------------

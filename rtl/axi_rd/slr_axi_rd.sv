@@ -38,12 +38,11 @@ module slr_axi_rd
     output logic     [   NUM_CTX-1:0] o_ctx_rd_ok,
     output logic     [   NUM_CTX-1:0] o_ctx_busy,
     output logic     [   NUM_CTX-1:0] o_ctx_progress,
+    output logic     [   NUM_CTX-1:0] o_ctx_limited,
     output logic                      o_err_valid,
     output bus_err_t                  o_err,
     output logic                      o_idle
 );
-
-  localparam int QCNT_W = $clog2(CTX_QUEUE_DEPTH + 1);
 
   // microsecond tick
   logic      [   US_CNT_W-1:0]                   us_cnt_r;
@@ -54,15 +53,31 @@ module slr_axi_rd
   logic      [   CLIENT_W-1:0]                   client_last_r;
   logic                                          intake;
   logic      [   CLIENT_W-1:0]                   intake_client;
+  logic      [      CTX_W-1:0]                   intake_ctx;
   ctx_req_t                                      intake_entry;
 
   // per-context request queues
-  logic      [    NUM_CTX-1:0]                   q_push;
   logic      [    NUM_CTX-1:0]                   q_push_ready;
   logic      [    NUM_CTX-1:0]                   q_valid;
   logic      [    NUM_CTX-1:0]                   q_pop;
   ctx_req_t  [    NUM_CTX-1:0]                   q_head;
-  logic      [    NUM_CTX-1:0][      QCNT_W-1:0] q_count;
+  logic      [    NUM_CTX-1:0]                   q_empty;
+  logic      [    NUM_CTX-1:0]                   front_push;
+  ctx_req_t  [    NUM_CTX-1:0]                   front_data;
+  logic      [    NUM_CTX-1:0][ FRONT_CNT_W-1:0] front_count;
+  logic      [    NUM_CTX-1:0]                   direct;
+  logic      [    NUM_CTX-1:0]                   ram_push;
+  logic      [    NUM_CTX-1:0][CTX_RAM_PTR_W-1:0] ram_wptr_r;
+  logic      [    NUM_CTX-1:0][CTX_RAM_PTR_W-1:0] ram_rptr_r;
+  logic      [    NUM_CTX-1:0][CTX_RAM_CNT_W-1:0] ram_count_r;
+  logic      [    NUM_CTX-1:0]                   refill_want;
+  logic      [    NUM_CTX-1:0]                   refill_rt;
+  logic                                          refill;
+  logic      [      CTX_W-1:0]                   refill_ctx;
+  logic      [      CTX_W-1:0]                   refill_last_r;
+  logic      [    NUM_CTX-1:0]                   refill_pending_r;
+  ctx_req_t                                      ram_rdata;
+  logic      [    NUM_CTX-1:0]                   limited_r;
 
   // regulator
   logic      [    NUM_CTX-1:0][     TOKEN_W-1:0] tokens_r;
@@ -104,6 +119,10 @@ module slr_axi_rd
   logic      [      SID_W-1:0]                   ar_user_r;
 
   // responses
+  logic                                          r_valid;
+  logic                                          r_ready;
+  r_beat_t                                       r_in;
+  r_beat_t                                       r_beat;
   track_t                                        rsp_head;
   logic                                          rsp_fire;
   logic                                          retire;
@@ -149,6 +168,7 @@ module slr_axi_rd
     o_req_ready[intake_client] = intake;
   end
 
+  assign intake_ctx = i_req[intake_client].ctx;
   assign intake_entry.addr = i_req[intake_client].addr;
   assign intake_entry.len = i_req[intake_client].len;
   assign intake_entry.client = intake_client;
@@ -162,24 +182,100 @@ module slr_axi_rd
     end
   end
 
-  // per-context request queues
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_queue
-    assign q_push[c] = intake && (i_req[intake_client].ctx == CTX_W'(unsigned'(c)));
+  // A context's queue is a head of FRONT_DEPTH reads in flops and a region
+  // of CTX_RAM_DEPTH reads in the shared queue RAM. A request goes straight
+  // to the head only while its region is empty and no refill is in flight,
+  // so the order within a context is kept. A request is refused only while
+  // its own context's region is full.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      q_push_ready[c] = (ram_count_r[c] != CTX_RAM_CNT_W'(unsigned'(CTX_RAM_DEPTH)));
+      direct[c] = intake && (intake_ctx == CTX_W'(unsigned'(c))) && (ram_count_r[c] == '0)
+                  && !refill_pending_r[c] && (front_count[c] < FRONT_CNT_W'(unsigned'(FRONT_DEPTH)));
+      ram_push[c] = intake && (intake_ctx == CTX_W'(unsigned'(c))) && !direct[c];
+      front_push[c] = direct[c] || refill_pending_r[c];
+      front_data[c] = refill_pending_r[c] ? ram_rdata : intake_entry;
+      refill_want[c] = (ram_count_r[c] != '0)
+                       && ((front_count[c] + FRONT_CNT_W'(refill_pending_r[c]))
+                           < FRONT_CNT_W'(unsigned'(FRONT_DEPTH)));
+      q_empty[c] = !q_valid[c] && (ram_count_r[c] == '0) && !refill_pending_r[c];
+    end
+  end
 
+  // Refill one head per cycle, real-time contexts first, so a real-time
+  // head never runs dry while its reads wait in RAM and best-effort reads
+  // cannot pass it.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      refill_rt[c] = refill_want[c] && !i_ctx_cfg[c].be_class;
+    end
+  end
+
+  assign refill = (refill_want != '0);
+  assign refill_ctx = (refill_rt != '0) ? CTX_W'(rr_pick(refill_rt, refill_last_r))
+                                        : CTX_W'(rr_pick(refill_want, refill_last_r));
+
+  slr_ram_1r1w #(
+      .DEPTH(NUM_CTX * CTX_RAM_DEPTH),
+      .WIDTH($bits(ctx_req_t))
+  ) u_queue_ram (
+      .i_clk  (i_clk),
+      .i_we   (ram_push != '0),
+      .i_waddr({intake_ctx, ram_wptr_r[intake_ctx]}),
+      .i_wdata(intake_entry),
+      .i_re   (refill),
+      .i_raddr({refill_ctx, ram_rptr_r[refill_ctx]}),
+      .o_rdata(ram_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_wptr_r       <= '0;
+      ram_rptr_r       <= '0;
+      ram_count_r      <= '0;
+      refill_pending_r <= '0;
+      refill_last_r    <= CTX_W'(unsigned'(NUM_CTX - 1));
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic pop;
+        pop = refill && (refill_ctx == CTX_W'(unsigned'(c)));
+        refill_pending_r[c] <= pop;
+        if (ram_push[c]) begin
+          ram_wptr_r[c] <= ram_wptr_r[c] + 1'b1;
+        end
+        if (pop) begin
+          ram_rptr_r[c] <= ram_rptr_r[c] + 1'b1;
+        end
+        if (ram_push[c] && !pop) begin
+          ram_count_r[c] <= ram_count_r[c] + 1'b1;
+        end else if (pop && !ram_push[c]) begin
+          ram_count_r[c] <= ram_count_r[c] - 1'b1;
+        end
+      end
+      if (refill) begin
+        refill_last_r <= refill_ctx;
+      end
+    end
+  end
+
+  // head reads of each context
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_front
+    /* verilator lint_off PINCONNECTEMPTY */
     slr_fifo #(
-        .DEPTH(CTX_QUEUE_DEPTH),
+        .DEPTH(FRONT_DEPTH),
         .WIDTH($bits(ctx_req_t))
-    ) u_queue (
+    ) u_front (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(q_push[c]),
-        .o_ready(q_push_ready[c]),
-        .i_data (intake_entry),
+        .i_valid(front_push[c]),
+        .o_ready(),
+        .i_data (front_data[c]),
         .o_valid(q_valid[c]),
         .i_ready(q_pop[c]),
         .o_data (q_head[c]),
-        .o_count(q_count[c])
+        .o_count(front_count[c])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // regulator checks per context
@@ -299,24 +395,44 @@ module slr_axi_rd
   assign o_arcache = 4'b0011;
   assign o_aruser = ar_user_r;
 
+  // Register the R channel so that ID lookup, client steering and the
+  // client's ready start from flops rather than from the bus.
+  assign r_in.id = i_rid;
+  assign r_in.data = i_rdata;
+  assign r_in.resp = i_rresp;
+  assign r_in.last = i_rlast;
+
+  slr_skid #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rvalid),
+      .o_ready(o_rready),
+      .i_data (r_in),
+      .o_valid(r_valid),
+      .i_ready(r_ready),
+      .o_data (r_beat)
+  );
+
   // route each beat by the head of its ID list
-  assign rsp_head = track_r[i_rid][id_rptr_r[i_rid]];
-  assign rsp_ctx = id_ctx_r[i_rid];
-  assign o_rready = i_rst_n && i_rsp_ready[rsp_head.client];
-  assign rsp_fire = i_rvalid && o_rready;
-  assign retire = rsp_fire && i_rlast;
-  assign beat_err = rsp_fire && i_rresp[1] && !err_seen_r[i_rid];
+  assign rsp_head = track_r[r_beat.id][id_rptr_r[r_beat.id]];
+  assign rsp_ctx = id_ctx_r[r_beat.id];
+  assign r_ready = i_rst_n && i_rsp_ready[rsp_head.client];
+  assign rsp_fire = r_valid && r_ready;
+  assign retire = rsp_fire && r_beat.last;
+  assign beat_err = rsp_fire && r_beat.resp[1] && !err_seen_r[r_beat.id];
 
   always_comb begin
     o_rsp_valid = '0;
-    o_rsp_valid[rsp_head.client] = i_rvalid && i_rst_n;
+    o_rsp_valid[rsp_head.client] = r_valid && i_rst_n;
   end
 
-  assign o_rsp.data = i_rdata;
+  assign o_rsp.data = r_beat.data;
   assign o_rsp.tag  = rsp_head.tag;
   assign o_rsp.ctx  = rsp_ctx;
-  assign o_rsp.resp = axi_resp_e'(i_rresp);
-  assign o_rsp.last = i_rlast;
+  assign o_rsp.resp = axi_resp_e'(r_beat.resp);
+  assign o_rsp.last = r_beat.last;
 
   // ID lists
   always_comb begin
@@ -325,7 +441,7 @@ module slr_axi_rd
       if (issue && issue_id == AXI_ID_W'(unsigned'(i))) begin
         id_cnt_nxt[i] = id_cnt_nxt[i] + 1'b1;
       end
-      if (retire && i_rid == AXI_ID_W'(unsigned'(i))) begin
+      if (retire && r_beat.id == AXI_ID_W'(unsigned'(i))) begin
         id_cnt_nxt[i] = id_cnt_nxt[i] - 1'b1;
       end
     end
@@ -345,13 +461,13 @@ module slr_axi_rd
         id_wptr_r[issue_id] <= id_wptr_r[issue_id] + 1'b1;
       end
       if (retire) begin
-        id_rptr_r[i_rid] <= id_rptr_r[i_rid] + 1'b1;
+        id_rptr_r[r_beat.id] <= id_rptr_r[r_beat.id] + 1'b1;
       end
       if (rsp_fire) begin
-        if (i_rlast) begin
-          err_seen_r[i_rid] <= 1'b0;
-        end else if (i_rresp[1]) begin
-          err_seen_r[i_rid] <= 1'b1;
+        if (r_beat.last) begin
+          err_seen_r[r_beat.id] <= 1'b0;
+        end else if (r_beat.resp[1]) begin
+          err_seen_r[r_beat.id] <= 1'b1;
         end
       end
     end
@@ -375,7 +491,7 @@ module slr_axi_rd
       .i_waddr({issue_id, id_wptr_r[issue_id]}),
       .i_wdata(q_head[issue_ctx].addr),
       .i_re   (beat_err),
-      .i_raddr({i_rid, id_rptr_r[i_rid]}),
+      .i_raddr({r_beat.id, id_rptr_r[r_beat.id]}),
       .o_rdata(err_addr)
   );
 
@@ -396,7 +512,7 @@ module slr_axi_rd
   always_ff @(posedge i_clk) begin
     if (beat_err) begin
       err_ctx_r  <= rsp_ctx;
-      err_resp_r <= axi_resp_e'(i_rresp);
+      err_resp_r <= axi_resp_e'(r_beat.resp);
     end
   end
 
@@ -445,16 +561,27 @@ module slr_axi_rd
   // A line fill of two single-beat reads could go out at once.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ctx_rd_ok[c] = (q_count[c] == '0)
+      o_ctx_rd_ok[c] = q_empty[c]
                        && ((i_ctx_cfg[c].rate == '0)
                            || (tokens_r[c] >= TOKEN_W'(unsigned'(FILL_BYTES))))
                        && ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(unsigned'(FILL_READS))
                            <= {1'b0, i_ctx_cfg[c].out_cap});
-      o_ctx_busy[c] = (out_cnt_r[c] != '0) || (q_count[c] != '0);
+      o_ctx_busy[c] = (out_cnt_r[c] != '0) || !q_empty[c];
     end
   end
 
-  assign o_idle = (out_cnt_r == '0) && (q_valid == '0) && !ar_valid_r;
+  assign o_idle = (out_cnt_r == '0) && (q_empty == '1) && !ar_valid_r;
+
+  // contexts whose head read waits on their own bucket or cap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limited_r <= '0;
+    end else begin
+      limited_r <= q_valid & ~(bucket_ok & cap_ok);
+    end
+  end
+
+  assign o_ctx_limited = limited_r;
 
 `ifndef SYNTHESIS
   a_ar_stable :
@@ -481,7 +608,7 @@ module slr_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (id_cnt_r[issue_id] < ID_CNT_W'(unsigned'(ID_DEPTH))));
   a_r_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> (id_cnt_r[i_rid] != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> (id_cnt_r[r_beat.id] != '0));
   a_rsp_onehot :
   assert property (@(posedge i_clk) $onehot0(o_rsp_valid));
   a_req_onehot :
@@ -489,6 +616,18 @@ module slr_axi_rd
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n |-> (!o_arvalid && !o_rready && (o_req_ready == '0) && (o_rsp_valid == '0)));
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_queue_checks
+    a_front_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_push[c] |-> (front_count[c] < FRONT_CNT_W'(unsigned'(FRONT_DEPTH))));
+    a_region_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_push[c] |-> (ram_count_r[c] < CTX_RAM_CNT_W'(unsigned'(CTX_RAM_DEPTH))));
+    a_direct_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(direct[c] && refill_pending_r[c]));
+  end
 `endif
 
 endmodule

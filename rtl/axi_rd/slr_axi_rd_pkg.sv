@@ -8,7 +8,8 @@ package slr_axi_rd_pkg;
   localparam int CLIENT_W = 2;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int FIRST_LEND_ID = NUM_CTX;
-  localparam int CTX_QUEUE_DEPTH = 4;
+  localparam int FRONT_DEPTH = 3;
+  localparam int FRONT_CNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int ID_DEPTH = 32;
   localparam int ID_PTR_W = $clog2(ID_DEPTH);
   localparam int ID_CNT_W = $clog2(ID_DEPTH + 1);
@@ -21,6 +22,12 @@ package slr_axi_rd_pkg;
   // bytes and reads a two-beat line fill needs
   localparam int FILL_BYTES = LINE_BYTES;
   localparam int FILL_READS = 2;
+
+  // Each context's queue region in RAM holds every read the cache's MSHRs
+  // can have waiting, so the cache is never refused for a full queue.
+  localparam int CTX_RAM_DEPTH = FILL_READS * TC_MSHRS;
+  localparam int CTX_RAM_PTR_W = $clog2(CTX_RAM_DEPTH);
+  localparam int CTX_RAM_CNT_W = $clog2(CTX_RAM_DEPTH + 1);
 
   // one queued read of a context
   typedef struct packed {
@@ -35,6 +42,14 @@ package slr_axi_rd_pkg;
     logic [CLIENT_W-1:0] client;
     logic [7:0]          tag;
   } track_t;
+
+  // one R beat as registered
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } r_beat_t;
 
   // next set bit of a request vector after the last grant, wrapping
   function automatic int unsigned rr_pick(input logic [NUM_CTX-1:0] request,

@@ -166,6 +166,10 @@ module slr_top
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_valid;
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_ready;
   rd_rsp_t                           rd_rsp;
+  // Read by the texel cache once its limited-context completion is in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CTX-1:0]                ctx_limited;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // registers
   slr_csr u_csr (
@@ -383,6 +387,7 @@ module slr_top
     .o_ctx_rd_ok      (rd_ctx_ok),
     .o_ctx_busy       (rd_ctx_busy),
     .o_ctx_progress   (rd_ctx_progress),
+    .o_ctx_limited    (ctx_limited),
     .o_err_valid      (rd_err_valid),
     .o_err            (rd_err),
     .o_idle           (rd_idle)

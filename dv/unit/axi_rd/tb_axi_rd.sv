@@ -11,6 +11,8 @@ module tb_axi_rd;
   localparam int RATE_BYTES = 160;
   localparam int RATE_DEPTH = 512;
   localparam longint unsigned ADDR_BASE = 40'h10_0000_0000;
+  localparam int QUEUE_READS = 259;
+  localparam int ISO_WAIT_MAX = 16;
 
   // one request as the testbench expects it to come back
   typedef struct {
@@ -20,6 +22,7 @@ module tb_axi_rd;
     longint unsigned addr;
     int              len;
     bit              issued;
+    int              id;
     int              beats;
     bit [1:0]        resp;
   } read_t;
@@ -64,6 +67,7 @@ module tb_axi_rd;
   logic [NUM_CTX-1:0]     ctx_rd_ok;
   logic [NUM_CTX-1:0]     ctx_busy;
   logic [NUM_CTX-1:0]     ctx_progress;
+  logic [NUM_CTX-1:0]     ctx_limited;
   logic                   err_valid;
   bus_err_t               err;
   logic                   idle;
@@ -99,6 +103,7 @@ module tb_axi_rd;
     .o_ctx_rd_ok   (ctx_rd_ok),
     .o_ctx_busy    (ctx_busy),
     .o_ctx_progress(ctx_progress),
+    .o_ctx_limited (ctx_limited),
     .o_err_valid   (err_valid),
     .o_err         (err),
     .o_idle        (idle)
@@ -140,6 +145,17 @@ module tb_axi_rd;
   int     snap_ctx[16];
   bit     ar_new = 1'b1;
   int     least_loaded_checks = 0;
+  int     client_pct[NUM_CLIENTS] = '{-1, -1, -1};
+  int     skew_client = -1;
+  int     skew_ctx = -1;
+  int     skew_pct = 100;
+  bit     iso_window = 1'b0;
+  longint win_bytes[NUM_CTX];
+  int     hold_cycles[NUM_CLIENTS];
+  int     iso_wait_max = 0;
+  int     iso_wait_ctx = -1;
+  longint limited_cycles[NUM_CTX];
+  int     r_in_slice = 0;
 
   // memory model burst in progress
   bit     burst_on = 1'b0;
@@ -224,14 +240,17 @@ module tb_axi_rd;
       end
     end else begin
       for (int k = 0; k < NUM_CLIENTS; k++) begin
-        if (!valid_now[k] && client_on[k] && ($urandom % 100) < valid_pct) begin
+        if (!valid_now[k] && client_on[k]
+            && ($urandom % 100) < ((client_pct[k] >= 0) ? client_pct[k] : valid_pct)) begin
           int ctx;
           int tag;
           int len;
           int tries;
           ctx = $urandom % NUM_CTX;
           tries = 0;
-          while ((!client_ctx_mask[k][ctx] || (polite && !ctx_rd_ok[ctx])) && tries < 64) begin
+          while ((!client_ctx_mask[k][ctx] || (polite && !ctx_rd_ok[ctx])
+                  || (k == skew_client && ctx == skew_ctx && ($urandom % 100) >= skew_pct))
+                 && tries < 64) begin
             ctx = $urandom % NUM_CTX;
             tries++;
           end
@@ -327,6 +346,23 @@ module tb_axi_rd;
         end
       end
 
+      // cycles each client waits on its request, and limited contexts
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        if (req_valid[k] && !req_ready[k]) begin
+          hold_cycles[k]++;
+          if (iso_window && int'(req[k].ctx) == iso_wait_ctx && hold_cycles[k] > iso_wait_max) begin
+            iso_wait_max = hold_cycles[k];
+          end
+        end else begin
+          hold_cycles[k] = 0;
+        end
+      end
+      if (iso_window) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (ctx_limited[c]) limited_cycles[c]++;
+        end
+      end
+
       if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if ($test$plusargs("trace") && rvalid) $display("[%0d] R id %0d last %0d rready %0d cnt %0d", cycle, rid, rlast, rready, u_dut.id_cnt_r[rid]);
       // a real-time read takes one of its least loaded IDs
@@ -359,6 +395,7 @@ module tb_axi_rd;
           fail($sformatf("AR for an unknown read addr %h", araddr));
         end else begin
           reads[key].issued = 1'b1;
+          reads[key].id = int'(arid);
           if (int'(arlen) != reads[key].len) fail($sformatf("arlen %0d for len %0d", arlen, reads[key].len));
           if (aruser != ctx_cfg[ctx].sid) fail($sformatf("aruser %h for ctx %0d", aruser, ctx));
           if (arprot != ctx_cfg[ctx].prot) fail($sformatf("arprot %0d for ctx %0d", arprot, ctx));
@@ -382,6 +419,7 @@ module tb_axi_rd;
           id_q[arid].push_back(b);
           ar_order.push_back(ctx);
           if (rate_window && ctx == RATE_CTX) rate_bytes += 32 * (arlen + 1);
+          if (iso_window) win_bytes[ctx] += 32 * (arlen + 1);
         end
       end
 
@@ -392,8 +430,40 @@ module tb_axi_rd;
       end
       ar_new = !arvalid || arready;
 
+      // response to the client, from beats the master has registered
+      if (rsp_valid != '0 && !$onehot(rsp_valid)) fail("two clients get one beat");
+      if (rsp_valid != '0 && r_in_slice == 0) fail("response valid without a registered R beat");
+      for (int k = 0; k < NUM_CLIENTS; k++) begin
+        if (rsp_valid[k] && rsp_ready[k]) begin
+          int key;
+          key = key_of(k, int'(rsp.tag));
+          r_in_slice--;
+          if (!reads.exists(key) || !reads[key].issued) begin
+            fail($sformatf("client %0d got tag %0d it has not asked for", k, rsp.tag));
+          end else begin
+            read_t r;
+            r = reads[key];
+            if (int'(rsp.ctx) != r.ctx) fail($sformatf("tag %0d ctx %0d expected %0d", rsp.tag, rsp.ctx, r.ctx));
+            if (rsp.data != data_of(r.addr + 32 * r.beats)) fail($sformatf("client %0d tag %0d beat %0d data", k, rsp.tag, r.beats));
+            if (rsp.resp != r.resp) fail($sformatf("client %0d tag %0d resp %0d", k, rsp.tag, rsp.resp));
+            if (rsp.last != (r.beats == r.len)) fail($sformatf("client %0d tag %0d last on beat %0d", k, rsp.tag, r.beats));
+            // a read is outstanding until its last beat reaches the client
+            if (r.beats == r.len) begin
+              ctx_done[r.ctx]++;
+              id_out_cnt[r.id]--;
+              ctx_out[r.ctx]--;
+              reads.delete(key);
+            end else begin
+              reads[key].beats++;
+            end
+          end
+        end
+      end
+
       // R handshake
       if (rvalid && rready) begin
+        r_in_slice++;
+        if (r_in_slice > 2) fail("more than two R beats held in the master");
         if (burst_beat == 0 && slr_tb_mem_pkg::resp_of(burst.addr) >= 2) begin
           bus_err_t e;
           e.ctx = 3'(burst.ctx);
@@ -404,38 +474,9 @@ module tb_axi_rd;
         r_taken = 1'b1;
         if (rlast) begin
           void'(id_q[burst_id].pop_front());
-          id_out_cnt[burst_id]--;
-          ctx_out[burst.ctx]--;
           burst_on = 1'b0;
         end else begin
           burst_beat++;
-        end
-      end
-
-      // response to the client
-      if (rsp_valid != '0 && !$onehot(rsp_valid)) fail("two clients get one beat");
-      if (rsp_valid != '0 && !rvalid) fail("response valid without rvalid");
-      for (int k = 0; k < NUM_CLIENTS; k++) begin
-        if (rsp_valid[k] && rsp_ready[k]) begin
-          int key;
-          key = key_of(k, int'(rsp.tag));
-          if (!rready) fail("client took a beat that R did not");
-          if (!reads.exists(key) || !reads[key].issued) begin
-            fail($sformatf("client %0d got tag %0d it has not asked for", k, rsp.tag));
-          end else begin
-            read_t r;
-            r = reads[key];
-            if (int'(rsp.ctx) != r.ctx) fail($sformatf("tag %0d ctx %0d expected %0d", rsp.tag, rsp.ctx, r.ctx));
-            if (rsp.data != data_of(r.addr + 32 * r.beats)) fail($sformatf("client %0d tag %0d beat %0d data", k, rsp.tag, r.beats));
-            if (rsp.resp != r.resp) fail($sformatf("client %0d tag %0d resp %0d", k, rsp.tag, rsp.resp));
-            if (rsp.last != (r.beats == r.len)) fail($sformatf("client %0d tag %0d last on beat %0d", k, rsp.tag, r.beats));
-            if (r.beats == r.len) begin
-              ctx_done[r.ctx]++;
-              reads.delete(key);
-            end else begin
-              reads[key].beats++;
-            end
-          end
         end
       end
 
@@ -491,7 +532,34 @@ module tb_axi_rd;
     end
     err_expected.delete();
     burst_on = 1'b0;
+    r_in_slice = 0;
   endtask
+
+  // reads of a context the master has taken and not yet sent
+  function automatic int waiting_of(int ctx);
+    int n;
+    n = 0;
+    foreach (reads[key]) begin
+      if (reads[key].ctx == ctx && !reads[key].issued) n++;
+    end
+    for (int k = 0; k < NUM_CLIENTS; k++) begin
+      if (req_valid[k] && !req_taken[k] && int'(req[k].ctx) == ctx) n--;
+    end
+    return n;
+  endfunction
+
+  task automatic open_window();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      win_bytes[c] = 0;
+      limited_cycles[c] = 0;
+    end
+    iso_wait_max = 0;
+    iso_window = 1'b1;
+  endtask
+
+  function automatic longint rate_floor(longint cycles);
+    return RATE_BYTES * (cycles / CYCLES_PER_US) - RATE_DEPTH - 512;
+  endfunction
 
   function automatic void check_counts(string phase);
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -551,7 +619,7 @@ module tb_axi_rd;
     client_ctx_mask = '{default: 0};
     client_ctx_mask[0] = 8'h01;
     client_ctx_mask[2] = 8'h10;
-    ctx_cfg[0].out_cap = 8'd16;
+    ctx_cfg[0].out_cap = 8'd64;
     ctx_cfg[4].out_cap = 8'd16;
     client_on[0] = 1'b1;
     client_on[2] = 1'b1;
@@ -624,8 +692,95 @@ module tb_axi_rd;
     stop_clients_and_drain(20000);
     check_counts("phase 4");
 
+    // a context with an empty bucket and a full queue holds no other context
+    $display("phase 6: ctx 1 bucket empty, shared client keeps ctx 2 moving");
+    @(negedge clk);
+    ctx_cfg[1].rate = 16'd1;
+    ctx_cfg[1].depth = 16'd0;
+    for (int c = 2; c <= 3; c++) begin
+      ctx_cfg[c].rate = 16'(RATE_BYTES);
+      ctx_cfg[c].depth = 16'(RATE_DEPTH);
+    end
+    max_len = 3;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[0] = 8'h06;
+    client_ctx_mask[1] = 8'h08;
+    client_ctx_mask[2] = 1 << RATE_CTX;
+    client_pct = '{8, -1, -1};
+    skew_client = 0;
+    skew_ctx = 1;
+    skew_pct = 10;
+    valid_pct = 100;
+    iso_wait_ctx = 2;
+    client_on = '{default: 1'b1};
+    wait_cycles(2000);
+    open_window();
+    window_start = cycle;
+    wait_cycles(8000);
+    iso_window = 1'b0;
+    window_cycles = cycle - window_start;
+    begin
+      int waiting;
+      waiting = waiting_of(1);
+      $display("phase 6: ctx 1 holds %0d reads, client 0 waited at most %0d cycles on ctx 2",
+               waiting, iso_wait_max);
+      $display("phase 6: bytes ctx 2 %0d, ctx 3 %0d, ctx %0d %0d in %0d cycles, floor %0d",
+               win_bytes[2], win_bytes[3], RATE_CTX, win_bytes[RATE_CTX], window_cycles,
+               rate_floor(window_cycles));
+      if (waiting < 20) fail("phase 6: too few ctx 1 reads queued to show isolation");
+      if (win_bytes[1] != 0) fail("ctx 1 sent a read with an empty bucket");
+      if (iso_wait_max > ISO_WAIT_MAX) fail("a ctx 2 request waited behind ctx 1");
+      if (win_bytes[2] < 32 * 8000 * 8 / 100 / 2) fail("ctx 2 moved too little on the shared client");
+      if (win_bytes[3] < rate_floor(window_cycles)) fail("ctx 3 fell below its rate");
+      if (win_bytes[RATE_CTX] < rate_floor(window_cycles)) fail("ctx 5 fell below its rate");
+      if (limited_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not shown as limited");
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if ((c == 0 || c == 4 || c >= 6) && limited_cycles[c] != 0) begin
+          fail($sformatf("ctx %0d shown as limited without reads", c));
+        end
+      end
+    end
+
+    // fill ctx 1 from two clients until its queue is full
+    $display("phase 6: ctx 1 queue full, ctx %0d keeps its rate", RATE_CTX);
+    client_ctx_mask[0] = 8'h02;
+    client_ctx_mask[1] = 8'h02;
+    client_pct = '{-1, -1, -1};
+    skew_client = -1;
+    begin
+      int waited;
+      waited = 0;
+      while (!(hold_cycles[0] > 100 && hold_cycles[1] > 100) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) fail("ctx 1 queue did not fill");
+    end
+    open_window();
+    window_start = cycle;
+    wait_cycles(6000);
+    iso_window = 1'b0;
+    window_cycles = cycle - window_start;
+    $display("phase 6: ctx 1 holds %0d reads, ctx %0d sent %0d bytes in %0d cycles, floor %0d",
+             waiting_of(1), RATE_CTX, win_bytes[RATE_CTX], window_cycles, rate_floor(window_cycles));
+    if (waiting_of(1) != QUEUE_READS) begin
+      fail($sformatf("ctx 1 queue holds %0d reads, expected %0d", waiting_of(1), QUEUE_READS));
+    end
+    if (win_bytes[RATE_CTX] < rate_floor(window_cycles)) fail("ctx 5 fell below its rate");
+    if (limited_cycles[1] + 1 < window_cycles) fail("ctx 1 not shown as limited with a full queue");
+
+    // let ctx 1 drain, changing the bucket away from the sampling edge
+    @(negedge clk);
+    ctx_cfg[1].rate = '0;
+    for (int c = 2; c <= 3; c++) ctx_cfg[c].rate = '0;
+    valid_pct = 60;
+    stop_clients_and_drain(40000);
+    check_counts("phase 6");
+
     // block reset in mid-traffic, together with the memory model
     $display("phase 5: reset in mid-traffic and a request right after it");
+    client_ctx_mask = '{default: 8'hff};
+    client_ctx_mask[1] = 8'h0f;
     client_on = '{default: 1'b1};
     wait_cycles(3000);
     @(negedge clk);
