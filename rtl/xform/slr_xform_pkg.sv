@@ -23,6 +23,13 @@ package slr_xform_pkg;
 
   typedef pprod_t [NUM_PROD-1:0] sample_pp_t;
 
+  // two summands each of X, Y and W of one sample
+  typedef struct packed {
+    logic signed [1:0][SUM_W-1:0] x;
+    logic signed [1:0][SUM_W-1:0] y;
+    logic signed [1:0][SUM_W-1:0] w;
+  } sample_term_t;
+
   // constant terms h2, h5, h8 of one layer
   typedef logic signed [2:0][HCOEF_W-1:0] hconst_t;
 
