@@ -145,7 +145,9 @@ Second review
      - MSHR caps apply to every context. Below a two-line lead, quads
        waiting on a context over its limits complete with its fill colour.
        This fill is specified but not yet built.
-     - A planned case in the test plan. Not yet built.
+     - axi_rd_unit (a context with an empty bucket and a full queue holds
+       no other context's read and is flagged on ``o_ctx_limited``). The
+       fill-colour completion is not yet built.
    * - In side-by-side layout one output must carry 560 million beats per
        second at 120 Hz, above the 450 MHz beat rate.
      - high
