@@ -95,6 +95,10 @@ module slr_axi_rd
   logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_wptr_r;
   logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_rptr_r;
   track_t    [    NUM_IDS-1:0][    ID_DEPTH-1:0] track_r;
+  logic                                          track_we_r;
+  logic      [   AXI_ID_W-1:0]                   track_id_r;
+  logic      [   ID_PTR_W-1:0]                   track_ptr_r;
+  track_t                                        track_entry_r;
   logic      [    NUM_IDS-1:0]                   err_seen_r;
   logic      [    NUM_CTX-1:0]                   id_ok;
   logic      [    NUM_CTX-1:0][    AXI_ID_W-1:0] best_id;
@@ -473,10 +477,29 @@ module slr_axi_rd
     end
   end
 
+  // Write the routing entry one cycle after the issue to keep the ID
+  // choice off the decode of 512 entries. The first beat of that read
+  // reaches the lookup three cycles after the issue at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_we_r <= 1'b0;
+    end else begin
+      track_we_r <= issue;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      track_r[issue_id][id_wptr_r[issue_id]].client <= q_head[issue_ctx].client;
-      track_r[issue_id][id_wptr_r[issue_id]].tag <= q_head[issue_ctx].tag;
+      track_id_r <= issue_id;
+      track_ptr_r <= id_wptr_r[issue_id];
+      track_entry_r.client <= q_head[issue_ctx].client;
+      track_entry_r.tag <= q_head[issue_ctx].tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (track_we_r) begin
+      track_r[track_id_r][track_ptr_r] <= track_entry_r;
     end
   end
 
@@ -609,6 +632,9 @@ module slr_axi_rd
     issue |-> (id_cnt_r[issue_id] < ID_CNT_W'(unsigned'(ID_DEPTH))));
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> (id_cnt_r[r_beat.id] != '0));
+  a_track_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_valid |-> !(track_we_r && (track_id_r == r_beat.id) && (track_ptr_r == id_rptr_r[r_beat.id])));
   a_rsp_onehot :
   assert property (@(posedge i_clk) $onehot0(o_rsp_valid));
   a_req_onehot :

@@ -1,7 +1,5 @@
 # Sylvite-LSR timing constraints, ASAP7 (ps)
 
-current_design slr_top
-
 set clk_name core_clk
 set clk_period 2222
 set input_max [expr {0.25 * $clk_period}]
