@@ -11,8 +11,10 @@ CELLS = re.compile(r"^\s+(\d+)\s+(\S+)\s+cells$")
 CELL_TYPE = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
 SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s{3}(\S+)$")
 TOP_AREA = re.compile(r"^\s*Chip area for top module '\\?(.+)': ([\d.]+)$")
+MODULE_AREA = re.compile(r"^\s*Chip area for module '\\?(.+)': ([\d.]+)$")
 WNS = re.compile(r"^wns max (\S+)$")
 TNS = re.compile(r"^tns max (\S+)$")
+WORST = re.compile(r"^worst slack max (\S+)$")
 PIN_ROW = re.compile(r"^\s+(?:(\d+)\s+)?(-?\d+\.\d+)\s+(-?\d+\.\d+) [v^] (\S+)( \(\S+\))?$")
 
 
@@ -45,6 +47,10 @@ def parse_stat(path, macro_prefixes):
             if m:
                 top, top_area = m.group(1), float(m.group(2))
                 continue
+            m = MODULE_AREA.match(line)
+            if m and m.group(1) in modules:
+                modules[m.group(1)]["area"] = float(m.group(2))
+                continue
             if current is None:
                 continue
             if re.match(r"^\s+\d+\s+-\s+submodules$", line):
@@ -66,6 +72,9 @@ def parse_stat(path, macro_prefixes):
                     current["macros"] += int(m.group(1))
     if not modules:
         fail(f"no module statistics in {path}")
+    if top is None and len(modules) == 1:
+        top = next(iter(modules))
+        top_area = modules[top]["area"]
     if top is None:
         fail(f"no top-level area in {path}")
     return modules, top, top_area
@@ -97,7 +106,7 @@ def unit_of(module_name, top):
 
 
 def parse_sta(path):
-    wns = tns = None
+    wns = tns = worst = None
     rows = []
     in_paths = False
     with open(path) as f:
@@ -109,6 +118,9 @@ def parse_sta(path):
             m = TNS.match(line)
             if m:
                 tns = float(m.group(1))
+            m = WORST.match(line)
+            if m:
+                worst = float(m.group(1))
             if line.startswith("sta: worst paths"):
                 in_paths = True
                 continue
@@ -126,9 +138,9 @@ def parse_sta(path):
                 start = " ".join(tokens[:cut + 1])
                 end = " ".join(tokens[cut + 1:-1])
                 rows.append((start, end, slack))
-    if wns is None or tns is None:
-        fail(f"no WNS or TNS in {path}")
-    return wns, tns, rows
+    if wns is None or tns is None or worst is None:
+        fail(f"no WNS, TNS or worst slack in {path}")
+    return wns, tns, worst, rows
 
 
 def parse_depths(path):
@@ -178,13 +190,14 @@ def main():
         print(f"  {unit:<16} {c:>10} {a:>12.1f} {m:>7}")
     print(f"  {'total':<16} {cells:>10} {area:>12.1f} {macros:>7}")
 
-    wns, tns, rows = parse_sta(args.sta)
+    wns, tns, worst, rows = parse_sta(args.sta)
     depths = parse_depths(args.paths)
     if not rows:
         fail("no paths in the timing report")
     if len(depths) != len(rows):
         fail(f"{len(rows)} summary paths but {len(depths)} full paths")
-    print(f"synth: WNS {wns:.1f} ps, TNS {tns:.1f} ps at 450 MHz, slow corner")
+    print(f"synth: WNS {wns:.1f} ps, TNS {tns:.1f} ps, worst slack {worst:.1f} ps "
+          "at 450 MHz, slow corner")
     print(f"synth: {len(rows)} worst paths (slack ps, logic depth, start, end)")
     for (start, end, slack), depth in zip(rows, depths):
         print(f"  {slack:>9.1f} {depth:>4}  {start}  ->  {end}")

@@ -13,6 +13,7 @@ check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -
 puts "sta: worst slack"
 report_wns -digits 1
 report_tns -digits 1
+report_worst_slack -max -digits 1
 
 puts "sta: worst paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1
