@@ -178,9 +178,6 @@ module slr_top
   logic                              sweep_ready;
   logic                              sweep_done;
 
-  // The read master does not drive this in this build.
-  assign ctx_limited = '0;
-
   // registers
   slr_csr u_csr (
     .i_clk            (i_clk),
@@ -416,6 +413,7 @@ module slr_top
     .o_ctx_rd_ok      (rd_ctx_ok),
     .o_ctx_busy       (rd_ctx_busy),
     .o_ctx_progress   (rd_ctx_progress),
+    .o_ctx_limited    (ctx_limited),
     .o_err_valid      (rd_err_valid),
     .o_err            (rd_err),
     .o_idle           (rd_idle)
