@@ -249,6 +249,60 @@ def case_ca_mesh(rng):
     return scene
 
 
+def mesh_grid():
+    """Undistorted vertex positions (x, y) of the frame's mesh, shape (rows, columns, 2)."""
+    vertices = FRAME // 16 + 1
+    jj, ii = np.mgrid[0:vertices, 0:vertices]
+    return np.stack([ii * 16.0, jj * 16.0], axis=-1)
+
+
+def case_barrel_mesh(rng):
+    scene = Scene("barrel_mesh_rgb10a2")
+    base = 0x60_0000
+    mesh_base = 0x68_0000
+    add_rgb10a2_texture(scene, rng, base, 64, 64, sigma=2.5)
+
+    # strong barrel with red and blue scaled apart for lateral colour
+    points = mesh_grid()
+    centre = np.array([FRAME / 2, FRAME / 2])
+    offset = points - centre
+    radius2 = (offset ** 2).sum(axis=-1, keepdims=True) / (FRAME / 2) ** 2
+    per_channel = []
+    for scale in (1.03, 1.0, 0.97):
+        per_channel.append(centre + offset * (1 + 0.15 * radius2 + 0.04 * radius2 ** 2) * scale)
+    vertices = points.shape[1]
+    scene.mem.write_rows(mesh_base, vertices * 32, mesh_words(per_channel))
+
+    h = homography_regs(affine(-6.0, 0.85, (24, 24), (32, 32)))
+    scene.add_layer(0, RGB10A2, base, 64, 64, h, (0, 0, FRAME, FRAME), mesh_base=mesh_base,
+                    border=0xff102030)
+    return scene
+
+
+def case_smooth_mesh(rng):
+    scene = Scene("smooth_mesh_rgba8")
+    base = 0x70_0000
+    mesh_base = 0x78_0000
+    add_rgba8_texture(scene, rng, base, 56, 56)
+
+    # random smooth displacement shared by the channels, plus a small one of each channel
+    points = mesh_grid()
+    rows, columns = points.shape[:2]
+    shared = np.stack([smooth_field(rng, rows, columns, 1.0, -4.0, 4.0) for _ in range(2)],
+                      axis=-1)
+    per_channel = []
+    for c in range(3):
+        own = np.stack([smooth_field(rng, rows, columns, 1.0, -1.5, 1.5) for _ in range(2)],
+                       axis=-1)
+        per_channel.append(points + shared + own)
+    scene.mem.write_rows(mesh_base, columns * 32, mesh_words(per_channel))
+
+    h = homography_regs(affine(8.0, 1.05, (24, 24), (28, 28)))
+    scene.add_layer(0, RGBA8, base, 56, 56, h, (0, 0, FRAME, FRAME), mesh_base=mesh_base,
+                    border=0xff000000)
+    return scene
+
+
 def case_two_layers(rng):
     scene = Scene("two_layers")
     base0 = 0x40_0000
@@ -293,10 +347,11 @@ def case_sharpen(rng):
     return scene
 
 
-# Single-layer warps, and scenes that add partial-alpha layers, YUV or sharpen
+# Single-layer warps, scenes that add partial-alpha layers, YUV or sharpen, and mesh warps
 CASE_LISTS = {
     "warp.list": [case_rot10, case_mag13, case_tilt, case_ca_mesh],
     "mix.list": [case_two_layers, case_yuv, case_sharpen],
+    "mesh.list": [case_barrel_mesh, case_smooth_mesh],
 }
 
 

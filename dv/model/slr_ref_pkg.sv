@@ -138,7 +138,9 @@ package slr_ref_pkg;
         weight = longint'(weight_x) * longint'(weight_y);
         column = i + di;
         row = j + dj;
-        vertex = layer.mesh_base + (longint'(row) * stride + longint'(column)) * 32;
+        // B_MESH_LO drops bits 5:0 and vertex addresses wrap at 2^40
+        vertex = ((layer.mesh_base & ~64'h3F) + (longint'(row) * stride + longint'(column)) * 32)
+            & 64'hFF_FFFF_FFFF;
         for (int coord = 0; coord < 2; coord++) begin
           int unsigned raw;
           raw = slr_tb_mem_pkg::read32(vertex + longint'(8 * c + 4 * coord));
