@@ -293,10 +293,17 @@ def case_sharpen(rng):
     return scene
 
 
+def case_layers_sharpen(rng):
+    scene = case_two_layers(rng)
+    scene.name = "two_layers_sharpen"
+    scene.set("sharpen", "1 -1 -2 -1 -2 20 -2 -1 -2 -1 3")
+    return scene
+
+
 # Single-layer warps, and scenes that add partial-alpha layers, YUV or sharpen
 CASE_LISTS = {
     "warp.list": [case_rot10, case_mag13, case_tilt, case_ca_mesh],
-    "mix.list": [case_two_layers, case_yuv, case_sharpen],
+    "mix.list": [case_two_layers, case_yuv, case_sharpen, case_layers_sharpen],
 }
 
 

@@ -428,13 +428,14 @@ package slr_ref_pkg;
         && y < layer.y1;
   endfunction
 
-  // Composite one pixel. (x, y) is the panel pixel tested against the rectangles and (tx, ty)
-  // the doubled sample point. With skip_protected set, protected layers are not read and mark
-  // their covered pixels, as for a writeback job of a non-secure context.
-  function automatic void compose_pixel(input ref_eye_t cfg, input int x, input int y,
-                                        input int tx, input int ty, input bit skip_protected,
-                                        output int unsigned word, output bit prot);
-    int d[3];
+  // Composite one pixel with four fraction bits per channel. (x, y) is the panel pixel tested
+  // against the rectangles and (tx, ty) the doubled sample point. With skip_protected set,
+  // protected layers are not read and mark their covered pixels, as for a writeback job of a
+  // non-secure context.
+  function automatic void compose_pixel_wide(input ref_eye_t cfg, input int x, input int y,
+                                             input int tx, input int ty,
+                                             input bit skip_protected, output int d[3],
+                                             output bit prot);
     prot = 0;
     for (int c = 0; c < 3; c++) begin
       d[c] = channel_of(cfg.bg, c) << FRAC_BITS;
@@ -457,7 +458,14 @@ package slr_ref_pkg;
       end
       if (cfg.layer[l].protect && gave) prot = 1;
     end
+  endfunction
 
+  // composited pixel rounded to the 10-bit output component
+  function automatic void compose_pixel(input ref_eye_t cfg, input int x, input int y,
+                                        input int tx, input int ty, input bit skip_protected,
+                                        output int unsigned word, output bit prot);
+    int d[3];
+    compose_pixel_wide(cfg, x, y, tx, ty, skip_protected, d, prot);
     word = pack_pixel(narrow(d[0]), narrow(d[1]), narrow(d[2]));
   endfunction
 
@@ -469,7 +477,9 @@ package slr_ref_pkg;
 
   // sharpen
 
-  function automatic void sharpen_frame(input ref_eye_t cfg, input int unsigned pix_in[],
+  // Sharpen a composited frame. wide_in holds channel c of pixel p at 3 p + c with four
+  // fraction bits (0 to 16368), and the result is 10-bit pixel words.
+  function automatic void sharpen_frame(input ref_eye_t cfg, input int wide_in[],
                                         input bit prot_in[], output int unsigned pix_out[],
                                         output bit prot_out[]);
     /* verilator no_inline_task */
@@ -486,14 +496,15 @@ package slr_ref_pkg;
 
     if (!cfg.sharp_en) begin
       for (int p = 0; p < width * height; p++) begin
-        pix_out[p] = pix_in[p];
+        pix_out[p] = pack_pixel(narrow(wide_in[3*p]), narrow(wide_in[3*p+1]),
+                                narrow(wide_in[3*p+2]));
         prot_out[p] = prot_in[p];
       end
       return;
     end
 
-    shift = cfg.sharp_shift & 15;
-    rnd = (shift > 0) ? (1 << (shift - 1)) : 0;
+    shift = (cfg.sharp_shift & 15) + FRAC_BITS;
+    rnd = 1 << (shift - 1);
     for (int k = 0; k < 9; k++) begin
       byte coef;
       coef = byte'(cfg.sharp_k[k]);
@@ -502,7 +513,7 @@ package slr_ref_pkg;
 
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
-        int sum[3];
+        longint sum[3];
         bit any;
         sum = '{default: 0};
         any = 0;
@@ -514,16 +525,15 @@ package slr_ref_pkg;
             p = clamp_index(y + i - 1, height) * width + clamp_index(x + j - 1, width);
             any |= prot_in[p];
             for (int c = 0; c < 3; c++) begin
-              sum[c] += kernel[3 * i + j] * channel_of(pix_in[p], c);
+              sum[c] += longint'(kernel[3 * i + j]) * longint'(wide_in[3*p+c]);
             end
           end
         end
 
         for (int c = 0; c < 3; c++) begin
-          sum[c] = (sum[c] + rnd) >>> shift;
+          sum[c] = (sum[c] + longint'(rnd)) >>> shift;
         end
-        pix_out[y*width+x] = pack_pixel(sat10(longint'(sum[0])), sat10(longint'(sum[1])),
-                                        sat10(longint'(sum[2])));
+        pix_out[y*width+x] = pack_pixel(sat10(sum[0]), sat10(sum[1]), sat10(sum[2]));
         prot_out[y*width+x] = any;
       end
     end
@@ -534,14 +544,20 @@ package slr_ref_pkg;
   // Eye frame in raster order after sharpen and before protected blanking.
   function automatic void render_eye(input ref_eye_t cfg, output int unsigned pix[],
                                      output bit prot[]);
-    int unsigned composed[];
+    int composed[];
     bit composed_prot[];
 
-    composed = new[cfg.width * cfg.height];
+    composed = new[3 * cfg.width * cfg.height];
     composed_prot = new[cfg.width * cfg.height];
     for (int y = 0; y < cfg.height; y++) begin
       for (int x = 0; x < cfg.width; x++) begin
-        compose_display_pixel(cfg, x, y, composed[y*cfg.width+x], composed_prot[y*cfg.width+x]);
+        int p;
+        int d[3];
+        p = y * cfg.width + x;
+        compose_pixel_wide(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, d, composed_prot[p]);
+        for (int c = 0; c < 3; c++) begin
+          composed[3*p+c] = d[c];
+        end
       end
     end
 

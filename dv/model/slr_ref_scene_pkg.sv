@@ -144,4 +144,81 @@ package slr_ref_scene_pkg;
     return 1;
   endfunction
 
+  // write an eye configuration as a scene file that load_scene and the float model read
+  function automatic bit write_scene(string path, ref_eye_t cfg);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      report_error({"cannot write ", path});
+      return 0;
+    end
+    $fdisplay(fd, "frame %0d %0d", cfg.width, cfg.height);
+    $fdisplay(fd, "bg %08x", cfg.bg);
+    $fdisplay(fd, "w_thresh %08x", cfg.w_thresh);
+    $fdisplay(fd, "sharpen %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cfg.sharp_en,
+              byte'(cfg.sharp_k[0]), byte'(cfg.sharp_k[1]), byte'(cfg.sharp_k[2]),
+              byte'(cfg.sharp_k[3]), byte'(cfg.sharp_k[4]), byte'(cfg.sharp_k[5]),
+              byte'(cfg.sharp_k[6]), byte'(cfg.sharp_k[7]), byte'(cfg.sharp_k[8]),
+              cfg.sharp_shift & 15);
+    $fdisplay(fd, "yuv %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              shortint'(cfg.yuv_m[0]), shortint'(cfg.yuv_m[1]), shortint'(cfg.yuv_m[2]),
+              shortint'(cfg.yuv_m[3]), shortint'(cfg.yuv_m[4]), shortint'(cfg.yuv_m[5]),
+              shortint'(cfg.yuv_m[6]), shortint'(cfg.yuv_m[7]), shortint'(cfg.yuv_m[8]),
+              cfg.yuv_y_offset, cfg.yuv_c_offset, cfg.site_x, cfg.site_y);
+    for (int c = 0; c < 8; c++) begin
+      $fdisplay(fd, "ctx %0d %0d %08x %0d", c, cfg.ctx_halted[c], cfg.ctx_fill[c],
+                cfg.ctx_secure[c]);
+    end
+    for (int l = 0; l < 4; l++) begin
+      ref_layer_t layer;
+      layer = cfg.layer[l];
+      $fdisplay(fd, "layer %0d %0d %0d %0d %0d %0d %0d %010x %010x %010x %0d %0d %0d %08x %0d %0d %0d %0d",
+                l, layer.owner_valid, layer.owner_ctx, layer.enable, layer.fmt, layer.mesh_mode,
+                layer.protect, layer.base, layer.chroma_base, layer.mesh_base, layer.pitch,
+                layer.width, layer.height, layer.border, layer.x0, layer.y0, layer.x1, layer.y1);
+      $fdisplay(fd, "h %0d %08x %08x %08x %08x %08x %08x %08x %08x %08x", l, layer.h[0],
+                layer.h[1], layer.h[2], layer.h[3], layer.h[4], layer.h[5], layer.h[6],
+                layer.h[7], layer.h[8]);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // write the planes and meshes of every enabled layer as a memory image
+  function automatic bit write_memory(string path, ref_eye_t cfg);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      report_error({"cannot write ", path});
+      return 0;
+    end
+    for (int l = 0; l < 4; l++) begin
+      ref_layer_t layer;
+      longint unsigned spans[3][2];
+      int count;
+      layer = cfg.layer[l];
+      if (!layer.owner_valid || !layer.enable) continue;
+      count = 0;
+      spans[count] = '{layer.base, longint'(layer.pitch) * layer.height};
+      count++;
+      if (layer.fmt == FMT_YUV420) begin
+        spans[count] = '{layer.chroma_base, longint'(layer.pitch) * ((layer.height + 1) / 2)};
+        count++;
+      end
+      if (layer.mesh_mode) begin
+        spans[count] = '{layer.mesh_base,
+                         longint'(cfg.width / 16 + 1) * (cfg.height / 16 + 1) * 32};
+        count++;
+      end
+      for (int k = 0; k < count; k++) begin
+        $fdisplay(fd, "@%010x", spans[k][0]);
+        for (longint unsigned offset = 0; offset < spans[k][1]; offset += 4) begin
+          $fdisplay(fd, "%08x", slr_tb_mem_pkg::read32(spans[k][0] + offset));
+        end
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
 endpackage

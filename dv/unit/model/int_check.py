@@ -167,17 +167,20 @@ class Eye:
                 t = (WIDE_MAX - a) * d[c]
                 q = (t + 8) >> 4
                 d[c] = min(WIDE_MAX, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
-        return [min(1023, (value + 8) >> 4) for value in d]
+        return d
 
     def frame(self):
         width, height = self.scene["width"], self.scene["height"]
         pixels = [[self.composite(x, y) for x in range(width)] for y in range(height)]
         enable, *kernel, shift = self.scene["sharpen"]
         if not enable:
-            return pixels
+            return [[[min(1023, (value + 8) >> 4) for value in pixel] for pixel in row]
+                    for row in pixels]
+
+        # sharpen the composite with its four fraction bits
         kernel = [signed(k, 8) for k in kernel]
-        shift &= 15
-        rnd = (1 << (shift - 1)) if shift else 0
+        shift = (shift & 15) + FRACTION
+        rnd = 1 << (shift - 1)
         out = []
         for y in range(height):
             row = []

@@ -137,6 +137,7 @@ module slr_model_self_tb;
     int unsigned words[];
     bit prot[];
     bit ref_prot[];
+    int ref_wide[];
     int unsigned word;
     bit flag;
     bit border;
@@ -319,41 +320,56 @@ module slr_model_self_tb;
     check("unprotected (1,1) flag", prot[1*16+1], 0);
     @(posedge clk);
 
-    // Sharpen on a hand frame with R = 10 x + 100 y. Kernel of ones, shift 3, at the corner (0, 0):
-    // the replicated window holds 0 four times, 10 twice, 100 twice and 110 once, 330 in all,
-    // and (330 + 4) >> 3 = 41. The cross kernel 5, -1 gives 550 - 440 = 110 at (1, 1) and
-    // -110, clamped to 0, at (0, 0). A protected pixel at (2, 2) marks its 3x3 neighbourhood.
+    // Sharpen on a hand frame with R = 10 x + 100 y, given to the stage as d = 16 R + 5, so every
+    // R carries 5/16 LSB of fraction. Kernel of ones, shift 3, at the corner (0, 0): the
+    // replicated window holds R = 0 four times, 10 twice, 100 twice and 110 once, 330 in all, so
+    // S = 16 330 + 9 5 = 5325 and (5325 + 2^6) >> 7 = 42. Rounded 10-bit inputs would give
+    // (330 + 4) >> 3 = 41. G is a flat 500 without fraction, (16 4500 + 64) >> 7 = 563.
+    // The cross kernel 5, -1 gives 16 (550 - 440) + 5 = 1765 at (1, 1), (1765 + 8) >> 4 = 110, and
+    // a negative S, clamped to 0, at (0, 0). A protected pixel at (2, 2) marks its 3x3
+    // neighbourhood.
     $display("sharpen identity, hand kernels and protected window");
     cfg = default_eye(4, 4);
     ref_pix = new[16];
     ref_prot = new[16];
+    ref_wide = new[48];
     for (int p = 0; p < 16; p++) begin
       ref_pix[p] = pack_pixel(10 * (p % 4) + 100 * (p / 4), 500, 7);
       ref_prot[p] = (p == 2 * 4 + 2);
+      ref_wide[3*p] = 16 * (10 * (p % 4) + 100 * (p / 4)) + 5;
+      ref_wide[3*p+1] = 16 * 500;
+      ref_wide[3*p+2] = 16 * 7 + 7;
     end
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     for (int p = 0; p < 16; p++) check("disabled pass", pix[p], ref_pix[p]);
     cfg.sharp_en = 1;
     cfg.sharp_k = '{0, 0, 0, 0, 1, 0, 0, 0, 0};
     cfg.sharp_shift = 0;
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     for (int p = 0; p < 16; p++) check("identity kernel", pix[p], ref_pix[p]);
     cfg.sharp_k = '{0, 0, 0, 0, 16, 0, 0, 0, 0};
     cfg.sharp_shift = 4;
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     for (int p = 0; p < 16; p++) check("identity kernel 16 >> 4", pix[p], ref_pix[p]);
+
+    // B is d = 119 (7 7/16), which passes as 7. A centre gain of 127 keeps the fraction:
+    // (127 119 + 8) >> 4 = 945, where the rounded pixel would give 127 7 = 889.
+    cfg.sharp_k = '{0, 0, 0, 0, 127, 0, 0, 0, 0};
+    cfg.sharp_shift = 0;
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
+    check("k11 127 (0,0) B", (pix[0] >> 20) & 32'h3ff, 945);
     cfg.sharp_k = '{1, 1, 1, 1, 1, 1, 1, 1, 1};
     cfg.sharp_shift = 3;
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
-    check("ones (0,0) R", pix[0] & 32'h3ff, 41);
-    check("ones (0,0) G", (pix[0] >> 10) & 32'h3ff, (9 * 500 + 4) >> 3);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
+    check("ones (0,0) R", pix[0] & 32'h3ff, 42);
+    check("ones (0,0) G", (pix[0] >> 10) & 32'h3ff, 563);
     check("ones (0,0) prot", prot[0], 0);
     check("ones (1,1) prot", prot[1*4+1], 1);
     check("ones (3,3) prot", prot[3*4+3], 1);
     check("ones (3,0) prot", prot[3], 0);
     cfg.sharp_k = '{0, -1, 0, -1, 5, -1, 0, -1, 0};
     cfg.sharp_shift = 0;
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     check("cross (1,1) R", pix[1*4+1] & 32'h3ff, 110);
     check("cross (0,0) R", pix[0] & 32'h3ff, 0);
     check("cross (1,1) G", (pix[1*4+1] >> 10) & 32'h3ff, 500);
@@ -361,10 +377,10 @@ module slr_model_self_tb;
     // single taps: k01 reads the pixel above, (1, 2) gets (1, 1) = 110; k12 reads the pixel to the
     // right, (1, 2) gets (2, 2) = 220 and (3, 2) its replicated self, 230
     cfg.sharp_k = '{0, 1, 0, 0, 0, 0, 0, 0, 0};
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     check("above (1,2) R", pix[2*4+1] & 32'h3ff, 110);
     cfg.sharp_k = '{0, 0, 0, 0, 0, 1, 0, 0, 0};
-    sharpen_frame(cfg, ref_pix, ref_prot, pix, prot);
+    sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     check("right (1,2) R", pix[2*4+1] & 32'h3ff, 220);
     check("right (3,2) R", pix[2*4+3] & 32'h3ff, 230);
     @(posedge clk);
