@@ -138,6 +138,13 @@ module slr_axi_mem (
     b_gap_pct = b_pct;
   endtask
 
+  task automatic set_write_response(input int unsigned lo, input int unsigned hi,
+                                    input int unsigned gap_pct);
+    b_lat_min = lo;
+    b_lat_max = hi;
+    b_gap_pct = gap_pct;
+  endtask
+
   function automatic int outstanding_reads();
     int total = 0;
     for (int i = 0; i < NUM_IDS; i++) begin

@@ -15,6 +15,16 @@ package slr_tb_env_pkg;
     string           what;
   } range_t;
 
+  // writeback destination with the model's protected flag of each pixel
+  class wb_image_c;
+    longint unsigned dst;
+    int              pitch;
+    int              width;
+    int              height;
+    int              fmt;
+    bit              prot[];
+  endclass
+
   // Module-level functions are inlined at every call by Verilator, so the driver
   // lives in a class, whose methods stay out of line and keep builds short.
   class slr_tb_env;
@@ -49,6 +59,8 @@ package slr_tb_env_pkg;
     int unsigned reads_seen = 0;
     int unsigned writes_seen = 0;
     int unsigned protected_checked = 0;
+    wb_image_c   wb_images[$];
+    int unsigned protected_writes_checked = 0;
 
     // ---------------------------------------------------------------------------
 
@@ -781,6 +793,132 @@ package slr_tb_env_pkg;
       if (!ok) begin
         sb_fail($sformatf("write 0x%010h carries AWUSER 0x%02h AWPROT %03b, expect %s", addr, user,
                           prot[2:0], owner_streams(wr_ranges[r].owners)));
+      end
+    endfunction
+
+    function void render_wb(input ref_eye_t cfg, input int scale, input int fmt, input int ctx,
+                            output int unsigned words[], output bit prot[]);
+      slr_ref_pkg::render_writeback(cfg, scale, fmt, ctx, words, prot);
+    endfunction
+
+    // Compare a writeback image at any scale with the model, and the guard words
+    // between its rows and in the row after it. Returns the pixels that differ.
+    function int check_wb_image(input string what, input ref_eye_t cfg, input int scale,
+                                input int fmt, input int ctx, input longint unsigned dst,
+                                input int pitch, input int unsigned guard_word);
+      int unsigned expected[];
+      bit prot[];
+      int width = cfg.width >> scale;
+      int height = cfg.height >> scale;
+      int mismatches = 0;
+      int guard_errors = 0;
+
+      render_wb(cfg, scale, fmt, ctx, expected, prot);
+      for (int y = 0; y <= height; y++) begin
+        for (int x = 0; x < pitch / 4; x++) begin
+          int unsigned seen = slr_tb_mem_pkg::read32(dst + longint'(y) * pitch + 4 * x);
+          if (y == height || x >= width) begin
+            if (seen != guard_word) begin
+              guard_errors++;
+            end
+          end else if (seen != expected[y*width+x]) begin
+            mismatches++;
+            if (mismatches <= 8) begin
+              $display("  %s mismatch (%0d,%0d): expected 0x%08h seen 0x%08h%s", what, x, y,
+                       expected[y*width+x], seen, prot[y*width+x] ? " protected" : "");
+            end
+          end
+        end
+      end
+      checks_done++;
+      if (mismatches != 0) begin
+        check_fail($sformatf("%s: %0d of %0d pixels differ from the model", what, mismatches,
+                             width * height));
+      end else begin
+        note($sformatf("%s: %0dx%0d image matches the model", what, width, height));
+      end
+      if (guard_errors != 0) begin
+        check_fail($sformatf("%s: %0d guard words outside the image were written", what,
+                             guard_errors));
+      end
+      return mismatches + guard_errors;
+    endfunction
+
+    // Matrix, offsets and siting of YUV layers, both eyes
+    function void yuv_setup(input int m[9], input int y_offset, input int c_offset,
+                            input bit site_x, input bit site_y);
+      for (int i = 0; i < 5; i++) begin
+        int unsigned high = (i < 4) ? 32'(m[2*i+1]) << 16 : 0;
+        reg_write(gaddr(G_YUV_M01 + 12'(4 * i)), high | (32'(m[2*i]) & 32'hFFFF));
+      end
+      reg_write(gaddr(G_YUV_OFFSET), ((32'(c_offset) & 32'h3FF) << 16) | (32'(y_offset) & 32'h3FF));
+      reg_write(gaddr(G_YUV_SITING), {30'h0, site_y, site_x});
+      for (int e = 0; e < 2; e++) begin
+        shadow_cfg[e].yuv_m = m;
+        active_cfg[e].yuv_m = m;
+        shadow_cfg[e].yuv_y_offset = y_offset;
+        active_cfg[e].yuv_y_offset = y_offset;
+        shadow_cfg[e].yuv_c_offset = c_offset;
+        active_cfg[e].yuv_c_offset = c_offset;
+        shadow_cfg[e].site_x = site_x;
+        active_cfg[e].site_x = site_x;
+        shadow_cfg[e].site_y = site_y;
+        active_cfg[e].site_y = site_y;
+      end
+      note($sformatf("yuv matrix %0d %0d %0d / %0d %0d %0d / %0d %0d %0d, offsets %0d %0d, siting %0d %0d",
+                     m[0], m[1], m[2], m[3], m[4], m[5], m[6], m[7], m[8], y_offset, c_offset,
+                     site_x, site_y));
+    endfunction
+
+    // Register a writeback image for the write-port protection check.
+    function void wb_watch(input longint unsigned dst, input int pitch, input int width,
+                           input int height, input int fmt, input bit prot[]);
+      wb_image_c image = new();
+      image.dst = dst;
+      image.pitch = pitch;
+      image.width = width;
+      image.height = height;
+      image.fmt = fmt;
+      image.prot = prot;
+      wb_images.push_back(image);
+    endfunction
+
+    // A non-secure write must carry black wherever the model marks a pixel protected.
+    function void sb_write_beat(longint unsigned addr, logic [255:0] data, logic [31:0] strb,
+                                int prot);
+      if (prot[1] == 1'b0) begin
+        return;
+      end
+      for (int w = 0; w < 8; w++) begin
+        longint unsigned word_addr = addr + 4 * w;
+        if (strb[4*w+:4] == 4'h0) begin
+          continue;
+        end
+        foreach (wb_images[i]) begin
+          wb_image_c image = wb_images[i];
+          longint unsigned offset;
+          int x;
+          int y;
+          logic [31:0] word;
+          if (word_addr < image.dst) begin
+            continue;
+          end
+          offset = word_addr - image.dst;
+          y = int'(offset / image.pitch);
+          x = int'((offset % image.pitch) / 4);
+          if (y >= image.height || x >= image.width) begin
+            continue;
+          end
+          if (!image.prot[y*image.width+x]) begin
+            continue;
+          end
+          protected_writes_checked++;
+          word = data[32*w+:32];
+          if ((image.fmt == 1) ? (word[29:0] != 30'h0) : (word[23:0] != 24'h0)) begin
+            sb_fail($sformatf("protected pixel (%0d,%0d) written as 0x%08h to non-secure 0x%010h",
+                              x, y, word, word_addr));
+          end
+        end
       end
     endfunction
 

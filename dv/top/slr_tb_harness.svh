@@ -255,6 +255,34 @@
     end
   end
 
+  // pair write beats with their addresses for the write-port protection check
+  longint unsigned wr_beat_addr[$];
+  int              wr_beat_prot[$];
+  int              wr_beat = 0;
+
+  always @(posedge clk) begin
+    if (!(rst_n && mem_rst_n)) begin
+      wr_beat_addr.delete();
+      wr_beat_prot.delete();
+      wr_beat = 0;
+    end else begin
+      if (awvalid && awready) begin
+        wr_beat_addr.push_back(awaddr);
+        wr_beat_prot.push_back(int'(awprot));
+      end
+      if (wvalid && wready && wr_beat_addr.size() != 0) begin
+        env.sb_write_beat(wr_beat_addr[0] + 32 * wr_beat, wdata, wstrb, wr_beat_prot[0]);
+        if (wlast) begin
+          void'(wr_beat_addr.pop_front());
+          void'(wr_beat_prot.pop_front());
+          wr_beat = 0;
+        end else begin
+          wr_beat++;
+        end
+      end
+    end
+  end
+
   // Ports must be quiet on every edge that samples reset low. The first edge
   // of a pulse is checked only in the reset tests, which state that rule.
   always @(posedge clk) begin

@@ -3,6 +3,7 @@
 ../tb/slr_tb_mem_pkg.sv
 ../model/slr_ref_types_pkg.sv
 ../model/slr_ref_pkg.sv
+../model/slr_ref_scene_pkg.sv
 slr_tb_pkg.sv
 ../tb/slr_apb_master.sv
 slr_tb_env_pkg.sv
