@@ -7,7 +7,9 @@ values come from the bit-exact model in ``dv/model/`` or from a model inside
 the unit's testbench, written from ``doc/interface.rst``. Every top-level
 test runs three scoreboards: each output pixel exactly once per frame in
 raster order, the owner's stream ID, protection and outstanding cap on every
-read, and no protected pixel on a non-secure display.
+read, and no protected pixel on a non-secure display or in a non-secure
+write. The write check takes each writeback job's protected flags from the
+model when the job is submitted.
 
 Unit tests
 ----------
@@ -79,6 +81,26 @@ Top-level tests
      - first-pixel latency, read bytes per output pixel
    * - ``top_decerr``, ``top_underrun``
      - DECERR containment, underrun fill and counters
+   * - ``top_wb_scales``
+     - writeback at scales 1 to 1/8 in RGBA8 and RGB10A2, at the
+       descriptor's address and pitch, guard words around each image
+   * - ``top_wb_errors``
+     - three jobs of three contexts beside both displays, late and
+       backpressured write responses, SLVERR and DECERR on B, completion
+       only after every response
+   * - ``top_wb_protected``
+     - black where a protected layer contributes to a non-secure job, the
+       pixels for a secure job, the write-port protection scoreboard
+   * - ``top_wb_capture``
+     - a job that spans frame commits with pose and binding changes
+       captures the frame of its start
+   * - ``top_sharp_kernels``, ``top_sharp_commit``, ``top_sharp_protected``
+     - identity, default, saturating and extreme kernels on each eye, a
+       kernel written mid-frame, the 3x3 protected window at layer and
+       panel edges
+   * - ``top_yuv420``, ``top_yuv420_sited``
+     - YUV 4:2:0 of odd width and height over an RGBA8 layer, both
+       matrices and sitings, frames against the floating-point model too
 
 Planned cases
 -------------
