@@ -24,6 +24,8 @@
   bit         wb_expect_fault[8] = '{default: 1'b0};
   int         wb_irq_rises[8] = '{default: 0};
   logic [7:0] wb_irq_r = '0;
+  int         wb_open_bursts = 0;
+  int         wb_max_open_bursts = 0;
 
   function automatic int wb_range_of(longint unsigned addr);
     foreach (env.wr_ranges[i]) begin
@@ -60,11 +62,16 @@
       for (int i = 0; i < 16; i++) begin
         wb_aw_range[i].delete();
       end
+      wb_open_bursts = 0;
       wb_irq_r <= '0;
     end else begin
       if (awvalid && awready) begin
         r = wb_range_of(awaddr);
         wb_aw_range[awid].push_back(r);
+        wb_open_bursts++;
+        if (wb_open_bursts > wb_max_open_bursts) begin
+          wb_max_open_bursts = wb_open_bursts;
+        end
         if (r >= 0 && wb_aws.exists(r)) begin
           wb_aws[r]++;
           if (wb_closed[r]) begin
@@ -74,6 +81,7 @@
       end
       if (bvalid && bready && wb_aw_range[bid].size() != 0) begin
         r = wb_aw_range[bid].pop_front();
+        wb_open_bursts--;
         if (r >= 0 && wb_bs.exists(r)) begin
           wb_bs[r]++;
           if (bresp != 2'b00) begin
@@ -402,6 +410,13 @@
     end
     note($sformatf("bursts before the halt settled: ctx 3 %0d, ctx 4 %0d", aws_halted[0],
                    aws_halted[1]));
+
+    // the late responses must have overlapped
+    env.checks_done++;
+    note($sformatf("at most %0d write bursts awaited their response", wb_max_open_bursts));
+    if (wb_max_open_bursts < 2) begin
+      env.check_fail("write responses never overlapped, so their latency was not exercised");
+    end
 
     // both displays carry on
     run_frames(1);
