@@ -21,6 +21,11 @@ value, every queue empties, ``o_pready`` is low, ``o_rready`` and
 ``o_bready`` are low, and every valid output (``o_arvalid``,
 ``o_awvalid``, ``o_wvalid``, ``o_disp_tvalid``) is low. The first APB
 access can start in the first cycle after ``i_rst_n`` is sampled high.
+The display outputs and the write master drop their valid and ready
+outputs as soon as ``i_rst_n`` is low, even in the middle of a frame or a
+burst, and do not take ``i_disp_tready``, ``i_awready``, ``i_wready`` or
+``i_bvalid`` in such a cycle. A write burst that was started before the
+reset is not finished after it.
 
 A read or write issued before a reset must not be answered after it,
 because its ID would match a new request. You must reset the block
@@ -333,7 +338,8 @@ and alpha a of that channel:
 
   t = (16368 - a) d, q = (t + 8) >> 4, d = min(16368, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
 
-The output component is min(1023, (d + 8) >> 4).
+The output component is min(1023, (d + 8) >> 4). Writeback images take
+this component, and the display outputs take the sharpen stage's result.
 
 A layer whose context is halted, or is being reset, is composited with the
 context's fill colour (each 10-bit component c as s = c << 4) and reads
@@ -348,16 +354,25 @@ Sharpen
 ~~~~~~~
 
 Each eye has a 3x3 sharpen stage after composition, with signed 8-bit
-coefficients k00 to k22 and a shift. For each channel
+coefficients k00 to k22 (k(i, j) for row i and column j) and a 4-bit
+shift. It takes each channel's composited d with its four fraction bits,
+before the output rounding of composition, so d runs from 0 to 16368. For
+each channel
 
-  o(x, y) = sat10((sum of k(i, j) d(x + j - 1, y + i - 1) + rnd) >> shift)
+  S = sum over i, j = 0 to 2 of k(i, j) d(x + j - 1, y + i - 1)
 
-with rnd = 1 << (shift - 1) when shift > 0 and 0 otherwise, and with
-coordinates outside the frame replaced by the nearest edge pixel. When
-``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged and each keeps
-its own protected flag. A sharpened pixel is protected when any pixel of
-its 3x3 window is. The sharpen registers and the panel size are taken at
-the first quad of each frame.
+  o(x, y) = sat10((S + 2^(shift + 3)) >> (shift + 4))
+
+where S is exact and sat10 clamps to 0 to 1023. Coordinates outside the
+frame are replaced by the nearest edge pixel. With k11 = 1, every other
+coefficient 0 and a shift of 0, o equals the output component of
+composition.
+
+When ``SHARPk_K2.ENABLE`` is 0 the stage passes each pixel as the output
+component of composition, min(1023, (d + 8) >> 4), and each pixel keeps
+its own protected flag. When it is 1, a sharpened pixel is protected when
+any pixel of its 3x3 window is. The sharpen
+registers and the panel size are taken at the first quad of each frame.
 
 Slices, poses and commits
 -------------------------
@@ -485,8 +500,18 @@ A writeback job renders the eye's composition at the given scale,
 in tiles of 16 x 16 pixels, in tile raster order. Each tile row is one
 64-byte write burst. Pixels outside the image are not written (their
 strobes are low). RGBA8 writes each 10-bit channel's top 8 bits and alpha
-255, RGB10A2 writes the channels and alpha 3. The job completes when every
-write response has returned.
+255, RGB10A2 writes the channels and alpha 3. When the job's context is not
+secure, a protected pixel is written black: its colour channels are zero
+and its alpha is 255 (RGBA8) or 3 (RGB10A2). A secure context's job writes
+protected pixels as they are.
+
+The job completes once the last write response of its image has returned,
+provided every response of the job was OKAY. ``RING_CONS`` then
+advances and ``C_IRQ_STATUS.JOB_DONE`` is set. A write response of SLVERR
+or DECERR faults the job's context instead (see Faults), and the job never
+completes: ``RING_CONS`` stays at the job's index and ``JOB_DONE`` is not
+raised. Bursts of the job that were queued before the fault may still be
+written, and their responses are taken. Jobs of other contexts carry on.
 
 Faults
 ~~~~~~
