@@ -669,7 +669,12 @@
     int differ = 0;
     watchdog_cycles = 600_000;
 
+    // Lift the read rate and cap of the setup, because a context held by its own
+    // limits may leave its display late, which is not the subject here.
     single_layer_setup(64, 64, 7.0, 1.1);
+    env.reg_write(env.caddr(0, C_RATE), 32'h1000_0000);
+    env.reg_write(env.caddr(0, C_CAP), 32'h0000_2040);
+    env.ctx_out_cap[0] = 64;
     env.sharpen(LEFT, SHARP_DEFAULT, 4, 1'b1);
     run_frames(2);
     check_frame(.eye(LEFT), .tol_lsb(TOL));
