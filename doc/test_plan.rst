@@ -95,9 +95,10 @@ Top-level tests
    * - ``top_wb_protected``
      - black where a protected layer contributes to a non-secure job, the
        pixels for a secure job, the write-port protection scoreboard
-   * - ``top_wb_capture``
+   * - ``top_wb_capture``, ``top_wb_capture_banks``
      - a job that spans frame commits with pose and binding changes
-       captures the frame of its start
+       captures the frame of its start, two jobs share a capture, and a job
+       of a third capture waits for a free bank
    * - ``top_sharp_kernels``, ``top_sharp_commit``, ``top_sharp_protected``
      - identity, default, saturating and extreme kernels on each eye, a
        kernel written mid-frame, the 3x3 protected window at layer and

@@ -26,6 +26,8 @@
   logic [7:0] wb_irq_r = '0;
   int         wb_open_bursts = 0;
   int         wb_max_open_bursts = 0;
+  longint     wb_irq_cycle[8] = '{default: -1};
+  longint     wb_first_read[int];
 
   function automatic int wb_range_of(longint unsigned addr);
     foreach (env.wr_ranges[i]) begin
@@ -41,6 +43,7 @@
   function automatic void wb_irq_rise(int ctx);
     int r = wb_job_range[ctx];
     wb_irq_rises[ctx]++;
+    wb_irq_cycle[ctx] = longint'(cycle);
     wb_closed[r] = 1'b1;
     if (wb_expect_fault[ctx]) begin
       note($sformatf("ctx %0d interrupt with %0d of %0d write responses in, %0d errors", ctx,
@@ -65,6 +68,10 @@
       wb_open_bursts = 0;
       wb_irq_r <= '0;
     end else begin
+      if (arvalid && arready && !(araddr >= WB_RINGS && araddr < WB_RINGS + 8 * 4096) &&
+          !wb_first_read.exists(int'(aruser))) begin
+        wb_first_read[int'(aruser)] = longint'(cycle);
+      end
       if (awvalid && awready) begin
         r = wb_range_of(awaddr);
         wb_aw_range[awid].push_back(r);
@@ -591,6 +598,122 @@
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
 
+  // Wait for the first burst of a job, which shows that it has started.
+  task automatic wb_wait_start(input int ctx, input string what, output bit started);
+    int r = wb_job_range[ctx];
+    for (int poll = 0; poll < 4000 && wb_aws[r] == 0; poll++) begin
+      wait_cycles(50);
+    end
+    started = wb_aws[r] != 0;
+    if (!started) begin
+      env.check_fail($sformatf("%s did not start", what));
+    end else begin
+      note($sformatf("%s started", what));
+    end
+  endtask
+
+  // Two captures of eye 0 are held by rate-limited jobs, one of them shared by
+  // a second job that started with nothing committed in between. A job that
+  // starts after a further pose commit waits for a capture bank and then
+  // renders the scene of its own start.
+  task automatic test_wb_capture_banks();
+    hmat_t h;
+    ref_eye_t cfg_a;
+    ref_eye_t cfg_b;
+    ref_eye_t cfg_c;
+    bit started;
+    bit done;
+    longint free_cycle;
+    longint unsigned dst[8];
+    watchdog_cycles = 2_500_000;
+
+    for (int c = 2; c < 6; c++) begin
+      dst[c] = WB_IMAGES + 64'(c) * 64'h10_0000;
+    end
+    wb_display_setup(64, 64, 1'b0);
+    wb_job_ctx(2, 8'h72, NONSECURE, .rate(200), .depth(256), .out_cap(4));
+    wb_job_ctx(3, 8'h73, NONSECURE, .rate(200), .depth(256), .out_cap(4));
+    wb_job_ctx(4, 8'h74, NONSECURE);
+    wb_job_ctx(5, 8'h75, NONSECURE);
+    run_frames(1);
+
+    note("capture A");
+    cfg_a = env.active_cfg[0];
+    wb_submit(2, LEFT, FULL, RGBA8, dst[2], 256, 16'h52);
+    wb_wait_start(2, "job of ctx 2", started);
+    if (!started) return;
+
+    note("capture B, shared by two jobs");
+    make_homography(h, 14.0, 1.0, 32.0, 32.0, 60.0, 48.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    run_frames(1);
+    cfg_b = env.active_cfg[0];
+    wb_submit(3, LEFT, FULL, RGBA8, dst[3], 256, 16'h53);
+    wb_submit(5, LEFT, HALF, RGB10A2, dst[5], 128, 16'h55);
+    wb_wait_start(3, "job of ctx 3", started);
+    if (!started) return;
+    wb_wait_start(5, "job of ctx 5", started);
+    if (!started) return;
+
+    note("capture C waits for a bank");
+    make_homography(h, -10.0, 1.2, 32.0, 32.0, 60.0, 48.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    run_frames(1);
+    cfg_c = env.active_cfg[0];
+    wb_submit(4, LEFT, QUARTER, RGBA8, dst[4], 64, 16'h54);
+
+    // every job completes, the waiting one last or nearly so
+    wb_wait(2, 1, 800, done);
+    if (done) wb_check_done(2, 1, 64, 64, "job of ctx 2");
+    wb_wait(3, 1, 800, done);
+    if (done) wb_check_done(3, 1, 64, 64, "job of ctx 3");
+    wb_wait(5, 1, 800, done);
+    if (done) wb_check_done(5, 1, 32, 32, "job of ctx 5");
+    wb_wait(4, 1, 800, done);
+    if (done) wb_check_done(4, 1, 16, 16, "job of ctx 4");
+    void'(env.check_wb_image("job of ctx 2", cfg_a, FULL, RGBA8, 2, dst[2], 256, WB_GUARD));
+    void'(env.check_wb_image("job of ctx 3", cfg_b, FULL, RGBA8, 3, dst[3], 256, WB_GUARD));
+    void'(env.check_wb_image("job of ctx 5", cfg_b, HALF, RGB10A2, 5, dst[5], 128, WB_GUARD));
+    void'(env.check_wb_image("job of ctx 4", cfg_c, QUARTER, RGBA8, 4, dst[4], 64, WB_GUARD));
+
+    // the three scenes render differently, so each image names its capture
+    begin
+      int unsigned image_a[];
+      int unsigned image_b[];
+      int unsigned image_c[];
+      bit prot[];
+      int same = 0;
+      env.render_wb(cfg_a, QUARTER, RGBA8, 4, image_a, prot);
+      env.render_wb(cfg_b, QUARTER, RGBA8, 4, image_b, prot);
+      env.render_wb(cfg_c, QUARTER, RGBA8, 4, image_c, prot);
+      foreach (image_a[i]) begin
+        same += (image_a[i] == image_c[i]) || (image_b[i] == image_c[i]);
+      end
+      note($sformatf("%0d of %0d pixels of capture C equal capture A or B", same, image_c.size()));
+      if (same * 2 > image_c.size()) begin
+        env.check_fail("the three captures are too alike to tell apart");
+      end
+    end
+
+    // the third capture read nothing before a bank was free
+    free_cycle = wb_irq_cycle[2];
+    if (wb_irq_cycle[3] >= 0 && wb_irq_cycle[5] >= 0) begin
+      longint b_free = (wb_irq_cycle[3] > wb_irq_cycle[5]) ? wb_irq_cycle[3] : wb_irq_cycle[5];
+      if (free_cycle < 0 || b_free < free_cycle) begin
+        free_cycle = b_free;
+      end
+    end
+    env.checks_done++;
+    note($sformatf("captures freed at cycle %0d, first read of ctx 4 at %0d", free_cycle,
+                   wb_first_read.exists(8'h74) ? wb_first_read[8'h74] : -1));
+    if (!wb_first_read.exists(8'h74) || free_cycle < 0 || wb_first_read[8'h74] <= free_cycle) begin
+      env.check_fail("the job of ctx 4 read its layers before a capture bank of eye 0 was free");
+    end
+
+    run_frames(2);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+  endtask
+
   // ---------------------------------------------------------------------------
   // sharpen tests
 
@@ -882,6 +1005,7 @@
       "top_wb_errors": test_wb_errors();
       "top_wb_protected": test_wb_protected();
       "top_wb_capture": test_wb_capture();
+      "top_wb_capture_banks": test_wb_capture_banks();
       "top_sharp_kernels": test_sharp_kernels();
       "top_sharp_commit": test_sharp_commit();
       "top_sharp_protected": test_sharp_protected();
