@@ -21,6 +21,11 @@ value, every queue empties, ``o_pready`` is low, ``o_rready`` and
 ``o_bready`` are low, and every valid output (``o_arvalid``,
 ``o_awvalid``, ``o_wvalid``, ``o_disp_tvalid``) is low. The first APB
 access can start in the first cycle after ``i_rst_n`` is sampled high.
+The display outputs and the write master drop their valid and ready
+outputs as soon as ``i_rst_n`` is low, even in the middle of a frame or a
+burst, and do not take ``i_disp_tready``, ``i_awready``, ``i_wready`` or
+``i_bvalid`` in such a cycle. A write burst that was started before the
+reset is not finished after it.
 
 A read or write issued before a reset must not be answered after it,
 because its ID would match a new request. You must reset the block
@@ -338,7 +343,8 @@ and alpha a of that channel:
 
   t = (16368 - a) d, q = (t + 8) >> 4, d = min(16368, s + ((q + 512 + ((q + 512) >> 10)) >> 10))
 
-The output component is min(1023, (d + 8) >> 4).
+The output component is min(1023, (d + 8) >> 4). Writeback images take
+this component, and the display outputs take the sharpen stage's result.
 
 A layer whose context is halted, or is being reset, is composited with the
 context's fill colour (each 10-bit component c as s = c << 4) and reads
@@ -353,16 +359,25 @@ Sharpen
 ~~~~~~~
 
 Each eye has a 3x3 sharpen stage after composition, with signed 8-bit
-coefficients k00 to k22 and a shift. For each channel
+coefficients k00 to k22 (k(i, j) for row i and column j) and a 4-bit
+shift. It takes each channel's composited d with its four fraction bits,
+before the output rounding of composition, so d runs from 0 to 16368. For
+each channel
 
-  o(x, y) = sat10((sum of k(i, j) d(x + j - 1, y + i - 1) + rnd) >> shift)
+  S = sum over i, j = 0 to 2 of k(i, j) d(x + j - 1, y + i - 1)
 
-with rnd = 1 << (shift - 1) when shift > 0 and 0 otherwise, and with
-coordinates outside the frame replaced by the nearest edge pixel. When
-``SHARPk_K2.ENABLE`` is 0 the stage passes pixels unchanged and each keeps
-its own protected flag. A sharpened pixel is protected when any pixel of
-its 3x3 window is. The sharpen registers and the panel size are taken at
-the first quad of each frame.
+  o(x, y) = sat10((S + 2^(shift + 3)) >> (shift + 4))
+
+where S is exact and sat10 clamps to 0 to 1023. Coordinates outside the
+frame are replaced by the nearest edge pixel. With k11 = 1, every other
+coefficient 0 and a shift of 0, o equals the output component of
+composition.
+
+When ``SHARPk_K2.ENABLE`` is 0 the stage passes each pixel as the output
+component of composition, min(1023, (d + 8) >> 4), and each pixel keeps
+its own protected flag. When it is 1, a sharpened pixel is protected when
+any pixel of its 3x3 window is. The sharpen registers and the panel size
+are taken at the first quad of each frame.
 
 Slices, poses and commits
 -------------------------
@@ -383,15 +398,91 @@ in cycle t does not see. Several requests before one slice start are taken
 once. ``POSE_COMMIT`` reads the pending requests.
 
 Layer bindings (``B_*`` of a slot) are written in the owner's context page
-into shadow registers. Writing 1 to ``BIND_COMMIT.EYEe`` of any context
-page requests a binding commit for eye e, which is taken at the eye's next
-frame commit point, with the same cycle rule. The frame commit point is
-reached before the first quad of the eye's next frame is issued and before
-that frame's mesh rows are fetched. Quads of the old frame still in flight
-keep their old bindings. A writeback job renders the eye's bindings and
-poses as they were when the job started, for the whole job, so a job that
-spans a frame commit still captures one frame. You must keep the job's
-layer buffers and meshes unchanged until the job completes.
+into shadow registers. Writing 1 to ``C_BIND_COMMIT.EYEe`` in the page of
+context c requests a binding commit of the slots of eye e that context c
+owns, and leaves the other slots of the eye alone. A request from a context
+that owns no slot of the eye has no effect. The request is taken at the
+eye's next frame commit point, with the same cycle rule. The frame commit
+point is reached before the first quad of the eye's next frame is issued
+and before that frame's mesh rows are fetched. Quads of the old frame still
+in flight keep their old bindings.
+
+A writeback job renders the eye's bindings and poses as they were when the
+job started, for the whole job, so a job that spans a frame commit still
+captures one frame. You must keep the job's layer buffers and meshes
+unchanged until the job completes. The job starts when its first tile is
+picked, and then copies the eye's active bindings and poses into a capture
+bank. Jobs of one eye that start with no pose commit, binding commit or
+``SLOT_OWNER`` change of that eye taken between them share one capture.
+Each eye has two capture banks, so jobs of at most two distinct captures
+per eye, four in all, run at once. A job that can neither share a capture
+nor find a free capture bank of its eye does not start. It waits, issuing
+nothing, until every job of a capture has completed or stopped and its last
+quad has left the engine. The slot-owner table is not captured, and a job
+sees slot owners as they are when each quad is issued.
+
+Slot ownership
+~~~~~~~~~~~~~~
+
+A write to ``SLOT_OWNER`` that changes the ``VALID`` or ``CTX`` field of a
+slot clears that slot. In the cycle after the write completes, the slot's
+shadow binding reads its reset values, its active binding is disabled, any
+binding commit pending for the slot is dropped, and the slot takes a new
+surface key. No quad issued after that cycle uses the slot until its new
+owner has written a binding and committed it. Quads already issued complete
+with the old binding. A write that leaves a slot's fields unchanged does not
+clear it, so you can rewrite the whole table when one slot changes hands.
+
+Surface keys
+~~~~~~~~~~~~
+
+The texture cache tags its lines with a surface key, which the engine keeps
+per slot and which you never see. A slot's key names the slot in bits 7:5
+and counts in bits 4:0, so two slots never share a key. The count steps by
+one when the slot changes owner, and when a binding write changes the value
+of a field that describes the surface: ``FORMAT``, ``B_BASE``, ``B_CBASE``,
+``B_PITCH`` or ``B_SIZE``. It steps at most once between two binding commits
+of the slot that are taken. A write that leaves those fields as they were
+keeps the key, so a driver that rewrites its bindings every frame keeps its
+cache lines.
+
+A key value is used for a new binding only while no cache line and no fill
+carries it from an earlier binding. After reset every key is clean. A key
+value that a slot takes for the second time or later since reset is first
+swept: the engine asks the cache to drop every line of that key and waits
+for its answer. The engine sweeps a slot's next key ahead, once no active or
+captured binding of an enabled layer still holds it, so a sweep normally
+ends long before it is needed. One sweep runs at a time.
+
+A binding commit waits for the sweep of every key it would make active. At a
+frame commit point where a requested slot's key is not yet swept, the eye's
+request stays pending and the eye keeps its old bindings for that frame.
+
+Lead and underrun recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An eye's lead is the number of its lines whose quads have been issued minus
+the number of lines that its display output has sent completely. The
+scheduler issues a row pair for an eye while the lead is below
+``LEAD_TARGET`` and at most six. The lead floor is two lines: while an eye's
+lead is below two, reads of contexts held by their own limits do not hold
+that eye's quads back (see Read IDs).
+
+When the scheduler comes to a row pair whose two lines have both been sent
+already (a lead of -2 or less), it skips the row pair. It issues no quad for
+it, and the output keeps filling those lines as for any underrun. A frame's
+first and last row pairs are never skipped. A pose commit is taken at a
+skipped slice start as at any other. The line after a skipped row pair is
+sharpened with undefined values in place of the skipped line above it, and
+that line is normally late and filled too.
+
+Skipping bounds the recovery from a stall. The first row pair issued after a
+stall ends has a lead of -1 or more, and the output fills no line that
+starts more than two lines after the stall ends, provided the eye issues a
+row pair in less than one line time of the sink and its quads reach the
+output within one line time. From there the lead grows by
+2 - 2 x Tpair / Tline lines per row pair, where Tpair is the time to issue a
+row pair and Tline the sink's line time.
 
 Mesh fetch
 ~~~~~~~~~~
@@ -526,8 +617,29 @@ A writeback job renders the eye's composition at the given scale,
 in tiles of 16 x 16 pixels, in tile raster order. Each tile row is one
 64-byte write burst. Pixels outside the image are not written (their
 strobes are low). RGBA8 writes each 10-bit channel's top 8 bits and alpha
-255, RGB10A2 writes the channels and alpha 3. The job completes when every
-write response has returned.
+255, RGB10A2 writes the channels and alpha 3. When the job's context is not
+secure, a protected pixel is written black: its colour channels are zero
+and its alpha is 255 (RGBA8) or 3 (RGB10A2). A secure context's job writes
+protected pixels as they are.
+
+The job completes once the last write response of its image has returned,
+provided every response of the job was OKAY. ``RING_CONS`` then
+advances and ``C_IRQ_STATUS.JOB_DONE`` is set. A write response of SLVERR
+or DECERR faults the job's context instead (see Faults), and the job never
+completes: ``RING_CONS`` stays at the job's index and ``JOB_DONE`` is not
+raised. Jobs of other contexts carry on.
+
+From the cycle a context halts, for any fault, no write address of its job
+is issued. Rows of the job that have not been addressed are dropped, the
+data of every burst whose address went out is still sent, and the
+responses of those bursts are taken whenever they return. A halted
+context's writes therefore never hold back the display outputs or another
+context's writes.
+
+Writeback jobs run in the quad slots that display work leaves free. Jobs of
+real-time and best-effort contexts alike share those slots by deficit round
+robin, in proportion to their contexts' ``WEIGHT``. A job's reads keep its
+context's class.
 
 Faults
 ~~~~~~
@@ -539,7 +651,7 @@ outstanding, or a job running, with no read completed or tile finished for
 ``CYCLES_PER_US`` cycles, and a value of 0 counts as 1. The halt is seen
 C_WATCHDOG x CYCLES_PER_US + 1 cycles after the first cycle without
 progress. The first fault is kept in
-``C_FAULT_CODE`` and ``C_FAULT_ADDR``. The context halts: it takes no new
+``C_FAULT_CODE`` and ``C_FAULT_ADDR``. A watchdog fault records address 0. The context halts: it takes no new
 job, its running job stops, its layers show its fill colour from the next
 quad issued on, and quads already waiting on its reads are completed with
 its fill colour. Responses that arrive later for its reads are dropped. It
@@ -552,9 +664,18 @@ Writing 1 to ``C_RESET.RESET`` starts a context reset. The context takes
 no new work and its layers show its fill colour, its in-flight quads,
 reads and writes drain, its cache lines are invalidated, its ring indices,
 job state and fault record clear, and then ``C_STATUS.RESETTING`` falls and
-``C_IRQ_STATUS.RESET_DONE`` is set. The context's policy, stream, ring base
-and bindings are kept. A reset request while one is running is ignored.
-The rest of the engine keeps running.
+``C_IRQ_STATUS.RESET_DONE`` is set. The context's ``C_CTRL.OPEN``, policy,
+stream, ring base and bindings are kept. A reset request while one is
+running is ignored. The rest of the engine keeps running.
+
+Quads of the context issued before the request complete normally, and the
+reads they need can still be issued during the drain, within the context's
+own bucket and caps. Quads issued from the cycle after the request show the
+fill colour and read nothing. ``RESET_DONE`` is set at most 32 cycles after
+the last of these events: the request, the retire of the context's last
+quad issued before it, and the return of the last response to a read or
+write of the context. Because the drain waits for memory, the time from the
+request depends on the responses still owed to the context.
 
 Registers
 ---------
@@ -692,7 +813,8 @@ Global page
      - SLOT_OWNER
      - RW
      - 0
-     - for slot s: bit 4s + 3 VALID, bits 4s + 2 to 4s CTX
+     - for slot s: bit 4s + 3 VALID, bits 4s + 2 to 4s CTX, a change
+       clears the slot
    * - 0x04C
      - BE_MSHR_MAX
      - RW
@@ -844,7 +966,8 @@ Context page
      - C_BIND_COMMIT
      - W1S
      - 0
-     - 0 EYE0, 1 EYE1
+     - 0 EYE0, 1 EYE1, reads 1 while a commit of a slot of that eye
+       owned by this context is pending
    * - 0x100 + 0x40 s
      - B_CTRL
      - RW
@@ -905,7 +1028,11 @@ Where requests meet
    * - Two commit requests before one boundary
      - One commit, of the shadow values at the boundary.
    * - Binding commit requests for one eye from two contexts
-     - One commit for the eye.
+     - Each request commits its own context's slots, at the same frame
+       commit point when both are pending there.
+   * - ``SLOT_OWNER`` change and a binding commit of that slot taken in one
+       cycle
+     - The slot is cleared and disabled, and its commit is dropped.
    * - Event and W1C clear of the same bit in one cycle
      - The bit stays set.
    * - Counter event and clearing write in one cycle

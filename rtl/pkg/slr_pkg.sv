@@ -36,6 +36,9 @@ package slr_pkg;
   localparam int CH_W = 10;
   localparam int PIX_W = NUM_CHAN * CH_W;
   localparam int RGBA_W = 4 * CH_W;
+  localparam int COMP_FRAC_W = 4;
+  localparam int COMP_CH_W = CH_W + COMP_FRAC_W;
+  localparam int COMP_PIX_W = NUM_CHAN * COMP_CH_W;
   localparam int TEXEL_W = 32;
 
   // AXI
@@ -57,6 +60,12 @@ package slr_pkg;
   localparam int LINE_FIFO_LINES = 8;
   localparam int SLICE_LINES = 16;
   localparam int TILE_PIX = 16;
+
+  // binding and pose banks per eye: two for the display, then the writeback captures
+  localparam int NUM_CAPTURE = 2;
+  localparam int CAPTURE_W = $clog2(NUM_CAPTURE);
+  localparam int SET_BANKS = 2 + NUM_CAPTURE;
+  localparam int SET_BANK_W = $clog2(SET_BANKS);
 
   // read clients
   typedef enum logic [1:0] {
@@ -190,8 +199,8 @@ package slr_pkg;
     logic [COORD_W-1:0]             y1;
   } pose_t;
 
-  typedef bind_t [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] bind_set_t;
-  typedef pose_t [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] pose_set_t;
+  typedef bind_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] bind_set_t;
+  typedef pose_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] pose_set_t;
 
   // slot: one quad sampled from one layer
   typedef struct packed {
@@ -210,8 +219,8 @@ package slr_pkg;
     logic [TAG_W-1:0]   tag;
     logic               first;
     logic               last;
-    logic               pose_bank;
-    logic               bind_bank;
+    logic [SET_BANK_W-1:0] pose_bank;
+    logic [SET_BANK_W-1:0] bind_bank;
     logic               sof;
     logic               eol;
     logic               eof;
@@ -263,15 +272,15 @@ package slr_pkg;
     logic [NUM_TEXELS-1:0][TEXEL_W-1:0] texel;
   } tex_out_t;
 
-  // composited quad toward sharpen
+  // composited quad toward sharpen, four fraction bits per channel
   typedef struct packed {
-    logic [COORD_W-1:0]            x;
-    logic [COORD_W-1:0]            y;
-    logic [NUM_PIX-1:0][PIX_W-1:0] pix;
-    logic [NUM_PIX-1:0]            protect;
-    logic                          sof;
-    logic                          eol;
-    logic                          eof;
+    logic [COORD_W-1:0]                 x;
+    logic [COORD_W-1:0]                 y;
+    logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
+    logic [NUM_PIX-1:0]                 protect;
+    logic                               sof;
+    logic                               eol;
+    logic                               eof;
   } rt_quad_t;
 
   // two pixels of rows y-1 and y after sharpen
