@@ -503,19 +503,20 @@ task automatic test_mesh_wrap();
   end
 endtask
 
-// Both outputs drain at one beat per clock with a short horizontal blank, so
-// the engine must issue close to one slot per clock with one layer per eye.
-// The layers minify a small texture area that stays in the cache, so memory
-// does not limit the rate, and the vertical blank leaves time to build the
-// lead. A frame after the first with no underrun beat shows that the rate
-// was held. Note that once an output falls behind, every later pixel of the
-// frame arrives too late and is dropped, so a shortfall fills most of a frame.
+// Both outputs drain one beat per clock through active lines with no
+// horizontal blank, which asks one slot per clock of the engine with one layer
+// per eye. The layers minify a small texture area that stays in the cache, so
+// memory does not limit the rate. Two warm frames of 256 lines with no
+// underrun beat show that the rate was held, within the scheduler's lead of
+// LEAD_TARGET lines. Note that once an output falls behind, every later pixel
+// of the frame arrives too late and is dropped, so a shortfall fills most of
+// a frame.
 task automatic test_mesh_rate(input bit mesh_on);
   hmat_t h;
   real demand;
   localparam int WIDTH = 256;
-  localparam int HEIGHT = 64;
-  int hblank = 4;
+  localparam int HEIGHT = 256;
+  int hblank = 0;
   localparam int TEX_W = 288;
   localparam int TEX_H = 96;
   localparam int PITCH = 4 * TEX_W;
@@ -552,6 +553,8 @@ task automatic test_mesh_rate(input bit mesh_on);
            mesh_on ? "mesh" : "homography", demand,
            mesh_fill_beats(0, 1) + mesh_fill_beats(0, 2),
            mesh_fill_beats(1, 1) + mesh_fill_beats(1, 2));
+  note($sformatf("with a lead of at most %0d lines this holds only at %0.3f slots per clock or more",
+                 RST_LEAD_TARGET, demand * real'(HEIGHT - int'(RST_LEAD_TARGET)) / real'(HEIGHT)));
   for (int f = 1; f < 3; f++) begin
     check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(f));
     check_frame(.eye(RIGHT), .tol_lsb(TOL), .frame(f));
