@@ -19,8 +19,46 @@ bit              mesh_bytes_on = 1'b0;
 longint unsigned mesh_rd_bytes = 0;
 longint unsigned mesh_ar_bytes = 0;
 
+// Mesh bursts are INCR, one 32-byte vertex a beat, up to 16 beats, and never
+// cross a 4 KB boundary.
+longint unsigned mesh_lo[$];
+longint unsigned mesh_hi[$];
+int unsigned     mesh_bursts_checked = 0;
+int unsigned     mesh_rule_errors = 0;
+
+function automatic void mesh_track(input longint unsigned base, input int width,
+                                   input int height);
+  longint unsigned lo = base & 64'hFF_FFFF_FFC0;
+  longint unsigned hi = lo + longint'(width / 16 + 1) * (height / 16 + 1) * 32 - 1;
+  mesh_lo.push_back(lo);
+  mesh_hi.push_back(hi);
+  if (hi > 64'hFF_FFFF_FFFF) begin
+    mesh_lo.push_back(0);
+    mesh_hi.push_back(hi & 64'hFF_FFFF_FFFF);
+  end
+endfunction
+
+function automatic void mesh_burst_rules(input longint unsigned addr, input int len,
+                                        input int size, input int burst);
+  foreach (mesh_lo[i]) begin
+    if (addr >= mesh_lo[i] && addr <= mesh_hi[i]) begin
+      mesh_bursts_checked++;
+      if (burst != 1 || size != 5 || addr[4:0] != 0 || len > 15 ||
+          (addr & 4095) + 32 * (longint'(len) + 1) > 4096) begin
+        mesh_rule_errors++;
+        if (mesh_rule_errors <= 5) begin
+          env.check_fail($sformatf("mesh burst 0x%010h len %0d size %0d burst %0d breaks the burst rules",
+                                   addr, len, size, burst));
+        end
+      end
+      return;
+    end
+  end
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && arvalid && arready) begin
+    mesh_burst_rules(longint'(araddr), int'(arlen), int'(arsize), int'(arburst));
     if (longint'(araddr) >= mesh_watch_lo && longint'(araddr) < mesh_watch_hi) begin
       mesh_burst_t burst;
       burst.addr = longint'(araddr);
@@ -83,6 +121,7 @@ function automatic void mesh_barrel(input longint unsigned base, input int width
       mesh_vertex(base, width, i, j, x, y);
     end
   end
+  mesh_track(base, width, height);
   note($sformatf("mesh at 0x%010h: %0dx%0d vertices, k %0.3f", base, width / 16 + 1,
                  height / 16 + 1, k));
 endfunction
@@ -508,28 +547,31 @@ endtask
 // per eye. The layers minify a small texture area that stays in the cache, so
 // memory does not limit the rate. Two warm frames of 256 lines with no
 // underrun beat show that the rate was held, within the scheduler's lead of
-// LEAD_TARGET lines. Note that once an output falls behind, every later pixel
+// LEAD_TARGET lines. The +MESH_HEIGHT and +MESH_HBLANK plusargs change the
+// frame height and the blank. Note that once an output falls behind, every later pixel
 // of the frame arrives too late and is dropped, so a shortfall fills most of
 // a frame.
 task automatic test_mesh_rate(input bit mesh_on);
   hmat_t h;
   real demand;
   localparam int WIDTH = 256;
-  localparam int HEIGHT = 256;
+  int height = 256;
   int hblank = 0;
+  int late;
   localparam int TEX_W = 288;
   localparam int TEX_H = 96;
   localparam int PITCH = 4 * TEX_W;
   watchdog_cycles = 400_000;
 
-  panel_setup(WIDTH, HEIGHT);
+  void'($value$plusargs("MESH_HEIGHT=%d", height));
+  panel_setup(WIDTH, height);
   env.bg_color(LEFT, pix_word(10, 20, 30));
   env.bg_color(RIGHT, pix_word(30, 20, 10));
   env.fill_texture(RGBA8, TEX0, PITCH, TEX_W, TEX_H, 0);
   env.fill_texture(RGBA8, TEX1, PITCH, TEX_W, TEX_H, 2);
   if (mesh_on) begin
-    mesh_reference_barrel(MESH0, WIDTH, HEIGHT);
-    mesh_reference_barrel(MESH1, WIDTH, HEIGHT);
+    mesh_reference_barrel(MESH0, WIDTH, height);
+    mesh_reference_barrel(MESH1, WIDTH, height);
   end
   ctx_open(0, .ways(8'b0000_1111), .sid(8'h70), .prot(NONSECURE), .out_cap(64), .mshr_cap(64));
   ctx_open(1, .ways(8'b1111_0000), .sid(8'h71), .prot(NONSECURE), .out_cap(64), .mshr_cap(64));
@@ -537,9 +579,9 @@ task automatic test_mesh_rate(input bit mesh_on);
              .h(TEX_H), .mesh(mesh_on ? MESH0 : 0), .warp(mesh_on ? MESH : HOMOGRAPHY));
   layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(PITCH), .w(TEX_W),
              .h(TEX_H), .mesh(mesh_on ? MESH1 : 0), .warp(mesh_on ? MESH : HOMOGRAPHY));
-  make_homography(h, 5.0, 0.25, WIDTH / 2.0, HEIGHT / 2.0, TEX_W / 2.0, TEX_H / 2.0);
+  make_homography(h, 5.0, 0.25, WIDTH / 2.0, height / 2.0, TEX_W / 2.0, TEX_H / 2.0);
   pose_write(.eye(LEFT), .h(h));
-  make_homography(h, -5.0, 0.25, WIDTH / 2.0, HEIGHT / 2.0, TEX_W / 2.0, TEX_H / 2.0);
+  make_homography(h, -5.0, 0.25, WIDTH / 2.0, height / 2.0, TEX_W / 2.0, TEX_H / 2.0);
   pose_write(.eye(RIGHT), .h(h));
 
   // one beat per clock on each output during active lines
@@ -549,12 +591,14 @@ task automatic test_mesh_rate(input bit mesh_on);
   run_frames(3);
   mesh_report_fill(0, 3);
   mesh_report_fill(1, 3);
-  $display("%s mode at %0.3f slots per clock over active lines: %0d and %0d underrun beats after the first frame",
-           mesh_on ? "mesh" : "homography", demand,
-           mesh_fill_beats(0, 1) + mesh_fill_beats(0, 2),
-           mesh_fill_beats(1, 1) + mesh_fill_beats(1, 2));
-  note($sformatf("with a lead of at most %0d lines this holds only at %0.3f slots per clock or more",
-                 RST_LEAD_TARGET, demand * real'(HEIGHT - int'(RST_LEAD_TARGET)) / real'(HEIGHT)));
+  late = mesh_fill_beats(0, 1) + mesh_fill_beats(0, 2) + mesh_fill_beats(1, 1) +
+         mesh_fill_beats(1, 2);
+  $display("%s mode, %0d lines at %0.3f slots per clock over active lines: %0d underrun beats after the first frame",
+           mesh_on ? "mesh" : "homography", height, demand, late);
+  if (late == 0) begin
+    note($sformatf("with a lead of at most %0d lines the engine held %0.3f slots per clock or more",
+                   RST_LEAD_TARGET, demand * real'(height - int'(RST_LEAD_TARGET)) / real'(height)));
+  end
   for (int f = 1; f < 3; f++) begin
     check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(f));
     check_frame(.eye(RIGHT), .tol_lsb(TOL), .frame(f));
@@ -643,4 +687,12 @@ task automatic run_mesh_test(input string name, output bit found);
     "top_mesh_bytes_10deg": test_mesh_bytes(10);
     default: found = 1'b0;
   endcase
+
+  // every test that wrote a mesh saw its bursts
+  if (found && mesh_lo.size() != 0) begin
+    note($sformatf("%0d mesh bursts checked against the burst rules", mesh_bursts_checked));
+    if (mesh_bursts_checked == 0) begin
+      env.check_fail("no mesh burst was seen");
+    end
+  end
 endtask

@@ -87,12 +87,6 @@ module slr_top
   logic [NUM_EYES-1:0]               capture;
   logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic [NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              sweep_valid;
-  logic [7:0]                        sweep_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              sweep_ready;
-  logic                              sweep_done;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
