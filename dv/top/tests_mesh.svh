@@ -542,6 +542,42 @@ task automatic test_mesh_wrap();
   end
 endtask
 
+// Writeback jobs of a best-effort context over an eye whose layer is in mesh
+// mode, at scales 1, 1/2 and 1/8, while the eye displays. At 1/8 one tile
+// spans every vertex column of the 64-pixel panel.
+task automatic test_mesh_writeback();
+  scale_e scales[3] = '{FULL, HALF, EIGHTH};
+  watchdog_cycles = 1_500_000;
+  mesh_reference_barrel(MESH0, 64, 64);
+  mesh_single_setup(64, 64, MESH0);
+  wb_job_ctx(2, 8'h72, NONSECURE);
+  run_frames(1);
+
+  for (int i = 0; i < 3; i++) begin
+    int width = 64 >> scales[i];
+    int height = 64 >> scales[i];
+    int pitch = ((4 * width + 63) / 64) * 64;
+    longint unsigned dst = WB_IMAGES + 64'(i) * 64'h10_0000;
+    string what = $sformatf("mesh job %0d (scale 1/%0d)", i, 1 << scales[i]);
+    bit done;
+    note($sformatf("%s to 0x%010h, pitch %0d", what, dst, pitch));
+    wb_submit(2, LEFT, scales[i], RGBA8, dst, pitch, 16'h200 + i);
+    wb_wait(2, i + 1, 200, done);
+    if (!done) begin
+      env.check_fail($sformatf("%s did not complete", what));
+      break;
+    end
+    wb_check_done(2, i + 1, width, height, what);
+    void'(env.check_wb_image(what, env.active_cfg[0], scales[i], RGBA8, 2, dst, pitch,
+                             WB_GUARD));
+    wb_clear_done(2);
+  end
+
+  // the display after the jobs
+  run_frames(2);
+  check_frame(.eye(LEFT), .tol_lsb(TOL));
+endtask
+
 // Both outputs drain one beat per clock through active lines with no
 // horizontal blank, which asks one slot per clock of the engine with one layer
 // per eye. The layers minify a small texture area that stays in the cache, so
@@ -678,6 +714,7 @@ task automatic run_mesh_test(input string name, output bit found);
     "top_mesh_border": test_mesh_border();
     "top_mesh_offpanel": test_mesh_offpanel();
     "top_mesh_wrap": test_mesh_wrap();
+    "top_mesh_writeback": test_mesh_writeback();
     "top_mesh_rebind": test_mesh_rebind();
     "top_mesh_slverr": test_mesh_read_error(AXI_RESP_SLVERR);
     "top_mesh_decerr": test_mesh_read_error(AXI_RESP_DECERR);
