@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model mutants clean target1
 
 all: lint test elab
 
@@ -37,3 +37,8 @@ clean:
 # deliberate RTL faults of dv/mutants.tsv, each on a copy of the tree
 mutants:
 	python3 scripts/mutants.py run
+
+# zero underruns over 64 slices per eye on full panels, outside CI
+target1:
+	TEST_LIST=dv/long_tests.list TESTS=top_target1 TEST_TIMEOUT=7200 SIM_OUT=$(BUILD)/long \
+	  bash dv/run_tests.sh

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/.."
 
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 known=dv/known_failures.list
 jobs=${JOBS:-$(nproc)}
 select=${TESTS:-}

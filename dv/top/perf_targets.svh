@@ -1,8 +1,954 @@
 // Display target runs
 
-task automatic run_target_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    default: found = 1'b0;
-  endcase
-endtask
+  // ---------------------------------------------------------------------------
+  // surfaces and streams
+
+  localparam longint unsigned EYE_TEX0 = 40'h80_0000_0000;
+  localparam longint unsigned EYE_TEX1 = 40'h80_1000_0000;
+  localparam longint unsigned QUAD_TEX0 = 40'h80_2000_0000;
+  localparam longint unsigned QUAD_TEX1 = 40'h80_2100_0000;
+  localparam longint unsigned BASE_TEX = 40'h81_0000_0000;
+  localparam longint unsigned ERR_TEX = 40'h84_0000_0000;
+  localparam longint unsigned THRASH_TEX = 40'h86_0000_0000;
+  localparam longint unsigned RING_AREA = 40'h88_0000_0000;
+  localparam longint unsigned WB_AREA = 40'h90_0000_0000;
+  localparam int EYE_TEX_SIZE = 2176;
+  localparam int EYE_TEX_PITCH = 4 * EYE_TEX_SIZE;
+  localparam real EYE_MAG = 1.3;
+  localparam int LINE_CYCLES_120HZ = 1667;
+  localparam int BE_FIRST = 4;
+  localparam int BE_COUNT = 3;
+  localparam real SHARE_TOLERANCE = 0.05;
+  localparam real MOVE_TOLERANCE = 0.05;
+
+  function automatic longint unsigned eye_tex(input int eye);
+    return eye == 0 ? EYE_TEX0 : EYE_TEX1;
+  endfunction
+
+  function automatic longint unsigned quad_tex(input int eye);
+    return eye == 0 ? QUAD_TEX0 : QUAD_TEX1;
+  endfunction
+
+  function automatic longint unsigned wb_dst(input int ctx, input int eye);
+    return WB_AREA + longint'(ctx) * 40'h0400_0000 + longint'(eye) * 40'h0200_0000;
+  endfunction
+
+  function automatic int be_weight(input int index);
+    return 1 << index;
+  endfunction
+
+  function automatic bit [7:0] be_sid(input int index);
+    return 8'h54 + 8'(index);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // read bytes by stream ID at the address channel
+
+  bit              sid_count_on = 1'b0;
+  longint unsigned ar_bytes_of_sid[256];
+
+  always @(posedge clk) begin
+    if (rst_n && sid_count_on && arvalid && arready) begin
+      ar_bytes_of_sid[aruser] += (longint'(arlen) + 1) * (AXI_DATA_W / 8);
+    end
+  end
+
+  function automatic longint unsigned ar_bytes_all();
+    longint unsigned total = 0;
+    foreach (ar_bytes_of_sid[s]) begin
+      total += ar_bytes_of_sid[s];
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // lead of the engine over each sink
+
+  bit  lead_on = 1'b0;
+  int  lead_frame[2] = '{-1, -1};
+  int  lead_row_lo[2] = '{0, 0};
+  int  lead_row_hi[2] = '{0, 0};
+  real lead_min[2] = '{1.0e9, 1.0e9};
+  int  lead_samples[2] = '{0, 0};
+
+  // The lead of row y is its line number less the sink's scan position, in
+  // lines, taken when the row's first pixel enters the line FIFO. Rows are
+  // numbered across frames so a row of the next frame counts ahead.
+  function automatic void lead_sample(input int eye, input int y);
+    int height = env.active_cfg[eye].height;
+    int frame_now = (eye == 0) ? sink0.frames_started : sink1.frames_started;
+    int line_now = (eye == 0) ? sink0.line : sink1.line;
+    int beat_now = (eye == 0) ? sink0.beat : sink1.beat;
+    int row;
+    real lead;
+    if (y == 0) begin
+      lead_frame[eye]++;
+    end
+    row = lead_frame[eye] * height + y;
+    lead = real'(row) - (real'(frame_now * height + line_now) +
+                         real'(beat_now) / real'(env.active_cfg[eye].width / 2));
+    if (row >= lead_row_lo[eye] && row < lead_row_hi[eye]) begin
+      lead_samples[eye]++;
+      if (lead < lead_min[eye]) begin
+        lead_min[eye] = lead;
+      end
+    end
+  endfunction
+
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_lead_probe
+    always @(posedge clk) begin
+      if (rst_n && lead_on && u_dut.rows_valid[e] && u_dut.rows_ready[e] &&
+          u_dut.rows[e].x == '0 && u_dut.rows[e].row_valid[1]) begin
+        lead_sample(e, int'(u_dut.rows[e].y));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // held frames and row checks
+
+  typedef struct {
+    int pixels;
+    int mismatches;
+    int fill_beats;
+    int alternate;
+    int missing;
+  } row_check_t;
+
+  // Pixel of frame f as the sink holds it, complete or still arriving.
+  function automatic bit seen_pixel(input int eye, input int frame, input int index,
+                                    output int unsigned word);
+    int started = (eye == 0) ? sink0.frames_started : sink1.frames_started;
+    int slot = frame % 4;
+    word = 0;
+    if (frame > started || frame + 4 <= started) begin
+      return 1'b0;
+    end
+    if (eye == 0) begin
+      if (index >= sink0.frame_pix[slot].size()) begin
+        return 1'b0;
+      end
+      word = sink0.frame_pix[slot][index];
+    end else begin
+      if (index >= sink1.frame_pix[slot].size()) begin
+        return 1'b0;
+      end
+      word = sink1.frame_pix[slot][index];
+    end
+    return 1'b1;
+  endfunction
+
+  // Compare rows row_lo to row_hi - 1 of a held frame with the model of cfg.
+  // With use_alt set a pixel may equal the model of alt_cfg instead. Beats
+  // of underrun fill are counted apart. Sharpen must be off.
+  function automatic void compare_rows(input int eye, input int frame, input ref_eye_t cfg,
+                                       input ref_eye_t alt_cfg, input bit use_alt,
+                                       input int row_lo, input int row_hi,
+                                       inout row_check_t result);
+    int width = cfg.width;
+    if (cfg.sharp_en) begin
+      env.check_fail("compare_rows needs sharpen off");
+      return;
+    end
+    for (int y = row_lo; y < row_hi; y++) begin
+      for (int x = 0; x < width; x += 2) begin
+        int unsigned seen[2];
+        bit held = 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          held &= seen_pixel(eye, frame, y * width + x + k, seen[k]);
+        end
+        result.pixels += 2;
+        if (!held) begin
+          result.missing += 2;
+          continue;
+        end
+        if (seen[0] == env.underrun_color && seen[1] == env.underrun_color) begin
+          result.fill_beats++;
+          continue;
+        end
+        for (int k = 0; k < 2; k++) begin
+          int unsigned expected;
+          int unsigned other;
+          bit prot;
+          slr_ref_pkg::compose_display_pixel(cfg, x + k, y, expected, prot);
+          if (seen[k] == expected) begin
+            continue;
+          end
+          if (use_alt) begin
+            slr_ref_pkg::compose_display_pixel(alt_cfg, x + k, y, other, prot);
+            if (seen[k] == other) begin
+              result.alternate++;
+              continue;
+            end
+          end
+          result.mismatches++;
+          if (result.mismatches <= 10) begin
+            $display("  mismatch eye %0d frame %0d (%0d,%0d): expected r%0d g%0d b%0d seen r%0d g%0d b%0d",
+                     eye, frame, x + k, y, chan(expected, 0), chan(expected, 1),
+                     chan(expected, 2), chan(seen[k], 0), chan(seen[k], 1), chan(seen[k], 2));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void report_rows(input string what, input row_check_t result,
+                                      input bit fill_allowed);
+    env.checks_done++;
+    note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative",
+                   what, result.pixels, result.mismatches, result.fill_beats, result.missing,
+                   result.alternate));
+    if (result.mismatches != 0) begin
+      env.check_fail($sformatf("%s: %0d pixels differ from the model", what, result.mismatches));
+    end
+    if (result.missing != 0) begin
+      env.check_fail($sformatf("%s: %0d pixels are not held by the sink", what, result.missing));
+    end
+    if (result.fill_beats != 0 && !fill_allowed) begin
+      env.check_fail($sformatf("%s: %0d beats of underrun fill", what, result.fill_beats));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // common steps
+
+  // Reset the block and the memory, keeping memory contents and sink frames.
+  task automatic target_reset();
+    apb_flush();
+    note("block reset");
+    frames_before_reset[0] = frames_of(0);
+    frames_before_reset[1] = frames_of(1);
+    underruns_before_reset[0] = sink0.underrun_beats;
+    underruns_before_reset[1] = sink1.underrun_beats;
+    rst_n <= 1'b0;
+    mem_rst_n <= 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    mem_rst_n <= 1'b1;
+    env.mirror_reset();
+    env.scoreboard_reset();
+    @(negedge clk);
+  endtask
+
+  // Drain at the line time of a 2250-line raster at 120 Hz, with the active
+  // part at the beat rate of a 2250-pixel line, so a narrow panel keeps the
+  // line time of the full panel.
+  task automatic sink_timing_lines(input int width);
+    int active = int'((width / 2) * 256.0 / 173.0) + 1;
+    sink_timing(173, LINE_CYCLES_120HZ - active, 2 * LINE_CYCLES_120HZ);
+  endtask
+
+  // Rows of an eye texture that panel rows 0 to rows - 1 sample at any angle
+  // up to angle_max, at the magnification and centre of the target runs.
+  function automatic void sampled_band(input int width, input int height, input int rows,
+                                       input real angle_max, input int tex_size,
+                                       output int row_lo, output int row_hi);
+    real lo = 1.0e9;
+    real hi = -1.0e9;
+    for (int step = -20; step <= 20; step++) begin
+      real theta = step / 20.0 * angle_max * 3.14159265358979 / 180.0;
+      for (int corner = 0; corner < 4; corner++) begin
+        real px = (corner % 2 == 0) ? 0.0 : real'(width);
+        real py = (corner / 2 == 0) ? 0.0 : real'(rows);
+        real ty = tex_size / 2.0 + ($sin(theta) * (px - width / 2.0) +
+                                    $cos(theta) * (py - height / 2.0)) / EYE_MAG;
+        if (ty < lo) lo = ty;
+        if (ty > hi) hi = ty;
+      end
+    end
+    row_lo = int'(lo) - 4;
+    row_hi = int'(hi) + 4;
+    if (row_lo < 0) row_lo = 0;
+    if (row_hi > tex_size - 1) row_hi = tex_size - 1;
+  endfunction
+
+  // Open best-effort contexts 4 to 6 at weights 1, 2 and 4, each with its
+  // ring stocked with full-scale writeback jobs of alternate eyes.
+  function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      int ctx = BE_FIRST + i;
+      ctx_open(ctx, .weight(be_weight(i)), .ways(8'b1100_0000), .sid(be_sid(i)),
+               .prot(NONSECURE), .best_effort(1'b1), .out_cap(16), .mshr_cap(16));
+      env.ring_setup(ctx, RING_AREA + longint'(ctx) * 40'h1_0000, ring_log2);
+      for (int j = 0; j < jobs; j++) begin
+        eye_e eye = (eyes == 2'b11) ? eye_e'(j % 2) : (eyes[1] ? RIGHT : LEFT);
+        job_submit(ctx, .kind(WRITEBACK), .dst(wb_dst(ctx, eye)), .scale(FULL), .eye(eye),
+                   .fmt(RGBA8), .tag(j), .doorbell(j == jobs - 1));
+      end
+    end
+  endfunction
+
+  function automatic void be_bursts(output longint unsigned count[BE_COUNT]);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      count[i] = mem.writes_of_user[be_sid(i)];
+    end
+  endfunction
+
+  // Check that every best-effort context still has work and has not faulted.
+  task automatic be_check_busy(input int jobs, input string when);
+    logic [31:0] status;
+    logic [31:0] cons;
+    for (int i = 0; i < BE_COUNT; i++) begin
+      int ctx = BE_FIRST + i;
+      reg_read(env.caddr(ctx, C_STATUS), status);
+      reg_read(env.caddr(ctx, C_RING_CONS), cons);
+      note($sformatf("%s: ctx %0d C_STATUS 0x%0h, %0d of %0d jobs done", when, ctx, status,
+                     cons[15:0], jobs));
+      env.checks_done++;
+      if (status[1]) begin
+        env.check_fail($sformatf("best-effort ctx %0d halted", ctx));
+      end
+      if (!status[3] || int'(cons[15:0]) >= jobs) begin
+        env.check_fail($sformatf("best-effort ctx %0d ran out of jobs %s, so its job was not active throughout",
+                                 ctx, when));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // poses written before each slice boundary
+
+  int pose_run = 0;
+  int pose_width = 0;
+  int pose_height = 0;
+
+  function automatic real t1_angle(input int eye, input int slice);
+    int phase = (slice + 16 * eye) % 64;
+    return (phase < 32) ? -10.0 + 20.0 * phase / 32.0 : 10.0 - 20.0 * (phase - 32) / 32.0;
+  endfunction
+
+  function automatic int quad_size(input int width);
+    return ((int'((width / 2) / EYE_MAG) + 16) / 16) * 16;
+  endfunction
+
+  // Homographies of layers 0 and 1 of an eye for global slice g. Run 1 is
+  // the display target run, run 2 the latency run with sub-texel steps.
+  function automatic void slice_homography(input int eye, input int g, output hmat_t h0,
+                                           output hmat_t h1);
+    if (pose_run == 1) begin
+      int quad = quad_size(pose_width);
+      real angle = t1_angle(eye, g);
+      make_homography(h0, angle, 1.0 / EYE_MAG, pose_width / 2.0, pose_height / 2.0,
+                      EYE_TEX_SIZE / 2.0, EYE_TEX_SIZE / 2.0);
+      make_homography(h1, angle, 1.0 / EYE_MAG, pose_width / 2.0, pose_height / 2.0,
+                      quad / 2.0, quad / 2.0);
+    end else begin
+      real step = 0.25 * ((g + eye) % 4);
+      make_homography(h0, 3.0, 0.75, 32.0, 32.0, 32.0 + step, 32.0 - step);
+      h1 = h0;
+    end
+  endfunction
+
+  function automatic void slice_pose(input int eye, input int g);
+    hmat_t h0;
+    hmat_t h1;
+    slice_homography(eye, g, h0, h1);
+    if (pose_run == 1) begin
+      pose_write(.eye(eye_e'(eye)), .h(h0), .layer(0), .commit(1'b0));
+      pose_write(.eye(eye_e'(eye)), .h(h1), .layer(1), .x0(pose_width / 4),
+                 .y0(pose_height / 4), .x1(3 * pose_width / 4), .y1(3 * pose_height / 4));
+    end else begin
+      pose_write(.eye(eye_e'(eye)), .h(h0), .layer(0));
+    end
+  endfunction
+
+  // Model configuration of slice g, from the bindings now active.
+  function automatic ref_eye_t slice_cfg(input int eye, input int g);
+    ref_eye_t cfg = env.active_cfg[eye];
+    hmat_t h0;
+    hmat_t h1;
+    slice_homography(eye, g, h0, h1);
+    cfg.layer[0].h = h0;
+    cfg.layer[1].h = h1;
+    return cfg;
+  endfunction
+
+  int pose_done[2] = '{0, 0};
+  int pose_seen[2] = '{0, 0};
+  int pose_errors = 0;
+
+  // After slice g of an eye starts, write the pose of slice g + 1.
+  function automatic void pose_follow(input int spf);
+    for (int e = 0; e < 2; e++) begin
+      if (env.eyes_on[e] && slice_count[e] != pose_seen[e]) begin
+        int g = slice_frame[e] * spf + slice_last_y[e] / SLICE_LINES;
+        pose_seen[e] = slice_count[e];
+        if (g != pose_done[e]) begin
+          pose_errors++;
+          env.check_fail($sformatf("eye %0d started slice %0d while slice %0d was due", e, g,
+                                   pose_done[e]));
+        end
+        slice_pose(e, g + 1);
+        pose_done[e] = g + 1;
+      end
+    end
+  endfunction
+
+  // Compare every slice of frame f in slices s_lo to s_hi - 1 with the model
+  // of the pose written for it.
+  function automatic void check_slices(input int eye, input int frame, input int spf,
+                                       input int s_lo, input int s_hi, input bit fill_allowed);
+    row_check_t result = '{default: 0};
+    for (int s = s_lo; s < s_hi; s++) begin
+      ref_eye_t cfg = slice_cfg(eye, frame * spf + s);
+      compare_rows(eye, frame, cfg, cfg, 1'b0, s * SLICE_LINES, (s + 1) * SLICE_LINES, result);
+    end
+    report_rows($sformatf("eye %0d frame %0d slices %0d to %0d against their poses", eye, frame,
+                          s_lo, s_hi - 1), result, fill_allowed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // zero underruns over consecutive slices with writeback traffic
+
+  // Check the slices of frame f that lie in global slices g_lo to g_hi - 1.
+  function automatic void window_check(input int eye, input int frame, input int spf,
+                                       input int g_lo, input int g_hi);
+    int s_lo = (g_lo > frame * spf) ? g_lo - frame * spf : 0;
+    int s_hi = (g_hi < (frame + 1) * spf) ? g_hi - frame * spf : spf;
+    if (s_lo < s_hi) begin
+      check_slices(eye, frame, spf, s_lo, s_hi, 1'b0);
+    end
+  endfunction
+
+  // The cold first frame is left out of the window, because the engine
+  // starts it with an empty cache and the sink starts on its first beat.
+  task automatic test_target1(input int width, input int height, input int slices);
+    int spf = height / SLICE_LINES;
+    int g_lo = spf;
+    int g_hi = spf + slices;
+    int line_lo = g_lo * SLICE_LINES;
+    int line_hi = g_hi * SLICE_LINES;
+    int quad = quad_size(width);
+    int quad_pitch = ((4 * quad + 63) / 64) * 64;
+    int checked_frame[2] = '{-1, -1};
+    bit window_open[2] = '{1'b0, 1'b0};
+    bit window_done[2] = '{1'b0, 1'b0};
+    longint unsigned open_cycle[2];
+    longint unsigned close_cycle[2];
+    int underruns_open[2];
+    int underruns_close[2];
+    longint unsigned bytes_open;
+    longint unsigned bytes_display_open;
+    longint unsigned bytes_close;
+    longint unsigned bytes_display_close;
+    longint unsigned bursts_open[BE_COUNT];
+    longint unsigned bursts_close[BE_COUNT];
+    longint unsigned window_cycles;
+    real pixels;
+    real bandwidth;
+    localparam bit [7:0] SID_EYE = 8'h30;
+    localparam bit [7:0] SID_QUAD = 8'h31;
+    localparam int JOBS = 12;
+    watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
+
+    note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured",
+                   width, height, slices - 1));
+    panel_setup(width, height);
+    env.bg_color(LEFT, pix_word(20, 40, 60));
+    env.bg_color(RIGHT, pix_word(60, 40, 20));
+    pose_run = 1;
+    pose_width = width;
+    pose_height = height;
+
+    // fill the texel rows that the run samples
+    for (int e = 0; e < 2; e++) begin
+      int row_lo;
+      int row_hi;
+      sampled_band(width, height, height, 10.0, EYE_TEX_SIZE, row_lo, row_hi);
+      env.fill_texture(RGB10A2, eye_tex(e) + longint'(row_lo) * EYE_TEX_PITCH, EYE_TEX_PITCH,
+                       EYE_TEX_SIZE, row_hi - row_lo + 1, 0);
+      env.fill_texture(RGBA8, quad_tex(e), quad_pitch, quad, quad, 1);
+      note($sformatf("eye %0d: texel rows %0d to %0d of the eye buffer filled, quad %0dx%0d", e,
+                     row_lo, row_hi, quad, quad));
+    end
+
+    // eye buffers, quads and writeback contexts
+    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(SID_EYE), .prot(NONSECURE), .out_cap(64),
+             .mshr_cap(64));
+    ctx_open(1, .weight(1), .ways(8'b0011_0000), .sid(SID_QUAD), .prot(NONSECURE));
+    for (int e = 0; e < 2; e++) begin
+      layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGB10A2), .base(eye_tex(e)),
+                 .pitch(EYE_TEX_PITCH), .w(EYE_TEX_SIZE), .h(EYE_TEX_SIZE),
+                 .border(32'hFF10_2030));
+      layer_bind(1, .eye(eye_e'(e)), .layer(1), .fmt(RGBA8), .base(quad_tex(e)),
+                 .pitch(quad_pitch), .w(quad), .h(quad), .border(32'h0000_0000));
+      slice_pose(e, 0);
+    end
+    be_open(JOBS, 4, 2'b11);
+    sink_timing_lines(width);
+
+    // run, writing each slice's pose once the slice before it starts
+    pose_seen = '{0, 0};
+    pose_done = '{0, 0};
+    lead_row_lo = '{line_lo, line_lo};
+    lead_row_hi = '{line_hi, line_hi};
+    foreach (ar_bytes_of_sid[s]) begin
+      ar_bytes_of_sid[s] = 0;
+    end
+    sid_count_on = 1'b1;
+    probe_on = 1'b1;
+    lead_on = 1'b1;
+    run_frames(0);
+    while (!(window_done[0] && window_done[1])) begin
+      @(posedge clk);
+      pose_follow(spf);
+      for (int e = 0; e < 2; e++) begin
+        int frame_now = (e == 0) ? sink0.frames_started : sink1.frames_started;
+        int line_now = (e == 0) ? sink0.line : sink1.line;
+        int scan = frame_now * height + line_now;
+        int beats = (e == 0) ? sink0.underrun_beats : sink1.underrun_beats;
+        if (!window_open[e] && scan >= line_lo) begin
+          window_open[e] = 1'b1;
+          open_cycle[e] = cycle;
+          underruns_open[e] = beats;
+          note($sformatf("eye %0d window opens at line %0d, %0d fill beats before it", e, scan,
+                         beats));
+          if (e == 0) begin
+            bytes_open = ar_bytes_all();
+            bytes_display_open = ar_bytes_of_sid[SID_EYE] + ar_bytes_of_sid[SID_QUAD];
+            be_bursts(bursts_open);
+          end
+        end
+        if (window_open[e] && !window_done[e] && scan >= line_hi) begin
+          window_done[e] = 1'b1;
+          close_cycle[e] = cycle;
+          underruns_close[e] = beats;
+          note($sformatf("eye %0d window closes at line %0d", e, scan));
+          if (e == 0) begin
+            bytes_close = ar_bytes_all();
+            bytes_display_close = ar_bytes_of_sid[SID_EYE] + ar_bytes_of_sid[SID_QUAD];
+            be_bursts(bursts_close);
+          end
+        end
+
+        // check each frame of the window once it is complete
+        if (frames_of(e) > checked_frame[e] + 1) begin
+          checked_frame[e]++;
+          window_check(e, checked_frame[e], spf, g_lo, g_hi);
+        end
+      end
+    end
+    probe_on = 1'b0;
+    lead_on = 1'b0;
+    sid_count_on = 1'b0;
+
+    // check the slices of a frame still arriving
+    for (int e = 0; e < 2; e++) begin
+      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi);
+    end
+
+    // figures of the window
+    window_cycles = close_cycle[0] - open_cycle[0];
+    pixels = 2.0 * real'(line_hi - line_lo) * real'(width);
+    bandwidth = real'(bytes_close - bytes_open) / real'(window_cycles) * CLOCK_HZ / 1.0e9;
+    for (int e = 0; e < 2; e++) begin
+      int underruns = underruns_close[e] - underruns_open[e];
+      env.checks_done++;
+      $display("target 1 eye %0d: %0d underrun beats over %0d slices (bound 0), %0d in the cold frame before them",
+               e, underruns, slices, underruns_open[e]);
+      $display("target 1 eye %0d: smallest lead %0.2f lines over %0d rows (no bound stated; the lead floor is 2)",
+               e, lead_min[e], lead_samples[e]);
+      if (underruns != 0) begin
+        env.check_fail($sformatf("eye %0d: %0d underrun beats over %0d slices", e, underruns,
+                                 slices));
+      end
+      if (lead_samples[e] == 0) begin
+        env.check_fail($sformatf("eye %0d: no lead sample in the window", e));
+      end
+    end
+    $display("target 1: read bandwidth %0.2f GB/s over %0d cycles (no bound stated)", bandwidth,
+             window_cycles);
+    $display("target 1: read bytes per output pixel %0.2f for the display contexts, %0.2f with writeback (no bound stated)",
+             real'(bytes_display_close - bytes_display_open) / pixels,
+             real'(bytes_close - bytes_open) / pixels);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      note($sformatf("writeback ctx %0d (weight %0d): %0d write bursts in the window", BE_FIRST + i,
+                     be_weight(i), bursts_close[i] - bursts_open[i]));
+      env.checks_done++;
+      if (bursts_close[i] == bursts_open[i]) begin
+        env.check_fail($sformatf("writeback ctx %0d wrote nothing in the window", BE_FIRST + i));
+      end
+    end
+    if (pose_errors != 0) begin
+      env.check_fail($sformatf("%0d slices took no pose of their own", pose_errors));
+    end
+    be_check_busy(JOBS, "at the end of the window");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // first-pixel latency of every warm slice with a pose per slice
+
+  task automatic test_latency_pose();
+    localparam int FRAMES = 6;
+    localparam int SPF = 64 / SLICE_LINES;
+    int worst[2] = '{-1, -1};
+    int worst_reads[2] = '{0, 0};
+    int measured = 0;
+    int quiet = 0;
+    int checked_frame[2] = '{0, 0};
+    watchdog_cycles = 400_000;
+
+    // two eyes, each sampling a 48 x 48 texel area of its own 64 x 64 texture
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(10, 20, 30));
+    env.bg_color(RIGHT, pix_word(30, 20, 10));
+    env.fill_texture(RGBA8, TEX0, 256, 64, 64, 0);
+    env.fill_texture(RGBA8, TEX1, 256, 64, 64, 2);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h10), .prot(NONSECURE));
+    ctx_open(1, .ways(8'b1111_0000), .sid(8'h11), .prot(NONSECURE));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(256), .w(64), .h(64));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(256), .w(64), .h(64));
+    eye_sid[0] = 8'h10;
+    eye_sid[1] = 8'h11;
+    pose_run = 2;
+    slice_pose(0, 0);
+    slice_pose(1, 0);
+
+    // run, writing each slice's pose once the slice before it starts
+    pose_seen = '{0, 0};
+    pose_done = '{0, 0};
+    probe_on = 1'b1;
+    run_frames(0);
+    while (frames_of(0) < FRAMES || frames_of(1) < FRAMES) begin
+      @(posedge clk);
+      pose_follow(SPF);
+      for (int e = 0; e < 2; e++) begin
+        if (frames_of(e) > checked_frame[e] + 1 && checked_frame[e] + 1 < FRAMES) begin
+          checked_frame[e]++;
+          check_slices(e, checked_frame[e], SPF, 0, SPF, 1'b0);
+        end
+      end
+    end
+    probe_on = 1'b0;
+
+    // take the worst case over every slice after the first frame
+    foreach (slice_results[i]) begin
+      int e = slice_results[i].eye;
+      if (slice_results[i].frame >= 1 && slice_results[i].frame < FRAMES) begin
+        measured++;
+        if (slice_results[i].reads == 0) begin
+          quiet++;
+        end
+        if (slice_results[i].cycles > worst[e]) begin
+          worst[e] = slice_results[i].cycles;
+          worst_reads[e] = slice_results[i].reads;
+        end
+      end
+    end
+    env.checks_done++;
+    if (measured != 2 * (FRAMES - 1) * SPF) begin
+      env.check_fail($sformatf("%0d slices measured, expected %0d", measured,
+                               2 * (FRAMES - 1) * SPF));
+    end
+    if (pose_errors != 0) begin
+      env.check_fail($sformatf("%0d slices took no pose of their own", pose_errors));
+    end
+    note($sformatf("%0d of %0d measured slices read no memory while they were timed", quiet,
+                   measured));
+    for (int e = 0; e < 2; e++) begin
+      $display("first-pixel latency with a pose per slice, eye %0d: worst %0d cycles over %0d slices (target %0d), %0d reads meanwhile",
+               e, worst[e], (FRAMES - 1) * SPF, LATENCY_TARGET, worst_reads[e]);
+      if (worst[e] > LATENCY_TARGET) begin
+        env.check_fail($sformatf("eye %0d first-pixel latency %0d cycles exceeds the target of %0d",
+                                 e, worst[e], LATENCY_TARGET));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // best-effort shares and offenders
+
+  localparam int BE_WINDOW = 200_000;
+  localparam int BE_PANEL = 128;
+  localparam int BE_JOBS = 48;
+  localparam int OFFENDER_NONE = 0;
+  localparam int OFFENDER_DECERR = 1;
+  localparam int OFFENDER_THRASH = 2;
+  localparam int unsigned OFFENDER_FILL = 32'hFF20_80C0;
+
+  // Run one best-effort phase: display on both eyes, writeback contexts at
+  // weights 1:2:4 and the offender, then count write bursts over the window.
+  task automatic be_phase(input int offender, output longint unsigned bursts[BE_COUNT],
+                          output int underruns);
+    hmat_t h;
+    ref_eye_t cfg;
+    int unsigned exp_pix[];
+    bit exp_prot[];
+    longint unsigned start_bursts[BE_COUNT];
+    longint unsigned end_bursts[BE_COUNT];
+    longint unsigned start;
+    int start_underruns;
+    int resets = 0;
+    logic [31:0] status;
+    string name = (offender == OFFENDER_DECERR) ? "DECERR offender" :
+                  (offender == OFFENDER_THRASH) ? "thrashing offender" : "no offender";
+
+    note($sformatf("best-effort phase with %s", name));
+    panel_setup(BE_PANEL, BE_PANEL);
+    env.bg_color(LEFT, pix_word(40, 80, 120));
+    env.bg_color(RIGHT, pix_word(120, 80, 40));
+    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(8'h50), .prot(NONSECURE));
+    for (int e = 0; e < 2; e++) begin
+      layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(640),
+                 .w(160), .h(160));
+      make_homography(h, e == 0 ? 5.0 : -5.0, 1.0, 64.0, 64.0, 80.0, 80.0);
+      pose_write(.eye(eye_e'(e)), .h(h));
+    end
+
+    // the offender owns layer 1 of eye 1
+    if (offender == OFFENDER_DECERR) begin
+      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE),
+               .fill(OFFENDER_FILL));
+      layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(ERR_TEX), .pitch(256), .w(64),
+                 .h(64));
+      make_homography(h, 0.0, 1.0, 64.0, 64.0, 32.0, 32.0);
+      pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(32), .y0(32), .x1(96), .y1(96));
+    end else if (offender == OFFENDER_THRASH) begin
+      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE));
+      layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(THRASH_TEX), .pitch(2048),
+                 .w(512), .h(512));
+      make_homography(h, 3.0, 8.0, 64.0, 64.0, 256.0, 256.0);
+      pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(48), .y0(48), .x1(80), .y1(80));
+    end
+    be_open(BE_JOBS, 6, 2'b11);
+
+    // run the cold frame, then the window
+    sink_timing_hz(120);
+    run_frames(1);
+    start = cycle;
+    be_bursts(start_bursts);
+    start_underruns = sink0.underrun_beats + sink1.underrun_beats;
+    while (cycle - start < BE_WINDOW) begin
+      wait_cycles(2000);
+
+      // Reset the DECERR offender whenever it halts, so it reads again and
+      // takes DECERR on every read through the window.
+      if (offender == OFFENDER_DECERR) begin
+        reg_read(env.caddr(3, C_STATUS), status);
+        if (status[1] && !status[2]) begin
+          env.reg_write(env.caddr(3, C_RESET), 32'h1);
+          resets++;
+        end
+      end
+    end
+    be_bursts(end_bursts);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      bursts[i] = end_bursts[i] - start_bursts[i];
+    end
+    underruns = sink0.underrun_beats + sink1.underrun_beats - start_underruns;
+    note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d", name,
+                   cycle - start, underruns, bursts[0], bursts[1], bursts[2]));
+    be_check_busy(BE_JOBS, "at the end of the window");
+    if (offender == OFFENDER_DECERR) begin
+      note($sformatf("offender reset %0d times after a halt", resets));
+      env.checks_done++;
+      if (resets == 0) begin
+        env.check_fail("the DECERR offender never halted");
+      end
+    end
+
+    // compare the last complete frame of each eye with the model
+    for (int e = 0; e < 2; e++) begin
+      cfg = env.active_cfg[e];
+      if (offender == OFFENDER_DECERR) begin
+        cfg.ctx_halted[3] = 1'b1;
+      end
+      env.render(e, cfg, exp_pix, exp_prot);
+      if (frames_of(e) - 1 <= first_frame[e]) begin
+        env.check_fail($sformatf("eye %0d completed no frame after the cold one", e));
+      end
+      void'(compare_frame(e, frames_of(e) - 1, exp_pix, exp_prot, TOL));
+    end
+  endtask
+
+  function automatic void be_shares(input string what, input longint unsigned bursts[BE_COUNT]);
+    longint unsigned sum = 0;
+    for (int i = 0; i < BE_COUNT; i++) begin
+      sum += bursts[i];
+    end
+    env.checks_done++;
+    if (sum == 0) begin
+      env.check_fail($sformatf("%s: no writeback burst in the window", what));
+      return;
+    end
+    for (int i = 0; i < BE_COUNT; i++) begin
+      real share = real'(bursts[i]) / real'(sum);
+      real expected = real'(be_weight(i)) / 7.0;
+      real error = (share - expected) / expected;
+      $display("%s: ctx %0d weight %0d share %0.4f, expected %0.4f, off by %0.2f%% (bound 5%%)",
+               what, BE_FIRST + i, be_weight(i), share, expected, 100.0 * error);
+      if (error > SHARE_TOLERANCE || error < -SHARE_TOLERANCE) begin
+        env.check_fail($sformatf("%s: ctx %0d share %0.4f is more than 5%% from %0.4f", what,
+                                 BE_FIRST + i, share, expected));
+      end
+    end
+  endfunction
+
+  task automatic test_be_shares();
+    longint unsigned bursts[BE_COUNT];
+    int underruns;
+    watchdog_cycles = 600_000;
+    env.fill_texture(RGBA8, BASE_TEX, 640, 160, 160, 0);
+    be_phase(OFFENDER_NONE, bursts, underruns);
+    be_shares("best-effort shares over 200000 cycles", bursts);
+    env.checks_done++;
+    $display("underrun beats in the window: %0d (bound 0)", underruns);
+    if (underruns != 0) begin
+      env.check_fail($sformatf("%0d underrun beats in the window", underruns));
+    end
+  endtask
+
+  // Run without and then with the offender from the same reset state and
+  // memory seed, and compare the writeback throughput of the others.
+  task automatic test_be_offender(input int offender);
+    longint unsigned without[BE_COUNT];
+    longint unsigned with_offender[BE_COUNT];
+    int underruns_without;
+    int underruns_with;
+    string name = (offender == OFFENDER_DECERR) ? "DECERR" : "thrash";
+    watchdog_cycles = 1_200_000;
+
+    env.fill_texture(RGBA8, BASE_TEX, 640, 160, 160, 0);
+    if (offender == OFFENDER_DECERR) begin
+      slr_tb_mem_pkg::add_err_range(ERR_TEX, ERR_TEX + 256 * 65 - 1, AXI_RESP_DECERR);
+    end else begin
+      env.fill_texture(RGBA8, THRASH_TEX, 2048, 512, 512, 0);
+    end
+    be_phase(OFFENDER_NONE, without, underruns_without);
+    target_reset();
+    be_phase(offender, with_offender, underruns_with);
+
+    be_shares($sformatf("%s run without the offender", name), without);
+    be_shares($sformatf("%s run with the offender", name), with_offender);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      real move = (without[i] == 0) ? 1.0 :
+                  (real'(with_offender[i]) - real'(without[i])) / real'(without[i]);
+      env.checks_done++;
+      $display("%s: ctx %0d write bursts %0d without and %0d with the offender, moved %0.2f%% (bound 5%%)",
+               name, BE_FIRST + i, without[i], with_offender[i], 100.0 * move);
+      if (move > MOVE_TOLERANCE || move < -MOVE_TOLERANCE) begin
+        env.check_fail($sformatf("%s: ctx %0d throughput moved by %0.2f%%", name, BE_FIRST + i,
+                                 100.0 * move));
+      end
+    end
+    env.checks_done++;
+    $display("%s: underrun beats in the window %0d without and %0d with the offender (bound 0)",
+             name, underruns_without, underruns_with);
+    if (underruns_with != 0 || underruns_without != 0) begin
+      env.check_fail($sformatf("%s: underruns in the window, %0d without and %0d with the offender",
+                               name, underruns_without, underruns_with));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // lead-floor fill of a rate-limited context
+
+  task automatic test_lead_floor();
+    hmat_t h;
+    ref_eye_t cfg;
+    ref_eye_t fill_cfg;
+    longint unsigned start;
+    longint unsigned limited_bytes;
+    int fills_after_first;
+    int first_underruns;
+    real microseconds;
+    localparam int WIDTH = 2160;
+    localparam int HEIGHT = 64;
+    localparam int FRAMES = 3;
+    localparam int RATE = 2000;
+    localparam int DEPTH = 4096;
+    localparam bit [7:0] SID_BASE = 8'h20;
+    localparam bit [7:0] SID_LIMITED = 8'h23;
+    localparam int unsigned FILL3 = 32'h8040_2010;
+    watchdog_cycles = 1_000_000;
+
+    panel_setup(WIDTH, HEIGHT);
+    env.bg_color(LEFT, pix_word(200, 100, 50));
+    env.fill_texture(RGBA8, BASE_TEX, EYE_TEX_PITCH, EYE_TEX_SIZE, 128, 0);
+    env.fill_texture(RGB10A2, EYE_TEX0, EYE_TEX_PITCH, EYE_TEX_SIZE, 80, 1);
+    note("textures filled");
+
+    // base layer of ctx 0 under the full-panel layer of the limited ctx 3
+    ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(SID_BASE), .prot(NONSECURE), .out_cap(64),
+             .mshr_cap(64));
+    ctx_open(3, .weight(4), .ways(8'b0000_1100), .rd_bytes_per_us(RATE), .sid(SID_LIMITED),
+             .prot(NONSECURE), .depth(DEPTH), .fill(FILL3));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(EYE_TEX_PITCH),
+               .w(EYE_TEX_SIZE), .h(128), .border(32'hFF00_4080));
+    layer_bind(3, .eye(LEFT), .layer(1), .fmt(RGB10A2), .base(40'h80_0000_0000), .pitch(8704),
+               .w(2176), .h(2176), .border(32'h0000_0000));
+    make_homography(h, 2.0, 1.0, WIDTH / 2.0, HEIGHT / 2.0, EYE_TEX_SIZE / 2.0, 64.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    make_homography(h, 0.0, 1.0, WIDTH / 2.0, HEIGHT / 2.0, EYE_TEX_SIZE / 2.0, 40.0);
+    pose_write(.eye(LEFT), .h(h), .layer(1));
+    sink_timing_lines(WIDTH);
+
+    // run the frames, counting the limited context's reads
+    foreach (ar_bytes_of_sid[s]) begin
+      ar_bytes_of_sid[s] = 0;
+    end
+    sid_count_on = 1'b1;
+    start = cycle;
+    run_frames(1);
+    first_underruns = sink0.underrun_beats;
+    run_frames(FRAMES - 1);
+    sid_count_on = 1'b0;
+    fills_after_first = sink0.underrun_beats - first_underruns;
+
+    // the limited context stays within its bucket
+    limited_bytes = ar_bytes_of_sid[SID_LIMITED];
+    microseconds = real'(cycle - start) / 450.0;
+    env.checks_done++;
+    $display("ctx 3 read %0d bytes in %0.1f us, %0.1f bytes/us (bound %0d plus a depth of %0d)",
+             limited_bytes, microseconds, real'(limited_bytes) / microseconds, RATE, DEPTH);
+    if (real'(limited_bytes) > RATE * microseconds + DEPTH) begin
+      env.check_fail($sformatf("ctx 3 read %0d bytes, more than its bucket allows", limited_bytes));
+    end
+
+    // each pixel shows ctx 3's texels or its fill colour over ctx 0's layer
+    cfg = env.active_cfg[0];
+    fill_cfg = cfg;
+    fill_cfg.ctx_halted[3] = 1'b1;
+    for (int f = first_frame[0]; f < frames_of(0); f++) begin
+      row_check_t result = '{default: 0};
+      compare_rows(0, f, cfg, fill_cfg, 1'b1, 0, HEIGHT, result);
+      report_rows($sformatf("frame %0d, pixels of the texels or of the fill colour", f), result,
+                  f == first_frame[0]);
+    end
+
+    // no underrun after the cold frame
+    env.checks_done++;
+    $display("underrun beats: %0d in the cold frame, %0d after it (bound 0)", first_underruns,
+             fills_after_first);
+    if (fills_after_first != 0) begin
+      env.check_fail($sformatf("%0d underrun beats after the cold frame", fills_after_first));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dispatch
+
+  task automatic run_target_test(input string name, output bit found);
+    int width = 2160;
+    int height = 2160;
+    int slices = 64;
+    found = 1'b1;
+    case (name)
+      "top_target1", "top_target1_short": begin
+        if (name == "top_target1_short") begin
+          height = 128;
+          slices = 8;
+        end
+        void'($value$plusargs("T1_WIDTH=%d", width));
+        void'($value$plusargs("T1_HEIGHT=%d", height));
+        void'($value$plusargs("T1_SLICES=%d", slices));
+        test_target1(width, height, slices);
+      end
+      "top_latency_pose": test_latency_pose();
+      "top_be_shares": test_be_shares();
+      "top_be_decerr": test_be_offender(OFFENDER_DECERR);
+      "top_be_thrash": test_be_offender(OFFENDER_THRASH);
+      "top_lead_floor": test_lead_floor();
+      default: found = 1'b0;
+    endcase
+  endtask
