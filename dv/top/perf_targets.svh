@@ -264,10 +264,11 @@
 
   // Open best-effort contexts 4 to 6 at weights 1, 2 and 4, each with its
   // ring stocked with full-scale writeback jobs of alternate eyes.
-  function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes);
+  function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes,
+                                  input bit [7:0] ways = 8'b1100_0000);
     for (int i = 0; i < BE_COUNT; i++) begin
       int ctx = BE_FIRST + i;
-      ctx_open(ctx, .weight(be_weight(i)), .ways(8'b1100_0000), .sid(be_sid(i)),
+      ctx_open(ctx, .weight(be_weight(i)), .ways(ways), .sid(be_sid(i)),
                .prot(NONSECURE), .best_effort(1'b1), .out_cap(16), .mshr_cap(16));
       env.ring_setup(ctx, RING_AREA + longint'(ctx) * 40'h1_0000, ring_log2);
       for (int j = 0; j < jobs; j++) begin
@@ -412,7 +413,8 @@
 
   // The cold first frame is left out of the window, because the engine
   // starts it with an empty cache and the sink starts on its first beat.
-  task automatic test_target1(input int width, input int height, input int slices);
+  task automatic test_target1(input int width, input int height, input int slices,
+                              input int jobs);
     int spf = height / SLICE_LINES;
     int g_lo = spf;
     int g_hi = spf + slices;
@@ -438,7 +440,6 @@
     real bandwidth;
     localparam bit [7:0] SID_EYE = 8'h30;
     localparam bit [7:0] SID_QUAD = 8'h31;
-    localparam int JOBS = 12;
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured",
@@ -474,7 +475,11 @@
                  .pitch(quad_pitch), .w(quad), .h(quad), .border(32'h0000_0000));
       slice_pose(e, 0);
     end
-    be_open(JOBS, 4, 2'b11);
+    if (jobs > 0) begin
+      be_open(jobs, 4, 2'b11);
+    end else begin
+      note("writeback contexts left closed, so this run does not meet the conditions of target 1");
+    end
     sink_timing_lines(width);
 
     // run, writing each slice's pose once the slice before it starts
@@ -565,14 +570,18 @@
       note($sformatf("writeback ctx %0d (weight %0d): %0d write bursts in the window", BE_FIRST + i,
                      be_weight(i), bursts_close[i] - bursts_open[i]));
       env.checks_done++;
-      if (bursts_close[i] == bursts_open[i]) begin
+      if (jobs > 0 && bursts_close[i] == bursts_open[i]) begin
         env.check_fail($sformatf("writeback ctx %0d wrote nothing in the window", BE_FIRST + i));
       end
     end
     if (pose_errors != 0) begin
       env.check_fail($sformatf("%0d slices took no pose of their own", pose_errors));
     end
-    be_check_busy(JOBS, "at the end of the window");
+    if (jobs > 0) begin
+      be_check_busy(jobs, "at the end of the window");
+    end else begin
+      env.check_fail("writeback contexts were left closed");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -687,7 +696,7 @@
     panel_setup(BE_PANEL, BE_PANEL);
     env.bg_color(LEFT, pix_word(40, 80, 120));
     env.bg_color(RIGHT, pix_word(120, 80, 40));
-    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(8'h50), .prot(NONSECURE));
+    ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(8'h50), .prot(NONSECURE));
     for (int e = 0; e < 2; e++) begin
       layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(640),
                  .w(160), .h(160));
@@ -697,20 +706,20 @@
 
     // the offender owns layer 1 of eye 1
     if (offender == OFFENDER_DECERR) begin
-      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE),
+      ctx_open(3, .weight(1), .ways(8'b0000_1100), .sid(8'h53), .prot(NONSECURE),
                .fill(OFFENDER_FILL));
       layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(ERR_TEX), .pitch(256), .w(64),
                  .h(64));
       make_homography(h, 0.0, 1.0, 64.0, 64.0, 32.0, 32.0);
       pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(32), .y0(32), .x1(96), .y1(96));
     end else if (offender == OFFENDER_THRASH) begin
-      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE));
+      ctx_open(3, .weight(1), .ways(8'b0000_1100), .sid(8'h53), .prot(NONSECURE));
       layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(THRASH_TEX), .pitch(2048),
                  .w(512), .h(512));
       make_homography(h, 3.0, 8.0, 64.0, 64.0, 256.0, 256.0);
       pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(48), .y0(48), .x1(80), .y1(80));
     end
-    be_open(BE_JOBS, 6, 2'b11);
+    be_open(BE_JOBS, 6, 2'b11, 8'b1111_0000);
 
     // run the cold frame, then the window
     sink_timing_hz(120);
@@ -932,6 +941,7 @@
     int width = 2160;
     int height = 2160;
     int slices = 64;
+    int jobs = 12;
     found = 1'b1;
     case (name)
       "top_target1", "top_target1_short": begin
@@ -942,7 +952,8 @@
         void'($value$plusargs("T1_WIDTH=%d", width));
         void'($value$plusargs("T1_HEIGHT=%d", height));
         void'($value$plusargs("T1_SLICES=%d", slices));
-        test_target1(width, height, slices);
+        void'($value$plusargs("T1_JOBS=%d", jobs));
+        test_target1(width, height, slices, jobs);
       end
       "top_latency_pose": test_latency_pose();
       "top_be_shares": test_be_shares();
