@@ -264,11 +264,10 @@
 
   // Open best-effort contexts 4 to 6 at weights 1, 2 and 4, each with its
   // ring stocked with full-scale writeback jobs of alternate eyes.
-  function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes,
-                                  input bit [7:0] ways = 8'b1100_0000);
+  function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes);
     for (int i = 0; i < BE_COUNT; i++) begin
       int ctx = BE_FIRST + i;
-      ctx_open(ctx, .weight(be_weight(i)), .ways(ways), .sid(be_sid(i)),
+      ctx_open(ctx, .weight(be_weight(i)), .ways(8'b1100_0000), .sid(be_sid(i)),
                .prot(NONSECURE), .best_effort(1'b1), .out_cap(16), .mshr_cap(16));
       env.ring_setup(ctx, RING_AREA + longint'(ctx) * 40'h1_0000, ring_log2);
       for (int j = 0; j < jobs; j++) begin
@@ -438,9 +437,11 @@
     longint unsigned window_cycles;
     real pixels;
     real bandwidth;
+    int out_cap = 128;
     localparam bit [7:0] SID_EYE = 8'h30;
     localparam bit [7:0] SID_QUAD = 8'h31;
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
+    void'($value$plusargs("T1_OUT_CAP=%d", out_cap));
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured",
                    width, height, slices - 1));
@@ -464,9 +465,13 @@
     end
 
     // eye buffers, quads and writeback contexts
-    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(SID_EYE), .prot(NONSECURE), .out_cap(64),
+    // The eye buffers get the 128 fills that the read master sustains at
+    // 300 cycles of latency, unless +T1_OUT_CAP asks for another cap.
+    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(SID_EYE), .prot(NONSECURE),
+             .out_cap(out_cap), .mshr_cap(out_cap));
+    ctx_open(1, .weight(1), .ways(8'b0011_0000), .sid(SID_QUAD), .prot(NONSECURE), .out_cap(64),
              .mshr_cap(64));
-    ctx_open(1, .weight(1), .ways(8'b0011_0000), .sid(SID_QUAD), .prot(NONSECURE));
+    eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
       layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGB10A2), .base(eye_tex(e)),
                  .pitch(EYE_TEX_PITCH), .w(EYE_TEX_SIZE), .h(EYE_TEX_SIZE),
@@ -696,7 +701,7 @@
     panel_setup(BE_PANEL, BE_PANEL);
     env.bg_color(LEFT, pix_word(40, 80, 120));
     env.bg_color(RIGHT, pix_word(120, 80, 40));
-    ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(8'h50), .prot(NONSECURE));
+    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(8'h50), .prot(NONSECURE));
     for (int e = 0; e < 2; e++) begin
       layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(640),
                  .w(160), .h(160));
@@ -706,20 +711,20 @@
 
     // the offender owns layer 1 of eye 1
     if (offender == OFFENDER_DECERR) begin
-      ctx_open(3, .weight(1), .ways(8'b0000_1100), .sid(8'h53), .prot(NONSECURE),
+      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE),
                .fill(OFFENDER_FILL));
       layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(ERR_TEX), .pitch(256), .w(64),
                  .h(64));
       make_homography(h, 0.0, 1.0, 64.0, 64.0, 32.0, 32.0);
       pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(32), .y0(32), .x1(96), .y1(96));
     end else if (offender == OFFENDER_THRASH) begin
-      ctx_open(3, .weight(1), .ways(8'b0000_1100), .sid(8'h53), .prot(NONSECURE));
+      ctx_open(3, .weight(1), .ways(8'b0011_0000), .sid(8'h53), .prot(NONSECURE));
       layer_bind(3, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(THRASH_TEX), .pitch(2048),
                  .w(512), .h(512));
       make_homography(h, 3.0, 8.0, 64.0, 64.0, 256.0, 256.0);
       pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(48), .y0(48), .x1(80), .y1(80));
     end
-    be_open(BE_JOBS, 6, 2'b11, 8'b1111_0000);
+    be_open(BE_JOBS, 6, 2'b11);
 
     // run the cold frame, then the window
     sink_timing_hz(120);
