@@ -556,7 +556,7 @@
       env.checks_done++;
       $display("target 1 eye %0d: %0d underrun beats over %0d slices (bound 0), %0d in the cold frame before them",
                e, underruns, slices, underruns_open[e]);
-      $display("target 1 eye %0d: smallest lead %0.2f lines over %0d rows (no bound stated; the lead floor is 2)",
+      $display("target 1 eye %0d: smallest lead %0.2f lines of rows at the line FIFO over the scan line, %0d rows (no bound stated; the lead floor is 2)",
                e, lead_min[e], lead_samples[e]);
       if (underruns != 0) begin
         env.check_fail($sformatf("eye %0d: %0d underrun beats over %0d slices", e, underruns,
