@@ -311,6 +311,10 @@
   int pose_run = 0;
   int pose_width = 0;
   int pose_height = 0;
+  int pose_done[2] = '{0, 0};
+  int pose_seen[2] = '{0, 0};
+  int pose_errors = 0;
+  int pose_taken[2][int];
 
   function automatic real t1_angle(input int eye, input int slice);
     int phase = (slice + 16 * eye) % 64;
@@ -357,26 +361,29 @@
     ref_eye_t cfg = env.active_cfg[eye];
     hmat_t h0;
     hmat_t h1;
-    slice_homography(eye, g, h0, h1);
+    slice_homography(eye, pose_taken[eye].exists(g) ? pose_taken[eye][g] : g, h0, h1);
     cfg.layer[0].h = h0;
     cfg.layer[1].h = h1;
     return cfg;
   endfunction
 
-  int pose_done[2] = '{0, 0};
-  int pose_seen[2] = '{0, 0};
-  int pose_errors = 0;
-
-  // After slice g of an eye starts, write the pose of slice g + 1.
+  // After slice g of an eye starts, write the pose of slice g + 1. A slice
+  // whose first row pair is skipped after an underrun shows no first slot,
+  // so it and the slices up to the next one seen keep the last pose written.
   function automatic void pose_follow(input int spf);
     for (int e = 0; e < 2; e++) begin
       if (env.eyes_on[e] && slice_count[e] != pose_seen[e]) begin
         int g = slice_frame[e] * spf + slice_last_y[e] / SLICE_LINES;
         pose_seen[e] = slice_count[e];
-        if (g != pose_done[e]) begin
+        if (g < pose_done[e]) begin
           pose_errors++;
-          env.check_fail($sformatf("eye %0d started slice %0d while slice %0d was due", e, g,
+          env.check_fail($sformatf("eye %0d started slice %0d after slice %0d", e, g,
                                    pose_done[e]));
+        end else if (g > pose_done[e]) begin
+          note($sformatf("eye %0d slices %0d to %0d showed no first slot", e, pose_done[e], g - 1));
+          for (int k = pose_done[e]; k <= g; k++) begin
+            pose_taken[e][k] = pose_done[e];
+          end
         end
         slice_pose(e, g + 1);
         pose_done[e] = g + 1;
