@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model mutants clean target1
+.PHONY: all lint elab test model mutants clean
 
 all: lint test elab
 
@@ -39,6 +39,7 @@ mutants:
 	python3 scripts/mutants.py run
 
 # zero underruns over 64 slices per eye on full panels, outside CI
+.PHONY: target1
 target1:
 	TEST_LIST=dv/long_tests.list TESTS=top_target1 TEST_TIMEOUT=7200 SIM_OUT=$(BUILD)/long \
 	  bash dv/run_tests.sh
