@@ -444,7 +444,7 @@
     longint unsigned window_cycles;
     real pixels;
     real bandwidth;
-    int out_cap = 128;
+    int out_cap = 255;
     localparam bit [7:0] SID_EYE = 8'h30;
     localparam bit [7:0] SID_QUAD = 8'h31;
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
@@ -472,10 +472,11 @@
     end
 
     // eye buffers, quads and writeback contexts
-    // The eye buffers get the 128 fills that the read master sustains at
-    // 300 cycles of latency, unless +T1_OUT_CAP asks for another cap.
+    // The eye buffers get 128 fills, the figure that sustains 12 GB/s at 300
+    // cycles of latency. A 64-byte line is two single-beat reads, so the
+    // read cap is 255 unless +T1_OUT_CAP asks for another.
     ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(SID_EYE), .prot(NONSECURE),
-             .out_cap(out_cap), .mshr_cap(out_cap));
+             .out_cap(out_cap), .mshr_cap(128));
     ctx_open(1, .weight(1), .ways(8'b0011_0000), .sid(SID_QUAD), .prot(NONSECURE), .out_cap(64),
              .mshr_cap(64));
     eye_sid = '{SID_EYE, SID_EYE};
