@@ -87,12 +87,6 @@ module slr_top
   logic [NUM_EYES-1:0]               capture;
   logic [NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic [NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                              sweep_valid;
-  logic [7:0]                        sweep_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              sweep_ready;
-  logic                              sweep_done;
   owner_t [NUM_SLOTS_BIND-1:0]       slot_owner;
 
   // context state
@@ -129,9 +123,7 @@ module slr_top
 
   // display progress
   logic [NUM_EYES-1:0][15:0]         lines_consumed;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               lead_low;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EYES-1:0]               underrun_evt;
   logic [NUM_EYES-1:0]               frame_done_evt;
   logic                              rd_idle;
@@ -183,16 +175,11 @@ module slr_top
   logic [NUM_CTX-1:0]                ctx_limited;
   logic                              sweep_valid;
   logic [7:0]                        sweep_key;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                              sweep_ready;
   logic                              sweep_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The scheduler, read master and register file do not drive these in this build.
-  assign lead_low    = '0;
+  // The read master does not drive this in this build.
   assign ctx_limited = '0;
-  assign sweep_valid = 1'b0;
-  assign sweep_key   = '0;
 
   // registers
   slr_csr u_csr (
@@ -277,11 +264,6 @@ module slr_top
     .o_reset_busy     (reset_busy),
     .o_reset_done_evt (reset_done_evt)
   );
-
-  // The texture cache does not answer sweeps yet, so they are tied off and a
-  // binding commit that needs a swept key waits.
-  assign sweep_ready = 1'b0;
-  assign sweep_done  = 1'b0;
 
   // slice scheduler and quad walker
   slr_sched u_sched (
