@@ -22,11 +22,13 @@ First review
        layer into 16 sets, so LRU evicts each line before the next row
        pair reuses it (12.9 bytes per pixel at 0 degrees).
      - high
-     - Bank bits {tx[1:0], ty[1:0]} plus four bits hashed from tx[7:2],
-       ty[3:2] and the surface, so a tile row spreads over 64 sets.
+     - Bank bits {tx[1:0], ty[1:0]} plus four bits folded from every
+       higher tile-coordinate bit of the line, the surface key and the
+       plane, so a tile row spreads over all sets.
      - top_bytes_0deg and top_bytes_10deg (read bytes per output pixel
        on a full-width layer). The underrun run at the reference load is
-       not yet built.
+       make target1 and top_target1_short, which miss target 1 and are
+       listed as known issues.
    * - At 10 degrees the two eyes' interleaved row pairs touch about 2,400
        lines between reuses, more than the 2,048 the cache holds, so LRU
        traffic reaches 18.5 to 20 GB/s.
@@ -46,8 +48,9 @@ First review
      - high
      - A best-effort miss takes an MSHR only when its read can leave at
        once, under a per-context cap and a shared best-effort cap.
-     - tcache_be (caps and read permission). The isolation run with a
-       thrashing context is not yet built.
+     - tcache_be (caps and read permission), tcache_retry. The isolation
+       run with a thrashing context is top_be_thrash, a listed known
+       failure.
    * - A best-effort tile of a throttled context holds the walker, so a
        due row pair waits about 60 microseconds.
      - high
@@ -68,25 +71,25 @@ First review
      - high
      - Bindings are double-banked, the commit point is the launch of the
        slice-0 mesh prefetch, and each slot carries its binding bank.
-     - sched_commit, csr_commit. A top-level rebind test is not yet
-       built.
+     - sched_commit, csr_commit, top_mesh_rebind.
    * - With 32-byte bank words a footprint taller than four rows hits one
        bank twice, so mesh mode with chromatic aberration needs 156% of
        the slot rate.
      - high
      - Whole-line bank words, 16 banks of 128 x 512 bits chosen by
        {tx[1:0], ty[1:0]}.
-     - tcache_straddle. Slots per clock in mesh mode with chromatic
-       aberration are not yet measured at the top level.
+     - tcache_straddle, top_mesh_ca and top_mesh_rate (both outputs
+       drain at full rate in mesh mode). The cache's own slots per clock
+       in mesh mode are not measured.
    * - With one real-time queue for both eyes, a warm slice's first slot
        waits behind the other eye's missing tail, so the first pixel
        leaves after more than 410 cycles.
      - medium
      - One real-time queue and one sharpen instance per eye, interleaved
        at quad boundaries.
-     - top_latency (the other eye's lines missing). It measures 483
-       cycles against the 300-cycle target and is a listed known
-       failure.
+     - top_latency (the other eye's lines missing, 270 cycles) and
+       top_latency_pose (a pose per slice), which measures 347 cycles on
+       eye 1 and is a listed known failure.
    * - After a block reset, responses to reads and writes issued before
        it match new requests on the same IDs.
      - high
@@ -104,8 +107,8 @@ First review
      - high
      - Once a slot of a context is parked, later slots of that context
        queue behind it.
-     - Not yet built. The cache keeps one best-effort queue in order
-       across contexts and has no retry buffer yet.
+     - tcache_retry (a blocked best-effort context beside both eyes and
+       another best-effort context at full rate).
    * - Best-effort reads of other contexts' surfaces carry the job
        context's stream ID.
      - none
@@ -144,10 +147,10 @@ Second review
      - high
      - MSHR caps apply to every context. Below a two-line lead, quads
        waiting on a context over its limits complete with its fill colour.
-       This fill is specified but not yet built.
      - axi_rd_unit (a context with an empty bucket and a full queue holds
-       no other context's read and is flagged on ``o_ctx_limited``). The
-       fill-colour completion is not yet built.
+       no other context's read and is flagged on ``o_ctx_limited``),
+       tcache_leadfill. The user's example at the top level is
+       top_lead_floor, a listed known failure.
    * - In side-by-side layout one output must carry 560 million beats per
        second at 120 Hz, above the 450 MHz beat rate.
      - high
@@ -158,10 +161,9 @@ Second review
        two frames, and a suspended tile can resume with another mesh.
      - medium
      - The specification now has a job render the bindings and poses of
-       its start, with the buffers kept until it completes. The design does
-       not do this yet.
-     - sched_walker (jobs across pose and binding commits on capture
-       banks) and csr_commit (captures kept across commits), unit level.
+       its start, with the buffers kept until it completes. Each eye has
+       two capture banks.
+     - sched_walker, csr_commit, top_wb_capture, top_wb_capture_banks.
    * - A layer with an odd height is filled past its last row, and the
        read can hit an unmapped page and halt the context.
      - medium
