@@ -225,32 +225,55 @@ Top-level tests
    * - ``top_yuv420``, ``top_yuv420_sited``
      - YUV 4:2:0 of odd width and height over an RGBA8 layer, both
        matrices and sitings, frames against the floating-point model too
+   * - ``top_latency_pose``
+     - worst first-pixel latency over every warm slice of both eyes with a
+       new pose before each slice boundary
+   * - ``top_target1_short``, ``make target1``
+     - target 1: base layer at 1.3x and a quarter-coverage quad layer,
+       rotation up to 10 degrees per slice, latency 150 to 400 cycles,
+       three writeback jobs, underruns, smallest lead, read bandwidth and
+       bytes per pixel (``make target1`` at 2160 x 2160 over 64 slices)
+   * - ``top_be_shares``, ``top_be_decerr``, ``top_be_thrash``
+     - target 4 with the display running: shares at weights 1:2:4 over
+       200,000 cycles, and the others' write bursts with and without a
+       DECERR context or a context thrashing at 8x minification
+   * - ``top_lead_floor``
+     - a context limited to 2000 bytes per microsecond owning a full-panel
+       RGB10A2 layer over another context's base layer, each pixel its
+       texel or its fill colour, no underrun
+   * - ``top_mesh_two_layers``, ``top_mesh_ca``, ``top_mesh_plain``,
+       ``top_mesh_border``, ``top_mesh_offpanel``, ``top_mesh_wrap``,
+       ``top_mesh_rebind``, ``top_mesh_writeback``
+     - mesh mode beside homography, chromatic offsets, vertices outside
+       the source, off-panel mesh layers, address wrap, mesh turned on,
+       moved and off at frame boundaries, writeback of a mesh layer
+   * - ``top_mesh_slverr``, ``top_mesh_decerr``
+     - a failed mesh read faults the layer's owner only
+   * - ``top_mesh_rate``, ``top_mesh_bytes_0deg``, ``top_mesh_bytes_10deg``
+     - both outputs at one beat per clock in mesh and homography mode,
+       read bytes per output pixel in mesh mode
+   * - ``model_vs_float_mesh``
+     - target 3 on a barrel mesh with lateral colour and a random smooth
+       mesh
+
 
 Planned cases
 -------------
 
-These cases are specified but have no test yet, because the logic behind
-them is not built or the run is not written.
+These cases are specified but have no test yet, because the run is not
+written.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Expected outcome
-   * - A real-time context limited to 2000 bytes per microsecond owns a
-       full-panel RGB10A2 layer beside another context's base layer
-     - the other context's display has no underrun, and the limited
-       context's quads come out in its fill colour once the lead is below
-       two lines
    * - A writeback job of 1.17 million quads spanning a frame commit, with a
        tile suspended across it
      - the captured image equals one frame
-   * - Zero underruns over 64 slices per eye at 120 Hz, base layer and quad,
-       10 degrees, latency 150 to 400 cycles, three writeback jobs
-     - no underrun
-   * - Best-effort shares with a DECERR context and a context thrashing at
-       8x minification
-     - the others' throughput moves by under 5% and no underrun
-   * - Mesh mode with a chromatic-aberration mesh, and a rebind with the
-       commit in the last cycle before the frame commit point
-     - frames equal the model, one slot per clock at the lookup
+   * - A mesh rebind with the commit in the last cycle before the frame
+       commit point
+     - the frame after it is wholly old or wholly new
+   * - A writeback tile of a mesh-mode layer that resumes after another
+       context's tile, and a mesh read error on a writeback tile
+     - the tile rereads its vertices, and the job's context faults alone
