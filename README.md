@@ -36,7 +36,7 @@ software is `include/slr_regs.h`.
 | `doc/` | specification and design documents (reStructuredText) |
 | `include/` | C register header |
 | `model/` | Murphi models of the texel cache protocol |
-| `syn/` | Yosys elaboration script, equivalence proofs of mutants in `syn/eqy/` |
+| `syn/` | Yosys elaboration script, ASAP7 synthesis and timing scripts, equivalence proofs of mutants in `syn/eqy/` |
 | `scripts/` | mutant drawing, running and equivalence proofs |
 
 ## Use
@@ -48,7 +48,9 @@ The test command is `make lint elab test mutants`, which `.ci/run` calls.
 | `make lint` | Verilator `-Wall` and slang on `rtl/slr.f`, waivers in `rtl/lint.vlt` with reasons |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
-| `make mutants` | the 30 deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
+| `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
+| `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
+| `make synth` | ASAP7 synthesis in the OpenROAD flow's synthesis step, then OpenSTA at 450 MHz at the slow corner; prints cells, area and macros per unit, WNS, TNS and the 20 worst paths; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -58,87 +60,107 @@ reported apart. They do not fail the run.
 
 ## Status
 
-The design elaborates end to end and runs display frames through the real
-registers, cache and read master, compared pixel by pixel with the
-bit-exact reference model. Each unit has its own tests, and the texel
+The design runs display frames and writeback jobs through the real
+registers, mesh fetch, cache and read master, compared pixel by pixel with
+the bit-exact reference model. Each unit has its own tests, and the texel
 cache has a testbench of its own.
 
 | Feature | State |
 | --- | --- |
-| APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`) |
-| Slice scheduler by lead, quad walker with coverage masks, background and YUV slots, pose and binding commits | built, tested (`sched_*`) |
-| Best-effort deficit round robin, tiles, credits and suspension | built, tested at unit level (`sched_walker`, `sched_drr`) |
-| Homography-only positions | built, tested (`mesh_pos`) |
-| Mesh fetch and mesh interpolation | not built |
+| APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`, `top_iso_irq`) |
+| Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
+| Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
+| Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
+| Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `top_wb_capture*`); shares miss target 4 at the top level |
+| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
-| Texel cache: 16 banks, hashed sets, MSHRs with merging, pins, next-row replacement, per-eye queues, caps | built, tested (`tcache_*`) |
-| AXI4 read master: ID pool with per-context ownership, token buckets, caps | built, tested (`axi_rd_unit`) |
-| RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`) |
-| 3x3 sharpen per eye | built, tested (`sharp_unit`) |
+| Texel cache: 16 banks, folded set index, MSHRs with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
+| AXI4 read master: per-context queues, ID pool with per-context ownership, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
+| RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`, `top_yuv420*`) |
+| 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
-| Writeback master | built, tested (`out_writeback`, `top_apb_after_reset` at scale 1) |
-| Descriptor rings and context reset | built, tested (`ctxq_unit`) |
-| Fault capture and containment | built, tested (`fault_unit`, `top_decerr`) |
+| Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
+| Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
+| Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
-Measured results, each from `make test` on the test named:
+Measured results, each from `make test` on the test named unless another
+target is named:
 
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
-| Channels within 1 LSB of the floating-point model, single-layer warps, two layers, YUV | 99.5% | 99.74% or more | `model_vs_float`, `model_vs_float_mix` |
-| Channels within 1 LSB with sharpen | 99.5% | 98.00% (max error 1.38 LSB) | `model_vs_float_mix` |
-| Largest error against the floating-point model | 4 LSB | 1.59 LSB | `model_vs_float`, `model_vs_float_mix` |
+| Channels within 1 LSB of the floating-point model, single-layer warps, two layers, sharpen | 99.5% | 100% (smallest share) | `model_vs_float`, `model_vs_float_mix` |
+| Channels within 1 LSB, YUV case of odd size | 99.5% | 99.91% | `model_vs_float_mix` |
+| Channels within 1 LSB, mesh cases | 99.5% | 99.91% smooth mesh, 98.81% red of the barrel mesh | `model_vs_float_mesh` |
+| Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
+| Largest error against the floating-point model | 4 LSB | 3.22 LSB | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
-| First pixel of a warm slice | 300 cycles | 483 cycles worst | `top_latency` |
-| Read bytes per output pixel, full-width RGB10A2 layer, 0 degrees | none stated | 2.01 | `top_bytes_0deg` |
-| Read bytes per output pixel, 10 degrees | none stated | 2.45 | `top_bytes_10deg` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
+| First pixel of a warm slice, static pose | 300 cycles | 245 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 275 (eye 0), 347 (eye 1) | `top_latency_pose` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 72,574 and 72,109 of 138,240, smallest lead -2.6 lines | `top_target1_short` |
+| Read bandwidth and bytes per output pixel at the target 1 load | none stated | 5.29 GB/s, 4.42 (4.60 with writeback) | `top_target1_short` |
+| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 1.99 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
+| Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3412, 0.3300, 0.3288 | `top_be_shares` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
-
-The accuracy figures come from the bit-exact model on the generated cases of
-`dv/tests/cases/`, and the top-level tests show that the design's frames
-equal the model's. The underrun target over 64 slices at 120 Hz with three
-writeback jobs, and the isolation target with a thrashing context, are not
-yet measured.
+| Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
+| Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
+| Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 
 ## Known issues
 
 Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
-- Sharpen runs on composited pixels rounded to 10 bits, so the sharpen case
-  misses the 99.5% share within 1 LSB (98.00%). Carrying the four fraction
-  bits into sharpen is the intended fix (`model_vs_float_mix`).
-- The first pixel of a warm slice takes up to 483 cycles against 300,
-  because the cache refetches lines of a static 20 KB area every frame
-  (`top_latency`). With a smaller area the pipeline alone measured 82 cycles.
-- Mesh mode is not built. A layer bound with MESH set gets pixel-centre
-  positions, and no mesh is fetched.
-- The texel cache has no best-effort retry buffer and one best-effort queue
-  for every context, so a blocked best-effort miss stalls the lookup,
-  display slots included, and one best-effort context can wait behind
-  another.
-- A real-time context limited below its layer's bandwidth can hold its eye's
-  queue and make the other contexts' display underrun. The specified fill
-  of starved quads below a two-line lead is not built.
-- A writeback job uses the eye's bindings and poses current at each quad,
-  not those at its start as specified, so a job spanning a frame commit
-  mixes two frames.
-- A client of the read master whose request names a context with a full
-  queue stalls its other contexts' requests too.
-- The surface key of a slot wraps after 32 rebinds, after which a line left
-  from the earlier binding could hit.
-- After a SLOT_OWNER change the new owner can read the previous owner's
-  binding values, and a binding commit from any context commits every slot
-  of the eye.
-- No synthesis, timing or layout has been run (`make synth` and `make pnr`
-  are not built). The read master's response path and the cache's tag stage
-  are the paths expected to be longest.
-- Of the 30 mutants, 25 are killed by tests, rows 23 and 15 are proved
-  equivalent, rows 5 and 30 are waived with the reasons in
-  `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
-  undecided after 15 minutes (`dv/mutants_open.tsv`).
-- SymbiYosys proofs of the three stated properties, line and branch coverage, and the top-level underrun
-  and isolation runs are not built.
-- A late-underrunning eye stays behind the scanout line for the rest of the
-  frame, filling every line, although the engine is faster than the sink
-  (`top_underrun` shows it; the specification states no recovery bound).
+- Display throughput misses target 1. At the reference load, slices through
+  the quad rows take about 38,000 cycles against the 26,672 of a sink slice,
+  so both eyes underrun (`top_target1_short`, `make target1`). The texel
+  cache fills a 64-byte line with two single-beat reads, one per texel row.
+- A context limited to 2000 bytes/us that owns a full-panel layer reads
+  about 1490 bytes/us, so it is never limited and the lead-floor fill does
+  not start, while its eye underruns on miss throughput (`top_lead_floor`).
+- Best-effort shares at the top level follow the retire rate, not the
+  weights, because each context holds at most 64 writeback slots between
+  issue and retire (`top_be_shares`). Best-effort writeback makes the
+  displays underrun, a DECERR context moves the others' write bursts by up
+  to 18%, and a context thrashing at 8x minification stops best-effort work
+  (`top_be_decerr`, `top_be_thrash`). Three writeback jobs with late write
+  responses make output 1 underrun by 29 beats (`top_wb_errors`).
+- With a new pose before every slice, eye 1's worst first pixel takes 347
+  cycles against 300 (`top_latency_pose`).
+- A context reset raises RESET_DONE about 3,300 cycles after the last drain
+  event against the specified 32 (`top_iso_ctx_reset`).
+- YUV layers with saturated chroma miss the 99.5% share on blue, because
+  the specification truncates u, v and the chroma point to 1/256 texel
+  under a Cb gain of about 2.1 (`top_yuv420`, `top_yuv420_sited`).
+- The barrel mesh case misses the 99.5% share on red within one texel of
+  the texture edge, where the truncated position meets a contrasting border
+  colour (`model_vs_float_mesh`).
+- A writeback tile of a mesh-mode layer holds the slot path, display slots
+  included, while its vertices are read, so a slow best-effort context
+  delays display slots. Each vertex row is read twice, once by each slice
+  that uses it. The cache's slots per clock in mesh mode are not measured.
+- A best-effort quad that starts leaving its queue before its last pass is
+  looked up, and whose last pass then parks, locks the cache output until
+  its context has room. A nearly full retry buffer holds the lookup.
+  Neither has a test.
+- A context whose write responses are held stalls the filter and both
+  displays until its watchdog halts it, and a context with 32 responses
+  outstanding can hold the shared write queue. Both were found by reading
+  the RTL and have no test.
+- At most two writeback jobs per eye hold distinct captures, and further
+  jobs wait. The line after a skipped row pair is sharpened with undefined
+  values above it, as specified. During an owner change a mesh quad of the
+  old owner already in flight can lose its mesh positions.
+- `make synth` has not completed on the full design. A run was stopped
+  after 73 minutes in fine synthesis, because the design is over a million
+  cells (`slr_xform` alone has 442,000), so whole-chip WNS, TNS, area and
+  macro count are unmeasured. Unit runs of the same flow and SDC met
+  450 MHz for `slr_axi_rd` (+46.7 ps worst slack after its tracker was
+  registered), `slr_xform` (+451 ps) and one `slr_pdiv` lane (+833 ps).
+  No layout (`make pnr`) or gate-level simulation has been run.
+- Mutant row 7 is open: its equivalence proof was undecided after
+  15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29 left the table
+  when the read master and divider lines they changed were rewritten.
+- SymbiYosys proofs of the three stated properties and line and branch
+  coverage are not built.
