@@ -737,6 +737,15 @@ real-time and best-effort contexts alike share those slots by deficit round
 robin, in proportion to their contexts' ``WEIGHT``. A job's reads keep its
 context's class.
 
+A context holds at most 64 writeback slots between issue and retire. When
+the context whose turn it is in the round robin has reached that limit, the
+scheduler waits for its slots to retire and gives no writeback slot to
+another context meanwhile. The shares therefore follow ``WEIGHT`` also when
+retires, rather than free slots, limit the writeback rate. Note that a
+context whose own writes are slow holds back the writeback work of the other
+contexts for the rest of its turn. A halted context or one being reset loses
+its turn at once.
+
 Faults
 ~~~~~~
 

@@ -109,6 +109,8 @@ module slr_sched_tb;
   int                                         peak_held;
   int                                         retire_pct;
   int                                         issued_slots      [ NUM_CTX];
+  bit                                         count_limited = 1'b0;
+  int                                         limited_cycles;
 
   // pose and binding shadow registers, copied on a flip
   pose_t       [NUM_EYES-1:0][NUM_LAYERS-1:0] pose_shadow;
@@ -653,6 +655,11 @@ module slr_sched_tb;
           retire_valid <= 1'b0;
           retire <= '0;
         end
+      end
+      // count cycles in which a writeback context sits at its credit limit
+      if (count_limited && ((flight_be[5] > BE_CREDITS - 8) || (flight_be[6] > BE_CREDITS - 8)
+                            || (flight_be[7] > BE_CREDITS - 8))) begin
+        limited_cycles++;
       end
       if (held_ctx >= 0) begin
         peak_held = (flight_be[held_ctx] > peak_held) ? flight_be[held_ctx] : peak_held;
@@ -1317,7 +1324,7 @@ module slr_sched_tb;
   endtask
 
   // weighted shares of three backlogged writeback contexts
-  task automatic test_drr();
+  task automatic test_drr(input int retire_rate);
     int total;
     int weight_sum;
     start_pass(32'h00d0_0d1e);
@@ -1328,17 +1335,22 @@ module slr_sched_tb;
     consume_auto = 1'b0;
     be_on = 1'b1;
     job_fixed = 1'b1;
-    retire_pct = 100;
+    retire_pct = retire_rate;
+    $display("retire rate %0d%% of cycles", retire_rate);
     run_cycles(2000);
     for (int c = 0; c < NUM_CTX; c++) begin
       issued_slots[c] = 0;
     end
+    limited_cycles = 0;
+    count_limited = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(20000);
-      $display("cycle %0d: slots %0d/%0d/%0d, %0d quads checked", cyc, issued_slots[5],
-               issued_slots[6], issued_slots[7], quads_checked);
+      $display("cycle %0d: slots %0d/%0d/%0d, %0d quads checked, %0d credit-limited cycles", cyc,
+               issued_slots[5], issued_slots[6], issued_slots[7], quads_checked, limited_cycles);
       $fflush();
     end
+    count_limited = 1'b0;
+
     total = issued_slots[5] + issued_slots[6] + issued_slots[7];
     weight_sum = 0;
     for (int c = 5; c < NUM_CTX; c++) begin
@@ -1354,7 +1366,14 @@ module slr_sched_tb;
       check((share >= want * 0.95) && (share <= want * 1.05), $sformatf(
             "context %0d share off by more than 5%%", c));
     end
-    check(total > 100000, "too few writeback slots in the share run");
+
+    // check that the run was limited the way it meant to be
+    if (retire_rate < 100) begin
+      check(limited_cycles > 100000, "retires did not hold the contexts at their credit limit");
+      check(total > 200000 * retire_rate / 100 * 9 / 10, "retire slots left unused");
+    end else begin
+      check(total > 100000, "too few writeback slots in the share run");
+    end
   endtask
 
   initial begin
@@ -1381,7 +1400,8 @@ module slr_sched_tb;
       "walker": test_walker();
       "slack": test_slack();
       "commit": test_commit();
-      "drr": test_drr();
+      "drr": test_drr(100);
+      "drr_retire": test_drr(40);
       "recover": test_recover();
       default: check(0, {"unknown test ", test_name});
     endcase
