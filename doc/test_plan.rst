@@ -35,6 +35,10 @@ Unit tests
        credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
        real-time context
+   * - ``sched_drr_retire``
+     - DRR shares of three writeback contexts at weights 1, 2 and 4 when
+       retires, taken in issue order on 40% of cycles, hold the contexts at
+       their credit limit, and no retire slot lost to the wait
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
@@ -160,8 +164,9 @@ Top-level tests
        fault on the descriptor fetch, context reset of the halted contexts
    * - ``top_iso_ctx_reset``
      - context reset with reads outstanding and interleaved out of order
-       with another context's, drain, fill colour, invalidated lines, a job
-       in the first cycle after RESET_DONE
+       with another context's, drain, RESET_DONE within 32 cycles of the
+       last drain event, fill colour, invalidated lines, a job in the first
+       cycle after RESET_DONE
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends

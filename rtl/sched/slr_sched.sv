@@ -135,6 +135,7 @@ module slr_sched
   logic        [   NUM_CTX-1:0]                               be_ok;
   logic                                                       rt_pick;
   logic                                                       rt_eye;
+  logic                                                       be_turn;
   logic                                                       be_pick;
   logic        [ CTX_IDX_W-1:0]                               be_ctx;
   logic        [   NUM_CTX-1:0]                               be_visit;
@@ -386,28 +387,33 @@ module slr_sched
     // a context that finished its job in this cycle is not picked again, and a
     // job that has not started waits for a capture of its eye
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c] && credit_ok[c]
+      be_ok[c] = runnable[c]
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
 
     // keep the current context while it has deficit, else visit the others in turn
-    be_pick  = 1'b0;
+    be_turn  = 1'b0;
     be_ctx   = rr_ptr_r;
     be_visit = '0;
     if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0)) begin
-      be_pick = 1'b1;
+      be_turn = 1'b1;
     end else begin
       for (int k = 0; k < NUM_CTX; k++) begin
-        if (!be_pick && be_ok[rr_order[k]]) begin
+        if (!be_turn && be_ok[rr_order[k]]) begin
           be_visit[rr_order[k]] = 1'b1;
           if (deficit_after[rr_order[k]] > 0) begin
-            be_pick = 1'b1;
+            be_turn = 1'b1;
             be_ctx  = rr_order[k];
           end
         end
       end
     end
+
+    // A context out of credits keeps its turn and the others wait. Passing the
+    // turn on would hand each returned credit to whichever context owns it,
+    // so the shares would follow the retires instead of the weights.
+    be_pick = be_turn && credit_ok[be_ctx];
   end
 
   // deficit of each context after a visit grants its quantum
@@ -630,7 +636,7 @@ module slr_sched
         end
         be_used_r[c] <= used;
       end
-      if (decide && !rt_pick && be_pick) begin
+      if (decide && !rt_pick && be_turn) begin
         rr_ptr_r <= be_ctx;
       end
     end

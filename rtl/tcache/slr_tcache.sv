@@ -131,6 +131,8 @@ module slr_tcache
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
+  logic                                                     in_counted;
+  logic                                                     out_counted;
 
   // Register the input so that lookup stalls never reach the input ready.
   slr_skid #(
@@ -497,14 +499,22 @@ module slr_tcache
   end
 
   // count slots inside per context
+  // Leave out fill and background slots, which read nothing. A context being
+  // reset keeps issuing fill slots for its layers, and background slots carry
+  // context 0, so counting either would hold the drain until the frame ends.
+  assign in_counted = i_in.slot.be || (!i_in.slot.bg && !i_in.slot.fill);
+  assign out_counted = o_out.slot.be || (!o_out.slot.bg && !o_out.slot.fill);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slots_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         slots_r[c] <= slots_r[c]
-            + SLOT_CNT_W'(i_in_valid && o_in_ready && (i_in.slot.ctx == c[CTX_W-1:0]))
-            - SLOT_CNT_W'(o_out_valid && i_out_ready && (o_out.slot.ctx == c[CTX_W-1:0]));
+            + SLOT_CNT_W'(i_in_valid && o_in_ready && in_counted
+                          && (i_in.slot.ctx == c[CTX_W-1:0]))
+            - SLOT_CNT_W'(o_out_valid && i_out_ready && out_counted
+                          && (o_out.slot.ctx == c[CTX_W-1:0]));
       end
     end
   end
