@@ -741,10 +741,11 @@ A context holds at most 64 writeback slots between issue and retire. When
 the context whose turn it is in the round robin has reached that limit, the
 scheduler waits for its slots to retire and gives no writeback slot to
 another context meanwhile. The shares therefore follow ``WEIGHT`` also when
-retires, rather than free slots, limit the writeback rate. Note that a
-context whose own writes are slow holds back the writeback work of the other
-contexts for the rest of its turn. A halted context or one being reset loses
-its turn at once.
+retires, rather than free slots, limit the writeback rate. Note that the
+other contexts get no writeback slot while the context waits, so a context
+whose slots retire slowly (one held by its own read limits, for example)
+lowers the writeback rate of every context for the rest of its turn. A
+halted context or one being reset loses its turn at once.
 
 Faults
 ~~~~~~

@@ -71,7 +71,8 @@ Unit tests
      - hits and misses under reordering, bank straddles, fills inside the
        plane, way masks and halts, chroma edges, lookup deadlock, caps
        counted from the read ports, quad-boundary arbitration, the Murphi
-       counterexamples
+       counterexamples, fill and background slots that never hold their
+       context busy
    * - ``tcache_retry``
      - a best-effort context with its reads held, read permission low and
        its MSHR cap reached, beside both eyes and another best-effort

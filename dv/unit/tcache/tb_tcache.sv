@@ -161,13 +161,16 @@ module tb_tcache;
     end
   end
 
-  // a context is busy while it has slots inside or reads of a live MSHR out
+  // a context is busy while it has slots that can read inside or reads of a live MSHR out
   always @(posedge clk) begin
     if (rst_n && !hold_in_reset) begin
       bit want_busy[NUM_CTX];
       for (int c = 0; c < NUM_CTX; c++) want_busy[c] = 0;
       for (int q = 0; q < NUM_STREAMS; q++) begin
-        foreach (expect_q[q][k]) want_busy[expect_q[q][k].in.slot.ctx] = 1;
+        foreach (expect_q[q][k]) begin
+          slot_t slot = expect_q[q][k].in.slot;
+          if (slot.be || (!slot.bg && !slot.fill)) want_busy[slot.ctx] = 1;
+        end
       end
       foreach (mem_q[k]) begin
         if (!halted_now(mem_q[k].ctx)) want_busy[mem_q[k].ctx] = 1;
@@ -967,6 +970,22 @@ module tb_tcache;
       stim.push_back(d);
     end
     drain("border and fill");
+
+    // A context being reset still sends fill slots for its layers, and background
+    // slots carry context 0. Neither may hold the context busy.
+    $display("[%0d] basic: fill and background slots alone", cycle);
+    for (int k = 0; k < 300; k++) begin
+      pdiv_out_t d = make_slot(k % 2, 1'b0, (k % 3 == 0) ? 0 : 1, 0, 0, 2 * k, 0, 1'b1, 1'b1,
+                               20 * 256, 20 * 256, 256, 0, 0, 256, 40);
+      d.slot.fill = (k % 3 != 0);
+      d.slot.bg   = (k % 3 == 0);
+      stim.push_back(d);
+    end
+    while (stim.size() != 0 || in_valid || pending_slots() != 0) begin
+      @(posedge clk);
+      if (ctx_busy[0] || ctx_busy[1]) fail("fill or background slots hold a context busy");
+    end
+    drain("fill and background");
   endtask
 
   // every slot hits in a warm window: the unit must take and deliver one slot per clock
