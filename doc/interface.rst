@@ -745,7 +745,9 @@ retires, rather than free slots, limit the writeback rate. Note that the
 other contexts get no writeback slot while the context waits, so a context
 whose slots retire slowly (one held by its own read limits, for example)
 lowers the writeback rate of every context for the rest of its turn. A
-halted context or one being reset loses its turn at once.
+context that waits 1024 cycles with no slot of its own retiring loses its
+turn and is passed over while it is out of credits, until one of its slots
+retires. A halted context or one being reset loses its turn at once.
 
 Faults
 ~~~~~~
