@@ -136,6 +136,9 @@ module slr_sched
   logic                                                       rt_pick;
   logic                                                       rt_eye;
   logic                                                       be_turn;
+  logic        [   NUM_CTX-1:0]                               passed_r;
+  logic        [TURN_WAIT_W-1:0]                               turn_wait_r;
+  logic                                                       own_retire;
   logic                                                       be_pick;
   logic        [ CTX_IDX_W-1:0]                               be_ctx;
   logic        [   NUM_CTX-1:0]                               be_visit;
@@ -387,7 +390,7 @@ module slr_sched
     // a context that finished its job in this cycle is not picked again, and a
     // job that has not started waits for a capture of its eye
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c]
+      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c])
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
@@ -414,6 +417,33 @@ module slr_sched
     // turn on would hand each returned credit to whichever context owns it,
     // so the shares would follow the retires instead of the weights.
     be_pick = be_turn && credit_ok[be_ctx];
+  end
+
+  // Pass over a context that waits TURN_WAIT_CYCLES for a retire of its own,
+  // until one comes, so that a context whose reads stall cannot hold the
+  // writeback work of the others.
+  assign own_retire = i_retire_valid && i_retire.be;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_wait_r <= '0;
+      passed_r <= '0;
+    end else begin
+      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && !credit_ok[rr_ptr_r]
+          && !(own_retire && (i_retire.ctx == rr_ptr_r))) begin
+        if (int'(turn_wait_r) == TURN_WAIT_CYCLES - 1) begin
+          passed_r[rr_ptr_r] <= 1'b1;
+          turn_wait_r <= '0;
+        end else begin
+          turn_wait_r <= turn_wait_r + 1'b1;
+        end
+      end else begin
+        turn_wait_r <= '0;
+      end
+      if (own_retire) begin
+        passed_r[i_retire.ctx] <= 1'b0;
+      end
+    end
   end
 
   // deficit of each context after a visit grants its quantum
