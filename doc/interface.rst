@@ -754,6 +754,18 @@ real-time and best-effort contexts alike share those slots by deficit round
 robin, in proportion to their contexts' ``WEIGHT``. A job's reads keep its
 context's class.
 
+A context holds at most 64 writeback slots between issue and retire. When
+the context whose turn it is in the round robin has reached that limit, the
+scheduler waits for its slots to retire and gives no writeback slot to
+another context meanwhile. The shares therefore follow ``WEIGHT`` also when
+retires, rather than free slots, limit the writeback rate. Note that the
+other contexts get no writeback slot while the context waits, so a context
+whose slots retire slowly (one held by its own read limits, for example)
+lowers the writeback rate of every context for the rest of its turn. A
+context that waits 1024 cycles with no slot of its own retiring loses its
+turn and is passed over while it is out of credits, until one of its slots
+retires. A halted context or one being reset loses its turn at once.
+
 Faults
 ~~~~~~
 

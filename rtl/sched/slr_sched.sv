@@ -135,6 +135,10 @@ module slr_sched
   logic        [   NUM_CTX-1:0]                               be_ok;
   logic                                                       rt_pick;
   logic                                                       rt_eye;
+  logic                                                       be_turn;
+  logic        [   NUM_CTX-1:0]                               passed_r;
+  logic        [TURN_WAIT_W-1:0]                               turn_wait_r;
+  logic                                                       own_retire;
   logic                                                       be_pick;
   logic        [ CTX_IDX_W-1:0]                               be_ctx;
   logic        [   NUM_CTX-1:0]                               be_visit;
@@ -386,26 +390,58 @@ module slr_sched
     // a context that finished its job in this cycle is not picked again, and a
     // job that has not started waits for a capture of its eye
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c] && credit_ok[c]
+      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c])
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
 
     // keep the current context while it has deficit, else visit the others in turn
-    be_pick  = 1'b0;
+    be_turn  = 1'b0;
     be_ctx   = rr_ptr_r;
     be_visit = '0;
     if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0)) begin
-      be_pick = 1'b1;
+      be_turn = 1'b1;
     end else begin
       for (int k = 0; k < NUM_CTX; k++) begin
-        if (!be_pick && be_ok[rr_order[k]]) begin
+        if (!be_turn && be_ok[rr_order[k]]) begin
           be_visit[rr_order[k]] = 1'b1;
           if (deficit_after[rr_order[k]] > 0) begin
-            be_pick = 1'b1;
+            be_turn = 1'b1;
             be_ctx  = rr_order[k];
           end
         end
+      end
+    end
+
+    // A context out of credits keeps its turn and the others wait. Passing the
+    // turn on would hand each returned credit to whichever context owns it,
+    // so the shares would follow the retires instead of the weights.
+    be_pick = be_turn && credit_ok[be_ctx];
+  end
+
+  // Pass over a context that waits TURN_WAIT_CYCLES for a retire of its own,
+  // until one comes, so that a context whose reads stall cannot hold the
+  // writeback work of the others.
+  assign own_retire = i_retire_valid && i_retire.be;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_wait_r <= '0;
+      passed_r <= '0;
+    end else begin
+      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && !credit_ok[rr_ptr_r]
+          && !(own_retire && (i_retire.ctx == rr_ptr_r))) begin
+        if (int'(turn_wait_r) == TURN_WAIT_CYCLES - 1) begin
+          passed_r[rr_ptr_r] <= 1'b1;
+          turn_wait_r <= '0;
+        end else begin
+          turn_wait_r <= turn_wait_r + 1'b1;
+        end
+      end else begin
+        turn_wait_r <= '0;
+      end
+      if (own_retire) begin
+        passed_r[i_retire.ctx] <= 1'b0;
       end
     end
   end
@@ -630,7 +666,7 @@ module slr_sched
         end
         be_used_r[c] <= used;
       end
-      if (decide && !rt_pick && be_pick) begin
+      if (decide && !rt_pick && be_turn) begin
         rr_ptr_r <= be_ctx;
       end
     end
