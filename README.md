@@ -98,10 +98,11 @@ target is named:
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 275 (eye 0), 347 (eye 1) | `top_latency_pose` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 72,574 and 72,109 of 138,240, smallest lead -2.6 lines | `top_target1_short` |
 | Read bandwidth and bytes per output pixel at the target 1 load | none stated | 5.29 GB/s, 4.42 (4.60 with writeback) | `top_target1_short` |
+| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 1.99 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3412, 0.3300, 0.3288 | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1469, 0.2854, 0.5677 | `top_be_shares` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
@@ -119,17 +120,15 @@ listed in `dv/known_failures.list`.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
   not start, while its eye underruns on miss throughput (`top_lead_floor`).
-- Best-effort shares at the top level follow the retire rate, not the
-  weights, because each context holds at most 64 writeback slots between
-  issue and retire (`top_be_shares`). Best-effort writeback makes the
-  displays underrun, a DECERR context moves the others' write bursts by up
+- Best-effort writeback makes the displays underrun (8,210 beats in the
+  200,000-cycle window of `top_be_shares`, whose shares meet 1:2:4). When
+  retires limit the rate, a context waiting for its own credits keeps its
+  turn and so lowers the other contexts' writeback rate. In addition a DECERR context moves the others' write bursts by up
   to 18%, and a context thrashing at 8x minification stops best-effort work
   (`top_be_decerr`, `top_be_thrash`). Three writeback jobs with late write
   responses make output 1 underrun by 29 beats (`top_wb_errors`).
 - With a new pose before every slice, eye 1's worst first pixel takes 347
   cycles against 300 (`top_latency_pose`).
-- A context reset raises RESET_DONE about 3,300 cycles after the last drain
-  event against the specified 32 (`top_iso_ctx_reset`).
 - YUV layers with saturated chroma miss the 99.5% share on blue, because
   the specification truncates u, v and the chroma point to 1/256 texel
   under a Cb gain of about 2.1 (`top_yuv420`, `top_yuv420_sited`).
