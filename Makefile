@@ -47,3 +47,9 @@ mutants:
 target1:
 	TEST_LIST=dv/long_tests.list TESTS=top_target1 TEST_TIMEOUT=7200 SIM_OUT=$(BUILD)/long \
 	  bash dv/run_tests.sh
+
+# target 1 with the base layer of each eye in mesh mode, outside CI
+.PHONY: target1_mesh
+target1_mesh:
+	TEST_LIST=dv/long_tests.list TESTS=top_target1_mesh TEST_TIMEOUT=7200 SIM_OUT=$(BUILD)/long \
+	  bash dv/run_tests.sh

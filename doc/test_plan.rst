@@ -252,9 +252,22 @@ Top-level tests
    * - ``top_mesh_rate``, ``top_mesh_bytes_0deg``, ``top_mesh_bytes_10deg``
      - both outputs at one beat per clock in mesh and homography mode,
        read bytes per output pixel in mesh mode
+   * - ``top_mesh_cache_rate``
+     - slots per clock taken at the texel cache input in mesh and
+       homography mode over warm frames, whenever a slot is offered and the
+       cache output is ready (bound 0.95)
+   * - ``top_target1_mesh_short``, ``make target1_mesh``
+     - target 1 with the base layer of each eye in mesh mode
+       (``make target1_mesh`` at 2160 x 2160 over 64 slices)
    * - ``model_vs_float_mesh``
      - target 3 on a barrel mesh with lateral colour and a random smooth
        mesh
+
+Unless a test says otherwise, the top-level mesh tests use the reference
+barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
+where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
+\|o\|\ :sup:`2` / (width / 2)\ :sup:`2`, and the channel scale s is 1.02,
+1.0 and 0.98 for red, green and blue.
 
 
 Planned cases

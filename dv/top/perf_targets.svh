@@ -420,7 +420,7 @@
   // The cold first frame is left out of the window, because the engine
   // starts it with an empty cache and the sink starts on its first beat.
   task automatic test_target1(input int width, input int height, input int slices,
-                              input int jobs);
+                              input int jobs, input bit mesh_on = 1'b0);
     int spf = height / SLICE_LINES;
     int g_lo = spf;
     int g_hi = spf + slices;
@@ -450,8 +450,8 @@
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
     void'($value$plusargs("T1_OUT_CAP=%d", out_cap));
 
-    note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured",
-                   width, height, slices - 1));
+    note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
+                   width, height, slices - 1, mesh_on ? "mesh" : "homography"));
     panel_setup(width, height);
     env.bg_color(LEFT, pix_word(20, 40, 60));
     env.bg_color(RIGHT, pix_word(60, 40, 20));
@@ -481,8 +481,12 @@
              .mshr_cap(64));
     eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
+      if (mesh_on) begin
+        reference_barrel(perf_mesh(e), width, height);
+      end
       layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGB10A2), .base(eye_tex(e)),
                  .pitch(EYE_TEX_PITCH), .w(EYE_TEX_SIZE), .h(EYE_TEX_SIZE),
+                 .mesh(mesh_on ? perf_mesh(e) : 0), .warp(mesh_on ? MESH : WARP_AUTO),
                  .border(32'hFF10_2030));
       layer_bind(1, .eye(eye_e'(e)), .layer(1), .fmt(RGBA8), .base(quad_tex(e)),
                  .pitch(quad_pitch), .w(quad), .h(quad), .border(32'h0000_0000));
@@ -948,6 +952,147 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // reference barrel mesh
+
+  localparam longint unsigned PERF_MESH0 = 40'h8C_0000_0000;
+  localparam longint unsigned PERF_MESH1 = 40'h8C_0100_0000;
+
+  function automatic longint unsigned perf_mesh(input int eye);
+    return eye == 0 ? PERF_MESH0 : PERF_MESH1;
+  endfunction
+
+  function automatic int mesh_coordinate(input real value);
+    real scaled = value * 65536.0;
+    if (scaled >= 2147483647.0) return 32'h7FFF_FFFF;
+    if (scaled <= -2147483648.0) return 32'h8000_0000;
+    return round_fixed(value, 16);
+  endfunction
+
+  // Write the panel mesh of the mesh tests: radial term 0.12 (r = 1 at the
+  // half width) and channel scales 1.02, 1.0 and 0.98.
+  function automatic void reference_barrel(input longint unsigned base, input int width,
+                                           input int height);
+    real scale[3] = '{1.02, 1.0, 0.98};
+    real cx = width / 2.0;
+    real cy = height / 2.0;
+    for (int j = 0; j <= height / 16; j++) begin
+      for (int i = 0; i <= width / 16; i++) begin
+        real ox = 16.0 * i - cx;
+        real oy = 16.0 * j - cy;
+        real radial = 1.0 + 0.12 * (ox * ox + oy * oy) / (cx * cx);
+        longint unsigned addr = (base + (longint'(j) * (width / 16 + 1) + i) * 32) &
+                                64'hFF_FFFF_FFFF;
+        for (int c = 0; c < 3; c++) begin
+          slr_tb_mem_pkg::write32(addr + 8 * c, mesh_coordinate(cx + ox * radial * scale[c]));
+          slr_tb_mem_pkg::write32(addr + 8 * c + 4, mesh_coordinate(cy + oy * radial * scale[c]));
+        end
+        slr_tb_mem_pkg::write32(addr + 24, 32'hDEAD_BEEF);
+        slr_tb_mem_pkg::write32(addr + 28, 32'h0BAD_F00D);
+      end
+    end
+    note($sformatf("reference barrel mesh at 0x%010h: %0dx%0d vertices", base, width / 16 + 1,
+                   height / 16 + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // texel cache slot rate
+
+  localparam real CACHE_RATE_BOUND = 0.95;
+
+  bit              cache_rate_on = 1'b0;
+  longint unsigned cache_cycles = 0;
+  longint unsigned cache_offered[2] = '{0, 0};
+  longint unsigned cache_taken[2] = '{0, 0};
+  longint unsigned cache_in[2] = '{0, 0};
+  longint unsigned cache_out = 0;
+
+  // Attribute each cycle with a slot offered and the output ready to the
+  // eye of that slot, so both modes can share one run.
+  always @(posedge clk) begin
+    if (rst_n && cache_rate_on) begin
+      int eye;
+      eye = int'(u_dut.pdiv_out.slot.eye);
+      cache_cycles++;
+      if (u_dut.pdiv_valid && u_dut.tex_ready) begin
+        cache_offered[eye]++;
+        if (u_dut.pdiv_ready) begin
+          cache_taken[eye]++;
+        end
+      end
+      if (u_dut.pdiv_valid && u_dut.pdiv_ready) begin
+        cache_in[eye]++;
+      end
+      if (u_dut.tex_valid && u_dut.tex_ready) begin
+        cache_out++;
+      end
+    end
+  end
+
+  // The left eye samples in mesh mode with the reference barrel mesh and the
+  // right eye in homography mode, over a small minified texture area that
+  // stays in the cache. Both outputs drain one beat per clock with no
+  // horizontal blank. +MESH_HEIGHT changes the panel height.
+  task automatic test_mesh_cache_rate();
+    hmat_t h;
+    localparam int WIDTH = 256;
+    localparam int TEX_W = 288;
+    localparam int TEX_H = 96;
+    localparam int PITCH = 4 * TEX_W;
+    localparam int WARM_FRAMES = 2;
+    int height = 128;
+    real rate[2];
+    watchdog_cycles = 400_000;
+
+    void'($value$plusargs("MESH_HEIGHT=%d", height));
+    panel_setup(WIDTH, height);
+    env.bg_color(LEFT, pix_word(10, 20, 30));
+    env.bg_color(RIGHT, pix_word(30, 20, 10));
+    env.fill_texture(RGBA8, TEX0, PITCH, TEX_W, TEX_H, 0);
+    env.fill_texture(RGBA8, TEX1, PITCH, TEX_W, TEX_H, 2);
+    reference_barrel(PERF_MESH0, WIDTH, height);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h70), .prot(NONSECURE), .out_cap(64), .mshr_cap(64));
+    ctx_open(1, .ways(8'b1111_0000), .sid(8'h71), .prot(NONSECURE), .out_cap(64), .mshr_cap(64));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(PITCH), .w(TEX_W),
+               .h(TEX_H), .mesh(PERF_MESH0), .warp(MESH));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(PITCH), .w(TEX_W),
+               .h(TEX_H), .warp(HOMOGRAPHY));
+    make_homography(h, 5.0, 0.25, WIDTH / 2.0, height / 2.0, TEX_W / 2.0, TEX_H / 2.0);
+    pose_write(.eye(LEFT), .h(h));
+    make_homography(h, -5.0, 0.25, WIDTH / 2.0, height / 2.0, TEX_W / 2.0, TEX_H / 2.0);
+    pose_write(.eye(RIGHT), .h(h));
+    sink_timing(256, 0, 12 * (WIDTH / 2));
+
+    // warm the cache over the first frame, then count
+    run_frames(1);
+    cache_rate_on = 1'b1;
+    run_frames(WARM_FRAMES);
+    cache_rate_on = 1'b0;
+
+    for (int e = 0; e < 2; e++) begin
+      string mode = (e == 0) ? "mesh" : "homography";
+      rate[e] = (cache_offered[e] == 0) ? 0.0 : real'(cache_taken[e]) / real'(cache_offered[e]);
+      env.checks_done++;
+      $display("%s mode (eye %0d): texel cache input took %0.4f slots per clock with a slot offered and its output ready, %0d of %0d cycles (bound %0.2f)",
+               mode, e, rate[e], cache_taken[e], cache_offered[e], CACHE_RATE_BOUND);
+      note($sformatf("%s mode: %0d slots entered the cache over %0d warm cycles", mode, cache_in[e],
+                     cache_cycles));
+      if (cache_offered[e] == 0) begin
+        env.check_fail($sformatf("no %s slot was offered to the texel cache", mode));
+      end else if (rate[e] < CACHE_RATE_BOUND) begin
+        env.check_fail($sformatf("%s mode: texel cache took %0.4f slots per clock, below %0.2f",
+                                 mode, rate[e], CACHE_RATE_BOUND));
+      end
+    end
+    $display("texel cache: %0d slots left over %0d warm cycles, %0.4f per clock for both eyes",
+             cache_out, cache_cycles, real'(cache_out) / real'(cache_cycles));
+
+    for (int f = 1; f <= WARM_FRAMES; f++) begin
+      check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(f));
+      check_frame(.eye(RIGHT), .tol_lsb(TOL), .frame(f));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // dispatch
 
   task automatic run_target_test(input string name, output bit found);
@@ -957,8 +1102,8 @@
     int jobs = 12;
     found = 1'b1;
     case (name)
-      "top_target1", "top_target1_short": begin
-        if (name == "top_target1_short") begin
+      "top_target1", "top_target1_short", "top_target1_mesh", "top_target1_mesh_short": begin
+        if (name == "top_target1_short" || name == "top_target1_mesh_short") begin
           height = 128;
           slices = 8;
         end
@@ -966,8 +1111,10 @@
         void'($value$plusargs("T1_HEIGHT=%d", height));
         void'($value$plusargs("T1_SLICES=%d", slices));
         void'($value$plusargs("T1_JOBS=%d", jobs));
-        test_target1(width, height, slices, jobs);
+        test_target1(width, height, slices, jobs,
+                     name == "top_target1_mesh" || name == "top_target1_mesh_short");
       end
+      "top_mesh_cache_rate": test_mesh_cache_rate();
       "top_latency_pose": test_latency_pose();
       "top_be_shares": test_be_shares();
       "top_be_decerr": test_be_offender(OFFENDER_DECERR);
