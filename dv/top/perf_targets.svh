@@ -447,11 +447,12 @@
     int out_cap = 255;
     localparam bit [7:0] SID_EYE = 8'h30;
     localparam bit [7:0] SID_QUAD = 8'h31;
+    string base_mode = mesh_on ? "mesh" : "homography";
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
     void'($value$plusargs("T1_OUT_CAP=%d", out_cap));
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
-                   width, height, slices - 1, mesh_on ? "mesh" : "homography"));
+                   width, height, slices - 1, base_mode));
     panel_setup(width, height);
     env.bg_color(LEFT, pix_word(20, 40, 60));
     env.bg_color(RIGHT, pix_word(60, 40, 20));
