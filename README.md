@@ -50,6 +50,7 @@ The test command is `make lint elab test mutants`, which `.ci/run` calls.
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
+| `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow's synthesis step, then OpenSTA at 450 MHz at the slow corner; prints cells, area and macros per unit, WNS, TNS and the 20 worst paths; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
@@ -104,6 +105,8 @@ target is named:
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1469, 0.2854, 0.5677 | `top_be_shares` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
+| Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
+| Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
@@ -138,7 +141,10 @@ listed in `dv/known_failures.list`.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
-  that uses it. The cache's slots per clock in mesh mode are not measured.
+  that uses it. With mesh-mode base layers at the target 1 load, frame 1
+  reaches the line FIFO after its scan begins, so nearly every beat is
+  underrun fill and the writeback contexts write nothing
+  (`top_target1_mesh_short`, `make target1_mesh`).
 - A best-effort quad that starts leaving its queue before its last pass is
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
@@ -161,5 +167,8 @@ listed in `dv/known_failures.list`.
 - Mutant row 7 is open: its equivalence proof was undecided after
   15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29 left the table
   when the read master and divider lines they changed were rewritten.
+- The top-level checks can read `UNDERRUN_CNT` one above the sink's count
+  of fill beats when underruns continue to the end of a run, which adds an
+  error only to runs that already fail on underruns.
 - SymbiYosys proofs of the three stated properties and line and branch
   coverage are not built.
