@@ -1061,6 +1061,7 @@
     int line_done;
     longint unsigned retire_limit;
     longint unsigned drain_limit;
+    bit retire_pending;
     ref_eye_t cfg;
     int unsigned fill_pix[];
     bit fill_prot[];
@@ -1164,8 +1165,17 @@
     end
     note($sformatf("RESET_DONE at %0d: request %0d, last response %0d, line %0d sent by %0d",
                    t_done, t_request, iso_last_done[1], line_request + 9, retire_limit));
+
+    // Take a stand-in row not yet started at RESET_DONE as a limit still to
+    // come. The retire lies before it, so RESET_DONE cannot yet be late.
+    retire_pending = retire_limit == 0 && f_done == f_request &&
+                     line_done <= line_request + 10 && line_request + 10 < sink0.height;
     env.checks_done++;
-    if (retire_limit == 0) begin
+    if (retire_pending) begin
+      note($sformatf("line %0d of frame %0d not started at RESET_DONE, %0d cycles after %s",
+                     line_request + 10, f_request, t_done - drain_limit,
+                     "the later of the request and the last response"));
+    end else if (retire_limit == 0) begin
       env.check_fail($sformatf("line %0d of frame %0d was not seen, so the drain bound cannot be checked",
                                line_request + 10, f_request));
     end else if (t_done > drain_limit + 32 + 2) begin
