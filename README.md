@@ -165,9 +165,12 @@ listed in `dv/known_failures.list`.
   450 MHz for `slr_axi_rd` (+46.7 ps worst slack after its tracker was
   registered), `slr_xform` (+451 ps) and one `slr_pdiv` lane (+833 ps).
   No layout (`make pnr`) or gate-level simulation has been run.
-- Mutant row 7 is open: its equivalence proof was undecided after
-  15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29 left the table
-  when the read master and divider lines they changed were rewritten.
+- Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
+  and 23 are proved equivalent, rows 5 and 30 are waived with the reasons
+  in `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
+  undecided after 15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29
+  left the table when the read master and divider lines they changed were
+  rewritten, and rows 31 to 33 were drawn for the mesh unit.
 - The top-level checks can read `UNDERRUN_CNT` one above the sink's count
   of fill beats when underruns continue to the end of a run, which adds an
   error only to runs that already fail on underruns.
