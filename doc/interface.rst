@@ -224,7 +224,8 @@ Number formats and arithmetic
 -----------------------------
 
 The engine is bit-exact to the arithmetic below. Shifts of signed values
-are arithmetic (floor). "sat24" clamps to the signed 24-bit range.
+are arithmetic (floor). "sat24" and "sat26" clamp to the signed 24-bit and
+26-bit ranges.
 
 Positions
 ~~~~~~~~~
@@ -287,21 +288,21 @@ bit index of the leading one of W (16 <= n <= 57), and
 
   r = floor((2^47 - 1) / m), a 24-bit quotient
 
-  u = sat24((Xt r) >> (n - 16)), v = sat24((Yt r) >> (n - 16))
+  u = sat26((4 Xt r) >> (n - 16)), v = sat26((4 Yt r) >> (n - 16))
 
-u and v are signed 24-bit texel coordinates with 8 fraction bits.
+u and v are signed 26-bit texel coordinates with 10 fraction bits.
 
 Bilinear sampling
 ~~~~~~~~~~~~~~~~~
 
-For a sample that is not border, su = u - 128 and sv = v - 128,
-i0 = su >> 8, fx = su & 255, j0 = sv >> 8, fy = sv & 255. The four taps
+For a sample that is not border, su = u - 512 and sv = v - 512,
+i0 = su >> 10, fx = su & 1023, j0 = sv >> 10, fy = sv & 1023. The four taps
 are (i0, j0), (i0 + 1, j0), (i0, j0 + 1) and (i0 + 1, j0 + 1) with weights
-(256 - fx)(256 - fy), fx (256 - fy), (256 - fx) fy and fx fy. A filtered
+(1024 - fx)(1024 - fy), fx (1024 - fy), (1024 - fx) fy and fx fy. A filtered
 component keeps four fraction bits beyond the 10-bit texel, to avoid
 adding a rounding step before the YUV matrix and between layers:
 
-  f = (w0 t0 + w1 t1 + w2 t2 + w3 t3 + 2^11) >> 12
+  f = (w0 t0 + w1 t1 + w2 t2 + w3 t3 + 2^15) >> 16
 
 so f runs from 0 to 16368 (1023 x 16).
 
@@ -315,11 +316,11 @@ YUV 4:2:0
 ~~~~~~~~~
 
 A YUV layer costs two slots per quad, luma first. A YUV sample whose u is
-outside 0 to 256 x width or whose v is outside 0 to 256 x height, or that
+outside 0 to 1024 x width or whose v is outside 0 to 1024 x height, or that
 is border, gives the border colour. Otherwise luma is filtered at (u, v)
 and chroma at
 
-  uc = (u + 128 x ``SITE_X``) >> 1, vc = (v + 128 x ``SITE_Y``) >> 1
+  uc = (u + 512 x ``SITE_X``) >> 1, vc = (v + 512 x ``SITE_Y``) >> 1
 
 with the bilinear rule above, except that taps clamp to the plane's edges
 in both planes. ``SITE_X`` = 0 places chroma sample i at luma x = 2i + 1
