@@ -767,6 +767,59 @@ context that waits 1024 cycles with no slot of its own retiring loses its
 turn and is passed over while it is out of credits, until one of its slots
 retires. A halted context or one being reset loses its turn at once.
 
+Writeback staging
+~~~~~~~~~~~~~~~~~
+
+The filter sends writeback quads of every context to the output on one
+shared stream, and the write path never holds that stream back because of
+one context. Outside reset the output takes a writeback quad in the cycle
+it is offered.
+
+Each context has its own staging queue of 128 quads at the output. A quad
+is placed in its context's queue as it arrives. Quads of a halted context,
+or of a context without a valid job, are dropped, and a context that halts
+loses the quads in its queue. Complete row pairs of a tile leave the
+queues one at a time, in round robin over the contexts, for a write queue
+of three row pairs that all contexts share. A row pair leaves its staging
+queue only when its context has room for both of its bursts under the
+context's write cap.
+
+The write cap is 32 bursts per context. A burst counts from the cycle its
+row pair leaves its staging queue until its write response is taken,
+and both bursts of a row pair are counted even when it writes one row. A
+row pair in the shared write queue therefore never waits for responses of
+its own context, and a context whose responses are late or held fills only
+its own staging queue.
+
+``o_wb_hold[c]`` of the output is registered. It is high in the cycle after
+the one in which context c's staging queue had 96 or fewer free entries.
+While it is high the scheduler issues no writeback quad of context c and
+suspends the context's tile at the next quad boundary, as for a context out
+of credits, except that the round robin passes over the held context at
+once and keeps its deficit. The tile resumes where it stopped once the
+hold falls. The figure of 96 covers every quad of the context that can
+still arrive after the hold is seen: 64 quads between issue and retire,
+because a context holds at most 64 writeback slots and a quad has at least
+one slot, 28 quads in the filter after their slots retire (nine slot
+stages, 17 composite stages and a two-entry output buffer), and the quad
+that arrives in the cycle the hold is decided. A staging queue therefore
+never overflows.
+
+A context whose write responses are held indefinitely keeps its job
+running, issuing nothing, until its job watchdog halts it or the responses
+return. The displays and the other contexts' writeback carry on meanwhile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From or to
+     - Meaning
+   * - ``o_wb_hold`` [7:0]
+     - scheduler ``i_wb_hold``
+     - the staging queue of context c is nearly full, issue no writeback
+       quad of context c
+
 Faults
 ~~~~~~
 
