@@ -97,11 +97,27 @@ Unit tests
        blanking, layouts, writeback bursts and strobes at every scale and
        format, black protected pixels, error responses that fault one job
        while others complete, a context halted with its responses held
-       while another context's job completes
+       while another context's job completes, a context whose responses
+       are held indefinitely beside a context at full rate (below)
    * - ``model_self``, ``model_vs_float``, ``model_vs_float_mix``,
        ``model_int_check``
      - the bit-exact model against hand-worked values, a second integer
        implementation and the floating-point model
+
+In ``out_writeback`` the quad source stands in for the scheduler and the
+filter: once ``o_wb_hold`` of a context is high it delivers at most 92 more
+quads of that context, the largest number the hold figure allows, and then
+waits for the hold to fall. In the held-response case context 3 writes a
+full-size image while none of its write responses return, so it reaches its
+write cap of 32 bursts and fills its staging queue. Context 6 writes beside
+it at one quad offered per cycle with a write slave that is always ready.
+While context 3 is held, context 6 must have a quad taken in every cycle
+(its quads taken equal the cycles), the shared stream must refuse no quad
+in the whole run, and context 6 must never be held. Context 6's image must
+match, and context 3 must hold 32 responses when context 6 completes. The
+display path of the output unit takes nothing from the writeback path but
+the filter's stream, so this case does not drive display rows. The display
+outputs beside late write responses are measured by ``top_wb_errors``.
 
 In ``tcache_retry`` the same list of 3,000 hit slots (a third each for
 eye 0, eye 1 and best-effort context 6) runs twice at full input and

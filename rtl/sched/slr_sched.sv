@@ -39,6 +39,7 @@ module slr_sched
     input  job_t      [       NUM_CTX-1:0]       i_job,
     input  logic      [       NUM_CTX-1:0]       i_ctx_drain,
     input  logic      [       NUM_CTX-1:0]       i_ctx_halted,
+    input  logic      [       NUM_CTX-1:0]       i_wb_hold,
     output logic      [       NUM_CTX-1:0]       o_ctx_busy
 );
 
@@ -285,7 +286,7 @@ module slr_sched
     job_end = tile_end && (pos.tile_x == last_tile_x) && (pos.tile_y == last_tile_y);
     dst_x = {pos.tile_x, pos.quad_x, 1'b0};
     dst_y = {pos.tile_y, pos.quad_y, 1'b0};
-    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r];
+    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r] && !i_wb_hold[unit_ctx_r];
 
     pos_nxt = pos;
     if (pos.quad_x != last_quad_x) begin
@@ -387,10 +388,11 @@ module slr_sched
       rt_eye  = rt_ok[1];
     end
 
-    // a context that finished its job in this cycle is not picked again, and a
-    // job that has not started waits for a capture of its eye
+    // a context that finished its job in this cycle is not picked again, a
+    // job that has not started waits for a capture of its eye, and a context
+    // held by its writeback staging gives up its turn
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c])
+      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c]) && !i_wb_hold[c]
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end

@@ -104,6 +104,7 @@ module slr_top
   logic [NUM_CTX-1:0]                rd_ctx_ok;
   logic [NUM_CTX-1:0]                rd_ctx_progress;
   logic [NUM_CTX-1:0]                wr_ctx_busy;
+  logic [NUM_CTX-1:0]                wb_hold;
 
   // jobs
   job_t [NUM_CTX-1:0]                job;
@@ -294,6 +295,7 @@ module slr_top
     .i_job            (job),
     .i_ctx_drain      (ctx_drain),
     .i_ctx_halted     (ctx_halted),
+    .i_wb_hold        (wb_hold),
     .o_ctx_busy       (sched_ctx_busy)
   );
 
@@ -500,6 +502,7 @@ module slr_top
     .o_job_done       (job_done),
     .o_job_progress   (job_progress),
     .o_ctx_busy       (wr_ctx_busy),
+    .o_wb_hold        (wb_hold),
     .o_err_valid      (wr_err_valid),
     .o_err            (wr_err),
     .o_idle           (wr_idle)

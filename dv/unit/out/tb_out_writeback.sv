@@ -10,6 +10,9 @@ module tb_out_writeback;
   localparam int WATCHDOG = 200000;
   localparam int STALL_LIMIT = 2000;
   localparam logic [ADDR_W-1:0] DST_BASE = 40'h10_0000_0000;
+  // quads of a context the scheduler can still deliver once it sees the
+  // hold: 64 between issue and retire and 28 in the filter
+  localparam int LATE_QUADS = 92;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -44,6 +47,7 @@ module tb_out_writeback;
   logic     [   NUM_CTX-1:0] job_done;
   logic     [   NUM_CTX-1:0] job_progress;
   logic     [   NUM_CTX-1:0] ctx_busy;
+  logic     [   NUM_CTX-1:0] wb_hold;
   logic                      err_valid;
   bus_err_t                  err;
   logic                      idle;
@@ -114,6 +118,14 @@ module tb_out_writeback;
   bit      drive_now;
   bit      b_taken;
   int      stall_cycles;
+  int      since_hold   [NUM_CTX];
+  int      hold_cycles  [NUM_CTX];
+  int      refused;
+  int      offered;
+  bit      measure_on;
+  int      measure_ctx;
+  int      measure_cycles;
+  int      measure_takes;
 
   always #5 clk = ~clk;
 
@@ -160,6 +172,7 @@ module tb_out_writeback;
       .o_job_done      (job_done),
       .o_job_progress  (job_progress),
       .o_ctx_busy      (ctx_busy),
+      .o_wb_hold       (wb_hold),
       .o_err_valid     (err_valid),
       .o_err           (err),
       .o_idle          (idle)
@@ -244,20 +257,39 @@ module tb_out_writeback;
     return k;
   endfunction
 
+  // A held context may still deliver LATE_QUADS quads, as the scheduler
+  // and filter would, and then waits until its hold falls.
+  function automatic bit held_back(int c);
+    return wb_hold[c] && since_hold[c] >= LATE_QUADS;
+  endfunction
+
   // drive quads of several jobs, interleaved at quad boundaries
   task automatic send_jobs(int list[$], int gap_pct);
     int pos[$];
     foreach (list[i]) pos.push_back(next_index(list[i], 0));
     forever begin
       int live[$];
+      int waiting;
       int pick;
       int j;
       int qx;
       int qy;
       bit in_image;
       int nxt;
-      foreach (list[i]) if (pos[i] < total_quads(list[i])) live.push_back(i);
-      if (live.size() == 0) break;
+      waiting = 0;
+      foreach (list[i]) begin
+        if (pos[i] < total_quads(list[i])) begin
+          if (held_back(jobs[list[i]].ctx)) waiting++;
+          else live.push_back(i);
+        end
+      end
+      if (live.size() == 0 && waiting == 0) break;
+      if (live.size() == 0) begin
+        @(negedge clk);
+        be_valid = 1'b0;
+        drive_now = 1'b0;
+        continue;
+      end
       pick = live[$urandom_range(live.size()-1)];
       j = list[pick];
       in_image = quad_at(j, pos[pick], qx, qy);
@@ -272,6 +304,11 @@ module tb_out_writeback;
         drive_now = 1'b0;
       end else begin
         @(negedge clk);
+      end
+      if (held_back(jobs[j].ctx)) begin
+        be_valid  = 1'b0;
+        drive_now = 1'b1;
+        continue;
       end
       be = '0;
       be.ctx = CTX_W'(jobs[j].ctx);
@@ -292,12 +329,15 @@ module tb_out_writeback;
       end
       be_valid = 1'b1;
       #2;
+      offered++;
       while (!be_ready) begin
+        refused++;
         @(negedge clk);
         #2;
       end
       @(posedge clk);
       jobs[j].quads++;
+      if (wb_hold[jobs[j].ctx]) since_hold[jobs[j].ctx]++;
       pos[pick] = nxt;
     end
     @(negedge clk);
@@ -356,6 +396,14 @@ module tb_out_writeback;
       end
       watch_events();
       check_progress();
+      if (measure_on && hold_ctx >= 0 && held_back(hold_ctx)) begin
+        measure_cycles++;
+        if (be_valid && be_ready && int'(be.ctx) == measure_ctx) measure_takes++;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!wb_hold[c]) since_hold[c] = 0;
+        else hold_cycles[c]++;
+      end
     end
     was_reset = !rst_n;
     if (cycle > WATCHDOG) begin
@@ -642,6 +690,13 @@ module tb_out_writeback;
     job = '0;
     ctx_halted = '0;
     hold_ctx = -1;
+    refused = 0;
+    offered = 0;
+    measure_on = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      since_hold[c]  = 0;
+      hold_cycles[c] = 0;
+    end
     be = '0;
     be_valid = 1'b0;
     bvalid = 1'b0;
@@ -733,6 +788,60 @@ module tb_out_writeback;
       ctx_halted[1] = 1'b0;
     end
 
+    $display("responses of one context held indefinitely, the other context at full rate");
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 10;
+    for (int c = 0; c < NUM_CTX; c++) hold_cycles[c] = 0;
+    begin
+      int held;
+      int running;
+      held = new_job(3, 0, 1, 1'b0, 1'b1, 0);
+      running = new_job(6, 0, 0, 1'b1, 1'b1, 0);
+      jobs[held].faulted = 1'b1;
+      jobs[held].halted = 1'b1;
+      hold_ctx = 3;
+      measure_ctx = 6;
+      measure_cycles = 0;
+      measure_takes = 0;
+      measure_on = 1'b1;
+      list = '{held, running};
+      fork
+        send_jobs(list, 0);
+        begin
+          wait (jobs[running].quads == total_quads(running));
+          measure_on = 1'b0;
+          wait (jobs[running].done_pulses != 0);
+          $display("  context 6 done at cycle %0d, context 3 holds %0d responses, hold high %0d cycles",
+                   cycle, outstanding[3], hold_cycles[3]);
+          if (outstanding[3] != 32 || hold_cycles[3] == 0 || !wb_hold[3]) begin
+            $display("ERROR: context 3 should be held at its write cap");
+            errors++;
+          end
+          ctx_halted[3] = 1'b1;
+          job[3].valid  = 1'b0;
+        end
+      join
+      $display("  context 6 took %0d quads in %0d cycles while context 3 was held (bound: one a cycle)",
+               measure_takes, measure_cycles);
+      $display("  shared stream refused %0d of %0d quads offered (bound 0), context 6 held %0d cycles (bound 0)",
+               refused, offered, hold_cycles[6]);
+      if (measure_cycles < 100 || measure_takes != measure_cycles) begin
+        $display("ERROR: context 6 did not run at one quad a cycle beside the held context");
+        errors++;
+      end
+      if (refused != 0 || hold_cycles[6] != 0) begin
+        $display("ERROR: the held context moved the shared stream or the other context");
+        errors++;
+      end
+      list = '{running};
+      wait_jobs(list);
+      release_held(3);
+      list = '{held};
+      wait_jobs(list);
+      ctx_halted[3] = 1'b0;
+    end
+
     $display("three contexts, every scale mix, heavy backpressure");
     aw_ready_pct = 30;
     w_ready_pct = 40;
@@ -775,6 +884,10 @@ module tb_out_writeback;
     $display("%0d error responses injected, %0d reported", errors_injected, errors_reported);
     if (errors_injected != errors_planned || errors_reported != errors_injected) begin
       $display("ERROR: expected %0d reported error responses", errors_planned);
+      errors++;
+    end
+    $display("%0d quads refused by the shared stream in the whole run (bound 0)", refused);
+    if (refused != 0) begin
       errors++;
     end
     if (first_takes != 2) begin

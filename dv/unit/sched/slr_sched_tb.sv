@@ -84,6 +84,7 @@ module slr_sched_tb;
       .i_job           (job),
       .i_ctx_drain     (ctx_drain),
       .i_ctx_halted    (ctx_halted),
+      .i_wb_hold       ('0),
       .o_ctx_busy      (ctx_busy)
   );
 
