@@ -81,6 +81,7 @@ cache has a testbench of its own.
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
+| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested in the output unit only (`out_writeback`) |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
 | Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
@@ -150,10 +151,17 @@ listed in `dv/known_failures.list`.
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
   Neither has a test.
-- A context whose write responses are held stalls the filter and both
-  displays until its watchdog halts it, and a context with 32 responses
-  outstanding can hold the shared write queue. Both were found by reading
-  the RTL and have no test.
+- The writeback staging, write cap and hold have been run in the output
+  unit's testbench only. The scheduler's testbench ties its hold input
+  low, so the suspension of a held tile has no test yet. In the output
+  unit a context whose write responses are held reaches 32 outstanding
+  bursts while another context has a quad taken in every cycle (702 of
+  702), and the shared stream refuses none of 7,419 quads
+  (`out_writeback`). The top-level tests have not been run on this design,
+  so the figures of `top_be_shares`, `top_be_decerr`, `top_be_thrash`,
+  `top_wb_errors` and `top_target1_short` in this file were measured
+  before the staging, and whether a held context leaves the displays
+  running at the top level is not yet measured.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified. During an owner change a mesh quad of the
