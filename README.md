@@ -156,7 +156,7 @@ listed in `dv/known_failures.list`.
   low, so the suspension of a held tile has no test yet. In the output
   unit a context whose write responses are held reaches 32 outstanding
   bursts while another context has a quad taken in every cycle (702 of
-  702), and the shared stream refuses none of 7,419 quads
+  702), and the shared stream refuses no quad in the whole run
   (`out_writeback`). The top-level tests have not been run on this design,
   so the figures of `top_be_shares`, `top_be_decerr`, `top_be_thrash`,
   `top_wb_errors` and `top_target1_short` in this file were measured
