@@ -498,11 +498,17 @@ of up to 16 beats. A beat carries exactly one vertex, and no burst crosses
 a 4 KB boundary.
 
 For display work, slice j uses vertex rows j and j + 1. Both rows of every
-layer in mesh mode are read before the first quad of the slice is issued,
-with the bindings that the slice uses. The rows of slice 0 are read at the
-frame commit point. The rows of slice j + 1 are read while slice j runs,
-once the first quad of slice j has been issued, so a slice does not wait
-for its mesh when memory keeps up.
+layer in mesh mode are in the vertex buffer before the first quad of the
+slice is issued, read with the bindings that the slice uses. The rows of
+slice 0 are read at the frame commit point. The rows of slice j + 1 are
+read while slice j runs, once the first quad of slice j has been issued,
+so a slice does not wait for its mesh when memory keeps up.
+
+Row j + 1 of a layer, read for slice j, is kept for slice j + 1 of the same
+frame, so only row j + 2 is read for it and each vertex row is read once a
+frame. A layer reads both rows again when its rows for slice j were not
+read (its owner was halted or being reset, or no layer of the eye was in
+mesh mode) or any of its reads for slice j returned an error.
 
 For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
 uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows
