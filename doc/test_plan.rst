@@ -52,8 +52,9 @@ Unit tests
        mode at each frame, vertices far outside the panel, positions
        against an interpolation written in the testbench, reads out of
        order with 4 KB splits at 2160 pixels, a reset with reads in flight,
-       no slice waiting for its mesh at full rate, and vertex banks
-       reloaded while the previous slice drains slowly
+       no slice waiting for its mesh at full rate, vertex banks reloaded
+       while the previous slice drains slowly, and no display vertex read
+       twice in one frame (every test without injected read errors)
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
        display row pairs, each read in the job's context

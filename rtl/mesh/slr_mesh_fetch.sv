@@ -36,6 +36,7 @@ module slr_mesh_fetch
     output logic      [     VB_ADDR_W-1:0]           o_vb_addr,
     output vertex_t                                  o_vb_data,
     output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] o_rt_poison,
+    output logic      [      NUM_EYES-1:0][1:0][1:0]            o_rt_region,
     output logic      [    NUM_LAYERS-1:0]           o_be_poison
 );
 
@@ -66,6 +67,8 @@ module slr_mesh_fetch
   logic                                           job_eye_r;
   logic                   [SET_BANK_W-1:0]        job_bind_r;
   logic                                           job_vbank_r;
+  logic         [        1:0]                     job_region_r;
+  logic         [NUM_LAYERS-1:0]                  job_share_r;
   logic         [NUM_LAYERS-1:0]                  job_fetch_r;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       job_ctx_r;
   logic         [        1:0]                     layer_r;
@@ -115,6 +118,14 @@ module slr_mesh_fetch
   logic         [VB_ADDR_W-1:0]                   waddr_r;
   vertex_t                                        wdata_r;
   logic         [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison_r;
+
+  // vertex rows kept between the slices of a frame
+  logic         [NUM_EYES-1:0][NUM_LAYERS-1:0]    kept_r;
+  logic         [NUM_EYES-1:0][1:0]               row_region_r;
+  logic         [NUM_EYES-1:0][1:0][1:0]          rt_region_r;
+  logic                                           first_parity;
+  logic         [        1:0]                     start_region;
+  logic         [NUM_LAYERS-1:0]                  start_share;
   logic         [NUM_LAYERS-1:0]                  be_poison_r;
 
   assign stride = {1'b0, i_glb.width[COORD_W-1:CELL_LOG2]} + 9'd1;
@@ -168,6 +179,21 @@ module slr_mesh_fetch
     end
   end
 
+  // Keep row s + 1 of slice s for slice s + 1 of the same frame. Each new row
+  // takes the region that its row parity did not use last, so neither row of
+  // the slice still being read is overwritten.
+  always_comb begin
+    logic [7:0] slice;
+    slice = pf_slice_r[start_eye];
+    first_parity = slice[0];
+    start_share = '0;
+    start_region = ~row_region_r[start_eye];
+    if (slice != '0) begin
+      start_share = kept_r[start_eye] & start_fetch;
+      start_region[first_parity] = row_region_r[start_eye][first_parity];
+    end
+  end
+
   // burst length: vertices left in the row, the 4 KB page and the burst limit
   always_comb begin
     page_left = VINDEX_W'(PAGE_BEATS) - VINDEX_W'(addr_r[11:VERTEX_BYTES_LOG2]);
@@ -207,7 +233,7 @@ module slr_mesh_fetch
       entry_nxt.base = be_row(layer_r, half_row);
       entry_nxt.first_half = col0_r[VINDEX_W-1:1];
     end else begin
-      entry_nxt.base = rt_region(job_eye_r, job_vbank_r, layer_r);
+      entry_nxt.base = rt_region(job_eye_r, job_region_r[row_r[0]], layer_r);
       entry_nxt.first_half = '0;
     end
   end
@@ -233,7 +259,7 @@ module slr_mesh_fetch
         end
         FETCH_LAYER: begin
           if (job_fetch_r[layer_r]) begin
-            row_r <= row0_r;
+            row_r <= job_share_r[layer_r] ? row_last_r : row0_r;
             state_r <= FETCH_ROW;
           end else if (layer_r == 2'(NUM_LAYERS - 1)) begin
             state_r <= FETCH_IDLE;
@@ -288,6 +314,8 @@ module slr_mesh_fetch
       job_bind_r <= start_bind;
       job_fetch_r <= start_fetch;
       job_ctx_r <= start_ctx;
+      job_region_r <= start_region;
+      job_share_r <= (start_job == JOB_BE) ? '0 : start_share;
       if (start_job == JOB_BE) begin
         logic [VINDEX_W-1:0] col0;
         logic [VINDEX_W-1:0] row0;
@@ -338,6 +366,9 @@ module slr_mesh_fetch
       free_r <= '1;
       rt_poison_r <= '0;
       be_poison_r <= '0;
+      kept_r <= '0;
+      row_region_r <= '0;
+      rt_region_r <= '0;
     end else begin
       done_r <= '0;
 
@@ -354,6 +385,7 @@ module slr_mesh_fetch
         if (pf_skip[e]) begin
           pf_pend_r[e] <= 1'b0;
           done_r[e] <= 1'b1;
+          kept_r[e] <= '0;
         end
       end
 
@@ -366,6 +398,9 @@ module slr_mesh_fetch
         end else begin
           pf_pend_r[start_eye] <= 1'b0;
           rt_poison_r[start_eye][pf_vbank_r[start_eye]] <= start_mesh & ~start_fetch;
+          rt_region_r[start_eye][pf_vbank_r[start_eye]] <= start_region;
+          row_region_r[start_eye] <= start_region;
+          kept_r[start_eye] <= start_fetch;
         end
       end
       if ((state_r == FETCH_LAYER && !job_fetch_r[layer_r] && layer_r == 2'(NUM_LAYERS - 1))
@@ -397,6 +432,7 @@ module slr_mesh_fetch
           be_poison_r[beat_entry.layer] <= 1'b1;
         end else begin
           rt_poison_r[beat_entry.job[0]][beat_entry.vbank][beat_entry.layer] <= 1'b1;
+          kept_r[beat_entry.job[0]][beat_entry.layer] <= 1'b0;
         end
       end
     end
@@ -414,6 +450,7 @@ module slr_mesh_fetch
     end
   end
   assign o_rt_poison = rt_poison_r;
+  assign o_rt_region = rt_region_r;
   assign o_be_poison = be_poison_r;
 
   // register each beat, then place it by its read entry
@@ -490,6 +527,9 @@ module slr_mesh_fetch
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(cnt_r[0]) + int'(cnt_r[1]) + int'(cnt_r[2]) <= NUM_READS));
+  a_share_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (we_r != '0) |-> (int'(waddr_r) < VB_DEPTH));

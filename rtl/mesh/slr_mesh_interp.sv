@@ -25,6 +25,7 @@ module slr_mesh_interp
     input  logic                                                 i_be_done,
     input  logic      [   NUM_EYES-1:0]                          i_frame_commit,
     input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
+    input  logic      [   NUM_EYES-1:0][1:0][1:0]                i_rt_region,
     input  logic      [ NUM_LAYERS-1:0]                          i_be_poison
 );
 
@@ -159,7 +160,8 @@ module slr_mesh_interp
         if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
           half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
         end
-        o_vb_raddr[r] = rt_region(s0_slot_r.eye, vbank, s0_slot_r.layer) + VB_ADDR_W'(half_i);
+        o_vb_raddr[r] = rt_region(s0_slot_r.eye, i_rt_region[s0_slot_r.eye][vbank][r/2],
+                                  s0_slot_r.layer) + VB_ADDR_W'(half_i);
       end
     end
   end

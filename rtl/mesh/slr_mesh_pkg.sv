@@ -72,10 +72,10 @@ package slr_mesh_pkg;
     logic [VINDEX_W-1:0]   column;
   } read_entry_t;
 
-  // first word of a display region: eye, vertex bank and layer
-  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic vbank,
+  // first word of a display region: eye, row region and layer
+  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic region,
                                                     input logic [1:0] layer);
-    return VB_ADDR_W'({eye, vbank, layer}) * VB_ADDR_W'(HALF_ROW);
+    return VB_ADDR_W'({eye, region, layer}) * VB_ADDR_W'(HALF_ROW);
   endfunction
 
   // first word of a writeback row of one layer

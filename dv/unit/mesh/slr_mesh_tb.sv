@@ -145,6 +145,10 @@ module slr_mesh_tb;
   int              released_expected;
   int              reads;
   int              read_errors;
+  int              row_beats_checked;
+  int              mesh_eye       [longint unsigned];
+  int              frame_epoch    [NUM_EYES];
+  int              vertex_epoch   [longint unsigned];
   int              slice_waits;
   int              count_waits;
   int              be_pending     [NUM_CTX];
@@ -222,6 +226,7 @@ module slr_mesh_tb;
     b.fmt = ($urandom_range(0, 3) == 0) ? FMT_YUV420 : FMT_RGBA8;
     if (enable && mesh_mode && slot_owner[NUM_LAYERS*eye+layer].valid) begin
       b.mesh_base = ADDR_W'(new_region(ctx, 1'b0));
+      mesh_eye[longint'(b.mesh_base)] = eye;
       write_mesh(b.mesh_base);
     end else begin
       b.mesh_base = ADDR_W'(new_region(ctx, 1'b1));
@@ -480,6 +485,9 @@ module slr_mesh_tb;
                 end
                 commit_bank[e] = bank;
               end
+              if (frame_start) begin
+                frame_epoch[e]++;
+              end
               pf_valid <= 1'b1;
               pf_req.eye <= 1'(e);
               pf_req.slice <= 8'(pf_slice[e]);
@@ -587,6 +595,23 @@ module slr_mesh_tb;
         end
         if (active_valid) begin
           check(active.tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
+        end
+        // A display vertex is read once a frame, since each slice keeps the
+        // lower row of the slice before it. Read errors force rereads.
+        if (rd_req.rt && found && !inject_err) begin
+          int eye;
+          eye = mesh_eye.exists(region.base) ? mesh_eye[region.base] : -1;
+          check(eye >= 0, $sformatf("display mesh read at 0x%0h in no eye's mesh", r.addr));
+          for (int k = 0; k < r.beats; k++) begin
+            longint unsigned vertex;
+            vertex = r.addr + 32 * longint'(k);
+            if (eye >= 0) begin
+              check(!(vertex_epoch.exists(vertex) && (vertex_epoch[vertex] == frame_epoch[eye])),
+                    $sformatf("vertex at 0x%0h of eye %0d read twice in one frame", vertex, eye));
+              vertex_epoch[vertex] = frame_epoch[eye];
+              row_beats_checked++;
+            end
+          end
         end
         pending.push_back(r);
         reads++;
@@ -786,6 +811,7 @@ module slr_mesh_tb;
     released_expected = 0;
     reads = 0;
     read_errors = 0;
+    row_beats_checked = 0;
     slice_waits = 0;
     count_waits = 0;
     tie_eye = 0;
@@ -795,6 +821,7 @@ module slr_mesh_tb;
     inject_err = 1'b0;
     for (int e = 0; e < NUM_EYES; e++) begin
       frames_done[e] = 0;
+      frame_epoch[e] = 1;
       frame_bank[e] = 1;
       commit_bank[e] = 1;
       bound[e] = 1'b0;
@@ -956,6 +983,9 @@ module slr_mesh_tb;
       check(mesh_checked > 0, "no mesh slot was checked");
       check(saturated > 0, "no position saturated");
       check(reads > 0, "no mesh was read");
+      if (!inject_err) begin
+        check(row_beats_checked > 0, "no display vertex read was checked for rereads");
+      end
     end else begin
       check(reads == 0, "a mesh was read with no layer in mesh mode");
     end
@@ -969,8 +999,9 @@ module slr_mesh_tb;
     check(released_seen == released_expected, "released slots differ from the failed rows");
     $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots, %0d saturated values",
              mesh_checked, be_mesh_checked, centre_checked, saturated);
-    $display("%0d reads, %0d with errors, %0d slots released, %0d errors", reads, read_errors,
-             released_seen, errors);
+    $display("%0d reads, %0d with errors, %0d display vertex beats checked for rereads", reads,
+             read_errors, row_beats_checked);
+    $display("%0d slots released, %0d errors", released_seen, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

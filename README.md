@@ -141,8 +141,7 @@ listed in `dv/known_failures.list`.
   colour (`model_vs_float_mesh`).
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
-  delays display slots. Each vertex row is read twice, once by each slice
-  that uses it. With mesh-mode base layers at the target 1 load, frame 1
+  delays display slots. With mesh-mode base layers at the target 1 load, frame 1
   reaches the line FIFO after its scan begins, so nearly every beat is
   underrun fill and the writeback contexts write nothing
   (`top_target1_mesh_short`, `make target1_mesh`).
