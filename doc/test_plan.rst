@@ -36,7 +36,9 @@ Unit tests
      - walker order and coverage, YUV and background slots, writeback tiles,
        credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
-       real-time context
+       real-time context, and in mesh mode a tile's first quad issued on
+       its own, with display slots issued while a model of the mesh stage
+       holds it
    * - ``sched_drr_retire``
      - DRR shares of three writeback contexts at weights 1, 2 and 4 when
        retires, taken in issue order on 40% of cycles, hold the contexts at
@@ -57,7 +59,9 @@ Unit tests
        twice in one frame (every test without injected read errors)
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
-       display row pairs, each read in the job's context
+       display row pairs, each read in the job's context, display slots
+       passing a writeback quad that waits for its vertices, order within
+       each stream and stream changes only at quad boundaries (every test)
    * - ``mesh_err``
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows

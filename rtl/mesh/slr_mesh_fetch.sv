@@ -60,6 +60,14 @@ module slr_mesh_fetch
   logic         [NUM_LAYERS-1:0]                  start_mesh;
   logic         [NUM_LAYERS-1:0]                  start_fetch;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       start_ctx;
+  logic                                           resume;
+
+  // writeback job paused between rows for a display slice
+  logic                                           be_paused_r;
+  logic         [        1:0]                     be_layer_r;
+  logic         [VINDEX_W-1:0]                    be_row_r;
+  logic                                           be_yield;
+  logic                                           be_row_wait;
 
   // current job
   fetch_state_e                                   state_r;
@@ -151,20 +159,24 @@ module slr_mesh_fetch
     end
   end
 
-  // pick a job: writeback tiles first because they hold the slot path
+  // pick a job: display slices first, since a slice cannot start without its rows
   always_comb begin
     start = 1'b0;
     start_job = JOB_BE;
     start_eye = i_be.eye;
     start_bind = i_be.bind_bank;
+    resume = 1'b0;
     if (state_r == FETCH_IDLE) begin
-      if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
-        start = 1'b1;
-      end else if (pf_can_start != '0) begin
+      if (pf_can_start != '0) begin
         start = 1'b1;
         start_eye = !pf_can_start[0];
         start_job = JOB_W'(start_eye);
         start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
+      end else if (be_paused_r) begin
+        start = 1'b1;
+        resume = 1'b1;
+      end else if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
+        start = 1'b1;
       end
     end
     start = start && i_rst_n;
@@ -221,6 +233,11 @@ module slr_mesh_fetch
 
   assign load = (state_r == FETCH_BURST) && (!req_valid_r || i_rd_req_ready) && free_any;
 
+  // A writeback row starts only with room for its two reads under the
+  // writeback share, and gives way to a display slice before it starts.
+  assign be_row_wait = (cnt_r[JOB_BE] > READ_CNT_W'(BE_READS - 2));
+  assign be_yield = (state_r == FETCH_ROW) && (job_r == JOB_BE) && (pf_can_start != '0);
+
   always_comb begin
     logic [2:0] half_row;
     half_row = 3'(row_r[VINDEX_W-1:1] - row0_r[VINDEX_W-1:1]);
@@ -245,13 +262,20 @@ module slr_mesh_fetch
       job_r <= '0;
       layer_r <= '0;
       req_valid_r <= 1'b0;
+      be_paused_r <= 1'b0;
     end else begin
       if (i_rd_req_ready) begin
         req_valid_r <= 1'b0;
       end
       case (state_r)
         FETCH_IDLE: begin
-          if (start) begin
+          if (start && resume) begin
+            job_r <= JOB_BE;
+            layer_r <= be_layer_r;
+            row_r <= be_row_r;
+            be_paused_r <= 1'b0;
+            state_r <= FETCH_ROW;
+          end else if (start) begin
             job_r <= start_job;
             layer_r <= '0;
             state_r <= FETCH_LAYER;
@@ -268,8 +292,15 @@ module slr_mesh_fetch
           end
         end
         FETCH_ROW: begin
-          vertex_index_r <= 20'(row_r) * 20'(stride) + 20'(col0_r);
-          state_r <= FETCH_ADDR;
+          if (be_yield) begin
+            be_layer_r <= layer_r;
+            be_row_r <= row_r;
+            be_paused_r <= 1'b1;
+            state_r <= FETCH_IDLE;
+          end else if (!((job_r == JOB_BE) && be_row_wait)) begin
+            vertex_index_r <= 20'(row_r) * 20'(stride) + 20'(col0_r);
+            state_r <= FETCH_ADDR;
+          end
         end
         FETCH_ADDR: begin
           addr_r <= i_bind[job_eye_r][job_bind_r][layer_r].mesh_base
@@ -390,7 +421,7 @@ module slr_mesh_fetch
       end
 
       // start a job and mark the layers it will not read
-      if (start) begin
+      if (start && !resume) begin
         busy_r[start_job] <= 1'b1;
         active_r[start_job] <= 1'b1;
         if (start_job == JOB_BE) begin
@@ -530,6 +561,10 @@ module slr_mesh_fetch
   a_share_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));
+  a_be_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cnt_r[JOB_BE]) <= BE_READS);
+  a_resume_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) be_paused_r |-> busy_r[JOB_BE]);
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (we_r != '0) |-> (int'(waddr_r) < VB_DEPTH));

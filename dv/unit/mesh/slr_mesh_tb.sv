@@ -60,6 +60,7 @@ module slr_mesh_tb;
   logic                           rd_rsp_valid;
   logic                           rd_rsp_ready;
   rd_rsp_t                        rd_rsp;
+  logic                           be_pass;
 
   always #1 clk = ~clk;
 
@@ -78,6 +79,7 @@ module slr_mesh_tb;
       .i_slot_valid  (in_valid),
       .o_slot_ready  (in_ready),
       .i_slot        (in_slot),
+      .o_be_pass     (be_pass),
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out),
@@ -131,6 +133,16 @@ module slr_mesh_tb;
   be_job_t         be_jobs      [2];
   int              be_tiles_done;
   slot_t           slot_q       [$];
+
+  // writeback bursts as the scheduler issues them: the first quad alone, the
+  // rest once every writeback slot has passed the mesh stage
+  int              be_rest;
+  int              be_rest_index;
+  bit              be_first_wait;
+  int              be_ahead;
+  int              be_overtaken;
+  int              last_stream;
+  bit              last_in_quad;
 
   // counters and checks
   int              errors;
@@ -392,17 +404,15 @@ module slr_mesh_tb;
   endtask
 
   // some quads of a writeback job, never past the end of its tile
-  task automatic push_be_quads(int index);
+  task automatic push_be_quads(int index, inout int count);
     int dst_w;
     int dst_h;
     int tiles_x;
     int tiles_y;
-    int count;
     dst_w = width >> be_jobs[index].scale;
     dst_h = height >> be_jobs[index].scale;
     tiles_x = (dst_w + 15) / 16;
     tiles_y = (dst_h + 15) / 16;
-    count = $urandom_range(1, 64);
     while (count > 0) begin
       int tile_x;
       int tile_y;
@@ -534,9 +544,31 @@ module slr_mesh_tb;
             row_y[pick] = 0;
             frames_done[pick]++;
           end
-        end else if (use_be && (be_tiles_done < be_tiles_target)) begin
-          push_be_quads($urandom_range(0, 1));
+        end else if (use_be && (be_tiles_done < be_tiles_target) && !be_first_wait) begin
+          int one;
+          if (be_rest == 0) begin
+            be_rest = $urandom_range(1, 64);
+            be_rest_index = $urandom_range(0, 1);
+            one = 1;
+            be_rest--;
+            push_be_quads(be_rest_index, one);
+            if (be_jobs[be_rest_index].quad == 0) begin
+              be_rest = 0;
+            end
+            be_first_wait = 1'b1;
+          end else begin
+            push_be_quads(be_rest_index, be_rest);
+            be_rest = 0;
+          end
         end
+      end
+      if (be_first_wait && (be_ahead == 0)) begin
+        bit queued;
+        queued = 1'b0;
+        foreach (slot_q[k]) begin
+          queued |= slot_q[k].be;
+        end
+        be_first_wait = queued;
       end
 
       // offer queued slots
@@ -544,8 +576,13 @@ module slr_mesh_tb;
         exp_q.push_back(in_slot);
         if (in_slot.be) begin
           be_pending[in_slot.ctx]++;
+          be_ahead++;
         end
         sent++;
+      end
+      if (be_pass) begin
+        check(be_ahead > 0, "writeback pass without a writeback slot");
+        be_ahead--;
       end
       if (!in_valid || in_ready) begin
         if ((slot_q.size() != 0) && ($urandom_range(0, 99) < in_pct)) begin
@@ -670,7 +707,29 @@ module slr_mesh_tb;
         bit    release_want;
         bind_t b;
         bit    mesh_slot;
-        s = exp_q.pop_front();
+        int    stream;
+        int    index;
+
+        // Order holds within the display stream of each eye and within the
+        // writeback stream, and streams change only at quad boundaries.
+        stream = out.slot.be ? NUM_EYES : int'(out.slot.eye);
+        check(!last_in_quad || (stream == last_stream),
+              $sformatf("stream %0d cuts into a quad of stream %0d", stream, last_stream));
+        last_stream = stream;
+        last_in_quad = !out.slot.last;
+        index = 0;
+        while ((index < exp_q.size() - 1)
+               && ((exp_q[index].be ? NUM_EYES : int'(exp_q[index].eye)) != stream)) begin
+          index++;
+        end
+        for (int k = 0; k < index; k++) begin
+          if (exp_q[k].be && !out.slot.be) begin
+            be_overtaken++;
+            break;
+          end
+        end
+        s = exp_q[index];
+        exp_q.delete(index);
         bank_slots[s.eye][s.bind_bank]--;
         if (s.be) begin
           be_pending[s.ctx]--;
@@ -748,6 +807,10 @@ module slr_mesh_tb;
     for (int k = 0; k < 2; k++) begin
       be_jobs[k].quad = 0;
     end
+    be_rest = 0;
+    be_first_wait = 1'b0;
+    be_ahead = 0;
+    last_in_quad = 1'b0;
     in_valid <= 1'b0;
     pf_valid <= 1'b0;
     rd_rsp_valid <= 1'b0;
@@ -806,6 +869,7 @@ module slr_mesh_tb;
     mesh_checked = 0;
     centre_checked = 0;
     be_mesh_checked = 0;
+    be_overtaken = 0;
     saturated = 0;
     released_seen = 0;
     released_expected = 0;
@@ -992,6 +1056,9 @@ module slr_mesh_tb;
     if (use_be && use_mesh_layers) begin
       check(be_mesh_checked > 0, "no writeback mesh slot was checked");
     end
+    if (test_name == "mesh_be") begin
+      check(be_overtaken > 0, "no display slot passed a writeback quad waiting for its vertices");
+    end
     if (inject_err) begin
       check(read_errors > 0, "no read returned an error");
       check(released_expected > 0, "no slot used the failed rows");
@@ -1001,6 +1068,7 @@ module slr_mesh_tb;
              mesh_checked, be_mesh_checked, centre_checked, saturated);
     $display("%0d reads, %0d with errors, %0d display vertex beats checked for rereads", reads,
              read_errors, row_beats_checked);
+    $display("%0d display slots passed a waiting writeback quad", be_overtaken);
     $display("%0d slots released, %0d errors", released_seen, errors);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -73,7 +73,8 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Mesh fetch into a double-banked vertex buffer with each vertex row read once a frame, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Writeback quads set aside in the mesh stage while their tile's vertices are read, with display slots passing them | built, unit tests only (`mesh_be`, `sched_walker`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, MSHRs with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
@@ -139,12 +140,20 @@ listed in `dv/known_failures.list`.
 - The barrel mesh case misses the 99.5% share on red within one texel of
   the texture edge, where the truncated position meets a contrasting border
   colour (`model_vs_float_mesh`).
-- A writeback tile of a mesh-mode layer holds the slot path, display slots
-  included, while its vertices are read, so a slow best-effort context
-  delays display slots. With mesh-mode base layers at the target 1 load, frame 1
-  reaches the line FIFO after its scan begins, so nearly every beat is
-  underrun fill and the writeback contexts write nothing
-  (`top_target1_mesh_short`, `make target1_mesh`).
+- With mesh-mode base layers at the target 1 load, frame 1 reaches the
+  line FIFO after its scan begins, so nearly every beat is underrun fill
+  and the writeback contexts write nothing (`top_target1_mesh_short`,
+  `make target1_mesh`). These figures were measured before each vertex row
+  was kept for the next slice and before writeback quads were set aside in
+  the mesh stage, and neither run has been repeated since.
+- The top-level tests (`top_mesh_*`, `top_latency`, `top_latency_pose`,
+  `top_target1_mesh_short`, `top_wb_*`, `top_be_*`) have not been run on
+  the mesh stage that sets writeback quads aside, nor on the kept vertex
+  rows. Only the unit tests `mesh_*` and `sched_*` cover them.
+- A writeback vertex read that waits at the input of its context's full
+  read queue still holds the mesh read port, so a display slice's vertex
+  rows can wait behind that one read. A writeback job gives way to a display
+  slice only between vertex rows. No test times this.
 - A best-effort quad that starts leaving its queue before its last pass is
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
