@@ -31,6 +31,13 @@ synth:
 test:
 	bash dv/run_tests.sh
 
+# every test built with line, branch and cover-point counters, then the report against 90%
+.PHONY: coverage
+coverage:
+	@COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
+	  python3 scripts/coverage.py --out $(BUILD)/cov --tests "$(TESTS)"; report=$$?; \
+	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
 # Murphi models of the texel cache protocol, outside CI
 model:
 	bash model/run_models.sh

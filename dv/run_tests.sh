@@ -7,12 +7,23 @@ list=${TEST_LIST:-dv/tests.list}
 known=dv/known_failures.list
 jobs=${JOBS:-$(nproc)}
 select=${TESTS:-}
-out=${SIM_OUT:-build/sim}
+coverage=${COVERAGE:-}
+if [ -n "$coverage" ]; then
+  out=${SIM_OUT:-build/cov}
+else
+  out=${SIM_OUT:-build/sim}
+fi
 mkdir -p "$out"
 run=$(mktemp -d "$out/run.XXXXXX")
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -O2 -j 2 ${VFLAGS:-})
+
+# add line, branch and cover-property counters
+if [ -n "$coverage" ]; then
+  vflags+=(--coverage-line --coverage-user)
+  mkdir -p "$out/data"
+fi
 
 # collect the selected tests
 grep -v '^\s*#' "$list" | grep -v '^\s*$' > "$run/all.list"
@@ -35,8 +46,20 @@ build_one() {
   local dir="$out/$(basename "$flist" .f)_$top"
   mkdir -p "$dir"
   rm -f "$dir/sim"
+
+  # Read the exclusions ahead of the sources, because they apply only to files read after them.
+  # The cover points go into builds of the whole design only, which hold every package they use.
+  local waivers=()
+  local covers=()
+  if [ -n "$coverage" ]; then
+    waivers=(dv/coverage_waivers.vlt)
+    if grep -q 'rtl/slr\.f' "$flist"; then
+      covers=(-F dv/cov/cov.f)
+    fi
+  fi
+
   echo "building $top from $flist"
-  if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" -F "$flist" -o sim \
+  if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
       > "$dir/build.log" 2>&1; then
     echo "built $top"
   else
@@ -45,7 +68,7 @@ build_one() {
   fi
 }
 export -f build_one
-export out
+export out coverage
 awk '{print $2, $3}' "$run/sel.list" | sort -u > "$run/builds.list"
 while read -r flist top; do
   build_one "$flist" "$top" &
@@ -63,7 +86,15 @@ run_one() {
     echo "FAIL $name (no build)"
     return
   fi
-  timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "$@" > "$log" 2>&1
+
+  # keep each test's counters apart, so a stale file never counts
+  local covfile=()
+  if [ -n "$coverage" ]; then
+    rm -f "$out/data/$name.dat"
+    covfile=(+verilator+coverage+file+"$out/data/$name.dat")
+  fi
+  timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "${covfile[@]}" "$@" \
+    > "$log" 2>&1
   local status=$?
   if [ "$status" -eq 124 ]; then
     echo "FAIL $name (wall-clock time-out, see $log)"

@@ -1,0 +1,3 @@
+// Coverage exclusions
+
+`verilator_config
