@@ -296,3 +296,97 @@ written.
    * - A writeback tile of a mesh-mode layer that resumes after another
        context's tile, and a mesh read error on a writeback tile
      - the tile rereads its vertices, and the job's context faults alone
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``dv/tests.list`` with Verilator's
+line and cover-property counters (``--coverage-line --coverage-user``),
+runs it, and keeps each test's counters under ``build/cov/data``. The
+report merges them with ``verilator_coverage`` and counts only the RTL
+under ``rtl/``. It fails when the RTL's lines or branches are below 90%,
+when a cover point below is never hit, when a test's counters or a report
+is missing or has a line it cannot parse, or when a test fails that is not
+listed in ``dv/known_failures.list``. The annotated sources are left in
+``build/cov/annotate``.
+
+Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
+that has an ``else``, and each ``case`` item, are line points, so they are
+counted with the lines. An ``if`` without an ``else`` and each conditional
+operator give a pair of branch points, and these are the branches. Both
+figures come from the ``--filter-type line`` and ``--filter-type branch``
+reports of the merged counters. Verilator names a point after the first
+instance of its module, so the report drops that name before the merge,
+and a line run in a unit testbench and in ``tb_top`` counts once.
+
+Exclusions are Verilator ``coverage_off`` lines in
+``dv/coverage_waivers.vlt``, each with its reason. They are read only by
+coverage builds.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` in a module under ``dv/cov/``,
+bound into the RTL module named. They are bound only into builds of the
+whole design (``tb_top`` and ``tb_perf``), because those builds hold every
+package that they use. The report lists each with its hit count and the
+tests that hit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Bound into
+   * - ``c_w_at_threshold``
+     - a textured slot enters the divide with a sample's W exactly at the
+       threshold
+     - ``slr_pdiv``
+   * - ``c_w_at_or_below_zero``
+     - a textured slot enters the divide with a sample's W at or below zero
+     - ``slr_pdiv``
+   * - ``c_foot_four_banks``
+     - on a slot's first pass, one sample needs four taps in four banks
+     - ``slr_tcache_pass``
+   * - ``c_foot_two_lines``
+     - on a slot's first pass, one sample needs four taps in exactly two
+       lines
+     - ``slr_tcache_pass``
+   * - ``c_slot_second_pass``
+     - a slot needs another pass because two of its lines meet in one bank
+     - ``slr_tcache_pass``
+   * - ``c_chroma_right_edge_odd``
+     - a chroma slot of a YUV layer of odd width clamps a footprint at the
+       right edge
+     - ``slr_tcache_foot``
+   * - ``c_pose_last_cycle``
+     - an eye flips its pose bank in the first cycle its pose commit is
+       pending, so the commit came in the last cycle before the slice
+     - ``slr_sched``
+   * - ``c_layer_off_panel``
+     - a slice row starts while an enabled layer of its eye lies wholly off
+       the panel
+     - ``slr_sched``
+   * - ``c_row_pair_skipped``
+     - a late row pair is skipped
+     - ``slr_sched``
+   * - ``c_ctx_reset_reads_out``
+     - a context reset starts with reads of that context and of another
+       context outstanding
+     - ``slr_top``
+   * - ``c_ctx_reset_interleaved``
+     - during a context reset, a read of another context returns between
+       two reads of the context being reset
+     - ``slr_top``
+   * - ``c_be_retry_park``
+     - a best-effort pass parks in its retry buffer
+     - ``slr_tcache_tags``
+   * - ``c_underrun_fill``
+     - a display output sends a beat of underrun fill
+     - ``slr_out_disp``
+   * - ``c_watchdog_read``
+     - a read watchdog expires
+     - ``slr_fault``
+   * - ``c_watchdog_job``
+     - a job watchdog expires
+     - ``slr_fault``
