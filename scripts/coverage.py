@@ -16,6 +16,9 @@ POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 HEADER = "# SystemC::Coverage-3"
 COVER_ROW = re.compile(r"^\s+\* - ``(c_\w+)``\s*$")
 WHOLE_FILE_OFF = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s*$')
+LINES_OFF = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*$')
+QUOTED = re.compile(r"^//\s*`(.+)`\s*$")
+WAIVERS = os.path.join("dv", "coverage_waivers.vlt")
 
 
 class CoverageError(Exception):
@@ -116,6 +119,45 @@ def uncovered_runs(lines):
     return runs
 
 
+def check_waivers(path):
+    """Check that every exclusion has a reason and still names the source line it quotes."""
+    problems = []
+    comments = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if line.startswith("//"):
+                comments.append(line)
+                continue
+            if not line.startswith("coverage_off"):
+                comments = []
+                continue
+            where = f"{path}:{number}"
+            reasons = [c for c in comments if not QUOTED.match(c) and len(c) > 3]
+            if not reasons:
+                problems.append(f"{where}: exclusion without a reason")
+            match = LINES_OFF.match(line)
+            if match:
+                quoted = [QUOTED.match(c).group(1) for c in comments if QUOTED.match(c)]
+                source = match.group(1)
+                first = int(match.group(2))
+                if not quoted:
+                    problems.append(f"{where}: exclusion of lines without the quoted first line")
+                elif not os.path.exists(source):
+                    problems.append(f"{where}: {source} does not exist")
+                else:
+                    with open(source, encoding="utf-8") as rtl:
+                        text = rtl.read().splitlines()
+                    found = text[first - 1].strip() if first <= len(text) else ""
+                    if found != quoted[-1]:
+                        problems.append(f"{where}: line {first} of {source} is {found!r}, "
+                                        f"not {quoted[-1]!r}")
+            elif not WHOLE_FILE_OFF.match(line):
+                problems.append(f"{where}: cannot parse: {line[:80]!r}")
+            comments = []
+    return problems
+
+
 def cover_names(plan):
     names = []
     in_section = False
@@ -144,6 +186,11 @@ def main():
     norm = os.path.join(out, "norm")
     os.makedirs(norm, exist_ok=True)
     failures = []
+
+    # check the exclusions against the sources
+    for problem in check_waivers(WAIVERS):
+        failures.append(problem)
+        print("exclusion: " + problem)
 
     # find each test's counters
     with open(args.list, encoding="utf-8") as handle:
@@ -194,7 +241,7 @@ def main():
 
     # An RTL file with procedural code but no line point was built by no test,
     # unless the whole file is excluded.
-    with open(os.path.join(ROOT, "dv", "coverage_waivers.vlt"), encoding="utf-8") as handle:
+    with open(WAIVERS, encoding="utf-8") as handle:
         excluded = [m.group(1) for m in map(WHOLE_FILE_OFF.match, handle) if m]
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", "*.sv"))):
         relative = os.path.relpath(path, ROOT)
