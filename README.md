@@ -177,5 +177,9 @@ listed in `dv/known_failures.list`.
 - The top-level checks can read `UNDERRUN_CNT` one above the sink's count
   of fill beats when underruns continue to the end of a run, which adds an
   error only to runs that already fail on underruns.
-- SymbiYosys proofs of the three stated properties and line and branch
-  coverage are not built.
+- SymbiYosys proofs of the three stated properties are not built.
+- No full `make coverage` run has completed yet, so the figures for RTL
+  lines, branches and cover points against the 90% target are unmeasured.
+  The coverage build of `tb_top` compiles one generated C++ file of about
+  15 MB, which holds the testbench's inlined test tasks, and on a loaded
+  machine that file alone took over an hour.
