@@ -82,16 +82,17 @@ run_one() {
   shift 3
   local bin="$out/$(basename "$flist" .f)_$top/sim"
   local log="$out/$name.log"
-  if [ ! -x "$bin" ]; then
-    echo "FAIL $name (no build)"
-    return
-  fi
 
   # keep each test's counters apart, so a stale file never counts
   local covfile=()
   if [ -n "$coverage" ]; then
     rm -f "$out/data/$name.dat"
     covfile=(+verilator+coverage+file+"$out/data/$name.dat")
+  fi
+
+  if [ ! -x "$bin" ]; then
+    echo "FAIL $name (no build)"
+    return
   fi
   timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "${covfile[@]}" "$@" \
     > "$log" 2>&1
