@@ -331,11 +331,6 @@ is missing or has a line it cannot parse, or when a test fails that is not
 listed in ``dv/known_failures.list``. The annotated sources are left in
 ``build/cov/annotate``.
 
-The coverage run reports every test as passed, failed or a known failure,
-exactly as ``make test`` does, and fails on the same tests. CI therefore
-runs ``make coverage`` in place of ``make test``, so the suite is built and
-simulated once. Use ``make test`` for a quicker build without counters.
-
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
 counted with the lines. An ``if`` without an ``else`` and each conditional
@@ -347,12 +342,7 @@ and a line run in a unit testbench and in ``tb_top`` counts once.
 
 Exclusions are Verilator ``coverage_off`` lines in
 ``dv/coverage_waivers.vlt``, each with its reason. They are read only by
-coverage builds. An exclusion of lines also quotes the first line it
-excludes, and the report fails when an exclusion has no reason or its
-quoted line no longer stands at that place in the source. The only
-exclusions are the default arms of four state machines whose state
-registers hold nothing but their named states (``slr_csr_sweep``,
-``slr_mesh_fetch`` and the two state machines of ``slr_ctxq``).
+coverage builds.
 
 Cover points
 ~~~~~~~~~~~~

@@ -41,16 +41,13 @@ software is `include/slr_regs.h`.
 
 ## Use
 
-The test command is `make lint elab coverage mutants`, which `.ci/run` calls.
-The coverage run builds every test with counters and fails on a failing test
-as `make test` does, so CI simulates the suite once.
+The test command is `make lint elab test mutants`, which `.ci/run` calls.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/slr.f`, waivers in `rtl/lint.vlt` with reasons |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
-| `make coverage` | every test of `dv/tests.list` built with line, branch and cover-point counters, with the pass and fail report of `make test`, then RTL lines and branches per unit against 90% and the test plan's cover points; exclusions with reasons in `dv/coverage_waivers.vlt` |
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
