@@ -15,8 +15,12 @@ package slr_pdiv_pkg;
   localparam int PP_W = X_PART_W + R_PART_W + 1;
   localparam int PAIR_W = X_PART_W + RECIP_W + 2;
 
-  localparam logic signed [PROD_W-1:0] UV_MAX = PROD_W'((1 << (UV_W - 1)) - 1);
-  localparam logic signed [PROD_W-1:0] UV_MIN = -PROD_W'(1 << (UV_W - 1));
+  // u and v take 4 Xt r
+  localparam int UV_GAIN_SHIFT = 2;
+  localparam int SCALED_W = PROD_W + UV_GAIN_SHIFT;
+
+  localparam logic signed [SCALED_W-1:0] UV_MAX = SCALED_W'((1 << (UV_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] UV_MIN = -SCALED_W'(1 << (UV_W - 1));
 
   // top dividend bits 46:24 of 2^47 - 1, the first partial remainder
   localparam logic [REM_W-1:0] REM_INIT = REM_W'((1 << (RECIP_W - 1)) - 1);
@@ -97,11 +101,11 @@ package slr_pdiv_pkg;
         (PROD_W'($signed(pair[2])) <<< (2 * X_PART_W));
   endfunction
 
-  // arithmetic shift and clamp to the signed 24-bit range
+  // scale by four, shift and clamp to the signed UV_W range
   function automatic logic signed [UV_W-1:0] shift_sat(input logic signed [PROD_W-1:0] p,
                                                        input logic [SHIFT_W-1:0] shift);
-    logic signed [PROD_W-1:0] q;
-    q = p >>> shift;
+    logic signed [SCALED_W-1:0] q;
+    q = (SCALED_W'(p) <<< UV_GAIN_SHIFT) >>> shift;
     if (q > UV_MAX) return UV_MAX[UV_W-1:0];
     if (q < UV_MIN) return UV_MIN[UV_W-1:0];
     return q[UV_W-1:0];

@@ -25,7 +25,7 @@ module slr_tcache_foot
 
   localparam int SU_W = UV_W + 2;
   localparam int IDX_W = SU_W - UV_FRAC;
-  localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(128);
+  localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(1 << (UV_FRAC - 1));
   localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
   localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
 
@@ -94,8 +94,9 @@ module slr_tcache_foot
       v_full = SU_W'(in_r.uv[s].v);
 
       // check the luma position of a YUV sample
-      out_of_range = (u_full < 0) || (v_full < 0) || (u_full > $signed(SU_W'({layer.width, 8'd0})))
-          || (v_full > $signed(SU_W'({layer.height, 8'd0})));
+      out_of_range = (u_full < 0) || (v_full < 0) ||
+          (u_full > $signed(SU_W'({layer.width, UV_FRAC'(0)}))) ||
+          (v_full > $signed(SU_W'({layer.height, UV_FRAC'(0)})));
       sample_border = in_r.uv[s].border || (yuv && out_of_range);
 
       // move to the chroma grid with siting

@@ -76,7 +76,7 @@ module filt_unit_tb;
 
   // corners reached
   int       n_w0;
-  int       n_w255;
+  int       n_w_max;
   int       n_outside;
   int       n_border;
   int       n_fill;
@@ -145,9 +145,9 @@ module filt_unit_tb;
     longint wy;
     wx = longint'(fx);
     wy = longint'(fy);
-    acc = (256 - wx) * (256 - wy) * t[0] + wx * (256 - wy) * t[1] + (256 - wx) * wy * t[2]
-        + wx * wy * t[3] + 2048;
-    return int'(acc / 4096);
+    acc = (1024 - wx) * (1024 - wy) * t[0] + wx * (1024 - wy) * t[1] + (1024 - wx) * wy * t[2]
+        + wx * wy * t[3] + 32768;
+    return int'(acc / 65536);
   endfunction
 
   function automatic int sat10(input longint v);
@@ -360,14 +360,14 @@ module filt_unit_tb;
     return e;
   endfunction
 
-  function automatic logic [7:0] pick_frac();
+  function automatic logic [9:0] pick_frac();
     case ($urandom_range(
         0, 5
     ))
-      0: return 8'd0;
-      1: return 8'd255;
-      2: return 8'd128;
-      default: return 8'($urandom());
+      0: return 10'd0;
+      1: return 10'd1023;
+      2: return 10'd512;
+      default: return 10'($urandom());
     endcase
   endfunction
 
@@ -447,7 +447,7 @@ module filt_unit_tb;
         info[s].outside = (b.fmt == FMT_YUV420) ?
             4'h0 : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
         if (info[s].fx == 0 || info[s].fy == 0) n_w0++;
-        if (info[s].fx == 255 || info[s].fy == 255) n_w255++;
+        if (info[s].fx == 1023 || info[s].fy == 1023) n_w_max++;
         if (info[s].outside != 0) n_outside++;
         if (info[s].border) n_border++;
         if (info[s].border && b.fmt == FMT_YUV420) n_yuv_border++;
@@ -513,8 +513,8 @@ module filt_unit_tb;
         t.slot.first = (i == 0);
         t.slot.last = (i == 1);
         for (int s = 0; s < NUM_SAMPLES; s++) begin
-          t.info[s].fx = 8'($urandom());
-          t.info[s].fy = 8'($urandom());
+          t.info[s].fx = 10'($urandom());
+          t.info[s].fy = 10'($urandom());
           t.info[s].border = 1'b0;
           t.info[s].outside = 4'h0;
         end
@@ -679,7 +679,7 @@ module filt_unit_tb;
   // Clear the counters explicitly, because the simulator starts every variable at a random value.
   function automatic void clear_corners();
     n_w0 = 0;
-    n_w255 = 0;
+    n_w_max = 0;
     n_outside = 0;
     n_border = 0;
     n_fill = 0;
@@ -814,8 +814,8 @@ module filt_unit_tb;
 
     $display("corners: layers 0..4 %0d %0d %0d %0d %0d, partial masks %0d", n_layers[0],
              n_layers[1], n_layers[2], n_layers[3], n_layers[4], n_partial);
-    $display("corners: weight 0 %0d, weight 255 %0d, outside %0d, border %0d, fill %0d, bg %0d",
-             n_w0, n_w255, n_outside, n_border, n_fill, n_bg);
+    $display("corners: weight 0 %0d, weight 1023 %0d, outside %0d, border %0d, fill %0d, bg %0d",
+             n_w0, n_w_max, n_outside, n_border, n_fill, n_bg);
     $display("corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d, YUV border %0d, YUV clamped %0d", n_rgba8,
              n_rgb10, n_yuv, n_yuv_border, n_sat_yuv);
     $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
@@ -831,7 +831,7 @@ module filt_unit_tb;
              n_q_round, n_q_round_out, n_round_quads);
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
-    if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w255 == 0
+    if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w_max == 0
         || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
         || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0 || n_rt[0] == 0 || n_rt[1] == 0

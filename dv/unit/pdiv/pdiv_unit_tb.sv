@@ -138,10 +138,10 @@ module pdiv_unit_tb;
       m = (n >= 23) ? (w >> (n - 23)) : (w << (23 - n));
       if (m == (longint'(1) << 23)) n_pow2++;
       r   = ((longint'(1) << 47) - 1) / m;
-      lim = 128'sd1 <<< 23;
+      lim = 128'sd1 <<< 25;
       for (int c = 0; c < 2; c++) begin
         logic signed [UV_W-1:0] res;
-        prod = 128'($signed(c == 0 ? t.trip[s].x : t.trip[s].y)) * 128'(r);
+        prod = 128'sd4 * 128'($signed(c == 0 ? t.trip[s].x : t.trip[s].y)) * 128'(r);
         q = prod >>> (n - 16);
         if (q >= lim) begin
           res = UV_W'(lim - 1);
@@ -165,8 +165,8 @@ module pdiv_unit_tb;
       real ideal;
       real err;
       if (got.uv[s].border) continue;
-      ideal = real'($signed(t.trip[s].x)) * (2.0 ** 40) / real'(sext59(t.trip[s].w));
-      if (ideal > 8.0e6 || ideal < -8.0e6) continue;
+      ideal = real'($signed(t.trip[s].x)) * (2.0 ** 42) / real'(sext59(t.trip[s].w));
+      if (ideal > 3.2e7 || ideal < -3.2e7) continue;
       err = real'($signed(got.uv[s].u)) - ideal;
       if (err < 0) err = -err;
       n_real_checked++;

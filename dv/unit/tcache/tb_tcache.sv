@@ -11,6 +11,9 @@ module tb_tcache;
   // reads already picked when a context halts may still leave for this long
   localparam int HALT_DRAIN = 40;
 
+  // Stimuli give texel positions in 1/256 texel. They are scaled to the UV format on the way in.
+  localparam int STIM_UV_SCALE = 1 << (UV_FRAC - 8);
+
   // plane of a layer, as the testbench knows it
   typedef struct {
     longint unsigned base;
@@ -168,7 +171,9 @@ module tb_tcache;
       for (int c = 0; c < NUM_CTX; c++) want_busy[c] = 0;
       for (int q = 0; q < NUM_STREAMS; q++) begin
         foreach (expect_q[q][k]) begin
-          slot_t slot = expect_q[q][k].in.slot;
+          // An initializer in a static block runs only once, so assign apart.
+          slot_t slot;
+          slot = expect_q[q][k].in.slot;
           if (slot.be || (!slot.bg && !slot.fill)) want_busy[slot.ctx] = 1;
         end
       end
@@ -254,18 +259,18 @@ module tb_tcache;
       longint i0;
       longint j0;
       bit     border = in.uv[s].border;
-      if (yuv && (u < 0 || v < 0 || u > 256 * longint'(b.width) || v > 256 * longint'(b.height)))
+      if (yuv && (u < 0 || v < 0 || u > 1024 * longint'(b.width) || v > 1024 * longint'(b.height)))
         border = 1;
       if (chroma) begin
-        u = floor_div(u + (glb.yuv.site_x ? 128 : 0), 2);
-        v = floor_div(v + (glb.yuv.site_y ? 128 : 0), 2);
+        u = floor_div(u + (glb.yuv.site_x ? 512 : 0), 2);
+        v = floor_div(v + (glb.yuv.site_y ? 512 : 0), 2);
       end
-      su = u - 128;
-      sv = v - 128;
-      i0 = floor_div(su, 256);
-      j0 = floor_div(sv, 256);
-      info[s].fx = 8'(floor_mod(su, 256));
-      info[s].fy = 8'(floor_mod(sv, 256));
+      su = u - 512;
+      sv = v - 512;
+      i0 = floor_div(su, 1024);
+      j0 = floor_div(sv, 1024);
+      info[s].fx = 10'(floor_mod(su, 1024));
+      info[s].fy = 10'(floor_mod(sv, 1024));
       info[s].border = border;
       for (int k = 0; k < NUM_TAPS; k++) begin
         longint i = i0 + (k % 2);
@@ -816,8 +821,8 @@ module tb_tcache;
       for (int ch = 0; ch < NUM_CHAN; ch++) begin
         longint u = cu + (p % 2) * dux + (p / 2) * duy + (ch - 1) * ca;
         longint v = cv + (p % 2) * dvx + (p / 2) * dvy + (ch - 1) * ca / 2;
-        d.uv[3*p+ch].u = UV_W'(u);
-        d.uv[3*p+ch].v = UV_W'(v);
+        d.uv[3*p+ch].u = UV_W'(u * STIM_UV_SCALE);
+        d.uv[3*p+ch].v = UV_W'(v * STIM_UV_SCALE);
         d.uv[3*p+ch].border = 1'b0;
       end
     end
@@ -867,8 +872,8 @@ module tb_tcache;
   task automatic note_rows(pdiv_out_t d, int w, int h, longint unsigned base, int pitch);
     stim_copy.push_back(d);
     for (int s = 0; s < NUM_SAMPLES; s++) begin
-      longint i0 = floor_div(longint'(d.uv[s].u) - 128, 256);
-      longint j0 = floor_div(longint'(d.uv[s].v) - 128, 256);
+      longint i0 = floor_div(longint'(d.uv[s].u) - 512, 1024);
+      longint j0 = floor_div(longint'(d.uv[s].v) - 512, 1024);
       for (int k = 0; k < NUM_TAPS; k++) begin
         longint i = i0 + (k % 2);
         longint j = j0 + (k / 2);
@@ -1358,8 +1363,8 @@ module tb_tcache;
             0
         );
         for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
-          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
-          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
+          d.uv[smp].u = UV_W'(((tx[1] * 8 + 2) * 256) * STIM_UV_SCALE);
+          d.uv[smp].v = UV_W'(((ty[1] * 2) * 256 + 160 + 8 * round) * STIM_UV_SCALE);
         end
         stim.push_back(d);
       end
@@ -1622,8 +1627,8 @@ module tb_tcache;
             0
         );
         for (int smp = 6; smp < NUM_SAMPLES; smp++) begin
-          d.uv[smp].u = UV_W'((tx[1] * 8 + 2) * 256);
-          d.uv[smp].v = UV_W'((ty[1] * 2) * 256 + 160 + 8 * round);
+          d.uv[smp].u = UV_W'(((tx[1] * 8 + 2) * 256) * STIM_UV_SCALE);
+          d.uv[smp].v = UV_W'(((ty[1] * 2) * 256 + 160 + 8 * round) * STIM_UV_SCALE);
         end
         stim.push_back(d);
       end
