@@ -17,6 +17,11 @@ package slr_ref_pkg;
   localparam int WIDE_MAX = CH_MAX << FRAC_BITS;
   localparam int POS_MAX = 8388607;
   localparam int POS_MIN = -8388608;
+  localparam int UV_MAX = 33554431;
+  localparam int UV_MIN = -33554432;
+  localparam int UV_FRAC = 10;
+  localparam int UV_ONE = 1 << UV_FRAC;
+  localparam int UV_HALF = UV_ONE / 2;
 
   // R, G, B, A of one texel (10 bits) or one filtered sample (four more fraction bits)
   typedef int rgba_t[4];
@@ -169,16 +174,16 @@ package slr_ref_pkg;
     return -1;
   endfunction
 
-  // sat24((t r) >> shift) with the full 66-bit product
+  // sat26((4 t r) >> shift) with the full product
   function automatic int scale_by_reciprocal(longint t, longint r, int shift);
     /* verilator no_inline_task */
     logic signed [127:0] product;
     logic signed [127:0] factor;
     product = {{64{t[63]}}, t};
     factor = {{64{r[63]}}, r};
-    product = (product * factor) >>> shift;
-    if (product > 128'sd8388607) return POS_MAX;
-    if (product < -128'sd8388608) return POS_MIN;
+    product = ((product * factor) <<< 2) >>> shift;
+    if (product > 128'(UV_MAX)) return UV_MAX;
+    if (product < 128'(UV_MIN)) return UV_MIN;
     return int'(product[31:0]);
   endfunction
 
@@ -186,7 +191,7 @@ package slr_ref_pkg;
     return ((64'sd1 <<< 47) - 1) / m;
   endfunction
 
-  // perspective divide, (u, v) with 8 fraction bits
+  // perspective divide, (u, v) with 10 fraction bits
   function automatic void divide(input int w_thresh, input longint x, input longint y,
                                  input longint w, output bit border, output int u, output int v);
     /* verilator no_inline_task */
@@ -271,21 +276,21 @@ package slr_ref_pkg;
     int sv;
     int fx;
     int fy;
-    su = u - 128;
-    sv = v - 128;
-    i0 = su >>> 8;
-    j0 = sv >>> 8;
-    fx = su & 255;
-    fy = sv & 255;
-    weight[0] = (256 - fx) * (256 - fy);
-    weight[1] = fx * (256 - fy);
-    weight[2] = (256 - fx) * fy;
+    su = u - UV_HALF;
+    sv = v - UV_HALF;
+    i0 = su >>> UV_FRAC;
+    j0 = sv >>> UV_FRAC;
+    fx = su & (UV_ONE - 1);
+    fy = sv & (UV_ONE - 1);
+    weight[0] = (UV_ONE - fx) * (UV_ONE - fy);
+    weight[1] = fx * (UV_ONE - fy);
+    weight[2] = (UV_ONE - fx) * fy;
     weight[3] = fx * fy;
   endfunction
 
-  // drop 12 of the 16 weight bits, keeping four fraction bits
+  // drop 16 of the 20 weight bits, keeping four fraction bits
   function automatic int filter_round(longint sum);
-    return int'((sum + 2048) >>> 12);
+    return int'((sum + (64'sd1 <<< 15)) >>> 16);
   endfunction
 
   // RGBA8 or RGB10A2 layer at (u, v), border taps outside
@@ -332,8 +337,8 @@ package slr_ref_pkg;
     end
 
     // chroma at the sited half-resolution point
-    uc = (u + 128 * int'(cfg.site_x)) >>> 1;
-    vc = (v + 128 * int'(cfg.site_y)) >>> 1;
+    uc = (u + UV_HALF * int'(cfg.site_x)) >>> 1;
+    vc = (v + UV_HALF * int'(cfg.site_y)) >>> 1;
     bilinear_taps(uc, vc, i0, j0, weight);
     for (int t = 0; t < 4; t++) begin
       chroma = read_chroma(layer, i0 + (t & 1), j0 + (t >> 1));
@@ -393,7 +398,8 @@ package slr_ref_pkg;
     sample_uv(cfg, layer_index, tx, ty, c, border, u, v);
 
     if (layer.fmt == FMT_YUV420) begin
-      if (border || u < 0 || u > 256 * layer.width || v < 0 || v > 256 * layer.height) begin
+      if (border || u < 0 || longint'(u) > longint'(UV_ONE) * layer.width || v < 0
+          || longint'(v) > longint'(UV_ONE) * layer.height) begin
         color = widen_color(unpack_rgba8(layer.border));
         s = color[c];
         a = color[3];

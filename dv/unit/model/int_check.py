@@ -31,6 +31,10 @@ def sat24(value):
     return clamp(value, -(1 << 23), (1 << 23) - 1)
 
 
+def sat26(value):
+    return clamp(value, -(1 << 25), (1 << 25) - 1)
+
+
 def expand8(c):
     return (c << 2) | (c >> 6)
 
@@ -90,18 +94,18 @@ class Eye:
         n = w.bit_length() - 1
         m = w >> (n - 23) if n >= 23 else w << (23 - n)
         r = ((1 << 47) - 1) // m
-        return sat24(((x >> 16) * r) >> (n - 16)), sat24(((y >> 16) * r) >> (n - 16))
+        return sat26((4 * (x >> 16) * r) >> (n - 16)), sat26((4 * (y >> 16) * r) >> (n - 16))
 
     # bilinear
 
     @staticmethod
     def filtered(u, v, fetch):
-        su, sv = u - 128, v - 128
-        i0, j0, fx, fy = su >> 8, sv >> 8, su & 255, sv & 255
-        taps = ((i0, j0, (256 - fx) * (256 - fy)), (i0 + 1, j0, fx * (256 - fy)),
-                (i0, j0 + 1, (256 - fx) * fy), (i0 + 1, j0 + 1, fx * fy))
+        su, sv = u - 512, v - 512
+        i0, j0, fx, fy = su >> 10, sv >> 10, su & 1023, sv & 1023
+        taps = ((i0, j0, (1024 - fx) * (1024 - fy)), (i0 + 1, j0, fx * (1024 - fy)),
+                (i0, j0 + 1, (1024 - fx) * fy), (i0 + 1, j0 + 1, fx * fy))
         values = [fetch(i, j) for i, j, _ in taps]
-        return [(sum(t[2] * val[k] for t, val in zip(taps, values)) + (1 << 11)) >> 12
+        return [(sum(t[2] * val[k] for t, val in zip(taps, values)) + (1 << 15)) >> 16
                 for k in range(len(values[0]))]
 
     def sample(self, layer, tx, ty, c):
@@ -115,7 +119,7 @@ class Eye:
         point = self.texel_point(layer, *self.position(layer, tx, ty, c))
 
         if layer["fmt"] == YUV420:
-            if point is None or not (0 <= point[0] <= 256 * width and 0 <= point[1] <= 256 * height):
+            if point is None or not (0 <= point[0] <= 1024 * width and 0 <= point[1] <= 1024 * height):
                 return border[c], border[3]
             u, v = point
             pitch = layer["pitch"]
@@ -133,7 +137,7 @@ class Eye:
             yuv = self.scene["yuv"]
             site_x, site_y = yuv[11], yuv[12]
             (y_val,) = self.filtered(u, v, luma)
-            cb, cr = self.filtered((u + 128 * site_x) >> 1, (v + 128 * site_y) >> 1, chroma)
+            cb, cr = self.filtered((u + 512 * site_x) >> 1, (v + 512 * site_y) >> 1, chroma)
             m = [signed(k, 16) for k in yuv[0:9]]
             total = (m[3 * c] * (y_val - 16 * yuv[9]) + m[3 * c + 1] * (cb - 16 * yuv[10])
                      + m[3 * c + 2] * (cr - 16 * yuv[10]) + (1 << 13))

@@ -151,14 +151,14 @@ module slr_model_self_tb;
     @(posedge clk);
 
     // Identity with exact reciprocal: h8 = 2^24 - 1 gives W = 2^50 - 2^26, n = 49,
-    // m = 2^24 - 1, r = floor((2^47 - 1) / m) = 2^23, so u = Xt 2^23 >> 33 = 256 x + 128 exactly
-    // and every pixel is its texel. Texel (3, 2) is R 76, G 176, B 14, which expand to 305, 706
-    // and 56. One tap of weight 2^16 gives f = 16 t and alpha 16368, so the background does not
-    // show and the output (16 t + 8) >> 4 is t again.
+    // m = 2^24 - 1, r = floor((2^47 - 1) / m) = 2^23, so u = 4 Xt 2^23 >> 33 = 1024 x + 512
+    // exactly and every pixel is its texel. Texel (3, 2) is R 76, G 176, B 14, which expand to
+    // 305, 706 and 56. One tap of weight 2^20 gives f = 16 t and alpha 16368, so the background
+    // does not show and the output (16 t + 8) >> 4 is t again.
     $display("identity homography gives the texture");
     sample_uv(base_cfg, 0, 7, 5, 0, border, u, v);
-    check("identity u", u, 3 * 256 + 128);
-    check("identity v", v, 2 * 256 + 128);
+    check("identity u", u, 3 * 1024 + 512);
+    check("identity v", v, 2 * 1024 + 512);
     check("identity border", border, 0);
     render(base_cfg, pix, prot);
     check_pixel("identity (3,2)", pix[2*8+3], 305, 706, 56);
@@ -171,25 +171,43 @@ module slr_model_self_tb;
     end
     @(posedge clk);
 
-    // Identity with h8 = 1.0: W = 2^50, m = 2^23, r = 2^24 - 1, so u = (x + 0.5) 256 - 1 after the
-    // floor. su = 256 x - 1 gives i0 = x - 1 and fx = 255, weights 1, 255, 255, 65025. At (3, 2)
-    // R taps are 160, 176, 289, 305: 160 + 255 176 + 255 289 + 65025 305 = 19951360,
-    // f = (19951360 + 2048) >> 12 = 4871 with alpha 16368, and (4871 + 8) >> 4 = 304. At (0, 0)
-    // three taps are border (0) and G is f = (65025 803 + 2048) >> 12 = 12748, alpha
-    // (65025 1023 + 2048) >> 12 = 16240, over a black background, and (12748 + 8) >> 4 = 797.
-    $display("identity with h8 = 1.0 lands 1/256 texel short");
+    // Identity with h8 = 1.0: W = 2^50, m = 2^23, r = 2^24 - 1, so u = (x + 0.5) 1024 - 1 after
+    // the floor. su = 1024 x - 1 gives i0 = x - 1 and fx = 1023, weights 1, 1023, 1023, 1046529.
+    // At (3, 2) R taps are 160, 176, 289, 305: 160 + 1023 176 + 1023 289 + 1046529 305
+    // = 319667200, f = (319667200 + 2^15) >> 16 = 4878 with alpha 16368, and (4878 + 8) >> 4
+    // = 305. At (0, 0) three taps are border (0) and G is f = (1046529 803 + 2^15) >> 16 = 12823,
+    // alpha (1046529 1023 + 2^15) >> 16 = 16336, over a black background, and
+    // (12823 + 8) >> 4 = 801.
+    $display("identity with h8 = 1.0 lands 1/1024 texel short");
     cfg = base_cfg;
     cfg.layer[0].h = H_UNIT;
     sample_uv(cfg, 0, 7, 5, 0, border, u, v);
-    check("unit u", u, 3 * 256 + 127);
-    check("unit v", v, 2 * 256 + 127);
+    check("unit u", u, 3 * 1024 + 511);
+    check("unit v", v, 2 * 1024 + 511);
     render(cfg, pix, prot);
-    check("unit (3,2) R", pix[2*8+3] & 32'h3ff, 304);
-    check_pixel("unit (0,0)", pix[0], 0, 797, 0);
+    check("unit (3,2) R", pix[2*8+3] & 32'h3ff, 305);
+    check_pixel("unit (0,0)", pix[0], 0, 801, 0);
     @(posedge clk);
 
-    // Half-texel shift: h2 = 0.5 (0x8000) moves u to 256 (x + 1), so fx = 128 and
-    // f = (32768 (a + b) + 2048) >> 12 = 8 (a + b). At (3, 2) R is 8 (305 + 321) = 5008, and
+    // One step of u: h2 = 37 x 64 adds 37 2^24 to X and 37 2^8 to Xt, so u moves by exactly 37
+    // steps of 1/1024 texel and fx = 37. R of (3, 2) blends 305 and 321 with weights 987 1024 and
+    // 37 1024: f = (1024 (987 305 + 37 321) + 2^15) >> 16 = (320421888 + 32768) >> 16 = 4889.
+    $display("u in steps of 1/1024 texel");
+    cfg = base_cfg;
+    cfg.layer[0].h[2] = 37 * 64;
+    sample_uv(cfg, 0, 7, 5, 0, border, u, v);
+    check("step u", u, 3 * 1024 + 512 + 37);
+    check("step v", v, 2 * 1024 + 512);
+    begin
+      rgba_t color;
+      color = filter_rgba(cfg.layer[0], border, u, v);
+      check("step (3,2) R f", color[0], 4889);
+      check("step (3,2) A f", color[3], 16368);
+    end
+    @(posedge clk);
+
+    // Half-texel shift: h2 = 0.5 (0x8000) moves u to 1024 (x + 1), so fx = 512 and
+    // f = (2^19 (a + b) + 2^15) >> 16 = 8 (a + b). At (3, 2) R is 8 (305 + 321) = 5008, and
     // (5008 + 8) >> 4 = 313. At (7, 2) the right tap is outside and reads border R 0x30 = 192 with
     // alpha 1023: f = 8 (369 + 192) = 4488, alpha 16368, and (4488 + 8) >> 4 = 281.
     $display("half-texel shift averages neighbours");
@@ -218,7 +236,7 @@ module slr_model_self_tb;
     cfg.layer[0].h[8] = 32'h00ff_ffff;
     sample_uv(cfg, 0, 7, 5, 0, border, u, v);
     check("above threshold border", border, 0);
-    check("above threshold u", u, 3 * 256 + 128);
+    check("above threshold u", u, 3 * 1024 + 512);
 
     // W below 2^16 is border even with a negative threshold
     cfg.w_thresh = -1;
@@ -260,28 +278,28 @@ module slr_model_self_tb;
     check_pixel("disabled (1,1)", pix[1*16+1], 0, 0, 1023);
     @(posedge clk);
 
-    // Saturation of u: h2 = 0x7fffffff adds almost 2^15 texels and u clamps to 2^23 - 1. With
-    // h2 = 0x80000000, Xt = 2^17 - 2^33 and u = 2^7 - 2^23 = -8388480, still in range.
+    // Saturation of u: h2 = 0x7fffffff adds almost 2^15 texels and u clamps to 2^25 - 1. With
+    // h2 = 0x80000000, Xt = 2^17 - 2^33 and u = 2^9 - 2^25 = -33553920, still in range.
     $display("u saturation");
     cfg = base_cfg;
     cfg.layer[0].h[2] = 32'h7fff_ffff;
     sample_uv(cfg, 0, 1, 1, 0, border, u, v);
-    check("u saturated", u, 8388607);
+    check("u saturated", u, 33554431);
     cfg.layer[0].h[2] = 32'h8000_0000;
     sample_uv(cfg, 0, 1, 1, 0, border, u, v);
-    check("u negative", u, -8388480);
+    check("u negative", u, -33553920);
     @(posedge clk);
 
     // Small W takes the left-shift branch: h0 = 128, h6 = -129024, h8 = 1 give, at x = 0
     // (px = 512), X = 2^16 and W = 2^26 - 66060288 = 2^20, so n = 20, m = W << 3 = 2^23,
-    // r = 2^24 - 1, Xt = 1 and u = (2^24 - 1) >> 4 = 1048575.
+    // r = 2^24 - 1, Xt = 1 and u = 4 (2^24 - 1) >> 4 = 4194303.
     $display("small W below 2^23");
     cfg = base_cfg;
     cfg.w_thresh = -1;
     cfg.layer[0].h = '{128, 0, 0, 0, 0, 0, -129024, 0, 1};
     sample_uv(cfg, 0, 1, 1, 0, border, u, v);
     check("small W border", border, 0);
-    check("small W u", u, 1048575);
+    check("small W u", u, 4194303);
     @(posedge clk);
 
     // Protected layer with colour but no alpha: texel R 4 (16), A 0 gives s = 256, a = 0 over
@@ -387,15 +405,15 @@ module slr_model_self_tb;
 
     // YUV with a limited-range matrix (1192, 0, 1634 / 1192, -401, -833 / 1192, 2066, 0),
     // offsets 64 and 512, on a 5x2 luma plane of 500 and a 3x1 chroma plane with Cb 500, 540, 580
-    // and Cr 512. At pixel (4, 0), u = 1152 and v = 128. Luma is flat, Y = 16 500 = 8000,
-    // Y - 16 64 = 6976 and 1192 6976 = 8315392. Centred chroma: uc = 576, i0 = 1, fx = 192, and
-    // vc = 64 puts both rows on row 0, so Cb = (256 (64 540 + 192 580) + 2048) >> 12 = 9120.
+    // and Cr 512. At pixel (4, 0), u = 4608 and v = 512. Luma is flat, Y = 16 500 = 8000,
+    // Y - 16 64 = 6976 and 1192 6976 = 8315392. Centred chroma: uc = 2304, i0 = 1, fx = 768, and
+    // vc = 256 puts both rows on row 0, so Cb = (1024 (256 540 + 768 580) + 2^15) >> 16 = 9120.
     // Cb - 16 512 = 928 and Cr - 16 512 = 0, so R = (8315392 + 8192) >> 14 = 508,
     // G = (8315392 - 401 928 + 8192) >> 14 = 485 and B = (8315392 + 2066 928 + 8192) >> 14 = 625.
-    // Co-sited chroma: uc = 640, i0 = 2, fx = 0, Cb = 16 580 = 9280, Cb - 8192 = 1088,
+    // Co-sited chroma: uc = 2560, i0 = 2, fx = 0, Cb = 16 580 = 9280, Cb - 8192 = 1088,
     // G = (8315392 - 401 1088 + 8192) >> 14 = 481, B = (8315392 + 2066 1088 + 8192) >> 14 = 645.
     // The layer is opaque (a = 16368) over black, so each output is k. Pixel (5, 0) has
-    // u = 1408 > 256 5 and gives the border colour.
+    // u = 5632 > 1024 5 and gives the border colour.
     $display("YUV matrix, siting, clamp and range");
     for (int i = 0; i < 5; i++) begin
       for (int j = 0; j < 2; j++) begin
@@ -424,8 +442,18 @@ module slr_model_self_tb;
     render(cfg, pix, prot);
     check_pixel("yuv co-sited (4,0)", pix[4], 508, 481, 645);
 
+    // The range test is inclusive: h2 = -0.5 puts pixel (5, 0) at u = 5120 = 1024 5, which is
+    // filtered with both luma taps clamped to column 4. Its centred chroma point uc = 2560 lands
+    // on column 2 (Cb 580) as in the co-sited case. Pixel (6, 0) at u = 6144 is border.
+    cfg.site_x = 0;
+    cfg.layer[0].h[2] = -32'sh0000_8000;
+    render(cfg, pix, prot);
+    check_pixel("yuv right edge (5,0)", pix[5], 508, 481, 645);
+    check_pixel("yuv past edge (6,0)", pix[6], 192, 128, 64);
+    cfg.layer[0].h[2] = 0;
+
     // Chroma fraction bits reach the matrix: with Cb 543 in column 1, centred
-    // Cb = (256 (64 543 + 192 580) + 2048) >> 12 = 9132 (570.75), Cb - 8192 = 940,
+    // Cb = (1024 (256 543 + 768 580) + 2^15) >> 16 = 9132 (570.75), Cb - 8192 = 940,
     // G = (8315392 - 401 940 + 8192) >> 14 = 485 and B = (8315392 + 2066 940 + 8192) >> 14 = 626.
     // Cb rounded to 571 first would give 484 and 627.
     slr_tb_mem_pkg::write32(CHROMA_BASE + 4, {10'd512, 6'd0, 10'd543, 6'd0});
@@ -491,7 +519,7 @@ module slr_model_self_tb;
     check_pixel("mesh (3,2)", pix[2*16+3], 321, 706, 56);
 
     // Moving R.x one pixel left makes vertex (0, j) negative: at tx = 1, p = 512 - 1024 = -512,
-    // so red of pixel (0, 0) samples u = -128 and puts the whole weight on the outside tap
+    // so red of pixel (0, 0) samples u = -512 and puts the whole weight on the outside tap
     // i = -1, which reads border R 192.
     for (int j = 0; j <= 1; j++) begin
       for (int i = 0; i <= 1; i++) begin
@@ -569,7 +597,7 @@ module slr_model_self_tb;
 
     // Fraction bits of a filtered colour reach the over step. A 2x1 layer of 0x8000ff3f and
     // 0x8100ff40 (R 252, 257, G 1023, 1023, A 514, 518) shifted by half a texel samples pixel
-    // (0, 0) at fx = 128: R f = 8 (252 + 257) = 4072 and a = 8 (514 + 518) = 8256. Over
+    // (0, 0) at fx = 512: R f = 8 (252 + 257) = 4072 and a = 8 (514 + 518) = 8256. Over
     // background R 42 (d = 672): t = 8112 672 = 5451264, q = 340704, (341216 + 333) >> 10 = 333,
     // d = 4405 and R = (4405 + 8) >> 4 = 275. Rounding f and a to 10 bits first would give 276.
     // G f = 16368 over background G 1023 saturates at 16368 and gives 1023.
@@ -588,9 +616,9 @@ module slr_model_self_tb;
     check_pixel("blend fraction (0,0)", pix[0], 275, 1023, 0);
     @(posedge clk);
 
-    // Writeback at 1/2: destination (1, 1) samples panel point (3.0, 3.0), u = v = 768, so
-    // fx = fy = 128 and the four texels (2..3, 2..3) have weight 16384 each. R: f = (16384 (289
-    // + 305 + 417 + 433) + 2048) >> 12 = 5776 and (5776 + 8) >> 4 = 361. G: f = 4 (2 738
+    // Writeback at 1/2: destination (1, 1) samples panel point (3.0, 3.0), u = v = 3072, so
+    // fx = fy = 512 and the four texels (2..3, 2..3) have weight 2^18 each. R: f = (2^18 (289
+    // + 305 + 417 + 433) + 2^15) >> 16 = 5776 and (5776 + 8) >> 4 = 361. G: f = 4 (2 738
     // + 2 706) = 11552 gives 722. B: f = 4 (2 56 + 2 84) = 1120 gives 70. RGBA8 keeps the top
     // 8 bits: 0xff11b45a.
     $display("writeback at scale 1/2");
