@@ -120,6 +120,10 @@ function automatic int frames_of(int eye);
   return eye == 0 ? sink0.frames_done : sink1.frames_done;
 endfunction
 
+function automatic int underrun_beats_of(int eye);
+  return int'(eye == 0 ? sink0.underrun_beats : sink1.underrun_beats);
+endfunction
+
 // Run until every enabled output has sent n more frames.
 task automatic run_frames(input int n, input int hz = 120);
   int start[2];
@@ -179,17 +183,27 @@ task automatic final_checks();
   end
 
   // underruns: the counter, the interrupt bit and the fill beats seen agree
-  reg_read(env.gaddr(G_IRQ_STATUS), irq_status);
   for (int e = 0; e < 2; e++) begin
-    int sink_count = (e == 0) ? sink0.underrun_beats : sink1.underrun_beats;
+    int before_status;
+    int before_count;
+    int after_count;
+    before_status = underrun_beats_of(e) - underruns_before_reset[e];
+    reg_read(env.gaddr(G_IRQ_STATUS), irq_status);
+    before_count = underrun_beats_of(e) - underruns_before_reset[e];
     reg_read(env.gaddr(e == 0 ? G_UNDERRUN_CNT0 : G_UNDERRUN_CNT1), data);
-    note($sformatf("output %0d: UNDERRUN_CNT %0d, %0d beats of the underrun colour", e, data,
-                   sink_count));
-    if (data != sink_count - underruns_before_reset[e]) begin
-      env.check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, but %0d underrun beats were sent",
-                               e, data, sink_count - underruns_before_reset[e]));
+
+    // Take the sink's count one edge after the read as well. A fill beat sent in the cycle
+    // that the read samples is counted by the sink at the next edge, so while underruns go
+    // on the register lies between the two counts. A run that ends quietly has them equal.
+    @(posedge clk);
+    after_count = underrun_beats_of(e) - underruns_before_reset[e];
+    note($sformatf("output %0d: UNDERRUN_CNT %0d, %0d to %0d beats of the underrun colour", e,
+                   data, before_count, after_count));
+    if (int'(data) < before_count || int'(data) > after_count) begin
+      env.check_fail($sformatf("output %0d: UNDERRUN_CNT %0d, but %0d to %0d fill beats sent", e,
+                               data, before_count, after_count));
     end
-    if (irq_status[e] != (data != 0)) begin
+    if (irq_status[e] ? (data == 0) : (before_status != 0)) begin
       env.check_fail($sformatf("output %0d: IRQ_STATUS.UNDERRUN %b with UNDERRUN_CNT %0d", e,
                                irq_status[e], data));
     end
