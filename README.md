@@ -92,7 +92,7 @@ target is named:
 | Channels within 1 LSB of the floating-point model, homography warps, two layers, sharpen | 99.5% | 100% (smallest share) | `model_vs_float`, `model_vs_float_mix` |
 | Channels within 1 LSB, YUV case of odd size | 99.5% | 100% | `model_vs_float_mix` |
 | Channels within 1 LSB, mesh cases | 99.5% | 99.91% red of the colour mesh, 99.89% red of the barrel mesh, 100% smooth mesh | `model_vs_float`, `model_vs_float_mesh` |
-| Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
+| Channels within 1 LSB, design YUV frames with saturated chroma, u and v at 8 fraction bits (not yet measured at 10) | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 245 cycles worst | `top_latency` |
@@ -133,9 +133,11 @@ listed in `dv/known_failures.list`.
   responses make output 1 underrun by 29 beats (`top_wb_errors`).
 - With a new pose before every slice, eye 1's worst first pixel takes 347
   cycles against 300 (`top_latency_pose`).
-- YUV layers with saturated chroma miss the 99.5% share on blue, because
-  the specification truncates u, v and the chroma point to 1/256 texel
-  under a Cb gain of about 2.1 (`top_yuv420`, `top_yuv420_sited`).
+- YUV layers with saturated chroma missed the 99.5% share on blue while u,
+  v and the chroma point were truncated to 1/256 texel under a Cb gain of
+  about 2.1 (`top_yuv420`, `top_yuv420_sited`). The two tests, and the other
+  top-level frame tests, have not been run since u and v carry 10 fraction
+  bits.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
