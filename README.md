@@ -135,9 +135,10 @@ listed in `dv/known_failures.list`.
   cycles against 300 (`top_latency_pose`).
 - YUV layers with saturated chroma missed the 99.5% share on blue while u,
   v and the chroma point were truncated to 1/256 texel under a Cb gain of
-  about 2.1 (`top_yuv420`, `top_yuv420_sited`). The two tests, and the other
-  top-level frame tests, have not been run since u and v carry 10 fraction
-  bits.
+  about 2.1 (`top_yuv420`, `top_yuv420_sited`). Since u and v carry 10
+  fraction bits, of the top-level tests only `top_latency`, `top_decerr`,
+  `top_bytes_0deg` and `top_bytes_10deg` have been run, and they pass with
+  the figures above. The frame tests of `dv/top/tb.f` have not been run.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
