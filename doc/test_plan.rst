@@ -172,8 +172,20 @@ Top-level tests
      - RGB10A2, four layers with partial rectangles, layers off the panel
    * - ``top_w_border``
      - W at and below the threshold
+   * - ``top_w_zero``, ``top_w_zero_negative_thresh``
+     - W exactly zero in one column and below zero to its left, where a
+       naive divide would land inside the texture, with ``W_THRESH`` at 0
+       and at its most negative value
+   * - ``top_bank_straddle``
+     - footprints whose four taps lie in four lines of four banks, and
+       footprints across only a tile column or only a tile row (two lines),
+       counted with the model
    * - ``top_pose_last_cycle``
      - a pose commit in the last cycle before a slice start
+   * - ``top_pose_write_last_cycle``
+     - a shadow H2 write right behind a pending commit, found by bisection
+       at the last cycle before the slice start that takes the commit, and
+       the three cycles after it
    * - ``top_reset_mid``, ``top_apb_after_reset``
      - block reset in mid-traffic with the memory reset, accesses and a
        doorbell in the first cycle after reset

@@ -1,0 +1,321 @@
+// Corner-case tests
+
+  // ---------------------------------------------------------------------------
+  // W at and below zero
+
+  // The pose puts W at exactly zero in column 31, below zero to its left and above it to the
+  // right, the same on every row. Divided naively, most samples behind the eye would land inside
+  // the texture, so a design that divides them shows texels where the border colour belongs.
+  task automatic test_w_zero(input int w_thresh);
+    hmat_t h = '{1280, 0, -152, 1280, 32, -161, 32'h0020_0000, 0, -1008};
+    int behind_inside = 0;
+    int at_zero = 0;
+    int sampled_inside = 0;
+    int border_ahead = 0;
+    watchdog_cycles = 200_000;
+
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(0, 0, 0));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h44), .prot(NONSECURE));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80),
+               .border(32'hFF20_80C0));
+    env.w_threshold(w_thresh);
+    pose_write(.eye(LEFT), .h(h));
+    note($sformatf("W_THRESH 0x%08h", w_thresh));
+
+    // classify every sample of the pose with the model
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        int px;
+        int py;
+        longint big_x;
+        longint big_y;
+        longint big_w;
+        bit border;
+        int u;
+        int v;
+        slr_ref_pkg::sample_position(env.active_cfg[0], 0, 2 * x + 1, 2 * y + 1, 0, px, py);
+        slr_ref_pkg::homography(env.active_cfg[0].layer[0].h, px, py, big_x, big_y, big_w);
+        slr_ref_pkg::sample_uv(env.active_cfg[0], 0, 2 * x + 1, 2 * y + 1, 0, border, u, v);
+        if (big_w == 0) begin
+          at_zero++;
+        end else if (big_w < 0) begin
+          real naive_u = real'(big_x) / real'(big_w) * 65536.0;
+          real naive_v = real'(big_y) / real'(big_w) * 65536.0;
+          if (naive_u > 0.0 && naive_u < 80.0 && naive_v > 0.0 && naive_v < 80.0) begin
+            behind_inside++;
+          end
+        end
+        if (big_w <= 0 && !border) begin
+          env.check_fail($sformatf("model samples pixel (%0d, %0d) with W %0d", x, y, big_w));
+        end
+        if (big_w >= 64'sd65536 && border) begin
+          border_ahead++;
+        end
+        if (!border && u >= 0 && u < 80 * 1024 && v >= 0 && v < 80 * 1024) begin
+          sampled_inside++;
+        end
+      end
+    end
+    note($sformatf("%0d samples at W = 0, %0d behind the eye that would land in the texture, %0d sampled inside it",
+                   at_zero, behind_inside, sampled_inside));
+    env.checks_done++;
+    if (at_zero == 0 || behind_inside == 0 || sampled_inside == 0) begin
+      env.check_fail("the pose does not cover W = 0, W < 0 and sampled pixels");
+    end
+    if (border_ahead != 0) begin
+      env.check_fail($sformatf("%0d samples ahead of the eye are border", border_ahead));
+    end
+
+    // run and compare with the model
+    run_frames(2, .hz(120));
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // footprints across four banks
+
+  // A tap pair across a tile column (i0 & 7 = 7) and a tile row (j0 odd) needs four lines,
+  // one in each of four banks. A small rotation gives many such footprints at every phase, and
+  // footprints across only a tile column or only a tile row, which take two lines.
+  task automatic test_bank_straddle();
+    int straddles = 0;
+    int across_column = 0;
+    int across_row = 0;
+    int layer_width;
+    int layer_height;
+    watchdog_cycles = 200_000;
+
+    single_layer_setup(64, 64, 3.0, 1.0);
+    layer_width = env.active_cfg[0].layer[0].width;
+    layer_height = env.active_cfg[0].layer[0].height;
+
+    // count footprints with four weighted taps in four banks
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        for (int c = 0; c < 3; c++) begin
+          bit border;
+          int u;
+          int v;
+          int i0;
+          int j0;
+          int weight[4];
+          slr_ref_pkg::sample_uv(env.active_cfg[0], 0, 2 * x + 1, 2 * y + 1, c, border, u, v);
+          if (border) continue;
+          slr_ref_pkg::bilinear_taps(u, v, i0, j0, weight);
+          if (i0 < 0 || i0 + 1 >= layer_width || j0 < 0 || j0 + 1 >= layer_height) continue;
+          if ((i0 & 7) == 7 && (j0 & 1) == 1 && weight[3] != 0) begin
+            straddles++;
+          end else if ((i0 & 7) == 7 && weight[1] + weight[3] != 0) begin
+            across_column++;
+          end else if ((j0 & 1) == 1 && weight[2] + weight[3] != 0) begin
+            across_row++;
+          end
+        end
+      end
+    end
+    note($sformatf("%0d of %0d samples take four lines in four banks", straddles, 64 * 64 * 3));
+    note($sformatf("%0d samples take two lines across a tile column and %0d across a tile row",
+                   across_column, across_row));
+    env.checks_done++;
+    if (straddles == 0 || across_column == 0 || across_row == 0) begin
+      env.check_fail("the pose lacks footprints across four banks, a tile column or a tile row");
+    end
+
+    run_frames(2, .hz(120));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 2));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 1));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // shadow pose write in the last cycle before a slice start
+
+  localparam int CORNER_LINE_CYCLES = 160;
+  localparam int CORNER_SLICES = 4;
+
+  int unsigned corner_pix_a[];
+  int unsigned corner_pix_b[];
+  bit          corner_prot_a[];
+  bit          corner_prot_b[];
+  hmat_t       corner_pose_a;
+  hmat_t       corner_pose_b;
+
+  // Start the engine with pose A. Once frame 0 is out, queue a pose commit and right behind it a
+  // write of H2 that turns pose A into pose B, so that the commit completes "delay" cycles later
+  // and the write two cycles after it. Over "frames" frames from frame 1, first_b is the first
+  // slice that uses pose B (CORNER_SLICES x frames when none does), and valid says that every
+  // slice matched one pose with A before B.
+  task automatic write_trial(input int delay, input int frames, output int first_b,
+                             output bit valid, output longint unsigned commit_cycle,
+                             output longint unsigned write_cycle);
+    longint unsigned start;
+    int unsigned ticket;
+    int frame;
+    string bands = "";
+
+    block_reset(4, 1'b1);
+    single_layer_setup(64, 64, 0.0, 1.0, .fill(1'b0));
+    pose_write(.eye(LEFT), .h(corner_pose_a));
+    sink_timing(173, CORNER_LINE_CYCLES - 48, 2 * CORNER_LINE_CYCLES);
+    engine_start(2'b01);
+    frame = frames_of(0) + 1;
+    apb_flush();
+    while (frames_of(0) < frame) begin
+      @(posedge clk);
+    end
+
+    // queue the commit and the write back to back
+    start = apb.cycle;
+    while (apb.cycle + 2 < start + delay) begin
+      @(posedge clk);
+    end
+    ticket = apb.queue.issued;
+    env.reg_write(env.gaddr(G_POSE_COMMIT), 32'h1);
+    env.reg_write(env.pose_addr(0, P_H0 + 12'd8), corner_pose_b[2]);
+    while (apb.queue.completed <= ticket) begin
+      @(posedge clk);
+    end
+    commit_cycle = apb.last_done_cycle - start;
+    while (apb.queue.completed <= ticket + 1) begin
+      @(posedge clk);
+    end
+    write_cycle = apb.last_done_cycle - start;
+    if (write_cycle != commit_cycle + 2) begin
+      env.check_fail($sformatf("the write completed %0d cycles after the commit, expected 2",
+                               write_cycle - commit_cycle));
+    end
+    while (frames_of(0) < frame + frames) begin
+      @(posedge clk);
+    end
+
+    // classify each slice
+    valid = 1'b1;
+    first_b = CORNER_SLICES * frames;
+    for (int f = 0; f < frames; f++) begin
+      for (int s = 0; s < CORNER_SLICES; s++) begin
+        int miss_a = compare_frame(0, frame + f, corner_pix_a, corner_prot_a, TOL, 16 * s,
+                                   16 * s + 16, 1'b1);
+        int miss_b = compare_frame(0, frame + f, corner_pix_b, corner_prot_b, TOL, 16 * s,
+                                   16 * s + 16, 1'b1);
+        if (miss_a == 0 && miss_b != 0) begin
+          bands = {bands, "A"};
+          if (first_b != CORNER_SLICES * frames) begin
+            valid = 1'b0;
+          end
+        end else if (miss_b == 0 && miss_a != 0) begin
+          bands = {bands, "B"};
+          if (first_b == CORNER_SLICES * frames) begin
+            first_b = CORNER_SLICES * f + s;
+          end
+        end else begin
+          bands = {bands, "?"};
+          valid = 1'b0;
+        end
+      end
+    end
+    note($sformatf("write trial: commit done %0d and write %0d cycles after frame 0, slices %s",
+                   commit_cycle, write_cycle, bands));
+  endtask
+
+  task automatic test_pose_write_last_cycle();
+    ref_eye_t cfg;
+    int lo;
+    int hi;
+    int k_lo;
+    int k_hi;
+    int k;
+    bit valid;
+    longint unsigned commit_cycle;
+    longint unsigned write_lo;
+    longint unsigned write_cycle;
+    int trials = 0;
+    watchdog_cycles = 1_200_000;
+
+    // expected frames for both poses, which differ in every slice
+    make_homography(corner_pose_a, 4.0, 1.0, 32.0, 32.0, 40.0, 48.0);
+    corner_pose_b = corner_pose_a;
+    corner_pose_b[2] = corner_pose_a[2] + 3 * 65536;
+    single_layer_setup(64, 64, 0.0, 1.0);
+    cfg = env.active_cfg[0];
+    cfg.layer[0].h = corner_pose_a;
+    env.render(0, cfg, corner_pix_a, corner_prot_a);
+    cfg.layer[0].h = corner_pose_b;
+    env.render(0, cfg, corner_pix_b, corner_prot_b);
+    for (int s = 0; s < CORNER_SLICES; s++) begin
+      int differ = 0;
+      for (int p = 64 * 16 * s; p < 64 * 16 * (s + 1); p++) begin
+        if (corner_pix_a[p] != corner_pix_b[p]) differ++;
+      end
+      if (differ == 0) begin
+        env.check_fail($sformatf("poses A and B give the same slice %0d", s));
+        return;
+      end
+    end
+
+    // bracket a slice start
+    lo = 60;
+    hi = lo + 36 * CORNER_LINE_CYCLES;
+    write_trial(lo, 1, k_lo, valid, commit_cycle, write_lo);
+    trials++;
+    if (!valid || k_lo >= CORNER_SLICES) begin
+      env.check_fail("frame 1 of the early write is not split at a slice boundary");
+      return;
+    end
+    write_trial(hi, 1, k_hi, valid, commit_cycle, write_cycle);
+    trials++;
+    if (!valid || k_hi <= k_lo) begin
+      env.check_fail($sformatf("a later write did not move the switch (slice %0d, then %0d)", k_lo,
+                               k_hi));
+      return;
+    end
+
+    // bisect to the last write that the commit at slice k_lo still sees
+    while (hi - lo > 1) begin
+      int mid = (lo + hi) / 2;
+      write_trial(mid, 1, k, valid, commit_cycle, write_cycle);
+      trials++;
+      if (!valid) begin
+        env.check_fail($sformatf("write at delay %0d tore a slice", mid));
+        return;
+      end
+      if (k == k_lo) begin
+        lo = mid;
+        write_lo = write_cycle;
+      end else begin
+        hi = mid;
+      end
+    end
+    note($sformatf("after %0d trials: a write done at %0d is taken at slice %0d", trials, write_lo,
+                   k_lo));
+
+    // One and two cycles later the write misses that slice start, which still takes the commit,
+    // so two frames keep pose A. Three cycles later the commit misses it as well, and both are
+    // taken at the next slice start.
+    env.checks_done++;
+    for (int step = 1; step <= 3; step++) begin
+      int expected = (step == 3) ? k_lo + 1 : 2 * CORNER_SLICES;
+      write_trial(lo + step, 2, k, valid, commit_cycle, write_cycle);
+      if (write_cycle != write_lo + step) begin
+        env.check_fail($sformatf("delay %0d completed its write at %0d, expected %0d", lo + step,
+                                 write_cycle, write_lo + step));
+      end
+      if (!valid || k != expected) begin
+        env.check_fail($sformatf("write %0d cycles after the last one taken switches at slice %0d, expected %0d",
+                                 step, k, expected));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+
+  task automatic run_corner_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_w_zero": test_w_zero(32'h0000_0000);
+      "top_w_zero_negative_thresh": test_w_zero(32'h8000_0000);
+      "top_bank_straddle": test_bank_straddle();
+      "top_pose_write_last_cycle": test_pose_write_last_cycle();
+      default: found = 1'b0;
+    endcase
+  endtask
