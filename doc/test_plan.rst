@@ -170,6 +170,12 @@ Top-level tests
      - both panels, side-by-side layout in lockstep
    * - ``top_rgb10a2``, ``top_layers``, ``top_offpanel``
      - RGB10A2, four layers with partial rectangles, layers off the panel
+   * - ``top_offpanel_edges``
+     - layers whose rectangles start exactly at the right or bottom edge,
+       run to coordinate 4095 or lie far outside, one of them protected,
+       layers covering only the last column or row, and a writeback of the
+       eye, each layer shown by the model to change the frame if placed on
+       the panel, with the reads of each texture reported
    * - ``top_w_border``
      - W at and below the threshold
    * - ``top_w_zero``, ``top_w_zero_negative_thresh``

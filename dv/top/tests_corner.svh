@@ -308,6 +308,111 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // layers entirely off the panel
+
+  localparam longint unsigned OFF_WB = 40'h90_4000_0000;
+
+  // Count the pixels of an eye that change when one layer's rectangle is moved onto the whole
+  // panel, so an off-panel layer is known to show if its rectangle were ignored.
+  function automatic int offpanel_visible(input int eye, input int layer);
+    ref_eye_t cfg;
+    int unsigned on_pix[];
+    int unsigned off_pix[];
+    bit prot[];
+    int count = 0;
+    cfg = env.active_cfg[eye];
+    env.render(eye, cfg, off_pix, prot);
+    cfg.layer[layer].x0 = 0;
+    cfg.layer[layer].y0 = 0;
+    cfg.layer[layer].x1 = cfg.width;
+    cfg.layer[layer].y1 = cfg.height;
+    env.render(eye, cfg, on_pix, prot);
+    foreach (on_pix[i]) begin
+      if (on_pix[i] != off_pix[i]) count++;
+    end
+    return count;
+  endfunction
+
+  // Eye 0 has three layers whose rectangles start exactly at the right or bottom edge or run
+  // to the largest coordinate, one of them protected by a secure context, and a writeback
+  // job captures that eye. Eye 1 has layers that cover only its last column or last row,
+  // and one far off the panel.
+  task automatic test_offpanel_edges();
+    hmat_t h;
+    int visible;
+    bit done;
+    watchdog_cycles = 400_000;
+
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(40, 80, 120));
+    env.bg_color(RIGHT, pix_word(120, 80, 40));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 2);
+    env.fill_texture(RGBA8, TEX1, 384, 80, 80, 0);
+    env.fill_texture(RGBA8, TEX2, 384, 80, 80, 1);
+    env.fill_texture(RGBA8, TEX3, 384, 80, 80, 0);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h50), .prot(NONSECURE));
+    ctx_open(1, .ways(8'b1111_0000), .sid(8'h51), .prot(SECURE));
+    env.ring_setup(0, 40'h88_0000_0000, 1);
+    make_homography(h, 0.0, 1.0, 32.0, 32.0, 40.0, 40.0);
+
+    // eye 0: base layer and three layers beside or below the panel
+    layer_bind(0, .eye(LEFT), .layer(0), .base(TEX0), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    layer_bind(0, .eye(LEFT), .layer(1), .base(TEX1), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(LEFT), .h(h), .layer(1), .x0(64), .y0(0), .x1(4095), .y1(4095));
+    layer_bind(0, .eye(LEFT), .layer(2), .base(TEX2), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(LEFT), .h(h), .layer(2), .x0(0), .y0(64), .x1(64), .y1(4095));
+    layer_bind(1, .eye(LEFT), .layer(3), .base(TEX3), .pitch(384), .w(80), .h(80),
+               .protect(1'b1));
+    pose_write(.eye(LEFT), .h(h), .layer(3), .x0(64), .y0(64), .x1(65), .y1(65));
+
+    // eye 1: last column, last row and a rectangle far outside
+    layer_bind(0, .eye(RIGHT), .layer(0), .base(TEX0), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(RIGHT), .h(h), .layer(0));
+    layer_bind(0, .eye(RIGHT), .layer(1), .base(TEX1), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(63), .y0(0), .x1(64), .y1(64));
+    layer_bind(0, .eye(RIGHT), .layer(2), .base(TEX2), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(RIGHT), .h(h), .layer(2), .x0(0), .y0(63), .x1(64), .y1(64));
+    layer_bind(0, .eye(RIGHT), .layer(3), .base(TEX3), .pitch(384), .w(80), .h(80));
+    pose_write(.eye(RIGHT), .h(h), .layer(3), .x0(4000), .y0(4000), .x1(4095), .y1(4095));
+
+    // every layer must show once on the panel
+    env.checks_done++;
+    for (int e = 0; e < 2; e++) begin
+      for (int l = 1; l < 4; l++) begin
+        visible = offpanel_visible(e, l);
+        note($sformatf("eye %0d layer %0d changes %0d pixels when placed on the whole panel", e,
+                       l, visible));
+        if (visible == 0) begin
+          env.check_fail($sformatf("eye %0d layer %0d would not show on the panel", e, l));
+        end
+      end
+    end
+
+    run_frames(2, .hz(120));
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+
+    // capture eye 0 with a writeback job
+    note("writeback of eye 0");
+    job_submit(0, .kind(WRITEBACK), .dst(OFF_WB), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
+               .pitch(256));
+    iso_wait_job(0, 1, 100_000, done);
+    env.checks_done++;
+    if (!done) begin
+      env.check_fail("the writeback job of eye 0 did not complete");
+    end else begin
+      env.check_writeback(LEFT, OFF_WB, 256, RGBA8);
+    end
+
+    // report the memory traffic of each texture
+    foreach (env.rd_ranges[i]) begin
+      note($sformatf("eye %0d %s: %0d reads", env.rd_ranges[i].eye, env.rd_ranges[i].what,
+                     env.rd_ranges[i].reads));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
@@ -316,6 +421,7 @@
       "top_w_zero_negative_thresh": test_w_zero(32'h8000_0000);
       "top_bank_straddle": test_bank_straddle();
       "top_pose_write_last_cycle": test_pose_write_last_cycle();
+      "top_offpanel_edges": test_offpanel_edges();
       default: found = 1'b0;
     endcase
   endtask
