@@ -249,6 +249,11 @@ Top-level tests
    * - ``top_yuv420``, ``top_yuv420_sited``
      - YUV 4:2:0 of odd width and height over an RGBA8 layer, both
        matrices and sitings, frames against the floating-point model too
+   * - ``top_yuv420_odd_edge``, ``top_yuv420_odd_edge_sited``
+     - a 45 x 37 YUV layer magnified four times at its right edge, with
+       the last chroma column and luma column set apart from their
+       neighbours, centred and co-sited chroma, the samples that weigh the
+       last chroma column and clamp the tap beyond it counted with the model
    * - ``top_latency_pose``
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary

@@ -413,6 +413,84 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // 4:2:0 chroma at the right edge of an odd width
+
+  // A 45 x 37 YUV layer is magnified four times around its right edge, so many samples take
+  // chroma from the last chroma column (22, paired with luma column 44 alone) and clamp the
+  // tap beyond it. That column and luma column 44 carry values far from their neighbours.
+  task automatic test_yuv_odd_edge(input bit sited);
+    hmat_t h;
+    localparam int WIDTH = 45;
+    localparam int HEIGHT = 37;
+    localparam int PITCH = 128;
+    int bt709[9] = '{1192, 0, 1836, 1192, -218, -546, 1192, 2163, 0};
+    int last_chroma = (WIDTH + 1) / 2 - 1;
+    int on_last = 0;
+    int clamped = 0;
+    int on_last_luma = 0;
+    watchdog_cycles = 400_000;
+
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(30, 60, 90));
+    yuv_fill(YUV_LUMA, YUV_CHROMA, PITCH, WIDTH, HEIGHT);
+    for (int j = 0; j < HEIGHT; j++) begin
+      slr_tb_mem_pkg::write16(YUV_LUMA + longint'(j) * PITCH + 2 * (WIDTH - 1),
+                              16'((200 + 17 * (j % 5)) << 6));
+    end
+    for (int j = 0; j < (HEIGHT + 1) / 2; j++) begin
+      slr_tb_mem_pkg::write32(YUV_CHROMA + longint'(j) * PITCH + 4 * last_chroma,
+                              (32'(120 + 9 * (j % 4)) << 22) | (32'(900 - 11 * (j % 3)) << 6));
+    end
+    env.yuv_setup(bt709, 64, 512, sited, sited);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h62), .prot(NONSECURE), .out_cap(64));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(YUV420), .base(YUV_LUMA), .pitch(PITCH),
+               .w(WIDTH), .h(HEIGHT), .chroma(YUV_CHROMA), .border(32'hFF20_80E0));
+    make_homography(h, 3.0, 0.25, 32.0, 32.0, 40.0, 18.5);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+
+    // count samples on the last columns with the model
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        for (int c = 0; c < 3; c++) begin
+          bit border;
+          int u;
+          int v;
+          int uc;
+          int vc;
+          int i0;
+          int j0;
+          int weight[4];
+          slr_ref_pkg::sample_uv(env.active_cfg[0], 0, 2 * x + 1, 2 * y + 1, c, border, u, v);
+          if (border || u < 0 || u > 1024 * WIDTH || v < 0 || v > 1024 * HEIGHT) continue;
+          slr_ref_pkg::bilinear_taps(u, v, i0, j0, weight);
+          if (i0 == WIDTH - 1 || (i0 == WIDTH - 2 && weight[1] + weight[3] != 0)) begin
+            on_last_luma++;
+          end
+          uc = (u + 512 * int'(sited)) >>> 1;
+          vc = (v + 512 * int'(sited)) >>> 1;
+          slr_ref_pkg::bilinear_taps(uc, vc, i0, j0, weight);
+          if (i0 == last_chroma || (i0 == last_chroma - 1 && weight[1] + weight[3] != 0)) begin
+            on_last++;
+          end
+          if (i0 == last_chroma && weight[1] + weight[3] != 0) begin
+            clamped++;
+          end
+        end
+      end
+    end
+    note($sformatf("%0d samples weigh chroma column %0d, %0d of them clamp the tap beyond it, %0d weigh luma column %0d",
+                   on_last, last_chroma, clamped, on_last_luma, WIDTH - 1));
+    env.checks_done++;
+    if (on_last == 0 || clamped == 0 || on_last_luma == 0) begin
+      env.check_fail("the pose does not sample the last chroma and luma columns");
+    end
+
+    run_frames(2);
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 2));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 1));
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
@@ -422,6 +500,8 @@
       "top_bank_straddle": test_bank_straddle();
       "top_pose_write_last_cycle": test_pose_write_last_cycle();
       "top_offpanel_edges": test_offpanel_edges();
+      "top_yuv420_odd_edge": test_yuv_odd_edge(1'b0);
+      "top_yuv420_odd_edge_sited": test_yuv_odd_edge(1'b1);
       default: found = 1'b0;
     endcase
   endtask
