@@ -219,6 +219,12 @@ Top-level tests
        with another context's, drain, RESET_DONE within 32 cycles of the
        last drain event, fill colour, invalidated lines, a job in the first
        cycle after RESET_DONE
+   * - ``top_ctx_reset_interleave``
+     - context reset in the cold frame with at least four reads of each of
+       two contexts in flight at 150 to 400 cycles of latency, responses
+       crossing in both directions during the drain, no read from before
+       the request in flight at ``RESET_DONE``, the other context's rows in
+       every frame and the whole frame with new texels afterwards
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends

@@ -491,6 +491,178 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // context reset with reads interleaved out of order
+
+  typedef struct {
+    longint unsigned issued;
+    int              user;
+  } corner_read_t;
+
+  corner_read_t    corner_reads[16][$];
+  int              corner_sid[2] = '{-1, -1};
+  bit              corner_window = 1'b0;
+  longint unsigned corner_request = 0;
+  int unsigned     corner_overtakes[2] = '{0, 0};
+  int unsigned     corner_returned[2] = '{0, 0};
+  longint unsigned corner_last_old = 0;
+
+  // Count reads of a stream in flight that were issued before a cycle, or only those issued
+  // at or before the reset request.
+  function automatic int corner_in_flight(input int sid, input longint unsigned limit,
+                                          input bit old_only);
+    int count = 0;
+    for (int i = 0; i < 16; i++) begin
+      foreach (corner_reads[i][k]) begin
+        if (corner_reads[i][k].user == sid && corner_reads[i][k].issued < limit
+            && (!old_only || corner_reads[i][k].issued <= corner_request)) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Inside the window, a response of stream 0 overtakes a read of stream 1 from before the
+  // request, or such a read of stream 1 overtakes one of stream 0, when the other read was
+  // issued earlier and is still in flight.
+  always @(posedge clk) begin
+    corner_read_t r;
+    if (!(rst_n && mem_rst_n)) begin
+      for (int i = 0; i < 16; i++) begin
+        corner_reads[i].delete();
+      end
+    end else begin
+      if (rvalid && rready && rlast && corner_reads[rid].size() != 0) begin
+        r = corner_reads[rid].pop_front();
+        if (corner_window && r.user == corner_sid[0]) begin
+          corner_returned[0]++;
+          if (corner_in_flight(corner_sid[1], r.issued, 1'b1) != 0) begin
+            corner_overtakes[0]++;
+          end
+        end
+        if (corner_window && r.user == corner_sid[1] && r.issued <= corner_request) begin
+          corner_returned[1]++;
+          corner_last_old = cycle;
+          if (corner_in_flight(corner_sid[0], r.issued, 1'b0) != 0) begin
+            corner_overtakes[1]++;
+          end
+        end
+      end
+      if (arvalid && arready) begin
+        r.issued = cycle;
+        r.user = int'(aruser);
+        corner_reads[arid].push_back(r);
+      end
+    end
+  end
+
+  // Context 1 is reset in the cold first frame with reads of both contexts in flight at
+  // latencies of 150 to 400 cycles, so responses of the two contexts cross during the drain.
+  task automatic test_ctx_reset_interleave();
+    hmat_t h;
+    int unsigned exp_pix[];
+    bit exp_prot[];
+    longint unsigned t_request;
+    longint unsigned t_done;
+    int f_request;
+    int f_done;
+    int old_reads;
+    int other_reads;
+    bit seen;
+    localparam bit [7:0] SID0 = 8'h44;
+    localparam bit [7:0] SID1 = 8'h45;
+    watchdog_cycles = 500_000;
+
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(300, 200, 100));
+    env.fill_texture(RGBA8, ISO_TEX_A, 384, 80, 80, 0);
+    env.fill_texture(RGBA8, ISO_TEX_B, 384, 80, 48, 2);
+    mem.set_latency(150, 400);
+    ctx_open(0, .ways(8'b0000_1111), .sid(SID0), .prot(NONSECURE));
+    ctx_open(1, .ways(8'b1111_0000), .sid(SID1), .prot(NONSECURE), .fill(32'hFF00_FF00));
+    env.reg_write(env.caddr(1, C_IRQ_ENABLE), 32'h4);
+    corner_sid[0] = SID0;
+    corner_sid[1] = SID1;
+
+    // context 1's layer covers rows 32 to 63 over context 0's
+    layer_bind(0, .eye(LEFT), .layer(0), .base(ISO_TEX_A), .pitch(384), .w(80), .h(80));
+    layer_bind(1, .eye(LEFT), .layer(1), .base(ISO_TEX_B), .pitch(384), .w(80), .h(48),
+               .border(32'h8080_8080));
+    make_homography(h, 5.0, 1.1, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    make_homography(h, -8.0, 1.2, 32.0, 48.0, 40.0, 24.0);
+    pose_write(.eye(LEFT), .h(h), .layer(1), .x0(0), .y0(32), .x1(64), .y1(64));
+
+    // wait for a moment with several reads of each context in flight
+    run_frames(0);
+    while (!(mem.outstanding_user[SID1] >= 4 && mem.outstanding_user[SID0] >= 4)) begin
+      @(posedge clk);
+      if (frames_of(0) > 0) begin
+        env.check_fail("no moment in the first frame with four reads of each context in flight");
+        return;
+      end
+    end
+
+    // request the reset and follow the responses until RESET_DONE
+    f_request = frames_of(0);
+    apb.write(env.caddr(1, C_RESET), 32'h1);
+    t_request = cycle;
+    corner_request = cycle;
+    corner_window = 1'b1;
+    old_reads = corner_in_flight(SID1, cycle + 1, 1'b1);
+    other_reads = corner_in_flight(SID0, cycle + 1, 1'b0);
+    note($sformatf("C_RESET of ctx 1 at cycle %0d with %0d of its reads and %0d of ctx 0 in flight",
+                   t_request, old_reads, other_reads));
+    iso_wait_irq(1, 100_000, seen);
+    t_done = cycle;
+    corner_window = 1'b0;
+    f_done = frames_of(0);
+    env.checks_done++;
+    if (!seen) begin
+      env.check_fail("ctx 1 raised no RESET_DONE interrupt");
+      return;
+    end
+    note($sformatf("RESET_DONE %0d cycles after the request, %0d after the last response owed",
+                   t_done - t_request, t_done - corner_last_old));
+    note($sformatf("in the drain: %0d old reads of ctx 1 and %0d reads of ctx 0 returned",
+                   corner_returned[1], corner_returned[0]));
+    note($sformatf("ctx 0 overtook an old read of ctx 1 %0d times, and old reads of ctx 1 overtook ctx 0 %0d times",
+                   corner_overtakes[0], corner_overtakes[1]));
+
+    // the drain must cross responses both ways and end after the last one owed
+    if (old_reads == 0 || corner_returned[1] == 0) begin
+      env.check_fail("no read of ctx 1 from before the request returned during the drain");
+    end
+    if (corner_returned[0] == 0) begin
+      env.check_fail("ctx 0 completed no read while ctx 1 was reset");
+    end
+    if (corner_overtakes[0] == 0 || corner_overtakes[1] == 0) begin
+      env.check_fail("the responses of the two contexts did not cross in both directions");
+    end
+    if (corner_in_flight(SID1, t_done - 1, 1'b1) != 0) begin
+      env.check_fail($sformatf("RESET_DONE with %0d reads of ctx 1 from before the request in flight",
+                               corner_in_flight(SID1, t_done - 1, 1'b1)));
+    end
+    iso_expect(env.caddr(1, C_STATUS), 32'h1, 32'hF, "ctx 1 C_STATUS after the reset");
+    iso_expect(env.caddr(1, C_IRQ_STATUS), 32'h4, 32'h7, "ctx 1 C_IRQ_STATUS after the reset");
+    iso_expect(env.caddr(0, C_IRQ_STATUS), 32'h0, 32'h7, "ctx 0 C_IRQ_STATUS");
+    iso_expect(env.caddr(0, C_STATUS), 32'h1, 32'hF, "ctx 0 C_STATUS");
+    env.reg_write(env.caddr(1, C_IRQ_STATUS), 32'h4);
+
+    // New contents for ctx 1, so a line kept across the reset shows the old texels.
+    env.fill_texture(RGBA8, ISO_TEX_B, 384, 80, 48, 0);
+
+    // rows of ctx 0 alone are untouched in every frame, and the whole frame is right later
+    iso_wait_frames(0, f_done + 3);
+    env.render(0, env.active_cfg[0], exp_pix, exp_prot);
+    for (int f = f_request; f <= f_done; f++) begin
+      void'(compare_frame(0, f, exp_pix, exp_prot, TOL, 0, 32));
+    end
+    iso_check_filled(0, f_done + 1, exp_pix, exp_prot);
+    void'(compare_frame(0, f_done + 2, exp_pix, exp_prot, TOL));
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
@@ -502,6 +674,7 @@
       "top_offpanel_edges": test_offpanel_edges();
       "top_yuv420_odd_edge": test_yuv_odd_edge(1'b0);
       "top_yuv420_odd_edge_sited": test_yuv_odd_edge(1'b1);
+      "top_ctx_reset_interleave": test_ctx_reset_interleave();
       default: found = 1'b0;
     endcase
   endtask
