@@ -297,6 +297,9 @@ Top-level tests
    * - ``model_vs_float_mesh``
      - target 3 on a barrel mesh with lateral colour and a random smooth
        mesh
+   * - ``top_mesh_float``, ``top_mesh_ca_float``
+     - target 3 on design frames of the reference barrel mesh and of a mesh
+       with per-channel offsets, after a bit-exact check against the model
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,

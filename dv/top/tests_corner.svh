@@ -663,6 +663,31 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // mesh frames against the floating-point model
+
+  // Run a mesh layer as in top_mesh_ca, check the frames bit-exact and dump the last one for
+  // the floating-point comparison after the run.
+  task automatic test_mesh_float(input bit lateral);
+    real scale[3] = '{1.02, 1.0, 0.98};
+    real dx[3] = '{0.0, 0.0, 0.0};
+    real dy[3] = '{0.0, 0.0, 0.0};
+    watchdog_cycles = 300_000;
+    if (lateral) begin
+      scale = '{1.0, 1.0, 1.0};
+      dx = '{1.5, 0.0, -2.0};
+      dy = '{1.0, 0.0, -1.25};
+      mesh_barrel(MESH0, 64, 64, 0.0, scale, dx, dy);
+    end else begin
+      mesh_barrel(MESH0, 64, 64, 0.12, scale, dx, dy);
+    end
+    mesh_single_setup(64, 64, MESH0);
+    run_frames(3, .hz(120));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 2));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .frame(frames_of(0) - 1));
+    float_dump("frame", LEFT);
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
@@ -675,6 +700,8 @@
       "top_yuv420_odd_edge": test_yuv_odd_edge(1'b0);
       "top_yuv420_odd_edge_sited": test_yuv_odd_edge(1'b1);
       "top_ctx_reset_interleave": test_ctx_reset_interleave();
+      "top_mesh_float": test_mesh_float(1'b0);
+      "top_mesh_ca_float": test_mesh_float(1'b1);
       default: found = 1'b0;
     endcase
   endtask
