@@ -90,10 +90,10 @@ target is named:
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
 | Channels within 1 LSB of the floating-point model, single-layer warps, two layers, sharpen | 99.5% | 100% (smallest share) | `model_vs_float`, `model_vs_float_mix` |
-| Channels within 1 LSB, YUV case of odd size | 99.5% | 99.91% | `model_vs_float_mix` |
-| Channels within 1 LSB, mesh cases | 99.5% | 99.91% smooth mesh, 98.81% red of the barrel mesh | `model_vs_float_mesh` |
+| Channels within 1 LSB, YUV case of odd size | 99.5% | 100% | `model_vs_float_mix` |
+| Channels within 1 LSB, mesh cases | 99.5% | 100% smooth mesh, 99.89% red of the barrel mesh | `model_vs_float_mesh` |
 | Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
-| Largest error against the floating-point model | 4 LSB | 3.22 LSB | `model_vs_float_mesh` |
+| Largest error against the floating-point model, mesh and mixed cases | 4 LSB | 1.22 LSB | `model_vs_float_mesh`, `model_vs_float_mix` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 245 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 275 (eye 0), 347 (eye 1) | `top_latency_pose` |
@@ -136,9 +136,6 @@ listed in `dv/known_failures.list`.
 - YUV layers with saturated chroma miss the 99.5% share on blue, because
   the specification truncates u, v and the chroma point to 1/256 texel
   under a Cb gain of about 2.1 (`top_yuv420`, `top_yuv420_sited`).
-- The barrel mesh case misses the 99.5% share on red within one texel of
-  the texture edge, where the truncated position meets a contrasting border
-  colour (`model_vs_float_mesh`).
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
