@@ -191,10 +191,28 @@ Top-level tests
      - both panels, side-by-side layout in lockstep
    * - ``top_rgb10a2``, ``top_layers``, ``top_offpanel``
      - RGB10A2, four layers with partial rectangles, layers off the panel
+   * - ``top_offpanel_edges``
+     - layers whose rectangles start exactly at the right or bottom edge,
+       run to coordinate 4095 or lie far outside, one of them protected,
+       layers covering only the last column or row, and a writeback of the
+       eye, each layer shown by the model to change the frame if placed on
+       the panel, with the reads of each texture reported
    * - ``top_w_border``
      - W at and below the threshold
+   * - ``top_w_zero``, ``top_w_zero_negative_thresh``
+     - W exactly zero in one column and below zero to its left, where a
+       naive divide would land inside the texture, with ``W_THRESH`` at 0
+       and at its most negative value
+   * - ``top_bank_straddle``
+     - footprints whose four taps lie in four lines of four banks, and
+       footprints across only a tile column or only a tile row (two lines),
+       counted with the model
    * - ``top_pose_last_cycle``
      - a pose commit in the last cycle before a slice start
+   * - ``top_pose_write_last_cycle``
+     - a shadow H2 write right behind a pending commit, found by bisection
+       at the last cycle before the slice start that takes the commit, and
+       the three cycles after it
    * - ``top_reset_mid``, ``top_apb_after_reset``
      - block reset in mid-traffic with the memory reset, accesses and a
        doorbell in the first cycle after reset
@@ -222,6 +240,12 @@ Top-level tests
        with another context's, drain, RESET_DONE within 32 cycles of the
        last drain event, fill colour, invalidated lines, a job in the first
        cycle after RESET_DONE
+   * - ``top_ctx_reset_interleave``
+     - context reset in the cold frame with at least four reads of each of
+       two contexts in flight at 150 to 400 cycles of latency, responses
+       crossing in both directions during the drain, no read from before
+       the request in flight at ``RESET_DONE``, the other context's rows in
+       every frame and the whole frame with new texels afterwards
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends
@@ -252,6 +276,11 @@ Top-level tests
    * - ``top_yuv420``, ``top_yuv420_sited``
      - YUV 4:2:0 of odd width and height over an RGBA8 layer, both
        matrices and sitings, frames against the floating-point model too
+   * - ``top_yuv420_odd_edge``, ``top_yuv420_odd_edge_sited``
+     - a 45 x 37 YUV layer magnified four times at its right edge, with
+       the last chroma column and luma column set apart from their
+       neighbours, centred and co-sited chroma, the samples that weigh the
+       last chroma column and clamp the tap beyond it counted with the model
    * - ``top_latency_pose``
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary
@@ -289,6 +318,9 @@ Top-level tests
    * - ``model_vs_float_mesh``
      - target 3 on a barrel mesh with lateral colour and a random smooth
        mesh
+   * - ``top_mesh_float``, ``top_mesh_ca_float``
+     - target 3 on design frames of the reference barrel mesh and of a mesh
+       with per-channel offsets, after a bit-exact check against the model
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
