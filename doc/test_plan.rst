@@ -268,12 +268,76 @@ Top-level tests
    * - ``model_vs_float_mesh``
      - target 3 on a barrel mesh with lateral colour and a random smooth
        mesh
+   * - ``top_weak_bresp_hold``
+     - three best-effort writeback contexts beside both displays, one of
+       them with every write response held for four times its watchdog
+       (see the bounds below)
+   * - ``top_weak_wq_share``
+     - a writeback context whose write responses return 12,000 cycles
+       late beside another writeback context
+   * - ``top_weak_be_lock``
+     - a best-effort context limited to 64 bytes/us that writes back a
+       layer minified 2x at 1/8 scale, so its quads need several lookup
+       passes, beside both displays and another writeback context
+   * - ``top_weak_mesh_owner``
+     - a mesh-mode slot handed to another context in the middle of a
+       frame, four times at different lines, with the new owner binding its
+       own texture and mesh at once
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
 where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 \|o\|\ :sup:`2` / (width / 2)\ :sup:`2`, and the channel scale s is 1.02,
 1.0 and 0.98 for red, green and blue.
+
+
+Contexts beside a slow writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_weak_bresp_hold``, ``top_weak_wq_share`` and ``top_weak_be_lock``
+each run twice on 64 x 64 panels from the same reset state and memory
+seed, once with the measured writeback contexts alone and once beside the
+slow one, and count the measured contexts' write bursts over a window of
+60,000 cycles that starts at the doorbells. Each measured context runs
+full-scale jobs of one eye from a stocked ring, and the window ends before
+the ring is empty. The slow contexts are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Slow context
+     - Measured
+   * - ``top_weak_bresp_hold``
+     - context 4, jobs of eye 0, every write response held through the
+       window, ``C_WATCHDOG`` of 30 us
+     - contexts 2 (eye 0) and 3 (eye 1)
+   * - ``top_weak_wq_share``
+     - context 5, jobs of eye 1, write responses 12,000 cycles late, no
+       watchdog
+     - context 6 (eye 0)
+   * - ``top_weak_be_lock``
+     - context 5, 1/8-scale jobs of eye 1, whose layer is minified 2x,
+       ``RATE`` 64 bytes/us and ``DEPTH`` 128
+     - context 6 (eye 0)
+
+Each test fails when a measured context's bursts move by 5% or more, when
+either run has an underrun beat in the window, when a measured context
+faults or completes no job, or when its image or the last display frame
+differs from the model. ``top_weak_bresp_hold`` also expects context 4 to
+halt with fault code 7 (job watchdog), address 0 and ``RING_CONS`` at 0,
+and to issue no write address after its fault interrupt. In
+``top_weak_be_lock`` a testbench estimate of the lookup passes (one line
+per bank per pass, from the taps of each quad) must find quads of two
+passes or more, and context 5 must stay within its bucket.
+
+``top_weak_mesh_owner`` classifies each quad of the frame in which the
+owner changes as the old binding, the cleared slot, either or neither. It
+fails on a quad of neither, on a quad of the old binding after a cleared
+one in raster order, when no trial splits its frame, and when a later
+frame is neither wholly cleared nor wholly the new binding, shows the
+cleared slot after the new binding, or has a pixel that equals the new
+binding drawn with the old owner's mesh.
 
 
 Planned cases

@@ -360,7 +360,8 @@ module slr_axi_mem (
           end
           if (i_wlast) begin
             req = aw_queue.pop_front();
-            req.due = cycle + rand_range(b_lat_min, b_lat_max);
+            req.due = cycle + rand_range(b_lat_min, b_lat_max) +
+                      slr_tb_mem_pkg::write_delay(req.addr);
             req.resp = resp;
             b_queue[req.id].push_back(req);
             w_beat = 0;

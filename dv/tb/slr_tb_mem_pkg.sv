@@ -17,6 +17,15 @@ package slr_tb_mem_pkg;
   // address ranges whose reads and write responses are held until released
   err_range_t hold_ranges[$];
 
+  // address ranges whose write responses come a number of cycles later
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     cycles;
+  } delay_range_t;
+
+  delay_range_t write_delay_ranges[$];
+
   function automatic void write32(longint unsigned addr, int unsigned data);
     words[addr >> 2] = data;
   endfunction
@@ -89,10 +98,29 @@ package slr_tb_mem_pkg;
     return 1'b0;
   endfunction
 
+  function automatic void add_write_delay(longint unsigned lo, longint unsigned hi,
+                                         int unsigned cycles);
+    delay_range_t r;
+    r.lo = lo;
+    r.hi = hi;
+    r.cycles = cycles;
+    write_delay_ranges.push_back(r);
+  endfunction
+
+  function automatic int unsigned write_delay(longint unsigned addr);
+    foreach (write_delay_ranges[i]) begin
+      if (addr >= write_delay_ranges[i].lo && addr <= write_delay_ranges[i].hi) begin
+        return write_delay_ranges[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic void clear();
     words.delete();
     err_ranges.delete();
     hold_ranges.delete();
+    write_delay_ranges.delete();
   endfunction
 
 endpackage

@@ -552,6 +552,7 @@ module tb_top;
   `include "tests_wb.svh"
   `include "tests_iso.svh"
   `include "tests_mesh.svh"
+  `include "tests_weak.svh"
 
   // ---------------------------------------------------------------------------
   // test selection
@@ -590,6 +591,7 @@ module tb_top;
         if (!found) run_wb_test(test_name, found);
         if (!found) run_iso_test(test_name, found);
         if (!found) run_mesh_test(test_name, found);
+        if (!found) run_weak_test(test_name, found);
         if (!found) begin
           $display("TEST FAILED: unknown test %s", test_name);
           $fatal(1, "unknown test");

@@ -1,0 +1,770 @@
+// Known-weakness tests
+
+  localparam longint unsigned WEAK_RINGS = 40'h71_0000_0000;
+  localparam longint unsigned WEAK_DST = 40'h91_0000_0000;
+  localparam longint unsigned WEAK_MIN_TEX = 40'h85_0000_0000;
+  localparam longint unsigned WEAK_MESH_TEX1 = 40'h85_1000_0000;
+  localparam longint unsigned WEAK_MESH_TEX2 = 40'h85_2000_0000;
+  localparam longint unsigned WEAK_MESH1 = 40'h81_0040_0000;
+  localparam longint unsigned WEAK_MESH2 = 40'h81_0050_0000;
+  localparam int WEAK_PANEL = 64;
+  localparam int WEAK_JOBS = 64;
+  localparam int WEAK_RING_LOG2 = 6;
+  localparam real WEAK_MOVE_BOUND = 0.05;
+
+  // ---------------------------------------------------------------------------
+  // write and read monitors
+
+  int        weak_aw_sid[16][$];
+  int        weak_open[256] = '{default: 0};
+  int        weak_open_max[256] = '{default: 0};
+  bit [15:0] weak_awids[256] = '{default: '0};
+  longint    weak_rd_bytes[256] = '{default: 0};
+  logic [7:0] weak_irq_r = '0;
+  longint    weak_irq_rise[8] = '{default: -1};
+  int        weak_aw_after_halt[8] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (!(rst_n && mem_rst_n)) begin
+      for (int i = 0; i < 16; i++) begin
+        weak_aw_sid[i].delete();
+      end
+      for (int s = 0; s < 256; s++) begin
+        weak_open[s] = 0;
+      end
+      weak_irq_r <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        weak_aw_sid[awid].push_back(int'(awuser));
+        weak_awids[awuser][awid] = 1'b1;
+        weak_open[awuser]++;
+        if (weak_open[awuser] > weak_open_max[awuser]) begin
+          weak_open_max[awuser] = weak_open[awuser];
+        end
+      end
+      if (bvalid && bready && weak_aw_sid[bid].size() != 0) begin
+        weak_open[weak_aw_sid[bid].pop_front()]--;
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (awvalid && awready && env.ctx_is_open[c] && int'(awuser) == env.ctx_sid[c] &&
+            weak_irq_rise[c] >= 0 && longint'(cycle) > weak_irq_rise[c] + 1) begin
+          weak_aw_after_halt[c]++;
+        end
+      end
+      if (arvalid && arready) begin
+        weak_rd_bytes[aruser] += (longint'(arlen) + 1) * (AXI_DATA_W / 8);
+      end
+      for (int c = 0; c < 8; c++) begin
+        if (ctx_irq[c] && !weak_irq_r[c] && weak_irq_rise[c] < 0) begin
+          weak_irq_rise[c] = longint'(cycle);
+        end
+      end
+      weak_irq_r <= ctx_irq;
+    end
+  end
+
+  function automatic string weak_id_list(input int sid);
+    string ids = "";
+    for (int i = 0; i < 16; i++) begin
+      if (weak_awids[sid][i]) begin
+        ids = {ids, (ids == "") ? "" : " ", $sformatf("%0d", i)};
+      end
+    end
+    return (ids == "") ? "none" : ids;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // writeback contexts
+
+  function automatic longint unsigned weak_dst(input int ctx);
+    return WEAK_DST + longint'(ctx) * 40'h0100_0000;
+  endfunction
+
+  function automatic int weak_pitch(input eye_e eye, input scale_e scale);
+    return ((4 * (env.shadow_cfg[eye].width >> scale) + 63) / 64) * 64;
+  endfunction
+
+  // Open a best-effort context and stock its ring with jobs of one eye and
+  // scale, all to one destination, without ringing the doorbell.
+  task automatic weak_wb_ctx(input int ctx, input bit [7:0] sid, input eye_e eye,
+                             input scale_e scale, input int jobs = WEAK_JOBS,
+                             input int rate = 0, input int depth = 4096,
+                             input int watchdog_us = 0);
+    int width = env.shadow_cfg[eye].width >> scale;
+    int height = env.shadow_cfg[eye].height >> scale;
+    int pitch = weak_pitch(eye, scale);
+    longint unsigned dst = weak_dst(ctx);
+    int unsigned words[];
+    bit prot[];
+
+    ctx_open(ctx, .weight(1), .ways(8'b1100_0000), .rd_bytes_per_us(rate), .sid(sid),
+             .prot(NONSECURE), .best_effort(1'b1), .depth(depth), .out_cap(16), .mshr_cap(16),
+             .watchdog_us(watchdog_us));
+    env.ring_setup(ctx, WEAK_RINGS + longint'(ctx) * 40'h1_0000, WEAK_RING_LOG2);
+    env.reg_write(env.caddr(ctx, C_IRQ_ENABLE), 32'h2);
+
+    // guard words around the image, and its protected flags for the write check
+    for (int y = 0; y <= wb_tile_rows(height); y++) begin
+      for (int x = 0; x < pitch / 4; x++) begin
+        slr_tb_mem_pkg::write32(dst + longint'(y) * pitch + 4 * x, WB_GUARD);
+      end
+    end
+    env.render_wb(env.active_cfg[eye], scale, RGBA8, ctx, words, prot);
+    env.wb_watch(dst, pitch, width, height, RGBA8, prot);
+
+    for (int j = 0; j < jobs; j++) begin
+      job_submit(ctx, .kind(WRITEBACK), .dst(dst), .scale(scale), .eye(eye), .fmt(RGBA8),
+                 .pitch(pitch), .tag(j), .doorbell(1'b0));
+    end
+    env.wr_ranges[env.wr_ranges.size() - 1].hi = dst + longint'(pitch) * wb_tile_rows(height) - 1;
+  endtask
+
+  task automatic weak_doorbell(input int ctx);
+    env.reg_write(env.caddr(ctx, C_RING_PROD), 32'(env.ring_prod[ctx]));
+  endtask
+
+  // Check a context that must carry on: open, not halted, no fault, jobs
+  // done, and its image equal to the model.
+  task automatic weak_check_running(input int ctx, input eye_e eye, input scale_e scale,
+                                    input string what, output int jobs_done);
+    logic [31:0] status;
+    logic [31:0] code;
+    logic [31:0] cons;
+    reg_read(env.caddr(ctx, C_STATUS), status);
+    reg_read(env.caddr(ctx, C_FAULT_CODE), code);
+    reg_read(env.caddr(ctx, C_RING_CONS), cons);
+    jobs_done = int'(cons[15:0]);
+    note($sformatf("%s: C_STATUS 0x%0h, C_FAULT_CODE 0x%0h, %0d of %0d jobs done", what, status,
+                   code, jobs_done, env.ring_prod[ctx]));
+    env.checks_done++;
+    if (status[CSTAT_HALTED] || code[3:0] != 4'h0) begin
+      env.check_fail($sformatf("%s halted or faulted (C_STATUS 0x%0h, code %0d)", what, status,
+                               code[3:0]));
+    end
+    if (jobs_done >= env.ring_prod[ctx]) begin
+      env.check_fail($sformatf("%s ran out of jobs, so it was not busy through the window", what));
+    end
+    if (jobs_done == 0) begin
+      env.check_fail($sformatf("%s completed no job", what));
+    end else begin
+      void'(env.check_wb_image(what, env.active_cfg[eye], scale, RGBA8, ctx, weak_dst(ctx),
+                               weak_pitch(eye, scale), WB_GUARD));
+    end
+  endtask
+
+  // Reset the block together with the memory, so that nothing owed before
+  // the reset is answered after it.
+  task automatic weak_phase_end();
+    slr_tb_mem_pkg::release_holds();
+    slr_tb_mem_pkg::write_delay_ranges.delete();
+    block_reset(8, 1'b1);
+    for (int c = 0; c < 8; c++) begin
+      weak_irq_rise[c] = -1;
+      weak_aw_after_halt[c] = 0;
+    end
+  endtask
+
+  // Compare the write bursts of one context between two runs.
+  function automatic void weak_move(input string what, input longint unsigned without,
+                                    input longint unsigned with_other);
+    real move = (without == 0) ? -1.0 : (real'(with_other) - real'(without)) / real'(without);
+    env.checks_done++;
+    $display("%s: %0d write bursts alone and %0d beside it, moved %0.2f%% (bound 5%%)", what,
+             without, with_other, 100.0 * move);
+    if (without == 0) begin
+      env.check_fail($sformatf("%s wrote nothing in the run alone", what));
+    end else if (move > WEAK_MOVE_BOUND || move < -WEAK_MOVE_BOUND) begin
+      env.check_fail($sformatf("%s: write bursts moved by %0.2f%%", what, 100.0 * move));
+    end
+  endfunction
+
+  function automatic void weak_underruns(input string what, input int beats);
+    env.checks_done++;
+    $display("%s: %0d underrun beats in the window (bound 0)", what, beats);
+    if (beats != 0) begin
+      env.check_fail($sformatf("%s: %0d underrun beats in the window", what, beats));
+    end
+  endfunction
+
+  function automatic int weak_fill_now();
+    return int'(sink0.underrun_beats + sink1.underrun_beats);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // held write responses
+
+  localparam int HOLD_WINDOW = 60_000;
+  localparam int HOLD_WD_US = 30;
+  localparam bit [7:0] HOLD_SID[3] = '{8'h72, 8'h73, 8'h74};
+
+  // Contexts 2 and 3 write jobs of eye 0 and eye 1. With the held context,
+  // context 4 writes jobs of eye 0 to a destination whose write responses
+  // stay in memory for the whole window, three times its watchdog.
+  task automatic weak_hold_phase(input bit held, output longint unsigned bursts[3],
+                                 output int underruns);
+    longint unsigned start_bursts[3];
+    longint unsigned start;
+    int start_fill;
+    int jobs_done;
+    int last_fill;
+    string name = held ? "with the held context" : "without it";
+
+    note($sformatf("phase %s", name));
+    wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b1);
+    weak_wb_ctx(2, HOLD_SID[0], LEFT, FULL);
+    weak_wb_ctx(3, HOLD_SID[1], RIGHT, FULL);
+    if (held) begin
+      weak_wb_ctx(4, HOLD_SID[2], LEFT, FULL, .watchdog_us(HOLD_WD_US));
+      slr_tb_mem_pkg::add_hold_range(weak_dst(4), weak_dst(4) + 40'h10_0000 - 1);
+    end
+    run_frames(1);
+
+    // start every context together and count over the window
+    for (int c = 2; c <= (held ? 4 : 3); c++) begin
+      weak_doorbell(c);
+    end
+    apb_flush();
+    start = cycle;
+    start_fill = weak_fill_now();
+    last_fill = start_fill;
+    for (int k = 0; k < 3; k++) begin
+      start_bursts[k] = mem.writes_of_user[HOLD_SID[k]];
+    end
+    while (cycle - start < HOLD_WINDOW) begin
+      wait_cycles(2_000);
+      if (weak_fill_now() != last_fill) begin
+        note($sformatf("%0d underrun beats in the last 2000 cycles, ctx 4 %s", weak_fill_now() -
+                       last_fill, weak_irq_rise[4] < 0 ? "running" : "halted"));
+        last_fill = weak_fill_now();
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      bursts[k] = mem.writes_of_user[HOLD_SID[k]] - start_bursts[k];
+    end
+    underruns = weak_fill_now() - start_fill;
+    note($sformatf("%s: window of %0d cycles, bursts %0d %0d %0d, %0d underrun beats", name,
+                   cycle - start, bursts[0], bursts[1], bursts[2], underruns));
+
+    // the held context halts on its job watchdog and completes nothing
+    if (held) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      longint unsigned halt_delay = longint'(weak_irq_rise[4]) - longint'(start);
+      note($sformatf("ctx 4: %0d write bursts, at most %0d responses outstanding, AWID %s",
+                     bursts[2], weak_open_max[HOLD_SID[2]], weak_id_list(HOLD_SID[2])));
+      env.checks_done++;
+      if (bursts[2] == 0) begin
+        env.check_fail("the held context wrote nothing, so no response was held");
+      end
+      if (weak_irq_rise[4] < 0) begin
+        env.check_fail("ctx 4 raised no fault interrupt with its write responses held");
+      end else begin
+        note($sformatf("ctx 4 fault interrupt %0d cycles after the doorbells (watchdog %0d cycles)",
+                       halt_delay, HOLD_WD_US * 450 + 1));
+      end
+      iso_expect(env.caddr(4, C_STATUS), 32'h3, 32'h3, "ctx 4 C_STATUS");
+      iso_expect(env.caddr(4, C_FAULT_CODE), 32'(FAULT_WD_JOB), 32'hF, "ctx 4 C_FAULT_CODE");
+      iso_expect(env.caddr(4, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 4 C_RING_CONS");
+      if (weak_aw_after_halt[4] != 0) begin
+        env.check_fail($sformatf("ctx 4 issued %0d write addresses after its halt",
+                                 weak_aw_after_halt[4]));
+      end
+      reg_read(env.caddr(4, C_FAULT_ADDR_LO), lo);
+      reg_read(env.caddr(4, C_FAULT_ADDR_HI), hi);
+      env.checks_done++;
+      if (lo != 0 || hi[7:0] != 0) begin
+        env.check_fail($sformatf("ctx 4 fault address 0x%02h%08h, a watchdog fault records 0",
+                                 hi[7:0], lo));
+      end
+    end
+
+    // the others carry on and their images match the model
+    weak_check_running(2, LEFT, FULL, "ctx 2", jobs_done);
+    weak_check_running(3, RIGHT, FULL, "ctx 3", jobs_done);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+    weak_phase_end();
+  endtask
+
+  task automatic test_weak_bresp_hold();
+    longint unsigned alone[3];
+    longint unsigned beside[3];
+    int underruns_alone;
+    int underruns_beside;
+    watchdog_cycles = 600_000;
+
+    weak_hold_phase(1'b0, alone, underruns_alone);
+    weak_hold_phase(1'b1, beside, underruns_beside);
+    weak_move("ctx 2 (eye 0 jobs) and the held ctx 4", alone[0], beside[0]);
+    weak_move("ctx 3 (eye 1 jobs) and the held ctx 4", alone[1], beside[1]);
+    weak_underruns("without the held context", underruns_alone);
+    weak_underruns("with the held context", underruns_beside);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // slow write responses of one context
+
+  localparam int SLOW_WINDOW = 60_000;
+  localparam int SLOW_DELAY = 12_000;
+  localparam bit [7:0] SLOW_SID = 8'h75;
+  localparam bit [7:0] SHARE_SID = 8'h76;
+
+  // Context 6 writes jobs of eye 0. Beside it, context 5 writes jobs of eye 1
+  // whose write responses come 12,000 cycles late, so it keeps many
+  // responses outstanding while taking few slots.
+  task automatic weak_slow_phase(input bit slow, output longint unsigned bursts[2],
+                                 output int underruns);
+    longint unsigned start_bursts[2];
+    longint unsigned start;
+    int start_fill;
+    int jobs_done;
+    string name = slow ? "with the slow context" : "without it";
+
+    note($sformatf("phase %s", name));
+    wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b1);
+    weak_wb_ctx(6, SHARE_SID, LEFT, FULL);
+    if (slow) begin
+      weak_wb_ctx(5, SLOW_SID, RIGHT, FULL);
+      slr_tb_mem_pkg::add_write_delay(weak_dst(5), weak_dst(5) + 40'h10_0000 - 1, SLOW_DELAY);
+    end
+    run_frames(1);
+
+    weak_doorbell(6);
+    if (slow) begin
+      weak_doorbell(5);
+    end
+    apb_flush();
+    start = cycle;
+    start_fill = weak_fill_now();
+    start_bursts[0] = mem.writes_of_user[SHARE_SID];
+    start_bursts[1] = mem.writes_of_user[SLOW_SID];
+    for (int step = 0; step < SLOW_WINDOW / 10_000; step++) begin
+      wait_cycles(10_000);
+      note($sformatf("%0d cycles: ctx 6 %0d bursts, ctx 5 %0d bursts with %0d responses outstanding",
+                     cycle - start, mem.writes_of_user[SHARE_SID] - start_bursts[0],
+                     mem.writes_of_user[SLOW_SID] - start_bursts[1], weak_open[SLOW_SID]));
+    end
+    bursts[0] = mem.writes_of_user[SHARE_SID] - start_bursts[0];
+    bursts[1] = mem.writes_of_user[SLOW_SID] - start_bursts[1];
+    underruns = weak_fill_now() - start_fill;
+    note($sformatf("%s: window of %0d cycles, ctx 6 %0d bursts, ctx 5 %0d bursts, %0d underrun beats",
+                   name, cycle - start, bursts[0], bursts[1], underruns));
+
+    if (slow) begin
+      note($sformatf("ctx 5: at most %0d write responses outstanding, AWID %s; ctx 6: at most %0d, AWID %s",
+                     weak_open_max[SLOW_SID], weak_id_list(SLOW_SID), weak_open_max[SHARE_SID],
+                     weak_id_list(SHARE_SID)));
+      env.checks_done++;
+      if (weak_open_max[SLOW_SID] < 2) begin
+        env.check_fail("the slow context never had two write responses outstanding");
+      end
+    end
+    weak_check_running(6, LEFT, FULL, "ctx 6", jobs_done);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+    weak_phase_end();
+  endtask
+
+  task automatic test_weak_wq_share();
+    longint unsigned alone[2];
+    longint unsigned beside[2];
+    int underruns_alone;
+    int underruns_beside;
+    watchdog_cycles = 600_000;
+
+    weak_slow_phase(1'b0, alone, underruns_alone);
+    weak_slow_phase(1'b1, beside, underruns_beside);
+    weak_move("ctx 6 and the slow ctx 5", alone[0], beside[0]);
+    weak_underruns("without the slow context", underruns_alone);
+    weak_underruns("with the slow context", underruns_beside);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // throttled best-effort context with multi-pass quads
+
+  localparam int LOCK_WINDOW = 60_000;
+  localparam int LOCK_RATE = 64;
+  localparam int LOCK_DEPTH = 128;
+  localparam bit [7:0] LOCK_SID = 8'h75;
+  localparam bit [7:0] OTHER_SID = 8'h76;
+
+  // Estimate the lookup passes of each writeback quad: every tap inside the
+  // layer names a line, and a pass takes at most one line per bank.
+  function automatic void weak_passes(input ref_layer_t layer, input int width, input int height,
+                                      input int scale, output int most, output int multi,
+                                      output int quads);
+    most = 0;
+    multi = 0;
+    quads = 0;
+    for (int qy = 0; qy < (height >> scale) / 2; qy++) begin
+      for (int qx = 0; qx < (width >> scale) / 2; qx++) begin
+        int tiles[int];
+        int per_bank[16];
+        int passes = 0;
+        tiles.delete();
+        for (int b = 0; b < 16; b++) begin
+          per_bank[b] = 0;
+        end
+        for (int p = 0; p < 4; p++) begin
+          real px = real'(((2 * (2 * qx + p % 2) + 1) << scale)) / 2.0;
+          real py = real'(((2 * (2 * qy + p / 2) + 1) << scale)) / 2.0;
+          real hx = layer.h[0] / 16777216.0 * px + layer.h[1] / 16777216.0 * py +
+                    layer.h[2] / 65536.0;
+          real hy = layer.h[3] / 16777216.0 * px + layer.h[4] / 16777216.0 * py +
+                    layer.h[5] / 65536.0;
+          real hw = layer.h[6] / 1099511627776.0 * px + layer.h[7] / 1099511627776.0 * py +
+                    layer.h[8] / 16777216.0;
+          int i0 = $floor(hx / hw - 0.5);
+          int j0 = $floor(hy / hw - 0.5);
+          for (int t = 0; t < 4; t++) begin
+            int i = i0 + t % 2;
+            int j = j0 + t / 2;
+            if (i >= 0 && i < layer.width && j >= 0 && j < layer.height) begin
+              int tx = i >> 3;
+              int ty = j >> 1;
+              tiles[(ty << 16) | tx] = 1;
+            end
+          end
+        end
+        foreach (tiles[key]) begin
+          int tx = key & 16'hFFFF;
+          int ty = key >> 16;
+          int bank = ((tx & 3) << 2) | (ty & 3);
+          per_bank[bank]++;
+          if (per_bank[bank] > passes) begin
+            passes = per_bank[bank];
+          end
+        end
+        quads++;
+        if (passes > most) begin
+          most = passes;
+        end
+        if (passes > 1) begin
+          multi++;
+        end
+      end
+    end
+  endfunction
+
+  // Eye 1 shows a layer at 2x minification. Context 5 writes it back at 1/8
+  // scale, so one writeback quad spans 32 texels, through a read bucket of
+  // 64 bytes/us. Context 6 writes full-scale jobs of eye 0.
+  task automatic weak_lock_phase(input bit throttled, output longint unsigned bursts[2],
+                                 output int underruns, output longint unsigned locked_bytes,
+                                 output longint unsigned window, output int most_passes);
+    hmat_t h;
+    longint unsigned start_bursts[2];
+    longint unsigned start_bytes;
+    longint unsigned start;
+    int start_fill;
+    int jobs_done;
+    string name = throttled ? "with the throttled context" : "without it";
+
+    note($sformatf("phase %s", name));
+    wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b0);
+    env.fill_texture(RGBA8, WEAK_MIN_TEX, 640, 160, 160, 2);
+    ctx_open(1, .ways(8'b0011_0000), .sid(8'h61), .prot(NONSECURE), .out_cap(64),
+             .mshr_cap(64));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(WEAK_MIN_TEX), .pitch(640),
+               .w(160), .h(160), .border(32'h8040_2010));
+    make_homography(h, 7.0, 2.0, WEAK_PANEL / 2.0, WEAK_PANEL / 2.0, 80.0, 80.0);
+    pose_write(.eye(RIGHT), .h(h), .layer(0));
+    weak_wb_ctx(6, OTHER_SID, LEFT, FULL);
+    if (throttled) begin
+      weak_wb_ctx(5, LOCK_SID, RIGHT, EIGHTH, .rate(LOCK_RATE), .depth(LOCK_DEPTH));
+    end
+    run_frames(1);
+
+    weak_doorbell(6);
+    if (throttled) begin
+      weak_doorbell(5);
+    end
+    apb_flush();
+    start = cycle;
+    start_fill = weak_fill_now();
+    start_bytes = weak_rd_bytes[LOCK_SID];
+    start_bursts[0] = mem.writes_of_user[OTHER_SID];
+    start_bursts[1] = mem.writes_of_user[LOCK_SID];
+    for (int step = 0; step < LOCK_WINDOW / 10_000; step++) begin
+      wait_cycles(10_000);
+      note($sformatf("%0d cycles: ctx 6 %0d bursts, ctx 5 %0d bursts and %0d read bytes, %0d underrun beats",
+                     cycle - start, mem.writes_of_user[OTHER_SID] - start_bursts[0],
+                     mem.writes_of_user[LOCK_SID] - start_bursts[1],
+                     weak_rd_bytes[LOCK_SID] - start_bytes, weak_fill_now() - start_fill));
+    end
+    window = cycle - start;
+    bursts[0] = mem.writes_of_user[OTHER_SID] - start_bursts[0];
+    bursts[1] = mem.writes_of_user[LOCK_SID] - start_bursts[1];
+    locked_bytes = weak_rd_bytes[LOCK_SID] - start_bytes;
+    underruns = weak_fill_now() - start_fill;
+    note($sformatf("%s: window of %0d cycles, ctx 6 %0d bursts, %0d underrun beats", name, window,
+                   bursts[0], underruns));
+
+    // estimate the passes of the throttled context's quads
+    most_passes = 0;
+    if (throttled) begin
+      int multi;
+      int quads;
+      weak_passes(env.active_cfg[1].layer[0], WEAK_PANEL, WEAK_PANEL, 3, most_passes, multi,
+                  quads);
+      note($sformatf("ctx 5 writeback quads: %0d of %0d need more than one pass, at most %0d",
+                     multi, quads, most_passes));
+      note($sformatf("ctx 5: %0d write bursts, %0d read bytes in the window", bursts[1],
+                     locked_bytes));
+    end
+
+    weak_check_running(6, LEFT, FULL, "ctx 6", jobs_done);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+    weak_phase_end();
+  endtask
+
+  task automatic test_weak_be_lock();
+    longint unsigned alone[2];
+    longint unsigned beside[2];
+    longint unsigned bytes_alone;
+    longint unsigned bytes_beside;
+    longint unsigned window_alone;
+    longint unsigned window_beside;
+    int underruns_alone;
+    int underruns_beside;
+    int most;
+    int unused;
+    real microseconds;
+    watchdog_cycles = 600_000;
+
+    weak_lock_phase(1'b0, alone, underruns_alone, bytes_alone, window_alone, unused);
+    weak_lock_phase(1'b1, beside, underruns_beside, bytes_beside, window_beside, most);
+
+    // the case needs quads of several passes and a context held by its bucket
+    microseconds = real'(window_beside) / 450.0;
+    env.checks_done++;
+    note($sformatf("ctx 5 read %0d bytes in %0.1f us against a bucket of %0d bytes/us and depth %0d, wrote %0d bursts",
+                   bytes_beside, microseconds, LOCK_RATE, LOCK_DEPTH, beside[1]));
+    if (most < 2) begin
+      env.check_fail("no writeback quad of ctx 5 needs a second pass, so the case is void");
+    end
+    if (bytes_beside == 0) begin
+      env.check_fail("ctx 5 read nothing in the window");
+    end else if (real'(bytes_beside) > LOCK_RATE * microseconds + LOCK_DEPTH + 64) begin
+      env.check_fail($sformatf("ctx 5 read %0d bytes, more than its bucket allows", bytes_beside));
+    end
+
+    weak_move("ctx 6 and the throttled ctx 5", alone[0], beside[0]);
+    weak_underruns("without the throttled context", underruns_alone);
+    weak_underruns("with the throttled context", underruns_beside);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // owner change of a mesh-mode layer
+
+  localparam int OWNER_TRIALS = 4;
+  localparam int OWNER_LINES[OWNER_TRIALS] = '{6, 18, 30, 42};
+
+  // Classify each quad of a held frame as the old binding, the cleared slot,
+  // either or neither, and check that the old binding ends at one quad in
+  // issue order. Returns whether the frame holds quads of both.
+  function automatic bit weak_split(input int eye, input int frame, input int unsigned old_pix[],
+                                    input int unsigned clear_pix[], input string what);
+    int unsigned seen[];
+    int width = env.active_cfg[eye].width;
+    int height = env.active_cfg[eye].height;
+    int old_quads = 0;
+    int clear_quads = 0;
+    int neither = 0;
+    int fills = 0;
+    int late_old = 0;
+    bit cleared_seen = 1'b0;
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    env.checks_done++;
+    if (!got) begin
+      env.check_fail($sformatf("%s: frame %0d is not held by the sink", what, frame));
+      return 1'b0;
+    end
+    for (int qy = 0; qy < height / 2; qy++) begin
+      for (int qx = 0; qx < width / 2; qx++) begin
+        bit is_old = 1'b1;
+        bit is_clear = 1'b1;
+        bit filled = 1'b0;
+        for (int p = 0; p < 4; p++) begin
+          int i = (2 * qy + p / 2) * width + 2 * qx + p % 2;
+          if (seen[i] == env.underrun_color && seen[i ^ 1] == env.underrun_color) begin
+            filled = 1'b1;
+          end
+          is_old &= (seen[i] == old_pix[i]);
+          is_clear &= (seen[i] == clear_pix[i]);
+        end
+        if (filled) begin
+          fills++;
+        end else if (is_old && !is_clear) begin
+          old_quads++;
+          if (cleared_seen) begin
+            late_old++;
+          end
+        end else if (is_clear && !is_old) begin
+          clear_quads++;
+          cleared_seen = 1'b1;
+        end else if (!is_old && !is_clear) begin
+          neither++;
+          if (neither <= 5) begin
+            $display("  %s: quad (%0d,%0d) of frame %0d equals neither the old binding nor the cleared slot",
+                     what, 2 * qx, 2 * qy, frame);
+          end
+        end
+      end
+    end
+    note($sformatf("%s: frame %0d has %0d quads of the old binding, %0d of the cleared slot, %0d of neither, %0d filled",
+                   what, frame, old_quads, clear_quads, neither, fills));
+    if (neither != 0) begin
+      env.check_fail($sformatf("%s: %0d quads of frame %0d equal neither the old binding nor the cleared slot",
+                               what, neither, frame));
+    end
+    if (late_old != 0) begin
+      env.check_fail($sformatf("%s: %0d quads of the old binding come after a cleared quad", what,
+                               late_old));
+    end
+    if (fills != 0) begin
+      env.check_fail($sformatf("%s: %0d filled quads in frame %0d", what, fills, frame));
+    end
+    return old_quads != 0 && clear_quads != 0;
+  endfunction
+
+  // Count pixels of a frame that equal the new binding drawn with the old
+  // owner's mesh and differ from the new binding.
+  function automatic int weak_old_mesh_pixels(input int frame, input int unsigned new_pix[],
+                                              input int unsigned hybrid_pix[]);
+    int unsigned seen[];
+    int count = 0;
+    if (!sink0.get_frame(frame, seen)) begin
+      return -1;
+    end
+    foreach (seen[i]) begin
+      if (seen[i] != new_pix[i] && seen[i] == hybrid_pix[i]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Layer 1 of eye 0 is in mesh mode and changes hands between contexts 1
+  // and 2 in the middle of a frame, once per trial at a different line. The
+  // new owner binds its own texture and mesh at once.
+  task automatic test_weak_mesh_owner();
+    hmat_t h;
+    real scale[3] = '{1.0, 1.0, 1.0};
+    real dx[3] = '{4.0, 2.5, 1.0};
+    real dy[3] = '{-3.0, -1.5, 0.0};
+    int split_frames = 0;
+    watchdog_cycles = 800_000;
+
+    panel_setup(WEAK_PANEL, WEAK_PANEL);
+    env.bg_color(LEFT, pix_word(60, 30, 90));
+    env.fill_texture(RGBA8, TEX0, 384, 80, 80, 0);
+    env.fill_texture(RGBA8, WEAK_MESH_TEX1, 384, 80, 80, 1);
+    env.fill_texture(RGBA8, WEAK_MESH_TEX2, 384, 80, 80, 3);
+    mesh_reference_barrel(WEAK_MESH1, WEAK_PANEL, WEAK_PANEL);
+    mesh_barrel(WEAK_MESH2, WEAK_PANEL, WEAK_PANEL, -0.1, scale, dx, dy);
+    ctx_open(0, .ways(8'b0000_0011), .sid(8'h40), .prot(NONSECURE), .out_cap(48));
+    ctx_open(1, .ways(8'b0000_1100), .sid(8'h41), .prot(NONSECURE), .out_cap(48));
+    ctx_open(2, .ways(8'b0011_0000), .sid(8'h42), .prot(NONSECURE), .out_cap(48));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(384), .w(80), .h(80),
+               .warp(HOMOGRAPHY));
+    make_homography(h, 3.0, 1.1, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    layer_bind(1, .eye(LEFT), .layer(1), .fmt(RGBA8), .base(WEAK_MESH_TEX1), .pitch(384), .w(80),
+               .h(80), .mesh(WEAK_MESH1), .warp(MESH), .border(32'h8020_4060));
+    make_homography(h, -5.0, 1.0, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h), .layer(1), .x0(4), .y0(2), .x1(60), .y1(62));
+    run_frames(2);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+
+    for (int trial = 0; trial < OWNER_TRIALS; trial++) begin
+      int old_owner = (trial % 2 == 0) ? 1 : 2;
+      int new_owner = 3 - old_owner;
+      longint unsigned new_tex = (new_owner == 2) ? WEAK_MESH_TEX2 : WEAK_MESH_TEX1;
+      longint unsigned new_mesh = (new_owner == 2) ? WEAK_MESH2 : WEAK_MESH1;
+      longint unsigned old_mesh = (old_owner == 2) ? WEAK_MESH2 : WEAK_MESH1;
+      ref_eye_t cfg;
+      int unsigned old_pix[];
+      int unsigned clear_pix[];
+      int unsigned new_pix[];
+      int unsigned hybrid_pix[];
+      bit prot[];
+      int frame;
+      int first_new = -1;
+      string classes = "";
+      string what = $sformatf("trial %0d (ctx %0d to ctx %0d at line %0d)", trial, old_owner,
+                              new_owner, OWNER_LINES[trial]);
+
+      // expected frames of the old binding, the cleared slot and the new binding
+      env.render(0, env.active_cfg[0], old_pix, prot);
+      cfg = env.active_cfg[0];
+      cfg.layer[1] = iso_cleared(cfg.layer[1]);
+      env.render(0, cfg, clear_pix, prot);
+
+      // change the owner while the sink scans the given line
+      while (!(sink0.line == OWNER_LINES[trial] && iso_mid_frame(0))) begin
+        @(posedge clk);
+      end
+      frame = int'(sink0.frames_started) - 1;
+      note($sformatf("%s: owner change in line %0d of frame %0d", what, sink0.line, frame));
+      iso_set_owner(1, 1'b1, new_owner);
+      apb_flush();
+      layer_bind(new_owner, .eye(LEFT), .layer(1), .fmt(RGBA8), .base(new_tex), .pitch(384),
+                 .w(80), .h(80), .mesh(new_mesh), .warp(MESH), .border(32'h8020_4060));
+      env.render(0, env.active_cfg[0], new_pix, prot);
+      cfg = env.active_cfg[0];
+      cfg.layer[1].mesh_base = old_mesh;
+      env.render(0, cfg, hybrid_pix, prot);
+      run_frames(3);
+
+      // the frame in flight splits once, then whole frames cleared or new
+      split_frames += weak_split(0, frame, old_pix, clear_pix, what);
+      for (int f = frame + 1; f < frames_of(0); f++) begin
+        int k = mesh_frame_class(0, f, clear_pix, prot, new_pix, prot);
+        int from_old = weak_old_mesh_pixels(f, new_pix, hybrid_pix);
+        classes = {classes, k == 0 ? "c" : (k == 1 ? "N" : "?")};
+        env.checks_done++;
+        if (from_old > 0) begin
+          env.check_fail($sformatf("%s: %0d pixels of frame %0d show the new binding at the old owner's mesh positions",
+                                   what, from_old, f));
+        end
+        if (k < 0) begin
+          env.check_fail($sformatf("%s: frame %0d equals neither the cleared slot nor the new binding",
+                                   what, f));
+          void'(compare_frame(0, f, new_pix, prot, TOL));
+        end else if (k == 1 && first_new < 0) begin
+          first_new = f;
+        end else if (k == 0 && first_new >= 0) begin
+          env.check_fail($sformatf("%s: frame %0d is cleared after the new binding showed", what, f));
+        end
+      end
+      note($sformatf("%s: frames %0d to %0d after the change are %s (c cleared, N new)", what,
+                     frame + 1, frames_of(0) - 1, classes));
+      if (first_new < 0) begin
+        env.check_fail($sformatf("%s: the new owner's binding never showed", what));
+      end
+      void'(compare_frame(0, frames_of(0) - 1, new_pix, prot, TOL));
+    end
+
+    // at least one owner change must fall inside the layer's quads of a frame
+    env.checks_done++;
+    note($sformatf("%0d of %0d owner changes split a frame between the old binding and the cleared slot",
+                   split_frames, OWNER_TRIALS));
+    if (split_frames == 0) begin
+      env.check_fail("no owner change split a frame, so no quad of the old binding was in flight");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+
+  task automatic run_weak_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "top_weak_bresp_hold": test_weak_bresp_hold();
+      "top_weak_wq_share": test_weak_wq_share();
+      "top_weak_be_lock": test_weak_be_lock();
+      "top_weak_mesh_owner": test_weak_mesh_owner();
+      default: found = 1'b0;
+    endcase
+  endtask
