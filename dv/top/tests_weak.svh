@@ -195,26 +195,51 @@
 
   localparam int HOLD_WINDOW = 60_000;
   localparam int HOLD_WD_US = 30;
+  localparam int HOLD_RELEASE_WAIT = 120_000;
+  localparam int WB_WRITE_CAP = 32;
   localparam bit [7:0] HOLD_SID[3] = '{8'h72, 8'h73, 8'h74};
+  localparam int HOLD_NONE = 0;
+  localparam int HOLD_WATCHDOG = 1;
+  localparam int HOLD_RELEASE = 2;
 
-  // Contexts 2 and 3 write jobs of eye 0 and eye 1. With the held context,
+  // Check the held context at the end of the window. It stops at its write
+  // cap with every burst still owed a response.
+  task automatic weak_held_cap(input longint unsigned bursts);
+    env.checks_done++;
+    note($sformatf("ctx 4: %0d write bursts, at most %0d responses outstanding, AWID %s (write cap %0d)",
+                   bursts, weak_open_max[HOLD_SID[2]], weak_id_list(HOLD_SID[2]), WB_WRITE_CAP));
+    if (bursts == 0) begin
+      env.check_fail("the held context wrote nothing, so no response was held");
+    end
+    if (bursts != WB_WRITE_CAP || weak_open_max[HOLD_SID[2]] != WB_WRITE_CAP) begin
+      env.check_fail($sformatf("ctx 4 issued %0d bursts with at most %0d responses outstanding, the write cap is %0d",
+                               bursts, weak_open_max[HOLD_SID[2]], WB_WRITE_CAP));
+    end
+  endtask
+
+  // Contexts 2 and 3 write jobs of eye 0 and eye 1. With a held context,
   // context 4 writes jobs of eye 0 to a destination whose write responses
-  // stay in memory for the whole window, three times its watchdog.
-  task automatic weak_hold_phase(input bit held, output longint unsigned bursts[3],
+  // stay in memory for the whole window, four times its job watchdog when it
+  // has one. Without a watchdog the responses are released after the window
+  // and its job must go on to complete.
+  task automatic weak_hold_phase(input int mode, output longint unsigned bursts[3],
                                  output int underruns);
     longint unsigned start_bursts[3];
     longint unsigned start;
     int start_fill;
     int jobs_done;
     int last_fill;
-    string name = held ? "with the held context" : "without it";
+    bit held = (mode != HOLD_NONE);
+    string name = (mode == HOLD_WATCHDOG) ? "with the held context" :
+                  (mode == HOLD_RELEASE) ? "with the held context and no watchdog" : "without it";
 
     note($sformatf("phase %s", name));
     wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b1);
     weak_wb_ctx(2, HOLD_SID[0], LEFT, FULL);
     weak_wb_ctx(3, HOLD_SID[1], RIGHT, FULL);
     if (held) begin
-      weak_wb_ctx(4, HOLD_SID[2], LEFT, FULL, .watchdog_us(HOLD_WD_US));
+      weak_wb_ctx(4, HOLD_SID[2], LEFT, FULL,
+                  .watchdog_us(mode == HOLD_WATCHDOG ? HOLD_WD_US : 0));
       slr_tb_mem_pkg::add_hold_range(weak_dst(4), weak_dst(4) + 40'h10_0000 - 1);
     end
     run_frames(1);
@@ -246,16 +271,12 @@
                    cycle - start, bursts[0], bursts[1], bursts[2], underruns));
 
     // the held context halts on its job watchdog and completes nothing
-    if (held) begin
+    if (mode == HOLD_WATCHDOG) begin
       logic [31:0] lo;
       logic [31:0] hi;
       longint unsigned halt_delay = longint'(weak_irq_rise[4]) - longint'(start);
-      note($sformatf("ctx 4: %0d write bursts, at most %0d responses outstanding, AWID %s",
-                     bursts[2], weak_open_max[HOLD_SID[2]], weak_id_list(HOLD_SID[2])));
+      weak_held_cap(bursts[2]);
       env.checks_done++;
-      if (bursts[2] == 0) begin
-        env.check_fail("the held context wrote nothing, so no response was held");
-      end
       if (weak_irq_rise[4] < 0) begin
         env.check_fail("ctx 4 raised no fault interrupt with its write responses held");
       end else begin
@@ -278,11 +299,35 @@
       end
     end
 
+    // without a watchdog the held job waits at its cap, still running
+    if (mode == HOLD_RELEASE) begin
+      weak_held_cap(bursts[2]);
+      iso_expect(env.caddr(4, C_STATUS), 32'h9, 32'hF, "ctx 4 C_STATUS while held");
+      iso_expect(env.caddr(4, C_FAULT_CODE), 32'h0, 32'hF, "ctx 4 C_FAULT_CODE while held");
+      iso_expect(env.caddr(4, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 4 C_RING_CONS while held");
+    end
+
     // the others carry on and their images match the model
     weak_check_running(2, LEFT, FULL, "ctx 2", jobs_done);
     weak_check_running(3, RIGHT, FULL, "ctx 3", jobs_done);
     check_frame(.eye(LEFT), .tol_lsb(TOL));
     check_frame(.eye(RIGHT), .tol_lsb(TOL));
+
+    // release the responses and let the held job finish
+    if (mode == HOLD_RELEASE) begin
+      logic [31:0] cons;
+      longint unsigned released = cycle;
+      slr_tb_mem_pkg::release_holds();
+      note("ctx 4 write responses released");
+      do begin
+        wait_cycles(1_000);
+        reg_read(env.caddr(4, C_RING_CONS), cons);
+      end while (cons[15:0] == 0 && cycle - released < HOLD_RELEASE_WAIT);
+      note($sformatf("ctx 4 completed its first job %0d cycles after the release, %0d bursts since",
+                     cycle - released, mem.writes_of_user[HOLD_SID[2]] - start_bursts[2] - bursts[2]));
+      weak_check_running(4, LEFT, FULL, "ctx 4 after the release", jobs_done);
+      weak_underruns("after the release", weak_fill_now() - start_fill - underruns);
+    end
     weak_phase_end();
   endtask
 
@@ -293,8 +338,23 @@
     int underruns_beside;
     watchdog_cycles = 600_000;
 
-    weak_hold_phase(1'b0, alone, underruns_alone);
-    weak_hold_phase(1'b1, beside, underruns_beside);
+    weak_hold_phase(HOLD_NONE, alone, underruns_alone);
+    weak_hold_phase(HOLD_WATCHDOG, beside, underruns_beside);
+    weak_move("ctx 2 (eye 0 jobs) and the held ctx 4", alone[0], beside[0]);
+    weak_move("ctx 3 (eye 1 jobs) and the held ctx 4", alone[1], beside[1]);
+    weak_underruns("without the held context", underruns_alone);
+    weak_underruns("with the held context", underruns_beside);
+  endtask
+
+  task automatic test_wb_hold_release();
+    longint unsigned alone[3];
+    longint unsigned beside[3];
+    int underruns_alone;
+    int underruns_beside;
+    watchdog_cycles = 800_000;
+
+    weak_hold_phase(HOLD_NONE, alone, underruns_alone);
+    weak_hold_phase(HOLD_RELEASE, beside, underruns_beside);
     weak_move("ctx 2 (eye 0 jobs) and the held ctx 4", alone[0], beside[0]);
     weak_move("ctx 3 (eye 1 jobs) and the held ctx 4", alone[1], beside[1]);
     weak_underruns("without the held context", underruns_alone);
@@ -357,6 +417,10 @@
       env.checks_done++;
       if (weak_open_max[SLOW_SID] < 2) begin
         env.check_fail("the slow context never had two write responses outstanding");
+      end
+      if (weak_open_max[SLOW_SID] > WB_WRITE_CAP) begin
+        env.check_fail($sformatf("ctx 5 had %0d write responses outstanding, the write cap is %0d",
+                                 weak_open_max[SLOW_SID], WB_WRITE_CAP));
       end
     end
     weak_check_running(6, LEFT, FULL, "ctx 6", jobs_done);
@@ -762,6 +826,7 @@
     found = 1'b1;
     case (name)
       "top_weak_bresp_hold": test_weak_bresp_hold();
+      "top_wb_hold_release": test_wb_hold_release();
       "top_weak_wq_share": test_weak_wq_share();
       "top_weak_be_lock": test_weak_be_lock();
       "top_weak_mesh_owner": test_weak_mesh_owner();
