@@ -288,6 +288,9 @@ Top-level tests
      - three best-effort writeback contexts beside both displays, one of
        them with every write response held for four times its watchdog
        (see the bounds below)
+   * - ``top_wb_hold_release``
+     - the same three contexts with the held one's watchdog off and its
+       responses released after the window, so its job completes
    * - ``top_weak_wq_share``
      - a writeback context whose write responses return 12,000 cycles
        late beside another writeback context
@@ -307,11 +310,57 @@ where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 1.0 and 0.98 for red, green and blue.
 
 
+Best-effort shares and offenders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_be_shares``, ``top_be_decerr`` and ``top_be_thrash`` measure target 4
+on 128 x 128 panels with both sinks draining at 120 Hz and a base layer of
+context 0 on each eye. Best-effort contexts 4, 5 and 6 at weights 1, 2 and
+4 write full-scale RGBA8 jobs of alternate eyes from rings stocked with 48
+jobs. After one cold frame, the testbench counts each context's write
+bursts at the memory model's write address channel over a window of
+200,000 cycles. The offender is context 3, which owns layer 1 of eye 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Offender
+     - Measure and bound
+   * - ``top_be_shares``
+     - none
+     - each context's share of the bursts within 5% of 1/7, 2/7 and 4/7
+       (relative to that share), and no underrun beat in the window
+   * - ``top_be_decerr``
+     - a 64 x 64 layer in the rectangle (32, 32) to (96, 96) whose every
+       address answers DECERR, reset by the testbench whenever it halts
+     - two runs from the same reset state and memory seed, without and
+       with the offender. Each context's bursts move by less than 5%
+       between the runs, the shares of each run are within 5%, and
+       neither run has an underrun beat in the window
+   * - ``top_be_thrash``
+     - a 512 x 512 layer minified 8x into the rectangle (48, 48) to
+       (80, 80), with two ways
+     - as for ``top_be_decerr``
+
+A run cannot pass without load. Each best-effort context must still be
+running a job at the end of the window, unhalted and with jobs left in its
+ring, and each eye must finish a frame after the cold one that equals the
+model. The offender must read in every frame of the window: its longest
+stretch without a read burst must not exceed one frame time of eye 1 plus
+4,000 cycles. The DECERR offender must halt at least once and read only
+inside its DECERR range. For the thrashing offender, the testbench counts
+the cache lines that one frame of its layer touches, from the bilinear
+taps of each pixel, and its read bytes over the window must reach 64 bytes
+for each line beyond the 512 lines that its two ways hold, in every frame
+of eye 1 that completes in the window but the first.
+
+
 Contexts beside a slow writer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_weak_bresp_hold``, ``top_weak_wq_share`` and ``top_weak_be_lock``
-each run twice on 64 x 64 panels from the same reset state and memory
+``top_weak_bresp_hold``, ``top_wb_hold_release``, ``top_weak_wq_share``
+and ``top_weak_be_lock`` each run twice on 64 x 64 panels from the same reset state and memory
 seed, once with the measured writeback contexts alone and once beside the
 slow one, and count the measured contexts' write bursts over a window of
 60,000 cycles that starts at the doorbells. Each measured context runs
@@ -328,6 +377,10 @@ the ring is empty. The slow contexts are:
      - context 4, jobs of eye 0, every write response held through the
        window, ``C_WATCHDOG`` of 30 us
      - contexts 2 (eye 0) and 3 (eye 1)
+   * - ``top_wb_hold_release``
+     - context 4 as above with no watchdog, its responses released at the
+       end of the window
+     - contexts 2 (eye 0) and 3 (eye 1)
    * - ``top_weak_wq_share``
      - context 5, jobs of eye 1, write responses 12,000 cycles late, no
        watchdog
@@ -342,7 +395,15 @@ either run has an underrun beat in the window, when a measured context
 faults or completes no job, or when its image or the last display frame
 differs from the model. ``top_weak_bresp_hold`` also expects context 4 to
 halt with fault code 7 (job watchdog), address 0 and ``RING_CONS`` at 0,
-and to issue no write address after its fault interrupt. In
+and to issue no write address after its fault interrupt. In both held
+cases context 4 must issue exactly 32 write bursts in the window, its
+write cap, and have 32 responses outstanding at most. In
+``top_wb_hold_release`` context 4 must read as open and running with no
+fault and ``RING_CONS`` at 0 at the end of the window. Once its responses
+are released it must complete a job within 120,000 cycles, its image must
+equal the model, and the displays must not underrun meanwhile. In
+``top_weak_wq_share`` the slow context must have between 2 and 32
+responses outstanding at its most. In
 ``top_weak_be_lock`` a testbench estimate of the lookup passes (one line
 per bank per pass, from the taps of each quad) must find quads of two
 passes or more, and context 5 must stay within its bucket.

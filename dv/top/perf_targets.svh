@@ -692,6 +692,49 @@
   localparam int OFFENDER_DECERR = 1;
   localparam int OFFENDER_THRASH = 2;
   localparam int unsigned OFFENDER_FILL = 32'hFF20_80C0;
+  localparam bit [7:0] OFFENDER_SID = 8'h53;
+  localparam longint unsigned ERR_TEX_BYTES = 256 * 65;
+  localparam int OFFENDER_LINES_KEPT = 2 * 16 * 16;
+  localparam int BE_STEP = 2000;
+
+  // offender reads outside its DECERR range
+  longint unsigned offender_reads_outside = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && aruser == OFFENDER_SID &&
+        (araddr < ERR_TEX || araddr >= ERR_TEX + ERR_TEX_BYTES)) begin
+      offender_reads_outside++;
+    end
+  end
+
+  // Count the cache lines that one frame of a display layer touches inside
+  // a rectangle, from the bilinear taps of every pixel centre.
+  function automatic int be_layer_lines(input ref_layer_t layer, input int x0, input int y0,
+                                        input int x1, input int y1);
+    bit lines[longint];
+    for (int y = y0; y < y1; y++) begin
+      for (int x = x0; x < x1; x++) begin
+        real px = real'(x) + 0.5;
+        real py = real'(y) + 0.5;
+        real hx = layer.h[0] / 16777216.0 * px + layer.h[1] / 16777216.0 * py +
+                  layer.h[2] / 65536.0;
+        real hy = layer.h[3] / 16777216.0 * px + layer.h[4] / 16777216.0 * py +
+                  layer.h[5] / 65536.0;
+        real hw = layer.h[6] / 1099511627776.0 * px + layer.h[7] / 1099511627776.0 * py +
+                  layer.h[8] / 16777216.0;
+        int i0 = $floor(hx / hw - 0.5);
+        int j0 = $floor(hy / hw - 0.5);
+        for (int t = 0; t < 4; t++) begin
+          int i = i0 + t % 2;
+          int j = j0 + t / 2;
+          if (i >= 0 && i < layer.width && j >= 0 && j < layer.height) begin
+            lines[(longint'(j >> 1) << 20) | longint'(i >> 3)] = 1'b1;
+          end
+        end
+      end
+    end
+    return lines.num();
+  endfunction
 
   // Run one best-effort phase: display on both eyes, writeback contexts at
   // weights 1:2:4 and the offender, then count write bursts over the window.
@@ -707,6 +750,13 @@
     int start_underruns;
     int resets = 0;
     logic [31:0] status;
+    longint unsigned start_reads;
+    longint unsigned last_reads;
+    longint unsigned start_outside;
+    longint unsigned start_bytes;
+    int start_frames;
+    int quiet_steps = 0;
+    int longest_quiet = 0;
     string name = (offender == OFFENDER_DECERR) ? "DECERR offender" :
                   (offender == OFFENDER_THRASH) ? "thrashing offender" : "no offender";
 
@@ -745,8 +795,25 @@
     start = cycle;
     be_bursts(start_bursts);
     start_underruns = sink0.underrun_beats + sink1.underrun_beats;
+    sid_count_on = 1'b1;
+    start_bytes = ar_bytes_of_sid[OFFENDER_SID];
+    start_reads = mem.reads_of_user[OFFENDER_SID];
+    start_outside = offender_reads_outside;
+    start_frames = frames_of(1);
+    last_reads = start_reads;
     while (cycle - start < BE_WINDOW) begin
-      wait_cycles(2000);
+      wait_cycles(BE_STEP);
+
+      // track the longest stretch without an offender read
+      if (mem.reads_of_user[OFFENDER_SID] != last_reads) begin
+        last_reads = mem.reads_of_user[OFFENDER_SID];
+        quiet_steps = 0;
+      end else begin
+        quiet_steps++;
+        if (quiet_steps > longest_quiet) begin
+          longest_quiet = quiet_steps;
+        end
+      end
 
       // Reset the DECERR offender whenever it halts, so it reads again and
       // takes DECERR on every read through the window.
@@ -759,6 +826,7 @@
       end
     end
     be_bursts(end_bursts);
+    sid_count_on = 1'b0;
     for (int i = 0; i < BE_COUNT; i++) begin
       bursts[i] = end_bursts[i] - start_bursts[i];
     end
@@ -766,11 +834,54 @@
     note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d", name,
                    cycle - start, underruns, bursts[0], bursts[1], bursts[2]));
     be_check_busy(BE_JOBS, "at the end of the window");
+
+    // the offender must read through the whole window
+    if (offender != OFFENDER_NONE) begin
+      longint unsigned reads = mem.reads_of_user[OFFENDER_SID] - start_reads;
+      int frames = frames_of(1) - start_frames;
+      int frame_cycles = (frames == 0) ? BE_WINDOW : BE_WINDOW / frames;
+      int quiet_bound = frame_cycles + 2 * BE_STEP;
+      note($sformatf("offender: %0d read bursts over %0d frames of eye 1, longest stretch without a read %0d cycles (bound %0d)",
+                     reads, frames, longest_quiet * BE_STEP, quiet_bound));
+      env.checks_done++;
+      if (reads == 0) begin
+        env.check_fail("the offender read nothing in the window");
+      end
+      if (longest_quiet * BE_STEP > quiet_bound) begin
+        env.check_fail($sformatf("the offender read nothing for %0d cycles, more than a frame",
+                                 longest_quiet * BE_STEP));
+      end
+    end
     if (offender == OFFENDER_DECERR) begin
-      note($sformatf("offender reset %0d times after a halt", resets));
+      note($sformatf("offender reset %0d times after a halt, %0d reads outside its DECERR range",
+                     resets, offender_reads_outside - start_outside));
       env.checks_done++;
       if (resets == 0) begin
         env.check_fail("the DECERR offender never halted");
+      end
+      if (offender_reads_outside != start_outside) begin
+        env.check_fail("the DECERR offender read outside its DECERR range");
+      end
+    end
+
+    // A thrashing offender touches more lines each frame than its two ways
+    // hold, so every frame must read at least the excess again.
+    if (offender == OFFENDER_THRASH) begin
+      longint unsigned bytes = ar_bytes_of_sid[OFFENDER_SID] - start_bytes;
+      int lines = be_layer_lines(env.active_cfg[1].layer[1], 48, 48, 80, 80);
+      int frames = frames_of(1) - start_frames;
+      longint unsigned floor_bytes = (frames < 2) ? 0 :
+                                     longint'(frames - 1) * 64 * (lines - OFFENDER_LINES_KEPT);
+      note($sformatf("thrashing offender: %0d lines per frame against %0d it can keep, %0d bytes read over %0d frames (floor %0d)",
+                     lines, OFFENDER_LINES_KEPT, bytes, frames, floor_bytes));
+      env.checks_done++;
+      if (frames < 2) begin
+        env.check_fail($sformatf("eye 1 completed %0d frames in the window", frames));
+      end else if (lines <= OFFENDER_LINES_KEPT) begin
+        env.check_fail("the offender's layer fits its ways, so it does not thrash");
+      end else if (bytes < floor_bytes) begin
+        env.check_fail($sformatf("the thrashing offender read %0d bytes, fewer than the %0d its frames need",
+                                 bytes, floor_bytes));
       end
     end
 
