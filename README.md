@@ -150,10 +150,12 @@ listed in `dv/known_failures.list`.
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
   Neither has a test.
-- A context whose write responses are held stalls the filter and both
-  displays until its watchdog halts it, and a context with 32 responses
-  outstanding can hold the shared write queue. Both were found by reading
-  the RTL and have no test.
+- Before per-context writeback staging, a context whose write responses
+  were held stalled the filter and both displays until its watchdog halted
+  it, and a context with 32 responses outstanding could hold the shared
+  write queue, as found by reading the RTL. `top_weak_bresp_hold`, `top_wb_hold_release` and
+  `top_weak_wq_share` test both cases at the top level, and their results
+  on the staging design are not yet recorded.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified. During an owner change a mesh quad of the
