@@ -3,7 +3,10 @@
 module slr_axi_rd
   import slr_pkg::*;
   import slr_axi_rd_pkg::*;
-(
+#(
+    parameter int ID_LIST_DEPTH = ID_DEPTH,
+    parameter int QUEUE_DEPTH = CTX_RAM_DEPTH
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // Only the microsecond length is used. Reads of a halted context still
@@ -44,6 +47,11 @@ module slr_axi_rd
     output logic                      o_idle
 );
 
+  localparam int LIST_PTR_W = $clog2(ID_LIST_DEPTH);
+  localparam int LIST_CNT_W = $clog2(ID_LIST_DEPTH + 1);
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+
   // microsecond tick
   logic      [   US_CNT_W-1:0]                   us_cnt_r;
   logic                                          us_tick;
@@ -67,9 +75,9 @@ module slr_axi_rd
   logic      [    NUM_CTX-1:0][ FRONT_CNT_W-1:0] front_count;
   logic      [    NUM_CTX-1:0]                   direct;
   logic      [    NUM_CTX-1:0]                   ram_push;
-  logic      [    NUM_CTX-1:0][CTX_RAM_PTR_W-1:0] ram_wptr_r;
-  logic      [    NUM_CTX-1:0][CTX_RAM_PTR_W-1:0] ram_rptr_r;
-  logic      [    NUM_CTX-1:0][CTX_RAM_CNT_W-1:0] ram_count_r;
+  logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_wptr_r;
+  logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_rptr_r;
+  logic      [    NUM_CTX-1:0][  QUEUE_CNT_W-1:0] ram_count_r;
   logic      [    NUM_CTX-1:0]                   refill_want;
   logic      [    NUM_CTX-1:0]                   refill_rt;
   logic                                          refill;
@@ -89,15 +97,15 @@ module slr_axi_rd
   logic      [    NUM_CTX-1:0]                   cap_ok;
 
   // ID tracker
-  logic      [    NUM_IDS-1:0][    ID_CNT_W-1:0] id_cnt_r;
-  logic      [    NUM_IDS-1:0][    ID_CNT_W-1:0] id_cnt_nxt;
+  logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_r;
+  logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_nxt;
   logic      [    NUM_IDS-1:0][       CTX_W-1:0] id_ctx_r;
-  logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_wptr_r;
-  logic      [    NUM_IDS-1:0][    ID_PTR_W-1:0] id_rptr_r;
-  track_t    [    NUM_IDS-1:0][    ID_DEPTH-1:0] track_r;
+  logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_wptr_r;
+  logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_rptr_r;
+  track_t    [    NUM_IDS-1:0][ID_LIST_DEPTH-1:0] track_r;
   logic                                          track_we_r;
   logic      [   AXI_ID_W-1:0]                   track_id_r;
-  logic      [   ID_PTR_W-1:0]                   track_ptr_r;
+  logic      [   LIST_PTR_W-1:0]                    track_ptr_r;
   track_t                                        track_entry_r;
   logic      [    NUM_IDS-1:0]                   err_seen_r;
   logic      [    NUM_CTX-1:0]                   id_ok;
@@ -187,13 +195,13 @@ module slr_axi_rd
   end
 
   // A context's queue is a head of FRONT_DEPTH reads in flops and a region
-  // of CTX_RAM_DEPTH reads in the shared queue RAM. A request goes straight
+  // of QUEUE_DEPTH reads in the shared queue RAM. A request goes straight
   // to the head only while its region is empty and no refill is in flight,
   // so the order within a context is kept. A request is refused only while
   // its own context's region is full.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      q_push_ready[c] = (ram_count_r[c] != CTX_RAM_CNT_W'(unsigned'(CTX_RAM_DEPTH)));
+      q_push_ready[c] = (ram_count_r[c] != QUEUE_CNT_W'(unsigned'(QUEUE_DEPTH)));
       direct[c] = intake && (intake_ctx == CTX_W'(unsigned'(c))) && (ram_count_r[c] == '0)
                   && !refill_pending_r[c] && (front_count[c] < FRONT_CNT_W'(unsigned'(FRONT_DEPTH)));
       ram_push[c] = intake && (intake_ctx == CTX_W'(unsigned'(c))) && !direct[c];
@@ -220,7 +228,7 @@ module slr_axi_rd
                                         : CTX_W'(rr_pick(refill_want, refill_last_r));
 
   slr_ram_1r1w #(
-      .DEPTH(NUM_CTX * CTX_RAM_DEPTH),
+      .DEPTH(NUM_CTX * QUEUE_DEPTH),
       .WIDTH($bits(ctx_req_t))
   ) u_queue_ram (
       .i_clk  (i_clk),
@@ -298,7 +306,7 @@ module slr_axi_rd
   // idle or already its own. Ties go to the lower ID.
   always_comb begin
     logic [NUM_IDS-1:0]               cand;
-    logic [NUM_IDS-1:0][ID_CNT_W-1:0] cnt;
+    logic [NUM_IDS-1:0][LIST_CNT_W-1:0] cnt;
     logic [NUM_IDS-1:0][AXI_ID_W-1:0] idx;
     logic [NUM_IDS-1:0]               ok;
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -309,7 +317,7 @@ module slr_axi_rd
         end else if (i >= FIRST_LEND_ID && !i_ctx_cfg[c].be_class) begin
           cand[i] = (id_cnt_r[i] == '0) || (id_ctx_r[i] == CTX_W'(unsigned'(c)));
         end
-        ok[i]  = cand[i] && (id_cnt_r[i] < ID_CNT_W'(unsigned'(ID_DEPTH)));
+        ok[i]  = cand[i] && (id_cnt_r[i] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH)));
         cnt[i] = id_cnt_r[i];
         idx[i] = AXI_ID_W'(unsigned'(i));
       end
@@ -506,7 +514,7 @@ module slr_axi_rd
   // The start address is only needed for an error report, so it sits in
   // a RAM read in the cycle of the beat and reported one cycle later.
   slr_ram_1r1w #(
-      .DEPTH(NUM_IDS * ID_DEPTH),
+      .DEPTH(NUM_IDS * ID_LIST_DEPTH),
       .WIDTH(ADDR_W)
   ) u_addr_ram (
       .i_clk  (i_clk),
@@ -629,7 +637,7 @@ module slr_axi_rd
                || (int'(issue_id) >= FIRST_LEND_ID && !i_ctx_cfg[issue_ctx].be_class)));
   a_id_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> (id_cnt_r[issue_id] < ID_CNT_W'(unsigned'(ID_DEPTH))));
+    issue |-> (id_cnt_r[issue_id] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH))));
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid |-> (id_cnt_r[r_beat.id] != '0));
   a_track_written :
@@ -649,7 +657,7 @@ module slr_axi_rd
       front_push[c] |-> (front_count[c] < FRONT_CNT_W'(unsigned'(FRONT_DEPTH))));
     a_region_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_push[c] |-> (ram_count_r[c] < CTX_RAM_CNT_W'(unsigned'(CTX_RAM_DEPTH))));
+      ram_push[c] |-> (ram_count_r[c] < QUEUE_CNT_W'(unsigned'(QUEUE_DEPTH))));
     a_direct_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(direct[c] && refill_pending_r[c]));

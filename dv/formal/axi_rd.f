@@ -1,0 +1,5 @@
+-F ../../rtl/pkg/pkg.f
+-F ../../rtl/prim/prim.f
+-F ../../rtl/axi_rd/axi_rd.f
+slr_axi_rd_props.sv
+slr_fv_axi_rd.sv
