@@ -3,16 +3,19 @@
 module slr_tcache_mshr
   import slr_pkg::*;
   import slr_tcache_pkg::*;
-(
+#(
+    parameter int MSHRS = TC_MSHRS,
+    parameter int BANKS = TC_BANKS
+) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input bind_set_t               i_bind,
     input logic      [NUM_CTX-1:0] i_ctx_halted,
 
     // allocation from the tag stage
-    output logic        [TC_BANKS-1:0]           o_free,
-    input  logic        [TC_BANKS-1:0]           i_alloc,
-    input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
+    output logic        [   BANKS-1:0]           o_free,
+    input  logic        [   BANKS-1:0]           i_alloc,
+    input  mshr_alloc_t [   BANKS-1:0]           i_alloc_info,
     output logic        [ NUM_CTX-1:0][MSHR_W:0] o_count,
     output logic        [    MSHR_W:0]           o_be_count,
 
@@ -38,29 +41,32 @@ module slr_tcache_mshr
 );
 
   localparam int REQ_FIFO_DEPTH = 4;
+  localparam int ENTRIES_PER_BANK = MSHRS / BANKS;
+  localparam int BANK_ENTRY_W = $clog2(ENTRIES_PER_BANK);
+  localparam int ENTRY_W = $clog2(MSHRS);
   localparam int CNT_W = MSHR_W + 1;
   localparam int FIFO_CNT_W = $clog2(REQ_FIFO_DEPTH + 1);
   localparam int INFLIGHT_W = 4;
   localparam int ROWOFF_W = TY_W + 1 + PITCH_W;
 
   // entries
-  logic        [  TC_MSHRS-1:0]                 busy_r;
-  logic        [  TC_MSHRS-1:0]                 pend0_r;
-  logic        [  TC_MSHRS-1:0]                 pend1_r;
-  logic        [  TC_MSHRS-1:0][           1:0] recv_r;
-  mshr_alloc_t [  TC_MSHRS-1:0]                 info_r;
+  logic        [     MSHRS-1:0]                 busy_r;
+  logic        [     MSHRS-1:0]                 pend0_r;
+  logic        [     MSHRS-1:0]                 pend1_r;
+  logic        [     MSHRS-1:0][           1:0] recv_r;
+  mshr_alloc_t [     MSHRS-1:0]                 info_r;
 
   logic        [   NUM_CTX-1:0][     CNT_W-1:0] count_r;
   logic        [   NUM_CTX-1:0][     CNT_W-1:0] be_count_r;
 
   // issue pipeline
-  logic        [  TC_MSHRS-1:0]                 issue_req;
+  logic        [     MSHRS-1:0]                 issue_req;
   logic                                         pick_valid;
-  logic        [    MSHR_W-1:0]                 pick;
+  logic        [   ENTRY_W-1:0]                 pick;
   logic                                         pick_row;
-  logic        [    MSHR_W-1:0]                 ptr_r;
+  logic        [   ENTRY_W-1:0]                 ptr_r;
   logic                                         p1_valid_r;
-  logic        [    MSHR_W-1:0]                 p1_mshr_r;
+  logic        [   ENTRY_W-1:0]                 p1_mshr_r;
   logic                                         p1_row_r;
   // The line and row fields of an entry are not needed for the address.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,22 +84,22 @@ module slr_tcache_mshr
 
   // responses
   logic                                         rsp_take;
-  logic        [    MSHR_W-1:0]                 rsp_mshr;
+  logic        [   ENTRY_W-1:0]                 rsp_mshr;
   logic                                         rsp_row;
   logic                                         rsp_drop;
   logic                                         rsp_last;
 
   // find a free entry in each bank
-  logic        [  TC_BANKS-1:0][  MSHR_K_W-1:0] free_k;
+  logic        [     BANKS-1:0][BANK_ENTRY_W-1:0] free_k;
 
   always_comb begin
-    for (int b = 0; b < TC_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       o_free[b] = 1'b0;
       free_k[b] = '0;
-      for (int k = MSHR_PER_BANK - 1; k >= 0; k--) begin
-        if (!busy_r[b*MSHR_PER_BANK+k]) begin
+      for (int k = ENTRIES_PER_BANK - 1; k >= 0; k--) begin
+        if (!busy_r[b*ENTRIES_PER_BANK+k]) begin
           o_free[b] = 1'b1;
-          free_k[b] = k[MSHR_K_W-1:0];
+          free_k[b] = k[BANK_ENTRY_W-1:0];
         end
       end
     end
@@ -111,7 +117,7 @@ module slr_tcache_mshr
   // decode the response
   assign o_rd_rsp_ready = i_rst_n;
   assign rsp_take = i_rd_rsp_valid && i_rst_n;
-  assign rsp_mshr = i_rd_rsp.tag[MSHR_W:1];
+  assign rsp_mshr = i_rd_rsp.tag[ENTRY_W:1];
   assign rsp_row = i_rd_rsp.tag[0];
 
   // A halted context's MSHRs are freed at once and can be taken again, so
@@ -120,7 +126,7 @@ module slr_tcache_mshr
   assign rsp_last = (recv_r[rsp_mshr] + 1'b1) == (info_r[rsp_mshr].row1 ? 2'd2 : 2'd1);
 
   assign o_fill_valid = rsp_take && !rsp_drop;
-  assign o_fill.bank = BANK_W'(rsp_mshr >> MSHR_K_W);
+  assign o_fill.bank = BANK_W'(rsp_mshr >> BANK_ENTRY_W);
   assign o_fill.line = info_r[rsp_mshr].line;
   assign o_fill.row = rsp_row;
   assign o_fill.data = i_rd_rsp.data;
@@ -133,20 +139,20 @@ module slr_tcache_mshr
   always_comb begin
     logic found_hi;
 
-    for (int m = 0; m < TC_MSHRS; m++) begin
+    for (int m = 0; m < MSHRS; m++) begin
       issue_req[m] = busy_r[m] && (pend0_r[m] || pend1_r[m]) && !i_ctx_halted[info_r[m].ctx];
     end
     found_hi = 1'b0;
     pick_valid = 1'b0;
     pick = '0;
-    for (int m = TC_MSHRS - 1; m >= 0; m--) begin
+    for (int m = MSHRS - 1; m >= 0; m--) begin
       if (issue_req[m]) begin
         pick_valid = 1'b1;
-        if (m[MSHR_W-1:0] >= ptr_r) begin
+        if (m[ENTRY_W-1:0] >= ptr_r) begin
           found_hi = 1'b1;
-          pick = m[MSHR_W-1:0];
+          pick = m[ENTRY_W-1:0];
         end else if (!found_hi) begin
-          pick = m[MSHR_W-1:0];
+          pick = m[ENTRY_W-1:0];
         end
       end
     end
@@ -223,18 +229,18 @@ module slr_tcache_mshr
       pend1_r <= '0;
       recv_r  <= '0;
     end else begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
+      for (int m = 0; m < MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
           busy_r[m]  <= 1'b0;
           pend0_r[m] <= 1'b0;
           pend1_r[m] <= 1'b0;
-        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[ENTRY_W-1:0])) begin
           recv_r[m] <= recv_r[m] + 1'b1;
           if (rsp_last) begin
             busy_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
+        if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
           if (pend0_r[m]) begin
             pend0_r[m] <= 1'b0;
           end else begin
@@ -242,21 +248,21 @@ module slr_tcache_mshr
           end
         end
       end
-      for (int b = 0; b < TC_BANKS; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (i_alloc[b]) begin
-          busy_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= 1'b1;
-          pend0_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
-          pend1_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
-          recv_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= '0;
+          busy_r[b*ENTRIES_PER_BANK+int'(free_k[b])]  <= 1'b1;
+          pend0_r[b*ENTRIES_PER_BANK+int'(free_k[b])] <= 1'b1;
+          pend1_r[b*ENTRIES_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
+          recv_r[b*ENTRIES_PER_BANK+int'(free_k[b])]  <= '0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < TC_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (i_alloc[b]) begin
-        info_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b];
+        info_r[b*ENTRIES_PER_BANK+int'(free_k[b])] <= i_alloc_info[b];
       end
     end
   end
@@ -276,7 +282,7 @@ module slr_tcache_mshr
 
         added = '0;
         added_be = '0;
-        for (int b = 0; b < TC_BANKS; b++) begin
+        for (int b = 0; b < BANKS; b++) begin
           if (i_alloc[b] && (i_alloc_info[b].ctx == c[CTX_W-1:0])) begin
             added = added + 1'b1;
             if (!i_alloc_info[b].rt) begin
@@ -309,26 +315,26 @@ module slr_tcache_mshr
 
 `ifndef SYNTHESIS
   // track the reads in flight of each entry
-  logic [TC_MSHRS-1:0] out0_r;
-  logic [TC_MSHRS-1:0] out1_r;
+  logic [MSHRS-1:0] out0_r;
+  logic [MSHRS-1:0] out1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out0_r <= '0;
       out1_r <= '0;
     end else begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
+      for (int m = 0; m < MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
           out0_r[m] <= 1'b0;
           out1_r[m] <= 1'b0;
-        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[ENTRY_W-1:0])) begin
           if (rsp_row) begin
             out1_r[m] <= 1'b0;
           end else begin
             out0_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
+        if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
           if (pick_row) begin
             out1_r[m] <= 1'b1;
           end else begin
@@ -351,20 +357,20 @@ module slr_tcache_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc != '0) |-> ((out0_r | out1_r) & ~busy_r) == '0);
 
-  logic [TC_BANKS-1:0] alloc_busy;
+  logic [BANKS-1:0] alloc_busy;
   logic [CNT_W-1:0]    busy_total;
   logic [CNT_W-1:0]    count_total;
 
   always_comb begin
     busy_total  = '0;
     count_total = '0;
-    for (int m = 0; m < TC_MSHRS; m++) begin
+    for (int m = 0; m < MSHRS; m++) begin
       busy_total = busy_total + CNT_W'(busy_r[m]);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       count_total = count_total + count_r[c];
     end
-    for (int b = 0; b < TC_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       alloc_busy[b] = i_alloc[b] && !o_free[b];
     end
   end
