@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model mutants clean synth
+.PHONY: all lint elab test formal model mutants clean synth
 
 all: lint test elab
 
@@ -30,6 +30,10 @@ synth:
 # self-checking unit and top-level tests
 test:
 	bash dv/run_tests.sh
+
+# SymbiYosys proofs at small sizes
+formal:
+	bash dv/formal/run_formal.sh
 
 # Murphi models of the texel cache protocol, outside CI
 model:

@@ -276,6 +276,112 @@ where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 1.0 and 0.98 for red, green and blue.
 
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` in parallel
+and fails when any proof ends in other than PASS, including a
+counterexample, an undecided induction, a time-out or a missing tool. Each
+proof reads the RTL with ``read_slang`` into a harness that drives the
+unit's inputs freely within the assumptions listed below. Every property is
+written as a clocked assertion of one expression in a module that is bound
+into the unit, and the same bind is compiled into the unit tests, so
+Verilator checks it in ``axi_rd_unit``, ``ctxq_unit``, every ``sched_``
+test and every ``tcache_`` test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - Run time
+   * - Every response beat goes to exactly one client that is owed a read
+       of that context and tag, and no read is owed while ``o_idle`` is
+       high, so no fill is lost or duplicated
+     - ``slr_axi_rd``
+     - ID lists of 2, queue regions of 2, reads of 2 contexts and 2 tags
+       of 1 or 2 beats
+     - smtbmc bitwuzla
+     - 10 cycles from reset
+     - pass
+     - AXI_RD_TIME
+   * - Each expected row of a busy MSHR is in exactly one of pending,
+       queued, sent and filled, a fill comes only for a sent row and only
+       once, and an entry frees only after its last row
+     - ``slr_tcache_mshr``
+     - 4 MSHRs in 2 banks, 2 contexts
+     - smtbmc bitwuzla
+     - unbounded (k-induction, 6)
+     - pass
+     - MSHR_TIME
+   * - A context reset ends (``o_reset_busy`` falls with
+       ``o_reset_done_evt``) at most 10 cycles after its last drain event
+     - ``slr_ctxq``
+     - 8 contexts
+     - smtbmc bitwuzla
+     - unbounded (k-induction, 4)
+     - pass
+     - CTXQ_TIME
+   * - An eye that may start a row pair and has no more lead than the
+       other eye is granted within 12 steps of the walker, and every
+       decision takes such an eye when there is one
+     - ``slr_sched``
+     - 4 x 4 pixel panel, writeback jobs in 2 contexts
+     - smtbmc bitwuzla
+     - 16 cycles from reset
+     - pass
+     - SCHED_TIME
+
+Run times are wall-clock times of one ``make formal`` with the four proofs
+in parallel on a shared 8-core machine under heavy load.
+
+A drain event of context c is a reset request taken while no reset runs,
+a cycle in which the scheduler, texel cache, read master or write master
+reports c busy, or a descriptor read of c that is requested and not yet
+answered. The bound is therefore measured from the units' busy flags, and
+the time each unit takes to lower its flag after the last response is not
+part of the proof. ``top_iso_ctx_reset`` checks the 32-cycle bound of the
+specification end to end. The bound is tight: with a bound of 9 a
+13-cycle run of the same harness finds a reset that is still busy 9 cycles
+after its last drain event, because the sequence waits three settle cycles
+before the clear and three after it.
+
+A walker step is a cycle in which the scheduler's issue queue takes a
+quad. Cycles in which the queue is full wait on the texel cache and are
+not counted, so the bound does not depend on the number of slots per quad
+or on the cache's rate. At 4 x 4 pixels a row pair is two quads and a
+writeback tile at most four, and 12 steps cover a tile, two row pairs and
+four steps of pipeline. The unit tests run the same property with a bound
+of 132 steps, a 64-quad tile and two 32-quad row pairs, which the proof
+does not cover.
+
+The proofs rest on these assumptions:
+
+- ``slr_axi_rd``: the AXI slave answers each ID's bursts in order with
+  RLAST on the last beat, holds a beat that is not taken and keeps at most
+  four bursts per ID, and the configuration stays still.
+- ``slr_tcache_mshr``: responses come only for reads that are owed, in one
+  beat, allocations only into entries reported free and never for a halted
+  context, and a halt is released only after the context has drained.
+- ``slr_ctxq``: a descriptor read returns two beats in its own context,
+  the second with last set.
+- ``slr_sched``: the configuration and the writeback quantum stay still, no
+  pose or binding commit is pending, a prefetch completes only after it is
+  sent, and only contexts 0 and 1 have jobs.
+
+The ``slr_axi_rd`` and ``slr_sched`` proofs are bounded. A cover run of
+the ``slr_axi_rd`` harness reaches a full ID list in 5 cycles and the last
+beat of a read delivered while another is owed in 6, so the 10 cycles
+include both. Deeper runs did not
+finish within the time of ``make formal``, and an attempt at an unbounded
+proof of the scheduler with ABC's PDR engine was stopped after 40 minutes
+without a result.
+
+
 Planned cases
 -------------
 

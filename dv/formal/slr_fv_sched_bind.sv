@@ -1,0 +1,18 @@
+// Scheduler properties bound at the proof size
+
+// Four pixels wide, a row pair is two quads and a tile at most four, so
+// the bound is a tile, two row pairs and four steps of the walker.
+
+bind slr_sched slr_sched_props #(
+    .GRANT_BOUND(12)
+) u_sched_props (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_lines_consumed(i_lines_consumed),
+    .produced_r      (produced_r),
+    .rt_ok           (rt_ok),
+    .adv             (adv),
+    .decide          (decide),
+    .rt_pick         (rt_pick),
+    .rt_eye          (rt_eye)
+);

@@ -41,13 +41,14 @@ software is `include/slr_regs.h`.
 
 ## Use
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls.
+The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/slr.f`, waivers in `rtl/lint.vlt` with reasons |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
+| `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, each failing on any result but PASS; sizes, depths and times are in `doc/test_plan.rst` |
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
