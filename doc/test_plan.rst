@@ -308,7 +308,7 @@ test and every ``tcache_`` test.
      - smtbmc bitwuzla
      - 10 cycles from reset
      - pass
-     - AXI_RD_TIME
+     - 976 s
    * - Each expected row of a busy MSHR is in exactly one of pending,
        queued, sent and filled, a fill comes only for a sent row and only
        once, and an entry frees only after its last row
@@ -317,7 +317,7 @@ test and every ``tcache_`` test.
      - smtbmc bitwuzla
      - unbounded (k-induction, 6)
      - pass
-     - MSHR_TIME
+     - 182 s
    * - A context reset ends (``o_reset_busy`` falls with
        ``o_reset_done_evt``) at most 10 cycles after its last drain event
      - ``slr_ctxq``
@@ -325,7 +325,7 @@ test and every ``tcache_`` test.
      - smtbmc bitwuzla
      - unbounded (k-induction, 4)
      - pass
-     - CTXQ_TIME
+     - 52 s
    * - An eye that may start a row pair and has no more lead than the
        other eye is granted within 12 steps of the walker, and every
        decision takes such an eye when there is one
@@ -334,10 +334,14 @@ test and every ``tcache_`` test.
      - smtbmc bitwuzla
      - 16 cycles from reset
      - pass
-     - SCHED_TIME
+     - 272 s alone
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
-in parallel on a shared 8-core machine under heavy load.
+in parallel on a shared 8-core machine at a load average near 50, except
+the scheduler's, which is from a run of that proof alone under the same
+load. At that load the read master proof alone takes over 16 minutes, so
+``make formal`` misses its 10-minute aim there. Unloaded, the same proof
+used 40 s of processor time.
 
 A drain event of context c is a reset request taken while no reset runs,
 a cycle in which the scheduler, texel cache, read master or write master
@@ -349,6 +353,9 @@ specification end to end. The bound is tight: with a bound of 9 a
 13-cycle run of the same harness finds a reset that is still busy 9 cycles
 after its last drain event, because the sequence waits three settle cycles
 before the clear and three after it.
+
+With a bound of 6 steps the same 16-cycle run finds a counterexample, so
+waits of 6 steps are reached inside the proof's depth.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
 quad. Cycles in which the queue is full wait on the texel cache and are
