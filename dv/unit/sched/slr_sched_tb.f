@@ -2,3 +2,5 @@
 ../../../rtl/prim/slr_fifo.sv
 -F ../../../rtl/sched/sched.f
 slr_sched_tb.sv
+../../formal/slr_sched_props.sv
+../../formal/slr_sched_bind.sv
