@@ -334,14 +334,13 @@ test and every ``tcache_`` test.
      - smtbmc bitwuzla
      - 16 cycles from reset
      - pass
-     - 272 s alone
+     - 2409 s
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
-in parallel on a shared 8-core machine at a load average near 50, except
-the scheduler's, which is from a run of that proof alone under the same
-load. At that load the read master proof alone takes over 16 minutes, so
-``make formal`` misses its 10-minute aim there. Unloaded, the same proof
-used 40 s of processor time.
+in parallel on a shared 8-core machine at a load average near 50. At that
+load the whole target took 40 minutes and misses its 10-minute aim. The
+scheduler proof alone took 272 s under the same load, and the read master
+proof used 40 s of processor time.
 
 A drain event of context c is a reset request taken while no reset runs,
 a cycle in which the scheduler, texel cache, read master or write master
