@@ -287,7 +287,9 @@ unit's inputs freely within the assumptions listed below. Every property is
 written as a clocked assertion of one expression in a module that is bound
 into the unit, and the same bind is compiled into the unit tests, so
 Verilator checks it in ``axi_rd_unit``, ``ctxq_unit``, every ``sched_``
-test and every ``tcache_`` test.
+test and every ``tcache_`` test. Of the ``tcache_`` tests, only
+``tcache_basic`` and ``tcache_protocol`` have been run with the MSHR
+properties so far, and both pass.
 
 .. list-table::
    :header-rows: 1
