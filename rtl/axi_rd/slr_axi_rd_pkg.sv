@@ -11,8 +11,6 @@ package slr_axi_rd_pkg;
   localparam int FRONT_DEPTH = 3;
   localparam int FRONT_CNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int ID_DEPTH = 32;
-  localparam int ID_PTR_W = $clog2(ID_DEPTH);
-  localparam int ID_CNT_W = $clog2(ID_DEPTH + 1);
   localparam int OUT_CNT_W = 8;
   localparam int TOKEN_W = 16;
   localparam int BEAT_BYTES_LOG2 = 5;
@@ -26,8 +24,6 @@ package slr_axi_rd_pkg;
   // Each context's queue region in RAM holds every read the cache's MSHRs
   // can have waiting, so the cache is never refused for a full queue.
   localparam int CTX_RAM_DEPTH = FILL_READS * TC_MSHRS;
-  localparam int CTX_RAM_PTR_W = $clog2(CTX_RAM_DEPTH);
-  localparam int CTX_RAM_CNT_W = $clog2(CTX_RAM_DEPTH + 1);
 
   // one queued read of a context
   typedef struct packed {

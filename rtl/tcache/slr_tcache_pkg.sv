@@ -22,8 +22,6 @@ package slr_tcache_pkg;
   localparam int HALF_W = 4;
 
   // MSHRs, banked eight per data bank
-  localparam int MSHR_PER_BANK = TC_MSHRS / TC_BANKS;
-  localparam int MSHR_K_W = $clog2(MSHR_PER_BANK);
   localparam int MSHR_W = $clog2(TC_MSHRS);
 
   // reorder queues, one per eye, then one per best-effort context
