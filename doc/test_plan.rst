@@ -310,7 +310,7 @@ properties so far, and both pass.
      - smtbmc bitwuzla
      - 10 cycles from reset
      - pass
-     - 976 s
+     - 62 s
    * - Each expected row of a busy MSHR is in exactly one of pending,
        queued, sent and filled, a fill comes only for a sent row and only
        once, and an entry frees only after its last row
@@ -319,7 +319,7 @@ properties so far, and both pass.
      - smtbmc bitwuzla
      - unbounded (k-induction, 6)
      - pass
-     - 182 s
+     - 34 s
    * - A context reset ends (``o_reset_busy`` falls with
        ``o_reset_done_evt``) at most 10 cycles after its last drain event
      - ``slr_ctxq``
@@ -327,7 +327,7 @@ properties so far, and both pass.
      - smtbmc bitwuzla
      - unbounded (k-induction, 4)
      - pass
-     - 52 s
+     - 11 s
    * - An eye that may start a row pair and has no more lead than the
        other eye is granted within 12 steps of the walker, and every
        decision takes such an eye when there is one
@@ -336,13 +336,13 @@ properties so far, and both pass.
      - smtbmc bitwuzla
      - 16 cycles from reset
      - pass
-     - 2409 s
+     - 61 s
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
-in parallel on a shared 8-core machine at a load average near 50. At that
-load the whole target took 40 minutes and misses its 10-minute aim. The
-scheduler proof alone took 272 s under the same load, and the read master
-proof used 40 s of processor time.
+in parallel on a shared 8-core machine at a load average near 11, where
+the whole target took 62 s. At a load average near 50 the same target took
+40 minutes (scheduler 2409 s, read master 976 s), far past its 10-minute
+aim.
 
 A drain event of context c is a reset request taken while no reset runs,
 a cycle in which the scheduler, texel cache, read master or write master
