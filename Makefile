@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test model mutants clean synth
+.PHONY: all lint elab test formal model mutants clean synth
 
 all: lint test elab
 
@@ -37,6 +37,10 @@ coverage:
 	@COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
 	  python3 scripts/coverage.py --out $(BUILD)/cov --tests "$(TESTS)"; report=$$?; \
 	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
+
+# SymbiYosys proofs at small sizes
+formal:
+	bash dv/formal/run_formal.sh
 
 # Murphi models of the texel cache protocol, outside CI
 model:
