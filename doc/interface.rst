@@ -556,6 +556,14 @@ own context. A real-time context sends each read on whichever of its
 reserved ID and the lendable IDs that are idle or already its own has the
 fewest reads outstanding. A best-effort context uses its reserved ID.
 
+A real-time context holds at most its share of the lendable IDs at once.
+The share is eight divided by the number of open real-time contexts,
+rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts). A
+context holds an ID while the ID has reads of that context outstanding.
+A context that holds more lendable IDs than its share, because another
+real-time context was opened, sends its reads on its reserved ID only
+until it is back within its share.
+
 Read queues
 ~~~~~~~~~~~
 
@@ -612,8 +620,13 @@ output takes a complete quad of an eye first, alternating between the
 eyes, and otherwise a complete quad of the best-effort queues in round
 robin.
 
-A real-time pass that cannot take a line (no MSHR free in its bank, its
-context at ``MSHR_CAP``, or no way to replace) waits in the compare stage.
+Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
+eight groups of 16, each group offering its lowest free MSHR, so the
+compare stage takes at most eight misses per cycle, lowest bank first. A
+pass with more misses takes the rest in the following cycles.
+
+A real-time pass that cannot take a line (no MSHR offered, its context at
+``MSHR_CAP``, or no way to replace) waits in the compare stage.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
 (no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
