@@ -87,7 +87,9 @@ Unit tests
        filling, then given to a binding of other memory at the same texel
        positions, and a sweep of a key no line holds
    * - ``axi_rd_unit``
-     - ID ownership and lending, buckets, caps, a read that never returns,
+     - ID ownership and lending, each real-time context's share of the
+       lendable IDs, a context left over its share when three more
+       real-time contexts open, buckets, caps, a read that never returns,
        queue isolation and the limited-context output (below)
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts

@@ -102,6 +102,11 @@ module slr_axi_rd
   logic      [    NUM_IDS-1:0]                   err_seen_r;
   logic      [    NUM_CTX-1:0]                   id_ok;
   logic      [    NUM_CTX-1:0][    AXI_ID_W-1:0] best_id;
+  logic      [     OPEN_W-1:0]                   open_rt;
+  logic      [     LEND_W-1:0]                   share_r;
+  logic      [    NUM_CTX-1:0][      LEND_W-1:0] lend_held_r;
+  logic                                          lend_take;
+  logic                                          lend_give;
 
   // issue
   logic                                          ar_free;
@@ -293,9 +298,45 @@ module slr_axi_rd
     end
   end
 
+  // share the lendable IDs among the open real-time contexts
+  always_comb begin
+    open_rt = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      open_rt = open_rt + OPEN_W'(i_ctx_cfg[c].open && !i_ctx_cfg[c].be_class);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r <= LEND_W'(NUM_LEND_IDS);
+    end else begin
+      share_r <= LEND_SHARE[open_rt];
+    end
+  end
+
+  // Count the lendable IDs each context holds as the IDs are taken and
+  // given back, to keep an adder tree out of the ID choice.
+  always_comb begin
+    lend_take = issue && (int'(issue_id) >= FIRST_LEND_ID) && (id_cnt_r[issue_id] == '0);
+    lend_give = retire && (int'(r_beat.id) >= FIRST_LEND_ID) && (id_cnt_r[r_beat.id] == ID_CNT_W'(1))
+        && !(issue && (issue_id == r_beat.id));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lend_held_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        lend_held_r[c] <= lend_held_r[c]
+            + LEND_W'(lend_take && (issue_ctx == CTX_W'(unsigned'(c))))
+            - LEND_W'(lend_give && (rsp_ctx == CTX_W'(unsigned'(c))));
+      end
+    end
+  end
+
   // Each context gets its ID candidate in parallel. A real-time context
   // takes the least loaded of its reserved ID and the lendable IDs that are
-  // idle or already its own. Ties go to the lower ID.
+  // idle or already its own, within its share. Ties go to the lower ID.
   always_comb begin
     logic [NUM_IDS-1:0]               cand;
     logic [NUM_IDS-1:0][ID_CNT_W-1:0] cnt;
@@ -307,7 +348,11 @@ module slr_axi_rd
         if (i == c) begin
           cand[i] = 1'b1;
         end else if (i >= FIRST_LEND_ID && !i_ctx_cfg[c].be_class) begin
-          cand[i] = (id_cnt_r[i] == '0) || (id_ctx_r[i] == CTX_W'(unsigned'(c)));
+          if (id_cnt_r[i] == '0) begin
+            cand[i] = lend_held_r[c] < share_r;
+          end else begin
+            cand[i] = (id_ctx_r[i] == CTX_W'(unsigned'(c))) && (lend_held_r[c] <= share_r);
+          end
         end
         ok[i]  = cand[i] && (id_cnt_r[i] < ID_CNT_W'(unsigned'(ID_DEPTH)));
         cnt[i] = id_cnt_r[i];
@@ -620,6 +665,25 @@ module slr_axi_rd
   a_id_one_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((id_cnt_r[issue_id] == '0) || (id_ctx_r[issue_id] == issue_ctx)));
+  a_lend_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lend_take |-> (lend_held_r[issue_ctx] < share_r));
+
+  // count the lendable IDs each context holds, from the ID lists
+  logic [NUM_CTX-1:0][LEND_W-1:0] lend_held;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      lend_held[c] = '0;
+      for (int i = FIRST_LEND_ID; i < NUM_IDS; i++) begin
+        lend_held[c] = lend_held[c]
+            + LEND_W'((id_cnt_r[i] != '0) && (id_ctx_r[i] == CTX_W'(unsigned'(c))));
+      end
+    end
+  end
+
+  a_lend_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lend_held_r == lend_held);
   a_be_own_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && i_ctx_cfg[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));

@@ -10,7 +10,10 @@ package slr_axi_rd_pkg;
   localparam int FIRST_LEND_ID = NUM_CTX;
   localparam int FRONT_DEPTH = 3;
   localparam int FRONT_CNT_W = $clog2(FRONT_DEPTH + 1);
-  localparam int ID_DEPTH = 32;
+  localparam int NUM_LEND_IDS = NUM_IDS - FIRST_LEND_ID;
+  localparam int LEND_W = $clog2(NUM_LEND_IDS + 1);
+  localparam int OPEN_W = $clog2(NUM_CTX + 1);
+  localparam int ID_DEPTH = 64;
   localparam int ID_PTR_W = $clog2(ID_DEPTH);
   localparam int ID_CNT_W = $clog2(ID_DEPTH + 1);
   localparam int OUT_CNT_W = 8;
@@ -50,6 +53,16 @@ package slr_axi_rd_pkg;
     logic [1:0]            resp;
     logic                  last;
   } r_beat_t;
+
+  // lendable IDs a real-time context may hold, by the number of open ones
+  function automatic logic [NUM_CTX:0][LEND_W-1:0] lend_shares();
+    lend_shares[0] = LEND_W'(NUM_LEND_IDS);
+    for (int n = 1; n <= NUM_CTX; n++) begin
+      lend_shares[n] = LEND_W'(NUM_LEND_IDS / n);
+    end
+  endfunction
+
+  localparam logic [NUM_CTX:0][LEND_W-1:0] LEND_SHARE = lend_shares();
 
   // next set bit of a request vector after the last grant, wrapping
   function automatic int unsigned rr_pick(input logic [NUM_CTX-1:0] request,

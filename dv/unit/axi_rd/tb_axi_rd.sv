@@ -145,6 +145,9 @@ module tb_axi_rd;
   int     snap_ctx[16];
   bit     ar_new = 1'b1;
   int     least_loaded_checks = 0;
+  int     share_bound_checks = 0;
+  int     over_share_checks = 0;
+  int     lend_issues[NUM_CTX] = '{default: 0};
   int     client_pct[NUM_CLIENTS] = '{-1, -1, -1};
   int     skew_client = -1;
   int     skew_ctx = -1;
@@ -187,6 +190,15 @@ module tb_axi_rd;
 
   function automatic bit is_rt(int ctx);
     return !ctx_cfg[ctx].be_class;
+  endfunction
+
+  // lendable IDs with reads of a context out
+  function automatic int lend_held_of(int ctx);
+    int held = 0;
+    for (int i = 8; i < 16; i++) begin
+      if (id_out_cnt[i] != 0 && id_out_ctx[i] == ctx) held++;
+    end
+    return held;
   endfunction
 
   // configuration: contexts 0 to 3 real-time, 4 to 7 best-effort
@@ -365,16 +377,39 @@ module tb_axi_rd;
 
       if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if ($test$plusargs("trace") && rvalid) $display("[%0d] R id %0d last %0d rready %0d cnt %0d", cycle, rid, rlast, rready, u_dut.id_cnt_r[rid]);
-      // a real-time read takes one of its least loaded IDs
+      // a real-time read takes one of its least loaded IDs, within its share of lendable IDs
       if (arvalid && ar_new && is_rt(int'(araddr[26:24]))) begin
         int ctx;
         int best;
+        int held;
+        int share;
+        int open_rt;
+        bit ok[16];
         ctx = int'(araddr[26:24]);
-        best = snap_cnt[ctx];
-        for (int i = 8; i < 16; i++) begin
-          if ((snap_cnt[i] == 0 || snap_ctx[i] == ctx) && snap_cnt[i] < best) best = snap_cnt[i];
+        open_rt = 0;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (ctx_cfg[c].open && !ctx_cfg[c].be_class) open_rt++;
         end
-        if (snap_cnt[arid] != best) begin
+        share = 8 / open_rt;
+        held = 0;
+        for (int i = 8; i < 16; i++) begin
+          if (snap_cnt[i] != 0 && snap_ctx[i] == ctx) held++;
+        end
+        if (held > share) over_share_checks++;
+        best = snap_cnt[ctx];
+        for (int i = 0; i < 16; i++) ok[i] = (i == ctx);
+        for (int i = 8; i < 16; i++) begin
+          if (snap_cnt[i] == 0) begin
+            ok[i] = held < share;
+            if (!ok[i]) share_bound_checks++;
+          end else begin
+            ok[i] = snap_ctx[i] == ctx && held <= share;
+          end
+          if (ok[i] && snap_cnt[i] < best) best = snap_cnt[i];
+        end
+        if (!ok[arid]) begin
+          fail($sformatf("RT ctx %0d took ID %0d holding %0d lendable IDs, share %0d", ctx, arid, held, share));
+        end else if (snap_cnt[arid] != best) begin
           fail($sformatf("RT ctx %0d took ID %0d with %0d reads out, least is %0d", ctx, arid, snap_cnt[arid], best));
         end
         least_loaded_checks++;
@@ -409,6 +444,7 @@ module tb_axi_rd;
           if (ctx_out[ctx] > int'(ctx_cfg[ctx].out_cap)) begin
             fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", ctx, ctx_out[ctx], ctx_cfg[ctx].out_cap));
           end
+          if (arid >= 8) lend_issues[ctx]++;
           id_out_cnt[arid]++;
           id_out_ctx[arid] = ctx;
           b.key = key;
@@ -606,6 +642,8 @@ module tb_axi_rd;
       $display("phase 1: %0d reads completed, %0d errors reported, %0d ID choices checked",
                total, errors_reported, least_loaded_checks);
       if (least_loaded_checks < 1000) fail("too few ID choices checked");
+      $display("idle lendable IDs held back by a context's share: %0d choices", share_bound_checks);
+      if (share_bound_checks == 0) fail("no ID choice met the lendable-ID share");
       if (total < 2000) fail("too few reads completed in phase 1");
       if (errors_reported == 0) fail("no error injected in phase 1");
     end
@@ -776,6 +814,57 @@ module tb_axi_rd;
     valid_pct = 60;
     stop_clients_and_drain(40000);
     check_counts("phase 6");
+
+    // run ctx 0 alone on the lendable IDs, then open three more real-time contexts
+    $display("phase 7: ctx 0 over its lendable-ID share after contexts 1 to 3 open");
+    @(negedge clk);
+    for (int c = 1; c <= 3; c++) ctx_cfg[c].open = 1'b0;
+    ctx_cfg[0].out_cap = 8'd200;
+    lat_min = 200;
+    lat_max = 400;
+    max_len = 1;
+    client_ctx_mask = '{default: 8'h01};
+    client_on = '{default: 1'b1};
+    wait_cycles(300);
+    begin
+      int alone;
+      int waited;
+      alone = lend_held_of(0);
+      $display("phase 7: ctx 0 alone holds %0d lendable IDs (share 8)", alone);
+      if (alone <= 2) fail("ctx 0 alone took too few lendable IDs to pass its later share");
+
+      // change the share only while the AR channel is held, so that the
+      // checker and the master see the same share at each choice
+      hold_ar = 1'b1;
+      wait_cycles(2);
+      @(negedge clk);
+      for (int c = 1; c <= 3; c++) ctx_cfg[c].open = 1'b1;
+      for (int c = 0; c < NUM_CTX; c++) lend_issues[c] = 0;
+      over_share_checks = 0;
+      wait_cycles(3);
+      client_ctx_mask = '{default: 8'h0f};
+      hold_ar = 1'b0;
+      waited = 0;
+      while (lend_held_of(0) > 2 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("phase 7: ctx 0 back within its share of 2 after %0d cycles, %0d choices over it",
+               waited, over_share_checks);
+      if (waited >= 5000) fail("ctx 0 did not come back within its share");
+      if (over_share_checks == 0) fail("no ID choice of ctx 0 was made over its share");
+      wait_cycles(2000);
+      $display("phase 7: reads on lendable IDs, ctx 1 %0d, ctx 2 %0d, ctx 3 %0d", lend_issues[1],
+               lend_issues[2], lend_issues[3]);
+      for (int c = 1; c <= 3; c++) begin
+        if (lend_issues[c] == 0) fail($sformatf("ctx %0d took no lendable ID", c));
+      end
+    end
+    client_on = '{default: 1'b0};
+    lat_min = 4;
+    lat_max = 60;
+    stop_clients_and_drain(20000);
+    check_counts("phase 7");
 
     // block reset in mid-traffic, together with the memory model
     $display("phase 5: reset in mid-traffic and a request right after it");
