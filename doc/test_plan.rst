@@ -74,7 +74,7 @@ Unit tests
        plane, way masks and halts, chroma edges, lookup deadlock, caps
        counted from the read ports, quad-boundary arbitration, the Murphi
        counterexamples, fill and background slots that never hold their
-       context busy
+       context busy, more misses in one bank than 128 / 16 MSHRs
    * - ``tcache_retry``
      - a best-effort context with its reads held, read permission low and
        its MSHR cap reached, beside both eyes and another best-effort

@@ -82,7 +82,7 @@ module slr_tcache
   logic                                                     push;
   logic        [    QUEUE_W-1:0]                            push_queue;
   qentry_t                                                  push_entry;
-  logic        [   TC_BANKS-1:0]                            mshr_free;
+  logic        [    OFFER_W-1:0]                            mshr_offers;
   logic        [    NUM_CTX-1:0][      MSHR_W:0]            mshr_count;
   logic        [       MSHR_W:0]                            mshr_be_count;
   logic        [   TC_BANKS-1:0]                            alloc;
@@ -288,7 +288,7 @@ module slr_tcache
       .o_push         (push),
       .o_push_queue   (push_queue),
       .o_push_entry   (push_entry),
-      .i_mshr_free    (mshr_free),
+      .i_mshr_offers  (mshr_offers),
       .i_mshr_count   (mshr_count),
       .i_mshr_be_count(mshr_be_count),
       .o_alloc        (alloc),
@@ -310,7 +310,7 @@ module slr_tcache
       .i_rst_n       (i_rst_n),
       .i_bind        (i_bind),
       .i_ctx_halted  (halted),
-      .o_free        (mshr_free),
+      .o_offers      (mshr_offers),
       .i_alloc       (alloc),
       .i_alloc_info  (alloc_info),
       .o_count       (mshr_count),

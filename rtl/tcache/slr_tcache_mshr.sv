@@ -10,7 +10,7 @@ module slr_tcache_mshr
     input logic      [NUM_CTX-1:0] i_ctx_halted,
 
     // allocation from the tag stage
-    output logic        [TC_BANKS-1:0]           o_free,
+    output logic        [ OFFER_W-1:0]           o_offers,
     input  logic        [TC_BANKS-1:0]           i_alloc,
     input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
     output logic        [ NUM_CTX-1:0][MSHR_W:0] o_count,
@@ -44,56 +44,92 @@ module slr_tcache_mshr
   localparam int ROWOFF_W = TY_W + 1 + PITCH_W;
 
   // entries
-  logic        [  TC_MSHRS-1:0]                 busy_r;
-  logic        [  TC_MSHRS-1:0]                 pend0_r;
-  logic        [  TC_MSHRS-1:0]                 pend1_r;
-  logic        [  TC_MSHRS-1:0][           1:0] recv_r;
-  mshr_alloc_t [  TC_MSHRS-1:0]                 info_r;
+  logic        [   TC_MSHRS-1:0]                 busy_r;
+  logic        [   TC_MSHRS-1:0]                 pend0_r;
+  logic        [   TC_MSHRS-1:0]                 pend1_r;
+  logic        [   TC_MSHRS-1:0][           1:0] recv_r;
+  mshr_alloc_t [   TC_MSHRS-1:0]                 info_r;
 
-  logic        [   NUM_CTX-1:0][     CNT_W-1:0] count_r;
-  logic        [   NUM_CTX-1:0][     CNT_W-1:0] be_count_r;
+  logic        [    NUM_CTX-1:0][     CNT_W-1:0] count_r;
+  logic        [    NUM_CTX-1:0][     CNT_W-1:0] be_count_r;
 
   // issue pipeline
-  logic        [  TC_MSHRS-1:0]                 issue_req;
-  logic                                         pick_valid;
-  logic        [    MSHR_W-1:0]                 pick;
-  logic                                         pick_row;
-  logic        [    MSHR_W-1:0]                 ptr_r;
-  logic                                         p1_valid_r;
-  logic        [    MSHR_W-1:0]                 p1_mshr_r;
-  logic                                         p1_row_r;
+  logic        [   TC_MSHRS-1:0]                 issue_req;
+  logic                                          pick_valid;
+  logic        [     MSHR_W-1:0]                 pick;
+  logic                                          pick_row;
+  logic        [     MSHR_W-1:0]                 ptr_r;
+  logic                                          p1_valid_r;
+  logic        [     MSHR_W-1:0]                 p1_mshr_r;
+  logic                                          p1_row_r;
   // The line and row fields of an entry are not needed for the address.
   /* verilator lint_off UNUSEDSIGNAL */
-  mshr_alloc_t                                  p1_info_r;
+  mshr_alloc_t                                   p1_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         p2_valid_r;
-  rd_req_t                                      p2_req_r;
-  logic        [    ADDR_W-1:0]                 p2_base_r;
-  logic        [  ROWOFF_W-1:0]                 p2_rowoff_r;
-  logic                                         fifo_ready;
-  logic                                         req_fifo_valid;
-  logic        [FIFO_CNT_W-1:0]                 fifo_count;
-  rd_req_t                                      p2_req;
-  logic        [   NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
+  logic                                          p2_valid_r;
+  rd_req_t                                       p2_req_r;
+  logic        [     ADDR_W-1:0]                 p2_base_r;
+  logic        [   ROWOFF_W-1:0]                 p2_rowoff_r;
+  logic                                          fifo_ready;
+  logic                                          req_fifo_valid;
+  logic        [ FIFO_CNT_W-1:0]                 fifo_count;
+  rd_req_t                                       p2_req;
+  logic        [    NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
 
   // responses
-  logic                                         rsp_take;
-  logic        [    MSHR_W-1:0]                 rsp_mshr;
-  logic                                         rsp_row;
-  logic                                         rsp_drop;
-  logic                                         rsp_last;
+  logic                                          rsp_take;
+  logic        [     MSHR_W-1:0]                 rsp_mshr;
+  logic                                          rsp_row;
+  logic                                          rsp_drop;
+  logic                                          rsp_last;
 
-  // find a free entry in each bank
-  logic        [  TC_BANKS-1:0][  MSHR_K_W-1:0] free_k;
+  // allocation
+  logic        [MSHR_GROUPS-1:0]                 offer_valid;
+  logic        [MSHR_GROUPS-1:0][  MEMBER_W-1:0] offer_member;
+  logic        [MSHR_GROUPS-1:0][   OFFER_W-1:0] offer_pos;
+  logic        [   TC_BANKS-1:0][      BANK_W:0] alloc_rank;
+  logic        [       BANK_W:0]                 alloc_total;
+  logic        [MSHR_GROUPS-1:0]                 taken;
+  logic        [MSHR_GROUPS-1:0][    MSHR_W-1:0] taken_mshr;
+  mshr_alloc_t [MSHR_GROUPS-1:0]                 taken_info;
 
+  // offer the lowest free entry of each group
   always_comb begin
+    for (int g = 0; g < MSHR_GROUPS; g++) begin
+      offer_valid[g]  = 1'b0;
+      offer_member[g] = '0;
+      for (int k = GROUP_SIZE - 1; k >= 0; k--) begin
+        if (!busy_r[g*GROUP_SIZE+k]) begin
+          offer_valid[g]  = 1'b1;
+          offer_member[g] = k[MEMBER_W-1:0];
+        end
+      end
+    end
+  end
+
+  // rank the offers and the allocations
+  always_comb begin
+    o_offers = '0;
+    for (int g = 0; g < MSHR_GROUPS; g++) begin
+      offer_pos[g] = o_offers;
+      o_offers = o_offers + OFFER_W'(offer_valid[g]);
+    end
+    alloc_total = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
-      o_free[b] = 1'b0;
-      free_k[b] = '0;
-      for (int k = MSHR_PER_BANK - 1; k >= 0; k--) begin
-        if (!busy_r[b*MSHR_PER_BANK+k]) begin
-          o_free[b] = 1'b1;
-          free_k[b] = k[MSHR_K_W-1:0];
+      alloc_rank[b] = alloc_total;
+      alloc_total   = alloc_total + (BANK_W + 1)'(i_alloc[b]);
+    end
+  end
+
+  // The n-th allocating bank, counted from bank 0, takes the n-th offer.
+  always_comb begin
+    for (int g = 0; g < MSHR_GROUPS; g++) begin
+      taken[g] = offer_valid[g] && ((BANK_W + 1)'(offer_pos[g]) < alloc_total);
+      taken_mshr[g] = {GROUP_W'(g), offer_member[g]};
+      taken_info[g] = '0;
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (i_alloc[b] && (alloc_rank[b] == (BANK_W + 1)'(offer_pos[g]))) begin
+          taken_info[g] = i_alloc_info[b];
         end
       end
     end
@@ -120,7 +156,7 @@ module slr_tcache_mshr
   assign rsp_last = (recv_r[rsp_mshr] + 1'b1) == (info_r[rsp_mshr].row1 ? 2'd2 : 2'd1);
 
   assign o_fill_valid = rsp_take && !rsp_drop;
-  assign o_fill.bank = BANK_W'(rsp_mshr >> MSHR_K_W);
+  assign o_fill.bank = info_r[rsp_mshr].bank;
   assign o_fill.line = info_r[rsp_mshr].line;
   assign o_fill.row = rsp_row;
   assign o_fill.data = i_rd_rsp.data;
@@ -242,21 +278,21 @@ module slr_tcache_mshr
           end
         end
       end
-      for (int b = 0; b < TC_BANKS; b++) begin
-        if (i_alloc[b]) begin
-          busy_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= 1'b1;
-          pend0_r[b*MSHR_PER_BANK+int'(free_k[b])] <= 1'b1;
-          pend1_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b].row1;
-          recv_r[b*MSHR_PER_BANK+int'(free_k[b])]  <= '0;
+      for (int g = 0; g < MSHR_GROUPS; g++) begin
+        if (taken[g]) begin
+          busy_r[taken_mshr[g]]  <= 1'b1;
+          pend0_r[taken_mshr[g]] <= 1'b1;
+          pend1_r[taken_mshr[g]] <= taken_info[g].row1;
+          recv_r[taken_mshr[g]]  <= '0;
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < TC_BANKS; b++) begin
-      if (i_alloc[b]) begin
-        info_r[b*MSHR_PER_BANK+int'(free_k[b])] <= i_alloc_info[b];
+    for (int g = 0; g < MSHR_GROUPS; g++) begin
+      if (taken[g]) begin
+        info_r[taken_mshr[g]] <= taken_info[g];
       end
     end
   end
@@ -351,9 +387,8 @@ module slr_tcache_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_alloc != '0) |-> ((out0_r | out1_r) & ~busy_r) == '0);
 
-  logic [TC_BANKS-1:0] alloc_busy;
-  logic [CNT_W-1:0]    busy_total;
-  logic [CNT_W-1:0]    count_total;
+  logic [CNT_W-1:0] busy_total;
+  logic [CNT_W-1:0] count_total;
 
   always_comb begin
     busy_total  = '0;
@@ -363,9 +398,6 @@ module slr_tcache_mshr
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       count_total = count_total + count_r[c];
-    end
-    for (int b = 0; b < TC_BANKS; b++) begin
-      alloc_busy[b] = i_alloc[b] && !o_free[b];
     end
   end
 
@@ -382,8 +414,10 @@ module slr_tcache_mshr
   a_rsp_row1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rsp_take && !rsp_drop && rsp_row) |-> info_r[rsp_mshr].row1);
-  a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_busy == '0);
+  a_alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_total <= (BANK_W + 1)'(o_offers));
+  a_offer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (taken & ~offer_valid) == '0);
   a_count_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_total == count_total);
   a_fifo_room :

@@ -21,10 +21,13 @@ package slr_tcache_pkg;
   localparam int TEXCOORD_W = 13;
   localparam int HALF_W = 4;
 
-  // MSHRs, banked eight per data bank
-  localparam int MSHR_PER_BANK = TC_MSHRS / TC_BANKS;
-  localparam int MSHR_K_W = $clog2(MSHR_PER_BANK);
+  // MSHRs, shared by all banks and offered in groups
   localparam int MSHR_W = $clog2(TC_MSHRS);
+  localparam int MSHR_GROUPS = 8;
+  localparam int GROUP_SIZE = TC_MSHRS / MSHR_GROUPS;
+  localparam int GROUP_W = $clog2(MSHR_GROUPS);
+  localparam int MEMBER_W = $clog2(GROUP_SIZE);
+  localparam int OFFER_W = $clog2(MSHR_GROUPS + 1);
 
   // reorder queues, one per eye, then one per best-effort context
   localparam int NUM_QUEUES = NUM_EYES + NUM_CTX;
@@ -111,6 +114,7 @@ package slr_tcache_pkg;
 
   // MSHR allocation from the lookup
   typedef struct packed {
+    logic [BANK_W-1:0] bank;
     logic [LINE_W-1:0] line;
     logic [TX_W-1:0]   tx;
     logic [TY_W-1:0]   ty;

@@ -42,7 +42,7 @@ module slr_tcache_tags
     output qentry_t                  o_push_entry,
 
     // MSHR allocation
-    input  logic        [TC_BANKS-1:0]           i_mshr_free,
+    input  logic        [ OFFER_W-1:0]           i_mshr_offers,
     input  logic        [ NUM_CTX-1:0][MSHR_W:0] i_mshr_count,
     input  logic        [    MSHR_W:0]           i_mshr_be_count,
     output logic        [TC_BANKS-1:0]           o_alloc,
@@ -268,17 +268,18 @@ module slr_tcache_tags
     go = i_queue_room[queue];
     want = (valid_r && !behind) ? (pass_r.bank_used & ~done_r) : '0;
     for (int b = 0; b < TC_BANKS; b++) begin
-      miss_ready[b] = want[b] && !hit[b] && victim_found[b] && i_mshr_free[b];
+      miss_ready[b] = want[b] && !hit[b] && victim_found[b];
     end
 
-    // A miss goes when fewer ready misses than the room lie in lower banks,
-    // counted in parallel rather than as a chain through the banks.
+    // A miss goes when fewer ready misses than the room and the MSHR offers
+    // lie in lower banks, counted in parallel rather than as a chain.
     for (int b = 0; b < TC_BANKS; b++) begin
       ahead = '0;
       for (int a = 0; a < b; a++) begin
         ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
       end
-      miss_go[b] = miss_ready[b] && (ahead < room) && go && !stop;
+      miss_go[b] = miss_ready[b] && (ahead < room) && (ahead < $signed(ROOM_W'(i_mshr_offers)))
+          && go && !stop;
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
       commit_way[b] = hit[b] ? hit_way[b] : victim_way[b];
       commit_line[b] = {req_r[b].set, commit_way[b]};
@@ -313,6 +314,7 @@ module slr_tcache_tags
   always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
       o_alloc[b] = miss_go[b];
+      o_alloc_info[b].bank = BANK_W'(b);
       o_alloc_info[b].line = commit_line[b];
       o_alloc_info[b].tx = {req_r[b].tag.txh, b[3:2]};
       o_alloc_info[b].ty = {req_r[b].tag.tyh, b[1:0]};
@@ -568,9 +570,9 @@ module slr_tcache_tags
   a_done_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done_valid |-> (state_r[i_done_bank][i_done_line] == LINE_PENDING));
-  a_victim_free :
+  a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (miss_go != '0) |-> ((miss_go & ~i_mshr_free) == '0));
+    $countones(miss_go) <= int'(i_mshr_offers));
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
 `endif

@@ -678,11 +678,13 @@ module tb_tcache;
     longint unsigned line;
     int              ctx;
     int              epoch;
+    int              bank;
   } miss_read_t;
 
   miss_read_t miss_reads   [int];
   int         miss_peak_be;
   int         miss_peak_ctx[NUM_CTX];
+  int         miss_peak_bank;
 
   // Both row reads of a line belong to one miss, so a miss is counted once
   // per line. The count is a lower bound of the MSHRs held, because an MSHR
@@ -695,14 +697,30 @@ module tb_tcache;
         + (addr - planes[p].base) % planes[p].pitch;
   endfunction
 
+  // bank of the tile that holds a read's row, {tx[1:0], ty[1:0]}
+  function automatic int bank_of(longint unsigned addr, int ctx);
+    int p;
+    int row;
+    int tx;
+    if (!plane_of(addr, ctx, p, row)) return 0;
+    tx = int'(((addr - planes[p].base) % planes[p].pitch) / 32);
+    return 4 * (tx % 4) + (row / 2) % 4;
+  endfunction
+
   // compare lines with reads out against the caps
   function automatic void check_miss_caps();
     bit lines_ctx[NUM_CTX][longint unsigned];
+    bit lines_bank[TC_BANKS][longint unsigned];
     int n_be = 0;
     foreach (miss_reads[k]) begin
       int c = miss_reads[k].ctx;
-      if (!halted_now(c) && miss_reads[k].epoch == halt_epoch[c])
+      if (!halted_now(c) && miss_reads[k].epoch == halt_epoch[c]) begin
         lines_ctx[c][miss_reads[k].line] = 1;
+        lines_bank[miss_reads[k].bank][{miss_reads[k].line, 3'(c)}] = 1;
+      end
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (lines_bank[b].size() > miss_peak_bank) miss_peak_bank = lines_bank[b].size();
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       int n = lines_ctx[c].size();
@@ -734,6 +752,7 @@ module tb_tcache;
         miss_read_t m;
         m.ctx = int'(rd_req.ctx);
         m.line = line_of(rd_req.addr, m.ctx);
+        m.bank = bank_of(rd_req.addr, m.ctx);
         m.epoch = halt_epoch[m.ctx];
         miss_reads[256*m.ctx+int'(rd_req.tag)] = m;
       end
@@ -1104,6 +1123,7 @@ module tb_tcache;
     bind_layer(1, 0, 2, FMT_RGBA8, base2, 0, 4096, w, h, 8'h62, 8);
 
     $display("[%0d] ctx: two-way masks at 8x and 32x minification", cycle);
+    miss_peak_bank = 0;
     for (int k = 0; k < 1200; k++) begin
       longint scale = (k % 2) ? 32 * 256 : 8 * 256;
       longint cu = longint'($urandom_range((w - 80) * 256));
@@ -1132,6 +1152,12 @@ module tb_tcache;
       end
     end
     drain("minified");
+
+    // any bank can take any MSHR, so one bank can hold more than 128 / 16 misses
+    $display("[%0d] ctx: most misses in flight in one bank %0d", cycle, miss_peak_bank);
+    if (miss_peak_bank <= TC_MSHRS / TC_BANKS) begin
+      fail($sformatf("no bank held more than %0d misses at once", TC_MSHRS / TC_BANKS));
+    end
 
     $display("[%0d] ctx: warm a region of context 1", cycle);
     for (int k = 0; k < 400; k++) begin
