@@ -75,8 +75,8 @@ cache has a testbench of its own.
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
 | Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
-| Texel cache: 16 banks, folded set index, MSHRs with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
-| AXI4 read master: per-context queues, ID pool with per-context ownership, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
+| Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
+| AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
 | RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`, `top_yuv420*`) |
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
@@ -121,6 +121,11 @@ listed in `dv/known_failures.list`.
   the quad rows take about 38,000 cycles against the 26,672 of a sink slice,
   so both eyes underrun (`top_target1_short`, `make target1`). The texel
   cache fills a 64-byte line with two single-beat reads, one per texel row.
+  These figures, and those of `top_latency`, `top_latency_pose`,
+  `top_bytes_*`, `top_lead_floor` and `top_be_shares` in the table above,
+  were measured while each bank had its own eight MSHRs and one real-time
+  context could take every lendable read ID. They have not been measured
+  since the MSHRs were shared and the lendable IDs split into shares.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
   not start, while its eye underruns on miss throughput (`top_lead_floor`).
