@@ -95,12 +95,12 @@ target is named:
 | Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
 | Largest error against the floating-point model | 4 LSB | 3.22 LSB | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
-| First pixel of a warm slice, static pose | 300 cycles | 245 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 275 (eye 0), 347 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 72,574 and 72,109 of 138,240, smallest lead -2.6 lines | `top_target1_short` |
-| Read bandwidth and bytes per output pixel at the target 1 load | none stated | 5.29 GB/s, 4.42 (4.60 with writeback) | `top_target1_short` |
+| First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 88,319 and 88,458 of 138,240 filled, smallest lead -2.2 lines | `top_target1_short` |
+| Read bandwidth and bytes per output pixel at the target 1 load | none stated | 5.84 GB/s, 4.96 (5.09 with writeback) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
-| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 1.99 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
+| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1469, 0.2854, 0.5677 | `top_be_shares` |
@@ -118,14 +118,13 @@ Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
 - Display throughput misses target 1. At the reference load, slices through
-  the quad rows take about 38,000 cycles against the 26,672 of a sink slice,
+  the quad rows take longer against the 26,672 of a sink slice,
   so both eyes underrun (`top_target1_short`, `make target1`). The texel
   cache fills a 64-byte line with two single-beat reads, one per texel row.
-  These figures, and those of `top_latency`, `top_latency_pose`,
-  `top_bytes_*`, `top_lead_floor` and `top_be_shares` in the table above,
-  were measured while each bank had its own eight MSHRs and one real-time
-  context could take every lendable read ID. They have not been measured
-  since the MSHRs were shared and the lendable IDs split into shares.
+  The `make target1` figures, and those of `top_bytes_10deg`,
+  `top_lead_floor` and `top_be_shares` in the table above, were measured
+  while each bank had its own eight MSHRs and one real-time context could
+  take every lendable read ID, and have not been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
   not start, while its eye underruns on miss throughput (`top_lead_floor`).
@@ -136,8 +135,6 @@ listed in `dv/known_failures.list`.
   to 18%, and a context thrashing at 8x minification stops best-effort work
   (`top_be_decerr`, `top_be_thrash`). Three writeback jobs with late write
   responses make output 1 underrun by 29 beats (`top_wb_errors`).
-- With a new pose before every slice, eye 1's worst first pixel takes 347
-  cycles against 300 (`top_latency_pose`).
 - YUV layers with saturated chroma miss the 99.5% share on blue, because
   the specification truncates u, v and the chroma point to 1/256 texel
   under a Cb gain of about 2.1 (`top_yuv420`, `top_yuv420_sited`).
