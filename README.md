@@ -118,7 +118,7 @@ Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
 - Display throughput misses target 1. At the reference load, slices through
-  the quad rows take longer against the 26,672 of a sink slice,
+  the quad rows take longer than the 26,672 cycles of a sink slice,
   so both eyes underrun (`top_target1_short`, `make target1`). The texel
   cache fills a 64-byte line with two single-beat reads, one per texel row.
   The `make target1` figures, and those of `top_bytes_10deg`,
