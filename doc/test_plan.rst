@@ -79,7 +79,7 @@ Unit tests
        plane, way masks and halts, chroma edges, lookup deadlock, caps
        counted from the read ports, quad-boundary arbitration, the Murphi
        counterexamples, fill and background slots that never hold their
-       context busy
+       context busy, more misses in one bank than 128 / 16 MSHRs
    * - ``tcache_retry``
      - a best-effort context with its reads held, read permission low and
        its MSHR cap reached, beside both eyes and another best-effort
@@ -92,7 +92,9 @@ Unit tests
        filling, then given to a binding of other memory at the same texel
        positions, and a sweep of a key no line holds
    * - ``axi_rd_unit``
-     - ID ownership and lending, buckets, caps, a read that never returns,
+     - ID ownership and lending, each real-time context's share of the
+       lendable IDs, a context left over its share when three more
+       real-time contexts open, buckets, caps, a read that never returns,
        queue isolation and the limited-context output (below)
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
