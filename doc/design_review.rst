@@ -170,3 +170,96 @@ Second review
      - The second row read of a fill is issued only when that row lies
        inside the plane.
      - tcache_oddheight.
+
+Third review
+------------
+
+The shared MSHRs and lendable-ID shares, writeback staging, the kept
+vertex rows with writeback quads set aside in the mesh stage, and the
+10-bit texel fractions were reviewed from the specification alone. The
+faults below are open. The fix column gives the proposed change, which is
+not yet in the specification or the RTL, and each case is in the README's
+known-issues list. Cases that were worked without a fault include the
+10-bit scaling, ranges and filter sums, the staging hold budget (125 of
+128 entries at worst), the isolation of a held writer from the shared
+write queue, the share table, and display row pairs passing a set-aside
+writeback quad.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - Four real-time contexts at an MSHR cap of 32 with empty buckets
+       hold all 128 shared MSHRs. An unlimited context's pass then waits
+       in the compare stage, where the lead-floor release does not apply,
+       and its eye underruns.
+     - high
+     - A limited context takes no new MSHR while 16 or fewer are free, or
+       open real-time caps plus the best-effort cap may not exceed 112.
+     - Not built. A tcache unit test with four limited contexts beside an
+       unlimited stream, and a ``top_lead_floor`` variant.
+   * - With five real-time contexts open the lendable share is 1, so a
+       context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
+       below the base layer's 5.8 GB/s. The wait is on ID lists, so
+       ``o_ctx_limited`` stays low and the lead-floor release never starts.
+     - high
+     - Count only real-time contexts with reads waiting or outstanding,
+       or deepen the lists to 128, state the depth, and flag this wait as
+       limited.
+     - Not built. An axi_rd_unit case with five open real-time contexts,
+       and ``top_target1_short`` with three idle real-time contexts open.
+   * - A pass with more than eight misses allocates over several cycles
+       and, by the protocol table, pins its own pending lines a second
+       time. The leaked pins keep ways from replacement and can hang a
+       set or a key sweep.
+     - medium
+     - The compare stage keeps a mask of the banks a pass has taken, with
+       a table row for it, and the pipeline model runs two-line passes.
+     - Not built. A tcache unit test with a 16-miss pass and one offered
+       group, checking pins return to zero, and the extended model.
+   * - A context reset mid row pair leaves five of its eight quads in the
+       staging queue. The next job's first three quads complete the row
+       pair and write old pixels into the new image.
+     - high
+     - The reset's clear step discards the context's staging queue.
+     - Not built. A top-level reset with a partly staged row pair, then a
+       new job checked against the model.
+   * - A writeback job whose responses are held, with its watchdog at 0,
+       keeps its capture. After 32 key steps the owner's binding commit
+       of that slot stays pending and its display freezes, and two held
+       jobs of one eye block every other job of that eye.
+     - high
+     - Step a key to a value no binding or capture holds, and bound how
+       long a held job keeps its capture.
+     - Not built. A csr_sweep case over 33 key steps and a top-level
+       test with two held writers of one eye.
+   * - The write cap of 32 bursts gives 2048 bytes a round trip, so at
+       400 cycles of write latency the weight-4 context of
+       ``top_be_shares`` falls from 57% to about 40% of the writeback.
+     - medium
+     - Raise the cap to 64 bursts, or state the write latency that
+       target 4 assumes.
+     - Not built. ``top_be_shares`` with write latency held at 400
+       cycles.
+   * - A halt drops the responses of a kept vertex row in flight, and a
+       reset ending within the same slice leaves the owner running. The
+       next slice then uses stale vertices or waits for ever, and the row
+       is kept for the slice after.
+     - high
+     - A row is valid only when all its beats arrived with OKAY, and a
+       halt or reset invalidates the owner's rows.
+     - Not built. A mesh_rt case and a top-level mesh test with a halt
+       mid-read and a quick reset.
+   * - A context throttled to 64 bytes/us holds the shared limit of eight
+       writeback vertex reads for about 18,000 cycles per tile, so other
+       contexts' mesh-mode tiles stall. The number of quads that can be
+       set aside is not stated.
+     - medium
+     - Eight vertex reads and one set-aside quad per context, and a
+       vertex read issued only when the bucket lets it leave at once.
+     - Not built. A ``top_weak_be_lock`` variant with both writeback
+       layers in mesh mode.
