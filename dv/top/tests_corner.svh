@@ -481,7 +481,9 @@
     note($sformatf("%0d samples weigh chroma column %0d, %0d of them clamp the tap beyond it, %0d weigh luma column %0d",
                    on_last, last_chroma, clamped, on_last_luma, WIDTH - 1));
     env.checks_done++;
-    if (on_last == 0 || clamped == 0 || on_last_luma == 0) begin
+    // With centred chroma the tap beyond the last column only weighs in past the layer's edge,
+    // where the sample is border, so only the co-sited case must clamp.
+    if (on_last == 0 || (sited && clamped == 0) || on_last_luma == 0) begin
       env.check_fail("the pose does not sample the last chroma and luma columns");
     end
 
