@@ -177,8 +177,9 @@ Third review
 The shared MSHRs and lendable-ID shares, writeback staging, the kept
 vertex rows with writeback quads set aside in the mesh stage, and the
 10-bit texel fractions were reviewed from the specification alone. The
-faults below are open. The fix column gives the proposed change, which is
-not yet in the specification or the RTL, and each case is in the README's
+faults below are open except where the fix column says otherwise. The
+fix column gives the proposed change, which is not yet in the
+specification or the RTL, and each open case is in the README's
 known-issues list. Cases that were worked without a fault include the
 10-bit scaling, ranges and filter sums, the staging hold budget (125 of
 128 entries at worst), the isolation of a held writer from the shared
@@ -225,9 +226,11 @@ writeback quad.
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.
      - high
-     - The reset's clear step discards the context's staging queue.
-     - Not built. A top-level reset with a partly staged row pair, then a
-       new job checked against the model.
+     - The reset's clear step discards the context's staging queue. The
+       output already empties a queue whose context has no valid job, and
+       the specification now says so.
+     - No test yet. A top-level reset with a partly staged row pair, then
+       a new job checked against the model.
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held

@@ -806,8 +806,10 @@ it is offered.
 
 Each context has its own staging queue of 128 quads at the output. A quad
 is placed in its context's queue as it arrives. Quads of a halted context,
-or of a context without a valid job, are dropped, and a context that halts
-loses the quads in its queue. Complete row pairs of a tile leave the
+or of a context without a valid job, are dropped. A context that halts,
+or whose job state is cleared by a context reset, loses the quads in its
+queue, so a row pair left partly staged by a reset is never completed by
+the next job's quads. Complete row pairs of a tile leave the
 queues one at a time, in round robin over the contexts, for a write queue
 of three row pairs that all contexts share. A row pair leaves its staging
 queue only when its context has room for both of its bursts under the
