@@ -3,18 +3,22 @@
 module slr_tcache_mshr
   import slr_pkg::*;
   import slr_tcache_pkg::*;
-(
+#(
+    parameter int MSHRS  = TC_MSHRS,
+    parameter int BANKS  = TC_BANKS,
+    parameter int GROUPS = MSHR_GROUPS
+) (
     input logic                    i_clk,
     input logic                    i_rst_n,
     input bind_set_t               i_bind,
     input logic      [NUM_CTX-1:0] i_ctx_halted,
 
     // allocation from the tag stage
-    output logic        [ OFFER_W-1:0]           o_offers,
-    input  logic        [TC_BANKS-1:0]           i_alloc,
-    input  mshr_alloc_t [TC_BANKS-1:0]           i_alloc_info,
-    output logic        [ NUM_CTX-1:0][MSHR_W:0] o_count,
-    output logic        [    MSHR_W:0]           o_be_count,
+    output logic        [OFFER_W-1:0]           o_offers,
+    input  logic        [  BANKS-1:0]           i_alloc,
+    input  mshr_alloc_t [  BANKS-1:0]           i_alloc_info,
+    output logic        [NUM_CTX-1:0][MSHR_W:0] o_count,
+    output logic        [   MSHR_W:0]           o_be_count,
 
     // reads
     output logic    o_rd_req_valid,
@@ -38,70 +42,74 @@ module slr_tcache_mshr
 );
 
   localparam int REQ_FIFO_DEPTH = 4;
+  localparam int ENTRY_W = $clog2(MSHRS);
+  localparam int GROUP_ENTRIES = MSHRS / GROUPS;
+  localparam int ENTRY_GROUP_W = $clog2(GROUPS);
+  localparam int ENTRY_MEMBER_W = $clog2(GROUP_ENTRIES);
   localparam int CNT_W = MSHR_W + 1;
   localparam int FIFO_CNT_W = $clog2(REQ_FIFO_DEPTH + 1);
   localparam int INFLIGHT_W = 4;
   localparam int ROWOFF_W = TY_W + 1 + PITCH_W;
 
   // entries
-  logic        [   TC_MSHRS-1:0]                 busy_r;
-  logic        [   TC_MSHRS-1:0]                 pend0_r;
-  logic        [   TC_MSHRS-1:0]                 pend1_r;
-  logic        [   TC_MSHRS-1:0][           1:0] recv_r;
-  mshr_alloc_t [   TC_MSHRS-1:0]                 info_r;
+  logic        [     MSHRS-1:0]                     busy_r;
+  logic        [     MSHRS-1:0]                     pend0_r;
+  logic        [     MSHRS-1:0]                     pend1_r;
+  logic        [     MSHRS-1:0][               1:0] recv_r;
+  mshr_alloc_t [     MSHRS-1:0]                     info_r;
 
-  logic        [    NUM_CTX-1:0][     CNT_W-1:0] count_r;
-  logic        [    NUM_CTX-1:0][     CNT_W-1:0] be_count_r;
+  logic        [   NUM_CTX-1:0][         CNT_W-1:0] count_r;
+  logic        [   NUM_CTX-1:0][         CNT_W-1:0] be_count_r;
 
   // issue pipeline
-  logic        [   TC_MSHRS-1:0]                 issue_req;
-  logic                                          pick_valid;
-  logic        [     MSHR_W-1:0]                 pick;
-  logic                                          pick_row;
-  logic        [     MSHR_W-1:0]                 ptr_r;
-  logic                                          p1_valid_r;
-  logic        [     MSHR_W-1:0]                 p1_mshr_r;
-  logic                                          p1_row_r;
+  logic        [     MSHRS-1:0]                     issue_req;
+  logic                                             pick_valid;
+  logic        [   ENTRY_W-1:0]                     pick;
+  logic                                             pick_row;
+  logic        [   ENTRY_W-1:0]                     ptr_r;
+  logic                                             p1_valid_r;
+  logic        [   ENTRY_W-1:0]                     p1_mshr_r;
+  logic                                             p1_row_r;
   // The line and row fields of an entry are not needed for the address.
   /* verilator lint_off UNUSEDSIGNAL */
-  mshr_alloc_t                                   p1_info_r;
+  mshr_alloc_t                                      p1_info_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          p2_valid_r;
-  rd_req_t                                       p2_req_r;
-  logic        [     ADDR_W-1:0]                 p2_base_r;
-  logic        [   ROWOFF_W-1:0]                 p2_rowoff_r;
-  logic                                          fifo_ready;
-  logic                                          req_fifo_valid;
-  logic        [ FIFO_CNT_W-1:0]                 fifo_count;
-  rd_req_t                                       p2_req;
-  logic        [    NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_r;
+  logic                                             p2_valid_r;
+  rd_req_t                                          p2_req_r;
+  logic        [    ADDR_W-1:0]                     p2_base_r;
+  logic        [  ROWOFF_W-1:0]                     p2_rowoff_r;
+  logic                                             fifo_ready;
+  logic                                             req_fifo_valid;
+  logic        [FIFO_CNT_W-1:0]                     fifo_count;
+  rd_req_t                                          p2_req;
+  logic        [   NUM_CTX-1:0][    INFLIGHT_W-1:0] inflight_r;
 
   // responses
-  logic                                          rsp_take;
-  logic        [     MSHR_W-1:0]                 rsp_mshr;
-  logic                                          rsp_row;
-  logic                                          rsp_drop;
-  logic                                          rsp_last;
+  logic                                             rsp_take;
+  logic        [   ENTRY_W-1:0]                     rsp_mshr;
+  logic                                             rsp_row;
+  logic                                             rsp_drop;
+  logic                                             rsp_last;
 
   // allocation
-  logic        [MSHR_GROUPS-1:0]                 offer_valid;
-  logic        [MSHR_GROUPS-1:0][  MEMBER_W-1:0] offer_member;
-  logic        [MSHR_GROUPS-1:0][   OFFER_W-1:0] offer_pos;
-  logic        [   TC_BANKS-1:0][      BANK_W:0] alloc_rank;
-  logic        [       BANK_W:0]                 alloc_total;
-  logic        [MSHR_GROUPS-1:0]                 taken;
-  logic        [MSHR_GROUPS-1:0][    MSHR_W-1:0] taken_mshr;
-  mshr_alloc_t [MSHR_GROUPS-1:0]                 taken_info;
+  logic        [    GROUPS-1:0]                     offer_valid;
+  logic        [    GROUPS-1:0][ENTRY_MEMBER_W-1:0] offer_member;
+  logic        [    GROUPS-1:0][       OFFER_W-1:0] offer_pos;
+  logic        [     BANKS-1:0][          BANK_W:0] alloc_rank;
+  logic        [      BANK_W:0]                     alloc_total;
+  logic        [    GROUPS-1:0]                     taken;
+  logic        [    GROUPS-1:0][       ENTRY_W-1:0] taken_mshr;
+  mshr_alloc_t [    GROUPS-1:0]                     taken_info;
 
   // offer the lowest free entry of each group
   always_comb begin
-    for (int g = 0; g < MSHR_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       offer_valid[g]  = 1'b0;
       offer_member[g] = '0;
-      for (int k = GROUP_SIZE - 1; k >= 0; k--) begin
-        if (!busy_r[g*GROUP_SIZE+k]) begin
+      for (int k = GROUP_ENTRIES - 1; k >= 0; k--) begin
+        if (!busy_r[g*GROUP_ENTRIES+k]) begin
           offer_valid[g]  = 1'b1;
-          offer_member[g] = k[MEMBER_W-1:0];
+          offer_member[g] = k[ENTRY_MEMBER_W-1:0];
         end
       end
     end
@@ -110,12 +118,12 @@ module slr_tcache_mshr
   // rank the offers and the allocations
   always_comb begin
     o_offers = '0;
-    for (int g = 0; g < MSHR_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       offer_pos[g] = o_offers;
       o_offers = o_offers + OFFER_W'(offer_valid[g]);
     end
     alloc_total = '0;
-    for (int b = 0; b < TC_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       alloc_rank[b] = alloc_total;
       alloc_total   = alloc_total + (BANK_W + 1)'(i_alloc[b]);
     end
@@ -123,11 +131,11 @@ module slr_tcache_mshr
 
   // The n-th allocating bank, counted from bank 0, takes the n-th offer.
   always_comb begin
-    for (int g = 0; g < MSHR_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       taken[g] = offer_valid[g] && ((BANK_W + 1)'(offer_pos[g]) < alloc_total);
-      taken_mshr[g] = {GROUP_W'(g), offer_member[g]};
+      taken_mshr[g] = {ENTRY_GROUP_W'(g), offer_member[g]};
       taken_info[g] = '0;
-      for (int b = 0; b < TC_BANKS; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (i_alloc[b] && (alloc_rank[b] == (BANK_W + 1)'(offer_pos[g]))) begin
           taken_info[g] = i_alloc_info[b];
         end
@@ -147,7 +155,7 @@ module slr_tcache_mshr
   // decode the response
   assign o_rd_rsp_ready = i_rst_n;
   assign rsp_take = i_rd_rsp_valid && i_rst_n;
-  assign rsp_mshr = i_rd_rsp.tag[MSHR_W:1];
+  assign rsp_mshr = i_rd_rsp.tag[ENTRY_W:1];
   assign rsp_row = i_rd_rsp.tag[0];
 
   // A halted context's MSHRs are freed at once and can be taken again, so
@@ -169,20 +177,20 @@ module slr_tcache_mshr
   always_comb begin
     logic found_hi;
 
-    for (int m = 0; m < TC_MSHRS; m++) begin
+    for (int m = 0; m < MSHRS; m++) begin
       issue_req[m] = busy_r[m] && (pend0_r[m] || pend1_r[m]) && !i_ctx_halted[info_r[m].ctx];
     end
     found_hi = 1'b0;
     pick_valid = 1'b0;
     pick = '0;
-    for (int m = TC_MSHRS - 1; m >= 0; m--) begin
+    for (int m = MSHRS - 1; m >= 0; m--) begin
       if (issue_req[m]) begin
         pick_valid = 1'b1;
-        if (m[MSHR_W-1:0] >= ptr_r) begin
+        if (m[ENTRY_W-1:0] >= ptr_r) begin
           found_hi = 1'b1;
-          pick = m[MSHR_W-1:0];
+          pick = m[ENTRY_W-1:0];
         end else if (!found_hi) begin
-          pick = m[MSHR_W-1:0];
+          pick = m[ENTRY_W-1:0];
         end
       end
     end
@@ -259,18 +267,18 @@ module slr_tcache_mshr
       pend1_r <= '0;
       recv_r  <= '0;
     end else begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
+      for (int m = 0; m < MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
           busy_r[m]  <= 1'b0;
           pend0_r[m] <= 1'b0;
           pend1_r[m] <= 1'b0;
-        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[ENTRY_W-1:0])) begin
           recv_r[m] <= recv_r[m] + 1'b1;
           if (rsp_last) begin
             busy_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
+        if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
           if (pend0_r[m]) begin
             pend0_r[m] <= 1'b0;
           end else begin
@@ -278,7 +286,7 @@ module slr_tcache_mshr
           end
         end
       end
-      for (int g = 0; g < MSHR_GROUPS; g++) begin
+      for (int g = 0; g < GROUPS; g++) begin
         if (taken[g]) begin
           busy_r[taken_mshr[g]]  <= 1'b1;
           pend0_r[taken_mshr[g]] <= 1'b1;
@@ -290,7 +298,7 @@ module slr_tcache_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < MSHR_GROUPS; g++) begin
+    for (int g = 0; g < GROUPS; g++) begin
       if (taken[g]) begin
         info_r[taken_mshr[g]] <= taken_info[g];
       end
@@ -312,7 +320,7 @@ module slr_tcache_mshr
 
         added = '0;
         added_be = '0;
-        for (int b = 0; b < TC_BANKS; b++) begin
+        for (int b = 0; b < BANKS; b++) begin
           if (i_alloc[b] && (i_alloc_info[b].ctx == c[CTX_W-1:0])) begin
             added = added + 1'b1;
             if (!i_alloc_info[b].rt) begin
@@ -345,26 +353,26 @@ module slr_tcache_mshr
 
 `ifndef SYNTHESIS
   // track the reads in flight of each entry
-  logic [TC_MSHRS-1:0] out0_r;
-  logic [TC_MSHRS-1:0] out1_r;
+  logic [MSHRS-1:0] out0_r;
+  logic [MSHRS-1:0] out1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out0_r <= '0;
       out1_r <= '0;
     end else begin
-      for (int m = 0; m < TC_MSHRS; m++) begin
+      for (int m = 0; m < MSHRS; m++) begin
         if (busy_r[m] && i_ctx_halted[info_r[m].ctx]) begin
           out0_r[m] <= 1'b0;
           out1_r[m] <= 1'b0;
-        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[MSHR_W-1:0])) begin
+        end else if (rsp_take && !rsp_drop && (rsp_mshr == m[ENTRY_W-1:0])) begin
           if (rsp_row) begin
             out1_r[m] <= 1'b0;
           end else begin
             out0_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == m[MSHR_W-1:0])) begin
+        if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
           if (pick_row) begin
             out1_r[m] <= 1'b1;
           end else begin
@@ -393,7 +401,7 @@ module slr_tcache_mshr
   always_comb begin
     busy_total  = '0;
     count_total = '0;
-    for (int m = 0; m < TC_MSHRS; m++) begin
+    for (int m = 0; m < MSHRS; m++) begin
       busy_total = busy_total + CNT_W'(busy_r[m]);
     end
     for (int c = 0; c < NUM_CTX; c++) begin

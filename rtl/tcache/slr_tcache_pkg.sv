@@ -24,9 +24,6 @@ package slr_tcache_pkg;
   // MSHRs, shared by all banks and offered in groups
   localparam int MSHR_W = $clog2(TC_MSHRS);
   localparam int MSHR_GROUPS = 8;
-  localparam int GROUP_SIZE = TC_MSHRS / MSHR_GROUPS;
-  localparam int GROUP_W = $clog2(MSHR_GROUPS);
-  localparam int MEMBER_W = $clog2(GROUP_SIZE);
   localparam int OFFER_W = $clog2(MSHR_GROUPS + 1);
 
   // reorder queues, one per eye, then one per best-effort context
