@@ -359,20 +359,6 @@ context 0 on each eye. Best-effort contexts 4, 5 and 6 at weights 1, 2 and
 jobs. After one cold frame, the testbench counts each context's write
 bursts at the memory model's write address channel over a window of
 200,000 cycles. The offender is context 3, which owns layer 1 of eye 1.
-Formal proofs
--------------
-
-``make formal`` runs the SymbiYosys proofs of ``dv/formal`` in parallel
-and fails when any proof ends in other than PASS, including a
-counterexample, an undecided induction, a time-out or a missing tool. Each
-proof reads the RTL with ``read_slang`` into a harness that drives the
-unit's inputs freely within the assumptions listed below. Every property is
-written as a clocked assertion of one expression in a module that is bound
-into the unit, and the same bind is compiled into the unit tests, so
-Verilator checks it in ``axi_rd_unit``, ``ctxq_unit``, every ``sched_``
-test and every ``tcache_`` test. Of the ``tcache_`` tests, only
-``tcache_basic`` and ``tcache_protocol`` have been run with the MSHR
-properties so far, and both pass.
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +454,26 @@ one in raster order, when no trial splits its frame, and when a later
 frame is neither wholly cleared nor wholly the new binding, shows the
 cleared slot after the new binding, or has a pixel that equals the new
 binding drawn with the old owner's mesh.
+
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` in parallel
+and fails when any proof ends in other than PASS, including a
+counterexample, an undecided induction, a time-out or a missing tool. Each
+proof reads the RTL with ``read_slang`` into a harness that drives the
+unit's inputs freely within the assumptions listed below. Every property is
+written as a clocked assertion of one expression in a module that is bound
+into the unit, and the same bind is compiled into the unit tests, so
+Verilator checks it in ``axi_rd_unit``, ``ctxq_unit``, every ``sched_``
+test and every ``tcache_`` test. Of the ``tcache_`` tests,
+``tcache_basic``, ``tcache_straddle``, ``tcache_ctx`` and
+``tcache_protocol`` have been run with the MSHR properties bound.
+
+.. list-table::
+   :header-rows: 1
+
    * - Property
      - Module
      - Size
@@ -489,11 +495,11 @@ binding drawn with the old owner's mesh.
        queued, sent and filled, a fill comes only for a sent row and only
        once, and an entry frees only after its last row
      - ``slr_tcache_mshr``
-     - 4 MSHRs in 2 banks, 2 contexts
+     - 4 MSHRs in 2 groups of 2, shared by 2 banks, 2 contexts
      - smtbmc bitwuzla
      - unbounded (k-induction, 6)
      - pass
-     - 34 s
+     - 17 s (alone)
    * - A context reset ends (``o_reset_busy`` falls with
        ``o_reset_done_evt``) at most 10 cycles after its last drain event
      - ``slr_ctxq``
@@ -517,6 +523,17 @@ in parallel on a shared 8-core machine at a load average near 11, where
 the whole target took 62 s. At a load average near 50 the same target took
 40 minutes (scheduler 2409 s, read master 976 s), far past its 10-minute
 aim.
+The MSHR proof was timed on its own with ``FORMAL_JOBS=mshr make formal``
+while a full test run shared the machine.
+
+The MSHR properties are not vacuous. ``FORMAL_JOBS=mshr_cover make
+formal`` runs the covers of the same harness to 20 cycles and reaches two
+groups taken in one cycle at step 2, every MSHR busy at step 4, a late
+response of a halted context whose MSHR another context holds at step 7,
+and an entry freed by its row 1 fill at step 8. Two faults planted in a
+copy of the RTL fail a 12-cycle BMC of the harness at step 7: an entry that
+frees after its first row fails ``a_done_complete``, and a response of a
+halted context passed on as a fill fails ``a_fill_was_sent``.
 
 A drain event of context c is a reset request taken while no reset runs,
 a cycle in which the scheduler, texel cache, read master or write master
@@ -547,8 +564,9 @@ The proofs rest on these assumptions:
   RLAST on the last beat, holds a beat that is not taken and keeps at most
   four bursts per ID, and the configuration stays still.
 - ``slr_tcache_mshr``: responses come only for reads that are owed, in one
-  beat, allocations only into entries reported free and never for a halted
-  context, and a halt is released only after the context has drained.
+  beat, no more banks allocate in a cycle than there are offers, no bank
+  allocates for a halted context, and a halt is released only after the
+  context has drained.
 - ``slr_ctxq``: a descriptor read returns two beats in its own context,
   the second with last set.
 - ``slr_sched``: the configuration and the writeback quantum stay still, no

@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-jobs_list=${FORMAL_JOBS:-"ctxq sched axi_rd"}
+jobs_list=${FORMAL_JOBS:-"ctxq sched axi_rd mshr"}
 out=build/formal
 mkdir -p "$out"
 

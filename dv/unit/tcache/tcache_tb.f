@@ -3,3 +3,5 @@
 -F ../../../rtl/tcache/tcache.f
 ../../tb/slr_tb_mem_pkg.sv
 tb_tcache.sv
+../../formal/slr_tcache_mshr_props.sv
+../../formal/slr_tcache_mshr_bind.sv
