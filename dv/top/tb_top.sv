@@ -559,6 +559,7 @@ module tb_top;
   // test selection
 
   initial begin
+    bit found;
     env = new(apb.queue);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       $display("TEST FAILED: no +TEST given");
@@ -574,6 +575,16 @@ module tb_top;
     mem_rst_n <= 1'b1;
     @(posedge clk);
 
+    // Each group of tests is its own build, so no build compiles every test
+    // task and the builds can run side by side.
+    found = 1'b0;
+`ifdef SLR_TB_ISO
+    run_iso_test(test_name, found);
+`elsif SLR_TB_EDGE
+    run_corner_test(test_name, found);
+    if (!found) run_weak_test(test_name, found);
+`else
+    found = 1'b1;
     case (test_name)
       "top_e2e_rgba8": test_e2e_rgba8();
       "top_two_panels": test_two_panels();
@@ -587,19 +598,16 @@ module tb_top;
       "top_apb_after_reset": test_apb_after_reset();
       "top_protected": test_protected();
       default: begin
-        bit found;
         found = 1'b0;
-        if (!found) run_wb_test(test_name, found);
-        if (!found) run_iso_test(test_name, found);
+        run_wb_test(test_name, found);
         if (!found) run_mesh_test(test_name, found);
-        if (!found) run_corner_test(test_name, found);
-        if (!found) run_weak_test(test_name, found);
-        if (!found) begin
-          $display("TEST FAILED: unknown test %s", test_name);
-          $fatal(1, "unknown test");
-        end
       end
     endcase
+`endif
+    if (!found) begin
+      $display("TEST FAILED: unknown test %s", test_name);
+      $fatal(1, "unknown test");
+    end
     finish_test();
   end
 

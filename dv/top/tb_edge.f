@@ -1,0 +1,2 @@
++define+SLR_TB_EDGE
+-F tb.f
