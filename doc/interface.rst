@@ -498,36 +498,20 @@ of up to 16 beats. A beat carries exactly one vertex, and no burst crosses
 a 4 KB boundary.
 
 For display work, slice j uses vertex rows j and j + 1. Both rows of every
-layer in mesh mode are in the vertex buffer before the first quad of the
-slice is issued, read with the bindings that the slice uses. The rows of
-slice 0 are read at the frame commit point. The rows of slice j + 1 are
-read while slice j runs, once the first quad of slice j has been issued,
-so a slice does not wait for its mesh when memory keeps up.
-
-Row j + 1 of a layer, read for slice j, is kept for slice j + 1 of the same
-frame, so only row j + 2 is read for it and each vertex row is read once a
-frame. A layer reads both rows again when its rows for slice j were not
-read (its owner was halted or being reset, or no layer of the eye was in
-mesh mode) or any of its reads for slice j returned an error.
+layer in mesh mode are read before the first quad of the slice is issued,
+with the bindings that the slice uses. The rows of slice 0 are read at the
+frame commit point. The rows of slice j + 1 are read while slice j runs,
+once the first quad of slice j has been issued, so a slice does not wait
+for its mesh when memory keeps up.
 
 For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
 uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows
-ty << k to min((ty << k) + 2^k, height / 16). When a layer of the job's
-eye is in mesh mode in the binding that the job uses, the scheduler issues
-the first quad of a tile, and of a tile that resumes, on its own, and
-issues the tile's further quads once every slot of that quad has left the
-mesh stage. When the first slot of such a quad reaches the mesh stage, the
-engine reads the tile's vertices of every layer of the eye that is in mesh
-mode, in the job's context, unless they are already held for the tile.
-The slots of that quad are set aside until the vertices have arrived and
-then rejoin the slot path at the next quad boundary, while display slots
-go on past them. A display row pair that falls due while the quad waits
-is issued first. A tile's first quad always reads the vertices, and a tile
-that resumes after another context's tile, or after a frame commit point
-of its eye, reads them again. When rows for a display slice and vertices
-for a writeback tile are both due, the rows are read first, and a tile
-whose reads have started gives way to them before its next vertex row.
-Writeback tiles have at most 8 mesh reads outstanding.
+ty << k to min((ty << k) + 2^k, height / 16). When the first slot of a
+layer in mesh mode of a tile reaches the mesh stage, the engine reads
+those vertices of every layer of the eye that is in mesh mode, in the
+job's context, and holds the slot path, display slots included, until they
+have arrived. A tile that resumes after another context's tile, or after
+a frame commit point of its eye, reads them again.
 
 The mesh base is 64-byte aligned because ``B_MESH_LO`` bits 5:0 are not
 stored. Vertex addresses are computed modulo 2^40 and are not checked

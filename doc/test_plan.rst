@@ -36,9 +36,7 @@ Unit tests
      - walker order and coverage, YUV and background slots, writeback tiles,
        credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
-       real-time context, and in mesh mode a tile's first quad issued on
-       its own, with display slots issued while a model of the mesh stage
-       holds it
+       real-time context
    * - ``sched_drr_retire``
      - DRR shares of three writeback contexts at weights 1, 2 and 4 when
        retires, taken in issue order on 40% of cycles, hold the contexts at
@@ -54,14 +52,11 @@ Unit tests
        mode at each frame, vertices far outside the panel, positions
        against an interpolation written in the testbench, reads out of
        order with 4 KB splits at 2160 pixels, a reset with reads in flight,
-       no slice waiting for its mesh at full rate, vertex banks reloaded
-       while the previous slice drains slowly, and no display vertex read
-       twice in one frame (every test without injected read errors)
+       no slice waiting for its mesh at full rate, and vertex banks
+       reloaded while the previous slice drains slowly
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
-       display row pairs, each read in the job's context, display slots
-       passing a writeback quad that waits for its vertices, order within
-       each stream and stream changes only at quad boundaries (every test)
+       display row pairs, each read in the job's context
    * - ``mesh_err``
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows

@@ -18,7 +18,6 @@ module slr_mesh
     input  logic                           i_slot_valid,
     output logic                           o_slot_ready,
     input  slot_t                          i_slot,
-    output logic                           o_be_pass,
     output logic                           o_out_valid,
     input  logic                           i_out_ready,
     output mesh_out_t                      o_out,
@@ -36,7 +35,6 @@ module slr_mesh
   logic                                            be_done;
   logic     [   NUM_EYES-1:0]                      frame_commit;
   logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison;
-  logic     [   NUM_EYES-1:0][1:0][1:0]            row_region;
   logic     [ NUM_LAYERS-1:0]                      be_poison;
   logic     [NUM_VB_RAMS-1:0]                      vb_we;
   logic     [  VB_ADDR_W-1:0]                      vb_waddr;
@@ -73,7 +71,6 @@ module slr_mesh
       .o_vb_addr     (vb_waddr),
       .o_vb_data     (vb_wdata),
       .o_rt_poison   (rt_poison),
-      .o_rt_region   (row_region),
       .o_be_poison   (be_poison)
   );
 
@@ -111,10 +108,8 @@ module slr_mesh
       .o_be_valid   (be_valid),
       .o_be         (be_tile),
       .i_be_done    (be_done),
-      .o_be_pass    (o_be_pass),
       .i_frame_commit(frame_commit),
       .i_rt_poison  (rt_poison),
-      .i_rt_region  (row_region),
       .i_be_poison  (be_poison)
   );
 

@@ -36,7 +36,6 @@ module slr_mesh_fetch
     output logic      [     VB_ADDR_W-1:0]           o_vb_addr,
     output vertex_t                                  o_vb_data,
     output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] o_rt_poison,
-    output logic      [      NUM_EYES-1:0][1:0][1:0]            o_rt_region,
     output logic      [    NUM_LAYERS-1:0]           o_be_poison
 );
 
@@ -60,14 +59,6 @@ module slr_mesh_fetch
   logic         [NUM_LAYERS-1:0]                  start_mesh;
   logic         [NUM_LAYERS-1:0]                  start_fetch;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       start_ctx;
-  logic                                           resume;
-
-  // writeback job paused between rows for a display slice
-  logic                                           be_paused_r;
-  logic         [        1:0]                     be_layer_r;
-  logic         [VINDEX_W-1:0]                    be_row_r;
-  logic                                           be_yield;
-  logic                                           be_row_wait;
 
   // current job
   fetch_state_e                                   state_r;
@@ -75,8 +66,6 @@ module slr_mesh_fetch
   logic                                           job_eye_r;
   logic                   [SET_BANK_W-1:0]        job_bind_r;
   logic                                           job_vbank_r;
-  logic         [        1:0]                     job_region_r;
-  logic         [NUM_LAYERS-1:0]                  job_share_r;
   logic         [NUM_LAYERS-1:0]                  job_fetch_r;
   logic         [NUM_LAYERS-1:0][CTX_W-1:0]       job_ctx_r;
   logic         [        1:0]                     layer_r;
@@ -126,14 +115,6 @@ module slr_mesh_fetch
   logic         [VB_ADDR_W-1:0]                   waddr_r;
   vertex_t                                        wdata_r;
   logic         [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison_r;
-
-  // vertex rows kept between the slices of a frame
-  logic         [NUM_EYES-1:0][NUM_LAYERS-1:0]    kept_r;
-  logic         [NUM_EYES-1:0][1:0]               row_region_r;
-  logic         [NUM_EYES-1:0][1:0][1:0]          rt_region_r;
-  logic                                           first_parity;
-  logic         [        1:0]                     start_region;
-  logic         [NUM_LAYERS-1:0]                  start_share;
   logic         [NUM_LAYERS-1:0]                  be_poison_r;
 
   assign stride = {1'b0, i_glb.width[COORD_W-1:CELL_LOG2]} + 9'd1;
@@ -159,24 +140,20 @@ module slr_mesh_fetch
     end
   end
 
-  // pick a job: display slices first, since a slice cannot start without its rows
+  // pick a job: writeback tiles first because they hold the slot path
   always_comb begin
     start = 1'b0;
     start_job = JOB_BE;
     start_eye = i_be.eye;
     start_bind = i_be.bind_bank;
-    resume = 1'b0;
     if (state_r == FETCH_IDLE) begin
-      if (pf_can_start != '0) begin
+      if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
+        start = 1'b1;
+      end else if (pf_can_start != '0) begin
         start = 1'b1;
         start_eye = !pf_can_start[0];
         start_job = JOB_W'(start_eye);
         start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
-      end else if (be_paused_r) begin
-        start = 1'b1;
-        resume = 1'b1;
-      end else if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
-        start = 1'b1;
       end
     end
     start = start && i_rst_n;
@@ -188,21 +165,6 @@ module slr_mesh_fetch
       start_mesh[l] = owner.valid && i_bind[start_eye][start_bind][l].enable
                       && i_bind[start_eye][start_bind][l].mesh_mode;
       start_fetch[l] = start_mesh[l] && !i_ctx_halted[start_ctx[l]] && !i_ctx_drain[start_ctx[l]];
-    end
-  end
-
-  // Keep row s + 1 of slice s for slice s + 1 of the same frame. Each new row
-  // takes the region that its row parity did not use last, so neither row of
-  // the slice still being read is overwritten.
-  always_comb begin
-    logic [7:0] slice;
-    slice = pf_slice_r[start_eye];
-    first_parity = slice[0];
-    start_share = '0;
-    start_region = ~row_region_r[start_eye];
-    if (slice != '0) begin
-      start_share = kept_r[start_eye] & start_fetch;
-      start_region[first_parity] = row_region_r[start_eye][first_parity];
     end
   end
 
@@ -233,11 +195,6 @@ module slr_mesh_fetch
 
   assign load = (state_r == FETCH_BURST) && (!req_valid_r || i_rd_req_ready) && free_any;
 
-  // A writeback row starts only with room for its two reads under the
-  // writeback share, and gives way to a display slice before it starts.
-  assign be_row_wait = (cnt_r[JOB_BE] > READ_CNT_W'(BE_READS - 2));
-  assign be_yield = (state_r == FETCH_ROW) && (job_r == JOB_BE) && (pf_can_start != '0);
-
   always_comb begin
     logic [2:0] half_row;
     half_row = 3'(row_r[VINDEX_W-1:1] - row0_r[VINDEX_W-1:1]);
@@ -250,7 +207,7 @@ module slr_mesh_fetch
       entry_nxt.base = be_row(layer_r, half_row);
       entry_nxt.first_half = col0_r[VINDEX_W-1:1];
     end else begin
-      entry_nxt.base = rt_region(job_eye_r, job_region_r[row_r[0]], layer_r);
+      entry_nxt.base = rt_region(job_eye_r, job_vbank_r, layer_r);
       entry_nxt.first_half = '0;
     end
   end
@@ -262,20 +219,13 @@ module slr_mesh_fetch
       job_r <= '0;
       layer_r <= '0;
       req_valid_r <= 1'b0;
-      be_paused_r <= 1'b0;
     end else begin
       if (i_rd_req_ready) begin
         req_valid_r <= 1'b0;
       end
       case (state_r)
         FETCH_IDLE: begin
-          if (start && resume) begin
-            job_r <= JOB_BE;
-            layer_r <= be_layer_r;
-            row_r <= be_row_r;
-            be_paused_r <= 1'b0;
-            state_r <= FETCH_ROW;
-          end else if (start) begin
+          if (start) begin
             job_r <= start_job;
             layer_r <= '0;
             state_r <= FETCH_LAYER;
@@ -283,7 +233,7 @@ module slr_mesh_fetch
         end
         FETCH_LAYER: begin
           if (job_fetch_r[layer_r]) begin
-            row_r <= job_share_r[layer_r] ? row_last_r : row0_r;
+            row_r <= row0_r;
             state_r <= FETCH_ROW;
           end else if (layer_r == 2'(NUM_LAYERS - 1)) begin
             state_r <= FETCH_IDLE;
@@ -292,15 +242,8 @@ module slr_mesh_fetch
           end
         end
         FETCH_ROW: begin
-          if (be_yield) begin
-            be_layer_r <= layer_r;
-            be_row_r <= row_r;
-            be_paused_r <= 1'b1;
-            state_r <= FETCH_IDLE;
-          end else if (!((job_r == JOB_BE) && be_row_wait)) begin
-            vertex_index_r <= 20'(row_r) * 20'(stride) + 20'(col0_r);
-            state_r <= FETCH_ADDR;
-          end
+          vertex_index_r <= 20'(row_r) * 20'(stride) + 20'(col0_r);
+          state_r <= FETCH_ADDR;
         end
         FETCH_ADDR: begin
           addr_r <= i_bind[job_eye_r][job_bind_r][layer_r].mesh_base
@@ -345,8 +288,6 @@ module slr_mesh_fetch
       job_bind_r <= start_bind;
       job_fetch_r <= start_fetch;
       job_ctx_r <= start_ctx;
-      job_region_r <= start_region;
-      job_share_r <= (start_job == JOB_BE) ? '0 : start_share;
       if (start_job == JOB_BE) begin
         logic [VINDEX_W-1:0] col0;
         logic [VINDEX_W-1:0] row0;
@@ -397,9 +338,6 @@ module slr_mesh_fetch
       free_r <= '1;
       rt_poison_r <= '0;
       be_poison_r <= '0;
-      kept_r <= '0;
-      row_region_r <= '0;
-      rt_region_r <= '0;
     end else begin
       done_r <= '0;
 
@@ -416,12 +354,11 @@ module slr_mesh_fetch
         if (pf_skip[e]) begin
           pf_pend_r[e] <= 1'b0;
           done_r[e] <= 1'b1;
-          kept_r[e] <= '0;
         end
       end
 
       // start a job and mark the layers it will not read
-      if (start && !resume) begin
+      if (start) begin
         busy_r[start_job] <= 1'b1;
         active_r[start_job] <= 1'b1;
         if (start_job == JOB_BE) begin
@@ -429,9 +366,6 @@ module slr_mesh_fetch
         end else begin
           pf_pend_r[start_eye] <= 1'b0;
           rt_poison_r[start_eye][pf_vbank_r[start_eye]] <= start_mesh & ~start_fetch;
-          rt_region_r[start_eye][pf_vbank_r[start_eye]] <= start_region;
-          row_region_r[start_eye] <= start_region;
-          kept_r[start_eye] <= start_fetch;
         end
       end
       if ((state_r == FETCH_LAYER && !job_fetch_r[layer_r] && layer_r == 2'(NUM_LAYERS - 1))
@@ -463,7 +397,6 @@ module slr_mesh_fetch
           be_poison_r[beat_entry.layer] <= 1'b1;
         end else begin
           rt_poison_r[beat_entry.job[0]][beat_entry.vbank][beat_entry.layer] <= 1'b1;
-          kept_r[beat_entry.job[0]][beat_entry.layer] <= 1'b0;
         end
       end
     end
@@ -481,7 +414,6 @@ module slr_mesh_fetch
     end
   end
   assign o_rt_poison = rt_poison_r;
-  assign o_rt_region = rt_region_r;
   assign o_be_poison = be_poison_r;
 
   // register each beat, then place it by its read entry
@@ -558,13 +490,6 @@ module slr_mesh_fetch
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(cnt_r[0]) + int'(cnt_r[1]) + int'(cnt_r[2]) <= NUM_READS));
-  a_share_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));
-  a_be_share :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cnt_r[JOB_BE]) <= BE_READS);
-  a_resume_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) be_paused_r |-> busy_r[JOB_BE]);
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (we_r != '0) |-> (int'(waddr_r) < VB_DEPTH));

@@ -23,10 +23,8 @@ module slr_mesh_interp
     output logic                                                 o_be_valid,
     output be_tile_t                                             o_be,
     input  logic                                                 i_be_done,
-    output logic                                                 o_be_pass,
     input  logic      [   NUM_EYES-1:0]                          i_frame_commit,
     input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
-    input  logic      [   NUM_EYES-1:0][1:0][1:0]                i_rt_region,
     input  logic      [ NUM_LAYERS-1:0]                          i_be_poison
 );
 
@@ -48,13 +46,9 @@ module slr_mesh_interp
   // stage 0: cell, weights and vertex addresses
   logic                                                  s0_valid_r;
   slot_t                                                 s0_slot_r;
-  logic                                                  s0_from_park_r;
+  logic                                                  s0_fetched_r;
   logic                                                  s0_move;
-  logic                                                  s0_park;
-  logic                                                  s0_leave;
-  logic                                                  in_quad_r;
-  logic                                                  be_block;
-  logic                                                  be_pass_r;
+  logic                                                  s0_wait;
   logic       [      NUM_EYES-1:0]                       rd_bank_r;
   logic                                                  box_valid_r;
   be_tile_t                                              box_tag_r;
@@ -68,19 +62,9 @@ module slr_mesh_interp
   logic                                                  vbank;
   logic                                                  tile_first;
   be_tile_t                                              tile;
-  logic                                                  eye_mesh;
-  logic                                                  quad_miss;
+  logic                                                  be_miss;
   logic                                                  poison;
   slot_t                                                 s0_out_slot;
-
-  // writeback quad set aside until its tile's vertices are in
-  slot_t      [    PARK_SLOTS-1:0]                       park_r;
-  logic       [    PARK_CNT_W-1:0]                       park_fill_r;
-  logic       [    PARK_CNT_W-1:0]                       park_read_r;
-  logic                                                  park_open_r;
-  logic                                                  park_fetched_r;
-  be_tile_t                                              park_tile_r;
-  logic                                                  park_drain;
 
   // stage 1: vertex words, blend along x
   logic                                                  s1_valid_r;
@@ -141,17 +125,8 @@ module slr_mesh_interp
     tile.tile_y = s0_slot_r.y[COORD_W-1:CELL_LOG2];
     tile_first = s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x[CELL_LOG2-1:0] == '0)
                  && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
-
-    // decide at a writeback quad's first slot whether its tile must be read
-    eye_mesh = 1'b0;
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][l].enable
-          && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][l].mesh_mode) begin
-        eye_mesh = 1'b1;
-      end
-    end
-    quad_miss = s0_slot_r.be && s0_slot_r.first && !s0_from_park_r && eye_mesh
-                && (tile_first || !box_valid_r || (box_tag_r != tile));
+    be_miss = s0_slot_r.be && use_mesh && !s0_fetched_r
+              && (tile_first || !box_valid_r || (box_tag_r != tile));
 
     poison = s0_slot_r.be ? i_be_poison[s0_slot_r.layer]
                           : i_rt_poison[s0_slot_r.eye][vbank][s0_slot_r.layer];
@@ -184,28 +159,18 @@ module slr_mesh_interp
         if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
           half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
         end
-        o_vb_raddr[r] = rt_region(s0_slot_r.eye, i_rt_region[s0_slot_r.eye][vbank][r/2],
-                                  s0_slot_r.layer) + VB_ADDR_W'(half_i);
+        o_vb_raddr[r] = rt_region(s0_slot_r.eye, vbank, s0_slot_r.layer) + VB_ADDR_W'(half_i);
       end
     end
   end
 
-  // Set a writeback quad aside while its tile is read, so display slots go on.
-  // It comes back at a quad boundary of the input.
-  assign s0_park = s0_valid_r && s0_slot_r.be && !s0_from_park_r && (park_open_r || quad_miss);
-  assign s0_move = s0_valid_r && !s0_park && advance && i_rst_n;
-  assign s0_leave = s0_park || s0_move;
-  assign park_drain = park_fetched_r && !park_open_r && (park_fill_r != '0) && !in_quad_r;
-
-  // A further writeback quad waits at the input while one is set aside, which
-  // keeps each context's slots in order.
-  assign be_block = i_slot.be && (((park_fill_r != '0) && !park_open_r)
-                                  || (s0_park && s0_slot_r.last));
-  assign o_slot_ready = i_rst_n && (!s0_valid_r || s0_leave) && !park_drain && !be_block;
+  // stage 0 holds a writeback slot until its tile's vertices are in
+  assign s0_wait = s0_valid_r && be_miss;
+  assign s0_move = s0_valid_r && !s0_wait && advance && i_rst_n;
+  assign o_slot_ready = i_rst_n && (!s0_valid_r || s0_move);
   assign o_vb_re = {NUM_VB_RAMS{s0_move}};
-  assign o_be_valid = (park_fill_r != '0) && !park_fetched_r;
-  assign o_be = park_tile_r;
-  assign o_be_pass = be_pass_r;
+  assign o_be_valid = s0_wait;
+  assign o_be = tile;
 
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
@@ -216,43 +181,15 @@ module slr_mesh_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
-      s0_from_park_r <= 1'b0;
-      in_quad_r <= 1'b0;
-      be_pass_r <= 1'b0;
+      s0_fetched_r <= 1'b0;
       rd_bank_r <= '1;
       box_valid_r <= 1'b0;
-      park_fill_r <= '0;
-      park_read_r <= '0;
-      park_open_r <= 1'b0;
-      park_fetched_r <= 1'b0;
     end else begin
-      if (!s0_valid_r || s0_leave) begin
-        s0_valid_r <= park_drain || (o_slot_ready && i_slot_valid);
-        s0_from_park_r <= park_drain;
-      end
-      if (o_slot_ready && i_slot_valid) begin
-        in_quad_r <= !i_slot.last;
-      end
-      be_pass_r <= s0_move && s0_slot_r.be;
-
-      // fill the park with one quad, then empty it once its tile is read
-      if (s0_park) begin
-        park_fill_r <= park_fill_r + 1'b1;
-        park_open_r <= !s0_slot_r.last;
-        if (park_fill_r == '0) begin
-          park_fetched_r <= 1'b0;
-        end
-      end
-      if (i_be_done) begin
-        park_fetched_r <= 1'b1;
-      end
-      if (park_drain && (!s0_valid_r || s0_leave)) begin
-        if (park_read_r + 1'b1 == park_fill_r) begin
-          park_read_r <= '0;
-          park_fill_r <= '0;
-        end else begin
-          park_read_r <= park_read_r + 1'b1;
-        end
+      if (o_slot_ready) begin
+        s0_valid_r <= i_slot_valid;
+        s0_fetched_r <= 1'b0;
+      end else if (i_be_done) begin
+        s0_fetched_r <= 1'b1;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (o_slice_start[e]) begin
@@ -263,28 +200,18 @@ module slr_mesh_interp
       // one, so the held vertices are dropped at every commit of their eye.
       if (i_be_done) begin
         box_valid_r <= 1'b1;
-      end else if ((s0_move && tile_first && !s0_from_park_r) || i_frame_commit[box_tag_r.eye]) begin
+      end else if ((s0_move && tile_first && !s0_fetched_r) || i_frame_commit[box_tag_r.eye]) begin
         box_valid_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!s0_valid_r || s0_leave) begin
-      if (park_drain) begin
-        s0_slot_r <= park_r[park_read_r[PARK_CNT_W-2:0]];
-      end else if (o_slot_ready && i_slot_valid) begin
-        s0_slot_r <= i_slot;
-      end
-    end
-    if (s0_park) begin
-      park_r[park_fill_r[PARK_CNT_W-2:0]] <= s0_slot_r;
-      if (park_fill_r == '0) begin
-        park_tile_r <= tile;
-      end
+    if (o_slot_ready && i_slot_valid) begin
+      s0_slot_r <= i_slot;
     end
     if (i_be_done) begin
-      box_tag_r <= park_tile_r;
+      box_tag_r <= tile;
     end
   end
 
@@ -423,15 +350,10 @@ module slr_mesh_interp
   a_one_pixel_cell_y :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s0_valid_r |-> (frac_y[1] >= frac_y[0]));
-  a_park_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_park |-> (int'(park_fill_r) < PARK_SLOTS));
-  a_park_one_quad :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s0_park && park_open_r) |-> !s0_slot_r.first);
-  a_no_be_past_park :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s0_valid_r && s0_slot_r.be && !s0_from_park_r) |-> !((park_fill_r != '0) && !park_open_r));
+  a_wait_only_be :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_wait |-> s0_slot_r.be);
   a_be_done_while_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_done |-> o_be_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_done |-> s0_wait);
   a_be_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_be_valid && !i_be_done) |=> (o_be_valid && $stable(o_be)));

@@ -31,7 +31,6 @@ package slr_mesh_pkg;
   localparam int MAX_BURST = 16;
   localparam int BEAT_W = $clog2(MAX_BURST);
   localparam int PAGE_BEATS = 4096 >> VERTEX_BYTES_LOG2;
-  localparam int BE_READS = NUM_READS / 2;
 
   // fetch jobs: one per eye for display slices, one for writeback tiles
   localparam int NUM_JOBS = NUM_EYES + 1;
@@ -41,10 +40,6 @@ package slr_mesh_pkg;
   localparam int TILE_INDEX_W = COORD_W - CELL_LOG2;
 
   localparam int AHEAD_W = 4;
-
-  // writeback slots set aside while their tile's vertices are read
-  localparam int PARK_SLOTS = 2 * NUM_LAYERS;
-  localparam int PARK_CNT_W = $clog2(PARK_SLOTS + 1);
 
   typedef logic signed [VERTEX_COORDS-1:0][VERTEX_VALUE_W-1:0] vertex_t;
 
@@ -77,10 +72,10 @@ package slr_mesh_pkg;
     logic [VINDEX_W-1:0]   column;
   } read_entry_t;
 
-  // first word of a display region: eye, row region and layer
-  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic region,
+  // first word of a display region: eye, vertex bank and layer
+  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic vbank,
                                                     input logic [1:0] layer);
-    return VB_ADDR_W'({eye, region, layer}) * VB_ADDR_W'(HALF_ROW);
+    return VB_ADDR_W'({eye, vbank, layer}) * VB_ADDR_W'(HALF_ROW);
   endfunction
 
   // first word of a writeback row of one layer

@@ -32,7 +32,6 @@ module slr_sched
     output logic                                 o_slot_valid,
     input  logic                                 i_slot_ready,
     output slot_t                                o_slot,
-    input  logic                                 i_be_pass,
     input  logic                                 i_retire_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                i_retire,
@@ -53,7 +52,6 @@ module slr_sched
   localparam logic [COORD_W-1:0] QUAD_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [CREDIT_W-1:0] QUAD_CREDITS = CREDIT_W'(SLOTS_PER_QUAD);
-  localparam int PASS_W = $clog2((QUAD_FIFO_DEPTH + 1) * SLOTS_PER_QUAD + 1);
 
   // pipeline between stage 0, coverage and issue
   logic                                                       adv;
@@ -75,7 +73,6 @@ module slr_sched
   logic        [     TAG_W-1:0]                               unit_tag_r;
   logic        [SET_BANK_W-1:0]                               unit_pose_bank_r;
   logic        [SET_BANK_W-1:0]                               unit_bind_bank_r;
-  logic                                                       unit_first_r;
   logic        [   COORD_W-1:0]                               rt_x_r;
   logic        [   COORD_W-1:0]                               rt_y_r;
 
@@ -127,13 +124,6 @@ module slr_sched
   logic        [SET_BANK_W-1:0]                               be_bank;
   logic        [   NUM_CTX-1:0][  FLIGHT_W-1:0]               ctx_cnt_r;
 
-  // writeback slots before the mesh stage, and the wait for a tile's first quad
-  logic        [    PASS_W-1:0]                               be_ahead_r;
-  logic                                                       unit_mesh;
-  logic                                                       first_gen;
-  logic                                                       mesh_wait_r;
-  logic                                                       mesh_wait;
-
   // decision terms
   logic        [  NUM_EYES-1:0]                               due;
   logic        [  NUM_EYES-1:0]                               slice_start;
@@ -171,7 +161,6 @@ module slr_sched
   logic                                                       tile_end;
   logic                                                       job_end;
   logic                                                       be_can_gen;
-  logic                                                       be_stop;
   logic        [   COORD_W-1:0]                               dst_x;
   logic        [   COORD_W-1:0]                               dst_y;
   logic                                                       rt_last;
@@ -297,8 +286,7 @@ module slr_sched
     job_end = tile_end && (pos.tile_x == last_tile_x) && (pos.tile_y == last_tile_y);
     dst_x = {pos.tile_x, pos.quad_x, 1'b0};
     dst_y = {pos.tile_y, pos.quad_y, 1'b0};
-    be_stop = !runnable[unit_ctx_r] || !credit_ok[unit_ctx_r] || i_wb_hold[unit_ctx_r];
-    be_can_gen = !be_stop && !mesh_wait_r;
+    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r] && !i_wb_hold[unit_ctx_r];
 
     pos_nxt = pos;
     if (pos.quad_x != last_quad_x) begin
@@ -321,13 +309,10 @@ module slr_sched
 
   assign rt_last = (rt_x_r + QUAD_STEP >= i_glb.width);
 
-  // A tile waiting for its first quad keeps the walker unless an eye is due,
-  // so that the quads after it do not count as a resume.
+  // step the current unit
   always_comb begin
     gen = adv && unit_active_r && (!unit_be_r || be_can_gen);
-    unit_end = adv && unit_active_r
-               && (unit_be_r ? (be_stop || (mesh_wait_r && (rt_ok != '0)) || (be_can_gen && tile_end))
-                             : rt_last);
+    unit_end = adv && unit_active_r && (unit_be_r ? (!be_can_gen || tile_end) : rt_last);
     decide = adv && (!unit_active_r || unit_end);
   end
 
@@ -430,12 +415,6 @@ module slr_sched
       end
     end
 
-    // no tile starts while a first quad waits for its vertices
-    if (mesh_wait) begin
-      be_turn  = 1'b0;
-      be_visit = '0;
-    end
-
     // A context out of credits keeps its turn and the others wait. Passing the
     // turn on would hand each returned credit to whichever context owns it,
     // so the shares would follow the retires instead of the weights.
@@ -485,37 +464,6 @@ module slr_sched
     end
   end
 
-  // Issue the first quad of a writeback tile, or of a tile that resumes, on
-  // its own when its eye has a mesh layer. The mesh stage sets that quad aside
-  // until the tile's vertices are in, and later quads must not pass it.
-  always_comb begin
-    unit_mesh = 1'b0;
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (i_bind[unit_eye_r][unit_bind_bank_r][l].enable
-          && i_bind[unit_eye_r][unit_bind_bank_r][l].mesh_mode) begin
-        unit_mesh = 1'b1;
-      end
-    end
-    first_gen = gen && unit_be_r && unit_first_r && unit_mesh;
-    mesh_wait = mesh_wait_r || first_gen;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      be_ahead_r  <= '0;
-      mesh_wait_r <= 1'b0;
-    end else begin
-      be_ahead_r <= be_ahead_r + ((push && s1_cover.quad.be) ? PASS_W'(s1_count) : '0)
-                    - PASS_W'(i_be_pass);
-      if (first_gen) begin
-        mesh_wait_r <= 1'b1;
-      end else if (!(s0_valid_r && s0_quad_r.be) && !(s1_valid && s1_cover.quad.be)
-                   && (be_ahead_r == '0)) begin
-        mesh_wait_r <= 1'b0;
-      end
-    end
-  end
-
   assign o_pose_flip[0] = decide && rt_pick && !rt_eye && slice_start[0] && i_pose_pending[0];
   assign o_pose_flip[1] = decide && rt_pick && rt_eye && slice_start[1] && i_pose_pending[1];
 
@@ -541,7 +489,6 @@ module slr_sched
       unit_tag_r <= '0;
       unit_pose_bank_r <= '0;
       unit_bind_bank_r <= '0;
-      unit_first_r <= 1'b0;
       rt_x_r <= '0;
       rt_y_r <= '0;
       tie_eye_r <= 1'b0;
@@ -549,9 +496,6 @@ module slr_sched
       s0_valid_r <= gen;
       if (gen && !unit_be_r) begin
         rt_x_r <= rt_x_r + QUAD_STEP;
-      end
-      if (gen) begin
-        unit_first_r <= 1'b0;
       end
       if (decide) begin
         unit_active_r <= rt_pick ? !late[rt_eye] : be_pick;
@@ -579,7 +523,6 @@ module slr_sched
           unit_tag_r <= i_job[be_ctx].tag;
           unit_pose_bank_r <= be_bank;
           unit_bind_bank_r <= be_bank;
-          unit_first_r <= 1'b1;
         end
       end
     end
@@ -976,10 +919,6 @@ module slr_sched
   a_pf_done_expected_1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pf_done[1] |-> (pf_state_r[1] == PF_SENT));
-  a_be_pass_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_pass |-> (be_ahead_r != '0));
-  a_first_quad_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mesh_wait_r |-> !(gen && unit_be_r));
   a_one_unit_quad :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen |-> unit_active_r);
 

@@ -140,7 +140,6 @@ module slr_top
   logic                              slot_valid;
   logic                              slot_ready;
   slot_t                             slot;
-  logic                              be_pass;
   logic                              mesh_valid;
   logic                              mesh_ready;
   mesh_out_t                         mesh_out;
@@ -291,7 +290,6 @@ module slr_top
     .o_slot_valid     (slot_valid),
     .i_slot_ready     (slot_ready),
     .o_slot           (slot),
-    .i_be_pass        (be_pass),
     .i_retire_valid   (retire_valid),
     .i_retire         (retire),
     .i_job            (job),
@@ -317,7 +315,6 @@ module slr_top
     .i_slot_valid     (slot_valid),
     .o_slot_ready     (slot_ready),
     .i_slot           (slot),
-    .o_be_pass        (be_pass),
     .o_out_valid      (mesh_valid),
     .i_out_ready      (mesh_ready),
     .o_out            (mesh_out),

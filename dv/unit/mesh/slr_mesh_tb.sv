@@ -60,7 +60,6 @@ module slr_mesh_tb;
   logic                           rd_rsp_valid;
   logic                           rd_rsp_ready;
   rd_rsp_t                        rd_rsp;
-  logic                           be_pass;
 
   always #1 clk = ~clk;
 
@@ -79,7 +78,6 @@ module slr_mesh_tb;
       .i_slot_valid  (in_valid),
       .o_slot_ready  (in_ready),
       .i_slot        (in_slot),
-      .o_be_pass     (be_pass),
       .o_out_valid   (out_valid),
       .i_out_ready   (out_ready),
       .o_out         (out),
@@ -134,16 +132,6 @@ module slr_mesh_tb;
   int              be_tiles_done;
   slot_t           slot_q       [$];
 
-  // writeback bursts as the scheduler issues them: the first quad alone, the
-  // rest once every writeback slot has passed the mesh stage
-  int              be_rest;
-  int              be_rest_index;
-  bit              be_first_wait;
-  int              be_ahead;
-  int              be_overtaken;
-  int              last_stream;
-  bit              last_in_quad;
-
   // counters and checks
   int              errors;
   longint          cyc;
@@ -157,10 +145,6 @@ module slr_mesh_tb;
   int              released_expected;
   int              reads;
   int              read_errors;
-  int              row_beats_checked;
-  int              mesh_eye       [longint unsigned];
-  int              frame_epoch    [NUM_EYES];
-  int              vertex_epoch   [longint unsigned];
   int              slice_waits;
   int              count_waits;
   int              be_pending     [NUM_CTX];
@@ -238,7 +222,6 @@ module slr_mesh_tb;
     b.fmt = ($urandom_range(0, 3) == 0) ? FMT_YUV420 : FMT_RGBA8;
     if (enable && mesh_mode && slot_owner[NUM_LAYERS*eye+layer].valid) begin
       b.mesh_base = ADDR_W'(new_region(ctx, 1'b0));
-      mesh_eye[longint'(b.mesh_base)] = eye;
       write_mesh(b.mesh_base);
     end else begin
       b.mesh_base = ADDR_W'(new_region(ctx, 1'b1));
@@ -404,15 +387,17 @@ module slr_mesh_tb;
   endtask
 
   // some quads of a writeback job, never past the end of its tile
-  task automatic push_be_quads(int index, inout int count);
+  task automatic push_be_quads(int index);
     int dst_w;
     int dst_h;
     int tiles_x;
     int tiles_y;
+    int count;
     dst_w = width >> be_jobs[index].scale;
     dst_h = height >> be_jobs[index].scale;
     tiles_x = (dst_w + 15) / 16;
     tiles_y = (dst_h + 15) / 16;
+    count = $urandom_range(1, 64);
     while (count > 0) begin
       int tile_x;
       int tile_y;
@@ -495,9 +480,6 @@ module slr_mesh_tb;
                 end
                 commit_bank[e] = bank;
               end
-              if (frame_start) begin
-                frame_epoch[e]++;
-              end
               pf_valid <= 1'b1;
               pf_req.eye <= 1'(e);
               pf_req.slice <= 8'(pf_slice[e]);
@@ -544,31 +526,9 @@ module slr_mesh_tb;
             row_y[pick] = 0;
             frames_done[pick]++;
           end
-        end else if (use_be && (be_tiles_done < be_tiles_target) && !be_first_wait) begin
-          int one;
-          if (be_rest == 0) begin
-            be_rest = $urandom_range(1, 64);
-            be_rest_index = $urandom_range(0, 1);
-            one = 1;
-            be_rest--;
-            push_be_quads(be_rest_index, one);
-            if (be_jobs[be_rest_index].quad == 0) begin
-              be_rest = 0;
-            end
-            be_first_wait = 1'b1;
-          end else begin
-            push_be_quads(be_rest_index, be_rest);
-            be_rest = 0;
-          end
+        end else if (use_be && (be_tiles_done < be_tiles_target)) begin
+          push_be_quads($urandom_range(0, 1));
         end
-      end
-      if (be_first_wait && (be_ahead == 0)) begin
-        bit queued;
-        queued = 1'b0;
-        foreach (slot_q[k]) begin
-          queued |= slot_q[k].be;
-        end
-        be_first_wait = queued;
       end
 
       // offer queued slots
@@ -576,13 +536,8 @@ module slr_mesh_tb;
         exp_q.push_back(in_slot);
         if (in_slot.be) begin
           be_pending[in_slot.ctx]++;
-          be_ahead++;
         end
         sent++;
-      end
-      if (be_pass) begin
-        check(be_ahead > 0, "writeback pass without a writeback slot");
-        be_ahead--;
       end
       if (!in_valid || in_ready) begin
         if ((slot_q.size() != 0) && ($urandom_range(0, 99) < in_pct)) begin
@@ -632,23 +587,6 @@ module slr_mesh_tb;
         end
         if (active_valid) begin
           check(active.tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
-        end
-        // A display vertex is read once a frame, since each slice keeps the
-        // lower row of the slice before it. Read errors force rereads.
-        if (rd_req.rt && found && !inject_err) begin
-          int eye;
-          eye = mesh_eye.exists(region.base) ? mesh_eye[region.base] : -1;
-          check(eye >= 0, $sformatf("display mesh read at 0x%0h in no eye's mesh", r.addr));
-          for (int k = 0; k < r.beats; k++) begin
-            longint unsigned vertex;
-            vertex = r.addr + 32 * longint'(k);
-            if (eye >= 0) begin
-              check(!(vertex_epoch.exists(vertex) && (vertex_epoch[vertex] == frame_epoch[eye])),
-                    $sformatf("vertex at 0x%0h of eye %0d read twice in one frame", vertex, eye));
-              vertex_epoch[vertex] = frame_epoch[eye];
-              row_beats_checked++;
-            end
-          end
         end
         pending.push_back(r);
         reads++;
@@ -707,29 +645,7 @@ module slr_mesh_tb;
         bit    release_want;
         bind_t b;
         bit    mesh_slot;
-        int    stream;
-        int    index;
-
-        // Order holds within the display stream of each eye and within the
-        // writeback stream, and streams change only at quad boundaries.
-        stream = out.slot.be ? NUM_EYES : int'(out.slot.eye);
-        check(!last_in_quad || (stream == last_stream),
-              $sformatf("stream %0d cuts into a quad of stream %0d", stream, last_stream));
-        last_stream = stream;
-        last_in_quad = !out.slot.last;
-        index = 0;
-        while ((index < exp_q.size() - 1)
-               && ((exp_q[index].be ? NUM_EYES : int'(exp_q[index].eye)) != stream)) begin
-          index++;
-        end
-        for (int k = 0; k < index; k++) begin
-          if (exp_q[k].be && !out.slot.be) begin
-            be_overtaken++;
-            break;
-          end
-        end
-        s = exp_q[index];
-        exp_q.delete(index);
+        s = exp_q.pop_front();
         bank_slots[s.eye][s.bind_bank]--;
         if (s.be) begin
           be_pending[s.ctx]--;
@@ -807,10 +723,6 @@ module slr_mesh_tb;
     for (int k = 0; k < 2; k++) begin
       be_jobs[k].quad = 0;
     end
-    be_rest = 0;
-    be_first_wait = 1'b0;
-    be_ahead = 0;
-    last_in_quad = 1'b0;
     in_valid <= 1'b0;
     pf_valid <= 1'b0;
     rd_rsp_valid <= 1'b0;
@@ -869,13 +781,11 @@ module slr_mesh_tb;
     mesh_checked = 0;
     centre_checked = 0;
     be_mesh_checked = 0;
-    be_overtaken = 0;
     saturated = 0;
     released_seen = 0;
     released_expected = 0;
     reads = 0;
     read_errors = 0;
-    row_beats_checked = 0;
     slice_waits = 0;
     count_waits = 0;
     tie_eye = 0;
@@ -885,7 +795,6 @@ module slr_mesh_tb;
     inject_err = 1'b0;
     for (int e = 0; e < NUM_EYES; e++) begin
       frames_done[e] = 0;
-      frame_epoch[e] = 1;
       frame_bank[e] = 1;
       commit_bank[e] = 1;
       bound[e] = 1'b0;
@@ -1047,17 +956,11 @@ module slr_mesh_tb;
       check(mesh_checked > 0, "no mesh slot was checked");
       check(saturated > 0, "no position saturated");
       check(reads > 0, "no mesh was read");
-      if (!inject_err) begin
-        check(row_beats_checked > 0, "no display vertex read was checked for rereads");
-      end
     end else begin
       check(reads == 0, "a mesh was read with no layer in mesh mode");
     end
     if (use_be && use_mesh_layers) begin
       check(be_mesh_checked > 0, "no writeback mesh slot was checked");
-    end
-    if (test_name == "mesh_be") begin
-      check(be_overtaken > 0, "no display slot passed a writeback quad waiting for its vertices");
     end
     if (inject_err) begin
       check(read_errors > 0, "no read returned an error");
@@ -1066,10 +969,8 @@ module slr_mesh_tb;
     check(released_seen == released_expected, "released slots differ from the failed rows");
     $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots, %0d saturated values",
              mesh_checked, be_mesh_checked, centre_checked, saturated);
-    $display("%0d reads, %0d with errors, %0d display vertex beats checked for rereads", reads,
-             read_errors, row_beats_checked);
-    $display("%0d display slots passed a waiting writeback quad", be_overtaken);
-    $display("%0d slots released, %0d errors", released_seen, errors);
+    $display("%0d reads, %0d with errors, %0d slots released, %0d errors", reads, read_errors,
+             released_seen, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -40,7 +40,6 @@ module slr_sched_tb;
   logic      [      NUM_EYES-1:0]       pf_done;
   logic                                 slot_valid;
   logic                                 slot_ready;
-  logic                                 be_pass;
   slot_t                                slot;
   logic                                 retire_valid;
   slot_t                                retire;
@@ -80,7 +79,6 @@ module slr_sched_tb;
       .o_slot_valid    (slot_valid),
       .i_slot_ready    (slot_ready),
       .o_slot          (slot),
-      .i_be_pass       (be_pass),
       .i_retire_valid  (retire_valid),
       .i_retire        (retire),
       .i_job           (job),
@@ -96,24 +94,11 @@ module slr_sched_tb;
   longint                                     cyc;
   int unsigned                                rng;
   bit                                         models_on;
-  bit                                         mesh_on = 1'b0;
   int                                         ready_pct;
   int                                         retire_max;
   int                                         consume_pct;
   bit                                         consume_auto;
   bit                                         be_on;
-
-  // mesh stage model: a writeback slot whose tile is not in the box waits,
-  // with the writeback slots behind it, while display slots go on
-  typedef logic [1+SET_BANK_W+CTX_W+2+2*(COORD_W-4)-1:0] tile_key_t;
-  tile_key_t                                  box_key;
-  bit                                         box_valid;
-  int                                         park_slots;
-  slot_t                                      park_head;
-  longint                                     park_due;
-  int                                         pass_ready;
-  int                                         parks_seen;
-  int                                         rt_while_parked;
   longint                                     retire_hold_until;
   bit                                         job_fixed;
   int                                         total_cycles = 0;
@@ -618,19 +603,6 @@ module slr_sched_tb;
     end
   end
 
-  function automatic tile_key_t tile_key(slot_t s);
-    return {s.eye, s.bind_bank, s.ctx, s.scale, s.x[COORD_W-1:4], s.y[COORD_W-1:4]};
-  endfunction
-
-  function automatic bit eye_mesh(slot_t s);
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (bind_cfg[s.eye][s.bind_bank][l].enable && bind_cfg[s.eye][s.bind_bank][l].mesh_mode) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   // stimulus models, all random draws in one block in a fixed order
   always @(posedge clk) begin
     if (!rst_n || !models_on) begin
@@ -638,44 +610,7 @@ module slr_sched_tb;
       retire_valid <= 1'b0;
       pf_ready <= 1'b0;
       pf_done <= '0;
-      be_pass <= 1'b0;
-      box_valid = 1'b0;
-      park_slots = 0;
-      pass_ready = 0;
     end else begin
-      // park writeback slots of a tile the box does not hold, pass the others
-      if (slot_valid && slot_ready && slot.be) begin
-        bit tile_first;
-        tile_first = slot.first && (slot.x[3:0] == '0) && (slot.y[3:0] == '0);
-        if (park_slots > 0) begin
-          check(!slot.first && (slot.x == park_head.x) && (slot.y == park_head.y)
-                && (slot.ctx == park_head.ctx),
-                $sformatf("writeback slot %s issued behind a parked quad", slot_str(slot)));
-          park_slots++;
-        end else if (slot.first && eye_mesh(slot)
-                     && (tile_first || !box_valid || (tile_key(slot) != box_key))) begin
-          park_slots = 1;
-          park_head = slot;
-          park_due = cyc + longint'(urange(4, 80));
-          parks_seen++;
-        end else begin
-          pass_ready++;
-        end
-      end
-      if (slot_valid && slot_ready && !slot.be && (park_slots > 0)) begin
-        rt_while_parked++;
-      end
-      if ((park_slots > 0) && (cyc >= park_due)) begin
-        box_key = tile_key(park_head);
-        box_valid = 1'b1;
-        pass_ready += park_slots;
-        park_slots = 0;
-      end
-      be_pass <= (pass_ready > 0);
-      if (pass_ready > 0) begin
-        pass_ready--;
-      end
-
       // retire in issue order after a random delay
       if (slot_valid && slot_ready) begin
         flight_t f;
@@ -921,7 +856,6 @@ module slr_sched_tb;
     bind_cfg[0][0][1] = layer_bind(1, FMT_YUV420, 0);
     bind_cfg[0][0][2] = layer_bind(1, FMT_RGBA8, 0);
     bind_cfg[0][0][3] = layer_bind(1, FMT_RGBA8, 1);
-    bind_cfg[0][0][2].mesh_mode = mesh_on;
     // eye 1: disabled base, halted owner, empty rectangle, no owner
     pose[1][0][0] = rect(0, 0, WIDTH, HEIGHT);
     pose[1][0][1] = rect(0, 0, WIDTH, 16);
@@ -1051,7 +985,6 @@ module slr_sched_tb;
   endfunction
 
   task automatic test_walker();
-    mesh_on = 1'b1;
     start_pass(32'h1234_5678);
     ready_pct = 70;
     retire_max = 220;
@@ -1077,41 +1010,25 @@ module slr_sched_tb;
         (seen_yuv > 0) && (seen_rt_fill > 0) && (seen_be_fill > 0) && (seen_rt_bg > 0)
           && (seen_be_bg > 0) && (seen_partial > 0) && (seen_switch > 0),
         "a walker case did not occur");
-    $display("mesh stage model: %0d writeback quads parked, %0d display slots issued while one was",
-             parks_seen, rt_while_parked);
-    check((parks_seen > 0) && (rt_while_parked > 0),
-          "no display slot was issued while a writeback quad waited for its tile");
-
-    // Take eye 0 out of mesh mode, so that the throttled context below is
-    // timed against tiles that do not wait for vertices.
-    @(posedge clk);
-    for (int b = 0; b < SET_BANKS; b++) begin
-      bind_cfg[0][b][2].mesh_mode <= 1'b0;
-    end
-    bind_shadow[0][2].mesh_mode = 1'b0;
 
     // hold the retires of context 5 so that it runs out of credits mid-job
     begin
       int frames_before[NUM_EYES];
-      int slots_before [ NUM_CTX];
       int jobs_before  [ NUM_CTX];
       frames_before = frames_done;
-      slots_before  = issued_slots;
+      jobs_before   = jobs_done;
       while ((!job_live[5] || (be_quads[5].size() < 100)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
       held_ctx = 5;
       run_cycles(6000);
-      $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d, slots of contexts 6 and 7 meanwhile %0d/%0d",
-               peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
-               issued_slots[6] - slots_before[6], issued_slots[7] - slots_before[7]);
+      $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d",
+               peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7]);
       $fflush();
       check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
       check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
             "display stalled behind a throttled context");
-      // a job can outlast the window, so progress is counted in slots, at
-      // least a tile's worth each
-      check((issued_slots[6] - slots_before[6] >= 64) && (issued_slots[7] - slots_before[7] >= 64),
+      check((jobs_done[6] > jobs_before[6]) && (jobs_done[7] > jobs_before[7]),
             "writeback stalled behind a throttled context");
       held_ctx = -1;
       jobs_before = jobs_done;
@@ -1463,8 +1380,6 @@ module slr_sched_tb;
   initial begin
     errors = 0;
     cyc = 0;
-    parks_seen = 0;
-    rt_while_parked = 0;
     quads_checked = 0;
     slots_checked = 0;
     order_checks = 0;
