@@ -57,7 +57,8 @@ First review
      - A tile out of credits is suspended at a quad boundary and resumed
        later.
      - sched_walker (a context starved of credits while display and other
-       contexts go on). The bounded-grant proof is not yet built.
+       contexts go on), and the row pair grant proof of ``make formal``
+       (a bounded check of 16 walker steps).
    * - Layer coverage cannot be decided at the walker because the pose is
        latched downstream, and issuing every layer on every quad costs
        124% of the slot rate.
@@ -88,8 +89,7 @@ First review
      - One real-time queue and one sharpen instance per eye, interleaved
        at quad boundaries.
      - top_latency (the other eye's lines missing, 270 cycles) and
-       top_latency_pose (a pose per slice), which measures 347 cycles on
-       eye 1 and is a listed known failure.
+       top_latency_pose (a pose per slice, 281 cycles worst on eye 1).
    * - After a block reset, responses to reads and writes issued before
        it match new requests on the same IDs.
      - high
@@ -174,9 +174,13 @@ Second review
 Third review
 ------------
 
-The shared MSHRs and lendable-ID shares, writeback staging, the kept
-vertex rows with writeback quads set aside in the mesh stage, and the
-10-bit texel fractions were reviewed from the specification alone. The
+The shared MSHRs and lendable-ID shares, writeback staging and the 10-bit
+texel fractions were reviewed from the specification alone. A design that
+kept each vertex row for the next slice and set writeback quads aside in
+the mesh stage was reviewed too, and then withdrawn after its top-level
+fault tests failed. Its two faults (a kept row whose responses a halt
+drops is never read again, and a throttled context holding the shared
+limit of vertex reads) are left for that design's return. The
 faults below are open except where the fix column says otherwise. The
 fix column gives the proposed change, which is not yet in the
 specification or the RTL, and each open case is in the README's
@@ -248,21 +252,3 @@ writeback quad.
        target 4 assumes.
      - Not built. ``top_be_shares`` with write latency held at 400
        cycles.
-   * - A halt drops the responses of a kept vertex row in flight, and a
-       reset ending within the same slice leaves the owner running. The
-       next slice then uses stale vertices or waits for ever, and the row
-       is kept for the slice after.
-     - high
-     - A row is valid only when all its beats arrived with OKAY, and a
-       halt or reset invalidates the owner's rows.
-     - Not built. A mesh_rt case and a top-level mesh test with a halt
-       mid-read and a quick reset.
-   * - A context throttled to 64 bytes/us holds the shared limit of eight
-       writeback vertex reads for about 18,000 cycles per tile, so other
-       contexts' mesh-mode tiles stall. The number of quads that can be
-       set aside is not stated.
-     - medium
-     - Eight vertex reads and one set-aside quad per context, and a
-       vertex read issued only when the bucket lets it leave at once.
-     - Not built. A ``top_weak_be_lock`` variant with both writeback
-       layers in mesh mode.

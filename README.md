@@ -49,6 +49,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` in Verilator 5.052; `TESTS="a b"` selects some |
 | `make formal` | the SymbiYosys proofs of `dv/formal` at small sizes, each failing on any result but PASS; sizes, depths and times are in `doc/test_plan.rst` |
+| `make coverage` | every test in a build with line, branch and cover-point counters, then a report against 90% (outside CI, see known issues) |
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
@@ -74,8 +75,7 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer with each vertex row read once a frame, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
-| Writeback quads set aside in the mesh stage while their tile's vertices are read, with display slots passing them | built, unit tests only (`mesh_be`, `sched_walker`) |
+| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
@@ -83,7 +83,7 @@ cache has a testbench of its own.
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
-| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested in the output unit only (`out_writeback`) |
+| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested (`out_writeback`, `top_weak_*`, `top_wb_hold_release`) |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
 | Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
@@ -95,7 +95,8 @@ target is named:
 | Channels within 1 LSB of the floating-point model, homography warps, two layers, sharpen | 99.5% | 100% (smallest share) | `model_vs_float`, `model_vs_float_mix` |
 | Channels within 1 LSB, YUV case of odd size | 99.5% | 100% | `model_vs_float_mix` |
 | Channels within 1 LSB, mesh cases | 99.5% | 99.91% red of the colour mesh, 99.89% red of the barrel mesh, 100% smooth mesh | `model_vs_float`, `model_vs_float_mesh` |
-| Channels within 1 LSB, design YUV frames with saturated chroma, u and v at 8 fraction bits (not yet measured at 10) | 99.5% | 96.48% and 96.57% on blue | `top_yuv420`, `top_yuv420_sited` |
+| Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 100% | `top_yuv420`, `top_yuv420_sited` |
+| Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 87.29% and 95.00% on blue, max 2.43 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
@@ -121,58 +122,45 @@ Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
 - Display throughput misses target 1. At the reference load, slices through
-  the quad rows take longer than the 26,672 cycles of a sink slice,
-  so both eyes underrun (`top_target1_short`, `make target1`). The texel
-  cache fills a 64-byte line with two single-beat reads, one per texel row.
-  The `make target1` figures, and those of `top_bytes_10deg`,
-  `top_lead_floor` and `top_be_shares` in the table above, were measured
-  while each bank had its own eight MSHRs and one real-time context could
-  take every lendable read ID, and have not been measured since.
+  the quad rows take longer than the 26,672 cycles of a sink slice, so both
+  eyes underrun (`top_target1_short`, `make target1`). Sharing the 128
+  MSHRs across the banks and giving each real-time context a share of the
+  lendable read IDs raised the filled beats of `top_target1_short` from
+  72,500 to 88,400 of 138,240 per eye. The `make target1` figures were
+  measured before that change and have not been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
   not start, while its eye underruns on miss throughput (`top_lead_floor`).
-- Best-effort writeback makes the displays underrun (8,210 beats in the
-  200,000-cycle window of `top_be_shares`, whose shares meet 1:2:4). When
-  retires limit the rate, a context waiting for its own credits keeps its
-  turn and so lowers the other contexts' writeback rate. In addition a DECERR context moves the others' write bursts by up
-  to 18%, and a context thrashing at 8x minification stops best-effort work
-  (`top_be_decerr`, `top_be_thrash`). Three writeback jobs with late write
-  responses make output 1 underrun by 29 beats (`top_wb_errors`).
-- YUV layers with saturated chroma missed the 99.5% share on blue while u,
-  v and the chroma point were truncated to 1/256 texel under a Cb gain of
-  about 2.1 (`top_yuv420`, `top_yuv420_sited`). Since u and v carry 10
-  fraction bits, of the top-level tests only `top_latency`, `top_decerr`,
-  `top_bytes_0deg` and `top_bytes_10deg` have been run, and they pass with
-  the figures above. The frame tests of `dv/top/tb.f` have not been run.
+- Best-effort writeback makes the displays underrun in the target 4 runs
+  (`top_be_shares`, `top_be_decerr`, `top_be_thrash`), and three writeback
+  jobs with late write responses make output 1 underrun by 32 beats
+  (`top_wb_errors`). Their figures are in `dv/known_failures.list`.
+- Target 3 is missed on blue in the design frames of the reference barrel
+  mesh (87.29% within 1 LSB, max 2.43 LSB) and of a mesh with per-channel
+  offsets (95.00%), which equal the bit-exact model, so the loss comes from
+  the specified mesh arithmetic (`top_mesh_float`, `top_mesh_ca_float`).
 - With mesh-mode base layers at the target 1 load, frame 1 reaches the
   line FIFO after its scan begins, so nearly every beat is underrun fill
   and the writeback contexts write nothing (`top_target1_mesh_short`,
-  `make target1_mesh`). These figures were measured before each vertex row
-  was kept for the next slice and before writeback quads were set aside in
-  the mesh stage, and neither run has been repeated since.
-- The top-level tests (`top_mesh_*`, `top_latency`, `top_latency_pose`,
-  `top_target1_mesh_short`, `top_wb_*`, `top_be_*`) have not been run on
-  the mesh stage that sets writeback quads aside, nor on the kept vertex
-  rows. Only the unit tests `mesh_*` and `sched_*` cover them.
-- A writeback vertex read that waits at the input of its context's full
-  read queue still holds the mesh read port, so a display slice's vertex
-  rows can wait behind that one read. A writeback job gives way to a display
-  slice only between vertex rows. No test times this.
+  `make target1_mesh`).
+- A writeback tile of a mesh-mode layer holds the slot path, display slots
+  included, while its vertices are read, so a slow best-effort context
+  delays display slots. Each vertex row is read twice, once by each slice
+  that uses it. A design that kept each row for the next slice and set
+  writeback quads aside in the mesh stage passed its unit tests but broke
+  mesh read fault containment at the top level (`top_mesh_slverr`,
+  `top_mesh_decerr`), and was withdrawn.
+- Open faults of the third review in `doc/design_review.rst`: limited
+  real-time contexts can hold all shared MSHRs, an ID share of one caps a
+  context below the base layer's bandwidth without raising
+  `o_ctx_limited`, a pass that allocates over several cycles can pin its
+  own lines twice, a held writeback job keeps its capture and can freeze a
+  binding commit after 32 key steps, and the write cap of 32 bursts limits
+  a weight-4 context at 400 cycles of write latency. None has a test yet.
 - A best-effort quad that starts leaving its queue before its last pass is
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
   Neither has a test.
-- The writeback staging, write cap and hold have been run in the output
-  unit's testbench only. The scheduler's testbench ties its hold input
-  low, so the suspension of a held tile has no test yet. In the output
-  unit a context whose write responses are held reaches 32 outstanding
-  bursts while another context has a quad taken in every cycle (702 of
-  702), and the shared stream refuses no quad in the whole run
-  (`out_writeback`). The top-level tests have not been run on this design,
-  so the figures of `top_be_shares`, `top_be_decerr`, `top_be_thrash`,
-  `top_wb_errors` and `top_target1_short` in this file were measured
-  before the staging, and whether a held context leaves the displays
-  running at the top level is not yet measured.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified. During an owner change a mesh quad of the
@@ -181,9 +169,10 @@ listed in `dv/known_failures.list`.
   after 73 minutes in fine synthesis, because the design is over a million
   cells (`slr_xform` alone has 442,000), so whole-chip WNS, TNS, area and
   macro count are unmeasured. Unit runs of the same flow and SDC met
-  450 MHz for `slr_axi_rd` (+46.7 ps worst slack after its tracker was
-  registered), `slr_xform` (+451 ps) and one `slr_pdiv` lane (+833 ps).
-  No layout (`make pnr`) or gate-level simulation has been run.
+  450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its ID lists were
+  deepened to 64 reads and the lendable-ID share was added), `slr_xform`
+  (+451 ps) and one `slr_pdiv` lane (+833 ps). No layout (`make pnr`) or
+  gate-level simulation has been run.
 - Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
   and 23 are proved equivalent, rows 5 and 30 are waived with the reasons
   in `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
@@ -193,9 +182,12 @@ listed in `dv/known_failures.list`.
 - The top-level checks can read `UNDERRUN_CNT` one above the sink's count
   of fill beats when underruns continue to the end of a run, which adds an
   error only to runs that already fail on underruns.
-- SymbiYosys proofs of the three stated properties are not built.
-- No full `make coverage` run has completed yet, so the figures for RTL
-  lines, branches and cover points against the 90% target are unmeasured.
-  The coverage build of `tb_top` compiles one generated C++ file of about
-  15 MB, which holds the testbench's inlined test tasks, and on a loaded
-  machine that file alone took over an hour.
+- `make formal` proves the context reset drain bound and the MSHR fill
+  ownership by k-induction, and the read master's routing (10 cycles) and
+  the display row pair grant (16 walker steps) by bounded checks only.
+- `make coverage` is not part of CI, because no whole run of it has
+  completed, so the figures for RTL lines, branches and cover points
+  against the 90% target are unmeasured.
+- CI takes longer than half an hour. Most of it is the C++ compile of the
+  top-level testbench, now split into three builds (`dv/top/tb.f`,
+  `tb_iso.f`, `tb_edge.f`) that compile side by side.
