@@ -101,8 +101,8 @@ target is named:
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 88,319 and 88,458 of 138,240 filled, smallest lead -2.2 lines | `top_target1_short` |
-| Read bandwidth and bytes per output pixel at the target 1 load | none stated | 5.84 GB/s, 4.96 (5.09 with writeback) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 51,459 and 51,322 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
+| Read bandwidth at the target 1 load | none stated | 5.87 GB/s | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -125,8 +125,8 @@ listed in `dv/known_failures.list`.
   the quad rows take longer than the 26,672 cycles of a sink slice, so both
   eyes underrun (`top_target1_short`, `make target1`). Sharing the 128
   MSHRs across the banks and giving each real-time context a share of the
-  lendable read IDs raised the filled beats of `top_target1_short` from
-  72,500 to 88,400 of 138,240 per eye. The `make target1` figures were
+  lendable read IDs lowered the underrun beats of `top_target1_short` from
+  72,574 to 51,459 of 138,240 on eye 0. The `make target1` figures were
   measured before that change and have not been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
