@@ -177,8 +177,7 @@ Third review
 The shared MSHRs and lendable-ID shares, writeback staging and the 10-bit
 texel fractions were reviewed from the specification alone. A design that
 kept each vertex row for the next slice and set writeback quads aside in
-the mesh stage was reviewed too, and then withdrawn after its top-level
-fault tests failed. Its two faults (a kept row whose responses a halt
+the mesh stage was reviewed too, and then withdrawn from the tree. Its two faults (a kept row whose responses a halt
 drops is never read again, and a throttled context holding the shared
 limit of vertex reads) are left for that design's return. The
 faults below are open except where the fix column says otherwise. The

@@ -147,9 +147,15 @@ listed in `dv/known_failures.list`.
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
   that uses it. A design that kept each row for the next slice and set
-  writeback quads aside in the mesh stage passed its unit tests but broke
-  mesh read fault containment at the top level (`top_mesh_slverr`,
-  `top_mesh_decerr`), and was withdrawn.
+  writeback quads aside in the mesh stage passed its unit tests and was
+  withdrawn when `top_mesh_slverr` and `top_mesh_decerr` failed in its
+  top-level run, but those two fail without it as well.
+- Mesh read fault containment fails at the top level. After a mesh read
+  returns SLVERR or DECERR, 44 beats of frame 0 equal neither the running
+  nor the halted model of their slice (`top_mesh_slverr`,
+  `top_mesh_decerr`). Both passed before the shared MSHRs, the 10-bit
+  texel fractions and the writeback staging were merged, and the cause is
+  not yet found.
 - Open faults of the third review in `doc/design_review.rst`: limited
   real-time contexts can hold all shared MSHRs, an ID share of one caps a
   context below the base layer's bandwidth without raising
