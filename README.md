@@ -75,7 +75,7 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`); `top_mesh_slverr` and `top_mesh_decerr` fail |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
@@ -83,7 +83,7 @@ cache has a testbench of its own.
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
-| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested (`out_writeback`, `top_weak_*`, `top_wb_hold_release`) |
+| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested (`out_writeback`); the top-level tests `top_weak_*` and `top_wb_hold_release` fail on display underruns |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
 | Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
@@ -98,7 +98,7 @@ target is named:
 | Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 100% | `top_yuv420`, `top_yuv420_sited` |
 | Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 87.29% and 95.00% on blue, max 2.43 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
-| Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
+| Design frames against the bit-exact model | 0 LSB | 0 LSB, except `top_mesh_slverr`, `top_mesh_decerr` and `top_weak_mesh_owner` (known issues) | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 51,459 and 51,322 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
