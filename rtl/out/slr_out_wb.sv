@@ -297,22 +297,23 @@ module slr_out_wb
     end
   end
 
-  // merge the quads read into the row pair by quad column
-  always_comb begin
-    ld_merged = ld_first_r ? '0 : ld_data_r;
+  // place a quad in the row pair by its quad column
+  function automatic logic [WB_BEATS-1:0][AXI_DATA_W-1:0] place_quad(
+      logic [WB_BEATS-1:0][AXI_DATA_W-1:0] data, logic [2:0] column, wb_quad_t words);
     for (int q = 0; q < TILE_QUADS; q++) begin
-      if (rd_first.x[3:1] == 3'(q)) begin
-        ld_merged[q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {rd_first.words[1], rd_first.words[0]};
-        ld_merged[2+q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {rd_first.words[3], rd_first.words[2]};
+      if (column == 3'(q)) begin
+        data[q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {words[1], words[0]};
+        data[2+q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {words[3], words[2]};
       end
     end
+    return data;
+  endfunction
+
+  // merge the quads read into the row pair
+  always_comb begin
+    ld_merged = place_quad(ld_first_r ? '0 : ld_data_r, rd_first.x[3:1], rd_first.words);
     if (!rd_first.row_end) begin
-      for (int q = 0; q < TILE_QUADS; q++) begin
-        if (rd_second.x[3:1] == 3'(q)) begin
-          ld_merged[q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {rd_second.words[1], rd_second.words[0]};
-          ld_merged[2+q/4][(2*q%8)*TEXEL_W+:2*TEXEL_W] = {rd_second.words[3], rd_second.words[2]};
-        end
-      end
+      ld_merged = place_quad(ld_merged, rd_second.x[3:1], rd_second.words);
     end
   end
 
