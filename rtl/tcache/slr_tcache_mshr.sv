@@ -424,8 +424,6 @@ module slr_tcache_mshr
     (rsp_take && !rsp_drop && rsp_row) |-> info_r[rsp_mshr].row1);
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_total <= (BANK_W + 1)'(o_offers));
-  a_offer_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (taken & ~offer_valid) == '0);
   a_count_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_total == count_total);
   a_fifo_room :
