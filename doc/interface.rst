@@ -523,6 +523,12 @@ including those issued before the halt takes effect. A layer in mesh mode
 whose owner is halted or being reset when its rows are due is not read,
 and its quads in that slice or tile also get the fill colour.
 
+A quad of a layer in mesh mode that was issued before its slot was cleared
+by an owner change is sampled at the positions of the old binding's mesh,
+from the rows read for its slice or tile, as any other quad issued before
+the change completes with the old binding. A slice whose rows are read
+after the change reads none for the cleared slot.
+
 Contexts
 --------
 
