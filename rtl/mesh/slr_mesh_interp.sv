@@ -6,7 +6,7 @@ module slr_mesh_interp
 (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
-    // only the bindings' enable and mesh mode are used
+    // only the bindings' mesh mode is used
     /* verilator lint_off UNUSEDSIGNAL */
     input  bind_set_t                                            i_bind,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -110,8 +110,9 @@ module slr_mesh_interp
     frac_x = {tx1, tx0[4:0]};
     frac_y = {ty1, ty0[4:0]};
 
+    // Leave the enable bit out, because a slot cleared by an owner change
+    // loses it while quads issued before the change are still in flight.
     use_mesh = !s0_slot_r.bg && !s0_slot_r.fill
-               && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].enable
                && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].mesh_mode;
     slice_start = !s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x == '0)
                   && (s0_slot_r.y[CELL_LOG2-1:0] == '0);

@@ -97,6 +97,9 @@ module slr_mesh_tb;
   bit              rebind;
   bit              use_be;
   bit              inject_err;
+  bit              owner_clears;
+  int              clears;
+  int              cleared_checked;
   int              lat_min;
   int              lat_max;
   int              in_pct;
@@ -259,7 +262,7 @@ module slr_mesh_tb;
     ty = (2 * (int'(s.y) + p / 2) + 1) << scale;
     b = bind_cfg[s.eye][s.bind_bank][s.layer];
     sat = 1'b0;
-    if (s.bg || s.fill || !b.enable || !b.mesh_mode) begin
+    if (s.bg || s.fill || !b.mesh_mode) begin
       px = tx * 512;
       py = ty * 512;
     end else begin
@@ -307,7 +310,7 @@ module slr_mesh_tb;
   function automatic bit expect_released(slot_t s);
     bind_t b;
     b = bind_cfg[s.eye][s.bind_bank][s.layer];
-    if (!inject_err || s.bg || s.fill || !b.enable || !b.mesh_mode) begin
+    if (!inject_err || s.bg || s.fill || !b.mesh_mode) begin
       return 1'b0;
     end
     if ((int'(s.eye) != err_eye) || (int'(s.layer) != err_layer)) begin
@@ -490,6 +493,20 @@ module slr_mesh_tb;
         end
       end
 
+      // Clear a display slot as an owner change does, disabling it in both
+      // banks while its quads are queued and in flight.
+      if (owner_clears && ($urandom_range(0, 599) == 0)) begin
+        int e;
+        int l;
+        e = $urandom_range(0, NUM_EYES - 1);
+        l = $urandom_range(0, NUM_LAYERS - 1);
+        if (bind_cfg[e][frame_bank[e]][l].enable && bind_cfg[e][frame_bank[e]][l].mesh_mode) begin
+          bind_cfg[e][0][l].enable = 1'b0;
+          bind_cfg[e][1][l].enable = 1'b0;
+          clears++;
+        end
+      end
+
       if (slot_q.size() < queue_max) begin
         int  pick;
         bit  ready[NUM_EYES];
@@ -651,7 +668,7 @@ module slr_mesh_tb;
           be_pending[s.ctx]--;
         end
         b = bind_cfg[s.eye][s.bind_bank][s.layer];
-        mesh_slot = !s.bg && !s.fill && b.enable && b.mesh_mode;
+        mesh_slot = !s.bg && !s.fill && b.mesh_mode;
         release_want = expect_released(s);
         want_slot = s;
         want_slot.released = release_want;
@@ -682,6 +699,7 @@ module slr_mesh_tb;
           end
           if (mesh_slot) begin
             mesh_checked++;
+            cleared_checked += int'(!b.enable);
             be_mesh_checked += int'(s.be);
           end else begin
             centre_checked++;
@@ -793,6 +811,9 @@ module slr_mesh_tb;
     next_base = 64'h00_8123_4000;
     err_base = 0;
     inject_err = 1'b0;
+    owner_clears = 1'b0;
+    clears = 0;
+    cleared_checked = 0;
     for (int e = 0; e < NUM_EYES; e++) begin
       frames_done[e] = 0;
       frame_bank[e] = 1;
@@ -855,6 +876,12 @@ module slr_mesh_tb;
         use_be = 1'b1;
         be_tiles_target = 150;
         frames_target = 4;
+      end
+      "mesh_owner": begin
+        owner_clears = 1'b1;
+        frames_target = 8;
+        queue_max = 300;
+        out_pct = 30;
       end
       "mesh_err": begin
         inject_err = 1'b1;
@@ -961,6 +988,11 @@ module slr_mesh_tb;
     end
     if (use_be && use_mesh_layers) begin
       check(be_mesh_checked > 0, "no writeback mesh slot was checked");
+    end
+    if (owner_clears) begin
+      $display("%0d slots cleared, %0d mesh slots checked after their slot was cleared", clears,
+               cleared_checked);
+      check(cleared_checked > 0, "no mesh slot was in flight when its slot was cleared");
     end
     if (inject_err) begin
       check(read_errors > 0, "no read returned an error");
