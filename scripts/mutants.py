@@ -23,7 +23,7 @@ UNIT_TESTS = {
     "csr": "csr_regs csr_access csr_commit",
     "fault": "fault_unit",
     "sched": "sched_walker sched_walker_tall sched_commit sched_commit_small sched_slack sched_drr",
-    "mesh": "mesh_pos mesh_rt mesh_wide mesh_bank mesh_be mesh_err mesh_halt",
+    "mesh": "mesh_pos mesh_rt mesh_wide mesh_bank mesh_be mesh_err mesh_halt mesh_owner",
     "xform": "xform_unit",
     "pdiv": "pdiv_unit",
     "filt": "filt_unit",
