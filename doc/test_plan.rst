@@ -62,6 +62,9 @@ Unit tests
        of that layer whose slice or tile uses the failed rows
    * - ``mesh_halt``
      - no mesh read for a layer whose owner is halted or being reset
+   * - ``mesh_owner``
+     - display slots cleared at random while their quads are queued and in
+       flight, each such quad checked at the old binding's mesh positions
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
@@ -301,7 +304,9 @@ Top-level tests
        the source, off-panel mesh layers, address wrap, mesh turned on,
        moved and off at frame boundaries, writeback of a mesh layer
    * - ``top_mesh_slverr``, ``top_mesh_decerr``
-     - a failed mesh read faults the layer's owner only
+     - a failed mesh read faults the layer's owner only. In issue order,
+       slice 0 equals the running model and slice 3 the halted one, and
+       in between the fill colour starts at one quad and holds
    * - ``top_mesh_rate``, ``top_mesh_bytes_0deg``, ``top_mesh_bytes_10deg``
      - both outputs at one beat per clock in mesh and homography mode,
        read bytes per output pixel in mesh mode

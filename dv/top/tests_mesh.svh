@@ -376,7 +376,9 @@ task automatic test_mesh_rebind();
 endtask
 
 // A mesh read of ctx 1 answered with an error response. Vertex row 4 fails,
-// which slice 3 uses and which is read while slice 2 runs.
+// which slice 3 uses and which is read while slice 2 runs. Quads of slice 1
+// can still wait on ctx 1's texel reads when the error returns, and those
+// complete with the fill colour as any quad waiting on a faulted context.
 task automatic test_mesh_read_error(input bit [1:0] resp);
   hmat_t h;
   ref_eye_t cfg;
@@ -391,8 +393,11 @@ task automatic test_mesh_read_error(input bit [1:0] resp);
   longint unsigned err_lo;
   longint unsigned err_hi;
   int unsigned reads_after_halt;
-  int first_fill_slice = -1;
+  int first_fill_x = -1;
+  int first_fill_y = -1;
+  int fault_line = -1;
   int mixed = 0;
+  int late_run = 0;
   bit burst_found = 1'b0;
   localparam bit [7:0] SID0 = 8'h60;
   localparam bit [7:0] SID1 = 8'h61;
@@ -426,6 +431,15 @@ task automatic test_mesh_read_error(input bit [1:0] resp);
   cfg = env.active_cfg[0];
   cfg.ctx_halted[1] = 1'b1;
   env.render(0, cfg, pix_halt, prot_halt);
+
+  // note where the sink is when ctx 1 raises its interrupt
+  fork
+    begin
+      wait (ctx_irq[1] === 1'b1);
+      fault_line = sink0.line;
+      note($sformatf("ctx 1 interrupt while the sink sends line %0d", fault_line));
+    end
+  join_none
 
   // run the first frame, which takes the fault
   run_frames(1, .hz(120));
@@ -465,37 +479,54 @@ task automatic test_mesh_read_error(input bit [1:0] resp);
     env.check_fail($sformatf("o_ctx_irq is %08b, expected only ctx 1", ctx_irq));
   end
 
-  // Slices 0 and 1 are unaffected, slice 2 may turn to fill from any quad on
-  // and slice 3 uses the failed row.
+  // Walk the quads in issue order. Slice 0 runs and slice 3 is filled. In
+  // between, the fill may start at any quad and, once shown, holds.
   env.checks_done++;
   if (!sink0.get_frame(0, seen)) begin
     env.check_fail("frame 0 is not held by the sink");
   end else begin
-    for (int y = 0; y < 64; y++) begin
+    for (int y = 0; y < 64; y += 2) begin
       for (int x = 0; x < 64; x += 2) begin
-        int i = 64 * y + x;
-        bit fill = seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color;
-        bit run = seen[i] == pix_run[i] && seen[i + 1] == pix_run[i + 1];
-        bit halt = seen[i] == pix_halt[i] && seen[i + 1] == pix_halt[i + 1];
-        if (fill) continue;
-        if (halt && !run && first_fill_slice < 0) first_fill_slice = y / 16;
-        if (y < 32 && !run) begin
+        bit run = 1'b1;
+        bit halt = 1'b1;
+        bit shown = 1'b0;
+        for (int row = 0; row < 2; row++) begin
+          int i = 64 * (y + row) + x;
+          if (seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color) continue;
+          shown = 1'b1;
+          run &= seen[i] == pix_run[i] && seen[i + 1] == pix_run[i + 1];
+          halt &= seen[i] == pix_halt[i] && seen[i + 1] == pix_halt[i + 1];
+        end
+        if (!shown) continue;
+        if (halt && !run && first_fill_y < 0) begin
+          first_fill_x = x;
+          first_fill_y = y;
+        end
+        if ((!run && !halt) || (y < 16 && !run) || (y >= 48 && !halt)) begin
           mixed++;
           if (mixed <= 5) begin
-            $display("  frame 0 (%0d,%0d): 0x%08h 0x%08h, model 0x%08h 0x%08h", x, y, seen[i],
-                     seen[i + 1], pix_run[i], pix_run[i + 1]);
+            $display("  frame 0 quad (%0d,%0d): 0x%08h 0x%08h, running 0x%08h, halted 0x%08h", x,
+                     y, seen[64*y+x], seen[64*y+x+1], pix_run[64*y+x], pix_halt[64*y+x]);
           end
-        end else if (y >= 32 && y < 48 && !run && !halt) begin
-          mixed++;
-        end else if (y >= 48 && !halt) begin
-          mixed++;
+        end else if (run && !halt && first_fill_y >= 0) begin
+          late_run++;
         end
       end
     end
-    note($sformatf("frame 0: first slice with fill colour %0d", first_fill_slice));
+    note($sformatf("frame 0: fill colour from quad (%0d,%0d), slice %0d", first_fill_x,
+                   first_fill_y, first_fill_y / 16));
     if (mixed != 0) begin
-      env.check_fail($sformatf("frame 0: %0d beats differ from the running and halted models by slice",
+      env.check_fail($sformatf("frame 0: %0d quads differ from the running and halted models by slice",
                                mixed));
+    end
+    if (late_run != 0) begin
+      env.check_fail($sformatf("frame 0: %0d quads run after the fill colour showed", late_run));
+    end
+    if (first_fill_y < 0) begin
+      env.check_fail("frame 0 never shows the fill colour of ctx 1");
+    end
+    if (fault_line < 0) begin
+      env.check_fail("ctx 1 raised no interrupt in frame 0");
     end
   end
 
