@@ -770,7 +770,7 @@
       while (!(sink0.line == OWNER_LINES[trial] && iso_mid_frame(0))) begin
         @(posedge clk);
       end
-      frame = int'(sink0.frames_started) - 1;
+      frame = int'(sink0.frames_started);
       note($sformatf("%s: owner change in line %0d of frame %0d", what, sink0.line, frame));
       iso_set_owner(1, 1'b1, new_owner);
       apb_flush();
