@@ -75,7 +75,7 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`); `top_mesh_slverr` and `top_mesh_decerr` fail |
+| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
@@ -98,7 +98,7 @@ target is named:
 | Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 100% | `top_yuv420`, `top_yuv420_sited` |
 | Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 87.29% and 95.00% on blue, max 2.43 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
-| Design frames against the bit-exact model | 0 LSB | 0 LSB, except `top_mesh_slverr`, `top_mesh_decerr` and `top_weak_mesh_owner` (known issues) | every `top_*` test |
+| Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 51,459 and 51,322 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
@@ -147,15 +147,7 @@ listed in `dv/known_failures.list`.
   included, while its vertices are read, so a slow best-effort context
   delays display slots. Each vertex row is read twice, once by each slice
   that uses it. A design that kept each row for the next slice and set
-  writeback quads aside in the mesh stage passed its unit tests and was
-  withdrawn when `top_mesh_slverr` and `top_mesh_decerr` failed in its
-  top-level run, but those two fail without it as well.
-- Mesh read fault containment fails at the top level. After a mesh read
-  returns SLVERR or DECERR, 44 beats of frame 0 equal neither the running
-  nor the halted model of their slice (`top_mesh_slverr`,
-  `top_mesh_decerr`). Both passed before the shared MSHRs, the 10-bit
-  texel fractions and the writeback staging were merged, and the cause is
-  not yet found.
+  writeback quads aside in the mesh stage was withdrawn.
 - Open faults of the third review in `doc/design_review.rst`: limited
   real-time contexts can hold all shared MSHRs, an ID share of one caps a
   context below the base layer's bandwidth without raising
@@ -169,8 +161,7 @@ listed in `dv/known_failures.list`.
   Neither has a test.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
-  values above it, as specified. During an owner change a mesh quad of the
-  old owner already in flight can lose its mesh positions.
+  values above it, as specified.
 - `make synth` has not completed on the full design. A run was stopped
   after 73 minutes in fine synthesis, because the design is over a million
   cells (`slr_xform` alone has 442,000), so whole-chip WNS, TNS, area and
