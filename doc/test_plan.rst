@@ -66,7 +66,9 @@ Unit tests
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
      - formats, border and fill, YUV matrix, over step, composite with four
-       fraction bits to sharpen and rounded to writeback, protected rules
+       fraction bits to sharpen and rounded to writeback, protected rules,
+       each stream checked in its own order, 100 display quads passing two
+       writeback quads whose side is not ready
    * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
        ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
        ``tcache_protocol``, ``tcache_becap``, ``tcache_quadlock``

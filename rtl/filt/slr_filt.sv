@@ -26,9 +26,16 @@ module slr_filt
 );
 
   logic advance;
-  logic skid_ready;
-  logic skid_valid;
-  out_rec_t skid_out;
+  logic out_ready;
+  logic rt_skid_ready;
+  logic rt_skid_valid;
+  logic be_skid_ready;
+  logic be_skid_valid;
+  // Each buffer carries the whole record, and its stream reads only part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  out_rec_t rt_skid_out;
+  out_rec_t be_skid_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_rec_t comp_out;
 
   logic in_valid_r;
@@ -81,8 +88,11 @@ module slr_filt
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t comp_r[COMP_STAGES+1];
 
-  // The skid ready comes from a flop, so every stage enable is a short path.
-  assign advance = !comp_valid_r[COMP_STAGES] || skid_ready;
+  // Stall only for the output buffer of the finished quad's own stream. Both
+  // readies and the stream bit come from flops, so every stage enable is a
+  // short path.
+  assign out_ready = comp_r[COMP_STAGES].hdr.be ? be_skid_ready : rt_skid_ready;
+  assign advance = !comp_valid_r[COMP_STAGES] || out_ready;
   assign o_in_ready = advance && i_rst_n;
 
   // retire each slot as it is taken
@@ -458,50 +468,67 @@ module slr_filt
     end
   end
 
+  // display output buffer
   slr_skid #(
       .WIDTH($bits(out_rec_t))
-  ) u_skid (
+  ) u_rt_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(comp_valid_r[COMP_STAGES]),
-      .o_ready(skid_ready),
+      .i_valid(comp_valid_r[COMP_STAGES] && !comp_r[COMP_STAGES].hdr.be),
+      .o_ready(rt_skid_ready),
       .i_data (comp_out),
-      .o_valid(skid_valid),
-      .i_ready(skid_out.hdr.be ? i_be_ready : i_rt_ready[skid_out.hdr.eye]),
-      .o_data (skid_out)
+      .o_valid(rt_skid_valid),
+      .i_ready(i_rt_ready[rt_skid_out.hdr.eye]),
+      .o_data (rt_skid_out)
   );
 
-  // route display and writeback quads
+  // writeback output buffer
+  slr_skid #(
+      .WIDTH($bits(out_rec_t))
+  ) u_be_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be),
+      .o_ready(be_skid_ready),
+      .i_data (comp_out),
+      .o_valid(be_skid_valid),
+      .i_ready(i_be_ready),
+      .o_data (be_skid_out)
+  );
+
+  // display quads
   always_comb begin
     o_rt_valid = '0;
-    o_rt_valid[skid_out.hdr.eye] = skid_valid && !skid_out.hdr.be;
-    o_be_valid = skid_valid && skid_out.hdr.be;
+    o_rt_valid[rt_skid_out.hdr.eye] = rt_skid_valid;
+    o_rt.x = rt_skid_out.hdr.x;
+    o_rt.y = rt_skid_out.hdr.y;
+    o_rt.pix = rt_skid_out.pix;
+    o_rt.protect = rt_skid_out.protect;
+    o_rt.sof = rt_skid_out.hdr.sof;
+    o_rt.eol = rt_skid_out.hdr.eol;
+    o_rt.eof = rt_skid_out.hdr.eof;
+  end
 
-    o_rt.x = skid_out.hdr.x;
-    o_rt.y = skid_out.hdr.y;
-    o_rt.pix = skid_out.pix;
-    o_rt.protect = skid_out.protect;
-    o_rt.sof = skid_out.hdr.sof;
-    o_rt.eol = skid_out.hdr.eol;
-    o_rt.eof = skid_out.hdr.eof;
-
-    o_be.ctx = skid_out.hdr.ctx;
-    o_be.tag = skid_out.hdr.tag;
-    o_be.x = skid_out.hdr.x;
-    o_be.y = skid_out.hdr.y;
-    o_be.mask = skid_out.hdr.mask;
+  // writeback quads
+  always_comb begin
+    o_be_valid = be_skid_valid;
+    o_be.ctx = be_skid_out.hdr.ctx;
+    o_be.tag = be_skid_out.hdr.tag;
+    o_be.x = be_skid_out.hdr.x;
+    o_be.y = be_skid_out.hdr.y;
+    o_be.mask = be_skid_out.hdr.mask;
 
     // round writeback pixels to 10 bits
     for (int p = 0; p < NUM_PIX; p++) begin
       o_be.pix[p] = {CH_MAX, PIX_W'(0)};
       for (int c = 0; c < NUM_CHAN; c++) begin
         logic [FCH_W:0] rounded;
-        rounded = {1'b0, skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
+        rounded = {1'b0, be_skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
         o_be.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
       end
     end
-    o_be.protect = skid_out.protect;
-    o_be.eof = skid_out.hdr.eof;
+    o_be.protect = be_skid_out.protect;
+    o_be.eof = be_skid_out.hdr.eof;
   end
 
 `ifndef SYNTHESIS
@@ -526,8 +553,8 @@ module slr_filt
     comp_valid_r[COMP_STAGES] |-> dst_in_range);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_ready);
-  a_one_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_rt_valid, o_be_valid}));
+  a_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rt_valid));
   a_rt_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|(o_rt_valid & ~i_rt_ready)) |=> ($stable(

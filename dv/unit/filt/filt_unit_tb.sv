@@ -56,7 +56,8 @@ module filt_unit_tb;
     be_quad_t bq;
   } expect_t;
 
-  expect_t  expected_q        [$];
+  expect_t  rt_expected_q     [$];
+  expect_t  be_expected_q     [$];
   tex_out_t slot_q            [$];
   int       quads_made;
   int       slots_sent;
@@ -73,6 +74,7 @@ module filt_unit_tb;
   bit       driving;
   bit       release_pending;
   int       zero_alpha_layers;
+  int       force_stream;
 
   // corners reached
   int       n_w0;
@@ -219,6 +221,16 @@ module filt_unit_tb;
     if (f == 16368 && lane == 0 && !quiet) n_color_max++;
     if (f == 16368 && lane == 1 && !quiet) n_alpha_max++;
     return f;
+  endfunction
+
+  // queue an expected quad on its own stream
+  function automatic void push_expected(input expect_t e);
+    if (e.be) be_expected_q.push_back(e);
+    else rt_expected_q.push_back(e);
+  endfunction
+
+  function automatic int expected_count();
+    return rt_expected_q.size() + be_expected_q.size();
   endfunction
 
   // composite a whole quad from its slots
@@ -390,7 +402,7 @@ module filt_unit_tb;
     bit       white;
     bit       faint;
     base = slot_t'({$urandom(), $urandom(), $urandom()});
-    base.be = ($urandom_range(0, 3) == 0);
+    base.be = (force_stream < 0) ? ($urandom_range(0, 3) == 0) : force_stream[0];
     base.x[0] = 1'b0;
     base.y[0] = 1'b0;
     if (base.be) begin
@@ -482,7 +494,7 @@ module filt_unit_tb;
     end
     slots[0].slot.first = 1;
     slots[slots.size()-1].slot.last = 1;
-    expected_q.push_back(model_quad(slots));
+    push_expected(model_quad(slots));
     foreach (slots[i]) slot_q.push_back(slots[i]);
     quads_made++;
   endtask
@@ -529,7 +541,7 @@ module filt_unit_tb;
       $display("TEST FAILED: no two-layer quad decided by the rounding of q in %0d tries", tries);
       errors++;
     end
-    expected_q.push_back(model_quad(slots));
+    push_expected(model_quad(slots));
     foreach (slots[i]) slot_q.push_back(slots[i]);
     quads_made++;
     n_round_quads++;
@@ -585,6 +597,28 @@ module filt_unit_tb;
     return a === b;
   endfunction
 
+  function automatic void report_quad(input expect_t e);
+    if (errors >= 10) return;
+    $display("TEST FAILED: quad %0d (be %0d eye %0d) at %0d,%0d differs", checked, e.be, e.eye,
+             e.rt.x, e.rt.y);
+    $display("  rt_valid %b be_valid %0d", rt_valid, be_valid);
+    for (int p = 0; p < 4; p++)
+    $display(
+        "  pixel %0d got %h prot %0d, expected %h prot %0d",
+        p,
+        e.be ? 56'(be_quad.pix[p]) : 56'(rt_quad.pix[p]),
+        e.be ? be_quad.protect[p] : rt_quad.protect[p],
+        e.be ? 56'(e.bq.pix[p]) : 56'(e.rt.pix[p]),
+        e.be ? e.bq.protect[p] : e.rt.protect[p]
+    );
+    if (e.be) $display("  got mask %h expected %h", be_quad.mask, e.bq.mask);
+  endfunction
+
+  function automatic void count_checked();
+    checked++;
+    if (checked % 1000 == 0) $display("checked %0d quads at cycle %0d", checked, cycles);
+  endfunction
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG_CYCLES) begin
@@ -630,43 +664,36 @@ module filt_unit_tb;
         end
       end
 
-      // compare outputs in order
-      if ((|(rt_valid & rt_ready)) || (be_valid && be_ready)) begin
-        if (expected_q.size() == 0) begin
-          $display("TEST FAILED: output with nothing expected");
+      // compare each stream in its own order
+      if (rt_valid != 0 && $onehot(rt_valid) && (rt_valid & rt_ready) != 0) begin
+        if (rt_expected_q.size() == 0) begin
+          $display("TEST FAILED: display quad with nothing expected");
           errors++;
         end else begin
           expect_t e;
-          bit      bad;
-          e   = expected_q.pop_front();
-          bad = 0;
-          if (e.be) begin
-            if (!(be_valid && be_ready) || rt_valid != 0) bad = 1;
-            else if (be_quad !== e.bq) bad = 1;
-          end else begin
-            if (!(rt_valid[e.eye] && rt_ready[e.eye]) || rt_valid[!e.eye] || be_valid) bad = 1;
-            else if (!same_rt(rt_quad, e.rt)) bad = 1;
-          end
-          if (bad) begin
+          e = rt_expected_q.pop_front();
+          if (!rt_valid[e.eye] || !same_rt(rt_quad, e.rt)) begin
             errors++;
-            if (errors < 10) begin
-              $display("TEST FAILED: quad %0d (be %0d eye %0d) at %0d,%0d differs", checked, e.be,
-                       e.eye, e.rt.x, e.rt.y);
-              $display("  rt_valid %b be_valid %0d", rt_valid, be_valid);
-              for (int p = 0; p < 4; p++)
-              $display(
-                  "  pixel %0d got %h prot %0d, expected %h prot %0d",
-                  p,
-                  e.be ? 56'(be_quad.pix[p]) : 56'(rt_quad.pix[p]),
-                  e.be ? be_quad.protect[p] : rt_quad.protect[p],
-                  e.be ? 56'(e.bq.pix[p]) : 56'(e.rt.pix[p]),
-                  e.be ? e.bq.protect[p] : e.rt.protect[p]
-              );
-              if (e.be) $display("  got mask %h expected %h", be_quad.mask, e.bq.mask);
-            end
+            report_quad(e);
           end
-          checked++;
-          if (checked % 1000 == 0) $display("checked %0d quads at cycle %0d", checked, cycles);
+          count_checked();
+        end
+      end else if (rt_valid != 0 && !$onehot(rt_valid)) begin
+        $display("TEST FAILED: display valid on both eyes");
+        errors++;
+      end
+      if (be_valid && be_ready) begin
+        if (be_expected_q.size() == 0) begin
+          $display("TEST FAILED: writeback quad with nothing expected");
+          errors++;
+        end else begin
+          expect_t e;
+          e = be_expected_q.pop_front();
+          if (be_quad !== e.bq) begin
+            errors++;
+            report_quad(e);
+          end
+          count_checked();
         end
       end
       if (rt_valid != 0 && (rt_valid & rt_ready) == 0) n_stall_rt++;
@@ -712,7 +739,7 @@ module filt_unit_tb;
   endfunction
 
   task automatic wait_drain();
-    while (expected_q.size() != 0 || slot_q.size() != 0 || in_valid) @(posedge clk);
+    while (expected_count() != 0 || slot_q.size() != 0 || in_valid) @(posedge clk);
     repeat (5) @(posedge clk);
   endtask
 
@@ -727,6 +754,7 @@ module filt_unit_tb;
     driving = 0;
     release_pending = 0;
     zero_alpha_layers = 0;
+    force_stream = -1;
     rate_cycles = 0;
     rate_stalls = 0;
     clear_corners();
@@ -768,6 +796,36 @@ module filt_unit_tb;
     wait_drain();
     driving = 0;
 
+    // display quads pass writeback quads that wait for their side
+    randomize_config(1);
+    in_rate = 100;
+    rt_rate = 100;
+    be_rate = 0;
+    force_stream = 1;
+    for (int q = 0; q < 2; q++) make_quad();
+    force_stream = 0;
+    for (int q = 0; q < 100; q++) make_quad();
+    force_stream = -1;
+    $display("writeback side not ready: 2 writeback quads ahead of 100 display quads");
+    driving = 1;
+    begin
+      int waited;
+      waited = 0;
+      while ((rt_expected_q.size() != 0 || slot_q.size() != 0) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("display quads left %0d after %0d cycles, writeback quads held %0d",
+               rt_expected_q.size(), waited, be_expected_q.size());
+      if (rt_expected_q.size() != 0 || be_expected_q.size() != 2) begin
+        $display("TEST FAILED: display quads waited behind the writeback side");
+        errors++;
+      end
+    end
+    be_rate = 100;
+    wait_drain();
+    driving = 0;
+
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
     for (int q = 0; q < 200; q++) make_quad();
@@ -781,8 +839,9 @@ module filt_unit_tb;
     @(posedge clk);
     // drop the quads in flight and restart on a quad boundary
     while (slot_q.size() != 0 && !slot_q[0].slot.first) void'(slot_q.pop_front());
-    dropped = expected_q.size();
-    expected_q.delete();
+    dropped = expected_count();
+    rt_expected_q.delete();
+    be_expected_q.delete();
     begin
       tex_out_t rest[$];
       rest = slot_q;
@@ -791,10 +850,10 @@ module filt_unit_tb;
         tex_out_t quad[$];
         quad.delete();
         do quad.push_back(rest.pop_front()); while (!quad[quad.size()-1].slot.last);
-        expected_q.push_back(model_quad(quad));
+        push_expected(model_quad(quad));
         foreach (quad[i]) slot_q.push_back(quad[i]);
       end
-      dropped = dropped - expected_q.size();
+      dropped = dropped - expected_count();
     end
     repeat (2) @(posedge clk);
     release_pending = 1;
