@@ -806,23 +806,32 @@ row pair in the shared write queue therefore never waits for responses of
 its own context, and a context whose responses are late or held fills only
 its own staging queue.
 
-``o_wb_hold[c]`` of the output is registered. It is high in the cycle after
-the one in which context c's staging queue had 96 or fewer free entries.
-While it is high the scheduler issues no writeback quad of context c and
-suspends the context's tile at the next quad boundary, as for a context out
-of credits, except that the round robin passes over the held context at
-once and keeps its deficit. The tile resumes where it stopped once the
-hold falls. The figure of 96 covers every quad of the context that can
-still arrive after the hold is seen: 64 quads between issue and retire,
-because a context holds at most 64 writeback slots and a quad has at least
-one slot, 28 quads in the filter after their slots retire (nine slot
-stages, 17 composite stages and a two-entry output buffer), and the quad
-that arrives in the cycle the hold is decided. A staging queue therefore
-never overflows.
+The scheduler keeps one staging entry for every writeback quad from the
+cycle it issues the quad until the output frees the quad's entry, and it
+issues a writeback quad of context c only while fewer than 128 quads of
+context c hold an entry. Quads in the slot path and in the filter are
+counted, so a quad always finds room when it reaches the output and the
+writeback stream never stalls the filter. A context without a free entry
+is treated as one out of credits (its tile is suspended at the next quad
+boundary), except that the round robin passes over it at once and keeps
+its deficit. The tile resumes where it stopped once an entry is freed.
+
+The output frees a quad's entry in the cycle after one of these events:
+
+* the quad arrives and is dropped, because it lies outside the image or
+  its context is halted or has no valid job;
+* the quad's row pair leaves the staging queue;
+* the queue is emptied, because the context halts or its job state is
+  cleared.
+
+The filter gives the display and writeback streams separate two-entry
+output buffers. A writeback quad therefore never holds a display quad
+behind it, and the display side can be stalled only by its own sinks.
 
 A context whose write responses are held indefinitely keeps its job
-running, issuing nothing, until its job watchdog halts it or the responses
-return. The displays and the other contexts' writeback carry on meanwhile.
+running, issuing nothing once its entries are used, until its job watchdog
+halts it or the responses return. The displays and the other contexts'
+writeback carry on meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -830,10 +839,10 @@ return. The displays and the other contexts' writeback carry on meanwhile.
    * - Port
      - From or to
      - Meaning
-   * - ``o_wb_hold`` [7:0]
-     - scheduler ``i_wb_hold``
-     - the staging queue of context c is nearly full, issue no writeback
-       quad of context c
+   * - ``o_stage_free`` [7:0][7:0]
+     - scheduler ``i_stage_free``
+     - registered count of the staging entries of context c freed in the
+       previous cycle, at most 129
 
 Faults
 ~~~~~~

@@ -44,6 +44,11 @@ Unit tests
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
+   * - ``sched_stage``
+     - a writeback context whose staging entries are kept back stops at
+       128 quads without an entry while two others carry on, and resumes
+       once they are freed. Every scheduler test checks that no context
+       has more than 128 quads without an entry.
    * - ``mesh_pos``
      - pixel-centre positions for display and writeback scales with no
        layer in mesh mode, no mesh read, reset in mid-traffic
@@ -109,16 +114,19 @@ Unit tests
        implementation and the floating-point model
 
 In ``out_writeback`` the quad source stands in for the scheduler and the
-filter: once ``o_wb_hold`` of a context is high it delivers at most 92 more
-quads of that context, the largest number the hold figure allows, and then
-waits for the hold to fall. In the held-response case context 3 writes a
-full-size image while none of its write responses return, so it reaches its
-write cap of 32 bursts and fills its staging queue. Context 6 writes beside
+filter. It keeps 128 staging entries per context, sends a quad only while
+its context has one free, and adds back the count on ``o_stage_free`` in
+every cycle. A context given back more entries than it took fails the
+test, and one given back too few stalls it. In the held-response case
+context 3 writes a full-size image while none of its write responses
+return, so it reaches its write cap of 32 bursts and uses every staging
+entry. Context 6 writes beside
 it at one quad offered per cycle with a write slave that is always ready.
 While context 3 is held, context 6 must have a quad taken in every cycle
 (its quads taken equal the cycles), the shared stream must refuse no quad
-in the whole run, and context 6 must never be held. Context 6's image must
-match, and context 3 must hold 32 responses when context 6 completes. The
+in the whole run, and context 6 must never run out of entries. Context 6's
+image must match, and context 3 must hold 32 responses when context 6
+completes. A burst beyond a context's write cap fails the test. The
 display path of the output unit takes nothing from the writeback path but
 the filter's stream, so this case does not drive display rows. The display
 outputs beside late write responses are measured by ``top_wb_errors``.

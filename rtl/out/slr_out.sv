@@ -49,7 +49,7 @@ module slr_out
     output logic       [   NUM_CTX-1:0]                  o_job_done,
     output logic       [   NUM_CTX-1:0]                  o_job_progress,
     output logic       [   NUM_CTX-1:0]                  o_ctx_busy,
-    output logic       [   NUM_CTX-1:0]                  o_wb_hold,
+    output logic       [   NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] o_stage_free,
     output logic                                         o_err_valid,
     output bus_err_t                                     o_err,
     output logic                                         o_idle
@@ -117,7 +117,7 @@ module slr_out
       .o_job_done    (o_job_done),
       .o_job_progress(o_job_progress),
       .o_ctx_busy    (o_ctx_busy),
-      .o_wb_hold     (o_wb_hold),
+      .o_stage_free  (o_stage_free),
       .o_err_valid   (o_err_valid),
       .o_err         (o_err),
       .o_idle        (o_idle)

@@ -37,15 +37,10 @@ package slr_out_pkg;
   localparam int WB_PROD_W = COORD_W + WB_PITCH_W;
 
   // per-context staging queues, two quads per read
-  localparam int WB_STAGE_QUADS = 128;
   localparam int WB_STAGE_IDX_W = $clog2(WB_STAGE_QUADS);
   localparam int WB_STAGE_CNT_W = WB_STAGE_IDX_W + 1;
   localparam int WB_STAGE_ROWS = WB_STAGE_QUADS / 2;
   localparam int WB_PEND_W = $clog2(WB_STAGE_QUADS + WB_PAIR_DEPTH + 1);
-
-  // Hold a context at this many free entries. It covers 64 quads between
-  // issue and retire, 28 in the filter after retire and one in flight.
-  localparam int WB_HOLD_FREE = 96;
 
   typedef logic [NUM_PIX-1:0][TEXEL_W-1:0] wb_quad_t;
 

@@ -36,7 +36,7 @@ module slr_out_wb
     output logic     [   NUM_CTX-1:0] o_job_done,
     output logic     [   NUM_CTX-1:0] o_job_progress,
     output logic     [   NUM_CTX-1:0] o_ctx_busy,
-    output logic     [   NUM_CTX-1:0] o_wb_hold,
+    output logic     [   NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] o_stage_free,
     output logic                      o_err_valid,
     output bus_err_t                  o_err,
     output logic                      o_idle
@@ -64,7 +64,7 @@ module slr_out_wb
   logic      [         NUM_CTX-1:0][  WB_STAGE_CNT_W-1:0] head_r;
   logic      [         NUM_CTX-1:0][  WB_STAGE_CNT_W-1:0] used;
   logic      [         NUM_CTX-1:0]                       flush;
-  logic      [         NUM_CTX-1:0]                       hold_r;
+  logic      [         NUM_CTX-1:0][ WB_STAGE_FREE_W-1:0] free_r;
   logic      [         NUM_CTX-1:0][       WB_PEND_W-1:0] staged_r;
   logic      [                 1:0]                       bank_we;
   logic      [  WB_STAGE_IDX_W-1:0]                       rd_index;
@@ -167,9 +167,9 @@ module slr_out_wb
   assign row_end = (i_be.x[3:1] == 3'(TILE_QUADS - 1))
                    || ({1'b0, i_be.x} + (COORD_W + 1)'(2) >= {1'b0, in_dst_w});
 
-  // Refuse a quad only when its own staging queue is full. The hold keeps
-  // every queue short of that, so the shared stream does not stop here.
-  assign o_be_ready = i_rst_n && (used[i_be.ctx] != WB_STAGE_CNT_W'(WB_STAGE_QUADS));
+  // The scheduler issues a writeback quad only with a staging entry kept for
+  // it, so the output takes every quad in the cycle it is offered.
+  assign o_be_ready = i_rst_n;
   assign be_take = i_be_valid && o_be_ready;
   assign in_keep = be_take && in_image && !i_ctx_halted[i_be.ctx] && i_job[i_be.ctx].valid;
   assign completing = in_keep && row_end;
@@ -193,17 +193,25 @@ module slr_out_wb
     end
   end
 
+  // return the staging entries freed in this cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= '0;
+      free_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        hold_r[c] <= (int'(used[c]) >= WB_STAGE_QUADS - WB_HOLD_FREE);
+        logic [WB_STAGE_FREE_W-1:0] freed;
+        freed = WB_STAGE_FREE_W'(be_take && !in_keep && (i_be.ctx == CTX_W'(c)));
+        if (flush[c]) begin
+          freed = freed + WB_STAGE_FREE_W'(int'(used[c]));
+        end else if (rd_valid_r && (ld_ctx_r == CTX_W'(c))) begin
+          freed = freed + WB_STAGE_FREE_W'(rd_count);
+        end
+        free_r[c] <= freed;
       end
     end
   end
 
-  assign o_wb_hold = hold_r;
+  assign o_stage_free = free_r;
 
   // write the quad at its context's tail
   always_comb begin
@@ -600,7 +608,8 @@ module slr_out_wb
   a_pair_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> pair_push_ready);
   a_stage_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_valid |-> o_be_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_keep |-> (int'(used[i_be.ctx]) < WB_STAGE_QUADS));
   a_pair_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> !rd_valid_r);
   a_finish_loading :

@@ -61,6 +61,10 @@ package slr_pkg;
   localparam int SLICE_LINES = 16;
   localparam int TILE_PIX = 16;
 
+  // writeback staging entries per context, and the entries freed in one cycle
+  localparam int WB_STAGE_QUADS = 128;
+  localparam int WB_STAGE_FREE_W = $clog2(WB_STAGE_QUADS + 2);
+
   // binding and pose banks per eye: two for the display, then the writeback captures
   localparam int NUM_CAPTURE = 2;
   localparam int CAPTURE_W = $clog2(NUM_CAPTURE);

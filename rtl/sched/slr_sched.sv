@@ -39,7 +39,7 @@ module slr_sched
     input  job_t      [       NUM_CTX-1:0]       i_job,
     input  logic      [       NUM_CTX-1:0]       i_ctx_drain,
     input  logic      [       NUM_CTX-1:0]       i_ctx_halted,
-    input  logic      [       NUM_CTX-1:0]       i_wb_hold,
+    input  logic      [       NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free,
     output logic      [       NUM_CTX-1:0]       o_ctx_busy
 );
 
@@ -273,6 +273,31 @@ module slr_sched
     end
   end
 
+  // Keep an entry of the context's writeback staging queue for every quad from
+  // its issue until the output frees it, so a writeback quad never waits for
+  // room after the filter.
+  localparam int STAGE_CNT_W = $clog2(WB_STAGE_QUADS + 1);
+  logic [NUM_CTX-1:0][STAGE_CNT_W-1:0] stage_used_r;
+  logic [NUM_CTX-1:0]                  stage_ok;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      stage_ok[c] = (int'(stage_used_r[c]) < WB_STAGE_QUADS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_used_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        stage_used_r[c] <= STAGE_CNT_W'(int'(stage_used_r[c])
+                                        + int'(gen && unit_be_r && (int'(unit_ctx_r) == c))
+                                        - int'(i_stage_free[c]));
+      end
+    end
+  end
+
   // walk the current best-effort tile
   always_comb begin
     pos = be_pos_r[unit_ctx_r];
@@ -286,7 +311,7 @@ module slr_sched
     job_end = tile_end && (pos.tile_x == last_tile_x) && (pos.tile_y == last_tile_y);
     dst_x = {pos.tile_x, pos.quad_x, 1'b0};
     dst_y = {pos.tile_y, pos.quad_y, 1'b0};
-    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r] && !i_wb_hold[unit_ctx_r];
+    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r] && stage_ok[unit_ctx_r];
 
     pos_nxt = pos;
     if (pos.quad_x != last_quad_x) begin
@@ -392,7 +417,7 @@ module slr_sched
     // job that has not started waits for a capture of its eye, and a context
     // held by its writeback staging gives up its turn
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c]) && !i_wb_hold[c]
+      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c]) && stage_ok[c]
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
@@ -925,6 +950,12 @@ module slr_sched
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
     a_credit_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(be_used_r[c]) <= BE_CREDITS);
+    a_stage_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(stage_used_r[c]) <= WB_STAGE_QUADS);
+    a_stage_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(i_stage_free[c]) <= int'(stage_used_r[c]));
   end
 `endif
 

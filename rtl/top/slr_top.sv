@@ -104,7 +104,7 @@ module slr_top
   logic [NUM_CTX-1:0]                rd_ctx_ok;
   logic [NUM_CTX-1:0]                rd_ctx_progress;
   logic [NUM_CTX-1:0]                wr_ctx_busy;
-  logic [NUM_CTX-1:0]                wb_hold;
+  logic [NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] stage_free;
 
   // jobs
   job_t [NUM_CTX-1:0]                job;
@@ -295,7 +295,7 @@ module slr_top
     .i_job            (job),
     .i_ctx_drain      (ctx_drain),
     .i_ctx_halted     (ctx_halted),
-    .i_wb_hold        (wb_hold),
+    .i_stage_free     (stage_free),
     .o_ctx_busy       (sched_ctx_busy)
   );
 
@@ -502,7 +502,7 @@ module slr_top
     .o_job_done       (job_done),
     .o_job_progress   (job_progress),
     .o_ctx_busy       (wr_ctx_busy),
-    .o_wb_hold        (wb_hold),
+    .o_stage_free     (stage_free),
     .o_err_valid      (wr_err_valid),
     .o_err            (wr_err),
     .o_idle           (wr_idle)

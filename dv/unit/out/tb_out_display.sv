@@ -111,7 +111,7 @@ module tb_out_display;
       .o_job_done      (job_done),
       .o_job_progress  (),
       .o_ctx_busy      (),
-      .o_wb_hold       (),
+      .o_stage_free    (),
       .o_err_valid     (err_valid),
       .o_err           (),
       .o_idle          (idle)

@@ -9,10 +9,8 @@ module tb_out_writeback;
   localparam int MAX_JOBS = 8;
   localparam int WATCHDOG = 200000;
   localparam int STALL_LIMIT = 2000;
+  localparam int WRITE_CAP = 32;
   localparam logic [ADDR_W-1:0] DST_BASE = 40'h10_0000_0000;
-  // quads of a context the scheduler can still deliver once it sees the
-  // hold: 64 between issue and retire and 28 in the filter
-  localparam int LATE_QUADS = 92;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -47,7 +45,7 @@ module tb_out_writeback;
   logic     [   NUM_CTX-1:0] job_done;
   logic     [   NUM_CTX-1:0] job_progress;
   logic     [   NUM_CTX-1:0] ctx_busy;
-  logic     [   NUM_CTX-1:0] wb_hold;
+  logic     [   NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] stage_free;
   logic                      err_valid;
   bus_err_t                  err;
   logic                      idle;
@@ -118,7 +116,7 @@ module tb_out_writeback;
   bit      drive_now;
   bit      b_taken;
   int      stall_cycles;
-  int      since_hold   [NUM_CTX];
+  int      stage_credit [NUM_CTX];
   int      hold_cycles  [NUM_CTX];
   int      refused;
   int      offered;
@@ -172,7 +170,7 @@ module tb_out_writeback;
       .o_job_done      (job_done),
       .o_job_progress  (job_progress),
       .o_ctx_busy      (ctx_busy),
-      .o_wb_hold       (wb_hold),
+      .o_stage_free    (stage_free),
       .o_err_valid     (err_valid),
       .o_err           (err),
       .o_idle          (idle)
@@ -257,10 +255,9 @@ module tb_out_writeback;
     return k;
   endfunction
 
-  // A held context may still deliver LATE_QUADS quads, as the scheduler
-  // and filter would, and then waits until its hold falls.
+  // As the scheduler does, send a quad only with a staging entry for it.
   function automatic bit held_back(int c);
-    return wb_hold[c] && since_hold[c] >= LATE_QUADS;
+    return stage_credit[c] == 0;
   endfunction
 
   // drive quads of several jobs, interleaved at quad boundaries
@@ -337,7 +334,7 @@ module tb_out_writeback;
       end
       @(posedge clk);
       jobs[j].quads++;
-      if (wb_hold[jobs[j].ctx]) since_hold[jobs[j].ctx]++;
+      stage_credit[jobs[j].ctx]--;
       pos[pick] = nxt;
     end
     @(negedge clk);
@@ -401,8 +398,14 @@ module tb_out_writeback;
         if (be_valid && be_ready && int'(be.ctx) == measure_ctx) measure_takes++;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (!wb_hold[c]) since_hold[c] = 0;
-        else hold_cycles[c]++;
+        stage_credit[c] += int'(stage_free[c]);
+        if (stage_credit[c] > WB_STAGE_QUADS) begin
+          $display("ERROR: context %0d got %0d staging entries back, more than it took", c,
+                   stage_credit[c] - WB_STAGE_QUADS);
+          errors++;
+          stage_credit[c] = WB_STAGE_QUADS;
+        end
+        if (stage_credit[c] == 0) hold_cycles[c]++;
       end
     end
     was_reset = !rst_n;
@@ -458,6 +461,11 @@ module tb_out_writeback;
     a.beat = 0;
     aw_q.push_back(a);
     outstanding[c%NUM_CTX]++;
+    if (outstanding[c%NUM_CTX] > WRITE_CAP) begin
+      $display("ERROR: context %0d has %0d bursts outstanding, over the write cap of %0d",
+               c % NUM_CTX, outstanding[c%NUM_CTX], WRITE_CAP);
+      errors++;
+    end
     jobs[j].bursts_seen++;
   endtask
 
@@ -617,7 +625,7 @@ module tb_out_writeback;
     at_cap = 0;
     while (at_cap < 300) begin
       @(negedge clk);
-      at_cap = (outstanding[c] >= 32) ? at_cap + 1 : 0;
+      at_cap = (outstanding[c] >= WRITE_CAP) ? at_cap + 1 : 0;
     end
     ctx_halted[c] = 1'b1;
     job[c].valid = 1'b0;
@@ -673,6 +681,7 @@ module tb_out_writeback;
       b_q[c].delete();
       outstanding[c] = 0;
       job_of_ctx[c]  = -1;
+      stage_credit[c] = WB_STAGE_QUADS;
     end
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -694,7 +703,7 @@ module tb_out_writeback;
     offered = 0;
     measure_on = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      since_hold[c]  = 0;
+      stage_credit[c] = WB_STAGE_QUADS;
       hold_cycles[c] = 0;
     end
     be = '0;
@@ -778,7 +787,7 @@ module tb_out_writeback;
       join
       list = '{running};
       wait_jobs(list);
-      if (!ctx_halted[1] || outstanding[1] < 32) begin
+      if (!ctx_halted[1] || outstanding[1] < WRITE_CAP) begin
         $display("ERROR: context 1 was not halted at its response cap");
         errors++;
       end
@@ -812,9 +821,9 @@ module tb_out_writeback;
           wait (jobs[running].quads == total_quads(running));
           measure_on = 1'b0;
           wait (jobs[running].done_pulses != 0);
-          $display("  context 6 done at cycle %0d, context 3 holds %0d responses, hold high %0d cycles",
+          $display("  context 6 done at cycle %0d, context 3 holds %0d responses, out of staging entries %0d cycles",
                    cycle, outstanding[3], hold_cycles[3]);
-          if (outstanding[3] != 32 || hold_cycles[3] == 0 || !wb_hold[3]) begin
+          if (outstanding[3] != WRITE_CAP || hold_cycles[3] == 0 || stage_credit[3] != 0) begin
             $display("ERROR: context 3 should be held at its write cap");
             errors++;
           end

@@ -53,6 +53,60 @@ module slr_sched_tb;
 
   always #1 clk = ~clk;
 
+  // Stand in for the writeback staging queues: a quad's entry is freed as
+  // its last slot retires, except that the frees of stage_held_ctx are kept
+  // back and given at once when the hold ends.
+  logic [NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] stage_free;
+  int stage_held_ctx = -1;
+  int stage_owed[NUM_CTX];
+  int stage_kept[NUM_CTX];
+  int stage_peak[NUM_CTX];
+  int stage_errors = 0;
+
+  always @(posedge clk) begin
+    stage_free <= '0;
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        stage_owed[c] = 0;
+        stage_kept[c] = 0;
+        stage_peak[c] = 0;
+      end
+    end else begin
+      int freed[NUM_CTX];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        freed[c] = 0;
+      end
+      if (slot_valid && slot_ready && slot.be && slot.first) begin
+        stage_owed[slot.ctx]++;
+        if (stage_owed[slot.ctx] > stage_peak[slot.ctx]) begin
+          stage_peak[slot.ctx] = stage_owed[slot.ctx];
+        end
+        if (stage_owed[slot.ctx] > WB_STAGE_QUADS) begin
+          stage_errors++;
+          if (stage_errors < 5) begin
+            $display("ERROR: context %0d has %0d quads without a free staging entry", slot.ctx,
+                     stage_owed[slot.ctx]);
+          end
+        end
+      end
+      if (retire_valid && retire.be && retire.last) begin
+        if (int'(retire.ctx) == stage_held_ctx) begin
+          stage_kept[retire.ctx]++;
+        end else begin
+          freed[retire.ctx]++;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (c != stage_held_ctx && stage_kept[c] != 0) begin
+          freed[c] += stage_kept[c];
+          stage_kept[c] = 0;
+        end
+        stage_owed[c] -= freed[c];
+        stage_free[c] <= WB_STAGE_FREE_W'(freed[c]);
+      end
+    end
+  end
+
   slr_sched u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -84,7 +138,7 @@ module slr_sched_tb;
       .i_job           (job),
       .i_ctx_drain     (ctx_drain),
       .i_ctx_halted    (ctx_halted),
-      .i_wb_hold       ('0),
+      .i_stage_free    (stage_free),
       .o_ctx_busy      (ctx_busy)
   );
 
@@ -1377,6 +1431,46 @@ module slr_sched_tb;
     end
   endtask
 
+  // Keep back context 6's staging frees for a while. It must stop at 128
+  // quads without an entry while contexts 5 and 7 carry on, and resume
+  // once the frees come.
+  task automatic test_stage();
+    int start_slots[NUM_CTX];
+    int held[NUM_CTX];
+    start_pass(32'h05da_9e01);
+    glb.eye_en = 2'b00;
+    glb.be_quantum = 16'd64;
+    ready_pct = 100;
+    retire_max = 20;
+    consume_auto = 1'b0;
+    be_on = 1'b1;
+    job_fixed = 1'b1;
+    retire_pct = 100;
+    run_cycles(2000);
+
+    stage_held_ctx = 6;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      start_slots[c] = issued_slots[c];
+    end
+    run_cycles(20000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held[c] = issued_slots[c] - start_slots[c];
+    end
+    $display("frees of context 6 kept back: %0d quads owed, peak %0d; slots issued %0d/%0d/%0d",
+             stage_owed[6], stage_peak[6], held[5], held[6], held[7]);
+    check(stage_peak[6] == WB_STAGE_QUADS, "context 6 did not reach its staging limit");
+    check(stage_owed[6] == WB_STAGE_QUADS, "context 6 did not wait at its staging limit");
+    check(held[5] > 0 && held[7] > 0 && held[5] + held[7] > 8000,
+          "contexts 5 and 7 slowed beside context 6");
+
+    stage_held_ctx = -1;
+    start_slots[6] = issued_slots[6];
+    run_cycles(5000);
+    $display("frees given back: context 6 issued %0d slots in 5000 cycles", issued_slots[6] - start_slots[6]);
+    check(issued_slots[6] > start_slots[6], "context 6 did not resume after its frees");
+    check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
+  endtask
+
   initial begin
     errors = 0;
     cyc = 0;
@@ -1404,8 +1498,10 @@ module slr_sched_tb;
       "drr": test_drr(100);
       "drr_retire": test_drr(40);
       "recover": test_recover();
+      "stage": test_stage();
       default: check(0, {"unknown test ", test_name});
     endcase
+    check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
     $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
