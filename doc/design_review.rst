@@ -247,7 +247,6 @@ writeback quad.
        400 cycles of write latency the weight-4 context of
        ``top_be_shares`` falls from 57% to about 40% of the writeback.
      - medium
-     - Raise the cap to 64 bursts, or state the write latency that
-       target 4 assumes.
-     - Not built. ``top_be_shares`` with write latency held at 400
-       cycles.
+     - Fixed. The cap is 64 bursts, 4096 bytes a round trip.
+     - ``top_be_shares_slow_writes`` (``top_be_shares`` with every write
+       response 400 cycles late), ``out_writeback`` at the new cap.

@@ -799,9 +799,11 @@ of three row pairs that all contexts share. A row pair leaves its staging
 queue only when its context has room for both of its bursts under the
 context's write cap.
 
-The write cap is 32 bursts per context. A burst counts from the cycle its
-row pair leaves its staging queue until its write response is taken,
-and both bursts of a row pair are counted even when it writes one row. A
+The write cap is 64 bursts per context, which keeps 4096 bytes of one
+context in flight, about 10 bytes per cycle at 400 cycles of write
+latency. A burst counts from the cycle its row pair leaves its staging
+queue until its write response is taken, and both bursts of a row pair are
+counted even when it writes one row. A
 row pair in the shared write queue therefore never waits for responses of
 its own context, and a context whose responses are late or held fills only
 its own staging queue.

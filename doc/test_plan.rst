@@ -119,13 +119,13 @@ its context has one free, and adds back the count on ``o_stage_free`` in
 every cycle. A context given back more entries than it took fails the
 test, and one given back too few stalls it. In the held-response case
 context 3 writes a full-size image while none of its write responses
-return, so it reaches its write cap of 32 bursts and uses every staging
+return, so it reaches its write cap of 64 bursts and uses every staging
 entry. Context 6 writes beside
 it at one quad offered per cycle with a write slave that is always ready.
 While context 3 is held, context 6 must have a quad taken in every cycle
 (its quads taken equal the cycles), the shared stream must refuse no quad
 in the whole run, and context 6 must never run out of entries. Context 6's
-image must match, and context 3 must hold 32 responses when context 6
+image must match, and context 3 must hold 64 responses when context 6
 completes. A burst beyond a context's write cap fails the test. The
 display path of the output unit takes nothing from the writeback path but
 the filter's stream, so this case does not drive display rows. The display
@@ -296,7 +296,8 @@ Top-level tests
        rotation up to 10 degrees per slice, latency 150 to 400 cycles,
        three writeback jobs, underruns, smallest lead, read bandwidth and
        bytes per pixel (``make target1`` at 2160 x 2160 over 64 slices)
-   * - ``top_be_shares``, ``top_be_decerr``, ``top_be_thrash``
+   * - ``top_be_shares``, ``top_be_shares_slow_writes``, ``top_be_decerr``,
+       ``top_be_thrash``
      - target 4 with the display running: shares at weights 1:2:4 over
        200,000 cycles, and the others' write bursts with and without a
        DECERR context or a context thrashing at 8x minification
@@ -375,6 +376,9 @@ bursts at the memory model's write address channel over a window of
      - none
      - each context's share of the bursts within 5% of 1/7, 2/7 and 4/7
        (relative to that share), and no underrun beat in the window
+   * - ``top_be_shares_slow_writes``
+     - every write response 400 cycles late
+     - as ``top_be_shares``
    * - ``top_be_decerr``
      - a 64 x 64 layer in the rectangle (32, 32) to (96, 96) whose every
        address answers DECERR, reset by the testbench whenever it halts
@@ -440,13 +444,13 @@ faults or completes no job, or when its image or the last display frame
 differs from the model. ``top_weak_bresp_hold`` also expects context 4 to
 halt with fault code 7 (job watchdog), address 0 and ``RING_CONS`` at 0,
 and to issue no write address after its fault interrupt. In both held
-cases context 4 must issue exactly 32 write bursts in the window, its
-write cap, and have 32 responses outstanding at most. In
+cases context 4 must issue exactly 64 write bursts in the window, its
+write cap, and have 64 responses outstanding at most. In
 ``top_wb_hold_release`` context 4 must read as open and running with no
 fault and ``RING_CONS`` at 0 at the end of the window. Once its responses
 are released it must complete a job within 120,000 cycles, its image must
 equal the model, and the displays must not underrun meanwhile. In
-``top_weak_wq_share`` the slow context must have between 2 and 32
+``top_weak_wq_share`` the slow context must have between 2 and 64
 responses outstanding at its most. In
 ``top_weak_be_lock`` a testbench estimate of the lookup passes (one line
 per bank per pass, from the taps of each quad) must find quads of two

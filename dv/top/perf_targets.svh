@@ -936,6 +936,14 @@
     end
   endtask
 
+  // The same shares with every write response 400 cycles late, so the write
+  // cap of each context must cover the round trip.
+  task automatic test_be_shares_slow_writes();
+    mem.set_write_response(400, 400, 0);
+    $display("write responses 400 cycles late");
+    test_be_shares();
+  endtask
+
   // Run without and then with the offender from the same reset state and
   // memory seed, and compare the writeback throughput of the others.
   task automatic test_be_offender(input int offender);
@@ -1229,6 +1237,7 @@
       "top_mesh_cache_rate": test_mesh_cache_rate();
       "top_latency_pose": test_latency_pose();
       "top_be_shares": test_be_shares();
+      "top_be_shares_slow_writes": test_be_shares_slow_writes();
       "top_be_decerr": test_be_offender(OFFENDER_DECERR);
       "top_be_thrash": test_be_offender(OFFENDER_THRASH);
       "top_lead_floor": test_lead_floor();

@@ -196,7 +196,7 @@
   localparam int HOLD_WINDOW = 60_000;
   localparam int HOLD_WD_US = 30;
   localparam int HOLD_RELEASE_WAIT = 120_000;
-  localparam int WB_WRITE_CAP = 32;
+  localparam int WB_WRITE_CAP = 64;
   localparam bit [7:0] HOLD_SID[3] = '{8'h72, 8'h73, 8'h74};
   localparam int HOLD_NONE = 0;
   localparam int HOLD_WATCHDOG = 1;

@@ -30,7 +30,7 @@ package slr_out_pkg;
   localparam int WB_BEATS = 4;
   localparam int WB_PAIR_DEPTH = 3;
   localparam int WB_PAIR_CNT_W = $clog2(WB_PAIR_DEPTH + 1);
-  localparam int WB_MAX_OUT = 32;
+  localparam int WB_MAX_OUT = 64;
   localparam int WB_OUT_W = $clog2(WB_MAX_OUT + 1);
   localparam int WB_PTR_W = $clog2(WB_MAX_OUT);
   localparam int WB_PITCH_W = 24;

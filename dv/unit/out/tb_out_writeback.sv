@@ -9,7 +9,7 @@ module tb_out_writeback;
   localparam int MAX_JOBS = 8;
   localparam int WATCHDOG = 200000;
   localparam int STALL_LIMIT = 2000;
-  localparam int WRITE_CAP = 32;
+  localparam int WRITE_CAP = 64;
   localparam logic [ADDR_W-1:0] DST_BASE = 40'h10_0000_0000;
 
   logic                      clk = 1'b0;
