@@ -388,15 +388,6 @@ module slr_filt
       {comp_r[0].hdr.sof, comp_r[0].hdr.eol, comp_r[0].hdr.eof} <=
         coll_flags_r | {slot.sof, slot.eol, slot.eof};
       comp_r[0].protect <= coll_protect_r | rec_r.protect;
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        if (3'(l) < coll_count_r) begin
-          comp_r[0].layer[l] <= blend_layer(coll_r[l]);
-        end else if (3'(l) == coll_count_r) begin
-          comp_r[0].layer[l] <= blend_layer(rec_r.layer);
-        end else begin
-          comp_r[0].layer[l] <= '0;
-        end
-      end
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
@@ -404,6 +395,29 @@ module slr_filt
       end
       comp_r[0].part <= '0;
       comp_r[0].acc  <= '0;
+    end
+  end
+
+  // Each layer's operands run beside the composite only up to the last
+  // stage that blends them.
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
+    localparam int DEPTH = BLEND_STEPS * (l + 1);
+
+    blend_layer_t pipe_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (advance) begin
+        if (3'(l) < coll_count_r) begin
+          pipe_r[0] <= blend_layer(coll_r[l]);
+        end else if (3'(l) == coll_count_r) begin
+          pipe_r[0] <= blend_layer(rec_r.layer);
+        end else begin
+          pipe_r[0] <= '0;
+        end
+        for (int k = 1; k < DEPTH; k++) begin
+          pipe_r[k] <= pipe_r[k-1];
+        end
+      end
     end
   end
 
@@ -417,8 +431,10 @@ module slr_filt
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
-        comp_t cur;
-        cur = comp_r[stage-1];
+        comp_t        cur;
+        blend_layer_t layer;
+        cur   = comp_r[stage-1];
+        layer = g_layer[LAYER].pipe_r[stage-1];
         for (int s = 0; s < NUM_SAMPLES; s++) begin
           logic [PROD_W-1:0] prod;
           logic [ BIAS_W-1:0] biased;
@@ -426,12 +442,12 @@ module slr_filt
           prod = (PROD_W'(cur.part[s][1]) << SPLIT_W) + PROD_W'(cur.part[s][0])
                + PROD_W'(BLEND_ROUND);
           biased = cur.acc[s] + (cur.acc[s] >> CH_W);
-          total = {1'b0, cur.layer[LAYER].color[s]} + (FCH_W + 1)'(cur.acc[s]);
+          total = {1'b0, layer.color[s]} + (FCH_W + 1)'(cur.acc[s]);
           case (STEP)
             0: begin
-              cur.part[s][0] = PART_W'(cur.layer[LAYER].transp[s])
+              cur.part[s][0] = PART_W'(layer.transp[s])
                              * PART_W'(cur.dst[s][SPLIT_W-1:0]);
-              cur.part[s][1] = PART_W'(cur.layer[LAYER].transp[s])
+              cur.part[s][1] = PART_W'(layer.transp[s])
                              * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
             end
             1: begin
@@ -442,15 +458,12 @@ module slr_filt
               cur.acc[s] = biased >> CH_W;
             end
             default: begin
-              if (cur.layer[LAYER].valid && cur.layer[LAYER].mask[s/NUM_CHAN]) begin
+              if (layer.valid && layer.mask[s/NUM_CHAN]) begin
                 cur.dst[s] = (total > (FCH_W + 1)'(FCH_MAX)) ? FCH_MAX : total[FCH_W-1:0];
               end
               cur.acc[s] = '0;
             end
           endcase
-        end
-        if (STEP == BLEND_STEPS - 1) begin
-          cur.layer[LAYER] = '0;
         end
         comp_r[stage] <= cur;
       end

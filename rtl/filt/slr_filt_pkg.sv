@@ -105,7 +105,6 @@ package slr_filt_pkg;
   typedef struct packed {
     quad_hdr_t                               hdr;
     logic [NUM_PIX-1:0]                      protect;
-    blend_layer_t [NUM_LAYERS-1:0]           layer;
     fchan_t [NUM_SAMPLES-1:0]                dst;
     logic [NUM_SAMPLES-1:0][1:0][PART_W-1:0] part;
     logic [NUM_SAMPLES-1:0][BIAS_W-1:0]      acc;

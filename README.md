@@ -179,12 +179,14 @@ listed in `dv/known_failures.list`.
   deepened to 64 reads and the lendable-ID share was added), `slr_xform`
   (+451 ps) and one `slr_pdiv` lane (+833 ps). No layout (`make pnr`) or
   gate-level simulation has been run.
-- Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
-  and 23 are proved equivalent, rows 5 and 30 are waived with the reasons
-  in `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
+- Of the 29 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
+  and 23 are proved equivalent, row 5 is waived with the reason in
+  `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
   undecided after 15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29
   left the table when the read master and divider lines they changed were
-  rewritten, and rows 31 to 33 were drawn for the mesh unit.
+  rewritten, row 30 left it when the filter's blend stages stopped
+  carrying a layer past its last blend, and rows 31 to 33 were drawn for
+  the mesh unit.
 - The top-level checks can read `UNDERRUN_CNT` one above the sink's count
   of fill beats when underruns continue to the end of a run, which adds an
   error only to runs that already fail on underruns.
