@@ -445,10 +445,8 @@ module slr_filt
           total = {1'b0, layer.color[s]} + (FCH_W + 1)'(cur.acc[s]);
           case (STEP)
             0: begin
-              cur.part[s][0] = PART_W'(layer.transp[s])
-                             * PART_W'(cur.dst[s][SPLIT_W-1:0]);
-              cur.part[s][1] = PART_W'(layer.transp[s])
-                             * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
+              cur.part[s][0] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][SPLIT_W-1:0]);
+              cur.part[s][1] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
             end
             1: begin
               cur.acc[s]  = BIAS_W'(prod >> FRAC_W);
