@@ -24,7 +24,8 @@ module slr_fv_sched
     input slot_t                                      i_retire,
     input job_t      [       NUM_CTX-1:0]             i_job,
     input logic      [       NUM_CTX-1:0]             i_ctx_drain,
-    input logic      [       NUM_CTX-1:0]             i_ctx_halted
+    input logic      [       NUM_CTX-1:0]             i_ctx_halted,
+    input logic      [       NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free
 );
 
   logic                                       rst_n_r = 1'b0;
@@ -76,6 +77,7 @@ module slr_fv_sched
       .i_job           (i_job),
       .i_ctx_drain     (i_ctx_drain),
       .i_ctx_halted    (i_ctx_halted),
+      .i_stage_free    (i_stage_free),
       .o_ctx_busy      (ctx_busy)
   );
 
