@@ -229,11 +229,11 @@ writeback quad.
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.
      - high
-     - The reset's clear step discards the context's staging queue. The
-       output already empties a queue whose context has no valid job, and
-       the specification now says so.
-     - No test yet. A top-level reset with a partly staged row pair, then
-       a new job checked against the model.
+     - Fixed. The output empties the staging queue of a context whose job
+       state is cleared, and frees the scheduler's staging entries of the
+       dropped quads with it.
+     - ``top_wb_reset_staged``: four resets with a row pair partly staged,
+       each followed by a new job checked against the model.
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held

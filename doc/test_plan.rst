@@ -269,6 +269,11 @@ Top-level tests
      - three jobs of three contexts beside both displays, late and
        backpressured write responses, SLVERR and DECERR on B, completion
        only after every response
+   * - ``top_wb_reset_staged``
+     - four context resets of a writeback context, each while a row pair of
+       its job is partly staged (at least one must be), with write
+       responses 150 to 400 cycles late, each followed by a new job of the
+       context whose image must equal the model
    * - ``top_wb_protected``
      - black where a protected layer contributes to a non-secure job, the
        pixels for a secure job, the write-port protection scoreboard

@@ -431,6 +431,94 @@
     check_frame(.eye(RIGHT), .tol_lsb(TOL));
   endtask
 
+  // last quad of each context taken into writeback staging, to see the stimulus
+  // reach a partly staged row pair
+  bit wb_row_open[8] = '{default: 1'b0};
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.u_wb.in_keep) begin
+      wb_row_open[u_dut.u_out.u_wb.i_be.ctx] <= !u_dut.u_out.u_wb.row_end;
+    end
+  end
+
+  // Reset ctx 2 while a row pair of its job is partly staged, then run a new
+  // job of ctx 2 into another destination. Slow write responses keep the
+  // quads in staging. The new image must equal the model, so no quad of the
+  // old job may complete a row pair of the new one.
+  task automatic test_wb_reset_staged();
+    localparam int PITCH = 256;
+    localparam int ATTEMPTS = 4;
+    logic [31:0] data;
+    bit seen;
+    bit done;
+    int cut = 0;
+    watchdog_cycles = 1_500_000;
+
+    mem.set_write_response(150, 400, 0);
+    wb_display_setup(64, 64, 1'b1);
+    wb_job_ctx(2, 8'h72, NONSECURE);
+    env.reg_write(env.caddr(2, C_IRQ_ENABLE), 32'h7);
+    run_frames(1);
+
+    for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+      longint unsigned dst_old = WB_IMAGES + 64'(2 * attempt) * 64'h10_0000;
+      longint unsigned dst_new = dst_old + 64'h10_0000;
+      longint unsigned start;
+      int wait_for = 40 + 23 * attempt;
+      string what = $sformatf("attempt %0d", attempt);
+
+      // stop the old job at a quad inside a row pair
+      wb_expect_fault[2] = 1'b1;
+      wb_submit(2, LEFT, FULL, RGBA8, dst_old, PITCH, 16'h500 + attempt);
+      start = cycle;
+      while (wb_aws[wb_job_range[2]] < 2 && cycle - start < 50_000) begin
+        @(posedge clk);
+      end
+      repeat (wait_for) @(posedge clk);
+      while (!wb_row_open[2] && cycle - start < 60_000) begin
+        @(posedge clk);
+      end
+      apb.write(env.caddr(2, C_RESET), 32'h1);
+      if (wb_row_open[2]) begin
+        cut++;
+      end
+      note($sformatf("%s: C_RESET of ctx 2 with %0d quads staged, row pair %s", what,
+                     int'(u_dut.u_out.u_wb.used[2]), wb_row_open[2] ? "open" : "closed"));
+      iso_wait_irq(2, 100_000, seen);
+      env.checks_done++;
+      if (!seen) begin
+        env.check_fail($sformatf("%s: ctx 2 raised no RESET_DONE interrupt", what));
+        return;
+      end
+      reg_read(env.caddr(2, C_IRQ_STATUS), data);
+      env.reg_write(env.caddr(2, C_IRQ_STATUS), data);
+      apb_flush();
+
+      // the next job starts from an empty staging queue
+      wb_expect_fault[2] = 1'b0;
+      env.ring_prod[2] = 0;
+      wb_submit(2, LEFT, FULL, RGBA8, dst_new, PITCH, 16'h580 + attempt);
+      wb_wait(2, 1, 300, done);
+      if (!done) begin
+        env.check_fail($sformatf("%s: the job after the reset did not complete", what));
+        return;
+      end
+      wb_check_done(2, 1, 64, 64, {what, " job after the reset"});
+      void'(env.check_wb_image({what, " job after the reset"}, env.active_cfg[0], FULL, RGBA8, 2,
+                               dst_new, PITCH, WB_GUARD));
+      wb_clear_done(2);
+    end
+
+    env.checks_done++;
+    note($sformatf("resets with a row pair open: %0d of %0d", cut, ATTEMPTS));
+    if (cut == 0) begin
+      env.check_fail("no reset found a row pair partly staged");
+    end
+    run_frames(1);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+  endtask
+
   // A non-secure job writes black where a protected layer contributes and a
   // secure job writes the pixels. The write-port scoreboard watches both.
   task automatic test_wb_protected();
@@ -1003,6 +1091,7 @@
     case (name)
       "top_wb_scales": test_wb_scales();
       "top_wb_errors": test_wb_errors();
+      "top_wb_reset_staged": test_wb_reset_staged();
       "top_wb_protected": test_wb_protected();
       "top_wb_capture": test_wb_capture();
       "top_wb_capture_banks": test_wb_capture_banks();
