@@ -83,7 +83,7 @@ cache has a testbench of its own.
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
-| Writeback staging queue of 128 quads per context, shared write queue of three row pairs, write cap of 32 bursts per context, hold to the scheduler | built, tested (`out_writeback`); the top-level tests `top_weak_*` and `top_wb_hold_release` fail on display underruns |
+| Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
 | Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
@@ -131,10 +131,22 @@ listed in `dv/known_failures.list`.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   about 1490 bytes/us, so it is never limited and the lead-floor fill does
   not start, while its eye underruns on miss throughput (`top_lead_floor`).
-- Best-effort writeback makes the displays underrun in the target 4 runs
-  (`top_be_shares`, `top_be_decerr`, `top_be_thrash`), and three writeback
-  jobs with late write responses make output 1 underrun by 32 beats
-  (`top_wb_errors`). Their figures are in `dv/known_failures.list`.
+- The displays underrun while best-effort writeback runs in the target 4
+  runs (`top_be_shares`, `top_be_decerr`, `top_be_thrash`) and in
+  `top_wb_errors` and the `top_weak_*` runs. Giving the filter separate
+  display and writeback output buffers and keeping staging entries from
+  issue left the figures of `top_wb_errors`, `top_weak_bresp_hold` and
+  `top_weak_wq_share` without the slow context unchanged, and the 32
+  beats of `top_wb_errors` fall in a frame in which no writeback job
+  runs, so the cause is not on the write side and is not yet found. The
+  underrun counts are multiples of about half a 64-pixel line. Their
+  figures are in `dv/known_failures.list`.
+- At the write cap of 64 bursts a context whose write responses are held
+  takes 64 bursts and 128 staging entries of quads before it stops, and a
+  context with responses 12,000 cycles late writes twice as much as at a
+  cap of 32. The other contexts' write bursts therefore move by -7.52%
+  (`top_weak_bresp_hold`, `top_wb_hold_release`) and -14.99%
+  (`top_weak_wq_share`) against the 5% bound of those tests.
 - Target 3 is missed on blue in the design frames of the reference barrel
   mesh (87.29% within 1 LSB, max 2.43 LSB) and of a mesh with per-channel
   offsets (95.00%), which equal the bit-exact model, so the loss comes from
@@ -160,9 +172,8 @@ listed in `dv/known_failures.list`.
   real-time contexts can hold all shared MSHRs, an ID share of one caps a
   context below the base layer's bandwidth without raising
   `o_ctx_limited`, a pass that allocates over several cycles can pin its
-  own lines twice, a held writeback job keeps its capture and can freeze a
-  binding commit after 32 key steps, and the write cap of 32 bursts limits
-  a weight-4 context at 400 cycles of write latency. None has a test yet.
+  own lines twice, and a held writeback job keeps its capture and can
+  freeze a binding commit after 32 key steps. None has a test yet.
 - A best-effort quad that starts leaving its queue before its last pass is
   looked up, and whose last pass then parks, locks the cache output until
   its context has room. A nearly full retry buffer holds the lookup.
