@@ -828,7 +828,8 @@ The output frees a quad's entry in the cycle after one of these events:
 
 The filter gives the display and writeback streams separate two-entry
 output buffers. A writeback quad therefore never holds a display quad
-behind it, and the display side can be stalled only by its own sinks.
+behind it. Both eyes share the display buffer, so a display quad can
+still wait for the other eye's sharpen unit to take its quad.
 
 A context whose write responses are held indefinitely keeps its job
 running, issuing nothing once its entries are used, until its job watchdog
