@@ -108,6 +108,7 @@ target is named:
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1469, 0.2854, 0.5677 | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1443, 0.2886, 0.5671 | `top_be_shares_slow_writes` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
@@ -138,9 +139,10 @@ listed in `dv/known_failures.list`.
   issue left the figures of `top_wb_errors`, `top_weak_bresp_hold` and
   `top_weak_wq_share` without the slow context unchanged, and the 32
   beats of `top_wb_errors` fall in a frame in which no writeback job
-  runs, so the cause is not on the write side and is not yet found. The
-  underrun counts are multiples of about half a 64-pixel line. Their
-  figures are in `dv/known_failures.list`.
+  runs, so the cause is not on the write side and is not yet found.
+  `top_be_shares_slow_writes`, with every write response 400 cycles late,
+  underruns by exactly the 8,743 beats of `top_be_shares`. Their figures
+  are in `dv/known_failures.list`.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
