@@ -229,11 +229,11 @@ writeback quad.
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.
      - high
-     - The reset's clear step discards the context's staging queue. The
-       output already empties a queue whose context has no valid job, and
-       the specification now says so.
-     - No test yet. A top-level reset with a partly staged row pair, then
-       a new job checked against the model.
+     - Fixed. The output empties the staging queue of a context whose job
+       state is cleared, and frees the scheduler's staging entries of the
+       dropped quads with it.
+     - ``top_wb_reset_staged``: four resets with a row pair partly staged,
+       each followed by a new job checked against the model.
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held
@@ -247,7 +247,6 @@ writeback quad.
        400 cycles of write latency the weight-4 context of
        ``top_be_shares`` falls from 57% to about 40% of the writeback.
      - medium
-     - Raise the cap to 64 bursts, or state the write latency that
-       target 4 assumes.
-     - Not built. ``top_be_shares`` with write latency held at 400
-       cycles.
+     - Fixed. The cap is 64 bursts, 4096 bytes a round trip.
+     - ``top_be_shares_slow_writes`` (``top_be_shares`` with every write
+       response 400 cycles late), ``out_writeback`` at the new cap.

@@ -44,6 +44,11 @@ Unit tests
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
+   * - ``sched_stage``
+     - a writeback context whose staging entries are kept back stops at
+       128 quads without an entry while two others carry on, and resumes
+       once they are freed. Every scheduler test checks that no context
+       has more than 128 quads without an entry.
    * - ``mesh_pos``
      - pixel-centre positions for display and writeback scales with no
        layer in mesh mode, no mesh read, reset in mid-traffic
@@ -69,7 +74,9 @@ Unit tests
      - homography and divide against integer models, threshold corners
    * - ``filt_unit``
      - formats, border and fill, YUV matrix, over step, composite with four
-       fraction bits to sharpen and rounded to writeback, protected rules
+       fraction bits to sharpen and rounded to writeback, protected rules,
+       each stream checked in its own order, 100 display quads passing two
+       writeback quads whose side is not ready
    * - ``tcache_basic``, ``tcache_straddle``, ``tcache_oddheight``,
        ``tcache_ctx``, ``tcache_yuv``, ``tcache_twoeye``, ``tcache_be``,
        ``tcache_protocol``, ``tcache_becap``, ``tcache_quadlock``
@@ -110,16 +117,19 @@ Unit tests
        implementation and the floating-point model
 
 In ``out_writeback`` the quad source stands in for the scheduler and the
-filter: once ``o_wb_hold`` of a context is high it delivers at most 92 more
-quads of that context, the largest number the hold figure allows, and then
-waits for the hold to fall. In the held-response case context 3 writes a
-full-size image while none of its write responses return, so it reaches its
-write cap of 32 bursts and fills its staging queue. Context 6 writes beside
+filter. It keeps 128 staging entries per context, sends a quad only while
+its context has one free, and adds back the count on ``o_stage_free`` in
+every cycle. A context given back more entries than it took fails the
+test, and one given back too few stalls it. In the held-response case
+context 3 writes a full-size image while none of its write responses
+return, so it reaches its write cap of 64 bursts and uses every staging
+entry. Context 6 writes beside
 it at one quad offered per cycle with a write slave that is always ready.
 While context 3 is held, context 6 must have a quad taken in every cycle
 (its quads taken equal the cycles), the shared stream must refuse no quad
-in the whole run, and context 6 must never be held. Context 6's image must
-match, and context 3 must hold 32 responses when context 6 completes. The
+in the whole run, and context 6 must never run out of entries. Context 6's
+image must match, and context 3 must hold 64 responses when context 6
+completes. A burst beyond a context's write cap fails the test. The
 display path of the output unit takes nothing from the writeback path but
 the filter's stream, so this case does not drive display rows. The display
 outputs beside late write responses are measured by ``top_wb_errors``.
@@ -262,6 +272,11 @@ Top-level tests
      - three jobs of three contexts beside both displays, late and
        backpressured write responses, SLVERR and DECERR on B, completion
        only after every response
+   * - ``top_wb_reset_staged``
+     - four context resets of a writeback context, each while a row pair of
+       its job is partly staged (at least one must be), with write
+       responses 150 to 400 cycles late, each followed by a new job of the
+       context whose image must equal the model
    * - ``top_wb_protected``
      - black where a protected layer contributes to a non-secure job, the
        pixels for a secure job, the write-port protection scoreboard
@@ -289,7 +304,8 @@ Top-level tests
        rotation up to 10 degrees per slice, latency 150 to 400 cycles,
        three writeback jobs, underruns, smallest lead, read bandwidth and
        bytes per pixel (``make target1`` at 2160 x 2160 over 64 slices)
-   * - ``top_be_shares``, ``top_be_decerr``, ``top_be_thrash``
+   * - ``top_be_shares``, ``top_be_shares_slow_writes``, ``top_be_decerr``,
+       ``top_be_thrash``
      - target 4 with the display running: shares at weights 1:2:4 over
        200,000 cycles, and the others' write bursts with and without a
        DECERR context or a context thrashing at 8x minification
@@ -370,6 +386,9 @@ bursts at the memory model's write address channel over a window of
      - none
      - each context's share of the bursts within 5% of 1/7, 2/7 and 4/7
        (relative to that share), and no underrun beat in the window
+   * - ``top_be_shares_slow_writes``
+     - every write response 400 cycles late
+     - as ``top_be_shares``
    * - ``top_be_decerr``
      - a 64 x 64 layer in the rectangle (32, 32) to (96, 96) whose every
        address answers DECERR, reset by the testbench whenever it halts
@@ -435,13 +454,13 @@ faults or completes no job, or when its image or the last display frame
 differs from the model. ``top_weak_bresp_hold`` also expects context 4 to
 halt with fault code 7 (job watchdog), address 0 and ``RING_CONS`` at 0,
 and to issue no write address after its fault interrupt. In both held
-cases context 4 must issue exactly 32 write bursts in the window, its
-write cap, and have 32 responses outstanding at most. In
+cases context 4 must issue exactly 64 write bursts in the window, its
+write cap, and have 64 responses outstanding at most. In
 ``top_wb_hold_release`` context 4 must read as open and running with no
 fault and ``RING_CONS`` at 0 at the end of the window. Once its responses
 are released it must complete a job within 120,000 cycles, its image must
 equal the model, and the displays must not underrun meanwhile. In
-``top_weak_wq_share`` the slow context must have between 2 and 32
+``top_weak_wq_share`` the slow context must have between 2 and 64
 responses outstanding at its most. In
 ``top_weak_be_lock`` a testbench estimate of the lookup passes (one line
 per bank per pass, from the taps of each quad) must find quads of two

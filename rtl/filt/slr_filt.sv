@@ -26,9 +26,16 @@ module slr_filt
 );
 
   logic advance;
-  logic skid_ready;
-  logic skid_valid;
-  out_rec_t skid_out;
+  logic out_ready;
+  logic rt_skid_ready;
+  logic rt_skid_valid;
+  logic be_skid_ready;
+  logic be_skid_valid;
+  // Each buffer carries the whole record, and its stream reads only part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  out_rec_t rt_skid_out;
+  out_rec_t be_skid_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_rec_t comp_out;
 
   logic in_valid_r;
@@ -81,8 +88,11 @@ module slr_filt
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t comp_r[COMP_STAGES+1];
 
-  // The skid ready comes from a flop, so every stage enable is a short path.
-  assign advance = !comp_valid_r[COMP_STAGES] || skid_ready;
+  // Stall only for the output buffer of the finished quad's own stream. Both
+  // readies and the stream bit come from flops, so every stage enable is a
+  // short path.
+  assign out_ready = comp_r[COMP_STAGES].hdr.be ? be_skid_ready : rt_skid_ready;
+  assign advance = !comp_valid_r[COMP_STAGES] || out_ready;
   assign o_in_ready = advance && i_rst_n;
 
   // retire each slot as it is taken
@@ -378,15 +388,6 @@ module slr_filt
       {comp_r[0].hdr.sof, comp_r[0].hdr.eol, comp_r[0].hdr.eof} <=
         coll_flags_r | {slot.sof, slot.eol, slot.eof};
       comp_r[0].protect <= coll_protect_r | rec_r.protect;
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        if (3'(l) < coll_count_r) begin
-          comp_r[0].layer[l] <= blend_layer(coll_r[l]);
-        end else if (3'(l) == coll_count_r) begin
-          comp_r[0].layer[l] <= blend_layer(rec_r.layer);
-        end else begin
-          comp_r[0].layer[l] <= '0;
-        end
-      end
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
@@ -394,6 +395,29 @@ module slr_filt
       end
       comp_r[0].part <= '0;
       comp_r[0].acc  <= '0;
+    end
+  end
+
+  // Each layer's operands run beside the composite only up to the last
+  // stage that blends them.
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
+    localparam int DEPTH = BLEND_STEPS * (l + 1);
+
+    blend_layer_t pipe_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (advance) begin
+        if (3'(l) < coll_count_r) begin
+          pipe_r[0] <= blend_layer(coll_r[l]);
+        end else if (3'(l) == coll_count_r) begin
+          pipe_r[0] <= blend_layer(rec_r.layer);
+        end else begin
+          pipe_r[0] <= '0;
+        end
+        for (int k = 1; k < DEPTH; k++) begin
+          pipe_r[k] <= pipe_r[k-1];
+        end
+      end
     end
   end
 
@@ -407,8 +431,10 @@ module slr_filt
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
-        comp_t cur;
-        cur = comp_r[stage-1];
+        comp_t        cur;
+        blend_layer_t layer;
+        cur   = comp_r[stage-1];
+        layer = g_layer[LAYER].pipe_r[stage-1];
         for (int s = 0; s < NUM_SAMPLES; s++) begin
           logic [PROD_W-1:0] prod;
           logic [ BIAS_W-1:0] biased;
@@ -416,13 +442,11 @@ module slr_filt
           prod = (PROD_W'(cur.part[s][1]) << SPLIT_W) + PROD_W'(cur.part[s][0])
                + PROD_W'(BLEND_ROUND);
           biased = cur.acc[s] + (cur.acc[s] >> CH_W);
-          total = {1'b0, cur.layer[LAYER].color[s]} + (FCH_W + 1)'(cur.acc[s]);
+          total = {1'b0, layer.color[s]} + (FCH_W + 1)'(cur.acc[s]);
           case (STEP)
             0: begin
-              cur.part[s][0] = PART_W'(cur.layer[LAYER].transp[s])
-                             * PART_W'(cur.dst[s][SPLIT_W-1:0]);
-              cur.part[s][1] = PART_W'(cur.layer[LAYER].transp[s])
-                             * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
+              cur.part[s][0] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][SPLIT_W-1:0]);
+              cur.part[s][1] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
             end
             1: begin
               cur.acc[s]  = BIAS_W'(prod >> FRAC_W);
@@ -432,15 +456,12 @@ module slr_filt
               cur.acc[s] = biased >> CH_W;
             end
             default: begin
-              if (cur.layer[LAYER].valid && cur.layer[LAYER].mask[s/NUM_CHAN]) begin
+              if (layer.valid && layer.mask[s/NUM_CHAN]) begin
                 cur.dst[s] = (total > (FCH_W + 1)'(FCH_MAX)) ? FCH_MAX : total[FCH_W-1:0];
               end
               cur.acc[s] = '0;
             end
           endcase
-        end
-        if (STEP == BLEND_STEPS - 1) begin
-          cur.layer[LAYER] = '0;
         end
         comp_r[stage] <= cur;
       end
@@ -458,50 +479,67 @@ module slr_filt
     end
   end
 
+  // display output buffer
   slr_skid #(
       .WIDTH($bits(out_rec_t))
-  ) u_skid (
+  ) u_rt_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(comp_valid_r[COMP_STAGES]),
-      .o_ready(skid_ready),
+      .i_valid(comp_valid_r[COMP_STAGES] && !comp_r[COMP_STAGES].hdr.be),
+      .o_ready(rt_skid_ready),
       .i_data (comp_out),
-      .o_valid(skid_valid),
-      .i_ready(skid_out.hdr.be ? i_be_ready : i_rt_ready[skid_out.hdr.eye]),
-      .o_data (skid_out)
+      .o_valid(rt_skid_valid),
+      .i_ready(i_rt_ready[rt_skid_out.hdr.eye]),
+      .o_data (rt_skid_out)
   );
 
-  // route display and writeback quads
+  // writeback output buffer
+  slr_skid #(
+      .WIDTH($bits(out_rec_t))
+  ) u_be_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be),
+      .o_ready(be_skid_ready),
+      .i_data (comp_out),
+      .o_valid(be_skid_valid),
+      .i_ready(i_be_ready),
+      .o_data (be_skid_out)
+  );
+
+  // display quads
   always_comb begin
     o_rt_valid = '0;
-    o_rt_valid[skid_out.hdr.eye] = skid_valid && !skid_out.hdr.be;
-    o_be_valid = skid_valid && skid_out.hdr.be;
+    o_rt_valid[rt_skid_out.hdr.eye] = rt_skid_valid;
+    o_rt.x = rt_skid_out.hdr.x;
+    o_rt.y = rt_skid_out.hdr.y;
+    o_rt.pix = rt_skid_out.pix;
+    o_rt.protect = rt_skid_out.protect;
+    o_rt.sof = rt_skid_out.hdr.sof;
+    o_rt.eol = rt_skid_out.hdr.eol;
+    o_rt.eof = rt_skid_out.hdr.eof;
+  end
 
-    o_rt.x = skid_out.hdr.x;
-    o_rt.y = skid_out.hdr.y;
-    o_rt.pix = skid_out.pix;
-    o_rt.protect = skid_out.protect;
-    o_rt.sof = skid_out.hdr.sof;
-    o_rt.eol = skid_out.hdr.eol;
-    o_rt.eof = skid_out.hdr.eof;
-
-    o_be.ctx = skid_out.hdr.ctx;
-    o_be.tag = skid_out.hdr.tag;
-    o_be.x = skid_out.hdr.x;
-    o_be.y = skid_out.hdr.y;
-    o_be.mask = skid_out.hdr.mask;
+  // writeback quads
+  always_comb begin
+    o_be_valid = be_skid_valid;
+    o_be.ctx = be_skid_out.hdr.ctx;
+    o_be.tag = be_skid_out.hdr.tag;
+    o_be.x = be_skid_out.hdr.x;
+    o_be.y = be_skid_out.hdr.y;
+    o_be.mask = be_skid_out.hdr.mask;
 
     // round writeback pixels to 10 bits
     for (int p = 0; p < NUM_PIX; p++) begin
       o_be.pix[p] = {CH_MAX, PIX_W'(0)};
       for (int c = 0; c < NUM_CHAN; c++) begin
         logic [FCH_W:0] rounded;
-        rounded = {1'b0, skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
+        rounded = {1'b0, be_skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
         o_be.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
       end
     end
-    o_be.protect = skid_out.protect;
-    o_be.eof = skid_out.hdr.eof;
+    o_be.protect = be_skid_out.protect;
+    o_be.eof = be_skid_out.hdr.eof;
   end
 
 `ifndef SYNTHESIS
@@ -526,8 +564,8 @@ module slr_filt
     comp_valid_r[COMP_STAGES] |-> dst_in_range);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_ready);
-  a_one_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_rt_valid, o_be_valid}));
+  a_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rt_valid));
   a_rt_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|(o_rt_valid & ~i_rt_ready)) |=> ($stable(
