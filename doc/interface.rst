@@ -579,7 +579,12 @@ descriptor read waiting, so neither is refused for a full queue.
 
 ``o_ctx_limited[c]`` of the read master is registered. It is high while the
 read at the head of context c's queue waits on that context's own bucket or
-outstanding cap, one cycle after the condition.
+outstanding cap, one cycle after the condition. For a real-time context it
+is also high while that read waits because every ID the context may use
+(its reserved ID and the lendable IDs within its share) holds 64 reads.
+Such a context is held by its own reads as much as by its cap, and with
+five or more real-time contexts open its two IDs carry less than a base
+layer needs.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
@@ -657,7 +662,8 @@ internal ports:
      - eye e has less than two lines of lead over its display sink
    * - ``i_ctx_limited`` [7:0]
      - read master ``o_ctx_limited``
-     - context c has a read waiting that its bucket or ``OUT_CAP`` holds
+     - context c has a read waiting that its bucket, ``OUT_CAP`` or, for a
+       real-time context, its full ID lists hold
    * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
      - register file
      - sweep request for a surface key

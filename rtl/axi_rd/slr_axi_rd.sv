@@ -648,12 +648,17 @@ module slr_axi_rd
 
   assign o_idle = (out_cnt_r == '0) && (q_empty == '1) && !ar_valid_r;
 
-  // contexts whose head read waits on their own bucket or cap
+  // contexts whose head read waits on their own bucket, cap or ID lists
+  // A real-time context at its ID share is held by its own reads, as at its
+  // cap, so the lead floor must be able to release its eye.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limited_r <= '0;
     end else begin
-      limited_r <= q_valid & ~(bucket_ok & cap_ok);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        limited_r[c] <= q_valid[c]
+            && (!bucket_ok[c] || !cap_ok[c] || (!id_ok[c] && !i_ctx_cfg[c].be_class));
+      end
     end
   end
 

@@ -158,6 +158,10 @@ module tb_axi_rd;
   int     iso_wait_max = 0;
   int     iso_wait_ctx = -1;
   longint limited_cycles[NUM_CTX];
+  bit     id_window = 1'b0;
+  bit     id_full_prev = 1'b0;
+  longint id_full_cycles = 0;
+  longint id_full_missed = 0;
   int     r_in_slice = 0;
 
   // memory model burst in progress
@@ -199,6 +203,22 @@ module tb_axi_rd;
       if (id_out_cnt[i] != 0 && id_out_ctx[i] == ctx) held++;
     end
     return held;
+  endfunction
+
+  // every ID that a real-time context may send on is full, within its share
+  function automatic bit ids_full_of(int ctx);
+    int open_rt = 0;
+    int share;
+    if (id_out_cnt[ctx] < 64) return 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_cfg[c].open && is_rt(c)) open_rt++;
+    end
+    share = 8 / open_rt;
+    for (int i = 8; i < 16; i++) begin
+      if (id_out_cnt[i] == 0 && lend_held_of(ctx) < share) return 1'b0;
+      if (id_out_cnt[i] != 0 && id_out_ctx[i] == ctx && id_out_cnt[i] < 64) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // configuration: contexts 0 to 3 real-time, 4 to 7 best-effort
@@ -373,6 +393,15 @@ module tb_axi_rd;
         for (int c = 0; c < NUM_CTX; c++) begin
           if (ctx_limited[c]) limited_cycles[c]++;
         end
+      end
+
+      // compare the limited flag with the ID lists of ctx 0 a cycle earlier
+      if (id_window) begin
+        if (id_full_prev) begin
+          id_full_cycles++;
+          if (!ctx_limited[0]) id_full_missed++;
+        end
+        id_full_prev = ids_full_of(0) && waiting_of(0) > 0;
       end
 
       if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
@@ -865,6 +894,40 @@ module tb_axi_rd;
     lat_max = 60;
     stop_clients_and_drain(20000);
     check_counts("phase 7");
+
+    // five real-time contexts leave ctx 0 a share of one lendable ID
+    $display("phase 8: ctx 0 waits on its two ID lists with five real-time contexts open");
+    @(negedge clk);
+    ctx_cfg[4].be_class = 1'b0;
+    ctx_cfg[0].out_cap = 8'd200;
+    lat_min = 350;
+    lat_max = 400;
+    max_len = 1;
+    client_ctx_mask = '{default: 8'h01};
+    client_on = '{default: 1'b1};
+    wait_cycles(1500);
+    open_window();
+    id_full_cycles = 0;
+    id_full_missed = 0;
+    id_full_prev = 1'b0;
+    id_window = 1'b1;
+    window_start = cycle;
+    wait_cycles(6000);
+    id_window = 1'b0;
+    iso_window = 1'b0;
+    window_cycles = cycle - window_start;
+    $display("phase 8: ctx 0 holds %0d lendable IDs, ID lists full in %0d of %0d cycles, limited in %0d, not limited while full %0d",
+             lend_held_of(0), id_full_cycles, window_cycles, limited_cycles[0], id_full_missed);
+    if (id_full_cycles < window_cycles / 5) fail("phase 8: ctx 0 did not fill its ID lists");
+    if (id_full_missed > id_full_cycles / 50) fail("phase 8: ctx 0 waits on its IDs without being limited");
+    if (win_bytes[0] == 0) fail("phase 8: ctx 0 sent no read");
+    client_on = '{default: 1'b0};
+    lat_min = 4;
+    lat_max = 60;
+    stop_clients_and_drain(40000);
+    @(negedge clk);
+    ctx_cfg[4].be_class = 1'b1;
+    check_counts("phase 8");
 
     // block reset in mid-traffic, together with the memory model
     $display("phase 5: reset in mid-traffic and a request right after it");
