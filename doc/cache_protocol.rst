@@ -96,6 +96,12 @@ Rules
 #. A sweep invalidates only valid ways without a pin. A pending or pinned
    way of the swept key is invalidated once it is valid and unpinned, and
    the sweep is not done before then.
+#. A pass whose misses outnumber the MSHR offers allocates over several
+   compare cycles. It keeps a mask of the banks it has taken and looks up
+   only the others, so its own pending line is never a secondary miss of
+   the same pass and holds one pin for it. The Murphi pipeline model runs
+   one-line passes and does not cover this rule. The ``tcache_pins``
+   test does.
 
 Models
 ------

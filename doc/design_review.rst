@@ -180,9 +180,9 @@ kept each vertex row for the next slice and set writeback quads aside in
 the mesh stage was reviewed too, and then withdrawn from the tree. Its two faults (a kept row whose responses a halt
 drops is never read again, and a throttled context holding the shared
 limit of vertex reads) are left for that design's return. The
-faults below are open except where the fix column says otherwise. The
-fix column gives the proposed change, which is not yet in the
-specification or the RTL, and each open case is in the README's
+faults below are open except where the fix column says they are fixed.
+For an open case the fix column gives the proposed change, which is not
+yet in the specification or the RTL, and the case is in the README's
 known-issues list. Cases that were worked without a fault include the
 10-bit scaling, ranges and filter sums, the staging hold budget (125 of
 128 entries at worst), the isolation of a held writer from the shared
@@ -202,29 +202,32 @@ writeback quad.
        in the compare stage, where the lead-floor release does not apply,
        and its eye underruns.
      - high
-     - A limited context takes no new MSHR while 16 or fewer are free, or
-       open real-time caps plus the best-effort cap may not exceed 112.
-     - Not built. A tcache unit test with four limited contexts beside an
-       unlimited stream, and a ``top_lead_floor`` variant.
+     - Fixed. A limited real-time context takes no new MSHR while 16 or
+       fewer are free, and the specification states the reserve.
+     - ``tcache_mshr_reserve`` (four limited contexts whose reads are held
+       beside an unlimited stream). The ``top_lead_floor`` variant is not
+       written.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
        ``o_ctx_limited`` stays low and the lead-floor release never starts.
      - high
-     - Count only real-time contexts with reads waiting or outstanding,
-       or deepen the lists to 128, state the depth, and flag this wait as
-       limited.
-     - Not built. An axi_rd_unit case with five open real-time contexts,
-       and ``top_target1_short`` with three idle real-time contexts open.
+     - Fixed in part. A real-time context whose head read waits on its
+       full ID lists is flagged limited, so the lead floor releases its
+       eye. The share is still counted over every open real-time context.
+     - ``axi_rd_unit`` phase 8 (five open real-time contexts). The
+       ``top_target1_short`` case with idle contexts open is not written.
    * - A pass with more than eight misses allocates over several cycles
        and, by the protocol table, pins its own pending lines a second
        time. The leaked pins keep ways from replacement and can hang a
        set or a key sweep.
      - medium
-     - The compare stage keeps a mask of the banks a pass has taken, with
-       a table row for it, and the pipeline model runs two-line passes.
-     - Not built. A tcache unit test with a 16-miss pass and one offered
-       group, checking pins return to zero, and the extended model.
+     - Fixed. The compare stage already kept the mask of taken banks, and
+       the specification and the protocol rules now state it. The
+       pipeline model still runs one-line passes.
+     - ``tcache_pins`` (passes of up to 16 misses at 8x minification,
+       checking that pins return to zero and no line stays pending). The
+       model extension is not done.
    * - A context reset mid row pair leaves five of its eight quads in the
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.

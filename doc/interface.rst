@@ -588,7 +588,11 @@ layer needs.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
-``BE_MSHR_MAX``.
+``BE_MSHR_MAX``. A real-time context that is limited (see Texel cache)
+takes a miss only while more than 16 of the 128 MSHRs would stay free
+after it. The last 16 are kept for real-time contexts that are not
+limited, so limited contexts cannot starve an unlimited one whose passes
+the lead floor does not release.
 
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's lead falls below
@@ -623,15 +627,27 @@ queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
 best-effort context never waits behind another. At a quad boundary the
 output takes a complete quad of an eye first, alternating between the
 eyes, and otherwise a complete quad of the best-effort queues in round
-robin.
+robin. A display quad can start before its last pass is queued when no
+other quad is complete, because its later passes may need pins that only
+the output releases. A best-effort quad starts only once every pass of it
+is queued, so a later pass that parks for retry never holds the output.
+Its lines can still be pending then, and the wait on them is bounded by
+the read latency because a best-effort miss takes an MSHR only when its
+read can be issued at once. A halted context's passes leave as fill, so a
+started best-effort quad always completes.
 
 Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
 eight groups of 16, each group offering its lowest free MSHR, so the
 compare stage takes at most eight misses per cycle, lowest bank first. A
-pass with more misses takes the rest in the following cycles.
+pass with more misses takes the rest in the following cycles. The compare
+stage keeps a mask of the banks that the pass has taken (hit or miss) and
+looks up only the others, so a line that the pass allocated in an earlier
+cycle is not taken again as a secondary miss. Every line of a pass holds
+exactly one pin for it, released when the pass leaves its queue.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
-``MSHR_CAP``, or no way to replace) waits in the compare stage.
+``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
+replace) waits in the compare stage.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
 (no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is

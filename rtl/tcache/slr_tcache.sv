@@ -365,7 +365,6 @@ module slr_tcache
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
-      .i_retry_held   (retry_held),
       .i_lead_low     (i_lead_low),
       .i_ctx_limited  (limited_r),
       .i_push         (push),

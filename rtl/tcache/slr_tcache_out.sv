@@ -7,7 +7,6 @@ module slr_tcache_out
     input logic               i_clk,
     input logic               i_rst_n,
     input logic [NUM_CTX-1:0] i_ctx_halted,
-    input logic [NUM_CTX-1:0] i_retry_held,
     input logic [NUM_EYES-1:0] i_lead_low,
     input logic [NUM_CTX-1:0] i_ctx_limited,
 
@@ -99,15 +98,16 @@ module slr_tcache_out
       any_quad = any_quad || (quads_r[q] != '0);
     end
 
-    // A quad still in lookup may start only when no other quad is complete,
-    // because its later slots can wait on pins that only this stage frees.
-    // A best-effort quad with passes parked for retry does not start, so
-    // that a context without room cannot hold the output.
+    // A display quad still in lookup may start only when no other quad is
+    // complete, because its later slots can wait on pins that only this
+    // stage frees. A best-effort quad starts only once all its passes are
+    // queued, because a later pass could still park for retry and hold the
+    // output until its context has room.
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_retry_held[c] && (quads_r[NUM_EYES+c] == '0)) begin
+      if (quads_r[NUM_EYES+c] == '0) begin
         cand[NUM_EYES+c] = 1'b0;
       end
     end

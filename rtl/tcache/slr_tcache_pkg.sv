@@ -25,6 +25,7 @@ package slr_tcache_pkg;
   localparam int MSHR_W = $clog2(TC_MSHRS);
   localparam int MSHR_GROUPS = 8;
   localparam int OFFER_W = $clog2(MSHR_GROUPS + 1);
+  localparam int MSHR_RT_RESERVE = 16;
 
   // reorder queues, one per eye, then one per best-effort context
   localparam int NUM_QUEUES = NUM_EYES + NUM_CTX;

@@ -123,6 +123,7 @@ module slr_tcache_tags
   logic                                                               park;
   logic        [ NUM_CTX-1:0]                                         room_ok_r;
   logic signed [  ROOM_W-1:0]                                         room;
+  logic        [  ROOM_W-1:0]                                         free_r;
   logic        [ NUM_CTX-1:0]                                         line_live;
 
   assign ctx = pass_r.slot.ctx;
@@ -243,14 +244,37 @@ module slr_tcache_tags
     end
   end
 
+  // Count free MSHRs a cycle ahead, less this cycle's allocations. Frees of
+  // this cycle are left out, so the figure can only be low.
+  always_ff @(posedge i_clk) begin
+    logic [ROOM_W-1:0] used;
+
+    used = ROOM_W'($countones(o_alloc));
+    for (int c = 0; c < NUM_CTX; c++) begin
+      used = used + ROOM_W'(i_mshr_count[c]);
+    end
+    if (!i_rst_n) begin
+      free_r <= ROOM_W'(TC_MSHRS);
+    end else begin
+      free_r <= ROOM_W'(TC_MSHRS) - used;
+    end
+  end
+
   // find the MSHR room of the context
   always_comb begin
     logic signed [ROOM_W-1:0] be_room;
+    logic signed [ROOM_W-1:0] spare;
 
     room = $signed(ROOM_W'(i_ctx_cfg[ctx].mshr_cap)) - $signed(ROOM_W'(i_mshr_count[ctx]));
     be_room = $signed(ROOM_W'(i_glb.be_mshr_max)) - $signed(ROOM_W'(i_mshr_be_count));
     if (!rt && (be_room < room)) begin
       room = be_room;
+    end
+
+    // leave the last free MSHRs to real-time contexts that are not limited
+    spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
+    if (rt && i_ctx_limited[ctx] && (spare < room)) begin
+      room = spare;
     end
     if (!rt && !i_ctx_rd_ok[ctx]) begin
       room = '0;

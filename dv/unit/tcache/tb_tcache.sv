@@ -765,6 +765,17 @@ module tb_tcache;
     end
   end
 
+  // count passes that take misses in a later compare cycle than their first
+  bit spread_on = 1'b0;
+  int spread_passes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && spread_on && u_dut.u_tags.valid_r && !u_dut.u_tags.fresh_r
+        && (u_dut.u_tags.miss_go != '0) && (u_dut.u_tags.done_r != '0)) begin
+      spread_passes++;
+    end
+  end
+
   // ------------------------------------------------------------------
   // configuration helpers
   // ------------------------------------------------------------------
@@ -2010,6 +2021,227 @@ module tb_tcache;
     out_rate = 85;
   endtask
 
+  // misses of contexts 2 to 5 with reads out
+  function automatic int limited_misses();
+    bit lines[longint unsigned];
+    foreach (miss_reads[k]) begin
+      if (miss_reads[k].ctx >= 2 && miss_reads[k].ctx <= 5) lines[miss_reads[k].line] = 1;
+    end
+    return lines.size();
+  endfunction
+
+  // Four limited real-time contexts whose reads never return, each at an
+  // MSHR cap of 32, must leave the last 16 MSHRs to an unlimited context.
+  localparam int MSHR_RESERVE = 16;
+
+  task automatic test_mshr_reserve();
+    longint base = 40'hD0_0000_0000;
+    int     peak;
+    int     eye1_before;
+    int     eye1_sent;
+    longint waited;
+    int     w = 512;
+    int     h = 256;
+    for (int c = 2; c <= 5; c++) begin
+      open_ctx(c, 1'b0, (c % 2) ? 8'b1111_0000 : 8'b0000_1111, 32);
+      bind_layer(0, c - 2, c, FMT_RGBA8, base + 40'h10_0000 * c, 0, 2048, w, h, 8'h50 + c, 50 + c);
+    end
+    open_ctx(1, 1'b0, 8'b1111_1111, 32);
+    bind_layer(1, 0, 1, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h51, 51);
+    in_rate  = 100;
+    out_rate = 100;
+    req_rate = 100;
+    rsp_rate = 100;
+    lat_min  = 100;
+    lat_max  = 200;
+
+    // fill the MSHRs with misses of the limited contexts on eye 0
+    $display("[%0d] mshr_reserve: contexts 2 to 5 limited with their reads held", cycle);
+    for (int c = 2; c <= 5; c++) begin
+      hold_rsp[c] = 1'b1;
+      ctx_limited[c] <= 1'b1;
+    end
+    lead_low[0] <= 1'b1;
+    @(posedge clk);
+    peak = 0;
+    for (int k = 0; k < 400; k++) begin
+      int     c = 2 + k % 4;
+      longint cu = longint'($urandom_range((w - 40) * 256));
+      longint cv = longint'($urandom_range((h - 40) * 256));
+      stim.push_back(make_slot(0, 1'b0, c, c - 2, 0, 2 * (k / 4), 0, 1'b1, 1'b1, cu, cv, 8 * 256,
+                               256, -256, 8 * 256, 2 * 256));
+    end
+    while (stim.size() != 0 || expect_q[0].size() != 0) begin
+      @(posedge clk);
+      if (limited_misses() > peak) peak = limited_misses();
+    end
+    repeat (400) @(posedge clk);
+    if (limited_misses() > peak) peak = limited_misses();
+    $display("[%0d] mshr_reserve: limited contexts hold %0d misses (peak %0d, bound %0d)", cycle,
+             limited_misses(), peak, TC_MSHRS - MSHR_RESERVE);
+
+    // run misses of the unlimited context 1 on eye 1 beside them
+    $display("[%0d] mshr_reserve: unlimited context 1 on eye 1", cycle);
+    eye1_before = out_stream[1];
+    eye1_sent = 0;
+    for (int k = 0; k < 300; k++) begin
+      longint cu = longint'(k * 3 + 8) * 256;
+      longint cv = longint'((k % 5) * 90 + 20) * 256;
+      stim.push_back(make_slot(1, 1'b0, 1, 0, 0, 2 * (k % 500), 2 * (k / 500), 1'b1, 1'b1, cu, cv,
+                               300, 20, -20, 300, 40));
+      eye1_sent++;
+      // keep limited passes coming on eye 0 too
+      if (k % 10 == 0) begin
+        stim.push_back(make_slot(0, 1'b0, 2 + (k / 10) % 4, (k / 10) % 4, 0, 2 * k, 8, 1'b1, 1'b1,
+                                 longint'($urandom_range((w - 40) * 256)),
+                                 longint'($urandom_range((h - 40) * 256)), 8 * 256, 256, -256,
+                                 8 * 256, 2 * 256));
+      end
+    end
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[1].size() != 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (limited_misses() > peak) peak = limited_misses();
+    end
+    $display("[%0d] mshr_reserve: eye 1 sent %0d of %0d slots in %0d cycles, limited peak %0d misses",
+             cycle, out_stream[1] - eye1_before, eye1_sent, waited, peak);
+    if (out_stream[1] - eye1_before != eye1_sent) begin
+      fail($sformatf("eye 1 slots of the unlimited context stalled (%0d of %0d out)",
+                     out_stream[1] - eye1_before, eye1_sent));
+    end
+    if (peak > TC_MSHRS - MSHR_RESERVE) begin
+      fail($sformatf("limited contexts held %0d misses, over %0d", peak, TC_MSHRS - MSHR_RESERVE));
+    end
+    if (peak < TC_MSHRS - MSHR_RESERVE - 8) begin
+      fail($sformatf("limited contexts held only %0d misses, the reserve was never reached", peak));
+    end
+
+    // let the held reads return
+    for (int c = 2; c <= 5; c++) begin
+      hold_rsp[c] = 1'b0;
+      ctx_limited[c] <= 1'b0;
+    end
+    lead_low[0] <= 1'b0;
+    drain("held reads returned");
+    in_rate  = 80;
+    out_rate = 85;
+    req_rate = 80;
+    rsp_rate = 90;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  // passes of a real-time and a best-effort context whose misses outnumber
+  // the MSHR offers of one cycle, so they allocate over several cycles
+  task automatic test_pins();
+    longint base = 40'hE0_0000_0000;
+    int     spread;
+    int     pinned;
+    int     pending;
+    open_ctx(1, 1'b0, 8'b0000_1111, 64);
+    open_ctx(6, 1'b1, 8'b1111_0000, 24);
+    glb.be_mshr_max = 8'd24;
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h61, 61);
+    bind_layer(1, 1, 6, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h62, 62);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+    spread_passes = 0;
+    spread_on = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      $display("[%0d] pins: round %0d, 8x minification on both contexts", cycle, round);
+      for (int k = 0; k < 200; k++) begin
+        bit     be = (k % 3 == 2);
+        longint cu = longint'($urandom_range(900 * 256));
+        longint cv = longint'($urandom_range(440 * 256));
+        stim.push_back(make_slot(be ? 1 : 0, be, be ? 6 : 1, be ? 1 : 0, 0, 2 * (k % 400),
+                                 2 * round, 1'b1, 1'b1, cu, cv, 8 * 256, 256, -256, 8 * 256,
+                                 4 * 256));
+      end
+      drain("pins");
+
+      // every pin is released and no line stays pending once all slots left
+      pinned = 0;
+      pending = 0;
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int l = 0; l < 128; l++) begin
+          if (u_dut.u_tags.pins_r[b][l] != '0) pinned++;
+          if (u_dut.u_tags.state_r[b][l] == 2'd1) pending++;
+        end
+      end
+      $display("[%0d] pins: %0d passes allocated over several cycles, %0d lines pinned, %0d pending",
+               cycle, spread_passes, pinned, pending);
+      if (pinned != 0) fail($sformatf("%0d lines keep a pin with no slot inside", pinned));
+      if (pending != 0) fail($sformatf("%0d lines stay pending with no read out", pending));
+    end
+    spread_on = 1'b0;
+    if (spread_passes == 0) fail("no pass allocated over several cycles");
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  // A best-effort quad whose first slot is queued while its last slot parks
+  // for retry must not take the output ahead of the eyes.
+  task automatic test_bequad();
+    longint    base = 40'hB8_0000_0000;
+    pdiv_out_t first_slot;
+    pdiv_out_t last_slot;
+    longint    waited;
+    int        eye0_before;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(6, 1'b1, 8'b0011_0000, 16);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h71, 71);
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h72, 72);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] bequad: warm both windows", cycle);
+    for (int k = 0; k < 600; k++) stim.push_back(hit_slot((k % 2) * 2, k));
+    drain("warm");
+
+    // first slot hits, last slot misses while context 6 may not read
+    $display("[%0d] bequad: context 6 quad with its last slot parked", cycle);
+    ctx_rd_ok[6] <= 1'b0;
+    @(posedge clk);
+    first_slot = hit_slot(2, 0);
+    first_slot.slot.last = 1'b0;
+    last_slot = make_slot(0, 1'b1, 6, 1, 0, 2, 0, 1'b0, 1'b1, 150 * 256, 120 * 256, 200, 20, -20,
+                          200, 30);
+    stim.push_back(first_slot);
+    repeat (40) @(posedge clk);
+    stim.push_back(last_slot);
+    repeat (40) @(posedge clk);
+
+    // the eye keeps going while the quad waits for room
+    eye0_before = out_stream[0];
+    for (int k = 0; k < 300; k++) stim.push_back(hit_slot(0, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] bequad: eye 0 sent %0d of 300 slots in %0d cycles, context 6 holds %0d slots",
+             cycle, out_stream[0] - eye0_before, waited, expect_q[NUM_EYES+6].size());
+    if (out_stream[0] - eye0_before != 300) begin
+      fail($sformatf("eye 0 waited on a best-effort quad (%0d of 300 slots out)",
+                     out_stream[0] - eye0_before));
+    end
+    if (expect_q[NUM_EYES+6].size() != 2) begin
+      fail($sformatf("context 6 quad left without read permission (%0d slots inside)",
+                     expect_q[NUM_EYES+6].size()));
+    end
+
+    // give the context room, and the quad completes
+    ctx_rd_ok[6] <= 1'b1;
+    drain("context 6 has room");
+    in_rate  = 80;
+    out_rate = 85;
+  endtask
+
   // request a sweep of one key and wait for it to complete
   task automatic sweep(int key, output longint took);
     longint start = cycle;
@@ -2148,6 +2380,9 @@ module tb_tcache;
       "tcache_retry": test_retry();
       "tcache_leadfill": test_leadfill();
       "tcache_sweep": test_sweep();
+      "tcache_mshr_reserve": test_mshr_reserve();
+      "tcache_pins": test_pins();
+      "tcache_bequad": test_bequad();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -156,17 +156,16 @@ listed in `dv/known_failures.list`.
   `top_mesh_decerr`). Both passed before the shared MSHRs, the 10-bit
   texel fractions and the writeback staging were merged, and the cause is
   not yet found.
-- Open faults of the third review in `doc/design_review.rst`: limited
-  real-time contexts can hold all shared MSHRs, an ID share of one caps a
-  context below the base layer's bandwidth without raising
-  `o_ctx_limited`, a pass that allocates over several cycles can pin its
-  own lines twice, a held writeback job keeps its capture and can freeze a
-  binding commit after 32 key steps, and the write cap of 32 bursts limits
-  a weight-4 context at 400 cycles of write latency. None has a test yet.
-- A best-effort quad that starts leaving its queue before its last pass is
-  looked up, and whose last pass then parks, locks the cache output until
-  its context has room. A nearly full retry buffer holds the lookup.
-  Neither has a test.
+- Open faults of the third review in `doc/design_review.rst`: an ID share
+  of one still caps a context below the base layer's bandwidth (the wait
+  now raises `o_ctx_limited`, so the lead floor can release the eye), a
+  held writeback job keeps its capture and can freeze a binding commit
+  after 32 key steps, and the write cap of 32 bursts limits a weight-4
+  context at 400 cycles of write latency. The last two have no test yet.
+- A best-effort pass whose retry buffer is nearly full waits in front of
+  the compare stage and holds the display passes behind it. Bounding it
+  needs a hold from the cache to the scheduler, as for writeback staging,
+  which is not built and has no test.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified. During an owner change a mesh quad of the
