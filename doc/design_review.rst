@@ -254,3 +254,19 @@ writeback quad.
        target 4 assumes.
      - Not built. ``top_be_shares`` with write latency held at 400
        cycles.
+   * - The eyes' queues are empty, so the output starts a best-effort quad
+       whose first pass is queued. Its last pass then parks for retry, and
+       the output stays locked on that quad until the context has room.
+     - high
+     - Fixed. A best-effort quad starts only once all its passes are
+       queued. A halt releases its passes as fill, so a started quad
+       always completes.
+     - ``tcache_bequad``.
+   * - A best-effort context's retry buffer is nearly full, so its next
+       pass waits in front of the compare stage and the display passes
+       behind it wait too.
+     - high
+     - A hold from the cache to the scheduler while a retry buffer is
+       nearly full, sized to the passes that can still arrive, as for
+       writeback staging.
+     - Not built, no test yet.

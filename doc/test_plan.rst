@@ -86,11 +86,27 @@ Unit tests
      - a surface key held by two contexts, swept with misses on it still
        filling, then given to a binding of other memory at the same texel
        positions, and a sweep of a key no line holds
+   * - ``tcache_mshr_reserve``
+     - four limited real-time contexts at an MSHR cap of 32 with their
+       reads held, then an unlimited context beside them. The limited
+       contexts must peak within 8 of 112 lines in flight and never above,
+       and all 300 slots of the unlimited context must leave within 20,000
+       cycles
+   * - ``tcache_pins``
+     - real-time and best-effort passes at 8x minification that allocate
+       over several compare cycles. After each of three rounds drains, no
+       line may keep a pin or stay pending
+   * - ``tcache_bequad``
+     - a best-effort quad whose first slot hits and whose last slot parks
+       with read permission low. All 300 hit slots of eye 0 that follow
+       must leave within 5,000 cycles while the quad stays inside
    * - ``axi_rd_unit``
      - ID ownership and lending, each real-time context's share of the
        lendable IDs, a context left over its share when three more
        real-time contexts open, buckets, caps, a read that never returns,
-       queue isolation and the limited-context output (below)
+       queue isolation and the limited-context output (below), and a
+       real-time context flagged limited while it waits on its full ID
+       lists with five real-time contexts open
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
