@@ -1029,9 +1029,13 @@
     start = cycle;
     run_frames(1);
     first_underruns = sink0.underrun_beats;
+    stall_clear();
+    stall_on = 1'b1;
     run_frames(FRAMES - 1);
+    stall_on = 1'b0;
     sid_count_on = 1'b0;
     fills_after_first = sink0.underrun_beats - first_underruns;
+    stall_report(0, 3);
 
     // the limited context stays within its bucket
     limited_bytes = ar_bytes_of_sid[SID_LIMITED];

@@ -107,6 +107,145 @@ module tb_perf;
   end
 
   // ---------------------------------------------------------------------------
+  // lookup and read stall counters
+
+  typedef enum int {
+    STALL_TAKEN,
+    STALL_EMPTY,
+    STALL_RETRY_FULL,
+    STALL_BEHIND,
+    STALL_QUEUE,
+    STALL_NO_WAY,
+    STALL_MSHR_ROOM,
+    STALL_MSHR_OFFER,
+    STALL_OTHER,
+    STALL_KINDS
+  } stall_e;
+
+  typedef enum int {
+    READ_ISSUED,
+    READ_BUCKET,
+    READ_CAP,
+    READ_ID,
+    READ_AR,
+    READ_OTHER,
+    READ_KINDS
+  } read_wait_e;
+
+  bit              stall_on = 1'b0;
+  longint unsigned stall_cnt[STALL_KINDS];
+  longint unsigned read_cnt[NUM_CTX][READ_KINDS];
+  longint unsigned out_blocked = 0;
+  longint unsigned room_stall_ctx[NUM_CTX];
+  longint unsigned lead_low_cycles[NUM_EYES];
+  longint unsigned limited_cycles[NUM_CTX];
+  longint unsigned mshr_sum[NUM_CTX];
+  longint unsigned out_waiting[NUM_EYES];
+
+  // sort every cycle of the compare stage by its first reason not to finish
+  always @(posedge clk) begin
+    if (rst_n && stall_on) begin
+      int ready_misses;
+      stall_e kind;
+
+      ready_misses = $countones(u_dut.u_tcache.u_tags.miss_ready);
+      if (u_dut.u_tcache.u_tags.valid_r && u_dut.u_tcache.u_tags.o_ready) begin
+        kind = STALL_TAKEN;
+      end else if (!u_dut.u_tcache.u_tags.valid_r) begin
+        kind = (u_dut.u_tcache.lookup_valid && u_dut.u_tcache.retry_full) ? STALL_RETRY_FULL
+            : STALL_EMPTY;
+      end else if (u_dut.u_tcache.u_tags.behind) begin
+        kind = STALL_BEHIND;
+      end else if (!u_dut.u_tcache.u_tags.go) begin
+        kind = STALL_QUEUE;
+      end else if ((u_dut.u_tcache.u_tags.want & ~u_dut.u_tcache.u_tags.hit
+                    & ~u_dut.u_tcache.u_tags.victim_found) != '0) begin
+        kind = STALL_NO_WAY;
+      end else if (ready_misses > int'(u_dut.u_tcache.u_tags.room)) begin
+        kind = STALL_MSHR_ROOM;
+      end else if (ready_misses > int'(u_dut.u_tcache.u_tags.i_mshr_offers)) begin
+        kind = STALL_MSHR_OFFER;
+      end else begin
+        kind = STALL_OTHER;
+      end
+      stall_cnt[kind]++;
+      if (kind == STALL_MSHR_ROOM) begin
+        room_stall_ctx[u_dut.u_tcache.u_tags.ctx]++;
+      end
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (u_dut.lead_low[e]) lead_low_cycles[e]++;
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_tcache.limited_r[c]) limited_cycles[c]++;
+        mshr_sum[c] += u_dut.u_tcache.mshr_count[c];
+      end
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_axi_rd.q_valid[c]) begin
+          read_wait_e wait_kind;
+          if (u_dut.u_axi_rd.issue && (int'(u_dut.u_axi_rd.issue_ctx) == c)) begin
+            wait_kind = READ_ISSUED;
+          end else if (!u_dut.u_axi_rd.bucket_ok[c]) begin
+            wait_kind = READ_BUCKET;
+          end else if (!u_dut.u_axi_rd.cap_ok[c]) begin
+            wait_kind = READ_CAP;
+          end else if (!u_dut.u_axi_rd.id_ok[c]) begin
+            wait_kind = READ_ID;
+          end else if (!u_dut.u_axi_rd.ar_free) begin
+            wait_kind = READ_AR;
+          end else begin
+            wait_kind = READ_OTHER;
+          end
+          read_cnt[c][wait_kind]++;
+        end
+      end
+
+      if (u_dut.tex_valid && !u_dut.tex_ready) begin
+        out_blocked++;
+      end
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (u_dut.u_tcache.head_valid[e] && !u_dut.u_tcache.u_out.ready[e]) begin
+          out_waiting[e]++;
+        end
+      end
+    end
+  end
+
+  function automatic void stall_clear();
+    foreach (stall_cnt[k]) stall_cnt[k] = 0;
+    foreach (read_cnt[c, k]) read_cnt[c][k] = 0;
+    out_blocked = 0;
+    foreach (room_stall_ctx[c]) room_stall_ctx[c] = 0;
+    foreach (lead_low_cycles[e]) lead_low_cycles[e] = 0;
+    foreach (limited_cycles[c]) limited_cycles[c] = 0;
+    foreach (mshr_sum[c]) mshr_sum[c] = 0;
+    foreach (out_waiting[e]) out_waiting[e] = 0;
+  endfunction
+
+  function automatic void stall_report(input int ctx_a, input int ctx_b);
+    $display("compare stage cycles: taken %0d, no pass %0d, retry buffer full %0d, behind retry %0d",
+             stall_cnt[STALL_TAKEN], stall_cnt[STALL_EMPTY], stall_cnt[STALL_RETRY_FULL],
+             stall_cnt[STALL_BEHIND]);
+    $display("compare stage stalls: queue %0d, set without a free way %0d, MSHR room %0d, MSHR offer %0d, other %0d",
+             stall_cnt[STALL_QUEUE], stall_cnt[STALL_NO_WAY], stall_cnt[STALL_MSHR_ROOM],
+             stall_cnt[STALL_MSHR_OFFER], stall_cnt[STALL_OTHER]);
+    $display("lead below the floor: eye 0 %0d, eye 1 %0d cycles", lead_low_cycles[0],
+             lead_low_cycles[1]);
+    foreach (read_cnt[c]) begin
+      if (c == ctx_a || c == ctx_b) begin
+        $display("ctx %0d: MSHR room stalls %0d, limited %0d cycles, mean MSHRs held %0.1f", c,
+                 room_stall_ctx[c], limited_cycles[c],
+                 real'(mshr_sum[c]) / real'(stall_cnt.sum() + 1));
+        $display("ctx %0d head read cycles: issued %0d, bucket %0d, cap %0d, ID list %0d, AR backpressure %0d, arbitration %0d",
+                 c, read_cnt[c][READ_ISSUED], read_cnt[c][READ_BUCKET], read_cnt[c][READ_CAP],
+                 read_cnt[c][READ_ID], read_cnt[c][READ_AR], read_cnt[c][READ_OTHER]);
+      end
+    end
+    $display("output: blocked by the filter %0d cycles, eye queue heads waiting on lines %0d and %0d cycles",
+             out_blocked, out_waiting[0], out_waiting[1]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // helpers
 
   localparam longint unsigned TEX0 = 40'h80_0000_0000;

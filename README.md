@@ -126,11 +126,16 @@ listed in `dv/known_failures.list`.
   eyes underrun (`top_target1_short`, `make target1`). Sharing the 128
   MSHRs across the banks and giving each real-time context a share of the
   lendable read IDs lowered the underrun beats of `top_target1_short` from
-  72,574 to 51,459 of 138,240 on eye 0. The `make target1` figures were
+  72,574 to 51,459 of 138,240 on eye 0, and the isolation fixes of the
+  cache to 49,836 (49,417 on eye 1). The `make target1` figures were
   measured before that change and have not been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
-  about 1490 bytes/us, so it is never limited and the lead-floor fill does
-  not start, while its eye underruns on miss throughput (`top_lead_floor`).
+  1431 bytes/us, held by its outstanding cap of 32 reads, and its eye
+  underruns in 137,636 beats of two frames (`top_lead_floor`). The test
+  counts why the compare stage does not take a pass. The largest cause is
+  that context's passes waiting at its MSHR cap (64,266 of 219,904
+  cycles), and the eye is below the lead floor in only 102,610 of them,
+  so the lead-floor fill rarely starts and its pixels come too late.
 - Best-effort writeback makes the displays underrun in the target 4 runs
   (`top_be_shares`, `top_be_decerr`, `top_be_thrash`), and three writeback
   jobs with late write responses make output 1 underrun by 32 beats
