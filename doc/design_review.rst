@@ -205,8 +205,11 @@ writeback quad.
      - Fixed. A limited real-time context takes no new MSHR while 16 or
        fewer are free, and the specification states the reserve.
      - ``tcache_mshr_reserve`` (four limited contexts whose reads are held
-       beside an unlimited stream). The ``top_lead_floor`` variant is not
-       written.
+       beside an unlimited stream). At the top level, three contexts
+       limited to 1 byte/us beside a thrashing unlimited one still stop
+       the engine at a frame start, where the sink waits for the first
+       beat, so the lead never falls below the floor and a limited pass
+       waits in the compare stage. That case is not in the suite.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so

@@ -167,6 +167,11 @@ listed in `dv/known_failures.list`.
   held writeback job keeps its capture and can freeze a binding commit
   after 32 key steps, and the write cap of 32 bursts limits a weight-4
   context at 400 cycles of write latency. The last two have no test yet.
+- A real-time pass of a limited context waits in the compare stage when
+  only the 16 reserved MSHRs are free. At a frame start the sink waits for
+  the first beat, so the eye's lead cannot fall below the floor and the
+  pass is never released. Three contexts limited to 1 byte/us beside a
+  thrashing unlimited context stop the engine this way after frame 2.
 - A best-effort pass whose retry buffer is nearly full waits in front of
   the compare stage and holds the display passes behind it. Bounding it
   needs a hold from the cache to the scheduler, as for writeback staging,
