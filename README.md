@@ -173,10 +173,6 @@ listed in `dv/known_failures.list`.
   a held writeback job keeps its capture and can freeze a binding commit
   after 32 key steps.
 - A nearly full retry buffer holds the lookup. It has no test.
-- A best-effort quad that starts leaving its queue before its last pass is
-  looked up, and whose last pass then parks, locks the cache output until
-  its context has room. A nearly full retry buffer holds the lookup.
-  Neither has a test.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
