@@ -768,17 +768,81 @@ real-time and best-effort contexts alike share those slots by deficit round
 robin, in proportion to their contexts' ``WEIGHT``. A job's reads keep its
 context's class.
 
-A context holds at most 64 writeback slots between issue and retire. When
-the context whose turn it is in the round robin has reached that limit, the
-scheduler waits for its slots to retire and gives no writeback slot to
-another context meanwhile. The shares therefore follow ``WEIGHT`` also when
-retires, rather than free slots, limit the writeback rate. Note that the
-other contexts get no writeback slot while the context waits, so a context
-whose slots retire slowly (one held by its own read limits, for example)
-lowers the writeback rate of every context for the rest of its turn. A
-context that waits 1024 cycles with no slot of its own retiring loses its
-turn and is passed over while it is out of credits, until one of its slots
-retires. A halted context or one being reset loses its turn at once.
+Writeback round robin
+~~~~~~~~~~~~~~~~~~~~~
+
+The round robin charges each context in lookup passes, not in slots. A pass
+is one cycle of the texel cache's tag compare stage taken by a writeback
+slot of the context, so a slot costs one pass, plus one for each extra pass
+that a bank conflict of its footprint needs and one for each time it is
+taken again from its retry buffer. A context at 8x minification, whose slots
+need several passes, therefore receives its weight's share of the compare
+stage and no more. The cache reports every writeback pass on
+``o_be_pass_valid`` and ``o_be_pass_ctx``, and the scheduler subtracts one
+from that context's deficit in the cycle after the report.
+
+A context can issue a writeback quad when both of these hold:
+
+* it holds at most 56 writeback slots between issue and retire, so a whole
+  quad of eight slots still fits under its limit of 64 (``i_retire``
+  returns a slot);
+* its staging queue is not nearly full (``i_wb_hold[c]`` is low).
+
+A tile is picked at each work-unit boundary that no due row pair takes.
+The current context keeps the walker while it has a runnable job and a
+positive deficit. Otherwise the scheduler visits the other contexts in
+turn, starting with the one after the current context and ending with the
+current context itself. A visited context receives ``BE_QUANTUM`` x
+``WEIGHT`` passes, with its deficit capped at twice that, and is picked if
+its deficit is then positive. A context whose job waits for a capture of
+its eye is not visited.
+
+The walker suspends a tile at the quad boundary where its context can no
+longer issue, and the tile resumes where it stopped. What happens to the
+turn depends on the reason:
+
+* A context held on its writes (``i_wb_hold[c]`` high) is passed over at
+  once and keeps its deficit. The others take the walker meanwhile.
+* A context out of credits keeps its turn, and the walker issues no
+  writeback quad until the context's own slots retire. Passing the turn on
+  at once would hand each returned credit to whichever context owns it, so
+  the shares of contexts held by their own read limits would follow those
+  limits instead of ``WEIGHT``.
+* A context that waits 256 cycles with its turn and no slot of its own
+  retiring is passed over while it is out of credits, and keeps its
+  deficit. It may take a turn again once one of its slots retires.
+
+Note that the walker serves due row pairs in every one of these cases, so
+no wait of a writeback context ever holds display work. A context whose
+slots retire slowly (one held by its own read limits, or one thrashing in
+the cache) lowers the writeback rate of the others for the rest of its
+turn, by up to 256 cycles for each of its retires.
+
+A halted context or one being reset has no runnable job and loses its turn
+at once, and its deficit is held at zero. A context keeps its deficit from one job to the next.
+
+A due row pair waits at most for the rest of the current work unit. An eye
+that may start a row pair, and has no more lead than the other eye when
+both may, is granted within T + W + 4 steps of the walker. T is the number
+of quads in a tile (64, fewer when the scaled image is smaller than a
+tile), W is the panel width in pixels, and a step is a cycle in which the
+issue queue takes a quad. The figure covers the rest of a tile, two row
+pairs of W / 2 quads each and the pipeline steps between them. It holds
+whatever the writeback contexts' credits, holds and halts do, because a
+tile whose context cannot issue ends in the step it stops issuing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From or to
+     - Meaning
+   * - ``o_be_pass_valid``
+     - scheduler ``i_be_pass_valid``
+     - registered, a writeback slot took a pass of the compare stage
+   * - ``o_be_pass_ctx`` [2:0]
+     - scheduler ``i_be_pass_ctx``
+     - the context of that slot
 
 Writeback staging
 ~~~~~~~~~~~~~~~~~
@@ -956,7 +1020,7 @@ Global page
      - BE_QUANTUM
      - RW
      - 64
-     - 15:0 slots per DRR round per unit of weight
+     - 15:0 lookup passes per DRR round per unit of weight
    * - 0x01C
      - W_THRESH
      - RW
