@@ -226,6 +226,11 @@ package slr_pkg;
     logic               eof;
   } slot_t;
 
+  // A slot that reads counts toward its context's busy.
+  function automatic logic slot_counts_busy(input slot_t slot);
+    return slot.be || (!slot.bg && !slot.fill);
+  endfunction
+
   typedef struct packed {
     logic signed [POS_W-1:0] x;
     logic signed [POS_W-1:0] y;
