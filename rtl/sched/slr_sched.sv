@@ -40,6 +40,8 @@ module slr_sched
     input  logic      [       NUM_CTX-1:0]       i_ctx_drain,
     input  logic      [       NUM_CTX-1:0]       i_ctx_halted,
     input  logic      [       NUM_CTX-1:0]       i_wb_hold,
+    input  logic                                 i_be_pass_valid,
+    input  logic      [         CTX_W-1:0]       i_be_pass_ctx,
     output logic      [       NUM_CTX-1:0]       o_ctx_busy
 );
 
@@ -133,13 +135,16 @@ module slr_sched
   logic        [  NUM_EYES-1:0]                               rt_ok;
   logic        [   NUM_CTX-1:0]                               runnable;
   logic        [   NUM_CTX-1:0]                               credit_ok;
+  logic        [   NUM_CTX-1:0]                               can_issue;
+  logic        [   NUM_CTX-1:0]                               credit_wait;
+  logic        [   NUM_CTX-1:0]                               write_ok;
+  logic        [   NUM_CTX-1:0]                               passed_r;
+  logic        [TURN_WAIT_W-1:0]                              turn_wait_r;
+  logic                                                       own_retire;
   logic        [   NUM_CTX-1:0]                               be_ok;
   logic                                                       rt_pick;
   logic                                                       rt_eye;
   logic                                                       be_turn;
-  logic        [   NUM_CTX-1:0]                               passed_r;
-  logic        [TURN_WAIT_W-1:0]                               turn_wait_r;
-  logic                                                       own_retire;
   logic                                                       be_pick;
   logic        [ CTX_IDX_W-1:0]                               be_ctx;
   logic        [   NUM_CTX-1:0]                               be_visit;
@@ -273,6 +278,17 @@ module slr_sched
     end
   end
 
+  // Check which contexts can issue a writeback quad now. A context held on
+  // its writes loses its turn at once, and one that waits only for its own
+  // credits may keep it.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      write_ok[c] = !i_wb_hold[c];
+      can_issue[c] = credit_ok[c] && write_ok[c];
+      credit_wait[c] = !credit_ok[c] && write_ok[c];
+    end
+  end
+
   // walk the current best-effort tile
   always_comb begin
     pos = be_pos_r[unit_ctx_r];
@@ -286,7 +302,7 @@ module slr_sched
     job_end = tile_end && (pos.tile_x == last_tile_x) && (pos.tile_y == last_tile_y);
     dst_x = {pos.tile_x, pos.quad_x, 1'b0};
     dst_y = {pos.tile_y, pos.quad_y, 1'b0};
-    be_can_gen = runnable[unit_ctx_r] && credit_ok[unit_ctx_r] && !i_wb_hold[unit_ctx_r];
+    be_can_gen = runnable[unit_ctx_r] && can_issue[unit_ctx_r];
 
     pos_nxt = pos;
     if (pos.quad_x != last_quad_x) begin
@@ -388,11 +404,11 @@ module slr_sched
       rt_eye  = rt_ok[1];
     end
 
-    // a context that finished its job in this cycle is not picked again, a
-    // job that has not started waits for a capture of its eye, and a context
-    // held by its writeback staging gives up its turn
+    // A context that finished its job in this cycle is not picked again, and
+    // a job that has not started waits for a capture of its eye. A context
+    // that is out of credits only keeps its turn until it is passed over.
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = runnable[c] && (credit_ok[c] || !passed_r[c]) && !i_wb_hold[c]
+      be_ok[c] = runnable[c] && (can_issue[c] || (credit_wait[c] && !passed_r[c]))
                  && !(gen && unit_be_r && job_end && (int'(unit_ctx_r) == c))
                  && (cap_held_r[c] || cap_avail[i_job[c].eye]);
     end
@@ -415,15 +431,17 @@ module slr_sched
       end
     end
 
-    // A context out of credits keeps its turn and the others wait. Passing the
-    // turn on would hand each returned credit to whichever context owns it,
-    // so the shares would follow the retires instead of the weights.
-    be_pick = be_turn && credit_ok[be_ctx];
+    // A context out of credits keeps its turn while its own slots retire,
+    // and the walker idles meanwhile. Passing the turn on at once would hand
+    // each returned credit to whichever context owns it, so the shares of
+    // contexts held by their own read limits would follow those limits
+    // instead of the weights.
+    be_pick = be_turn && can_issue[be_ctx];
   end
 
   // Pass over a context that waits TURN_WAIT_CYCLES for a retire of its own,
   // until one comes, so that a context whose reads stall cannot hold the
-  // writeback work of the others.
+  // writeback work of the others for longer.
   assign own_retire = i_retire_valid && i_retire.be;
 
   always_ff @(posedge i_clk) begin
@@ -431,7 +449,7 @@ module slr_sched
       turn_wait_r <= '0;
       passed_r <= '0;
     end else begin
-      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && !credit_ok[rr_ptr_r]
+      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && credit_wait[rr_ptr_r]
           && !(own_retire && (i_retire.ctx == rr_ptr_r))) begin
         if (int'(turn_wait_r) == TURN_WAIT_CYCLES - 1) begin
           passed_r[rr_ptr_r] <= 1'b1;
@@ -639,13 +657,13 @@ module slr_sched
           end
         end
 
-        // charge issued slots, grant a quantum on a visit
+        // grant a quantum on a visit, charge each lookup pass
         deficit = deficit_r[c];
         if (decide && !rt_pick && be_visit[c]) begin
           deficit = deficit_after[c];
         end
-        if (push && s1_cover.quad.be && (int'(s1_cover.quad.ctx) == c)) begin
-          deficit = deficit - $signed(DEFICIT_W'(s1_count));
+        if (i_be_pass_valid && (int'(i_be_pass_ctx) == c)) begin
+          deficit = deficit - $signed(DEFICIT_W'(1));
         end
 
         // keep the deficit between jobs, since the cap bounds it
@@ -827,8 +845,7 @@ module slr_sched
         if (push) begin
           count = count + FLIGHT_W'(s1_ctx_inc[c]);
         end
-        if (i_retire_valid && (int'(i_retire.ctx) == c)
-            && (i_retire.be || (!i_retire.bg && !i_retire.fill))) begin
+        if (i_retire_valid && (int'(i_retire.ctx) == c) && slot_counts_busy(i_retire)) begin
           count = count - 1'b1;
         end
         ctx_cnt_r[c] <= count;
@@ -889,7 +906,7 @@ module slr_sched
   assign retire_bind_ok = (bind_cnt_r[i_retire.eye][i_retire.bind_bank] != '0)
                           || (push && (s1_cover.quad.eye == i_retire.eye)
                               && (s1_cover.quad.bind_bank == i_retire.bind_bank));
-  assign retire_ctx_ok = !(i_retire.be || (!i_retire.bg && !i_retire.fill))
+  assign retire_ctx_ok = !slot_counts_busy(i_retire)
                          || (ctx_cnt_r[i_retire.ctx] != '0)
                          || (push && (s1_ctx_inc[i_retire.ctx] != '0));
   assign retire_credit_ok = !i_retire.be || (be_used_r[i_retire.ctx] != '0);

@@ -30,7 +30,9 @@ module slr_tcache
     input  logic                    i_sweep_valid,
     input  logic      [        7:0] i_sweep_key,
     output logic                    o_sweep_ready,
-    output logic                    o_sweep_done
+    output logic                    o_sweep_done,
+    output logic                    o_be_pass_valid,
+    output logic      [  CTX_W-1:0] o_be_pass_ctx
 );
 
   // input skid to footprint
@@ -239,6 +241,17 @@ module slr_tcache
       retry_gap_r <= GAP_W'(RETRY_GAP - 1);
     end else if (retry_gap_r != '0) begin
       retry_gap_r <= retry_gap_r - 1'b1;
+    end
+  end
+
+  // report each best-effort pass of the compare stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_be_pass_valid <= 1'b0;
+      o_be_pass_ctx   <= '0;
+    end else begin
+      o_be_pass_valid <= tags_valid && tags_ready && tags_in.pass.slot.be;
+      o_be_pass_ctx   <= tags_in.pass.slot.ctx;
     end
   end
 
@@ -502,8 +515,8 @@ module slr_tcache
   // Leave out fill and background slots, which read nothing. A context being
   // reset keeps issuing fill slots for its layers, and background slots carry
   // context 0, so counting either would hold the drain until the frame ends.
-  assign in_counted = i_in.slot.be || (!i_in.slot.bg && !i_in.slot.fill);
-  assign out_counted = o_out.slot.be || (!o_out.slot.bg && !o_out.slot.fill);
+  assign in_counted = slot_counts_busy(i_in.slot);
+  assign out_counted = slot_counts_busy(o_out.slot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -179,6 +179,10 @@ module slr_top
   logic                              sweep_ready;
   logic                              sweep_done;
 
+  // best-effort pass charge
+  logic                              be_pass_valid;
+  logic [CTX_W-1:0]                  be_pass_ctx;
+
   // registers
   slr_csr u_csr (
     .i_clk            (i_clk),
@@ -296,6 +300,8 @@ module slr_top
     .i_ctx_drain      (ctx_drain),
     .i_ctx_halted     (ctx_halted),
     .i_wb_hold        (wb_hold),
+    .i_be_pass_valid  (be_pass_valid),
+    .i_be_pass_ctx    (be_pass_ctx),
     .o_ctx_busy       (sched_ctx_busy)
   );
 
@@ -380,7 +386,9 @@ module slr_top
     .i_sweep_valid    (sweep_valid),
     .i_sweep_key      (sweep_key),
     .o_sweep_ready    (sweep_ready),
-    .o_sweep_done     (sweep_done)
+    .o_sweep_done     (sweep_done),
+    .o_be_pass_valid  (be_pass_valid),
+    .o_be_pass_ctx    (be_pass_ctx)
   );
 
   // AXI read master

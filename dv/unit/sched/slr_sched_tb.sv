@@ -50,6 +50,8 @@ module slr_sched_tb;
   logic      [      NUM_EYES-1:0]       lead_low;
   logic      [      NUM_EYES-1:0]       capture;
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
+  logic                                 be_pass_valid;
+  logic      [         CTX_W-1:0]       be_pass_ctx;
 
   always #1 clk = ~clk;
 
@@ -85,6 +87,8 @@ module slr_sched_tb;
       .i_ctx_drain     (ctx_drain),
       .i_ctx_halted    (ctx_halted),
       .i_wb_hold       ('0),
+      .i_be_pass_valid (be_pass_valid),
+      .i_be_pass_ctx   (be_pass_ctx),
       .o_ctx_busy      (ctx_busy)
   );
 
@@ -111,6 +115,9 @@ module slr_sched_tb;
   int                                         retire_pct;
   int                                         issued_slots      [ NUM_CTX];
   bit                                         count_limited = 1'b0;
+  int                                         pass_cost         [ NUM_CTX];
+  int                                         passes_taken      [ NUM_CTX];
+  int                                         pass_q            [       $];
   int                                         limited_cycles;
 
   // pose and binding shadow registers, copied on a flip
@@ -610,7 +617,27 @@ module slr_sched_tb;
       retire_valid <= 1'b0;
       pf_ready <= 1'b0;
       pf_done <= '0;
+      be_pass_valid <= 1'b0;
+      be_pass_ctx <= '0;
+      pass_q.delete();
     end else begin
+      // The lookup model takes one pass per cycle, and each writeback slot
+      // of context c takes pass_cost[c] passes.
+      if (slot_valid && slot_ready && slot.be) begin
+        for (int k = 0; k < pass_cost[slot.ctx]; k++) begin
+          pass_q.push_back(int'(slot.ctx));
+        end
+      end
+      if (pass_q.size() != 0) begin
+        int pass_ctx;
+        pass_ctx = pass_q.pop_front();
+        be_pass_valid <= 1'b1;
+        be_pass_ctx <= CTX_W'(pass_ctx);
+        passes_taken[pass_ctx]++;
+      end else begin
+        be_pass_valid <= 1'b0;
+      end
+
       // retire in issue order after a random delay
       if (slot_valid && slot_ready) begin
         flight_t f;
@@ -666,7 +693,7 @@ module slr_sched_tb;
         peak_held = (flight_be[held_ctx] > peak_held) ? flight_be[held_ctx] : peak_held;
       end
 
-      slot_ready <= (urange(0, 99) < ready_pct);
+      slot_ready <= (urange(0, 99) < ready_pct) && (pass_q.size() < 16);
 
       // mesh prefetch answers after a short delay
       pf_ready <= (urange(0, 3) != 0);
@@ -931,6 +958,8 @@ module slr_sched_tb;
     for (int c = 0; c < NUM_CTX; c++) begin
       flight_be[c] = 0;
       issued_slots[c] = 0;
+      pass_cost[c] = 1;
+      passes_taken[c] = 0;
       flight_counted[c] = 0;
       job_live[c] = 1'b0;
       job_issued_all[c] = 1'b0;
@@ -1015,19 +1044,40 @@ module slr_sched_tb;
     begin
       int frames_before[NUM_EYES];
       int jobs_before  [ NUM_CTX];
+      int slots_before [ NUM_CTX];
+      int slots_free;
+      int slots_held;
+
+      // measure contexts 6 and 7 over the same time before the hold
+      slots_before = issued_slots;
+      run_cycles(6000);
+      slots_free = issued_slots[6] + issued_slots[7] - slots_before[6] - slots_before[7];
       frames_before = frames_done;
       jobs_before   = jobs_done;
       while ((!job_live[5] || (be_quads[5].size() < 100)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
+      slots_before = issued_slots;
       held_ctx = 5;
       run_cycles(6000);
-      $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d",
-               peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7]);
+      slots_held = issued_slots[6] + issued_slots[7] - slots_before[6] - slots_before[7];
+      $display("throttled context 5: %0d slots in flight at most, frames %0d/%0d, jobs %0d/%0d/%0d, slots of contexts 6 and 7 in 6000 cycles %0d before and %0d during the hold",
+               peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
+               slots_free, slots_held);
       $fflush();
       check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
       check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
             "display stalled behind a throttled context");
+      check(slots_held * 10 >= slots_free * 9, "writeback slowed behind a throttled context");
+
+      // A job can be a whole 64 x 32 image, so give both a bounded time to end one.
+      while (((jobs_done[6] == jobs_before[6]) || (jobs_done[7] == jobs_before[7]))
+             && (cyc < WATCHDOG) && (issued_slots[6] + issued_slots[7] - slots_before[6]
+                                     - slots_before[7] < 20000)) begin
+        run_cycles(100);
+      end
+      $display("contexts 6 and 7 done with jobs %0d/%0d at cycle %0d", jobs_done[6], jobs_done[7],
+               cyc);
       check((jobs_done[6] > jobs_before[6]) && (jobs_done[7] > jobs_before[7]),
             "writeback stalled behind a throttled context");
       held_ctx = -1;
@@ -1325,7 +1375,7 @@ module slr_sched_tb;
   endtask
 
   // weighted shares of three backlogged writeback contexts
-  task automatic test_drr(input int retire_rate);
+  task automatic test_drr(input int retire_rate, input int heavy_cost);
     int total;
     int weight_sum;
     start_pass(32'h00d0_0d1e);
@@ -1337,22 +1387,27 @@ module slr_sched_tb;
     be_on = 1'b1;
     job_fixed = 1'b1;
     retire_pct = retire_rate;
-    $display("retire rate %0d%% of cycles", retire_rate);
+    pass_cost[7] = heavy_cost;
+    $display("retire rate %0d%% of cycles, %0d lookup passes per slot of context 7", retire_rate,
+             heavy_cost);
     run_cycles(2000);
     for (int c = 0; c < NUM_CTX; c++) begin
       issued_slots[c] = 0;
+      passes_taken[c] = 0;
     end
     limited_cycles = 0;
     count_limited = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(20000);
-      $display("cycle %0d: slots %0d/%0d/%0d, %0d quads checked, %0d credit-limited cycles", cyc,
-               issued_slots[5], issued_slots[6], issued_slots[7], quads_checked, limited_cycles);
+      $display("cycle %0d: slots %0d/%0d/%0d, passes %0d/%0d/%0d, %0d quads checked, %0d credit-limited cycles",
+               cyc, issued_slots[5], issued_slots[6], issued_slots[7], passes_taken[5],
+               passes_taken[6], passes_taken[7], quads_checked, limited_cycles);
       $fflush();
     end
     count_limited = 1'b0;
 
-    total = issued_slots[5] + issued_slots[6] + issued_slots[7];
+    // the shares are measured in the passes that the round robin charges
+    total = passes_taken[5] + passes_taken[6] + passes_taken[7];
     weight_sum = 0;
     for (int c = 5; c < NUM_CTX; c++) begin
       weight_sum += int'(ctx_cfg[c].weight);
@@ -1360,10 +1415,10 @@ module slr_sched_tb;
     for (int c = 5; c < NUM_CTX; c++) begin
       real share;
       real want;
-      share = real'(issued_slots[c]) / real'(total);
+      share = real'(passes_taken[c]) / real'(total);
       want  = real'(ctx_cfg[c].weight) / real'(weight_sum);
-      $display("context %0d weight %0d: share %0.4f, want %0.4f", c, ctx_cfg[c].weight, share,
-               want);
+      $display("context %0d weight %0d: share of passes %0.4f, want %0.4f", c, ctx_cfg[c].weight,
+               share, want);
       check((share >= want * 0.95) && (share <= want * 1.05), $sformatf(
             "context %0d share off by more than 5%%", c));
     end
@@ -1371,7 +1426,10 @@ module slr_sched_tb;
     // check that the run was limited the way it meant to be
     if (retire_rate < 100) begin
       check(limited_cycles > 20000, "retires did not hold the contexts at their credit limit");
-      check(total > 200000 * retire_rate / 100 * 9 / 10, "retire slots left unused");
+      check(issued_slots[5] + issued_slots[6] + issued_slots[7] > 200000 * retire_rate / 100 * 9 / 10,
+            "retire slots left unused");
+    end else if (heavy_cost > 1) begin
+      check(total > 200000 * 9 / 10, "lookup passes left unused");
     end else begin
       check(total > 100000, "too few writeback slots in the share run");
     end
@@ -1401,8 +1459,9 @@ module slr_sched_tb;
       "walker": test_walker();
       "slack": test_slack();
       "commit": test_commit();
-      "drr": test_drr(100);
-      "drr_retire": test_drr(40);
+      "drr": test_drr(100, 1);
+      "drr_pass": test_drr(100, 3);
+      "drr_retire": test_drr(40, 1);
       "recover": test_recover();
       default: check(0, {"unknown test ", test_name});
     endcase
