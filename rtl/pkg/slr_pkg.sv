@@ -227,9 +227,11 @@ package slr_pkg;
   } slot_t;
 
   // A slot that reads counts toward its context's busy.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic slot_counts_busy(input slot_t slot);
     return slot.be || (!slot.bg && !slot.fill);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic signed [POS_W-1:0] x;
