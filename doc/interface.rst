@@ -773,11 +773,14 @@ Writeback round robin
 
 The round robin charges each context in lookup passes, not in slots. A pass
 is one cycle of the texel cache's tag compare stage taken by a writeback
-slot of the context, so a slot costs one pass, plus one for each extra pass
-that a bank conflict of its footprint needs and one for each time it is
-taken again from its retry buffer. A context at 8x minification, whose slots
-need several passes, therefore receives its weight's share of the compare
-stage and no more. The cache reports every writeback pass on
+slot of the context on its way from the footprint stage, so a slot costs
+one pass, plus one for each extra pass that a bank conflict of its
+footprint needs. A context at 8x minification, whose slots need several
+passes, therefore receives its weight's share of the compare stage and no
+more. Passes taken again from a retry buffer are not charged, because
+retries take the compare stage only in cycles that no new pass wants, or
+once in eight cycles, and charging them would lower the share of a context
+that is held by its own MSHR cap. The cache reports every charged pass on
 ``o_be_pass_valid`` and ``o_be_pass_ctx``, and the scheduler subtracts one
 from that context's deficit in the cycle after the report.
 
@@ -839,7 +842,7 @@ tile whose context cannot issue ends in the step it stops issuing.
      - Meaning
    * - ``o_be_pass_valid``
      - scheduler ``i_be_pass_valid``
-     - registered, a writeback slot took a pass of the compare stage
+     - registered, a writeback slot took a new pass of the compare stage
    * - ``o_be_pass_ctx`` [2:0]
      - scheduler ``i_be_pass_ctx``
      - the context of that slot

@@ -244,13 +244,15 @@ module slr_tcache
     end
   end
 
-  // report each best-effort pass of the compare stage
+  // Report each new best-effort pass of the compare stage. Retries are not
+  // reported, because they take the stage only in cycles that no new pass
+  // wants or once in RETRY_GAP cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_be_pass_valid <= 1'b0;
       o_be_pass_ctx   <= '0;
     end else begin
-      o_be_pass_valid <= tags_valid && tags_ready && tags_in.pass.slot.be;
+      o_be_pass_valid <= tags_valid && tags_ready && !retry_sel && tags_in.pass.slot.be;
       o_be_pass_ctx   <= tags_in.pass.slot.ctx;
     end
   end
