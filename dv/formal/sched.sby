@@ -1,7 +1,7 @@
-# Display row pair grant bound, bounded to 16 cycles from reset
+# Display row pair grant bound with writeback credits, holds and halts free
 [options]
 mode bmc
-depth 16
+depth 20
 
 [engines]
 smtbmc bitwuzla

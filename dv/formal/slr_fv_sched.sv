@@ -24,7 +24,10 @@ module slr_fv_sched
     input slot_t                                      i_retire,
     input job_t      [       NUM_CTX-1:0]             i_job,
     input logic      [       NUM_CTX-1:0]             i_ctx_drain,
-    input logic      [       NUM_CTX-1:0]             i_ctx_halted
+    input logic      [       NUM_CTX-1:0]             i_ctx_halted,
+    input logic      [       NUM_CTX-1:0]             i_wb_hold,
+    input logic                                       i_be_pass_valid,
+    input logic      [         CTX_W-1:0]             i_be_pass_ctx
 );
 
   logic                                       rst_n_r = 1'b0;
@@ -76,6 +79,9 @@ module slr_fv_sched
       .i_job           (i_job),
       .i_ctx_drain     (i_ctx_drain),
       .i_ctx_halted    (i_ctx_halted),
+      .i_wb_hold       (i_wb_hold),
+      .i_be_pass_valid (i_be_pass_valid),
+      .i_be_pass_ctx   (i_be_pass_ctx),
       .o_ctx_busy      (ctx_busy)
   );
 
@@ -101,6 +107,42 @@ module slr_fv_sched
   m_two_jobs :
   assume property (@(posedge i_clk) disable iff (!rst_n_r)
       (i_job[NUM_CTX-1:2] == '0) && (i_glb.be_quantum == 16'd64));
+  // Keep every job's scaled image at least one quad wide and tall, as a
+  // panel of 16 or more pixels gives at every scale. A narrower image
+  // underflows the walker's last-quad count.
+  logic jobs_fit;
+
+  always_comb begin
+    jobs_fit = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (((i_glb.width >> i_job[c].scale) < 2) || ((i_glb.height >> i_job[c].scale) < 2)) begin
+        jobs_fit = 1'b0;
+      end
+    end
+  end
+
+  m_jobs_fit :
+  assume property (@(posedge i_clk) jobs_fit);
+
+  // hold a job's descriptor while the job stays valid
+  job_t [NUM_CTX-1:0] job_r;
+  logic               jobs_stable;
+
+  always_ff @(posedge i_clk) begin
+    job_r <= i_job;
+  end
+
+  always_comb begin
+    jobs_stable = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (job_r[c].valid && i_job[c].valid && (job_r[c] != i_job[c])) begin
+        jobs_stable = 1'b0;
+      end
+    end
+  end
+
+  m_jobs_stable :
+  assume property (@(posedge i_clk) disable iff (!rst_n_r) jobs_stable);
   m_no_commit :
   assume property (@(posedge i_clk) (i_pose_pending == '0) && (i_bind_pending == '0));
 
