@@ -36,7 +36,14 @@ Unit tests
      - walker order and coverage, YUV and background slots, writeback tiles,
        credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
-       real-time context
+       real-time context. While the retires of one writeback context are
+       held for 6,000 cycles, the other two issue at least 90% of the
+       slots they issued in the 6,000 cycles before, and each completes a
+       job.
+   * - ``sched_drr_pass``
+     - DRR shares of three writeback contexts at weights 1, 2 and 4,
+       counted in lookup passes, when each slot of the heaviest context
+       takes three passes of a lookup model that takes one pass per cycle
    * - ``sched_drr_retire``
      - DRR shares of three writeback contexts at weights 1, 2 and 4 when
        retires, taken in issue order on 40% of cycles, hold the contexts at
@@ -370,8 +377,10 @@ bursts at the memory model's write address channel over a window of
        address answers DECERR, reset by the testbench whenever it halts
      - two runs from the same reset state and memory seed, without and
        with the offender. Each context's bursts move by less than 5%
-       between the runs, the shares of each run are within 5%, and
-       neither run has an underrun beat in the window
+       between the runs, its completed jobs move by at most 5% of the
+       count plus one job (a job can end on either side of the window's
+       end), the shares of each run are within 5%, and neither run has an
+       underrun beat in the window
    * - ``top_be_thrash``
      - a 512 x 512 layer minified 8x into the rectangle (48, 48) to
        (80, 80), with two ways
@@ -382,8 +391,9 @@ running a job at the end of the window, unhalted and with jobs left in its
 ring, and each eye must finish a frame after the cold one that equals the
 model. The offender must read in every frame of the window: its longest
 stretch without a read burst must not exceed one frame time of eye 1 plus
-4,000 cycles. The DECERR offender must halt at least once and read only
-inside its DECERR range. For the thrashing offender, the testbench counts
+4,000 cycles. The DECERR offender must halt at least once, halt again
+within the same time after each of its resets, so it stays an offender
+through the window, and read only inside its DECERR range. For the thrashing offender, the testbench counts
 the cache lines that one frame of its layer touches, from the bilinear
 taps of each pixel, and its read bytes over the window must reach 64 bytes
 for each line beyond the 512 lines that its two ways hold, in every frame
@@ -505,13 +515,15 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - 11 s
    * - An eye that may start a row pair and has no more lead than the
        other eye is granted within 12 steps of the walker, and every
-       decision takes such an eye when there is one
+       decision takes such an eye when there is one, while the writeback
+       contexts' retires (and so their credits), write holds, halts,
+       drains and pass charges are free inputs
      - ``slr_sched``
      - 4 x 4 pixel panel, writeback jobs in 2 contexts
      - smtbmc bitwuzla
-     - 16 cycles from reset
+     - 20 cycles from reset
      - pass
-     - 61 s
+     - 350 s (alone, load average near 28)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
@@ -541,8 +553,8 @@ specification end to end. The bound is tight: with a bound of 9 a
 after its last drain event, because the sequence waits three settle cycles
 before the clear and three after it.
 
-With a bound of 6 steps the same 16-cycle run finds a counterexample, so
-waits of 6 steps are reached inside the proof's depth.
+With a bound of 6 steps a 16-cycle run of the same harness finds a
+counterexample, so waits of 6 steps are reached inside the proof's depth.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
 quad. Cycles in which the queue is full wait on the texel cache and are
@@ -566,7 +578,12 @@ The proofs rest on these assumptions:
   the second with last set.
 - ``slr_sched``: the configuration and the writeback quantum stay still, no
   pose or binding commit is pending, a prefetch completes only after it is
-  sent, and only contexts 0 and 1 have jobs.
+  sent, only contexts 0 and 1 have jobs, a job's descriptor stays still
+  while the job is valid, and each job's scaled image is at least 2 x 2
+  pixels. Without the last assumption a 4-pixel panel at scale 2 or 3
+  gives an image under one quad, the walker's last-quad count underflows
+  and a tile never ends, so a 17-cycle counterexample exceeds the bound.
+  Panels of 16 pixels or more give at least one quad at every scale.
 
 The ``slr_axi_rd`` and ``slr_sched`` proofs are bounded. A cover run of
 the ``slr_axi_rd`` harness reaches a full ID list in 5 cycles and the last
