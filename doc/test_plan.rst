@@ -580,10 +580,12 @@ The proofs rest on these assumptions:
   pose or binding commit is pending, a prefetch completes only after it is
   sent, only contexts 0 and 1 have jobs, a job's descriptor stays still
   while the job is valid, and each job's scaled image is at least 2 x 2
-  pixels. Without the last assumption a 4-pixel panel at scale 2 or 3
-  gives an image under one quad, the walker's last-quad count underflows
-  and a tile never ends, so a 17-cycle counterexample exceeds the bound.
-  Panels of 16 pixels or more give at least one quad at every scale.
+  pixels. Without the descriptor assumption the 20-cycle run finds a
+  counterexample at step 17 in which a job's scale changes while its tile
+  is walked, so the tile never ends. The size assumption is there because
+  a 4-pixel panel at scale 2 or 3 gives an image under one quad, for which
+  the walker's last-quad count underflows. Panels of 16 pixels or more
+  give at least one quad at every scale.
 
 The ``slr_axi_rd`` and ``slr_sched`` proofs are bounded. A cover run of
 the ``slr_axi_rd`` harness reaches a full ID list in 5 cycles and the last
