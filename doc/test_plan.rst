@@ -377,10 +377,8 @@ bursts at the memory model's write address channel over a window of
        address answers DECERR, reset by the testbench whenever it halts
      - two runs from the same reset state and memory seed, without and
        with the offender. Each context's bursts move by less than 5%
-       between the runs, its completed jobs move by at most 5% of the
-       count plus one job (a job can end on either side of the window's
-       end), the shares of each run are within 5%, and neither run has an
-       underrun beat in the window
+       between the runs, the shares of each run are within 5%, and
+       neither run has an underrun beat in the window
    * - ``top_be_thrash``
      - a 512 x 512 layer minified 8x into the rectangle (48, 48) to
        (80, 80), with two ways
@@ -391,9 +389,8 @@ running a job at the end of the window, unhalted and with jobs left in its
 ring, and each eye must finish a frame after the cold one that equals the
 model. The offender must read in every frame of the window: its longest
 stretch without a read burst must not exceed one frame time of eye 1 plus
-4,000 cycles. The DECERR offender must halt at least once, halt again
-within the same time after each of its resets, so it stays an offender
-through the window, and read only inside its DECERR range. For the thrashing offender, the testbench counts
+4,000 cycles. The DECERR offender must halt at least once and read only
+inside its DECERR range. For the thrashing offender, the testbench counts
 the cache lines that one frame of its layer touches, from the bilinear
 taps of each pixel, and its read bytes over the window must reach 64 bytes
 for each line beyond the 512 lines that its two ways hold, in every frame

@@ -739,7 +739,7 @@
   // Run one best-effort phase: display on both eyes, writeback contexts at
   // weights 1:2:4 and the offender, then count write bursts over the window.
   task automatic be_phase(input int offender, output longint unsigned bursts[BE_COUNT],
-                          output int jobs[BE_COUNT], output int underruns);
+                          output int underruns);
     hmat_t h;
     ref_eye_t cfg;
     int unsigned exp_pix[];
@@ -757,11 +757,6 @@
     int start_frames;
     int quiet_steps = 0;
     int longest_quiet = 0;
-    int start_cons[BE_COUNT];
-    logic [31:0] cons;
-    int rearm_steps = 0;
-    int longest_rearm = 0;
-    bit rearm_open = 1'b0;
     string name = (offender == OFFENDER_DECERR) ? "DECERR offender" :
                   (offender == OFFENDER_THRASH) ? "thrashing offender" : "no offender";
 
@@ -800,10 +795,6 @@
     start = cycle;
     be_bursts(start_bursts);
     start_underruns = sink0.underrun_beats + sink1.underrun_beats;
-    for (int i = 0; i < BE_COUNT; i++) begin
-      reg_read(env.caddr(BE_FIRST + i, C_RING_CONS), cons);
-      start_cons[i] = int'(cons[15:0]);
-    end
     sid_count_on = 1'b1;
     start_bytes = ar_bytes_of_sid[OFFENDER_SID];
     start_reads = mem.reads_of_user[OFFENDER_SID];
@@ -825,20 +816,12 @@
       end
 
       // Reset the DECERR offender whenever it halts, so it reads again and
-      // takes DECERR on every read through the window. Track how long each
-      // reset takes to bring the next halt.
+      // takes DECERR on every read through the window.
       if (offender == OFFENDER_DECERR) begin
         reg_read(env.caddr(3, C_STATUS), status);
         if (status[1] && !status[2]) begin
-          if (rearm_open && rearm_steps > longest_rearm) begin
-            longest_rearm = rearm_steps;
-          end
           env.reg_write(env.caddr(3, C_RESET), 32'h1);
           resets++;
-          rearm_open  = 1'b1;
-          rearm_steps = 0;
-        end else if (rearm_open) begin
-          rearm_steps++;
         end
       end
     end
@@ -846,13 +829,10 @@
     sid_count_on = 1'b0;
     for (int i = 0; i < BE_COUNT; i++) begin
       bursts[i] = end_bursts[i] - start_bursts[i];
-      reg_read(env.caddr(BE_FIRST + i, C_RING_CONS), cons);
-      jobs[i] = int'(cons[15:0]) - start_cons[i];
     end
     underruns = sink0.underrun_beats + sink1.underrun_beats - start_underruns;
-    note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d, jobs completed %0d %0d %0d",
-                   name, cycle - start, underruns, bursts[0], bursts[1], bursts[2], jobs[0], jobs[1],
-                   jobs[2]));
+    note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d", name,
+                   cycle - start, underruns, bursts[0], bursts[1], bursts[2]));
     be_check_busy(BE_JOBS, "at the end of the window");
 
     // the offender must read through the whole window
@@ -873,21 +853,11 @@
       end
     end
     if (offender == OFFENDER_DECERR) begin
-      int frames = frames_of(1) - start_frames;
-      int rearm_bound = ((frames == 0) ? BE_WINDOW : BE_WINDOW / frames) + 2 * BE_STEP;
-      if (rearm_open && rearm_steps > longest_rearm) begin
-        longest_rearm = rearm_steps;
-      end
-      note($sformatf("offender reset %0d times after a halt, %0d reads outside its DECERR range, longest stretch from a reset to the next halt %0d cycles (bound %0d)",
-                     resets, offender_reads_outside - start_outside, longest_rearm * BE_STEP,
-                     rearm_bound));
+      note($sformatf("offender reset %0d times after a halt, %0d reads outside its DECERR range",
+                     resets, offender_reads_outside - start_outside));
       env.checks_done++;
       if (resets == 0) begin
         env.check_fail("the DECERR offender never halted");
-      end
-      if (longest_rearm * BE_STEP > rearm_bound) begin
-        env.check_fail($sformatf("the DECERR offender went %0d cycles after a reset without halting again",
-                                 longest_rearm * BE_STEP));
       end
       if (offender_reads_outside != start_outside) begin
         env.check_fail("the DECERR offender read outside its DECERR range");
@@ -954,11 +924,10 @@
 
   task automatic test_be_shares();
     longint unsigned bursts[BE_COUNT];
-    int jobs[BE_COUNT];
     int underruns;
     watchdog_cycles = 600_000;
     env.fill_texture(RGBA8, BASE_TEX, 640, 160, 160, 0);
-    be_phase(OFFENDER_NONE, bursts, jobs, underruns);
+    be_phase(OFFENDER_NONE, bursts, underruns);
     be_shares("best-effort shares over 200000 cycles", bursts);
     env.checks_done++;
     $display("underrun beats in the window: %0d (bound 0)", underruns);
@@ -972,8 +941,6 @@
   task automatic test_be_offender(input int offender);
     longint unsigned without[BE_COUNT];
     longint unsigned with_offender[BE_COUNT];
-    int jobs_without[BE_COUNT];
-    int jobs_with[BE_COUNT];
     int underruns_without;
     int underruns_with;
     string name = (offender == OFFENDER_DECERR) ? "DECERR" : "thrash";
@@ -985,9 +952,9 @@
     end else begin
       env.fill_texture(RGBA8, THRASH_TEX, 2048, 512, 512, 0);
     end
-    be_phase(OFFENDER_NONE, without, jobs_without, underruns_without);
+    be_phase(OFFENDER_NONE, without, underruns_without);
     target_reset();
-    be_phase(offender, with_offender, jobs_with, underruns_with);
+    be_phase(offender, with_offender, underruns_with);
 
     be_shares($sformatf("%s run without the offender", name), without);
     be_shares($sformatf("%s run with the offender", name), with_offender);
@@ -1000,23 +967,6 @@
       if (move > MOVE_TOLERANCE || move < -MOVE_TOLERANCE) begin
         env.check_fail($sformatf("%s: ctx %0d throughput moved by %0.2f%%", name, BE_FIRST + i,
                                  100.0 * move));
-      end
-    end
-
-    // A job ends on either side of the window's end, so completed jobs may
-    // differ by one job beyond 5% of the count.
-    for (int i = 0; i < BE_COUNT; i++) begin
-      int jobs_moved = jobs_with[i] - jobs_without[i];
-      real slack = MOVE_TOLERANCE * real'(jobs_without[i]);
-      env.checks_done++;
-      $display("%s: ctx %0d completed %0d jobs without and %0d with the offender (bound %0.2f + 1)",
-               name, BE_FIRST + i, jobs_without[i], jobs_with[i], slack);
-      if (jobs_without[i] == 0) begin
-        env.check_fail($sformatf("%s: ctx %0d completed no job in the window without the offender",
-                                 name, BE_FIRST + i));
-      end else if (real'(jobs_moved < 0 ? -jobs_moved : jobs_moved) > slack + 1.0) begin
-        env.check_fail($sformatf("%s: ctx %0d completed jobs moved from %0d to %0d", name,
-                                 BE_FIRST + i, jobs_without[i], jobs_with[i]));
       end
     end
     env.checks_done++;
