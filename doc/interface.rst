@@ -811,7 +811,7 @@ turn depends on the reason:
   at once would hand each returned credit to whichever context owns it, so
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
-* A context that waits 256 cycles with its turn and no slot of its own
+* A context that waits 1024 cycles with its turn and no slot of its own
   retiring is passed over while it is out of credits, and keeps its
   deficit. It may take a turn again once one of its slots retires.
 
@@ -819,7 +819,7 @@ Note that the walker serves due row pairs in every one of these cases, so
 no wait of a writeback context ever holds display work. A context whose
 slots retire slowly (one held by its own read limits, or one thrashing in
 the cache) lowers the writeback rate of the others for the rest of its
-turn, by up to 256 cycles for each of its retires.
+turn, by up to 1024 cycles for each of its retires.
 
 A halted context or one being reset has no runnable job and loses its turn
 at once, and its deficit is held at zero. A context keeps its deficit from one job to the next.

@@ -38,8 +38,9 @@ Unit tests
        lead floor flag, writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
-       slots they issued in the 6,000 cycles before, and each completes a
-       job.
+       slots they issued in the 6,000 cycles before, scaled by the 4,976
+       cycles left after the held context's 1,024-cycle turn wait, and
+       each completes a job.
    * - ``sched_drr_pass``
      - DRR shares of three writeback contexts at weights 1, 2 and 4,
        counted in lookup passes, when each slot of the heaviest context

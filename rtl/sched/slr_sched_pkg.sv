@@ -9,7 +9,7 @@ package slr_sched_pkg;
   localparam int FLIGHT_W = 12;
   localparam int BE_CREDITS = 64;
   localparam int CREDIT_W = $clog2(BE_CREDITS + 1);
-  localparam int TURN_WAIT_CYCLES = 256;
+  localparam int TURN_WAIT_CYCLES = 1024;
   localparam int TURN_WAIT_W = $clog2(TURN_WAIT_CYCLES + 1);
   localparam int DEFICIT_W = 26;
   localparam int QW_W = 24;

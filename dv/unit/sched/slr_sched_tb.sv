@@ -1068,7 +1068,9 @@ module slr_sched_tb;
       check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
       check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
             "display stalled behind a throttled context");
-      check(slots_held * 10 >= slots_free * 9, "writeback slowed behind a throttled context");
+      // The held context may keep its turn for 1024 cycles before it is passed over.
+      check(slots_held * 6000 * 10 >= slots_free * (6000 - 1024) * 9,
+            "writeback slowed behind a throttled context");
 
       // A job can be a whole 64 x 32 image, so give both a bounded time to end one.
       while (((jobs_done[6] == jobs_before[6]) || (jobs_done[7] == jobs_before[7]))
