@@ -822,7 +822,8 @@ the cache) lowers the writeback rate of the others for the rest of its
 turn, by up to 1024 cycles for each of its retires.
 
 A halted context or one being reset has no runnable job and loses its turn
-at once, and its deficit is held at zero. A context keeps its deficit from one job to the next.
+at once, and its deficit is held at zero. A context keeps its deficit from
+one job to the next.
 
 A due row pair waits at most for the rest of the current work unit. An eye
 that may start a row pair, and has no more lead than the other eye when
