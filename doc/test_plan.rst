@@ -521,7 +521,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - smtbmc bitwuzla
      - 20 cycles from reset
      - pass
-     - 350 s (alone, load average near 28)
+     - 86 s to 350 s (alone, on a shared machine)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
