@@ -91,6 +91,7 @@
 
 /* STATUS */
 #define SLR_STATUS_IDLE             (1u << 0)
+#define SLR_STATUS_BIND_PENDING(e)  (1u << (1u + (uint32_t)(e)))
 
 /* PANEL_SIZE */
 #define SLR_PANEL_WIDTH_SHIFT       0u

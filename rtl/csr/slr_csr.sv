@@ -96,6 +96,8 @@ module slr_csr
   logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_pending;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_commit;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_pending;
+  logic     [NUM_EYES-1:0]               bind_requested;
+  logic     [NUM_EYES-1:0]               pose_requested;
   logic     [NUM_SLOTS_BIND-1:0]           owner_change;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_clean;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] sweep_want;
@@ -185,7 +187,8 @@ module slr_csr
       .o_slot_owner    (o_slot_owner),
       .o_owner_change  (owner_change),
       .o_pose_commit   (pose_commit),
-      .i_pose_pending  (o_pose_pending),
+      .i_pose_pending  (pose_requested),
+      .i_bind_pending  (bind_requested),
       .i_underrun_evt  (i_underrun_evt),
       .i_frame_done_evt(i_frame_done_evt),
       .i_idle          (i_idle),
@@ -212,12 +215,15 @@ module slr_csr
         .i_rd_offset   (req_r.offset),
         .o_rdata       (pose_rdata[e]),
         .i_commit      (pose_commit[e]),
+        .i_bind_pending(bind_requested[e]),
+        .i_bind_flip   (i_bind_flip[e]),
         .i_flip        (i_pose_flip[e]),
         .i_capture     (i_capture[e]),
         .i_capture_bank(i_capture_bank[e]),
         .o_pose        (o_pose[e]),
         .o_bank        (o_pose_bank[e]),
-        .o_pending     (o_pose_pending[e])
+        .o_pending     (o_pose_pending[e]),
+        .o_requested   (pose_requested[e])
     );
 
     slr_csr_bind #(
@@ -245,7 +251,8 @@ module slr_csr
     );
 
     // a commit waits until every key it would make active is swept
-    assign o_bind_pending[e] = (slot_pending[e] != '0) && ((slot_pending[e] & ~slot_clean[e]) == '0);
+    assign bind_requested[e] = slot_pending[e] != '0;
+    assign o_bind_pending[e] = bind_requested[e] && ((slot_pending[e] & ~slot_clean[e]) == '0);
   end
 
   // sweep keys before their reuse
@@ -344,7 +351,7 @@ module slr_csr
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   for (genvar e = 0; e < NUM_EYES; e++) begin : g_check
     a_pose_commit_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> o_pose_pending[e]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pose_commit[e] |=> pose_requested[e]);
     a_bind_commit_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (slot_commit[e] != '0) && (owner_change[NUM_LAYERS*e+:NUM_LAYERS] == '0)

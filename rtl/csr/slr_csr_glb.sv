@@ -15,6 +15,7 @@ module slr_csr_glb
     output logic     [NUM_SLOTS_BIND-1:0] o_owner_change,
     output logic     [      NUM_EYES-1:0] o_pose_commit,
     input  logic     [      NUM_EYES-1:0] i_pose_pending,
+    input  logic     [      NUM_EYES-1:0] i_bind_pending,
     input  logic     [      NUM_EYES-1:0] i_underrun_evt,
     input  logic     [      NUM_EYES-1:0] i_frame_done_evt,
     input  logic                          i_idle,
@@ -61,7 +62,10 @@ module slr_csr_glb
     case (offset)
       G_ID:             value = SLR_ID_VALUE;
       G_CTRL:           value[3:0] = ctrl_r;
-      G_STATUS:         value[STATUS_IDLE] = i_idle;
+      G_STATUS: begin
+        value[STATUS_IDLE] = i_idle;
+        value[STATUS_BIND_PENDING0+:NUM_EYES] = i_bind_pending;
+      end
       G_PANEL_SIZE: begin
         value[11:0]  = width_r;
         value[27:16] = height_r;

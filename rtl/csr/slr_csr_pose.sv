@@ -12,12 +12,15 @@ module slr_csr_pose
     input  logic    [OFFSET_W-1:0]                 i_rd_offset,
     output logic    [  DATA_W-1:0]                 o_rdata,
     input  logic                                   i_commit,
+    input  logic                                   i_bind_pending,
+    input  logic                                   i_bind_flip,
     input  logic                                   i_flip,
     input  logic                                   i_capture,
     input  logic    [CAPTURE_W-1:0]                i_capture_bank,
     output pose_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_pose,
     output logic                                   o_bank,
-    output logic                                   o_pending
+    output logic                                   o_pending,
+    output logic                                   o_requested
 );
 
   localparam logic [3:0] NUM_H = 4'd9;
@@ -31,6 +34,15 @@ module slr_csr_pose
   logic  [           1:0]                 wr_layer;
   logic  [           3:0]                 wr_word;
   logic  [NUM_LAYERS-1:0]                 pending;
+  pose_t [NUM_LAYERS-1:0]                 staged_r;
+  pose_t [NUM_LAYERS-1:0]                 source;
+  logic                                   staged_valid_r;
+  logic                                   deferred_r;
+  logic                                   hold;
+  logic                                   defer;
+  logic                                   stage;
+  logic                                   release_request;
+  logic                                   bank_commit;
 
   // register views of one shadow word
   function automatic logic [DATA_W-1:0] word_view(input pose_t pose, input logic [3:0] word);
@@ -80,6 +92,46 @@ module slr_csr_pose
     end
   end
 
+  // A request made while a binding commit of the eye is pending waits for
+  // the frame commit, so a warp-mode change and its rectangle start on the
+  // same quad. A request in the frame commit cycle is not taken there.
+  assign hold = i_bind_pending && !i_bind_flip;
+  assign defer = i_commit && hold;
+  assign stage = i_bind_flip && deferred_r;
+  assign release_request = deferred_r && !i_bind_pending;
+  assign bank_commit = i_commit || stage || release_request;
+
+  // The bank flips only at the next slice start, by which time software may
+  // have written the shadow again, so keep the copy taken at the frame commit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deferred_r <= 1'b0;
+      staged_valid_r <= 1'b0;
+    end else begin
+      if (defer) begin
+        deferred_r <= 1'b1;
+      end else if (stage || release_request) begin
+        deferred_r <= 1'b0;
+      end
+
+      if (i_commit && !hold) begin
+        staged_valid_r <= 1'b0;
+      end else if (stage) begin
+        staged_valid_r <= 1'b1;
+      end else if (release_request || i_flip) begin
+        staged_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage) begin
+      staged_r <= shadow_r;
+    end
+  end
+
+  assign source = staged_valid_r ? staged_r : shadow_r;
+
   // hold two banks and the pending request
   slr_csr_bank #(
       .WIDTH  ($bits(pose_t)),
@@ -87,8 +139,8 @@ module slr_csr_pose
   ) u_bank (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_shadow      (shadow_r),
-      .i_commit      ({NUM_LAYERS{i_commit}}),
+      .i_shadow      (source),
+      .i_commit      ({NUM_LAYERS{bank_commit}}),
       .i_drop        ('0),
       .i_flip        (i_flip),
       .i_capture     (i_capture),
@@ -98,8 +150,9 @@ module slr_csr_pose
       .o_pending     (pending)
   );
 
-  // the layers of an eye commit together
-  assign o_pending = |pending;
+  // the layers of an eye commit together, a deferred request out of sight
+  assign o_pending   = (|pending) && (staged_valid_r || !deferred_r);
+  assign o_requested = (|pending) || deferred_r;
 
   // read the shadow
   always_comb begin
@@ -110,5 +163,14 @@ module slr_csr_pose
   end
 
   assign o_pose = bank_set;
+
+`ifndef SYNTHESIS
+  a_flip_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> o_pending);
+  a_deferred_has_binding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bind_pending |=> !deferred_r);
+  a_staged_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_valid_r |-> o_pending);
+`endif
 
 endmodule

@@ -96,6 +96,8 @@ package slr_reg_pkg;
 
   // G_STATUS fields
   localparam int STATUS_IDLE = 0;
+  localparam int STATUS_BIND_PENDING0 = 1;
+  localparam int STATUS_BIND_PENDING1 = 2;
 
   // G_IRQ_STATUS fields
   localparam int GIRQ_UNDERRUN0 = 0;

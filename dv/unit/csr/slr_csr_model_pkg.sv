@@ -29,7 +29,7 @@ package slr_csr_model_pkg;
     t = {};
     t.push_back('{"ID", 'h000, ACC_RO, 32'h534C0100, 32'hFFFFFFFF, 0});
     t.push_back('{"CTRL", 'h004, ACC_RW, 0, 32'h0000000F, 0});
-    t.push_back('{"STATUS", 'h008, ACC_RO, 1, 32'h00000001, 0});
+    t.push_back('{"STATUS", 'h008, ACC_RO, 1, 32'h00000007, 0});
     t.push_back('{"PANEL_SIZE", 'h00C, ACC_RW, 32'h08700870, 32'h0FFF0FFF, 0});
     t.push_back('{"LEAD_TARGET", 'h010, ACC_RW, 6, 32'h0000000F, 0});
     t.push_back('{"CYCLES_PER_US", 'h014, ACC_RW, 450, 32'h00000FFF, 0});
@@ -188,6 +188,10 @@ package slr_csr_model_pkg;
     bit        [ 3:0] irq_status;
     bit        [15:0] frame_count  [2];
     bit        [ 1:0] pose_pending;
+    bit        [ 1:0] pose_requested;
+    bit        [ 1:0] pose_deferred;
+    bit        [ 1:0] pose_staged;
+    bit        [31:0] pose_stage   [2]      [4] [POSE_WORDS];
     bit        [ 1:0] bind_pending;
     bit        [ 7:0] slot_pending;
     bit        [ 2:0] c_irq_status [8];
@@ -231,6 +235,10 @@ package slr_csr_model_pkg;
       irq_status = 0;
       frame_count = '{0, 0};
       pose_pending = 0;
+      pose_requested = 0;
+      pose_deferred = 0;
+      pose_staged = 0;
+      foreach (pose_stage[e, l, w]) pose_stage[e][l][w] = 0;
       bind_pending = 0;
       slot_pending = 0;
       pose_sel = '{0, 0};
@@ -321,11 +329,11 @@ package slr_csr_model_pkg;
       x = page - 1;
       if (page == 0) begin
         case (offset)
-          'h008:   return {31'd0, hw.idle};
+          'h008:   return {29'd0, |slot_pending[7:4], |slot_pending[3:0], hw.idle};
           'h028:   return underrun_cnt[0];
           'h02C:   return underrun_cnt[1];
           'h030:   return {28'd0, irq_status};
-          'h038:   return {30'd0, pose_pending};
+          'h038:   return {30'd0, pose_requested | pose_deferred};
           'h03C:   return {frame_count[1], frame_count[0]};
           default: return g[offset];
         endcase
@@ -379,6 +387,8 @@ package slr_csr_model_pkg;
       bit [3:0] irq_clear = 0;
       bit [2:0] c_irq_clear[8];
       bit [1:0] pose_set = 0;
+      bit [1:0] bind_held;
+      bit [1:0] bind_seen;
       bit [7:0] doorbell_nxt = 0;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
@@ -401,15 +411,35 @@ package slr_csr_model_pkg;
         end
       end
 
-      // flips copy the shadow from before this cycle's write
+      // a binding commit of the eye pending before this cycle's access
+      for (int e = 0; e < 2; e++) begin
+        bind_held[e] = |slot_pending[4*e+:4] && !ev.bind_flip[e];
+        bind_seen[e] = |slot_pending[4*e+:4];
+      end
+
+      // Flips copy the shadow from before this cycle's write, or the copy
+      // that a frame commit took for a deferred pose request.
       for (int e = 0; e < 2; e++) begin
         if (ev.pose_flip[e]) begin
           for (int l = 0; l < 4; l++) begin
             for (int w = 0; w < POSE_WORDS; w++) begin
-              pose_bank[e][!pose_sel[e]][l][w] = g['h100+'h40*(4*e+l)+4*w];
+              pose_bank[e][!pose_sel[e]][l][w] =
+                  pose_staged[e] ? pose_stage[e][l][w] : g['h100+'h40*(4*e+l)+4*w];
             end
           end
           pose_sel[e] = !pose_sel[e];
+          pose_requested[e] = 0;
+          pose_staged[e] = 0;
+        end
+        if (ev.bind_flip[e] && pose_deferred[e]) begin
+          for (int l = 0; l < 4; l++) begin
+            for (int w = 0; w < POSE_WORDS; w++) begin
+              pose_stage[e][l][w] = g['h100+'h40*(4*e+l)+4*w];
+            end
+          end
+          pose_deferred[e] = 0;
+          pose_staged[e] = 1;
+          pose_requested[e] = 1;
         end
         // a binding flip moves the pending slots and carries the others over
         if (ev.bind_flip[e]) begin
@@ -482,8 +512,25 @@ package slr_csr_model_pkg;
         end
       end
 
-      // pending requests
-      pose_pending = (pose_pending & ~ev.pose_flip) | pose_set;
+      // Pose requests: one made while the eye's binding commit is pending waits
+      // for the frame commit, and one that a dropped binding leaves behind is
+      // taken at the next slice start.
+      for (int e = 0; e < 2; e++) begin
+        if (pose_deferred[e] && !bind_seen[e]) begin
+          pose_deferred[e] = 0;
+          pose_staged[e] = 0;
+          pose_requested[e] = 1;
+        end
+        if (pose_set[e]) begin
+          pose_requested[e] = 1;
+          if (bind_held[e]) begin
+            pose_deferred[e] = 1;
+          end else begin
+            pose_staged[e] = 0;
+          end
+        end
+        pose_pending[e] = pose_requested[e] && (pose_staged[e] || !pose_deferred[e]);
+      end
       for (int e = 0; e < 2; e++) begin
         bind_pending[e] = |slot_pending[4*e+:4];
         for (int l = 0; l < 4; l++) begin

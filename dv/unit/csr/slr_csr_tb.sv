@@ -1022,6 +1022,14 @@ module slr_csr_tb;
     return pose_out[eye][pose_bank[eye]][layer].h[0];
   endfunction
 
+  // read STATUS and check the eye's pending binding commit bit
+  task automatic expect_bind_status(input int eye, input bit expected, input string msg);
+    bit [31:0] data;
+    bit        err;
+    rd(16'h008, data, err);
+    check(!err && data[1+eye] == expected, $sformatf("%s: STATUS %h", msg, data));
+  endtask
+
   function automatic bit [31:0] live_border(int eye, int layer);
     return bind_out[eye][bind_bank[eye]][layer].border;
   endfunction
@@ -1163,6 +1171,102 @@ module slr_csr_tb;
       check(!bind_pending[eye] && bind_bank[eye] != key[0], "one binding bank change");
     end
 
+    for (int eye = 0; eye < NUM_EYES; eye++) begin
+      int layer = 2 - eye;
+      int s = 4 * eye + layer;
+      h0 = 16'('h100 + 'h40 * s);
+      border = 16'(bind_addr(s, s, 'h24));
+      commit = 16'(ctx_addr(s, 'h054));
+
+      $display("commit: eye %0d, pose requested before the frame commit waits for it", eye);
+      wr_expect(border, 32'hB100_0001, 0);
+      wr_expect(commit, 32'(1 << eye), 0);
+      expect_bind_status(eye, 1, "STATUS shows the binding commit pending");
+      wr_expect(h0, 32'hA100_0001, 0);
+      wr_expect(16'(h0 + 'h28), 32'h0120_0340, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      key = 8'(pose_bank[eye]);
+      rd_expect(16'h038, 32'(1 << eye), 0);
+      check(!pose_pending[eye], "deferred pose request hidden from the slice starts");
+      idle_cycles(20);
+      check(pose_bank[eye] == key[0] && !pose_pending[eye], "pose bank held until the frame commit");
+      wr_expect(h0, 32'hA100_0002, 0);
+      flip(1, eye);
+      check(live_border(eye, layer) == 32'hB100_0001, "binding taken at the frame commit");
+      expect_bind_status(eye, 0, "STATUS clear after the frame commit");
+      check(pose_pending[eye] && pose_bank[eye] == key[0], "pose taken, flip left to the slice start");
+      wr_expect(h0, 32'hA100_0003, 0);
+      wr_expect(16'(h0 + 'h28), 32'h0000_0000, 0);
+      rd_expect(16'h038, 32'(1 << eye), 0);
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0002, "slice start uses the shadow of the frame commit");
+      check(pose_out[eye][pose_bank[eye]][layer].x1 == 12'h340, "rectangle of the frame commit");
+      rd_expect(16'h038, 32'h0, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      check(pose_pending[eye], "request without a binding commit goes to the next slice start");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0003, "later write taken by its own commit");
+
+      $display("commit: eye %0d, pose requested after the frame commit", eye);
+      wr_expect(border, 32'hB100_0002, 0);
+      wr_expect(commit, 32'(1 << eye), 0);
+      flip(1, eye);
+      wr_expect(h0, 32'hA100_0004, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      check(pose_pending[eye], "request after the frame commit seen by the next slice start");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0004, "pose taken at the slice start");
+
+      $display("commit: eye %0d, pose requested in the frame commit cycle", eye);
+      wr_expect(commit, 32'(1 << eye), 0);
+      wr_expect(h0, 32'hA100_0005, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      wr_expect(h0, 32'hA100_0006, 0);
+      fork
+        wr_expect(16'h038, 32'(1 << eye), 0);
+        begin
+          @(negedge clk);
+          bind_flip[eye] = 1'b1;
+          @(negedge clk);
+          bind_flip = '0;
+        end
+      join
+      check(pose_pending[eye], "request of the frame commit cycle pending for the slice start");
+      wr_expect(h0, 32'hA100_0007, 0);
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0007, "later request takes the shadow at the slice start");
+
+      $display("commit: eye %0d, a second frame commit before the slice start", eye);
+      wr_expect(commit, 32'(1 << eye), 0);
+      wr_expect(h0, 32'hA100_0008, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      flip(1, eye);
+      wr_expect(h0, 32'hA100_0009, 0);
+      wr_expect(commit, 32'(1 << eye), 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      check(pose_pending[eye], "first frame commit's pose still due at the slice start");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0008, "slice start takes the first frame commit's pose");
+      check(!pose_pending[eye], "second request waits for its frame commit");
+      rd_expect(16'h038, 32'(1 << eye), 0);
+      flip(1, eye);
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0009, "second request taken with its binding");
+
+      $display("commit: eye %0d, a dropped binding commit releases the pose request", eye);
+      wr_expect(commit, 32'(1 << eye), 0);
+      wr_expect(h0, 32'hA100_000A, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      check(!pose_pending[eye], "pose request deferred");
+      wr_expect(16'h048, owners_one_to_one() & ~(32'hF << (4 * s)), 0);
+      idle_cycles(2);
+      expect_bind_status(eye, 0, "binding commit dropped with the slot");
+      check(pose_pending[eye], "pose request left for the next slice start");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_000A, "released request taken");
+      wr_expect(16'h048, owners_one_to_one(), 0);
+    end
+
     $display("commit: a context's binding commit moves its own slots only");
     wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hC000_0001, 0);
     wr_expect(16'(bind_addr(2, 2, 'h24)), 32'hC000_0002, 0);
@@ -1234,10 +1338,10 @@ module slr_csr_tb;
     capture_bank[0] = 1'b0;
     @(negedge clk);
     capture = '0;
-    wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hE000_0002, 0);
-    wr_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
     wr_expect(16'h100 + 16'h40, 32'hE100_0002, 0);
     wr_expect(16'h038, 32'h1, 0);
+    wr_expect(16'(bind_addr(1, 1, 'h24)), 32'hE000_0002, 0);
+    wr_expect(16'(ctx_addr(1, 'h054)), 32'h1, 0);
     fork
       flip(1, 0);
       flip(0, 0);
