@@ -396,7 +396,7 @@ whose APB access completes in cycle t is taken by the first slice start in
 cycle t + 1 or later, and a slice start in cycle t itself does not take
 it. The same rule holds for a shadow register write, which a commit taken
 in cycle t does not see. Several requests before one slice start are taken
-once. ``POSE_COMMIT`` reads the pending requests.
+once.
 
 Layer bindings (``B_*`` of a slot) are written in the owner's context page
 into shadow registers. Writing 1 to ``C_BIND_COMMIT.EYEe`` in the page of
@@ -407,6 +407,25 @@ eye's next frame commit point, with the same cycle rule. The frame commit
 point is reached before the first quad of the eye's next frame is issued
 and before that frame's mesh rows are fetched. Quads of the old frame still
 in flight keep their old bindings.
+
+``STATUS.BIND_PENDINGe`` reads 1 from a binding commit request of any
+context for eye e until the frame commit point takes it, or until a
+``SLOT_OWNER`` change drops every slot it named. A request that waits for a
+key sweep (see Surface keys) keeps the bit set.
+
+A pose commit requested while ``STATUS.BIND_PENDINGe`` reads 1 is not taken
+at a slice start. It is taken at the frame commit point together with the
+binding: the engine copies the pose shadow registers there, and the first
+quad of the new frame is the first to use the new pose and the new binding.
+Quads of the old frame issued after that point keep the old pose. A pose
+request already pending is held back with it. To switch a layer between mesh
+and homography mode, which moves its destination rectangle, write the
+binding and request its commit, then write the pose and rectangle and
+request the pose commit while ``STATUS.BIND_PENDINGe`` still reads 1. A pose
+commit requested after the bit has fallen is taken at the next slice start,
+and if the binding commit is dropped, a pose request held back for it is
+taken at the next slice start too. ``POSE_COMMIT.EYEe`` reads 1 until the
+slice start that first uses the requested pose.
 
 A writeback job renders the eye's bindings and poses as they were when the
 job started, for the whole job, so a job that spans a frame commit still
@@ -936,7 +955,8 @@ Global page
      - STATUS
      - RO
      - 1
-     - 0 IDLE (no read or write outstanding)
+     - 0 IDLE (no read or write outstanding), 1 BIND_PENDING0,
+       2 BIND_PENDING1 (a binding commit of the eye is pending)
    * - 0x00C
      - PANEL_SIZE
      - RW
@@ -1227,6 +1247,18 @@ Where requests meet
    * - ``SLOT_OWNER`` change and a binding commit of that slot taken in one
        cycle
      - The slot is cleared and disabled, and its commit is dropped.
+   * - Pose commit request while a binding commit of the eye is pending
+     - Both are taken at the eye's next frame commit point, and the new
+       frame's first quad is the first to use them.
+   * - Pose commit request in the cycle of a frame commit point
+     - It is not taken there, and the next slice start takes it with the
+       shadow values of that slice start.
+   * - Binding commit dropped while a pose request waits for it
+     - The next slice start takes the pose request.
+   * - Second binding and pose commit requests of an eye after a frame
+       commit point and before the next slice start
+     - The next slice start uses the pose of the first frame commit point,
+       and the second requests wait for the following one.
    * - Event and W1C clear of the same bit in one cycle
      - The bit stays set.
    * - Counter event and clearing write in one cycle
