@@ -23,7 +23,11 @@ Unit tests
      - reset values and access types, every access rule, commits one cycle
        before, at and after the boundary, reset in mid-traffic, binding
        commits of the writer's own slots, slot clearing on an owner change,
-       keys kept by same-value rewrites, writeback captures
+       keys kept by same-value rewrites, writeback captures, pose commits
+       held for a pending binding commit and taken at its frame commit
+       point (requested before, in and after that cycle, with a second
+       frame commit before the slice start, and with the binding commit
+       dropped), and the ``STATUS`` bits of pending binding commits
    * - ``csr_sweep``
      - surface-key sweeps answered by a stub with random latency: fresh keys
        without a sweep, reuse after the wrap only once swept, a commit
