@@ -3,7 +3,10 @@
 module slr_miter_axi_rd
   import slr_pkg::*;
   import slr_axi_rd_pkg::*;
-(
+#(
+    parameter int ID_LIST_DEPTH = 2,
+    parameter int QUEUE_DEPTH = 2
+) (
     input logic i_clk,
     input logic i_rst_n,
     input glb_cfg_t i_glb,
@@ -37,6 +40,7 @@ module slr_miter_axi_rd
     logic [NUM_CTX-1:0] ctx_rd_ok;
     logic [NUM_CTX-1:0] ctx_busy;
     logic [NUM_CTX-1:0] ctx_progress;
+    logic [NUM_CTX-1:0] ctx_limited;
     logic err_valid;
     bus_err_t err;
     logic idle;
@@ -46,9 +50,16 @@ module slr_miter_axi_rd
   ports_t gate;
   logic started_r = 1'b0;
   logic [NUM_IDS-1:0][7:0] open_r;
+  r_beat_t out_beat;
+  r_beat_t skid_beat;
 
-  // both copies under one reset
-  slr_axi_rd u_gold (
+  // Build both copies with two reads per ID list and per context queue. The
+  // owner of an ID is read only while its list holds a read, whatever the
+  // depth, and the full depths leave PDR undecided.
+  slr_axi_rd #(
+      .ID_LIST_DEPTH(ID_LIST_DEPTH),
+      .QUEUE_DEPTH  (QUEUE_DEPTH)
+  ) u_gold (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_glb(i_glb),
@@ -79,12 +90,16 @@ module slr_miter_axi_rd
       .o_ctx_rd_ok(gold.ctx_rd_ok),
       .o_ctx_busy(gold.ctx_busy),
       .o_ctx_progress(gold.ctx_progress),
+      .o_ctx_limited(gold.ctx_limited),
       .o_err_valid(gold.err_valid),
       .o_err(gold.err),
       .o_idle(gold.idle)
   );
 
-  slr_axi_rd_gate u_gate (
+  slr_axi_rd_gate #(
+      .ID_LIST_DEPTH(ID_LIST_DEPTH),
+      .QUEUE_DEPTH  (QUEUE_DEPTH)
+  ) u_gate (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_glb(i_glb),
@@ -115,6 +130,7 @@ module slr_miter_axi_rd
       .o_ctx_rd_ok(gate.ctx_rd_ok),
       .o_ctx_busy(gate.ctx_busy),
       .o_ctx_progress(gate.ctx_progress),
+      .o_ctx_limited(gate.ctx_limited),
       .o_err_valid(gate.err_valid),
       .o_err(gate.err),
       .o_idle(gate.idle)
@@ -147,6 +163,84 @@ module slr_miter_axi_rd
     assume (!i_rvalid || open_r[i_rid] != '0);
   end
 
+  // Give the induction its invariants. Every register of the two copies is
+  // equal, except that the owner of an ID may differ while the ID has no read
+  // in its list. Each list counts the bursts open at the port, the read in
+  // the AR register and the last beats waiting in the R slice, and a beat
+  // waits in the slice only for an ID with a count.
+  function automatic int last_beats(input r_beat_t out_beat, input logic out_valid,
+                                    input r_beat_t skid_beat, input logic skid_valid,
+                                    input int id);
+    return int'(out_valid && out_beat.last && out_beat.id == AXI_ID_W'(id))
+        + int'(skid_valid && skid_beat.last && skid_beat.id == AXI_ID_W'(id));
+  endfunction
+
+  assign out_beat  = r_beat_t'(u_gold.u_r_slice.out_data_r);
+  assign skid_beat = r_beat_t'(u_gold.u_r_slice.skid_data_r);
+
+  always_comb begin
+    assert ({u_gold.us_cnt_r, u_gold.client_last_r, u_gold.ram_wptr_r, u_gold.ram_rptr_r,
+             u_gold.ram_count_r, u_gold.refill_last_r, u_gold.refill_pending_r,
+             u_gold.limited_r, u_gold.tokens_r, u_gold.out_cnt_r, u_gold.id_cnt_r,
+             u_gold.id_wptr_r, u_gold.id_rptr_r, u_gold.track_r, u_gold.track_we_r,
+             u_gold.track_id_r, u_gold.track_ptr_r, u_gold.track_entry_r, u_gold.err_seen_r,
+             u_gold.share_r, u_gold.lend_held_r, u_gold.rt_last_r, u_gold.be_last_r,
+             u_gold.ar_valid_r, u_gold.ar_addr_r, u_gold.ar_id_r, u_gold.ar_len_r,
+             u_gold.ar_prot_r, u_gold.ar_user_r, u_gold.err_valid_r, u_gold.err_ctx_r,
+             u_gold.err_resp_r, u_gold.progress_r, u_gold.u_r_slice.out_valid_r,
+             u_gold.u_r_slice.out_data_r, u_gold.u_r_slice.skid_valid_r,
+             u_gold.u_r_slice.skid_data_r, u_gold.u_queue_ram.g_flops.rdata_r,
+             u_gold.u_addr_ram.g_flops.rdata_r} ==
+            {u_gate.us_cnt_r, u_gate.client_last_r, u_gate.ram_wptr_r, u_gate.ram_rptr_r,
+             u_gate.ram_count_r, u_gate.refill_last_r, u_gate.refill_pending_r,
+             u_gate.limited_r, u_gate.tokens_r, u_gate.out_cnt_r, u_gate.id_cnt_r,
+             u_gate.id_wptr_r, u_gate.id_rptr_r, u_gate.track_r, u_gate.track_we_r,
+             u_gate.track_id_r, u_gate.track_ptr_r, u_gate.track_entry_r, u_gate.err_seen_r,
+             u_gate.share_r, u_gate.lend_held_r, u_gate.rt_last_r, u_gate.be_last_r,
+             u_gate.ar_valid_r, u_gate.ar_addr_r, u_gate.ar_id_r, u_gate.ar_len_r,
+             u_gate.ar_prot_r, u_gate.ar_user_r, u_gate.err_valid_r, u_gate.err_ctx_r,
+             u_gate.err_resp_r, u_gate.progress_r, u_gate.u_r_slice.out_valid_r,
+             u_gate.u_r_slice.out_data_r, u_gate.u_r_slice.skid_valid_r,
+             u_gate.u_r_slice.skid_data_r, u_gate.u_queue_ram.g_flops.rdata_r,
+             u_gate.u_addr_ram.g_flops.rdata_r});
+    assert (!u_gold.u_r_slice.skid_valid_r || u_gold.u_r_slice.out_valid_r);
+    for (int i = 0; i < NUM_IDS; i++) begin
+      int waiting;
+      waiting = last_beats(out_beat, u_gold.u_r_slice.out_valid_r, skid_beat,
+                           u_gold.u_r_slice.skid_valid_r, i);
+      assert (u_gold.id_cnt_r[i] == '0 || u_gold.id_ctx_r[i] == u_gate.id_ctx_r[i]);
+      assert (int'(u_gold.id_cnt_r[i]) == int'(open_r[i])
+              + int'(u_gold.ar_valid_r && u_gold.ar_id_r == AXI_ID_W'(i)) + waiting);
+    end
+    assert (!u_gold.u_r_slice.out_valid_r || open_r[out_beat.id] != '0
+            || last_beats(out_beat, u_gold.u_r_slice.out_valid_r, skid_beat,
+                          u_gold.u_r_slice.skid_valid_r, int'(out_beat.id)) != 0);
+    assert (!u_gold.u_r_slice.skid_valid_r || open_r[skid_beat.id] != '0
+            || last_beats(out_beat, u_gold.u_r_slice.out_valid_r, skid_beat,
+                          u_gold.u_r_slice.skid_valid_r, int'(skid_beat.id)) != 0);
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_front_check
+    always_comb begin
+      assert ({u_gold.g_front[c].u_front.mem_r, u_gold.g_front[c].u_front.wptr_r,
+               u_gold.g_front[c].u_front.rptr_r, u_gold.g_front[c].u_front.count_r} ==
+              {u_gate.g_front[c].u_front.mem_r, u_gate.g_front[c].u_front.wptr_r,
+               u_gate.g_front[c].u_front.rptr_r, u_gate.g_front[c].u_front.count_r});
+    end
+  end
+
+  for (genvar a = 0; a < NUM_CTX * QUEUE_DEPTH; a++) begin : g_queue_check
+    always_comb begin
+      assert (u_gold.u_queue_ram.g_flops.mem_r[a] == u_gate.u_queue_ram.g_flops.mem_r[a]);
+    end
+  end
+
+  for (genvar a = 0; a < NUM_IDS * ID_LIST_DEPTH; a++) begin : g_addr_check
+    always_comb begin
+      assert (u_gold.u_addr_ram.g_flops.mem_r[a] == u_gate.u_addr_ram.g_flops.mem_r[a]);
+    end
+  end
+
   // The response bus is compared only while a client sees it valid.
   always_comb begin
     if (started_r) begin
@@ -154,10 +248,10 @@ module slr_miter_axi_rd
       assert (gold.rsp_valid == '0 || gold.rsp == gate.rsp);
       assert ({gold.req_ready, gold.arvalid, gold.araddr, gold.arid, gold.arlen, gold.arsize,
                gold.arburst, gold.arprot, gold.arcache, gold.aruser, gold.rready, gold.ctx_rd_ok,
-               gold.ctx_busy, gold.ctx_progress, gold.err_valid, gold.err, gold.idle} ==
+               gold.ctx_busy, gold.ctx_progress, gold.ctx_limited, gold.err_valid, gold.err, gold.idle} ==
               {gate.req_ready, gate.arvalid, gate.araddr, gate.arid, gate.arlen, gate.arsize,
                gate.arburst, gate.arprot, gate.arcache, gate.aruser, gate.rready, gate.ctx_rd_ok,
-               gate.ctx_busy, gate.ctx_progress, gate.err_valid, gate.err, gate.idle});
+               gate.ctx_busy, gate.ctx_progress, gate.ctx_limited, gate.err_valid, gate.err, gate.idle});
     end
   end
 
