@@ -2,10 +2,10 @@
 
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -F gold/slr.f gate_unit.sv slr_miter_axi_rd.sv --top slr_miter_axi_rd -DSYNTHESIS

@@ -167,7 +167,7 @@ module slr_miter_axi_rd
   // equal, except that the owner of an ID may differ while the ID has no read
   // in its list. Each list counts the bursts open at the port, the read in
   // the AR register and the last beats waiting in the R slice, and a beat
-  // waits in the slice only for an ID with a count.
+  // that is not last waits only for a burst still open or closed behind it.
   function automatic int last_beats(input r_beat_t out_beat, input logic out_valid,
                                     input r_beat_t skid_beat, input logic skid_valid,
                                     input int id);
@@ -212,12 +212,9 @@ module slr_miter_axi_rd
       assert (int'(u_gold.id_cnt_r[i]) == int'(open_r[i])
               + int'(u_gold.ar_valid_r && u_gold.ar_id_r == AXI_ID_W'(i)) + waiting);
     end
-    assert (!u_gold.u_r_slice.out_valid_r || open_r[out_beat.id] != '0
-            || last_beats(out_beat, u_gold.u_r_slice.out_valid_r, skid_beat,
-                          u_gold.u_r_slice.skid_valid_r, int'(out_beat.id)) != 0);
-    assert (!u_gold.u_r_slice.skid_valid_r || open_r[skid_beat.id] != '0
-            || last_beats(out_beat, u_gold.u_r_slice.out_valid_r, skid_beat,
-                          u_gold.u_r_slice.skid_valid_r, int'(skid_beat.id)) != 0);
+    assert (!u_gold.u_r_slice.out_valid_r || out_beat.last || open_r[out_beat.id] != '0
+            || (u_gold.u_r_slice.skid_valid_r && skid_beat.last && skid_beat.id == out_beat.id));
+    assert (!u_gold.u_r_slice.skid_valid_r || skid_beat.last || open_r[skid_beat.id] != '0);
   end
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_front_check
