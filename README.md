@@ -179,10 +179,10 @@ listed in `dv/known_failures.list`.
   deepened to 64 reads and the lendable-ID share was added), `slr_xform`
   (+451 ps) and one `slr_pdiv` lane (+833 ps). No layout (`make pnr`) or
   gate-level simulation has been run.
-- Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
-  and 23 are proved equivalent, rows 5 and 30 are waived with the reasons
-  in `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
-  undecided after 15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29
+- Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 7,
+  15 and 23 are proved equivalent (row 7 by k-induction on read master
+  copies with two reads per ID list and per context queue), and rows 5 and
+  30 are waived with the reasons in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
   left the table when the read master and divider lines they changed were
   rewritten, and rows 31 to 33 were drawn for the mesh unit.
 - The top-level checks can read `UNDERRUN_CNT` one above the sink's count
