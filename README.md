@@ -72,6 +72,7 @@ cache has a testbench of its own.
 | --- | --- |
 | APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`, `top_iso_irq`) |
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
+| A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, unit-tested (`csr_commit`); no top-level mode-switch test yet |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
