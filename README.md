@@ -72,6 +72,7 @@ cache has a testbench of its own.
 | --- | --- |
 | APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`, `top_iso_irq`) |
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
+| A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, unit-tested (`csr_commit`); no top-level mode-switch test yet |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
@@ -184,10 +185,10 @@ listed in `dv/known_failures.list`.
   deepened to 64 reads and the lendable-ID share was added), `slr_xform`
   (+451 ps) and one `slr_pdiv` lane (+833 ps). No layout (`make pnr`) or
   gate-level simulation has been run.
-- Of the 29 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
-  and 23 are proved equivalent, row 5 is waived with the reason in
-  `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
-  undecided after 15 minutes (`dv/mutants_open.tsv`). Rows 1, 24 and 29
+- Of the 29 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 7,
+  15 and 23 are proved equivalent (row 7 by k-induction on read master
+  copies with two reads per ID list and per context queue), and row 5 is
+  waived with the reason in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
   left the table when the read master and divider lines they changed were
   rewritten, row 30 left it when the filter's blend stages stopped
   carrying a layer past its last blend, and rows 31 to 33 were drawn for
