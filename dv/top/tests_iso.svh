@@ -1694,6 +1694,651 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // shared MSHRs, read IDs and writeback state of real-time isolation
+
+  localparam longint unsigned SHARE_TEX = 40'h8A_0000_0000;
+  localparam longint unsigned SHARE_TEX_STRIDE = 40'h0010_0000;
+  localparam longint unsigned SHARE_MESH = 40'h8B_0000_0000;
+  localparam longint unsigned SHARE_DST_OLD = 40'h92_0000_0000;
+  localparam longint unsigned SHARE_DST_NEW = 40'h92_1000_0000;
+  localparam longint unsigned SHARE_DST_HELD = 40'h92_2000_0000;
+  localparam int unsigned SHARE_FILL[8] = '{32'hFF10_20F0, 32'hFF40_E040, 32'hFFE0_4010,
+                                            32'hFF20_C0C0, 32'hFFC0_20C0, 32'hFF80_8000,
+                                            32'hFF00_80FF, 32'hFF60_6060};
+
+  // Count the cycles in which each context is flagged limited and each eye
+  // is below the lead floor, and both for eye 0 and ctx 0 together.
+  bit              share_count_on = 1'b0;
+  longint unsigned share_cycles = 0;
+  longint unsigned share_limited[8] = '{default: 0};
+  longint unsigned share_lead_low[2] = '{default: 0};
+  longint unsigned share_low_and_limited = 0;
+  int              share_ids_busy = 0;
+  int              share_ids_busy_max = 0;
+  int              share_sid = -1;
+  int              share_out_max = 0;
+  longint unsigned share_old_writes = 0;
+  longint unsigned share_old_after = 0;
+  longint unsigned share_old_mark = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && share_count_on) begin
+      share_cycles++;
+      for (int c = 0; c < 8; c++) begin
+        if (u_dut.ctx_limited[c]) begin
+          share_limited[c]++;
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.lead_low[e]) begin
+          share_lead_low[e]++;
+        end
+      end
+      if (u_dut.lead_low[0] && u_dut.ctx_limited[0]) begin
+        share_low_and_limited++;
+      end
+    end
+
+    // IDs of one stream with reads outstanding, from the read monitor
+    if (rst_n && share_sid >= 0) begin
+      int busy;
+      busy = 0;
+      for (int i = 0; i < 16; i++) begin
+        foreach (iso_reads[i][k]) begin
+          if (iso_reads[i][k].user == share_sid) begin
+            busy++;
+            break;
+          end
+        end
+      end
+      share_ids_busy = busy;
+      if (busy > share_ids_busy_max) begin
+        share_ids_busy_max = busy;
+      end
+      if (mem.outstanding_user[share_sid] > share_out_max) begin
+        share_out_max = mem.outstanding_user[share_sid];
+      end
+    end
+
+    // writes to the old job's image, and those after a marked cycle
+    if (rst_n && awvalid && awready && awaddr >= SHARE_DST_OLD &&
+        awaddr < SHARE_DST_OLD + 40'h10_0000) begin
+      share_old_writes++;
+      if (share_old_mark != 0 && longint'(cycle) > share_old_mark) begin
+        share_old_after++;
+      end
+    end
+  end
+
+  function automatic void share_count_start();
+    share_cycles = 0;
+    share_low_and_limited = 0;
+    for (int c = 0; c < 8; c++) begin
+      share_limited[c] = 0;
+    end
+    share_lead_low = '{0, 0};
+    share_count_on = 1'b1;
+  endfunction
+
+  // Check that every pixel of a held frame equals the model with the given
+  // contexts shown normally or in their fill colour. Counts fill pixels.
+  function automatic void share_check_either(input int eye, input int frame, input bit [7:0] ctxs,
+                                             input bit fill_allowed, input string what,
+                                             output int fill_pixels);
+    int unsigned seen[];
+    int unsigned normal_pix[];
+    int unsigned fill_pix[];
+    bit prot[];
+    ref_eye_t cfg = env.active_cfg[eye];
+    int mismatches = 0;
+    int fill_beats = 0;
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    fill_pixels = 0;
+    env.checks_done++;
+    if (!got) begin
+      env.check_fail($sformatf("%s: eye %0d frame %0d is not held by the sink", what, eye, frame));
+      return;
+    end
+    env.render(eye, cfg, normal_pix, prot);
+    for (int c = 0; c < 8; c++) begin
+      if (ctxs[c]) begin
+        cfg.ctx_halted[c] = 1'b1;
+      end
+    end
+    env.render(eye, cfg, fill_pix, prot);
+    for (int i = 0; i < seen.size(); i++) begin
+      if (i % 2 == 0 && seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color &&
+          normal_pix[i] != env.underrun_color) begin
+        fill_beats++;
+        i++;
+        continue;
+      end
+      if (seen[i] == normal_pix[i]) begin
+        continue;
+      end
+      if (seen[i] == fill_pix[i]) begin
+        fill_pixels++;
+        continue;
+      end
+      mismatches++;
+      if (mismatches <= 5) begin
+        $display("  %s: frame %0d pixel (%0d,%0d) 0x%08h, model 0x%08h, fill colour 0x%08h", what,
+                 frame, i % cfg.width, i / cfg.width, seen[i], normal_pix[i], fill_pix[i]);
+      end
+    end
+    note($sformatf("%s: eye %0d frame %0d, %0d pixels differ, %0d in the fill colour, %0d fill beats",
+                   what, eye, frame, mismatches, fill_pixels, fill_beats));
+    if (mismatches != 0) begin
+      env.check_fail($sformatf("%s: %0d pixels of eye %0d frame %0d equal neither the model nor the fill colour",
+                               what, mismatches, eye, frame));
+    end
+    if (fill_beats != 0 && !fill_allowed) begin
+      env.check_fail($sformatf("%s: eye %0d frame %0d has %0d beats of underrun fill", what, eye,
+                               frame, fill_beats));
+    end
+  endfunction
+
+  // Ctx 0 thrashes a layer of eye 0 in two ways, so its misses never stop.
+  // Ctxs 1 to 3 own layers 1 to 3 of eye 0 in three bands, each with an MSHR
+  // cap of 48 and a bucket that refills 1 byte/us, so together they could
+  // take all 128 MSHRs and keep them.
+  task automatic test_iso_mshr_reserve();
+    hmat_t h;
+    int first;
+    int fill_pixels;
+    int fill_total = 0;
+    int underruns;
+    bit done;
+    localparam int FRAMES = 5;
+    localparam int LIMITED_CAP = 48;
+    watchdog_cycles = 1_500_000;
+
+    iso_thrash_setup(450, 1200);
+    for (int c = 1; c <= 3; c++) begin
+      longint unsigned tex = SHARE_TEX + longint'(c) * SHARE_TEX_STRIDE;
+      env.fill_texture(RGBA8, tex, 384, 96, 96, c);
+      ctx_open(c, .ways(c == 2 ? 8'b0011_0000 : 8'b0000_1100), .rd_bytes_per_us(1),
+               .sid(8'h70 + 8'(c)), .prot(NONSECURE), .depth(64), .out_cap(LIMITED_CAP),
+               .mshr_cap(LIMITED_CAP), .fill(SHARE_FILL[c]));
+      layer_bind(c, .eye(LEFT), .layer(c), .fmt(RGBA8), .base(tex), .pitch(384), .w(96), .h(96),
+                 .border(32'h8040_2010));
+      make_homography(h, 4.0 * c, 1.2, 32.0, 32.0, 48.0, 48.0);
+      pose_write(.eye(LEFT), .h(h), .layer(c), .x0(0), .y0(8 + 16 * (c - 1)), .x1(64),
+                 .y1(8 + 16 * c));
+    end
+
+    // cold frame, then the measured frames
+    run_frames(1);
+    first = frames_of(0);
+    underruns = underrun_beats_of(0);
+    share_count_start();
+    iso_run_frames(FRAMES, 200_000, done);
+    share_count_on = 1'b0;
+    underruns = underrun_beats_of(0) - underruns;
+    note($sformatf("%0d cycles: ctxs 1 to 3 limited in %0d, %0d and %0d, eye 0 below the lead floor in %0d",
+                   share_cycles, share_limited[1], share_limited[2], share_limited[3],
+                   share_lead_low[0]));
+    note($sformatf("reads of ctxs 1 to 3: %0d %0d %0d, of ctx 0: %0d", mem.reads_of_user[8'h71],
+                   mem.reads_of_user[8'h72], mem.reads_of_user[8'h73], mem.reads_of_user[8'h70]));
+
+    // the limited contexts must be limited, or they hold nothing back
+    env.checks_done++;
+    for (int c = 1; c <= 3; c++) begin
+      if (share_limited[c] < share_cycles / 2) begin
+        env.check_fail($sformatf("ctx %0d was limited in %0d of %0d cycles, so the case is void", c,
+                                 share_limited[c], share_cycles));
+      end
+    end
+
+    // ctx 0's eye keeps its rate and shows ctx 0's pixels
+    env.checks_done++;
+    $display("output 0: %0d underrun beats after the cold frame (bound 0)", underruns);
+    if (underruns != 0) begin
+      env.check_fail($sformatf("output 0 sent %0d underrun beats beside limited ctxs holding MSHRs",
+                               underruns));
+    end
+    for (int f = first; f < frames_of(0); f++) begin
+      share_check_either(0, f, 8'b0000_1110, 1'b0, "MSHR reserve", fill_pixels);
+      fill_total += fill_pixels;
+    end
+    note($sformatf("%0d pixels in the limited contexts' fill colours", fill_total));
+  endtask
+
+  // Ctx 0 minifies a layer 4x in two ways at 400 cycles of latency. Alone
+  // it may use all nine of its IDs and is bound by the MSHRs. With ctxs 1
+  // to 4 open and idle, five real-time contexts share the lendable IDs and
+  // ctx 0 holds one of them, which carries about half of its reads.
+  task automatic share_id_phase(input bit crowded, output int underruns, output int reads_max,
+                                output int ids_max);
+    hmat_t h;
+    int first;
+    int fill_pixels;
+    int fill_total = 0;
+    bit done;
+    localparam int FRAMES = 5;
+    localparam bit [7:0] SID = 8'h78;
+    string name = crowded ? "five real-time contexts" : "ctx 0 alone";
+
+    note($sformatf("phase with %s", name));
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(30, 60, 90));
+    env.fill_texture(RGBA8, SHARE_TEX, 1024, 256, 256, 0);
+    ctx_open(0, .ways(8'b0000_0011), .sid(SID), .prot(NONSECURE), .out_cap(255), .mshr_cap(255),
+             .fill(SHARE_FILL[0]));
+    if (crowded) begin
+      for (int c = 1; c <= 4; c++) begin
+        ctx_open(c, .ways(8'b0000_1100), .sid(8'h78 + 8'(c)), .prot(NONSECURE));
+      end
+    end
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(SHARE_TEX), .pitch(1024), .w(256),
+               .h(256));
+    make_homography(h, 3.0, 4.0, 32.0, 32.0, 128.0, 128.0);
+    pose_write(.eye(LEFT), .h(h));
+    mem.set_latency(400, 400);
+    sink_timing(173, 150, 1000);
+    share_sid = SID;
+    share_out_max = 0;
+    share_ids_busy_max = 0;
+
+    run_frames(1);
+    first = frames_of(0);
+    underruns = underrun_beats_of(0);
+    share_count_start();
+    iso_run_frames(FRAMES, 300_000, done);
+    share_count_on = 1'b0;
+    underruns = underrun_beats_of(0) - underruns;
+    reads_max = share_out_max;
+    ids_max = share_ids_busy_max;
+    note($sformatf("%s: %0d cycles, ctx 0 limited in %0d, eye 0 below the lead floor in %0d, both in %0d",
+                   name, share_cycles, share_limited[0], share_lead_low[0], share_low_and_limited));
+    note($sformatf("%s: ctx 0 had at most %0d reads outstanding on at most %0d IDs, %0d underrun beats after the cold frame",
+                   name, reads_max, ids_max, underruns));
+
+    // Below the lead floor a context whose reads wait on its IDs counts as
+    // limited, so its quads complete with its fill colour.
+    if (crowded) begin
+      env.checks_done++;
+      if (share_lead_low[0] > 200 && share_low_and_limited == 0) begin
+        env.check_fail($sformatf("eye 0 was below the lead floor for %0d cycles and ctx 0 was never flagged limited there",
+                                 share_lead_low[0]));
+      end
+    end
+    for (int f = first; f < frames_of(0); f++) begin
+      share_check_either(0, f, 8'b0000_0001, 1'b0, name, fill_pixels);
+      fill_total += fill_pixels;
+    end
+    note($sformatf("%s: %0d pixels in ctx 0's fill colour", name, fill_total));
+    share_sid = -1;
+    mem.set_latency(150, 400);
+    block_reset(8, 1'b1);
+  endtask
+
+  task automatic test_iso_id_share();
+    int underruns[2];
+    int reads_max[2];
+    int ids_max[2];
+    watchdog_cycles = 3_000_000;
+
+    share_id_phase(1'b0, underruns[0], reads_max[0], ids_max[0]);
+    share_id_phase(1'b1, underruns[1], reads_max[1], ids_max[1]);
+
+    // the load must fit the MSHRs alone and need more than one lendable ID
+    env.checks_done++;
+    $display("reads outstanding at most: %0d alone on %0d IDs, %0d beside four idle contexts on %0d IDs",
+             reads_max[0], ids_max[0], reads_max[1], ids_max[1]);
+    if (underruns[0] != 0) begin
+      env.check_fail($sformatf("ctx 0 alone underran by %0d beats, so the load is beyond the MSHRs",
+                               underruns[0]));
+    end
+    if (ids_max[0] <= 2 || reads_max[0] <= reads_max[1]) begin
+      env.check_fail("ctx 0 alone used no more IDs or reads than on a share of one, so the case is void");
+    end
+    env.checks_done++;
+    $display("output 0: %0d underrun beats after the cold frame on a share of one (bound 0)",
+             underruns[1]);
+    if (underruns[1] != 0) begin
+      env.check_fail($sformatf("output 0 sent %0d underrun beats with ctx 0 on its ID share",
+                               underruns[1]));
+    end
+  endtask
+
+  // Count the banks that the first lookup pass of each slot of one layer
+  // touches, from the model's taps. A pass takes one line per bank, so a
+  // slot whose taps lie in more than eight banks misses more than eight
+  // times in its first pass when the cache is cold.
+  function automatic void share_pass_banks(input ref_eye_t cfg, input int layer, output int most,
+                                           output int over_eight, output int slots);
+    ref_layer_t l = cfg.layer[layer];
+    most = 0;
+    over_eight = 0;
+    slots = 0;
+    for (int qy = 0; qy < cfg.height / 2; qy++) begin
+      for (int qx = 0; qx < cfg.width / 2; qx++) begin
+        bit [15:0] banks = '0;
+        int count = 0;
+        for (int p = 0; p < 4; p++) begin
+          int tx = 2 * (2 * qx + p % 2) + 1;
+          int ty = 2 * (2 * qy + p / 2) + 1;
+          for (int c = 0; c < 3; c++) begin
+            bit border;
+            int u;
+            int v;
+            int i0;
+            int j0;
+            int weight[4];
+            slr_ref_pkg::sample_uv(cfg, layer, tx, ty, c, border, u, v);
+            if (border) begin
+              continue;
+            end
+            slr_ref_pkg::bilinear_taps(u, v, i0, j0, weight);
+            for (int t = 0; t < 4; t++) begin
+              int i = i0 + t % 2;
+              int j = j0 + t / 2;
+              if (i >= 0 && i < l.width && j >= 0 && j < l.height) begin
+                banks[((i >> 3) & 3) * 4 + ((j >> 1) & 3)] = 1'b1;
+              end
+            end
+          end
+        end
+        for (int b = 0; b < 16; b++) begin
+          count += banks[b];
+        end
+        slots++;
+        if (count > most) begin
+          most = count;
+        end
+        if (count > 8) begin
+          over_eight++;
+        end
+      end
+    end
+  endfunction
+
+  // A mesh layer with channel offsets of 6 pixels under a 4x minification
+  // spreads the twelve samples of a slot over more than eight banks. The
+  // context has two ways, so pins left on its lines soon leave a set with
+  // no way to replace. Afterwards the pose moves to a region that fits the
+  // ways, which must then read nothing, and a context reset must end.
+  task automatic test_iso_many_misses();
+    hmat_t h;
+    real scale[3] = '{1.0, 1.0, 1.0};
+    real dx[3] = '{6.0, 0.0, -6.0};
+    real dy[3] = '{-4.5, 0.0, 4.5};
+    int most;
+    int over_eight;
+    int slots;
+    int reads;
+    logic [31:0] data;
+    bit seen;
+    bit done;
+    localparam int FRAMES = 6;
+    localparam bit [7:0] SID = 8'h7D;
+    watchdog_cycles = 3_000_000;
+
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(50, 100, 150));
+    env.fill_texture(RGBA8, SHARE_TEX, 2048, 512, 320, 1);
+    mesh_barrel(SHARE_MESH, 64, 64, 0.0, scale, dx, dy);
+    ctx_open(0, .ways(8'b0000_0011), .sid(SID), .prot(NONSECURE), .out_cap(128),
+             .mshr_cap(128), .fill(SHARE_FILL[0]));
+    env.reg_write(env.caddr(0, C_IRQ_ENABLE), 32'h4);
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(SHARE_TEX), .pitch(2048), .w(512),
+               .h(320), .mesh(SHARE_MESH), .warp(MESH), .border(32'hFF80_4020));
+    make_homography(h, 11.0, 4.0, 32.0, 32.0, 256.0, 160.0);
+    pose_write(.eye(LEFT), .h(h));
+    mem.set_latency(40, 120);
+    sink_timing(173, 600, 3000);
+
+    // the case needs slots of more than eight misses in one pass
+    share_pass_banks(env.shadow_cfg[0], 0, most, over_eight, slots);
+    note($sformatf("%0d of %0d slots touch more than eight banks in their first pass, at most %0d",
+                   over_eight, slots, most));
+    env.checks_done++;
+    if (over_eight == 0) begin
+      env.check_fail("no slot has more than eight misses in one pass, so the case is void");
+    end
+
+    // every frame after the cold one equals the model
+    run_frames(1);
+    for (int f = 0; f < FRAMES; f++) begin
+      iso_run_frames(1, 200_000, done);
+      if (!done) begin
+        return;
+      end
+      check_frame(.eye(LEFT), .tol_lsb(TOL));
+    end
+
+    // magnify a 32 x 32 texel region, which the two ways hold
+    note("pose of a region that fits the ways");
+    make_homography(h, 0.0, 0.5, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(SHARE_TEX), .pitch(2048), .w(512),
+               .h(320), .warp(HOMOGRAPHY), .border(32'hFF80_4020));
+    iso_run_frames(3, 200_000, done);
+    if (!done) begin
+      return;
+    end
+    reads = int'(env.reads_seen);
+    iso_run_frames(1, 200_000, done);
+    reads = int'(env.reads_seen) - reads;
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    env.checks_done++;
+    note($sformatf("warm frame of the small region: %0d reads (bound 0)", reads));
+    if (reads != 0) begin
+      env.check_fail($sformatf("a frame that fits the ways read %0d times once warm", reads));
+    end
+
+    // a context reset must drain and end
+    note("context reset of ctx 0");
+    env.reg_write(env.caddr(0, C_RESET), 32'h1);
+    apb_flush();
+    iso_wait_irq(0, 100_000, seen);
+    env.checks_done++;
+    if (!seen) begin
+      reg_read(env.caddr(0, C_STATUS), data);
+      env.check_fail($sformatf("ctx 0 reset did not end in 100000 cycles, C_STATUS 0x%0h", data));
+      return;
+    end
+    env.reg_write(env.caddr(0, C_IRQ_STATUS), 32'h4);
+    iso_run_frames(3, 200_000, done);
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+  endtask
+
+  // Ctx 5 writes eye 0 back and is reset while its job runs, at a
+  // different point of a row pair in each trial. Its next job writes eye 1,
+  // whose image must hold no quad of eye 0.
+  task automatic test_iso_reset_staged();
+    bit seen;
+    bit done;
+    logic [31:0] data;
+    localparam int TRIALS = 6;
+    localparam bit [7:0] SID = 8'h7E;
+    localparam int PITCH = 256;
+    watchdog_cycles = 2_000_000;
+
+    wb_display_setup(64, 64, 1'b1);
+    iso_small_timing();
+    ctx_open(5, .ways(8'b1100_0000), .sid(SID), .prot(NONSECURE), .best_effort(1'b1),
+             .fill(SHARE_FILL[5]));
+    env.ring_setup(5, ISO_RING + 40'h5000, 2);
+    env.reg_write(env.caddr(5, C_IRQ_ENABLE), 32'h4);
+    run_frames(1);
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      longint unsigned bursts = mem.writes_of_user[SID];
+      int mismatches;
+      note($sformatf("trial %0d: job of eye 0", trial));
+
+      // guard words in the new image
+      for (int y = 0; y <= 64; y++) begin
+        for (int x = 0; x < PITCH / 4; x++) begin
+          slr_tb_mem_pkg::write32(SHARE_DST_NEW + y * PITCH + 4 * x, WB_GUARD);
+        end
+      end
+
+      // reset in the middle of the old job
+      share_old_mark = 0;
+      share_old_after = 0;
+      job_submit(5, .kind(WRITEBACK), .dst(SHARE_DST_OLD), .scale(FULL), .eye(LEFT), .fmt(RGBA8),
+                 .pitch(PITCH));
+      apb_flush();
+      while (mem.writes_of_user[SID] < bursts + 8 + 11 * trial) begin
+        @(posedge clk);
+      end
+      wait_cycles(1 + 29 * trial);
+      env.reg_write(env.caddr(5, C_RESET), 32'h1);
+      apb_flush();
+      note($sformatf("trial %0d: C_RESET after %0d bursts", trial, mem.writes_of_user[SID] - bursts));
+      iso_wait_irq(5, 100_000, seen);
+      env.checks_done++;
+      if (!seen) begin
+        env.check_fail($sformatf("trial %0d: ctx 5 reset did not end", trial));
+        return;
+      end
+      share_old_mark = longint'(cycle);
+      env.reg_write(env.caddr(5, C_IRQ_STATUS), 32'h7);
+      iso_expect(env.caddr(5, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 5 C_RING_CONS after the reset");
+
+      // the new job of eye 1 completes with its own pixels only
+      env.ring_prod[5] = 0;
+      job_submit(5, .kind(WRITEBACK), .dst(SHARE_DST_NEW), .scale(FULL), .eye(RIGHT), .fmt(RGBA8),
+                 .pitch(PITCH));
+      iso_wait_job(5, 1, 200_000, done);
+      env.checks_done++;
+      if (!done) begin
+        reg_read(env.caddr(5, C_STATUS), data);
+        env.check_fail($sformatf("trial %0d: the job after the reset did not complete, C_STATUS 0x%0h",
+                                 trial, data));
+        return;
+      end
+      mismatches = env.check_wb_image($sformatf("trial %0d image of eye 1", trial),
+                                      env.active_cfg[1], 0, RGBA8, 5, SHARE_DST_NEW, PITCH,
+                                      WB_GUARD);
+      if (mismatches != 0) begin
+        int unsigned old_words[];
+        int unsigned new_words[];
+        bit prot[];
+        int from_old = 0;
+        env.render_wb(env.active_cfg[0], 0, RGBA8, 5, old_words, prot);
+        env.render_wb(env.active_cfg[1], 0, RGBA8, 5, new_words, prot);
+        for (int y = 0; y < 64; y++) begin
+          for (int x = 0; x < 64; x++) begin
+            int unsigned word = slr_tb_mem_pkg::read32(SHARE_DST_NEW + y * PITCH + 4 * x);
+            if (word != new_words[y * 64 + x] && word == old_words[y * 64 + x]) begin
+              from_old++;
+            end
+          end
+        end
+        note($sformatf("trial %0d: %0d pixels of the new image are eye 0 pixels of the old job",
+                       trial, from_old));
+      end
+      env.checks_done++;
+      if (share_old_after != 0) begin
+        env.check_fail($sformatf("trial %0d: %0d write bursts to the old job's image after RESET_DONE",
+                                 trial, share_old_after));
+      end
+    end
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+  endtask
+
+  // Ctx 4 runs a writeback job of eye 0 whose write responses are held and
+  // whose watchdog is off, so the job keeps its capture. Meanwhile ctx 0
+  // rebinds its layer between two buffers 40 times, stepping the slot's key
+  // past its 32 values.
+  task automatic test_iso_held_capture();
+    hmat_t h;
+    ref_eye_t cfg;
+    int unsigned pix_a[];
+    int unsigned pix_b[];
+    bit prot_a[];
+    bit prot_b[];
+    longint unsigned taken;
+    longint unsigned asked;
+    longint unsigned slowest = 0;
+    logic [31:0] data;
+    int f0;
+    localparam int REBINDS = 40;
+    localparam int COMMIT_LIMIT = 40_000;
+    localparam bit [7:0] SID = 8'h7F;
+    watchdog_cycles = 2_500_000;
+
+    panel_setup(32, 32);
+    iso_small_timing();
+    env.bg_color(LEFT, pix_word(0, 0, 0));
+    env.fill_texture(RGBA8, ISO_TEX_A, 256, 48, 48, 0);
+    env.fill_texture(RGBA8, ISO_TEX_B, 256, 48, 48, 2);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h60), .prot(NONSECURE));
+    layer_bind(0, .eye(LEFT), .layer(0), .base(ISO_TEX_A), .pitch(256), .w(48), .h(48));
+    make_homography(h, 6.0, 1.1, 16.0, 16.0, 24.0, 24.0);
+    pose_write(.eye(LEFT), .h(h));
+    cfg = env.active_cfg[0];
+    env.render(0, cfg, pix_a, prot_a);
+    cfg.layer[0].base = ISO_TEX_B;
+    env.render(0, cfg, pix_b, prot_b);
+
+    // the held job
+    ctx_open(4, .ways(8'b1111_0000), .sid(SID), .prot(NONSECURE), .best_effort(1'b1));
+    env.ring_setup(4, ISO_RING + 40'h4000, 2);
+    slr_tb_mem_pkg::add_hold_range(SHARE_DST_HELD, SHARE_DST_HELD + 40'h10_0000 - 1);
+    run_frames(1);
+    job_submit(4, .kind(WRITEBACK), .dst(SHARE_DST_HELD), .scale(FULL), .eye(LEFT), .fmt(RGBA8));
+    apb_flush();
+    while (mem.writes_of_user[SID] < 32 && frames_of(0) < 20) begin
+      @(posedge clk);
+    end
+    note($sformatf("held job: %0d write bursts, %0d responses held", mem.writes_of_user[SID],
+                   mem.pending_write_responses()));
+    env.checks_done++;
+    if (mem.writes_of_user[SID] == 0) begin
+      env.check_fail("the held job wrote nothing, so it holds no capture");
+    end
+
+    // Rebind alternately. Each commit must be taken within a few frames and
+    // the frame after it must show the new buffer.
+    for (int n = 0; n < REBINDS; n++) begin
+      bit to_b = (n % 2 == 0);
+      int match;
+      layer_bind(0, .eye(LEFT), .layer(0), .base(to_b ? ISO_TEX_B : ISO_TEX_A), .pitch(256),
+                 .w(48), .h(48), .commit(1'b0));
+      iso_commit(0, LEFT);
+      apb_flush();
+      asked = cycle;
+      iso_wait_commit(0, LEFT, COMMIT_LIMIT, taken);
+      if (taken - asked > slowest) begin
+        slowest = taken - asked;
+      end
+      reg_read(env.caddr(0, C_BIND_COMMIT), data);
+      if (data[0]) begin
+        env.check_fail($sformatf("rebind %0d: the binding commit froze with the held job running",
+                                 n));
+        break;
+      end
+      f0 = frames_of(0);
+      iso_wait_frames(0, f0 + 2);
+      if (to_b) begin
+        match = iso_match(0, f0 + 1, pix_b, prot_b);
+      end else begin
+        match = iso_match(0, f0 + 1, pix_a, prot_a);
+      end
+      env.checks_done++;
+      if (match != 0) begin
+        env.check_fail($sformatf("rebind %0d to buffer %s: frame %0d is %0d pixels off", n,
+                                 to_b ? "B" : "A", f0 + 1, match));
+        break;
+      end
+      if (n % 8 == 7) begin
+        note($sformatf("%0d rebinds taken, slowest commit %0d cycles", n + 1, slowest));
+      end
+    end
+
+    // the held job is still running and has completed nothing
+    iso_expect(env.caddr(4, C_STATUS), 32'h9, 32'hF, "ctx 4 C_STATUS with its responses held");
+    iso_expect(env.caddr(4, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 4 C_RING_CONS");
+    note($sformatf("slowest binding commit %0d cycles", slowest));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // dispatch
 
 task automatic run_iso_test(input string name, output bit found);
@@ -1707,6 +2352,11 @@ task automatic run_iso_test(input string name, output bit found);
     "top_iso_underrun_recover": test_iso_underrun_recover();
     "top_iso_block_reset": test_iso_block_reset();
     "top_iso_irq": test_iso_irq();
+    "top_iso_mshr_reserve": test_iso_mshr_reserve();
+    "top_iso_id_share": test_iso_id_share();
+    "top_iso_many_misses": test_iso_many_misses();
+    "top_iso_reset_staged": test_iso_reset_staged();
+    "top_iso_held_capture": test_iso_held_capture();
     default: found = 1'b0;
   endcase
 endtask
