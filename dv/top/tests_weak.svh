@@ -821,6 +821,147 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // parked best-effort passes beside both eyes
+
+  localparam int PARK_WINDOW = 60_000;
+  localparam int PARK_RATE = 64;
+  localparam int PARK_DEPTH = 64;
+  localparam bit [7:0] PARK_SID = 8'h77;
+  localparam longint unsigned PARK_TEX = 40'h85_3000_0000;
+
+  // real-time slots offered at the texel cache input and refused
+  bit              park_count_on = 1'b0;
+  longint unsigned park_cycles = 0;
+  longint unsigned park_rt_refused = 0;
+  longint unsigned park_rt_offered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && park_count_on) begin
+      park_cycles++;
+      if (u_dut.pdiv_valid && !u_dut.pdiv_out.slot.be) begin
+        park_rt_offered++;
+        if (!u_dut.pdiv_ready) begin
+          park_rt_refused++;
+        end
+      end
+    end
+  end
+
+  // Eye 1 shows a 512 x 512 layer of ctx 1 minified 8x in the rectangle
+  // (16, 16) to (48, 48) over its base layer. Ctx 5 writes eye 1 back at
+  // full scale through a bucket of 64 bytes/us and 64 bytes of depth, so
+  // its quads in the rectangle need two passes and most passes park.
+  task automatic weak_park_phase(input bit throttled, output int underruns,
+                                 output longint unsigned refused, output longint unsigned offered,
+                                 output longint unsigned read_bytes, output int most_passes);
+    hmat_t h;
+    longint unsigned start;
+    longint unsigned start_bytes;
+    int start_fill;
+    string name = throttled ? "with the throttled context" : "without it";
+
+    note($sformatf("phase %s", name));
+    wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b1);
+    sink_timing(173, 300, 1500);
+    env.fill_texture(RGBA8, PARK_TEX, 2048, 512, 512, 3);
+    layer_bind(1, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(PARK_TEX), .pitch(2048), .w(512),
+               .h(512), .border(32'h8040_2010));
+    make_homography(h, 3.0, 8.0, WEAK_PANEL / 2.0, WEAK_PANEL / 2.0, 256.0, 256.0);
+    pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(16), .y0(16), .x1(48), .y1(48));
+    if (throttled) begin
+      weak_wb_ctx(5, PARK_SID, RIGHT, FULL, .rate(PARK_RATE), .depth(PARK_DEPTH));
+    end
+    run_frames(1);
+
+    if (throttled) begin
+      weak_doorbell(5);
+    end
+    apb_flush();
+    start = cycle;
+    start_fill = weak_fill_now();
+    start_bytes = weak_rd_bytes[PARK_SID];
+    park_cycles = 0;
+    park_rt_refused = 0;
+    park_rt_offered = 0;
+    park_count_on = 1'b1;
+    for (int step = 0; step < PARK_WINDOW / 10_000; step++) begin
+      wait_cycles(10_000);
+      note($sformatf("%0d cycles: ctx 5 %0d bursts and %0d read bytes, %0d underrun beats, %0d of %0d real-time slots refused",
+                     cycle - start, mem.writes_of_user[PARK_SID], weak_rd_bytes[PARK_SID] -
+                     start_bytes, weak_fill_now() - start_fill, park_rt_refused, park_rt_offered));
+    end
+    park_count_on = 1'b0;
+    underruns = weak_fill_now() - start_fill;
+    refused = park_rt_refused;
+    offered = park_rt_offered;
+    read_bytes = weak_rd_bytes[PARK_SID] - start_bytes;
+
+    most_passes = 0;
+    if (throttled) begin
+      int multi;
+      int quads;
+      weak_passes(env.active_cfg[1].layer[1], WEAK_PANEL, WEAK_PANEL, 0, most_passes, multi,
+                  quads);
+      note($sformatf("ctx 5 writeback quads: %0d of %0d need more than one pass, at most %0d",
+                     multi, quads, most_passes));
+    end
+    note($sformatf("%s: window of %0d cycles, %0d underrun beats, %0d of %0d real-time slots refused at the cache",
+                   name, park_cycles, underruns, refused, offered));
+    check_frame(.eye(LEFT), .tol_lsb(TOL));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL));
+    weak_phase_end();
+  endtask
+
+  task automatic test_weak_be_park();
+    int underruns_alone;
+    int underruns_beside;
+    longint unsigned refused_alone;
+    longint unsigned refused_beside;
+    longint unsigned offered_alone;
+    longint unsigned offered_beside;
+    longint unsigned bytes;
+    longint unsigned unused;
+    int most;
+    int none;
+    real rate_alone;
+    real rate_beside;
+    real microseconds = real'(PARK_WINDOW) / 450.0;
+    watchdog_cycles = 600_000;
+
+    weak_park_phase(1'b0, underruns_alone, refused_alone, offered_alone, unused, none);
+    weak_park_phase(1'b1, underruns_beside, refused_beside, offered_beside, bytes, most);
+
+    // the case needs quads of two passes from a context held by its bucket
+    env.checks_done++;
+    note($sformatf("ctx 5 read %0d bytes in about %0.1f us against %0d bytes/us and a depth of %0d",
+                   bytes, microseconds, PARK_RATE, PARK_DEPTH));
+    if (most < 2) begin
+      env.check_fail("no writeback quad of ctx 5 needs a second pass, so the case is void");
+    end
+    if (bytes == 0) begin
+      env.check_fail("ctx 5 read nothing in the window");
+    end else if (real'(bytes) > PARK_RATE * (microseconds + 20.0) + PARK_DEPTH) begin
+      env.check_fail($sformatf("ctx 5 read %0d bytes, more than its bucket allows", bytes));
+    end
+
+    // Retries take at most one compare cycle in eight, so real-time slots
+    // may be refused in at most an eighth more of their offered cycles.
+    rate_alone = (offered_alone == 0) ? 0.0 : real'(refused_alone) / real'(offered_alone);
+    rate_beside = (offered_beside == 0) ? 0.0 : real'(refused_beside) / real'(offered_beside);
+    env.checks_done++;
+    $display("real-time slots refused at the cache input: %0.4f alone, %0.4f beside ctx 5 (bound %0.4f)",
+             rate_alone, rate_beside, rate_alone + 0.125);
+    if (offered_beside == 0) begin
+      env.check_fail("no real-time slot reached the cache in the window");
+    end else if (rate_beside > rate_alone + 0.125) begin
+      env.check_fail($sformatf("real-time slots were refused in %0.2f%% of their cycles beside ctx 5, %0.2f%% alone",
+                               100.0 * rate_beside, 100.0 * rate_alone));
+    end
+    weak_underruns("without the throttled context", underruns_alone);
+    weak_underruns("with the throttled context", underruns_beside);
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_weak_test(input string name, output bit found);
     found = 1'b1;
@@ -830,6 +971,7 @@
       "top_weak_wq_share": test_weak_wq_share();
       "top_weak_be_lock": test_weak_be_lock();
       "top_weak_mesh_owner": test_weak_mesh_owner();
+      "top_weak_be_park": test_weak_be_park();
       default: found = 1'b0;
     endcase
   endtask
