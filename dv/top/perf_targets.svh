@@ -700,6 +700,9 @@
   // offender reads outside its DECERR range
   longint unsigned offender_reads_outside = 0;
 
+  // jobs each best-effort context completed in the last window
+  int be_jobs_done[BE_COUNT];
+
   always @(posedge clk) begin
     if (rst_n && arvalid && arready && aruser == OFFENDER_SID &&
         (araddr < ERR_TEX || araddr >= ERR_TEX + ERR_TEX_BYTES)) begin
@@ -757,6 +760,12 @@
     int start_frames;
     int quiet_steps = 0;
     int longest_quiet = 0;
+    int start_jobs[BE_COUNT];
+    int wrong_codes = 0;
+    longint unsigned last_reset = 0;
+    longint unsigned longest_reopen = 0;
+    logic [31:0] code;
+    logic [31:0] cons;
     string name = (offender == OFFENDER_DECERR) ? "DECERR offender" :
                   (offender == OFFENDER_THRASH) ? "thrashing offender" : "no offender";
 
@@ -801,6 +810,10 @@
     start_outside = offender_reads_outside;
     start_frames = frames_of(1);
     last_reads = start_reads;
+    for (int i = 0; i < BE_COUNT; i++) begin
+      reg_read(env.caddr(BE_FIRST + i, C_RING_CONS), cons);
+      start_jobs[i] = int'(cons[15:0]);
+    end
     while (cycle - start < BE_WINDOW) begin
       wait_cycles(BE_STEP);
 
@@ -817,13 +830,30 @@
 
       // Reset the DECERR offender whenever it halts, so it reads again and
       // takes DECERR on every read through the window.
+      // Each halt must come from DECERR, and each reset must be followed
+      // by another halt, so the offender stays one through the window.
       if (offender == OFFENDER_DECERR) begin
         reg_read(env.caddr(3, C_STATUS), status);
         if (status[1] && !status[2]) begin
+          reg_read(env.caddr(3, C_FAULT_CODE), code);
+          if (code[3:0] != 4'(FAULT_RD_DECERR)) begin
+            wrong_codes++;
+          end
+          if (resets > 0 && cycle - last_reset > longest_reopen) begin
+            longest_reopen = cycle - last_reset;
+          end
           env.reg_write(env.caddr(3, C_RESET), 32'h1);
           resets++;
+          last_reset = cycle;
         end
       end
+    end
+    if (offender == OFFENDER_DECERR && resets > 0 && cycle - last_reset > longest_reopen) begin
+      longest_reopen = cycle - last_reset;
+    end
+    for (int i = 0; i < BE_COUNT; i++) begin
+      reg_read(env.caddr(BE_FIRST + i, C_RING_CONS), cons);
+      be_jobs_done[i] = (int'(cons[15:0]) - start_jobs[i]) & 16'hFFFF;
     end
     be_bursts(end_bursts);
     sid_count_on = 1'b0;
@@ -831,8 +861,9 @@
       bursts[i] = end_bursts[i] - start_bursts[i];
     end
     underruns = sink0.underrun_beats + sink1.underrun_beats - start_underruns;
-    note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d", name,
-                   cycle - start, underruns, bursts[0], bursts[1], bursts[2]));
+    note($sformatf("%s: window of %0d cycles, %0d underrun beats, write bursts %0d %0d %0d, jobs done %0d %0d %0d",
+                   name, cycle - start, underruns, bursts[0], bursts[1], bursts[2],
+                   be_jobs_done[0], be_jobs_done[1], be_jobs_done[2]));
     be_check_busy(BE_JOBS, "at the end of the window");
 
     // the offender must read through the whole window
@@ -853,11 +884,26 @@
       end
     end
     if (offender == OFFENDER_DECERR) begin
+      int frames = frames_of(1) - start_frames;
+      longint unsigned reopen_bound = ((frames == 0) ? BE_WINDOW : BE_WINDOW / frames) + 2 * BE_STEP;
       note($sformatf("offender reset %0d times after a halt, %0d reads outside its DECERR range",
                      resets, offender_reads_outside - start_outside));
+      note($sformatf("offender: longest time from a reset to its next halt %0d cycles (bound %0d), %0d halts not DECERR",
+                     longest_reopen, reopen_bound, wrong_codes));
       env.checks_done++;
       if (resets == 0) begin
         env.check_fail("the DECERR offender never halted");
+      end
+      if (resets < 2) begin
+        env.check_fail($sformatf("the DECERR offender halted %0d times, so no reset was followed by a halt",
+                                 resets));
+      end
+      if (longest_reopen > reopen_bound) begin
+        env.check_fail($sformatf("the DECERR offender ran %0d cycles after a reset without halting again",
+                                 longest_reopen));
+      end
+      if (wrong_codes != 0) begin
+        env.check_fail($sformatf("%0d halts of the offender were not read DECERR", wrong_codes));
       end
       if (offender_reads_outside != start_outside) begin
         env.check_fail("the DECERR offender read outside its DECERR range");
@@ -936,6 +982,21 @@
     end
   endtask
 
+  // Every write response comes 400 cycles after its burst, so the write
+  // cap of 32 bursts must not cap the weight-4 context below its share.
+  localparam int WB_LATENCY = 400;
+
+  task automatic test_weak_wb_latency();
+    longint unsigned bursts[BE_COUNT];
+    int underruns;
+    watchdog_cycles = 600_000;
+    env.fill_texture(RGBA8, BASE_TEX, 640, 160, 160, 0);
+    mem.set_write_response(WB_LATENCY, WB_LATENCY, 0);
+    be_phase(OFFENDER_NONE, bursts, underruns);
+    be_shares($sformatf("best-effort shares at %0d cycles of write latency", WB_LATENCY), bursts);
+    note($sformatf("underrun beats in the window: %0d, measured by top_be_shares", underruns));
+  endtask
+
   // Run without and then with the offender from the same reset state and
   // memory seed, and compare the writeback throughput of the others.
   task automatic test_be_offender(input int offender);
@@ -943,6 +1004,8 @@
     longint unsigned with_offender[BE_COUNT];
     int underruns_without;
     int underruns_with;
+    int jobs_without[BE_COUNT];
+    int jobs_with[BE_COUNT];
     string name = (offender == OFFENDER_DECERR) ? "DECERR" : "thrash";
     watchdog_cycles = 1_200_000;
 
@@ -953,8 +1016,10 @@
       env.fill_texture(RGBA8, THRASH_TEX, 2048, 512, 512, 0);
     end
     be_phase(OFFENDER_NONE, without, underruns_without);
+    jobs_without = be_jobs_done;
     target_reset();
     be_phase(offender, with_offender, underruns_with);
+    jobs_with = be_jobs_done;
 
     be_shares($sformatf("%s run without the offender", name), without);
     be_shares($sformatf("%s run with the offender", name), with_offender);
@@ -969,6 +1034,18 @@
                                  100.0 * move));
       end
     end
+
+    // A count of whole jobs taken at both ends of the window can differ by
+    // one between runs of equal throughput, so one job is allowed.
+    for (int i = 0; i < BE_COUNT; i++) begin
+      env.checks_done++;
+      $display("%s: ctx %0d completed %0d jobs without and %0d with the offender (bound 1 job)",
+               name, BE_FIRST + i, jobs_without[i], jobs_with[i]);
+      if (jobs_with[i] < jobs_without[i] - 1 || jobs_with[i] > jobs_without[i] + 1) begin
+        env.check_fail($sformatf("%s: ctx %0d completed %0d jobs with the offender and %0d without",
+                                 name, BE_FIRST + i, jobs_with[i], jobs_without[i]));
+      end
+    end
     env.checks_done++;
     $display("%s: underrun beats in the window %0d without and %0d with the offender (bound 0)",
              name, underruns_without, underruns_with);
@@ -981,7 +1058,28 @@
   // ---------------------------------------------------------------------------
   // lead-floor fill of a rate-limited context
 
-  task automatic test_lead_floor();
+  localparam int LEAD_FLOOR_RATE = 2000;
+  localparam int LEAD_FLOOR_LOW_RATE = 200;
+
+  // ctx 3 flagged limited while the eye is below the lead floor
+  bit              lead_floor_on = 1'b0;
+  longint unsigned lead_floor_limited = 0;
+  longint unsigned lead_floor_low = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lead_floor_on) begin
+      if (u_dut.ctx_limited[3]) begin
+        lead_floor_limited++;
+      end
+      if (u_dut.lead_low[0]) begin
+        lead_floor_low++;
+      end
+    end
+  end
+
+  // With expect_fill set, ctx 3's rate is low enough that its bucket runs
+  // dry, so its fill colour must appear after the cold frame.
+  task automatic test_lead_floor(input int rate = LEAD_FLOOR_RATE, input bit expect_fill = 1'b0);
     hmat_t h;
     ref_eye_t cfg;
     ref_eye_t fill_cfg;
@@ -989,11 +1087,11 @@
     longint unsigned limited_bytes;
     int fills_after_first;
     int first_underruns;
+    int fill_pixels = 0;
     real microseconds;
     localparam int WIDTH = 2160;
     localparam int HEIGHT = 64;
     localparam int FRAMES = 3;
-    localparam int RATE = 2000;
     localparam int DEPTH = 4096;
     localparam bit [7:0] SID_BASE = 8'h20;
     localparam bit [7:0] SID_LIMITED = 8'h23;
@@ -1009,7 +1107,7 @@
     // base layer of ctx 0 under the full-panel layer of the limited ctx 3
     ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(SID_BASE), .prot(NONSECURE), .out_cap(64),
              .mshr_cap(64));
-    ctx_open(3, .weight(4), .ways(8'b0000_1100), .rd_bytes_per_us(RATE), .sid(SID_LIMITED),
+    ctx_open(3, .weight(4), .ways(8'b0000_1100), .rd_bytes_per_us(rate), .sid(SID_LIMITED),
              .prot(NONSECURE), .depth(DEPTH), .fill(FILL3));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(EYE_TEX_PITCH),
                .w(EYE_TEX_SIZE), .h(128), .border(32'hFF00_4080));
@@ -1029,8 +1127,14 @@
     start = cycle;
     run_frames(1);
     first_underruns = sink0.underrun_beats;
+    lead_floor_limited = 0;
+    lead_floor_low = 0;
+    lead_floor_on = 1'b1;
     run_frames(FRAMES - 1);
+    lead_floor_on = 1'b0;
     sid_count_on = 1'b0;
+    note($sformatf("after the cold frame: ctx 3 limited in %0d cycles, eye 0 below the lead floor in %0d",
+                   lead_floor_limited, lead_floor_low));
     fills_after_first = sink0.underrun_beats - first_underruns;
 
     // the limited context stays within its bucket
@@ -1038,8 +1142,8 @@
     microseconds = real'(cycle - start) / 450.0;
     env.checks_done++;
     $display("ctx 3 read %0d bytes in %0.1f us, %0.1f bytes/us (bound %0d plus a depth of %0d)",
-             limited_bytes, microseconds, real'(limited_bytes) / microseconds, RATE, DEPTH);
-    if (real'(limited_bytes) > RATE * microseconds + DEPTH) begin
+             limited_bytes, microseconds, real'(limited_bytes) / microseconds, rate, DEPTH);
+    if (real'(limited_bytes) > rate * microseconds + DEPTH) begin
       env.check_fail($sformatf("ctx 3 read %0d bytes, more than its bucket allows", limited_bytes));
     end
 
@@ -1052,6 +1156,23 @@
       compare_rows(0, f, cfg, fill_cfg, 1'b1, 0, HEIGHT, result);
       report_rows($sformatf("frame %0d, pixels of the texels or of the fill colour", f), result,
                   f == first_frame[0]);
+      if (f != first_frame[0]) begin
+        fill_pixels += result.alternate;
+      end
+    end
+
+    // a context held by its bucket must show its fill colour
+    if (expect_fill) begin
+      env.checks_done++;
+      $display("ctx 3 fill colour in %0d pixels after the cold frame, limited in %0d cycles",
+               fill_pixels, lead_floor_limited);
+      if (lead_floor_limited == 0) begin
+        env.check_fail($sformatf("ctx 3 at %0d bytes/us was never limited, so the case is void",
+                                 rate));
+      end
+      if (fill_pixels == 0) begin
+        env.check_fail("no pixel after the cold frame shows ctx 3's fill colour");
+      end
     end
 
     // no underrun after the cold frame
@@ -1232,6 +1353,8 @@
       "top_be_decerr": test_be_offender(OFFENDER_DECERR);
       "top_be_thrash": test_be_offender(OFFENDER_THRASH);
       "top_lead_floor": test_lead_floor();
+      "top_lead_floor_limited": test_lead_floor(LEAD_FLOOR_LOW_RATE, 1'b1);
+      "top_weak_wb_latency": test_weak_wb_latency();
       default: found = 1'b0;
     endcase
   endtask
