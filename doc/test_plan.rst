@@ -290,10 +290,14 @@ Top-level tests
      - target 4 with the display running: shares at weights 1:2:4 over
        200,000 cycles, and the others' write bursts with and without a
        DECERR context or a context thrashing at 8x minification
-   * - ``top_lead_floor``
-     - a context limited to 2000 bytes per microsecond owning a full-panel
-       RGB10A2 layer over another context's base layer, each pixel its
-       texel or its fill colour, no underrun
+   * - ``top_lead_floor``, ``top_lead_floor_limited``
+     - a context limited to 2000 (or 200) bytes per microsecond owning a
+       full-panel RGB10A2 layer over another context's base layer, each
+       pixel its texel or its fill colour, no underrun, and at 200 bytes
+       per microsecond the fill colour after the cold frame
+   * - ``top_weak_wb_latency``
+     - the shares of ``top_be_shares`` with every write response 400
+       cycles late
    * - ``top_mesh_two_layers``, ``top_mesh_ca``, ``top_mesh_plain``,
        ``top_mesh_border``, ``top_mesh_offpanel``, ``top_mesh_wrap``,
        ``top_mesh_rebind``, ``top_mesh_writeback``
@@ -336,6 +340,17 @@ Top-level tests
      - a mesh-mode slot handed to another context in the middle of a
        frame, four times at different lines, with the new owner binding its
        own texture and mesh at once
+   * - ``top_weak_be_park``
+     - a best-effort context with a bucket of 64 bytes per microsecond
+       writing back a layer minified 8x, so its quads need two passes and
+       park, beside both displays
+   * - ``top_iso_mshr_reserve``, ``top_iso_id_share``,
+       ``top_iso_many_misses``, ``top_iso_reset_staged``,
+       ``top_iso_held_capture``
+     - limited contexts beside an unlimited one on the shared MSHRs, a
+       context on an ID share of one, passes of more than eight misses, a
+       context reset with a row pair partly staged, binding commits beside
+       a held writeback job (see below)
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
@@ -376,6 +391,19 @@ bursts at the memory model's write address channel over a window of
      - a 512 x 512 layer minified 8x into the rectangle (48, 48) to
        (80, 80), with two ways
      - as for ``top_be_decerr``
+
+``top_be_decerr`` and ``top_be_thrash`` also count each best-effort
+context's completed jobs (``C_RING_CONS`` at both ends of the window). A
+context's count may differ by one job between the runs, because a count of
+whole jobs taken at two instants can. The DECERR offender must halt with
+fault code 2 every time, and after every reset it must halt again within
+one frame time of eye 1 plus 4,000 cycles, including the stretch from its
+last reset to the end of the window.
+
+``top_weak_wb_latency`` runs the scenario of ``top_be_shares`` without an
+offender and with every write response 400 cycles after its burst. It
+checks the shares only, within 5% of 1/7, 2/7 and 4/7. Underruns in that
+run are reported and are checked by ``top_be_shares``.
 
 A run cannot pass without load. Each best-effort context must still be
 running a job at the end of the window, unhalted and with jobs left in its
@@ -449,6 +477,70 @@ one in raster order, when no trial splits its frame, and when a later
 frame is neither wholly cleared nor wholly the new binding, shows the
 cleared slot after the new binding, or has a pixel that equals the new
 binding drawn with the old owner's mesh.
+
+``top_weak_be_park`` runs twice from the same reset state, without and
+with the throttled context 5 (bucket 64 bytes/us, depth 64), and counts
+the cycles in which a real-time slot is offered at the texel cache input
+and refused. Retries take at most one compare cycle in eight, so the
+fraction refused with context 5 may exceed the fraction without it by at
+most 0.125. The test also fails on an underrun beat in either window of
+60,000 cycles, on a frame of either eye that differs from the model, when
+no quad of context 5 needs two passes, and when context 5 reads nothing
+or more than its bucket allows.
+
+
+Shared MSHRs, read IDs and writeback state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests of ``tb_iso`` run on 64 x 64 or 32 x 32 panels. Where a
+context is limited, the testbench follows ``o_ctx_limited`` of the read
+master and ``o_lead_low`` of the scheduler inside ``slr_top``, and a pixel
+passes when it equals the model with that context shown normally or in
+its fill colour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Fails when
+   * - ``top_iso_mshr_reserve``
+     - context 0 thrashes a layer of eye 0 in two ways, and contexts 1 to
+       3 own layers 1 to 3 in three bands with MSHR caps of 48 and buckets
+       of 1 byte/us, so together they could hold all 128 MSHRs
+     - output 0 sends an underrun beat after the cold frame, a pixel
+       equals neither the model nor a limited context's fill colour, or a
+       limited context is flagged limited in less than half the cycles
+   * - ``top_iso_id_share``
+     - five real-time contexts open, context 0 minifying a layer 4x in two
+       ways at 400 cycles of read latency, which needs about 97 reads in
+       flight, more than two IDs carry
+     - eye 0 is below the lead floor for more than 200 cycles and context
+       0 is never flagged limited in those cycles, output 0 underruns
+       after the cold frame, or a pixel equals neither the model nor
+       context 0's fill colour
+   * - ``top_iso_many_misses``
+     - a mesh layer with channel offsets of 4.5 to 6 pixels under a 4x
+       minification, in two ways, then a pose that magnifies a 32 x 32
+       texel region, then a context reset
+     - no slot touches more than eight banks in its first pass (from the
+       model's taps), a frame after the cold one differs from the model,
+       the warm frame of the small region reads memory, or the reset does
+       not end within 100,000 cycles
+   * - ``top_iso_reset_staged``
+     - a best-effort job of eye 0 whose write responses come 4,000 cycles
+       late, reset after 40 or more bursts, then a job of eye 1 in the
+       same context, three times
+     - the reset does not end, the new job does not complete, its image
+       differs from the model, or a burst is written to the old image
+       after ``RESET_DONE``
+   * - ``top_iso_held_capture``
+     - a best-effort job of eye 0 whose write responses are held, with no
+       watchdog, while the owner of layer 0 rebinds it 40 times between
+       two buffers
+     - a binding commit is still pending 40,000 cycles after its request,
+       the frame after a commit differs from the new buffer, or the held
+       context no longer reads as running with ``RING_CONS`` at 0
 
 
 Formal proofs
