@@ -2054,6 +2054,54 @@
     end
   endfunction
 
+  // Count the lines of one frame of a layer in each bank and set, from the
+  // model's taps and the set rule of the specification. The surface key
+  // only permutes the sets of a bank, so it is taken as zero.
+  function automatic int share_set_load(input ref_eye_t cfg, input int layer, output int lines);
+    bit seen[longint];
+    int per_set[int];
+    int most = 0;
+    ref_layer_t l = cfg.layer[layer];
+    for (int y = 0; y < cfg.height; y++) begin
+      for (int x = 0; x < cfg.width; x++) begin
+        for (int c = 0; c < 3; c++) begin
+          bit border;
+          int u;
+          int v;
+          int i0;
+          int j0;
+          int weight[4];
+          slr_ref_pkg::sample_uv(cfg, layer, 2 * x + 1, 2 * y + 1, c, border, u, v);
+          if (border) begin
+            continue;
+          end
+          slr_ref_pkg::bilinear_taps(u, v, i0, j0, weight);
+          for (int t = 0; t < 4; t++) begin
+            int i = i0 + t % 2;
+            int j = j0 + t / 2;
+            if (i >= 0 && i < l.width && j >= 0 && j < l.height) begin
+              seen[(longint'(j >> 1) << 20) | longint'(i >> 3)] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    lines = seen.num();
+    foreach (seen[key]) begin
+      bit [10:0] tx = 11'(key & 20'hFFFFF);
+      bit [10:0] ty = 11'(key >> 20);
+      bit [3:0] bank = {tx[1:0], ty[1:0]};
+      bit [3:0] set = tx[5:2] ^ {tx[7:6], ty[3:2]} ^ {ty[5] ^ ty[4], ty[4], ty[7:6]} ^
+                      {ty[9:8], tx[8], ty[10]};
+      int index = 16 * int'(bank) + int'(set);
+      per_set[index] = per_set.exists(index) ? per_set[index] + 1 : 1;
+      if (per_set[index] > most) begin
+        most = per_set[index];
+      end
+    end
+    return most;
+  endfunction
+
   // A mesh layer with channel offsets of 6 pixels under a 4x minification
   // spreads the twelve samples of a slot over more than eight banks. The
   // context has two ways, so pins left on its lines soon leave a set with
@@ -2118,6 +2166,13 @@
     if (!done) begin
       return;
     end
+    most = share_set_load(env.active_cfg[0], 0, slots);
+    note($sformatf("the small region touches %0d lines, at most %0d in one set of a bank", slots,
+                   most));
+    env.checks_done++;
+    if (most > 2) begin
+      env.check_fail("the small region puts more lines in one set than the two ways hold");
+    end
     reads = int'(env.reads_seen);
     iso_run_frames(1, 200_000, done);
     reads = int'(env.reads_seen) - reads;
@@ -2125,7 +2180,8 @@
     env.checks_done++;
     note($sformatf("warm frame of the small region: %0d reads (bound 0)", reads));
     if (reads != 0) begin
-      env.check_fail($sformatf("a frame that fits the ways read %0d times once warm", reads));
+      env.check_fail($sformatf("a warm frame of at most two lines per set read %0d times, so ways are held by pins",
+                               reads));
     end
 
     // a context reset must drain and end
