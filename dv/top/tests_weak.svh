@@ -848,7 +848,8 @@
   end
 
   // Eye 1 shows a 512 x 512 layer of ctx 1 minified 8x in the rectangle
-  // (16, 16) to (48, 48) over its base layer. Ctx 5 writes eye 1 back at
+  // (16, 16) to (48, 48) over its base layer, at 60 to 120 cycles of read
+  // latency and lines of 647 cycles. Ctx 5 writes eye 1 back at
   // full scale through a bucket of 64 bytes/us and 64 bytes of depth, so
   // its quads in the rectangle need two passes and most passes park.
   task automatic weak_park_phase(input bit throttled, output int underruns,
@@ -862,7 +863,13 @@
 
     note($sformatf("phase %s", name));
     wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b1);
-    sink_timing(173, 300, 1500);
+
+    // Give the minified layer the reads it needs alone, so that neither eye
+    // underruns without ctx 5.
+    sink_timing(173, 600, 3000);
+    mem.set_latency(60, 120);
+    env.reg_write(env.caddr(1, C_CAP), {16'h0, 8'd96, 8'd192});
+    env.ctx_out_cap[1] = 192;
     env.fill_texture(RGBA8, PARK_TEX, 2048, 512, 512, 3);
     layer_bind(1, .eye(RIGHT), .layer(1), .fmt(RGBA8), .base(PARK_TEX), .pitch(2048), .w(512),
                .h(512), .border(32'h8040_2010));
@@ -909,6 +916,7 @@
                    name, park_cycles, underruns, refused, offered));
     check_frame(.eye(LEFT), .tol_lsb(TOL));
     check_frame(.eye(RIGHT), .tol_lsb(TOL));
+    mem.set_latency(150, 400);
     weak_phase_end();
   endtask
 
