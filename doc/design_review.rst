@@ -204,8 +204,9 @@ writeback quad.
      - high
      - A limited context takes no new MSHR while 16 or fewer are free, or
        open real-time caps plus the best-effort cap may not exceed 112.
-     - Not built. A tcache unit test with four limited contexts beside an
-       unlimited stream, and a ``top_lead_floor`` variant.
+     - ``top_iso_mshr_reserve`` (three limited contexts at an MSHR cap of
+       48 beside an unlimited context of the same eye), a listed known
+       failure. The tcache unit test is not built.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
@@ -214,8 +215,9 @@ writeback quad.
      - Count only real-time contexts with reads waiting or outstanding,
        or deepen the lists to 128, state the depth, and flag this wait as
        limited.
-     - Not built. An axi_rd_unit case with five open real-time contexts,
-       and ``top_target1_short`` with three idle real-time contexts open.
+     - ``top_iso_id_share`` (a context minifying 4x at 400 cycles of
+       latency, alone and beside four idle real-time contexts), a listed
+       known failure. The axi_rd_unit case is not built.
    * - A pass with more than eight misses allocates over several cycles
        and, by the protocol table, pins its own pending lines a second
        time. The leaked pins keep ways from replacement and can hang a
@@ -223,8 +225,9 @@ writeback quad.
      - medium
      - The compare stage keeps a mask of the banks a pass has taken, with
        a table row for it, and the pipeline model runs two-line passes.
-     - Not built. A tcache unit test with a 16-miss pass and one offered
-       group, checking pins return to zero, and the extended model.
+     - ``top_iso_many_misses`` (slots of up to 12 misses in one pass in
+       two ways, then a warm frame that must read nothing), a listed known
+       failure. The tcache unit test and the extended model are not built.
    * - A context reset mid row pair leaves five of its eight quads in the
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.
@@ -232,8 +235,8 @@ writeback quad.
      - The reset's clear step discards the context's staging queue. The
        output already empties a queue whose context has no valid job, and
        the specification now says so.
-     - No test yet. A top-level reset with a partly staged row pair, then
-       a new job checked against the model.
+     - ``top_iso_reset_staged`` (six resets at different points of a
+       job, each followed by a job of the other eye).
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held
@@ -241,13 +244,14 @@ writeback quad.
      - high
      - Step a key to a value no binding or capture holds, and bound how
        long a held job keeps its capture.
-     - Not built. A csr_sweep case over 33 key steps and a top-level
-       test with two held writers of one eye.
+     - ``top_iso_held_capture`` (40 rebinds beside a held job of the
+       same eye), a listed known failure. The csr_sweep case and the test
+       with two held writers are not built.
    * - The write cap of 32 bursts gives 2048 bytes a round trip, so at
        400 cycles of write latency the weight-4 context of
        ``top_be_shares`` falls from 57% to about 40% of the writeback.
      - medium
      - Raise the cap to 64 bursts, or state the write latency that
        target 4 assumes.
-     - Not built. ``top_be_shares`` with write latency held at 400
-       cycles.
+     - ``top_weak_wb_latency`` (``top_be_shares`` with every write
+       response 400 cycles late).
