@@ -262,13 +262,17 @@
     if (row_hi > tex_size - 1) row_hi = tex_size - 1;
   endfunction
 
+  // ways and caps of the best-effort contexts
+  bit [7:0] be_ways = 8'b1100_0000;
+  int       be_caps = 16;
+
   // Open best-effort contexts 4 to 6 at weights 1, 2 and 4, each with its
   // ring stocked with full-scale writeback jobs of alternate eyes.
   function automatic void be_open(input int jobs, input int ring_log2, input bit [1:0] eyes);
     for (int i = 0; i < BE_COUNT; i++) begin
       int ctx = BE_FIRST + i;
-      ctx_open(ctx, .weight(be_weight(i)), .ways(8'b1100_0000), .sid(be_sid(i)),
-               .prot(NONSECURE), .best_effort(1'b1), .out_cap(16), .mshr_cap(16));
+      ctx_open(ctx, .weight(be_weight(i)), .ways(be_ways), .sid(be_sid(i)), .prot(NONSECURE),
+               .best_effort(1'b1), .out_cap(be_caps), .mshr_cap(be_caps));
       env.ring_setup(ctx, RING_AREA + longint'(ctx) * 40'h1_0000, ring_log2);
       for (int j = 0; j < jobs; j++) begin
         eye_e eye = (eyes == 2'b11) ? eye_e'(j % 2) : (eyes[1] ? RIGHT : LEFT);
@@ -982,9 +986,39 @@
     end
   endtask
 
+  // write responses owed to each stream ID, and the most seen
+  int wr_owed_sid[256];
+  int wr_owed_max[256];
+  int wr_sid_of_id[16][$];
+
+  always @(posedge clk) begin
+    if (!(rst_n && mem_rst_n)) begin
+      for (int i = 0; i < 16; i++) begin
+        wr_sid_of_id[i].delete();
+      end
+      for (int u = 0; u < 256; u++) begin
+        wr_owed_sid[u] = 0;
+      end
+    end else begin
+      if (awvalid && awready) begin
+        wr_sid_of_id[awid].push_back(int'(awuser));
+        wr_owed_sid[awuser]++;
+        if (wr_owed_sid[awuser] > wr_owed_max[awuser]) begin
+          wr_owed_max[awuser] = wr_owed_sid[awuser];
+        end
+      end
+      if (bvalid && bready && wr_sid_of_id[bid].size() != 0) begin
+        wr_owed_sid[wr_sid_of_id[bid].pop_front()]--;
+      end
+    end
+  end
+
   // Every write response comes 400 cycles after its burst, so the write
-  // cap of 32 bursts must not cap the weight-4 context below its share.
+  // cap of 32 bursts must not hold the weight-4 context below its share.
+  // Reads are made cheap (four ways, caps of 32, 60 to 120 cycles) so that
+  // the writes, not the texel reads, bound the writeback rate.
   localparam int WB_LATENCY = 400;
+  localparam int WB_WRITE_CAP = 32;
 
   task automatic test_weak_wb_latency();
     longint unsigned bursts[BE_COUNT];
@@ -992,9 +1026,25 @@
     watchdog_cycles = 600_000;
     env.fill_texture(RGBA8, BASE_TEX, 640, 160, 160, 0);
     mem.set_write_response(WB_LATENCY, WB_LATENCY, 0);
+    mem.set_latency(60, 120);
+    be_ways = 8'b1111_0000;
+    be_caps = 32;
+    for (int u = 0; u < 256; u++) begin
+      wr_owed_max[u] = 0;
+    end
     be_phase(OFFENDER_NONE, bursts, underruns);
     be_shares($sformatf("best-effort shares at %0d cycles of write latency", WB_LATENCY), bursts);
     note($sformatf("underrun beats in the window: %0d, measured by top_be_shares", underruns));
+
+    // the weight-4 context must reach the write cap, or the cap was not in play
+    env.checks_done++;
+    $display("write responses owed at most: ctx 4 %0d, ctx 5 %0d, ctx 6 %0d (write cap %0d)",
+             wr_owed_max[be_sid(0)], wr_owed_max[be_sid(1)], wr_owed_max[be_sid(2)],
+             WB_WRITE_CAP);
+    if (wr_owed_max[be_sid(2)] < WB_WRITE_CAP) begin
+      env.check_fail($sformatf("ctx 6 owed at most %0d write responses, so the write rate never met the write cap",
+                               wr_owed_max[be_sid(2)]));
+    end
   endtask
 
   // Run without and then with the offender from the same reset state and
