@@ -401,9 +401,13 @@ one frame time of eye 1 plus 4,000 cycles, including the stretch from its
 last reset to the end of the window.
 
 ``top_weak_wb_latency`` runs the scenario of ``top_be_shares`` without an
-offender and with every write response 400 cycles after its burst. It
-checks the shares only, within 5% of 1/7, 2/7 and 4/7. Underruns in that
-run are reported and are checked by ``top_be_shares``.
+offender and with every write response 400 cycles after its burst. In the
+scenario as it stands the texel reads bound the writeback rate, so the
+test gives the best-effort contexts four ways and caps of 32 and the reads
+60 to 120 cycles of latency. It checks the shares, within 5% of 1/7, 2/7
+and 4/7, and that context 6 has 32 write responses owed at some time, or
+the write cap was not in play. Underruns in that run are reported and are
+checked by ``top_be_shares``.
 
 A run cannot pass without load. Each best-effort context must still be
 running a job at the end of the window, unhalted and with jobs left in its
@@ -512,25 +516,28 @@ its fill colour.
        equals neither the model nor a limited context's fill colour, or a
        limited context is flagged limited in less than half the cycles
    * - ``top_iso_id_share``
-     - five real-time contexts open, context 0 minifying a layer 4x in two
-       ways at 400 cycles of read latency, which needs about 97 reads in
-       flight, more than two IDs carry
-     - eye 0 is below the lead floor for more than 200 cycles and context
-       0 is never flagged limited in those cycles, output 0 underruns
-       after the cold frame, or a pixel equals neither the model nor
-       context 0's fill colour
+     - context 0 minifying a layer 4x in two ways at 400 cycles of read
+       latency on lines of 267 cycles, once alone and once with four idle
+       real-time contexts open, so that it holds one lendable ID
+     - alone, context 0 underruns or uses no more IDs and reads than on a
+       share of one (the case is void), or, on the share of one, eye 0 is
+       below the lead floor for more than 200 cycles while context 0 is
+       never flagged limited, output 0 underruns after the cold frame, or
+       a pixel equals neither the model nor context 0's fill colour
    * - ``top_iso_many_misses``
      - a mesh layer with channel offsets of 4.5 to 6 pixels under a 4x
        minification, in two ways, then a pose that magnifies a 32 x 32
        texel region, then a context reset
      - no slot touches more than eight banks in its first pass (from the
        model's taps), a frame after the cold one differs from the model,
-       the warm frame of the small region reads memory, or the reset does
-       not end within 100,000 cycles
+       the small region puts more than two lines in a set of a bank (from
+       the set rule, with the key taken as zero because it only permutes
+       the sets), its warm frame reads memory, or the reset does not end
+       within 100,000 cycles
    * - ``top_iso_reset_staged``
-     - a best-effort job of eye 0 whose write responses come 4,000 cycles
-       late, reset after 40 or more bursts, then a job of eye 1 in the
-       same context, three times
+     - a best-effort job of eye 0 reset at a different point in each of
+       six trials, then a job of eye 1 in the same context, rung as soon
+       as ``RESET_DONE`` is seen
      - the reset does not end, the new job does not complete, its image
        differs from the model, or a burst is written to the old image
        after ``RESET_DONE``

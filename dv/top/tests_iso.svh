@@ -1907,7 +1907,8 @@
   // Ctx 0 minifies a layer 4x in two ways at 400 cycles of latency. Alone
   // it may use all nine of its IDs and is bound by the MSHRs. With ctxs 1
   // to 4 open and idle, five real-time contexts share the lendable IDs and
-  // ctx 0 holds one of them, which carries about half of its reads.
+  // ctx 0 holds one of them, so two IDs carry 128 reads, half the reads of
+  // the MSHRs.
   task automatic share_id_phase(input bit crowded, output int underruns, output int reads_max,
                                 output int ids_max);
     hmat_t h;
@@ -1915,9 +1916,15 @@
     int fill_pixels;
     int fill_total = 0;
     bit done;
+    int hblank = 220;
     localparam int FRAMES = 5;
     localparam bit [7:0] SID = 8'h78;
     string name = crowded ? "five real-time contexts" : "ctx 0 alone";
+
+    // The load is about 105 / line time reads per cycle. A line of 267
+    // cycles asks for 63% of what 128 MSHRs carry at 400 cycles and 126% of
+    // what one lendable ID carries.
+    void'($value$plusargs("ID_SHARE_HBLANK=%d", hblank));
 
     note($sformatf("phase with %s", name));
     panel_setup(64, 64);
@@ -1935,7 +1942,7 @@
     make_homography(h, 3.0, 4.0, 32.0, 32.0, 128.0, 128.0);
     pose_write(.eye(LEFT), .h(h));
     mem.set_latency(400, 400);
-    sink_timing(173, 150, 1000);
+    sink_timing(173, hblank, 1000);
     share_sid = SID;
     share_out_max = 0;
     share_ids_busy_max = 0;
@@ -1971,6 +1978,7 @@
     share_sid = -1;
     mem.set_latency(150, 400);
     block_reset(8, 1'b1);
+    iso_clear_reads();
   endtask
 
   task automatic test_iso_id_share();
@@ -2252,13 +2260,15 @@
         return;
       end
       share_old_mark = longint'(cycle);
-      env.reg_write(env.caddr(5, C_IRQ_STATUS), 32'h7);
-      iso_expect(env.caddr(5, C_RING_CONS), 32'h0, 32'hFFFF, "ctx 5 C_RING_CONS after the reset");
 
-      // the new job of eye 1 completes with its own pixels only
+      // Ring the next job at once, so that its quads can meet what the
+      // reset left staged.
       env.ring_prod[5] = 0;
       job_submit(5, .kind(WRITEBACK), .dst(SHARE_DST_NEW), .scale(FULL), .eye(RIGHT), .fmt(RGBA8),
                  .pitch(PITCH));
+      env.reg_write(env.caddr(5, C_IRQ_STATUS), 32'h7);
+
+      // the new job of eye 1 completes with its own pixels only
       iso_wait_job(5, 1, 200_000, done);
       env.checks_done++;
       if (!done) begin
