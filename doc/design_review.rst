@@ -236,7 +236,8 @@ writeback quad.
        output already empties a queue whose context has no valid job, and
        the specification now says so.
      - ``top_iso_reset_staged`` (six resets at different points of a
-       job, each followed by a job of the other eye).
+       job, each followed at once by a job of the other eye), which passes,
+       so the partly staged row pair is not reached at the top level.
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held
@@ -254,4 +255,7 @@ writeback quad.
      - Raise the cap to 64 bursts, or state the write latency that
        target 4 assumes.
      - ``top_weak_wb_latency`` (``top_be_shares`` with every write
-       response 400 cycles late).
+       response 400 cycles late and cheap reads), which passes. The
+       weight-4 context reaches the write cap of 32, and its share stays
+       within 2.2% of 4/7 (0.5589), because the round robin waits for a
+       context at its slot limit.

@@ -517,7 +517,7 @@ its fill colour.
        limited context is flagged limited in less than half the cycles
    * - ``top_iso_id_share``
      - context 0 minifying a layer 4x in two ways at 400 cycles of read
-       latency on lines of 267 cycles, once alone and once with four idle
+       latency on lines of 287 cycles, once alone and once with four idle
        real-time contexts open, so that it holds one lendable ID
      - alone, context 0 underruns or uses no more IDs and reads than on a
        share of one (the case is void), or, on the share of one, eye 0 is

@@ -1916,14 +1916,14 @@
     int fill_pixels;
     int fill_total = 0;
     bit done;
-    int hblank = 220;
+    int hblank = 240;
     localparam int FRAMES = 5;
     localparam bit [7:0] SID = 8'h78;
     string name = crowded ? "five real-time contexts" : "ctx 0 alone";
 
-    // The load is about 105 / line time reads per cycle. A line of 267
-    // cycles asks for 63% of what 128 MSHRs carry at 400 cycles and 126% of
-    // what one lendable ID carries.
+    // The load is about 105 / line time reads per cycle. A line of 287
+    // cycles asks for 57% of the 255 reads that ctx 0 may have outstanding
+    // at 400 cycles and 114% of the 128 that two IDs carry.
     void'($value$plusargs("ID_SHARE_HBLANK=%d", hblank));
 
     note($sformatf("phase with %s", name));
@@ -1970,7 +1970,8 @@
                                  share_lead_low[0]));
       end
     end
-    for (int f = first; f < frames_of(0); f++) begin
+    // the sink holds the last four frames
+    for (int f = (first > frames_of(0) - 4) ? first : frames_of(0) - 4; f < frames_of(0); f++) begin
       share_check_either(0, f, 8'b0000_0001, 1'b0, name, fill_pixels);
       fill_total += fill_pixels;
     end
