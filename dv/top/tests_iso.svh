@@ -1971,7 +1971,8 @@
       end
     end
     // the sink holds the last four frames
-    for (int f = (first > frames_of(0) - 4) ? first : frames_of(0) - 4; f < frames_of(0); f++) begin
+    first = (first > frames_of(0) - 4) ? first : frames_of(0) - 4;
+    for (int f = first; f < frames_of(0); f++) begin
       share_check_either(0, f, 8'b0000_0001, 1'b0, name, fill_pixels);
       fill_total += fill_pixels;
     end
