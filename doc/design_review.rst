@@ -204,12 +204,15 @@ writeback quad.
      - high
      - Fixed. A limited real-time context takes no new MSHR while 16 or
        fewer are free, and the specification states the reserve.
-     - ``tcache_mshr_reserve`` (four limited contexts whose reads are held
-       beside an unlimited stream). At the top level, three contexts
-       limited to 1 byte/us beside a thrashing unlimited one still stop
-       the engine at a frame start, where the sink waits for the first
-       beat, so the lead never falls below the floor and a limited pass
-       waits in the compare stage. That case is not in the suite.
+     - ``tcache_mshr_reserve`` (four limited contexts whose reads are
+       held beside an unlimited stream). At the top level, three
+       contexts limited to 1 byte/us beside a thrashing unlimited one
+       still stop the engine at a frame start, where the sink waits for
+       the first beat, so the lead never falls below the floor and a
+       limited pass waits in the compare stage. That case is not in the
+       suite. ``top_iso_mshr_reserve`` (three limited contexts at an
+       MSHR cap of 48 beside an unlimited context of the same eye), a
+       listed known failure. The tcache unit test is not built.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
@@ -219,7 +222,11 @@ writeback quad.
        full ID lists is flagged limited, so the lead floor releases its
        eye. The share is still counted over every open real-time context.
      - ``axi_rd_unit`` phase 8 (five open real-time contexts). The
-       ``top_target1_short`` case with idle contexts open is not written.
+       ``top_target1_short`` case with idle contexts open is not
+       written. ``top_iso_id_share`` (a context minifying 4x at 400
+       cycles of latency, alone and beside four idle real-time
+       contexts), a listed known failure. The axi_rd_unit case is not
+       built.
    * - A pass with more than eight misses allocates over several cycles
        and, by the protocol table, pins its own pending lines a second
        time. The leaked pins keep ways from replacement and can hang a
@@ -230,7 +237,10 @@ writeback quad.
        pipeline model still runs one-line passes.
      - ``tcache_pins`` (passes of up to 16 misses at 8x minification,
        checking that pins return to zero and no line stays pending). The
-       model extension is not done.
+       model extension is not done. ``top_iso_many_misses`` (slots of up
+       to 12 misses in one pass in two ways, then a warm frame that must
+       read nothing), a listed known failure. The tcache unit test and
+       the extended model are not built.
    * - A context reset mid row pair leaves five of its eight quads in the
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.
@@ -238,8 +248,12 @@ writeback quad.
      - Fixed. The output empties the staging queue of a context whose job
        state is cleared, and frees the scheduler's staging entries of the
        dropped quads with it.
-     - ``top_wb_reset_staged``: four resets with a row pair partly staged,
-       each followed by a new job checked against the model.
+     - ``top_wb_reset_staged``: four resets with a row pair partly
+       staged, each followed by a new job checked against the model.
+       ``top_iso_reset_staged`` (six resets at different points of a
+       job, each followed at once by a job of the other eye), which
+       passes, so the partly staged row pair is not reached at the top
+       level.
    * - A writeback job whose responses are held, with its watchdog at 0,
        keeps its capture. After 32 key steps the owner's binding commit
        of that slot stays pending and its display freezes, and two held
@@ -247,15 +261,19 @@ writeback quad.
      - high
      - Step a key to a value no binding or capture holds, and bound how
        long a held job keeps its capture.
-     - Not built. A csr_sweep case over 33 key steps and a top-level
-       test with two held writers of one eye.
+     - ``top_iso_held_capture`` (40 rebinds beside a held job of the
+       same eye), a listed known failure. The csr_sweep case and the test
+       with two held writers are not built.
    * - The write cap of 32 bursts gives 2048 bytes a round trip, so at
        400 cycles of write latency the weight-4 context of
        ``top_be_shares`` falls from 57% to about 40% of the writeback.
      - medium
      - Fixed. The cap is 64 bursts, 4096 bytes a round trip.
      - ``top_be_shares_slow_writes`` (``top_be_shares`` with every write
-       response 400 cycles late), ``out_writeback`` at the new cap.
+       response 400 cycles late), ``out_writeback`` at the new cap, and
+       ``top_weak_wb_latency`` (every write response 400 cycles late and
+       cheap reads, so the writes bound the writeback rate), which checks
+       that the weight-4 context reaches the write cap.
    * - The eyes' queues are empty, so the output starts a best-effort quad
        whose first pass is queued. Its last pass then parks for retry, and
        the output stays locked on that quad until the context has room.
