@@ -14,12 +14,15 @@ module slr_xform_lane
     output logic                                    o_advance
 );
 
-  logic         advance_r;
-  pos_t         in_pos_r;
-  pos_t         sel_pos_r;
-  sample_pp_t   pp_r;
-  sample_term_t term_r;
-  triple_t      trip_r;
+  logic               advance_r;
+  pos_t               in_pos_r;
+  pos_t               sel_pos_r;
+  sample_prod_t       prod;
+  sample_prod_t       prod_r;
+  sum_t         [2:0] offset;
+  sample_term_t       term;
+  sample_term_t       term_r;
+  triple_t            trip_r;
 
   // Each lane keeps its own copy of the stage enable, loaded one cycle
   // ahead, so no single net drives the enables of all twelve samples.
@@ -41,39 +44,65 @@ module slr_xform_lane
     end
   end
 
-  // partial products
+  // products in carry-save form
+  for (genvar k = 0; k < NUM_PROD; k++) begin : g_prod
+    slr_xform_mul u_mul (
+        .i_h   (i_coef[k]),
+        .i_p   ((k % 2 == 0) ? sel_pos_r.x : sel_pos_r.y),
+        .o_prod(prod[k])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      for (int k = 0; k < NUM_PROD; k++) begin
-        pp_r[k] <= split_mul(i_coef[k], (k % 2 == 0) ? sel_pos_r.x : sel_pos_r.y);
-      end
+      prod_r <= prod;
     end
   end
 
-  // join each product, the offset rides with the second one
+  // add the two products and the offset of X, Y and W
+  assign offset[0] = sum_t'($signed(i_const[0])) << 18;
+  assign offset[1] = sum_t'($signed(i_const[1])) << 18;
+  assign offset[2] = sum_t'($signed(i_const[2])) << 26;
+
+  slr_xform_csa #(
+      .ROWS(TERM_ROWS)
+  ) u_term_x (
+      .i_rows({offset[0], prod_r[1].carry, prod_r[1].sum, prod_r[0].carry, prod_r[0].sum}),
+      .o_sum (term.x)
+  );
+
+  slr_xform_csa #(
+      .ROWS(TERM_ROWS)
+  ) u_term_y (
+      .i_rows({offset[1], prod_r[3].carry, prod_r[3].sum, prod_r[2].carry, prod_r[2].sum}),
+      .o_sum (term.y)
+  );
+
+  slr_xform_csa #(
+      .ROWS(TERM_ROWS)
+  ) u_term_w (
+      .i_rows({offset[2], prod_r[5].carry, prod_r[5].sum, prod_r[4].carry, prod_r[4].sum}),
+      .o_sum (term.w)
+  );
+
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      term_r.x[0] <= join_mul(pp_r[0]);
-      term_r.x[1] <= join_mul(pp_r[1]) + (SUM_W'($signed(i_const[0])) <<< 18);
-      term_r.y[0] <= join_mul(pp_r[2]);
-      term_r.y[1] <= join_mul(pp_r[3]) + (SUM_W'($signed(i_const[1])) <<< 18);
-      term_r.w[0] <= join_mul(pp_r[4]);
-      term_r.w[1] <= join_mul(pp_r[5]) + (SUM_W'($signed(i_const[2])) <<< 26);
+      term_r <= term;
     end
   end
 
-  // add the two terms into X, Y and W
+  // resolve the carries into X, Y and W
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
       // The low 16 bits of X and Y are dropped by the format of Xt and Yt.
       /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [SUM_W-1:0] x_sum;
-      logic signed [SUM_W-1:0] y_sum;
+      sum_t x_sum;
+      sum_t y_sum;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic signed [SUM_W-1:0] w_sum;
-      x_sum = term_r.x[0] + term_r.x[1];
-      y_sum = term_r.y[0] + term_r.y[1];
-      w_sum = term_r.w[0] + term_r.w[1];
+      sum_t w_sum;
+      x_sum = term_r.x.sum + term_r.x.carry;
+      y_sum = term_r.y.sum + term_r.y.carry;
+      w_sum = term_r.w.sum + term_r.w.carry;
       trip_r.x <= x_sum[XT_SHIFT+XT_W-1:XT_SHIFT];
       trip_r.y <= y_sum[XT_SHIFT+XT_W-1:XT_SHIFT];
       trip_r.w <= w_sum[WF_W-1:0];

@@ -4,64 +4,62 @@ package slr_xform_pkg;
 
   import slr_pkg::*;
 
-  localparam int H_LO_W = 16;
-  localparam int P_LO_W = 12;
-  localparam int PP_W = 29;
+  // X and Y are only needed modulo 2^58 and W modulo 2^59, so every sum is
+  // kept at WF_W bits and synthesis trims the unused top bit of X and Y.
   localparam int SUM_W = WF_W;
   localparam int XT_SHIFT = 16;
 
   // products per sample: h0 px, h1 py, h3 px, h4 py, h6 px, h7 py
   localparam int NUM_PROD = 6;
 
-  // four partial products of one 32 x 24 product
-  typedef struct packed {
-    logic signed [PP_W-1:0] hi_hi;
-    logic signed [PP_W-1:0] hi_lo;
-    logic signed [PP_W-1:0] lo_hi;
-    logic signed [PP_W-1:0] lo_lo;
-  } pprod_t;
+  // Baugh-Wooley rows of one h x p product, the last one constant
+  localparam int PROD_ROWS = POS_W + 1;
 
-  typedef pprod_t [NUM_PROD-1:0] sample_pp_t;
+  // rows into the term stage: two products in carry-save form and the offset
+  localparam int TERM_ROWS = 5;
 
-  // two summands each of X, Y and W of one sample
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // one value in carry-save form
   typedef struct packed {
-    logic signed [1:0][SUM_W-1:0] x;
-    logic signed [1:0][SUM_W-1:0] y;
-    logic signed [1:0][SUM_W-1:0] w;
+    sum_t sum;
+    sum_t carry;
+  } csa_t;
+
+  typedef csa_t [NUM_PROD-1:0] sample_prod_t;
+
+  // X, Y and W of one sample in carry-save form
+  typedef struct packed {
+    csa_t x;
+    csa_t y;
+    csa_t w;
   } sample_term_t;
 
   // constant terms h2, h5, h8 of one layer
   typedef logic signed [2:0][HCOEF_W-1:0] hconst_t;
 
-  // split h x p into partial products
-  function automatic pprod_t split_mul(input logic [HCOEF_W-1:0] h, input logic [POS_W-1:0] p);
-    logic signed [HCOEF_W-H_LO_W-1:0] h_hi;
-    logic signed [          H_LO_W:0] h_lo;
-    logic signed [  POS_W-P_LO_W-1:0] p_hi;
-    logic signed [          P_LO_W:0] p_lo;
-    pprod_t                           pp;
-    h_hi = h[HCOEF_W-1:H_LO_W];
-    h_lo = {1'b0, h[H_LO_W-1:0]};
-    p_hi = p[POS_W-1:P_LO_W];
-    p_lo = {1'b0, p[P_LO_W-1:0]};
-    pp.hi_hi = h_hi * p_hi;
-    pp.hi_lo = h_hi * p_lo;
-    pp.lo_hi = h_lo * p_hi;
-    pp.lo_lo = h_lo * p_lo;
-    return pp;
+  // rows left after one level of three-to-two adders
+  function automatic int tree_rows(input int rows, input int level);
+    int count;
+    count = rows;
+    for (int l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
   endfunction
 
-  // weight the partial products and add them
-  function automatic logic signed [SUM_W-1:0] join_mul(input pprod_t pp);
-    logic signed [SUM_W-1:0] hi_hi;
-    logic signed [SUM_W-1:0] hi_lo;
-    logic signed [SUM_W-1:0] lo_hi;
-    logic signed [SUM_W-1:0] lo_lo;
-    hi_hi = SUM_W'(pp.hi_hi);
-    hi_lo = SUM_W'(pp.hi_lo);
-    lo_hi = SUM_W'(pp.lo_hi);
-    lo_lo = SUM_W'(pp.lo_lo);
-    return (hi_hi <<< (H_LO_W + P_LO_W)) + (hi_lo <<< H_LO_W) + (lo_hi <<< P_LO_W) + lo_lo;
+  // The negated sign rows of the Baugh-Wooley array are added inverted, and
+  // this constant subtracts the ones that the inversion adds.
+  function automatic sum_t bw_const(input int a_w, input int b_w);
+    sum_t k;
+    k = '0;
+    for (int j = 0; j < b_w - 1; j++) begin
+      k = k - (sum_t'(1) << (a_w - 1 + j));
+    end
+    for (int i = 0; i < a_w - 1; i++) begin
+      k = k - (sum_t'(1) << (i + b_w - 1));
+    end
+    return k;
   endfunction
 
 endpackage
