@@ -18,46 +18,23 @@ module slr_pdiv
   // carry stage 0 finds the leading one, stage 1 holds the divisor
   localparam int CARRY_LAST = DIV_STAGES + 1;
 
-  logic                                 advance;
-  logic                                 advance_nxt;
-  logic                                 advance_r;
-  logic                                 out_valid_nxt;
-  logic                                 skid_ready;
-  logic                                 skid_full_nxt;
-  logic                                 skid_valid;
-  logic                                 skid_push;
-  logic        [NUM_SAMPLES-1:0]        lane_advance;
+  logic                        advance_nxt;
+  logic                        advance_r;
+  logic                        skid_valid;
+  logic      [NUM_SAMPLES-1:0] lane_advance;
 
-  logic                                 in_valid_r;
-  slot_t                                in_slot_r;
-  logic        [   CARRY_LAST:0]        carry_valid_r;
-  slot_t       [   CARRY_LAST:0]        carry_slot_r;
-  logic                                 mul_valid_r;
-  slot_t                                mul_slot_r;
-  logic                                 pair_valid_r;
-  slot_t                                pair_slot_r;
-  logic                                 prod_valid_r;
-  slot_t                                prod_slot_r;
-  logic                                 out_valid_r;
-  pdiv_out_t                            out_r;
-
-  // The skid ready comes from a flop, so every stage enable is a short path.
-  assign advance = !out_valid_r || skid_ready;
-
-  // Load the enable one cycle ahead from the next state of the last stage
-  // and of the skid, so the lanes and this block run on registered copies.
-  assign skid_push = out_valid_r && skid_ready;
-  assign out_valid_nxt = advance ? prod_valid_r : out_valid_r;
-  assign skid_full_nxt = (skid_valid && !i_out_ready && skid_push) || (!skid_ready && !i_out_ready);
-  assign advance_nxt = !out_valid_nxt || !skid_full_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      advance_r <= 1'b1;
-    end else begin
-      advance_r <= advance_nxt;
-    end
-  end
+  logic                        in_valid_r;
+  slot_t                       in_slot_r;
+  logic      [   CARRY_LAST:0] carry_valid_r;
+  slot_t     [   CARRY_LAST:0] carry_slot_r;
+  logic                        mul_valid_r;
+  slot_t                       mul_slot_r;
+  logic                        pair_valid_r;
+  slot_t                       pair_slot_r;
+  logic                        prod_valid_r;
+  slot_t                       prod_slot_r;
+  logic                        out_valid_r;
+  pdiv_out_t                   out_r;
 
   assign o_in_ready = advance_r && i_rst_n;
 
@@ -106,17 +83,19 @@ module slr_pdiv
     );
   end
 
-  slr_skid #(
+  slr_pipe_skid #(
       .WIDTH($bits(pdiv_out_t))
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_valid_r),
-      .o_ready(skid_ready),
-      .i_data (out_r),
-      .o_valid(skid_valid),
-      .i_ready(i_out_ready),
-      .o_data (o_out)
+  ) u_tail (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stage_valid(prod_valid_r),
+      .i_last_valid (out_valid_r),
+      .i_last_data  (out_r),
+      .o_advance_nxt(advance_nxt),
+      .o_advance    (advance_r),
+      .o_valid      (skid_valid),
+      .i_ready      (i_out_ready),
+      .o_data       (o_out)
   );
 
   assign o_out_valid = skid_valid;
@@ -124,17 +103,8 @@ module slr_pdiv
 `ifndef SYNTHESIS
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_ready);
-  a_out_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
-      o_out
-  )));
-  a_skid_takes_last_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_valid_r && advance) |-> skid_ready);
-  a_advance_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r == advance);
   a_lane_advance_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_advance == {NUM_SAMPLES{advance}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_advance == {NUM_SAMPLES{advance_r}});
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_in_ready, o_out_valid}));
 `endif
