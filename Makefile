@@ -23,9 +23,10 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	@echo "elab passed"
 
-# ASAP7 synthesis in the layout flow, then OpenSTA at 450 MHz
+# ASAP7 synthesis of every unit in the layout flow, then OpenSTA at 450 MHz on the linked netlist
+SYNTH_JOBS ?= 3
 synth:
-	bash syn/run_synth.sh
+	SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_synth.sh
 
 # self-checking unit and top-level tests
 test:

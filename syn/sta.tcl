@@ -1,4 +1,4 @@
-# Slow-corner timing of the synthesized netlist
+# Slow-corner timing of the linked netlist
 
 foreach lib $::env(SLR_LIBS) {
   read_liberty $lib
@@ -19,6 +19,52 @@ puts "sta: worst paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1
 
 # full detail of the worst paths for logic depth
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format full -digits 1 -fields {fanout} > $::env(SLR_PATHS)
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format full -digits 1 \
+  -fields {fanout} > $::env(SLR_PATHS)
 
+# find the unit instances under the top
+set units {}
+foreach cell [get_cells *] {
+  if {[lsearch -exact $::env(SLR_UNITS) [get_property $cell ref_name]] >= 0} {
+    lappend units $cell
+  }
+}
+if {[llength $units] == 0} {
+  puts "sta: FAILED, no unit instances under slr_top"
+  exit 1
+}
+
+# worst path out of each unit
+puts "sta: unit crossings"
+foreach unit $units {
+  set name [get_full_name $unit]
+  set outputs [get_pins -of_objects $unit -filter "direction == output"]
+  puts "sta: crossing from $name"
+  report_checks -path_delay max -through $outputs -group_path_count 1 -format summary -digits 1
+}
+
+# An output counts as registered when only buffers and inverters lie
+# between it and a flop or macro within a few levels. Hierarchical pins and
+# top-level ports in the cone are skipped.
+puts "sta: unregistered unit outputs"
+foreach unit $units {
+  foreach pin [get_pins -of_objects $unit -filter "direction == output"] {
+    set state no_flop
+    foreach cell [get_cells -of_objects [get_fanin -to $pin -flat -levels 6]] {
+      set ref [get_property $cell ref_name]
+      if {[get_full_name $cell] eq "" || [lsearch -exact $::env(SLR_UNITS) $ref] >= 0} {
+        continue
+      }
+      if {[regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF|fakeregfile|fakeram)} $ref]} {
+        set state flop
+      } elseif {![regexp {^(BUF|INV|HB[0-9]|TIEHI|TIELO)} $ref]} {
+        set state logic
+        break
+      }
+    }
+    if {$state ne "flop"} {
+      puts "unregistered [get_full_name $pin] $state"
+    }
+  }
+}
 puts "sta: done"

@@ -1,7 +1,9 @@
-# Sylvite-LSR synthesis on ASAP7
+# Sylvite-LSR unit synthesis on ASAP7
 
-export DESIGN_NAME = slr_top
-export DESIGN_NICKNAME = slr_top
+# One unit per flow run. SLR_UNIT names the module, SLR_BLACKBOXES the units
+# that the top-level glue run leaves as instances.
+export DESIGN_NAME = $(SLR_UNIT)
+export DESIGN_NICKNAME = $(SLR_UNIT)
 export PLATFORM = asap7
 
 # expand the shipped file list
@@ -12,7 +14,8 @@ export SDC_FILE = $(SLR_ROOT)/syn/asap7/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_BLACKBOXES = $(SLR_BLACKBOXES)
 
 # register-file tiles behind slr_ram_1r1w
 SLR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
