@@ -1,5 +1,8 @@
 # Sylvite-LSR timing constraints, ASAP7 (ps)
 
+# The same file constrains every unit run and the linked top, so a unit
+# port sees the same budget as a chip port.
+
 set clk_name core_clk
 set clk_period 2222
 set input_max [expr {0.25 * $clk_period}]
@@ -9,14 +12,14 @@ set output_min [expr {0.05 * $clk_period}]
 
 create_clock -name $clk_name -period $clk_period [get_ports i_clk]
 
-# drive and load every data port
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+# drive and load every port but the clock
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]
 
 # external budgets, inputs and outputs apart
-set_input_delay -max $input_max -clock $clk_name $data_inputs
-set_input_delay -min $input_min -clock $clk_name $data_inputs
+set_input_delay -max $input_max -clock $clk_name $inputs
+set_input_delay -min $input_min -clock $clk_name $inputs
 set_output_delay -max $output_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_min -clock $clk_name [all_outputs]
 
