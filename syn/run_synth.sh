@@ -32,11 +32,23 @@ synth_unit() {
   local unit=$1 blackboxes="" start
   [[ $unit == slr_top ]] && blackboxes="${units[*]}"
   start=$(date +%s)
+
+  # A second caller of --unit on the same work area waits for the first.
+  if ! mkdir "$work/$unit.lock" 2> /dev/null; then
+    echo "synth: $unit taken by another run, waiting"
+    while [[ ! -e $work/$unit.seconds && ! -e $work/$unit.failed ]]; do
+      sleep 10
+    done
+    [[ -e $work/$unit.seconds ]]
+    return
+  fi
+
   echo "synth: $unit started"
   if ! "${flow[@]}" SLR_UNIT="$unit" SLR_BLACKBOXES="$blackboxes" "$(netlist "$unit")" \
       > "$work/$unit.log" 2>&1; then
     tail -n 20 "$work/$unit.log"
     echo "synth: $unit FAILED after $(($(date +%s) - start)) s (log in $work/$unit.log)"
+    touch "$work/$unit.failed"
     return 1
   fi
   echo "$(($(date +%s) - start))" > "$work/$unit.seconds"
