@@ -53,7 +53,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis in the OpenROAD flow's synthesis step, then OpenSTA at 450 MHz at the slow corner; prints cells, area and macros per unit, WNS, TNS and the 20 worst paths; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then OpenSTA at 450 MHz at the slow corner on the unit netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -115,6 +115,36 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues) | `make synth` |
+| Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
+| Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
+
+### Synthesis
+
+`make synth` runs the flow's synthesis step once for each unit and once
+for the glue of `slr_top` with every unit left as a black box, then links
+the netlists and times them as one design. You can synthesize a single
+module, for example one lane, with `SYNTH_WORK=build/lane bash
+syn/run_synth.sh --unit slr_xform_lane`. The figures below come from such
+runs, each netlist timed alone with `syn/asap7/constraint.sdc`, so a unit
+port carries the same external budget as a chip port.
+
+| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
+| `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
+| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 |
+| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 |
+
+The synthesis times were taken on a machine with a load average near 30
+on 8 cores, so they are several times what an idle machine takes.
+
+The worst path of `slr_out` runs from the global configuration input
+(`i_glb`) through 13 cells to the display read pointer `rd_r` of
+`g_disp[0].u_disp`. Most of its 3.4 ns is one AO21x1 cell that drives 69
+loads unbuffered (2.2 ns), because the netlist has not yet been through
+the flow's buffering and sizing. `slr_out` is not changed here.
 
 ## Known issues
 
@@ -171,14 +201,29 @@ listed in `dv/known_failures.list`.
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified. During an owner change a mesh quad of the
   old owner already in flight can lose its mesh positions.
-- `make synth` has not completed on the full design. A run was stopped
-  after 73 minutes in fine synthesis, because the design is over a million
-  cells (`slr_xform` alone has 442,000), so whole-chip WNS, TNS, area and
-  macro count are unmeasured. Unit runs of the same flow and SDC met
-  450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its ID lists were
-  deepened to 64 reads and the lendable-ID share was added), `slr_xform`
-  (+451 ps) and one `slr_pdiv` lane (+833 ps). No layout (`make pnr`) or
-  gate-level simulation has been run.
+- `make synth` has not completed on the full design. Each unit now has
+  its own run of the flow's synthesis step, and the unit netlists are
+  linked under `slr_top` for one OpenSTA run, but the last run shared the
+  machine with other builds (load average about 30 on 8 cores) and was
+  still synthesizing `slr_pdiv`, `slr_filt` and `slr_sharp` after 62
+  minutes, with `slr_xform`, `slr_tcache`, `slr_sched`, `slr_axi_rd`,
+  `slr_mesh`, `slr_csr` and `slr_ctxq` not yet started. Whole-design WNS, TNS, area and macro count are therefore
+  unmeasured. The units it finished are in the synthesis table above. No
+  layout (`make pnr`) or gate-level simulation has been run.
+- Some unit outputs are not driven straight from a flop. A search of the
+  continuous assignments of the unit tops finds these:
+
+  | Unit | Outputs | Logic |
+  | --- | --- | --- |
+  | `slr_ctxq`, `slr_sched`, `slr_xform`, `slr_pdiv`, `slr_tcache`, `slr_axi_rd`, `slr_sharp` | read request valid, response ready, prefetch valid, input ready, output valid, sweep ready, AR valid | one flop gated with `i_rst_n`, untimed because reset is a false path |
+  | `slr_csr` | `o_pready`, `o_pslverr`, `o_prdata`, `o_bind_pending` | access decode and read mux, commit state |
+  | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
+  | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
+  | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
+  | `slr_sharp` | `o_in_ready` | flush, credit and frame-start state |
+
+  `make synth` lists every such output bit from the linked netlist, and
+  the worst path out of each unit, once it completes.
 - Of the 30 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 15
   and 23 are proved equivalent, rows 5 and 30 are waived with the reasons
   in `dv/mutants_waived.tsv`, and row 7 is open: its equivalence proof was
