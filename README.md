@@ -132,19 +132,31 @@ port carries the same external budget as a chip port.
 | Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
 | `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
+| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 |
+| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 |
+| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 |
+| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 776 | -3543.2 |
 | `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 |
 
 The synthesis times were taken on a machine with a load average near 30
 on 8 cores, so they are several times what an idle machine takes.
 
-The worst path of `slr_out` runs from the global configuration input
-(`i_glb`) through 13 cells to the display read pointer `rd_r` of
-`g_disp[0].u_disp`. Most of its 3.4 ns is one AO21x1 cell that drives 69
-loads unbuffered (2.2 ns), because the netlist has not yet been through
-the flow's buffering and sizing. `slr_out` is not changed here.
+Two units miss 450 MHz alone, and neither is changed here. In both the
+delay is mostly one unbuffered net, because the netlist has not yet been
+through the flow's buffering and sizing:
+
+| Unit | Start | End | Cells | Delay of the largest net |
+| --- | --- | --- | --- | --- |
+| `slr_sharp` | `i_in[188]` | `flush_x_r` | 22 | 3.47 ns, an INVx1 driving 109 loads |
+| `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
+
+With the delay of those two nets taken out, both paths end inside the
+period. The next step is therefore to buffer the netlists (the flow's
+`repair_design`) before they are timed, and to measure again.
 
 ## Known issues
 
@@ -203,13 +215,15 @@ listed in `dv/known_failures.list`.
   old owner already in flight can lose its mesh positions.
 - `make synth` has not completed on the full design. Each unit now has
   its own run of the flow's synthesis step, and the unit netlists are
-  linked under `slr_top` for one OpenSTA run, but the last run shared the
-  machine with other builds (load average about 30 on 8 cores) and was
-  still synthesizing `slr_pdiv`, `slr_filt` and `slr_sharp` after 62
-  minutes, with `slr_xform`, `slr_tcache`, `slr_sched`, `slr_axi_rd`,
-  `slr_mesh`, `slr_csr` and `slr_ctxq` not yet started. Whole-design WNS, TNS, area and macro count are therefore
-  unmeasured. The units it finished are in the synthesis table above. No
-  layout (`make pnr`) or gate-level simulation has been run.
+  linked under `slr_top` for one OpenSTA run. The last run shared the
+  machine with other builds (load average about 30 on 8 cores). After 85
+  minutes it had finished the units in the synthesis table, and
+  `slr_xform`, `slr_tcache` and `slr_mesh` were still in synthesis, with
+  `slr_sched` and `slr_axi_rd` not started. Whole-design WNS, TNS, area
+  and macro count are therefore unmeasured. An earlier unit run of the
+  same flow met 450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its
+  ID lists were deepened to 64 reads and the lendable-ID share was added).
+  No layout (`make pnr`) or gate-level simulation has been run.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
 
