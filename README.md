@@ -134,6 +134,7 @@ port carries the same external budget as a chip port.
 | `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
 | `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 |
 | `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 |
+| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 |
 | `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 |
 | `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 776 | -3543.2 |
 | `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
@@ -145,18 +146,21 @@ port carries the same external budget as a chip port.
 The synthesis times were taken on a machine with a load average near 30
 on 8 cores, so they are several times what an idle machine takes.
 
-Two units miss 450 MHz alone, and neither is changed here. In both the
-delay is mostly one unbuffered net, because the netlist has not yet been
-through the flow's buffering and sizing:
+Three units miss 450 MHz alone, and none is changed here:
 
-| Unit | Start | End | Cells | Delay of the largest net |
+| Unit | Start | End | Cells | Largest stage |
 | --- | --- | --- | --- | --- |
 | `slr_sharp` | `i_in[188]` | `flush_x_r` | 22 | 3.47 ns, an INVx1 driving 109 loads |
 | `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
+| `slr_mesh` | `i_bind[3789]` | `u_fetch.addr_r[39]` | 39 | 74.5 ps |
 
-With the delay of those two nets taken out, both paths end inside the
-period. The next step is therefore to buffer the netlists (the flow's
-`repair_design`) before they are timed, and to measure again.
+In `slr_sharp` and `slr_out` the delay is mostly one unbuffered net,
+because the netlist has not yet been through the flow's buffering and
+sizing. With the delay of those nets taken out, both paths end inside the
+period, so they must be measured again after buffering (the flow's
+`repair_design`). The `slr_mesh` path is logic depth, a 39-cell vertex
+address computation from the binding input that misses by 19.5 ps on one
+bit.
 
 ## Known issues
 
@@ -216,10 +220,10 @@ listed in `dv/known_failures.list`.
 - `make synth` has not completed on the full design. Each unit now has
   its own run of the flow's synthesis step, and the unit netlists are
   linked under `slr_top` for one OpenSTA run. The last run shared the
-  machine with other builds (load average about 30 on 8 cores). After 85
+  machine with other builds (load average about 30 on 8 cores). After 95
   minutes it had finished the units in the synthesis table, and
-  `slr_xform`, `slr_tcache` and `slr_mesh` were still in synthesis, with
-  `slr_sched` and `slr_axi_rd` not started. Whole-design WNS, TNS, area
+  `slr_xform`, `slr_tcache` and `slr_axi_rd` were still in synthesis, with
+  `slr_sched` not started. Whole-design WNS, TNS, area
   and macro count are therefore unmeasured. An earlier unit run of the
   same flow met 450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its
   ID lists were deepened to 64 reads and the lendable-ID share was added).
