@@ -14,10 +14,7 @@ TARGET_SHARE = 0.995
 TARGET_MAX = 4.0
 CHANNELS = "RGB"
 
-# Keep in-bounds samples this far (in texels) inside a YUV plane, whose range test is a step
-# that a rounding difference can move by one step of u or v.
-YUV_EDGE_MARGIN = 1.0 / 64
-# Keep in-bounds samples this far above the W threshold, where the colour also steps.
+# Keep in-bounds samples this far above the W threshold, where the colour steps.
 W_MARGIN = 1e-4
 
 
@@ -170,8 +167,14 @@ def bilinear(plane, u, v, mode, cval=0.0):
     return values.reshape(u.shape)
 
 
+def taps_inside(u, v, width, height):
+    """Whether both taps of each axis lie inside a plane of width x height samples."""
+    return (u >= 0.5) & (u <= width - 0.5) & (v >= 0.5) & (v <= height - 0.5)
+
+
 def render_layer(scene, layer, memory):
-    """Colour s (3, H, W), alpha a (3, H, W) and in-bounds mask (H, W) of one layer."""
+    """Colour s (3, H, W), alpha a (3, H, W), in-bounds mask (H, W) and the sample positions
+    (px, py, u, v, each (3, H, W)) of one layer."""
     height, width = scene["height"], scene["width"]
     fmt = layer["fmt"]
     border = expand_rgba8(layer["border"])
@@ -182,7 +185,7 @@ def render_layer(scene, layer, memory):
         fill = expand_rgba8(ctx["fill"])
         s = np.stack([np.full((height, width), fill[c]) for c in range(3)])
         a = np.full((3, height, width), fill[3])
-        return s, a, np.ones((height, width), dtype=bool)
+        return s, a, np.ones((height, width), dtype=bool), None
 
     px, py = sample_positions(scene, layer, memory)
     h = homography(layer)
@@ -195,11 +198,15 @@ def render_layer(scene, layer, memory):
     u = big_x / safe_w
     v = big_y / safe_w
 
+    # in bounds where every channel's taps lie inside the layer, chroma taps too
     tex_w, tex_h = layer["width"], layer["height"]
-    margin = YUV_EDGE_MARGIN if fmt == YUV420 else 0.0
-    inside = ((big_w > threshold + W_MARGIN) & (u >= margin) & (u <= tex_w - margin)
-              & (v >= margin) & (v <= tex_h - margin))
+    inside = (big_w > threshold + W_MARGIN) & taps_inside(u, v, tex_w, tex_h)
+    if fmt == YUV420:
+        site_x, site_y = scene["yuv"][11:13]
+        inside &= taps_inside((u + 0.5 * site_x) / 2, (v + 0.5 * site_y) / 2, (tex_w + 1) // 2,
+                              (tex_h + 1) // 2)
     in_bounds = inside.all(axis=0)
+    positions = (px, py, np.where(is_border, np.nan, u), np.where(is_border, np.nan, v))
 
     s = np.zeros((3, height, width))
     a = np.zeros((3, height, width))
@@ -222,7 +229,7 @@ def render_layer(scene, layer, memory):
                      + m[c, 2] * (cr_val - c_offset))
             s[c] = np.where(outside[c], border[c], np.clip(value, 0, 1023))
             a[c] = np.where(outside[c], border[3], 1023.0)
-        return s, a, in_bounds
+        return s, a, in_bounds, positions
 
     words = read_plane(memory, layer["base"], layer["pitch"], tex_w, tex_h, 4)
     texture = decode_rgba(words, fmt)
@@ -231,16 +238,18 @@ def render_layer(scene, layer, memory):
         alpha = bilinear(texture[..., 3], u[c], v[c], "grid-constant", border[3])
         s[c] = np.where(is_border[c], border[c], color)
         a[c] = np.where(is_border[c], border[3], alpha)
-    return s, a, in_bounds
+    return s, a, in_bounds, positions
 
 
 def render_frame(scene, memory):
-    """Float frame (3, H, W) after sharpen and its in-bounds mask."""
+    """Float frame (3, H, W) after sharpen, its in-bounds mask and, per rendered layer,
+    its index, coverage and sample positions."""
     height, width = scene["height"], scene["width"]
     yy, xx = np.mgrid[0:height, 0:width]
     d = np.stack([np.full((height, width), float((scene["bg"] >> (10 * c)) & 1023))
                   for c in range(3)])
     in_bounds = np.ones((height, width), dtype=bool)
+    rendered = []
 
     # composite bottom to top
     for index in sorted(scene["layers"]):
@@ -251,7 +260,8 @@ def render_frame(scene, memory):
         covered = (xx >= x0) & (xx < x1) & (yy >= y0) & (yy < y1)
         if not covered.any():
             continue
-        s, a, layer_in_bounds = render_layer(scene, layer, memory)
+        s, a, layer_in_bounds, positions = render_layer(scene, layer, memory)
+        rendered.append((index, covered, positions))
         over = np.minimum(1023.0, s + (1023.0 - a) / 1023.0 * d)
         d = np.where(covered[None], over, d)
         in_bounds &= ~covered | layer_in_bounds
@@ -264,7 +274,7 @@ def render_frame(scene, memory):
         d = np.stack([np.clip(correlate(d[c], kernel, mode="nearest") / (1 << shift), 0, 1023)
                       for c in range(3)])
         in_bounds = minimum_filter(in_bounds, size=3, mode="nearest")
-    return d, in_bounds
+    return d, in_bounds, rendered
 
 
 def load_frame(path, width, height):
@@ -282,8 +292,39 @@ def load_frame(path, width, height):
     return np.stack([(frame >> (10 * c)) & 1023 for c in range(3)]).astype(float)
 
 
-def compare(name, measured, expected, in_bounds, limit):
-    """Print the accuracy of each channel and return whether every target is met."""
+def fixed_sample(scene, memory, layer, x, y, c):
+    """Position and (u, v) of one sample in the specified integer arithmetic, in pixels and
+    texels, taken from the scalar implementation beside the model's own tests."""
+    here = os.path.dirname(os.path.abspath(__file__))
+    sys.path.insert(0, os.path.join(here, "..", "unit", "model"))
+    from int_check import Eye
+    eye = Eye(scene, memory)
+    px, py = eye.position(layer, 2 * x + 1, 2 * y + 1, c)
+    point = eye.texel_point(layer, px, py)
+    uv = None if point is None else (point[0] / 1024.0, point[1] / 1024.0)
+    return (px / 1024.0, py / 1024.0), uv
+
+
+def describe_sample(scene, memory, index, positions, x, y, c):
+    """One line on the sample of a layer behind a miss: both models' positions and taps."""
+    layer = scene["layers"][index]
+    if positions is None:
+        return f"    layer {index}: owner halted, fill colour"
+    px, py, u, v = (p[c, y, x] for p in positions)
+    (fx, fy), fixed_uv = fixed_sample(scene, memory, layer, x, y, c)
+    line = (f"    layer {index}: position float ({px:.4f}, {py:.4f}) fixed ({fx:.4f}, {fy:.4f}),")
+    if np.isnan(u):
+        return line + " border in the float model"
+    i0, j0 = int(np.floor(u - 0.5)), int(np.floor(v - 0.5))
+    inside = bool(taps_inside(u, v, layer["width"], layer["height"]))
+    line += (f" texel float ({u:.4f}, {v:.4f})"
+             f" fixed {'border' if fixed_uv is None else f'({fixed_uv[0]:.4f}, {fixed_uv[1]:.4f})'},"
+             f" taps {i0}..{i0 + 1} x {j0}..{j0 + 1} {'inside' if inside else 'not all inside'}")
+    return line
+
+
+def compare(name, measured, expected, in_bounds, limit, describe):
+    """Print the accuracy of each channel, the worst misses, and whether every target is met."""
     ok = True
     count = int(in_bounds.sum())
     print(f"{name}: {in_bounds.size} pixels, {count} in bounds")
@@ -291,7 +332,6 @@ def compare(name, measured, expected, in_bounds, limit):
         print(f"{name}: no in-bounds pixel, nothing measured")
         return False
     error = measured - expected
-    printed = 0
     for c in range(3):
         channel_error = np.abs(error[c][in_bounds])
         share = float((channel_error <= 1.0).mean())
@@ -300,15 +340,18 @@ def compare(name, measured, expected, in_bounds, limit):
         ok &= met
         print(f"  {CHANNELS[c]}: {100 * share:.2f}% within 1 LSB (target {100 * TARGET_SHARE:.1f}%),"
               f" max error {worst:.3f} LSB (target {TARGET_MAX:.0f}){'' if met else '  MISSED'}")
-    for y, x in zip(*np.nonzero(in_bounds)):
-        for c in range(3):
-            if abs(error[c, y, x]) > 1.0:
-                if printed < limit:
-                    print(f"  miss ({x}, {y}) {CHANNELS[c]}: frame {int(measured[c, y, x])},"
-                          f" float {expected[c, y, x]:.3f}, error {error[c, y, x]:+.3f}")
-                printed += 1
-    if printed > limit:
-        print(f"  {printed - limit} more misses beyond 1 LSB not printed")
+
+    # print the worst misses first
+    misses = [(abs(error[c, y, x]), c, int(y), int(x)) for y, x in zip(*np.nonzero(in_bounds))
+              for c in range(3) if abs(error[c, y, x]) > 1.0]
+    misses.sort(key=lambda miss: (-miss[0], miss[2], miss[3], miss[1]))
+    for _, c, y, x in misses[:limit]:
+        print(f"  miss ({x}, {y}) {CHANNELS[c]}: frame {int(measured[c, y, x])},"
+              f" float {expected[c, y, x]:.3f}, error {error[c, y, x]:+.3f}")
+        for line in describe(x, y, c):
+            print(line)
+    if len(misses) > limit:
+        print(f"  {len(misses) - limit} more misses beyond 1 LSB not printed")
     outside = ~in_bounds
     if outside.any():
         print(f"  out of bounds, not counted: {int(outside.sum())} pixels,"
@@ -321,15 +364,21 @@ def main():
         description="Compare a dumped frame with the floating-point model of its scene.")
     parser.add_argument("scene", help="scene file; its memory image is the .mem beside it")
     parser.add_argument("frame", help="frame dump")
-    parser.add_argument("--limit", type=int, default=20, help="misses to print")
+    parser.add_argument("--limit", type=int, default=20, help="worst misses to print")
     args = parser.parse_args()
 
     name = os.path.splitext(os.path.basename(args.scene))[0]
     scene = parse_scene(args.scene)
     memory = load_memory(os.path.splitext(args.scene)[0] + ".mem")
-    expected, in_bounds = render_frame(scene, memory)
+    expected, in_bounds, rendered = render_frame(scene, memory)
     measured = load_frame(args.frame, scene["width"], scene["height"])
-    ok = compare(name, measured, expected, in_bounds, args.limit)
+
+    # describe the covering layers of a missed pixel
+    def describe(x, y, c):
+        return [describe_sample(scene, memory, index, positions, x, y, c)
+                for index, covered, positions in rendered if covered[y, x]]
+
+    ok = compare(name, measured, expected, in_bounds, args.limit, describe)
     print(f"{name}: {'targets met' if ok else 'TARGET MISSED'}")
     return 0 if ok else 1
 
