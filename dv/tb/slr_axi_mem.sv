@@ -62,6 +62,13 @@ module slr_axi_mem (
     longint unsigned due;
   } req_t;
 
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int unsigned     lat_min;
+    int unsigned     lat_max;
+  } latency_range_t;
+
   // settings, changed by tasks between phases of a test
   int unsigned lat_min = 150;
   int unsigned lat_max = 400;
@@ -75,6 +82,7 @@ module slr_axi_mem (
   bit          reorder = 1'b1;
   int unsigned write_trace = 0;
   int unsigned seed = 32'h1234_5678;
+  latency_range_t latency_ranges[$];
 
   // counters
   int unsigned     errors = 0;
@@ -127,6 +135,34 @@ module slr_axi_mem (
     lat_min = lo;
     lat_max = hi;
   endtask
+
+  // Give reads that start in [lo, hi] their own latency range. The first range that holds
+  // the address applies, and other reads keep lat_min to lat_max.
+  function automatic void add_read_latency(input longint unsigned lo, input longint unsigned hi,
+                                           input int unsigned min_cycles,
+                                           input int unsigned max_cycles);
+    latency_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.lat_min = min_cycles;
+    range.lat_max = max_cycles;
+    latency_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_read_latency();
+    latency_ranges.delete();
+  endfunction
+
+  // Draw exactly one number per read whatever the ranges, so the stall and latency pattern of
+  // a test without ranges is unchanged.
+  function automatic int unsigned read_latency(input longint unsigned addr);
+    foreach (latency_ranges[i]) begin
+      if (addr >= latency_ranges[i].lo && addr <= latency_ranges[i].hi) begin
+        return rand_range(latency_ranges[i].lat_min, latency_ranges[i].lat_max);
+      end
+    end
+    return rand_range(lat_min, lat_max);
+  endfunction
 
   task automatic set_backpressure(input int unsigned ar_pct, input int unsigned r_pct,
                                   input int unsigned aw_pct, input int unsigned w_pct,
@@ -242,7 +278,7 @@ module slr_axi_mem (
         req.id = int'(i_arid);
         req.len = int'(i_arlen);
         req.user = int'(i_aruser);
-        req.due = cycle + rand_range(lat_min, lat_max);
+        req.due = cycle + read_latency(i_araddr);
         if (i_arsize != 3'd5 || i_arburst != 2'b01 || i_arcache != 4'b0011) begin
           $display("ERROR mem: read 0x%010h size %0d burst %0d cache %04b, expected 5, INCR, 0011",
                    i_araddr, i_arsize, i_arburst, i_arcache);
