@@ -1375,10 +1375,6 @@
   // so that it offers responses to a block in reset. Write responses come 10
   // to 60 cycles after their data, so the reset must be longer than that.
   task automatic iso_reset_in_access(input int cycles);
-    frames_before_reset[0] = frames_of(0);
-    frames_before_reset[1] = frames_of(1);
-    underruns_before_reset[0] = sink0.underrun_beats;
-    underruns_before_reset[1] = sink1.underrun_beats;
     do begin
       @(negedge clk);
     end while (!(psel && !penable));
@@ -1389,6 +1385,14 @@
     repeat (cycles - 2) @(posedge clk);
     mem_rst_n <= 1'b0;
     repeat (2) @(posedge clk);
+
+    // Take the sinks' counts while reset holds them still. Taken before the wait for the
+    // access, they would count the fill beats that an underrunning output sends in that wait
+    // as sent after reset, one or more beats beyond UNDERRUN_CNT.
+    frames_before_reset[0] = frames_of(0);
+    frames_before_reset[1] = frames_of(1);
+    underruns_before_reset[0] = sink0.underrun_beats;
+    underruns_before_reset[1] = sink1.underrun_beats;
     rst_n <= 1'b1;
     mem_rst_n <= 1'b1;
     env.mirror_reset();
