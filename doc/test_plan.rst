@@ -239,10 +239,14 @@ Top-level tests
        cycle after RESET_DONE
    * - ``top_ctx_reset_interleave``
      - context reset in the cold frame with at least four reads of each of
-       two contexts in flight at 150 to 400 cycles of latency, responses
-       crossing in both directions during the drain, no read from before
-       the request in flight at ``RESET_DONE``, the other context's rows in
-       every frame and the whole frame with new texels afterwards
+       two contexts in flight, the other context's reads at 200 to 300
+       cycles and the reset context's at 20 to 60 or 450 to 550 cycles in
+       alternate 32-byte columns of its texture, requested when a fast read
+       of the reset context heads its ID beside a slow one, responses
+       crossing in both directions during the drain (each order counted and
+       required), no read from before the request in flight at
+       ``RESET_DONE``, the other context's rows in every frame and the whole
+       frame with new texels afterwards
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends
@@ -318,6 +322,19 @@ Top-level tests
    * - ``top_mesh_float``, ``top_mesh_ca_float``
      - target 3 on design frames of the reference barrel mesh and of a mesh
        with per-channel offsets, after a bit-exact check against the model
+   * - ``top_warp_mode_commit``
+     - a layer switched between mesh and homography mode eight times, with
+       a new pose and rectangle each time, the binding commit and then the
+       pose commit requested at sink line 4, 20, 36 or 52 in each direction,
+       so that requests land both in the slice before the frame commit point
+       and in the slice after it, the frame of the requests wholly in the
+       old mode and each of the next two wholly in one mode, the second in
+       the new one, against the model
+   * - ``top_mesh_be_slow``
+     - both eyes in mesh mode beside a best-effort context limited to 400
+       bytes/us that writes back eye 0, so each tile fetches its vertices at
+       that rate, no underrun beat after the cold frame, every frame of both
+       eyes and the written image against the model
    * - ``top_weak_bresp_hold``
      - three best-effort writeback contexts beside both displays, one of
        them with every write response held for four times its watchdog

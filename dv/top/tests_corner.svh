@@ -498,6 +498,7 @@
   typedef struct {
     longint unsigned issued;
     int              user;
+    longint unsigned addr;
   } corner_read_t;
 
   corner_read_t    corner_reads[16][$];
@@ -522,6 +523,30 @@
       end
     end
     return count;
+  endfunction
+
+  // Reads of context 1's texture are fast in odd 32-byte columns of a row and slow in even ones.
+  function automatic bit corner_fast(input longint unsigned addr);
+    return addr >= ISO_TEX_B && addr < ISO_TEX_B + 384 * 49 && ((addr - ISO_TEX_B) % 384) / 32 % 2 == 1;
+  endfunction
+
+  // A fast read of a stream at the head of its ID, so nothing holds its early return, and a
+  // slow read of the stream in flight.
+  function automatic bit corner_mixed(input int sid);
+    bit fast_head = 1'b0;
+    bit slow = 1'b0;
+    for (int i = 0; i < 16; i++) begin
+      if (corner_reads[i].size() != 0 && corner_reads[i][0].user == sid &&
+          corner_fast(corner_reads[i][0].addr)) begin
+        fast_head = 1'b1;
+      end
+      foreach (corner_reads[i][k]) begin
+        if (corner_reads[i][k].user == sid && !corner_fast(corner_reads[i][k].addr)) begin
+          slow = 1'b1;
+        end
+      end
+    end
+    return fast_head && slow;
   endfunction
 
   // Inside the window, a response of stream 0 overtakes a read of stream 1 from before the
@@ -553,13 +578,16 @@
       if (arvalid && arready) begin
         r.issued = cycle;
         r.user = int'(aruser);
+        r.addr = longint'(araddr);
         corner_reads[arid].push_back(r);
       end
     end
   end
 
-  // Context 1 is reset in the cold first frame with reads of both contexts in flight at
-  // latencies of 150 to 400 cycles, so responses of the two contexts cross during the drain.
+  // Context 1 is reset in the cold first frame with reads of both contexts in flight. Context 0
+  // reads at 200 to 300 cycles and context 1 at 20 to 60 or 450 to 550 by column, and the
+  // request waits for a fast read of context 1 at the head of its ID beside a slow one, so
+  // responses of the two contexts cross both ways during the drain.
   task automatic test_ctx_reset_interleave();
     hmat_t h;
     int unsigned exp_pix[];
@@ -579,7 +607,14 @@
     env.bg_color(LEFT, pix_word(300, 200, 100));
     env.fill_texture(RGBA8, ISO_TEX_A, 384, 80, 80, 0);
     env.fill_texture(RGBA8, ISO_TEX_B, 384, 80, 48, 2);
-    mem.set_latency(150, 400);
+    mem.set_latency(200, 300);
+    for (longint unsigned addr = ISO_TEX_B; addr < ISO_TEX_B + 384 * 49; addr += 32) begin
+      if (corner_fast(addr)) begin
+        mem.add_read_latency(addr, addr + 31, 20, 60);
+      end else begin
+        mem.add_read_latency(addr, addr + 31, 450, 550);
+      end
+    end
     ctx_open(0, .ways(8'b0000_1111), .sid(SID0), .prot(NONSECURE));
     ctx_open(1, .ways(8'b1111_0000), .sid(SID1), .prot(NONSECURE), .fill(32'hFF00_FF00));
     env.reg_write(env.caddr(1, C_IRQ_ENABLE), 32'h4);
@@ -597,10 +632,11 @@
 
     // wait for a moment with several reads of each context in flight
     run_frames(0);
-    while (!(mem.outstanding_user[SID1] >= 4 && mem.outstanding_user[SID0] >= 4)) begin
+    while (!(mem.outstanding_user[SID1] >= 4 && mem.outstanding_user[SID0] >= 4 &&
+             corner_mixed(SID1))) begin
       @(posedge clk);
       if (frames_of(0) > 0) begin
-        env.check_fail("no moment in the first frame with four reads of each context in flight");
+        env.check_fail("no moment in the first frame with four reads of each context in flight and fast and slow reads of ctx 1");
         return;
       end
     end
@@ -690,6 +726,219 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // warp-mode change with its pose
+
+  // Mode of a finished frame of eye 0: 1 mesh, 0 homography, -1 neither wholly.
+  task automatic warp_frame_mode(input int frame, input int unsigned pix_mesh[],
+                                 input bit prot_mesh[], input int unsigned pix_homography[],
+                                 input bit prot_homography[], output int mode);
+    while (frames_of(0) <= frame) begin
+      @(posedge clk);
+    end
+    mode = mesh_frame_class(0, frame, pix_homography, prot_homography, pix_mesh, prot_mesh);
+  endtask
+
+  // Mode of each 16-line slice of a held frame: M mesh, H homography, ? neither.
+  function automatic string warp_slices(input int frame, input int unsigned pix_mesh[],
+                                        input bit prot_mesh[], input int unsigned pix_homography[],
+                                        input bit prot_homography[]);
+    string modes = "";
+    for (int row = 0; row < 64; row += 16) begin
+      int miss_mesh = compare_frame(0, frame, pix_mesh, prot_mesh, TOL, row, row + 16, 1'b1);
+      int miss_homography = compare_frame(0, frame, pix_homography, prot_homography, TOL, row,
+                                          row + 16, 1'b1);
+      modes = {modes, miss_mesh == 0 ? "M" : (miss_homography == 0 ? "H" : "?")};
+    end
+    return modes;
+  endfunction
+
+  // Switch layer 0 of eye 0 to the other warp mode with its own pose and rectangle, the
+  // binding commit first, once the sink reaches a line of a frame.
+  task automatic warp_switch(input bit to_mesh, input int line, input hmat_t h, input int rect[4],
+                             output int frame);
+    while (sink0.line != line) begin
+      @(posedge clk);
+    end
+    frame = frames_of(0);
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(320), .w(80), .h(80),
+               .mesh(to_mesh ? MESH0 : 0), .warp(to_mesh ? MESH : HOMOGRAPHY),
+               .border(32'hFF30_A050));
+    pose_write(.eye(LEFT), .h(h), .layer(0), .x0(rect[0]), .y0(rect[1]), .x1(rect[2]),
+               .y1(rect[3]));
+    apb_flush();
+    note($sformatf("to %s: commits requested from sink line %0d to %0d of frame %0d",
+                   to_mesh ? "mesh" : "homography", line, sink0.line, frame));
+    env.checks_done++;
+    if (frames_of(0) != frame) begin
+      env.check_fail("the requests ran past the end of their frame");
+    end
+  endtask
+
+  // A layer switches between mesh and homography mode eight times, with a new pose and
+  // rectangle each time, the requests placed in each slice of a frame in turn. Some land in
+  // the slice before the frame commit point and some in the slice after it. Because the pose
+  // commit requested while the binding commit is pending is taken with it, the frame of the
+  // requests is wholly the old mode, either of the next two frames may be the first in the new
+  // mode, and no frame mixes them.
+  task automatic test_warp_mode_commit();
+    hmat_t h_mesh;
+    hmat_t h_homography;
+    ref_eye_t cfg_mesh;
+    ref_eye_t cfg_homography;
+    int unsigned pix_mesh[];
+    bit prot_mesh[];
+    int unsigned pix_homography[];
+    bit prot_homography[];
+    int rect_mesh[4] = '{0, 0, 64, 64};
+    int rect_homography[4] = '{8, 4, 56, 60};
+    int lines[4] = '{4, 20, 36, 52};
+    int frame;
+    int mode[3];
+    int taken[2] = '{0, 0};
+    watchdog_cycles = 1_000_000;
+
+    // start in mesh mode
+    mesh_reference_barrel(MESH0, 64, 64);
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(40, 80, 120));
+    env.fill_texture(RGBA8, TEX0, 320, 80, 80, 2);
+    ctx_open(0, .ways(8'b0000_1111), .sid(8'h58), .prot(NONSECURE), .out_cap(48));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(320), .w(80), .h(80),
+               .mesh(MESH0), .warp(MESH), .border(32'hFF30_A050));
+    make_homography(h_mesh, 4.0, 1.0, 32.0, 32.0, 40.0, 40.0);
+    make_homography(h_homography, -6.0, 1.1, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h_mesh));
+
+    // model both modes
+    cfg_mesh = env.shadow_cfg[0];
+    cfg_homography = cfg_mesh;
+    cfg_homography.layer[0].mesh_mode = 1'b0;
+    cfg_homography.layer[0].mesh_base = 0;
+    cfg_homography.layer[0].h = h_homography;
+    cfg_homography.layer[0].x0 = rect_homography[0];
+    cfg_homography.layer[0].y0 = rect_homography[1];
+    cfg_homography.layer[0].x1 = rect_homography[2];
+    cfg_homography.layer[0].y1 = rect_homography[3];
+    env.render(0, cfg_mesh, pix_mesh, prot_mesh);
+    env.render(0, cfg_homography, pix_homography, prot_homography);
+
+    run_frames(2);
+    warp_frame_mode(frames_of(0) - 1, pix_mesh, prot_mesh, pix_homography, prot_homography,
+                    mode[0]);
+    env.checks_done++;
+    if (mode[0] != 1) begin
+      env.check_fail("the warm frame is not the mesh frame of the model");
+    end
+
+    // switch at each line in each direction
+    for (int i = 0; i < 8; i++) begin
+      bit to_mesh = (i % 2) == 1;
+      int line = lines[i / 2];
+      string what = $sformatf("switch %0d to %s at line %0d", i, to_mesh ? "mesh" : "homography",
+                              line);
+      if (to_mesh) begin
+        warp_switch(1'b1, line, h_mesh, rect_mesh, frame);
+      end else begin
+        warp_switch(1'b0, line, h_homography, rect_homography, frame);
+      end
+      for (int k = 0; k < 3; k++) begin
+        warp_frame_mode(frame + k, pix_mesh, prot_mesh, pix_homography, prot_homography, mode[k]);
+      end
+      note($sformatf("%s: frames %0d to %0d are %0d %0d %0d (1 mesh, 0 homography, -1 mixed)",
+                     what, frame, frame + 2, mode[0], mode[1], mode[2]));
+
+      // old, then new from the next frame or the one after
+      env.checks_done++;
+      if (mode[0] != int'(!to_mesh) || mode[2] != int'(to_mesh) ||
+          (mode[1] != 0 && mode[1] != 1)) begin
+        env.check_fail($sformatf("%s: frames %0d to %0d are not old, then wholly new", what,
+                                 frame, frame + 2));
+        for (int k = 0; k < 3; k++) begin
+          note($sformatf("%s: slices of frame %0d: %s", what, frame + k,
+                         warp_slices(frame + k, pix_mesh, prot_mesh, pix_homography,
+                                     prot_homography)));
+        end
+      end else begin
+        taken[mode[1] == int'(to_mesh) ? 0 : 1]++;
+      end
+    end
+    note($sformatf("%0d switches took effect in the next frame and %0d in the one after",
+                   taken[0], taken[1]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // slow best-effort writeback of a mesh layer
+
+  // Both eyes show a mesh layer while a best-effort context held to 400 bytes/us writes back
+  // eye 0, so each of its tiles fetches vertices at that rate. No display beat may be filled
+  // from the warm frame before the job on, and every frame and the written image must equal
+  // the model.
+  task automatic test_mesh_be_slow();
+    hmat_t h;
+    int unsigned exp_pix[2][];
+    bit exp_prot[2][];
+    logic [31:0] data;
+    bit done = 1'b0;
+    int frames_run = 0;
+    localparam longint unsigned DST = WB_IMAGES;
+    watchdog_cycles = 2_000_000;
+
+    // two mesh layers of two real-time contexts
+    mesh_reference_barrel(MESH0, 64, 64);
+    mesh_reference_barrel(MESH1, 64, 64);
+    panel_setup(64, 64);
+    env.bg_color(LEFT, pix_word(40, 80, 120));
+    env.bg_color(RIGHT, pix_word(120, 80, 40));
+    env.fill_texture(RGBA8, TEX0, 320, 80, 80, 2);
+    env.fill_texture(RGBA8, TEX1, 320, 80, 80, 0);
+    ctx_open(0, .ways(8'b0000_0011), .sid(8'h5A), .prot(NONSECURE), .out_cap(48));
+    ctx_open(1, .ways(8'b0000_1100), .sid(8'h5B), .prot(NONSECURE), .out_cap(48));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(320), .w(80), .h(80),
+               .mesh(MESH0), .warp(MESH), .border(32'hFF30_A050));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(320), .w(80),
+               .h(80), .mesh(MESH1), .warp(MESH), .border(32'hFF50_30A0));
+    make_homography(h, 4.0, 1.0, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(LEFT), .h(h));
+    make_homography(h, -5.0, 1.1, 32.0, 32.0, 40.0, 40.0);
+    pose_write(.eye(RIGHT), .h(h));
+
+    // the slow best-effort writer
+    wb_job_ctx(2, 8'h5C, NONSECURE, .rate(400), .depth(1024), .out_cap(8));
+    env.render(0, env.active_cfg[0], exp_pix[0], exp_prot[0]);
+    env.render(1, env.active_cfg[1], exp_pix[1], exp_prot[1]);
+    // a warm frame without the job must be whole
+    run_frames(2);
+    for (int e = 0; e < 2; e++) begin
+      void'(compare_frame(e, frames_of(e) - 1, exp_pix[e], exp_prot[e], TOL));
+    end
+    wb_submit(2, LEFT, FULL, RGBA8, DST, 256, 16'h300);
+    note("writeback of eye 0 submitted at 400 bytes/us");
+
+    // every frame while the job runs, and one after it
+    while (frames_run < 16) begin
+      run_frames(1);
+      frames_run++;
+      for (int e = 0; e < 2; e++) begin
+        void'(compare_frame(e, frames_of(e) - 1, exp_pix[e], exp_prot[e], TOL));
+      end
+      if (done) begin
+        break;
+      end
+      reg_read(env.caddr(2, C_RING_CONS), data);
+      done = (data[15:0] == 16'd1);
+    end
+    note($sformatf("job done %0b after %0d frames", done, frames_run));
+    env.checks_done++;
+    if (!done) begin
+      env.check_fail($sformatf("the writeback job did not complete in %0d frames", frames_run));
+      return;
+    end
+    wb_check_done(2, 1, 64, 64, "slow mesh job");
+    void'(env.check_wb_image("slow mesh job", env.active_cfg[0], FULL, RGBA8, 2, DST, 256,
+                             WB_GUARD));
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
@@ -704,6 +953,8 @@
       "top_ctx_reset_interleave": test_ctx_reset_interleave();
       "top_mesh_float": test_mesh_float(1'b0);
       "top_mesh_ca_float": test_mesh_float(1'b1);
+      "top_warp_mode_commit": test_warp_mode_commit();
+      "top_mesh_be_slow": test_mesh_be_slow();
       default: found = 1'b0;
     endcase
   endtask
