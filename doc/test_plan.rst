@@ -366,7 +366,7 @@ Accuracy against the floating-point model
 
 Target 3 is checked by ``dv/model/slr_float_model.py`` on every frame that a
 test dumps for it (``model_vs_float``, ``model_vs_float_mix``,
-``model_vs_float_mesh``, ``model_int_check``, ``top_mesh_float``,
+``model_vs_float_mesh``, ``top_mesh_float``,
 ``top_mesh_ca_float``, ``top_yuv420`` and ``top_yuv420_sited``). Each
 channel must be within 1 LSB of the floating-point model on at least 99.5%
 of the in-bounds pixels and within 4 LSB on all of them.
@@ -408,44 +408,13 @@ floating-point sample and whether they all lie inside the layer.
 
 Both design frames equal the bit-exact model and the floating-point model
 follows the specified mesh convention, so the misses come from the
-specified arithmetic. The blue channel of the test texture has a step of
-768 LSB between neighbouring texels, so a position error of 1/1024 texel
-costs 0.75 LSB. Two steps floor to 10 fraction bits: the mesh position
-(``>> 16`` to 1/1024 panel pixel) and u, v after the divide (1/1024
-texel). Each loses up to 1/1024 with a mean of 1/2048, and the two add.
-The table below gives blue on the same frames with the arithmetic changed
-in a second integer implementation of the specification. Red and green
-stay at 100%.
-
-.. list-table:: Blue with changed position arithmetic
-   :header-rows: 1
-
-   * - Change
-     - ``top_mesh_float``
-     - ``top_mesh_ca_float``
-   * - as specified
-     - 87.28%, 2.43 LSB
-     - 95.00%, 1.93 LSB
-   * - mesh position rounded
-     - 96.50%, 1.48 LSB
-     - 97.97%, 1.31 LSB
-   * - u, v rounded
-     - 96.77%, 1.61 LSB
-     - 98.66%, 1.55 LSB
-   * - both rounded, widths unchanged
-     - 99.30%, 1.20 LSB
-     - 99.98%, 1.07 LSB
-   * - mesh position with 12 fraction bits, u, v rounded to 10
-     - 99.95%, 1.02 LSB
-     - 99.98%, 1.07 LSB
-   * - mesh position and u, v with 12 fraction bits, floored
-     - 100.00%, 0.88 LSB
-     - 100.00%, 0.84 LSB
-
-With the mesh turned off (homography only, exact positions), the same
-scene gives blue 98.12% within 1 LSB and 1.28 LSB at most as specified,
-and 100% with u, v rounded. These figures come from the integer
-implementation, not from design frames.
+specified arithmetic. The blue channel of the test texture steps by 768 LSB
+between neighbouring texels, so a position error of 1/1024 texel costs 0.75
+LSB. Two steps floor to 10 fraction bits: the mesh position (``>> 16``, to
+1/1024 panel pixel) and u, v after the divide (to 1/1024 texel). Each loses
+up to 1/1024 with a mean of 1/2048, and the two errors add. Both tests stay
+in the known failures until the specified arithmetic keeps more fraction
+bits.
 
 Best-effort shares and offenders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
