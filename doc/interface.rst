@@ -224,13 +224,12 @@ Number formats and arithmetic
 -----------------------------
 
 The engine is bit-exact to the arithmetic below. Shifts of signed values
-are arithmetic (floor). "sat24" and "sat26" clamp to the signed 24-bit and
-26-bit ranges.
+are arithmetic (floor). "sat26" clamps to the signed 26-bit range.
 
 Positions
 ~~~~~~~~~
 
-A position P = (px, py) is a signed 24-bit value with 10 fraction bits, in
+A position P = (px, py) is a signed 26-bit value with 12 fraction bits, in
 panel pixels. Each output pixel gets three positions, one per colour
 channel, so a quad gets 12. Sample index s = 3 x p + c for pixel p (0 for
 (x, y), 1 for (x + 1, y), 2 for (x, y + 1), 3 for (x + 1, y + 1)) and
@@ -241,7 +240,7 @@ writeback pixel (dx, dy) at scale 1/2^k, let tx = (2 dx + 1) << k and
 ty = (2 dy + 1) << k. Then tx / 2 and ty / 2 are the sample point in panel
 pixels.
 
-In homography-only mode every channel gets px = tx << 9, py = ty << 9.
+In homography-only mode every channel gets px = tx << 11, py = ty << 11.
 
 In mesh mode the position of channel c comes from the layer's mesh. Vertex
 (i, j) of the mesh is at byte address mesh_base + (j x (width / 16 + 1) + i)
@@ -250,8 +249,8 @@ R.x, R.y, G.x, G.y, B.x, B.y, then 8 reserved bytes. ``width`` is the panel
 width. With i = tx >> 5, j = ty >> 5, ax = tx & 31 and ay = ty & 31, each
 coordinate of channel c is
 
-  p = sat24(((32 - ax)(32 - ay) V(i, j) + ax (32 - ay) V(i + 1, j)
-  + (32 - ax) ay V(i, j + 1) + ax ay V(i + 1, j + 1)) >> 16)
+  p = sat26(((32 - ax)(32 - ay) V(i, j) + ax (32 - ay) V(i + 1, j)
+  + (32 - ax) ay V(i, j + 1) + ax ay V(i + 1, j + 1)) >> 14)
 
 where V is that coordinate of channel c in the vertex.
 
@@ -266,15 +265,18 @@ Homography
 Each layer slot has a homography h0 to h8 (row-major, ``H0`` to ``H8``),
 each a signed 32-bit register. h0, h1, h3, h4 and h8 have 24 fraction
 bits, h2 and h5 have 16, and h6 and h7 have 40. The homography maps a
-panel position to texel coordinates. With exact integer products:
+panel position to texel coordinates. With exact integer products, whose
+sum fits in 59 bits before the shift:
 
-  X = h0 px + h1 py + (h2 << 18)
+  X = ((h0 px + h1 py) >> 2) + (h2 << 18)
 
-  Y = h3 px + h4 py + (h5 << 18)
+  Y = ((h3 px + h4 py) >> 2) + (h5 << 18)
 
-  W = h6 px + h7 py + (h8 << 26)
+  W = ((h6 px + h7 py) >> 2) + (h8 << 26)
 
 X and Y are scaled by 2^34 and W by 2^50. X fits in 58 bits and W in 59.
+In homography-only mode px and py have two zero low bits, so the shift
+drops nothing there.
 The divider uses Xt = X >> 16 and Yt = Y >> 16.
 
 Perspective divide
@@ -288,9 +290,11 @@ bit index of the leading one of W (16 <= n <= 57), and
 
   r = floor((2^47 - 1) / m), a 24-bit quotient
 
-  u = sat26((4 Xt r) >> (n - 16)), v = sat26((4 Yt r) >> (n - 16))
+  u = sat26((4 Xt r + e) >> (n - 16)), v = sat26((4 Yt r + e) >> (n - 16))
 
-u and v are signed 26-bit texel coordinates with 10 fraction bits.
+where e = 2^(n - 17) for n > 16 and 0 for n = 16, so u and v are rounded
+to nearest. u and v are signed 26-bit texel coordinates with 10 fraction
+bits.
 
 Bilinear sampling
 ~~~~~~~~~~~~~~~~~

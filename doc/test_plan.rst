@@ -412,9 +412,12 @@ specified arithmetic. The blue channel of the test texture steps by 768 LSB
 between neighbouring texels, so a position error of 1/1024 texel costs 0.75
 LSB. Two steps floor to 10 fraction bits: the mesh position (``>> 16``, to
 1/1024 panel pixel) and u, v after the divide (to 1/1024 texel). Each loses
-up to 1/1024 with a mean of 1/2048, and the two errors add. Both tests stay
-in the known failures until the specified arithmetic keeps more fraction
-bits.
+up to 1/1024 with a mean of 1/2048, and the two errors add. The
+specification now keeps 12 fraction bits in positions and rounds u and v to
+nearest, and the bit-exact model follows it. On the same two scenes the
+integer cross-check then gives blue 99.95% and 99.98% within 1 LSB (max
+1.02 and 1.07 LSB), red and green 100%. Both tests stay in the known
+failures until the design follows.
 
 Best-effort shares and offenders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

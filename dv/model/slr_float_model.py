@@ -302,7 +302,7 @@ def fixed_sample(scene, memory, layer, x, y, c):
     px, py = eye.position(layer, 2 * x + 1, 2 * y + 1, c)
     point = eye.texel_point(layer, px, py)
     uv = None if point is None else (point[0] / 1024.0, point[1] / 1024.0)
-    return (px / 1024.0, py / 1024.0), uv
+    return (px / 4096.0, py / 4096.0), uv
 
 
 def describe_sample(scene, memory, index, positions, x, y, c):

@@ -15,8 +15,8 @@ package slr_ref_pkg;
   localparam int CH_MAX = 1023;
   localparam int FRAC_BITS = 4;
   localparam int WIDE_MAX = CH_MAX << FRAC_BITS;
-  localparam int POS_MAX = 8388607;
-  localparam int POS_MIN = -8388608;
+  localparam int POS_MAX = 33554431;
+  localparam int POS_MIN = -33554432;
   localparam int UV_MAX = 33554431;
   localparam int UV_MIN = -33554432;
   localparam int UV_FRAC = 10;
@@ -28,7 +28,7 @@ package slr_ref_pkg;
 
   // small arithmetic
 
-  function automatic int sat24(longint value);
+  function automatic int sat26(longint value);
     if (value > longint'(POS_MAX)) return POS_MAX;
     if (value < longint'(POS_MIN)) return POS_MIN;
     return int'(value);
@@ -103,7 +103,7 @@ package slr_ref_pkg;
 
   // positions
 
-  // position of channel c at target (tx, ty), 10 fraction bits
+  // position of channel c at target (tx, ty), 12 fraction bits
   function automatic void sample_position(input ref_eye_t cfg, input int layer_index, input int tx,
                                           input int ty, input int c, output int px, output int py);
     ref_layer_t layer;
@@ -116,8 +116,8 @@ package slr_ref_pkg;
 
     layer = cfg.layer[layer_index];
     if (!layer.mesh_mode) begin
-      px = tx << 9;
-      py = ty << 9;
+      px = tx << 11;
+      py = ty << 11;
       return;
     end
 
@@ -153,17 +153,20 @@ package slr_ref_pkg;
         end
       end
     end
-    px = sat24(sum[0] >>> 16);
-    py = sat24(sum[1] >>> 16);
+    px = sat26(sum[0] >>> 14);
+    py = sat26(sum[1] >>> 14);
   endfunction
 
   // homography and divide
 
   function automatic void homography(input int h[9], input int px, input int py,
                                      output longint x, output longint y, output longint w);
-    x = longint'(h[0]) * longint'(px) + longint'(h[1]) * longint'(py) + (longint'(h[2]) <<< 18);
-    y = longint'(h[3]) * longint'(px) + longint'(h[4]) * longint'(py) + (longint'(h[5]) <<< 18);
-    w = longint'(h[6]) * longint'(px) + longint'(h[7]) * longint'(py) + (longint'(h[8]) <<< 26);
+    x = ((longint'(h[0]) * longint'(px) + longint'(h[1]) * longint'(py)) >>> 2)
+        + (longint'(h[2]) <<< 18);
+    y = ((longint'(h[3]) * longint'(px) + longint'(h[4]) * longint'(py)) >>> 2)
+        + (longint'(h[5]) <<< 18);
+    w = ((longint'(h[6]) * longint'(px) + longint'(h[7]) * longint'(py)) >>> 2)
+        + (longint'(h[8]) <<< 26);
   endfunction
 
   // leading one of a positive value, -1 for zero
@@ -174,14 +177,18 @@ package slr_ref_pkg;
     return -1;
   endfunction
 
-  // sat26((4 t r) >> shift) with the full product
+  // sat26((4 t r + 2^(shift - 1)) >> shift) with the full product, rounded to nearest
   function automatic int scale_by_reciprocal(longint t, longint r, int shift);
     /* verilator no_inline_task */
     logic signed [127:0] product;
     logic signed [127:0] factor;
     product = {{64{t[63]}}, t};
     factor = {{64{r[63]}}, r};
-    product = ((product * factor) <<< 2) >>> shift;
+    product = (product * factor) <<< 2;
+    if (shift > 0) begin
+      product += 128'sd1 <<< (shift - 1);
+    end
+    product = product >>> shift;
     if (product > 128'(UV_MAX)) return UV_MAX;
     if (product < 128'(UV_MIN)) return UV_MIN;
     return int'(product[31:0]);
@@ -191,7 +198,7 @@ package slr_ref_pkg;
     return ((64'sd1 <<< 47) - 1) / m;
   endfunction
 
-  // perspective divide, (u, v) with 10 fraction bits
+  // perspective divide, (u, v) with 10 fraction bits rounded to nearest
   function automatic void divide(input int w_thresh, input longint x, input longint y,
                                  input longint w, output bit border, output int u, output int v);
     /* verilator no_inline_task */

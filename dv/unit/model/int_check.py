@@ -27,8 +27,6 @@ def clamp(value, low, high):
     return max(low, min(high, value))
 
 
-def sat24(value):
-    return clamp(value, -(1 << 23), (1 << 23) - 1)
 
 
 def sat26(value):
@@ -69,7 +67,7 @@ class Eye:
 
     def position(self, layer, tx, ty, c):
         if not layer["mesh"]:
-            return tx << 9, ty << 9
+            return tx << 11, ty << 11
         per_row = self.scene["width"] // 16 + 1
         i, j, ax, ay = tx >> 5, ty >> 5, tx & 31, ty & 31
         result = []
@@ -79,22 +77,24 @@ class Eye:
                                    (0, 1, (32 - ax) * ay), (1, 1, ax * ay)):
                 vertex = layer["mesh_base"] + ((j + dj) * per_row + i + di) * 32
                 total += weight * signed(self.word(vertex + 4 * (2 * c + coord)), 32)
-            result.append(sat24(total >> 16))
+            result.append(sat26(total >> 14))
         return result
 
     # homography and divide
 
     def texel_point(self, layer, px, py):
         h = layer["h"]
-        x = h[0] * px + h[1] * py + (h[2] << 18)
-        y = h[3] * px + h[4] * py + (h[5] << 18)
-        w = h[6] * px + h[7] * py + (h[8] << 26)
+        x = ((h[0] * px + h[1] * py) >> 2) + (h[2] << 18)
+        y = ((h[3] * px + h[4] * py) >> 2) + (h[5] << 18)
+        w = ((h[6] * px + h[7] * py) >> 2) + (h[8] << 26)
         if w <= (self.scene["w_thresh"] << 26) or w < (1 << 16):
             return None
         n = w.bit_length() - 1
         m = w >> (n - 23) if n >= 23 else w << (23 - n)
         r = ((1 << 47) - 1) // m
-        return sat26((4 * (x >> 16) * r) >> (n - 16)), sat26((4 * (y >> 16) * r) >> (n - 16))
+        half = (1 << (n - 17)) if n > 16 else 0
+        return (sat26((4 * (x >> 16) * r + half) >> (n - 16)),
+                sat26((4 * (y >> 16) * r + half) >> (n - 16)))
 
     # bilinear
 

@@ -171,22 +171,19 @@ module slr_model_self_tb;
     end
     @(posedge clk);
 
-    // Identity with h8 = 1.0: W = 2^50, m = 2^23, r = 2^24 - 1, so u = (x + 0.5) 1024 - 1 after
-    // the floor. su = 1024 x - 1 gives i0 = x - 1 and fx = 1023, weights 1, 1023, 1023, 1046529.
-    // At (3, 2) R taps are 160, 176, 289, 305: 160 + 1023 176 + 1023 289 + 1046529 305
-    // = 319667200, f = (319667200 + 2^15) >> 16 = 4878 with alpha 16368, and (4878 + 8) >> 4
-    // = 305. At (0, 0) three taps are border (0) and G is f = (1046529 803 + 2^15) >> 16 = 12823,
-    // alpha (1046529 1023 + 2^15) >> 16 = 16336, over a black background, and
-    // (12823 + 8) >> 4 = 801.
-    $display("identity with h8 = 1.0 lands 1/1024 texel short");
+    // Identity with h8 = 1.0: W = 2^50, n = 50, m = 2^23, r = 2^24 - 1 and Xt = (x + 0.5) 2^18,
+    // so 4 Xt r = (x + 0.5) (2^44 - 2^20). Adding 2^33 before the shift by 34 rounds the short
+    // fall of (x + 0.5) 2^-14 away, u = 1024 x + 512, and every pixel is its texel. Texel (0, 0)
+    // is R 0, G 200, B 0, which expand to 0, 803 and 0.
+    $display("identity with h8 = 1.0 rounds to the texel centre");
     cfg = base_cfg;
     cfg.layer[0].h = H_UNIT;
     sample_uv(cfg, 0, 7, 5, 0, border, u, v);
-    check("unit u", u, 3 * 1024 + 511);
-    check("unit v", v, 2 * 1024 + 511);
+    check("unit u", u, 3 * 1024 + 512);
+    check("unit v", v, 2 * 1024 + 512);
     render(cfg, pix, prot);
     check("unit (3,2) R", pix[2*8+3] & 32'h3ff, 305);
-    check_pixel("unit (0,0)", pix[0], 0, 801, 0);
+    check_pixel("unit (0,0)", pix[0], 0, 803, 0);
     @(posedge clk);
 
     // One step of u: h2 = 37 x 64 adds 37 2^24 to X and 37 2^8 to Xt, so u moves by exactly 37
@@ -291,15 +288,15 @@ module slr_model_self_tb;
     @(posedge clk);
 
     // Small W takes the left-shift branch: h0 = 128, h6 = -129024, h8 = 1 give, at x = 0
-    // (px = 512), X = 2^16 and W = 2^26 - 66060288 = 2^20, so n = 20, m = W << 3 = 2^23,
-    // r = 2^24 - 1, Xt = 1 and u = 4 (2^24 - 1) >> 4 = 4194303.
+    // (px = 2048), X = (128 2048) >> 2 = 2^16 and W = 2^26 - 66060288 = 2^20, so n = 20,
+    // m = W << 3 = 2^23, r = 2^24 - 1, Xt = 1 and u = (4 (2^24 - 1) + 2^3) >> 4 = 4194304.
     $display("small W below 2^23");
     cfg = base_cfg;
     cfg.w_thresh = -1;
     cfg.layer[0].h = '{128, 0, 0, 0, 0, 0, -129024, 0, 1};
     sample_uv(cfg, 0, 1, 1, 0, border, u, v);
     check("small W border", border, 0);
-    check("small W u", u, 4194303);
+    check("small W u", u, 4194304);
     @(posedge clk);
 
     // Protected layer with colour but no alpha: texel R 4 (16), A 0 gives s = 256, a = 0 over
@@ -487,7 +484,7 @@ module slr_model_self_tb;
     check_pixel("fill (7,7)", pix[7*8+7], 562, 377, 257);
     @(posedge clk);
 
-    // Mesh vertices at (16 i, 16 j) give p = (2^9 (32 i + ax) 2^16) >> 16 = 512 tx, the
+    // Mesh vertices at (16 i, 16 j) give p = (2^9 (32 i + ax) 2^16) >> 14 = 2048 tx, the
     // homography-only position. Moving R.x by one pixel makes red read texel x + 1, so red at
     // (3, 2) is texel (4, 2) R 80, which expands to 321.
     $display("mesh positions");
@@ -509,16 +506,16 @@ module slr_model_self_tb;
       int px;
       int py;
       sample_position(cfg, 0, 7, 5, 0, px, py);
-      check("mesh red x", px, 7 * 512 + 1024);
-      check("mesh red y", py, 5 * 512);
+      check("mesh red x", px, 7 * 2048 + 4096);
+      check("mesh red y", py, 5 * 2048);
       sample_position(cfg, 0, 31, 31, 1, px, py);
-      check("mesh green x", px, 31 * 512);
-      check("mesh green y", py, 31 * 512);
+      check("mesh green x", px, 31 * 2048);
+      check("mesh green y", py, 31 * 2048);
     end
     render(cfg, pix, prot);
     check_pixel("mesh (3,2)", pix[2*16+3], 321, 706, 56);
 
-    // Moving R.x one pixel left makes vertex (0, j) negative: at tx = 1, p = 512 - 1024 = -512,
+    // Moving R.x one pixel left makes vertex (0, j) negative: at tx = 1, p = 2048 - 4096 = -2048,
     // so red of pixel (0, 0) samples u = -512 and puts the whole weight on the outside tap
     // i = -1, which reads border R 192.
     for (int j = 0; j <= 1; j++) begin
@@ -531,7 +528,7 @@ module slr_model_self_tb;
       int px;
       int py;
       sample_position(cfg, 0, 1, 1, 0, px, py);
-      check("mesh negative x", px, -512);
+      check("mesh negative x", px, -2048);
     end
     render(cfg, pix, prot);
     check("mesh negative (0,0) R", pix[0] & 32'h3ff, 192);
