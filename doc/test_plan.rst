@@ -327,9 +327,10 @@ Top-level tests
        a new pose and rectangle each time, the binding commit and then the
        pose commit requested at sink line 4, 20, 36 or 52 in each direction,
        so that requests land both in the slice before the frame commit point
-       and in the slice after it, the frame of the requests wholly in the
-       old mode and each of the next two wholly in one mode, the second in
-       the new one, against the model
+       and in the slice after it, ``STATUS.BIND_PENDING0`` set after the
+       binding commit request, the frame of the requests wholly in the old
+       mode, and the new mode wholly from the frame after the bit falls,
+       each frame against the model
    * - ``top_mesh_be_slow``
      - both eyes in mesh mode beside a best-effort context limited to 400
        bytes/us that writes back eye 0, so each tile fetches its vertices at

@@ -755,7 +755,9 @@
   // Switch layer 0 of eye 0 to the other warp mode with its own pose and rectangle, the
   // binding commit first, once the sink reaches a line of a frame.
   task automatic warp_switch(input bit to_mesh, input int line, input hmat_t h, input int rect[4],
-                             output int frame);
+                             output int frame, output int first_new);
+    logic [31:0] status;
+    bit pending;
     while (sink0.line != line) begin
       @(posedge clk);
     end
@@ -763,23 +765,42 @@
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(320), .w(80), .h(80),
                .mesh(to_mesh ? MESH0 : 0), .warp(to_mesh ? MESH : HOMOGRAPHY),
                .border(32'hFF30_A050));
+    reg_read(env.gaddr(G_STATUS), status);
+    pending = status[1];
     pose_write(.eye(LEFT), .h(h), .layer(0), .x0(rect[0]), .y0(rect[1]), .x1(rect[2]),
                .y1(rect[3]));
     apb_flush();
-    note($sformatf("to %s: commits requested from sink line %0d to %0d of frame %0d",
-                   to_mesh ? "mesh" : "homography", line, sink0.line, frame));
+    note($sformatf("to %s: commits requested from sink line %0d to %0d of frame %0d, BIND_PENDING0 %0b",
+                   to_mesh ? "mesh" : "homography", line, sink0.line, frame, pending));
     env.checks_done++;
     if (frames_of(0) != frame) begin
       env.check_fail("the requests ran past the end of their frame");
     end
+    if (!pending) begin
+      env.check_fail("STATUS.BIND_PENDING0 reads 0 after the binding commit request");
+    end
+
+    // Follow the pending bit to the frame commit point. The sink then shows the frame before
+    // the new one, or waits in blanking for the new one.
+    first_new = -1;
+    for (int poll = 0; poll < 1000 && first_new < 0; poll++) begin
+      reg_read(env.gaddr(G_STATUS), status);
+      if (!status[1]) begin
+        first_new = frames_of(0) + ((int'(sink0.state) == 1 || int'(sink0.state) == 4) ? 0 : 1);
+      end else begin
+        wait_cycles(16);
+      end
+    end
+    note($sformatf("BIND_PENDING0 fell with sink line %0d of frame %0d, so frame %0d is the first new one",
+                   sink0.line, frames_of(0), first_new));
   endtask
 
   // A layer switches between mesh and homography mode eight times, with a new pose and
   // rectangle each time, the requests placed in each slice of a frame in turn. Some land in
   // the slice before the frame commit point and some in the slice after it. Because the pose
   // commit requested while the binding commit is pending is taken with it, the frame of the
-  // requests is wholly the old mode, either of the next two frames may be the first in the new
-  // mode, and no frame mixes them.
+  // requests is wholly the old mode, the frame after the fall of STATUS.BIND_PENDING0 is the
+  // first in the new mode, and no frame mixes them.
   task automatic test_warp_mode_commit();
     hmat_t h_mesh;
     hmat_t h_homography;
@@ -793,6 +814,7 @@
     int rect_homography[4] = '{8, 4, 56, 60};
     int lines[4] = '{4, 20, 36, 52};
     int frame;
+    int first_new;
     int mode[3];
     int taken[2] = '{0, 0};
     watchdog_cycles = 1_000_000;
@@ -837,9 +859,9 @@
       string what = $sformatf("switch %0d to %s at line %0d", i, to_mesh ? "mesh" : "homography",
                               line);
       if (to_mesh) begin
-        warp_switch(1'b1, line, h_mesh, rect_mesh, frame);
+        warp_switch(1'b1, line, h_mesh, rect_mesh, frame, first_new);
       end else begin
-        warp_switch(1'b0, line, h_homography, rect_homography, frame);
+        warp_switch(1'b0, line, h_homography, rect_homography, frame, first_new);
       end
       for (int k = 0; k < 3; k++) begin
         warp_frame_mode(frame + k, pix_mesh, prot_mesh, pix_homography, prot_homography, mode[k]);
@@ -847,10 +869,11 @@
       note($sformatf("%s: frames %0d to %0d are %0d %0d %0d (1 mesh, 0 homography, -1 mixed)",
                      what, frame, frame + 2, mode[0], mode[1], mode[2]));
 
-      // old, then new from the next frame or the one after
+      // old, then new from the frame that the pending bit names
       env.checks_done++;
       if (mode[0] != int'(!to_mesh) || mode[2] != int'(to_mesh) ||
-          (mode[1] != 0 && mode[1] != 1)) begin
+          mode[1] != int'(first_new == frame + 1 ? to_mesh : !to_mesh) ||
+          (first_new != frame + 1 && first_new != frame + 2)) begin
         env.check_fail($sformatf("%s: frames %0d to %0d are not old, then wholly new", what,
                                  frame, frame + 2));
         for (int k = 0; k < 3; k++) begin
