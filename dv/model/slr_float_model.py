@@ -295,8 +295,9 @@ def load_frame(path, width, height):
 def fixed_sample(scene, memory, layer, x, y, c):
     """Position and (u, v) of one sample in the specified integer arithmetic, in pixels and
     texels, taken from the scalar implementation beside the model's own tests."""
-    here = os.path.dirname(os.path.abspath(__file__))
-    sys.path.insert(0, os.path.join(here, "..", "unit", "model"))
+    checks = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "model")
+    if checks not in sys.path:
+        sys.path.insert(0, checks)
     from int_check import Eye
     eye = Eye(scene, memory)
     px, py = eye.position(layer, 2 * x + 1, 2 * y + 1, c)
