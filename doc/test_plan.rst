@@ -239,10 +239,14 @@ Top-level tests
        cycle after RESET_DONE
    * - ``top_ctx_reset_interleave``
      - context reset in the cold frame with at least four reads of each of
-       two contexts in flight at 150 to 400 cycles of latency, responses
-       crossing in both directions during the drain, no read from before
-       the request in flight at ``RESET_DONE``, the other context's rows in
-       every frame and the whole frame with new texels afterwards
+       two contexts in flight, the other context's reads at 200 to 300
+       cycles and the reset context's at 20 to 60 or 450 to 550 cycles in
+       alternate 32-byte columns of its texture, requested when a fast read
+       of the reset context heads its ID beside a slow one, responses
+       crossing in both directions during the drain (each order counted and
+       required), no read from before the request in flight at
+       ``RESET_DONE``, the other context's rows in every frame and the whole
+       frame with new texels afterwards
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends
@@ -318,6 +322,20 @@ Top-level tests
    * - ``top_mesh_float``, ``top_mesh_ca_float``
      - target 3 on design frames of the reference barrel mesh and of a mesh
        with per-channel offsets, after a bit-exact check against the model
+   * - ``top_warp_mode_commit``
+     - a layer switched between mesh and homography mode eight times, with
+       a new pose and rectangle each time, the binding commit and then the
+       pose commit requested at sink line 4, 20, 36 or 52 in each direction,
+       so that requests land both in the slice before the frame commit point
+       and in the slice after it, ``STATUS.BIND_PENDING0`` set after the
+       binding commit request, the frame of the requests wholly in the old
+       mode, and the new mode wholly from the frame after the bit falls,
+       each frame against the model
+   * - ``top_mesh_be_slow``
+     - both eyes in mesh mode beside a best-effort context limited to 400
+       bytes/us that writes back eye 0, so each tile fetches its vertices at
+       that rate, no underrun beat after the cold frame, every frame of both
+       eyes and the written image against the model
    * - ``top_weak_bresp_hold``
      - three best-effort writeback contexts beside both displays, one of
        them with every write response held for four times its watchdog
@@ -343,6 +361,64 @@ where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 \|o\|\ :sup:`2` / (width / 2)\ :sup:`2`, and the channel scale s is 1.02,
 1.0 and 0.98 for red, green and blue.
 
+
+Accuracy against the floating-point model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Target 3 is checked by ``dv/model/slr_float_model.py`` on every frame that a
+test dumps for it (``model_vs_float``, ``model_vs_float_mix``,
+``model_vs_float_mesh``, ``top_mesh_float``,
+``top_mesh_ca_float``, ``top_yuv420`` and ``top_yuv420_sited``). Each
+channel must be within 1 LSB of the floating-point model on at least 99.5%
+of the in-bounds pixels and within 4 LSB on all of them.
+
+A pixel is in bounds when, in the floating-point model, the bilinear taps
+of every channel of every layer that covers it lie inside that layer. A
+sample at texel coordinates (u, v) has its taps inside a plane of w x h
+samples when 0.5 <= u <= w - 0.5 and 0.5 <= v <= h - 0.5. A YUV sample
+must meet this in the luma plane and, at its chroma position, in the
+chroma plane. A sample whose W is not above the threshold by at least
+10\ :sup:`-4` has no taps, so its pixel is not in bounds. A layer whose
+owner is halted reads no texel and does not take a pixel out of bounds.
+With sharpen enabled, every pixel of the 3x3 window must be in bounds.
+
+The script prints each channel's share and largest error, then the worst
+misses beyond 1 LSB. For each, it gives the sample position in panel pixels
+and the texel coordinates of every covering layer in the floating-point
+model and in the specified integer arithmetic, the taps of the
+floating-point sample and whether they all lie inside the layer.
+
+.. list-table:: Results on the design frames
+   :header-rows: 1
+
+   * - Test
+     - In bounds
+     - Red
+     - Green
+     - Blue
+   * - ``top_mesh_float``
+     - 4024 of 4096
+     - 100.00%, 0.53 LSB
+     - 100.00%, 0.53 LSB
+     - 87.28%, 2.43 LSB (missed)
+   * - ``top_mesh_ca_float``
+     - 4096 of 4096
+     - 100.00%, 0.53 LSB
+     - 100.00%, 0.53 LSB
+     - 95.00%, 1.93 LSB (missed)
+
+Both design frames equal the bit-exact model and the floating-point model
+follows the specified mesh convention, so the misses come from the
+specified arithmetic. The blue channel of the test texture steps by 768 LSB
+between neighbouring texels, so a position error of 1/1024 texel costs 0.75
+LSB. Two steps floor to 10 fraction bits: the mesh position (``>> 16``, to
+1/1024 panel pixel) and u, v after the divide (to 1/1024 texel). Each loses
+up to 1/1024 with a mean of 1/2048, and the two errors add. The
+specification now keeps 12 fraction bits in positions and rounds u and v to
+nearest, and the bit-exact model follows it. On the same two scenes the
+integer cross-check then gives blue 99.95% and 99.98% within 1 LSB (max
+1.02 and 1.07 LSB), red and green 100%. Both tests stay in the known
+failures until the design follows.
 
 Best-effort shares and offenders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
