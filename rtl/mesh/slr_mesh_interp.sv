@@ -32,7 +32,7 @@ module slr_mesh_interp
   localparam int SUM_W = BLEND_W + 6;
   localparam int POINT_W = COORD_W + 4;
   localparam int POS_SHIFT = POS_FRAC - 1;
-  localparam int MESH_SHIFT = 16;
+  localparam int MESH_SHIFT = 14;
   localparam int SCALED_W = SUM_W - MESH_SHIFT;
   localparam logic signed [SCALED_W-1:0] POS_MAX = SCALED_W'((1 << (POS_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] POS_MIN = -SCALED_W'(1 << (POS_W - 1));
@@ -296,7 +296,7 @@ module slr_mesh_interp
     end
   end
 
-  // scale to 10 fraction bits and saturate, or take the pixel centre
+  // scale to 12 fraction bits and saturate, or take the pixel centre
   always_comb begin
     logic [1:0] out_scale;
     out_nxt.slot = s3_slot_r;

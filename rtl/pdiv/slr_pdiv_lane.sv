@@ -115,7 +115,7 @@ module slr_pdiv_lane
     end
   end
 
-  // sum the partial products in two stages
+  // sum the partial products in two stages, the second with the rounding term
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
       pair_r.u <= join_pairs(mul_r.u);
@@ -127,8 +127,8 @@ module slr_pdiv_lane
 
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      prod_r.u <= join_parts(pair_r.u);
-      prod_r.v <= join_parts(pair_r.v);
+      prod_r.u <= join_parts(pair_r.u, pair_r.shift);
+      prod_r.v <= join_parts(pair_r.v, pair_r.shift);
       prod_r.shift <= pair_r.shift;
       prod_r.border <= pair_r.border;
     end

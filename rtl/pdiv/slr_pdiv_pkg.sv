@@ -96,9 +96,19 @@ package slr_pdiv_pkg;
     return pair;
   endfunction
 
-  function automatic logic signed [PROD_W-1:0] join_parts(input pair_t pair);
-    return PROD_W'($signed(pair[0])) + (PROD_W'($signed(pair[1])) <<< X_PART_W) +
+  // Add half of the last kept bit so that u and v round to nearest. The term
+  // is taken before the gain of four, so shifts of two or less need none.
+  function automatic logic signed [PROD_W-1:0] join_parts(input pair_t pair,
+                                                          input logic [SHIFT_W-1:0] shift);
+    logic signed [PROD_W-1:0] joined;
+    logic signed [PROD_W-1:0] half;
+    joined = PROD_W'($signed(pair[0])) + (PROD_W'($signed(pair[1])) <<< X_PART_W) +
         (PROD_W'($signed(pair[2])) <<< (2 * X_PART_W));
+    half = '0;
+    if (shift > SHIFT_W'(UV_GAIN_SHIFT)) begin
+      half = PROD_W'(1) << (shift - SHIFT_W'(UV_GAIN_SHIFT + 1));
+    end
+    return joined + half;
   endfunction
 
   // scale by four, shift and clamp to the signed UV_W range

@@ -24,8 +24,8 @@ package slr_pkg;
   localparam int MAX_PANEL = 2160;
 
   // number formats
-  localparam int POS_W = 24;
-  localparam int POS_FRAC = 10;
+  localparam int POS_W = 26;
+  localparam int POS_FRAC = 12;
   localparam int HCOEF_W = 32;
   localparam int XT_W = 42;
   localparam int WF_W = 59;

@@ -14,12 +14,17 @@ module slr_xform_lane
     output logic                                    o_advance
 );
 
+  localparam sum_t LOW_MASK = (sum_t'(1) << SUM_SHIFT) - 1;
+
   logic               advance_r;
   pos_t               in_pos_r;
   pos_t               sel_pos_r;
   sample_prod_t       prod;
   sample_prod_t       prod_r;
   sum_t         [2:0] offset;
+  csa_t         [2:0] pair;
+  logic         [2:0] low_carry;
+  csa_t         [2:0] term_sum;
   sample_term_t       term;
   sample_term_t       term_r;
   triple_t            trip_r;
@@ -59,31 +64,45 @@ module slr_xform_lane
     end
   end
 
-  // add the two products and the offset of X, Y and W
-  assign offset[0] = sum_t'($signed(i_const[0])) << 18;
-  assign offset[1] = sum_t'($signed(i_const[1])) << 18;
-  assign offset[2] = sum_t'($signed(i_const[2])) << 26;
+  // add the two products of X, Y and W
+  for (genvar k = 0; k < 3; k++) begin : g_pair
+    slr_xform_csa #(
+        .ROWS(PAIR_ROWS)
+    ) u_pair (
+        .i_rows({prod_r[2*k+1].carry, prod_r[2*k+1].sum, prod_r[2*k].carry, prod_r[2*k].sum}),
+        .o_sum (pair[k])
+    );
+  end
 
-  slr_xform_csa #(
-      .ROWS(TERM_ROWS)
-  ) u_term_x (
-      .i_rows({offset[0], prod_r[1].carry, prod_r[1].sum, prod_r[0].carry, prod_r[0].sum}),
-      .o_sum (term.x)
-  );
+  // The two rows are shifted apart, so the carry out of their low two bits
+  // is added back in bit 0 of the offset, which is always clear there.
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      csa_t               rows;
+      logic [SUM_SHIFT:0] low_sum;
+      rows = pair[k];
+      low_sum = (SUM_SHIFT + 1)'(rows.sum & LOW_MASK) + (SUM_SHIFT + 1)'(rows.carry & LOW_MASK);
+      low_carry[k] = low_sum[SUM_SHIFT];
+    end
+  end
 
-  slr_xform_csa #(
-      .ROWS(TERM_ROWS)
-  ) u_term_y (
-      .i_rows({offset[1], prod_r[3].carry, prod_r[3].sum, prod_r[2].carry, prod_r[2].sum}),
-      .o_sum (term.y)
-  );
+  // add the offset to the sum shifted down by two
+  assign offset[0] = (sum_t'($signed(i_const[0])) << 18) | sum_t'(low_carry[0]);
+  assign offset[1] = (sum_t'($signed(i_const[1])) << 18) | sum_t'(low_carry[1]);
+  assign offset[2] = (sum_t'($signed(i_const[2])) << 26) | sum_t'(low_carry[2]);
 
-  slr_xform_csa #(
-      .ROWS(TERM_ROWS)
-  ) u_term_w (
-      .i_rows({offset[2], prod_r[5].carry, prod_r[5].sum, prod_r[4].carry, prod_r[4].sum}),
-      .o_sum (term.w)
-  );
+  for (genvar k = 0; k < 3; k++) begin : g_term
+    slr_xform_csa #(
+        .ROWS(TERM_ROWS)
+    ) u_term (
+        .i_rows({offset[k], pair[k].carry >> SUM_SHIFT, pair[k].sum >> SUM_SHIFT}),
+        .o_sum (term_sum[k])
+    );
+  end
+
+  assign term.x = term_sum[0];
+  assign term.y = term_sum[1];
+  assign term.w = term_sum[2];
 
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
@@ -94,12 +113,13 @@ module slr_xform_lane
   // resolve the carries into X, Y and W
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      // The low 16 bits of X and Y are dropped by the format of Xt and Yt.
+      // The low 16 bits of X and Y are dropped by the format of Xt and Yt,
+      // and the top bits of every sum are outside the range of the shift.
       /* verilator lint_off UNUSEDSIGNAL */
       sum_t x_sum;
       sum_t y_sum;
-      /* verilator lint_on UNUSEDSIGNAL */
       sum_t w_sum;
+      /* verilator lint_on UNUSEDSIGNAL */
       x_sum = term_r.x.sum + term_r.x.carry;
       y_sum = term_r.y.sum + term_r.y.carry;
       w_sum = term_r.w.sum + term_r.w.carry;

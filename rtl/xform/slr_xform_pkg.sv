@@ -4,9 +4,11 @@ package slr_xform_pkg;
 
   import slr_pkg::*;
 
-  // X and Y are only needed modulo 2^58 and W modulo 2^59, so every sum is
-  // kept at WF_W bits and synthesis trims the unused top bit of X and Y.
-  localparam int SUM_W = WF_W;
+  // X and Y are only needed modulo 2^58 and W modulo 2^59. The product sums
+  // are kept two bits wider, so that they stay exact modulo 2^59 after the
+  // shift by two, and synthesis trims the unused top bits.
+  localparam int SUM_W = WF_W + 2;
+  localparam int SUM_SHIFT = 2;
   localparam int XT_SHIFT = 16;
 
   // products per sample: h0 px, h1 py, h3 px, h4 py, h6 px, h7 py
@@ -15,8 +17,9 @@ package slr_xform_pkg;
   // Baugh-Wooley rows of one h x p product, the last one constant
   localparam int PROD_ROWS = POS_W + 1;
 
-  // rows into the term stage: two products in carry-save form and the offset
-  localparam int TERM_ROWS = 5;
+  // rows of the two products in carry-save form, then of the shifted sum and the offset
+  localparam int PAIR_ROWS = 4;
+  localparam int TERM_ROWS = 3;
 
   typedef logic [SUM_W-1:0] sum_t;
 

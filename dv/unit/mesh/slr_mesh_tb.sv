@@ -260,8 +260,8 @@ module slr_mesh_tb;
     b = bind_cfg[s.eye][s.bind_bank][s.layer];
     sat = 1'b0;
     if (s.bg || s.fill || !b.enable || !b.mesh_mode) begin
-      px = tx * 512;
-      py = ty * 512;
+      px = tx * 2048;
+      py = ty * 2048;
     end else begin
       int     i;
       int     j;
@@ -287,18 +287,18 @@ module slr_mesh_tb;
         sum_x += weight * longint'(int'(read_word(vertex + 8 * c)));
         sum_y += weight * longint'(int'(read_word(vertex + 8 * c + 4)));
       end
-      px = clamp24(sum_x >>> 16, sat);
-      py = clamp24(sum_y >>> 16, sat);
+      px = clamp26(sum_x >>> 14, sat);
+      py = clamp26(sum_y >>> 14, sat);
     end
   endfunction
 
-  function automatic int clamp24(longint value, inout bit sat);
-    if (value > longint'(8388607)) begin
+  function automatic int clamp26(longint value, inout bit sat);
+    if (value > longint'(33554431)) begin
       sat = 1'b1;
-      return 8388607;
-    end else if (value < -longint'(8388608)) begin
+      return 33554431;
+    end else if (value < -longint'(33554432)) begin
       sat = 1'b1;
-      return -8388608;
+      return -33554432;
     end
     return int'(value);
   endfunction

@@ -118,6 +118,7 @@ module pdiv_unit_tb;
       longint              r;
       int                  n;
       logic signed [127:0] prod;
+      logic signed [127:0] half;
       logic signed [127:0] q;
       logic signed [127:0] lim;
       w = sext59(t.trip[s].w);
@@ -139,10 +140,11 @@ module pdiv_unit_tb;
       if (m == (longint'(1) << 23)) n_pow2++;
       r   = ((longint'(1) << 47) - 1) / m;
       lim = 128'sd1 <<< 25;
+      half = (n > 16) ? (128'sd1 <<< (n - 17)) : 128'sd0;
       for (int c = 0; c < 2; c++) begin
         logic signed [UV_W-1:0] res;
         prod = 128'sd4 * 128'($signed(c == 0 ? t.trip[s].x : t.trip[s].y)) * 128'(r);
-        q = prod >>> (n - 16);
+        q = (prod + half) >>> (n - 16);
         if (q >= lim) begin
           res = UV_W'(lim - 1);
           n_sat++;

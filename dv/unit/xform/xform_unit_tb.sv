@@ -60,15 +60,15 @@ module xform_unit_tb;
     endcase
   endfunction
 
-  function automatic logic [POS_W-1:0] pick24();
+  function automatic logic [POS_W-1:0] pick_pos();
     case ($urandom_range(
         0, 7
     ))
-      0: return 24'h80_0000;
-      1: return 24'h7f_ffff;
-      2: return 24'h0;
-      3: return 24'hff_ffff;
-      4: return POS_W'($urandom_range(0, 2200 << 10));
+      0: return 26'h200_0000;
+      1: return 26'h1ff_ffff;
+      2: return 26'h0;
+      3: return 26'h3ff_ffff;
+      4: return POS_W'($urandom_range(0, 2200 << 12));
       default: return POS_W'($urandom());
     endcase
   endfunction
@@ -85,9 +85,9 @@ module xform_unit_tb;
     for (int k = 0; k < 9; k++) h[k] = longint'($signed(p.h[k]));
     px  = longint'(pos.x);
     py  = longint'(pos.y);
-    x   = h[0] * px + h[1] * py + h[2] * (longint'(1) << 18);
-    y   = h[3] * px + h[4] * py + h[5] * (longint'(1) << 18);
-    w   = h[6] * px + h[7] * py + h[8] * (longint'(1) << 26);
+    x   = ((h[0] * px + h[1] * py) >>> 2) + h[2] * (longint'(1) << 18);
+    y   = ((h[3] * px + h[4] * py) >>> 2) + h[5] * (longint'(1) << 18);
+    w   = ((h[6] * px + h[7] * py) >>> 2) + h[8] * (longint'(1) << 26);
     t.x = XT_W'(x >>> 16);
     t.y = XT_W'(y >>> 16);
     t.w = WF_W'(w);
@@ -102,8 +102,8 @@ module xform_unit_tb;
     mesh_out_t m;
     m.slot = slot_t'({$urandom(), $urandom(), $urandom()});
     for (int s = 0; s < NUM_SAMPLES; s++) begin
-      m.pos[s].x = pick24();
-      m.pos[s].y = pick24();
+      m.pos[s].x = pick_pos();
+      m.pos[s].y = pick_pos();
     end
     return m;
   endfunction
