@@ -398,27 +398,20 @@ floating-point sample and whether they all lie inside the layer.
      - Blue
    * - ``top_mesh_float``
      - 4024 of 4096
-     - 100.00%, 0.53 LSB
-     - 100.00%, 0.53 LSB
-     - 87.28%, 2.43 LSB (missed)
+     - 100.00%, 0.54 LSB
+     - 100.00%, 0.54 LSB
+     - 99.95%, 1.02 LSB
    * - ``top_mesh_ca_float``
      - 4096 of 4096
-     - 100.00%, 0.53 LSB
-     - 100.00%, 0.53 LSB
-     - 95.00%, 1.93 LSB (missed)
+     - 100.00%, 0.54 LSB
+     - 100.00%, 0.54 LSB
+     - 99.98%, 1.07 LSB
 
-Both design frames equal the bit-exact model and the floating-point model
-follows the specified mesh convention, so the misses come from the
-specified arithmetic. The blue channel of the test texture steps by 768 LSB
-between neighbouring texels, so a position error of 1/1024 texel costs 0.75
-LSB. Two steps floor to 10 fraction bits: the mesh position (``>> 16``, to
-1/1024 panel pixel) and u, v after the divide (to 1/1024 texel). Each loses
-up to 1/1024 with a mean of 1/2048, and the two errors add. The
-specification now keeps 12 fraction bits in positions and rounds u and v to
-nearest, and the bit-exact model follows it. On the same two scenes the
-integer cross-check then gives blue 99.95% and 99.98% within 1 LSB (max
-1.02 and 1.07 LSB), red and green 100%. Both tests stay in the known
-failures until the design follows.
+Both design frames equal the bit-exact model at 0 LSB. The blue channel of
+the test texture steps by 768 LSB between neighbouring texels, so a
+position error of 1/1024 texel costs 0.75 LSB. Positions keep 12 fraction
+bits and u, v are rounded to nearest, which keeps blue within 1 LSB on all
+but a few pixels.
 
 Best-effort shares and offenders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -96,7 +96,7 @@ target is named:
 | Channels within 1 LSB, YUV case of odd size | 99.5% | 100% | `model_vs_float_mix` |
 | Channels within 1 LSB, mesh cases | 99.5% | 99.91% red of the colour mesh, 99.89% red of the barrel mesh, 100% smooth mesh | `model_vs_float`, `model_vs_float_mesh` |
 | Channels within 1 LSB, design YUV frames with saturated chroma | 99.5% | 100% | `top_yuv420`, `top_yuv420_sited` |
-| Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 87.29% and 95.00% on blue, max 2.43 LSB | `top_mesh_float`, `top_mesh_ca_float` |
+| Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 99.95% and 99.98% on blue, max 1.07 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB, except `top_mesh_slverr`, `top_mesh_decerr` and `top_weak_mesh_owner` (known issues) | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
@@ -165,10 +165,6 @@ listed in `dv/known_failures.list`.
   (`top_be_shares`, `top_be_decerr`, `top_be_thrash`), and three writeback
   jobs with late write responses make output 1 underrun by 32 beats
   (`top_wb_errors`). Their figures are in `dv/known_failures.list`.
-- Target 3 is missed on blue in the design frames of the reference barrel
-  mesh (87.29% within 1 LSB, max 2.43 LSB) and of a mesh with per-channel
-  offsets (95.00%), which equal the bit-exact model, so the loss comes from
-  the specified mesh arithmetic (`top_mesh_float`, `top_mesh_ca_float`).
 - With mesh-mode base layers at the target 1 load, frame 1 reaches the
   line FIFO after its scan begins, so nearly every beat is underrun fill
   and the writeback contexts write nothing (`top_target1_mesh_short`,
