@@ -23,7 +23,6 @@ module slr_xform_lane
   sample_prod_t       prod_r;
   sum_t         [2:0] offset;
   csa_t         [2:0] pair;
-  logic         [2:0] low_carry;
   csa_t         [2:0] term_sum;
   sample_term_t       term;
   sample_term_t       term_r;
@@ -74,22 +73,12 @@ module slr_xform_lane
     );
   end
 
-  // The two rows are shifted apart, so the carry out of their low two bits
-  // is added back in bit 0 of the offset, which is always clear there.
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      csa_t               rows;
-      logic [SUM_SHIFT:0] low_sum;
-      rows = pair[k];
-      low_sum = (SUM_SHIFT + 1)'(rows.sum & LOW_MASK) + (SUM_SHIFT + 1)'(rows.carry & LOW_MASK);
-      low_carry[k] = low_sum[SUM_SHIFT];
-    end
-  end
-
-  // add the offset to the sum shifted down by two
-  assign offset[0] = (sum_t'($signed(i_const[0])) << 18) | sum_t'(low_carry[0]);
-  assign offset[1] = (sum_t'($signed(i_const[1])) << 18) | sum_t'(low_carry[1]);
-  assign offset[2] = (sum_t'($signed(i_const[2])) << 26) | sum_t'(low_carry[2]);
+  // Shift both rows down by two before the offset. No carry is lost,
+  // because every carry row enters the pair tree with bit 0 clear, so the
+  // pair's carry row has its low two bits clear (checked below).
+  assign offset[0] = sum_t'($signed(i_const[0])) << 18;
+  assign offset[1] = sum_t'($signed(i_const[1])) << 18;
+  assign offset[2] = sum_t'($signed(i_const[2])) << 26;
 
   for (genvar k = 0; k < 3; k++) begin : g_term
     slr_xform_csa #(
@@ -130,5 +119,12 @@ module slr_xform_lane
   end
 
   assign o_trip = trip_r;
+
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < 3; k++) begin : g_check
+    a_pair_low_carry_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (pair[k].carry & LOW_MASK) == '0);
+  end
+`endif
 
 endmodule
