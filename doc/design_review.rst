@@ -290,3 +290,78 @@ writeback quad.
        nearly full, sized to the passes that can still arrive, as for
        writeback staging.
      - Not built, no test yet.
+
+Review of the revised plan
+--------------------------
+
+The plan was revised to sample homography-only layers in groups of three
+quads per slot, to give each shared resource a real-time isolation rule,
+and to add slot and read rows to its budgets. The revision was reviewed
+from the requirements and the plan alone. The group slots are not built
+yet, so the rows that depend on them give the planned fix and say that it
+is not in the specification or the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The eyes' queues are briefly empty, so the output arbiter starts a
+       best-effort group whose second slot waits in its context's retry
+       buffer on an empty bucket (about 1,150 cycles a slot at 500
+       bytes/us and 8x minification). Both eyes wait behind it, and if the
+       context faults or is reset no last slot of the group ever comes.
+     - high
+     - The arbiter starts a best-effort unit only when all its slots are
+       queued with their lines valid, and a stop, fault or reset completes
+       a started unit with fill slots. Built for the present unit of one
+       quad.
+     - ``tcache_bequad``, ``top_weak_be_park``. Groups of three quads are
+       not built.
+   * - Base and quad layers both in mesh mode need 25,920 slots per
+       26,672-cycle sink slice, about 102% with a 10-degree quad's
+       bounding rectangle.
+     - high
+     - Target 1 is measured with homography-only layers and again with
+       the base layer in mesh mode and the quad homography-only. The
+       both-mesh load is stated as beyond the slot rate.
+     - ``make target1`` and ``make target1_mesh``, which miss target 1
+       and are listed as known issues. The slots per sink slice are not
+       printed yet.
+   * - With one homography-only layer in groups the walker issues slots
+       three times faster than the output side drains them, so a slice's
+       first slot queues behind about 480 groups and its first pixel comes
+       360 to 1,440 cycles after issue.
+     - high
+     - Real-time issue is paced in output quads per eye, and the first
+       slot of a slice waits until the eye's backlog lets its first pixel
+       reach the line FIFO within 300 cycles.
+     - Not built, since groups are not built. ``top_latency`` and
+       ``top_latency_pose`` measure the present walker.
+   * - The read budget used the frame average. In the quad's rows the
+       display reads about 19 bytes per clock, so at about 360 cycles of
+       effective latency it needs about 107 of the 128 MSHRs before
+       overfetch, and a best-effort slot that must take all its misses at
+       once could never start.
+     - high
+     - The budget row is computed for the quad's rows, best-effort work
+       gets the MSHRs that real-time work leaves, and a best-effort slot
+       allocates its misses over several passes.
+     - The target 1 runs at the reference bandwidth, printing fills in
+       flight, effective latency and MSHR occupancy by class, are not
+       built. ``top_lead_floor`` prints why the compare stage does not
+       take a pass.
+   * - A warp-mode change commits at the frame commit and its rectangle at
+       slice starts, and software cannot see the frame commit, so a
+       mesh-to-homography switch runs slices with the other mode's
+       rectangle.
+     - medium
+     - A pose commit requested while a binding commit of the eye is
+       pending is taken at that frame commit, and ``STATUS`` shows the
+       pending binding commit per eye.
+     - ``csr_commit``, ``top_warp_mode_commit`` (eight switches in both
+       directions, the pose written in the slice before the commit point
+       and after it).
