@@ -675,7 +675,7 @@ cycle is not taken again as a secondary miss. Every line of a pass holds
 exactly one pin for it, released when the pass leaves its queue.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
-``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
+``MSHR_CAP``, its context limited with 17 or fewer MSHRs free, or no way to
 replace) waits in the compare stage.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
@@ -840,7 +840,7 @@ A context can issue a writeback quad when both of these hold:
 * it holds at most 56 writeback slots between issue and retire, so a whole
   quad of eight slots still fits under its limit of 64 (``i_retire``
   returns a slot);
-* its staging queue is not nearly full (``i_wb_hold[c]`` is low).
+* it holds fewer than 128 staging entries (see Writeback staging).
 
 A tile is picked at each work-unit boundary that no due row pair takes.
 The current context keeps the walker while it has a runnable job and a
@@ -855,7 +855,7 @@ The walker suspends a tile at the quad boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:
 
-* A context held on its writes (``i_wb_hold[c]`` high) is passed over at
+* A context that holds all 128 of its staging entries is passed over at
   once and keeps its deficit. The others take the walker meanwhile.
 * A context out of credits keeps its turn, and the walker issues no
   writeback quad until the context's own slots retire. Passing the turn on
