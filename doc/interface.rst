@@ -618,8 +618,8 @@ layer needs.
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
 ``BE_MSHR_MAX``. A real-time context that is limited (see Texel cache)
-takes a miss only while more than 16 of the 128 MSHRs would stay free
-after it. The last 16 are kept for real-time contexts that are not
+takes a miss only while at least 16 of the 128 MSHRs stay free after
+it. The last 16 are kept for real-time contexts that are not
 limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
@@ -675,7 +675,7 @@ cycle is not taken again as a secondary miss. Every line of a pass holds
 exactly one pin for it, released when the pass leaves its queue.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
-``MSHR_CAP``, its context limited with 17 or fewer MSHRs free, or no way to
+``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
 replace) waits in the compare stage.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
