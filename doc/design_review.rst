@@ -365,3 +365,99 @@ is not in the specification or the RTL.
      - ``csr_commit``, ``top_warp_mode_commit`` (eight switches in both
        directions, the pose written in the slice before the commit point
        and after it).
+
+Fourth review
+-------------
+
+The specification changes that followed the third review were reviewed
+from the requirements, the plan and the specification alone: positions
+with 12 fraction bits and rounded texel coordinates, staging entries kept
+from issue and a write cap of 64 bursts, the round robin charged in
+lookup passes, the MSHR reserve, a wait on read IDs counted as limited,
+the whole-quad start of best-effort quads, mesh quads in flight at an
+owner change, and pose commits taken at the frame commit. Cases worked
+without a fault include the new position, homography and divide ranges
+and scales, the staging entry count and its free count, a context reset
+with quads in the filter, the write cap's bandwidth, the pass-charged
+shares at 1:2:4, the pose requests that meet a frame commit, and the row
+pair grant bound. Every fault below is open unless its fix column says
+otherwise, and each is in the README's known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - A best-effort context with a two-way mask renders three layers whose
+       first pixels fall in one set of one bank. Two passes of the quad
+       take both ways and hold their pins in the queue, and the third
+       parks for retry. The quad cannot start until every pass is queued,
+       and the pins go only when passes leave the queue, so the quad never
+       completes and every later key sweep waits on it.
+     - high
+     - Let the output take the queued passes of an incomplete best-effort
+       quad into a buffer of its own, or start such a quad once its next
+       pass parks for lack of a way, completing it as fill on a halt.
+     - No test yet.
+   * - Any context's binding commit sets ``BIND_PENDINGe`` for the rest of
+       the frame, so every pose commit of the eye in that window waits
+       for the frame commit. A context that swaps its buffer each frame
+       makes about 124 of 135 slices use an old pose, which breaks
+       target 2 through another context.
+     - high
+     - Hold a pose commit only when the privileged pose writer asks for
+       it, or only for a binding commit that changes ``MESH`` or
+       ``ENABLE``, and state what a commit point that keeps the binding
+       pending does to a held pose.
+     - No test yet.
+   * - A started best-effort quad whose last pass takes eight misses at
+       64 bytes/us waits about 3,150 cycles for its reads, and both eyes'
+       quads wait behind it at the output.
+     - medium
+     - Start a best-effort quad only when its lines are valid, as the plan
+       says, or define the read allowance behind ``i_ctx_rd_ok`` to cover
+       every miss of a quad.
+     - No test yet.
+   * - Three limited real-time contexts take 32 MSHRs each, and a
+       best-effort pass then takes the last 32, because the reserve does
+       not bind best-effort misses. Even with the reserve kept, 16 MSHRs
+       carry about 2.8 bytes per clock against about 19 in the quad's
+       rows, so an unlimited eye underruns.
+     - medium
+     - Apply the reserve to best-effort misses too, and cap the MSHRs
+       that limited real-time contexts hold together.
+     - ``top_iso_mshr_reserve``, a listed known failure.
+   * - A limited pass of eye 0 waits in the compare stage at the reserve
+       while eye 0's lead is still above two lines. Eye 1's passes queue
+       behind it, and the lead-floor release applies only to eye 0's own
+       passes, so eye 1 underruns though its owner is unlimited.
+     - medium
+     - Release a waiting limited pass while either eye's lead is low, or
+       let it leave the compare stage as fill.
+     - No test yet.
+   * - A writeback quad issued before an owner change clears its mesh
+       slot reaches the mesh stage after the change, when the slot is no
+       longer in mesh mode, so its tile's vertices are not read.
+     - medium
+     - Decide a quad's mesh layers at issue and carry them with it, read
+       the tile's rows for every slot that an issued quad uses, and fault
+       the context that issued the read.
+     - No test yet. ``mesh_owner`` covers display quads only.
+   * - A thrashing weight-1 context keeps its turn while it waits for its
+       own retires, about 1,100 walker cycles a round, so the others'
+       share of walker time falls by about 70%. The 1024-cycle rule never
+       fires, because the context retires a slot every 110 cycles.
+     - medium
+     - Charge the cycles in which a turn holds the walker idle to that
+       context's deficit.
+     - ``top_be_thrash``, a listed known failure.
+   * - The round robin rules named the removed ``i_wb_hold`` input, the
+       MSHR reserve had two boundaries, and a pass that takes two compare
+       cycles is charged one pass or two depending on the sentence.
+     - low
+     - Fixed for the first two in the specification. The charge of a
+       two-cycle pass is not yet stated.
+     - Text only.
