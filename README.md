@@ -216,6 +216,32 @@ listed in `dv/known_failures.list`.
   a held writeback job keeps its capture and can freeze a binding commit
   after 32 key steps.
 - A nearly full retry buffer holds the lookup. It has no test.
+- Homography-only layers are still sampled one quad per slot. The plan's
+  groups of three quads per slot, the pacing of real-time issue in output
+  quads, and the counters of why the lookup does not take a slot in the
+  target 1 runs are not built, and the target 1 runs still sample the
+  lighter load of about 3.3 GB/s before overfetch.
+- The texel cache and the round robin do not keep the other contexts'
+  writeback rate with an offender beside them. With a DECERR or thrashing
+  context running, the compare stage stalls on display passes in about 75%
+  of cycles, so the scheduler's issue queue is full and writeback quads
+  cannot enter (`top_be_decerr`, `top_be_thrash`). A context that keeps
+  its turn while it waits for its own retires also idles the walker.
+- Limited real-time contexts still starve an unlimited one at the top
+  level (`top_iso_mshr_reserve`, which stops when a limited pass waits at
+  the MSHR reserve at a frame start), a context limited to 200 bytes/us
+  never shows its fill colour while its eye underruns
+  (`top_lead_floor_limited`), an ID share of one underruns beside four idle
+  real-time contexts (`top_iso_id_share`), and a warm frame after passes
+  of up to 12 misses still reads 44 bursts (`top_iso_many_misses`).
+- The fourth review in `doc/design_review.rst` found open faults in the
+  newest rules: a best-effort quad that deadlocks on its own pins with a
+  two-way mask, any context's binding commit holding the eye's pose
+  commits until the frame commit, a started best-effort quad that holds
+  the output while its reads wait on a slow bucket, best-effort misses
+  taking the MSHR reserve, a limited pass of one eye blocking the other
+  eye, and a writeback quad issued before an owner change that gets no
+  mesh rows.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
@@ -244,7 +270,8 @@ listed in `dv/known_failures.list`.
 
   `make synth` lists every such output bit from the linked netlist, and
   the worst path out of each unit, once it completes.
-- Of the 29 mutants in `dv/mutants.tsv`, 25 are killed by tests, rows 7,
+- The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
+  has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
   copies with two reads per ID list and per context queue), and row 5 is
   waived with the reason in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
@@ -252,12 +279,10 @@ listed in `dv/known_failures.list`.
   rewritten, row 30 left it when the filter's blend stages stopped
   carrying a layer past its last blend, and rows 31 to 33 were drawn for
   the mesh unit.
-- The top-level checks can read `UNDERRUN_CNT` one above the sink's count
-  of fill beats when underruns continue to the end of a run, which adds an
-  error only to runs that already fail on underruns.
 - `make formal` proves the context reset drain bound and the MSHR fill
   ownership by k-induction, and the read master's routing (10 cycles) and
-  the display row pair grant (16 walker steps) by bounded checks only.
+  the display row pair grant (20 cycles from reset, a bound of 12 walker
+  steps) by bounded checks only.
 - `make coverage` is not part of CI, because no whole run of it has
   completed, so the figures for RTL lines, branches and cover points
   against the 90% target are unmeasured.
