@@ -207,7 +207,8 @@ listed in `dv/known_failures.list`.
   `make target1_mesh`).
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
-  delays display slots. Each vertex row is read twice, once by each slice
+  delays display slots and both eyes underrun while its job runs
+  (`top_mesh_be_slow`). Each vertex row is read twice, once by each slice
   that uses it. A design that kept each row for the next slice and set
   writeback quads aside in the mesh stage was withdrawn.
 - Open faults of the third review in `doc/design_review.rst`: an ID share
