@@ -72,7 +72,7 @@ cache has a testbench of its own.
 | --- | --- |
 | APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`, `top_iso_irq`) |
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
-| A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, unit-tested (`csr_commit`); no top-level mode-switch test yet |
+| A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, tested (`csr_commit`, `top_warp_mode_commit`) |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
@@ -102,14 +102,14 @@ target is named:
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 51,459 and 51,322 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
-| Read bandwidth at the target 1 load | none stated | 5.87 GB/s | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 49,622 and 49,066 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
+| Read bandwidth at the target 1 load | none stated | 5.88 GB/s | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1469, 0.2854, 0.5677 | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1443, 0.2886, 0.5671 | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1453, 0.2886, 0.5661, with 8,743 underrun beats (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1443, 0.2866, 0.5692, with 8,743 underrun beats (known issue) | `top_be_shares_slow_writes` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
@@ -174,24 +174,23 @@ listed in `dv/known_failures.list`.
   eyes underrun (`top_target1_short`, `make target1`). Sharing the 128
   MSHRs across the banks and giving each real-time context a share of the
   lendable read IDs lowered the underrun beats of `top_target1_short` from
-  72,574 to 51,459 of 138,240 on eye 0, and the isolation fixes of the
-  cache to 49,836 (49,417 on eye 1). The `make target1` figures were
+  72,574 to 51,459 of 138,240 on eye 0, and the merged isolation fixes to
+  49,622 (49,066 on eye 1). The `make target1` figures were
   measured before that change and have not been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   1431 bytes/us, held by its outstanding cap of 32 reads, and its eye
-  underruns in 137,636 beats of two frames (`top_lead_floor`). The test
+  underruns in 68,838 and 68,814 beats of two frames (`top_lead_floor`). The test
   counts why the compare stage does not take a pass. The largest cause is
   that context's passes waiting at its MSHR cap (64,266 of 219,904
   cycles), and the eye is below the lead floor in only 102,610 of them,
   so the lead-floor fill rarely starts and its pixels come too late.
 - The displays underrun while best-effort writeback runs in the target 4
-  runs (`top_be_shares`, `top_be_decerr`, `top_be_thrash`) and in
-  `top_wb_errors` and the `top_weak_*` runs. Giving the filter separate
-  display and writeback output buffers and keeping staging entries from
-  issue left the figures of `top_wb_errors`, `top_weak_bresp_hold` and
-  `top_weak_wq_share` without the slow context unchanged, and the 32
-  beats of `top_wb_errors` fall in a frame in which no writeback job
-  runs, so the cause is not on the write side and is not yet found.
+  runs (`top_be_shares`, `top_be_decerr`, `top_be_thrash`) and in the
+  `top_weak_*` runs. Giving the filter separate display and writeback
+  output buffers and keeping staging entries from issue left the figures
+  of `top_weak_bresp_hold` and `top_weak_wq_share` without the slow
+  context unchanged, so the cause is not on the write side and is not yet
+  found. `top_wb_errors` passes on the merged design.
   `top_be_shares_slow_writes`, with every write response 400 cycles late,
   underruns by exactly the 8,743 beats of `top_be_shares`. Their figures
   are in `dv/known_failures.list`.
