@@ -198,8 +198,10 @@ listed in `dv/known_failures.list`.
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
   cap of 32. The other contexts' write bursts therefore move by -7.52%
-  (`top_weak_bresp_hold`, `top_wb_hold_release`) and -14.99%
-  (`top_weak_wq_share`) against the 5% bound of those tests.
+  (`top_weak_bresp_hold`, `top_wb_hold_release`) and -13.82%
+  (`top_weak_wq_share`) against the 5% bound of those tests. At the load
+  of `top_weak_wb_latency` the weight-4 context owes at most 36 write
+  responses, so that test no longer reaches the cap it was written for.
 - With mesh-mode base layers at the target 1 load, frame 1 reaches the
   line FIFO after its scan begins, so nearly every beat is underrun fill
   and the writeback contexts write nothing (`top_target1_mesh_short`,
