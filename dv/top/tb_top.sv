@@ -554,6 +554,7 @@ module tb_top;
   `include "tests_mesh.svh"
   `include "tests_corner.svh"
   `include "tests_weak.svh"
+  `include "tests_group.svh"
 
   // ---------------------------------------------------------------------------
   // test selection
@@ -580,6 +581,8 @@ module tb_top;
     found = 1'b0;
 `ifdef SLR_TB_ISO
     run_iso_test(test_name, found);
+`elsif SLR_TB_GROUP
+    run_group_test(test_name, found);
 `elsif SLR_TB_EDGE
     run_corner_test(test_name, found);
     if (!found) run_weak_test(test_name, found);

@@ -1,0 +1,2 @@
++define+SLR_TB_GROUP
+-F tb.f
