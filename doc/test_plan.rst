@@ -419,6 +419,25 @@ Top-level tests
        context reset with a row pair partly staged, binding commits beside
        a held writeback job (see below)
 
+   * - ``top_group_width48``, ``top_group_width64``,
+       ``top_group_width80``
+     - panels 48, 64 and 80 pixels wide with homography-only, mesh-mode
+       and YUV layers that reach the right edge (see below)
+   * - ``top_group_mix``
+     - a YUV, a mesh-mode and a homography-only layer over the same pixels
+       of one eye
+   * - ``top_group_rects``
+     - rectangles that start and end at every column of a group of six, on
+       both layers of two-layer eyes, with odd and even start rows
+   * - ``top_group_sbs``
+     - side-by-side layout with the layers of ``top_group_mix`` on eye 0
+       and two layers of odd rectangles on eye 1
+   * - ``top_group_wb``
+     - writeback at every scale in RGBA8 and RGB10A2 of an eye 80 pixels
+       wide with YUV, mesh-mode and homography-only layers
+   * - ``top_start_underrun``
+     - underrun beats of every frame from a cold start (see below)
+
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
 where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
@@ -613,6 +632,87 @@ most 0.125. The test also fails on an underrun beat in either window of
 no quad of context 5 needs two passes, and when context 5 reads nothing
 or more than its bucket allows.
 
+
+Groups of six columns
+~~~~~~~~~~~~~~~~~~~~~
+
+The walker may sample a homography-only layer in groups of 6 x 2 pixels
+(three quads) per slot, a mesh-mode layer one quad per slot and a YUV
+layer one slot per plane. The pixels at the ports do not depend on the
+grouping, so the ``top_group_*`` tests compare every pixel of the display
+outputs, and of each writeback image in ``top_group_wb``, with the
+bit-exact model at 0 LSB, with the three scoreboards running. Every frame
+is compared, the cold one included, whose fill beats are skipped, and a
+frame after the cold one must not contain an underrun beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Panel
+     - Layers and rectangles
+   * - ``top_group_width48``, ``top_group_width64``,
+       ``top_group_width80``
+     - 48, 64 or 80 x 48 pixels (widths of 0, 4 and 2 modulo 6), two
+       panels
+     - eye 0: a full-panel RGBA8 layer, an RGB10A2 layer from (13, 7) to
+       the right edge, and an RGBA8 layer from the last five columns to
+       x1 = 4095. Eye 1: a full-panel mesh-mode layer, a YUV layer over the
+       last 23 columns and a translucent RGBA8 layer from (1, 1) to the
+       right edge
+   * - ``top_group_mix``
+     - 80 x 64, eye 0 only
+     - YUV (layer 0), translucent mesh-mode RGBA8 (layer 1) and
+       translucent homography-only RGB10A2 (layer 2), all in the rectangle
+       (5, 3) to (75, 61)
+   * - ``top_group_rects``
+     - 64 x 48, two panels
+     - nine rounds of four rectangles, one on each layer of each eye, so
+       that the 36 pairs of x0 mod 6 and x1 mod 6 each occur once. Layer 0
+       runs from 6 + i to 54 + j and layer 1 from 18 + i to 36 + j. Start
+       rows 3 to 16 differ in parity between the eyes in every round. The
+       second frame after each commit is checked.
+   * - ``top_group_sbs``
+     - 80 x 48 per eye, side by side
+     - eye 0 as ``top_group_mix`` in (5, 3) to (75, 45), with co-sited
+       chroma. Eye 1 has an opaque layer in (7, 5) to (71, 43) and a
+       translucent layer in (20, 9) to (80, 48)
+   * - ``top_group_wb``
+     - 80 x 80, eye 0 only
+     - the layers of ``top_group_mix`` in (9, 7) to (71, 61) and a
+       protected band of a secure context from (31, 0) to (80, 13), black
+       on the display and in the images. Eight jobs of a non-secure
+       best-effort context
+       write scales 1 to 1/8 in both formats, at images 80, 40, 20 and 10
+       pixels wide, so no scale below 1 gives a width that is a multiple
+       of 6 or 16. Each image and its guard words are compared with the
+       model.
+
+The specification allows only panel widths that are multiples of 16, so
+these three widths replace the widths that are not multiples of 16 once
+planned for the right-edge cases. At scale 1 a writeback image is as wide
+as the panel and therefore always a multiple of 16.
+
+Start-up underruns
+~~~~~~~~~~~~~~~~~~
+
+After ``CTRL.ENGINE_EN`` is set, a frame whose scan began before the
+enable may be filled. Every frame whose scan starts after the enable must
+contain no underrun beat at a load that the engine sustains, and the cold
+first frame is no exception.
+
+``top_start_underrun`` runs the display of ``top_be_shares`` without
+best-effort work: 128 x 128 panels, one RGBA8 layer of 160 x 160 texels
+per eye from context 0, rotated by 5 degrees on eye 0 and -5 degrees on
+eye 1, and sinks that drain 173 beats per 256 cycles with a horizontal
+blank of 192 cycles and a vertical blank of 576. The engine is enabled
+after the setup is written, and four frames of each output are recorded.
+The testbench takes the cycle of each frame's first beat at the port and
+counts the fill beats of each frame, and it prints both per frame. The
+sink waits for the first beat of a frame, so every frame in this test
+starts after the enable. The test fails on any fill beat in such a
+frame, and on any frame that differs from the model outside its fill
+beats.
 
 Shared MSHRs, read IDs and writeback state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -188,7 +188,7 @@
     pose_write(.eye(RIGHT), .h(h), .layer(2), .x0(1), .y0(1), .x1(width), .y1(HEIGHT - 1));
 
     run_frames(3, .hz(60));
-    group_check_last(2);
+    group_check_last(3);
   endtask
 
   // YUV, mesh-mode and homography-only layers over the same pixels of one eye
@@ -202,7 +202,7 @@
     ctx_open(1, .ways(8'b1111_0000), .sid(8'h23), .prot(NONSECURE), .out_cap(48));
     group_mix_eye(LEFT, 0, 1, 0, rect);
     run_frames(3, .hz(60));
-    group_check_last(2);
+    group_check_last(3);
   endtask
 
   // Every pair of start and end columns within a group of six, four pairs per
@@ -260,11 +260,12 @@
     group_rect(RIGHT, 1, 20, 9, 80, 48);
     env.pose_commit(RIGHT);
     run_frames(3, .hz(60));
-    group_check_last(2);
+    group_check_last(3);
   endtask
 
   // Writeback at every scale and both formats of an eye 80 pixels wide, so
-  // the image is 80, 40, 20 and 10 pixels wide
+  // the image is 80, 40, 20 and 10 pixels wide. The jobs and the display are
+  // not secure, so the band shows black in both.
   task automatic test_group_wb();
     hmat_t h;
     localparam int SIZE = 80;
@@ -275,14 +276,15 @@
     panel_setup(SIZE, SIZE);
     env.bg_color(LEFT, pix_word(40, 80, 120));
     env.yuv_setup(GROUP_BT709, 64, 512, 1'b0, 1'b0);
-    ctx_open(0, .ways(8'b0000_1111), .sid(8'h29), .prot(NONSECURE), .out_cap(64));
+    ctx_open(0, .ways(8'b0000_0111), .sid(8'h29), .prot(NONSECURE), .out_cap(64));
+    ctx_open(1, .ways(8'b0000_1000), .sid(8'h2A), .prot(SECURE), .out_cap(32));
     wb_job_ctx(2, 8'h72, NONSECURE);
     group_mix_eye(LEFT, 0, 0, 0, rect);
 
-    // opaque band along the top right
+    // protected band of a secure context along the top right
     env.fill_texture(RGBA8, group_tex(8), pitch, tex_w, tex_w, 0);
-    layer_bind(0, .eye(LEFT), .layer(3), .fmt(RGBA8), .base(group_tex(8)), .pitch(pitch),
-               .w(tex_w), .h(tex_w), .border(32'hFF30_6090));
+    layer_bind(1, .eye(LEFT), .layer(3), .fmt(RGBA8), .base(group_tex(8)), .pitch(pitch),
+               .w(tex_w), .h(tex_w), .protect(1'b1), .border(32'hFF30_6090));
     make_homography(h, 5.0, 1.1, SIZE / 2.0, SIZE / 2.0, tex_w / 2.0, tex_w / 2.0);
     pose_write(.eye(LEFT), .h(h), .layer(3), .x0(31), .y0(0), .x1(SIZE), .y1(13));
     run_frames(1, .hz(60));
@@ -310,7 +312,7 @@
     end
 
     run_frames(2);
-    group_check_last(1);
+    group_check_last(2);
   endtask
 
   // Both eyes start cold at a load the engine sustains, with no best-effort
@@ -356,10 +358,13 @@
       for (int f = 0; f < FRAMES; f++) begin
         int unsigned seen[];
         bit after = group_scan_start[e][f] > enable_cycle;
-        $display("output %0d frame %0d: scan starts %0d cycles %s ENGINE_EN, %0d underrun beats",
-                 e, f, after ? group_scan_start[e][f] - enable_cycle :
-                 enable_cycle - group_scan_start[e][f], after ? "after" : "before",
-                 group_fill[e][f]);
+        if (after) begin
+          $display("output %0d frame %0d: scan starts %0d cycles after ENGINE_EN, %0d underrun beats",
+                   e, f, group_scan_start[e][f] - enable_cycle, group_fill[e][f]);
+        end else begin
+          $display("output %0d frame %0d: scan starts %0d cycles before ENGINE_EN, %0d underrun beats",
+                   e, f, enable_cycle - group_scan_start[e][f], group_fill[e][f]);
+        end
         env.checks_done++;
         if (after && group_fill[e][f] != 0) begin
           late_frames++;
