@@ -276,8 +276,8 @@
     panel_setup(SIZE, SIZE);
     env.bg_color(LEFT, pix_word(40, 80, 120));
     env.yuv_setup(GROUP_BT709, 64, 512, 1'b0, 1'b0);
-    ctx_open(0, .ways(8'b0000_0111), .sid(8'h29), .prot(NONSECURE), .out_cap(64));
-    ctx_open(1, .ways(8'b0000_1000), .sid(8'h2A), .prot(SECURE), .out_cap(32));
+    ctx_open(0, .ways(8'b0000_0011), .sid(8'h29), .prot(NONSECURE), .out_cap(64));
+    ctx_open(1, .ways(8'b0000_1100), .sid(8'h2A), .prot(SECURE), .out_cap(32));
     wb_job_ctx(2, 8'h72, NONSECURE);
     group_mix_eye(LEFT, 0, 0, 0, rect);
 
@@ -315,6 +315,38 @@
     group_check_last(2);
   endtask
 
+  // Report and check one frame of the start-up test as soon as it is out,
+  // because the sink keeps only the last four.
+  task automatic group_start_frame(input int eye, input int frame, input longint unsigned enable_cycle,
+                                   input int unsigned exp_pix[], input bit exp_prot[],
+                                   inout int late_frames);
+    int unsigned seen[];
+    bit after;
+    if (group_scan_start[eye].size() <= frame) begin
+      env.check_fail($sformatf("output %0d frame %0d has no first beat", eye, frame));
+      return;
+    end
+    after = group_scan_start[eye][frame] > enable_cycle;
+    if (after) begin
+      $display("output %0d frame %0d: scan starts %0d cycles after ENGINE_EN, %0d underrun beats",
+               eye, frame, group_scan_start[eye][frame] - enable_cycle, group_fill[eye][frame]);
+    end else begin
+      $display("output %0d frame %0d: scan starts %0d cycles before ENGINE_EN, %0d underrun beats",
+               eye, frame, enable_cycle - group_scan_start[eye][frame], group_fill[eye][frame]);
+    end
+    env.checks_done++;
+    if (after && group_fill[eye][frame] != 0) begin
+      late_frames++;
+      env.check_fail($sformatf("output %0d frame %0d began after the enable and has %0d underrun beats",
+                               eye, frame, group_fill[eye][frame]));
+    end
+    if (!((eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen))) begin
+      env.check_fail($sformatf("output %0d frame %0d is not held by the sink", eye, frame));
+      return;
+    end
+    void'(env.compare_frame(eye, frame, seen, exp_pix, exp_prot, TOL, 0, -1, 1'b0, 1'b1));
+  endtask
+
   // Both eyes start cold at a load the engine sustains, with no best-effort
   // work. Every frame whose scan starts after ENGINE_EN is set must arrive
   // without an underrun beat, the first frame included.
@@ -323,6 +355,9 @@
     localparam int FRAMES = 4;
     longint unsigned enable_cycle;
     int late_frames = 0;
+    int checked[2] = '{0, 0};
+    int unsigned exp_pix[2][];
+    bit exp_prot[2][];
     watchdog_cycles = 600_000;
     panel_setup(128, 128);
     env.bg_color(LEFT, pix_word(40, 80, 120));
@@ -336,6 +371,9 @@
       pose_write(.eye(eye_e'(e)), .h(h));
     end
     sink_timing(173, 192, 576);
+    for (int e = 0; e < 2; e++) begin
+      env.render(e, env.active_cfg[e], exp_pix[e], exp_prot[e]);
+    end
 
     // enable once the setup has been written
     apb_flush();
@@ -343,39 +381,15 @@
     apb_flush();
     enable_cycle = cycle;
     note($sformatf("ENGINE_EN set by cycle %0d", enable_cycle));
-    run_frames(FRAMES);
 
-    // fill beats and model check of every frame
-    for (int e = 0; e < 2; e++) begin
-      int unsigned exp_pix[];
-      bit exp_prot[];
-      env.render(e, env.active_cfg[e], exp_pix, exp_prot);
-      if (group_scan_start[e].size() < FRAMES) begin
-        env.check_fail($sformatf("output %0d started %0d frames, expected %0d", e,
-                                 group_scan_start[e].size(), FRAMES));
-        continue;
-      end
-      for (int f = 0; f < FRAMES; f++) begin
-        int unsigned seen[];
-        bit after = group_scan_start[e][f] > enable_cycle;
-        if (after) begin
-          $display("output %0d frame %0d: scan starts %0d cycles after ENGINE_EN, %0d underrun beats",
-                   e, f, group_scan_start[e][f] - enable_cycle, group_fill[e][f]);
-        end else begin
-          $display("output %0d frame %0d: scan starts %0d cycles before ENGINE_EN, %0d underrun beats",
-                   e, f, enable_cycle - group_scan_start[e][f], group_fill[e][f]);
+    // check each frame of both outputs as it ends
+    while (checked[0] < FRAMES || checked[1] < FRAMES) begin
+      @(posedge clk);
+      for (int e = 0; e < 2; e++) begin
+        if (checked[e] < FRAMES && frames_of(e) > checked[e]) begin
+          group_start_frame(e, checked[e], enable_cycle, exp_pix[e], exp_prot[e], late_frames);
+          checked[e]++;
         end
-        env.checks_done++;
-        if (after && group_fill[e][f] != 0) begin
-          late_frames++;
-          env.check_fail($sformatf("output %0d frame %0d began after the enable and has %0d underrun beats",
-                                   e, f, group_fill[e][f]));
-        end
-        if (!((e == 0) ? sink0.get_frame(f, seen) : sink1.get_frame(f, seen))) begin
-          env.check_fail($sformatf("output %0d frame %0d is not held by the sink", e, f));
-          continue;
-        end
-        void'(env.compare_frame(e, f, seen, exp_pix, exp_prot, TOL, 0, -1, 1'b0, 1'b1));
       end
     end
     note($sformatf("%0d frames with underrun beats after the enable (bound 0)", late_frames));
