@@ -641,9 +641,11 @@ The walker may sample a homography-only layer in groups of 6 x 2 pixels
 layer one slot per plane. The pixels at the ports do not depend on the
 grouping, so the ``top_group_*`` tests compare every pixel of the display
 outputs, and of each writeback image in ``top_group_wb``, with the
-bit-exact model at 0 LSB, with the three scoreboards running. Every frame
-is compared, the cold one included, whose fill beats are skipped, and a
-frame after the cold one must not contain an underrun beat.
+bit-exact model at 0 LSB, with the three scoreboards running. Unless the
+table says otherwise, every frame is compared, including the cold one, in
+which fill beats are skipped. A frame after the cold one must not contain
+an underrun beat. The sinks drain at the pixel rate of a 2250 x 2250
+raster at 60 Hz, and at 120 Hz in ``top_group_rects``.
 
 .. list-table::
    :header-rows: 1
@@ -668,10 +670,11 @@ frame after the cold one must not contain an underrun beat.
    * - ``top_group_rects``
      - 64 x 48, two panels
      - nine rounds of four rectangles, one on each layer of each eye, so
-       that the 36 pairs of x0 mod 6 and x1 mod 6 each occur once. Layer 0
-       runs from 6 + i to 54 + j and layer 1 from 18 + i to 36 + j. Start
-       rows 3 to 16 differ in parity between the eyes in every round. The
-       second frame after each commit is checked.
+       that the 36 pairs of x0 mod 6 and x1 mod 6 each occur once and half
+       the start columns are odd. Layer 0 runs from 6 + i to 54 + j and
+       layer 1 from 18 + i to 36 + j. Start rows 3 to 16 differ in parity
+       between the eyes in every round. Only the second frame after each
+       commit is compared.
    * - ``top_group_sbs``
      - 80 x 48 per eye, side by side
      - eye 0 as ``top_group_mix`` in (5, 3) to (75, 45), with co-sited
@@ -682,11 +685,10 @@ frame after the cold one must not contain an underrun beat.
      - the layers of ``top_group_mix`` in (9, 7) to (71, 61) and a
        protected band of a secure context from (31, 0) to (80, 13), black
        on the display and in the images. Eight jobs of a non-secure
-       best-effort context
-       write scales 1 to 1/8 in both formats, at images 80, 40, 20 and 10
-       pixels wide, so no scale below 1 gives a width that is a multiple
-       of 6 or 16. Each image and its guard words are compared with the
-       model.
+       best-effort context write scales 1 to 1/8 in both formats, at
+       images 80, 40, 20 and 10 pixels wide, so no scale below 1 gives a
+       width that is a multiple of 6 or 16. Each image and its guard words
+       are compared with the model, and the display after the jobs.
 
 The specification allows only panel widths that are multiples of 16, so
 these three widths replace the widths that are not multiples of 16 once

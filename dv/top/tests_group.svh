@@ -128,6 +128,23 @@
     end
   endtask
 
+  // No frame after the cold one may carry fill, including frames not compared.
+  task automatic group_check_fill();
+    for (int e = 0; e < 2; e++) begin
+      int late = 0;
+      for (int f = 1; f < group_fill[e].size(); f++) begin
+        late += group_fill[e][f];
+      end
+      note($sformatf("output %0d: %0d frames, %0d underrun beats after the cold frame", e,
+                     group_fill[e].size(), late));
+      env.checks_done++;
+      if (late != 0) begin
+        env.check_fail($sformatf("output %0d sent %0d underrun beats after the cold frame", e,
+                                 late));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // tests
 
@@ -189,6 +206,7 @@
 
     run_frames(3, .hz(60));
     group_check_last(3);
+    group_check_fill();
   endtask
 
   // YUV, mesh-mode and homography-only layers over the same pixels of one eye
@@ -203,6 +221,7 @@
     group_mix_eye(LEFT, 0, 1, 0, rect);
     run_frames(3, .hz(60));
     group_check_last(3);
+    group_check_fill();
   endtask
 
   // Every pair of start and end columns within a group of six, four pairs per
@@ -240,6 +259,7 @@
       run_frames(2);
       group_check_last(1);
     end
+    group_check_fill();
   endtask
 
   // Side-by-side layout with the three warp kinds on eye 0 and odd
@@ -261,6 +281,7 @@
     env.pose_commit(RIGHT);
     run_frames(3, .hz(60));
     group_check_last(3);
+    group_check_fill();
   endtask
 
   // Writeback at every scale and both formats of an eye 80 pixels wide, so
@@ -313,6 +334,7 @@
 
     run_frames(2);
     group_check_last(2);
+    group_check_fill();
   endtask
 
   // Report and check one frame of the start-up test as soon as it is out,
