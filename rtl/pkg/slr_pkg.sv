@@ -13,6 +13,11 @@ package slr_pkg;
   localparam int NUM_TAPS = 4;
   localparam int NUM_TEXELS = NUM_SAMPLES * NUM_TAPS;
 
+  // group: three quads side by side, 6x2 pixels
+  localparam int GROUP_QUADS = 3;
+  localparam int GROUP_PIX = GROUP_QUADS * NUM_PIX;
+  localparam int GROUP_WIDTH = 2 * GROUP_QUADS;
+
   localparam int CTX_W = 3;
   localparam int ADDR_W = 40;
   localparam int COORD_W = 12;
@@ -206,28 +211,33 @@ package slr_pkg;
   typedef bind_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] bind_set_t;
   typedef pose_t [NUM_EYES-1:0][SET_BANKS-1:0][NUM_LAYERS-1:0] pose_set_t;
 
-  // slot: one quad sampled from one layer
+  // Slot: one layer over one group. A group slot samples the 12 pixels of
+  // the group at one position each (sample i is pixel i), and a quad slot
+  // samples the three channels of one quad (sample 3p + c). Pixel 4q + p of
+  // the group is pixel p of quad q, and quad q starts at column x + 2q.
   typedef struct packed {
-    logic               be;
-    logic               eye;
-    logic [COORD_W-1:0] x;
-    logic [COORD_W-1:0] y;
-    logic [1:0]         layer;
-    logic               plane;
-    logic               bg;
-    logic               fill;
-    logic               released;
-    logic [NUM_PIX-1:0] mask;
-    logic [CTX_W-1:0]   ctx;
-    logic [1:0]         scale;
-    logic [TAG_W-1:0]   tag;
-    logic               first;
-    logic               last;
+    logic                 be;
+    logic                 eye;
+    logic [COORD_W-1:0]   x;
+    logic [COORD_W-1:0]   y;
+    logic [1:0]           layer;
+    logic                 plane;
+    logic                 group;
+    logic [1:0]           quad;
+    logic                 bg;
+    logic                 fill;
+    logic                 released;
+    logic [GROUP_PIX-1:0] mask;
+    logic [CTX_W-1:0]     ctx;
+    logic [1:0]           scale;
+    logic [TAG_W-1:0]     tag;
+    logic                 first;
+    logic                 last;
     logic [SET_BANK_W-1:0] pose_bank;
     logic [SET_BANK_W-1:0] bind_bank;
-    logic               sof;
-    logic               eol;
-    logic               eof;
+    logic                 sof;
+    logic                 eol;
+    logic                 eof;
   } slot_t;
 
   // A slot that reads counts toward its context's busy.
