@@ -215,6 +215,8 @@ package slr_pkg;
   // the group at one position each (sample i is pixel i), and a quad slot
   // samples the three channels of one quad (sample 3p + c). Pixel 4q + p of
   // the group is pixel p of quad q, and quad q starts at column x + 2q.
+  // Every slot of a group carries the same live_quads, the quads that leave
+  // the filter; first and last mark the group's first and last slots.
   typedef struct packed {
     logic                 be;
     logic                 eye;
@@ -224,6 +226,7 @@ package slr_pkg;
     logic                 plane;
     logic                 group;
     logic [1:0]           quad;
+    logic [GROUP_QUADS-1:0] live_quads;
     logic                 bg;
     logic                 fill;
     logic                 released;
