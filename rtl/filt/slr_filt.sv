@@ -26,6 +26,7 @@ module slr_filt
 );
 
   logic advance;
+  logic advance_front;
   logic out_ready;
   logic rt_skid_ready;
   logic rt_skid_valid;
@@ -70,20 +71,31 @@ module slr_filt
   logic diff_valid_r;
   side_t diff_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] diff_filt_r;
-  logic [NUM_SAMPLES-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
+  logic [GROUP_CHAN-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
 
   logic conv_valid_r;
   side_t conv_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
-  logic [NUM_SAMPLES-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
+  logic [GROUP_CHAN-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
 
   logic rec_valid_r;
   slot_rec_t rec_r;
 
-  layer_t [NUM_LAYERS-1:0] coll_r;
-  logic [2:0] coll_count_r;
-  logic [NUM_PIX-1:0] coll_protect_r;
-  logic [2:0] coll_flags_r;
+  logic [NUM_LAYERS-1:0][GROUP_PIX-1:0] coll_mask_r;
+  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_color_r;
+  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_alpha_r;
+  group_hdr_t coll_hdr_r;
+  logic [GROUP_PIX-1:0] coll_protect_r;
+  logic coll_done_r;
+
+  layer_t [NUM_LAYERS-1:0] ser_r;
+  group_hdr_t ser_hdr_r;
+  logic [GROUP_PIX-1:0] ser_protect_r;
+  logic [GROUP_QUADS-1:0] ser_left_r;
+  logic ser_one_left;
+  logic ser_load;
+  logic emit;
+  logic [QUAD_W-1:0] emit_quad;
 
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t comp_r[COMP_STAGES+1];
@@ -93,11 +105,26 @@ module slr_filt
   // short path.
   assign out_ready = comp_r[COMP_STAGES].hdr.be ? be_skid_ready : rt_skid_ready;
   assign advance = !comp_valid_r[COMP_STAGES] || out_ready;
-  assign o_in_ready = advance && i_rst_n;
+
+  // Hold the slot path while a finished group waits for the serializer. The
+  // next group may collect while the serializer sends its last quad.
+  assign ser_one_left = (ser_left_r & (ser_left_r - 1'b1)) == '0;
+  assign ser_load = advance && coll_done_r && ser_one_left;
+  assign advance_front = advance && (!coll_done_r || ser_one_left);
+  assign o_in_ready = advance_front && i_rst_n;
 
   // retire each slot as it is taken
   assign o_retire_valid = i_in_valid && o_in_ready;
   assign o_retire = i_in.slot;
+
+  // pick the next live quad
+  assign emit = advance && (ser_left_r != '0);
+  always_comb begin
+    emit_quad = '0;
+    for (int q = GROUP_QUADS - 1; q >= 0; q--) begin
+      if (ser_left_r[q]) emit_quad = QUAD_W'(q);
+    end
+  end
 
   // valid pipeline
   always_ff @(posedge i_clk) begin
@@ -111,8 +138,7 @@ module slr_filt
       diff_valid_r <= 1'b0;
       conv_valid_r <= 1'b0;
       rec_valid_r <= 1'b0;
-      comp_valid_r <= '0;
-    end else if (advance) begin
+    end else if (advance_front) begin
       in_valid_r <= i_in_valid;
       tap_valid_r <= in_valid_r;
       hprod_valid_r <= tap_valid_r;
@@ -122,20 +148,27 @@ module slr_filt
       diff_valid_r <= filt_valid_r;
       conv_valid_r <= diff_valid_r;
       rec_valid_r <= conv_valid_r;
-      comp_valid_r <= {comp_valid_r[COMP_STAGES-1:0], rec_valid_r && rec_r.side.slot.last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_valid_r <= '0;
+    end else if (advance) begin
+      comp_valid_r <= {comp_valid_r[COMP_STAGES-1:0], emit};
     end
   end
 
   // capture input
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       in_r <= i_in;
     end
   end
 
   // unpack texels and substitute border or fill colour
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       /* verilator lint_off UNUSEDSIGNAL */
       bind_t    binding;
       ctx_cfg_t ctx;
@@ -167,12 +200,14 @@ module slr_filt
         tap_wgt_r[s].y0 <= WGT_W'(WGT_ONE) - WGT_W'(in_r.info[s].fy);
         tap_wgt_r[s].y1 <= WGT_W'(in_r.info[s].fy);
         for (int k = 0; k < NUM_TAPS; k++) begin
+          chan_t [NUM_LANES-1:0] lanes;
           if (use_fill || in_r.info[s].border || in_r.info[s].outside[k]) begin
-            tap_r[s][LANE_COLOR][k] <= subst[s%NUM_CHAN];
-            tap_r[s][LANE_ALPHA][k] <= subst[CHAN_A];
+            lanes = spread(subst, in_r.slot.group, s % NUM_CHAN);
           end else begin
-            {tap_r[s][LANE_ALPHA][k], tap_r[s][LANE_COLOR][k]} <=
-                unpack(binding.fmt, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
+            lanes = unpack(binding.fmt, in_r.slot.group, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
+          end
+          for (int l = 0; l < NUM_LANES; l++) begin
+            tap_r[s][l][k] <= lanes[l];
           end
         end
       end
@@ -181,7 +216,7 @@ module slr_filt
 
   // horizontal products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       hprod_side_r <= tap_side_r;
       hprod_wgt_r  <= tap_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
@@ -198,7 +233,7 @@ module slr_filt
 
   // horizontal sums per tap row
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       hsum_side_r <= hprod_side_r;
       hsum_wgt_r  <= hprod_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
@@ -212,7 +247,7 @@ module slr_filt
 
   // vertical products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       vprod_side_r <= hsum_side_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
@@ -225,7 +260,7 @@ module slr_filt
 
   // round to four fraction bits
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       filt_side_r <= vprod_side_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
@@ -238,10 +273,10 @@ module slr_filt
     end
   end
 
-  // Hold the luma of a YUV quad until its chroma slot reaches the matrix. The
-  // chroma slot always follows the luma slot of its quad directly.
+  // Hold the luma of a YUV layer until its chroma slot reaches the matrix. The
+  // chroma slot always follows its luma slot directly.
   always_ff @(posedge i_clk) begin
-    if (advance && filt_valid_r && filt_side_r.yuv_luma) begin
+    if (advance_front && filt_valid_r && filt_side_r.yuv_luma) begin
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         luma_r[s] <= filt_r[s][LANE_COLOR];
       end
@@ -249,9 +284,11 @@ module slr_filt
     end
   end
 
-  // subtract the matrix offsets
+  // Subtract the matrix offsets for every channel of the group. A group slot
+  // converts pixel j from sample j, a quad slot channel c of pixel p from
+  // sample 3p + c, repeated in each quad of the group.
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       logic signed [YUV_DIFF_W-1:0] y_offset;
       logic signed [YUV_DIFF_W-1:0] c_offset;
 
@@ -263,93 +300,180 @@ module slr_filt
         diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
       end
       diff_filt_r <= filt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        diff_r[s][0] <= $signed({1'b0, luma_r[s]}) - y_offset;
-        diff_r[s][1] <= $signed({1'b0, filt_r[s][LANE_COLOR]}) - c_offset;
-        diff_r[s][2] <= $signed({1'b0, filt_r[s][LANE_ALPHA]}) - c_offset;
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          fchan_t luma;
+          fchan_t cb;
+          fchan_t cr;
+          if (filt_side_r.slot.group) begin
+            luma = luma_r[j];
+            cb   = filt_r[j][LANE_COLOR];
+            cr   = filt_r[j][LANE_ALPHA];
+          end else begin
+            luma = luma_r[NUM_CHAN*(j%NUM_PIX)+c];
+            cb   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+            cr   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
+          end
+          diff_r[NUM_CHAN*j+c][0] <= $signed({1'b0, luma}) - y_offset;
+          diff_r[NUM_CHAN*j+c][1] <= $signed({1'b0, cb}) - c_offset;
+          diff_r[NUM_CHAN*j+c][2] <= $signed({1'b0, cr}) - c_offset;
+        end
       end
     end
   end
 
   // colour matrix products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       conv_side_r <= diff_side_r;
       conv_filt_r <= diff_filt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int k = 0; k < 3; k++) begin
-          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*(s%NUM_CHAN)+k]) *
-              $signed(diff_r[s][k]);
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          for (int k = 0; k < 3; k++) begin
+            conv_prod_r[NUM_CHAN*j+c][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*c+k]) *
+                $signed(diff_r[NUM_CHAN*j+c][k]);
+          end
         end
       end
     end
   end
 
-  // final colour and alpha, protection per pixel
+  // final colour and alpha of every group channel, protection per pixel
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       layer_t color;
-      color.valid = conv_side_r.contrib;
-      color.mask  = conv_side_r.slot.mask;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        logic signed [YUV_SUM_W-1:0] sum;
-        logic signed [YUV_SUM_W-1:0] scaled;
-        sum = YUV_SUM_W'($signed(conv_prod_r[s][0])) + YUV_SUM_W'($signed(conv_prod_r[s][1])) +
-            YUV_SUM_W'($signed(conv_prod_r[s][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
-        scaled = sum >>> YUV_SHIFT;
-        if (!conv_side_r.yuv_chroma) begin
-          color.color[s] = conv_filt_r[s][LANE_COLOR];
-          color.alpha[s] = conv_filt_r[s][LANE_ALPHA];
-        end else if (conv_side_r.smp_border[s]) begin
-          color.color[s] = {conv_side_r.border[s%NUM_CHAN], FRAC_W'(0)};
-          color.alpha[s] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
-        end else begin
-          if (scaled < 0) color.color[s] = '0;
-          else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[s] = FCH_MAX;
-          else color.color[s] = {scaled[CH_W-1:0], FRAC_W'(0)};
-          color.alpha[s] = FCH_MAX;
+      color.mask = conv_side_r.slot.mask;
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          logic signed [YUV_SUM_W-1:0] sum;
+          logic signed [YUV_SUM_W-1:0] scaled;
+          fchan_t                      filt_color;
+          fchan_t                      filt_alpha;
+          logic                        border;
+          int                          ch;
+
+          ch = NUM_CHAN * j + c;
+          if (conv_side_r.slot.group) begin
+            filt_color = conv_filt_r[j][c];
+            filt_alpha = conv_filt_r[j][LANE_ALPHA];
+            border = conv_side_r.smp_border[j];
+          end else begin
+            filt_color = conv_filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+            filt_alpha = conv_filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
+            border = conv_side_r.smp_border[NUM_CHAN*(j%NUM_PIX)+c];
+          end
+
+          sum = YUV_SUM_W'($signed(conv_prod_r[ch][0])) + YUV_SUM_W'($signed(conv_prod_r[ch][1])) +
+              YUV_SUM_W'($signed(conv_prod_r[ch][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
+          scaled = sum >>> YUV_SHIFT;
+          if (!conv_side_r.yuv_chroma) begin
+            color.color[ch] = filt_color;
+            color.alpha[ch] = filt_alpha;
+          end else if (border) begin
+            color.color[ch] = {conv_side_r.border[c], FRAC_W'(0)};
+            color.alpha[ch] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
+          end else begin
+            if (scaled < 0) color.color[ch] = '0;
+            else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[ch] = FCH_MAX;
+            else color.color[ch] = {scaled[CH_W-1:0], FRAC_W'(0)};
+            color.alpha[ch] = FCH_MAX;
+          end
         end
       end
       rec_r.side  <= conv_side_r;
       rec_r.layer <= color;
-      for (int p = 0; p < NUM_PIX; p++) begin
+      for (int j = 0; j < GROUP_PIX; j++) begin
         logic nonzero;
         nonzero = 1'b0;
         for (int c = 0; c < NUM_CHAN; c++) begin
-          nonzero |= (color.color[NUM_CHAN*p+c] != '0) || (color.alpha[NUM_CHAN*p+c] != '0);
+          nonzero |= (color.color[NUM_CHAN*j+c] != '0) || (color.alpha[NUM_CHAN*j+c] != '0);
         end
-        rec_r.protect[p] <= conv_side_r.slot.mask[p]
+        rec_r.protect[j] <= conv_side_r.slot.mask[j]
                           && ((conv_side_r.contrib && conv_side_r.protect && nonzero)
                               || conv_side_r.be_protect);
       end
     end
   end
 
-  // collect the layers of a quad until its last slot
+  // Collect the layers of a group by layer number. The first slot of a group
+  // clears the masks that the previous group left.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      coll_count_r   <= '0;
-      coll_protect_r <= '0;
-      coll_flags_r   <= '0;
-    end else if (advance && rec_valid_r) begin
-      if (rec_r.side.slot.last) begin
-        coll_count_r   <= '0;
-        coll_protect_r <= '0;
-        coll_flags_r   <= '0;
-      end else begin
-        if (rec_r.layer.valid) begin
-          coll_count_r <= coll_count_r + 1'b1;
+      coll_done_r <= 1'b0;
+      coll_mask_r <= '0;
+    end else if (advance_front) begin
+      coll_done_r <= rec_valid_r && rec_r.side.slot.last;
+      if (rec_valid_r) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          logic [GROUP_PIX-1:0] kept;
+          kept = rec_r.side.slot.first ? '0 : coll_mask_r[l];
+          if (rec_r.side.contrib && (2'(l) == rec_r.side.slot.layer)) begin
+            coll_mask_r[l] <= kept | rec_r.layer.mask;
+          end else begin
+            coll_mask_r[l] <= kept;
+          end
         end
-        coll_protect_r <= coll_protect_r | rec_r.protect;
-        coll_flags_r <= coll_flags_r
-                      | {rec_r.side.slot.sof, rec_r.side.slot.eol, rec_r.side.slot.eof};
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && rec_valid_r && !rec_r.side.slot.last && rec_r.layer.valid) begin
-      coll_r[coll_count_r[1:0]] <= rec_r.layer;
+    if (advance_front && rec_valid_r) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      slot_t slot;
+      /* verilator lint_on UNUSEDSIGNAL */
+      slot = rec_r.side.slot;
+
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (rec_r.side.contrib && (2'(l) == slot.layer)) begin
+          for (int j = 0; j < GROUP_PIX; j++) begin
+            if (slot.mask[j]) begin
+              coll_color_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
+              coll_alpha_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
+            end
+          end
+        end
+      end
+
+      coll_hdr_r.be <= slot.be;
+      coll_hdr_r.eye <= slot.eye;
+      coll_hdr_r.x <= slot.x;
+      coll_hdr_r.y <= slot.y;
+      coll_hdr_r.ctx <= slot.ctx;
+      coll_hdr_r.tag <= slot.tag;
+      coll_hdr_r.scale <= slot.scale;
+      coll_hdr_r.live_quads <= slot.live_quads;
+      if (slot.first) begin
+        coll_protect_r <= rec_r.protect;
+        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <= {slot.sof, slot.eol, slot.eof};
+      end else begin
+        coll_protect_r <= coll_protect_r | rec_r.protect;
+        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <=
+            {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} | {slot.sof, slot.eol, slot.eof};
+      end
+    end
+  end
+
+  // Send the live quads of a finished group one per clock, left to right.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ser_left_r <= '0;
+    end else if (ser_load) begin
+      ser_left_r <= coll_hdr_r.live_quads;
+    end else if (emit) begin
+      ser_left_r[emit_quad] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ser_load) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        ser_r[l].mask  <= coll_mask_r[l];
+        ser_r[l].color <= coll_color_r[l];
+        ser_r[l].alpha <= coll_alpha_r[l];
+      end
+      ser_hdr_r <= coll_hdr_r;
+      ser_protect_r <= coll_protect_r;
     end
   end
 
@@ -357,14 +481,19 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance) begin
       /* verilator lint_off UNUSEDSIGNAL */
-      slot_t               slot;
+      group_hdr_t          slot;
       /* verilator lint_on UNUSEDSIGNAL */
       logic  [COORD_W-1:0] dst_width;
       logic  [COORD_W-1:0] dst_height;
       logic  [COORD_W-1:0] col_odd;
       logic  [COORD_W-1:0] row_odd;
+      logic                first_quad;
+      logic                last_quad;
 
-      slot = rec_r.side.slot;
+      slot = ser_hdr_r;
+      slot.x = ser_hdr_r.x + COORD_W'({emit_quad, 1'b0});
+      first_quad = (ser_left_r == ser_hdr_r.live_quads);
+      last_quad = ser_one_left;
       dst_width = i_glb.width >> slot.scale;
       dst_height = i_glb.height >> slot.scale;
       col_odd = {slot.x[COORD_W-1:1], 1'b1};
@@ -385,9 +514,10 @@ module slr_filt
         (col_odd < dst_width) && (slot.y < dst_height),
         (slot.x < dst_width) && (slot.y < dst_height)
       };
-      {comp_r[0].hdr.sof, comp_r[0].hdr.eol, comp_r[0].hdr.eof} <=
-        coll_flags_r | {slot.sof, slot.eol, slot.eof};
-      comp_r[0].protect <= coll_protect_r | rec_r.protect;
+      comp_r[0].hdr.sof <= slot.sof && first_quad;
+      comp_r[0].hdr.eol <= slot.eol && last_quad;
+      comp_r[0].hdr.eof <= slot.eof && last_quad;
+      comp_r[0].protect <= ser_protect_r[NUM_PIX*emit_quad+:NUM_PIX];
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
@@ -407,13 +537,7 @@ module slr_filt
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
-        if (3'(l) < coll_count_r) begin
-          pipe_r[0] <= blend_layer(coll_r[l]);
-        end else if (3'(l) == coll_count_r) begin
-          pipe_r[0] <= blend_layer(rec_r.layer);
-        end else begin
-          pipe_r[0] <= '0;
-        end
+        pipe_r[0] <= blend_layer(ser_r[l], emit_quad);
         for (int k = 1; k < DEPTH; k++) begin
           pipe_r[k] <= pipe_r[k-1];
         end
@@ -578,12 +702,16 @@ module slr_filt
     (o_be_valid && !i_be_ready) |=> (o_be_valid && $stable(
       o_be
   )));
-  a_collect_bound :
+  a_be_buffer_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_valid_r && rec_r.layer.valid) |-> (coll_count_r < 3'(NUM_LAYERS)));
-  a_quad_starts_empty :
+    (comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be) |-> be_skid_ready);
+  a_live_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_valid_r && rec_r.side.slot.first) |-> (coll_count_r == '0));
+    ser_load |-> (coll_hdr_r.live_quads != '0));
+  a_quad_slot_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rec_valid_r && !rec_r.side.slot.group) |->
+      ((rec_r.side.slot.mask & ~(GROUP_PIX'(4'hf) << (NUM_PIX * rec_r.side.slot.quad))) == '0));
   a_chroma_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.yuv_chroma) |-> !rec_r.side.slot.first);

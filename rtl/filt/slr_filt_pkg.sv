@@ -4,10 +4,13 @@ package slr_filt_pkg;
 
   import slr_pkg::*;
 
-  localparam int NUM_LANES = 2;
+  // Lanes of a filtered sample. A group slot filters R, G, B and A, and a quad
+  // slot or a YUV plane only lanes 0 and 3.
+  localparam int NUM_LANES = 4;
   localparam int LANE_COLOR = 0;
-  localparam int LANE_ALPHA = 1;
+  localparam int LANE_ALPHA = 3;
   localparam int CHAN_A = 3;
+  localparam int GROUP_CHAN = GROUP_PIX * NUM_CHAN;
 
   // bilinear filter
   localparam int WGT_W = WEIGHT_W + 1;
@@ -53,6 +56,9 @@ package slr_filt_pkg;
     logic [WGT_W-1:0] y1;
   } weight_t;
 
+  // quad and channel counts
+  localparam int QUAD_W = $clog2(GROUP_QUADS);
+
   // slot attributes carried through the filter
   typedef struct packed {
     slot_t                  slot;
@@ -65,12 +71,11 @@ package slr_filt_pkg;
     logic [NUM_SAMPLES-1:0] smp_border;
   } side_t;
 
-  // one filtered layer of a quad
+  // one filtered layer of a group, channel 3j + c for pixel j
   typedef struct packed {
-    logic                     valid;
-    logic [NUM_PIX-1:0]       mask;
-    fchan_t [NUM_SAMPLES-1:0] color;
-    fchan_t [NUM_SAMPLES-1:0] alpha;
+    logic [GROUP_PIX-1:0]    mask;
+    fchan_t [GROUP_CHAN-1:0] color;
+    fchan_t [GROUP_CHAN-1:0] alpha;
   } layer_t;
 
   // a layer ready to blend, with 16368 - alpha in place of alpha
@@ -96,10 +101,25 @@ package slr_filt_pkg;
 
   // a filtered slot on its way to the collector
   typedef struct packed {
-    side_t              side;
-    layer_t             layer;
-    logic [NUM_PIX-1:0] protect;
+    side_t                side;
+    layer_t               layer;
+    logic [GROUP_PIX-1:0] protect;
   } slot_rec_t;
+
+  // group fields that the output quads need
+  typedef struct packed {
+    logic                   be;
+    logic                   eye;
+    logic [COORD_W-1:0]     x;
+    logic [COORD_W-1:0]     y;
+    logic [CTX_W-1:0]       ctx;
+    logic [TAG_W-1:0]       tag;
+    logic [1:0]             scale;
+    logic [GROUP_QUADS-1:0] live_quads;
+    logic                   sof;
+    logic                   eol;
+    logic                   eof;
+  } group_hdr_t;
 
   // a quad on its way through the blend stages
   typedef struct packed {
@@ -116,12 +136,15 @@ package slr_filt_pkg;
     logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
   } out_rec_t;
 
-  function automatic blend_layer_t blend_layer(input layer_t layer);
+  // one quad of a group layer, ready to blend
+  function automatic blend_layer_t blend_layer(input layer_t layer, input logic [QUAD_W-1:0] quad);
     blend_layer_t b;
-    b.valid = layer.valid;
-    b.mask  = layer.mask;
-    b.color = layer.color;
-    for (int s = 0; s < NUM_SAMPLES; s++) b.transp[s] = FCH_MAX - layer.alpha[s];
+    b.mask  = layer.mask[NUM_PIX*quad+:NUM_PIX];
+    b.valid = |b.mask;
+    b.color = layer.color[NUM_SAMPLES*quad+:NUM_SAMPLES];
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      b.transp[s] = FCH_MAX - layer.alpha[NUM_SAMPLES*quad+s];
+    end
     return b;
   endfunction
 
@@ -131,25 +154,44 @@ package slr_filt_pkg;
     return c;
   endfunction
 
-  // colour or luma or Cb, alpha or Cr of one texel
-  function automatic chan_t [NUM_LANES-1:0] unpack(input fmt_e fmt, input int chan,
-                                                   input logic [TEXEL_W-1:0] texel);
+  // place a colour in the lanes of a group or quad sample
+  function automatic chan_t [NUM_LANES-1:0] spread(input rgba_t comp, input logic group,
+                                                   input int chan);
     chan_t [NUM_LANES-1:0] lane;
+    if (group) begin
+      lane = comp;
+    end else begin
+      lane = '0;
+      lane[LANE_COLOR] = comp[chan];
+      lane[LANE_ALPHA] = comp[CHAN_A];
+    end
+    return lane;
+  endfunction
+
+  // Unpack one texel into the four lanes. A group slot takes every component
+  // of its pixel, a quad slot only component chan and alpha. YUV puts luma or
+  // Cb in lane 0 and Cr in lane 3.
+  function automatic chan_t [NUM_LANES-1:0] unpack(input fmt_e fmt, input logic group,
+                                                   input int chan, input logic [TEXEL_W-1:0] texel);
+    rgba_t comp;
+    logic  whole;
+    whole = group;
     case (fmt)
       FMT_RGB10A2: begin
-        lane[LANE_COLOR] = texel[CH_W*chan+:CH_W];
-        lane[LANE_ALPHA] = {5{texel[31:30]}};
+        for (int k = 0; k < NUM_CHAN; k++) comp[k] = texel[CH_W*k+:CH_W];
+        comp[CHAN_A] = {5{texel[31:30]}};
       end
       FMT_YUV420: begin
-        lane[LANE_COLOR] = texel[15:6];
-        lane[LANE_ALPHA] = texel[31:22];
+        comp = '0;
+        comp[0] = texel[15:6];
+        comp[CHAN_A] = texel[31:22];
+        whole = 1'b1;
       end
       default: begin
-        lane[LANE_COLOR] = expand8(texel[8*chan+:8]);
-        lane[LANE_ALPHA] = expand8(texel[31:24]);
+        comp = expand_rgba8(texel);
       end
     endcase
-    return lane;
+    return spread(comp, whole, chan);
   endfunction
 
 endpackage
