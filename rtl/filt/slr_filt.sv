@@ -481,14 +481,14 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance) begin
       /* verilator lint_off UNUSEDSIGNAL */
-      group_hdr_t          slot;
+      group_hdr_t               slot;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic  [COORD_W-1:0] dst_width;
-      logic  [COORD_W-1:0] dst_height;
-      logic  [COORD_W-1:0] col_odd;
-      logic  [COORD_W-1:0] row_odd;
-      logic                first_quad;
-      logic                last_quad;
+      logic       [COORD_W-1:0] dst_width;
+      logic       [COORD_W-1:0] dst_height;
+      logic       [COORD_W-1:0] col_odd;
+      logic       [COORD_W-1:0] row_odd;
+      logic                     first_quad;
+      logic                     last_quad;
 
       slot = ser_hdr_r;
       slot.x = ser_hdr_r.x + COORD_W'({emit_quad, 1'b0});

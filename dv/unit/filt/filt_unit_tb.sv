@@ -5,8 +5,10 @@ module filt_unit_tb;
   import slr_pkg::*;
 
   localparam int NUM_EPOCHS = 8;
-  localparam int QUADS_PER_EPOCH = 700;
+  localparam int GROUPS_PER_EPOCH = 300;
   localparam int ROUND_QUADS = 48;
+  // cycles allowed beyond the slot or quad count of a full-rate epoch
+  localparam int RATE_SLACK = 8;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                     clk;
@@ -56,64 +58,77 @@ module filt_unit_tb;
     be_quad_t bq;
   } expect_t;
 
-  expect_t  rt_expected_q     [$];
-  expect_t  be_expected_q     [$];
-  tex_out_t slot_q            [$];
-  int       quads_made;
-  int       slots_sent;
-  int       retired;
-  int       checked;
-  int       dropped;
-  int       errors;
-  int       cycles;
-  int       in_rate;
-  int       rate_cycles;
-  int       rate_stalls;
-  int       rt_rate;
-  int       be_rate;
-  bit       driving;
-  bit       release_pending;
-  int       zero_alpha_layers;
-  int       force_stream;
+  expect_t        rt_expected_q     [$];
+  expect_t        be_expected_q     [$];
+  tex_out_t       slot_q            [$];
+  tex_out_t       gen_slots         [$];
+  expect_t        model_quads       [$];
+  int             quads_made;
+  int             groups_made;
+  int             epoch_slots;
+  int             epoch_bound;
+  logic     [2:0] force_live;
+  int             slots_sent;
+  int             retired;
+  int             checked;
+  int             dropped;
+  int             errors;
+  int             cycles;
+  int             in_rate;
+  int             rate_epochs;
+  int             rate_fails;
+  int             rt_rate;
+  int             be_rate;
+  bit             driving;
+  bit             release_pending;
+  int             zero_alpha_layers;
+  int             force_stream;
 
   // corners reached
-  int       n_w0;
-  int       n_w_max;
-  int       n_outside;
-  int       n_border;
-  int       n_fill;
-  int       n_bg;
-  int       n_layers          [5];
-  int       n_partial;
-  int       n_prot_zero_alpha;
-  int       n_be_prot;
-  int       n_be_prot_only;
-  int       n_outside_image;
-  int       n_yuv;
-  int       n_yuv_border;
-  int       n_rgb10;
-  int       n_rgba8;
-  int       n_rt              [2];
-  int       n_be;
-  int       n_stall_rt;
-  int       n_stall_be;
-  int       n_sat_yuv;
-  int       n_color_max;
-  int       n_alpha_max;
-  int       n_blend_sat;
-  int       n_round_half;
-  int       n_white;
-  int       n_q_round;
-  int       n_q_round_out;
-  int       n_round_quads;
-  int       n_prot_faint;
+  int             n_w0;
+  int             n_w_max;
+  int             n_outside;
+  int             n_border;
+  int             n_fill;
+  int             n_bg;
+  int             n_layers          [5];
+  int             n_partial;
+  int             n_prot_zero_alpha;
+  int             n_be_prot;
+  int             n_be_prot_only;
+  int             n_outside_image;
+  int             n_yuv;
+  int             n_yuv_border;
+  int             n_rgb10;
+  int             n_rgba8;
+  int             n_rt              [2];
+  int             n_be;
+  int             n_stall_rt;
+  int             n_stall_be;
+  int             n_sat_yuv;
+  int             n_color_max;
+  int             n_alpha_max;
+  int             n_blend_sat;
+  int             n_round_half;
+  int             n_white;
+  int             n_q_round;
+  int             n_q_round_out;
+  int             n_round_quads;
+  int             n_prot_faint;
+  int             n_group_slots;
+  int             n_quad_slots;
+  int             n_mixed;
+  int             n_cut1;
+  int             n_cut2;
+  int             n_yuv_group;
+  int             n_yuv_mesh;
 
   // Quiet stops the model's corner counts while candidate quads are searched.
   // The model sets q_decided when the +8 in q changed an over step, and q_hit
   // when such a step shows at the output of its quad.
-  bit       quiet;
-  bit       q_decided;
-  bit       q_hit;
+  bit             quiet;
+  bit             q_decided;
+  bit             q_hit;
 
   // 10-bit colour from an RGBA8 word, index 0 R to 3 A
   function automatic void expand_word(input logic [31:0] word, output int c[4]);
@@ -193,34 +208,39 @@ module filt_unit_tb;
     return (r > 1023) ? 1023 : r;
   endfunction
 
-  // filtered component of one sample of a slot (lane 0 colour, luma or Cb; lane 1 alpha or Cr)
-  function automatic int sample_value(input tex_out_t slot, input int s, input int lane);
+  // filtered component of one sample of a slot: 0 to 2 colour, 3 alpha, and
+  // for YUV luma or Cb in 0 and Cr in 3
+  function automatic int sample_value(input tex_out_t slot, input int s, input int comp);
     bind_t b;
     int    subst[4];
     int    taps[4];
-    int    chan;
     int    f;
     b = binds[slot.slot.eye][slot.slot.bind_bank][slot.slot.layer];
-    chan = s % 3;
     if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.ctx].fill, subst);
     else expand_word(b.border, subst);
     // fill and border samples take the colour itself, shifted up
-    if (slot.slot.fill || slot.info[s].border) return 16 * ((lane == 0) ? subst[chan] : subst[3]);
+    if (slot.slot.fill || slot.info[s].border) return 16 * subst[comp];
     for (int k = 0; k < 4; k++) begin
       logic [31:0] t;
       t = slot.texel[4*s+k];
-      if (slot.slot.fill || slot.info[s].border || slot.info[s].outside[k]) begin
-        taps[k] = (lane == 0) ? subst[chan] : subst[3];
+      if (slot.info[s].outside[k]) begin
+        taps[k] = subst[comp];
       end else if (b.fmt == FMT_YUV420) begin
-        taps[k] = (lane == 0) ? int'(t[15:6]) : int'(t[31:22]);
+        taps[k] = (comp == 0) ? int'(t[15:6]) : int'(t[31:22]);
       end else begin
-        taps[k] = texel_comp(b.fmt, t, (lane == 0) ? chan : 3);
+        taps[k] = texel_comp(b.fmt, t, comp);
       end
     end
     f = bilinear(taps, int'(slot.info[s].fx), int'(slot.info[s].fy));
-    if (f == 16368 && lane == 0 && !quiet) n_color_max++;
-    if (f == 16368 && lane == 1 && !quiet) n_alpha_max++;
+    if (f == 16368 && comp < 3 && !quiet) n_color_max++;
+    if (f == 16368 && comp == 3 && !quiet) n_alpha_max++;
     return f;
+  endfunction
+
+  // Sample of channel c of group pixel j. A group slot samples pixel j at
+  // sample j, a quad slot pixel p of its quad at sample 3p + c.
+  function automatic int sample_of(input slot_t slot, input int j, input int c);
+    return slot.group ? j : 3 * (j % 4) + c;
   endfunction
 
   // queue an expected quad on its own stream
@@ -233,29 +253,34 @@ module filt_unit_tb;
     return rt_expected_q.size() + be_expected_q.size();
   endfunction
 
-  // composite a whole quad from its slots
-  function automatic expect_t model_quad(input tex_out_t slots[$]);
-    expect_t e;
-    int      dst        [12];
-    bit      prot       [ 4];
-    bit      prot_rule  [ 4];
-    int      luma       [12];
-    bit      luma_border[12];
-    bit      decided    [12];
-    bit      eye;
-    eye   = slots[0].slot.eye;
+  // Composite a whole group from its slots into model_quads, one entry per
+  // live quad, left to right.
+  function automatic void model_group(input tex_out_t slots[$]);
+    int    dst        [36];
+    bit    prot       [12];
+    bit    prot_rule  [12];
+    int    luma       [12];
+    bit    luma_border[12];
+    bit    decided    [36];
+    slot_t head;
+    int    first_live;
+    int    last_live;
+    head  = slots[0].slot;
     q_hit = 0;
-    for (int s = 0; s < 12; s++) decided[s] = 0;
-    for (int s = 0; s < 12; s++) dst[s] = 16 * int'(glb.bg_color[eye][10*(s%3)+:10]);
-    for (int p = 0; p < 4; p++) begin
-      prot[p] = 0;
-      prot_rule[p] = 0;
+    model_quads.delete();
+    for (int i = 0; i < 36; i++) begin
+      decided[i] = 0;
+      dst[i] = 16 * int'(glb.bg_color[head.eye][10*(i%3)+:10]);
+    end
+    for (int j = 0; j < 12; j++) begin
+      prot[j] = 0;
+      prot_rule[j] = 0;
+      luma[j] = 0;
+      luma_border[j] = 0;
     end
     foreach (slots[i]) begin
       tex_out_t sl;
       bind_t    b;
-      int       col     [12];
-      int       alp     [12];
       bit       yuv;
       bit       be_rule;
       sl = slots[i];
@@ -263,7 +288,7 @@ module filt_unit_tb;
       b = binds[sl.slot.eye][sl.slot.bind_bank][sl.slot.layer];
       yuv = (b.fmt == FMT_YUV420);
       be_rule = sl.slot.be && b.protect && !ctx_cfg[sl.slot.ctx].secure;
-      for (int p = 0; p < 4; p++) if (be_rule && sl.slot.mask[p]) prot[p] = 1;
+      for (int j = 0; j < 12; j++) if (be_rule && sl.slot.mask[j]) prot[j] = 1;
       if (yuv && !sl.slot.plane) begin
         if (!sl.slot.fill) begin
           for (int s = 0; s < 12; s++) begin
@@ -273,103 +298,121 @@ module filt_unit_tb;
         end
         continue;
       end
-      for (int s = 0; s < 12; s++) begin
-        if (yuv && !sl.slot.fill) begin
-          int bc[4];
-          int c;
-          c = s % 3;
-          expand_word(b.border, bc);
-          if (sl.info[s].border || luma_border[s]) begin
-            col[s] = 16 * bc[c];
-            alp[s] = 16 * bc[3];
-          end else begin
-            longint y;
-            longint cb;
-            longint cr;
-            longint acc;
-            int     k;
-            y = longint'(luma[s]) - 16 * longint'(glb.yuv.y_offset);
-            cb = longint'(sample_value(sl, s, 0)) - 16 * longint'(glb.yuv.c_offset);
-            cr = longint'(sample_value(sl, s, 1)) - 16 * longint'(glb.yuv.c_offset);
-            acc = longint'($signed(glb.yuv.coef[3*c])) * y + longint'($signed(glb.yuv.coef[3*c+1]))
-                * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 8192;
-            k = floor_div(acc, 16384);
-            if ((k > 1023 || k < 0) && !quiet) n_sat_yuv++;
-            col[s] = 16 * sat10(longint'(k));
-            alp[s] = 16368;
-          end
-        end else begin
-          col[s] = sample_value(sl, s, 0);
-          alp[s] = sample_value(sl, s, 1);
-        end
-      end
-      for (int p = 0; p < 4; p++) begin
+      for (int j = 0; j < 12; j++) begin
         bit nonzero;
         bit alpha_zero;
         bit faint;
-        if (!sl.slot.mask[p]) continue;
+        if (!sl.slot.mask[j]) continue;
         nonzero = 0;
         alpha_zero = 1;
         faint = 1;
         for (int c = 0; c < 3; c++) begin
           int s;
-          s = 3 * p + c;
-          if (col[s] != 0 || alp[s] != 0) nonzero = 1;
-          if (alp[s] != 0) alpha_zero = 0;
-          if (col[s] >= 16 || alp[s] >= 16) faint = 0;
-          dst[s] = blend(col[s], alp[s], dst[s]);
-          decided[s] = q_decided;
+          int col;
+          int alp;
+          s = sample_of(sl.slot, j, c);
+          if (yuv && !sl.slot.fill) begin
+            int bc[4];
+            expand_word(b.border, bc);
+            if (sl.info[s].border || luma_border[s]) begin
+              col = 16 * bc[c];
+              alp = 16 * bc[3];
+            end else begin
+              longint y;
+              longint cb;
+              longint cr;
+              longint acc;
+              int     k;
+              y = longint'(luma[s]) - 16 * longint'(glb.yuv.y_offset);
+              cb = longint'(sample_value(sl, s, 0)) - 16 * longint'(glb.yuv.c_offset);
+              cr = longint'(sample_value(sl, s, 3)) - 16 * longint'(glb.yuv.c_offset);
+              acc = longint'($signed(glb.yuv.coef[3*c])) * y + longint'($signed(glb.yuv.coef[3*c+1])
+                  ) * cb + longint'($signed(glb.yuv.coef[3*c+2])) * cr + 8192;
+              k = floor_div(acc, 16384);
+              if ((k > 1023 || k < 0) && !quiet) n_sat_yuv++;
+              col = 16 * sat10(longint'(k));
+              alp = 16368;
+            end
+          end else begin
+            col = sample_value(sl, s, c);
+            alp = sample_value(sl, s, 3);
+          end
+          if (col != 0 || alp != 0) nonzero = 1;
+          if (alp != 0) alpha_zero = 0;
+          if (col >= 16 || alp >= 16) faint = 0;
+          dst[3*j+c] = blend(col, alp, dst[3*j+c]);
+          decided[3*j+c] = q_decided;
           if (q_decided && !quiet) n_q_round++;
         end
         if (b.protect && nonzero) begin
-          prot[p] = 1;
-          prot_rule[p] = 1;
+          prot[j] = 1;
+          prot_rule[j] = 1;
           if (alpha_zero && !quiet) n_prot_zero_alpha++;
           if (faint && !quiet) n_prot_faint++;
         end
       end
     end
-    for (int p = 0; p < 4; p++) if (prot[p] && !prot_rule[p] && !quiet) n_be_prot_only++;
-    for (int s = 0; s < 12; s++) begin
-      if (decided[s] && dst[s] % 16 == 8) begin
-        q_hit = 1;
-        if (!quiet) n_q_round_out++;
+
+    // only live quads leave the filter
+    first_live = -1;
+    last_live  = -1;
+    for (int q = 0; q < 3; q++) begin
+      if (!head.live_quads[q]) continue;
+      if (first_live < 0) first_live = q;
+      last_live = q;
+    end
+    for (int q = 0; q < 3; q++) begin
+      expect_t e;
+      if (!head.live_quads[q]) continue;
+      for (int p = 0; p < 4; p++) begin
+        int j;
+        j = 4 * q + p;
+        if (prot[j] && !prot_rule[j] && !quiet) n_be_prot_only++;
+        for (int c = 0; c < 3; c++) begin
+          if (decided[3*j+c] && dst[3*j+c] % 16 == 8) begin
+            q_hit = 1;
+            if (!quiet) n_q_round_out++;
+          end
+        end
       end
+      e.be = head.be;
+      e.eye = head.eye;
+      e.rt.x = head.x + COORD_W'(2 * q);
+      e.rt.y = head.y;
+      e.rt.sof = head.sof && (q == first_live);
+      e.rt.eol = head.eol && (q == last_live);
+      e.rt.eof = head.eof && (q == last_live);
+      // display quads keep the fraction bits, writeback quads are rounded
+      for (int p = 0; p < 4; p++) begin
+        int j;
+        bit quiet_display;
+        j = 4 * q + p;
+        e.rt.protect[p] = prot[j];
+        e.rt.pix[p] = {14'(dst[3*j+2]), 14'(dst[3*j+1]), 14'(dst[3*j])};
+        quiet_display = quiet;
+        if (!e.be) quiet = 1;
+        e.bq.pix[p] = {
+          10'd1023, 10'(out10(dst[3*j+2])), 10'(out10(dst[3*j+1])), 10'(out10(dst[3*j]))
+        };
+        quiet = quiet_display;
+      end
+      e.bq.ctx = head.ctx;
+      e.bq.tag = head.tag;
+      e.bq.x   = e.rt.x;
+      e.bq.y   = e.rt.y;
+      for (int p = 0; p < 4; p++) begin
+        int dx;
+        int dy;
+        dx = int'(e.rt.x) + p % 2;
+        dy = int'(e.rt.y) + p / 2;
+        e.bq.mask[p] = (dx < (int'(glb.width) >> head.scale))
+                    && (dy < (int'(glb.height) >> head.scale));
+        if (e.be && !e.bq.mask[p] && !quiet) n_outside_image++;
+      end
+      e.bq.protect = e.rt.protect;
+      e.bq.eof = e.rt.eof;
+      model_quads.push_back(e);
     end
-    e.be = slots[0].slot.be;
-    e.eye = eye;
-    e.rt.x = slots[0].slot.x;
-    e.rt.y = slots[0].slot.y;
-    e.rt.sof = slots[0].slot.sof;
-    e.rt.eol = slots[0].slot.eol;
-    e.rt.eof = slots[0].slot.eof;
-    // display quads keep the fraction bits, writeback quads are rounded
-    for (int p = 0; p < 4; p++) begin
-      bit quiet_display;
-      e.rt.protect[p] = prot[p];
-      e.rt.pix[p] = {14'(dst[3*p+2]), 14'(dst[3*p+1]), 14'(dst[3*p])};
-      quiet_display = quiet;
-      if (!e.be) quiet = 1;
-      e.bq.pix[p] = {10'd1023, 10'(out10(dst[3*p+2])), 10'(out10(dst[3*p+1])),
-                     10'(out10(dst[3*p]))};
-      quiet = quiet_display;
-    end
-    e.bq.ctx = slots[0].slot.ctx;
-    e.bq.tag = slots[0].slot.tag;
-    e.bq.x   = slots[0].slot.x;
-    e.bq.y   = slots[0].slot.y;
-    for (int p = 0; p < 4; p++) begin
-      int dx;
-      int dy;
-      dx = int'(slots[0].slot.x) + p % 2;
-      dy = int'(slots[0].slot.y) + p / 2;
-      e.bq.mask[p] = (dx < (int'(glb.width) >> slots[0].slot.scale))
-                  && (dy < (int'(glb.height) >> slots[0].slot.scale));
-      if (e.be && !e.bq.mask[p] && !quiet) n_outside_image++;
-    end
-    e.bq.protect = e.rt.protect;
-    e.bq.eof = slots[0].slot.eof;
-    return e;
   endfunction
 
   function automatic logic [9:0] pick_frac();
@@ -383,64 +426,138 @@ module filt_unit_tb;
     endcase
   endfunction
 
-  function automatic logic [3:0] pick_mask();
-    case ($urandom_range(
-        0, 5
-    ))
-      0, 1, 2: return 4'hf;
-      default: return 4'($urandom_range(1, 15));
-    endcase
+  // pixels of the live quads
+  function automatic logic [11:0] live_pixels(input logic [2:0] live);
+    logic [11:0] m;
+    for (int q = 0; q < 3; q++) m[4*q+:4] = live[q] ? 4'hf : 4'h0;
+    return m;
   endfunction
 
-  // make the slots of one quad and its expected output
-  task automatic make_quad();
-    tex_out_t slots      [$];
-    slot_t    base;
-    int       n;
-    int       layer;
-    bit       zero_alpha;
-    bit       white;
-    bit       faint;
+  // a layer's coverage: mostly every live pixel, else a random part of them
+  function automatic logic [11:0] pick_cover(input logic [11:0] live);
+    logic [11:0] m;
+    if ($urandom_range(0, 5) < 3) return live;
+    do m = 12'($urandom()) & live; while (m == '0);
+    return m;
+  endfunction
+
+  // Add the slots of one layer plane by plane. A quad slot gets its own
+  // sample positions and texels, and both planes of a YUV layer share them.
+  task automatic add_layer_slots(input slot_t sl, input bind_t b, input bit zero_alpha,
+                                 input bit white, input bit faint);
+    tap_info_t info   [NUM_SAMPLES];
+    int        planes;
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      info[s].fx = pick_frac();
+      info[s].fy = pick_frac();
+      info[s].border = ($urandom_range(0, 9) == 0);
+      info[s].outside = (b.fmt == FMT_YUV420) ?
+          4'h0 : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
+      if (info[s].fx == 0 || info[s].fy == 0) n_w0++;
+      if (info[s].fx == 1023 || info[s].fy == 1023) n_w_max++;
+      if (info[s].outside != 0) n_outside++;
+      if (info[s].border) n_border++;
+      if (info[s].border && b.fmt == FMT_YUV420) n_yuv_border++;
+    end
+    planes = (b.fmt == FMT_YUV420) ? 2 : 1;
+    for (int pl = 0; pl < planes; pl++) begin
+      tex_out_t t;
+      t.slot = sl;
+      t.slot.plane = 1'(pl);
+      for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
+      for (int k = 0; k < NUM_TEXELS; k++) begin
+        t.texel[k] = white ? 32'hffff_ffff : $urandom();
+        // keep only the lowest bit of each colour so filtered values stay under 16
+        if (faint) t.texel[k] &= (b.fmt == FMT_RGB10A2) ? 32'h0010_0401 : 32'h0001_0101;
+        if (zero_alpha) begin
+          if (b.fmt == FMT_RGB10A2) t.texel[k][31:30] = 2'b00;
+          else if (b.fmt == FMT_RGBA8) t.texel[k][31:24] = 8'h00;
+        end
+      end
+      if (zero_alpha && b.fmt != FMT_YUV420) begin
+        for (int s = 0; s < NUM_SAMPLES; s++) t.info[s].border = 1'b0;
+        t.slot.fill = 1'b0;
+      end
+      if (sl.group) n_group_slots++;
+      else n_quad_slots++;
+      gen_slots.push_back(t);
+    end
+  endtask
+
+  // queue a finished group with its expected quads
+  task automatic queue_group();
+    int live;
+    gen_slots[0].slot.first = 1;
+    gen_slots[gen_slots.size()-1].slot.last = 1;
+    model_group(gen_slots);
+    foreach (model_quads[i]) push_expected(model_quads[i]);
+    foreach (gen_slots[i]) slot_q.push_back(gen_slots[i]);
+    live = model_quads.size();
+    quads_made += live;
+    groups_made++;
+    epoch_slots += gen_slots.size();
+    epoch_bound += (gen_slots.size() > live) ? gen_slots.size() : live;
+  endtask
+
+  // make the slots of one group and its expected quads
+  task automatic make_group();
+    slot_t        base;
+    logic  [11:0] live_pix;
+    int           n;
+    int           layer;
+    bit           has_mesh;
+    bit           has_homography;
+    bit           has_yuv;
+    gen_slots.delete();
     base = slot_t'({$urandom(), $urandom(), $urandom()});
     base.be = (force_stream < 0) ? ($urandom_range(0, 3) == 0) : force_stream[0];
-    base.x[0] = 1'b0;
     base.y[0] = 1'b0;
     if (base.be) begin
       base.x = COORD_W'($urandom_range(0, (int'(glb.width) >> base.scale) / 2 + 8) * 2);
       base.y = COORD_W'($urandom_range(0, (int'(glb.height) >> base.scale) / 2 + 8) * 2);
+    end else begin
+      base.x = COORD_W'($urandom_range(0, 680) * 6);
     end
+    case ($urandom_range(
+        0, 5
+    ))
+      0: base.live_quads = 3'b001;
+      1: base.live_quads = 3'b011;
+      default: base.live_quads = 3'b111;
+    endcase
+    if (force_live != 0) base.live_quads = force_live;
+    if (base.live_quads == 3'b001) n_cut1++;
+    if (base.live_quads == 3'b011) n_cut2++;
+    live_pix = live_pixels(base.live_quads);
     base.bg = 0;
     base.fill = 0;
     base.released = 0;
     base.plane = 0;
+    base.group = 1;
+    base.quad = 0;
     base.first = 0;
     base.last = 0;
+    has_mesh = 0;
+    has_homography = 0;
+    has_yuv = 0;
     n = $urandom_range(0, 4);
     n_layers[n]++;
     if (base.be) n_be++;
     else n_rt[base.eye]++;
-    if (n == 0) begin
-      tex_out_t t;
-      t = tex_out_t'({$urandom(), $urandom()});
-      for (int k = 0; k < NUM_TEXELS; k++) t.texel[k] = $urandom();
-      t.slot = base;
-      t.slot.bg = 1;
-      t.slot.mask = pick_mask();
-      t.slot.layer = 2'($urandom());
-      slots.push_back(t);
-      n_bg++;
-    end
     layer = 0;
     for (int i = 0; i < n; i++) begin
-      bind_t     b;
-      slot_t     sl;
-      tap_info_t info   [NUM_SAMPLES];
-      int        planes;
+      bind_t        b;
+      slot_t        sl;
+      logic  [11:0] coverage;
+      bit           zero_alpha;
+      bit           white;
+      bit           faint;
+      bit           mesh;
       layer = $urandom_range(layer, NUM_LAYERS - (n - i));
       sl = base;
       sl.layer = 2'(layer);
-      sl.mask = pick_mask();
-      if (sl.mask != 4'hf) n_partial++;
+      coverage = pick_cover(live_pix);
+      if (coverage != live_pix) n_partial++;
       b = binds[sl.eye][sl.bind_bank][sl.layer];
       sl.fill = ($urandom_range(0, 9) == 0);
       if (sl.be && b.protect && !ctx_cfg[sl.ctx].secure) begin
@@ -452,78 +569,74 @@ module filt_unit_tb;
       white = !zero_alpha && ($urandom_range(0, 19) == 0);
       if (white) n_white++;
       faint = zero_alpha && ($urandom_range(0, 1) == 0);
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        info[s].fx = pick_frac();
-        info[s].fy = pick_frac();
-        info[s].border = ($urandom_range(0, 9) == 0);
-        info[s].outside = (b.fmt == FMT_YUV420) ?
-            4'h0 : (($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'h0);
-        if (info[s].fx == 0 || info[s].fy == 0) n_w0++;
-        if (info[s].fx == 1023 || info[s].fy == 1023) n_w_max++;
-        if (info[s].outside != 0) n_outside++;
-        if (info[s].border) n_border++;
-        if (info[s].border && b.fmt == FMT_YUV420) n_yuv_border++;
-      end
       case (b.fmt)
         FMT_YUV420: n_yuv++;
         FMT_RGB10A2: n_rgb10++;
         default: n_rgba8++;
       endcase
-      planes = (b.fmt == FMT_YUV420) ? 2 : 1;
-      for (int pl = 0; pl < planes; pl++) begin
-        tex_out_t t;
-        t.slot = sl;
-        t.slot.plane = 1'(pl);
-        for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
-        for (int k = 0; k < NUM_TEXELS; k++) begin
-          t.texel[k] = white ? 32'hffff_ffff : $urandom();
-          // keep only the lowest bit of each colour so filtered values stay under 16
-          if (faint) t.texel[k] &= (b.fmt == FMT_RGB10A2) ? 32'h0010_0401 : 32'h0001_0101;
-          if (zero_alpha) begin
-            if (b.fmt == FMT_RGB10A2) t.texel[k][31:30] = 2'b00;
-            else if (b.fmt == FMT_RGBA8) t.texel[k][31:24] = 8'h00;
-          end
+      mesh = ($urandom_range(0, 1) == 0);
+      if (mesh) begin
+        // one quad slot for each live quad that the layer covers
+        for (int q = 0; q < 3; q++) begin
+          if (coverage[4*q+:4] == 0) continue;
+          sl.group = 0;
+          sl.quad  = 2'(q);
+          sl.mask  = coverage & (12'hf << (4 * q));
+          add_layer_slots(sl, b, zero_alpha, white, faint);
         end
-        if (zero_alpha && b.fmt != FMT_YUV420) begin
-          for (int s = 0; s < NUM_SAMPLES; s++) t.info[s].border = 1'b0;
-          t.slot.fill = 1'b0;
-        end
-        slots.push_back(t);
+        has_mesh = 1;
+        if (b.fmt == FMT_YUV420) n_yuv_mesh++;
+      end else begin
+        sl.group = 1;
+        sl.mask  = coverage;
+        add_layer_slots(sl, b, zero_alpha, white, faint);
+        has_homography = 1;
+        if (b.fmt == FMT_YUV420) n_yuv_group++;
       end
+      if (b.fmt == FMT_YUV420) has_yuv = 1;
       layer++;
     end
-    slots[0].slot.first = 1;
-    slots[slots.size()-1].slot.last = 1;
-    push_expected(model_quad(slots));
-    foreach (slots[i]) slot_q.push_back(slots[i]);
-    quads_made++;
+    if (has_mesh && has_homography && has_yuv) n_mixed++;
+    if (gen_slots.size() == 0) begin
+      tex_out_t t;
+      t = tex_out_t'({$urandom(), $urandom()});
+      for (int k = 0; k < NUM_TEXELS; k++) t.texel[k] = $urandom();
+      t.slot = base;
+      t.slot.bg = 1;
+      t.slot.mask = live_pix;
+      t.slot.layer = 2'($urandom());
+      gen_slots.push_back(t);
+      n_bg++;
+    end
+    queue_group();
   endtask
 
-  // Make a two-layer RGB10A2 quad whose output is decided by the +8 in q.
+  // Make a two-layer RGB10A2 group whose output is decided by the +8 in q.
   // Random candidates are tried quietly until the model flags one.
-  task automatic make_round_quad();
-    tex_out_t slots [$];
-    slot_t    base;
-    int       tries;
+  task automatic make_round_group();
+    slot_t base;
+    int    tries;
     tries = 0;
     quiet = 1;
     do begin
-      slots.delete();
+      gen_slots.delete();
       base = slot_t'({$urandom(), $urandom(), $urandom()});
       base.be = 0;
-      base.x[0] = 1'b0;
+      base.x = COORD_W'($urandom_range(0, 680) * 6);
       base.y[0] = 1'b0;
       base.bg = 0;
       base.fill = 0;
       base.released = 0;
       base.plane = 0;
-      base.mask = 4'hf;
+      base.group = 1;
+      base.live_quads = 3'b111;
+      base.mask = 12'hfff;
+      base.first = 0;
+      base.last = 0;
       for (int i = 0; i < 2; i++) begin
         tex_out_t t;
         t.slot = base;
         t.slot.layer = 2'((i == 0) ? 0 : $urandom_range(1, NUM_LAYERS - 1));
-        t.slot.first = (i == 0);
-        t.slot.last = (i == 1);
         for (int s = 0; s < NUM_SAMPLES; s++) begin
           t.info[s].fx = 10'($urandom());
           t.info[s].fy = 10'($urandom());
@@ -531,19 +644,19 @@ module filt_unit_tb;
           t.info[s].outside = 4'h0;
         end
         for (int k = 0; k < NUM_TEXELS; k++) t.texel[k] = $urandom();
-        slots.push_back(t);
+        gen_slots.push_back(t);
       end
-      void'(model_quad(slots));
+      gen_slots[0].slot.first = 1;
+      gen_slots[1].slot.last  = 1;
+      model_group(gen_slots);
       tries++;
     end while (!q_hit && tries < 100000);
     quiet = 0;
     if (!q_hit) begin
-      $display("TEST FAILED: no two-layer quad decided by the rounding of q in %0d tries", tries);
+      $display("TEST FAILED: no two-layer group decided by the rounding of q in %0d tries", tries);
       errors++;
     end
-    push_expected(model_quad(slots));
-    foreach (slots[i]) slot_q.push_back(slots[i]);
-    quads_made++;
+    queue_group();
     n_round_quads++;
   endtask
 
@@ -641,11 +754,6 @@ module filt_unit_tb;
                  in_valid && in_ready);
         errors++;
       end
-      // at full rate every offered slot must be taken
-      if (driving && in_rate == 100 && rt_rate == 100 && be_rate == 100 && in_valid) begin
-        rate_cycles++;
-        if (!in_ready) rate_stalls++;
-      end
       if (in_valid && in_ready) begin
         if (retire !== in_data.slot) begin
           $display("TEST FAILED: retired slot differs from the accepted one");
@@ -736,6 +844,13 @@ module filt_unit_tb;
     n_q_round_out = 0;
     n_round_quads = 0;
     n_prot_faint = 0;
+    n_group_slots = 0;
+    n_quad_slots = 0;
+    n_mixed = 0;
+    n_cut1 = 0;
+    n_cut2 = 0;
+    n_yuv_group = 0;
+    n_yuv_mesh = 0;
   endfunction
 
   task automatic wait_drain();
@@ -746,6 +861,7 @@ module filt_unit_tb;
   initial begin
     cycles = 0;
     quads_made = 0;
+    groups_made = 0;
     slots_sent = 0;
     retired = 0;
     checked = 0;
@@ -755,8 +871,9 @@ module filt_unit_tb;
     release_pending = 0;
     zero_alpha_layers = 0;
     force_stream = -1;
-    rate_cycles = 0;
-    rate_stalls = 0;
+    force_live = '0;
+    rate_epochs = 0;
+    rate_fails = 0;
     clear_corners();
     quiet = 0;
     rst_n = 1'b0;
@@ -768,21 +885,34 @@ module filt_unit_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // The output takes every writeback quad when offered, so the writeback
+    // side is always ready outside the directed case below.
     for (int epoch = 0; epoch < NUM_EPOCHS; epoch++) begin
+      int start;
       zero_alpha_layers = (epoch % 4 == 3) ? 60 : 5;
       randomize_config(epoch);
       in_rate = (epoch % 3 == 0) ? 100 : $urandom_range(30, 100);
       rt_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
-      be_rate = (epoch % 3 == 0) ? 100 : $urandom_range(20, 100);
-      $display("epoch %0d: input rate %0d%%, display ready %0d%%, writeback ready %0d%%", epoch,
-               in_rate, rt_rate, be_rate);
-      for (int q = 0; q < QUADS_PER_EPOCH; q++) make_quad();
+      be_rate = 100;
+      $display("epoch %0d: input rate %0d%%, display ready %0d%%", epoch, in_rate, rt_rate);
+      epoch_slots = 0;
+      epoch_bound = 0;
+      for (int g = 0; g < GROUPS_PER_EPOCH; g++) make_group();
+      start   = cycles;
       driving = 1;
+      while (slot_q.size() != 0 || in_valid) @(posedge clk);
+      // at full rate the input waits only while the output side is the bound
+      if (in_rate == 100 && rt_rate == 100) begin
+        rate_epochs++;
+        $display("full rate: %0d slots, %0d cycles to take them, bound %0d", epoch_slots,
+                 cycles - start, epoch_bound + RATE_SLACK);
+        if (cycles - start > epoch_bound + RATE_SLACK) rate_fails++;
+      end
       wait_drain();
       driving = 0;
     end
 
-    // quads whose output depends on the rounding of q
+    // groups whose output depends on the rounding of q
     randomize_config(0);
     for (int e = 0; e < NUM_EYES; e++)
     for (int bk = 0; bk < SET_BANKS; bk++)
@@ -790,23 +920,27 @@ module filt_unit_tb;
     in_rate = 100;
     rt_rate = 100;
     be_rate = 100;
-    $display("rounding of q: making %0d directed quads", ROUND_QUADS);
-    for (int q = 0; q < ROUND_QUADS; q++) make_round_quad();
+    $display("rounding of q: making %0d directed groups", ROUND_QUADS);
+    for (int g = 0; g < ROUND_QUADS; g++) make_round_group();
     driving = 1;
     wait_drain();
     driving = 0;
 
-    // display quads pass writeback quads that wait for their side
+    // Display quads pass writeback quads that wait for their side. Two cut
+    // writeback groups fill the two entries of the writeback buffer.
     randomize_config(1);
     in_rate = 100;
     rt_rate = 100;
     be_rate = 0;
     force_stream = 1;
-    for (int q = 0; q < 2; q++) make_quad();
+    force_live = 3'b001;
+    for (int g = 0; g < 2; g++) make_group();
     force_stream = 0;
-    for (int q = 0; q < 100; q++) make_quad();
+    force_live   = '0;
+    for (int g = 0; g < 40; g++) make_group();
     force_stream = -1;
-    $display("writeback side not ready: 2 writeback quads ahead of 100 display quads");
+    $display("writeback side not ready: 2 writeback quads ahead of %0d display quads",
+             rt_expected_q.size());
     driving = 1;
     begin
       int waited;
@@ -828,16 +962,16 @@ module filt_unit_tb;
 
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
-    for (int q = 0; q < 200; q++) make_quad();
+    for (int g = 0; g < 80; g++) make_group();
     in_rate = 100;
     rt_rate = 50;
-    be_rate = 50;
+    be_rate = 100;
     driving = 1;
     repeat (40) @(posedge clk);
     driving = 0;
     rst_n <= 1'b0;
     @(posedge clk);
-    // drop the quads in flight and restart on a quad boundary
+    // drop the groups in flight and restart on a group boundary
     while (slot_q.size() != 0 && !slot_q[0].slot.first) void'(slot_q.pop_front());
     dropped = expected_count();
     rt_expected_q.delete();
@@ -847,11 +981,12 @@ module filt_unit_tb;
       rest = slot_q;
       slot_q.delete();
       while (rest.size() != 0) begin
-        tex_out_t quad[$];
-        quad.delete();
-        do quad.push_back(rest.pop_front()); while (!quad[quad.size()-1].slot.last);
-        push_expected(model_quad(quad));
-        foreach (quad[i]) slot_q.push_back(quad[i]);
+        tex_out_t group[$];
+        group.delete();
+        do group.push_back(rest.pop_front()); while (!group[group.size()-1].slot.last);
+        model_group(group);
+        foreach (model_quads[i]) push_expected(model_quads[i]);
+        foreach (group[i]) slot_q.push_back(group[i]);
       end
       dropped = dropped - expected_count();
     end
@@ -873,10 +1008,14 @@ module filt_unit_tb;
 
     $display("corners: layers 0..4 %0d %0d %0d %0d %0d, partial masks %0d", n_layers[0],
              n_layers[1], n_layers[2], n_layers[3], n_layers[4], n_partial);
+    $display(
+        "corners: group slots %0d, quad slots %0d, mixed groups %0d, cut to 1 quad %0d, to 2 %0d",
+        n_group_slots, n_quad_slots, n_mixed, n_cut1, n_cut2);
     $display("corners: weight 0 %0d, weight 1023 %0d, outside %0d, border %0d, fill %0d, bg %0d",
              n_w0, n_w_max, n_outside, n_border, n_fill, n_bg);
-    $display("corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d, YUV border %0d, YUV clamped %0d", n_rgba8,
-             n_rgb10, n_yuv, n_yuv_border, n_sat_yuv);
+    $display(
+        "corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d (group %0d, mesh %0d), YUV border %0d, YUV clamped %0d",
+        n_rgba8, n_rgb10, n_yuv, n_yuv_group, n_yuv_mesh, n_yuv_border, n_sat_yuv);
     $display("corners: protected with zero alpha %0d, writeback protected %0d", n_prot_zero_alpha,
              n_be_prot);
     $display("corners: protected by the writeback rule alone %0d", n_be_prot_only);
@@ -886,27 +1025,31 @@ module filt_unit_tb;
              n_alpha_max);
     $display("corners: over clamped at 16368 %0d, output rounded at one half %0d", n_blend_sat,
              n_round_half);
-    $display("corners: over steps decided by the rounding of q %0d, outputs %0d in %0d quads",
+    $display("corners: over steps decided by the rounding of q %0d, outputs %0d in %0d groups",
              n_q_round, n_q_round_out, n_round_quads);
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
     if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w_max == 0
         || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
-        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0 || n_rt[0] == 0 || n_rt[1] == 0
+        || n_group_slots == 0 || n_quad_slots == 0 || n_mixed == 0 || n_cut1 == 0 || n_cut2 == 0
+        || n_yuv_group == 0 || n_yuv_mesh == 0
+        || n_prot_zero_alpha == 0 || n_be_prot == 0 || n_be_prot_only == 0 || n_outside_image == 0
+        || n_rt[0] == 0 || n_rt[1] == 0
         || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0 || n_color_max == 0 || n_alpha_max == 0
         || n_blend_sat == 0 || n_round_half == 0 || n_q_round == 0
         || n_q_round_out < ROUND_QUADS || n_prot_faint == 0) begin
       $display("TEST FAILED: a corner was not reached");
       errors++;
     end
-    $display("full rate: %0d cycles offered, %0d stalls", rate_cycles, rate_stalls);
-    if (rate_cycles == 0 || rate_stalls != 0) begin
-      $display("TEST FAILED: not one slot per clock at full rate");
+    $display("full rate: %0d epochs, %0d over the bound", rate_epochs, rate_fails);
+    if (rate_epochs == 0 || rate_fails != 0) begin
+      $display("TEST FAILED: the input waited beyond the slot and quad rate");
       errors++;
     end
-    $display("quads %0d, dropped by reset %0d, checked %0d, slots %0d, retired %0d, errors %0d",
-             quads_made, dropped, checked, slots_sent, retired, errors);
+    $display(
+        "groups %0d, quads %0d, dropped by reset %0d, checked %0d, slots %0d, retired %0d, errors %0d",
+        groups_made, quads_made, dropped, checked, slots_sent, retired, errors);
     if (errors == 0 && checked == quads_made - dropped && checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
