@@ -945,10 +945,14 @@ The output frees a quad's entry in the cycle after one of these events:
 * the queue is emptied, because the context halts or its job state is
   cleared.
 
-The filter gives the display and writeback streams separate two-entry
-output buffers. A writeback quad therefore never holds a display quad
-behind it. Both eyes share the display buffer, so a display quad can
-still wait for the other eye's sharpen unit to take its quad.
+The display and writeback streams share one composite pipeline in the
+filter and leave it through separate two-entry output buffers. Because the
+output takes every writeback quad in the cycle it is offered, a writeback
+quad that reaches the last composite stage must always find its buffer
+ready, and it never holds a display quad behind it. A writeback quad that
+finds its buffer full is an error in the staging entries, not a wait. Both
+eyes share the display buffer, so a display quad can still wait for the
+other eye's sharpen unit to take its quad.
 
 A context whose write responses are held indefinitely keeps its job
 running, issuing nothing once its entries are used, until its job watchdog
