@@ -88,14 +88,16 @@ module slr_filt
   logic [GROUP_PIX-1:0] coll_protect_r;
   logic coll_done_r;
 
-  layer_t [NUM_LAYERS-1:0] ser_r;
-  group_hdr_t ser_hdr_r;
-  logic [GROUP_PIX-1:0] ser_protect_r;
-  logic [GROUP_QUADS-1:0] ser_left_r;
-  logic ser_one_left;
-  logic ser_load;
+  queue_entry_t queue_r[QUEUE_QUADS];
+  logic [QUEUE_CNT_W-1:0] queue_count_r;
+  logic [QUEUE_PTR_W-1:0] queue_wr_r;
+  logic [QUEUE_PTR_W-1:0] queue_rd_r;
+  logic [QUEUE_CNT_W-1:0] live_count;
+  logic [GROUP_QUADS-1:0][QUAD_W-1:0] live_quad;
+  logic queue_room;
+  logic queue_load;
   logic emit;
-  logic [QUAD_W-1:0] emit_quad;
+  queue_entry_t head;
 
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t comp_r[COMP_STAGES+1];
@@ -106,25 +108,37 @@ module slr_filt
   assign out_ready = comp_r[COMP_STAGES].hdr.be ? be_skid_ready : rt_skid_ready;
   assign advance = !comp_valid_r[COMP_STAGES] || out_ready;
 
-  // Hold the slot path while a finished group waits for the serializer. The
-  // next group may collect while the serializer sends its last quad.
-  assign ser_one_left = (ser_left_r & (ser_left_r - 1'b1)) == '0;
-  assign ser_load = advance && coll_done_r && ser_one_left;
-  assign advance_front = advance && (!coll_done_r || ser_one_left);
+  // Hold the slot path while a finished group waits for room in the quad
+  // queue. The quad that leaves in the same cycle counts as room.
+  assign queue_room = (QUEUE_CNT_W'(QUEUE_QUADS) - queue_count_r + QUEUE_CNT_W'(queue_count_r != '0))
+      >= live_count;
+  assign queue_load = advance && coll_done_r && queue_room;
+  assign advance_front = advance && (!coll_done_r || queue_room);
   assign o_in_ready = advance_front && i_rst_n;
 
   // retire each slot as it is taken
   assign o_retire_valid = i_in_valid && o_in_ready;
   assign o_retire = i_in.slot;
 
-  // pick the next live quad
-  assign emit = advance && (ser_left_r != '0);
+  assign emit = advance && (queue_count_r != '0);
+  assign head = queue_r[queue_rd_r];
+
+  // number the live quads of the finished group from the left
   always_comb begin
-    emit_quad = '0;
-    for (int q = GROUP_QUADS - 1; q >= 0; q--) begin
-      if (ser_left_r[q]) emit_quad = QUAD_W'(q);
+    live_count = '0;
+    live_quad  = '0;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      if (coll_hdr_r.live_quads[q]) begin
+        live_quad[live_count[QUAD_W-1:0]] = QUAD_W'(q);
+        live_count = live_count + 1'b1;
+      end
     end
   end
+
+  // queue position of a sum of position and count
+  function automatic logic [QUEUE_PTR_W-1:0] wrap(input logic [QUEUE_SUM_W-1:0] sum);
+    return QUEUE_PTR_W'((sum >= QUEUE_SUM_W'(QUEUE_QUADS)) ? sum - QUEUE_SUM_W'(QUEUE_QUADS) : sum);
+  endfunction
 
   // valid pipeline
   always_ff @(posedge i_clk) begin
@@ -454,46 +468,62 @@ module slr_filt
     end
   end
 
-  // Send the live quads of a finished group one per clock, left to right.
+  // Queue the live quads of a finished group and send one per clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ser_left_r <= '0;
-    end else if (ser_load) begin
-      ser_left_r <= coll_hdr_r.live_quads;
-    end else if (emit) begin
-      ser_left_r[emit_quad] <= 1'b0;
+      queue_count_r <= '0;
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+    end else begin
+      queue_count_r <= queue_count_r - QUEUE_CNT_W'(emit) + (queue_load ? live_count : '0);
+      if (queue_load) begin
+        queue_wr_r <= wrap(QUEUE_SUM_W'(queue_wr_r) + QUEUE_SUM_W'(live_count));
+      end
+      if (emit) begin
+        queue_rd_r <= wrap(QUEUE_SUM_W'(queue_rd_r) + 1'b1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ser_load) begin
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        ser_r[l].mask  <= coll_mask_r[l];
-        ser_r[l].color <= coll_color_r[l];
-        ser_r[l].alpha <= coll_alpha_r[l];
+    if (queue_load) begin
+      for (int e = 0; e < QUEUE_QUADS; e++) begin
+        logic [QUEUE_PTR_W-1:0] rank;
+        logic [     QUAD_W-1:0] quad;
+        rank = wrap(QUEUE_SUM_W'(e) + QUEUE_SUM_W'(QUEUE_QUADS) - QUEUE_SUM_W'(queue_wr_r));
+        quad = live_quad[rank[QUAD_W-1:0]];
+        if (QUEUE_CNT_W'(rank) < live_count) begin
+          queue_r[e].hdr.be <= coll_hdr_r.be;
+          queue_r[e].hdr.eye <= coll_hdr_r.eye;
+          queue_r[e].hdr.x <= coll_hdr_r.x + COORD_W'({quad, 1'b0});
+          queue_r[e].hdr.y <= coll_hdr_r.y;
+          queue_r[e].hdr.ctx <= coll_hdr_r.ctx;
+          queue_r[e].hdr.tag <= coll_hdr_r.tag;
+          queue_r[e].hdr.scale <= coll_hdr_r.scale;
+          queue_r[e].hdr.sof <= coll_hdr_r.sof && (rank == '0);
+          queue_r[e].hdr.eol <= coll_hdr_r.eol && (QUEUE_CNT_W'(rank) == live_count - 1'b1);
+          queue_r[e].hdr.eof <= coll_hdr_r.eof && (QUEUE_CNT_W'(rank) == live_count - 1'b1);
+          queue_r[e].protect <= coll_protect_r[NUM_PIX*quad+:NUM_PIX];
+          for (int l = 0; l < NUM_LAYERS; l++) begin
+            queue_r[e].layer[l].mask  <= coll_mask_r[l][NUM_PIX*quad+:NUM_PIX];
+            queue_r[e].layer[l].color <= coll_color_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+            queue_r[e].layer[l].alpha <= coll_alpha_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+          end
+        end
       end
-      ser_hdr_r <= coll_hdr_r;
-      ser_protect_r <= coll_protect_r;
     end
   end
 
   // start the quad from the background colour
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      group_hdr_t               slot;
-      /* verilator lint_on UNUSEDSIGNAL */
+      queue_hdr_t               slot;
       logic       [COORD_W-1:0] dst_width;
       logic       [COORD_W-1:0] dst_height;
       logic       [COORD_W-1:0] col_odd;
       logic       [COORD_W-1:0] row_odd;
-      logic                     first_quad;
-      logic                     last_quad;
 
-      slot = ser_hdr_r;
-      slot.x = ser_hdr_r.x + COORD_W'({emit_quad, 1'b0});
-      first_quad = (ser_left_r == ser_hdr_r.live_quads);
-      last_quad = ser_one_left;
+      slot = head.hdr;
       dst_width = i_glb.width >> slot.scale;
       dst_height = i_glb.height >> slot.scale;
       col_odd = {slot.x[COORD_W-1:1], 1'b1};
@@ -514,10 +544,10 @@ module slr_filt
         (col_odd < dst_width) && (slot.y < dst_height),
         (slot.x < dst_width) && (slot.y < dst_height)
       };
-      comp_r[0].hdr.sof <= slot.sof && first_quad;
-      comp_r[0].hdr.eol <= slot.eol && last_quad;
-      comp_r[0].hdr.eof <= slot.eof && last_quad;
-      comp_r[0].protect <= ser_protect_r[NUM_PIX*emit_quad+:NUM_PIX];
+      comp_r[0].hdr.sof <= slot.sof;
+      comp_r[0].hdr.eol <= slot.eol;
+      comp_r[0].hdr.eof <= slot.eof;
+      comp_r[0].protect <= head.protect;
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
@@ -537,7 +567,7 @@ module slr_filt
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
-        pipe_r[0] <= blend_layer(ser_r[l], emit_quad);
+        pipe_r[0] <= blend_layer(head.layer[l]);
         for (int k = 1; k < DEPTH; k++) begin
           pipe_r[k] <= pipe_r[k-1];
         end
@@ -707,7 +737,11 @@ module slr_filt
     (comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be) |-> be_skid_ready);
   a_live_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ser_load |-> (coll_hdr_r.live_quads != '0));
+    (coll_done_r && advance) |-> (coll_hdr_r.live_quads != '0));
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_load |-> ((QUEUE_SUM_W'(queue_count_r) - QUEUE_SUM_W'(emit) + QUEUE_SUM_W'(live_count))
+                    <= QUEUE_SUM_W'(QUEUE_QUADS)));
   a_quad_slot_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && !rec_r.side.slot.group) |->

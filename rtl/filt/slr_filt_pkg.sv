@@ -56,8 +56,12 @@ package slr_filt_pkg;
     logic [WGT_W-1:0] y1;
   } weight_t;
 
-  // quad and channel counts
+  // quads waiting to blend, one group's worth
   localparam int QUAD_W = $clog2(GROUP_QUADS);
+  localparam int QUEUE_QUADS = GROUP_QUADS;
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_QUADS);
+  localparam int QUEUE_CNT_W = $clog2(QUEUE_QUADS + 1);
+  localparam int QUEUE_SUM_W = $clog2(2 * QUEUE_QUADS);
 
   // slot attributes carried through the filter
   typedef struct packed {
@@ -106,6 +110,32 @@ package slr_filt_pkg;
     logic [GROUP_PIX-1:0] protect;
   } slot_rec_t;
 
+  // one layer of a quad waiting to blend
+  typedef struct packed {
+    logic [NUM_PIX-1:0]       mask;
+    fchan_t [NUM_SAMPLES-1:0] color;
+    fchan_t [NUM_SAMPLES-1:0] alpha;
+  } quad_layer_t;
+
+  typedef struct packed {
+    logic               be;
+    logic               eye;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] y;
+    logic [CTX_W-1:0]   ctx;
+    logic [TAG_W-1:0]   tag;
+    logic [1:0]         scale;
+    logic               sof;
+    logic               eol;
+    logic               eof;
+  } queue_hdr_t;
+
+  typedef struct packed {
+    queue_hdr_t                   hdr;
+    logic [NUM_PIX-1:0]           protect;
+    quad_layer_t [NUM_LAYERS-1:0] layer;
+  } queue_entry_t;
+
   // group fields that the output quads need
   typedef struct packed {
     logic                   be;
@@ -136,15 +166,12 @@ package slr_filt_pkg;
     logic [NUM_PIX-1:0][COMP_PIX_W-1:0] pix;
   } out_rec_t;
 
-  // one quad of a group layer, ready to blend
-  function automatic blend_layer_t blend_layer(input layer_t layer, input logic [QUAD_W-1:0] quad);
+  function automatic blend_layer_t blend_layer(input quad_layer_t layer);
     blend_layer_t b;
-    b.mask  = layer.mask[NUM_PIX*quad+:NUM_PIX];
-    b.valid = |b.mask;
-    b.color = layer.color[NUM_SAMPLES*quad+:NUM_SAMPLES];
-    for (int s = 0; s < NUM_SAMPLES; s++) begin
-      b.transp[s] = FCH_MAX - layer.alpha[NUM_SAMPLES*quad+s];
-    end
+    b.valid = |layer.mask;
+    b.mask  = layer.mask;
+    b.color = layer.color;
+    for (int s = 0; s < NUM_SAMPLES; s++) b.transp[s] = FCH_MAX - layer.alpha[s];
     return b;
   endfunction
 

@@ -7,8 +7,7 @@ module filt_unit_tb;
   localparam int NUM_EPOCHS = 8;
   localparam int GROUPS_PER_EPOCH = 300;
   localparam int ROUND_QUADS = 48;
-  // cycles allowed beyond the slot or quad count of a full-rate epoch
-  localparam int RATE_SLACK = 8;
+  localparam int RATE_GROUPS = 200;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                     clk;
@@ -67,7 +66,11 @@ module filt_unit_tb;
   int             groups_made;
   int             epoch_slots;
   int             epoch_bound;
+  int             epoch_taken;
+  int             expected_quads;
+  int             epoch_ideal;
   logic     [2:0] force_live;
+  int             force_mode;
   int             slots_sent;
   int             retired;
   int             checked;
@@ -75,8 +78,11 @@ module filt_unit_tb;
   int             errors;
   int             cycles;
   int             in_rate;
-  int             rate_epochs;
-  int             rate_fails;
+  bit             measuring;
+  int             out_first;
+  int             out_last;
+  int             out_count;
+  int             refused;
   int             rt_rate;
   int             be_rate;
   bit             driving;
@@ -497,6 +503,9 @@ module filt_unit_tb;
     groups_made++;
     epoch_slots += gen_slots.size();
     epoch_bound += (gen_slots.size() > live) ? gen_slots.size() : live;
+    // the same groups through a unit with unbounded buffering
+    epoch_taken += gen_slots.size();
+    epoch_ideal = ((epoch_taken > epoch_ideal) ? epoch_taken : epoch_ideal) + live;
   endtask
 
   // make the slots of one group and its expected quads
@@ -540,7 +549,12 @@ module filt_unit_tb;
     has_mesh = 0;
     has_homography = 0;
     has_yuv = 0;
-    n = $urandom_range(0, 4);
+    // a homography layer alone keeps the output side busy, mesh layers the slot path
+    case (force_mode)
+      1: n = 1;
+      2: n = $urandom_range(1, 4);
+      default: n = $urandom_range(0, 4);
+    endcase
     n_layers[n]++;
     if (base.be) n_be++;
     else n_rt[base.eye]++;
@@ -556,7 +570,7 @@ module filt_unit_tb;
       layer = $urandom_range(layer, NUM_LAYERS - (n - i));
       sl = base;
       sl.layer = 2'(layer);
-      coverage = pick_cover(live_pix);
+      coverage = (force_mode == 0) ? pick_cover(live_pix) : live_pix;
       if (coverage != live_pix) n_partial++;
       b = binds[sl.eye][sl.bind_bank][sl.layer];
       sl.fill = ($urandom_range(0, 9) == 0);
@@ -574,7 +588,7 @@ module filt_unit_tb;
         FMT_RGB10A2: n_rgb10++;
         default: n_rgba8++;
       endcase
-      mesh = ($urandom_range(0, 1) == 0);
+      mesh = (force_mode == 0) ? ($urandom_range(0, 1) == 0) : (force_mode == 2);
       if (mesh) begin
         // one quad slot for each live quad that the layer covers
         for (int q = 0; q < 3; q++) begin
@@ -804,6 +818,15 @@ module filt_unit_tb;
           count_checked();
         end
       end
+      // measure the full-rate runs
+      if (measuring) begin
+        if (in_valid && !in_ready) refused++;
+        if (((rt_valid & rt_ready) != 0) || (be_valid && be_ready)) begin
+          if (out_count == 0) out_first = cycles;
+          out_last = cycles;
+          out_count++;
+        end
+      end
       if (rt_valid != 0 && (rt_valid & rt_ready) == 0) n_stall_rt++;
       if (be_valid && !be_ready) n_stall_be++;
       for (int e = 0; e < NUM_EYES; e++) rt_ready[e] <= ($urandom_range(0, 99) < rt_rate);
@@ -872,8 +895,12 @@ module filt_unit_tb;
     zero_alpha_layers = 0;
     force_stream = -1;
     force_live = '0;
-    rate_epochs = 0;
-    rate_fails = 0;
+    force_mode = 0;
+    measuring = 0;
+    out_first = 0;
+    out_last = 0;
+    out_count = 0;
+    refused = 0;
     clear_corners();
     quiet = 0;
     rst_n = 1'b0;
@@ -897,19 +924,66 @@ module filt_unit_tb;
       $display("epoch %0d: input rate %0d%%, display ready %0d%%", epoch, in_rate, rt_rate);
       epoch_slots = 0;
       epoch_bound = 0;
+      epoch_taken = 0;
+      epoch_ideal = 0;
+      expected_quads = expected_count();
       for (int g = 0; g < GROUPS_PER_EPOCH; g++) make_group();
-      start   = cycles;
+      expected_quads = expected_count() - expected_quads;
+      start = cycles;
       driving = 1;
-      while (slot_q.size() != 0 || in_valid) @(posedge clk);
-      // at full rate the input waits only while the output side is the bound
+      while (expected_count() != 0 || slot_q.size() != 0 || in_valid) @(posedge clk);
       if (in_rate == 100 && rt_rate == 100) begin
-        rate_epochs++;
-        $display("full rate: %0d slots, %0d cycles to take them, bound %0d", epoch_slots,
-                 cycles - start, epoch_bound + RATE_SLACK);
-        if (cycles - start > epoch_bound + RATE_SLACK) rate_fails++;
+        $display(
+            "full rate: %0d slots and %0d quads in %0d cycles, %0d at the rate of each group, %0d with unbounded buffering",
+            epoch_slots, expected_quads, cycles - start, epoch_bound, epoch_ideal);
       end
       wait_drain();
       driving = 0;
+    end
+
+    // Full rate with the output side as the bound: one quad leaves in every
+    // cycle from the first quad to the last.
+    randomize_config(2);
+    in_rate = 100;
+    rt_rate = 100;
+    be_rate = 100;
+    force_live = 3'b111;
+    force_mode = 1;
+    for (int g = 0; g < RATE_GROUPS; g++) make_group();
+    $display("output-bound run: %0d groups of one homography layer", RATE_GROUPS);
+    out_count = 0;
+    refused   = 0;
+    measuring = 1;
+    driving   = 1;
+    wait_drain();
+    measuring = 0;
+    $display("output-bound run: %0d quads from cycle %0d to %0d, %0d slots refused", out_count,
+             out_first, out_last, refused);
+    if (out_count != 3 * RATE_GROUPS || out_last - out_first + 1 != out_count) begin
+      $display("TEST FAILED: the output side missed a cycle while groups were waiting");
+      errors++;
+    end
+
+    // Full rate with the slot path as the bound: every offered slot is taken,
+    // with cut groups among whole ones.
+    force_live = '0;
+    force_mode = 2;
+    for (int g = 0; g < RATE_GROUPS; g++) make_group();
+    expected_quads = expected_count();
+    $display("slot-bound run: %0d groups of one to four mesh layers, %0d quads", RATE_GROUPS,
+             expected_quads);
+    out_count = 0;
+    refused   = 0;
+    measuring = 1;
+    wait_drain();
+    measuring = 0;
+    driving = 0;
+    force_live = '0;
+    force_mode = 0;
+    $display("slot-bound run: %0d quads, %0d slots refused", out_count, refused);
+    if (out_count != expected_quads || refused != 0) begin
+      $display("TEST FAILED: the input waited while the slot path was the bound");
+      errors++;
     end
 
     // groups whose output depends on the rounding of q
@@ -1040,11 +1114,6 @@ module filt_unit_tb;
         || n_blend_sat == 0 || n_round_half == 0 || n_q_round == 0
         || n_q_round_out < ROUND_QUADS || n_prot_faint == 0) begin
       $display("TEST FAILED: a corner was not reached");
-      errors++;
-    end
-    $display("full rate: %0d epochs, %0d over the bound", rate_epochs, rate_fails);
-    if (rate_epochs == 0 || rate_fails != 0) begin
-      $display("TEST FAILED: the input waited beyond the slot and quad rate");
       errors++;
     end
     $display(
