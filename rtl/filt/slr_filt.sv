@@ -488,11 +488,11 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (queue_load) begin
       for (int e = 0; e < QUEUE_QUADS; e++) begin
-        logic [QUEUE_PTR_W-1:0] rank;
+        logic [QUEUE_CNT_W-1:0] rank;
         logic [     QUAD_W-1:0] quad;
         rank = wrap(QUEUE_SUM_W'(e) + QUEUE_SUM_W'(QUEUE_QUADS) - QUEUE_SUM_W'(queue_wr_r));
         quad = live_quad[rank[QUAD_W-1:0]];
-        if (QUEUE_CNT_W'(rank) < live_count) begin
+        if (rank < live_count) begin
           queue_r[e].hdr.be <= coll_hdr_r.be;
           queue_r[e].hdr.eye <= coll_hdr_r.eye;
           queue_r[e].hdr.x <= coll_hdr_r.x + COORD_W'({quad, 1'b0});
@@ -501,8 +501,8 @@ module slr_filt
           queue_r[e].hdr.tag <= coll_hdr_r.tag;
           queue_r[e].hdr.scale <= coll_hdr_r.scale;
           queue_r[e].hdr.sof <= coll_hdr_r.sof && (rank == '0);
-          queue_r[e].hdr.eol <= coll_hdr_r.eol && (QUEUE_CNT_W'(rank) == live_count - 1'b1);
-          queue_r[e].hdr.eof <= coll_hdr_r.eof && (QUEUE_CNT_W'(rank) == live_count - 1'b1);
+          queue_r[e].hdr.eol <= coll_hdr_r.eol && (rank == live_count - 1'b1);
+          queue_r[e].hdr.eof <= coll_hdr_r.eof && (rank == live_count - 1'b1);
           queue_r[e].protect <= coll_protect_r[NUM_PIX*quad+:NUM_PIX];
           for (int l = 0; l < NUM_LAYERS; l++) begin
             queue_r[e].layer[l].mask  <= coll_mask_r[l][NUM_PIX*quad+:NUM_PIX];
