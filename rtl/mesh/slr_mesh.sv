@@ -35,6 +35,7 @@ module slr_mesh
   logic                                            be_done;
   logic     [   NUM_EYES-1:0]                      frame_commit;
   logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison;
+  logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] rt_rows;
   logic     [ NUM_LAYERS-1:0]                      be_poison;
   logic     [NUM_VB_RAMS-1:0]                      vb_we;
   logic     [  VB_ADDR_W-1:0]                      vb_waddr;
@@ -71,6 +72,7 @@ module slr_mesh
       .o_vb_addr     (vb_waddr),
       .o_vb_data     (vb_wdata),
       .o_rt_poison   (rt_poison),
+      .o_rt_rows     (rt_rows),
       .o_be_poison   (be_poison)
   );
 
@@ -110,6 +112,7 @@ module slr_mesh
       .i_be_done    (be_done),
       .i_frame_commit(frame_commit),
       .i_rt_poison  (rt_poison),
+      .i_rt_rows    (rt_rows),
       .i_be_poison  (be_poison)
   );
 

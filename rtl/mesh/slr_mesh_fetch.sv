@@ -4,120 +4,142 @@ module slr_mesh_fetch
   import slr_pkg::*;
   import slr_mesh_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
     // only the panel size is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                                 i_glb,
-    input  bind_set_t                                i_bind,
+    input  glb_cfg_t                                                 i_glb,
+    input  bind_set_t                                                i_bind,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  owner_t    [NUM_SLOTS_BIND-1:0]           i_slot_owner,
-    input  logic      [       NUM_CTX-1:0]           i_ctx_halted,
-    input  logic      [       NUM_CTX-1:0]           i_ctx_drain,
-    input  logic                                     i_pf_valid,
-    output logic                                     o_pf_ready,
-    input  pf_req_t                                  i_pf,
-    output logic      [      NUM_EYES-1:0]           o_pf_done,
-    input  logic      [      NUM_EYES-1:0]           i_slice_start,
-    input  logic                                     i_be_valid,
-    input  be_tile_t                                 i_be,
-    output logic                                     o_be_done,
-    output logic      [      NUM_EYES-1:0]           o_frame_commit,
-    output logic                                     o_rd_req_valid,
-    input  logic                                     i_rd_req_ready,
-    output rd_req_t                                  o_rd_req,
-    input  logic                                     i_rd_rsp_valid,
-    output logic                                     o_rd_rsp_ready,
+    input  owner_t    [NUM_SLOTS_BIND-1:0]                           i_slot_owner,
+    input  logic      [       NUM_CTX-1:0]                           i_ctx_halted,
+    input  logic      [       NUM_CTX-1:0]                           i_ctx_drain,
+    input  logic                                                     i_pf_valid,
+    output logic                                                     o_pf_ready,
+    input  pf_req_t                                                  i_pf,
+    output logic      [      NUM_EYES-1:0]                           o_pf_done,
+    input  logic      [      NUM_EYES-1:0]                           i_slice_start,
+    input  logic                                                     i_be_valid,
+    input  be_tile_t                                                 i_be,
+    output logic                                                     o_be_done,
+    output logic      [      NUM_EYES-1:0]                           o_frame_commit,
+    output logic                                                     o_rd_req_valid,
+    input  logic                                                     i_rd_req_ready,
+    output rd_req_t                                                  o_rd_req,
+    input  logic                                                     i_rd_rsp_valid,
+    output logic                                                     o_rd_rsp_ready,
     // the upper beat bits hold the reserved bytes and the tag only its index
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_rsp_t                                  i_rd_rsp,
+    input  rd_rsp_t                                                  i_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [   NUM_VB_RAMS-1:0]           o_vb_we,
-    output logic      [     VB_ADDR_W-1:0]           o_vb_addr,
-    output vertex_t                                  o_vb_data,
-    output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] o_rt_poison,
-    output logic      [    NUM_LAYERS-1:0]           o_be_poison
+    output logic      [   NUM_VB_RAMS-1:0]                           o_vb_we,
+    output logic      [     VB_ADDR_W-1:0]                           o_vb_addr,
+    output vertex_t                                                  o_vb_data,
+    output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]      o_rt_poison,
+    output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] o_rt_rows,
+    output logic      [    NUM_LAYERS-1:0]                           o_be_poison
 );
 
   // prefetch intake
-  logic         [NUM_EYES-1:0]                    pf_take;
-  logic         [NUM_EYES-1:0]                    pf_pend_r;
-  logic         [NUM_EYES-1:0][              7:0] pf_slice_r;
-  logic         [NUM_EYES-1:0]                    pf_bind_r;
-  logic         [NUM_EYES-1:0]                    pf_vbank_r;
-  logic         [NUM_EYES-1:0]                    wr_bank_r;
-  logic         [NUM_EYES-1:0][      AHEAD_W-1:0] ahead_r;
-  logic         [NUM_EYES-1:0]                    pf_any_mesh;
-  logic         [NUM_EYES-1:0]                    pf_skip;
-  logic         [NUM_EYES-1:0]                    pf_can_start;
+  logic         [       NUM_EYES-1:0]                                          pf_take;
+  logic         [       NUM_EYES-1:0]                                          pf_pend_r;
+  logic         [       NUM_EYES-1:0][               7:0]                      pf_slice_r;
+  logic         [       NUM_EYES-1:0]                                          pf_bind_r;
+  logic         [       NUM_EYES-1:0]                                          pf_vbank_r;
+  logic         [       NUM_EYES-1:0]                                          wr_bank_r;
+  logic         [       NUM_EYES-1:0][       AHEAD_W-1:0]                      ahead_r;
+  logic         [       NUM_EYES-1:0]                                          pf_any_mesh;
+  logic         [       NUM_EYES-1:0]                                          pf_skip;
+  logic         [       NUM_EYES-1:0]                                          pf_can_start;
+  logic         [COORD_W-CELL_LOG2:0]                                          stride_r;
 
   // job selection
-  logic                                           start;
-  logic         [   JOB_W-1:0]                    start_job;
-  logic                                           start_eye;
-  logic                   [SET_BANK_W-1:0]        start_bind;
-  logic         [NUM_LAYERS-1:0]                  start_mesh;
-  logic         [NUM_LAYERS-1:0]                  start_fetch;
-  logic         [NUM_LAYERS-1:0][CTX_W-1:0]       start_ctx;
+  logic                                                                        start;
+  logic         [          JOB_W-1:0]                                          start_job;
+  logic                                                                        start_eye;
+  logic         [     SET_BANK_W-1:0]                                          start_bind;
+  logic         [     NUM_LAYERS-1:0]                                          start_mesh;
+  logic         [     NUM_LAYERS-1:0]                                          start_fetch;
+  logic         [     NUM_LAYERS-1:0][         CTX_W-1:0]                      start_ctx;
+  logic         [     NUM_LAYERS-1:0]                                          start_share;
+  logic         [     NUM_LAYERS-1:0][               1:0]                      start_rows;
 
-  // current job
-  fetch_state_e                                   state_r;
-  logic         [   JOB_W-1:0]                    job_r;
-  logic                                           job_eye_r;
-  logic                   [SET_BANK_W-1:0]        job_bind_r;
-  logic                                           job_vbank_r;
-  logic         [NUM_LAYERS-1:0]                  job_fetch_r;
-  logic         [NUM_LAYERS-1:0][CTX_W-1:0]       job_ctx_r;
-  logic         [        1:0]                     layer_r;
-  logic         [VINDEX_W-1:0]                    col0_r;
-  logic         [VINDEX_W-1:0]                    col_last_r;
-  logic         [VINDEX_W-1:0]                    row0_r;
-  logic         [VINDEX_W-1:0]                    row_last_r;
-  logic         [VINDEX_W-1:0]                    row_r;
-  logic         [VINDEX_W-1:0]                    col_r;
-  logic         [VINDEX_W-1:0]                    left_r;
-  logic         [        19:0]                    vertex_index_r;
-  logic         [  ADDR_W-1:0]                    addr_r;
-  logic         [         8:0]                    stride;
+  // rows kept for the next slice of each eye
+  logic         [       NUM_EYES-1:0][    NUM_LAYERS-1:0]                      kept_r;
+  logic         [       NUM_EYES-1:0][               7:0]                      kept_slice_r;
+  logic         [       NUM_EYES-1:0]                                          kept_bind_r;
+  logic         [       NUM_EYES-1:0][    NUM_LAYERS-1:0][           1:0]      row_bank_r;
+  logic         [       NUM_EYES-1:0][               1:0][NUM_LAYERS-1:0][1:0] rt_rows_r;
+  logic         [       NUM_EYES-1:0][    NUM_LAYERS-1:0]                      owner_stop;
+
+  // one walker per job
+  fetch_state_e [       NUM_JOBS-1:0]                                          state_r;
+  logic         [       NUM_JOBS-1:0]                                          job_eye_r;
+  logic         [       NUM_JOBS-1:0][    SET_BANK_W-1:0]                      job_bind_r;
+  logic         [       NUM_JOBS-1:0]                                          job_vbank_r;
+  logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0]                      job_fetch_r;
+  logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0]                      job_share_r;
+  logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][     CTX_W-1:0]      job_ctx_r;
+  logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][           1:0]      job_rows_r;
+  logic         [       NUM_JOBS-1:0][               1:0]                      layer_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col0_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col_last_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row0_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row_last_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      left_r;
+  logic         [       NUM_JOBS-1:0][              19:0]                      vertex_index_r;
+  logic         [       NUM_JOBS-1:0][        ADDR_W-1:0]                      base_r;
+  logic         [       NUM_JOBS-1:0][        ADDR_W-1:0]                      addr_r;
+  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      beats;
+  logic         [       NUM_JOBS-1:0]                                          row_end;
+  logic         [       NUM_JOBS-1:0]                                          layer_end;
+  logic         [       NUM_JOBS-1:0][         CTX_W-1:0]                      walk_ctx;
 
   // burst issue
-  logic                                           req_valid_r;
-  rd_req_t                                        req_r;
-  logic         [ NUM_READS-1:0]                  free_r;
-  logic                                           free_any;
-  logic         [READ_IDX_W-1:0]                  free_idx;
-  read_entry_t  [ NUM_READS-1:0]                  table_r;
-  read_entry_t                                    entry_nxt;
-  logic                                           load;
-  logic         [VINDEX_W-1:0]                    beats;
-  logic         [VINDEX_W-1:0]                    page_left;
-  logic                                           row_end;
-  logic                                           layer_end;
+  logic         [       NUM_JOBS-1:0]                                          eligible;
+  logic         [          JOB_W-1:0]                                          turn_r;
+  logic                                                                        grant_any;
+  logic         [          JOB_W-1:0]                                          grant;
+  logic                                                                        req_valid_r;
+  rd_req_t                                                                     req_r;
+  logic         [      NUM_READS-1:0]                                          free_r;
+  logic                                                                        free_any;
+  logic         [     READ_IDX_W-1:0]                                          free_idx;
+  read_entry_t  [      NUM_READS-1:0]                                          table_r;
+  read_entry_t                                                                 entry_nxt;
+  logic                                                                        load;
+  logic         [        NUM_CTX-1:0][CTX_READ_CNT_W-1:0]                      ctx_cnt_r;
 
   // job completion
-  logic         [NUM_JOBS-1:0]                    busy_r;
-  logic         [NUM_JOBS-1:0]                    active_r;
-  logic         [NUM_JOBS-1:0][READ_CNT_W-1:0]    cnt_r;
-  logic         [NUM_JOBS-1:0]                    done_r;
-  logic         [NUM_JOBS-1:0]                    finish;
+  logic         [       NUM_JOBS-1:0]                                          active_r;
+  logic         [       NUM_JOBS-1:0][    READ_CNT_W-1:0]                      cnt_r;
+  logic         [       NUM_JOBS-1:0]                                          done_r;
+  logic         [       NUM_JOBS-1:0]                                          finish;
 
   // beat path
-  logic                                           beat_valid_r;
-  logic         [READ_IDX_W-1:0]                  beat_tag_r;
-  vertex_t                                        beat_data_r;
-  logic                                           beat_err_r;
-  logic                                           beat_last_r;
-  logic         [    BEAT_W-1:0]                  beat_index_r;
-  logic         [    BEAT_W-1:0]                  beat_cnt_r;
-  read_entry_t                                    beat_entry;
-  logic         [VINDEX_W-1:0]                    beat_column;
-  logic         [NUM_VB_RAMS-1:0]                 we_r;
-  logic         [VB_ADDR_W-1:0]                   waddr_r;
-  vertex_t                                        wdata_r;
-  logic         [NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison_r;
-  logic         [NUM_LAYERS-1:0]                  be_poison_r;
+  logic                                                                        beat_valid_r;
+  logic         [     READ_IDX_W-1:0]                                          beat_tag_r;
+  vertex_t                                                                     beat_data_r;
+  logic                                                                        beat_err_r;
+  logic                                                                        beat_last_r;
+  logic         [         BEAT_W-1:0]                                          beat_index_r;
+  logic         [         BEAT_W-1:0]                                          beat_cnt_r;
+  read_entry_t                                                                 beat_entry;
+  logic                                                                        beat_done;
+  logic         [       VINDEX_W-1:0]                                          beat_column;
+  logic         [    NUM_VB_RAMS-1:0]                                          we_r;
+  logic         [      VB_ADDR_W-1:0]                                          waddr_r;
+  vertex_t                                                                     wdata_r;
+  logic         [       NUM_EYES-1:0][               1:0][NUM_LAYERS-1:0]      rt_poison_r;
+  logic         [     NUM_LAYERS-1:0]                                          be_poison_r;
 
-  assign stride = {1'b0, i_glb.width[COORD_W-1:CELL_LOG2]} + 9'd1;
+  // Register the row stride, so no vertex address starts at the panel size
+  // input.
+  always_ff @(posedge i_clk) begin
+    stride_r <= {1'b0, i_glb.width[COORD_W-1:CELL_LOG2]} + 1'b1;
+  end
 
   // take one prefetch per eye at a time
   assign o_pf_ready = i_rst_n && !pf_pend_r[i_pf.eye];
@@ -140,21 +162,19 @@ module slr_mesh_fetch
     end
   end
 
-  // pick a job: writeback tiles first because they hold the slot path
+  // pick a job to start: a writeback tile first because it holds the slot path
   always_comb begin
     start = 1'b0;
     start_job = JOB_BE;
     start_eye = i_be.eye;
     start_bind = i_be.bind_bank;
-    if (state_r == FETCH_IDLE) begin
-      if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
-        start = 1'b1;
-      end else if (pf_can_start != '0) begin
-        start = 1'b1;
-        start_eye = !pf_can_start[0];
-        start_job = JOB_W'(start_eye);
-        start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
-      end
+    if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
+      start = 1'b1;
+    end else if ((pf_can_start & ~active_r[NUM_EYES-1:0]) != '0) begin
+      start = 1'b1;
+      start_eye = !(pf_can_start[0] && !active_r[0]);
+      start_job = JOB_W'(start_eye);
+      start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
     end
     start = start && i_rst_n;
 
@@ -168,18 +188,53 @@ module slr_mesh_fetch
     end
   end
 
+  // Keep row s + 1 of slice s for slice s + 1 of the same frame and bindings.
+  // A new row takes the other bank of its parity, so the rows of the slice
+  // still being sampled are never overwritten.
+  always_comb begin
+    logic [7:0] slice;
+    logic       follows;
+    slice = pf_slice_r[start_eye];
+    follows = (slice != '0) && (slice == kept_slice_r[start_eye] + 8'd1)
+              && (pf_bind_r[start_eye] == kept_bind_r[start_eye]);
+    start_share = follows ? (kept_r[start_eye] & start_fetch) : '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      start_rows[l] = ~row_bank_r[start_eye][l];
+      if (start_share[l]) begin
+        start_rows[l][slice[0]] = row_bank_r[start_eye][l][slice[0]];
+      end
+    end
+  end
+
+  // owners that lose their kept rows
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        owner_t owner;
+        owner = i_slot_owner[NUM_LAYERS*e+l];
+        owner_stop[e][l] = !owner.valid || i_ctx_halted[owner.ctx] || i_ctx_drain[owner.ctx];
+      end
+    end
+  end
+
   // burst length: vertices left in the row, the 4 KB page and the burst limit
   always_comb begin
-    page_left = VINDEX_W'(PAGE_BEATS) - VINDEX_W'(addr_r[11:VERTEX_BYTES_LOG2]);
-    beats = left_r;
-    if (page_left < beats) begin
-      beats = page_left;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      logic [VINDEX_W-1:0] page_left;
+      page_left = VINDEX_W'(PAGE_BEATS) - VINDEX_W'(addr_r[j][11:VERTEX_BYTES_LOG2]);
+      beats[j]  = left_r[j];
+      if (page_left < beats[j]) begin
+        beats[j] = page_left;
+      end
+      if (VINDEX_W'(MAX_BURST) < beats[j]) begin
+        beats[j] = VINDEX_W'(MAX_BURST);
+      end
+      row_end[j] = (left_r[j] == beats[j]);
+      layer_end[j] = row_end[j] && (row_r[j] == row_last_r[j]);
+      walk_ctx[j] = job_ctx_r[j][layer_r[j]];
+      eligible[j] = (state_r[j] == FETCH_BURST)
+                    && (ctx_cnt_r[walk_ctx[j]] < CTX_READ_CNT_W'(CTX_READS));
     end
-    if (VINDEX_W'(MAX_BURST) < beats) begin
-      beats = VINDEX_W'(MAX_BURST);
-    end
-    row_end = (left_r == beats);
-    layer_end = row_end && (row_r == row_last_r);
   end
 
   // lowest free read entry
@@ -193,101 +248,137 @@ module slr_mesh_fetch
     end
   end
 
-  assign load = (state_r == FETCH_BURST) && (!req_valid_r || i_rd_req_ready) && free_any;
+  // Take walkers in turn, so a context held at its read share never stops
+  // the walkers of other jobs.
+  always_comb begin
+    grant_any = 1'b0;
+    grant = turn_r;
+    for (int n = NUM_JOBS - 1; n >= 0; n--) begin
+      int j;
+      j = int'(turn_r) + n;
+      if (j >= NUM_JOBS) begin
+        j = j - NUM_JOBS;
+      end
+      if (eligible[j]) begin
+        grant_any = 1'b1;
+        grant = JOB_W'(j);
+      end
+    end
+  end
+
+  assign load = grant_any && (!req_valid_r || i_rd_req_ready) && free_any;
 
   always_comb begin
     logic [2:0] half_row;
-    half_row = 3'(row_r[VINDEX_W-1:1] - row0_r[VINDEX_W-1:1]);
-    entry_nxt.job = job_r;
-    entry_nxt.vbank = job_vbank_r;
-    entry_nxt.layer = layer_r;
-    entry_nxt.row_parity = row_r[0];
-    entry_nxt.column = col_r;
-    if (job_r == JOB_BE) begin
-      entry_nxt.base = be_row(layer_r, half_row);
-      entry_nxt.first_half = col0_r[VINDEX_W-1:1];
+    half_row = 3'(row_r[grant][VINDEX_W-1:1] - row0_r[grant][VINDEX_W-1:1]);
+    entry_nxt.job = grant;
+    entry_nxt.vbank = job_vbank_r[grant];
+    entry_nxt.layer = layer_r[grant];
+    entry_nxt.ctx = walk_ctx[grant];
+    entry_nxt.row_parity = row_r[grant][0];
+    entry_nxt.column = col_r[grant];
+    if (grant == JOB_BE) begin
+      entry_nxt.base = be_row(layer_r[grant], half_row);
+      entry_nxt.first_half = col0_r[grant][VINDEX_W-1:1];
     end else begin
-      entry_nxt.base = rt_region(job_eye_r, job_vbank_r, layer_r);
+      entry_nxt.base = rt_region(
+          job_eye_r[grant], job_rows_r[grant][layer_r[grant]][row_r[grant][0]], layer_r[grant]);
       entry_nxt.first_half = '0;
     end
   end
 
-  // walk layers, rows and bursts of the current job
+  // issue the granted burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= FETCH_IDLE;
-      job_r <= '0;
-      layer_r <= '0;
       req_valid_r <= 1'b0;
+      turn_r <= '0;
     end else begin
       if (i_rd_req_ready) begin
         req_valid_r <= 1'b0;
       end
-      case (state_r)
-        FETCH_IDLE: begin
-          if (start) begin
-            job_r <= start_job;
-            layer_r <= '0;
-            state_r <= FETCH_LAYER;
-          end
-        end
-        FETCH_LAYER: begin
-          if (job_fetch_r[layer_r]) begin
-            row_r <= row0_r;
-            state_r <= FETCH_ROW;
-          end else if (layer_r == 2'(NUM_LAYERS - 1)) begin
-            state_r <= FETCH_IDLE;
-          end else begin
-            layer_r <= layer_r + 1'b1;
-          end
-        end
-        FETCH_ROW: begin
-          vertex_index_r <= 20'(row_r) * 20'(stride) + 20'(col0_r);
-          state_r <= FETCH_ADDR;
-        end
-        FETCH_ADDR: begin
-          addr_r <= i_bind[job_eye_r][job_bind_r][layer_r].mesh_base
-                    + (ADDR_W'(vertex_index_r) << VERTEX_BYTES_LOG2);
-          col_r <= col0_r;
-          left_r <= col_last_r - col0_r + 1'b1;
-          state_r <= FETCH_BURST;
-        end
-        FETCH_BURST: begin
-          if (load) begin
-            req_valid_r <= 1'b1;
-            req_r.addr <= addr_r;
-            req_r.len <= 4'(beats - 1'b1);
-            req_r.ctx <= job_ctx_r[layer_r];
-            req_r.rt <= (job_r != JOB_BE);
-            req_r.tag <= 8'(free_idx);
-            addr_r <= addr_r + (ADDR_W'(beats) << VERTEX_BYTES_LOG2);
-            col_r <= col_r + beats;
-            left_r <= left_r - beats;
-            if (!row_end) begin
-              state_r <= FETCH_BURST;
-            end else if (!layer_end) begin
-              row_r <= row_r + 1'b1;
-              state_r <= FETCH_ROW;
-            end else if (layer_r == 2'(NUM_LAYERS - 1)) begin
-              state_r <= FETCH_IDLE;
-            end else begin
-              layer_r <= layer_r + 1'b1;
-              state_r <= FETCH_LAYER;
-            end
-          end
-        end
-        default: state_r <= FETCH_IDLE;
-      endcase
+      if (load) begin
+        req_valid_r <= 1'b1;
+        turn_r <= (grant == JOB_W'(NUM_JOBS - 1)) ? '0 : grant + 1'b1;
+      end
     end
   end
 
-  // latch the job at its start
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      req_r.addr <= addr_r[grant];
+      req_r.len  <= 4'(beats[grant] - 1'b1);
+      req_r.ctx  <= walk_ctx[grant];
+      req_r.rt   <= (grant != JOB_BE);
+      req_r.tag  <= 8'(free_idx);
+    end
+  end
+
+  // walk the layers, rows and bursts of each job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {NUM_JOBS{FETCH_IDLE}};
+      layer_r <= '0;
+    end else begin
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        case (state_r[j])
+          FETCH_IDLE: begin
+            if (start && (start_job == JOB_W'(j))) begin
+              layer_r[j] <= '0;
+              state_r[j] <= FETCH_LAYER;
+            end
+          end
+          FETCH_LAYER: begin
+            if (job_fetch_r[j][layer_r[j]]) begin
+              row_r[j]   <= job_share_r[j][layer_r[j]] ? row_last_r[j] : row0_r[j];
+              state_r[j] <= FETCH_ROW;
+            end else if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
+              state_r[j] <= FETCH_IDLE;
+            end else begin
+              layer_r[j] <= layer_r[j] + 1'b1;
+            end
+          end
+          FETCH_ROW: begin
+            vertex_index_r[j] <= 20'(row_r[j]) * 20'(stride_r) + 20'(col0_r[j]);
+            base_r[j] <= i_bind[job_eye_r[j]][job_bind_r[j]][layer_r[j]].mesh_base;
+            state_r[j] <= FETCH_ADDR;
+          end
+          FETCH_ADDR: begin
+            addr_r[j]  <= base_r[j] + (ADDR_W'(vertex_index_r[j]) << VERTEX_BYTES_LOG2);
+            col_r[j]   <= col0_r[j];
+            left_r[j]  <= col_last_r[j] - col0_r[j] + 1'b1;
+            state_r[j] <= FETCH_BURST;
+          end
+          FETCH_BURST: begin
+            if (load && (grant == JOB_W'(j))) begin
+              addr_r[j] <= addr_r[j] + (ADDR_W'(beats[j]) << VERTEX_BYTES_LOG2);
+              col_r[j]  <= col_r[j] + beats[j];
+              left_r[j] <= left_r[j] - beats[j];
+              if (!row_end[j]) begin
+                state_r[j] <= FETCH_BURST;
+              end else if (!layer_end[j]) begin
+                row_r[j]   <= row_r[j] + 1'b1;
+                state_r[j] <= FETCH_ROW;
+              end else if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
+                state_r[j] <= FETCH_IDLE;
+              end else begin
+                layer_r[j] <= layer_r[j] + 1'b1;
+                state_r[j] <= FETCH_LAYER;
+              end
+            end
+          end
+          default: state_r[j] <= FETCH_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // latch a job at its start
   always_ff @(posedge i_clk) begin
     if (start) begin
-      job_eye_r <= start_eye;
-      job_bind_r <= start_bind;
-      job_fetch_r <= start_fetch;
-      job_ctx_r <= start_ctx;
+      job_eye_r[start_job]   <= start_eye;
+      job_bind_r[start_job]  <= start_bind;
+      job_fetch_r[start_job] <= start_fetch;
+      job_ctx_r[start_job]   <= start_ctx;
       if (start_job == JOB_BE) begin
         logic [VINDEX_W-1:0] col0;
         logic [VINDEX_W-1:0] row0;
@@ -295,19 +386,23 @@ module slr_mesh_fetch
         col0 = VINDEX_W'(i_be.tile_x) << i_be.scale;
         row0 = VINDEX_W'(i_be.tile_y) << i_be.scale;
         span = VINDEX_W'(1) << i_be.scale;
-        job_vbank_r <= 1'b0;
-        col0_r <= col0;
-        row0_r <= row0;
-        col_last_r <= (col0 + span > VINDEX_W'(i_glb.width >> CELL_LOG2))
-                      ? VINDEX_W'(i_glb.width >> CELL_LOG2) : col0 + span;
-        row_last_r <= (row0 + span > VINDEX_W'(i_glb.height >> CELL_LOG2))
-                      ? VINDEX_W'(i_glb.height >> CELL_LOG2) : row0 + span;
+        job_vbank_r[JOB_BE] <= 1'b0;
+        job_share_r[JOB_BE] <= '0;
+        job_rows_r[JOB_BE] <= '0;
+        col0_r[JOB_BE] <= col0;
+        row0_r[JOB_BE] <= row0;
+        col_last_r[JOB_BE] <= (col0 + span > VINDEX_W'(i_glb.width >> CELL_LOG2))
+                              ? VINDEX_W'(i_glb.width >> CELL_LOG2) : col0 + span;
+        row_last_r[JOB_BE] <= (row0 + span > VINDEX_W'(i_glb.height >> CELL_LOG2))
+                              ? VINDEX_W'(i_glb.height >> CELL_LOG2) : row0 + span;
       end else begin
-        job_vbank_r <= pf_vbank_r[start_eye];
-        col0_r <= '0;
-        row0_r <= VINDEX_W'(pf_slice_r[start_eye]);
-        col_last_r <= VINDEX_W'(i_glb.width >> CELL_LOG2);
-        row_last_r <= VINDEX_W'(pf_slice_r[start_eye]) + 1'b1;
+        job_vbank_r[start_job] <= pf_vbank_r[start_eye];
+        job_share_r[start_job] <= start_share;
+        job_rows_r[start_job] <= start_rows;
+        col0_r[start_job] <= '0;
+        row0_r[start_job] <= VINDEX_W'(pf_slice_r[start_eye]);
+        col_last_r[start_job] <= VINDEX_W'(i_glb.width >> CELL_LOG2);
+        row_last_r[start_job] <= VINDEX_W'(pf_slice_r[start_eye]) + 1'b1;
       end
     end
   end
@@ -322,22 +417,29 @@ module slr_mesh_fetch
   // finish a job once it is issued and its reads have all returned
   always_comb begin
     for (int k = 0; k < NUM_JOBS; k++) begin
-      finish[k] = active_r[k] && !busy_r[k] && (cnt_r[k] == '0);
+      finish[k] = active_r[k] && (state_r[k] == FETCH_IDLE) && (cnt_r[k] == '0);
     end
   end
+
+  assign beat_done = beat_valid_r && beat_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_pend_r <= '0;
       wr_bank_r <= '0;
       ahead_r <= '0;
-      busy_r <= '0;
       active_r <= '0;
       cnt_r <= '0;
+      ctx_cnt_r <= '0;
       done_r <= '0;
       free_r <= '1;
       rt_poison_r <= '0;
       be_poison_r <= '0;
+      kept_r <= '0;
+      kept_slice_r <= '0;
+      kept_bind_r <= '0;
+      row_bank_r <= '0;
+      rt_rows_r <= '0;
     end else begin
       done_r <= '0;
 
@@ -345,49 +447,54 @@ module slr_mesh_fetch
       for (int e = 0; e < NUM_EYES; e++) begin
         ahead_r[e] <= ahead_r[e] + AHEAD_W'(pf_take[e]) - AHEAD_W'(i_slice_start[e]);
         if (pf_take[e]) begin
-          pf_pend_r[e] <= 1'b1;
+          pf_pend_r[e]  <= 1'b1;
           pf_slice_r[e] <= i_pf.slice;
-          pf_bind_r[e] <= i_pf.bank;
+          pf_bind_r[e]  <= i_pf.bank;
           pf_vbank_r[e] <= wr_bank_r[e];
-          wr_bank_r[e] <= !wr_bank_r[e];
+          wr_bank_r[e]  <= !wr_bank_r[e];
         end
         if (pf_skip[e]) begin
           pf_pend_r[e] <= 1'b0;
           done_r[e] <= 1'b1;
+          kept_r[e] <= '0;
         end
       end
 
       // start a job and mark the layers it will not read
       if (start) begin
-        busy_r[start_job] <= 1'b1;
         active_r[start_job] <= 1'b1;
         if (start_job == JOB_BE) begin
           be_poison_r <= start_mesh & ~start_fetch;
         end else begin
           pf_pend_r[start_eye] <= 1'b0;
           rt_poison_r[start_eye][pf_vbank_r[start_eye]] <= start_mesh & ~start_fetch;
+          rt_rows_r[start_eye][pf_vbank_r[start_eye]] <= start_rows;
+          row_bank_r[start_eye] <= start_rows;
+          kept_r[start_eye] <= start_fetch;
+          kept_slice_r[start_eye] <= pf_slice_r[start_eye];
+          kept_bind_r[start_eye] <= pf_bind_r[start_eye];
         end
-      end
-      if ((state_r == FETCH_LAYER && !job_fetch_r[layer_r] && layer_r == 2'(NUM_LAYERS - 1))
-          || (load && layer_end && layer_r == 2'(NUM_LAYERS - 1))) begin
-        busy_r[job_r] <= 1'b0;
       end
       for (int k = 0; k < NUM_JOBS; k++) begin
         if (finish[k]) begin
           active_r[k] <= 1'b0;
-          done_r[k] <= 1'b1;
+          done_r[k]   <= 1'b1;
         end
       end
 
-      // reads in flight
+      // reads in flight per job and per context
       for (int k = 0; k < NUM_JOBS; k++) begin
-        cnt_r[k] <= cnt_r[k] + READ_CNT_W'(load && (job_r == JOB_W'(k)))
-                    - READ_CNT_W'(beat_valid_r && beat_last_r && (beat_entry.job == JOB_W'(k)));
+        cnt_r[k] <= cnt_r[k] + READ_CNT_W'(load && (grant == JOB_W'(k)))
+                    - READ_CNT_W'(beat_done && (beat_entry.job == JOB_W'(k)));
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_cnt_r[c] <= ctx_cnt_r[c] + CTX_READ_CNT_W'(load && (walk_ctx[grant] == CTX_W'(c)))
+                        - CTX_READ_CNT_W'(beat_done && (beat_entry.ctx == CTX_W'(c)));
       end
       if (load) begin
         free_r[free_idx] <= 1'b0;
       end
-      if (beat_valid_r && beat_last_r) begin
+      if (beat_done) begin
         free_r[beat_tag_r] <= 1'b1;
       end
 
@@ -397,6 +504,17 @@ module slr_mesh_fetch
           be_poison_r[beat_entry.layer] <= 1'b1;
         end else begin
           rt_poison_r[beat_entry.job[0]][beat_entry.vbank][beat_entry.layer] <= 1'b1;
+          kept_r[beat_entry.job[0]][beat_entry.layer] <= 1'b0;
+        end
+      end
+
+      // A halt or reset of the owner drops its kept rows, because responses
+      // still due to it may be lost and its bindings may change.
+      for (int e = 0; e < NUM_EYES; e++) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          if (owner_stop[e][l]) begin
+            kept_r[e][l] <= 1'b0;
+          end
         end
       end
     end
@@ -414,6 +532,7 @@ module slr_mesh_fetch
     end
   end
   assign o_rt_poison = rt_poison_r;
+  assign o_rt_rows = rt_rows_r;
   assign o_be_poison = be_poison_r;
 
   // register each beat, then place it by its read entry
@@ -422,7 +541,7 @@ module slr_mesh_fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
-      beat_cnt_r <= '0;
+      beat_cnt_r   <= '0;
     end else begin
       beat_valid_r <= i_rd_rsp_valid;
       if (i_rd_rsp_valid) begin
@@ -433,15 +552,15 @@ module slr_mesh_fetch
 
   always_ff @(posedge i_clk) begin
     if (i_rd_rsp_valid) begin
-      beat_tag_r <= i_rd_rsp.tag[READ_IDX_W-1:0];
-      beat_data_r <= i_rd_rsp.data[VERTEX_W-1:0];
-      beat_err_r <= i_rd_rsp.resp[1];
-      beat_last_r <= i_rd_rsp.last;
+      beat_tag_r   <= i_rd_rsp.tag[READ_IDX_W-1:0];
+      beat_data_r  <= i_rd_rsp.data[VERTEX_W-1:0];
+      beat_err_r   <= i_rd_rsp.resp[1];
+      beat_last_r  <= i_rd_rsp.last;
       beat_index_r <= beat_cnt_r;
     end
   end
 
-  assign beat_entry = table_r[beat_tag_r];
+  assign beat_entry  = table_r[beat_tag_r];
   assign beat_column = beat_entry.column + VINDEX_W'(beat_index_r);
 
   always_ff @(posedge i_clk) begin
@@ -463,21 +582,22 @@ module slr_mesh_fetch
     end
   end
 
-  assign o_vb_we = we_r & {NUM_VB_RAMS{i_rst_n}};
+  assign o_vb_we   = we_r & {NUM_VB_RAMS{i_rst_n}};
   assign o_vb_addr = waddr_r;
   assign o_vb_data = wdata_r;
 
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(o_rd_req)));
+    (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(
+      o_rd_req
+  )));
   a_req_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req_valid |-> ({1'b0, o_rd_req.addr[11:0]} + ((13'(o_rd_req.len) + 13'd1) << 5)
                         <= 13'd4096));
   a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_valid_r |-> !free_r[beat_tag_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> !free_r[beat_tag_r]);
   a_pf_one_per_eye :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_pf_valid && o_pf_ready) |-> !active_r[JOB_W'(i_pf.eye)]);
@@ -490,6 +610,12 @@ module slr_mesh_fetch
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(cnt_r[0]) + int'(cnt_r[1]) + int'(cnt_r[2]) <= NUM_READS));
+  a_ctx_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> (ctx_cnt_r[walk_ctx[grant]] < CTX_READ_CNT_W'(CTX_READS)));
+  a_share_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (we_r != '0) |-> (int'(waddr_r) < VB_DEPTH));

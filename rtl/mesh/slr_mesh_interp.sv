@@ -25,6 +25,7 @@ module slr_mesh_interp
     input  logic                                                 i_be_done,
     input  logic      [   NUM_EYES-1:0]                          i_frame_commit,
     input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
+    input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] i_rt_rows,
     input  logic      [ NUM_LAYERS-1:0]                          i_be_poison
 );
 
@@ -53,6 +54,7 @@ module slr_mesh_interp
   logic                                                  box_valid_r;
   be_tile_t                                              box_tag_r;
   logic       [               1:0]                       scale;
+  logic       [         COORD_W-1:0]                     quad_x;
   logic       [  VINDEX_W-1:0]                           cell_i;
   logic       [  VINDEX_W-1:0]                           cell_j;
   frac_pair_t                                            frac_x;
@@ -101,9 +103,10 @@ module slr_mesh_interp
     logic [4:0]         ty1;
 
     scale = s0_slot_r.be ? s0_slot_r.scale : 2'd0;
-    tx0 = POINT_W'({s0_slot_r.x, 1'b1}) << scale;
+    quad_x = s0_slot_r.group ? s0_slot_r.x : s0_slot_r.x + COORD_W'({s0_slot_r.quad, 1'b0});
+    tx0 = POINT_W'({quad_x, 1'b1}) << scale;
     ty0 = POINT_W'({s0_slot_r.y, 1'b1}) << scale;
-    tx1 = {s0_slot_r.x[3:1], 2'b11} << scale;
+    tx1 = {quad_x[3:1], 2'b11} << scale;
     ty1 = {s0_slot_r.y[3:1], 2'b11} << scale;
     cell_i = tx0[POINT_W-1:CELL_LOG2+1];
     cell_j = ty0[POINT_W-1:CELL_LOG2+1];
@@ -112,7 +115,7 @@ module slr_mesh_interp
 
     // Leave the enable bit out, because a slot cleared by an owner change
     // loses it while quads issued before the change are still in flight.
-    use_mesh = !s0_slot_r.bg && !s0_slot_r.fill
+    use_mesh = !s0_slot_r.group && !s0_slot_r.bg && !s0_slot_r.fill
                && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].mesh_mode;
     slice_start = !s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x == '0)
                   && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
@@ -160,7 +163,9 @@ module slr_mesh_interp
         if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
           half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
         end
-        o_vb_raddr[r] = rt_region(s0_slot_r.eye, vbank, s0_slot_r.layer) + VB_ADDR_W'(half_i);
+        o_vb_raddr[r] = rt_region(s0_slot_r.eye,
+                                  i_rt_rows[s0_slot_r.eye][vbank][s0_slot_r.layer][r[1]],
+                                  s0_slot_r.layer) + VB_ADDR_W'(half_i);
       end
     end
   end
@@ -299,22 +304,39 @@ module slr_mesh_interp
 
   // scale to 12 fraction bits and saturate, or take the pixel centre
   always_comb begin
-    logic [1:0] out_scale;
+    logic [                1:0]              out_scale;
+    logic [GROUP_QUADS-1:0][COORD_W-1:0] group_x;
+    logic [        COORD_W-1:0]              slot_quad_x;
     out_nxt.slot = s3_slot_r;
     out_scale = s3_slot_r.be ? s3_slot_r.scale : 2'd0;
-    for (int p = 0; p < NUM_PIX; p++) begin
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      group_x[q] = s3_slot_r.x + COORD_W'(2 * q);
+    end
+    slot_quad_x = s3_slot_r.x + COORD_W'({s3_slot_r.quad, 1'b0});
+
+    // sample i: pixel i of a group slot, channel i % 3 of pixel i / 3 of a quad slot
+    for (int i = 0; i < NUM_SAMPLES; i++) begin
+      logic [COORD_W-1:0] column;
+      logic [COORD_W-1:0] row;
       logic [POINT_W-1:0] point_x;
       logic [POINT_W-1:0] point_y;
-      point_x = POINT_W'({s3_slot_r.x[COORD_W-1:1], s3_slot_r.x[0] | p[0], 1'b1}) << out_scale;
-      point_y = POINT_W'({s3_slot_r.y[COORD_W-1:1], s3_slot_r.y[0] | p[1], 1'b1}) << out_scale;
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        if (s3_mesh_r) begin
-          out_nxt.pos[NUM_CHAN*p+c].x = sat_pos(s3_sum_r[p][2*c]);
-          out_nxt.pos[NUM_CHAN*p+c].y = sat_pos(s3_sum_r[p][2*c+1]);
-        end else begin
-          out_nxt.pos[NUM_CHAN*p+c].x = $signed(POS_W'({point_x, POS_SHIFT'(0)}));
-          out_nxt.pos[NUM_CHAN*p+c].y = $signed(POS_W'({point_y, POS_SHIFT'(0)}));
-        end
+      int                 pixel;
+      if (s3_slot_r.group) begin
+        pixel  = i % NUM_PIX;
+        column = group_x[i/NUM_PIX] | COORD_W'(pixel % 2);
+      end else begin
+        pixel  = i / NUM_CHAN;
+        column = slot_quad_x | COORD_W'(pixel % 2);
+      end
+      row = s3_slot_r.y | COORD_W'(pixel / 2);
+      point_x = POINT_W'({column, 1'b1}) << out_scale;
+      point_y = POINT_W'({row, 1'b1}) << out_scale;
+      if (s3_mesh_r) begin
+        out_nxt.pos[i].x = sat_pos(s3_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)]);
+        out_nxt.pos[i].y = sat_pos(s3_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)+1]);
+      end else begin
+        out_nxt.pos[i].x = $signed(POS_W'({point_x, POS_SHIFT'(0)}));
+        out_nxt.pos[i].y = $signed(POS_W'({point_y, POS_SHIFT'(0)}));
       end
     end
   end

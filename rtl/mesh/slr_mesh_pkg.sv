@@ -13,24 +13,29 @@ package slr_mesh_pkg;
   localparam int TX_W = COORD_W + 4;
   localparam int VINDEX_W = TX_W - CELL_LOG2 - 1;
 
-  // vertex buffer: four RAMs chosen by the parities of column and row
+  // Vertex buffer: four RAMs chosen by the parities of column and row. Each
+  // eye and layer has two row banks per row parity, so a row kept for the
+  // next slice and the row read beside it never overwrite a row in use.
   localparam int NUM_VB_RAMS = 4;
   localparam int ROW_VERTICES = MAX_PANEL / TILE_PIX + 1;
   localparam int HALF_ROW = (ROW_VERTICES + 1) / 2;
-  localparam int NUM_RT_REGIONS = NUM_EYES * 2 * NUM_LAYERS;
+  localparam int ROW_BANKS = 2;
+  localparam int NUM_RT_REGIONS = NUM_EYES * ROW_BANKS * NUM_LAYERS;
   localparam int BE_SIDE = 5;
   localparam int BE_LAYER_WORDS = BE_SIDE * BE_SIDE;
   localparam int BE_BASE = NUM_RT_REGIONS * HALF_ROW;
   localparam int VB_DEPTH = BE_BASE + NUM_LAYERS * BE_LAYER_WORDS;
   localparam int VB_ADDR_W = $clog2(VB_DEPTH);
 
-  // reads in flight
+  // reads in flight, an equal share for each context
   localparam int NUM_READS = 16;
   localparam int READ_IDX_W = $clog2(NUM_READS);
   localparam int READ_CNT_W = $clog2(NUM_READS + 1);
   localparam int MAX_BURST = 16;
   localparam int BEAT_W = $clog2(MAX_BURST);
   localparam int PAGE_BEATS = 4096 >> VERTEX_BYTES_LOG2;
+  localparam int CTX_READS = NUM_READS / NUM_CTX;
+  localparam int CTX_READ_CNT_W = $clog2(CTX_READS + 1);
 
   // fetch jobs: one per eye for display slices, one for writeback tiles
   localparam int NUM_JOBS = NUM_EYES + 1;
@@ -66,16 +71,17 @@ package slr_mesh_pkg;
     logic [JOB_W-1:0]      job;
     logic                  vbank;
     logic [1:0]            layer;
+    logic [CTX_W-1:0]      ctx;
     logic                  row_parity;
     logic [VB_ADDR_W-1:0]  base;
     logic [VINDEX_W-2:0]   first_half;
     logic [VINDEX_W-1:0]   column;
   } read_entry_t;
 
-  // first word of a display region: eye, vertex bank and layer
-  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic vbank,
+  // first word of a display region: eye, row bank and layer
+  function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic row_bank,
                                                     input logic [1:0] layer);
-    return VB_ADDR_W'({eye, vbank, layer}) * VB_ADDR_W'(HALF_ROW);
+    return VB_ADDR_W'({eye, row_bank, layer}) * VB_ADDR_W'(HALF_ROW);
   endfunction
 
   // first word of a writeback row of one layer

@@ -16,6 +16,7 @@ module slr_mesh_tb;
     longint unsigned base;
     longint unsigned size;
     int              ctx;
+    int              eye;
     bit              forbidden;
   } region_t;
 
@@ -34,7 +35,7 @@ module slr_mesh_tb;
     int scale;
     int ctx;
     int tile;
-    int quad;
+    int group;
   } be_job_t;
 
   logic                           clk = 1'b0;
@@ -142,12 +143,18 @@ module slr_mesh_tb;
   int              received;
   int              mesh_checked;
   int              centre_checked;
+  int              group_checked;
   int              be_mesh_checked;
   int              saturated;
   int              released_seen;
   int              released_expected;
   int              reads;
   int              read_errors;
+  longint          rt_beats;
+  int              eye_frame      [NUM_EYES];
+  int              vertex_reads   [longint unsigned];
+  int              reread_vertices;
+  longint          mesh_layer_pixels;
   int              slice_waits;
   int              count_waits;
   int              be_pending     [NUM_CTX];
@@ -179,11 +186,12 @@ module slr_mesh_tb;
   endfunction
 
   // place a region at a random 64-byte offset inside a fresh 8 KB stretch
-  function automatic longint unsigned new_region(int ctx, bit forbidden);
+  function automatic longint unsigned new_region(int eye, int ctx, bit forbidden);
     region_t r;
     r.base = next_base + 64 * longint'($urandom_range(0, 63));
     r.size = mesh_bytes();
     r.ctx = ctx;
+    r.eye = eye;
     r.forbidden = forbidden;
     regions.push_back(r);
     next_base = (r.base + r.size + 8191) & ~longint'(4095);
@@ -224,10 +232,10 @@ module slr_mesh_tb;
     b.mesh_mode = mesh_mode;
     b.fmt = ($urandom_range(0, 3) == 0) ? FMT_YUV420 : FMT_RGBA8;
     if (enable && mesh_mode && slot_owner[NUM_LAYERS*eye+layer].valid) begin
-      b.mesh_base = ADDR_W'(new_region(ctx, 1'b0));
+      b.mesh_base = ADDR_W'(new_region(eye, ctx, 1'b0));
       write_mesh(b.mesh_base);
     end else begin
-      b.mesh_base = ADDR_W'(new_region(ctx, 1'b1));
+      b.mesh_base = ADDR_W'(new_region(eye, ctx, 1'b1));
     end
     bind_cfg[eye][bank][layer] = b;
   endtask
@@ -250,30 +258,44 @@ module slr_mesh_tb;
     end
   endtask
 
-  // expected position of one sample, from the interface rules
-  function automatic void expect_position(slot_t s, int p, int c, output int px, output int py,
+  // Expected position of sample i, from the interface rules. A group slot
+  // gives every sample the centre of its own pixel, and a quad slot gives
+  // sample 3p + c the position of channel c at pixel p of its quad.
+  function automatic void expect_position(slot_t s, int i, output int px, output int py,
                                           output bit sat);
     int    scale;
+    int    quad;
+    int    pixel;
+    int    c;
     int    tx;
     int    ty;
     bind_t b;
+    if (s.group) begin
+      quad = i / 4;
+      pixel = i % 4;
+      c = 0;
+    end else begin
+      quad = int'(s.quad);
+      pixel = i / 3;
+      c = i % 3;
+    end
     scale = s.be ? int'(s.scale) : 0;
-    tx = (2 * (int'(s.x) + p % 2) + 1) << scale;
-    ty = (2 * (int'(s.y) + p / 2) + 1) << scale;
+    tx = (2 * (int'(s.x) + 2 * quad + pixel % 2) + 1) << scale;
+    ty = (2 * (int'(s.y) + pixel / 2) + 1) << scale;
     b = bind_cfg[s.eye][s.bind_bank][s.layer];
     sat = 1'b0;
-    if (s.bg || s.fill || !b.mesh_mode) begin
+    if (!mesh_sampled(s)) begin
       px = tx * 2048;
       py = ty * 2048;
     end else begin
-      int     i;
-      int     j;
+      int     vi;
+      int     vj;
       int     ax;
       int     ay;
       longint sum_x;
       longint sum_y;
-      i = tx / 32;
-      j = ty / 32;
+      vi = tx / 32;
+      vj = ty / 32;
       ax = tx % 32;
       ay = ty % 32;
       sum_x = 0;
@@ -286,13 +308,18 @@ module slr_mesh_tb;
         di = corner % 2;
         dj = corner / 2;
         weight = longint'(di ? ax : 32 - ax) * longint'(dj ? ay : 32 - ay);
-        vertex = longint'(b.mesh_base) + (longint'(j + dj) * (width / 16 + 1) + (i + di)) * 32;
+        vertex = longint'(b.mesh_base) + (longint'(vj + dj) * (width / 16 + 1) + (vi + di)) * 32;
         sum_x += weight * longint'(int'(read_word(vertex + 8 * c)));
         sum_y += weight * longint'(int'(read_word(vertex + 8 * c + 4)));
       end
       px = clamp26(sum_x >>> 14, sat);
       py = clamp26(sum_y >>> 14, sat);
     end
+  endfunction
+
+  // a quad slot sampled at mesh positions
+  function automatic bit mesh_sampled(slot_t s);
+    return !s.group && !s.bg && !s.fill && bind_cfg[s.eye][s.bind_bank][s.layer].mesh_mode;
   endfunction
 
   function automatic int clamp26(longint value, inout bit sat);
@@ -308,9 +335,7 @@ module slr_mesh_tb;
 
   // quads of a slot that use the vertex that returns an error
   function automatic bit expect_released(slot_t s);
-    bind_t b;
-    b = bind_cfg[s.eye][s.bind_bank][s.layer];
-    if (!inject_err || s.bg || s.fill || !b.mesh_mode) begin
+    if (!inject_err || !mesh_sampled(s)) begin
       return 1'b0;
     end
     if ((int'(s.eye) != err_eye) || (int'(s.layer) != err_layer)) begin
@@ -338,31 +363,65 @@ module slr_mesh_tb;
     return s;
   endfunction
 
-  // queue the slots of one quad, a layer per slot and two for YUV
-  task automatic push_quad(slot_t quad);
+  // Queue the slots of one group, bottom layer first. A layer in mesh mode
+  // takes a quad slot for each live quad it covers, and any other layer one
+  // group slot. A YUV layer takes each slot once per plane.
+  task automatic push_group(slot_t group);
     slot_t slots[$];
+    int    live_pixels;
+    live_pixels = 0;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      if (group.live_quads[q]) begin
+        live_pixels |= 15 << (4 * q);
+      end
+    end
     for (int l = 0; l < NUM_LAYERS; l++) begin
       bind_t b;
-      b = bind_cfg[quad.eye][quad.bind_bank][l];
-      if (b.enable && slot_owner[NUM_LAYERS*int'(quad.eye)+l].valid) begin
+      b = bind_cfg[group.eye][group.bind_bank][l];
+      if (b.enable && slot_owner[NUM_LAYERS*int'(group.eye)+l].valid) begin
         slot_t s;
-        s = quad;
+        bit    fill;
+        s = group;
         s.layer = 2'(l);
-        s.mask = 4'($urandom_range(1, 15));
-        s.ctx = quad.be ? quad.ctx : slot_owner[NUM_LAYERS*int'(quad.eye)+l].ctx;
-        s.fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
-        slots.push_back(s);
-        if (b.fmt == FMT_YUV420) begin
-          s.plane = 1'b1;
+        s.ctx = group.be ? group.ctx : slot_owner[NUM_LAYERS*int'(group.eye)+l].ctx;
+        fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
+        s.fill = fill;
+        if (b.mesh_mode) begin
+          for (int q = 0; q < GROUP_QUADS; q++) begin
+            if (group.live_quads[q] && ($urandom_range(0, 7) != 0)) begin
+              s.group = 1'b0;
+              s.quad = 2'(q);
+              s.mask = GROUP_PIX'($urandom_range(1, 15)) << (4 * q);
+              s.plane = 1'b0;
+              slots.push_back(s);
+              if (b.fmt == FMT_YUV420) begin
+                s.plane = 1'b1;
+                slots.push_back(s);
+              end
+            end
+          end
+        end else begin
+          s.group = 1'b1;
+          s.quad = '0;
+          s.mask = GROUP_PIX'($urandom()) & GROUP_PIX'(live_pixels);
+          if (s.mask == '0) begin
+            s.mask = GROUP_PIX'(live_pixels);
+          end
+          s.plane = 1'b0;
           slots.push_back(s);
+          if (b.fmt == FMT_YUV420) begin
+            s.plane = 1'b1;
+            slots.push_back(s);
+          end
         end
       end
     end
     if (slots.size() == 0) begin
       slot_t s;
-      s = quad;
+      s = group;
       s.bg = 1'b1;
-      s.mask = '1;
+      s.group = 1'b1;
+      s.mask = GROUP_PIX'(live_pixels);
       slots.push_back(s);
     end
     foreach (slots[k]) begin
@@ -373,24 +432,35 @@ module slr_mesh_tb;
     end
   endtask
 
-  // a display row pair in quad raster order
+  // a display row pair in groups of three quads, the last one cut by the edge
   task automatic push_row_pair(int eye);
-    for (int x = 0; x < width; x += 2) begin
-      slot_t q;
-      q = base_slot();
-      q.eye = 1'(eye);
-      q.x = COORD_W'(x);
-      q.y = COORD_W'(row_y[eye]);
-      q.bind_bank = 1'(frame_bank[eye]);
-      q.sof = (x == 0) && (row_y[eye] == 0);
-      q.eol = (x + 2 >= width);
-      q.eof = q.eol && (row_y[eye] + 2 >= height);
-      push_quad(q);
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      bind_t b;
+      b = bind_cfg[eye][frame_bank[eye]][l];
+      if (b.enable && b.mesh_mode && slot_owner[NUM_LAYERS*eye+l].valid) begin
+        mesh_layer_pixels += 2 * width;
+      end
+    end
+    for (int x = 0; x < width; x += GROUP_WIDTH) begin
+      slot_t g;
+      g = base_slot();
+      g.eye = 1'(eye);
+      g.x = COORD_W'(x);
+      g.y = COORD_W'(row_y[eye]);
+      g.bind_bank = 1'(frame_bank[eye]);
+      for (int q = 0; q < GROUP_QUADS; q++) begin
+        g.live_quads[q] = (x + 2 * q < width);
+      end
+      g.sof = (x == 0) && (row_y[eye] == 0);
+      g.eol = (x + GROUP_WIDTH >= width);
+      g.eof = g.eol && (row_y[eye] + 2 >= height);
+      push_group(g);
     end
   endtask
 
-  // some quads of a writeback job, never past the end of its tile
-  task automatic push_be_quads(int index);
+  // Some groups of a writeback job, never past the end of its tile. A tile
+  // holds eight row pairs of three groups at tile x + 0, 6 and 12.
+  task automatic push_be_groups(int index);
     int dst_w;
     int dst_h;
     int tiles_x;
@@ -400,7 +470,7 @@ module slr_mesh_tb;
     dst_h = height >> be_jobs[index].scale;
     tiles_x = (dst_w + 15) / 16;
     tiles_y = (dst_h + 15) / 16;
-    count = $urandom_range(1, 64);
+    count = $urandom_range(1, 24);
     while (count > 0) begin
       int tile_x;
       int tile_y;
@@ -408,24 +478,27 @@ module slr_mesh_tb;
       int y;
       tile_x = be_jobs[index].tile % tiles_x;
       tile_y = be_jobs[index].tile / tiles_x;
-      x = tile_x * 16 + 2 * (be_jobs[index].quad % 8);
-      y = tile_y * 16 + 2 * (be_jobs[index].quad / 8);
+      x = tile_x * 16 + GROUP_WIDTH * (be_jobs[index].group % 3);
+      y = tile_y * 16 + 2 * (be_jobs[index].group / 3);
       if ((x < dst_w) && (y < dst_h)) begin
-        slot_t q;
-        q = base_slot();
-        q.be = 1'b1;
-        q.eye = 1'(be_jobs[index].eye);
-        q.x = COORD_W'(x);
-        q.y = COORD_W'(y);
-        q.scale = 2'(be_jobs[index].scale);
-        q.ctx = CTX_W'(be_jobs[index].ctx);
-        q.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
-        push_quad(q);
+        slot_t g;
+        g = base_slot();
+        g.be = 1'b1;
+        g.eye = 1'(be_jobs[index].eye);
+        g.x = COORD_W'(x);
+        g.y = COORD_W'(y);
+        for (int q = 0; q < GROUP_QUADS; q++) begin
+          g.live_quads[q] = (x + 2 * q < tile_x * 16 + 16) && (x + 2 * q < dst_w);
+        end
+        g.scale = 2'(be_jobs[index].scale);
+        g.ctx = CTX_W'(be_jobs[index].ctx);
+        g.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
+        push_group(g);
       end
       count--;
-      be_jobs[index].quad++;
-      if (be_jobs[index].quad == 64) begin
-        be_jobs[index].quad = 0;
+      be_jobs[index].group++;
+      if (be_jobs[index].group == 24) begin
+        be_jobs[index].group = 0;
         be_jobs[index].tile++;
         be_tiles_done++;
         count = 0;
@@ -442,7 +515,7 @@ module slr_mesh_tb;
                                           output bit found);
     region_t none;
     found = 1'b0;
-    none = '{0, 0, 0, 1'b1};
+    none = '{0, 0, 0, 0, 1'b1};
     foreach (regions[k]) begin
       if ((addr >= regions[k].base) && (addr + bytes <= regions[k].base + regions[k].size)) begin
         found = 1'b1;
@@ -452,7 +525,7 @@ module slr_mesh_tb;
     return none;
   endfunction
 
-  // walker: prefetch per slice, row pairs by eye, writeback quads between them
+  // walker: prefetch per slice, row pairs by eye, writeback groups between them
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_EYES; e++) begin
@@ -475,6 +548,7 @@ module slr_mesh_tb;
             if (!frame_start || (bank_slots[e][bank] == 0)) begin
               pf_state[e] = PF_SENT;
               if (frame_start) begin
+                eye_frame[e]++;
                 if (rebind || !bound[e]) begin
                   bind_bank_random(e, bank);
                   bound[e] = 1'b1;
@@ -544,7 +618,7 @@ module slr_mesh_tb;
             frames_done[pick]++;
           end
         end else if (use_be && (be_tiles_done < be_tiles_target)) begin
-          push_be_quads($urandom_range(0, 1));
+          push_be_groups($urandom_range(0, 1));
         end
       end
 
@@ -607,6 +681,20 @@ module slr_mesh_tb;
         end
         pending.push_back(r);
         reads++;
+        // count display reads of each vertex in each frame of its eye
+        if (rd_req.rt && found) begin
+          rt_beats += r.beats;
+          for (int k = 0; k < r.beats; k++) begin
+            longint unsigned key;
+            key = (longint'(eye_frame[region.eye]) << 44) | (r.addr + 32 * longint'(k));
+            if (vertex_reads.exists(key)) begin
+              vertex_reads[key]++;
+              reread_vertices++;
+            end else begin
+              vertex_reads[key] = 1;
+            end
+          end
+        end
         read_errors += int'(r.err);
       end
       rd_req_ready <= ($urandom_range(0, 99) < req_pct);
@@ -668,7 +756,7 @@ module slr_mesh_tb;
           be_pending[s.ctx]--;
         end
         b = bind_cfg[s.eye][s.bind_bank][s.layer];
-        mesh_slot = !s.bg && !s.fill && b.mesh_mode;
+        mesh_slot = mesh_sampled(s);
         release_want = expect_released(s);
         want_slot = s;
         want_slot.released = release_want;
@@ -678,23 +766,21 @@ module slr_mesh_tb;
         released_seen += int'(out.slot.released);
         released_expected += int'(release_want);
         if (!release_want) begin
-          for (int p = 0; p < NUM_PIX; p++) begin
-            for (int c = 0; c < NUM_CHAN; c++) begin
-              int want_x;
-              int want_y;
-              bit sat;
-              int got_x;
-              int got_y;
-              expect_position(s, p, c, want_x, want_y, sat);
-              saturated += int'(sat);
-              got_x = int'($signed(out.pos[3*p+c].x));
-              got_y = int'($signed(out.pos[3*p+c].y));
-              if ((got_x != want_x) || (got_y != want_y)) begin
-                check(0, $sformatf(
-                      "sample %0d of (%0d,%0d) eye %0d layer %0d be %0d scale %0d mesh %0d: got (%0d,%0d) want (%0d,%0d)",
-                      3 * p + c, s.x, s.y, s.eye, s.layer, s.be, s.scale, mesh_slot,
-                      got_x, got_y, want_x, want_y));
-              end
+          for (int i = 0; i < NUM_SAMPLES; i++) begin
+            int want_x;
+            int want_y;
+            bit sat;
+            int got_x;
+            int got_y;
+            expect_position(s, i, want_x, want_y, sat);
+            saturated += int'(sat);
+            got_x = int'($signed(out.pos[i].x));
+            got_y = int'($signed(out.pos[i].y));
+            if ((got_x != want_x) || (got_y != want_y)) begin
+              check(0, $sformatf(
+                    "sample %0d of (%0d,%0d) group %0d quad %0d eye %0d layer %0d be %0d scale %0d mesh %0d: got (%0d,%0d) want (%0d,%0d)",
+                    i, s.x, s.y, s.group, s.quad, s.eye, s.layer, s.be, s.scale, mesh_slot,
+                    got_x, got_y, want_x, want_y));
             end
           end
           if (mesh_slot) begin
@@ -703,6 +789,7 @@ module slr_mesh_tb;
             be_mesh_checked += int'(s.be);
           end else begin
             centre_checked++;
+            group_checked += int'(s.group);
           end
         end
       end
@@ -727,6 +814,7 @@ module slr_mesh_tb;
     slot_q.delete();
     exp_q.delete();
     pending.delete();
+    vertex_reads.delete();
     active_valid = 1'b0;
     for (int e = 0; e < NUM_EYES; e++) begin
       row_y[e] = 0;
@@ -739,7 +827,7 @@ module slr_mesh_tb;
       be_pending[c] = 0;
     end
     for (int k = 0; k < 2; k++) begin
-      be_jobs[k].quad = 0;
+      be_jobs[k].group = 0;
     end
     in_valid <= 1'b0;
     pf_valid <= 1'b0;
@@ -798,12 +886,16 @@ module slr_mesh_tb;
     received = 0;
     mesh_checked = 0;
     centre_checked = 0;
+    group_checked = 0;
     be_mesh_checked = 0;
     saturated = 0;
     released_seen = 0;
     released_expected = 0;
     reads = 0;
     read_errors = 0;
+    rt_beats = 0;
+    reread_vertices = 0;
+    mesh_layer_pixels = 0;
     slice_waits = 0;
     count_waits = 0;
     tie_eye = 0;
@@ -816,12 +908,13 @@ module slr_mesh_tb;
     cleared_checked = 0;
     for (int e = 0; e < NUM_EYES; e++) begin
       frames_done[e] = 0;
+      eye_frame[e] = 0;
       frame_bank[e] = 1;
       commit_bank[e] = 1;
       bound[e] = 1'b0;
     end
-    be_jobs[0] = '{eye: 0, scale: 0, ctx: 5, tile: 0, quad: 0};
-    be_jobs[1] = '{eye: 1, scale: 2, ctx: 6, tile: 0, quad: 0};
+    be_jobs[0] = '{eye: 0, scale: 0, ctx: 5, tile: 0, group: 0};
+    be_jobs[1] = '{eye: 1, scale: 2, ctx: 6, tile: 0, group: 0};
     clear_state();
 
     // defaults, then the test's own choices
@@ -896,6 +989,7 @@ module slr_mesh_tb;
         $finish;
       end
     endcase
+    void'($value$plusargs("HEIGHT=%d", height));
     $display("test %s: panel %0dx%0d, %0d frames, %0d writeback tiles, mesh layers %0d", test_name,
              width, height, frames_target, be_tiles_target, use_mesh_layers);
 
@@ -960,6 +1054,12 @@ module slr_mesh_tb;
       rsp_pct = 100;
       lat_min = 100;
       lat_max = 300;
+      // Answer reads within 120 cycles on the 96-pixel panel, because its
+      // slices of group slots can take less than 300 cycles.
+      if (width < 256) begin
+        lat_min = 20;
+        lat_max = 120;
+      end
       queue_max = 8;
       rebind = 1'b0;
       frames_target += 2;
@@ -974,11 +1074,20 @@ module slr_mesh_tb;
       check(slice_waits == 0, "a slice waited for its mesh at full rate");
     end
 
+    // let the prefetch of the next frame finish its reads
     repeat (20) @(posedge clk);
+    for (int k = 0; k < 20000; k++) begin
+      if ((pending.size() == 0) && !active_valid && (pf_state[0] != PF_SENT)
+          && (pf_state[1] != PF_SENT)) begin
+        break;
+      end
+      @(posedge clk);
+    end
     check(cyc < WATCHDOG, "cycle watchdog expired");
     check(exp_q.size() == 0, "slots left inside");
     check((pending.size() == 0) && !active_valid, "reads left unanswered");
     check(centre_checked > 0, "no pixel-centre slot was checked");
+    check(group_checked > 0, "no group slot was checked");
     if (use_mesh_layers) begin
       check(mesh_checked > 0, "no mesh slot was checked");
       check(saturated > 0, "no position saturated");
@@ -999,8 +1108,16 @@ module slr_mesh_tb;
       check(released_expected > 0, "no slot used the failed rows");
     end
     check(released_seen == released_expected, "released slots differ from the failed rows");
-    $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots, %0d saturated values",
-             mesh_checked, be_mesh_checked, centre_checked, saturated);
+    if (mesh_layer_pixels > 0) begin
+      $display("display vertex bytes %0d over %0d pixels of mesh-mode layers, %0.4f bytes per pixel",
+               rt_beats * 32, mesh_layer_pixels, real'(rt_beats * 32) / real'(mesh_layer_pixels));
+    end
+    $display("%0d display vertex reads repeated within a frame", reread_vertices);
+    if (!inject_err) begin
+      check(reread_vertices == 0, "a display vertex was read twice in one frame");
+    end
+    $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots (%0d group slots), %0d saturated values",
+             mesh_checked, be_mesh_checked, centre_checked, group_checked, saturated);
     $display("%0d reads, %0d with errors, %0d slots released, %0d errors", reads, read_errors,
              released_seen, errors);
     if (errors == 0) begin
