@@ -521,11 +521,36 @@ of up to 16 beats. A beat carries exactly one vertex, and no burst crosses
 a 4 KB boundary.
 
 For display work, slice j uses vertex rows j and j + 1. Both rows of every
-layer in mesh mode are read before the first quad of the slice is issued,
-with the bindings that the slice uses. The rows of slice 0 are read at the
-frame commit point. The rows of slice j + 1 are read while slice j runs,
-once the first quad of slice j has been issued, so a slice does not wait
-for its mesh when memory keeps up.
+layer in mesh mode are in the vertex buffer before the first quad of the
+slice is issued, read with the bindings that the slice uses. The rows of
+slice 0 are read at the frame commit point. The rows of slice j + 1 are
+read while slice j runs, once the first quad of slice j has been issued,
+so a slice does not wait for its mesh when memory keeps up.
+
+Row j + 1 of a layer, read for slice j, is kept for slice j + 1 of the same
+frame, and only row j + 2 is read for it. Each vertex row is therefore read
+once per frame and layer. A layer reads both rows for slice j + 1 again in
+these cases:
+
+- its rows were not read for slice j, because its owner was halted or being
+  reset or no layer of the eye was in mesh mode,
+- a read of its rows for slice j was answered with SLVERR or DECERR,
+- its owner was halted or being reset, or its slot had no valid owner, at
+  any time after its rows for slice j were read.
+
+A row read again never overwrites the kept copy, which quads of slice j may
+still be sampling. Slice 0 always reads both rows.
+
+Each context has at most 2 mesh reads outstanding, display and writeback
+reads together. Together with the cache's 256 waiting reads and a ring's
+one, they fit the read master's queue of 259, so a mesh read is never
+refused for a full queue. The two eyes' slices and the writeback tile are
+read side by side, each taking the next burst in turn, so a context held by
+its bucket or outstanding cap delays only the slices and tiles that use its
+own layers. Note that the limit makes a context that owns several layers
+in mesh mode read their rows one pair of bursts at a time. A row of a panel
+2160 pixels wide is 9 bursts, so 4 such layers of one context need about 18
+memory round trips for a slice and 36 for slice 0.
 
 For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
 uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows

@@ -96,6 +96,8 @@ module slr_mesh_fetch
   logic         [       NUM_JOBS-1:0]                                          row_end;
   logic         [       NUM_JOBS-1:0]                                          layer_end;
   logic         [       NUM_JOBS-1:0][         CTX_W-1:0]                      walk_ctx;
+  logic         [       NUM_JOBS-1:0]                                          walk_stop;
+  logic         [        NUM_CTX-1:0]                                          ctx_stop;
 
   // burst issue
   logic         [       NUM_JOBS-1:0]                                          eligible;
@@ -207,12 +209,14 @@ module slr_mesh_fetch
   end
 
   // owners that lose their kept rows
+  assign ctx_stop = i_ctx_halted | i_ctx_drain;
+
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
         owner_t owner;
         owner = i_slot_owner[NUM_LAYERS*e+l];
-        owner_stop[e][l] = !owner.valid || i_ctx_halted[owner.ctx] || i_ctx_drain[owner.ctx];
+        owner_stop[e][l] = !owner.valid || ctx_stop[owner.ctx];
       end
     end
   end
@@ -232,7 +236,8 @@ module slr_mesh_fetch
       row_end[j] = (left_r[j] == beats[j]);
       layer_end[j] = row_end[j] && (row_r[j] == row_last_r[j]);
       walk_ctx[j] = job_ctx_r[j][layer_r[j]];
-      eligible[j] = (state_r[j] == FETCH_BURST)
+      walk_stop[j] = ctx_stop[walk_ctx[j]];
+      eligible[j] = (state_r[j] == FETCH_BURST) && !walk_stop[j]
                     && (ctx_cnt_r[walk_ctx[j]] < CTX_READ_CNT_W'(CTX_READS));
     end
   end
@@ -349,7 +354,15 @@ module slr_mesh_fetch
             state_r[j] <= FETCH_BURST;
           end
           FETCH_BURST: begin
-            if (load && (grant == JOB_W'(j))) begin
+            // drop the rest of a layer whose owner stops
+            if (walk_stop[j]) begin
+              if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
+                state_r[j] <= FETCH_IDLE;
+              end else begin
+                layer_r[j] <= layer_r[j] + 1'b1;
+                state_r[j] <= FETCH_LAYER;
+              end
+            end else if (load && (grant == JOB_W'(j))) begin
               addr_r[j] <= addr_r[j] + (ADDR_W'(beats[j]) << VERTEX_BYTES_LOG2);
               col_r[j]  <= col_r[j] + beats[j];
               left_r[j] <= left_r[j] - beats[j];
@@ -505,6 +518,19 @@ module slr_mesh_fetch
         end else begin
           rt_poison_r[beat_entry.job[0]][beat_entry.vbank][beat_entry.layer] <= 1'b1;
           kept_r[beat_entry.job[0]][beat_entry.layer] <= 1'b0;
+        end
+      end
+
+      // A halt or reset while a job reads spoils that owner's layers of the job.
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          if (active_r[j] && job_fetch_r[j][l] && ctx_stop[job_ctx_r[j][l]]) begin
+            if (j == NUM_EYES) begin
+              be_poison_r[l] <= 1'b1;
+            end else begin
+              rt_poison_r[1'(j)][job_vbank_r[j]][l] <= 1'b1;
+            end
+          end
         end
       end
 

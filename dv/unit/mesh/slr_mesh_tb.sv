@@ -27,6 +27,8 @@ module slr_mesh_tb;
     int              tag;
     longint          due;
     bit              err;
+    int              ctx;
+    bit              spoiled;
   } read_t;
 
   // a writeback job walked tile by tile
@@ -156,6 +158,28 @@ module slr_mesh_tb;
   int              reread_vertices;
   longint          mesh_layer_pixels;
   int              slice_waits;
+  int              eye_waits      [NUM_EYES];
+  int              slow_ctx;
+  int              slow_lat_min;
+  int              slow_lat_max;
+  int              pulse_ctx;
+  int              pulse_layer;
+  int              pulse_left;
+  int              pulses;
+  int              spoiled_reads;
+  bit              pulse_in_window[NUM_EYES];
+  bit              slice_spoiled  [NUM_EYES][256];
+  bit              slot_spoil_q   [$];
+  bit              exp_spoil_q    [$];
+  bit              in_spoil;
+  int              released_allowed;
+  bit              req_waiting;
+  logic [NUM_CTX-1:0] halted_before;
+  logic [NUM_CTX-1:0] drain_before;
+  logic [NUM_CTX-1:0] halted_last;
+  logic [NUM_CTX-1:0] halted_older;
+  logic [NUM_CTX-1:0] drain_last;
+  logic [NUM_CTX-1:0] drain_older;
   int              count_waits;
   int              be_pending     [NUM_CTX];
   slot_t           exp_q          [$];
@@ -247,6 +271,10 @@ module slr_mesh_tb;
       enable = ($urandom_range(0, 4) != 0);
       mesh_mode = use_mesh_layers && ($urandom_range(0, 2) != 0);
       if (inject_err && (eye == err_eye) && (l == err_layer)) begin
+        enable = 1'b1;
+        mesh_mode = 1'b1;
+      end
+      if ((pulse_ctx >= 0) && (eye == 0) && (l == pulse_layer)) begin
         enable = 1'b1;
         mesh_mode = 1'b1;
       end
@@ -428,6 +456,7 @@ module slr_mesh_tb;
       slots[k].first = (k == 0);
       slots[k].last = (k == slots.size() - 1);
       slot_q.push_back(slots[k]);
+      slot_spoil_q.push_back(!slots[k].be && slice_spoiled[slots[k].eye][slots[k].y/16]);
       bank_slots[slots[k].eye][slots[k].bind_bank]++;
     end
   endtask
@@ -511,6 +540,16 @@ module slr_mesh_tb;
     end
   endtask
 
+  // a read of the pulsed context is out
+  function automatic bit pulse_reads_out();
+    foreach (pending[k]) begin
+      if (pending[k].ctx == pulse_ctx) begin
+        return 1'b1;
+      end
+    end
+    return active_valid && (active.ctx == pulse_ctx);
+  endfunction
+
   function automatic region_t find_region(longint unsigned addr, longint unsigned bytes,
                                           output bit found);
     region_t none;
@@ -532,6 +571,10 @@ module slr_mesh_tb;
         if (pf_done[e]) begin
           check(pf_state[e] == PF_SENT, $sformatf("prefetch done for eye %0d without a request", e));
           pf_state[e] = PF_READY;
+          slice_spoiled[e][pf_slice[e]] = pulse_in_window[e];
+        end
+        if ((pf_state[e] == PF_SENT) && (pulse_ctx >= 0) && ctx_halted[pulse_ctx]) begin
+          pulse_in_window[e] = 1'b1;
         end
       end
 
@@ -558,6 +601,7 @@ module slr_mesh_tb;
                 commit_bank[e] = bank;
               end
               pf_valid <= 1'b1;
+              pulse_in_window[e] = 1'b0;
               pf_req.eye <= 1'(e);
               pf_req.slice <= 8'(pf_slice[e]);
               pf_req.bank <= 1'(bank);
@@ -592,6 +636,7 @@ module slr_mesh_tb;
           if ((frames_done[e] < frames_target) && (row_y[e] % 16 == 0)
               && (pf_state[e] != PF_READY) && count_waits) begin
             slice_waits++;
+            eye_waits[e]++;
           end
         end
         be_turn = use_be && (be_tiles_done < be_tiles_target) && ($urandom_range(0, 3) == 0);
@@ -625,6 +670,7 @@ module slr_mesh_tb;
       // offer queued slots
       if (in_valid && in_ready) begin
         exp_q.push_back(in_slot);
+        exp_spoil_q.push_back(in_spoil);
         if (in_slot.be) begin
           be_pending[in_slot.ctx]++;
         end
@@ -634,17 +680,44 @@ module slr_mesh_tb;
         if ((slot_q.size() != 0) && ($urandom_range(0, 99) < in_pct)) begin
           in_valid <= 1'b1;
           in_slot  <= slot_q.pop_front();
+          in_spoil <= slot_spoil_q.pop_front();
         end else begin
           in_valid <= 1'b0;
         end
       end
       out_ready <= ($urandom_range(0, 99) < out_pct);
+
+      // halt the pulsed context now and then, as a fault and a quick reset do
+      if (pulse_ctx >= 0) begin
+        if (pulse_left > 0) begin
+          pulse_left--;
+          if (pulse_left == 0) begin
+            ctx_halted[pulse_ctx] <= 1'b0;
+          end
+        end else if (($urandom_range(0, 2999) == 0)
+                     || (pulse_reads_out() && ($urandom_range(0, 59) == 0))) begin
+          pulse_left = $urandom_range(20, 300);
+          ctx_halted[pulse_ctx] <= 1'b1;
+          pulses++;
+        end
+      end
     end
   end
 
   // read responder: in-order beats per read, reads returned out of order
   always @(posedge clk) begin
     if (rst_n) begin
+      // A request is judged by the halts the design saw when it made it.
+      halted_older = halted_last;
+      drain_older = drain_last;
+      halted_last = ctx_halted;
+      drain_last = ctx_drain;
+      if (rd_req_valid && !req_waiting) begin
+        halted_before = halted_older;
+        drain_before = drain_older;
+      end
+      req_waiting = rd_req_valid && !rd_req_ready;
+
       if (rd_req_valid && rd_req_ready) begin
         read_t           r;
         region_t         region;
@@ -654,17 +727,31 @@ module slr_mesh_tb;
         r.beats = int'(rd_req.len) + 1;
         r.tag = int'(rd_req.tag);
         r.due = cyc + longint'($urandom_range(lat_min, lat_max));
+        if (int'(rd_req.ctx) == slow_ctx) begin
+          r.due = cyc + longint'($urandom_range(slow_lat_min, slow_lat_max));
+        end
         bytes = longint'(r.beats) * 32;
         r.err = inject_err && (err_vertex >= r.addr) && (err_vertex < r.addr + bytes);
+        r.ctx = int'(rd_req.ctx);
+        r.spoiled = 1'b0;
         region = find_region(r.addr, bytes, found);
         check(r.addr % 32 == 0, $sformatf("read at 0x%0h not aligned to 32 bytes", r.addr));
         check((r.addr % 4096) + bytes <= 4096,
               $sformatf("read at 0x%0h of %0d beats crosses 4 KB", r.addr, r.beats));
         check(found && !region.forbidden,
               $sformatf("read at 0x%0h of %0d beats outside every mesh in use", r.addr, r.beats));
-        check(!ctx_halted[rd_req.ctx] && !ctx_drain[rd_req.ctx],
+        check(!halted_before[rd_req.ctx] && !drain_before[rd_req.ctx],
               $sformatf("mesh read at 0x%0h for halted or resetting context %0d", r.addr,
                         rd_req.ctx));
+        begin
+          int outstanding;
+          outstanding = 1 + int'(active_valid && (active.ctx == r.ctx));
+          foreach (pending[k]) begin
+            outstanding += int'(pending[k].ctx == r.ctx);
+          end
+          check(outstanding <= 2, $sformatf("context %0d has %0d mesh reads out", r.ctx,
+                                            outstanding));
+        end
         if (rd_req.rt) begin
           check(found && (int'(rd_req.ctx) == region.ctx),
                 $sformatf("display mesh read at 0x%0h in context %0d", r.addr, rd_req.ctx));
@@ -699,6 +786,16 @@ module slr_mesh_tb;
       end
       rd_req_ready <= ($urandom_range(0, 99) < req_pct);
 
+      // a halt while a read is out loses its data
+      foreach (pending[k]) begin
+        if (ctx_halted[pending[k].ctx]) begin
+          pending[k].spoiled = 1'b1;
+        end
+      end
+      if (active_valid && ctx_halted[active.ctx]) begin
+        active.spoiled = 1'b1;
+      end
+
       if (rd_rsp_valid) begin
         check(rd_rsp_ready, "mesh response not taken");
         active_beat++;
@@ -708,10 +805,15 @@ module slr_mesh_tb;
       end
       if (!active_valid && (pending.size() != 0)) begin
         int choice;
+        int seen;
         choice = -1;
-        for (int k = 0; k < pending.size() && k < 4; k++) begin
-          if ((pending[k].due <= cyc) && ((choice < 0) || ($urandom_range(0, 1) == 0))) begin
-            choice = k;
+        seen = 0;
+        for (int k = 0; k < pending.size() && seen < 4; k++) begin
+          if (pending[k].due <= cyc) begin
+            seen++;
+            if ((choice < 0) || ($urandom_range(0, 1) == 0)) begin
+              choice = k;
+            end
           end
         end
         if (choice >= 0) begin
@@ -727,8 +829,9 @@ module slr_mesh_tb;
         longint unsigned beat_addr;
         beat_addr = active.addr + 32 * longint'(active_beat);
         for (int w = 0; w < 8; w++) begin
-          rsp.data[32*w+:32] = read_word(beat_addr + 4 * w);
+          rsp.data[32*w+:32] = active.spoiled ? $urandom() : read_word(beat_addr + 4 * w);
         end
+        spoiled_reads += int'(active.spoiled && (active_beat == 0));
         rsp.tag = 8'(active.tag);
         rsp.ctx = CTX_W'($urandom());
         rsp.resp = active.err ? ((active.addr % 64 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR)
@@ -748,9 +851,11 @@ module slr_mesh_tb;
       if (exp_q.size() != 0) begin
         slot_t want_slot;
         bit    release_want;
+        bit    release_may;
         bind_t b;
         bit    mesh_slot;
         s = exp_q.pop_front();
+        release_may = exp_spoil_q.pop_front();
         bank_slots[s.eye][s.bind_bank]--;
         if (s.be) begin
           be_pending[s.ctx]--;
@@ -758,13 +863,21 @@ module slr_mesh_tb;
         b = bind_cfg[s.eye][s.bind_bank][s.layer];
         mesh_slot = mesh_sampled(s);
         release_want = expect_released(s);
+
+        // A halt of the owner during the slice's reads may release its slots.
+        release_may = release_may && mesh_sampled(s) && (int'(s.ctx) == pulse_ctx)
+                      && !release_want;
+        if (release_may && out.slot.released) begin
+          release_want = 1'b1;
+          released_allowed++;
+        end
         want_slot = s;
         want_slot.released = release_want;
         check(out.slot == want_slot, $sformatf(
               "slot (%0d,%0d) eye %0d layer %0d be %0d: fields changed, released %0d want %0d",
               s.x, s.y, s.eye, s.layer, s.be, out.slot.released, release_want));
         released_seen += int'(out.slot.released);
-        released_expected += int'(release_want);
+        released_expected += int'(expect_released(s));
         if (!release_want) begin
           for (int i = 0; i < NUM_SAMPLES; i++) begin
             int want_x;
@@ -815,6 +928,8 @@ module slr_mesh_tb;
     exp_q.delete();
     pending.delete();
     vertex_reads.delete();
+    slot_spoil_q.delete();
+    exp_spoil_q.delete();
     active_valid = 1'b0;
     for (int e = 0; e < NUM_EYES; e++) begin
       row_y[e] = 0;
@@ -822,6 +937,10 @@ module slr_mesh_tb;
       pf_slice[e] = 0;
       bank_slots[e][0] = 0;
       bank_slots[e][1] = 0;
+      pulse_in_window[e] = 1'b0;
+      for (int k = 0; k < 256; k++) begin
+        slice_spoiled[e][k] = 1'b0;
+      end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       be_pending[c] = 0;
@@ -897,6 +1016,24 @@ module slr_mesh_tb;
     reread_vertices = 0;
     mesh_layer_pixels = 0;
     slice_waits = 0;
+    eye_waits[0] = 0;
+    eye_waits[1] = 0;
+    slow_ctx = -1;
+    slow_lat_min = 0;
+    slow_lat_max = 0;
+    pulse_ctx = -1;
+    pulse_layer = 0;
+    pulse_left = 0;
+    pulses = 0;
+    spoiled_reads = 0;
+    released_allowed = 0;
+    req_waiting = 1'b0;
+    halted_last = '0;
+    halted_older = '0;
+    drain_last = '0;
+    drain_older = '0;
+    halted_before = '0;
+    drain_before = '0;
     count_waits = 0;
     tie_eye = 0;
     be_tiles_done = 0;
@@ -963,7 +1100,17 @@ module slr_mesh_tb;
         frames_target = 6;
       end
       "mesh_halt": begin
-        frames_target = 4;
+        frames_target = 6;
+      end
+      "mesh_slow": begin
+        width = 2160;
+        height = 32;
+        frames_target = 2;
+        lat_min = 50;
+        lat_max = 150;
+        slow_ctx = 4;
+        slow_lat_min = 800;
+        slow_lat_max = 1000;
       end
       "mesh_be": begin
         use_be = 1'b1;
@@ -1013,6 +1160,22 @@ module slr_mesh_tb;
       ctx_drain[7] = 1'b1;
       $display("context 6 halted on layer %0d, context 7 resetting on layer %0d", halted_layer,
                drain_layer);
+
+      // context 5 owns another layer of eye 0 and is halted in short pulses
+      do begin
+        pulse_layer = $urandom_range(0, 3);
+      end while ((pulse_layer == halted_layer) || (pulse_layer == drain_layer));
+      pulse_ctx = 5;
+      slot_owner[pulse_layer] = '{valid: 1'b1, ctx: CTX_W'(5)};
+      $display("context 5 halted in pulses on layer %0d of eye 0", pulse_layer);
+    end
+    if (slow_ctx >= 0) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        slot_owner[l] = '{valid: 1'b1, ctx: CTX_W'(slow_ctx)};
+        slot_owner[NUM_LAYERS+l] = '{valid: 1'b1, ctx: CTX_W'(l)};
+      end
+      $display("context %0d answers in %0d to %0d cycles and owns every layer of eye 0", slow_ctx,
+               slow_lat_min, slow_lat_max);
     end
     if (inject_err) begin
       err_eye = 0;
@@ -1047,13 +1210,15 @@ module slr_mesh_tb;
     run_until_done();
 
     // full rate: no slice may wait for its mesh once both eyes run
-    if ((test_name == "mesh_rt") || (test_name == "mesh_wide")) begin
+    if ((test_name == "mesh_rt") || (test_name == "mesh_wide") || (slow_ctx >= 0)) begin
       in_pct = 100;
       out_pct = 100;
       req_pct = 100;
       rsp_pct = 100;
-      lat_min = 100;
-      lat_max = 300;
+      if (slow_ctx < 0) begin
+        lat_min = 100;
+        lat_max = 300;
+      end
       // Answer reads within 120 cycles on the 96-pixel panel, because its
       // slices of group slots can take less than 300 cycles.
       if (width < 256) begin
@@ -1071,7 +1236,14 @@ module slr_mesh_tb;
       count_waits = 0;
       $display("full rate: %0d slots in %0d cycles, %0d cycles a slice waited for its mesh",
                received - start_received, int'(cyc) - start_cycle, slice_waits);
-      check(slice_waits == 0, "a slice waited for its mesh at full rate");
+      if (slow_ctx < 0) begin
+        check(slice_waits == 0, "a slice waited for its mesh at full rate");
+      end else begin
+        $display("eye 0 waited %0d cycles and eye 1 %0d cycles for their mesh", eye_waits[0],
+                 eye_waits[1]);
+        check(eye_waits[0] > 0, "the slow context never held its own eye");
+        check(eye_waits[1] == 0, "the slow context held the other eye's mesh");
+      end
     end
 
     // let the prefetch of the next frame finish its reads
@@ -1107,13 +1279,19 @@ module slr_mesh_tb;
       check(read_errors > 0, "no read returned an error");
       check(released_expected > 0, "no slot used the failed rows");
     end
-    check(released_seen == released_expected, "released slots differ from the failed rows");
+    check(released_seen == released_expected + released_allowed,
+          "released slots differ from the failed rows");
     if (mesh_layer_pixels > 0) begin
       $display("display vertex bytes %0d over %0d pixels of mesh-mode layers, %0.4f bytes per pixel",
                rt_beats * 32, mesh_layer_pixels, real'(rt_beats * 32) / real'(mesh_layer_pixels));
     end
     $display("%0d display vertex reads repeated within a frame", reread_vertices);
-    if (!inject_err) begin
+    if (pulse_ctx >= 0) begin
+      $display("%0d halt pulses, %0d reads lost to them, %0d slots released after them", pulses,
+               spoiled_reads, released_allowed);
+      check(spoiled_reads > 0, "no read was out during a halt pulse");
+    end
+    if (!inject_err && (pulse_ctx < 0)) begin
       check(reread_vertices == 0, "a display vertex was read twice in one frame");
     end
     $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots (%0d group slots), %0d saturated values",
