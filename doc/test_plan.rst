@@ -62,15 +62,19 @@ Unit tests
        once they are freed. Every scheduler test checks that no context
        has more than 128 quads without an entry.
    * - ``mesh_pos``
-     - pixel-centre positions for display and writeback scales with no
-       layer in mesh mode, no mesh read, reset in mid-traffic
+     - pixel-centre positions of group and quad slots for display and
+       writeback scales with no layer in mesh mode, groups cut by the panel
+       and tile edges, no mesh read, reset in mid-traffic
    * - ``mesh_rt``, ``mesh_wide``, ``mesh_bank``
      - display slices with layers switched between mesh and homography
        mode at each frame, vertices far outside the panel, positions
        against an interpolation written in the testbench, reads out of
        order with 4 KB splits at 2160 pixels, a reset with reads in flight,
-       no slice waiting for its mesh at full rate, and vertex banks
-       reloaded while the previous slice drains slowly
+       no slice waiting for its mesh at full rate, vertex banks reloaded
+       while the previous slice drains slowly, each display vertex read
+       once per frame, and at most two mesh reads out per context. The
+       96-pixel panel of ``mesh_rt`` answers reads within 120 cycles at
+       full rate, because its slices are shorter than 300 cycles
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
        display row pairs, each read in the job's context
@@ -78,7 +82,15 @@ Unit tests
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows
    * - ``mesh_halt``
-     - no mesh read for a layer whose owner is halted or being reset
+     - no mesh read for a layer whose owner is halted or being reset, and a
+       context halted in short pulses with its reads out, whose data is then
+       lost. Its slots are released in a slice whose reads a pulse met and
+       exact in every other, so a kept row is never used after a halt
+   * - ``mesh_slow``
+     - a context answering in 4000 to 5000 cycles owns every layer of eye 0
+       on a 2160-pixel panel, three of them in mesh mode, and eye 1 has one
+       mesh layer of another context. Eye 0 waits for its mesh at full rate
+       and eye 1 never does
    * - ``mesh_owner``
      - display slots cleared at random while their quads are queued and in
        flight, each such quad checked at the old binding's mesh positions

@@ -208,7 +208,7 @@ module slr_mesh_fetch
     end
   end
 
-  // owners that lose their kept rows
+  // contexts that stop reading, and owners that lose their kept rows
   assign ctx_stop = i_ctx_halted | i_ctx_drain;
 
   always_comb begin

@@ -278,6 +278,10 @@ module slr_mesh_tb;
         enable = 1'b1;
         mesh_mode = 1'b1;
       end
+      if (slow_ctx >= 0) begin
+        enable = (eye == 0) || (l == 0);
+        mesh_mode = (eye == 0) ? (l < 3) : 1'b1;
+      end
       if (!inject_err || (eye != err_eye) || (l != err_layer) || (err_base == 0)) begin
         bind_layer(eye, bank, l, enable, mesh_mode);
       end else begin
@@ -1071,6 +1075,7 @@ module slr_mesh_tb;
     be_tiles_target = 0;
     case (test_name)
       "mesh_pos": begin
+        width = 112;
         use_mesh_layers = 1'b0;
         use_be = 1'b1;
         be_tiles_target = 60;
@@ -1109,10 +1114,11 @@ module slr_mesh_tb;
         lat_min = 50;
         lat_max = 150;
         slow_ctx = 4;
-        slow_lat_min = 800;
-        slow_lat_max = 1000;
+        slow_lat_min = 4000;
+        slow_lat_max = 5000;
       end
       "mesh_be": begin
+        width = 80;
         use_be = 1'b1;
         be_tiles_target = 150;
         frames_target = 4;
@@ -1174,8 +1180,8 @@ module slr_mesh_tb;
         slot_owner[l] = '{valid: 1'b1, ctx: CTX_W'(slow_ctx)};
         slot_owner[NUM_LAYERS+l] = '{valid: 1'b1, ctx: CTX_W'(l)};
       end
-      $display("context %0d answers in %0d to %0d cycles and owns every layer of eye 0", slow_ctx,
-               slow_lat_min, slow_lat_max);
+      $display("context %0d answers in %0d to %0d cycles and owns every layer of eye 0, three in mesh mode",
+               slow_ctx, slow_lat_min, slow_lat_max);
     end
     if (inject_err) begin
       err_eye = 0;
@@ -1248,7 +1254,7 @@ module slr_mesh_tb;
 
     // let the prefetch of the next frame finish its reads
     repeat (20) @(posedge clk);
-    for (int k = 0; k < 20000; k++) begin
+    for (int k = 0; k < 200000; k++) begin
       if ((pending.size() == 0) && !active_valid && (pf_state[0] != PF_SENT)
           && (pf_state[1] != PF_SENT)) begin
         break;
