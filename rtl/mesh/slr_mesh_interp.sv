@@ -54,7 +54,8 @@ module slr_mesh_interp
   logic                                                  box_valid_r;
   be_tile_t                                              box_tag_r;
   logic       [               1:0]                       scale;
-  logic       [         COORD_W-1:0]                     quad_x;
+  logic       [         COORD_W-1:0]                     s0_quad_x_r;
+  logic                                                  s0_slice_first_r;
   logic       [  VINDEX_W-1:0]                           cell_i;
   logic       [  VINDEX_W-1:0]                           cell_j;
   frac_pair_t                                            frac_x;
@@ -103,10 +104,9 @@ module slr_mesh_interp
     logic [4:0]         ty1;
 
     scale = s0_slot_r.be ? s0_slot_r.scale : 2'd0;
-    quad_x = s0_slot_r.group ? s0_slot_r.x : s0_slot_r.x + COORD_W'({s0_slot_r.quad, 1'b0});
-    tx0 = POINT_W'({quad_x, 1'b1}) << scale;
+    tx0 = POINT_W'({s0_quad_x_r, 1'b1}) << scale;
     ty0 = POINT_W'({s0_slot_r.y, 1'b1}) << scale;
-    tx1 = {quad_x[3:1], 2'b11} << scale;
+    tx1 = {s0_quad_x_r[3:1], 2'b11} << scale;
     ty1 = {s0_slot_r.y[3:1], 2'b11} << scale;
     cell_i = tx0[POINT_W-1:CELL_LOG2+1];
     cell_j = ty0[POINT_W-1:CELL_LOG2+1];
@@ -117,8 +117,7 @@ module slr_mesh_interp
     // loses it while quads issued before the change are still in flight.
     use_mesh = !s0_slot_r.group && !s0_slot_r.bg && !s0_slot_r.fill
                && i_bind[s0_slot_r.eye][s0_slot_r.bind_bank][s0_slot_r.layer].mesh_mode;
-    slice_start = !s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x == '0)
-                  && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
+    slice_start = s0_slice_first_r;
     vbank = slice_start ? !rd_bank_r[s0_slot_r.eye] : rd_bank_r[s0_slot_r.eye];
 
     tile.eye = s0_slot_r.eye;
@@ -213,8 +212,13 @@ module slr_mesh_interp
   end
 
   always_ff @(posedge i_clk) begin
+    // Find the quad's column and the slice's first slot as the slot enters,
+    // to keep them off the vertex address path.
     if (o_slot_ready && i_slot_valid) begin
       s0_slot_r <= i_slot;
+      s0_quad_x_r <= i_slot.group ? i_slot.x : i_slot.x + COORD_W'({i_slot.quad, 1'b0});
+      s0_slice_first_r <= !i_slot.be && i_slot.first && (i_slot.x == '0)
+                          && (i_slot.y[CELL_LOG2-1:0] == '0);
     end
     if (i_be_done) begin
       box_tag_r <= tile;

@@ -157,6 +157,7 @@ module slr_mesh_tb;
   int              vertex_reads   [longint unsigned];
   int              reread_vertices;
   longint          mesh_layer_pixels;
+  longint          output_pixels;
   int              slice_waits;
   int              eye_waits      [NUM_EYES];
   int              slow_ctx;
@@ -467,6 +468,7 @@ module slr_mesh_tb;
 
   // a display row pair in groups of three quads, the last one cut by the edge
   task automatic push_row_pair(int eye);
+    output_pixels += 2 * width;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       bind_t b;
       b = bind_cfg[eye][frame_bank[eye]][l];
@@ -1019,6 +1021,7 @@ module slr_mesh_tb;
     rt_beats = 0;
     reread_vertices = 0;
     mesh_layer_pixels = 0;
+    output_pixels = 0;
     slice_waits = 0;
     eye_waits[0] = 0;
     eye_waits[1] = 0;
@@ -1290,6 +1293,8 @@ module slr_mesh_tb;
     if (mesh_layer_pixels > 0) begin
       $display("display vertex bytes %0d over %0d pixels of mesh-mode layers, %0.4f bytes per pixel",
                rt_beats * 32, mesh_layer_pixels, real'(rt_beats * 32) / real'(mesh_layer_pixels));
+      $display("display vertex bytes per output pixel %0.4f over %0d pixels",
+               real'(rt_beats * 32) / real'(output_pixels), output_pixels);
     end
     $display("%0d display vertex reads repeated within a frame", reread_vertices);
     if (pulse_ctx >= 0) begin
