@@ -570,9 +570,10 @@ rows, in that slice or tile, are completed with the owner's fill colour,
 including those issued before the halt takes effect. A layer in mesh mode
 whose owner is halted or being reset when its rows are due is not read,
 and its quads in that slice or tile also get the fill colour. The same
-holds when the owner is halted or reset while those rows are read, from the
-start of the reads until the last of them has returned. Reads not yet
-issued are then dropped, and the responses still due are not used.
+holds when the owner is halted or reset while the rows of that slice or
+tile are read, from the start of its reads until the last of them has
+returned. Reads not yet issued are then dropped, and the responses still
+due are not used.
 
 A quad of a layer in mesh mode that was issued before its slot was cleared
 by an owner change is sampled at the positions of the old binding's mesh,
