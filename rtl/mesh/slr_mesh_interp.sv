@@ -308,9 +308,9 @@ module slr_mesh_interp
 
   // scale to 12 fraction bits and saturate, or take the pixel centre
   always_comb begin
-    logic [                1:0]              out_scale;
+    logic [1:0]                          out_scale;
     logic [GROUP_QUADS-1:0][COORD_W-1:0] group_x;
-    logic [        COORD_W-1:0]              slot_quad_x;
+    logic [COORD_W-1:0]                  slot_quad_x;
     out_nxt.slot = s3_slot_r;
     out_scale = s3_slot_r.be ? s3_slot_r.scale : 2'd0;
     for (int q = 0; q < GROUP_QUADS; q++) begin
@@ -318,7 +318,7 @@ module slr_mesh_interp
     end
     slot_quad_x = s3_slot_r.x + COORD_W'({s3_slot_r.quad, 1'b0});
 
-    // sample i: pixel i of a group slot, channel i % 3 of pixel i / 3 of a quad slot
+    // place sample i at pixel i of a group, or at pixel i / 3 of a quad
     for (int i = 0; i < NUM_SAMPLES; i++) begin
       logic [COORD_W-1:0] column;
       logic [COORD_W-1:0] row;
