@@ -16,6 +16,7 @@ module slr_mesh_tb;
     longint unsigned base;
     longint unsigned size;
     int              ctx;
+    int              eye;
     bit              forbidden;
   } region_t;
 
@@ -26,6 +27,8 @@ module slr_mesh_tb;
     int              tag;
     longint          due;
     bit              err;
+    int              ctx;
+    bit              spoiled;
   } read_t;
 
   // a writeback job walked tile by tile
@@ -34,7 +37,7 @@ module slr_mesh_tb;
     int scale;
     int ctx;
     int tile;
-    int quad;
+    int group;
   } be_job_t;
 
   logic                           clk = 1'b0;
@@ -142,13 +145,42 @@ module slr_mesh_tb;
   int              received;
   int              mesh_checked;
   int              centre_checked;
+  int              group_checked;
   int              be_mesh_checked;
   int              saturated;
   int              released_seen;
   int              released_expected;
   int              reads;
   int              read_errors;
+  longint          rt_beats;
+  int              eye_frame      [NUM_EYES];
+  int              vertex_reads   [longint unsigned];
+  int              reread_vertices;
+  longint          mesh_layer_pixels;
+  longint          output_pixels;
   int              slice_waits;
+  int              eye_waits      [NUM_EYES];
+  int              slow_ctx;
+  int              slow_lat_min;
+  int              slow_lat_max;
+  int              pulse_ctx;
+  int              pulse_layer;
+  int              pulse_left;
+  int              pulses;
+  int              spoiled_reads;
+  bit              pulse_in_window[NUM_EYES];
+  bit              slice_spoiled  [NUM_EYES][256];
+  bit              slot_spoil_q   [$];
+  bit              exp_spoil_q    [$];
+  bit              in_spoil;
+  int              released_allowed;
+  bit              req_waiting;
+  logic [NUM_CTX-1:0] halted_before;
+  logic [NUM_CTX-1:0] drain_before;
+  logic [NUM_CTX-1:0] halted_last;
+  logic [NUM_CTX-1:0] halted_older;
+  logic [NUM_CTX-1:0] drain_last;
+  logic [NUM_CTX-1:0] drain_older;
   int              count_waits;
   int              be_pending     [NUM_CTX];
   slot_t           exp_q          [$];
@@ -179,11 +211,12 @@ module slr_mesh_tb;
   endfunction
 
   // place a region at a random 64-byte offset inside a fresh 8 KB stretch
-  function automatic longint unsigned new_region(int ctx, bit forbidden);
+  function automatic longint unsigned new_region(int eye, int ctx, bit forbidden);
     region_t r;
     r.base = next_base + 64 * longint'($urandom_range(0, 63));
     r.size = mesh_bytes();
     r.ctx = ctx;
+    r.eye = eye;
     r.forbidden = forbidden;
     regions.push_back(r);
     next_base = (r.base + r.size + 8191) & ~longint'(4095);
@@ -224,10 +257,10 @@ module slr_mesh_tb;
     b.mesh_mode = mesh_mode;
     b.fmt = ($urandom_range(0, 3) == 0) ? FMT_YUV420 : FMT_RGBA8;
     if (enable && mesh_mode && slot_owner[NUM_LAYERS*eye+layer].valid) begin
-      b.mesh_base = ADDR_W'(new_region(ctx, 1'b0));
+      b.mesh_base = ADDR_W'(new_region(eye, ctx, 1'b0));
       write_mesh(b.mesh_base);
     end else begin
-      b.mesh_base = ADDR_W'(new_region(ctx, 1'b1));
+      b.mesh_base = ADDR_W'(new_region(eye, ctx, 1'b1));
     end
     bind_cfg[eye][bank][layer] = b;
   endtask
@@ -242,6 +275,14 @@ module slr_mesh_tb;
         enable = 1'b1;
         mesh_mode = 1'b1;
       end
+      if ((pulse_ctx >= 0) && (eye == 0) && (l == pulse_layer)) begin
+        enable = 1'b1;
+        mesh_mode = 1'b1;
+      end
+      if (slow_ctx >= 0) begin
+        enable = (eye == 0) || (l == 0);
+        mesh_mode = (eye == 0) ? (l < 3) : 1'b1;
+      end
       if (!inject_err || (eye != err_eye) || (l != err_layer) || (err_base == 0)) begin
         bind_layer(eye, bank, l, enable, mesh_mode);
       end else begin
@@ -250,30 +291,44 @@ module slr_mesh_tb;
     end
   endtask
 
-  // expected position of one sample, from the interface rules
-  function automatic void expect_position(slot_t s, int p, int c, output int px, output int py,
+  // Expected position of sample i, from the interface rules. A group slot
+  // gives every sample the centre of its own pixel, and a quad slot gives
+  // sample 3p + c the position of channel c at pixel p of its quad.
+  function automatic void expect_position(slot_t s, int i, output int px, output int py,
                                           output bit sat);
     int    scale;
+    int    quad;
+    int    pixel;
+    int    c;
     int    tx;
     int    ty;
     bind_t b;
+    if (s.group) begin
+      quad = i / 4;
+      pixel = i % 4;
+      c = 0;
+    end else begin
+      quad = int'(s.quad);
+      pixel = i / 3;
+      c = i % 3;
+    end
     scale = s.be ? int'(s.scale) : 0;
-    tx = (2 * (int'(s.x) + p % 2) + 1) << scale;
-    ty = (2 * (int'(s.y) + p / 2) + 1) << scale;
+    tx = (2 * (int'(s.x) + 2 * quad + pixel % 2) + 1) << scale;
+    ty = (2 * (int'(s.y) + pixel / 2) + 1) << scale;
     b = bind_cfg[s.eye][s.bind_bank][s.layer];
     sat = 1'b0;
-    if (s.bg || s.fill || !b.mesh_mode) begin
+    if (!mesh_sampled(s)) begin
       px = tx * 2048;
       py = ty * 2048;
     end else begin
-      int     i;
-      int     j;
+      int     vi;
+      int     vj;
       int     ax;
       int     ay;
       longint sum_x;
       longint sum_y;
-      i = tx / 32;
-      j = ty / 32;
+      vi = tx / 32;
+      vj = ty / 32;
       ax = tx % 32;
       ay = ty % 32;
       sum_x = 0;
@@ -286,13 +341,18 @@ module slr_mesh_tb;
         di = corner % 2;
         dj = corner / 2;
         weight = longint'(di ? ax : 32 - ax) * longint'(dj ? ay : 32 - ay);
-        vertex = longint'(b.mesh_base) + (longint'(j + dj) * (width / 16 + 1) + (i + di)) * 32;
+        vertex = longint'(b.mesh_base) + (longint'(vj + dj) * (width / 16 + 1) + (vi + di)) * 32;
         sum_x += weight * longint'(int'(read_word(vertex + 8 * c)));
         sum_y += weight * longint'(int'(read_word(vertex + 8 * c + 4)));
       end
       px = clamp26(sum_x >>> 14, sat);
       py = clamp26(sum_y >>> 14, sat);
     end
+  endfunction
+
+  // a quad slot sampled at mesh positions
+  function automatic bit mesh_sampled(slot_t s);
+    return !s.group && !s.bg && !s.fill && bind_cfg[s.eye][s.bind_bank][s.layer].mesh_mode;
   endfunction
 
   function automatic int clamp26(longint value, inout bit sat);
@@ -308,9 +368,7 @@ module slr_mesh_tb;
 
   // quads of a slot that use the vertex that returns an error
   function automatic bit expect_released(slot_t s);
-    bind_t b;
-    b = bind_cfg[s.eye][s.bind_bank][s.layer];
-    if (!inject_err || s.bg || s.fill || !b.mesh_mode) begin
+    if (!inject_err || !mesh_sampled(s)) begin
       return 1'b0;
     end
     if ((int'(s.eye) != err_eye) || (int'(s.layer) != err_layer)) begin
@@ -338,59 +396,106 @@ module slr_mesh_tb;
     return s;
   endfunction
 
-  // queue the slots of one quad, a layer per slot and two for YUV
-  task automatic push_quad(slot_t quad);
+  // Queue the slots of one group, bottom layer first. A layer in mesh mode
+  // takes a quad slot for each live quad it covers, and any other layer one
+  // group slot. A YUV layer takes each slot once per plane.
+  task automatic push_group(slot_t group);
     slot_t slots[$];
+    int    live_pixels;
+    live_pixels = 0;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      if (group.live_quads[q]) begin
+        live_pixels |= 15 << (4 * q);
+      end
+    end
     for (int l = 0; l < NUM_LAYERS; l++) begin
       bind_t b;
-      b = bind_cfg[quad.eye][quad.bind_bank][l];
-      if (b.enable && slot_owner[NUM_LAYERS*int'(quad.eye)+l].valid) begin
+      b = bind_cfg[group.eye][group.bind_bank][l];
+      if (b.enable && slot_owner[NUM_LAYERS*int'(group.eye)+l].valid) begin
         slot_t s;
-        s = quad;
+        bit    fill;
+        s = group;
         s.layer = 2'(l);
-        s.mask = 4'($urandom_range(1, 15));
-        s.ctx = quad.be ? quad.ctx : slot_owner[NUM_LAYERS*int'(quad.eye)+l].ctx;
-        s.fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
-        slots.push_back(s);
-        if (b.fmt == FMT_YUV420) begin
-          s.plane = 1'b1;
+        s.ctx = group.be ? group.ctx : slot_owner[NUM_LAYERS*int'(group.eye)+l].ctx;
+        fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
+        s.fill = fill;
+        if (b.mesh_mode) begin
+          for (int q = 0; q < GROUP_QUADS; q++) begin
+            if (group.live_quads[q] && ($urandom_range(0, 7) != 0)) begin
+              s.group = 1'b0;
+              s.quad = 2'(q);
+              s.mask = GROUP_PIX'($urandom_range(1, 15)) << (4 * q);
+              s.plane = 1'b0;
+              slots.push_back(s);
+              if (b.fmt == FMT_YUV420) begin
+                s.plane = 1'b1;
+                slots.push_back(s);
+              end
+            end
+          end
+        end else begin
+          s.group = 1'b1;
+          s.quad = '0;
+          s.mask = GROUP_PIX'($urandom()) & GROUP_PIX'(live_pixels);
+          if (s.mask == '0) begin
+            s.mask = GROUP_PIX'(live_pixels);
+          end
+          s.plane = 1'b0;
           slots.push_back(s);
+          if (b.fmt == FMT_YUV420) begin
+            s.plane = 1'b1;
+            slots.push_back(s);
+          end
         end
       end
     end
     if (slots.size() == 0) begin
       slot_t s;
-      s = quad;
+      s = group;
       s.bg = 1'b1;
-      s.mask = '1;
+      s.group = 1'b1;
+      s.mask = GROUP_PIX'(live_pixels);
       slots.push_back(s);
     end
     foreach (slots[k]) begin
       slots[k].first = (k == 0);
       slots[k].last = (k == slots.size() - 1);
       slot_q.push_back(slots[k]);
+      slot_spoil_q.push_back(!slots[k].be && slice_spoiled[slots[k].eye][slots[k].y/16]);
       bank_slots[slots[k].eye][slots[k].bind_bank]++;
     end
   endtask
 
-  // a display row pair in quad raster order
+  // a display row pair in groups of three quads, the last one cut by the edge
   task automatic push_row_pair(int eye);
-    for (int x = 0; x < width; x += 2) begin
-      slot_t q;
-      q = base_slot();
-      q.eye = 1'(eye);
-      q.x = COORD_W'(x);
-      q.y = COORD_W'(row_y[eye]);
-      q.bind_bank = 1'(frame_bank[eye]);
-      q.sof = (x == 0) && (row_y[eye] == 0);
-      q.eol = (x + 2 >= width);
-      q.eof = q.eol && (row_y[eye] + 2 >= height);
-      push_quad(q);
+    output_pixels += 2 * width;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      bind_t b;
+      b = bind_cfg[eye][frame_bank[eye]][l];
+      if (b.enable && b.mesh_mode && slot_owner[NUM_LAYERS*eye+l].valid) begin
+        mesh_layer_pixels += 2 * width;
+      end
+    end
+    for (int x = 0; x < width; x += GROUP_WIDTH) begin
+      slot_t g;
+      g = base_slot();
+      g.eye = 1'(eye);
+      g.x = COORD_W'(x);
+      g.y = COORD_W'(row_y[eye]);
+      g.bind_bank = 1'(frame_bank[eye]);
+      for (int q = 0; q < GROUP_QUADS; q++) begin
+        g.live_quads[q] = (x + 2 * q < width);
+      end
+      g.sof = (x == 0) && (row_y[eye] == 0);
+      g.eol = (x + GROUP_WIDTH >= width);
+      g.eof = g.eol && (row_y[eye] + 2 >= height);
+      push_group(g);
     end
   endtask
 
-  // some quads of a writeback job, never past the end of its tile
-  task automatic push_be_quads(int index);
+  // Some groups of a writeback job, never past the end of its tile. A tile
+  // holds eight row pairs of three groups at tile x + 0, 6 and 12.
+  task automatic push_be_groups(int index);
     int dst_w;
     int dst_h;
     int tiles_x;
@@ -400,7 +505,7 @@ module slr_mesh_tb;
     dst_h = height >> be_jobs[index].scale;
     tiles_x = (dst_w + 15) / 16;
     tiles_y = (dst_h + 15) / 16;
-    count = $urandom_range(1, 64);
+    count = $urandom_range(1, 24);
     while (count > 0) begin
       int tile_x;
       int tile_y;
@@ -408,24 +513,27 @@ module slr_mesh_tb;
       int y;
       tile_x = be_jobs[index].tile % tiles_x;
       tile_y = be_jobs[index].tile / tiles_x;
-      x = tile_x * 16 + 2 * (be_jobs[index].quad % 8);
-      y = tile_y * 16 + 2 * (be_jobs[index].quad / 8);
+      x = tile_x * 16 + GROUP_WIDTH * (be_jobs[index].group % 3);
+      y = tile_y * 16 + 2 * (be_jobs[index].group / 3);
       if ((x < dst_w) && (y < dst_h)) begin
-        slot_t q;
-        q = base_slot();
-        q.be = 1'b1;
-        q.eye = 1'(be_jobs[index].eye);
-        q.x = COORD_W'(x);
-        q.y = COORD_W'(y);
-        q.scale = 2'(be_jobs[index].scale);
-        q.ctx = CTX_W'(be_jobs[index].ctx);
-        q.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
-        push_quad(q);
+        slot_t g;
+        g = base_slot();
+        g.be = 1'b1;
+        g.eye = 1'(be_jobs[index].eye);
+        g.x = COORD_W'(x);
+        g.y = COORD_W'(y);
+        for (int q = 0; q < GROUP_QUADS; q++) begin
+          g.live_quads[q] = (x + 2 * q < tile_x * 16 + 16) && (x + 2 * q < dst_w);
+        end
+        g.scale = 2'(be_jobs[index].scale);
+        g.ctx = CTX_W'(be_jobs[index].ctx);
+        g.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
+        push_group(g);
       end
       count--;
-      be_jobs[index].quad++;
-      if (be_jobs[index].quad == 64) begin
-        be_jobs[index].quad = 0;
+      be_jobs[index].group++;
+      if (be_jobs[index].group == 24) begin
+        be_jobs[index].group = 0;
         be_jobs[index].tile++;
         be_tiles_done++;
         count = 0;
@@ -438,11 +546,21 @@ module slr_mesh_tb;
     end
   endtask
 
+  // a read of the pulsed context is out
+  function automatic bit pulse_reads_out();
+    foreach (pending[k]) begin
+      if (pending[k].ctx == pulse_ctx) begin
+        return 1'b1;
+      end
+    end
+    return active_valid && (active.ctx == pulse_ctx);
+  endfunction
+
   function automatic region_t find_region(longint unsigned addr, longint unsigned bytes,
                                           output bit found);
     region_t none;
     found = 1'b0;
-    none = '{0, 0, 0, 1'b1};
+    none = '{0, 0, 0, 0, 1'b1};
     foreach (regions[k]) begin
       if ((addr >= regions[k].base) && (addr + bytes <= regions[k].base + regions[k].size)) begin
         found = 1'b1;
@@ -452,13 +570,17 @@ module slr_mesh_tb;
     return none;
   endfunction
 
-  // walker: prefetch per slice, row pairs by eye, writeback quads between them
+  // walker: prefetch per slice, row pairs by eye, writeback groups between them
   always @(posedge clk) begin
     if (rst_n) begin
       for (int e = 0; e < NUM_EYES; e++) begin
         if (pf_done[e]) begin
           check(pf_state[e] == PF_SENT, $sformatf("prefetch done for eye %0d without a request", e));
           pf_state[e] = PF_READY;
+          slice_spoiled[e][pf_slice[e]] = pulse_in_window[e];
+        end
+        if ((pf_state[e] == PF_SENT) && (pulse_ctx >= 0) && ctx_halted[pulse_ctx]) begin
+          pulse_in_window[e] = 1'b1;
         end
       end
 
@@ -475,6 +597,7 @@ module slr_mesh_tb;
             if (!frame_start || (bank_slots[e][bank] == 0)) begin
               pf_state[e] = PF_SENT;
               if (frame_start) begin
+                eye_frame[e]++;
                 if (rebind || !bound[e]) begin
                   bind_bank_random(e, bank);
                   bound[e] = 1'b1;
@@ -484,6 +607,7 @@ module slr_mesh_tb;
                 commit_bank[e] = bank;
               end
               pf_valid <= 1'b1;
+              pulse_in_window[e] = 1'b0;
               pf_req.eye <= 1'(e);
               pf_req.slice <= 8'(pf_slice[e]);
               pf_req.bank <= 1'(bank);
@@ -518,6 +642,7 @@ module slr_mesh_tb;
           if ((frames_done[e] < frames_target) && (row_y[e] % 16 == 0)
               && (pf_state[e] != PF_READY) && count_waits) begin
             slice_waits++;
+            eye_waits[e]++;
           end
         end
         be_turn = use_be && (be_tiles_done < be_tiles_target) && ($urandom_range(0, 3) == 0);
@@ -544,13 +669,14 @@ module slr_mesh_tb;
             frames_done[pick]++;
           end
         end else if (use_be && (be_tiles_done < be_tiles_target)) begin
-          push_be_quads($urandom_range(0, 1));
+          push_be_groups($urandom_range(0, 1));
         end
       end
 
       // offer queued slots
       if (in_valid && in_ready) begin
         exp_q.push_back(in_slot);
+        exp_spoil_q.push_back(in_spoil);
         if (in_slot.be) begin
           be_pending[in_slot.ctx]++;
         end
@@ -560,17 +686,44 @@ module slr_mesh_tb;
         if ((slot_q.size() != 0) && ($urandom_range(0, 99) < in_pct)) begin
           in_valid <= 1'b1;
           in_slot  <= slot_q.pop_front();
+          in_spoil <= slot_spoil_q.pop_front();
         end else begin
           in_valid <= 1'b0;
         end
       end
       out_ready <= ($urandom_range(0, 99) < out_pct);
+
+      // halt the pulsed context now and then, as a fault and a quick reset do
+      if (pulse_ctx >= 0) begin
+        if (pulse_left > 0) begin
+          pulse_left--;
+          if (pulse_left == 0) begin
+            ctx_halted[pulse_ctx] <= 1'b0;
+          end
+        end else if (($urandom_range(0, 2999) == 0)
+                     || (pulse_reads_out() && ($urandom_range(0, 59) == 0))) begin
+          pulse_left = $urandom_range(20, 300);
+          ctx_halted[pulse_ctx] <= 1'b1;
+          pulses++;
+        end
+      end
     end
   end
 
   // read responder: in-order beats per read, reads returned out of order
   always @(posedge clk) begin
     if (rst_n) begin
+      // A request is judged by the halts the design saw when it made it.
+      halted_older = halted_last;
+      drain_older = drain_last;
+      halted_last = ctx_halted;
+      drain_last = ctx_drain;
+      if (rd_req_valid && !req_waiting) begin
+        halted_before = halted_older;
+        drain_before = drain_older;
+      end
+      req_waiting = rd_req_valid && !rd_req_ready;
+
       if (rd_req_valid && rd_req_ready) begin
         read_t           r;
         region_t         region;
@@ -580,17 +733,31 @@ module slr_mesh_tb;
         r.beats = int'(rd_req.len) + 1;
         r.tag = int'(rd_req.tag);
         r.due = cyc + longint'($urandom_range(lat_min, lat_max));
+        if (int'(rd_req.ctx) == slow_ctx) begin
+          r.due = cyc + longint'($urandom_range(slow_lat_min, slow_lat_max));
+        end
         bytes = longint'(r.beats) * 32;
         r.err = inject_err && (err_vertex >= r.addr) && (err_vertex < r.addr + bytes);
+        r.ctx = int'(rd_req.ctx);
+        r.spoiled = 1'b0;
         region = find_region(r.addr, bytes, found);
         check(r.addr % 32 == 0, $sformatf("read at 0x%0h not aligned to 32 bytes", r.addr));
         check((r.addr % 4096) + bytes <= 4096,
               $sformatf("read at 0x%0h of %0d beats crosses 4 KB", r.addr, r.beats));
         check(found && !region.forbidden,
               $sformatf("read at 0x%0h of %0d beats outside every mesh in use", r.addr, r.beats));
-        check(!ctx_halted[rd_req.ctx] && !ctx_drain[rd_req.ctx],
+        check(!halted_before[rd_req.ctx] && !drain_before[rd_req.ctx],
               $sformatf("mesh read at 0x%0h for halted or resetting context %0d", r.addr,
                         rd_req.ctx));
+        begin
+          int outstanding;
+          outstanding = 1 + int'(active_valid && (active.ctx == r.ctx));
+          foreach (pending[k]) begin
+            outstanding += int'(pending[k].ctx == r.ctx);
+          end
+          check(outstanding <= 2, $sformatf("context %0d has %0d mesh reads out", r.ctx,
+                                            outstanding));
+        end
         if (rd_req.rt) begin
           check(found && (int'(rd_req.ctx) == region.ctx),
                 $sformatf("display mesh read at 0x%0h in context %0d", r.addr, rd_req.ctx));
@@ -607,9 +774,33 @@ module slr_mesh_tb;
         end
         pending.push_back(r);
         reads++;
+        // count display reads of each vertex in each frame of its eye
+        if (rd_req.rt && found) begin
+          rt_beats += r.beats;
+          for (int k = 0; k < r.beats; k++) begin
+            longint unsigned key;
+            key = (longint'(eye_frame[region.eye]) << 44) | (r.addr + 32 * longint'(k));
+            if (vertex_reads.exists(key)) begin
+              vertex_reads[key]++;
+              reread_vertices++;
+            end else begin
+              vertex_reads[key] = 1;
+            end
+          end
+        end
         read_errors += int'(r.err);
       end
       rd_req_ready <= ($urandom_range(0, 99) < req_pct);
+
+      // a halt while a read is out loses its data
+      foreach (pending[k]) begin
+        if (ctx_halted[pending[k].ctx]) begin
+          pending[k].spoiled = 1'b1;
+        end
+      end
+      if (active_valid && ctx_halted[active.ctx]) begin
+        active.spoiled = 1'b1;
+      end
 
       if (rd_rsp_valid) begin
         check(rd_rsp_ready, "mesh response not taken");
@@ -620,10 +811,15 @@ module slr_mesh_tb;
       end
       if (!active_valid && (pending.size() != 0)) begin
         int choice;
+        int seen;
         choice = -1;
-        for (int k = 0; k < pending.size() && k < 4; k++) begin
-          if ((pending[k].due <= cyc) && ((choice < 0) || ($urandom_range(0, 1) == 0))) begin
-            choice = k;
+        seen = 0;
+        for (int k = 0; k < pending.size() && seen < 4; k++) begin
+          if (pending[k].due <= cyc) begin
+            seen++;
+            if ((choice < 0) || ($urandom_range(0, 1) == 0)) begin
+              choice = k;
+            end
           end
         end
         if (choice >= 0) begin
@@ -639,8 +835,9 @@ module slr_mesh_tb;
         longint unsigned beat_addr;
         beat_addr = active.addr + 32 * longint'(active_beat);
         for (int w = 0; w < 8; w++) begin
-          rsp.data[32*w+:32] = read_word(beat_addr + 4 * w);
+          rsp.data[32*w+:32] = active.spoiled ? $urandom() : read_word(beat_addr + 4 * w);
         end
+        spoiled_reads += int'(active.spoiled && (active_beat == 0));
         rsp.tag = 8'(active.tag);
         rsp.ctx = CTX_W'($urandom());
         rsp.resp = active.err ? ((active.addr % 64 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR)
@@ -660,41 +857,49 @@ module slr_mesh_tb;
       if (exp_q.size() != 0) begin
         slot_t want_slot;
         bit    release_want;
+        bit    release_may;
         bind_t b;
         bit    mesh_slot;
         s = exp_q.pop_front();
+        release_may = exp_spoil_q.pop_front();
         bank_slots[s.eye][s.bind_bank]--;
         if (s.be) begin
           be_pending[s.ctx]--;
         end
         b = bind_cfg[s.eye][s.bind_bank][s.layer];
-        mesh_slot = !s.bg && !s.fill && b.mesh_mode;
+        mesh_slot = mesh_sampled(s);
         release_want = expect_released(s);
+
+        // A halt of the owner during the slice's reads may release its slots.
+        release_may = release_may && mesh_sampled(s) && (int'(s.ctx) == pulse_ctx)
+                      && !release_want;
+        if (release_may && out.slot.released) begin
+          release_want = 1'b1;
+          released_allowed++;
+        end
         want_slot = s;
         want_slot.released = release_want;
         check(out.slot == want_slot, $sformatf(
               "slot (%0d,%0d) eye %0d layer %0d be %0d: fields changed, released %0d want %0d",
               s.x, s.y, s.eye, s.layer, s.be, out.slot.released, release_want));
         released_seen += int'(out.slot.released);
-        released_expected += int'(release_want);
+        released_expected += int'(expect_released(s));
         if (!release_want) begin
-          for (int p = 0; p < NUM_PIX; p++) begin
-            for (int c = 0; c < NUM_CHAN; c++) begin
-              int want_x;
-              int want_y;
-              bit sat;
-              int got_x;
-              int got_y;
-              expect_position(s, p, c, want_x, want_y, sat);
-              saturated += int'(sat);
-              got_x = int'($signed(out.pos[3*p+c].x));
-              got_y = int'($signed(out.pos[3*p+c].y));
-              if ((got_x != want_x) || (got_y != want_y)) begin
-                check(0, $sformatf(
-                      "sample %0d of (%0d,%0d) eye %0d layer %0d be %0d scale %0d mesh %0d: got (%0d,%0d) want (%0d,%0d)",
-                      3 * p + c, s.x, s.y, s.eye, s.layer, s.be, s.scale, mesh_slot,
-                      got_x, got_y, want_x, want_y));
-              end
+          for (int i = 0; i < NUM_SAMPLES; i++) begin
+            int want_x;
+            int want_y;
+            bit sat;
+            int got_x;
+            int got_y;
+            expect_position(s, i, want_x, want_y, sat);
+            saturated += int'(sat);
+            got_x = int'($signed(out.pos[i].x));
+            got_y = int'($signed(out.pos[i].y));
+            if ((got_x != want_x) || (got_y != want_y)) begin
+              check(0, $sformatf(
+                    "sample %0d of (%0d,%0d) group %0d quad %0d eye %0d layer %0d be %0d scale %0d mesh %0d: got (%0d,%0d) want (%0d,%0d)",
+                    i, s.x, s.y, s.group, s.quad, s.eye, s.layer, s.be, s.scale, mesh_slot,
+                    got_x, got_y, want_x, want_y));
             end
           end
           if (mesh_slot) begin
@@ -703,6 +908,7 @@ module slr_mesh_tb;
             be_mesh_checked += int'(s.be);
           end else begin
             centre_checked++;
+            group_checked += int'(s.group);
           end
         end
       end
@@ -727,6 +933,9 @@ module slr_mesh_tb;
     slot_q.delete();
     exp_q.delete();
     pending.delete();
+    vertex_reads.delete();
+    slot_spoil_q.delete();
+    exp_spoil_q.delete();
     active_valid = 1'b0;
     for (int e = 0; e < NUM_EYES; e++) begin
       row_y[e] = 0;
@@ -734,12 +943,16 @@ module slr_mesh_tb;
       pf_slice[e] = 0;
       bank_slots[e][0] = 0;
       bank_slots[e][1] = 0;
+      pulse_in_window[e] = 1'b0;
+      for (int k = 0; k < 256; k++) begin
+        slice_spoiled[e][k] = 1'b0;
+      end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       be_pending[c] = 0;
     end
     for (int k = 0; k < 2; k++) begin
-      be_jobs[k].quad = 0;
+      be_jobs[k].group = 0;
     end
     in_valid <= 1'b0;
     pf_valid <= 1'b0;
@@ -798,13 +1011,36 @@ module slr_mesh_tb;
     received = 0;
     mesh_checked = 0;
     centre_checked = 0;
+    group_checked = 0;
     be_mesh_checked = 0;
     saturated = 0;
     released_seen = 0;
     released_expected = 0;
     reads = 0;
     read_errors = 0;
+    rt_beats = 0;
+    reread_vertices = 0;
+    mesh_layer_pixels = 0;
+    output_pixels = 0;
     slice_waits = 0;
+    eye_waits[0] = 0;
+    eye_waits[1] = 0;
+    slow_ctx = -1;
+    slow_lat_min = 0;
+    slow_lat_max = 0;
+    pulse_ctx = -1;
+    pulse_layer = 0;
+    pulse_left = 0;
+    pulses = 0;
+    spoiled_reads = 0;
+    released_allowed = 0;
+    req_waiting = 1'b0;
+    halted_last = '0;
+    halted_older = '0;
+    drain_last = '0;
+    drain_older = '0;
+    halted_before = '0;
+    drain_before = '0;
     count_waits = 0;
     tie_eye = 0;
     be_tiles_done = 0;
@@ -816,12 +1052,13 @@ module slr_mesh_tb;
     cleared_checked = 0;
     for (int e = 0; e < NUM_EYES; e++) begin
       frames_done[e] = 0;
+      eye_frame[e] = 0;
       frame_bank[e] = 1;
       commit_bank[e] = 1;
       bound[e] = 1'b0;
     end
-    be_jobs[0] = '{eye: 0, scale: 0, ctx: 5, tile: 0, quad: 0};
-    be_jobs[1] = '{eye: 1, scale: 2, ctx: 6, tile: 0, quad: 0};
+    be_jobs[0] = '{eye: 0, scale: 0, ctx: 5, tile: 0, group: 0};
+    be_jobs[1] = '{eye: 1, scale: 2, ctx: 6, tile: 0, group: 0};
     clear_state();
 
     // defaults, then the test's own choices
@@ -841,6 +1078,7 @@ module slr_mesh_tb;
     be_tiles_target = 0;
     case (test_name)
       "mesh_pos": begin
+        width = 112;
         use_mesh_layers = 1'b0;
         use_be = 1'b1;
         be_tiles_target = 60;
@@ -870,9 +1108,20 @@ module slr_mesh_tb;
         frames_target = 6;
       end
       "mesh_halt": begin
-        frames_target = 4;
+        frames_target = 6;
+      end
+      "mesh_slow": begin
+        width = 2160;
+        height = 32;
+        frames_target = 2;
+        lat_min = 50;
+        lat_max = 150;
+        slow_ctx = 4;
+        slow_lat_min = 4000;
+        slow_lat_max = 5000;
       end
       "mesh_be": begin
+        width = 80;
         use_be = 1'b1;
         be_tiles_target = 150;
         frames_target = 4;
@@ -896,6 +1145,7 @@ module slr_mesh_tb;
         $finish;
       end
     endcase
+    void'($value$plusargs("HEIGHT=%d", height));
     $display("test %s: panel %0dx%0d, %0d frames, %0d writeback tiles, mesh layers %0d", test_name,
              width, height, frames_target, be_tiles_target, use_mesh_layers);
 
@@ -919,6 +1169,22 @@ module slr_mesh_tb;
       ctx_drain[7] = 1'b1;
       $display("context 6 halted on layer %0d, context 7 resetting on layer %0d", halted_layer,
                drain_layer);
+
+      // context 5 owns another layer of eye 0 and is halted in short pulses
+      do begin
+        pulse_layer = $urandom_range(0, 3);
+      end while ((pulse_layer == halted_layer) || (pulse_layer == drain_layer));
+      pulse_ctx = 5;
+      slot_owner[pulse_layer] = '{valid: 1'b1, ctx: CTX_W'(5)};
+      $display("context 5 halted in pulses on layer %0d of eye 0", pulse_layer);
+    end
+    if (slow_ctx >= 0) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        slot_owner[l] = '{valid: 1'b1, ctx: CTX_W'(slow_ctx)};
+        slot_owner[NUM_LAYERS+l] = '{valid: 1'b1, ctx: CTX_W'(l)};
+      end
+      $display("context %0d answers in %0d to %0d cycles and owns every layer of eye 0, three in mesh mode",
+               slow_ctx, slow_lat_min, slow_lat_max);
     end
     if (inject_err) begin
       err_eye = 0;
@@ -953,13 +1219,21 @@ module slr_mesh_tb;
     run_until_done();
 
     // full rate: no slice may wait for its mesh once both eyes run
-    if ((test_name == "mesh_rt") || (test_name == "mesh_wide")) begin
+    if ((test_name == "mesh_rt") || (test_name == "mesh_wide") || (slow_ctx >= 0)) begin
       in_pct = 100;
       out_pct = 100;
       req_pct = 100;
       rsp_pct = 100;
-      lat_min = 100;
-      lat_max = 300;
+      if (slow_ctx < 0) begin
+        lat_min = 100;
+        lat_max = 300;
+      end
+      // Answer reads within 120 cycles on the 96-pixel panel, because its
+      // slices of group slots can take less than 300 cycles.
+      if (width < 256) begin
+        lat_min = 20;
+        lat_max = 120;
+      end
       queue_max = 8;
       rebind = 1'b0;
       frames_target += 2;
@@ -971,14 +1245,30 @@ module slr_mesh_tb;
       count_waits = 0;
       $display("full rate: %0d slots in %0d cycles, %0d cycles a slice waited for its mesh",
                received - start_received, int'(cyc) - start_cycle, slice_waits);
-      check(slice_waits == 0, "a slice waited for its mesh at full rate");
+      if (slow_ctx < 0) begin
+        check(slice_waits == 0, "a slice waited for its mesh at full rate");
+      end else begin
+        $display("eye 0 waited %0d cycles and eye 1 %0d cycles for their mesh", eye_waits[0],
+                 eye_waits[1]);
+        check(eye_waits[0] > 0, "the slow context never held its own eye");
+        check(eye_waits[1] == 0, "the slow context held the other eye's mesh");
+      end
     end
 
+    // let the prefetch of the next frame finish its reads
     repeat (20) @(posedge clk);
+    for (int k = 0; k < 200000; k++) begin
+      if ((pending.size() == 0) && !active_valid && (pf_state[0] != PF_SENT)
+          && (pf_state[1] != PF_SENT)) begin
+        break;
+      end
+      @(posedge clk);
+    end
     check(cyc < WATCHDOG, "cycle watchdog expired");
     check(exp_q.size() == 0, "slots left inside");
     check((pending.size() == 0) && !active_valid, "reads left unanswered");
     check(centre_checked > 0, "no pixel-centre slot was checked");
+    check(group_checked > 0, "no group slot was checked");
     if (use_mesh_layers) begin
       check(mesh_checked > 0, "no mesh slot was checked");
       check(saturated > 0, "no position saturated");
@@ -998,9 +1288,25 @@ module slr_mesh_tb;
       check(read_errors > 0, "no read returned an error");
       check(released_expected > 0, "no slot used the failed rows");
     end
-    check(released_seen == released_expected, "released slots differ from the failed rows");
-    $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots, %0d saturated values",
-             mesh_checked, be_mesh_checked, centre_checked, saturated);
+    check(released_seen == released_expected + released_allowed,
+          "released slots differ from the failed rows");
+    if (mesh_layer_pixels > 0) begin
+      $display("display vertex bytes %0d over %0d pixels of mesh-mode layers, %0.4f bytes per pixel",
+               rt_beats * 32, mesh_layer_pixels, real'(rt_beats * 32) / real'(mesh_layer_pixels));
+      $display("display vertex bytes per output pixel %0.4f over %0d pixels",
+               real'(rt_beats * 32) / real'(output_pixels), output_pixels);
+    end
+    $display("%0d display vertex reads repeated within a frame", reread_vertices);
+    if (pulse_ctx >= 0) begin
+      $display("%0d halt pulses, %0d reads lost to them, %0d slots released after them", pulses,
+               spoiled_reads, released_allowed);
+      check(spoiled_reads > 0, "no read was out during a halt pulse");
+    end
+    if (!inject_err && (pulse_ctx < 0)) begin
+      check(reread_vertices == 0, "a display vertex was read twice in one frame");
+    end
+    $display("%0d mesh slots (%0d writeback), %0d pixel-centre slots (%0d group slots), %0d saturated values",
+             mesh_checked, be_mesh_checked, centre_checked, group_checked, saturated);
     $display("%0d reads, %0d with errors, %0d slots released, %0d errors", reads, read_errors,
              released_seen, errors);
     if (errors == 0) begin
