@@ -14,7 +14,12 @@
   localparam longint unsigned WB_AREA = 40'h90_0000_0000;
   localparam int EYE_TEX_SIZE = 2176;
   localparam int EYE_TEX_PITCH = 4 * EYE_TEX_SIZE;
-  localparam real EYE_MAG = 1.3;
+  localparam real LIGHT_MAG = 1.3;
+  localparam real REFERENCE_EYE_DENSITY = 1.3;
+  localparam real REFERENCE_QUAD_DENSITY = 1.0;
+  localparam int REFERENCE_EYE_SIZE = 2880;
+  localparam int PANEL_SIZE = 2160;
+  localparam real PANEL_HZ = 120.0;
   localparam int LINE_CYCLES_120HZ = 1667;
   localparam int BE_FIRST = 4;
   localparam int BE_COUNT = 3;
@@ -103,6 +108,331 @@
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // limiter counters of the target runs
+
+  typedef enum int {
+    LOOK_DISPLAY,
+    LOOK_WRITEBACK,
+    LOOK_PARKED,
+    LOOK_EMPTY,
+    LOOK_RETRY_FULL,
+    LOOK_BEHIND,
+    LOOK_OUTPUT,
+    LOOK_QUEUE,
+    LOOK_NO_WAY,
+    LOOK_MSHR_CAP,
+    LOOK_MSHR_FULL,
+    LOOK_OTHER,
+    LOOK_KINDS
+  } look_e;
+
+  localparam int REGION_FRAME = 0;
+  localparam int REGION_QUAD = 1;
+  localparam int REGIONS = 2;
+  localparam int CLASS_DISPLAY = 0;
+  localparam int CLASS_WRITEBACK = 1;
+  localparam int LATENCY_BINS = 4096;
+  localparam int READ_NONE = READ_KINDS;
+
+  // rows of the measured frame, and of the quad inside them
+  bit  limiter_on = 1'b0;
+  int  limiter_frame = 1;
+  int  limiter_row_lo = 0;
+  int  limiter_row_hi = 0;
+  int  limiter_quad_lo = 0;
+  int  limiter_quad_hi = 0;
+  int  in_frame[2] = '{-1, -1};
+  int  in_row[2] = '{0, 0};
+  int  in_last_y[2] = '{32'h7FFF_FFFF, 32'h7FFF_FFFF};
+
+  longint unsigned region_cycles[REGIONS];
+  longint unsigned look_cnt[REGIONS][LOOK_KINDS];
+  longint unsigned look_be_stalls[REGIONS];
+  longint unsigned mshr_reads[REGIONS][READ_KINDS + 1];
+  longint unsigned head_reads[REGIONS][NUM_CTX][READ_KINDS];
+  longint unsigned slots_in[REGIONS][2];
+  longint unsigned quads_out[REGIONS];
+  longint unsigned out_stalled[REGIONS];
+  longint unsigned heads_waiting[REGIONS][NUM_EYES];
+  longint unsigned mshr_class_sum[REGIONS][2];
+  int              mshr_class_max[REGIONS][2];
+  int              mshr_total_max[REGIONS];
+  longint unsigned mshr_ctx_sum[REGIONS][NUM_CTX];
+  int              mshr_ctx_max[REGIONS][NUM_CTX];
+  longint unsigned bursts_sum[REGIONS];
+  int              bursts_max[REGIONS];
+  int              bursts_now = 0;
+  longint unsigned fill_hist[REGIONS][2][LATENCY_BINS];
+  longint unsigned burst_hist[REGIONS][LATENCY_BINS];
+
+  // open fills by line and open bursts by ID, with the regions they began in
+  longint unsigned fill_start[int];
+  bit [1:0]        fill_region[int];
+  bit              fill_rt[int];
+  longint unsigned burst_start[16][$];
+  bit [1:0]        burst_region[16][$];
+
+  function automatic void limiter_clear();
+    foreach (region_cycles[r]) region_cycles[r] = 0;
+    foreach (look_cnt[r, k]) look_cnt[r][k] = 0;
+    foreach (look_be_stalls[r]) look_be_stalls[r] = 0;
+    foreach (mshr_reads[r, k]) mshr_reads[r][k] = 0;
+    foreach (head_reads[r, c, k]) head_reads[r][c][k] = 0;
+    foreach (slots_in[r, k]) slots_in[r][k] = 0;
+    foreach (quads_out[r]) quads_out[r] = 0;
+    foreach (out_stalled[r]) out_stalled[r] = 0;
+    foreach (heads_waiting[r, e]) heads_waiting[r][e] = 0;
+    foreach (mshr_class_sum[r, k]) mshr_class_sum[r][k] = 0;
+    foreach (mshr_class_max[r, k]) mshr_class_max[r][k] = 0;
+    foreach (mshr_total_max[r]) mshr_total_max[r] = 0;
+    foreach (mshr_ctx_sum[r, c]) mshr_ctx_sum[r][c] = 0;
+    foreach (mshr_ctx_max[r, c]) mshr_ctx_max[r][c] = 0;
+    foreach (bursts_sum[r]) bursts_sum[r] = 0;
+    foreach (bursts_max[r]) bursts_max[r] = 0;
+    foreach (fill_hist[r, k, b]) fill_hist[r][k][b] = 0;
+    foreach (burst_hist[r, b]) burst_hist[r][b] = 0;
+    fill_start.delete();
+    fill_region.delete();
+    fill_rt.delete();
+    foreach (burst_start[i]) burst_start[i].delete();
+    foreach (burst_region[i]) burst_region[i].delete();
+    bursts_now = 0;
+    in_frame = '{-1, -1};
+    in_last_y = '{32'h7FFF_FFFF, 32'h7FFF_FFFF};
+  endfunction
+
+  // Sort each cycle of the compare stage by the first reason its pass does
+  // not finish. A full reorder queue counts as output when the cache output
+  // is held by the filter in that cycle, else as a queue waiting on fills.
+  function automatic look_e look_kind();
+    if (probe_look_valid && probe_look_finish) return probe_look_be ? LOOK_WRITEBACK
+        : LOOK_DISPLAY;
+    if (probe_look_valid && probe_look_park) return LOOK_PARKED;
+    if (!probe_look_valid) return (probe_pass_waiting && probe_retry_full) ? LOOK_RETRY_FULL
+        : LOOK_EMPTY;
+    if (probe_look_behind) return LOOK_BEHIND;
+    if (!probe_look_go) return (probe_out_valid && !probe_out_ready) ? LOOK_OUTPUT : LOOK_QUEUE;
+    if (probe_look_no_way) return LOOK_NO_WAY;
+    if (probe_look_misses > probe_look_room) return LOOK_MSHR_CAP;
+    if (probe_look_misses > probe_look_offers) return LOOK_MSHR_FULL;
+    return LOOK_OTHER;
+  endfunction
+
+  function automatic int latency_bin(input longint unsigned cycles);
+    return (cycles >= LATENCY_BINS) ? LATENCY_BINS - 1 : int'(cycles);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_start.delete();
+      fill_region.delete();
+      fill_rt.delete();
+      foreach (burst_start[i]) burst_start[i].delete();
+      foreach (burst_region[i]) burst_region[i].delete();
+      bursts_now = 0;
+    end else if (limiter_on) begin
+      bit [1:0] regions;
+      look_e kind;
+      int display_mshrs;
+      int eye;
+      int key;
+      longint unsigned start;
+      bit [1:0] started_in;
+
+      // follow the rows of display slots into the cache
+      if (probe_in_valid && probe_in_ready && !probe_in_be) begin
+        eye = int'(probe_in_eye);
+        if (probe_in_y < in_last_y[eye]) begin
+          in_frame[eye]++;
+        end
+        in_last_y[eye] = probe_in_y;
+        in_row[eye] = probe_in_y;
+      end
+      regions = '0;
+      for (int e = 0; e < 2; e++) begin
+        if (in_frame[e] == limiter_frame && in_row[e] >= limiter_row_lo &&
+            in_row[e] < limiter_row_hi) begin
+          regions[REGION_FRAME] = 1'b1;
+          if (in_row[e] >= limiter_quad_lo && in_row[e] < limiter_quad_hi) begin
+            regions[REGION_QUAD] = 1'b1;
+          end
+        end
+      end
+
+      // open and close fills and bursts
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (probe_alloc[b]) begin
+          key = (b << PROBE_LINE_W) | int'(probe_alloc_line[b]);
+          fill_start[key] = cycle;
+          fill_region[key] = regions;
+          fill_rt[key] = probe_alloc_rt[b];
+        end
+      end
+      if (probe_done_valid) begin
+        key = (int'(probe_done_bank) << PROBE_LINE_W) | int'(probe_done_line);
+        if (fill_start.exists(key)) begin
+          for (int r = 0; r < REGIONS; r++) begin
+            if (fill_region[key][r]) begin
+              fill_hist[r][fill_rt[key] ? CLASS_DISPLAY : CLASS_WRITEBACK]
+                  [latency_bin(cycle - fill_start[key])]++;
+            end
+          end
+          fill_start.delete(key);
+        end
+      end
+      if (arvalid && arready) begin
+        burst_start[arid].push_back(cycle);
+        burst_region[arid].push_back(regions);
+        bursts_now++;
+      end
+      if (rvalid && rready && rlast && burst_start[rid].size() != 0) begin
+        start = burst_start[rid].pop_front();
+        started_in = burst_region[rid].pop_front();
+        for (int r = 0; r < REGIONS; r++) begin
+          if (started_in[r]) begin
+            burst_hist[r][latency_bin(cycle - start)]++;
+          end
+        end
+        bursts_now--;
+      end
+
+      // count the cycle in each region it belongs to
+      kind = look_kind();
+      display_mshrs = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        display_mshrs += int'(probe_mshr_count[c]);
+      end
+      display_mshrs -= int'(probe_mshr_be_count);
+      for (int r = 0; r < REGIONS; r++) begin
+        if (!regions[r]) continue;
+        region_cycles[r]++;
+        look_cnt[r][kind]++;
+        if (probe_look_valid && probe_look_be && kind >= LOOK_BEHIND) begin
+          look_be_stalls[r]++;
+        end
+        if (kind == LOOK_MSHR_CAP || kind == LOOK_MSHR_FULL) begin
+          mshr_reads[r][probe_rd_queued[probe_look_ctx] ? int'(read_kind(probe_look_ctx))
+              : READ_NONE]++;
+        end
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (probe_rd_queued[c]) begin
+            head_reads[r][c][read_kind(c)]++;
+          end
+          mshr_ctx_sum[r][c] += probe_mshr_count[c];
+          if (int'(probe_mshr_count[c]) > mshr_ctx_max[r][c]) begin
+            mshr_ctx_max[r][c] = int'(probe_mshr_count[c]);
+          end
+        end
+        mshr_class_sum[r][CLASS_DISPLAY] += display_mshrs;
+        mshr_class_sum[r][CLASS_WRITEBACK] += probe_mshr_be_count;
+        if (display_mshrs > mshr_class_max[r][CLASS_DISPLAY]) begin
+          mshr_class_max[r][CLASS_DISPLAY] = display_mshrs;
+        end
+        if (int'(probe_mshr_be_count) > mshr_class_max[r][CLASS_WRITEBACK]) begin
+          mshr_class_max[r][CLASS_WRITEBACK] = int'(probe_mshr_be_count);
+        end
+        if (display_mshrs + int'(probe_mshr_be_count) > mshr_total_max[r]) begin
+          mshr_total_max[r] = display_mshrs + int'(probe_mshr_be_count);
+        end
+        bursts_sum[r] += bursts_now;
+        if (bursts_now > bursts_max[r]) begin
+          bursts_max[r] = bursts_now;
+        end
+        if (probe_in_valid && probe_in_ready) begin
+          slots_in[r][probe_in_be ? CLASS_WRITEBACK : CLASS_DISPLAY]++;
+        end
+        if (probe_out_valid && probe_out_ready) begin
+          quads_out[r]++;
+        end
+        if (probe_out_valid && !probe_out_ready) begin
+          out_stalled[r]++;
+        end
+        for (int e = 0; e < NUM_EYES; e++) begin
+          if (probe_head_valid[e] && !probe_head_ready[e]) begin
+            heads_waiting[r][e]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Histograms: 0 display fills, 1 writeback fills, 2 read bursts.
+  function automatic longint unsigned latency_count(input int r, input int which, input int b);
+    return (which == 2) ? burst_hist[r][b] : fill_hist[r][which][b];
+  endfunction
+
+  function automatic string latency_text(input int r, input int which);
+    longint unsigned count = 0;
+    longint unsigned sum = 0;
+    longint unsigned seen = 0;
+    int p99 = 0;
+    for (int b = 0; b < LATENCY_BINS; b++) begin
+      count += latency_count(r, which, b);
+      sum += latency_count(r, which, b) * b;
+    end
+    for (int b = 0; b < LATENCY_BINS && count != 0; b++) begin
+      seen += latency_count(r, which, b);
+      if (real'(seen) >= 0.99 * real'(count)) begin
+        p99 = b;
+        break;
+      end
+    end
+    return $sformatf("mean %0.1f, 99th percentile %0d cycles over %0d",
+                     (count == 0) ? 0.0 : real'(sum) / real'(count), p99, count);
+  endfunction
+
+  function automatic void limiter_report(input int r, input int ctxs[5]);
+    string where = (r == REGION_QUAD) ? "quad rows" : "measured rows";
+    real cycles = (region_cycles[r] == 0) ? 1.0 : real'(region_cycles[r]);
+    $display("target 1 %s: %0d cycles with display slots of rows %0d to %0d of frame %0d entering the cache",
+             where, region_cycles[r], (r == REGION_QUAD) ? limiter_quad_lo : limiter_row_lo,
+             ((r == REGION_QUAD) ? limiter_quad_hi : limiter_row_hi) - 1, limiter_frame);
+    $display("target 1 %s: cache input %0.3f display and %0.3f writeback slots per clock, output %0.3f quads per clock",
+             where, real'(slots_in[r][CLASS_DISPLAY]) / cycles,
+             real'(slots_in[r][CLASS_WRITEBACK]) / cycles, real'(quads_out[r]) / cycles);
+    $display("target 1 %s: lookup finished %0d display and %0d writeback passes, parked %0d, had no pass %0d, retry buffer full %0d, behind retry %0d",
+             where, look_cnt[r][LOOK_DISPLAY], look_cnt[r][LOOK_WRITEBACK],
+             look_cnt[r][LOOK_PARKED], look_cnt[r][LOOK_EMPTY], look_cnt[r][LOOK_RETRY_FULL],
+             look_cnt[r][LOOK_BEHIND]);
+    $display("target 1 %s: lookup stalled on output %0d, queue %0d, set without a free way %0d, MSHR cap %0d, MSHR full %0d, other %0d (%0d with a writeback pass)",
+             where, look_cnt[r][LOOK_OUTPUT], look_cnt[r][LOOK_QUEUE], look_cnt[r][LOOK_NO_WAY],
+             look_cnt[r][LOOK_MSHR_CAP], look_cnt[r][LOOK_MSHR_FULL], look_cnt[r][LOOK_OTHER],
+             look_be_stalls[r]);
+    $display("target 1 %s: in MSHR stalls the context's head read was issued %0d, held by bucket %0d, cap %0d, ID list %0d, AR backpressure %0d, arbitration %0d, none queued %0d",
+             where, mshr_reads[r][READ_ISSUED], mshr_reads[r][READ_BUCKET],
+             mshr_reads[r][READ_CAP], mshr_reads[r][READ_ID], mshr_reads[r][READ_AR],
+             mshr_reads[r][READ_OTHER], mshr_reads[r][READ_NONE]);
+    foreach (ctxs[i]) begin
+      int c = ctxs[i];
+      $display("target 1 %s: ctx %0d head read cycles issued %0d, bucket %0d, cap %0d, ID list %0d, AR backpressure %0d, arbitration %0d",
+               where, c, head_reads[r][c][READ_ISSUED], head_reads[r][c][READ_BUCKET],
+               head_reads[r][c][READ_CAP], head_reads[r][c][READ_ID], head_reads[r][c][READ_AR],
+               head_reads[r][c][READ_OTHER]);
+    end
+    $display("target 1 %s: cache output held by the filter %0d cycles, eye queue heads waiting on fills %0d and %0d cycles",
+             where, out_stalled[r], heads_waiting[r][0], heads_waiting[r][1]);
+    $display("target 1 %s: fills in flight mean %0.1f, largest %0d MSHRs, read bursts in flight mean %0.1f, largest %0d",
+             where, real'(mshr_class_sum[r][CLASS_DISPLAY] + mshr_class_sum[r][CLASS_WRITEBACK]) / cycles,
+             mshr_total_max[r],
+             real'(bursts_sum[r]) / cycles, bursts_max[r]);
+    $display("target 1 %s: MSHR occupancy display mean %0.1f, largest %0d, writeback mean %0.1f, largest %0d",
+             where, real'(mshr_class_sum[r][CLASS_DISPLAY]) / cycles,
+             mshr_class_max[r][CLASS_DISPLAY], real'(mshr_class_sum[r][CLASS_WRITEBACK]) / cycles,
+             mshr_class_max[r][CLASS_WRITEBACK]);
+    foreach (ctxs[i]) begin
+      int c = ctxs[i];
+      $display("target 1 %s: ctx %0d MSHRs mean %0.1f, largest %0d", where, c,
+               real'(mshr_ctx_sum[r][c]) / cycles, mshr_ctx_max[r][c]);
+    end
+    $display("target 1 %s: effective fill latency, allocation to line valid, display %s",
+             where, latency_text(r, CLASS_DISPLAY));
+    $display("target 1 %s: effective fill latency, allocation to line valid, writeback %s",
+             where, latency_text(r, CLASS_WRITEBACK));
+    $display("target 1 %s: read burst latency, AR to last R, %s", where,
+             latency_text(r, 2));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // held frames and row checks
@@ -241,7 +571,7 @@
   // Rows of an eye texture that panel rows 0 to rows - 1 sample at any angle
   // up to angle_max, at the magnification and centre of the target runs.
   function automatic void sampled_band(input int width, input int height, input int rows,
-                                       input real angle_max, input int tex_size,
+                                       input real angle_max, input int tex_size, input real step,
                                        output int row_lo, output int row_hi);
     real lo = 1.0e9;
     real hi = -1.0e9;
@@ -251,7 +581,7 @@
         real px = (corner % 2 == 0) ? 0.0 : real'(width);
         real py = (corner / 2 == 0) ? 0.0 : real'(rows);
         real ty = tex_size / 2.0 + ($sin(theta) * (px - width / 2.0) +
-                                    $cos(theta) * (py - height / 2.0)) / EYE_MAG;
+                                    $cos(theta) * (py - height / 2.0)) * step;
         if (ty < lo) lo = ty;
         if (ty > hi) hi = ty;
       end
@@ -325,8 +655,21 @@
     return (phase < 32) ? -10.0 + 20.0 * phase / 32.0 : 10.0 - 20.0 * (phase - 32) / 32.0;
   endfunction
 
+  // Texel steps per panel pixel and the eye-buffer size of a target run.
+  // The reference load samples 1.3 eye-buffer texels and 1.0 quad texel
+  // per output pixel. The light load magnifies both layers 1.3 times.
+  real t1_eye_step = 1.0;
+  real t1_quad_step = 1.0;
+  int  t1_eye_size = EYE_TEX_SIZE;
+
+  function automatic void t1_load(input bit light);
+    t1_eye_step = light ? 1.0 / LIGHT_MAG : $sqrt(REFERENCE_EYE_DENSITY);
+    t1_quad_step = light ? 1.0 / LIGHT_MAG : $sqrt(REFERENCE_QUAD_DENSITY);
+    t1_eye_size = light ? EYE_TEX_SIZE : REFERENCE_EYE_SIZE;
+  endfunction
+
   function automatic int quad_size(input int width);
-    return ((int'((width / 2) / EYE_MAG) + 16) / 16) * 16;
+    return ((int'((width / 2) * t1_quad_step) + 16) / 16) * 16;
   endfunction
 
   // Homographies of layers 0 and 1 of an eye for global slice g. Run 1 is
@@ -336,9 +679,9 @@
     if (pose_run == 1) begin
       int quad = quad_size(pose_width);
       real angle = t1_angle(eye, g);
-      make_homography(h0, angle, 1.0 / EYE_MAG, pose_width / 2.0, pose_height / 2.0,
-                      EYE_TEX_SIZE / 2.0, EYE_TEX_SIZE / 2.0);
-      make_homography(h1, angle, 1.0 / EYE_MAG, pose_width / 2.0, pose_height / 2.0,
+      make_homography(h0, angle, t1_eye_step, pose_width / 2.0, pose_height / 2.0,
+                      t1_eye_size / 2.0, t1_eye_size / 2.0);
+      make_homography(h1, angle, t1_quad_step, pose_width / 2.0, pose_height / 2.0,
                       quad / 2.0, quad / 2.0);
     end else begin
       real step = 0.25 * ((g + eye) % 4);
@@ -421,6 +764,133 @@
     end
   endfunction
 
+  // Count the texels and 64-byte lines that the bilinear taps of rows
+  // row_lo to row_hi - 1 of a frame touch in one layer, each slice under
+  // the pose written for it. A layer in mesh mode counts every channel.
+  function automatic void touched_texels(input int eye, input int frame, input int spf,
+                                         input int layer_index, input int row_lo,
+                                         input int row_hi, output longint unsigned texels,
+                                         output longint unsigned lines);
+    ref_eye_t cfg = slice_cfg(eye, frame * spf + row_lo / SLICE_LINES);
+    int width = cfg.layer[layer_index].width;
+    int height = cfg.layer[layer_index].height;
+    int tiles = (width + 7) / 8;
+    int channels = cfg.layer[layer_index].mesh_mode ? 3 : 1;
+    bit texel_seen[] = new[width * height];
+    bit line_seen[] = new[tiles * ((height + 1) / 2)];
+    texels = 0;
+    lines = 0;
+    for (int y = row_lo; y < row_hi; y++) begin
+      if (y % SLICE_LINES == 0) begin
+        cfg = slice_cfg(eye, frame * spf + y / SLICE_LINES);
+      end
+      for (int x = 0; x < cfg.width; x++) begin
+        if (!slr_ref_pkg::layer_covers(cfg, layer_index, x, y)) continue;
+        for (int c = 0; c < channels; c++) begin
+          bit border;
+          int u;
+          int v;
+          int i0;
+          int j0;
+          int weight[4];
+          slr_ref_pkg::sample_uv(cfg, layer_index, 2 * x + 1, 2 * y + 1, c, border, u, v);
+          if (border) continue;
+          slr_ref_pkg::bilinear_taps(u, v, i0, j0, weight);
+          for (int t = 0; t < 4; t++) begin
+            int i = i0 + t % 2;
+            int j = j0 + t / 2;
+            if (i < 0 || i >= width || j < 0 || j >= height) continue;
+            if (!texel_seen[j * width + i]) begin
+              texel_seen[j * width + i] = 1'b1;
+              texels++;
+            end
+            if (!line_seen[(j / 2) * tiles + i / 8]) begin
+              line_seen[(j / 2) * tiles + i / 8] = 1'b1;
+              lines++;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Count beats of underrun fill in rows row_lo to row_hi - 1 of a held frame.
+  function automatic int held_fills(input int eye, input int frame, input int row_lo,
+                                    input int row_hi);
+    int width = env.active_cfg[eye].width;
+    int count = 0;
+    for (int y = row_lo; y < row_hi; y++) begin
+      for (int x = 0; x < width; x += 2) begin
+        int unsigned first;
+        int unsigned second;
+        if (!seen_pixel(eye, frame, y * width + x, first) ||
+            !seen_pixel(eye, frame, y * width + x + 1, second)) begin
+          return count;
+        end
+        if (first == env.underrun_color && second == env.underrun_color) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Print the fill beats of every frame so far and of every measured slice.
+  function automatic void underrun_table(input int frame, input int spf, input int s_lo,
+                                         input int s_hi);
+    for (int e = 0; e < 2; e++) begin
+      string text = "";
+      int height = env.active_cfg[e].height;
+      int frames = (e == 0) ? sink0.frames_started : sink1.frames_started;
+      for (int f = 0; f <= frames && f < 4; f++) begin
+        text = {text, $sformatf(" %0d", held_fills(e, f, 0, height))};
+      end
+      $display("target 1 eye %0d: underrun beats per frame from frame 0:%s", e, text);
+      text = "";
+      for (int s = s_lo; s < s_hi; s++) begin
+        text = {text, $sformatf(" %0d", held_fills(e, frame, s * SLICE_LINES,
+                                                   (s + 1) * SLICE_LINES))};
+      end
+      $display("target 1 eye %0d: underrun beats per slice of frame %0d, slices %0d to %0d:%s",
+               e, frame, s_lo, s_hi - 1, text);
+    end
+  endfunction
+
+  // Print the bytes before overfetch, as set by the densities and as
+  // counted from the taps of the measured rows, beside the bytes read.
+  function automatic void bandwidth_table(input int frame, input int spf, input int row_lo,
+                                          input int row_hi, input longint unsigned display_bytes,
+                                          input longint unsigned all_bytes);
+    real frame_pixels = 2.0 * PANEL_SIZE * PANEL_SIZE * PANEL_HZ;
+    real eye_density = t1_eye_step * t1_eye_step;
+    real quad_density = t1_quad_step * t1_quad_step;
+    real planned = 4.0 * (eye_density + 0.25 * quad_density);
+    real pixels = 2.0 * real'(row_hi - row_lo) * real'(env.active_cfg[0].width);
+    longint unsigned texels = 0;
+    longint unsigned lines = 0;
+    $display("target 1 load: %0.2f eye-buffer and %0.2f quad texels per output pixel, %0.2f bytes per output pixel before overfetch, %0.2f GB/s at 2 x %0d x %0d and %0.0f Hz (reference about 7 GB/s)",
+             eye_density, quad_density, planned, planned * frame_pixels / 1.0e9, PANEL_SIZE,
+             PANEL_SIZE, PANEL_HZ);
+    for (int e = 0; e < 2; e++) begin
+      for (int l = 0; l < 2; l++) begin
+        longint unsigned layer_texels;
+        longint unsigned layer_lines;
+        touched_texels(e, frame, spf, l, row_lo, row_hi, layer_texels, layer_lines);
+        note($sformatf("eye %0d layer %0d: %0d texels and %0d lines touched in rows %0d to %0d of frame %0d",
+                       e, l, layer_texels, layer_lines, row_lo, row_hi - 1, frame));
+        texels += layer_texels;
+        lines += layer_lines;
+      end
+    end
+    $display("target 1: unique texel bytes %0.2f per output pixel, %0.2f GB/s at the full frame rate (before overfetch)",
+             4.0 * real'(texels) / pixels, 4.0 * real'(texels) / pixels * frame_pixels / 1.0e9);
+    $display("target 1: unique line bytes %0.2f per output pixel, %0.2f GB/s at the full frame rate (tile overfetch only)",
+             64.0 * real'(lines) / pixels, 64.0 * real'(lines) / pixels * frame_pixels / 1.0e9);
+    $display("target 1: bytes read %0.2f per output pixel for the display contexts, %0.2f GB/s at the full frame rate, %0.2f and %0.2f GB/s with writeback",
+             real'(display_bytes) / pixels, real'(display_bytes) / pixels * frame_pixels / 1.0e9,
+             real'(all_bytes) / pixels, real'(all_bytes) / pixels * frame_pixels / 1.0e9);
+  endfunction
+
   // The cold first frame is left out of the window, because the engine
   // starts it with an empty cache and the sink starts on its first beat.
   task automatic test_target1(input int width, input int height, input int slices,
@@ -449,6 +919,9 @@
     real pixels;
     real bandwidth;
     int out_cap = 255;
+    int eye_pitch = 4 * t1_eye_size;
+    int row_lo = line_lo - spf * SLICE_LINES;
+    int row_hi = (line_hi - line_lo < height) ? line_hi - spf * SLICE_LINES : height;
     localparam bit [7:0] SID_EYE = 8'h30;
     localparam bit [7:0] SID_QUAD = 8'h31;
     string base_mode = mesh_on ? "mesh" : "homography";
@@ -457,6 +930,8 @@
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
                    width, height, slices - 1, base_mode));
+    note($sformatf("target 1: eye buffer %0dx%0d at %0.4f texels per pixel step, quad at %0.4f",
+                   t1_eye_size, t1_eye_size, t1_eye_step, t1_quad_step));
     panel_setup(width, height);
     env.bg_color(LEFT, pix_word(20, 40, 60));
     env.bg_color(RIGHT, pix_word(60, 40, 20));
@@ -466,14 +941,14 @@
 
     // fill the texel rows that the run samples
     for (int e = 0; e < 2; e++) begin
-      int row_lo;
-      int row_hi;
-      sampled_band(width, height, height, 10.0, EYE_TEX_SIZE, row_lo, row_hi);
-      env.fill_texture(RGB10A2, eye_tex(e) + longint'(row_lo) * EYE_TEX_PITCH, EYE_TEX_PITCH,
-                       EYE_TEX_SIZE, row_hi - row_lo + 1, 0);
+      int band_lo;
+      int band_hi;
+      sampled_band(width, height, height, 10.0, t1_eye_size, t1_eye_step, band_lo, band_hi);
+      env.fill_texture(RGB10A2, eye_tex(e) + longint'(band_lo) * eye_pitch, eye_pitch,
+                       t1_eye_size, band_hi - band_lo + 1, 0);
       env.fill_texture(RGBA8, quad_tex(e), quad_pitch, quad, quad, 1);
       note($sformatf("eye %0d: texel rows %0d to %0d of the eye buffer filled, quad %0dx%0d", e,
-                     row_lo, row_hi, quad, quad));
+                     band_lo, band_hi, quad, quad));
     end
 
     // eye buffers, quads and writeback contexts
@@ -490,7 +965,7 @@
         reference_barrel(perf_mesh(e), width, height);
       end
       layer_bind(0, .eye(eye_e'(e)), .layer(0), .fmt(RGB10A2), .base(eye_tex(e)),
-                 .pitch(EYE_TEX_PITCH), .w(EYE_TEX_SIZE), .h(EYE_TEX_SIZE),
+                 .pitch(eye_pitch), .w(t1_eye_size), .h(t1_eye_size),
                  .mesh(mesh_on ? perf_mesh(e) : 0), .warp(mesh_on ? MESH : WARP_AUTO),
                  .border(32'hFF10_2030));
       layer_bind(1, .eye(eye_e'(e)), .layer(1), .fmt(RGBA8), .base(quad_tex(e)),
@@ -515,6 +990,13 @@
     sid_count_on = 1'b1;
     probe_on = 1'b1;
     lead_on = 1'b1;
+    limiter_clear();
+    limiter_frame = 1;
+    limiter_row_lo = row_lo;
+    limiter_row_hi = row_hi;
+    limiter_quad_lo = height / 4;
+    limiter_quad_hi = (3 * height / 4 < row_hi) ? 3 * height / 4 : row_hi;
+    limiter_on = 1'b1;
     run_frames(0);
     while (!(window_done[0] && window_done[1])) begin
       @(posedge clk);
@@ -558,6 +1040,7 @@
     probe_on = 1'b0;
     lead_on = 1'b0;
     sid_count_on = 1'b0;
+    limiter_on = 1'b0;
 
     // check the slices of a frame still arriving
     for (int e = 0; e < 2; e++) begin
@@ -588,6 +1071,14 @@
     $display("target 1: read bytes per output pixel %0.2f for the display contexts, %0.2f with writeback (no bound stated)",
              real'(bytes_display_close - bytes_display_open) / pixels,
              real'(bytes_close - bytes_open) / pixels);
+    underrun_table(1, spf, row_lo / SLICE_LINES, row_hi / SLICE_LINES);
+
+    // print where the lookup and the reads wait
+    limiter_report(REGION_FRAME, '{0, 1, 4, 5, 6});
+    limiter_report(REGION_QUAD, '{0, 1, 4, 5, 6});
+    note("counting the texels that the measured rows touch");
+    bandwidth_table(1, spf, row_lo, row_hi, bytes_display_close - bytes_display_open,
+                    bytes_close - bytes_open);
     for (int i = 0; i < BE_COUNT; i++) begin
       note($sformatf("writeback ctx %0d (weight %0d): %0d write bursts in the window", BE_FIRST + i,
                      be_weight(i), bursts_close[i] - bursts_open[i]));
@@ -1397,11 +1888,13 @@
     int jobs = 12;
     found = 1'b1;
     case (name)
-      "top_target1", "top_target1_short", "top_target1_mesh", "top_target1_mesh_short": begin
-        if (name == "top_target1_short" || name == "top_target1_mesh_short") begin
+      "top_target1", "top_target1_short", "top_target1_short_light", "top_target1_mesh",
+          "top_target1_mesh_short": begin
+        if (name != "top_target1" && name != "top_target1_mesh") begin
           height = 128;
           slices = 8;
         end
+        t1_load(name == "top_target1_short_light");
         void'($value$plusargs("T1_WIDTH=%d", width));
         void'($value$plusargs("T1_HEIGHT=%d", height));
         void'($value$plusargs("T1_SLICES=%d", slices));

@@ -107,6 +107,110 @@ module tb_perf;
   end
 
   // ---------------------------------------------------------------------------
+  // texel cache and read master probes
+
+  // Every counter below reads the cache and the read master through these
+  // names only, so a reworked cache needs only this block repointed.
+  localparam int PROBE_LINE_W = slr_tcache_pkg::LINE_W;
+  localparam int PROBE_BANK_W = slr_tcache_pkg::BANK_W;
+  localparam int PROBE_COUNT_W = slr_tcache_pkg::MSHR_W + 1;
+
+  // slots into and quads out of the cache
+  logic                                        probe_in_valid;
+  logic                                        probe_in_ready;
+  logic                                        probe_in_be;
+  logic                                        probe_in_eye;
+  int                                          probe_in_y;
+  logic                                        probe_out_valid;
+  logic                                        probe_out_ready;
+  logic [NUM_EYES-1:0]                         probe_head_valid;
+  logic [NUM_EYES-1:0]                         probe_head_ready;
+
+  assign probe_in_valid = u_dut.pdiv_valid;
+  assign probe_in_ready = u_dut.pdiv_ready;
+  assign probe_in_be = u_dut.pdiv_out.slot.be;
+  assign probe_in_eye = u_dut.pdiv_out.slot.eye;
+  assign probe_in_y = int'(u_dut.pdiv_out.slot.y);
+  assign probe_out_valid = u_dut.tex_valid;
+  assign probe_out_ready = u_dut.tex_ready;
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_head_probe
+    assign probe_head_valid[e] = u_dut.u_tcache.head_valid[e];
+    assign probe_head_ready[e] = u_dut.u_tcache.u_out.ready[e];
+  end
+
+  // compare stage
+  logic                                        probe_look_valid;
+  logic                                        probe_look_ready;
+  logic                                        probe_look_finish;
+  logic                                        probe_look_park;
+  logic                                        probe_look_be;
+  int                                          probe_look_ctx;
+  logic                                        probe_look_behind;
+  logic                                        probe_look_go;
+  logic                                        probe_look_no_way;
+  int                                          probe_look_misses;
+  int                                          probe_look_room;
+  int                                          probe_look_offers;
+  logic                                        probe_pass_waiting;
+  logic                                        probe_retry_full;
+
+  assign probe_look_valid = u_dut.u_tcache.u_tags.valid_r;
+  assign probe_look_ready = u_dut.u_tcache.u_tags.o_ready;
+  assign probe_look_finish = u_dut.u_tcache.u_tags.finish;
+  assign probe_look_park = u_dut.u_tcache.u_tags.park;
+  assign probe_look_be = u_dut.u_tcache.u_tags.pass_r.slot.be;
+  assign probe_look_ctx = int'(u_dut.u_tcache.u_tags.ctx);
+  assign probe_look_behind = u_dut.u_tcache.u_tags.behind;
+  assign probe_look_go = u_dut.u_tcache.u_tags.go;
+  assign probe_look_no_way = (u_dut.u_tcache.u_tags.want & ~u_dut.u_tcache.u_tags.hit
+                              & ~u_dut.u_tcache.u_tags.victim_found) != '0;
+  assign probe_look_misses = $countones(u_dut.u_tcache.u_tags.miss_ready);
+  assign probe_look_room = int'(u_dut.u_tcache.u_tags.room);
+  assign probe_look_offers = int'(u_dut.u_tcache.u_tags.i_mshr_offers);
+  assign probe_pass_waiting = u_dut.u_tcache.lookup_valid;
+  assign probe_retry_full = u_dut.u_tcache.retry_full;
+
+  // MSHR counts, allocations and completed lines
+  logic [NUM_CTX-1:0][PROBE_COUNT_W-1:0]       probe_mshr_count;
+  logic [PROBE_COUNT_W-1:0]                    probe_mshr_be_count;
+  logic [NUM_CTX-1:0]                          probe_limited;
+  logic [TC_BANKS-1:0]                         probe_alloc;
+  logic [TC_BANKS-1:0][PROBE_LINE_W-1:0]       probe_alloc_line;
+  logic [TC_BANKS-1:0]                         probe_alloc_rt;
+  logic                                        probe_done_valid;
+  logic [PROBE_BANK_W-1:0]                     probe_done_bank;
+  logic [PROBE_LINE_W-1:0]                     probe_done_line;
+
+  assign probe_mshr_count = u_dut.u_tcache.mshr_count;
+  assign probe_mshr_be_count = u_dut.u_tcache.mshr_be_count;
+  assign probe_limited = u_dut.u_tcache.limited_r;
+  assign probe_alloc = u_dut.u_tcache.u_tags.o_alloc;
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_alloc_probe
+    assign probe_alloc_line[b] = u_dut.u_tcache.u_tags.o_alloc_info[b].line;
+    assign probe_alloc_rt[b] = u_dut.u_tcache.u_tags.o_alloc_info[b].rt;
+  end
+  assign probe_done_valid = u_dut.u_tcache.done_valid;
+  assign probe_done_bank = u_dut.u_tcache.done_bank;
+  assign probe_done_line = u_dut.u_tcache.done_line;
+
+  // read master queue heads
+  logic [NUM_CTX-1:0]                          probe_rd_queued;
+  logic                                        probe_rd_issue;
+  int                                          probe_rd_issue_ctx;
+  logic [NUM_CTX-1:0]                          probe_rd_bucket_ok;
+  logic [NUM_CTX-1:0]                          probe_rd_cap_ok;
+  logic [NUM_CTX-1:0]                          probe_rd_id_ok;
+  logic                                        probe_rd_ar_free;
+
+  assign probe_rd_queued = u_dut.u_axi_rd.q_valid;
+  assign probe_rd_issue = u_dut.u_axi_rd.issue;
+  assign probe_rd_issue_ctx = int'(u_dut.u_axi_rd.issue_ctx);
+  assign probe_rd_bucket_ok = u_dut.u_axi_rd.bucket_ok;
+  assign probe_rd_cap_ok = u_dut.u_axi_rd.cap_ok;
+  assign probe_rd_id_ok = u_dut.u_axi_rd.id_ok;
+  assign probe_rd_ar_free = u_dut.u_axi_rd.ar_free;
+
+  // ---------------------------------------------------------------------------
   // lookup and read stall counters
 
   typedef enum int {
@@ -142,69 +246,58 @@ module tb_perf;
   longint unsigned mshr_sum[NUM_CTX];
   longint unsigned out_waiting[NUM_EYES];
 
+  // first reason of the compare stage not to finish its pass
+  function automatic stall_e stall_kind();
+    if (probe_look_valid && probe_look_ready) return STALL_TAKEN;
+    if (!probe_look_valid) return (probe_pass_waiting && probe_retry_full) ? STALL_RETRY_FULL
+        : STALL_EMPTY;
+    if (probe_look_behind) return STALL_BEHIND;
+    if (!probe_look_go) return STALL_QUEUE;
+    if (probe_look_no_way) return STALL_NO_WAY;
+    if (probe_look_misses > probe_look_room) return STALL_MSHR_ROOM;
+    if (probe_look_misses > probe_look_offers) return STALL_MSHR_OFFER;
+    return STALL_OTHER;
+  endfunction
+
+  // what holds the head read of a context at the read master
+  function automatic read_wait_e read_kind(input int ctx);
+    if (probe_rd_issue && probe_rd_issue_ctx == ctx) return READ_ISSUED;
+    if (!probe_rd_bucket_ok[ctx]) return READ_BUCKET;
+    if (!probe_rd_cap_ok[ctx]) return READ_CAP;
+    if (!probe_rd_id_ok[ctx]) return READ_ID;
+    if (!probe_rd_ar_free) return READ_AR;
+    return READ_OTHER;
+  endfunction
+
   // sort every cycle of the compare stage by its first reason not to finish
   always @(posedge clk) begin
     if (rst_n && stall_on) begin
-      int ready_misses;
       stall_e kind;
 
-      ready_misses = $countones(u_dut.u_tcache.u_tags.miss_ready);
-      if (u_dut.u_tcache.u_tags.valid_r && u_dut.u_tcache.u_tags.o_ready) begin
-        kind = STALL_TAKEN;
-      end else if (!u_dut.u_tcache.u_tags.valid_r) begin
-        kind = (u_dut.u_tcache.lookup_valid && u_dut.u_tcache.retry_full) ? STALL_RETRY_FULL
-            : STALL_EMPTY;
-      end else if (u_dut.u_tcache.u_tags.behind) begin
-        kind = STALL_BEHIND;
-      end else if (!u_dut.u_tcache.u_tags.go) begin
-        kind = STALL_QUEUE;
-      end else if ((u_dut.u_tcache.u_tags.want & ~u_dut.u_tcache.u_tags.hit
-                    & ~u_dut.u_tcache.u_tags.victim_found) != '0) begin
-        kind = STALL_NO_WAY;
-      end else if (ready_misses > int'(u_dut.u_tcache.u_tags.room)) begin
-        kind = STALL_MSHR_ROOM;
-      end else if (ready_misses > int'(u_dut.u_tcache.u_tags.i_mshr_offers)) begin
-        kind = STALL_MSHR_OFFER;
-      end else begin
-        kind = STALL_OTHER;
-      end
+      kind = stall_kind();
       stall_cnt[kind]++;
       if (kind == STALL_MSHR_ROOM) begin
-        room_stall_ctx[u_dut.u_tcache.u_tags.ctx]++;
+        room_stall_ctx[probe_look_ctx]++;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (u_dut.lead_low[e]) lead_low_cycles[e]++;
       end
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_tcache.limited_r[c]) limited_cycles[c]++;
-        mshr_sum[c] += u_dut.u_tcache.mshr_count[c];
+        if (probe_limited[c]) limited_cycles[c]++;
+        mshr_sum[c] += probe_mshr_count[c];
       end
 
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_axi_rd.q_valid[c]) begin
-          read_wait_e wait_kind;
-          if (u_dut.u_axi_rd.issue && (int'(u_dut.u_axi_rd.issue_ctx) == c)) begin
-            wait_kind = READ_ISSUED;
-          end else if (!u_dut.u_axi_rd.bucket_ok[c]) begin
-            wait_kind = READ_BUCKET;
-          end else if (!u_dut.u_axi_rd.cap_ok[c]) begin
-            wait_kind = READ_CAP;
-          end else if (!u_dut.u_axi_rd.id_ok[c]) begin
-            wait_kind = READ_ID;
-          end else if (!u_dut.u_axi_rd.ar_free) begin
-            wait_kind = READ_AR;
-          end else begin
-            wait_kind = READ_OTHER;
-          end
-          read_cnt[c][wait_kind]++;
+        if (probe_rd_queued[c]) begin
+          read_cnt[c][read_kind(c)]++;
         end
       end
 
-      if (u_dut.tex_valid && !u_dut.tex_ready) begin
+      if (probe_out_valid && !probe_out_ready) begin
         out_blocked++;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
-        if (u_dut.u_tcache.head_valid[e] && !u_dut.u_tcache.u_out.ready[e]) begin
+        if (probe_head_valid[e] && !probe_head_ready[e]) begin
           out_waiting[e]++;
         end
       end
