@@ -332,10 +332,13 @@ Top-level tests
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary
    * - ``top_target1_short``, ``make target1``
-     - target 1: base layer at 1.3x and a quarter-coverage quad layer,
-       rotation up to 10 degrees per slice, latency 150 to 400 cycles,
-       three writeback jobs, underruns, smallest lead, read bandwidth and
-       bytes per pixel (``make target1`` at 2160 x 2160 over 64 slices)
+     - target 1 at the reference load (see below): underruns per frame and
+       per slice, smallest lead, bandwidth before overfetch and as read,
+       lookup limiters, fills in flight and fill latency (``make target1``
+       at 2160 x 2160 over 64 slices)
+   * - ``top_target1_short_light``
+     - the run of ``top_target1_short`` with both layers magnified 1.3
+       times, about half the reference load
    * - ``top_be_shares``, ``top_be_shares_slow_writes``, ``top_be_decerr``,
        ``top_be_thrash``
      - target 4 with the display running: shares at weights 1:2:4 over
@@ -367,8 +370,8 @@ Top-level tests
        homography mode over warm frames, whenever a slot is offered and the
        cache output is ready (bound 0.95)
    * - ``top_target1_mesh_short``, ``make target1_mesh``
-     - target 1 with the base layer of each eye in mesh mode
-       (``make target1_mesh`` at 2160 x 2160 over 64 slices)
+     - target 1 at the reference load with the base layer of each eye in
+       mesh mode (``make target1_mesh`` at 2160 x 2160 over 64 slices)
    * - ``model_vs_float_mesh``
      - target 3 on a barrel mesh with lateral colour and a random smooth
        mesh
@@ -476,6 +479,166 @@ the test texture steps by 768 LSB between neighbouring texels, so a
 position error of 1/1024 texel costs 0.75 LSB. Positions keep 12 fraction
 bits and u, v are rounded to nearest, which keeps blue within 1 LSB on all
 but a few pixels.
+
+Target 1 runs
+~~~~~~~~~~~~~
+
+Each eye of a target 1 run has an RGB10A2 eye buffer in layer 0, owned by
+context 0, under an RGBA8 quad in layer 1, owned by context 1. The quad
+covers the middle half of the panel in each direction, which is a quarter
+of its area. Before every slice boundary the testbench writes a new pose
+for both layers of each eye. The rotation sweeps from -10 to +10 degrees
+and back over 64 slices, and eye 1 runs 16 slices behind eye 0. Both sinks
+drain at the line time of a 2,250-line raster at 120 Hz (1,667 cycles),
+every read returns after 150 to 400 cycles, and writeback contexts 4, 5
+and 6 (weights 1, 2 and 4) run full-scale jobs of alternate eyes
+throughout. ``make target1_mesh`` and ``top_target1_mesh_short`` put
+layer 0 in mesh mode with the reference barrel mesh and leave the quad
+homography-only.
+
+You can change the panel size, the number of measured slices, the number
+of jobs per writeback ring and the read cap of context 0 with
+``+T1_WIDTH``, ``+T1_HEIGHT``, ``+T1_SLICES``, ``+T1_JOBS`` and
+``+T1_OUT_CAP``.
+
+Load
+^^^^
+
+The reference load is the figure of the requirements, about 7 GB/s of
+unique texel bytes before overfetch over the frame. Both formats take 4
+bytes per texel, and the rates below are for two 2160 x 2160 panels at
+120 Hz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Eye buffer
+     - Quad
+     - Bytes per output pixel before overfetch
+     - Rate before overfetch
+   * - reference (``top_target1_short``, ``top_target1_mesh_short``,
+       ``make target1``, ``make target1_mesh``)
+     - 2880 x 2880, 1.3 texels per output pixel (step 1.140 texels)
+     - 1088 x 1088, 1.0 texel per output pixel
+     - 6.20
+     - 6.94 GB/s
+   * - light (``top_target1_short_light``)
+     - 2176 x 2176 magnified 1.3 times, 0.59 texels per output pixel
+     - 832 x 832 magnified 1.3 times
+     - 2.96
+     - 3.31 GB/s
+
+The testbench also counts the texels and the 64-byte lines that the
+bilinear taps of the measured rows touch, with the pose of each slice, and
+prints them beside the bytes read. Each is counted once per slice and
+again once per frame. The first count is the load before overfetch. The
+second is smaller, because neighbouring slices at different angles sample
+some texels twice.
+
+Contexts
+^^^^^^^^
+
+The way masks and caps are those a driver would program for this load.
+The eye buffer carries about five sixths of the bytes and its rotated row
+pairs touch the most lines, so it gets half of the ways and every MSHR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context
+     - Owns
+     - Ways
+     - MSHR cap
+     - Read cap
+   * - 0
+     - eye buffers of both eyes
+     - 0 to 3
+     - 128
+     - 255 reads
+   * - 1
+     - quads of both eyes
+     - 4 and 5
+     - 64
+     - 64 reads
+   * - 4, 5, 6
+     - writeback jobs
+     - 6 and 7, shared
+     - 16 each
+     - 16 reads each
+
+Measured frame and slices
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The runs measure frame 1, the second frame after the enable. Frame 0 is
+left out, because the engine starts it with an empty cache. ``make
+target1`` and ``make target1_mesh`` measure slices 0 to 63 of frame 1 of
+each eye on 2160 x 2160 panels, and the short runs measure all 8 slices of
+frame 1 on 2160 x 128 panels. The window of an eye opens when its sink
+starts line 0 of frame 1 and closes when the sink passes the last measured
+line. The run fails on any underrun beat in the window of either eye,
+on a pixel of the window that differs from the model of its slice's pose,
+and when a writeback context writes nothing in the window or runs out of
+jobs.
+
+The testbench prints the underrun beats of the window, then the fill beats
+of each frame that the sink still holds (the last four, the newest in
+part) and of each measured slice of frame 1.
+
+Limiter counters
+^^^^^^^^^^^^^^^^
+
+The testbench counts the cycles of two regions. A cycle is in the
+measured rows when the last display slot of either eye that entered the
+texel cache lies in the measured rows of frame 1, and in the quad rows
+when that row is also between H/4 and 3H/4 - 1 (32 to 95 in the short
+runs). Each cycle of the lookup's compare stage is counted once, under
+the first of these that holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Condition
+   * - finished (display or writeback)
+     - the pass in the stage finishes
+   * - parked
+     - a writeback pass leaves for its retry buffer
+   * - no pass
+     - the stage is empty
+   * - retry buffer full
+     - the stage is empty and the waiting pass is held by its context's
+       full retry buffer
+   * - behind retry
+     - a writeback pass waits behind its context's retry buffer
+   * - output
+     - the pass's reorder queue is full while the filter holds the cache
+       output
+   * - queue
+     - the pass's reorder queue is full otherwise, its heads waiting on
+       fills
+   * - set without a free way
+     - a missing line's set has no unpinned, settled way in the owner's
+       mask
+   * - MSHR cap
+     - the ready misses exceed the context's MSHR room
+   * - MSHR full
+     - the ready misses exceed the free MSHRs offered
+   * - other
+     - none of the above
+
+In MSHR stalls the testbench also records what holds the head read of
+the pass's context at the read master: the bucket, the outstanding cap,
+the ID list, AR backpressure or arbitration, or no read queued. For each
+open context it counts the same reasons over every cycle with a read at
+the head of its queue. It prints the slots per clock at the cache input
+and the quads per clock at its output, the mean and largest number of
+busy MSHRs, by class and by context, and of read bursts in flight. The
+effective fill latency runs from a line's MSHR allocation to the line
+turning valid, for fills allocated in the region, and the read burst
+latency from the AR handshake to the last R beat. Both are given as mean
+and 99th percentile, in bins of one cycle with 4,095 cycles and more in
+the last. None of these figures has a bound.
 
 Best-effort shares and offenders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

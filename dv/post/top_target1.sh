@@ -25,8 +25,20 @@ for eye in 0 1; do
 done
 
 # bandwidth and bytes per pixel are printed
-for figure in "read bandwidth [0-9.]* GB/s" "read bytes per output pixel [0-9.]*"; do
+for figure in "read bandwidth [0-9.]* GB/s" "read bytes per output pixel [0-9.]*" \
+    "texel bytes before overfetch [0-9.]* per output pixel" "bytes read [0-9.]* per output pixel"; do
   if ! grep -q "^target 1: $figure" "$log"; then
+    echo "FAIL: no line with \"$figure\""
+    failed=1
+  fi
+done
+
+# underruns per frame and slice, limiters, fills and latency are printed
+for figure in "eye [01]: underrun beats per frame" "eye [01]: underrun beats per slice" \
+    "quad rows: lookup stalled on" "quad rows: fills in flight mean [0-9.]*" \
+    "quad rows: MSHR occupancy display mean [0-9.]*" \
+    "quad rows: effective fill latency.* display mean [0-9.]*, 99th percentile [0-9]*"; do
+  if ! grep -q "^target 1 $figure" "$log"; then
     echo "FAIL: no line with \"$figure\""
     failed=1
   fi

@@ -767,23 +767,38 @@
   // Count the texels and 64-byte lines that the bilinear taps of rows
   // row_lo to row_hi - 1 of a frame touch in one layer, each slice under
   // the pose written for it. A layer in mesh mode counts every channel.
+  // Index 0 counts each texel or line once in the frame, index 1 once in
+  // each slice, because neighbouring slices at different angles overlap.
   function automatic void touched_texels(input int eye, input int frame, input int spf,
                                          input int layer_index, input int row_lo,
-                                         input int row_hi, output longint unsigned texels,
-                                         output longint unsigned lines);
+                                         input int row_hi, output longint unsigned texels[2],
+                                         output longint unsigned lines[2]);
     ref_eye_t cfg = slice_cfg(eye, frame * spf + row_lo / SLICE_LINES);
     int width = cfg.layer[layer_index].width;
     int height = cfg.layer[layer_index].height;
     int tiles = (width + 7) / 8;
     int channels = cfg.layer[layer_index].mesh_mode ? 3 : 1;
-    bit texel_seen[] = new[width * height];
-    bit line_seen[] = new[tiles * ((height + 1) / 2)];
-    texels = 0;
-    lines = 0;
+    bit texel_seen[2][];
+    bit line_seen[2][];
+    int texel_marks[$];
+    int line_marks[$];
+    for (int k = 0; k < 2; k++) begin
+      texel_seen[k] = new[width * height];
+      line_seen[k] = new[tiles * ((height + 1) / 2)];
+      texels[k] = 0;
+      lines[k] = 0;
+    end
     for (int y = row_lo; y < row_hi; y++) begin
+
+      // start a slice with its own pose and empty slice marks
       if (y % SLICE_LINES == 0) begin
         cfg = slice_cfg(eye, frame * spf + y / SLICE_LINES);
+        foreach (texel_marks[m]) texel_seen[1][texel_marks[m]] = 1'b0;
+        foreach (line_marks[m]) line_seen[1][line_marks[m]] = 1'b0;
+        texel_marks.delete();
+        line_marks.delete();
       end
+
       for (int x = 0; x < cfg.width; x++) begin
         if (!slr_ref_pkg::layer_covers(cfg, layer_index, x, y)) continue;
         for (int c = 0; c < channels; c++) begin
@@ -799,14 +814,20 @@
           for (int t = 0; t < 4; t++) begin
             int i = i0 + t % 2;
             int j = j0 + t / 2;
+            int texel = j * width + i;
+            int line = (j / 2) * tiles + i / 8;
             if (i < 0 || i >= width || j < 0 || j >= height) continue;
-            if (!texel_seen[j * width + i]) begin
-              texel_seen[j * width + i] = 1'b1;
-              texels++;
-            end
-            if (!line_seen[(j / 2) * tiles + i / 8]) begin
-              line_seen[(j / 2) * tiles + i / 8] = 1'b1;
-              lines++;
+            for (int k = 0; k < 2; k++) begin
+              if (!texel_seen[k][texel]) begin
+                texel_seen[k][texel] = 1'b1;
+                texels[k]++;
+                if (k == 1) texel_marks.push_back(texel);
+              end
+              if (!line_seen[k][line]) begin
+                line_seen[k][line] = 1'b1;
+                lines[k]++;
+                if (k == 1) line_marks.push_back(line);
+              end
             end
           end
         end
@@ -835,17 +856,34 @@
     return count;
   endfunction
 
-  // Print the fill beats of every frame so far and of every measured slice.
+  // Find how many whole lines of a frame the sink holds.
+  function automatic int held_lines(input int eye, input int frame);
+    int unsigned word;
+    int width = env.active_cfg[eye].width;
+    int lines = 0;
+    while (lines < env.active_cfg[eye].height &&
+           seen_pixel(eye, frame, (lines + 1) * width - 1, word)) begin
+      lines++;
+    end
+    return lines;
+  endfunction
+
+  // Print the fill beats of the frames held and of every measured slice.
   function automatic void underrun_table(input int frame, input int spf, input int s_lo,
                                          input int s_hi);
     for (int e = 0; e < 2; e++) begin
       string text = "";
       int height = env.active_cfg[e].height;
       int frames = (e == 0) ? sink0.frames_started : sink1.frames_started;
-      for (int f = 0; f <= frames && f < 4; f++) begin
-        text = {text, $sformatf(" %0d", held_fills(e, f, 0, height))};
+      for (int f = (frames > 3) ? frames - 3 : 0; f <= frames; f++) begin
+        int lines = held_lines(e, f);
+        if (lines == 0) continue;
+        text = {text, $sformatf(" frame %0d %0d", f, held_fills(e, f, 0, lines))};
+        if (lines < height) begin
+          text = {text, $sformatf(" (first %0d lines)", lines)};
+        end
       end
-      $display("target 1 eye %0d: underrun beats per frame from frame 0:%s", e, text);
+      $display("target 1 eye %0d: underrun beats per frame:%s", e, text);
       text = "";
       for (int s = s_lo; s < s_hi; s++) begin
         text = {text, $sformatf(" %0d", held_fills(e, frame, s * SLICE_LINES,
@@ -866,26 +904,31 @@
     real quad_density = t1_quad_step * t1_quad_step;
     real planned = 4.0 * (eye_density + 0.25 * quad_density);
     real pixels = 2.0 * real'(row_hi - row_lo) * real'(env.active_cfg[0].width);
-    longint unsigned texels = 0;
-    longint unsigned lines = 0;
+    longint unsigned texels[2] = '{0, 0};
+    longint unsigned lines[2] = '{0, 0};
     $display("target 1 load: %0.2f eye-buffer and %0.2f quad texels per output pixel, %0.2f bytes per output pixel before overfetch, %0.2f GB/s at 2 x %0d x %0d and %0.0f Hz (reference about 7 GB/s)",
              eye_density, quad_density, planned, planned * frame_pixels / 1.0e9, PANEL_SIZE,
              PANEL_SIZE, PANEL_HZ);
     for (int e = 0; e < 2; e++) begin
       for (int l = 0; l < 2; l++) begin
-        longint unsigned layer_texels;
-        longint unsigned layer_lines;
+        longint unsigned layer_texels[2];
+        longint unsigned layer_lines[2];
         touched_texels(e, frame, spf, l, row_lo, row_hi, layer_texels, layer_lines);
-        note($sformatf("eye %0d layer %0d: %0d texels and %0d lines touched in rows %0d to %0d of frame %0d",
-                       e, l, layer_texels, layer_lines, row_lo, row_hi - 1, frame));
-        texels += layer_texels;
-        lines += layer_lines;
+        note($sformatf("eye %0d layer %0d, rows %0d to %0d of frame %0d: %0d texels and %0d lines touched, %0d and %0d counted per slice",
+                       e, l, row_lo, row_hi - 1, frame, layer_texels[0], layer_lines[0],
+                       layer_texels[1], layer_lines[1]));
+        for (int k = 0; k < 2; k++) begin
+          texels[k] += layer_texels[k];
+          lines[k] += layer_lines[k];
+        end
       end
     end
-    $display("target 1: unique texel bytes %0.2f per output pixel, %0.2f GB/s at the full frame rate (before overfetch)",
-             4.0 * real'(texels) / pixels, 4.0 * real'(texels) / pixels * frame_pixels / 1.0e9);
-    $display("target 1: unique line bytes %0.2f per output pixel, %0.2f GB/s at the full frame rate (tile overfetch only)",
-             64.0 * real'(lines) / pixels, 64.0 * real'(lines) / pixels * frame_pixels / 1.0e9);
+    $display("target 1: texel bytes before overfetch %0.2f per output pixel counted per slice, %0.2f GB/s at the full frame rate (%0.2f and %0.2f GB/s counted once in the frame)",
+             4.0 * real'(texels[1]) / pixels, 4.0 * real'(texels[1]) / pixels * frame_pixels / 1.0e9,
+             4.0 * real'(texels[0]) / pixels, 4.0 * real'(texels[0]) / pixels * frame_pixels / 1.0e9);
+    $display("target 1: line bytes with tile overfetch only %0.2f per output pixel counted per slice, %0.2f GB/s at the full frame rate (%0.2f and %0.2f GB/s counted once in the frame)",
+             64.0 * real'(lines[1]) / pixels, 64.0 * real'(lines[1]) / pixels * frame_pixels / 1.0e9,
+             64.0 * real'(lines[0]) / pixels, 64.0 * real'(lines[0]) / pixels * frame_pixels / 1.0e9);
     $display("target 1: bytes read %0.2f per output pixel for the display contexts, %0.2f GB/s at the full frame rate, %0.2f and %0.2f GB/s with writeback",
              real'(display_bytes) / pixels, real'(display_bytes) / pixels * frame_pixels / 1.0e9,
              real'(all_bytes) / pixels, real'(all_bytes) / pixels * frame_pixels / 1.0e9);
