@@ -488,11 +488,12 @@ context 0, under an RGBA8 quad in layer 1, owned by context 1. The quad
 covers the middle half of the panel in each direction, which is a quarter
 of its area. Before every slice boundary the testbench writes a new pose
 for both layers of each eye. The rotation sweeps from -10 to +10 degrees
-and back over 64 slices, and eye 1 runs 16 slices behind eye 0. Both sinks
-drain at the line time of a 2,250-line raster at 120 Hz (1,667 cycles),
-every read returns after 150 to 400 cycles, and writeback contexts 4, 5
-and 6 (weights 1, 2 and 4) run full-scale jobs of alternate eyes
-throughout. ``make target1_mesh`` and ``top_target1_mesh_short`` put
+and back over 64 slices, and eye 1 is 16 slices ahead of eye 0 in the
+sweep. Both sinks drain at the line time of a 2,250-line raster at 120 Hz
+(1,667 cycles), and every read returns after 150 to 400 cycles. Writeback
+contexts 4, 5 and 6 (weights 1, 2 and 4) each have a ring of 12
+full-scale jobs of alternate eyes, so their jobs are active throughout
+the window. ``make target1_mesh`` and ``top_target1_mesh_short`` put
 layer 0 in mesh mode with the reference barrel mesh and leave the quad
 homography-only.
 
