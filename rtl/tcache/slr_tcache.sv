@@ -107,6 +107,17 @@ module slr_tcache
   logic        [   TC_BANKS-1:0][    LINE_W-1:0]            bank_raddr;
   logic        [   TC_BANKS-1:0][           1:0][ROW_W-1:0] bank_rdata;
 
+  // best-effort group readiness
+  logic        [    NUM_CTX-1:0]                            be_ready;
+  logic        [    NUM_CTX-1:0][    EPOCH_W-1:0]           be_epoch;
+  logic        [ MARK_CNT_W-1:0]                            mark_count;
+  logic        [      CTX_W-1:0]                            mark_ctx;
+  logic                                                     unmark;
+  logic        [      CTX_W-1:0]                            unmark_ctx;
+  logic        [    EPOCH_W-1:0]                            unmark_epoch;
+  logic                                                     pop_be_end;
+  logic        [      CTX_W-1:0]                            pop_be_ctx;
+
   // halt after a read error, until the context reset clears the context
   logic        [    NUM_CTX-1:0]                            err_halt_r;
   logic        [    NUM_CTX-1:0]                            err_now;
@@ -314,6 +325,12 @@ module slr_tcache
       .i_unpin        (unpin),
       .i_unpin_line   (unpin_line),
       .o_line_state   (line_state),
+      .i_be_epoch     (be_epoch),
+      .o_mark_count   (mark_count),
+      .o_mark_ctx     (mark_ctx),
+      .o_unmark       (unmark),
+      .o_unmark_ctx   (unmark_ctx),
+      .o_unmark_epoch (unmark_epoch),
       .i_sweep_active (sweep_active_r),
       .i_sweep_key    (sweep_key_r),
       .o_sweep_lines  (sweep_lines),
@@ -381,13 +398,16 @@ module slr_tcache
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (limited_r),
-      .i_push         (push),
-      .i_push_queue   (push_queue),
-      .i_push_quad_end(push_entry.last && push_entry.slot.last),
-      .i_head_valid   (head_valid),
-      .i_head         (head),
-      .o_pop          (pop),
+      .i_ctx_limited   (limited_r),
+      .i_be_ready      (be_ready),
+      .i_push          (push),
+      .i_push_queue    (push_queue),
+      .i_push_group_end(push_entry.last && push_entry.slot.last),
+      .i_head_valid    (head_valid),
+      .i_head          (head),
+      .o_pop           (pop),
+      .o_pop_be_end    (pop_be_end),
+      .o_pop_be_ctx    (pop_be_ctx),
       .i_line_state   (line_state),
       .o_unpin        (unpin),
       .o_unpin_line   (unpin_line),
@@ -397,6 +417,23 @@ module slr_tcache
       .o_out_valid    (o_out_valid),
       .i_out_ready    (i_out_ready),
       .o_out          (o_out)
+  );
+
+  slr_tcache_group u_group (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx_halted  (halted),
+      .i_push_end    (push && (push_queue >= QUEUE_BE) && push_entry.last && push_entry.slot.last),
+      .i_push_ctx    (CTX_W'(push_queue - QUEUE_BE)),
+      .i_pop_end     (pop_be_end),
+      .i_pop_ctx     (pop_be_ctx),
+      .i_mark_count  (mark_count),
+      .i_mark_ctx    (mark_ctx),
+      .i_unmark      (unmark),
+      .i_unmark_ctx  (unmark_ctx),
+      .i_unmark_epoch(unmark_epoch),
+      .o_epoch       (be_epoch),
+      .o_ready       (be_ready)
   );
 
   // A pass left of the compare stage carries the key when any of its lines

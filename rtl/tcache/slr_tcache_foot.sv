@@ -28,6 +28,7 @@ module slr_tcache_foot
   localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(1 << (UV_FRAC - 1));
   localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
   localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
+  localparam int STEP_GROUP_LOW = NUM_PIX;
 
   logic                    in_valid_r;
   pdiv_out_t               in_r;
@@ -38,6 +39,7 @@ module slr_tcache_foot
   logic                    yuv;
   logic                    chroma;
   logic                    skip;
+  logic    [NUM_SAMPLES-1:0] covered;
 
   logic      [LSIZE_W-1:0] plane_w;
   logic      [LSIZE_W-1:0] plane_h;
@@ -73,6 +75,17 @@ module slr_tcache_foot
   always_comb begin
     o_slot = in_r.slot;
     o_slot.released = in_r.slot.released || (!in_r.slot.bg && !in_r.slot.fill && i_ctx_stop[in_r.slot.ctx]);
+  end
+
+  // map the coverage mask to samples
+  always_comb begin
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      if (in_r.slot.group) begin
+        covered[s] = in_r.slot.mask[s];
+      end else begin
+        covered[s] = in_r.slot.mask[NUM_PIX*int'(in_r.slot.quad)+s/NUM_CHAN];
+      end
+    end
   end
 
   // find the four taps of every sample
@@ -135,20 +148,27 @@ module slr_tcache_foot
         end
 
         o_info[s].outside[k] = !yuv && tap_out;
-        o_tap[NUM_TAPS*s+k].need = !skip && !sample_border && (yuv || !tap_out);
+        o_tap[NUM_TAPS*s+k].need = !skip && covered[s] && !sample_border && (yuv || !tap_out);
         o_tap[NUM_TAPS*s+k].i = TEXCOORD_W'($unsigned(ti));
         o_tap[NUM_TAPS*s+k].j = TEXCOORD_W'($unsigned(tj));
       end
     end
   end
 
-  // measure the step of two rows, from pixel 0 to pixel 2 (green)
+  // Measure the step of two rows from pixel 0 to pixel 2, in green for a
+  // quad slot and in the middle quad for a group slot. Every pixel of a
+  // group has a position, covered or not, so the middle quad always serves.
   always_comb begin
     logic signed [SU_W-1:0] du;
     logic signed [SU_W-1:0] dv;
 
-    du = SU_W'(in_r.uv[7].u) - SU_W'(in_r.uv[1].u);
-    dv = SU_W'(in_r.uv[7].v) - SU_W'(in_r.uv[1].v);
+    if (in_r.slot.group) begin
+      du = SU_W'(in_r.uv[STEP_GROUP_LOW+2].u) - SU_W'(in_r.uv[STEP_GROUP_LOW].u);
+      dv = SU_W'(in_r.uv[STEP_GROUP_LOW+2].v) - SU_W'(in_r.uv[STEP_GROUP_LOW].v);
+    end else begin
+      du = SU_W'(in_r.uv[7].u) - SU_W'(in_r.uv[1].u);
+      dv = SU_W'(in_r.uv[7].v) - SU_W'(in_r.uv[1].v);
+    end
     o_ctx.luma = yuv && !chroma;
     o_ctx.ctx = in_r.slot.ctx;
     o_ctx.surface = layer.surface;

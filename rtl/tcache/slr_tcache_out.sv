@@ -9,16 +9,19 @@ module slr_tcache_out
     input logic [NUM_CTX-1:0] i_ctx_halted,
     input logic [NUM_EYES-1:0] i_lead_low,
     input logic [NUM_CTX-1:0] i_ctx_limited,
+    input logic [NUM_CTX-1:0] i_be_ready,
 
     // passes entering the queues
     input logic               i_push,
     input logic [QUEUE_W-1:0] i_push_queue,
-    input logic               i_push_quad_end,
+    input logic               i_push_group_end,
 
     // queue heads
     input  logic    [NUM_QUEUES-1:0] i_head_valid,
     input  qentry_t [NUM_QUEUES-1:0] i_head,
     output logic    [NUM_QUEUES-1:0] o_pop,
+    output logic                     o_pop_be_end,
+    output logic    [     CTX_W-1:0] o_pop_be_ctx,
 
     // line state and pins
     input  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] i_line_state,
@@ -38,7 +41,7 @@ module slr_tcache_out
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
-  logic     [NUM_QUEUES-1:0][QUAD_CNT_W-1:0] quads_r;
+  logic     [NUM_QUEUES-1:0][GROUP_CNT_W-1:0] quads_r;
   logic     [NUM_QUEUES-1:0]                 ready;
   logic     [NUM_QUEUES-1:0]                 release_fill;
   logic                                      locked_r;
@@ -85,7 +88,7 @@ module slr_tcache_out
     end
   end
 
-  // choose a queue at a quad boundary, real time first
+  // choose a queue at a group boundary, real time first
   always_comb begin
     logic [NUM_QUEUES-1:0] cand;
     logic                  any_quad;
@@ -98,16 +101,16 @@ module slr_tcache_out
       any_quad = any_quad || (quads_r[q] != '0);
     end
 
-    // A display quad still in lookup may start only when no other quad is
+    // A display group still in lookup may start only when no other group is
     // complete, because its later slots can wait on pins that only this
-    // stage frees. A best-effort quad starts only once all its passes are
-    // queued, because a later pass could still park for retry and hold the
-    // output until its context has room.
+    // stage frees. A best-effort group starts only once all its passes are
+    // queued and their lines are valid, because a later pass could still
+    // park for retry and hold the output on its context's bucket.
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (quads_r[NUM_EYES+c] == '0) begin
+      if (!i_be_ready[c]) begin
         cand[NUM_EYES+c] = 1'b0;
       end
     end
@@ -142,6 +145,8 @@ module slr_tcache_out
   assign head = i_head[sel];
   assign credit = !head.last || ((int'(out_count) + int'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
   assign pop = sel_valid && credit;
+  assign o_pop_be_end = pop && (sel >= QUEUE_BE) && head.last && head.slot.last;
+  assign o_pop_be_ctx = CTX_W'(sel - QUEUE_BE);
 
   always_comb begin
     o_pop = '0;
@@ -154,7 +159,7 @@ module slr_tcache_out
     end
   end
 
-  // hold the queue for the quad and count complete quads
+  // hold the queue for the group and count complete groups
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_r <= 1'b0;
@@ -175,8 +180,8 @@ module slr_tcache_out
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         quads_r[q] <= quads_r[q]
-            + QUAD_CNT_W'(i_push && i_push_quad_end && (i_push_queue == q[QUEUE_W-1:0]))
-            - QUAD_CNT_W'(pop && (sel == q[QUEUE_W-1:0]) && head.last && head.slot.last);
+            + GROUP_CNT_W'(i_push && i_push_group_end && (i_push_queue == q[QUEUE_W-1:0]))
+            - GROUP_CNT_W'(pop && (sel == q[QUEUE_W-1:0]) && head.last && head.slot.last);
       end
     end
   end
@@ -278,7 +283,7 @@ module slr_tcache_out
   a_lock_same_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && locked_r) |-> (sel == lock_queue_r));
-  a_quad_starts_first :
+  a_group_starts_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && !locked_r && !head.slot.bg) |-> head.slot.first);
 `endif

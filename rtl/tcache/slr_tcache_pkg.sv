@@ -40,7 +40,12 @@ package slr_tcache_pkg;
   localparam int RETRY_GAP = 8;
   localparam int GAP_W = $clog2(RETRY_GAP);
   localparam int PIN_W = 11;
-  localparam int QUAD_CNT_W = 10;
+  localparam int GROUP_CNT_W = 10;
+
+  // best-effort group epochs, for the output's start rule
+  localparam int EPOCHS = 4;
+  localparam int EPOCH_W = $clog2(EPOCHS);
+  localparam int MARK_CNT_W = $clog2(TC_BANKS + 1);
   localparam int SLOT_CNT_W = 11;
 
   typedef enum logic [1:0] {

@@ -59,6 +59,14 @@ module slr_tcache_tags
 
     output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] o_line_state,
 
+    // best-effort lines pinned while pending, by group epoch
+    input  logic [NUM_CTX-1:0][EPOCH_W-1:0] i_be_epoch,
+    output logic [ MARK_CNT_W-1:0]          o_mark_count,
+    output logic [      CTX_W-1:0]          o_mark_ctx,
+    output logic                            o_unmark,
+    output logic [      CTX_W-1:0]          o_unmark_ctx,
+    output logic [    EPOCH_W-1:0]          o_unmark_epoch,
+
     // surface-key sweep
     input  logic       i_sweep_active,
     input  logic [7:0] i_sweep_key,
@@ -90,6 +98,9 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  PIN_W-1:0]            pins_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         mark_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][    EPOCH_W-1:0]        mark_epoch_r;
+  logic        [TC_BANKS-1:0]                                         mark;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         swept;
   logic                                                               sweep_lines_r;
   logic        [TC_BANKS-1:0][ BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
@@ -416,6 +427,52 @@ module slr_tcache_tags
       clearing_r <= '0;
     end else begin
       clearing_r <= i_ctx_clear | (clearing_r & line_live);
+    end
+  end
+
+  // Mark a line when a best-effort pass pins it while it is pending. Only
+  // the first pin marks it, and that pin comes from the context's oldest
+  // group that needs the line, so the mark names the epoch to wait for.
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      mark[b] = commit[b] && !park && pass_r.slot.be
+          && (!hit[b] || ((state_r[b][commit_line[b]] == LINE_PENDING)
+                          && !mark_r[b][commit_line[b]]
+                          && !(i_done_valid && (i_done_bank == b[BANK_W-1:0])
+                               && (i_done_line == commit_line[b]))));
+    end
+  end
+
+  assign o_mark_count = MARK_CNT_W'($countones(mark));
+  assign o_mark_ctx = ctx;
+  assign o_unmark = i_done_valid && mark_r[i_done_bank][i_done_line];
+  assign o_unmark_ctx = owner_r[i_done_bank][i_done_line];
+  assign o_unmark_epoch = mark_epoch_r[i_done_bank][i_done_line];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= '0;
+    end else begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int l = 0; l < BANK_LINES; l++) begin
+          if (mark[b] && (commit_line[b] == l[LINE_W-1:0])) begin
+            mark_r[b][l] <= 1'b1;
+          end else if (state_r[b][l] != LINE_PENDING) begin
+            mark_r[b][l] <= 1'b0;
+          end else if (i_done_valid && (i_done_bank == b[BANK_W-1:0])
+                       && (i_done_line == l[LINE_W-1:0])) begin
+            mark_r[b][l] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (mark[b]) begin
+        mark_epoch_r[b][commit_line[b]] <= i_be_epoch[ctx];
+      end
     end
   end
 

@@ -5,5 +5,6 @@ slr_tcache_tags.sv
 slr_tcache_mshr.sv
 slr_tcache_queue.sv
 slr_tcache_data.sv
+slr_tcache_group.sv
 slr_tcache_out.sv
 slr_tcache.sv

@@ -147,6 +147,11 @@ module tb_tcache;
       $finish;
     end
     if (pending_slots() != 0 && (cycle - last_out_cycle) > HANG_CYCLES) begin
+      for (int q = 0; q < NUM_STREAMS; q++) begin
+        if (expect_q[q].size() != 0) $display("stream %0d holds %0d slots", q, expect_q[q].size());
+      end
+      $display("best-effort groups ready %b, retry held %b, MSHRs %0d", u_dut.be_ready,
+               u_dut.retry_held, u_dut.mshr_be_count);
       $display("TEST FAILED %s: no output for %0d cycles with %0d slots inside", test_name,
                HANG_CYCLES, pending_slots());
       $finish;
@@ -236,6 +241,13 @@ module tb_tcache;
     return 0;
   endfunction
 
+  // Sample i of a group slot is pixel i. Sample 3p + c of a quad slot is
+  // pixel p of its quad, which is group pixel 4 quad + p.
+  function automatic bit sample_covered(slot_t slot, int s);
+    if (slot.group) return slot.mask[s];
+    return slot.mask[NUM_PIX*int'(slot.quad)+s/NUM_CHAN];
+  endfunction
+
   task automatic ref_slot(input pdiv_out_t in, output tap_info_t info[NUM_SAMPLES],
                           output bit [31:0] tex[NUM_TEXELS], output bit err_touch);
     bind_t           b;
@@ -284,7 +296,7 @@ module tb_tcache;
           if (j < 0) j = 0;
           if (j >= ph) j = ph - 1;
         end
-        if (!border && (yuv || !out)) begin
+        if (!border && (yuv || !out) && sample_covered(in.slot, s)) begin
           if (yuv && !chroma) begin
             tex[4*s+k] = 32'(read16(base + longint'(j) * b.pitch + 2 * i));
           end else begin
@@ -438,9 +450,9 @@ module tb_tcache;
       return;
     end
 
-    // streams switch only at quad boundaries
+    // streams switch only at group boundaries
     if (in_quad && st != cur_stream) begin
-      fail($sformatf("stream %0d interleaved inside a quad of stream %0d", st, cur_stream));
+      fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
     end
     cur_stream = st;
     in_quad = !o.slot.last;
@@ -2324,6 +2336,282 @@ module tb_tcache;
   // main
   // ------------------------------------------------------------------
 
+  // one group slot at (x, y): pixel p of quad q sits at column 2q + p % 2 and
+  // row p / 2 of the group, and its texel position steps by (dux, dvx) per
+  // column and (duy, dvy) per row from (cu, cv), in 1/256 texel
+  function automatic pdiv_out_t make_group(
+      int eye, bit be, int c, int layer, int plane, int x, int y, bit first, bit last, longint cu,
+      longint cv, longint dux, longint dvx, longint duy, longint dvy, logic [GROUP_PIX-1:0] mask);
+    pdiv_out_t d = make_slot(eye, be, c, layer, plane, x, y, first, last, cu, cv, dux, dvx, duy,
+                             dvy, 0);
+    d.slot.group = 1'b1;
+    d.slot.quad = '0;
+    d.slot.mask = mask;
+    d.slot.live_quads = '1;
+    for (int i = 0; i < GROUP_PIX; i++) begin
+      int     col = 2 * (i / NUM_PIX) + (i % 2);
+      int     row = (i % NUM_PIX) / 2;
+      longint u = cu + col * dux + row * duy;
+      longint v = cv + col * dvx + row * dvy;
+      d.uv[i].u = UV_W'(u * STIM_UV_SCALE);
+      d.uv[i].v = UV_W'(v * STIM_UV_SCALE);
+      d.uv[i].border = 1'b0;
+    end
+    return d;
+  endfunction
+
+  // one quad slot for quad q of the group at (x, y)
+  function automatic pdiv_out_t make_group_quad(
+      int eye, bit be, int c, int layer, int plane, int x, int y, int q, bit first, bit last,
+      longint cu, longint cv, longint dux, longint dvx, longint duy, longint dvy, longint ca,
+      logic [GROUP_PIX-1:0] mask);
+    pdiv_out_t d = make_slot(eye, be, c, layer, plane, x, y, first, last, cu + 2 * q * dux,
+                             cv + 2 * q * dvx, dux, dvx, duy, dvy, ca);
+    d.slot.group = 1'b0;
+    d.slot.quad = 2'(q);
+    d.slot.mask = mask & (GROUP_PIX'(4'hf) << (NUM_PIX * q));
+    d.slot.live_quads = '1;
+    return d;
+  endfunction
+
+  // a random coverage mask: whole, cut at the right or a random rectangle
+  function automatic logic [GROUP_PIX-1:0] random_mask();
+    logic [GROUP_PIX-1:0] m = '1;
+    case ($urandom_range(3))
+      0: m = '1;
+      1: m = {GROUP_PIX{1'b1}} >> (NUM_PIX * int'($urandom_range(1, 2)));
+      2: begin
+        for (int i = 0; i < GROUP_PIX; i++) m[i] = ($urandom_range(2) != 0);
+      end
+      default: begin
+        int lo = int'($urandom_range(0, 5));
+        int hi = int'($urandom_range(lo, 5));
+        for (int i = 0; i < GROUP_PIX; i++) begin
+          int col = 2 * (i / NUM_PIX) + (i % 2);
+          m[i] = (col >= lo) && (col <= hi) && ((i % NUM_PIX) / 2 == 0 || $urandom_range(4) != 0);
+        end
+      end
+    endcase
+    return m;
+  endfunction
+
+  // Push one group: a homography layer, a mesh layer in quad slots and a
+  // YUV layer in two group slots, each present at random, over a window.
+  task automatic push_mixed_group(int eye, bit be, int c, int x, int y, longint scale, int win_w,
+                                  int win_h, bit yuv_layer);
+    pdiv_out_t            group_q[$];
+    logic [GROUP_PIX-1:0] covered = random_mask();
+    longint               cu = longint'($urandom_range(win_w * 256));
+    longint               cv = longint'($urandom_range(win_h * 256));
+    longint               rot = longint'($urandom_range(scale / 4)) - scale / 8;
+    bit                   bank = 1'($urandom_range(1));
+    if ($urandom_range(3) != 0) begin
+      group_q.push_back(make_group(eye, be, c, 0, 0, x, y, 1'b0, 1'b0, cu, cv, scale, rot, -rot,
+                                   scale, covered));
+    end
+    if ($urandom_range(2) != 0) begin
+      for (int q = 0; q < GROUP_QUADS; q++) begin
+        if ((covered & (GROUP_PIX'(4'hf) << (NUM_PIX * q))) != '0 || $urandom_range(3) == 0) begin
+          group_q.push_back(make_group_quad(eye, be, c, 1, 0, x, y, q, 1'b0, 1'b0, cu + 300,
+                                            cv + 200, scale, rot, -rot, scale,
+                                            longint'($urandom_range(60)), covered));
+        end
+      end
+    end
+    if (yuv_layer && $urandom_range(2) != 0) begin
+      for (int pl = 0; pl < 2; pl++) begin
+        group_q.push_back(make_group(eye, be, c, 2, pl, x, y, 1'b0, 1'b0, cu / 2, cv / 2, scale,
+                                     rot, -rot, scale, covered));
+      end
+    end
+    if (group_q.size() == 0) begin
+      group_q.push_back(make_group(eye, be, c, 0, 0, x, y, 1'b0, 1'b0, cu, cv, scale, rot, -rot,
+                                   scale, covered));
+      group_q[0].slot.bg = 1'b1;
+    end
+    foreach (group_q[k]) begin
+      group_q[k].slot.bind_bank = bank;
+      group_q[k].slot.first = (k == 0);
+      group_q[k].slot.last = (k == group_q.size() - 1);
+      stim.push_back(group_q[k]);
+    end
+  endtask
+
+  // Group slots and mixed groups of both eyes and a best-effort context.
+  task automatic test_group();
+    longint base = 40'hC0_0000_0000;
+    open_ctx(1, 1'b0, 8'hff, 64);
+    open_ctx(6, 1'b1, 8'b0000_1111, 16);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bind_layer(e, 0, 1, FMT_RGBA8, base, 0, 2048, 300, 200, 8'h41, 41);
+      bind_layer(e, 1, 1, FMT_RGB10A2, base + 40'h10_0000, 0, 2048, 300, 200, 8'h42, 42);
+      bind_layer(e, 2, 1, FMT_YUV420, base + 40'h20_0000, base + 40'h30_0000, 1024, 300, 200,
+                 8'h43, 43);
+    end
+    bind_layer(0, 3, 6, FMT_RGBA8, base + 40'h40_0000, 0, 2048, 300, 200, 8'h44, 44);
+
+    $display("[%0d] group: display groups, unit scale and 1.5x", cycle);
+    for (int k = 0; k < 1500; k++) begin
+      push_mixed_group(k % 2, 1'b0, 1, GROUP_WIDTH * (k % 300), 2 * (k / 300),
+                       (k % 3 == 0) ? 384 : 256, 260, 180, 1'b1);
+      if (k % 300 == 299) begin
+        wait_stim(200);
+        $display("[%0d] %0d groups queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
+                 reads);
+      end
+    end
+    drain("display groups");
+
+    $display("[%0d] group: writeback groups of context 6 beside both eyes", cycle);
+    toggle_rd_ok = 1'b1;
+    for (int k = 0; k < 1200; k++) begin
+      if (k % 3 == 2) begin
+        pdiv_out_t d;
+        logic [GROUP_PIX-1:0] covered = random_mask();
+        d = make_group(0, 1'b1, 6, 3, 0, GROUP_WIDTH * (k % 200), 2 * (k / 200), 1'b1, 1'b1,
+                       longint'($urandom_range(250 * 256)), longint'($urandom_range(180 * 256)),
+                       512, 40, -40, 512, covered);
+        stim.push_back(d);
+      end else begin
+        push_mixed_group(k % 2, 1'b0, 1, GROUP_WIDTH * (k % 300), 2 * (k / 300), 256, 260, 180,
+                         1'b0);
+      end
+      if (k % 300 == 299) begin
+        wait_stim(200);
+        $display("[%0d] %0d groups queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
+                 reads);
+      end
+    end
+    drain("writeback groups");
+    toggle_rd_ok = 1'b0;
+    if (out_stream[NUM_EYES+6] == 0) fail("no writeback group came out");
+  endtask
+
+  // Writeback groups at scale 1/8 put their pixels eight texels apart, so a
+  // group of several layers can need many lines of one set. Two-way masks.
+  task automatic test_group8();
+    longint base = 40'hD0_0000_0000;
+    open_ctx(1, 1'b0, 8'b0000_0011, 64);
+    open_ctx(5, 1'b1, 8'b0000_1100, 24);
+    open_ctx(6, 1'b1, 8'b0011_0000, 24);
+    glb.be_mshr_max = 8'd40;
+    for (int l = 0; l < NUM_LAYERS - 1; l++) begin
+      bind_layer(0, l, 5, FMT_RGBA8, base + 40'h100_0000 * l, 0, 8192, 2000, 1000, 8'h50 + l,
+                 50 + l);
+      bind_layer(1, l, 6, FMT_RGBA8, base + 40'h100_0000 * (l + 4), 0, 8192, 2000, 1000,
+                 8'h58 + l, 58 + l);
+    end
+    bind_layer(0, 3, 1, FMT_RGBA8, base + 40'h800_0000, 0, 8192, 2000, 1000, 8'h60, 60);
+    bind_cfg[1][0][3] = bind_cfg[0][0][3];
+    lat_min = 150;
+    lat_max = 400;
+
+    $display("[%0d] group8: writeback groups at 1/8 of three layers, two-way masks", cycle);
+    for (int k = 0; k < 600; k++) begin
+      int     c = (k % 2) ? 6 : 5;
+      longint cu = longint'($urandom_range(1900 * 256));
+      longint cv = longint'($urandom_range(900 * 256));
+      longint rot = longint'($urandom_range(2048)) - 1024;
+      int     layers = int'($urandom_range(1, NUM_LAYERS - 1));
+      bit     bank = 1'($urandom_range(1));
+      logic [GROUP_PIX-1:0] covered = random_mask();
+      for (int l = 0; l < layers; l++) begin
+        stim.push_back(make_group(k % 2, 1'b1, c, l, 0, GROUP_WIDTH * (k % 3), 2 * (k / 3),
+                                  l == 0, l == layers - 1, cu + 97 * l * 256, cv + 31 * l * 256,
+                                  8 * 256, rot, -rot, 8 * 256, covered));
+        stim[$].slot.bind_bank = bank;
+      end
+      if (k % 4 == 0) begin
+        stim.push_back(make_group(k % 2 == 0 ? 0 : 1, 1'b0, 1, 3, 0, GROUP_WIDTH * (k % 300),
+                                  2 * (k / 300), 1'b1, 1'b1, longint'($urandom_range(1900 * 256)),
+                                  longint'($urandom_range(900 * 256)), 8 * 256, rot, -rot,
+                                  8 * 256, '1));
+      end
+      if (k % 100 == 99) begin
+        wait_stim(100);
+        $display("[%0d] %0d writeback groups queued, %0d slots out, %0d reads", cycle, k + 1,
+                 slots_out, reads);
+      end
+    end
+    drain("scale 1/8");
+    lat_min = 20;
+    lat_max = 400;
+  endtask
+
+  // A best-effort group whose slots are all queued but whose lines wait on
+  // held responses must not hold the output while both eyes have work.
+  // A halt of its context then completes it with fill slots.
+  task automatic test_begroup();
+    longint    base = 40'hE0_0000_0000;
+    longint    waited;
+    int        eyes_before;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(6, 1'b1, 8'b0011_0000, 16);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h71, 71);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h72, 72);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] begroup: warm the display window", cycle);
+    for (int k = 0; k < 600; k++) stim.push_back(hit_slot(k % 2, k));
+    drain("warm");
+
+    $display("[%0d] begroup: context 6 group queued with its responses held", cycle);
+    hold_rsp[6] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      stim.push_back(make_group(0, 1'b1, 6, 1, 0, 0, 0, k == 0, k == 2,
+                                longint'(40 + 30 * k) * 256, 100 * 256, 256, 0, 0, 256, '1));
+    end
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (60) @(posedge clk);
+
+    eyes_before = out_stream[0] + out_stream[1];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(k % 2, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0 || expect_q[1].size() != 0)
+           && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] begroup: eyes sent %0d of 400 slots in %0d cycles, context 6 holds %0d slots",
+             cycle, out_stream[0] + out_stream[1] - eyes_before, waited,
+             expect_q[NUM_EYES+6].size());
+    if (out_stream[0] + out_stream[1] - eyes_before != 400) begin
+      fail("the eyes waited on a best-effort group whose lines were pending");
+    end
+    if (expect_q[NUM_EYES+6].size() != 3) fail("the best-effort group left with pending lines");
+    hold_rsp[6] = 1'b0;
+    drain("responses released");
+
+    $display("[%0d] begroup: halt context 6 inside a started group", cycle);
+    lat_min = 200;
+    lat_max = 400;
+    out_rate = 30;
+    for (int g = 0; g < 40; g++) begin
+      for (int k = 0; k < 4; k++) begin
+        stim.push_back(make_group(0, 1'b1, 6, 1, 0, GROUP_WIDTH * g, 2, k == 0, k == 3,
+                                  longint'($urandom_range(180 * 256)),
+                                  longint'($urandom_range(130 * 256)), 300, 20, -20, 300, '1));
+      end
+      stim.push_back(hit_slot(g % 2, g));
+    end
+    waited = 0;
+    while (!(u_dut.u_out.locked_r && int'(u_dut.u_out.lock_queue_r) == NUM_EYES + 6)
+           && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no context 6 group started");
+    halt_context(6);
+    drain("halted inside a group");
+    clear_context(6);
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min = 20;
+    lat_max = 400;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tcache_basic";
     debug = $test$plusargs("debug");
@@ -2383,6 +2671,9 @@ module tb_tcache;
       "tcache_mshr_reserve": test_mshr_reserve();
       "tcache_pins": test_pins();
       "tcache_bequad": test_bequad();
+      "tcache_group": test_group();
+      "tcache_group8": test_group8();
+      "tcache_begroup": test_begroup();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
