@@ -102,6 +102,19 @@ Rules
    the same pass and holds one pin for it. The Murphi pipeline model runs
    one-line passes and does not cover this rule. The ``tcache_pins``
    test does.
+#. A best-effort group goes out only when every pass of it is queued and
+   no line that those passes pin is pending. A line is marked when a
+   best-effort pass pins it while it is pending. Only the first pin marks
+   it, and that pin comes from the oldest group of the context that needs
+   the line, because a context's passes are looked up in order. The mark
+   is counted against that group's epoch (four per context, a group or a
+   run of groups each) and removed when the fill completes. A group can
+   start once its epoch counts no mark. A halt clears the counts of its
+   context, whose passes leave as fill anyway.
+#. Staged passes release their pins when they leave the queue, like any
+   other pass, because their texels are copied into the staging buffer.
+   A staged group holds no pin, so it is left out of the display rule
+   that waits for complete groups before a partial display group starts.
 
 Models
 ------
@@ -182,6 +195,9 @@ What the models leave out
   lead-floor fill, the surface-key sweep, the replacement order (the
   models take any qualifying way), multi-line footprints and bank
   conflicts.
+* Groups of several slots, the best-effort start rule (rule 13) and the
+  staging buffer (rule 14). The ``tcache_begroup`` and ``tcache_group8``
+  tests cover them.
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.
 

@@ -649,21 +649,47 @@ take 16 different sets, so one tile row of a wide layer spreads over 64
 sets of its four banks. A context allocates only in the ways of its
 ``WAY_MASK``.
 
+A slot carries 12 samples. In a group slot, sample i is pixel i of the
+group. In a quad slot, sample 3p + c is channel c of pixel p of the slot's
+quad, which is pixel 4 x quad + p of the group. A sample whose pixel is
+clear in the slot's mask reads nothing, and its four taps are zero. Its
+weights and its border and outside flags are returned as usual.
+
 A slot is looked up in passes, each taking at most one line per bank.
 Looked-up passes wait in reorder queues until their lines are valid. Each
 eye has its own queue of 512 passes. Each best-effort context has its own
 queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
-best-effort context never waits behind another. At a quad boundary the
-output takes a complete quad of an eye first, alternating between the
-eyes, and otherwise a complete quad of the best-effort queues in round
-robin. A display quad can start before its last pass is queued when no
-other quad is complete, because its later passes may need pins that only
-the output releases. A best-effort quad starts only once every pass of it
-is queued, so a later pass that parks for retry never holds the output.
-Its lines can still be pending then, and the wait on them is bounded by
-the read latency because a best-effort miss takes an MSHR only when its
-read can be issued at once. A halted context's passes leave as fill, so a
-started best-effort quad always completes.
+best-effort context never waits behind another.
+
+The output sends the slots of a group together, from its first slot to its
+last. At a group boundary it takes a complete group of an eye first,
+alternating between the eyes, and otherwise a best-effort group, round
+robin over the contexts. A display group can start before its last pass is
+queued when no other display group is complete and no best-effort group can
+start, because its later passes may need pins that only the output
+releases. A best-effort group starts only once every pass of it is queued
+and every line that those passes use is valid. Its slots then go out at one
+per clock, so a display group never waits on a best-effort retry, bucket or
+fill. A halted context's passes leave as fill, so a best-effort group that
+has started always completes, with fill slots after a stop, fault or
+context reset.
+
+A best-effort group can need more lines of one set than its context's way
+mask holds, for example a writeback group at scale 1/8 over three layers
+with a two-way mask. It could then never be queued whole. When a pass of a
+best-effort context finds every way of a set pinned, the output stages
+that context's oldest group instead. In cycles that no other group uses, it
+takes the group's passes from the queue as their lines become valid,
+assembles the slots in a staging buffer of 32 slots and releases their
+pins. Once the last slot is staged, the group goes out from the buffer at a
+group boundary like any other best-effort group. One group is staged at a
+time.
+
+When a line is replaced, a way that the next row pair of the same eye is
+not predicted to use goes first, then the least recently used. The
+prediction shifts the pass's footprint by twice the vertical step from
+pixel 0 to pixel 2, taken in green for a quad slot and in the middle quad
+for a group slot.
 
 Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
 eight groups of 16, each group offering its lowest free MSHR, so the

@@ -109,6 +109,7 @@ module slr_tcache
 
   // best-effort group readiness
   logic        [    NUM_CTX-1:0]                            be_ready;
+  logic        [    NUM_CTX-1:0]                            way_blocked;
   logic        [    NUM_CTX-1:0][    EPOCH_W-1:0]           be_epoch;
   logic        [ MARK_CNT_W-1:0]                            mark_count;
   logic        [      CTX_W-1:0]                            mark_ctx;
@@ -310,6 +311,7 @@ module slr_tcache
       .o_retry_pop    (retry_pop),
       .o_retry_busy   (retry_busy),
       .o_room_ok      (room_ok),
+      .o_way_blocked  (way_blocked),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),
@@ -400,6 +402,7 @@ module slr_tcache
       .i_lead_low     (i_lead_low),
       .i_ctx_limited   (limited_r),
       .i_be_ready      (be_ready),
+      .i_way_blocked   (way_blocked),
       .i_push          (push),
       .i_push_queue    (push_queue),
       .i_push_group_end(push_entry.last && push_entry.slot.last),

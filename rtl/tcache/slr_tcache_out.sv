@@ -10,6 +10,7 @@ module slr_tcache_out
     input logic [NUM_EYES-1:0] i_lead_low,
     input logic [NUM_CTX-1:0] i_ctx_limited,
     input logic [NUM_CTX-1:0] i_be_ready,
+    input logic [NUM_CTX-1:0] i_way_blocked,
 
     // passes entering the queues
     input logic               i_push,
@@ -40,6 +41,7 @@ module slr_tcache_out
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int STAGE_W = $clog2(STAGE_DEPTH);
 
   logic     [NUM_QUEUES-1:0][GROUP_CNT_W-1:0] quads_r;
   logic     [NUM_QUEUES-1:0]                 ready;
@@ -65,6 +67,30 @@ module slr_tcache_out
   logic                                      out_fifo_ready;
   logic                                      out_fifo_valid;
   logic     [ OUT_CNT_W-1:0]                 out_count;
+
+  // best-effort group staged apart from the output
+  logic                                      to_stage;
+  logic                                      stage_found;
+  logic     [     CTX_W-1:0]                 stage_pick;
+  logic                                      stage_busy_r;
+  logic     [     CTX_W-1:0]                 stage_ctx_r;
+  logic                                      stage_done_r;
+  logic     [   STAGE_W-1:0]                 stage_wptr_r;
+  logic                                      stage_write;
+  logic                                      o1_stage_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] stage_asm_r;
+  logic                                      stage_release_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_base;
+  logic                                      asm_release;
+  logic                                      drain_start;
+  logic                                      drain_r;
+  logic     [   STAGE_W-1:0]                 drain_ptr_r;
+  logic                                      drain_re;
+  logic                                      drain_read_r;
+  tex_out_t                                  stage_rdata;
+  logic                                      fifo_push;
+  tex_out_t                                  fifo_data;
+  logic     [ OUT_CNT_W+1:0]                 out_pending;
 
   // check that the lines of each head are filled, or release it as fill
   always_comb begin
@@ -96,9 +122,14 @@ module slr_tcache_out
     logic [     CTX_W-1:0] be_next;
     logic                  be_found;
 
+    // A best-effort group that cannot start yet holds only its own ways.
     any_quad = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      any_quad = any_quad || (quads_r[q] != '0);
+      if (q < NUM_EYES) begin
+        any_quad = any_quad || (quads_r[q] != '0);
+      end else begin
+        any_quad = any_quad || i_be_ready[q-NUM_EYES];
+      end
     end
 
     // A display group still in lookup may start only when no other group is
@@ -110,8 +141,24 @@ module slr_tcache_out
       cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (!i_be_ready[c]) begin
+      if (!i_be_ready[c] || (stage_busy_r && (stage_ctx_r == c[CTX_W-1:0]))) begin
         cand[NUM_EYES+c] = 1'b0;
+      end
+    end
+
+    // Stage a group whose context found every way of a set pinned, most
+    // likely by the group itself. Its passes leave the queue as their lines
+    // become valid and free their pins, and the group goes out once whole.
+    stage_found = 1'b0;
+    stage_pick = stage_ctx_r;
+    if (stage_busy_r) begin
+      stage_found = !stage_done_r && ready[QUEUE_BE+QUEUE_W'(stage_ctx_r)];
+    end else begin
+      for (int c = NUM_CTX - 1; c >= 0; c--) begin
+        if (i_way_blocked[c] && !i_be_ready[c] && ready[NUM_EYES+c]) begin
+          stage_found = 1'b1;
+          stage_pick  = c[CTX_W-1:0];
+        end
       end
     end
 
@@ -127,7 +174,12 @@ module slr_tcache_out
     end
 
     sel_valid = 1'b1;
-    if (locked_r) begin
+    to_stage = 1'b0;
+    drain_start = 1'b0;
+    if (drain_r) begin
+      sel = lock_queue_r;
+      sel_valid = 1'b0;
+    end else if (locked_r) begin
       sel = lock_queue_r;
       sel_valid = ready[lock_queue_r];
     end else if (cand[0] && cand[1]) begin
@@ -136,14 +188,23 @@ module slr_tcache_out
       sel = QUEUE_W'(0);
     end else if (cand[1]) begin
       sel = QUEUE_W'(1);
-    end else begin
+    end else if (stage_done_r) begin
+      sel = QUEUE_BE + QUEUE_W'(stage_ctx_r);
+      sel_valid = 1'b0;
+      drain_start = 1'b1;
+    end else if (be_found) begin
       sel = QUEUE_BE + QUEUE_W'(be_pick);
-      sel_valid = be_found;
+    end else begin
+      sel = QUEUE_BE + QUEUE_W'(stage_pick);
+      sel_valid = stage_found;
+      to_stage = 1'b1;
     end
   end
 
   assign head = i_head[sel];
-  assign credit = !head.last || ((int'(out_count) + int'(o1_valid_r && o1_r.last)) < OUT_DEPTH);
+  assign out_pending = (OUT_CNT_W + 2)'(out_count)
+      + (OUT_CNT_W + 2)'(o1_valid_r && o1_r.last && !o1_stage_r) + (OUT_CNT_W + 2)'(drain_read_r);
+  assign credit = to_stage || !head.last || (int'(out_pending) < OUT_DEPTH);
   assign pop = sel_valid && credit;
   assign o_pop_be_end = pop && (sel >= QUEUE_BE) && head.last && head.slot.last;
   assign o_pop_be_ctx = CTX_W'(sel - QUEUE_BE);
@@ -168,7 +229,7 @@ module slr_tcache_out
       be_ptr_r <= '0;
       quads_r <= '0;
     end else begin
-      if (pop) begin
+      if (pop && !to_stage) begin
         locked_r <= !(head.last && head.slot.last);
         lock_queue_r <= sel;
         if (!locked_r && (sel < QUEUE_BE)) begin
@@ -199,8 +260,12 @@ module slr_tcache_out
     if (pop) begin
       o1_r <= head;
       o1_release_r <= release_fill[sel];
+      o1_stage_r <= to_stage;
     end
   end
+
+  assign asm_base = o1_stage_r ? stage_asm_r : asm_r;
+  assign asm_release = o1_stage_r ? stage_release_r : asm_release_r;
 
   always_comb begin
     logic [ROW_W+TEXEL_W-1:0] word;
@@ -212,7 +277,7 @@ module slr_tcache_out
       if (o1_r.luma) begin
         lane[TEXEL_W-1:16] = '0;
       end
-      merged[t] = o1_r.served[t] ? lane : asm_r[t];
+      merged[t] = o1_r.served[t] ? lane : asm_base[t];
     end
   end
 
@@ -220,7 +285,7 @@ module slr_tcache_out
     if (!i_rst_n) begin
       asm_r <= '0;
       asm_release_r <= 1'b0;
-    end else if (o1_valid_r) begin
+    end else if (o1_valid_r && !o1_stage_r) begin
       if (o1_r.last) begin
         asm_r <= '0;
         asm_release_r <= 1'b0;
@@ -231,16 +296,89 @@ module slr_tcache_out
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_asm_r <= '0;
+      stage_release_r <= 1'b0;
+    end else if (o1_valid_r && o1_stage_r) begin
+      if (o1_r.last) begin
+        stage_asm_r <= '0;
+        stage_release_r <= 1'b0;
+      end else begin
+        stage_asm_r <= merged;
+        stage_release_r <= stage_release_r || o1_release_r;
+      end
+    end
+  end
+
   always_comb begin
-    out_push = o1_valid_r && o1_r.last;
+    out_push = o1_valid_r && o1_r.last && !o1_stage_r;
     out_data.slot = o1_r.slot;
-    out_data.slot.released = o1_r.slot.released || ((o1_release_r || asm_release_r) && !o1_r.slot.fill && !o1_r.slot.bg);
+    out_data.slot.released = o1_r.slot.released || ((o1_release_r || asm_release) && !o1_r.slot.fill && !o1_r.slot.bg);
     out_data.info = o1_r.info;
     out_data.texel = merged;
     if (out_data.slot.fill || out_data.slot.released) begin
       out_data.texel = '0;
     end
   end
+
+  // keep staged slots until their group is whole
+  assign stage_write = o1_valid_r && o1_stage_r && o1_r.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_busy_r <= 1'b0;
+      stage_ctx_r  <= '0;
+      stage_done_r <= 1'b0;
+      stage_wptr_r <= '0;
+      drain_r      <= 1'b0;
+      drain_ptr_r  <= '0;
+      drain_read_r <= 1'b0;
+    end else begin
+      drain_read_r <= drain_re;
+      if (pop && to_stage) begin
+        stage_busy_r <= 1'b1;
+        stage_ctx_r  <= stage_pick;
+        if (head.last && head.slot.last) begin
+          stage_done_r <= 1'b1;
+        end
+      end
+      if (stage_write) begin
+        stage_wptr_r <= stage_wptr_r + 1'b1;
+      end
+      if (drain_start) begin
+        drain_r     <= 1'b1;
+        drain_ptr_r <= '0;
+      end
+      if (drain_re) begin
+        drain_ptr_r <= drain_ptr_r + 1'b1;
+        if ((drain_ptr_r + 1'b1) == stage_wptr_r) begin
+          drain_r      <= 1'b0;
+          stage_busy_r <= 1'b0;
+          stage_done_r <= 1'b0;
+          stage_wptr_r <= '0;
+        end
+      end
+    end
+  end
+
+  assign drain_re = drain_r && (int'(out_pending) < OUT_DEPTH);
+
+  slr_ram_1r1w #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH($bits(tex_out_t))
+  ) u_stage (
+      .i_clk  (i_clk),
+      .i_we   (stage_write),
+      .i_waddr(stage_wptr_r),
+      .i_wdata(out_data),
+      .i_re   (drain_re),
+      .i_raddr(drain_ptr_r),
+      .o_rdata(stage_rdata)
+  );
+
+  assign fifo_push = out_push || drain_read_r;
+  assign fifo_data = drain_read_r ? stage_rdata : out_data;
 
   // offer nothing in a cycle that samples reset
   assign o_out_valid = out_fifo_valid && i_rst_n;
@@ -251,9 +389,9 @@ module slr_tcache_out
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_push),
+      .i_valid(fifo_push),
       .o_ready(out_fifo_ready),
-      .i_data (out_data),
+      .i_data (fifo_data),
       .o_valid(out_fifo_valid),
       .i_ready(i_out_ready && i_rst_n),
       .o_data (o_out),
@@ -279,13 +417,20 @@ module slr_tcache_out
   a_head_lines_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_lost == '0);
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> out_fifo_ready);
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_push && drain_read_r));
+  a_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_write |-> ((stage_wptr_r != STAGE_W'(STAGE_DEPTH - 1)) || o1_r.slot.last));
+  a_stage_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && to_stage) |-> !stage_done_r);
   a_lock_same_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && locked_r) |-> (sel == lock_queue_r));
   a_group_starts_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && !locked_r && !head.slot.bg) |-> head.slot.first);
+    (pop && !locked_r && !(to_stage && stage_busy_r) && !head.slot.bg) |-> head.slot.first);
 `endif
 
 endmodule

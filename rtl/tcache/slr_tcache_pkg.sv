@@ -42,6 +42,9 @@ package slr_tcache_pkg;
   localparam int PIN_W = 11;
   localparam int GROUP_CNT_W = 10;
 
+  // Staging holds the largest group: four YUV layers in mesh mode.
+  localparam int STAGE_DEPTH = 32;
+
   // best-effort group epochs, for the output's start rule
   localparam int EPOCHS = 4;
   localparam int EPOCH_W = $clog2(EPOCHS);

@@ -34,6 +34,7 @@ module slr_tcache_tags
     output logic                  o_retry_pop,
     output logic    [NUM_CTX-1:0] o_retry_busy,
     output logic    [NUM_CTX-1:0] o_room_ok,
+    output logic    [NUM_CTX-1:0] o_way_blocked,
 
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
@@ -133,6 +134,7 @@ module slr_tcache_tags
   logic                                                               finish;
   logic                                                               park;
   logic        [ NUM_CTX-1:0]                                         room_ok_r;
+  logic        [ NUM_CTX-1:0]                                         way_blocked_r;
   logic signed [  ROOM_W-1:0]                                         room;
   logic        [  ROOM_W-1:0]                                         free_r;
   logic        [ NUM_CTX-1:0]                                         line_live;
@@ -400,6 +402,21 @@ module slr_tcache_tags
   end
 
   assign o_room_ok = room_ok_r;
+
+  // flag contexts whose last pass found every way of a set pinned
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_blocked_r <= '0;
+    end else if (valid_r && pass_r.slot.be) begin
+      if (finish) begin
+        way_blocked_r[ctx] <= 1'b0;
+      end else if (park && ((want & ~hit & ~victim_found) != '0)) begin
+        way_blocked_r[ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_way_blocked = way_blocked_r;
 
   // remember the line of each committed bank
   always_ff @(posedge i_clk) begin

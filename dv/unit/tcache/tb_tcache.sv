@@ -30,6 +30,7 @@ module tb_tcache;
     int              tag;
     int              ctx;
     longint          due;
+    int              id;
   } mem_req_t;
 
   // slot inside the unit, with what the testbench knew when it entered
@@ -593,6 +594,31 @@ module tb_tcache;
     return 0;
   endfunction
 
+  // Read IDs as the read master gives them: a real-time context takes the
+  // least loaded of its reserved ID and its share of the lendable ones, and
+  // responses on one ID return in order. A negative ID leaves reads free.
+  int     id_share;
+  bit     id_by_age;
+  longint id_last_issue[int];
+
+  function automatic int pick_id(int c);
+    int best = -1;
+    int best_load = 0;
+    if (id_share == 0) return -1;
+    for (int k = 0; k <= id_share; k++) begin
+      int id = (k == 0) ? c : NUM_CTX + ((c * id_share + k - 1) % NUM_CTX);
+      int load = 0;
+      foreach (mem_q[m]) if (mem_q[m].id == id) load++;
+      if (id_by_age) load = id_last_issue.exists(id) ? int'(id_last_issue[id] - cycle + 100000) : 0;
+      if (best < 0 || load < best_load) begin
+        best = id;
+        best_load = load;
+      end
+    end
+    id_last_issue[best] = cycle;
+    return best;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_req_ready <= 1'b0;
@@ -648,6 +674,7 @@ module tb_tcache;
         r.tag  = int'(rd_req.tag);
         r.ctx  = int'(rd_req.ctx);
         r.due  = cycle + longint'($urandom_range(lat_max, lat_min));
+        r.id   = pick_id(r.ctx);
         mem_q.push_back(r);
       end
 
@@ -658,9 +685,12 @@ module tb_tcache;
         int       due_idx[$];
         int       k;
         mem_req_t r;
+        bit       id_seen   [int];
         due_idx.delete();
         foreach (mem_q[k]) begin
-          if (mem_q[k].due <= cycle && !hold_rsp[mem_q[k].ctx]) due_idx.push_back(k);
+          bit first_of_id = !id_seen.exists(mem_q[k].id);
+          if (mem_q[k].id >= 0) id_seen[mem_q[k].id] = 1'b1;
+          if (mem_q[k].due <= cycle && !hold_rsp[mem_q[k].ctx] && first_of_id) due_idx.push_back(k);
         end
         if (due_idx.size() != 0) begin
           k = due_idx[$urandom_range(due_idx.size()-1)];
@@ -2612,6 +2642,277 @@ module tb_tcache;
     lat_max = 400;
   endtask
 
+  // ------------------------------------------------------------------
+  // rate counters: why the compare stage holds a display pass
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_EMPTY,
+    HOLD_QUEUE,
+    HOLD_WAY,
+    HOLD_MSHR,
+    HOLD_CAP,
+    HOLD_OTHER,
+    HOLD_KINDS
+  } hold_e;
+
+  bit     perf_on = 1'b0;
+  longint perf_cycles;
+  longint perf_hold     [HOLD_KINDS];
+  longint perf_ar_stall;
+  longint perf_out_stall;
+  longint perf_head_wait;
+  longint perf_mshr_sum;
+  int     perf_mshr_max;
+  longint perf_mshr_rt;
+  longint perf_mshr_be;
+  longint perf_fills;
+  int     perf_fill_lat  [$];
+  longint mshr_alloc_at  [TC_MSHRS];
+  int     perf_line_fills[longint unsigned];
+  longint perf_read_lat;
+  longint perf_reads;
+  longint read_sent_at   [int];
+
+  // classify each cycle of the compare stage
+  function automatic hold_e hold_reason();
+    bit way = 1'b0;
+    bit offer = 1'b0;
+    bit room = 1'b0;
+    int ahead = 0;
+    if (!u_dut.u_tags.valid_r) return HOLD_EMPTY;
+    if (u_dut.u_tags.finish || u_dut.u_tags.park) return HOLD_NONE;
+    if (!u_dut.u_tags.go) return HOLD_QUEUE;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (u_dut.u_tags.want[b] && !u_dut.u_tags.hit[b] && !u_dut.u_tags.victim_found[b]) way = 1'b1;
+      if (u_dut.u_tags.miss_ready[b] && !u_dut.u_tags.miss_go[b]) begin
+        if (ahead >= int'(u_dut.mshr_offers)) offer = 1'b1;
+        else room = 1'b1;
+      end
+      if (u_dut.u_tags.miss_ready[b]) ahead++;
+    end
+    if (way) return HOLD_WAY;
+    if (offer) return HOLD_MSHR;
+    if (room) return HOLD_CAP;
+    return HOLD_OTHER;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && perf_on) begin
+      int busy;
+      int busy_be;
+      busy = 0;
+      busy_be = 0;
+      perf_cycles++;
+      perf_hold[hold_reason()]++;
+      if (rd_req_valid && !rd_req_ready) perf_ar_stall++;
+      if (out_valid && !out_ready) perf_out_stall++;
+      if (!u_dut.pop[0] && !u_dut.pop[1] && (u_dut.head_valid[0] || u_dut.head_valid[1]))
+        perf_head_wait++;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        busy += int'(u_dut.mshr_count[c]);
+        if (ctx_cfg[c].be_class) busy_be += int'(u_dut.mshr_count[c]);
+      end
+      perf_mshr_sum += busy;
+      perf_mshr_rt += busy - busy_be;
+      perf_mshr_be += busy_be;
+      if (busy > perf_mshr_max) perf_mshr_max = busy;
+    end
+  end
+
+  // time each fill from its MSHR to its line valid
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < slr_tcache_pkg::MSHR_GROUPS; g++) begin
+        if (u_dut.u_mshr.taken[g]) mshr_alloc_at[u_dut.u_mshr.taken_mshr[g]] = cycle;
+      end
+      if (perf_on && u_dut.done_valid) begin
+        longint unsigned key;
+        key = {u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].eye,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].layer,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].tx,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].ty};
+        perf_fills++;
+        perf_fill_lat.push_back(int'(cycle - mshr_alloc_at[u_dut.u_mshr.rsp_mshr]));
+        if (perf_line_fills.exists(key)) perf_line_fills[key]++;
+        else perf_line_fills[key] = 1;
+      end
+      if (rd_req_valid && rd_req_ready) read_sent_at[256*int'(rd_req.ctx)+int'(rd_req.tag)] = cycle;
+      if (perf_on && rd_rsp_valid && rd_rsp_ready
+          && read_sent_at.exists(256 * int'(rd_rsp.ctx) + int'(rd_rsp.tag))) begin
+        perf_reads++;
+        perf_read_lat += cycle - read_sent_at[256*int'(rd_rsp.ctx)+int'(rd_rsp.tag)];
+      end
+    end
+  end
+
+  function automatic void perf_clear();
+    perf_cycles = 0;
+    foreach (perf_hold[k]) perf_hold[k] = 0;
+    perf_ar_stall = 0;
+    perf_out_stall = 0;
+    perf_head_wait = 0;
+    perf_mshr_sum = 0;
+    perf_mshr_max = 0;
+    perf_mshr_rt = 0;
+    perf_mshr_be = 0;
+    perf_fills = 0;
+    perf_fill_lat.delete();
+    perf_line_fills.delete();
+    perf_read_lat = 0;
+    perf_reads = 0;
+  endfunction
+
+  // print the counters and return the mean fill latency
+  function automatic real perf_report(string what);
+    real mean = 0.0;
+    int  p99 = 0;
+    perf_fill_lat.sort();
+    foreach (perf_fill_lat[k]) mean += real'(perf_fill_lat[k]);
+    if (perf_fill_lat.size() != 0) begin
+      mean = mean / real'(perf_fill_lat.size());
+      p99 = perf_fill_lat[(perf_fill_lat.size() * 99) / 100];
+    end
+    $display("[%0d] %s: %0d cycles, compare stage passes %0d, empty %0d, queue %0d, way %0d",
+             cycle, what, perf_cycles, perf_hold[HOLD_NONE], perf_hold[HOLD_EMPTY],
+             perf_hold[HOLD_QUEUE], perf_hold[HOLD_WAY]);
+    $display("[%0d] %s: held on MSHR %0d, cap %0d, other %0d, AR stall %0d, output stall %0d",
+             cycle, what, perf_hold[HOLD_MSHR], perf_hold[HOLD_CAP], perf_hold[HOLD_OTHER],
+             perf_ar_stall, perf_out_stall);
+    $display("[%0d] %s: fills in flight mean %.1f max %0d (display %.1f, best effort %.1f)",
+             cycle, what, real'(perf_mshr_sum) / real'(perf_cycles), perf_mshr_max,
+             real'(perf_mshr_rt) / real'(perf_cycles), real'(perf_mshr_be) / real'(perf_cycles));
+    $display("[%0d] %s: %0d fills, %.3f per clock, effective fill latency mean %.0f p99 %0d",
+             cycle, what, perf_fills, real'(perf_fills) / real'(perf_cycles), mean, p99);
+    $display("[%0d] %s: display queue heads waiting on lines %0d cycles", cycle, what,
+             perf_head_wait);
+    $display("[%0d] %s: %0d distinct lines filled, %.2f fills per line, read latency mean %.0f",
+             cycle, what, perf_line_fills.size(),
+             real'(perf_fills) / real'(perf_line_fills.size()),
+             real'(perf_read_lat) / real'(perf_reads));
+    return mean;
+  endfunction
+
+  // bind a layer without writing its texels, which read as zero
+  task automatic bind_blank(int eye, int layer, int c, longint unsigned base, int pitch, int w,
+                            int h, int surface);
+    bind_t  b = '0;
+    plane_t p;
+    b.enable = 1'b1;
+    b.fmt = FMT_RGB10A2;
+    b.base = ADDR_W'(base);
+    b.pitch = PITCH_W'(pitch);
+    b.width = LSIZE_W'(w);
+    b.height = LSIZE_W'(h);
+    b.surface = 8'(surface);
+    bind_cfg[eye][0][layer] = b;
+    bind_cfg[eye][1][layer] = b;
+    p.base = base;
+    p.pitch = pitch;
+    p.width = w;
+    p.height = h;
+    p.bytes = 4;
+    p.ctx = c;
+    planes.push_back(p);
+  endtask
+
+  // Display rows that the quad layer crosses: both eyes, an RGB10A2 eye
+  // buffer at 1.14 texels per pixel each way and a quad over the middle half
+  // of the row, both turned 10 degrees, on in-order IDs at 150 to 400 cycles.
+  localparam int RATE_WIDTH = 2160;
+  localparam int RATE_ROW_PAIRS = 10;
+  localparam real PANEL_PIX_PER_CLK = 2.59;
+
+  int run_index = 0;
+  int rate_base = 0;
+
+  task automatic rate_run(int share, bit by_age, string what, output real slot_rate,
+                          output real fill_lat, output real fills_per_clk);
+    int     groups = RATE_WIDTH / GROUP_WIDTH;
+    longint start;
+    int     first_out;
+    int     slots = 0;
+    id_share = share;
+    id_by_age = by_age;
+    lat_min = 150;
+    lat_max = 400;
+    in_rate = 100;
+    out_rate = 100;
+    req_rate = 100;
+    rsp_rate = 100;
+    for (int rp = 0; rp < RATE_ROW_PAIRS; rp++) begin
+      for (int eye = 0; eye < NUM_EYES; eye++) begin
+        for (int g = 0; g < groups; g++) begin
+          int     x = GROUP_WIDTH * g;
+          int     y = 600 + 2 * rp + 64 * run_index;
+          longint px = 2 * x + 1;
+          longint py = 2 * y + 1;
+          bit     quad = (x >= RATE_WIDTH / 4) && (x < 3 * RATE_WIDTH / 4);
+          // base: 1.14 texels per pixel, turned 10 degrees about the panel centre
+          longint bu = 200 * 256 + (px * 287 - (py - 2160) * 51) / 2;
+          longint bv = 500 * 256 + ((px - 2160) * 51 + py * 287) / 2;
+          longint qu = 80 * 256 + ((px - RATE_WIDTH / 2) * 252 - (py - 1300) * 44) / 2;
+          longint qv = 300 * 256 + ((px - RATE_WIDTH / 2) * 44 + (py - 1300) * 252) / 2;
+          stim.push_back(make_group(eye, 1'b0, 1, 0, 0, x, y, 1'b1, !quad, bu, bv, 287, 51, -51,
+                                    287, '1));
+          if (quad) begin
+            stim.push_back(make_group(eye, 1'b0, 2, 1, 0, x, y, 1'b0, 1'b1, qu, qv, 252, 44, -44,
+                                      252, '1));
+            stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
+          end
+          slots += quad ? 2 : 1;
+        end
+      end
+    end
+    run_index++;
+    while (slots_out == 0 || out_stream[0] + out_stream[1] < rate_base + slots / 20) @(posedge clk);
+    perf_clear();
+    perf_on = 1'b1;
+    start = cycle;
+    first_out = out_stream[0] + out_stream[1];
+    while (out_stream[0] + out_stream[1] < rate_base + slots - slots / 20) @(posedge clk);
+    perf_on = 1'b0;
+    slot_rate = real'(out_stream[0] + out_stream[1] - first_out) / real'(cycle - start);
+    fills_per_clk = real'(perf_fills) / real'(perf_cycles);
+    $display("[%0d] %s: %.3f display slots per clock", cycle, what, slot_rate);
+    fill_lat = perf_report(what);
+    drain(what);
+    rate_base = out_stream[0] + out_stream[1];
+  endtask
+
+  task automatic test_rate();
+    real rate_count;
+    real rate_age;
+    real rate_one;
+    real lat;
+    real fills;
+    real need_slots;
+    open_ctx(1, 1'b0, 8'hff, 128);
+    open_ctx(2, 1'b0, 8'hff, 128);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bind_blank(e, 0, 1, 40'hF0_0000_0000 + 40'h1000_0000 * e, 9920, 2464, 2464, 8'h80 + e);
+      bind_blank(e, 1, 2, 40'hF8_0000_0000 + 40'h1000_0000 * e, 4416, 1104, 1104, 8'h90 + e);
+    end
+
+    // Half the groups of a row carry the quad, so a group costs 1.5 slots.
+    need_slots = PANEL_PIX_PER_CLK / real'(GROUP_PIX) * 1.5;
+    $display("[%0d] rate: the display needs %.3f slots per clock in these rows", cycle,
+             need_slots);
+
+    rate_run(4, 1'b0, "two contexts, least loaded ID", rate_count, lat, fills);
+    $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
+             fills, lat, fills * lat);
+    rate_run(4, 1'b1, "two contexts, ID idle longest", rate_age, lat, fills);
+    $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
+             fills, lat, fills * lat);
+    rate_run(8, 1'b0, "one context's IDs, least loaded", rate_one, lat, fills);
+    if (rate_count < need_slots) begin
+      fail($sformatf("display rate %.3f slots per clock, below the %.3f the rows need",
+                     rate_count, need_slots));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tcache_basic";
     debug = $test$plusargs("debug");
@@ -2631,6 +2932,8 @@ module tb_tcache;
     toggle_rd_ok = 0;
     reset_cycles = 0;
     foreach (hold_rsp[c]) hold_rsp[c] = 1'b0;
+    id_share = 0;
+    id_by_age = 1'b0;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
@@ -2674,6 +2977,7 @@ module tb_tcache;
       "tcache_group": test_group();
       "tcache_group8": test_group8();
       "tcache_begroup": test_begroup();
+      "tcache_rate": test_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
