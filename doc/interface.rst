@@ -766,6 +766,55 @@ compare stage, and every pass that was in a retry buffer at the request,
 or parked there later with the key, has left it. Only then may the key
 be reused. One sweep runs at a time.
 
+Fills in flight
+~~~~~~~~~~~~~~~
+
+The rows that the quad layer crosses set the number of MSHRs the display
+needs. In those rows both eyes scan 2.59 pixels per clock. With an RGB10A2
+eye buffer at 1.14 texels per pixel in each direction and a quad layer over
+the middle half of each row, both turned 10 degrees, a group costs 1.5
+slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
+runs these rows with read latencies uniform in 150 to 400 cycles, reads on
+in-order IDs as the read master assigns them, and every MSHR free for the
+display. It measures the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Least loaded ID
+     - ID idle longest
+   * - display slots per clock
+     - 0.308
+     - 0.297
+   * - compare-stage cycles waiting for an MSHR
+     - 68%
+     - 69%
+   * - fills per clock
+     - 0.388
+     - 0.390
+   * - fills per line filled
+     - 1.38
+     - 1.42
+   * - read latency, mean (cycles)
+     - 278
+     - 277
+   * - fill latency from MSHR to valid line, mean and 99th percentile
+     - 328, 416
+     - 326, 413
+   * - MSHRs busy, mean (all display)
+     - 127.3
+     - 127.4
+
+A fill is two reads, so it takes the later of two latencies, about 50
+cycles above the mean read. The ID choice changes neither latency. At the
+display's rate the rows need 0.41 fills per clock, so about 134 fills in
+flight at 328 cycles, more than the 128 MSHRs. Each line is filled 1.4
+times on average, so lines are often replaced before the eye's next row
+pair uses them again. Filled once each, the rows would need about 97 fills
+in flight. Best-effort misses get the MSHRs that these rows leave, and a
+best-effort pass takes its misses over several passes.
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 

@@ -28,7 +28,7 @@ module slr_tcache_foot
   localparam logic signed [SU_W-1:0] HALF_TEXEL = SU_W'(1 << (UV_FRAC - 1));
   localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
   localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
-  localparam int STEP_GROUP_LOW = NUM_PIX;
+  localparam int MID_QUAD_PIX = NUM_PIX;
 
   logic                    in_valid_r;
   pdiv_out_t               in_r;
@@ -163,8 +163,8 @@ module slr_tcache_foot
     logic signed [SU_W-1:0] dv;
 
     if (in_r.slot.group) begin
-      du = SU_W'(in_r.uv[STEP_GROUP_LOW+2].u) - SU_W'(in_r.uv[STEP_GROUP_LOW].u);
-      dv = SU_W'(in_r.uv[STEP_GROUP_LOW+2].v) - SU_W'(in_r.uv[STEP_GROUP_LOW].v);
+      du = SU_W'(in_r.uv[MID_QUAD_PIX+2].u) - SU_W'(in_r.uv[MID_QUAD_PIX].u);
+      dv = SU_W'(in_r.uv[MID_QUAD_PIX+2].v) - SU_W'(in_r.uv[MID_QUAD_PIX].v);
     end else begin
       du = SU_W'(in_r.uv[7].u) - SU_W'(in_r.uv[1].u);
       dv = SU_W'(in_r.uv[7].v) - SU_W'(in_r.uv[1].v);

@@ -9,18 +9,18 @@ module slr_tcache_group
     input logic [NUM_CTX-1:0] i_ctx_halted,
 
     // group ends entering and leaving the best-effort queues
-    input logic               i_push_end,
-    input logic [  CTX_W-1:0] i_push_ctx,
-    input logic               i_pop_end,
-    input logic [  CTX_W-1:0] i_pop_ctx,
+    input logic             i_push_end,
+    input logic [CTX_W-1:0] i_push_ctx,
+    input logic             i_pop_end,
+    input logic [CTX_W-1:0] i_pop_ctx,
 
     // pending lines pinned and filled
-    input  logic [ MARK_CNT_W-1:0]          i_mark_count,
-    input  logic [      CTX_W-1:0]          i_mark_ctx,
-    input  logic                            i_unmark,
-    input  logic [      CTX_W-1:0]          i_unmark_ctx,
-    input  logic [    EPOCH_W-1:0]          i_unmark_epoch,
-    output logic [NUM_CTX-1:0][EPOCH_W-1:0] o_epoch,
+    input  logic [MARK_CNT_W-1:0]              i_mark_count,
+    input  logic [     CTX_W-1:0]              i_mark_ctx,
+    input  logic                               i_unmark,
+    input  logic [     CTX_W-1:0]              i_unmark_ctx,
+    input  logic [   EPOCH_W-1:0]              i_unmark_epoch,
+    output logic [   NUM_CTX-1:0][EPOCH_W-1:0] o_epoch,
 
     output logic [NUM_CTX-1:0] o_ready
 );
@@ -29,7 +29,7 @@ module slr_tcache_group
 
   logic [NUM_CTX-1:0][EPOCH_W-1:0]                  head_r;
   logic [NUM_CTX-1:0][EPOCH_W-1:0]                  cur_r;
-  logic [NUM_CTX-1:0][ EPOCHS-1:0][ PEND_W-1:0]     pend_r;
+  logic [NUM_CTX-1:0][ EPOCHS-1:0][     PEND_W-1:0] pend_r;
   logic [NUM_CTX-1:0][ EPOCHS-1:0][GROUP_CNT_W-1:0] groups_r;
   logic [NUM_CTX-1:0][EPOCH_W-1:0]                  head;
 
@@ -42,8 +42,7 @@ module slr_tcache_group
       if ((groups_r[c][head_r[c]] == '0) && (head_r[c] != cur_r[c])) begin
         head[c] = head_r[c] + 1'b1;
       end
-      o_ready[c] = (groups_r[c][head[c]] != '0)
-          && ((pend_r[c][head[c]] == '0) || i_ctx_halted[c]);
+      o_ready[c] = (groups_r[c][head[c]] != '0) && ((pend_r[c][head[c]] == '0) || i_ctx_halted[c]);
     end
   end
 
@@ -61,7 +60,7 @@ module slr_tcache_group
         logic pop_here;
 
         push_here = i_push_end && (i_push_ctx == c[CTX_W-1:0]);
-        pop_here = i_pop_end && (i_pop_ctx == c[CTX_W-1:0]);
+        pop_here  = i_pop_end && (i_pop_ctx == c[CTX_W-1:0]);
         head_r[c] <= head[c];
         for (int e = 0; e < EPOCHS; e++) begin
           groups_r[c][e] <= groups_r[c][e]

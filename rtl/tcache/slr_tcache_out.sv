@@ -122,12 +122,13 @@ module slr_tcache_out
     logic [     CTX_W-1:0] be_next;
     logic                  be_found;
 
-    // A best-effort group that cannot start yet holds only its own ways.
+    // Leave out best-effort groups that cannot start yet, so that a display
+    // group never waits on a best-effort fill or retry.
     any_quad = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q < NUM_EYES) begin
         any_quad = any_quad || (quads_r[q] != '0);
-      end else begin
+      end else if (!(stage_busy_r && (stage_ctx_r == CTX_W'(q - NUM_EYES)))) begin
         any_quad = any_quad || i_be_ready[q-NUM_EYES];
       end
     end

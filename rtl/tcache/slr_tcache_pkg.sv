@@ -41,6 +41,7 @@ package slr_tcache_pkg;
   localparam int GAP_W = $clog2(RETRY_GAP);
   localparam int PIN_W = 11;
   localparam int GROUP_CNT_W = 10;
+  localparam int SLOT_CNT_W = 11;
 
   // Staging holds the largest group: four YUV layers in mesh mode.
   localparam int STAGE_DEPTH = 32;
@@ -49,7 +50,6 @@ package slr_tcache_pkg;
   localparam int EPOCHS = 4;
   localparam int EPOCH_W = $clog2(EPOCHS);
   localparam int MARK_CNT_W = $clog2(TC_BANKS + 1);
-  localparam int SLOT_CNT_W = 11;
 
   typedef enum logic [1:0] {
     LINE_INVALID = 2'd0,

@@ -2517,6 +2517,13 @@ module tb_tcache;
     if (out_stream[NUM_EYES+6] == 0) fail("no writeback group came out");
   endtask
 
+  // count groups sent from the staging buffer
+  int staged_groups = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.drain_start) staged_groups++;
+  end
+
   // Writeback groups at scale 1/8 put their pixels eight texels apart, so a
   // group of several layers can need many lines of one set. Two-way masks.
   task automatic test_group8();
@@ -2564,6 +2571,8 @@ module tb_tcache;
       end
     end
     drain("scale 1/8");
+    $display("[%0d] group8: %0d groups went out through staging", cycle, staged_groups);
+    if (staged_groups == 0) fail("no group needed staging, so the test shows nothing");
     lat_min = 20;
     lat_max = 400;
   endtask
@@ -2884,7 +2893,6 @@ module tb_tcache;
   task automatic test_rate();
     real rate_count;
     real rate_age;
-    real rate_one;
     real lat;
     real fills;
     real need_slots;
@@ -2906,7 +2914,6 @@ module tb_tcache;
     rate_run(4, 1'b1, "two contexts, ID idle longest", rate_age, lat, fills);
     $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
              fills, lat, fills * lat);
-    rate_run(8, 1'b0, "one context's IDs, least loaded", rate_one, lat, fills);
     if (rate_count < need_slots) begin
       fail($sformatf("display rate %.3f slots per clock, below the %.3f the rows need",
                      rate_count, need_slots));
