@@ -625,7 +625,7 @@ the lead floor does not release.
 
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's lead falls below
-two lines, quads of that eye that wait on reads of a context over its
+two lines, slots of that eye that wait on reads of a context over its
 limits are completed with that context's fill colour.
 
 Texel cache
