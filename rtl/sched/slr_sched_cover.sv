@@ -1,4 +1,4 @@
-// Quad coverage stage
+// Group coverage stage
 
 module slr_sched_cover
   import slr_pkg::*;
@@ -8,7 +8,8 @@ module slr_sched_cover
     input  logic                                           i_rst_n,
     input  logic                                           i_adv,
     input  logic                                           i_valid,
-    input  quad_t                                          i_quad,
+    input  group_t                                         i_group,
+    input  sample_t                                        i_sample,
     // shared pose and binding structs, of which only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pose_set_t                                      i_pose,
@@ -24,67 +25,89 @@ module slr_sched_cover
     output logic      [       NUM_CTX-1:0][SLOT_CNT_W-1:0] o_ctx_inc
 );
 
-  logic   [    NUM_LAYERS-1:0][   NUM_PIX-1:0] mask;
-  logic   [    NUM_LAYERS-1:0][     CTX_W-1:0] owner;
-  logic   [    NUM_LAYERS-1:0]                 fill;
-  logic   [SLOTS_PER_QUAD-1:0]                 slots;
-  logic   [    SLOT_CNT_W-1:0]                 count;
-  logic   [       NUM_CTX-1:0][SLOT_CNT_W-1:0] ctx_inc;
-  logic                                        job_secure;
-  cover_t                                      cover_nxt;
-  logic                                        valid_r;
-  cover_t                                      cover_r;
-  logic   [       NUM_CTX-1:0][SLOT_CNT_W-1:0] ctx_inc_r;
-  logic   [    SLOT_CNT_W-1:0]                 count_r;
+  logic   [NUM_LAYERS-1:0][      GROUP_PIX-1:0] mask;
+  logic   [NUM_LAYERS-1:0][          CTX_W-1:0] owner;
+  logic   [NUM_LAYERS-1:0]                      fill;
+  logic   [NUM_LAYERS-1:0]                      mesh;
+  logic   [NUM_LAYERS-1:0][SLOTS_PER_LAYER-1:0] slots;
+  logic   [    SLOT_CNT_W-1:0]                  count;
+  logic   [       NUM_CTX-1:0][ SLOT_CNT_W-1:0] ctx_inc;
+  logic                                         job_secure;
+  cover_t                                       cover_nxt;
+  logic                                         valid_r;
+  cover_t                                       cover_r;
+  logic   [       NUM_CTX-1:0][ SLOT_CNT_W-1:0] ctx_inc_r;
+  logic   [    SLOT_CNT_W-1:0]                  count_r;
 
-  assign job_secure = i_ctx_cfg[i_quad.ctx].secure;
+  assign job_secure = i_ctx_cfg[i_group.ctx].secure;
 
-  // test each layer rectangle at the four sample pixels
+  // test each layer rectangle at the group's sample columns and rows
   always_comb begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      logic   [COORD_W-1:0] x0;
-      logic   [COORD_W-1:0] x1;
-      logic   [COORD_W-1:0] y0;
-      logic   [COORD_W-1:0] y1;
-      logic                 enable;
-      logic                 protect;
-      logic                 yuv;
-      owner_t               slot_owner;
-      logic                 col0_in;
-      logic                 col1_in;
-      logic                 row0_in;
-      logic                 row1_in;
-      logic                 shown;
+      logic   [      COORD_W-1:0] x0;
+      logic   [      COORD_W-1:0] x1;
+      logic   [      COORD_W-1:0] y0;
+      logic   [      COORD_W-1:0] y1;
+      logic                       enable;
+      logic                       protect;
+      logic                       yuv;
+      owner_t                     slot_owner;
+      logic   [  GROUP_WIDTH-1:0] col_in;
+      logic   [            1:0]   row_in;
+      logic   [  GROUP_QUADS-1:0] quad_in;
+      logic                       shown;
 
-      x0 = i_pose[i_quad.eye][i_quad.pose_bank][l].x0;
-      x1 = i_pose[i_quad.eye][i_quad.pose_bank][l].x1;
-      y0 = i_pose[i_quad.eye][i_quad.pose_bank][l].y0;
-      y1 = i_pose[i_quad.eye][i_quad.pose_bank][l].y1;
-      enable = i_bind[i_quad.eye][i_quad.bind_bank][l].enable;
-      protect = i_bind[i_quad.eye][i_quad.bind_bank][l].protect;
-      yuv = (i_bind[i_quad.eye][i_quad.bind_bank][l].fmt == FMT_YUV420);
-      slot_owner = i_slot_owner[NUM_LAYERS*int'(i_quad.eye)+l];
-      col0_in = (i_quad.col0 >= x0) && (i_quad.col0 < x1);
-      col1_in = (i_quad.col1 >= x0) && (i_quad.col1 < x1);
-      row0_in = (i_quad.row0 >= y0) && (i_quad.row0 < y1);
-      row1_in = (i_quad.row1 >= y0) && (i_quad.row1 < y1);
+      x0 = i_pose[i_group.eye][i_group.pose_bank][l].x0;
+      x1 = i_pose[i_group.eye][i_group.pose_bank][l].x1;
+      y0 = i_pose[i_group.eye][i_group.pose_bank][l].y0;
+      y1 = i_pose[i_group.eye][i_group.pose_bank][l].y1;
+      enable = i_bind[i_group.eye][i_group.bind_bank][l].enable;
+      protect = i_bind[i_group.eye][i_group.bind_bank][l].protect;
+      yuv = (i_bind[i_group.eye][i_group.bind_bank][l].fmt == FMT_YUV420);
+      mesh[l] = i_bind[i_group.eye][i_group.bind_bank][l].mesh_mode;
+      slot_owner = i_slot_owner[NUM_LAYERS*int'(i_group.eye)+l];
       shown = slot_owner.valid && enable;
+      for (int j = 0; j < GROUP_WIDTH; j++) begin
+        col_in[j] = (i_sample.col[j] >= x0) && (i_sample.col[j] < x1);
+      end
+      for (int r = 0; r < 2; r++) begin
+        row_in[r] = (i_sample.row[r] >= y0) && (i_sample.row[r] < y1);
+      end
 
-      mask[l] = {col1_in && row1_in, col0_in && row1_in, col1_in && row0_in, col0_in && row0_in}
-                & i_quad.pix_mask & {NUM_PIX{shown}};
+      // pixel 4q + p of the group sits at column 2q + p % 2 and row p / 2
+      for (int q = 0; q < GROUP_QUADS; q++) begin
+        for (int p = 0; p < NUM_PIX; p++) begin
+          mask[l][NUM_PIX*q+p] = col_in[2*q+p%2] && row_in[p/2] && i_group.pix_mask[NUM_PIX*q+p]
+                                 && shown;
+        end
+        quad_in[q] = (mask[l][NUM_PIX*q+:NUM_PIX] != '0);
+      end
+
       owner[l] = slot_owner.ctx;
       fill[l] = i_ctx_halted[slot_owner.ctx] || i_ctx_drain[slot_owner.ctx]
-                || (i_quad.be && protect && !job_secure);
-      slots[2*l] = (mask[l] != '0);
-      slots[2*l+1] = (mask[l] != '0) && yuv;
+                || (i_group.be && protect && !job_secure);
+
+      // a mesh layer takes a slot per covered quad, a homography layer one per group
+      slots[l] = '0;
+      if (mesh[l]) begin
+        for (int q = 0; q < GROUP_QUADS; q++) begin
+          slots[l][2*q]   = quad_in[q];
+          slots[l][2*q+1] = quad_in[q] && yuv;
+        end
+      end else begin
+        slots[l][0] = (quad_in != '0);
+        slots[l][1] = (quad_in != '0) && yuv;
+      end
     end
   end
 
   // count slots, overall and per owning context
   always_comb begin
     count = '0;
-    for (int k = 0; k < SLOTS_PER_QUAD; k++) begin
-      count = count + SLOT_CNT_W'(slots[k]);
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      for (int k = 0; k < SLOTS_PER_LAYER; k++) begin
+        count = count + SLOT_CNT_W'(slots[l][k]);
+      end
     end
     if (slots == '0) begin
       count = SLOT_CNT_W'(1);
@@ -92,12 +115,14 @@ module slr_sched_cover
 
     ctx_inc = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_quad.be) begin
-        ctx_inc[c] = (int'(i_quad.ctx) == c) ? count : '0;
+      if (i_group.be) begin
+        ctx_inc[c] = (int'(i_group.ctx) == c) ? count : '0;
       end else begin
-        for (int k = 0; k < SLOTS_PER_QUAD; k++) begin
-          if (slots[k] && !fill[k/2] && (int'(owner[k/2]) == c)) begin
-            ctx_inc[c] = ctx_inc[c] + 1'b1;
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          for (int k = 0; k < SLOTS_PER_LAYER; k++) begin
+            if (slots[l][k] && !fill[l] && (int'(owner[l]) == c)) begin
+              ctx_inc[c] = ctx_inc[c] + 1'b1;
+            end
           end
         end
       end
@@ -105,10 +130,11 @@ module slr_sched_cover
   end
 
   always_comb begin
-    cover_nxt.quad  = i_quad;
+    cover_nxt.group = i_group;
     cover_nxt.mask  = mask;
     cover_nxt.owner = owner;
     cover_nxt.fill  = fill;
+    cover_nxt.mesh  = mesh;
     cover_nxt.slots = slots;
   end
 
@@ -140,7 +166,10 @@ module slr_sched_cover
 `ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> (count_r != '0) && (int'(count_r) <= SLOTS_PER_QUAD));
+    valid_r |-> (count_r != '0) && (int'(count_r) <= SLOTS_PER_GROUP));
+  a_live_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r |-> (cover_r.group.live_quads != '0));
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Quad queue and slot issue
+// Group queue and slot issue
 
 module slr_sched_issue
   import slr_pkg::*;
@@ -14,29 +14,30 @@ module slr_sched_issue
     output slot_t  o_slot
 );
 
-  localparam int CNT_W = $clog2(QUAD_FIFO_DEPTH + 1);
-  localparam int INDEX_W = $clog2(SLOTS_PER_QUAD);
+  localparam int CNT_W = $clog2(GROUP_FIFO_DEPTH + 1);
 
-  logic                        head_valid;
-  cover_t                      head;
-  logic                        pop;
-  logic   [         CNT_W-1:0] queued;
-  logic                        started_r;
-  logic   [SLOTS_PER_QUAD-1:0] rest_r;
-  logic   [SLOTS_PER_QUAD-1:0] rest;
-  logic   [SLOTS_PER_QUAD-1:0] pick;
-  logic   [SLOTS_PER_QUAD-1:0] rest_after;
-  logic   [       INDEX_W-1:0] index;
-  logic   [               1:0] layer;
-  logic                        background;
-  logic                        last;
-  logic                        load;
-  slot_t                       slot_nxt;
-  logic                        out_valid_r;
-  slot_t                       out_slot_r;
+  logic                                  head_valid;
+  cover_t                                head;
+  logic                                  pop;
+  logic   [                   CNT_W-1:0] queued;
+  logic                                  started_r;
+  logic   [         SLOTS_PER_GROUP-1:0] rest_r;
+  logic   [         SLOTS_PER_GROUP-1:0] rest;
+  logic   [         SLOTS_PER_GROUP-1:0] pick;
+  logic   [         SLOTS_PER_GROUP-1:0] rest_after;
+  logic   [                         1:0] layer;
+  logic   [                         1:0] quad;
+  logic                                  plane;
+  logic                                  mesh;
+  logic                                  background;
+  logic                                  last;
+  logic                                  load;
+  slot_t                                 slot_nxt;
+  logic                                  out_valid_r;
+  slot_t                                 out_slot_r;
 
   slr_fifo #(
-      .DEPTH(QUAD_FIFO_DEPTH),
+      .DEPTH(GROUP_FIFO_DEPTH),
       .WIDTH($bits(cover_t))
   ) u_queue (
       .i_clk  (i_clk),
@@ -50,7 +51,7 @@ module slr_sched_issue
       .o_count(queued)
   );
 
-  // pick the lowest remaining layer plane of the head quad
+  // pick the lowest remaining slot of the head group: layer, then quad, then plane
   assign rest = started_r ? rest_r : head.slots;
   assign pick = rest & (~rest + 1'b1);
   assign rest_after = rest & ~pick;
@@ -58,42 +59,55 @@ module slr_sched_issue
   assign last = background || (rest_after == '0);
 
   always_comb begin
-    index = '0;
-    for (int k = SLOTS_PER_QUAD - 1; k >= 0; k--) begin
+    layer = '0;
+    quad  = '0;
+    plane = 1'b0;
+    for (int k = 0; k < SLOTS_PER_GROUP; k++) begin
       if (pick[k]) begin
-        index = INDEX_W'($unsigned(k));
+        layer = 2'(k / SLOTS_PER_LAYER);
+        quad  = 2'((k % SLOTS_PER_LAYER) / 2);
+        plane = 1'(k % 2);
       end
     end
   end
 
-  assign layer = index[INDEX_W-1:1];
+  assign mesh = !background && head.mesh[layer];
 
   // build the slot
   always_comb begin
-    slot_nxt.be = head.quad.be;
-    slot_nxt.eye = head.quad.eye;
-    slot_nxt.x = head.quad.x;
-    slot_nxt.y = head.quad.y;
-    slot_nxt.layer = background ? 2'd0 : layer;
-    slot_nxt.plane = background ? 1'b0 : index[0];
+    slot_nxt.be = head.group.be;
+    slot_nxt.eye = head.group.eye;
+    slot_nxt.x = head.group.x;
+    slot_nxt.y = head.group.y;
+    slot_nxt.layer = layer;
+    slot_nxt.plane = plane;
+    slot_nxt.group = !mesh;
+    slot_nxt.quad = mesh ? quad : 2'd0;
+    slot_nxt.live_quads = head.group.live_quads;
     slot_nxt.bg = background;
     slot_nxt.fill = background ? 1'b0 : head.fill[layer];
     slot_nxt.released = 1'b0;
-    slot_nxt.mask = background ? head.quad.pix_mask : head.mask[layer];
-    if (head.quad.be) begin
-      slot_nxt.ctx = head.quad.ctx;
+    if (background) begin
+      slot_nxt.mask = head.group.pix_mask;
+    end else if (mesh) begin
+      slot_nxt.mask = head.mask[layer] & (GROUP_PIX'({NUM_PIX{1'b1}}) << (NUM_PIX * int'(quad)));
+    end else begin
+      slot_nxt.mask = head.mask[layer];
+    end
+    if (head.group.be) begin
+      slot_nxt.ctx = head.group.ctx;
     end else begin
       slot_nxt.ctx = background ? '0 : head.owner[layer];
     end
-    slot_nxt.scale = head.quad.scale;
-    slot_nxt.tag = head.quad.tag;
+    slot_nxt.scale = head.group.scale;
+    slot_nxt.tag = head.group.tag;
     slot_nxt.first = !started_r;
     slot_nxt.last = last;
-    slot_nxt.pose_bank = head.quad.pose_bank;
-    slot_nxt.bind_bank = head.quad.bind_bank;
-    slot_nxt.sof = head.quad.sof;
-    slot_nxt.eol = head.quad.eol;
-    slot_nxt.eof = head.quad.eof;
+    slot_nxt.pose_bank = head.group.pose_bank;
+    slot_nxt.bind_bank = head.group.bind_bank;
+    slot_nxt.sof = head.group.sof;
+    slot_nxt.eol = head.group.eol;
+    slot_nxt.eof = head.group.eof;
   end
 
   // i_slot_ready only enables the output register
@@ -124,9 +138,9 @@ module slr_sched_issue
   assign o_slot = out_slot_r;
 
 `ifndef SYNTHESIS
-  a_one_plane_per_slot :
+  a_one_slot_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
-  a_pop_ends_quad :
+  a_pop_ends_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> slot_nxt.last);
   a_slot_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -137,7 +151,7 @@ module slr_sched_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     started_r |-> head_valid && (rest_r != '0));
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= QUAD_FIFO_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queued) <= GROUP_FIFO_DEPTH);
 `endif
 
 endmodule

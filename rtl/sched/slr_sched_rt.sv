@@ -1,0 +1,306 @@
+// Real-time issue, lead and pacing
+
+module slr_sched_rt
+  import slr_pkg::*;
+  import slr_sched_pkg::*;
+#(
+    parameter int SLICE_START_QUADS = 96,
+    parameter int RT_BACKLOG_QUADS  = 1536
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // shared configuration and slot structs, of which only some fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  glb_cfg_t                                    i_glb,
+    input  slot_t                                       i_retire,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        i_retire_valid,
+    input  logic     [NUM_EYES-1:0]                     i_pose_bank,
+    input  logic     [NUM_EYES-1:0]                     i_pose_pending,
+    input  logic     [NUM_EYES-1:0]                     i_pose_busy,
+    output logic     [NUM_EYES-1:0]                     o_pose_flip,
+    input  logic     [NUM_EYES-1:0]                     i_bind_bank,
+    input  logic     [NUM_EYES-1:0]                     i_bind_pending,
+    input  logic     [NUM_EYES-1:0]                     i_bind_busy,
+    output logic     [NUM_EYES-1:0]                     o_bind_flip,
+    input  logic     [NUM_EYES-1:0][            15:0]   i_lines_consumed,
+    output logic     [NUM_EYES-1:0]                     o_lead_low,
+    output logic                                        o_pf_valid,
+    input  logic                                        i_pf_ready,
+    output pf_req_t                                     o_pf,
+    input  logic     [NUM_EYES-1:0]                     i_pf_done,
+    input  logic                                        i_decide,
+    input  logic                                        i_gen,
+    input  logic                                        i_gen_eye,
+    input  logic     [LIVE_CNT_W-1:0]                   i_gen_quads,
+    output logic     [NUM_EYES-1:0]                     o_rt_ok,
+    output logic                                        o_rt_pick,
+    output logic                                        o_rt_eye,
+    output logic     [NUM_EYES-1:0]                     o_late,
+    output logic     [NUM_EYES-1:0][    LEAD_W-1:0]     o_produced,
+    output logic     [NUM_EYES-1:0][   COORD_W-1:0]     o_row_y,
+    output logic     [NUM_EYES-1:0][SET_BANK_W-1:0]     o_pair_pose_bank,
+    output logic     [NUM_EYES-1:0][SET_BANK_W-1:0]     o_pair_bind_bank
+);
+
+  localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
+  localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
+  localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
+  localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(2);
+  localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
+  localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
+  localparam logic [BACKLOG_W-1:0] SLICE_START_LIMIT = BACKLOG_W'(SLICE_START_QUADS);
+  localparam logic [BACKLOG_W:0] BACKLOG_LIMIT = (BACKLOG_W + 1)'(RT_BACKLOG_QUADS);
+
+  logic        [NUM_EYES-1:0][   COORD_W-1:0] row_y_r;
+  logic        [NUM_EYES-1:0][    LEAD_W-1:0] produced_r;
+  logic signed [  LEAD_W-1:0]                 lead          [NUM_EYES];
+  logic        [NUM_EYES-1:0]                 rt_pose_bank_r;
+  logic        [NUM_EYES-1:0]                 frame_bind_r;
+  logic        [NUM_EYES-1:0]                 next_bind_r;
+  pf_state_e   [NUM_EYES-1:0]                 pf_state_r;
+  logic        [NUM_EYES-1:0][           7:0] pf_slice_r;
+  logic        [NUM_EYES-1:0]                 pf_frame_r;
+  logic                                       tie_eye_r;
+  logic        [NUM_EYES-1:0]                 lead_low_r;
+  logic        [NUM_EYES-1:0][ BACKLOG_W-1:0] backlog_r;
+  logic        [NUM_EYES-1:0][ BACKLOG_W-1:0] backlog_now;
+  logic        [NUM_EYES-1:0]                 due;
+  logic        [NUM_EYES-1:0]                 slice_start;
+  logic        [NUM_EYES-1:0]                 pace_ok;
+  logic        [NUM_EYES-1:0]                 pf_can;
+  logic                                       pf_launch;
+  logic                                       pf_eye;
+  logic                                       pf_bank;
+  logic                                       pf_valid_r;
+  pf_req_t                                    pf_r;
+  logic        [NUM_EYES-1:0]                 grant;
+
+  // lead of each eye against the lines the sink has taken
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
+    end
+  end
+
+  // flag eyes below the lead floor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_low_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        lead_low_r[e] <= lead[e] < LEAD_FLOOR;
+      end
+    end
+  end
+
+  assign o_lead_low = lead_low_r;
+
+  // Count each eye's display quads from the walker to the retire of the
+  // group's last slot. The group generated in this cycle is counted at once
+  // because the next row pair is decided in the same cycle.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      backlog_now[e] = backlog_r[e];
+      if (i_gen && (i_gen_eye == e[0])) begin
+        backlog_now[e] = backlog_r[e] + BACKLOG_W'(i_gen_quads);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        logic [BACKLOG_W-1:0] count;
+        count = backlog_now[e];
+        if (i_retire_valid && !i_retire.be && i_retire.last && (i_retire.eye == e[0])) begin
+          count = count - BACKLOG_W'(live_count(i_retire.live_quads));
+        end
+        backlog_r[e] <= count;
+      end
+    end
+  end
+
+  // check which eyes are due and may start
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      due[e] = (lead[e] < $signed({12'd0, i_glb.lead_target})) && (lead[e] <= LEAD_ROOM);
+      slice_start[e] = (row_y_r[e][3:0] == 4'd0);
+
+      // A row pair the sink has already passed is skipped, except a frame's
+      // first and last and a slice's first, which the mesh and the sharpen
+      // and output stages need to see.
+      o_late[e] = (lead[e] <= LEAD_LATE) && !slice_start[e]
+                  && (row_y_r[e] + ROW_STEP < i_glb.height);
+
+      // A row pair waits until the eye's backlog leaves room for all its
+      // quads, and a slice's first row pair until the backlog is short
+      // enough for its first pixel to reach the line FIFO in time.
+      pace_ok[e] = o_late[e]
+                   || (({1'b0, backlog_now[e]} + (BACKLOG_W + 1)'(i_glb.width >> 1) <= BACKLOG_LIMIT)
+                       && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT)));
+
+      o_rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e] && pace_ok[e]
+                   && (!slice_start[e]
+                       || ((pf_state_r[e] == PF_READY) && (!i_pose_pending[e] || !i_pose_busy[e])));
+    end
+  end
+
+  // pick the due eye with the least lead, alternating on a tie
+  always_comb begin
+    o_rt_pick = 1'b0;
+    o_rt_eye  = 1'b0;
+    if (o_rt_ok[0] && o_rt_ok[1]) begin
+      o_rt_pick = 1'b1;
+      if (lead[0] < lead[1]) begin
+        o_rt_eye = 1'b0;
+      end else if (lead[1] < lead[0]) begin
+        o_rt_eye = 1'b1;
+      end else begin
+        o_rt_eye = tie_eye_r;
+      end
+    end else if (o_rt_ok[0] || o_rt_ok[1]) begin
+      o_rt_pick = 1'b1;
+      o_rt_eye  = o_rt_ok[1];
+    end
+    for (int e = 0; e < NUM_EYES; e++) begin
+      grant[e] = i_decide && o_rt_pick && (o_rt_eye == e[0]);
+      o_pose_flip[e] = grant[e] && slice_start[e] && i_pose_pending[e];
+    end
+  end
+
+  // banks of a row pair that starts now
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      o_row_y[e] = row_y_r[e];
+      if (slice_start[e]) begin
+        o_pair_pose_bank[e] = SET_BANK_W'(i_pose_bank[e] ^ i_pose_pending[e]);
+      end else begin
+        o_pair_pose_bank[e] = SET_BANK_W'(rt_pose_bank_r[e]);
+      end
+      if (row_y_r[e] == '0) begin
+        o_pair_bind_bank[e] = SET_BANK_W'(next_bind_r[e]);
+      end else begin
+        o_pair_bind_bank[e] = SET_BANK_W'(frame_bind_r[e]);
+      end
+      o_produced[e] = produced_r[e];
+    end
+  end
+
+  // per-eye rows, banks and prefetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_y_r <= '0;
+      produced_r <= '0;
+      rt_pose_bank_r <= '0;
+      frame_bind_r <= '0;
+      next_bind_r <= '0;
+      pf_slice_r <= '0;
+      pf_frame_r <= '1;
+      pf_valid_r <= 1'b0;
+      pf_r <= '0;
+      tie_eye_r <= 1'b0;
+      for (int e = 0; e < NUM_EYES; e++) begin
+        pf_state_r[e] <= PF_NEED;
+      end
+    end else begin
+      if (i_decide && o_rt_pick) begin
+        tie_eye_r <= !o_rt_eye;
+      end
+
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (i_pf_done[e] && (pf_state_r[e] == PF_SENT)) begin
+          pf_state_r[e] <= PF_READY;
+        end
+
+        if (grant[e]) begin
+          logic [COORD_W-1:0] next_y;
+          produced_r[e] <= produced_r[e] + ROW_PAIR_LINES;
+          next_y = row_y_r[e] + ROW_STEP;
+          row_y_r[e] <= (next_y >= i_glb.height) ? '0 : next_y;
+          if (row_y_r[e] == '0) begin
+            frame_bind_r[e] <= next_bind_r[e];
+          end
+          if (slice_start[e]) begin
+            logic [COORD_W-1:0] next_slice_y;
+            next_slice_y = row_y_r[e] + SLICE_STEP;
+            rt_pose_bank_r[e] <= i_pose_bank[e] ^ i_pose_pending[e];
+            pf_state_r[e] <= PF_NEED;
+            pf_frame_r[e] <= (next_slice_y >= i_glb.height);
+            pf_slice_r[e] <= (next_slice_y >= i_glb.height) ? 8'd0 : 8'(next_slice_y >> 4);
+          end
+        end
+
+        if (pf_launch && (pf_eye == e[0])) begin
+          pf_state_r[e] <= PF_SENT;
+          if (pf_frame_r[e]) begin
+            next_bind_r[e] <= pf_bank;
+          end
+        end
+      end
+
+      if (pf_launch) begin
+        pf_valid_r <= 1'b1;
+        pf_r.eye   <= pf_eye;
+        pf_r.slice <= pf_slice_r[pf_eye];
+        pf_r.bank  <= pf_bank;
+      end else if (i_pf_ready) begin
+        pf_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // launch one prefetch at a time; a frame's first slice commits the bindings
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      pf_can[e] = i_glb.engine_en && i_glb.eye_en[e] && (pf_state_r[e] == PF_NEED)
+                  && !(pf_frame_r[e] && i_bind_pending[e] && i_bind_busy[e]);
+    end
+    pf_launch = i_rst_n && !pf_valid_r && (pf_can != '0);
+    pf_eye = !pf_can[0];
+    if (pf_frame_r[pf_eye]) begin
+      pf_bank = i_bind_bank[pf_eye] ^ i_bind_pending[pf_eye];
+    end else begin
+      pf_bank = frame_bind_r[pf_eye];
+    end
+    for (int e = 0; e < NUM_EYES; e++) begin
+      o_bind_flip[e] = pf_launch && (pf_eye == e[0]) && pf_frame_r[e] && i_bind_pending[e];
+    end
+  end
+
+  assign o_pf_valid = pf_valid_r && i_rst_n;
+  assign o_pf = pf_r;
+
+`ifndef SYNTHESIS
+  logic [NUM_EYES-1:0] retire_backlog_ok;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      retire_backlog_ok[e] = !(i_retire_valid && !i_retire.be && i_retire.last
+                               && (i_retire.eye == e[0]))
+                             || (backlog_now[e] >= BACKLOG_W'(live_count(i_retire.live_quads)));
+    end
+  end
+
+  a_pf_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_pf_valid && !i_pf_ready) |=> (o_pf_valid && $stable(
+      o_pf
+  )));
+  a_pose_flip_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pose_flip));
+  a_bind_flip_one_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bind_flip));
+  a_backlog_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_backlog_ok == '1);
+
+  for (genvar e = 0; e < NUM_EYES; e++) begin : g_eye_check
+    a_pf_done_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pf_done[e] |-> (pf_state_r[e] == PF_SENT));
+  end
+`endif
+
+endmodule
