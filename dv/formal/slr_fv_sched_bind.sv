@@ -9,7 +9,7 @@ bind slr_sched slr_sched_props #(
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_lines_consumed(i_lines_consumed),
-    .produced_r      (produced_r),
+    .produced        (produced),
     .rt_ok           (rt_ok),
     .adv             (adv),
     .decide          (decide),

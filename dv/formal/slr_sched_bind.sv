@@ -1,15 +1,15 @@
 // Scheduler properties bound into the slice scheduler
 
-// The bound covers a tile of 64 quads and two row pairs of 32 quads, the
-// largest units of the unit test panels, which are at most 64 pixels wide.
+// The bound covers a tile of 24 groups and two row pairs of 14 groups, the
+// largest units of the unit test panels, which are at most 80 pixels wide.
 
 bind slr_sched slr_sched_props #(
-    .GRANT_BOUND(132)
+    .GRANT_BOUND(56)
 ) u_sched_props (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_lines_consumed(i_lines_consumed),
-    .produced_r      (produced_r),
+    .produced        (produced),
     .rt_ok           (rt_ok),
     .adv             (adv),
     .decide          (decide),

@@ -8,7 +8,7 @@ module slr_sched_props
     input logic                         i_clk,
     input logic                         i_rst_n,
     input logic [NUM_EYES-1:0][   15:0] i_lines_consumed,
-    input logic [NUM_EYES-1:0][   15:0] produced_r,
+    input logic [NUM_EYES-1:0][   15:0] produced,
     input logic [NUM_EYES-1:0]          rt_ok,
     input logic                         adv,
     input logic                         decide,
@@ -27,7 +27,7 @@ module slr_sched_props
   // eye that may start has less lead.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
+      lead[e] = $signed(produced[e] - i_lines_consumed[e]);
       grant[e] = decide && rt_pick && (rt_eye == e[0]);
     end
     for (int e = 0; e < NUM_EYES; e++) begin

@@ -2,5 +2,6 @@
 ../../../rtl/prim/slr_fifo.sv
 -F ../../../rtl/sched/sched.f
 slr_sched_tb.sv
+slr_sched_pace_tb.sv
 ../../formal/slr_sched_props.sv
 ../../formal/slr_sched_bind.sv

@@ -1,13 +1,19 @@
 // Slice scheduler testbench
 
-module slr_sched_tb;
+module slr_sched_tb
   import slr_pkg::*;
+#(
+    parameter int SLICE_START_QUADS = 96,
+    parameter int RT_BACKLOG_QUADS  = 1536
+);
 
   // panel size, set from +width and +height
   int WIDTH = 64;
   int HEIGHT = 32;
   localparam int WATCHDOG = 400000;
   localparam int BE_CREDITS = 64;
+  // a group takes at most four layers of three quads and two planes
+  localparam int CREDIT_LIMIT = BE_CREDITS - NUM_LAYERS * GROUP_QUADS * 2;
   localparam int TOTAL_WATCHDOG = 2000000;
 
   typedef struct {
@@ -18,7 +24,7 @@ module slr_sched_tb;
   typedef struct {
     int dx;
     int dy;
-  } dst_quad_t;
+  } dst_group_t;
 
   logic                                 clk = 1'b0;
   logic                                 rst_n;
@@ -55,8 +61,8 @@ module slr_sched_tb;
 
   always #1 clk = ~clk;
 
-  // Stand in for the writeback staging queues: a quad's entry is freed as
-  // its last slot retires, except that the frees of stage_held_ctx are kept
+  // Stand in for the writeback staging queues: the entries of a group's live
+  // quads are freed as its last slot retires, except that the frees of stage_held_ctx are kept
   // back and given at once when the hold ends.
   logic [NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] stage_free;
   int stage_held_ctx = -1;
@@ -79,7 +85,7 @@ module slr_sched_tb;
         freed[c] = 0;
       end
       if (slot_valid && slot_ready && slot.be && slot.first) begin
-        stage_owed[slot.ctx]++;
+        stage_owed[slot.ctx] += $countones(slot.live_quads);
         if (stage_owed[slot.ctx] > stage_peak[slot.ctx]) begin
           stage_peak[slot.ctx] = stage_owed[slot.ctx];
         end
@@ -93,9 +99,9 @@ module slr_sched_tb;
       end
       if (retire_valid && retire.be && retire.last) begin
         if (int'(retire.ctx) == stage_held_ctx) begin
-          stage_kept[retire.ctx]++;
+          stage_kept[retire.ctx] += $countones(retire.live_quads);
         end else begin
-          freed[retire.ctx]++;
+          freed[retire.ctx] += $countones(retire.live_quads);
         end
       end
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -109,7 +115,10 @@ module slr_sched_tb;
     end
   end
 
-  slr_sched u_dut (
+  slr_sched #(
+      .SLICE_START_QUADS(SLICE_START_QUADS),
+      .RT_BACKLOG_QUADS (RT_BACKLOG_QUADS)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_glb           (glb),
@@ -162,8 +171,8 @@ module slr_sched_tb;
   int                                         total_cycles = 0;
   longint                                     drain_changed_at  [ NUM_CTX];
   bit                                         idle_seen         [ NUM_CTX];
-  longint                                     quad_seen_at      [       8];
-  int                                         quad_seen_index;
+  longint                                     group_seen_at      [       8];
+  int                                         group_seen_index;
   int                                         held_ctx;
   int                                         peak_held;
   int                                         retire_pct;
@@ -223,11 +232,11 @@ module slr_sched_tb;
   int                                         flight_be         [ NUM_CTX];
   int                                         flight_counted    [ NUM_CTX];
   slot_t                                      exp_q             [       $];
-  bit                                         in_quad;
+  bit                                         in_group;
   bit                                         last_rt;
   bit                                         last_eye;
   logic        [   CTX_W-1:0]                 last_ctx;
-  int                                         quads_checked;
+  int                                         groups_checked;
   int                                         slots_checked;
   int                                         order_checks;
   int                                         seen_yuv;
@@ -236,6 +245,11 @@ module slr_sched_tb;
   int                                         seen_rt_bg;
   int                                         seen_be_bg;
   int                                         seen_partial;
+  int                                         seen_mesh;
+  int                                         rt_backlog        [NUM_EYES];
+  int                                         pair_pace_checks;
+  int                                         slice_pace_checks;
+  int                                         seen_cut;
   int                                         seen_switch;
   int                                         busy_cycles;
   int                                         valid_cycles;
@@ -245,8 +259,8 @@ module slr_sched_tb;
   bit                                         job_issued_all    [ NUM_CTX];
   int                                         job_gap           [ NUM_CTX];
   int                                         jobs_done         [ NUM_CTX];
-  dst_quad_t                                  be_quads          [ NUM_CTX] [$];
-  int                                         be_quads_total    [ NUM_CTX];
+  dst_group_t                                  be_groups          [ NUM_CTX] [$];
+  int                                         be_groups_total    [ NUM_CTX];
 
   // xorshift stimulus, reseeded for each pass so passes replay exactly
   function automatic int unsigned next_rand(ref int unsigned state);
@@ -282,50 +296,79 @@ module slr_sched_tb;
            && (py >= int'(p.y0)) && (py < int'(p.y1));
   endfunction
 
-  // expected slots of one quad
-  task automatic expect_quad(bit be, int eye, int x, int y, int scale, int ctx, int tag, int pbank,
-                             int bbank, bit sof, bit eol, bit eof);
+  // expected slots of one group, from the layer rule and the slot order of a group
+  task automatic expect_group(bit be, int eye, int x, int y, int scale, int ctx, int tag,
+                              int pbank, int bbank, bit sof, bit eol, bit eof);
     slot_t s;
     slot_t list[$];
-    logic [3:0] in_image;
+    logic [GROUP_QUADS-1:0] live;
+    logic [GROUP_PIX-1:0] in_output;
     int wd;
     int hd;
-    wd = WIDTH >> scale;
-    hd = HEIGHT >> scale;
-    for (int p = 0; p < 4; p++) begin
-      in_image[p] = !be || (((x + p % 2) < wd) && ((y + p / 2) < hd));
-    end
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      logic [3:0] mask;
-      owner_t own;
-      bind_t b;
-      own = slot_owner[NUM_LAYERS*eye+l];
-      b   = bind_cfg[eye][bbank][l];
-      for (int p = 0; p < 4; p++) begin
+    int tile_end;
+    wd = be ? (WIDTH >> scale) : WIDTH;
+    hd = be ? (HEIGHT >> scale) : HEIGHT;
+    tile_end = be ? (x / 16) * 16 + 16 : WIDTH;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      live[q] = (x + 2 * q < wd) && (x + 2 * q < tile_end) && (y < hd);
+      for (int p = 0; p < NUM_PIX; p++) begin
         int px;
         int py;
-        if (be) begin
-          px = ((2 * (x + p % 2) + 1) << scale) >> 1;
-          py = ((2 * (y + p / 2) + 1) << scale) >> 1;
-        end else begin
-          px = x + p % 2;
-          py = y + p / 2;
-        end
-        mask[p] = in_image[p] && covers(eye, pbank, bbank, l, px, py);
+        px = x + 2 * q + p % 2;
+        py = y + p / 2;
+        in_output[NUM_PIX*q+p] = live[q] && (px < wd) && (py < hd);
       end
-      if (mask != 0) begin
-        for (int plane = 0; plane < ((b.fmt == FMT_YUV420) ? 2 : 1); plane++) begin
-          s = '0;
-          s.be = be;
-          s.eye = eye[0];
-          s.x = COORD_W'(x);
-          s.y = COORD_W'(y);
-          s.layer = 2'(l);
+    end
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      logic [GROUP_PIX-1:0] mask;
+      owner_t own;
+      bind_t b;
+      int planes;
+      bit fill;
+      own = slot_owner[NUM_LAYERS*eye+l];
+      b   = bind_cfg[eye][bbank][l];
+      for (int i = 0; i < GROUP_PIX; i++) begin
+        int px;
+        int py;
+        px = x + 2 * (i / NUM_PIX) + i % 2;
+        py = y + (i % NUM_PIX) / 2;
+        if (be) begin
+          px = ((2 * px + 1) << scale) >> 1;
+          py = ((2 * py + 1) << scale) >> 1;
+        end
+        mask[i] = in_output[i] && covers(eye, pbank, bbank, l, px, py);
+      end
+      planes = (b.fmt == FMT_YUV420) ? 2 : 1;
+      fill = ctx_halted[own.ctx] || ctx_drain[own.ctx] || (be && b.protect && !ctx_cfg[ctx].secure);
+      s = '0;
+      s.be = be;
+      s.eye = eye[0];
+      s.x = COORD_W'(x);
+      s.y = COORD_W'(y);
+      s.layer = 2'(l);
+      s.ctx = be ? CTX_W'(ctx) : own.ctx;
+      s.fill = fill;
+      if (b.mesh_mode) begin
+        // one quad slot per covered quad, luma then chroma
+        for (int q = 0; q < GROUP_QUADS; q++) begin
+          logic [GROUP_PIX-1:0] quad_mask;
+          quad_mask = mask & (GROUP_PIX'(4'hF) << (NUM_PIX * q));
+          if (quad_mask != 0) begin
+            for (int plane = 0; plane < planes; plane++) begin
+              s.group = 1'b0;
+              s.quad = 2'(q);
+              s.plane = plane[0];
+              s.mask = quad_mask;
+              list.push_back(s);
+            end
+          end
+        end
+      end else if (mask != 0) begin
+        for (int plane = 0; plane < planes; plane++) begin
+          s.group = 1'b1;
+          s.quad = '0;
           s.plane = plane[0];
           s.mask = mask;
-          s.ctx = be ? CTX_W'(ctx) : own.ctx;
-          s.fill = ctx_halted[own.ctx] || ctx_drain[own.ctx]
-                   || (be && b.protect && !ctx_cfg[ctx].secure);
           list.push_back(s);
         end
       end
@@ -337,11 +380,13 @@ module slr_sched_tb;
       s.x = COORD_W'(x);
       s.y = COORD_W'(y);
       s.bg = 1'b1;
-      s.mask = be ? in_image : 4'hF;
+      s.group = 1'b1;
+      s.mask = in_output;
       s.ctx = be ? CTX_W'(ctx) : '0;
       list.push_back(s);
     end
     foreach (list[k]) begin
+      list[k].live_quads = live;
       list[k].scale = 2'(scale);
       list[k].tag = be ? TAG_W'(tag) : '0;
       list[k].pose_bank = SET_BANK_W'(pbank);
@@ -355,39 +400,44 @@ module slr_sched_tb;
     end
   endtask
 
-  // tile walk of a job, skipping quads outside the image
+  // Walk a job tile by tile. Each 16 x 16 tile holds three groups per row
+  // pair at tile columns 0, 6 and 12, and a group with no quad inside both
+  // the tile and the image is left out.
   task automatic plan_job(int c);
     int wd;
     int hd;
     wd = WIDTH >> job[c].scale;
     hd = HEIGHT >> job[c].scale;
-    be_quads[c].delete();
+    be_groups[c].delete();
     for (int ty = 0; ty < (hd + 15) / 16; ty++) begin
       for (int tx = 0; tx < (wd + 15) / 16; tx++) begin
-        for (int qy = 0; qy < 8; qy++) begin
-          for (int qx = 0; qx < 8; qx++) begin
-            dst_quad_t q;
-            q.dx = tx * 16 + qx * 2;
-            q.dy = ty * 16 + qy * 2;
+        for (int row = 0; row < 8; row++) begin
+          for (int gx = 0; gx < 3; gx++) begin
+            dst_group_t q;
+            q.dx = tx * 16 + gx * GROUP_WIDTH;
+            q.dy = ty * 16 + row * 2;
             if ((q.dx < wd) && (q.dy < hd)) begin
-              be_quads[c].push_back(q);
+              be_groups[c].push_back(q);
             end
           end
         end
       end
     end
-    be_quads_total[c] = be_quads[c].size();
+    be_groups_total[c] = be_groups[c].size();
   endtask
 
   function automatic string slot_str(slot_t s);
     return $sformatf(
-        "be%0d eye%0d (%0d,%0d) L%0d P%0d bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
+        "be%0d eye%0d (%0d,%0d) L%0d P%0d g%0d q%0d live%b bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
         s.be,
         s.eye,
         s.x,
         s.y,
         s.layer,
         s.plane,
+        s.group,
+        s.quad,
+        s.live_quads,
         s.bg,
         s.fill,
         s.mask,
@@ -435,11 +485,20 @@ module slr_sched_tb;
     return (lead_of(e) < int'(glb.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
   endfunction
 
+  // The scheduler counts a group's quads from its walker stage, up to seven
+  // groups before they show here, so an eye near a pacing limit may be held.
+  localparam int PIPE_QUADS = 7 * GROUP_QUADS;
+
+  function automatic bit pace_may_hold(int e);
+    return (rt_backlog[e] + PIPE_QUADS + WIDTH / 2 > RT_BACKLOG_QUADS)
+           || ((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] + PIPE_QUADS > SLICE_START_QUADS));
+  endfunction
+
   // check every issued slot against the walker model
   always @(posedge clk) begin
     if (rst_n && models_on && slot_valid && slot_ready) begin
-      if (!in_quad) begin
-        check(slot.first, "quad does not start with a first slot");
+      if (!in_group) begin
+        check(slot.first, "group does not start with a first slot");
         exp_q.delete();
         if (!slot.be) begin
           int e;
@@ -473,11 +532,22 @@ module slr_sched_tb;
               order_checks++;
               check(due_of(e), $sformatf(
                     "eye %0d issued with lead %0d, target %0d", e, lead_of(e), glb.lead_target));
-              if (due_of(o) && glb.eye_en[o]) begin
+              if (due_of(o) && glb.eye_en[o] && !pace_may_hold(o)) begin
                 check(lead_of(e) <= lead_of(o), $sformatf(
                       "eye %0d lead %0d went before eye %0d lead %0d", e, lead_of(e), o, lead_of(o)
                       ));
               end
+            end
+            // pacing of every row pair and of each slice's first
+            check(rt_backlog[e] + WIDTH / 2 <= RT_BACKLOG_QUADS, $sformatf(
+                  "eye %0d started row pair %0d with %0d quads unretired", e, rt_next_y[e],
+                  rt_backlog[e]));
+            pair_pace_checks++;
+            if (rt_next_y[e] % SLICE_LINES == 0) begin
+              check(rt_backlog[e] <= SLICE_START_QUADS, $sformatf(
+                    "eye %0d started slice at row %0d with %0d quads unretired", e, rt_next_y[e],
+                    rt_backlog[e]));
+              slice_pace_checks++;
             end
             produced_lines[e] += 2;
             check(lead_of(e) <= LINE_FIFO_LINES, "line FIFO room exceeded");
@@ -504,11 +574,12 @@ module slr_sched_tb;
               end
             end
           end
-          expect_quad(0, e, rt_next_x[e], rt_next_y[e], 0, 0, 0, exp_pose_bank[e], exp_bind_bank[e],
-                      (rt_next_x[e] == 0) && (rt_next_y[e] == 0), rt_next_x[e] == WIDTH - 2,
-                      (rt_next_x[e] == WIDTH - 2) && (rt_next_y[e] == HEIGHT - 2));
-          rt_next_x[e] += 2;
-          if (rt_next_x[e] == WIDTH) begin
+          expect_group(0, e, rt_next_x[e], rt_next_y[e], 0, 0, 0, exp_pose_bank[e],
+                       exp_bind_bank[e], (rt_next_x[e] == 0) && (rt_next_y[e] == 0),
+                       rt_next_x[e] + GROUP_WIDTH >= WIDTH,
+                       (rt_next_x[e] + GROUP_WIDTH >= WIDTH) && (rt_next_y[e] == HEIGHT - 2));
+          rt_next_x[e] += GROUP_WIDTH;
+          if (rt_next_x[e] >= WIDTH) begin
             rt_next_x[e] = 0;
             rt_next_y[e] += 2;
             completed_lines[e] += 2;
@@ -517,22 +588,23 @@ module slr_sched_tb;
               frames_done[e]++;
             end
           end
+          rt_backlog[e] += $countones(slot.live_quads);
           last_rt  = 1'b1;
           last_eye = e[0];
         end else begin
           int c;
           c = slot.ctx;
-          check(job_live[c] && (be_quads[c].size() != 0), $sformatf(
-                "best-effort quad of context %0d without work", c));
-          if (job_live[c] && (be_quads[c].size() != 0)) begin
-            dst_quad_t q;
-            q = be_quads[c].pop_front();
+          check(job_live[c] && (be_groups[c].size() != 0), $sformatf(
+                "best-effort group of context %0d without work", c));
+          if (job_live[c] && (be_groups[c].size() != 0)) begin
+            dst_group_t q;
+            q = be_groups[c].pop_front();
             if ((q.dx % 16 != 0) || (q.dy % 16 != 0)) begin
               seen_switch += int'(last_rt || (last_ctx != c[CTX_W-1:0]));
             end
-            // A job keeps the capture bank of its first quad. A capture taken before
+            // A job keeps the capture bank of its first group. A capture taken before
             // the job arrived is shared, which is right only with no commit between.
-            if (be_quads[c].size() + 1 == be_quads_total[c]) begin
+            if (be_groups[c].size() + 1 == be_groups_total[c]) begin
               int e;
               int k;
               e = job[c].eye;
@@ -552,36 +624,36 @@ module slr_sched_tb;
               end
             end
             check(slot.pose_bank == job_bank[c] && slot.bind_bank == job_bank[c], $sformatf(
-                  "context %0d quad on banks %0d and %0d, job started on %0d", c, slot.pose_bank,
+                  "context %0d group on banks %0d and %0d, job started on %0d", c, slot.pose_bank,
                   slot.bind_bank, job_bank[c]));
-            expect_quad(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, job_bank[c],
-                        job_bank[c], 1'b0, 1'b0, be_quads[c].size() == 0);
-            if (be_quads[c].size() == 0) begin
+            expect_group(1, job[c].eye, q.dx, q.dy, job[c].scale, c, job[c].tag, job_bank[c],
+                         job_bank[c], 1'b0, 1'b0, be_groups[c].size() == 0);
+            if (be_groups[c].size() == 0) begin
               job_issued_all[c] = 1'b1;
             end
           end
           last_rt  = 1'b0;
           last_ctx = c[CTX_W-1:0];
         end
-        quads_checked++;
-        quad_seen_at[quad_seen_index] = cyc;
-        quad_seen_index = (quad_seen_index + 1) % 8;
+        groups_checked++;
+        group_seen_at[group_seen_index] = cyc;
+        group_seen_index = (group_seen_index + 1) % 8;
       end
       if (exp_q.size() == 0) begin
         check(0, $sformatf("unexpected slot %s", slot_str(slot)));
-        in_quad = 1'b0;
+        in_group = 1'b0;
       end else begin
         slot_t e_slot;
         e_slot = exp_q.pop_front();
 
-        // a drain that changed within the last eight quads may or may not show as fill
+        // a drain that changed within the last eight groups may or may not show as fill
         begin
           longint last_change;
           last_change = -1000;
           foreach (drain_changed_at[c]) begin
             last_change = (drain_changed_at[c] > last_change) ? drain_changed_at[c] : last_change;
           end
-          if (!slot.bg && (last_change >= quad_seen_at[quad_seen_index] - 1)) begin
+          if (!slot.bg && (last_change >= group_seen_at[group_seen_index] - 1)) begin
             e_slot.fill = slot.fill;
           end
         end
@@ -601,10 +673,12 @@ module slr_sched_tb;
         seen_be_fill += int'(slot.be && slot.fill);
         seen_rt_bg += int'(!slot.be && slot.bg);
         seen_be_bg += int'(slot.be && slot.bg);
-        seen_partial += int'((slot.mask != 4'hF) && !slot.bg);
-        in_quad = !slot.last;
+        seen_partial += int'((slot.mask != {GROUP_PIX{1'b1}}) && !slot.bg && slot.group);
+        seen_mesh += int'(!slot.group);
+        seen_cut += int'(slot.first && (slot.live_quads != '1));
+        in_group = !slot.last;
         if (slot.last) begin
-          check(exp_q.size() == 0, "quad ended early");
+          check(exp_q.size() == 0, "group ended early");
         end
       end
     end
@@ -644,7 +718,7 @@ module slr_sched_tb;
           k = capture_bank[e];
           captures_taken++;
           foreach (job_live[c]) begin
-            if (job_live[c] && (job[c].eye == e[0]) && (be_quads[c].size() != be_quads_total[c])) begin
+            if (job_live[c] && (job[c].eye == e[0]) && (be_groups[c].size() != be_groups_total[c])) begin
               check(job_bank[c] != 2 + k, $sformatf(
                     "capture %0d of eye %0d taken again while context %0d renders from it", k, e, c));
             end
@@ -710,6 +784,9 @@ module slr_sched_tb;
         end
       end
       if (retire_valid) begin
+        if (!retire.be && retire.last) begin
+          rt_backlog[retire.eye] -= $countones(retire.live_quads);
+        end
         flight_pose[retire.eye][retire.pose_bank]--;
         flight_bind[retire.eye][retire.bind_bank]--;
         if (retire.be) begin
@@ -739,8 +816,8 @@ module slr_sched_tb;
         end
       end
       // count cycles in which a writeback context sits at its credit limit
-      if (count_limited && ((flight_be[5] > BE_CREDITS - 8) || (flight_be[6] > BE_CREDITS - 8)
-                            || (flight_be[7] > BE_CREDITS - 8))) begin
+      if (count_limited && ((flight_be[5] > CREDIT_LIMIT - 8) || (flight_be[6] > CREDIT_LIMIT - 8)
+                            || (flight_be[7] > CREDIT_LIMIT - 8))) begin
         limited_cycles++;
       end
       if (held_ctx >= 0) begin
@@ -928,7 +1005,7 @@ module slr_sched_tb;
 
     pose = '0;
     bind_cfg = '0;
-    // eye 0: full base, partial YUV, off-panel, protected quad past the corner
+    // eye 0: full base, partial YUV in mesh mode, off-panel, protected layer past the corner
     pose[0][0][0] = rect(0, 0, WIDTH, HEIGHT);
     pose[0][0][1] = rect(5, 3, 37, 19);
     pose[0][0][2] = rect(100, 0, 200, 8);
@@ -937,7 +1014,8 @@ module slr_sched_tb;
     bind_cfg[0][0][1] = layer_bind(1, FMT_YUV420, 0);
     bind_cfg[0][0][2] = layer_bind(1, FMT_RGBA8, 0);
     bind_cfg[0][0][3] = layer_bind(1, FMT_RGBA8, 1);
-    // eye 1: disabled base, halted owner, empty rectangle, no owner
+    bind_cfg[0][0][1].mesh_mode = 1'b1;
+    // eye 1: disabled base, halted owner in mesh mode, empty rectangle, no owner
     pose[1][0][0] = rect(0, 0, WIDTH, HEIGHT);
     pose[1][0][1] = rect(0, 0, WIDTH, 16);
     pose[1][0][2] = rect(30, 10, 30, 20);
@@ -946,6 +1024,7 @@ module slr_sched_tb;
     bind_cfg[1][0][1] = layer_bind(1, FMT_RGBA8, 0);
     bind_cfg[1][0][2] = layer_bind(1, FMT_RGBA8, 0);
     bind_cfg[1][0][3] = layer_bind(1, FMT_RGBA8, 0);
+    bind_cfg[1][0][1].mesh_mode = 1'b1;
 
     // shadow values that a commit brings in
     for (int e = 0; e < NUM_EYES; e++) begin
@@ -976,7 +1055,7 @@ module slr_sched_tb;
     flight_q.delete();
     exp_q.delete();
     retire_hold_until = 0;
-    in_quad = 1'b0;
+    in_group = 1'b0;
     launch_due = 1'b0;
     last_rt = 1'b0;
     last_eye = 1'b0;
@@ -984,6 +1063,7 @@ module slr_sched_tb;
       pf_busy[e] = 1'b0;
       pf_wait[e] = 0;
       completed_lines[e] = 0;
+      rt_backlog[e] = 0;
       produced_lines[e] = 0;
       frames_done[e] = 0;
       slices_seen[e] = 0;
@@ -1019,13 +1099,13 @@ module slr_sched_tb;
       job_issued_all[c] = 1'b0;
       job_gap[c] = 0;
       jobs_done[c] = 0;
-      be_quads[c].delete();
+      be_groups[c].delete();
     end
     job_fixed = 1'b0;
     drain_changed_at = '{default: -1000};
     idle_seen = '{default: 0};
-    quad_seen_at = '{default: 0};
-    quad_seen_index = 0;
+    group_seen_at = '{default: 0};
+    group_seen_index = 0;
     held_ctx = -1;
     peak_held = 0;
     retire_pct = 75;
@@ -1078,21 +1158,25 @@ module slr_sched_tb;
     while (((frames_done[0] < 3) || (frames_done[1] < 3) || (jobs_done[5] < 3) || (jobs_done[2] < 2)
             || (jobs_done[6] < 3) || (jobs_done[7] < 3)) && (cyc < WATCHDOG)) begin
       run_cycles(1000);
-      $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d quads and %0d slots checked", cyc,
+      $display("cycle %0d: frames %0d/%0d, jobs %0d/%0d/%0d, %0d groups and %0d slots checked", cyc,
                frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
-               quads_checked, slots_checked);
+               groups_checked, slots_checked);
       $fflush();
     end
     check(cyc < WATCHDOG, "cycle watchdog expired before the walker finished");
     $display("jobs of real-time context 2 done: %0d", jobs_done[2]);
-    check(quads_checked > 0, "no quad was checked");
+    check(groups_checked > 0, "no group was checked");
     $display(
-        "seen: %0d chroma, %0d/%0d fill, %0d/%0d background, %0d partial, %0d mid-tile resumes",
-        seen_yuv, seen_rt_fill, seen_be_fill, seen_rt_bg, seen_be_bg, seen_partial, seen_switch);
+        "seen: %0d chroma, %0d/%0d fill, %0d/%0d background, %0d partial, %0d quad slots, %0d cut groups, %0d mid-tile resumes",
+        seen_yuv, seen_rt_fill, seen_be_fill, seen_rt_bg, seen_be_bg, seen_partial, seen_mesh,
+        seen_cut, seen_switch);
     check(
         (seen_yuv > 0) && (seen_rt_fill > 0) && (seen_be_fill > 0) && (seen_rt_bg > 0)
-          && (seen_be_bg > 0) && (seen_partial > 0) && (seen_switch > 0),
+          && (seen_be_bg > 0) && (seen_partial > 0) && (seen_mesh > 0) && (seen_cut > 0)
+          && (seen_switch > 0),
         "a walker case did not occur");
+    $display("pacing checked at %0d row pair starts, %0d of them slice starts", pair_pace_checks,
+             slice_pace_checks);
 
     // hold the retires of context 5 so that it runs out of credits mid-job
     begin
@@ -1108,7 +1192,7 @@ module slr_sched_tb;
       slots_free = issued_slots[6] + issued_slots[7] - slots_before[6] - slots_before[7];
       frames_before = frames_done;
       jobs_before   = jobs_done;
-      while ((!job_live[5] || (be_quads[5].size() < 100)) && (cyc < WATCHDOG)) begin
+      while ((!job_live[5] || (be_groups[5].size() < 100)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
       slots_before = issued_slots;
@@ -1119,7 +1203,7 @@ module slr_sched_tb;
                peak_held, frames_done[0], frames_done[1], jobs_done[5], jobs_done[6], jobs_done[7],
                slots_free, slots_held);
       $fflush();
-      check(peak_held > BE_CREDITS - 8, "context 5 never ran out of credits");
+      check(peak_held > CREDIT_LIMIT, "context 5 never ran out of credits");
       check((frames_done[0] > frames_before[0]) && (frames_done[1] > frames_before[1]),
             "display stalled behind a throttled context");
       // The held context may keep its turn for 1024 cycles before it is passed over.
@@ -1148,7 +1232,7 @@ module slr_sched_tb;
     // drain a writeback context mid-job and a display layer owner, wait for busy to fall
     begin
       int waited;
-      while ((!job_live[5] || (be_quads[5].size() < 60)) && (cyc < WATCHDOG)) begin
+      while ((!job_live[5] || (be_groups[5].size() < 60)) && (cyc < WATCHDOG)) begin
         @(posedge clk);
       end
       @(posedge clk);
@@ -1233,10 +1317,12 @@ module slr_sched_tb;
     check(flight_q.size() == 0, "slots still in flight after the engine stopped");
     check(ctx_busy == '0, "context busy left set after every slot retired");
 
-    // full rate: display work with the sinks always taking lines and the slot port always ready
+    // Run at full rate: the sinks take every line, the slot port is always
+    // ready and slots retire as fast as they issue, so pacing never holds.
     start_pass(32'h0000_beef);
     ready_pct = 100;
     retire_max = 30;
+    retire_pct = 100;
     consume_pct = 100;
     consume_auto = 1'b1;
     be_on = 1'b0;
@@ -1455,9 +1541,9 @@ module slr_sched_tb;
     count_limited = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(20000);
-      $display("cycle %0d: slots %0d/%0d/%0d, passes %0d/%0d/%0d, %0d quads checked, %0d credit-limited cycles",
+      $display("cycle %0d: slots %0d/%0d/%0d, passes %0d/%0d/%0d, %0d groups checked, %0d credit-limited cycles",
                cyc, issued_slots[5], issued_slots[6], issued_slots[7], passes_taken[5],
-               passes_taken[6], passes_taken[7], quads_checked, limited_cycles);
+               passes_taken[6], passes_taken[7], groups_checked, limited_cycles);
       $fflush();
     end
     count_limited = 1'b0;
@@ -1518,8 +1604,8 @@ module slr_sched_tb;
     end
     $display("frees of context 6 kept back: %0d quads owed, peak %0d; slots issued %0d/%0d/%0d",
              stage_owed[6], stage_peak[6], held[5], held[6], held[7]);
-    check(stage_peak[6] == WB_STAGE_QUADS, "context 6 did not reach its staging limit");
-    check(stage_owed[6] == WB_STAGE_QUADS, "context 6 did not wait at its staging limit");
+    check(stage_peak[6] > WB_STAGE_QUADS - GROUP_QUADS, "context 6 did not reach its staging limit");
+    check(stage_owed[6] > WB_STAGE_QUADS - GROUP_QUADS, "context 6 did not wait at its staging limit");
     check(held[5] > 0 && held[7] > 0 && held[5] + held[7] > 8000,
           "contexts 5 and 7 slowed beside context 6");
 
@@ -1531,10 +1617,64 @@ module slr_sched_tb;
     check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
   endtask
 
+  // Retire slowly while the sinks take every line, so that backlogs build
+  // up. Each slice must wait for its eye's backlog and the walker must
+  // serve other work meanwhile.
+  task automatic test_pace();
+    int wait_cycles[2];
+    int served[2];
+    start_pass(32'h9ace_0001);
+    ready_pct = 100;
+    retire_max = 400;
+    retire_pct = 100;
+    consume_pct = 100;
+    consume_auto = 1'b1;
+    be_on = 1'b1;
+    wait_cycles = '{default: 0};
+    served = '{default: 0};
+    for (int k = 0; k < 40; k++) begin
+      for (int n = 0; n < 1000; n++) begin
+        @(posedge clk);
+        for (int e = 0; e < NUM_EYES; e++) begin
+          if ((rt_next_x[e] == 0) && due_of(e) && !in_group && (exp_q.size() == 0)) begin
+            int kind;
+            kind = -1;
+            if ((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] > SLICE_START_QUADS + PIPE_QUADS))
+            begin
+              kind = 0;
+            end else if (rt_backlog[e] + WIDTH / 2 > RT_BACKLOG_QUADS + PIPE_QUADS) begin
+              kind = 1;
+            end
+            if (kind >= 0) begin
+              wait_cycles[kind]++;
+              if (slot_valid && slot_ready && (slot.be || (slot.eye != e[0]))) begin
+                served[kind]++;
+              end
+            end
+          end
+        end
+      end
+      $display("cycle %0d: frames %0d/%0d, backlogs %0d/%0d, slice waits %0d cycles (%0d slots of other work), row pair waits %0d cycles (%0d slots)",
+               cyc, frames_done[0], frames_done[1], rt_backlog[0], rt_backlog[1], wait_cycles[0],
+               served[0], wait_cycles[1], served[1]);
+      $fflush();
+    end
+    $display("pacing checked at %0d row pair starts, %0d of them slice starts", pair_pace_checks,
+             slice_pace_checks);
+    check((frames_done[0] > 1) && (frames_done[1] > 1), "display stalled under pacing");
+    check((slice_pace_checks > 8) && (pair_pace_checks > 60), "too few row pairs checked");
+    check((wait_cycles[0] > 0) && (served[0] > 0),
+          "no slice start waited on its backlog while other work went ahead");
+    if (RT_BACKLOG_QUADS < 4 * WIDTH) begin
+      check((wait_cycles[1] > 0) && (served[1] > 0),
+            "no row pair waited on its backlog while other work went ahead");
+    end
+  endtask
+
   initial begin
     errors = 0;
     cyc = 0;
-    quads_checked = 0;
+    groups_checked = 0;
     slots_checked = 0;
     order_checks = 0;
     models_on = 1'b0;
@@ -1560,10 +1700,11 @@ module slr_sched_tb;
       "drr_retire": test_drr(40, 1);
       "recover": test_recover();
       "stage": test_stage();
+      "pace": test_pace();
       default: check(0, {"unknown test ", test_name});
     endcase
     check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
-    $display("%0d quads and %0d slots checked, %0d errors", quads_checked, slots_checked, errors);
+    $display("%0d groups and %0d slots checked, %0d errors", groups_checked, slots_checked, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
