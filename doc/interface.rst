@@ -388,13 +388,28 @@ Slices, poses and commits
 -------------------------
 
 Each eye's frame is cut into slices of 16 lines. The engine produces a
-slice as eight row pairs, and a row pair as quads in raster order. The
-eyes progress together, interleaved one row pair at a time.
+slice as eight row pairs, and a row pair as groups from left to right. A
+group is three quads side by side (6 x 2 pixels) at x = 6g, so the last
+group of a line is cut by the right edge when ``width`` is not a multiple
+of 6. The eyes progress together, interleaved one row pair at a time.
+
+Within a group the layers are issued bottom to top. A layer in homography
+mode takes one slot for the group and a layer in mesh mode one slot for
+each quad it covers, left to right. A YUV layer takes its luma slot before
+its chroma slot, quad by quad in mesh mode. A group that no layer covers
+takes one background slot. Each slot carries the group's live quads (those
+inside the panel) and a 12-bit mask of the pixels its layer covers.
+
+Writeback work is walked the same way inside each 16 x 16 tile of the
+scaled image. Each row pair of a tile holds groups at tile columns 0, 6 and
+12, the last one cut to two quads by the tile edge, and a group with no
+quad inside the image is not issued. The live quads of a writeback group
+are those inside both the tile and the image.
 
 Poses (``H0`` to ``H8``, ``RECT0``, ``RECT1`` of the eye's four slots) are
 written into shadow registers. Writing 1 to ``POSE_COMMIT.EYEe`` requests a
 commit for eye e. The engine takes the request when it issues the first
-quad of the eye's next slice: every quad of that slice and later uses the
+group of the eye's next slice: every group of that slice and later uses the
 values the shadow registers held when the request was taken. A request
 whose APB access completes in cycle t is taken by the first slice start in
 cycle t + 1 or later, and a slice start in cycle t itself does not take
@@ -408,9 +423,9 @@ context c requests a binding commit of the slots of eye e that context c
 owns, and leaves the other slots of the eye alone. A request from a context
 that owns no slot of the eye has no effect. The request is taken at the
 eye's next frame commit point, with the same cycle rule. The frame commit
-point is reached before the first quad of the eye's next frame is issued
-and before that frame's mesh rows are fetched. Quads of the old frame still
-in flight keep their old bindings.
+point is reached before the first group of the eye's next frame is issued
+and before that frame's mesh rows are fetched. Groups of the old frame
+still in flight keep their old bindings.
 
 ``STATUS.BIND_PENDINGe`` reads 1 from a binding commit request of any
 context for eye e until the frame commit point takes it, or until a
@@ -420,8 +435,9 @@ key sweep (see Surface keys) keeps the bit set.
 A pose commit requested while ``STATUS.BIND_PENDINGe`` reads 1 is not taken
 at a slice start. It is taken at the frame commit point together with the
 binding: the engine copies the pose shadow registers there, and the first
-quad of the new frame is the first to use the new pose and the new binding.
-Quads of the old frame issued after that point keep the old pose. A pose
+group of the new frame is the first to use the new pose and the new
+binding. Groups of the old frame issued after that point keep the old
+pose. A pose
 request already pending is held back with it. To switch a layer between mesh
 and homography mode, which moves its destination rectangle, write the
 binding and request its commit, then write the pose and rectangle and
@@ -442,8 +458,8 @@ Each eye has two capture banks, so jobs of at most two distinct captures
 per eye, four in all, run at once. A job that can neither share a capture
 nor find a free capture bank of its eye does not start. It waits, issuing
 nothing, until every job of a capture has completed or stopped and its last
-quad has left the engine. The slot-owner table is not captured, and a job
-sees slot owners as they are when each quad is issued.
+slot has left the engine. The slot-owner table is not captured, and a job
+sees slot owners as they are when each group is issued.
 
 Slot ownership
 ~~~~~~~~~~~~~~
@@ -488,13 +504,38 @@ Lead and underrun recovery
 An eye's lead is the number of its lines whose quads have been issued minus
 the number of lines that its display output has sent completely. The
 scheduler issues a row pair for an eye while the lead is below
-``LEAD_TARGET`` and at most six. The lead floor is two lines: while an eye's
-lead is below two, reads of contexts held by their own limits do not hold
-that eye's quads back (see Read IDs).
+``LEAD_TARGET`` and at most six, and while the eye's pacing allows it.
+The lead floor is two lines: while an eye's lead is below two, reads of
+contexts held by their own limits do not hold that eye's quads back (see
+Read IDs).
+
+The slot path can issue homography groups three times faster than the
+filter drains their quads, so the scheduler paces each eye in output
+quads. An eye's backlog is the number of its live display quads that the
+walker has generated and whose group's last slot has not yet retired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row pair
+     - Starts only while
+   * - first of a slice
+     - the backlog is at most 96 quads
+   * - any other
+     - the backlog plus the row pair's ``width`` / 2 quads is at most 1536
+
+The first slot of a slice latches its pose, and its first pixel must reach
+the line FIFO within 300 cycles of that slot's issue. Both eyes share the
+filter's one quad per clock, so the eye's 96 quads leave within about 192
+cycles at worst, and the rest is left for the slot path. The
+second limit keeps an eye from filling the filter's queues with more than
+about one and a half row pairs of the widest panel. While an eye waits,
+the walker serves the other eye or writeback work. A row pair that is
+skipped is never held by pacing.
 
 When the scheduler comes to a row pair whose two lines have both been sent
-already (a lead of -2 or less), it skips the row pair. It issues no quad for
-it, and the output keeps filling those lines as for any underrun. A frame's
+already (a lead of -2 or less), it skips the row pair. It issues no group
+for it, and the output keeps filling those lines as for any underrun. A frame's
 first and last row pairs and the first row pair of each slice are never
 skipped, because they carry the frame's start and end and the slice's pose
 commit and mesh rows. The line after a skipped row pair is
@@ -835,12 +876,13 @@ that is held by its own MSHR cap. The cache reports every charged pass on
 ``o_be_pass_valid`` and ``o_be_pass_ctx``, and the scheduler subtracts one
 from that context's deficit in the cycle after the report.
 
-A context can issue a writeback quad when both of these hold:
+A context can issue a writeback group when both of these hold:
 
-* it holds at most 56 writeback slots between issue and retire, so a whole
-  quad of eight slots still fits under its limit of 64 (``i_retire``
-  returns a slot);
-* it holds fewer than 128 staging entries (see Writeback staging).
+* it holds at most 40 writeback slots between issue and retire, so a whole
+  group of 24 slots (four mesh-mode YUV layers) still fits under its limit
+  of 64 (``i_retire`` returns a slot);
+* it holds at most 125 staging entries, so the three quads of a whole
+  group still fit under 128 (see Writeback staging).
 
 A tile is picked at each work-unit boundary that no due row pair takes.
 The current context keeps the walker while it has a runnable job and a
@@ -851,14 +893,14 @@ current context itself. A visited context receives ``BE_QUANTUM`` x
 its deficit is then positive. A context whose job waits for a capture of
 its eye is not visited.
 
-The walker suspends a tile at the quad boundary where its context can no
+The walker suspends a tile at the group boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:
 
-* A context that holds all 128 of its staging entries is passed over at
-  once and keeps its deficit. The others take the walker meanwhile.
+* A context without room for a group in its staging entries is passed
+  over at once and keeps its deficit. The others take the walker meanwhile.
 * A context out of credits keeps its turn, and the walker issues no
-  writeback quad until the context's own slots retire. Passing the turn on
+  writeback group until the context's own slots retire. Passing the turn on
   at once would hand each returned credit to whichever context owns it, so
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
@@ -878,11 +920,13 @@ one job to the next.
 
 A due row pair waits at most for the rest of the current work unit. An eye
 that may start a row pair, and has no more lead than the other eye when
-both may, is granted within T + W + 4 steps of the walker. T is the number
-of quads in a tile (64, fewer when the scaled image is smaller than a
-tile), W is the panel width in pixels, and a step is a cycle in which the
-issue queue takes a quad. The figure covers the rest of a tile, two row
-pairs of W / 2 quads each and the pipeline steps between them. It holds
+both may, is granted within T + 2G + 4 steps of the walker. T is the
+number of groups in a tile (24, fewer when the scaled image is smaller
+than a tile), G = ceil(W / 6) is the number of groups in a row pair of a
+panel W pixels wide, and a step is a cycle in which the issue queue takes
+a group. The figure covers the rest of a tile, two row pairs and the
+pipeline steps between them. Pacing does not add to it, because an eye
+held by pacing may not start a row pair. It holds
 whatever the writeback contexts' credits, holds and halts do, because a
 tile whose context cannot issue ends in the step it stops issuing.
 
@@ -927,14 +971,14 @@ row pair in the shared write queue therefore never waits for responses of
 its own context, and a context whose responses are late or held fills only
 its own staging queue.
 
-The scheduler keeps one staging entry for every writeback quad from the
-cycle it issues the quad until the output frees the quad's entry, and it
-issues a writeback quad of context c only while fewer than 128 quads of
-context c hold an entry. Quads in the slot path and in the filter are
-counted, so a quad always finds room when it reaches the output and the
-writeback stream never stalls the filter. A context without a free entry
-is treated as one out of credits (its tile is suspended at the next quad
-boundary), except that the round robin passes over it at once and keeps
+The scheduler keeps one staging entry for every live quad of a writeback
+group from the cycle it generates the group until the output frees the
+quad's entry, and it issues a writeback group of context c only while at
+most 125 quads of context c hold an entry. Quads in the slot path and in
+the filter are counted, so a quad always finds room when it reaches the
+output and the writeback stream never stalls the filter. A context without
+room for a group is treated as one out of credits (its tile is suspended
+at the next group boundary), except that the round robin passes over it at once and keeps
 its deficit. The tile resumes where it stopped once an entry is freed.
 
 The output frees a quad's entry in the cycle after one of these events:

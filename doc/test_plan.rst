@@ -35,10 +35,16 @@ Unit tests
        check of every commit against its key's history
    * - ``fault_unit``
      - capture priority, halt until clear, watchdog timing
-   * - ``sched_walker``, ``sched_walker_tall``, ``sched_commit``,
-       ``sched_commit_small``, ``sched_slack``, ``sched_drr``
-     - walker order and coverage, YUV and background slots, writeback tiles,
-       credits and suspension, commit cycles, lead order, DRR shares, the
+   * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
+       ``sched_walker_80``, ``sched_commit``, ``sched_commit_small``,
+       ``sched_slack``, ``sched_drr``
+     - walker order and coverage in groups against a model written from the
+       specification: per-pixel masks of rectangles that start or end inside
+       a group, groups cut by the right edge (widths of 64, 32, 48 and 80,
+       so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
+       slots, YUV slot order, background slots, live quads at the panel,
+       tile and image edges, writeback tiles in groups at tile columns 0, 6
+       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
@@ -57,10 +63,18 @@ Unit tests
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
    * - ``sched_stage``
-     - a writeback context whose staging entries are kept back stops at
-       128 quads without an entry while two others carry on, and resumes
-       once they are freed. Every scheduler test checks that no context
-       has more than 128 quads without an entry.
+     - a writeback context whose staging entries are kept back stops with
+       126 to 128 quads without an entry while two others carry on, and
+       resumes once they are freed. Every scheduler test checks that no
+       context has more than 128 quads without an entry.
+   * - ``sched_pace``, ``sched_pace_tight``
+     - slots retire up to 400 cycles after issue while the sinks take every
+       line. At every row pair start the eye's quads issued and not retired,
+       counted at the slot port, stay within the pacing limits (96 and 1536
+       quads, and 24 and 72 in ``sched_pace_tight``), slice starts wait on
+       their backlog while the other eye or writeback work issues, and row
+       pairs wait on the general limit in ``sched_pace_tight``. Every
+       scheduler test checks the pacing limits at each row pair start.
    * - ``mesh_pos``
      - pixel-centre positions for display and writeback scales with no
        layer in mesh mode, no mesh read, reset in mid-traffic
@@ -724,7 +738,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - pass
      - 11 s
    * - An eye that may start a row pair and has no more lead than the
-       other eye is granted within 12 steps of the walker, and every
+       other eye is granted within 8 steps of the walker, and every
        decision takes such an eye when there is one, while the writeback
        contexts' retires (and so their credits), write holds, halts,
        drains and pass charges are free inputs
@@ -767,13 +781,13 @@ With a bound of 6 steps a 16-cycle run of the same harness finds a
 counterexample, so waits of 6 steps are reached inside the proof's depth.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
-quad. Cycles in which the queue is full wait on the texel cache and are
-not counted, so the bound does not depend on the number of slots per quad
-or on the cache's rate. At 4 x 4 pixels a row pair is two quads and a
-writeback tile at most four, and 12 steps cover a tile, two row pairs and
+group. Cycles in which the queue is full wait on the texel cache and are
+not counted, so the bound does not depend on the number of slots per group
+or on the cache's rate. At 4 x 4 pixels a row pair is one group and a
+writeback tile at most two, and 8 steps cover a tile, two row pairs and
 four steps of pipeline. The unit tests run the same property with a bound
-of 132 steps, a 64-quad tile and two 32-quad row pairs, which the proof
-does not cover.
+of 56 steps, a 24-group tile and two 14-group row pairs of an 80-pixel
+panel, which the proof does not cover.
 
 The proofs rest on these assumptions:
 

@@ -1,10 +1,10 @@
 // Scheduler properties bound at the proof size
 
-// Four pixels wide, a row pair is two quads and a tile at most four, so
+// Four pixels wide, a row pair is one group and a tile at most two, so
 // the bound is a tile, two row pairs and four steps of the walker.
 
 bind slr_sched slr_sched_props #(
-    .GRANT_BOUND(12)
+    .GRANT_BOUND(8)
 ) u_sched_props (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),

@@ -5,20 +5,20 @@ module slr_sched_props
 #(
     parameter int GRANT_BOUND = 12
 ) (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic [NUM_EYES-1:0][   15:0] i_lines_consumed,
-    input logic [NUM_EYES-1:0][   15:0] produced,
-    input logic [NUM_EYES-1:0]          rt_ok,
-    input logic                         adv,
-    input logic                         decide,
-    input logic                         rt_pick,
-    input logic                         rt_eye
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic [NUM_EYES-1:0][15:0] i_lines_consumed,
+    input logic [NUM_EYES-1:0][15:0] produced,
+    input logic [NUM_EYES-1:0]       rt_ok,
+    input logic                      adv,
+    input logic                      decide,
+    input logic                      rt_pick,
+    input logic                      rt_eye
 );
 
   localparam int WAIT_W = $clog2(GRANT_BOUND + 2);
 
-  logic signed [              15:0]       lead    [NUM_EYES];
+  logic signed [        15:0]             lead    [NUM_EYES];
   logic        [NUM_EYES-1:0]             waiting;
   logic        [NUM_EYES-1:0]             grant;
   logic        [NUM_EYES-1:0][WAIT_W-1:0] wait_r;
@@ -27,7 +27,7 @@ module slr_sched_props
   // eye that may start has less lead.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead[e] = $signed(produced[e] - i_lines_consumed[e]);
+      lead[e]  = $signed(produced[e] - i_lines_consumed[e]);
       grant[e] = decide && rt_pick && (rt_eye == e[0]);
     end
     for (int e = 0; e < NUM_EYES; e++) begin

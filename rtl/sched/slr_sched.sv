@@ -7,40 +7,40 @@ module slr_sched
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  glb_cfg_t                             i_glb,
-    input  ctx_cfg_t  [       NUM_CTX-1:0]       i_ctx_cfg,
-    input  pose_set_t                            i_pose,
-    input  logic      [      NUM_EYES-1:0]       i_pose_bank,
-    input  logic      [      NUM_EYES-1:0]       i_pose_pending,
-    output logic      [      NUM_EYES-1:0]       o_pose_flip,
-    input  bind_set_t                            i_bind,
-    input  logic      [      NUM_EYES-1:0]       i_bind_bank,
-    input  logic      [      NUM_EYES-1:0]       i_bind_pending,
-    output logic      [      NUM_EYES-1:0]       o_bind_flip,
-    output logic      [      NUM_EYES-1:0]       o_capture,
-    output logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] o_capture_bank,
-    output logic      [      NUM_EYES-1:0][NUM_CAPTURE-1:0] o_capture_busy,
-    input  owner_t    [NUM_SLOTS_BIND-1:0]       i_slot_owner,
-    input  logic      [      NUM_EYES-1:0][15:0] i_lines_consumed,
-    output logic      [      NUM_EYES-1:0]       o_lead_low,
-    output logic                                 o_pf_valid,
-    input  logic                                 i_pf_ready,
-    output pf_req_t                              o_pf,
-    input  logic      [      NUM_EYES-1:0]       i_pf_done,
-    output logic                                 o_slot_valid,
-    input  logic                                 i_slot_ready,
-    output slot_t                                o_slot,
-    input  logic                                 i_retire_valid,
-    input  slot_t                                i_retire,
-    input  job_t      [       NUM_CTX-1:0]       i_job,
-    input  logic      [       NUM_CTX-1:0]       i_ctx_drain,
-    input  logic      [       NUM_CTX-1:0]       i_ctx_halted,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  glb_cfg_t                                            i_glb,
+    input  ctx_cfg_t  [       NUM_CTX-1:0]                      i_ctx_cfg,
+    input  pose_set_t                                           i_pose,
+    input  logic      [      NUM_EYES-1:0]                      i_pose_bank,
+    input  logic      [      NUM_EYES-1:0]                      i_pose_pending,
+    output logic      [      NUM_EYES-1:0]                      o_pose_flip,
+    input  bind_set_t                                           i_bind,
+    input  logic      [      NUM_EYES-1:0]                      i_bind_bank,
+    input  logic      [      NUM_EYES-1:0]                      i_bind_pending,
+    output logic      [      NUM_EYES-1:0]                      o_bind_flip,
+    output logic      [      NUM_EYES-1:0]                      o_capture,
+    output logic      [      NUM_EYES-1:0][      CAPTURE_W-1:0] o_capture_bank,
+    output logic      [      NUM_EYES-1:0][    NUM_CAPTURE-1:0] o_capture_busy,
+    input  owner_t    [NUM_SLOTS_BIND-1:0]                      i_slot_owner,
+    input  logic      [      NUM_EYES-1:0][               15:0] i_lines_consumed,
+    output logic      [      NUM_EYES-1:0]                      o_lead_low,
+    output logic                                                o_pf_valid,
+    input  logic                                                i_pf_ready,
+    output pf_req_t                                             o_pf,
+    input  logic      [      NUM_EYES-1:0]                      i_pf_done,
+    output logic                                                o_slot_valid,
+    input  logic                                                i_slot_ready,
+    output slot_t                                               o_slot,
+    input  logic                                                i_retire_valid,
+    input  slot_t                                               i_retire,
+    input  job_t      [       NUM_CTX-1:0]                      i_job,
+    input  logic      [       NUM_CTX-1:0]                      i_ctx_drain,
+    input  logic      [       NUM_CTX-1:0]                      i_ctx_halted,
     input  logic      [       NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free,
-    input  logic                                 i_be_pass_valid,
-    input  logic      [         CTX_W-1:0]       i_be_pass_ctx,
-    output logic      [       NUM_CTX-1:0]       o_ctx_busy
+    input  logic                                                i_be_pass_valid,
+    input  logic      [         CTX_W-1:0]                      i_be_pass_ctx,
+    output logic      [       NUM_CTX-1:0]                      o_ctx_busy
 );
 
   // walker, coverage and issue
@@ -49,60 +49,60 @@ module slr_sched
   logic                                                        gen;
   logic                                                        gen_be;
   logic                                                        gen_eye;
-  logic        [     CTX_W-1:0]                                gen_ctx;
-  logic        [LIVE_CNT_W-1:0]                                gen_quads;
+  logic    [         CTX_W-1:0]                                gen_ctx;
+  logic    [    LIVE_CNT_W-1:0]                                gen_quads;
   logic                                                        gen_job_end;
   logic                                                        s0_valid;
   group_t                                                      s0_group;
   sample_t                                                     s0_sample;
   logic                                                        s1_valid;
   cover_t                                                      s1_cover;
-  logic        [SLOT_CNT_W-1:0]                                s1_count;
-  logic        [   NUM_CTX-1:0][SLOT_CNT_W-1:0]                s1_ctx_inc;
+  logic    [    SLOT_CNT_W-1:0]                                s1_count;
+  logic    [       NUM_CTX-1:0][ SLOT_CNT_W-1:0]               s1_ctx_inc;
   logic                                                        push;
 
   // real-time issue, of which rt_ok and produced are read by the grant properties
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  NUM_EYES-1:0]                                rt_ok;
-  logic        [  NUM_EYES-1:0][    LEAD_W-1:0]                produced;
+  logic    [      NUM_EYES-1:0]                                rt_ok;
+  logic    [      NUM_EYES-1:0][     LEAD_W-1:0]               produced;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                        rt_pick;
   logic                                                        rt_eye;
-  logic        [  NUM_EYES-1:0]                                late;
-  logic        [  NUM_EYES-1:0][   COORD_W-1:0]                row_y;
-  logic        [  NUM_EYES-1:0][SET_BANK_W-1:0]                pair_pose_bank;
-  logic        [  NUM_EYES-1:0][SET_BANK_W-1:0]                pair_bind_bank;
-  logic        [  NUM_EYES-1:0]                                pose_busy;
-  logic        [  NUM_EYES-1:0]                                bind_busy;
+  logic    [      NUM_EYES-1:0]                                late;
+  logic    [      NUM_EYES-1:0][    COORD_W-1:0]               row_y;
+  logic    [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_pose_bank;
+  logic    [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_bind_bank;
+  logic    [      NUM_EYES-1:0]                                pose_busy;
+  logic    [      NUM_EYES-1:0]                                bind_busy;
 
   // writeback round robin
-  logic        [   NUM_CTX-1:0]                                runnable;
-  logic        [   NUM_CTX-1:0]                                can_issue;
-  logic        [   NUM_CTX-1:0]                                be_done;
-  logic        [   NUM_CTX-1:0]                                cap_ready;
+  logic    [       NUM_CTX-1:0]                                runnable;
+  logic    [       NUM_CTX-1:0]                                can_issue;
+  logic    [       NUM_CTX-1:0]                                be_done;
+  logic    [       NUM_CTX-1:0]                                cap_ready;
   logic                                                        be_pick;
-  logic        [     CTX_W-1:0]                                be_ctx;
+  logic    [         CTX_W-1:0]                                be_ctx;
 
   // slots in flight
-  logic        [  NUM_EYES-1:0][ SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
-  logic        [  NUM_EYES-1:0][ SET_BANKS-1:0][FLIGHT_W-1:0] bind_cnt_r;
-  logic        [   NUM_CTX-1:0][  FLIGHT_W-1:0]                ctx_cnt_r;
+  logic    [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
+  logic    [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] bind_cnt_r;
+  logic    [       NUM_CTX-1:0][   FLIGHT_W-1:0]               ctx_cnt_r;
 
   // writeback captures, shared by jobs that start with no commit between them
-  logic        [   NUM_CTX-1:0]                                cap_held_r;
-  logic        [   NUM_CTX-1:0][ CAPTURE_W-1:0]                cap_index_r;
-  logic        [   NUM_CTX-1:0]                                cap_eye_r;
-  logic        [  NUM_EYES-1:0][NUM_CAPTURE-1:0][CTX_W:0]      cap_refs_r;
-  logic        [  NUM_EYES-1:0]                                fresh_r;
-  logic        [  NUM_EYES-1:0][ CAPTURE_W-1:0]                fresh_index_r;
-  owner_t      [NUM_SLOTS_BIND-1:0]                            owner_seen_r;
-  logic        [  NUM_EYES-1:0][NUM_CAPTURE-1:0]               cap_free;
-  logic        [  NUM_EYES-1:0]                                cap_avail;
-  logic        [  NUM_EYES-1:0][ CAPTURE_W-1:0]                cap_pick;
+  logic    [       NUM_CTX-1:0]                                cap_held_r;
+  logic    [       NUM_CTX-1:0][  CAPTURE_W-1:0]               cap_index_r;
+  logic    [       NUM_CTX-1:0]                                cap_eye_r;
+  logic    [      NUM_EYES-1:0][NUM_CAPTURE-1:0][     CTX_W:0] cap_refs_r;
+  logic    [      NUM_EYES-1:0]                                fresh_r;
+  logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               fresh_index_r;
+  owner_t  [NUM_SLOTS_BIND-1:0]                                owner_seen_r;
+  logic    [      NUM_EYES-1:0][NUM_CAPTURE-1:0]               cap_free;
+  logic    [      NUM_EYES-1:0]                                cap_avail;
+  logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               cap_pick;
   logic                                                        cap_start;
   logic                                                        cap_eye;
-  logic        [ CAPTURE_W-1:0]                                cap_index;
-  logic        [SET_BANK_W-1:0]                                be_bank;
+  logic    [     CAPTURE_W-1:0]                                cap_index;
+  logic    [    SET_BANK_W-1:0]                                be_bank;
 
   slr_sched_rt #(
       .SLICE_START_QUADS(SLICE_START_QUADS),
@@ -278,7 +278,7 @@ module slr_sched
       cap_ready[c] = cap_held_r[c] || cap_avail[i_job[c].eye];
     end
 
-    cap_eye = i_job[be_ctx].eye;
+    cap_eye   = i_job[be_ctx].eye;
     cap_start = decide && !rt_pick && be_pick && !cap_held_r[be_ctx];
     if (cap_held_r[be_ctx]) begin
       cap_index = cap_index_r[be_ctx];
@@ -338,9 +338,9 @@ module slr_sched
         if (!i_job[c].valid) begin
           cap_held_r[c] <= 1'b0;
         end else if (cap_start && (int'(be_ctx) == c)) begin
-          cap_held_r[c] <= 1'b1;
+          cap_held_r[c]  <= 1'b1;
           cap_index_r[c] <= cap_index;
-          cap_eye_r[c] <= cap_eye;
+          cap_eye_r[c]   <= cap_eye;
         end
       end
       owner_seen_r <= i_slot_owner;
@@ -451,9 +451,9 @@ module slr_sched
   assign retire_bind_ok = (bind_cnt_r[i_retire.eye][i_retire.bind_bank] != '0)
                           || (push && (s1_cover.group.eye == i_retire.eye)
                               && (s1_cover.group.bind_bank == i_retire.bind_bank));
-  assign retire_ctx_ok = !slot_counts_busy(i_retire)
-                         || (ctx_cnt_r[i_retire.ctx] != '0)
-                         || (push && (s1_ctx_inc[i_retire.ctx] != '0));
+  assign retire_ctx_ok = !slot_counts_busy(
+      i_retire
+  ) || (ctx_cnt_r[i_retire.ctx] != '0) || (push && (s1_ctx_inc[i_retire.ctx] != '0));
 
   a_rt_raster_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rt_first |-> rt_in_order);

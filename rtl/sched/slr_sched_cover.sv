@@ -30,32 +30,32 @@ module slr_sched_cover
   logic   [NUM_LAYERS-1:0]                      fill;
   logic   [NUM_LAYERS-1:0]                      mesh;
   logic   [NUM_LAYERS-1:0][SLOTS_PER_LAYER-1:0] slots;
-  logic   [    SLOT_CNT_W-1:0]                  count;
-  logic   [       NUM_CTX-1:0][ SLOT_CNT_W-1:0] ctx_inc;
+  logic   [SLOT_CNT_W-1:0]                      count;
+  logic   [   NUM_CTX-1:0][     SLOT_CNT_W-1:0] ctx_inc;
   logic                                         job_secure;
   cover_t                                       cover_nxt;
   logic                                         valid_r;
   cover_t                                       cover_r;
-  logic   [       NUM_CTX-1:0][ SLOT_CNT_W-1:0] ctx_inc_r;
-  logic   [    SLOT_CNT_W-1:0]                  count_r;
+  logic   [   NUM_CTX-1:0][     SLOT_CNT_W-1:0] ctx_inc_r;
+  logic   [SLOT_CNT_W-1:0]                      count_r;
 
   assign job_secure = i_ctx_cfg[i_group.ctx].secure;
 
   // test each layer rectangle at the group's sample columns and rows
   always_comb begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      logic   [      COORD_W-1:0] x0;
-      logic   [      COORD_W-1:0] x1;
-      logic   [      COORD_W-1:0] y0;
-      logic   [      COORD_W-1:0] y1;
-      logic                       enable;
-      logic                       protect;
-      logic                       yuv;
-      owner_t                     slot_owner;
-      logic   [  GROUP_WIDTH-1:0] col_in;
-      logic   [            1:0]   row_in;
-      logic   [  GROUP_QUADS-1:0] quad_in;
-      logic                       shown;
+      logic   [    COORD_W-1:0] x0;
+      logic   [    COORD_W-1:0] x1;
+      logic   [    COORD_W-1:0] y0;
+      logic   [    COORD_W-1:0] y1;
+      logic                     enable;
+      logic                     protect;
+      logic                     yuv;
+      owner_t                   slot_owner;
+      logic   [GROUP_WIDTH-1:0] col_in;
+      logic   [            1:0] row_in;
+      logic   [GROUP_QUADS-1:0] quad_in;
+      logic                     shown;
 
       x0 = i_pose[i_group.eye][i_group.pose_bank][l].x0;
       x1 = i_pose[i_group.eye][i_group.pose_bank][l].x1;

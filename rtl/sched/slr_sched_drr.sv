@@ -4,43 +4,43 @@ module slr_sched_drr
   import slr_pkg::*;
   import slr_sched_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
     // shared configuration and slot structs, of which only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                                      i_glb,
-    input  ctx_cfg_t  [NUM_CTX-1:0]                       i_ctx_cfg,
-    input  job_t      [NUM_CTX-1:0]                       i_job,
-    input  slot_t                                         i_retire,
+    input  glb_cfg_t                                       i_glb,
+    input  ctx_cfg_t [   NUM_CTX-1:0]                      i_ctx_cfg,
+    input  job_t     [   NUM_CTX-1:0]                      i_job,
+    input  slot_t                                          i_retire,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          i_retire_valid,
-    input  logic      [NUM_CTX-1:0]                       i_ctx_halted,
-    input  logic      [NUM_CTX-1:0]                       i_ctx_drain,
-    input  logic      [NUM_CTX-1:0][WB_STAGE_FREE_W-1:0]  i_stage_free,
-    input  logic                                          i_be_pass_valid,
-    input  logic      [  CTX_W-1:0]                       i_be_pass_ctx,
-    input  logic      [NUM_CTX-1:0]                       i_be_done,
-    input  logic      [NUM_CTX-1:0]                       i_cap_ready,
-    input  logic                                          i_decide,
-    input  logic                                          i_rt_pick,
-    input  logic                                          i_gen,
-    input  logic      [  CTX_W-1:0]                       i_gen_ctx,
-    input  logic      [LIVE_CNT_W-1:0]                    i_gen_quads,
-    input  logic                                          i_gen_job_end,
-    input  logic                                          i_push,
-    input  logic      [  CTX_W-1:0]                       i_push_ctx,
-    input  logic      [SLOT_CNT_W-1:0]                    i_push_count,
-    output logic      [NUM_CTX-1:0]                       o_runnable,
-    output logic      [NUM_CTX-1:0]                       o_can_issue,
-    output logic                                          o_be_pick,
-    output logic      [  CTX_W-1:0]                       o_be_ctx
+    input  logic                                           i_retire_valid,
+    input  logic     [   NUM_CTX-1:0]                      i_ctx_halted,
+    input  logic     [   NUM_CTX-1:0]                      i_ctx_drain,
+    input  logic     [   NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free,
+    input  logic                                           i_be_pass_valid,
+    input  logic     [     CTX_W-1:0]                      i_be_pass_ctx,
+    input  logic     [   NUM_CTX-1:0]                      i_be_done,
+    input  logic     [   NUM_CTX-1:0]                      i_cap_ready,
+    input  logic                                           i_decide,
+    input  logic                                           i_rt_pick,
+    input  logic                                           i_gen,
+    input  logic     [     CTX_W-1:0]                      i_gen_ctx,
+    input  logic     [LIVE_CNT_W-1:0]                      i_gen_quads,
+    input  logic                                           i_gen_job_end,
+    input  logic                                           i_push,
+    input  logic     [     CTX_W-1:0]                      i_push_ctx,
+    input  logic     [SLOT_CNT_W-1:0]                      i_push_count,
+    output logic     [   NUM_CTX-1:0]                      o_runnable,
+    output logic     [   NUM_CTX-1:0]                      o_can_issue,
+    output logic                                           o_be_pick,
+    output logic     [     CTX_W-1:0]                      o_be_ctx
 );
 
   localparam int STAGE_CNT_W = $clog2(WB_STAGE_QUADS + 1);
   localparam logic [CREDIT_W-1:0] GROUP_CREDITS = CREDIT_W'(SLOTS_PER_GROUP);
 
-  logic signed [  DEFICIT_W-1:0]                  deficit_r    [NUM_CTX];
-  logic signed [  DEFICIT_W-1:0]                  deficit_after[NUM_CTX];
+  logic signed [  DEFICIT_W-1:0]                  deficit_r     [NUM_CTX];
+  logic signed [  DEFICIT_W-1:0]                  deficit_after [NUM_CTX];
   logic        [    NUM_CTX-1:0][       QW_W-1:0] grant_r;
   logic        [      CTX_W-1:0]                  grant_index_r;
   logic        [      CTX_W-1:0]                  rr_ptr_r;
@@ -83,10 +83,10 @@ module slr_sched_drr
         logic [   CREDIT_W-1:0] used;
         logic [STAGE_CNT_W-1:0] staged;
 
-        used = be_used_r[c];
+        used   = be_used_r[c];
         staged = stage_used_r[c];
         if (i_gen && (int'(i_gen_ctx) == c)) begin
-          used = used + GROUP_CREDITS;
+          used   = used + GROUP_CREDITS;
           staged = staged + STAGE_CNT_W'(i_gen_quads);
         end
         if (i_push && (int'(i_push_ctx) == c)) begin
@@ -96,7 +96,7 @@ module slr_sched_drr
           used = used - 1'b1;
         end
         be_used_r[c] <= used;
-        stage_used_r[c] <= staged - STAGE_CNT_W'(i_stage_free[c]);
+        stage_used_r[c] <= staged - i_stage_free[c];
       end
     end
   end

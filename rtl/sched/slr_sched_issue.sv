@@ -16,25 +16,25 @@ module slr_sched_issue
 
   localparam int CNT_W = $clog2(GROUP_FIFO_DEPTH + 1);
 
-  logic                                  head_valid;
-  cover_t                                head;
-  logic                                  pop;
-  logic   [                   CNT_W-1:0] queued;
-  logic                                  started_r;
-  logic   [         SLOTS_PER_GROUP-1:0] rest_r;
-  logic   [         SLOTS_PER_GROUP-1:0] rest;
-  logic   [         SLOTS_PER_GROUP-1:0] pick;
-  logic   [         SLOTS_PER_GROUP-1:0] rest_after;
-  logic   [                         1:0] layer;
-  logic   [                         1:0] quad;
-  logic                                  plane;
-  logic                                  mesh;
-  logic                                  background;
-  logic                                  last;
-  logic                                  load;
-  slot_t                                 slot_nxt;
-  logic                                  out_valid_r;
-  slot_t                                 out_slot_r;
+  logic                         head_valid;
+  cover_t                       head;
+  logic                         pop;
+  logic   [          CNT_W-1:0] queued;
+  logic                         started_r;
+  logic   [SLOTS_PER_GROUP-1:0] rest_r;
+  logic   [SLOTS_PER_GROUP-1:0] rest;
+  logic   [SLOTS_PER_GROUP-1:0] pick;
+  logic   [SLOTS_PER_GROUP-1:0] rest_after;
+  logic   [                1:0] layer;
+  logic   [                1:0] quad;
+  logic                         plane;
+  logic                         mesh;
+  logic                         background;
+  logic                         last;
+  logic                         load;
+  slot_t                        slot_nxt;
+  logic                         out_valid_r;
+  slot_t                        out_slot_r;
 
   slr_fifo #(
       .DEPTH(GROUP_FIFO_DEPTH),

@@ -47,12 +47,12 @@ package slr_sched_pkg;
 
   // group with its layer list, as queued for issue
   typedef struct packed {
-    group_t                                         group;
-    logic [NUM_LAYERS-1:0][GROUP_PIX-1:0]           mask;
-    logic [NUM_LAYERS-1:0][CTX_W-1:0]               owner;
-    logic [NUM_LAYERS-1:0]                          fill;
-    logic [NUM_LAYERS-1:0]                          mesh;
-    logic [NUM_LAYERS-1:0][SLOTS_PER_LAYER-1:0]     slots;
+    group_t                                     group;
+    logic [NUM_LAYERS-1:0][GROUP_PIX-1:0]       mask;
+    logic [NUM_LAYERS-1:0][CTX_W-1:0]           owner;
+    logic [NUM_LAYERS-1:0]                      fill;
+    logic [NUM_LAYERS-1:0]                      mesh;
+    logic [NUM_LAYERS-1:0][SLOTS_PER_LAYER-1:0] slots;
   } cover_t;
 
   // best-effort job position: tile, group column and row pair in the tile

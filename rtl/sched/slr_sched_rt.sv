@@ -7,40 +7,40 @@ module slr_sched_rt
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
     // shared configuration and slot structs, of which only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                                    i_glb,
-    input  slot_t                                       i_retire,
+    input  glb_cfg_t                                  i_glb,
+    input  slot_t                                     i_retire,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        i_retire_valid,
-    input  logic     [NUM_EYES-1:0]                     i_pose_bank,
-    input  logic     [NUM_EYES-1:0]                     i_pose_pending,
-    input  logic     [NUM_EYES-1:0]                     i_pose_busy,
-    output logic     [NUM_EYES-1:0]                     o_pose_flip,
-    input  logic     [NUM_EYES-1:0]                     i_bind_bank,
-    input  logic     [NUM_EYES-1:0]                     i_bind_pending,
-    input  logic     [NUM_EYES-1:0]                     i_bind_busy,
-    output logic     [NUM_EYES-1:0]                     o_bind_flip,
-    input  logic     [NUM_EYES-1:0][            15:0]   i_lines_consumed,
-    output logic     [NUM_EYES-1:0]                     o_lead_low,
-    output logic                                        o_pf_valid,
-    input  logic                                        i_pf_ready,
-    output pf_req_t                                     o_pf,
-    input  logic     [NUM_EYES-1:0]                     i_pf_done,
-    input  logic                                        i_decide,
-    input  logic                                        i_gen,
-    input  logic                                        i_gen_eye,
-    input  logic     [LIVE_CNT_W-1:0]                   i_gen_quads,
-    output logic     [NUM_EYES-1:0]                     o_rt_ok,
-    output logic                                        o_rt_pick,
-    output logic                                        o_rt_eye,
-    output logic     [NUM_EYES-1:0]                     o_late,
-    output logic     [NUM_EYES-1:0][    LEAD_W-1:0]     o_produced,
-    output logic     [NUM_EYES-1:0][   COORD_W-1:0]     o_row_y,
-    output logic     [NUM_EYES-1:0][SET_BANK_W-1:0]     o_pair_pose_bank,
-    output logic     [NUM_EYES-1:0][SET_BANK_W-1:0]     o_pair_bind_bank
+    input  logic                                      i_retire_valid,
+    input  logic     [  NUM_EYES-1:0]                 i_pose_bank,
+    input  logic     [  NUM_EYES-1:0]                 i_pose_pending,
+    input  logic     [  NUM_EYES-1:0]                 i_pose_busy,
+    output logic     [  NUM_EYES-1:0]                 o_pose_flip,
+    input  logic     [  NUM_EYES-1:0]                 i_bind_bank,
+    input  logic     [  NUM_EYES-1:0]                 i_bind_pending,
+    input  logic     [  NUM_EYES-1:0]                 i_bind_busy,
+    output logic     [  NUM_EYES-1:0]                 o_bind_flip,
+    input  logic     [  NUM_EYES-1:0][          15:0] i_lines_consumed,
+    output logic     [  NUM_EYES-1:0]                 o_lead_low,
+    output logic                                      o_pf_valid,
+    input  logic                                      i_pf_ready,
+    output pf_req_t                                   o_pf,
+    input  logic     [  NUM_EYES-1:0]                 i_pf_done,
+    input  logic                                      i_decide,
+    input  logic                                      i_gen,
+    input  logic                                      i_gen_eye,
+    input  logic     [LIVE_CNT_W-1:0]                 i_gen_quads,
+    output logic     [  NUM_EYES-1:0]                 o_rt_ok,
+    output logic                                      o_rt_pick,
+    output logic                                      o_rt_eye,
+    output logic     [  NUM_EYES-1:0]                 o_late,
+    output logic     [  NUM_EYES-1:0][    LEAD_W-1:0] o_produced,
+    output logic     [  NUM_EYES-1:0][   COORD_W-1:0] o_row_y,
+    output logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] o_pair_pose_bank,
+    output logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] o_pair_bind_bank
 );
 
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
@@ -52,29 +52,29 @@ module slr_sched_rt
   localparam logic [BACKLOG_W-1:0] SLICE_START_LIMIT = BACKLOG_W'(SLICE_START_QUADS);
   localparam logic [BACKLOG_W:0] BACKLOG_LIMIT = (BACKLOG_W + 1)'(RT_BACKLOG_QUADS);
 
-  logic        [NUM_EYES-1:0][   COORD_W-1:0] row_y_r;
-  logic        [NUM_EYES-1:0][    LEAD_W-1:0] produced_r;
-  logic signed [  LEAD_W-1:0]                 lead          [NUM_EYES];
-  logic        [NUM_EYES-1:0]                 rt_pose_bank_r;
-  logic        [NUM_EYES-1:0]                 frame_bind_r;
-  logic        [NUM_EYES-1:0]                 next_bind_r;
-  pf_state_e   [NUM_EYES-1:0]                 pf_state_r;
-  logic        [NUM_EYES-1:0][           7:0] pf_slice_r;
-  logic        [NUM_EYES-1:0]                 pf_frame_r;
-  logic                                       tie_eye_r;
-  logic        [NUM_EYES-1:0]                 lead_low_r;
-  logic        [NUM_EYES-1:0][ BACKLOG_W-1:0] backlog_r;
-  logic        [NUM_EYES-1:0][ BACKLOG_W-1:0] backlog_now;
-  logic        [NUM_EYES-1:0]                 due;
-  logic        [NUM_EYES-1:0]                 slice_start;
-  logic        [NUM_EYES-1:0]                 pace_ok;
-  logic        [NUM_EYES-1:0]                 pf_can;
-  logic                                       pf_launch;
-  logic                                       pf_eye;
-  logic                                       pf_bank;
-  logic                                       pf_valid_r;
-  pf_req_t                                    pf_r;
-  logic        [NUM_EYES-1:0]                 grant;
+  logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
+  logic signed [  LEAD_W-1:0]                lead           [NUM_EYES];
+  logic        [NUM_EYES-1:0]                rt_pose_bank_r;
+  logic        [NUM_EYES-1:0]                frame_bind_r;
+  logic        [NUM_EYES-1:0]                next_bind_r;
+  pf_state_e   [NUM_EYES-1:0]                pf_state_r;
+  logic        [NUM_EYES-1:0][          7:0] pf_slice_r;
+  logic        [NUM_EYES-1:0]                pf_frame_r;
+  logic                                      tie_eye_r;
+  logic        [NUM_EYES-1:0]                lead_low_r;
+  logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_r;
+  logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_now;
+  logic        [NUM_EYES-1:0]                due;
+  logic        [NUM_EYES-1:0]                slice_start;
+  logic        [NUM_EYES-1:0]                pace_ok;
+  logic        [NUM_EYES-1:0]                pf_can;
+  logic                                      pf_launch;
+  logic                                      pf_eye;
+  logic                                      pf_bank;
+  logic                                      pf_valid_r;
+  pf_req_t                                   pf_r;
+  logic        [NUM_EYES-1:0]                grant;
 
   // lead of each eye against the lines the sink has taken
   always_comb begin

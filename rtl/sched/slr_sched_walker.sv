@@ -4,80 +4,80 @@ module slr_sched_walker
   import slr_pkg::*;
   import slr_sched_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
     // shared configuration struct, of which only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                                i_glb,
+    input  glb_cfg_t                                  i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  job_t      [ NUM_CTX-1:0]                i_job,
-    input  logic                                    i_adv,
-    input  logic                                    i_rt_pick,
-    input  logic                                    i_rt_eye,
-    input  logic      [NUM_EYES-1:0]                i_late,
-    input  logic      [NUM_EYES-1:0][   COORD_W-1:0] i_row_y,
-    input  logic      [NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_pose_bank,
-    input  logic      [NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_bind_bank,
-    input  logic                                    i_be_pick,
-    input  logic      [   CTX_W-1:0]                i_be_ctx,
-    input  logic      [SET_BANK_W-1:0]              i_be_bank,
-    input  logic      [ NUM_CTX-1:0]                i_runnable,
-    input  logic      [ NUM_CTX-1:0]                i_can_issue,
-    output logic                                    o_decide,
-    output logic                                    o_gen,
-    output logic                                    o_gen_be,
-    output logic                                    o_gen_eye,
-    output logic      [   CTX_W-1:0]                o_gen_ctx,
-    output logic      [LIVE_CNT_W-1:0]              o_gen_quads,
-    output logic                                    o_gen_job_end,
-    output logic      [ NUM_CTX-1:0]                o_be_done,
-    output logic                                    o_valid,
-    output group_t                                  o_group,
-    output sample_t                                 o_sample
+    input  job_t     [   NUM_CTX-1:0]                 i_job,
+    input  logic                                      i_adv,
+    input  logic                                      i_rt_pick,
+    input  logic                                      i_rt_eye,
+    input  logic     [  NUM_EYES-1:0]                 i_late,
+    input  logic     [  NUM_EYES-1:0][   COORD_W-1:0] i_row_y,
+    input  logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_pose_bank,
+    input  logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_bind_bank,
+    input  logic                                      i_be_pick,
+    input  logic     [     CTX_W-1:0]                 i_be_ctx,
+    input  logic     [SET_BANK_W-1:0]                 i_be_bank,
+    input  logic     [   NUM_CTX-1:0]                 i_runnable,
+    input  logic     [   NUM_CTX-1:0]                 i_can_issue,
+    output logic                                      o_decide,
+    output logic                                      o_gen,
+    output logic                                      o_gen_be,
+    output logic                                      o_gen_eye,
+    output logic     [     CTX_W-1:0]                 o_gen_ctx,
+    output logic     [LIVE_CNT_W-1:0]                 o_gen_quads,
+    output logic                                      o_gen_job_end,
+    output logic     [   NUM_CTX-1:0]                 o_be_done,
+    output logic                                      o_valid,
+    output group_t                                    o_group,
+    output sample_t                                   o_sample
 );
 
   localparam logic [COORD_W-1:0] GROUP_STEP = COORD_W'(GROUP_WIDTH);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
 
   // current work unit
-  logic                                     unit_active_r;
-  logic                                     unit_be_r;
-  logic                                     unit_eye_r;
-  logic      [     CTX_W-1:0]               unit_ctx_r;
-  logic      [           1:0]               unit_scale_r;
-  logic      [     TAG_W-1:0]               unit_tag_r;
-  logic      [SET_BANK_W-1:0]               unit_pose_bank_r;
-  logic      [SET_BANK_W-1:0]               unit_bind_bank_r;
-  logic      [   COORD_W-1:0]               rt_x_r;
-  logic      [   COORD_W-1:0]               rt_y_r;
+  logic                                  unit_active_r;
+  logic                                  unit_be_r;
+  logic                                  unit_eye_r;
+  logic    [     CTX_W-1:0]              unit_ctx_r;
+  logic    [           1:0]              unit_scale_r;
+  logic    [     TAG_W-1:0]              unit_tag_r;
+  logic    [SET_BANK_W-1:0]              unit_pose_bank_r;
+  logic    [SET_BANK_W-1:0]              unit_bind_bank_r;
+  logic    [   COORD_W-1:0]              rt_x_r;
+  logic    [   COORD_W-1:0]              rt_y_r;
 
   // per-context job walk and sizes
-  be_pos_t   [   NUM_CTX-1:0]               be_pos_r;
-  logic      [   NUM_CTX-1:0]               be_done_r;
-  logic      [   NUM_CTX-1:0][COORD_W-1:0]  dst_w_r;
-  logic      [   NUM_CTX-1:0][COORD_W-1:0]  dst_h_r;
-  logic      [   NUM_CTX-1:0][ TILE_W-1:0]  last_tile_x_r;
-  logic      [   NUM_CTX-1:0][ TILE_W-1:0]  last_tile_y_r;
-  logic      [   NUM_CTX-1:0][        1:0]  last_group_x_r;
-  logic      [   NUM_CTX-1:0][        2:0]  last_row_r;
+  be_pos_t [   NUM_CTX-1:0]              be_pos_r;
+  logic    [   NUM_CTX-1:0]              be_done_r;
+  logic    [   NUM_CTX-1:0][COORD_W-1:0] dst_w_r;
+  logic    [   NUM_CTX-1:0][COORD_W-1:0] dst_h_r;
+  logic    [   NUM_CTX-1:0][ TILE_W-1:0] last_tile_x_r;
+  logic    [   NUM_CTX-1:0][ TILE_W-1:0] last_tile_y_r;
+  logic    [   NUM_CTX-1:0][        1:0] last_group_x_r;
+  logic    [   NUM_CTX-1:0][        2:0] last_row_r;
 
   // walk terms
-  be_pos_t                                  pos;
-  be_pos_t                                  pos_nxt;
-  logic      [           1:0]               last_group_x;
-  logic      [           2:0]               last_row;
-  logic                                     tile_end;
-  logic                                     job_end;
-  logic                                     be_can_gen;
-  logic                                     rt_last;
-  logic                                     unit_end;
-  logic      [   COORD_W-1:0]               dst_x;
-  logic      [   COORD_W-1:0]               dst_y;
-  group_t                                   group_nxt;
-  sample_t                                  sample_nxt;
-  logic                                     valid_r;
-  group_t                                   group_r;
-  sample_t                                  sample_r;
+  be_pos_t                               pos;
+  be_pos_t                               pos_nxt;
+  logic    [           1:0]              last_group_x;
+  logic    [           2:0]              last_row;
+  logic                                  tile_end;
+  logic                                  job_end;
+  logic                                  be_can_gen;
+  logic                                  rt_last;
+  logic                                  unit_end;
+  logic    [   COORD_W-1:0]              dst_x;
+  logic    [   COORD_W-1:0]              dst_y;
+  group_t                                group_nxt;
+  sample_t                               sample_nxt;
+  logic                                  valid_r;
+  group_t                                group_r;
+  sample_t                               sample_r;
 
   // walk the current writeback tile in groups, left to right, then down
   always_comb begin
@@ -162,8 +162,8 @@ module slr_sched_walker
         sample_nxt.row[r] = COORD_W'(scaled >> 1);
       end
     end else begin
-      group_nxt.x = rt_x_r;
-      group_nxt.y = rt_y_r;
+      group_nxt.x   = rt_x_r;
+      group_nxt.y   = rt_y_r;
       group_nxt.sof = (rt_x_r == '0) && (rt_y_r == '0);
       group_nxt.eol = rt_last;
       group_nxt.eof = rt_last && (rt_y_r + ROW_STEP >= i_glb.height);
@@ -273,7 +273,7 @@ module slr_sched_walker
       for (int c = 0; c < NUM_CTX; c++) begin
         logic [COORD_W-1:0] last_col;
         logic [COORD_W-1:0] last_pair;
-        last_col = (i_glb.width >> i_job[c].scale) - 1'b1;
+        last_col  = (i_glb.width >> i_job[c].scale) - 1'b1;
         last_pair = (i_glb.height >> ({1'b0, i_job[c].scale} + 3'd1)) - 1'b1;
         dst_w_r[c] <= i_glb.width >> i_job[c].scale;
         dst_h_r[c] <= i_glb.height >> i_job[c].scale;
@@ -295,8 +295,7 @@ module slr_sched_walker
   a_one_unit_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen |-> unit_active_r);
   a_gen_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gen |-> (group_nxt.live_quads != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen |-> (group_nxt.live_quads != '0));
 `endif
 
 endmodule
