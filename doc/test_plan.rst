@@ -914,6 +914,13 @@ tests that hit it.
    * - ``c_row_pair_skipped``
      - a late row pair is skipped
      - ``slr_sched``
+   * - ``c_group_cut``
+     - a display group cut by the right edge of a panel whose width is not
+       a multiple of 6
+     - ``slr_sched``
+   * - ``c_quad_slot``
+     - a quad slot of a mesh-mode layer is issued
+     - ``slr_sched``
    * - ``c_ctx_reset_reads_out``
      - a context reset starts with reads of that context and of another
        context outstanding

@@ -38,8 +38,9 @@ module slr_cov_sched
   // committed in the last cycle before the slice boundary.
   for (genvar e = 0; e < NUM_EYES; e++) begin : g_eye
     c_pose_last_cycle :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pose_flip[e] && !$past(i_pose_pending[e]));
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pose_flip[e] && !$past(
+        i_pose_pending[e]
+    ));
   end
 
   c_layer_off_panel :
@@ -47,5 +48,14 @@ module slr_cov_sched
 
   c_row_pair_skipped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_skip);
+
+  // a display group cut by the right edge, and a quad slot of a mesh-mode layer
+  c_group_cut :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_valid && i_slot_ready && !i_slot.be && i_slot.first && (i_slot.live_quads != '1));
+
+  c_quad_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_valid && i_slot_ready && !i_slot.group);
 
 endmodule
