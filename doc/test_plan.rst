@@ -747,7 +747,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - smtbmc bitwuzla
      - 20 cycles from reset
      - pass
-     - 86 s to 350 s (alone, on a shared machine)
+     - 110 s (alone, on a shared machine at a load average near 18)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
@@ -777,8 +777,11 @@ specification end to end. The bound is tight: with a bound of 9 a
 after its last drain event, because the sequence waits three settle cycles
 before the clear and three after it.
 
-With a bound of 6 steps a 16-cycle run of the same harness finds a
-counterexample, so waits of 6 steps are reached inside the proof's depth.
+With a bound of 3 steps a 16-cycle run of the same harness finds a
+counterexample at step 13, so waits of 3 steps are reached inside the
+proof's depth. Bounds of 4 and 5 steps hold over 16 cycles, so the
+proof's 8 steps are the figure of the rule, not the longest wait that 20
+cycles can reach.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
 group. Cycles in which the queue is full wait on the texel cache and are

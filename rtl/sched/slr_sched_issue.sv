@@ -51,7 +51,7 @@ module slr_sched_issue
       .o_count(queued)
   );
 
-  // pick the lowest remaining slot of the head group: layer, then quad, then plane
+  // pick the lowest remaining slot of the head group, in layer, quad and plane order
   assign rest = started_r ? rest_r : head.slots;
   assign pick = rest & (~rest + 1'b1);
   assign rest_after = rest & ~pick;
