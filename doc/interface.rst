@@ -437,8 +437,7 @@ at a slice start. It is taken at the frame commit point together with the
 binding: the engine copies the pose shadow registers there, and the first
 group of the new frame is the first to use the new pose and the new
 binding. Groups of the old frame issued after that point keep the old
-pose. A pose
-request already pending is held back with it. To switch a layer between mesh
+pose. A pose request already pending is held back with it. To switch a layer between mesh
 and homography mode, which moves its destination rectangle, write the
 binding and request its commit, then write the pose and rectangle and
 request the pose commit while ``STATUS.BIND_PENDINGe`` still reads 1. A pose
@@ -527,8 +526,8 @@ walker has generated and whose group's last slot has not yet retired.
 The first slot of a slice latches its pose, and its first pixel must reach
 the line FIFO within 300 cycles of that slot's issue. Both eyes share the
 filter's one quad per clock, so the eye's 96 quads leave within about 192
-cycles at worst, and the rest is left for the slot path. The
-second limit keeps an eye from filling the filter's queues with more than
+cycles at worst, and the rest is left for the slot path. The second
+limit keeps an eye from filling the filter's queues with more than
 about one and a half row pairs of the widest panel. While an eye waits,
 the walker serves the other eye or writeback work. A row pair that is
 skipped is never held by pacing.
