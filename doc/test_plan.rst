@@ -747,7 +747,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - smtbmc bitwuzla
      - 20 cycles from reset
      - pass
-     - 110 s (alone, on a shared machine at a load average near 18)
+     - 110 s to 215 s (alone, on a shared machine at a load average near 20)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
