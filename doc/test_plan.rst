@@ -35,10 +35,16 @@ Unit tests
        check of every commit against its key's history
    * - ``fault_unit``
      - capture priority, halt until clear, watchdog timing
-   * - ``sched_walker``, ``sched_walker_tall``, ``sched_commit``,
-       ``sched_commit_small``, ``sched_slack``, ``sched_drr``
-     - walker order and coverage, YUV and background slots, writeback tiles,
-       credits and suspension, commit cycles, lead order, DRR shares, the
+   * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
+       ``sched_walker_80``, ``sched_commit``, ``sched_commit_small``,
+       ``sched_slack``, ``sched_drr``
+     - walker order and coverage in groups against a model written from the
+       specification: per-pixel masks of rectangles that start or end inside
+       a group, groups cut by the right edge (widths of 64, 32, 48 and 80,
+       so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
+       slots, YUV slot order, background slots, live quads at the panel,
+       tile and image edges, writeback tiles in groups at tile columns 0, 6
+       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
@@ -57,10 +63,18 @@ Unit tests
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
    * - ``sched_stage``
-     - a writeback context whose staging entries are kept back stops at
-       128 quads without an entry while two others carry on, and resumes
-       once they are freed. Every scheduler test checks that no context
-       has more than 128 quads without an entry.
+     - a writeback context whose staging entries are kept back stops with
+       126 to 128 quads without an entry while two others carry on, and
+       resumes once they are freed. Every scheduler test checks that no
+       context has more than 128 quads without an entry.
+   * - ``sched_pace``, ``sched_pace_tight``
+     - slots retire up to 400 cycles after issue while the sinks take every
+       line. At every row pair start the eye's quads issued and not retired,
+       counted at the slot port, stay within the pacing limits (96 and 1536
+       quads, and 24 and 72 in ``sched_pace_tight``), slice starts wait on
+       their backlog while the other eye or writeback work issues, and row
+       pairs wait on the general limit in ``sched_pace_tight``. Every
+       scheduler test checks the pacing limits at each row pair start.
    * - ``mesh_pos``
      - pixel-centre positions of group and quad slots for display and
        writeback scales with no layer in mesh mode, groups cut by the panel
@@ -1002,7 +1016,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - pass
      - 11 s
    * - An eye that may start a row pair and has no more lead than the
-       other eye is granted within 12 steps of the walker, and every
+       other eye is granted within 8 steps of the walker, and every
        decision takes such an eye when there is one, while the writeback
        contexts' retires (and so their credits), write holds, halts,
        drains and pass charges are free inputs
@@ -1011,7 +1025,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - smtbmc bitwuzla
      - 20 cycles from reset
      - pass
-     - 86 s to 350 s (alone, on a shared machine)
+     - 110 s to 215 s (alone, on a shared machine at a load average near 20)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
@@ -1041,17 +1055,20 @@ specification end to end. The bound is tight: with a bound of 9 a
 after its last drain event, because the sequence waits three settle cycles
 before the clear and three after it.
 
-With a bound of 6 steps a 16-cycle run of the same harness finds a
-counterexample, so waits of 6 steps are reached inside the proof's depth.
+With a bound of 3 steps a 16-cycle run of the same harness finds a
+counterexample at step 13, so waits of 3 steps are reached inside the
+proof's depth. Bounds of 4 and 5 steps hold over 16 cycles, so the
+proof's 8 steps are the figure of the rule, not the longest wait that 20
+cycles can reach.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
-quad. Cycles in which the queue is full wait on the texel cache and are
-not counted, so the bound does not depend on the number of slots per quad
-or on the cache's rate. At 4 x 4 pixels a row pair is two quads and a
-writeback tile at most four, and 12 steps cover a tile, two row pairs and
+group. Cycles in which the queue is full wait on the texel cache and are
+not counted, so the bound does not depend on the number of slots per group
+or on the cache's rate. At 4 x 4 pixels a row pair is one group and a
+writeback tile at most two, and 8 steps cover a tile, two row pairs and
 four steps of pipeline. The unit tests run the same property with a bound
-of 132 steps, a 64-quad tile and two 32-quad row pairs, which the proof
-does not cover.
+of 56 steps, a 24-group tile and two 14-group row pairs of an 80-pixel
+panel, which the proof does not cover.
 
 The proofs rest on these assumptions:
 
@@ -1177,6 +1194,13 @@ tests that hit it.
      - ``slr_sched``
    * - ``c_row_pair_skipped``
      - a late row pair is skipped
+     - ``slr_sched``
+   * - ``c_group_cut``
+     - a display group cut by the right edge of a panel whose width is not
+       a multiple of 6
+     - ``slr_sched``
+   * - ``c_quad_slot``
+     - a quad slot of a mesh-mode layer is issued
      - ``slr_sched``
    * - ``c_ctx_reset_reads_out``
      - a context reset starts with reads of that context and of another
