@@ -67,7 +67,7 @@ module slr_tcache_group
               + GROUP_CNT_W'(push_here && (cur_r[c] == e[EPOCH_W-1:0]))
               - GROUP_CNT_W'(pop_here && (head[c] == e[EPOCH_W-1:0]));
         end
-        if (push_here && (EPOCH_W'(cur_r[c] + 1'b1) != head[c])) begin
+        if (push_here && ((cur_r[c] + 1'b1) != head[c])) begin
           cur_r[c] <= cur_r[c] + 1'b1;
         end
       end
