@@ -2,8 +2,8 @@ Sylvite-LSR interface specification
 ===================================
 
 Sylvite-LSR warps and composites up to four layers per eye into two
-display streams. It computes output pixels as 2x2 quads, one quad from one
-layer per clock. Software drives it through an APB4 register file, places
+display streams. It samples each layer over groups of 6 x 2 pixels and
+hands on one 2 x 2 quad of output pixels per clock. Software drives it through an APB4 register file, places
 layer textures, meshes and descriptor rings in memory, and reads the
 results on two AXI4-Stream display outputs and in writeback images.
 
@@ -319,7 +319,7 @@ Channel c of a pixel filters component c and alpha at sample s = 3p + c.
 YUV 4:2:0
 ~~~~~~~~~
 
-A YUV layer costs two slots per quad, luma first. A YUV sample whose u is
+A YUV layer takes a luma slot and then a chroma slot. A YUV sample whose u is
 outside 0 to 1024 x width or whose v is outside 0 to 1024 x height, or that
 is border, gives the border colour. Otherwise luma is filtered at (u, v)
 and chroma at
