@@ -56,6 +56,21 @@ module slr_out
 );
 
   logic [NUM_EYES-1:0] first_ready;
+  logic [  SLOT_W-1:0] start_lines;
+
+  // Before a scan starts the scheduler issues whole row pairs up to the lead
+  // target, and the last line issued waits for the line below it in the
+  // sharpen window. A frame therefore waits for one line fewer than the lead
+  // target, from one to five lines.
+  always_comb begin
+    if (i_glb.lead_target < 4'd2) begin
+      start_lines = SLOT_W'(1);
+    end else if (int'(i_glb.lead_target) > LINE_FIFO_LINES - 2) begin
+      start_lines = SLOT_W'(LINE_FIFO_LINES - 3);
+    end else begin
+      start_lines = SLOT_W'(i_glb.lead_target - 4'd1);
+    end
+  end
 
   // one display output per eye, paired in side-by-side layout
   for (genvar e = 0; e < NUM_EYES; e++) begin : g_disp
@@ -67,6 +82,7 @@ module slr_out
         .i_sbs             (i_glb.layout_sbs),
         .i_secure          (i_glb.disp_secure),
         .i_underrun_color  (i_glb.underrun_color),
+        .i_start_lines     (start_lines),
         .i_rows_valid      (i_rows_valid[e]),
         .o_rows_ready      (o_rows_ready[e]),
         .i_rows            (i_rows[e]),

@@ -11,6 +11,7 @@ module slr_out_disp
     input  logic                         i_sbs,
     input  logic                         i_secure,
     input  logic       [      PIX_W-1:0] i_underrun_color,
+    input  logic       [     SLOT_W-1:0] i_start_lines,
     input  logic                         i_rows_valid,
     output logic                         o_rows_ready,
     input  sharp_out_t                   i_rows,
@@ -60,6 +61,7 @@ module slr_out_disp
   lf_word_t                                             landing;
   logic                                                 underrun_r;
   logic                                                 frame_done_r;
+  logic                                                 primed;
 
   // prefetch
   lf_pos_t                                              rd_r;
@@ -183,12 +185,26 @@ module slr_out_disp
   assign last_beat = (send_r.beat == beats_per_line - BEAT_W'(1));
   assign last_line = (send_fl_r == i_height - COORD_W'(1));
 
+  // Hold a frame's first beat until its first i_start_lines lines are
+  // complete, so the scan starts with the lead that the scheduler built.
+  always_comb begin
+    primed = 1'b1;
+    for (int j = 0; j < LINE_FIFO_LINES - 2; j++) begin
+      logic [GLINE_W-1:0] line;
+      line = send_r.line + GLINE_W'(j);
+      if ((j < int'(i_start_lines)) && (COORD_W'(j) < i_height)
+          && (written_r[line[SLOT_W-1:0]] != beats_per_line)) begin
+        primed = 1'b0;
+      end
+    end
+  end
+
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
   // one is not here. A fill shown while tready is low is replaced as soon as
   // real data lands, which departs from the AXI4-Stream rule that data holds
   // until taken. The panel-timed sink takes nothing in such a cycle.
-  assign o_first_ready = !in_frame_r && have;
+  assign o_first_ready = !in_frame_r && have && primed;
   assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
   assign fill = fire && !have;
