@@ -82,7 +82,7 @@ cache has a testbench of its own.
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
 | RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`, `top_yuv420*`) |
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
-| Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
+| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
 | Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
@@ -102,14 +102,14 @@ target is named:
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 49,622 and 49,066 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
-| Read bandwidth at the target 1 load | none stated | 5.88 GB/s | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 50,050 and 53,730 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
+| Read bandwidth at the target 1 load | none stated | 5.84 GB/s | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1453, 0.2886, 0.5661, with 8,743 underrun beats (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1443, 0.2866, 0.5692, with 8,743 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1424, 0.2849, 0.5727, no underrun | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1441, 0.2861, 0.5698, no underrun | `top_be_shares_slow_writes` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
@@ -175,8 +175,11 @@ listed in `dv/known_failures.list`.
   MSHRs across the banks and giving each real-time context a share of the
   lendable read IDs lowered the underrun beats of `top_target1_short` from
   72,574 to 51,459 of 138,240 on eye 0, and the merged isolation fixes to
-  49,622 (49,066 on eye 1). The `make target1` figures were
-  measured before that change and have not been measured since.
+  49,622 (49,066 on eye 1). The frame-start hold leaves 50,050 and 53,730.
+  Frame 1 fills only in slices 3 to 6, through the quad rows, as the cold
+  frame 0 does, so the start-up does not reach the measured frame. The
+  `make target1` figures were measured before these changes and have not
+  been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   1431 bytes/us, held by its outstanding cap of 32 reads, and its eye
   underruns in 68,838 and 68,814 beats of two frames (`top_lead_floor`). The test
@@ -184,16 +187,20 @@ listed in `dv/known_failures.list`.
   that context's passes waiting at its MSHR cap (64,266 of 219,904
   cycles), and the eye is below the lead floor in only 102,610 of them,
   so the lead-floor fill rarely starts and its pixels come too late.
-- The displays underrun while best-effort writeback runs in the target 4
-  runs (`top_be_shares`, `top_be_decerr`, `top_be_thrash`) and in the
-  `top_weak_*` runs. Giving the filter separate display and writeback
-  output buffers and keeping staging entries from issue left the figures
-  of `top_weak_bresp_hold` and `top_weak_wq_share` without the slow
-  context unchanged, so the cause is not on the write side and is not yet
-  found. `top_wb_errors` passes on the merged design.
-  `top_be_shares_slow_writes`, with every write response 400 cycles late,
-  underruns by exactly the 8,743 beats of `top_be_shares`. Their figures
-  are in `dv/known_failures.list`.
+- The underruns of the target 4 runs without an offender came from the
+  start-up, not from best-effort work. An output used to start a frame on
+  its first beat, before any line was complete, so frame 1 of the light
+  target 4 load began its scan with the engine's rows still on their way
+  and filled about half its beats. The output now holds a frame's first
+  beat until the frame's first lines are in the line FIFO, and
+  `top_be_shares`, `top_be_shares_slow_writes` and the runs of
+  `top_be_decerr` and `top_be_thrash` without their offender have no
+  underrun in the window. The cold first frame before the window still
+  fills about 6,000 of its 8,192 beats per output, because its first
+  slices take up to 5,800 cycles against the sink's 4,590 while the
+  compare stage waits for MSHR room at the context's cap of 32.
+- The `top_weak_*` runs, which underran before the frame-start hold, have
+  not been run again since it was added.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
@@ -202,10 +209,14 @@ listed in `dv/known_failures.list`.
   (`top_weak_wq_share`) against the 5% bound of those tests. At the load
   of `top_weak_wb_latency` the weight-4 context owes at most 36 write
   responses, so that test no longer reaches the cap it was written for.
-- With mesh-mode base layers at the target 1 load, frame 1 reaches the
-  line FIFO after its scan begins, so nearly every beat is underrun fill
-  and the writeback contexts write nothing (`top_target1_mesh_short`,
-  `make target1_mesh`).
+- With mesh-mode base layers at the target 1 load, the slices take longer
+  than the sink's (a mean of 28,325 cycles on eye 0 against 26,672), with
+  the walker waiting on a full issue queue, so from slice 3 of frame 1 on
+  every beat is underrun fill and the writeback contexts write nothing
+  (`top_target1_mesh_short`, `make target1_mesh`). Frame 1's first pixel
+  reaches the line FIFO inside the vertical blank. The frame-start hold
+  lengthens frame 1 of `top_target1_mesh_short` by 8,129 cycles, because
+  the sink waits for its first beat.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots and both eyes underrun while its job runs
