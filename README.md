@@ -197,8 +197,13 @@ listed in `dv/known_failures.list`.
   `top_be_decerr` and `top_be_thrash` without their offender have no
   underrun in the window. The cold first frame before the window still
   fills about 6,000 of its 8,192 beats per output, because its first
-  slices take up to 5,800 cycles against the sink's 4,590 while the
-  compare stage waits for MSHR room at the context's cap of 32.
+  slices take up to 5,800 cycles against the sink's 4,590. With no
+  writeback contexts open, context 0's next read waits at its outstanding
+  cap of 32 reads in 34,587 of the frame's 39,534 cycles, and its 4,121
+  reads of the frame come at about 3.3 bytes per clock. Opened with caps of
+  64 (reads and MSHRs), the same display phase has no underrun in any
+  frame, the cold one included. These figures come from the display phase
+  of `top_be_shares` run without its writeback contexts.
 - The `top_weak_*` runs, which underran before the frame-start hold, have
   not been run again since it was added.
 - At the write cap of 64 bursts a context whose write responses are held
