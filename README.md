@@ -205,7 +205,10 @@ listed in `dv/known_failures.list`.
   frame, the cold one included. These figures come from the display phase
   of `top_be_shares` run without its writeback contexts.
 - The `top_weak_*` runs, which underran before the frame-start hold, have
-  not been run again since it was added.
+  not been run again since it was added. In `top_wb_errors` eye 1 fills
+  31 beats of frame 2 while the writeback jobs run. The design before the
+  hold filled 21 beats of that frame too, but its jobs ended later, so the
+  test compared frame 3, which has no fill.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
