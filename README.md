@@ -101,7 +101,7 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 329 (eye 0, known issue), 257 (eye 1) | `top_latency_pose` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 50,050 and 53,730 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
 | Read bandwidth at the target 1 load | none stated | 5.84 GB/s | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
@@ -208,7 +208,10 @@ listed in `dv/known_failures.list`.
   not been run again since it was added. In `top_wb_errors` eye 1 fills
   31 beats of frame 2 while the writeback jobs run. The design before the
   hold filled 21 beats of that frame too, but its jobs ended later, so the
-  test compared frame 3, which has no fill.
+  test compared frame 3, which has no fill. In `top_latency_pose` the
+  first slice of frame 1 on eye 0 now takes 329 cycles to its first pixel
+  (209 before the hold, target 300), because 12 reads for the last row
+  pairs of frame 0 are still outstanding at its first slot.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
