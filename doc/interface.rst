@@ -168,7 +168,8 @@ smaller. Before a scan starts, the scheduler issues row pairs until its
 lead reaches ``LEAD_TARGET``, so the scan of every frame starts with that
 lead in the line buffer and not only in the scheduler. When the engine is
 ahead of the sink, those lines are complete before the vertical blank ends
-and the first beat is not delayed.
+and the first beat is not delayed. When it is behind, the first beat comes
+after the end of the vertical blank.
 
 A fill beat shown while ``tready`` is low is replaced by the real beat as
 soon as its pixels arrive, which is the one exception to AXI4-Stream data
@@ -177,15 +178,15 @@ stability on these outputs.
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.
 
-When you first set ``CTRL.ENGINE_EN`` after reset, each enabled eye starts
-at line 0 of its first frame with a cold texel cache. A frame whose scan began before the
-enable was set, which happens when the enable is cleared and set again
-during a frame, may be filled in any part. Every later frame shows no
-underrun at a load that the engine sustains, and this includes the cold
-first frame, whose scan waits for its first lines as described above. A
-load is sustained when the engine, starting from the cache state at the
-enable, issues every slice of the frame and delivers its pixels in less
-time than the sink takes to scan the slice.
+When you first set ``CTRL.ENGINE_EN`` after reset, each enabled eye
+starts at line 0 of its first frame with a cold texel cache. A frame whose
+scan began before the enable was set, which happens when the enable is
+cleared and set again during a frame, may be filled in any part. Every
+later frame shows no underrun at a load that the engine sustains, and this
+includes the cold first frame, whose scan waits for its first lines as
+described above. A load is sustained when the engine, starting from the
+cache state at the enable, issues every slice of the frame and delivers
+its pixels in less time than the sink takes to scan the slice.
 
 Every output pixel appears exactly once per frame, in raster order.
 
