@@ -190,10 +190,10 @@ module slr_out_disp
   always_comb begin
     primed = 1'b1;
     for (int j = 0; j < LINE_FIFO_LINES - 2; j++) begin
-      logic [GLINE_W-1:0] line;
-      line = send_r.line + GLINE_W'(j);
+      logic [SLOT_W-1:0] slot;
+      slot = send_r.line[SLOT_W-1:0] + SLOT_W'(j);
       if ((j < int'(i_start_lines)) && (COORD_W'(j) < i_height)
-          && (written_r[line[SLOT_W-1:0]] != beats_per_line)) begin
+          && (written_r[slot] != beats_per_line)) begin
         primed = 1'b0;
       end
     end
