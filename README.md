@@ -204,8 +204,10 @@ listed in `dv/known_failures.list`.
   64 (reads and MSHRs), the same display phase has no underrun in any
   frame, the cold one included. These figures come from the display phase
   of `top_be_shares` run without its writeback contexts.
-- The `top_weak_*` runs, which underran before the frame-start hold, have
-  not been run again since it was added. In `top_wb_errors` eye 1 fills
+- `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share`
+  still underrun while their writeback contexts run, with the figures in
+  `dv/known_failures.list`, and `top_offpanel_edges` now passes. The other
+  `top_weak_*` runs have not been run with the hold. In `top_wb_errors` eye 1 fills
   31 beats of frame 2 while the writeback jobs run. The design before the
   hold filled 21 beats of that frame too, but its jobs ended later, so the
   test compared frame 3, which has no fill. In `top_latency_pose` the
