@@ -12,7 +12,8 @@ for tool in yosys openroad sta python3; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found" >&2; exit 1; }
 done
 
-work=${SYNTH_WORK:-$root/build/syn}
+# The flow runs from its own folder, so the work area must be absolute.
+work=$(realpath -m "${SYNTH_WORK:-$root/build/syn}")
 jobs=${SYNTH_JOBS:-3}
 config=$root/syn/asap7/config.mk
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work" SLR_ROOT="$root")
@@ -24,7 +25,35 @@ for list in $(sed -n 's|^-F \([a-z_]*\)/.*|\1|p' rtl/slr.f); do
 done
 
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
+repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
 stat() { echo "$work/reports/asap7/$1/base/synth_stat.txt"; }
+flow_var() { "${flow[@]}" SLR_UNIT=slr_top "print-$1" | sed -n "s/^$1: //p"; }
+
+# Buffer and size one unit netlist in OpenROAD, then time it alone. The
+# glue is left as it is, because its units are black boxes there.
+repair_unit() {
+  local unit=$1 start slack
+  start=$(date +%s)
+  if [[ $unit == slr_top ]]; then
+    cp "$(netlist "$unit")" "$(repaired "$unit")"
+    return
+  fi
+
+  echo "synth: $unit buffering"
+  if ! SLR_LEFS="$(flow_var TECH_LEF) $(flow_var SC_LEF) $(flow_var ADDITIONAL_LEFS)" \
+      SLR_LIBS="$(flow_var LIB_FILES)" SLR_DONT_USE="$(flow_var DONT_USE_CELLS)" \
+      SLR_UNIT="$unit" SLR_NETLIST="$(netlist "$unit")" SLR_REPAIRED="$(repaired "$unit")" \
+      SLR_SDC="$root/syn/asap7/constraint.sdc" SLR_PATHS="$work/$unit.paths.rpt" \
+      openroad -no_init -exit syn/repair.tcl > "$work/$unit.repair.log" 2>&1 \
+      || ! grep -q '^repair: done' "$work/$unit.repair.log"; then
+    tail -n 20 "$work/$unit.repair.log"
+    echo "synth: $unit FAILED in buffering (log in $work/$unit.repair.log)"
+    rm -f "$(repaired "$unit")"
+    return 1
+  fi
+  slack=$(sed -n '/after buffering/,$ s/^worst slack max //p' "$work/$unit.repair.log" | head -n 1)
+  echo "synth: $unit buffered in $(($(date +%s) - start)) s, worst slack alone $slack ps"
+}
 
 # One unit through the flow's synthesis step. The top-level glue is
 # synthesized with every unit as a black box.
@@ -32,6 +61,7 @@ synth_unit() {
   local unit=$1 blackboxes="" start
   [[ $unit == slr_top ]] && blackboxes="${units[*]}"
   start=$(date +%s)
+  mkdir -p "$work"
 
   # A second caller of --unit on the same work area waits for the first.
   if ! mkdir "$work/$unit.lock" 2> /dev/null; then
@@ -51,13 +81,21 @@ synth_unit() {
     touch "$work/$unit.failed"
     return 1
   fi
+  echo "synth: $unit done in $(($(date +%s) - start)) s"
+
+  repair_unit "$unit" || { touch "$work/$unit.failed"; return 1; }
   echo "$(($(date +%s) - start))" > "$work/$unit.seconds"
-  echo "synth: $unit done in $(cat "$work/$unit.seconds") s"
 }
 
 # one unit, when called back by the parallel loop below
 if [[ ${1:-} == --unit ]]; then
   synth_unit "$2"
+  exit
+fi
+
+# buffering again on a netlist already synthesized
+if [[ ${1:-} == --repair ]]; then
+  repair_unit "$2"
   exit
 fi
 
@@ -79,15 +117,22 @@ if [[ ${1:-} != --sta-only ]]; then
   fi
 fi
 
-# link the unit netlists under the glue
-linked=$work/slr_top_linked.v
+# buffer any netlist that a run without buffering left behind
 for unit in slr_top "${units[@]}"; do
   [[ -s $(netlist "$unit") ]] || { echo "synth: FAILED, no netlist for $unit" >&2; exit 1; }
-  cat "$(netlist "$unit")"
+  [[ -s $(repaired "$unit") ]] || echo "$unit"
+done | SYNTH_WORK=$work xargs -r -P "$jobs" -I{} bash syn/run_synth.sh --repair {} \
+  || { echo "synth: FAILED in buffering" >&2; exit 1; }
+
+# link the buffered unit netlists under the glue
+linked=$work/slr_top_linked.v
+for unit in slr_top "${units[@]}"; do
+  [[ -s $(repaired "$unit") ]] || { echo "synth: FAILED, no buffered netlist for $unit" >&2; exit 1; }
+  cat "$(repaired "$unit")"
 done > "$linked"
 
 # pick up the slow-corner Liberty the flow used
-libs=$("${flow[@]}" SLR_UNIT=slr_top print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+libs=$(flow_var LIB_FILES)
 if [[ -z "$libs" ]]; then
   echo "synth: FAILED, no Liberty files from the flow" >&2
   exit 1

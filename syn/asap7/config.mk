@@ -17,6 +17,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export SYNTH_BLACKBOXES = $(SLR_BLACKBOXES)
 
+# The filter's output buffers are arrays of two to four wide rows (5,456
+# bits at most) kept in flops on purpose. Raise the flow's RAM check above
+# them so that it still stops a deep array left outside the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # register-file tiles behind slr_ram_1r1w
 SLR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(SLR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
