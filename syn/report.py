@@ -12,6 +12,7 @@ MODULE_AREA = re.compile(r"^\s*Chip area for (?:top )?module '\\?(.+)': ([\d.]+)
 WNS = re.compile(r"^wns max (\S+)$")
 TNS = re.compile(r"^tns max (\S+)$")
 WORST = re.compile(r"^worst slack max (\S+)$")
+BUFFERED_AREA = re.compile(r"^Design area ([\d.]+) um\^2")
 PIN_ROW = re.compile(r"^\s+(?:(\d+)\s+)?(-?\d+\.\d+)\s+(-?\d+\.\d+) [v^] (\S+)( \(\S+\))?$")
 
 
@@ -53,6 +54,26 @@ def parse_stat(path, module, macro_prefixes, units):
     if cells is None or area is None:
         fail(f"no cell count or area for {module} in {path}")
     return cells, area, macros, instances
+
+
+def parse_repair(path):
+    """Area and worst slack of one unit after buffering, timed alone."""
+    area = slack = None
+    after = False
+    try:
+        with open(path) as f:
+            for line in f:
+                if line.startswith("repair: ") and "after buffering" in line:
+                    after = True
+                m = BUFFERED_AREA.match(line)
+                if m:
+                    area = float(m.group(1))
+                m = WORST.match(line.rstrip("\n"))
+                if m and after and slack is None:
+                    slack = float(m.group(1))
+    except FileNotFoundError:
+        pass
+    return area, slack
 
 
 def parse_sta(path):
@@ -139,7 +160,7 @@ def unit_of(point):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="+", required=True,
-                        help="name=stat=netlist=seconds for the glue and every unit")
+                        help="name=stat=netlist=seconds=repair log for the glue and every unit")
     parser.add_argument("--sta", required=True)
     parser.add_argument("--paths", required=True)
     parser.add_argument("--macros", default="fakeregfile_ fakeram")
@@ -149,15 +170,15 @@ def main():
     runs = []
     for spec in args.units:
         parts = spec.split("=")
-        if len(parts) != 4:
+        if len(parts) != 5:
             fail(f"bad unit argument {spec}")
         runs.append(parts)
-    names = {name for name, _, _, _ in runs}
+    names = {name for name, _, _, _, _ in runs}
 
     # read every unit, then weigh it by its instances under the glue
     stats = {}
-    for name, stat, _, seconds in runs:
-        stats[name] = parse_stat(stat, name, prefixes, names) + (seconds,)
+    for name, stat, _, seconds, repair in runs:
+        stats[name] = parse_stat(stat, name, prefixes, names) + (seconds, parse_repair(repair))
     glue = runs[0][0]
     count = dict(stats[glue][3])
     count[glue] = 1
@@ -165,19 +186,26 @@ def main():
         if name not in count:
             fail(f"{name} is not instantiated under {glue}")
 
-    print("synth: cells and area per unit (area in um^2, macros included)")
-    print(f"  {'unit':<12} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8}")
-    total_cells = total_area = total_macros = 0
-    for name, _, _, _ in sorted(runs, key=lambda r: -stats[r[0]][1] * count[r[0]]):
-        cells, area, macros, _, seconds = stats[name]
+    print("synth: cells and area per unit (area in um^2, macros included; buffered area and "
+          "worst slack alone in ps after repair_design)")
+    print(f"  {'unit':<12} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8} "
+          f"{'buf area':>11} {'alone':>8}")
+    total_cells = total_area = total_macros = total_buffered = 0
+    for name, _, _, _, _ in sorted(runs, key=lambda r: -stats[r[0]][1] * count[r[0]]):
+        cells, area, macros, _, seconds, (buffered, alone) = stats[name]
         n = count[name]
         if name == glue:
             cells -= sum(stats[glue][3].values())
         total_cells += n * cells
         total_area += n * area
         total_macros += n * macros
-        print(f"  {name:<12} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8}")
-    print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6}")
+        total_buffered += n * (buffered if buffered is not None else area)
+        buffered_text = f"{buffered:.1f}" if buffered is not None else "-"
+        alone_text = f"{alone:.1f}" if alone is not None else "-"
+        print(f"  {name:<12} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8} "
+              f"{buffered_text:>11} {alone_text:>8}")
+    print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
+          f"{'':>8} {total_buffered:>11.1f}")
 
     wns, tns, worst, rows, crossings, unregistered = parse_sta(args.sta)
     depths = parse_depths(args.paths)

@@ -151,8 +151,8 @@ echo "synth: timing done in $(($(date +%s) - sta_start)) s"
 
 stats=()
 for unit in slr_top "${units[@]}"; do
-  stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)")
+  stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)=$work/$unit.repair.log")
 done
 python3 syn/report.py --units "${stats[@]}" --sta "$work/sta.log" --paths "$work/paths.rpt" \
-  --top rtl/top/slr_top.sv --macros "fakeregfile_ fakeram"
+  --macros "fakeregfile_ fakeram"
 echo "synth: run time $(($(date +%s) - start)) s"

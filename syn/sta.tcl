@@ -45,12 +45,13 @@ foreach unit $units {
 
 # An output counts as registered when only buffers and inverters lie
 # between it and a flop or macro within a few levels. Hierarchical pins and
-# top-level ports in the cone are skipped.
+# top-level ports in the cone are skipped. The search goes ten levels deep
+# because the port buffer and a buffer tree can sit between flop and pin.
 puts "sta: unregistered unit outputs"
 foreach unit $units {
   foreach pin [get_pins -of_objects $unit -filter "direction == output"] {
     set state no_flop
-    foreach cell [get_cells -of_objects [get_fanin -to $pin -flat -levels 6]] {
+    foreach cell [get_cells -of_objects [get_fanin -to $pin -flat -levels 10]] {
       set ref [get_property $cell ref_name]
       if {[get_full_name $cell] eq "" || [lsearch -exact $::env(SLR_UNITS) $ref] >= 0} {
         continue
