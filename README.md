@@ -53,7 +53,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then OpenSTA at 450 MHz at the slow corner on the unit netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -124,31 +124,45 @@ target is named:
 ### Synthesis
 
 `make synth` runs the flow's synthesis step once for each unit and once
-for the glue of `slr_top` with every unit left as a black box, then links
-the netlists and times them as one design. You can synthesize a single
-module, for example one lane, with `SYNTH_WORK=build/lane bash
-syn/run_synth.sh --unit slr_xform_lane`. The figures below come from such
-runs, each netlist timed alone with `syn/asap7/constraint.sdc`, so a unit
-port carries the same external budget as a chip port.
+for the glue of `slr_top` with every unit left as a black box. Each unit
+netlist is then buffered and sized in OpenROAD (`syn/repair.tcl`) before
+it is timed. Every port gets a buffer (`buffer_ports`), and the resizer's
+`repair_design -pre_placement` repairs slew, capacitance and fan-out.
+Nothing is placed at that point, so wires count as zero length. The glue
+is not buffered, because its units are black boxes there. The buffered
+netlists are linked under `slr_top` and timed as one design in OpenSTA.
+The timing is not taken from the flow's floorplan step.
 
-| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
-| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 |
-| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 |
-| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 |
-| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 |
-| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 776 | -3543.2 |
-| `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
-| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 |
-| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 |
+You can synthesize and buffer a single module, for example one lane, with
+`SYNTH_WORK=build/lane bash syn/run_synth.sh --unit slr_xform_lane`. The
+run prints the worst slack of the module alone after buffering, and
+`build/lane/slr_xform_lane.repair.log` holds the slack before and after
+buffering and the ten worst endpoints. To buffer a netlist that is already
+synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
+The figures below come from such runs, each netlist timed alone with
+`syn/asap7/constraint.sdc`, so a unit port carries the same external
+budget as a chip port.
 
-The synthesis times were taken on a machine with a load average near 30
-on 8 cores, so they are several times what an idle machine takes.
+| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone, raw netlist (ps) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone | not buffered |
+| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 | not run |
+| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 | not run |
+| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 | not run |
+| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 | not run |
+| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 1,033 | -3543.2 | +635.8 |
+| `slr_out` | 65,878 | 52,869.2 | 6,546 | 164 | 660 | -1673.5 | +108.7 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 | not run |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 | not run |
+| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
+| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
 
-Three units miss 450 MHz alone, and none is changed here:
+The synthesis times were taken on a machine with a load average of 20 to
+30 on 8 cores, so they are several times what an idle machine takes.
+Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 5.4% to
+`slr_out` (55,742 um^2).
+
+Before buffering, three units missed 450 MHz alone:
 
 | Unit | Start | End | Cells | Largest stage |
 | --- | --- | --- | --- | --- |
@@ -156,13 +170,27 @@ Three units miss 450 MHz alone, and none is changed here:
 | `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
 | `slr_mesh` | `i_bind[3789]` | `u_fetch.addr_r[39]` | 39 | 74.5 ps |
 
-In `slr_sharp` and `slr_out` the delay is mostly one unbuffered net,
-because the netlist has not yet been through the flow's buffering and
-sizing. With the delay of those nets taken out, both paths end inside the
-period, so they must be measured again after buffering (the flow's
-`repair_design`). The `slr_mesh` path is logic depth, a 39-cell vertex
-address computation from the binding input that misses by 19.5 ps on one
-bit.
+After buffering, the `slr_sharp` and `slr_out` paths end inside the
+period with no change to the RTL. The worst path into `flush_x_r` has
++669.2 ps (+670.3 ps from `i_in[188]`), and the worst path into
+`g_disp[0].u_disp.rd_r` has +316.3 ps (+329.2 ps from `i_glb[496]`).
+These figures are from the netlists before the change below. The worst path of `slr_sharp` is then inside the array,
+from the kernel register `cfg_r` to a partial sum (+635.8 ps).
+
+The first buffered `slr_out` missed by 171.7 ps on another path, from
+`i_rows` to `o_rows_ready`. The room check of the line FIFO compared the
+incoming row number with the send position and drove the ready of the
+same handshake, so a path ran from the sharpen output queue through
+`slr_out` and back. The display rows now enter `slr_out_disp` through a
+two-entry skid (`slr_skid`). Its ready comes from a flop, and the room
+check starts from its output register. The rows reach the line FIFO one
+cycle later, and the rate stays at one beat per clock. The worst path of
+`slr_out` is now from the panel width (`i_glb.width`) to the read enable
+of the line RAMs, at +108.7 ps.
+
+The `slr_mesh` path is logic depth, a 39-cell vertex address computation
+from the binding input that missed by 19.5 ps on one bit before
+buffering. It has not been buffered and timed alone since.
 
 ## Known issues
 
