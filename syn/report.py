@@ -80,6 +80,7 @@ def parse_sta(path):
     wns = tns = worst = None
     worst_rows = []
     crossings = {}
+    entries = {}
     unregistered = []
     section = None
     source = None
@@ -98,8 +99,10 @@ def parse_sta(path):
             if line.startswith("sta: "):
                 section = line[5:]
                 if section.startswith("crossing from "):
-                    source = section[len("crossing from "):]
-                    crossings[source] = []
+                    source = crossings.setdefault(section[len("crossing from "):], [])
+                    section = "crossing"
+                elif section.startswith("crossing into "):
+                    source = entries.setdefault(section[len("crossing into "):], [])
                     section = "crossing"
                 continue
             if not line.strip() or line.startswith(("Startpoint", "---")):
@@ -109,7 +112,7 @@ def parse_sta(path):
             elif section == "crossing":
                 if line.startswith("No paths found"):
                     continue
-                crossings[source].append(parse_summary(line, path))
+                source.append(parse_summary(line, path))
             elif section == "unregistered unit outputs":
                 tokens = line.split()
                 if len(tokens) != 3 or tokens[0] != "unregistered":
@@ -119,7 +122,7 @@ def parse_sta(path):
         fail(f"no WNS, TNS or worst slack in {path}")
     if section != "done":
         fail(f"timing report {path} ends early")
-    return wns, tns, worst, worst_rows, crossings, unregistered
+    return wns, tns, worst, worst_rows, crossings, entries, unregistered
 
 
 def parse_summary(line, path):
@@ -207,7 +210,7 @@ def main():
     print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
           f"{'':>8} {total_buffered:>11.1f}")
 
-    wns, tns, worst, rows, crossings, unregistered = parse_sta(args.sta)
+    wns, tns, worst, rows, crossings, entries, unregistered = parse_sta(args.sta)
     depths = parse_depths(args.paths)
     if not rows:
         fail("no paths in the timing report")
@@ -220,12 +223,13 @@ def main():
         mark = "*" if unit_of(start) != unit_of(end) else " "
         print(f"  {slack:>9.1f} {depth:>4} {mark} {start}  ->  {end}")
 
-    print("synth: worst path out of each unit (slack ps, start, end)")
-    for unit, paths in crossings.items():
-        if not paths:
-            print(f"  {unit}: no timed path leaves it")
-        for start, end, slack in paths:
-            print(f"  {slack:>9.1f}  {start}  ->  {end}")
+    for title, table, empty in (("out of", crossings, "leaves"), ("into", entries, "enters")):
+        print(f"synth: worst path {title} each unit (slack ps, start, end)")
+        for unit, paths in table.items():
+            if not paths:
+                print(f"  {unit}: no timed path {empty} it")
+            for start, end, slack in paths:
+                print(f"  {slack:>9.1f}  {start}  ->  {end}")
 
     print(f"synth: {len(unregistered)} unit output bits not driven from a flop or macro")
     for pin, state in unregistered:

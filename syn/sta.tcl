@@ -34,13 +34,16 @@ if {[llength $units] == 0} {
   exit 1
 }
 
-# worst path out of each unit
+# worst path out of and into each unit
 puts "sta: unit crossings"
 foreach unit $units {
   set name [get_full_name $unit]
   set outputs [get_pins -of_objects $unit -filter "direction == output"]
+  set inputs [get_pins -of_objects $unit -filter "direction == input"]
   puts "sta: crossing from $name"
   report_checks -path_delay max -through $outputs -group_path_count 1 -format summary -digits 1
+  puts "sta: crossing into $name"
+  report_checks -path_delay max -through $inputs -group_path_count 1 -format summary -digits 1
 }
 
 # An output counts as registered when only buffers and inverters lie
