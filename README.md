@@ -53,7 +53,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -296,10 +296,15 @@ listed in `dv/known_failures.list`.
   | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
   | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
-  | `slr_sharp` | `o_in_ready` | flush, credit and frame-start state |
+  | `slr_sharp` | `o_in_ready`, `o_out_valid`, `o_out` | flush, credit and frame-start state, and the read mux of the output queue |
+  | `slr_out` | `o_rows_ready` | the skid ready, one flop gated with `i_rst_n` |
+  | `slr_out` | `o_job_done`, `o_ctx_busy`, `o_err_valid`, `o_err`, `o_idle`, AXI4 write and display outputs | writeback state and the display beat mux |
 
-  `make synth` lists every such output bit from the linked netlist, and
-  the worst path out of each unit, once it completes.
+  `make synth` lists every such output bit from the linked netlist, with
+  the worst path out of each unit and into it. The `slr_sharp` and
+  `slr_out` rows come from their buffered netlists linked alone. Only the
+  reset gate lies between `o_rows_ready` and its flop, yet the list shows
+  it as logic.
 - The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
   has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
