@@ -29,11 +29,6 @@ module slr_out_disp
   // line geometry
   logic     [         BEAT_W-1:0]                       beats_per_line;
 
-  // input register
-  logic                                                 rows_valid;
-  logic                                                 rows_ready;
-  sharp_out_t                                           rows;
-
   // write side
   logic     [        GLINE_W-1:0]                       wbase_r;
   logic     [                1:0][         GLINE_W-1:0] row_line;
@@ -102,37 +97,22 @@ module slr_out_disp
     return LF_ADDR_W'(pos.line[SLOT_W-1:1]) * LF_ADDR_W'(LINE_BEATS) + LF_ADDR_W'(pos.beat);
   endfunction
 
-  // Take the rows through a skid, so the ready seen by the sharpen stage
-  // comes from a flop and not from the line compare below.
-  slr_skid #(
-      .WIDTH($bits(sharp_out_t))
-  ) u_in (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rows_valid),
-      .o_ready(o_rows_ready),
-      .i_data (i_rows),
-      .o_valid(rows_valid),
-      .i_ready(rows_ready),
-      .o_data (rows)
-  );
-
   // place each row of the beat against the send position
-  assign in_beat = BEAT_W'(rows.x >> 1);
+  assign in_beat = BEAT_W'(i_rows.x >> 1);
 
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      row_line[r] = wbase_r + GLINE_W'(rows.y) - GLINE_W'(1) + GLINE_W'(r);
+      row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
       row_dist[r] = row_line[r] - send_r.line;
-      row_room[r] = !rows.row_valid[r] ||
+      row_room[r] = !i_rows.row_valid[r] ||
           ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
       row_late[r] = $signed(row_dist[r]) < 0 ||
           ((row_dist[r] == 0) && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
     end
   end
 
-  assign rows_ready = &row_room;
-  assign rows_take = rows_valid && rows_ready;
+  assign o_rows_ready = i_rst_n && (&row_room);
+  assign rows_take = i_rows_valid && o_rows_ready;
 
   // Drop rows the output has already passed, including the beat it fills
   // in this very cycle, so a frame keeps its length after an underrun.
@@ -143,9 +123,9 @@ module slr_out_disp
     for (int r = 0; r < 2; r++) begin
       lf_word_t word;
       lf_pos_t  pos;
-      row_we[r] = rows_take && rows.row_valid[r] && !row_late[r];
-      word.pix = rows.pix[2*r+:2];
-      word.protect = rows.protect[2*r+:2];
+      row_we[r] = rows_take && i_rows.row_valid[r] && !row_late[r];
+      word.pix = i_rows.pix[2*r+:2];
+      word.protect = i_rows.protect[2*r+:2];
       pos.line = row_line[r];
       pos.beat = in_beat;
       if (row_we[r]) begin
@@ -159,8 +139,8 @@ module slr_out_disp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wbase_r <= '0;
-    end else if (rows_take && rows.eof) begin
-      wbase_r <= wbase_r + GLINE_W'(rows.y);
+    end else if (rows_take && i_rows.eof) begin
+      wbase_r <= wbase_r + GLINE_W'(i_rows.y);
     end
   end
 
