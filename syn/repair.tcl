@@ -19,6 +19,10 @@ set_dont_use $::env(SLR_DONT_USE)
 # many loads is buffered inside the unit.
 puts "repair: $::env(SLR_UNIT) before buffering"
 report_worst_slack -max -digits 1
+
+# Take out the buffer chains of synthesis first, as the flow's floorplan
+# step does. Left in, each link of a chain gets its own buffer tree.
+remove_buffers
 buffer_ports -inputs -outputs
 repair_design -pre_placement
 puts "repair: $::env(SLR_UNIT) after buffering"

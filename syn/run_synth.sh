@@ -34,8 +34,12 @@ flow_var() { "${flow[@]}" SLR_UNIT=slr_top "print-$1" | sed -n "s/^$1: //p"; }
 repair_unit() {
   local unit=$1 start slack
   start=$(date +%s)
+
+  # OpenSTA reads no parameter values on an instance, so drop those that
+  # the glue passes to its black boxes.
   if [[ $unit == slr_top ]]; then
-    cp "$(netlist "$unit")" "$(repaired "$unit")"
+    perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^()\n]*\),?\n)+\s*\) /$1 /mg' \
+      "$(netlist "$unit")" > "$(repaired "$unit")"
     return
   fi
 
