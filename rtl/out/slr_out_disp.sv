@@ -31,6 +31,8 @@ module slr_out_disp
 
   // write side
   logic     [        GLINE_W-1:0]                       wbase_r;
+  logic     [        GLINE_W-1:0]                       row_offset_r;
+  logic     [        GLINE_W-1:0]                       offset_step;
   logic     [                1:0][         GLINE_W-1:0] row_line;
   logic     [                1:0][         GLINE_W-1:0] row_dist;
   logic     [                1:0]                       row_room;
@@ -103,7 +105,7 @@ module slr_out_disp
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
-      row_dist[r] = row_line[r] - send_r.line;
+      row_dist[r] = GLINE_W'(i_rows.y) + row_offset_r + GLINE_W'(r);
       row_room[r] = !i_rows.row_valid[r] ||
           ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
       row_late[r] = $signed(row_dist[r]) < 0 ||
@@ -141,6 +143,20 @@ module slr_out_disp
       wbase_r <= '0;
     end else if (rows_take && i_rows.eof) begin
       wbase_r <= wbase_r + GLINE_W'(i_rows.y);
+    end
+  end
+
+  // Track wbase_r - send_r.line - 1 in a register of its own, so the room
+  // check between the sharpen output and o_rows_ready adds only the row.
+  assign offset_step = row_offset_r - GLINE_W'(fire && last_beat);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_offset_r <= '1;
+    end else if (rows_take && i_rows.eof) begin
+      row_offset_r <= offset_step + GLINE_W'(i_rows.y);
+    end else begin
+      row_offset_r <= offset_step;
     end
   end
 
@@ -290,6 +306,9 @@ module slr_out_disp
 `ifndef SYNTHESIS
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
+  a_row_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_offset_r == wbase_r - send_r.line - GLINE_W'(1));
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :
