@@ -151,7 +151,7 @@ budget as a chip port.
 | `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 | not run |
 | `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 | not run |
 | `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 1,033 | -3543.2 | +635.8 |
-| `slr_out` | 65,878 | 52,869.2 | 6,546 | 164 | 660 | -1673.5 | +108.7 |
+| `slr_out` | 63,658 | 52,502.0 | 5,948 | 164 | 523 | -1769.9 | +121.1 |
 | `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 | not run |
 | `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 | not run |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
@@ -159,8 +159,8 @@ budget as a chip port.
 
 The synthesis times were taken on a machine with a load average of 20 to
 30 on 8 cores, so they are several times what an idle machine takes.
-Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 5.4% to
-`slr_out` (55,742 um^2).
+Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
+`slr_out` (54,854 um^2).
 
 Before buffering, three units missed 450 MHz alone:
 
@@ -178,15 +178,18 @@ These figures are from the netlists before the change below. The worst path of `
 from the kernel register `cfg_r` to a partial sum (+635.8 ps).
 
 The first buffered `slr_out` missed by 171.7 ps on another path, from
-`i_rows` to `o_rows_ready`. The room check of the line FIFO compared the
-incoming row number with the send position and drove the ready of the
-same handshake, so a path ran from the sharpen output queue through
-`slr_out` and back. The display rows now enter `slr_out_disp` through a
-two-entry skid (`slr_skid`). Its ready comes from a flop, and the room
-check starts from its output register. The rows reach the line FIFO one
-cycle later, and the rate stays at one beat per clock. The worst path of
-`slr_out` is now from the panel width (`i_glb.width`) to the read enable
-of the line RAMs, at +108.7 ps.
+`i_rows` to `o_rows_ready`. The room check of the line FIFO added the
+incoming row number to the write base and subtracted the send line, and
+its result is the ready of the same handshake. The distance from the send
+line to the write base now has a register of its own (`row_offset_r`), so
+the check adds only the row number, and the ports behave exactly as
+before. That path then has +121.1 ps, which is also the worst slack of
+`slr_out` alone.
+
+A two-entry skid on the rows, which makes `o_rows_ready` come from a
+flop, was tried first and taken out again. It delayed the first pixel of
+the first slice of a new frame by 25 cycles, to 306 cycles on eye 1 of
+`top_latency_pose` against the target of 300.
 
 The `slr_mesh` path is logic depth, a 39-cell vertex address computation
 from the binding input that missed by 19.5 ps on one bit before
@@ -297,14 +300,12 @@ listed in `dv/known_failures.list`.
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
   | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
   | `slr_sharp` | `o_in_ready`, `o_out_valid`, `o_out` | flush, credit and frame-start state, and the read mux of the output queue |
-  | `slr_out` | `o_rows_ready` | the skid ready, one flop gated with `i_rst_n` |
+  | `slr_out` | `o_rows_ready` | the line FIFO room check on the incoming row number |
   | `slr_out` | `o_job_done`, `o_ctx_busy`, `o_err_valid`, `o_err`, `o_idle`, AXI4 write and display outputs | writeback state and the display beat mux |
 
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
-  `slr_out` rows come from their buffered netlists linked alone. Only the
-  reset gate lies between `o_rows_ready` and its flop, yet the list shows
-  it as logic.
+  `slr_out` rows come from their buffered netlists linked alone.
 - The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
   has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
