@@ -126,7 +126,8 @@ target is named:
 `make synth` runs the flow's synthesis step once for each unit and once
 for the glue of `slr_top` with every unit left as a black box. Each unit
 netlist is then buffered and sized in OpenROAD (`syn/repair.tcl`) before
-it is timed. Every port gets a buffer (`buffer_ports`), and the resizer's
+it is timed. The buffers of synthesis are removed (`remove_buffers`),
+every port gets a buffer (`buffer_ports`), and the resizer's
 `repair_design -pre_placement` repairs slew, capacitance and fan-out.
 Nothing is placed at that point, so wires count as zero length. The glue
 is not buffered, because its units are black boxes there. The buffered
