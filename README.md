@@ -117,7 +117,7 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
-| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues) | `make synth` |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues), -401.9 ps without `slr_tcache` | `make synth` |
 | Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
 | Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
 
@@ -279,16 +279,22 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
-- `make synth` has not completed on the full design. Each unit now has
-  its own run of the flow's synthesis step, and the unit netlists are
-  linked under `slr_top` for one OpenSTA run. The last run shared the
-  machine with other builds (load average about 30 on 8 cores). After 95
-  minutes it had finished the units in the synthesis table, and
-  `slr_xform`, `slr_tcache` and `slr_axi_rd` were still in synthesis, with
-  `slr_sched` not started. Whole-design WNS, TNS, area
-  and macro count are therefore unmeasured. An earlier unit run of the
-  same flow met 450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its
-  ID lists were deepened to 64 reads and the lendable-ID share was added).
+- `make synth` has not completed on the full design. In the last run
+  every unit but two finished synthesis in 81 minutes with a load average
+  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check,
+  which `syn/asap7/config.mk` now sets above the filter's output buffers,
+  and `slr_tcache` was ended by a signal after 25 minutes in synthesis
+  (6.5 GB at that point). A separate `slr_filt` run took 4,674 s. The
+  other units were then buffered and timed as one design with
+  `slr_tcache` left as a black box. That run gave a WNS of -401.9 ps and
+  a TNS of -738,783 ps, with all 20 worst paths in the interpolator of
+  `slr_mesh`. Those paths ran through a synthesis buffer chain in which
+  each link had been given its own buffer tree, so `syn/repair.tcl` now
+  removes the buffers of synthesis first, and `slr_mesh` alone then has
+  -176.2 ps on a real path from the vertex RAM to the blend. OpenSTA was
+  stopped by the memory limit of the machine (5.9 GB) before it had
+  listed every unit crossing and the unregistered outputs. Whole-design
+  WNS, TNS and area are therefore still open.
   No layout (`make pnr`) or gate-level simulation has been run.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
