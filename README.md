@@ -146,20 +146,27 @@ budget as a chip port.
 
 | Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone, raw netlist (ps) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone | not buffered |
-| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 | not run |
-| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 | not run |
-| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 | not run |
-| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 | not run |
-| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 1,033 | -3543.2 | +635.8 |
+| `slr_top` glue | 14 | 0.1 | 0 | 0 | 70 | not timed alone | not buffered |
+| `slr_pdiv` | 485,191 | 66,132.9 | 60,688 | 0 | 4,035 | +655.3 | +475.4 |
+| `slr_xform` | 400,532 | 51,367.9 | 19,478 | 0 | 3,657 | +1167.6 | +1066.0 |
+| `slr_filt` | 340,633 | 45,399.9 | 32,425 | 0 | 4,674 | +146.0 | -18.4 |
+| `slr_csr` | 154,084 | 21,010.9 | 26,716 | 0 | 951 | +539.5 | +486.6 |
+| `slr_mesh` | 144,374 | 49,746.4 | 4,677 | 120 | 1,643 | +26.8 | -176.2 |
+| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 788 | -3543.2 | +635.8 |
+| `slr_axi_rd` | 83,130 | 17,504.4 | 13,045 | 24 | 603 | -415.1 | -200.8 |
 | `slr_out` | 63,658 | 52,502.0 | 5,948 | 164 | 523 | -1769.9 | +121.1 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 | not run |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 | not run |
+| `slr_sched` | 27,209 | 3,280.5 | 2,294 | 0 | 411 | -334.7 | -467.0 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 119 | +350.0 | +190.1 |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 89 | +1016.9 | +893.4 |
+| `slr_tcache` | synthesis not finished | | | | | | |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
 
-The synthesis times were taken on a machine with a load average of 20 to
+The synthesis times were taken on a machine with a load average of 10 to
 30 on 8 cores, so they are several times what an idle machine takes.
+Only `slr_out` and `slr_mesh` were buffered after `remove_buffers` was
+added to `syn/repair.tcl`. The other buffered figures can be pessimistic
+where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
