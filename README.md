@@ -170,7 +170,7 @@ where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
-Before buffering, three units missed 450 MHz alone:
+An earlier run of the raw netlists found these failing paths:
 
 | Unit | Start | End | Cells | Largest stage |
 | --- | --- | --- | --- | --- |
@@ -199,9 +199,14 @@ flop, was tried first and taken out again. It delayed the first pixel of
 the first slice of a new frame by 25 cycles, to 306 cycles on eye 1 of
 `top_latency_pose` against the target of 300.
 
-The `slr_mesh` path is logic depth, a 39-cell vertex address computation
-from the binding input that missed by 19.5 ps on one bit before
-buffering. It has not been buffered and timed alone since.
+The `slr_mesh` path was logic depth, a 39-cell vertex address
+computation from the binding input that missed by 19.5 ps on one bit
+before buffering. After buffering, the worst path of `slr_mesh` runs from
+the vertex buffer RAM to the blend registers of the interpolator
+(-176.2 ps). `slr_sched` and `slr_axi_rd` also miss alone after
+buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps) and from
+`i_ctx_cfg` to the token buckets (-200.8 ps). These three units are not
+changed here.
 
 ## Known issues
 
