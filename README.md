@@ -203,10 +203,11 @@ The `slr_mesh` path was logic depth, a 39-cell vertex address
 computation from the binding input that missed by 19.5 ps on one bit
 before buffering. After buffering, the worst path of `slr_mesh` runs from
 the vertex buffer RAM to the blend registers of the interpolator
-(-176.2 ps). `slr_sched` and `slr_axi_rd` also miss alone after
-buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps) and from
-`i_ctx_cfg` to the token buckets (-200.8 ps). These three units are not
-changed here.
+(-176.2 ps). `slr_sched`, `slr_axi_rd` and `slr_filt` also miss alone
+after buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps),
+from `i_ctx_cfg` to the token buckets (-200.8 ps) and from the YUV
+coefficients in `i_glb` to the conversion products (-18.4 ps). These four
+units are not changed here.
 
 ## Known issues
 
