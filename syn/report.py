@@ -12,6 +12,7 @@ MODULE_AREA = re.compile(r"^\s*Chip area for (?:top )?module '\\?(.+)': ([\d.]+)
 WNS = re.compile(r"^wns max (\S+)$")
 TNS = re.compile(r"^tns max (\S+)$")
 WORST = re.compile(r"^worst slack max (\S+)$")
+BUFFERED_AREA = re.compile(r"^Design area ([\d.]+) um\^2")
 PIN_ROW = re.compile(r"^\s+(?:(\d+)\s+)?(-?\d+\.\d+)\s+(-?\d+\.\d+) [v^] (\S+)( \(\S+\))?$")
 
 
@@ -55,10 +56,31 @@ def parse_stat(path, module, macro_prefixes, units):
     return cells, area, macros, instances
 
 
+def parse_repair(path):
+    """Area and worst slack of one unit after buffering, timed alone."""
+    area = slack = None
+    after = False
+    try:
+        with open(path) as f:
+            for line in f:
+                if line.startswith("repair: ") and "after buffering" in line:
+                    after = True
+                m = BUFFERED_AREA.match(line)
+                if m:
+                    area = float(m.group(1))
+                m = WORST.match(line.rstrip("\n"))
+                if m and after and slack is None:
+                    slack = float(m.group(1))
+    except FileNotFoundError:
+        pass
+    return area, slack
+
+
 def parse_sta(path):
     wns = tns = worst = None
     worst_rows = []
     crossings = {}
+    entries = {}
     unregistered = []
     section = None
     source = None
@@ -77,8 +99,10 @@ def parse_sta(path):
             if line.startswith("sta: "):
                 section = line[5:]
                 if section.startswith("crossing from "):
-                    source = section[len("crossing from "):]
-                    crossings[source] = []
+                    source = crossings.setdefault(section[len("crossing from "):], [])
+                    section = "crossing"
+                elif section.startswith("crossing into "):
+                    source = entries.setdefault(section[len("crossing into "):], [])
                     section = "crossing"
                 continue
             if not line.strip() or line.startswith(("Startpoint", "---")):
@@ -88,7 +112,7 @@ def parse_sta(path):
             elif section == "crossing":
                 if line.startswith("No paths found"):
                     continue
-                crossings[source].append(parse_summary(line, path))
+                source.append(parse_summary(line, path))
             elif section == "unregistered unit outputs":
                 tokens = line.split()
                 if len(tokens) != 3 or tokens[0] != "unregistered":
@@ -98,7 +122,7 @@ def parse_sta(path):
         fail(f"no WNS, TNS or worst slack in {path}")
     if section != "done":
         fail(f"timing report {path} ends early")
-    return wns, tns, worst, worst_rows, crossings, unregistered
+    return wns, tns, worst, worst_rows, crossings, entries, unregistered
 
 
 def parse_summary(line, path):
@@ -139,7 +163,7 @@ def unit_of(point):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", nargs="+", required=True,
-                        help="name=stat=netlist=seconds for the glue and every unit")
+                        help="name=stat=netlist=seconds=repair log for the glue and every unit")
     parser.add_argument("--sta", required=True)
     parser.add_argument("--paths", required=True)
     parser.add_argument("--macros", default="fakeregfile_ fakeram")
@@ -149,15 +173,15 @@ def main():
     runs = []
     for spec in args.units:
         parts = spec.split("=")
-        if len(parts) != 4:
+        if len(parts) != 5:
             fail(f"bad unit argument {spec}")
         runs.append(parts)
-    names = {name for name, _, _, _ in runs}
+    names = {name for name, _, _, _, _ in runs}
 
     # read every unit, then weigh it by its instances under the glue
     stats = {}
-    for name, stat, _, seconds in runs:
-        stats[name] = parse_stat(stat, name, prefixes, names) + (seconds,)
+    for name, stat, _, seconds, repair in runs:
+        stats[name] = parse_stat(stat, name, prefixes, names) + (seconds, parse_repair(repair))
     glue = runs[0][0]
     count = dict(stats[glue][3])
     count[glue] = 1
@@ -165,21 +189,28 @@ def main():
         if name not in count:
             fail(f"{name} is not instantiated under {glue}")
 
-    print("synth: cells and area per unit (area in um^2, macros included)")
-    print(f"  {'unit':<12} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8}")
-    total_cells = total_area = total_macros = 0
-    for name, _, _, _ in sorted(runs, key=lambda r: -stats[r[0]][1] * count[r[0]]):
-        cells, area, macros, _, seconds = stats[name]
+    print("synth: cells and area per unit (area in um^2, macros included; buffered area and "
+          "worst slack alone in ps after repair_design)")
+    print(f"  {'unit':<12} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8} "
+          f"{'buf area':>11} {'alone':>8}")
+    total_cells = total_area = total_macros = total_buffered = 0
+    for name, _, _, _, _ in sorted(runs, key=lambda r: -stats[r[0]][1] * count[r[0]]):
+        cells, area, macros, _, seconds, (buffered, alone) = stats[name]
         n = count[name]
         if name == glue:
             cells -= sum(stats[glue][3].values())
         total_cells += n * cells
         total_area += n * area
         total_macros += n * macros
-        print(f"  {name:<12} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8}")
-    print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6}")
+        total_buffered += n * (buffered if buffered is not None else area)
+        buffered_text = f"{buffered:.1f}" if buffered is not None else "-"
+        alone_text = f"{alone:.1f}" if alone is not None else "-"
+        print(f"  {name:<12} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8} "
+              f"{buffered_text:>11} {alone_text:>8}")
+    print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
+          f"{'':>8} {total_buffered:>11.1f}")
 
-    wns, tns, worst, rows, crossings, unregistered = parse_sta(args.sta)
+    wns, tns, worst, rows, crossings, entries, unregistered = parse_sta(args.sta)
     depths = parse_depths(args.paths)
     if not rows:
         fail("no paths in the timing report")
@@ -192,12 +223,13 @@ def main():
         mark = "*" if unit_of(start) != unit_of(end) else " "
         print(f"  {slack:>9.1f} {depth:>4} {mark} {start}  ->  {end}")
 
-    print("synth: worst path out of each unit (slack ps, start, end)")
-    for unit, paths in crossings.items():
-        if not paths:
-            print(f"  {unit}: no timed path leaves it")
-        for start, end, slack in paths:
-            print(f"  {slack:>9.1f}  {start}  ->  {end}")
+    for title, table, empty in (("out of", crossings, "leaves"), ("into", entries, "enters")):
+        print(f"synth: worst path {title} each unit (slack ps, start, end)")
+        for unit, paths in table.items():
+            if not paths:
+                print(f"  {unit}: no timed path {empty} it")
+            for start, end, slack in paths:
+                print(f"  {slack:>9.1f}  {start}  ->  {end}")
 
     print(f"synth: {len(unregistered)} unit output bits not driven from a flop or macro")
     for pin, state in unregistered:

@@ -53,7 +53,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then OpenSTA at 450 MHz at the slow corner on the unit netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -117,38 +117,60 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
-| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues) | `make synth` |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues), -401.9 ps without `slr_tcache` | `make synth` |
 | Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
 | Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
 
 ### Synthesis
 
 `make synth` runs the flow's synthesis step once for each unit and once
-for the glue of `slr_top` with every unit left as a black box, then links
-the netlists and times them as one design. You can synthesize a single
-module, for example one lane, with `SYNTH_WORK=build/lane bash
-syn/run_synth.sh --unit slr_xform_lane`. The figures below come from such
-runs, each netlist timed alone with `syn/asap7/constraint.sdc`, so a unit
-port carries the same external budget as a chip port.
+for the glue of `slr_top` with every unit left as a black box. Each unit
+netlist is then buffered and sized in OpenROAD (`syn/repair.tcl`) before
+it is timed. The buffers of synthesis are removed (`remove_buffers`),
+every port gets a buffer (`buffer_ports`), and the resizer's
+`repair_design -pre_placement` repairs slew, capacitance and fan-out.
+Nothing is placed at that point, so wires count as zero length. The glue
+is not buffered, because its units are black boxes there. The buffered
+netlists are linked under `slr_top` and timed as one design in OpenSTA.
+The timing is not taken from the flow's floorplan step.
 
-| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
-| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 |
-| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 |
-| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 |
-| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 |
-| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 776 | -3543.2 |
-| `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
-| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 |
-| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 |
+You can synthesize and buffer a single module, for example one lane, with
+`SYNTH_WORK=build/lane bash syn/run_synth.sh --unit slr_xform_lane`. The
+run prints the worst slack of the module alone after buffering, and
+`build/lane/slr_xform_lane.repair.log` holds the slack before and after
+buffering and the ten worst endpoints. To buffer a netlist that is already
+synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
+The figures below come from such runs, each netlist timed alone with
+`syn/asap7/constraint.sdc`, so a unit port carries the same external
+budget as a chip port.
 
-The synthesis times were taken on a machine with a load average near 30
-on 8 cores, so they are several times what an idle machine takes.
+| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone, raw netlist (ps) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_top` glue | 14 | 0.1 | 0 | 0 | 70 | not timed alone | not buffered |
+| `slr_pdiv` | 485,191 | 66,132.9 | 60,688 | 0 | 4,035 | +655.3 | +475.4 |
+| `slr_xform` | 400,532 | 51,367.9 | 19,478 | 0 | 3,657 | +1167.6 | +1066.0 |
+| `slr_filt` | 340,633 | 45,399.9 | 32,425 | 0 | 4,674 | +146.0 | -18.4 |
+| `slr_csr` | 154,084 | 21,010.9 | 26,716 | 0 | 951 | +539.5 | +486.6 |
+| `slr_mesh` | 144,374 | 49,746.4 | 4,677 | 120 | 1,643 | +26.8 | -176.2 |
+| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 788 | -3543.2 | +635.8 |
+| `slr_axi_rd` | 83,130 | 17,504.4 | 13,045 | 24 | 603 | -415.1 | -200.8 |
+| `slr_out` | 63,658 | 52,502.0 | 5,948 | 164 | 523 | -1769.9 | +121.1 |
+| `slr_sched` | 27,209 | 3,280.5 | 2,294 | 0 | 411 | -334.7 | -467.0 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 119 | +350.0 | +190.1 |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 89 | +1016.9 | +893.4 |
+| `slr_tcache` | synthesis not finished | | | | | | |
+| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
+| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
 
-Three units miss 450 MHz alone, and none is changed here:
+The synthesis times were taken on a machine with a load average of 10 to
+30 on 8 cores, so they are several times what an idle machine takes.
+Only `slr_out` and `slr_mesh` were buffered after `remove_buffers` was
+added to `syn/repair.tcl`. The other buffered figures can be pessimistic
+where synthesis left a buffer chain.
+Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
+`slr_out` (54,854 um^2).
+
+An earlier run of the raw netlists found these failing paths:
 
 | Unit | Start | End | Cells | Largest stage |
 | --- | --- | --- | --- | --- |
@@ -156,13 +178,36 @@ Three units miss 450 MHz alone, and none is changed here:
 | `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
 | `slr_mesh` | `i_bind[3789]` | `u_fetch.addr_r[39]` | 39 | 74.5 ps |
 
-In `slr_sharp` and `slr_out` the delay is mostly one unbuffered net,
-because the netlist has not yet been through the flow's buffering and
-sizing. With the delay of those nets taken out, both paths end inside the
-period, so they must be measured again after buffering (the flow's
-`repair_design`). The `slr_mesh` path is logic depth, a 39-cell vertex
-address computation from the binding input that misses by 19.5 ps on one
-bit.
+After buffering, the `slr_sharp` and `slr_out` paths end inside the
+period with no change to the RTL. The worst path into `flush_x_r` has
++669.2 ps (+670.3 ps from `i_in[188]`), and the worst path into
+`g_disp[0].u_disp.rd_r` has +316.3 ps (+329.2 ps from `i_glb[496]`).
+These figures are from the netlists before the change below. The worst path of `slr_sharp` is then inside the array,
+from the kernel register `cfg_r` to a partial sum (+635.8 ps).
+
+The first buffered `slr_out` missed by 171.7 ps on another path, from
+`i_rows` to `o_rows_ready`. The room check of the line FIFO added the
+incoming row number to the write base and subtracted the send line, and
+its result is the ready of the same handshake. The distance from the send
+line to the write base now has a register of its own (`row_offset_r`), so
+the check adds only the row number, and the ports behave exactly as
+before. That path then has +121.1 ps, which is also the worst slack of
+`slr_out` alone.
+
+A two-entry skid on the rows, which makes `o_rows_ready` come from a
+flop, was tried first and taken out again. It delayed the first pixel of
+the first slice of a new frame by 25 cycles, to 306 cycles on eye 1 of
+`top_latency_pose` against the target of 300.
+
+The `slr_mesh` path was logic depth, a 39-cell vertex address
+computation from the binding input that missed by 19.5 ps on one bit
+before buffering. After buffering, the worst path of `slr_mesh` runs from
+the vertex buffer RAM to the blend registers of the interpolator
+(-176.2 ps). `slr_sched`, `slr_axi_rd` and `slr_filt` also miss alone
+after buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps),
+from `i_ctx_cfg` to the token buckets (-200.8 ps) and from the YUV
+coefficients in `i_glb` to the conversion products (-18.4 ps). These four
+units are not changed here.
 
 ## Known issues
 
@@ -271,16 +316,22 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
-- `make synth` has not completed on the full design. Each unit now has
-  its own run of the flow's synthesis step, and the unit netlists are
-  linked under `slr_top` for one OpenSTA run. The last run shared the
-  machine with other builds (load average about 30 on 8 cores). After 95
-  minutes it had finished the units in the synthesis table, and
-  `slr_xform`, `slr_tcache` and `slr_axi_rd` were still in synthesis, with
-  `slr_sched` not started. Whole-design WNS, TNS, area
-  and macro count are therefore unmeasured. An earlier unit run of the
-  same flow met 450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its
-  ID lists were deepened to 64 reads and the lendable-ID share was added).
+- `make synth` has not completed on the full design. In the last run
+  every unit but two finished synthesis in 81 minutes with a load average
+  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check,
+  which `syn/asap7/config.mk` now sets above the filter's output buffers,
+  and `slr_tcache` was ended by a signal after 25 minutes in synthesis
+  (6.5 GB at that point). A separate `slr_filt` run took 4,674 s. The
+  other units were then buffered and timed as one design with
+  `slr_tcache` left as a black box. That run gave a WNS of -401.9 ps and
+  a TNS of -738,783 ps, with all 20 worst paths in the interpolator of
+  `slr_mesh`. Those paths ran through a synthesis buffer chain in which
+  each link had been given its own buffer tree, so `syn/repair.tcl` now
+  removes the buffers of synthesis first, and `slr_mesh` alone then has
+  -176.2 ps on a real path from the vertex RAM to the blend. OpenSTA was
+  stopped by the memory limit of the machine (5.9 GB) before it had
+  listed every unit crossing and the unregistered outputs. Whole-design
+  WNS, TNS and area are therefore still open.
   No layout (`make pnr`) or gate-level simulation has been run.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
@@ -292,10 +343,13 @@ listed in `dv/known_failures.list`.
   | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
   | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
-  | `slr_sharp` | `o_in_ready` | flush, credit and frame-start state |
+  | `slr_sharp` | `o_in_ready`, `o_out_valid`, `o_out` | flush, credit and frame-start state, and the read mux of the output queue |
+  | `slr_out` | `o_rows_ready` | the line FIFO room check on the incoming row number |
+  | `slr_out` | `o_job_done`, `o_ctx_busy`, `o_err_valid`, `o_err`, `o_idle`, AXI4 write and display outputs | writeback state and the display beat mux |
 
-  `make synth` lists every such output bit from the linked netlist, and
-  the worst path out of each unit, once it completes.
+  `make synth` lists every such output bit from the linked netlist, with
+  the worst path out of each unit and into it. The `slr_sharp` and
+  `slr_out` rows come from their buffered netlists linked alone.
 - The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
   has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
