@@ -349,6 +349,12 @@ Top-level tests
        full-panel RGB10A2 layer over another context's base layer, each
        pixel its texel or its fill colour, no underrun, and at 200 bytes
        per microsecond the fill colour after the cold frame
+   * - ``top_frame_end_fill``
+     - a 256 x 32 eye whose only layer belongs to a context with an MSHR
+       cap of 4 and minifies by two, so the eye stays below the lead floor.
+       Every pixel must equal the model, a beat of the underrun colour or
+       the model with the context's layer in its fill colour, and the fill
+       colour must appear on the last line, which the scheduler never skips
    * - ``top_weak_wb_latency``
      - the shares of ``top_be_shares`` with every write response 400
        cycles late
@@ -599,7 +605,11 @@ starts line 0 of frame 1 and closes when the sink passes the last measured
 line. The run fails on any underrun beat in the window of either eye,
 on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
-jobs.
+jobs. A pixel that equals the model with some of the eye's contexts shown
+in their fill colours is counted apart and also fails the run. It comes
+from a pass released below the lead floor while its context was limited,
+which with the display contexts at MSHR caps of 128 and 64 means that the
+context held all its MSHRs.
 
 The testbench prints the underrun beats of the window, then the fill beats
 of each frame that the sink still holds (the last four, the newest in

@@ -443,6 +443,8 @@
     int fill_beats;
     int alternate;
     int missing;
+    int released;
+    int released_last_line;
   } row_check_t;
 
   // Pixel of frame f as the sink holds it, complete or still arriving.
@@ -466,6 +468,47 @@
       word = sink1.frame_pix[slot][index];
     end
     return 1'b1;
+  endfunction
+
+  // Check a pixel against the model with the layers of some of the eye's
+  // contexts in their fill colours. A display pass that waits on a limited
+  // context while its eye is below the lead floor completes that way, so
+  // such a pixel is not a mismatch but still never shows its texels.
+  function automatic bit released_pixel(input ref_eye_t cfg, input int x, input int y,
+                                        input int unsigned seen, output int owners);
+    int ctxs[$];
+    for (int l = 0; l < 4; l++) begin
+      if (cfg.layer[l].owner_valid && cfg.layer[l].enable) begin
+        int c = cfg.layer[l].owner_ctx & 7;
+        bit listed = 1'b0;
+        foreach (ctxs[i]) begin
+          listed |= (ctxs[i] == c);
+        end
+        if (!listed) begin
+          ctxs.push_back(c);
+        end
+      end
+    end
+
+    // try every set of owners shown in their fill colours
+    for (int chosen = 1; chosen < (1 << ctxs.size()); chosen++) begin
+      ref_eye_t fill_cfg = cfg;
+      int unsigned expected;
+      bit prot;
+      owners = 0;
+      foreach (ctxs[i]) begin
+        if (chosen[i]) begin
+          fill_cfg.ctx_halted[ctxs[i]] = 1'b1;
+          owners |= 1 << ctxs[i];
+        end
+      end
+      slr_ref_pkg::compose_display_pixel(fill_cfg, x, y, expected, prot);
+      if (seen == expected) begin
+        return 1'b1;
+      end
+    end
+    owners = 0;
+    return 1'b0;
   endfunction
 
   // Compare rows row_lo to row_hi - 1 of a held frame with the model of cfg.
@@ -499,6 +542,7 @@
         for (int k = 0; k < 2; k++) begin
           int unsigned expected;
           int unsigned other;
+          int owners;
           bit prot;
           slr_ref_pkg::compose_display_pixel(cfg, x + k, y, expected, prot);
           if (seen[k] == expected) begin
@@ -510,6 +554,17 @@
               result.alternate++;
               continue;
             end
+          end
+          if (released_pixel(cfg, x + k, y, seen[k], owners)) begin
+            result.released++;
+            if (y == cfg.height - 1) begin
+              result.released_last_line++;
+            end
+            if (result.released <= 4) begin
+              $display("  fill colour eye %0d frame %0d (%0d,%0d): contexts %b shown in their fill colours",
+                       eye, frame, x + k, y, owners[7:0]);
+            end
+            continue;
           end
           result.mismatches++;
           if (result.mismatches <= 10) begin
@@ -525,9 +580,9 @@
   function automatic void report_rows(input string what, input row_check_t result,
                                       input bit fill_allowed);
     env.checks_done++;
-    note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative",
+    note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative, %0d in fill colours (%0d on the last line)",
                    what, result.pixels, result.mismatches, result.fill_beats, result.missing,
-                   result.alternate));
+                   result.alternate, result.released, result.released_last_line));
     if (result.mismatches != 0) begin
       env.check_fail($sformatf("%s: %0d pixels differ from the model", what, result.mismatches));
     end
@@ -536,6 +591,10 @@
     end
     if (result.fill_beats != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: %0d beats of underrun fill", what, result.fill_beats));
+    end
+    if (result.released != 0 && !fill_allowed) begin
+      env.check_fail($sformatf("%s: %0d pixels show fill colours in place of texels, released below the lead floor",
+                               what, result.released));
     end
   endfunction
 
@@ -1781,6 +1840,82 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // fill colour of a display context at its MSHR cap, last line of a frame
+
+  // Counts cycles with eye 0 below the lead floor.
+  bit              end_fill_on = 1'b0;
+  longint unsigned end_fill_low = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && end_fill_on && u_dut.lead_low[0]) begin
+      end_fill_low++;
+    end
+  end
+
+  // The display context of eye 0 holds at most four misses and minifies by
+  // two, so the eye falls below the lead floor and its waits are released.
+  // Skipped row pairs leave the last line of a frame as the one that still
+  // reaches the output in time, and it shows the context's fill colour.
+  task automatic test_frame_end_fill();
+    hmat_t h;
+    ref_eye_t cfg;
+    int last_line_fill = 0;
+    int released = 0;
+    int mshr_cap = 4;
+    real step = 2.0;
+    localparam int WIDTH = 256;
+    localparam int HEIGHT = 32;
+    localparam int FRAMES = 3;
+    localparam int unsigned FILL0 = 32'hFF20_4080;
+    watchdog_cycles = 1_000_000;
+    void'($value$plusargs("END_FILL_MSHR_CAP=%d", mshr_cap));
+    void'($value$plusargs("END_FILL_STEP=%f", step));
+
+    panel_setup(WIDTH, HEIGHT);
+    env.bg_color(LEFT, pix_word(200, 100, 50));
+    env.fill_texture(RGBA8, BASE_TEX, EYE_TEX_PITCH, EYE_TEX_SIZE, 128, 0);
+    note("texture filled");
+
+    // one layer of a display context with a small MSHR cap
+    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(8'h20), .prot(NONSECURE), .out_cap(8),
+             .mshr_cap(mshr_cap), .fill(FILL0));
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(EYE_TEX_PITCH),
+               .w(EYE_TEX_SIZE), .h(128), .border(32'hFF00_4080));
+    make_homography(h, 2.0, step, WIDTH / 2.0, HEIGHT / 2.0, EYE_TEX_SIZE / 2.0, 64.0);
+    pose_write(.eye(LEFT), .h(h), .layer(0));
+    sink_timing_lines(WIDTH);
+
+    // run the frames
+    end_fill_low = 0;
+    end_fill_on = 1'b1;
+    run_frames(FRAMES);
+    end_fill_on = 1'b0;
+    note($sformatf("eye 0 below the lead floor in %0d cycles", end_fill_low));
+
+    // each pixel shows the model, the underrun colour or the context's fill colour
+    cfg = env.active_cfg[0];
+    for (int f = first_frame[0]; f < frames_of(0); f++) begin
+      row_check_t result = '{default: 0};
+      compare_rows(0, f, cfg, cfg, 1'b0, 0, HEIGHT, result);
+      report_rows($sformatf("frame %0d against the model, the underrun colour and the fill colour",
+                            f), result, 1'b1);
+      released += result.released;
+      last_line_fill += result.released_last_line;
+    end
+
+    // the case must have occurred
+    env.checks_done++;
+    $display("fill colour of ctx 0 in %0d pixels, %0d of them on line %0d",
+             released, last_line_fill, HEIGHT - 1);
+    if (end_fill_low == 0) begin
+      env.check_fail("eye 0 never fell below the lead floor, so the case is void");
+    end
+    if (last_line_fill == 0) begin
+      env.check_fail($sformatf("no pixel of line %0d shows the fill colour of ctx 0", HEIGHT - 1));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // reference barrel mesh
 
   localparam longint unsigned PERF_MESH0 = 40'h8C_0000_0000;
@@ -1952,6 +2087,7 @@
       "top_be_decerr": test_be_offender(OFFENDER_DECERR);
       "top_be_thrash": test_be_offender(OFFENDER_THRASH);
       "top_lead_floor": test_lead_floor();
+      "top_frame_end_fill": test_frame_end_fill();
       "top_lead_floor_limited": test_lead_floor(LEAD_FLOOR_LOW_RATE, 1'b1);
       "top_weak_wb_latency": test_weak_wb_latency();
       default: found = 1'b0;
