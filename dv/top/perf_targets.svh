@@ -1842,7 +1842,7 @@
   // ---------------------------------------------------------------------------
   // fill colour of a display context at its MSHR cap, last line of a frame
 
-  // Counts cycles with eye 0 below the lead floor.
+  // cycles of eye 0 below the lead floor
   bit              end_fill_on = 1'b0;
   longint unsigned end_fill_low = 0;
 
