@@ -75,7 +75,8 @@ module slr_tcache_tags
     output logic       o_key_busy
 );
 
-  localparam int KEY_W = 2 + WAY_W;
+  localparam int KEY_W = 3 + WAY_W;
+  localparam int PAIR_W = 2;
   localparam int ROOM_W = MSHR_W + 3;
 
   // pass in the tag stage
@@ -98,6 +99,11 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  CTX_W-1:0]            owner_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  PIN_W-1:0]            pins_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         eye_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         be_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][    PAIR_W-1:0]         pair_r;
+  logic        [NUM_EYES-1:0][    PAIR_W-1:0]                         eye_pair_r;
+  logic        [    PAIR_W-1:0]                                       pass_pair;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         mark_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][    EPOCH_W-1:0]        mark_epoch_r;
@@ -220,6 +226,8 @@ module slr_tcache_tags
     logic      [ KEY_W-1:0] key;
     logic      [ KEY_W-1:0] best;
     line_tag_t              way_tag;
+    logic      [PAIR_W-1:0] pair_gap;
+    logic                   kept;
 
     key = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -237,15 +245,26 @@ module slr_tcache_tags
           hit_way[b] = w[WAY_W-1:0];
         end
 
-        // invalid first, then lines the next row pair will not touch, then LRU
+        // Take invalid lines first, then lines no next row pair will touch,
+        // oldest first. A display line kept for its eye's next row pair is
+        // released once the eye moves two row pairs past its last use. Kept
+        // display lines go newest first, this eye's ahead of the other eye's,
+        // because the oldest one is needed soonest and LRU would evict every
+        // line just before its reuse.
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
+          pair_gap = eye_pair_r[eye_r[b][line]] - pair_r[b][line];
+          kept = reuse_r[b][line] && (be_r[b][line] || !pair_gap[1]);
           if (state_r[b][line] == LINE_INVALID) begin
-            key = {2'd3, age_r[b][req_r[b].set][w]};
-          end else if (!reuse_r[b][line]) begin
-            key = {2'd2, age_r[b][req_r[b].set][w]};
+            key = {3'd5, age_r[b][req_r[b].set][w]};
+          end else if (!kept) begin
+            key = {3'd4, age_r[b][req_r[b].set][w]};
+          end else if (be_r[b][line]) begin
+            key = {3'd3, age_r[b][req_r[b].set][w]};
+          end else if (rt && (eye_r[b][line] == pass_r.slot.eye)) begin
+            key = {3'd2, ~age_r[b][req_r[b].set][w]};
           end else begin
-            key = {2'd1, age_r[b][req_r[b].set][w]};
+            key = {3'd1, ~age_r[b][req_r[b].set][w]};
           end
           if (!victim_found[b] || (key > best)) begin
             victim_found[b] = 1'b1;
@@ -254,6 +273,17 @@ module slr_tcache_tags
           end
         end
       end
+    end
+  end
+
+  // follow the row pair of each eye
+  assign pass_pair = pass_r.slot.y[PAIR_W:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eye_pair_r <= '0;
+    end else if (valid_r && rt && !pass_r.slot.bg) begin
+      eye_pair_r[pass_r.slot.eye] <= pass_pair;
     end
   end
 
@@ -502,6 +532,9 @@ module slr_tcache_tags
           owner_r[b][l] <= '0;
           pins_r[b][l]  <= '0;
           reuse_r[b][l] <= 1'b0;
+          eye_r[b][l]   <= 1'b0;
+          be_r[b][l]    <= 1'b0;
+          pair_r[b][l]  <= '0;
         end
       end
     end else begin
@@ -518,6 +551,9 @@ module slr_tcache_tags
           pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
           if (touch) begin
             reuse_r[b][l] <= req_r[b].reuse;
+            eye_r[b][l]   <= pass_r.slot.eye;
+            be_r[b][l]    <= pass_r.slot.be;
+            pair_r[b][l]  <= pass_pair;
           end
 
           if (here && !hit[b]) begin

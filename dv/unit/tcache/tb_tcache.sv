@@ -2756,6 +2756,139 @@ module tb_tcache;
     end
   end
 
+  // ------------------------------------------------------------------
+  // refetch counters: how a refetched line left the cache
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    LEFT_UNUSED,
+    LEFT_AGED,
+    LEFT_LRU,
+    LEFT_OTHER,
+    LEFT_KINDS
+  } left_e;
+
+  typedef struct {
+    left_e rule;
+    bit    by_be;
+    bit    same_eye;
+    bit    same_layer;
+    int    row_pair;
+  } evict_t;
+
+  int     line_fill_pair [longint unsigned];
+  int     line_touch_pair[longint unsigned];
+  evict_t line_evict     [longint unsigned];
+  longint refetch_rule   [LEFT_KINDS];
+  longint refetch_be;
+  longint refetch_other_eye;
+  longint refetch_other_layer;
+  longint refetch_gap    [4];
+  longint refetch_since_fill[4];
+  longint refetch_gap_rule[LEFT_KINDS][4];
+  longint evict_rule     [LEFT_KINDS];
+
+  function automatic longint unsigned line_key(logic [7:0] surface, logic plane,
+                                               logic [slr_tcache_pkg::TX_W-1:0] tx,
+                                               logic [slr_tcache_pkg::TY_W-1:0] ty);
+    return {surface, plane, tx, ty};
+  endfunction
+
+  // follow every committed line of the compare stage
+  always @(posedge clk) begin
+    if (rst_n && perf_on && u_dut.u_tags.valid_r && !u_dut.u_tags.park) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.u_tags.commit[b]) begin
+          slr_tcache_pkg::bank_req_t req;
+          slr_tcache_pkg::line_tag_t old;
+          longint unsigned key;
+          longint unsigned old_key;
+          int pair;
+          int victim;
+          req = u_dut.u_tags.req_r[b];
+          pair = int'(u_dut.u_tags.pass_r.slot.y) / 2;
+          key = line_key(req.tag.surface, req.tag.plane, {req.tag.txh, 2'(b >> 2)},
+                         {req.tag.tyh, 2'(b)});
+
+          // note the line a miss replaces
+          if (u_dut.u_tags.miss_go[b]) begin
+            victim = {req.set, u_dut.u_tags.victim_way[b]};
+            old = u_dut.u_tags.row[b][int'(u_dut.u_tags.victim_way[b])*slr_tcache_pkg::LINE_TAG_W
+                                      +:slr_tcache_pkg::LINE_TAG_W];
+            if (u_dut.u_tags.state_r[b][victim] == slr_tcache_pkg::LINE_VALID) begin
+              evict_t e;
+              old_key = line_key(old.surface, old.plane, {old.txh, 2'(b >> 2)},
+                                 {old.tyh, 2'(b)});
+              e.rule = LEFT_UNUSED;
+              if (u_dut.u_tags.reuse_r[b][victim]) begin
+                logic [1:0] gap;
+                gap = u_dut.u_tags.eye_pair_r[u_dut.u_tags.eye_r[b][victim]]
+                    - u_dut.u_tags.pair_r[b][victim];
+                e.rule = (gap[1] && !u_dut.u_tags.be_r[b][victim]) ? LEFT_AGED : LEFT_LRU;
+              end
+              e.by_be = u_dut.u_tags.pass_r.slot.be;
+              e.same_eye = (old.surface[0] == u_dut.u_tags.pass_r.slot.eye);
+              e.same_layer = (old.surface[7:4] == req.tag.surface[7:4]);
+              e.row_pair = pair;
+              line_evict[old_key] = e;
+              evict_rule[e.rule]++;
+            end
+
+            // classify a refetch of a line filled earlier in the run
+            if (line_fill_pair.exists(key)) begin
+              evict_t e;
+              int gap;
+              int since;
+              if (line_evict.exists(key)) begin
+                e = line_evict[key];
+              end else begin
+                e.rule = LEFT_OTHER;
+                e.by_be = 1'b0;
+                e.same_eye = 1'b1;
+                e.same_layer = 1'b1;
+              end
+              gap = pair - line_touch_pair[key];
+              since = pair - line_fill_pair[key];
+              refetch_rule[e.rule]++;
+              if (e.by_be) refetch_be++;
+              if (!e.same_eye) refetch_other_eye++;
+              if (!e.same_layer) refetch_other_layer++;
+              refetch_gap[gap > 3 ? 3 : (gap < 0 ? 0 : gap)]++;
+              refetch_gap_rule[e.rule][gap > 3 ? 3 : (gap < 0 ? 0 : gap)]++;
+              refetch_since_fill[since > 3 ? 3 : (since < 0 ? 0 : since)]++;
+              line_evict.delete(key);
+            end
+            line_fill_pair[key] = pair;
+          end
+          line_touch_pair[key] = pair;
+        end
+      end
+    end
+  end
+
+  function automatic void refetch_report(string what);
+    longint total = 0;
+    foreach (refetch_rule[k]) total += refetch_rule[k];
+    $display("[%0d] %s: %0d refetches, left as predicted unused %0d, aged out %0d, kept %0d, other %0d",
+             cycle, what, total, refetch_rule[LEFT_UNUSED], refetch_rule[LEFT_AGED],
+             refetch_rule[LEFT_LRU], refetch_rule[LEFT_OTHER]);
+    $display("[%0d] %s: valid lines replaced, predicted unused %0d, aged out %0d, kept %0d",
+             cycle, what, evict_rule[LEFT_UNUSED], evict_rule[LEFT_AGED], evict_rule[LEFT_LRU]);
+    $display("[%0d] %s: refetches replaced by best effort %0d, by the other eye %0d, by the other layer %0d",
+             cycle, what, refetch_be, refetch_other_eye, refetch_other_layer);
+    $display("[%0d] %s: row pairs from last use to refetch 0: %0d, 1: %0d, 2: %0d, 3+: %0d",
+             cycle, what, refetch_gap[0], refetch_gap[1], refetch_gap[2], refetch_gap[3]);
+    $display("[%0d] %s: predicted-unused by gap 0: %0d, 1: %0d, 2: %0d, 3+: %0d", cycle, what,
+             refetch_gap_rule[LEFT_UNUSED][0], refetch_gap_rule[LEFT_UNUSED][1],
+             refetch_gap_rule[LEFT_UNUSED][2], refetch_gap_rule[LEFT_UNUSED][3]);
+    $display("[%0d] %s: kept by gap 0: %0d, 1: %0d, 2: %0d, 3+: %0d", cycle, what,
+             refetch_gap_rule[LEFT_LRU][0], refetch_gap_rule[LEFT_LRU][1],
+             refetch_gap_rule[LEFT_LRU][2], refetch_gap_rule[LEFT_LRU][3]);
+    $display("[%0d] %s: row pairs from fill to refetch 0: %0d, 1: %0d, 2: %0d, 3+: %0d",
+             cycle, what, refetch_since_fill[0], refetch_since_fill[1], refetch_since_fill[2],
+             refetch_since_fill[3]);
+  endfunction
+
   function automatic void perf_clear();
     perf_cycles = 0;
     foreach (perf_hold[k]) perf_hold[k] = 0;
@@ -2771,6 +2904,17 @@ module tb_tcache;
     perf_line_fills.delete();
     perf_read_lat = 0;
     perf_reads = 0;
+    line_fill_pair.delete();
+    line_touch_pair.delete();
+    line_evict.delete();
+    foreach (refetch_rule[k]) refetch_rule[k] = 0;
+    foreach (evict_rule[k]) evict_rule[k] = 0;
+    foreach (refetch_gap[k]) refetch_gap[k] = 0;
+    foreach (refetch_since_fill[k]) refetch_since_fill[k] = 0;
+    foreach (refetch_gap_rule[k, g]) refetch_gap_rule[k][g] = 0;
+    refetch_be = 0;
+    refetch_other_eye = 0;
+    refetch_other_layer = 0;
   endfunction
 
   // print the counters and return the mean fill latency
@@ -2886,6 +3030,7 @@ module tb_tcache;
     fills_per_clk = real'(perf_fills) / real'(perf_cycles);
     $display("[%0d] %s: %.3f display slots per clock", cycle, what, slot_rate);
     fill_lat = perf_report(what);
+    refetch_report(what);
     drain(what);
     rate_base = out_stream[0] + out_stream[1];
   endtask
