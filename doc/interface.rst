@@ -685,11 +685,23 @@ pins. Once the last slot is staged, the group goes out from the buffer at a
 group boundary like any other best-effort group. One group is staged at a
 time.
 
-When a line is replaced, a way that the next row pair of the same eye is
-not predicted to use goes first, then the least recently used. The
+When a line is replaced, an invalid way goes first, then the least
+recently used way that no next row pair is predicted to use. The
 prediction shifts the pass's footprint by twice the vertical step from
 pixel 0 to pixel 2, taken in green for a quad slot and in the middle quad
-for a group slot.
+for a group slot. Each line records the prediction of the last pass that
+used it, with that pass's eye, its class and bits 2:1 of its ``y``. A
+display line is no longer predicted once the latest display pass of its
+eye in the compare stage is two or three row pairs past the recorded one,
+counted modulo 4.
+
+When every way that may be replaced is predicted, a best-effort line goes
+first, least recently used first. Display lines follow, most recently used
+first, and for a display pass the lines of its own eye go ahead of the
+other eye's. The least recently used of these lines is the one that its
+eye needs soonest, so least-recently-used order would replace each of them
+just before its reuse. The other eye's lines go last because, while one eye works through a row
+pair, the other eye's next row pair is due no later than its own.
 
 Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
 eight groups of 16, each group offering its lowest free MSHR, so the
@@ -785,35 +797,48 @@ display. It measures the following:
      - Least loaded ID
      - ID idle longest
    * - display slots per clock
-     - 0.308
-     - 0.297
+     - 0.338
+     - 0.330
    * - compare-stage cycles waiting for an MSHR
-     - 68%
-     - 69%
+     - 65%
+     - 66%
    * - fills per clock
      - 0.388
-     - 0.390
+     - 0.389
    * - fills per line filled
-     - 1.38
-     - 1.42
+     - 1.26
+     - 1.29
+   * - refetches of a line filled earlier in the run
+     - 2,338
+     - 2,539
+   * - of these, replaced while predicted unused
+     - 925
+     - 1,010
+   * - of these, replaced while predicted for a next row pair
+     - 1,413
+     - 1,529
    * - read latency, mean (cycles)
-     - 278
+     - 279
      - 277
    * - fill latency from MSHR to valid line, mean and 99th percentile
-     - 328, 416
-     - 326, 413
+     - 328, 415
+     - 327, 418
    * - MSHRs busy, mean (all display)
      - 127.3
-     - 127.4
+     - 127.3
 
 A fill is two reads, so it takes the later of two latencies, about 50
-cycles above the mean read. The ID choice changes neither latency. At the
-display's rate the rows need 0.41 fills per clock, so about 134 fills in
-flight at 328 cycles, more than the 128 MSHRs. Each line is filled 1.4
-times on average, so lines are often replaced before the eye's next row
-pair uses them again. Filled once each, the rows would need about 97 fills
-in flight. Best-effort misses get the MSHRs that these rows leave, and a
-best-effort pass takes its misses over several passes.
+cycles above the mean read. The ID choice changes neither latency. Every
+refetch comes in the eye's next row pair after the line's last use, and
+28% of them follow a replacement by the other eye. At the
+display's 0.324 slots per clock the rows need about 0.37 fills per clock,
+so about 122 fills in flight at 328 cycles, which leaves 6 of the 128 MSHRs.
+Filled once each, the rows would need about 97 fills in flight. Of the
+remaining refetches, about 40% are lines whose reuse the prediction
+missed, and the rest are predicted lines replaced because their set held
+more predicted lines than free ways. Best-effort misses get
+the MSHRs that these rows leave, and a best-effort pass takes its misses
+over several passes.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~
