@@ -700,8 +700,9 @@ first, least recently used first. Display lines follow, most recently used
 first, and for a display pass the lines of its own eye go ahead of the
 other eye's. The least recently used of these lines is the one that its
 eye needs soonest, so least-recently-used order would replace each of them
-just before its reuse. The other eye's lines go last because, while one eye works through a row
-pair, the other eye's next row pair is due no later than its own.
+just before its reuse. The other eye's lines go last because, while one
+eye works through a row pair, the other eye's next row pair is due no
+later than its own.
 
 Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
 eight groups of 16, each group offering its lowest free MSHR, so the
@@ -830,15 +831,14 @@ display. It measures the following:
 A fill is two reads, so it takes the later of two latencies, about 50
 cycles above the mean read. The ID choice changes neither latency. Every
 refetch comes in the eye's next row pair after the line's last use, and
-28% of them follow a replacement by the other eye. At the
-display's 0.324 slots per clock the rows need about 0.37 fills per clock,
-so about 122 fills in flight at 328 cycles, which leaves 6 of the 128 MSHRs.
-Filled once each, the rows would need about 97 fills in flight. Of the
-remaining refetches, about 40% are lines whose reuse the prediction
-missed, and the rest are predicted lines replaced because their set held
-more predicted lines than free ways. Best-effort misses get
-the MSHRs that these rows leave, and a best-effort pass takes its misses
-over several passes.
+28% of them follow a replacement by the other eye. At the display's 0.324
+slots per clock the rows need about 0.37 fills per clock, so about 122
+fills in flight at 328 cycles, which leaves 6 of the 128 MSHRs. Filled
+once each, the rows would need about 97 fills in flight. Of the remaining
+refetches, about 40% are lines whose reuse the prediction missed, and the
+rest are predicted lines replaced because their set held more predicted
+lines than free ways. Best-effort misses get the MSHRs that these rows
+leave, and a best-effort pass takes its misses over several passes.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~

@@ -245,12 +245,12 @@ module slr_tcache_tags
           hit_way[b] = w[WAY_W-1:0];
         end
 
-        // Take invalid lines first, then lines no next row pair will touch,
-        // oldest first. A display line kept for its eye's next row pair is
-        // released once the eye moves two row pairs past its last use. Kept
-        // display lines go newest first, this eye's ahead of the other eye's,
-        // because the oldest one is needed soonest and LRU would evict every
-        // line just before its reuse.
+        // Take invalid lines, then unpredicted ones oldest first, then kept
+        // best-effort lines. A kept display line is released once its eye is
+        // two row pairs past its last use. Kept display lines go newest
+        // first, this eye's ahead of the other eye's, because the oldest one
+        // is needed soonest and LRU would evict every line just before its
+        // reuse.
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
           pair_gap = eye_pair_r[eye_r[b][line]] - pair_r[b][line];
