@@ -230,6 +230,8 @@ module slr_tcache_tags
     logic                   kept;
 
     key = '0;
+    pair_gap = '0;
+    kept = 1'b0;
     for (int b = 0; b < TC_BANKS; b++) begin
       hit[b] = 1'b0;
       hit_way[b] = '0;
@@ -254,7 +256,7 @@ module slr_tcache_tags
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
           pair_gap = eye_pair_r[eye_r[b][line]] - pair_r[b][line];
-          kept = reuse_r[b][line] && (be_r[b][line] || !pair_gap[1]);
+          kept = reuse_r[b][line] && (be_r[b][line] || (pair_gap < PAIR_W'(2)));
           if (state_r[b][line] == LINE_INVALID) begin
             key = {3'd5, age_r[b][req_r[b].set][w]};
           end else if (!kept) begin
