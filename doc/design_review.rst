@@ -297,9 +297,7 @@ Review of the revised plan
 The plan was revised to sample homography-only layers in groups of three
 quads per slot, to give each shared resource a real-time isolation rule,
 and to add slot and read rows to its budgets. The revision was reviewed
-from the requirements and the plan alone. The group slots are not built
-yet, so the rows that depend on them give the planned fix and say that it
-is not in the specification or the RTL.
+from the requirements and the plan alone.
 
 .. list-table::
    :header-rows: 1
@@ -317,10 +315,9 @@ is not in the specification or the RTL.
      - high
      - The arbiter starts a best-effort unit only when all its slots are
        queued with their lines valid, and a stop, fault or reset completes
-       a started unit with fill slots. Built for the present unit of one
-       quad.
-     - ``tcache_bequad``, ``top_weak_be_park``. Groups of three quads are
-       not built.
+       a started unit with fill slots. Built for groups.
+     - ``tcache_bequad``, ``tcache_begroup``, ``tcache_group8``,
+       ``top_weak_be_park``
    * - Base and quad layers both in mesh mode need 25,920 slots per
        26,672-cycle sink slice, about 102% with a 10-degree quad's
        bounding rectangle.
@@ -329,8 +326,7 @@ is not in the specification or the RTL.
        the base layer in mesh mode and the quad homography-only. The
        both-mesh load is stated as beyond the slot rate.
      - ``make target1`` and ``make target1_mesh``, which miss target 1
-       and are listed as known issues. The slots per sink slice are not
-       printed yet.
+       and are listed as known issues.
    * - With one homography-only layer in groups the walker issues slots
        three times faster than the output side drains them, so a slice's
        first slot queues behind about 480 groups and its first pixel comes
@@ -339,8 +335,8 @@ is not in the specification or the RTL.
      - Real-time issue is paced in output quads per eye, and the first
        slot of a slice waits until the eye's backlog lets its first pixel
        reach the line FIFO within 300 cycles.
-     - Not built, since groups are not built. ``top_latency`` and
-       ``top_latency_pose`` measure the present walker.
+     - ``sched_pace``, ``sched_pace_tight``, ``top_latency``,
+       ``top_latency_pose``
    * - The read budget used the frame average. In the quad's rows the
        display reads about 19 bytes per clock, so at about 360 cycles of
        effective latency it needs about 107 of the 128 MSHRs before
@@ -350,10 +346,10 @@ is not in the specification or the RTL.
      - The budget row is computed for the quad's rows, best-effort work
        gets the MSHRs that real-time work leaves, and a best-effort slot
        allocates its misses over several passes.
-     - The target 1 runs at the reference bandwidth, printing fills in
-       flight, effective latency and MSHR occupancy by class, are not
-       built. ``top_lead_floor`` prints why the compare stage does not
-       take a pass.
+     - ``tcache_rate``, ``top_target1_short``, ``make target1`` and
+       ``make target1_mesh`` at the reference bandwidth, each printing
+       fills in flight, effective fill latency and MSHR occupancy by
+       class.
    * - A warp-mode change commits at the frame commit and its rectangle at
        slice starts, and software cannot see the frame commit, so a
        mesh-to-homography switch runs slices with the other mode's

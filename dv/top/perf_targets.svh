@@ -386,12 +386,17 @@
   function automatic void limiter_report(input int r, input int ctxs[5]);
     string where = (r == REGION_QUAD) ? "quad rows" : "measured rows";
     real cycles = (region_cycles[r] == 0) ? 1.0 : real'(region_cycles[r]);
+    int rows;
     $display("target 1 %s: %0d cycles with display slots of rows %0d to %0d of frame %0d entering the cache",
              where, region_cycles[r], (r == REGION_QUAD) ? limiter_quad_lo : limiter_row_lo,
              ((r == REGION_QUAD) ? limiter_quad_hi : limiter_row_hi) - 1, limiter_frame);
     $display("target 1 %s: cache input %0.3f display and %0.3f writeback slots per clock, output %0.3f quads per clock",
              where, real'(slots_in[r][CLASS_DISPLAY]) / cycles,
              real'(slots_in[r][CLASS_WRITEBACK]) / cycles, real'(quads_out[r]) / cycles);
+    // scale to one 16-line sink slice of both eyes, the unit of the budget rows
+    rows = (r == REGION_QUAD) ? (limiter_quad_hi - limiter_quad_lo) : (limiter_row_hi - limiter_row_lo);
+    $display("target 1 %s: %0.0f display slots per 16-line sink slice of both eyes",
+             where, (rows == 0) ? 0.0 : real'(slots_in[r][CLASS_DISPLAY]) * 16.0 / real'(rows));
     $display("target 1 %s: lookup finished %0d display and %0d writeback passes, parked %0d, had no pass %0d, retry buffer full %0d, behind retry %0d",
              where, look_cnt[r][LOOK_DISPLAY], look_cnt[r][LOOK_WRITEBACK],
              look_cnt[r][LOOK_PARKED], look_cnt[r][LOOK_EMPTY], look_cnt[r][LOOK_RETRY_FULL],
