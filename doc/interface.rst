@@ -518,6 +518,8 @@ walker has generated and whose group's last slot has not yet retired.
 
    * - Row pair
      - Starts only while
+   * - first of a frame
+     - the backlog is zero
    * - first of a slice
      - the backlog is at most 96 quads
    * - any other
@@ -526,8 +528,12 @@ walker has generated and whose group's last slot has not yet retired.
 The first slot of a slice latches its pose, and its first pixel must reach
 the line FIFO within 300 cycles of that slot's issue. Both eyes share the
 filter's one quad per clock, so the eye's 96 quads leave within about 192
-cycles at worst, and the rest is left for the slot path. The second
-limit keeps an eye from filling the filter's queues with more than
+cycles at worst, and the rest is left for the slot path. A frame's first
+row pair waits until every group of the eye's previous frame has retired.
+The sharpen cannot take its quads before the last row of that frame anyway,
+and that row can still be waiting for fills when the cache was cold, so a
+slot issued earlier would only latch an older pose. The limit on any
+other row pair keeps an eye from filling the filter's queues with more than
 about one and a half row pairs of the widest panel. While an eye waits,
 the walker serves the other eye or writeback work. A row pair that is
 skipped is never held by pacing.

@@ -70,8 +70,9 @@ Unit tests
    * - ``sched_pace``, ``sched_pace_tight``
      - slots retire up to 400 cycles after issue while the sinks take every
        line. At every row pair start the eye's quads issued and not retired,
-       counted at the slot port, stay within the pacing limits (96 and 1536
-       quads, and 24 and 72 in ``sched_pace_tight``), slice starts wait on
+       counted at the slot port, stay within the pacing limits (none at a
+       frame start, 96 and 1536 quads, and 24 and 72 in
+       ``sched_pace_tight``), frame and slice starts wait on
        their backlog while the other eye or writeback work issues, and row
        pairs wait on the general limit in ``sched_pace_tight``. Every
        scheduler test checks the pacing limits at each row pair start.

@@ -4,6 +4,7 @@ module slr_sched
   import slr_pkg::*;
   import slr_sched_pkg::*;
 #(
+    parameter int FRAME_START_QUADS = 0,
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536
 ) (
@@ -105,6 +106,7 @@ module slr_sched
   logic    [    SET_BANK_W-1:0]                                be_bank;
 
   slr_sched_rt #(
+      .FRAME_START_QUADS(FRAME_START_QUADS),
       .SLICE_START_QUADS(SLICE_START_QUADS),
       .RT_BACKLOG_QUADS (RT_BACKLOG_QUADS)
   ) u_rt (

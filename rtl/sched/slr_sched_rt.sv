@@ -4,6 +4,7 @@ module slr_sched_rt
   import slr_pkg::*;
   import slr_sched_pkg::*;
 #(
+    parameter int FRAME_START_QUADS = 0,
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536
 ) (
@@ -49,6 +50,7 @@ module slr_sched_rt
   localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
+  localparam logic [BACKLOG_W-1:0] FRAME_START_LIMIT = BACKLOG_W'(FRAME_START_QUADS);
   localparam logic [BACKLOG_W-1:0] SLICE_START_LIMIT = BACKLOG_W'(SLICE_START_QUADS);
   localparam logic [BACKLOG_W:0] BACKLOG_LIMIT = (BACKLOG_W + 1)'(RT_BACKLOG_QUADS);
 
@@ -66,6 +68,7 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_now;
   logic        [NUM_EYES-1:0]                due;
+  logic        [NUM_EYES-1:0]                frame_start;
   logic        [NUM_EYES-1:0]                slice_start;
   logic        [NUM_EYES-1:0]                pace_ok;
   logic        [NUM_EYES-1:0]                pf_can;
@@ -127,6 +130,7 @@ module slr_sched_rt
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       due[e] = (lead[e] < $signed({12'd0, i_glb.lead_target})) && (lead[e] <= LEAD_ROOM);
+      frame_start[e] = (row_y_r[e] == '0);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
       // A row pair the sink has already passed is skipped, except a frame's
@@ -137,10 +141,14 @@ module slr_sched_rt
 
       // A row pair waits until the eye's backlog leaves room for all its
       // quads, and a slice's first row pair until the backlog is short
-      // enough for its first pixel to reach the line FIFO in time.
+      // enough for its first pixel to reach the line FIFO in time. A frame's
+      // first row pair waits for the whole backlog to retire, because the
+      // sharpen holds it behind the last row of the frame before anyway, and
+      // that row may still wait for fills of a cold cache.
       pace_ok[e] = o_late[e]
                    || (({1'b0, backlog_now[e]} + (BACKLOG_W + 1)'(i_glb.width >> 1) <= BACKLOG_LIMIT)
-                       && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT)));
+                       && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT))
+                       && (!frame_start[e] || (backlog_now[e] <= FRAME_START_LIMIT)));
 
       o_rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e] && pace_ok[e]
                    && (!slice_start[e]

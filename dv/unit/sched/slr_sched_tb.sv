@@ -3,6 +3,7 @@
 module slr_sched_tb
   import slr_pkg::*;
 #(
+    parameter int FRAME_START_QUADS = 0,
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536
 );
@@ -116,6 +117,7 @@ module slr_sched_tb
   end
 
   slr_sched #(
+      .FRAME_START_QUADS(FRAME_START_QUADS),
       .SLICE_START_QUADS(SLICE_START_QUADS),
       .RT_BACKLOG_QUADS (RT_BACKLOG_QUADS)
   ) u_dut (
@@ -253,6 +255,7 @@ module slr_sched_tb
   int                                         seen_switch;
   int                                         busy_cycles;
   int                                         valid_cycles;
+  int                                         frame_wait_cycles;
 
   // best-effort jobs
   bit                                         job_live          [ NUM_CTX];
@@ -491,7 +494,8 @@ module slr_sched_tb
 
   function automatic bit pace_may_hold(int e);
     return (rt_backlog[e] + PIPE_QUADS + WIDTH / 2 > RT_BACKLOG_QUADS)
-           || ((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] + PIPE_QUADS > SLICE_START_QUADS));
+           || ((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] + PIPE_QUADS > SLICE_START_QUADS))
+           || ((rt_next_y[e] == 0) && (rt_backlog[e] + PIPE_QUADS > FRAME_START_QUADS));
   endfunction
 
   // check every issued slot against the walker model
@@ -548,6 +552,10 @@ module slr_sched_tb
                     "eye %0d started slice at row %0d with %0d quads unretired", e, rt_next_y[e],
                     rt_backlog[e]));
               slice_pace_checks++;
+            end
+            if (rt_next_y[e] == 0) begin
+              check(rt_backlog[e] <= FRAME_START_QUADS, $sformatf(
+                    "eye %0d started a frame with %0d quads unretired", e, rt_backlog[e]));
             end
             produced_lines[e] += 2;
             check(lead_of(e) <= LINE_FIFO_LINES, "line FIFO room exceeded");
@@ -939,6 +947,16 @@ module slr_sched_tb
       end
       busy_cycles++;
       valid_cycles += int'(slot_valid);
+
+      // count idle cycles while an eye drains before its next frame
+      if (!slot_valid) begin
+        for (int e = 0; e < NUM_EYES; e++) begin
+          if ((rt_next_x[e] == 0) && (rt_next_y[e] == 0)) begin
+            frame_wait_cycles++;
+            break;
+          end
+        end
+      end
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flight_counted[c] > 0) begin
           check(ctx_busy[c], $sformatf("context %0d has slots in flight but is not busy", c));
@@ -1318,7 +1336,8 @@ module slr_sched_tb
     check(ctx_busy == '0, "context busy left set after every slot retired");
 
     // Run at full rate: the sinks take every line, the slot port is always
-    // ready and slots retire as fast as they issue, so pacing never holds.
+    // ready and slots retire as fast as they issue, so pacing holds only
+    // while an eye's previous frame retires.
     start_pass(32'h0000_beef);
     ready_pct = 100;
     retire_max = 30;
@@ -1329,9 +1348,12 @@ module slr_sched_tb
     run_cycles(500);
     busy_cycles  = 0;
     valid_cycles = 0;
+    frame_wait_cycles = 0;
     run_cycles(6000);
-    $display("full rate: o_slot_valid in %0d of %0d cycles", valid_cycles, busy_cycles);
-    check(valid_cycles * 100 >= busy_cycles * 99, "slot port below one slot per clock");
+    $display("full rate: o_slot_valid in %0d of %0d cycles, %0d idle before a frame start",
+             valid_cycles, busy_cycles, frame_wait_cycles);
+    check(valid_cycles * 100 >= (busy_cycles - frame_wait_cycles) * 99,
+          "slot port below one slot per clock");
     $display("writeback captures: %0d taken, %0d job starts shared one", captures_taken,
              captures_shared);
     check(captures_taken > 0 && captures_shared > 0, "captures not exercised");
@@ -1639,7 +1661,8 @@ module slr_sched_tb
           if ((rt_next_x[e] == 0) && due_of(e) && !in_group && (exp_q.size() == 0)) begin
             int kind;
             kind = -1;
-            if ((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] > SLICE_START_QUADS + PIPE_QUADS))
+            if (((rt_next_y[e] % SLICE_LINES == 0) && (rt_backlog[e] > SLICE_START_QUADS + PIPE_QUADS))
+                || ((rt_next_y[e] == 0) && (rt_backlog[e] > FRAME_START_QUADS + PIPE_QUADS)))
             begin
               kind = 0;
             end else if (rt_backlog[e] + WIDTH / 2 > RT_BACKLOG_QUADS + PIPE_QUADS) begin
