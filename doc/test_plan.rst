@@ -358,6 +358,9 @@ Top-level tests
    * - ``top_latency_pose``
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary
+   * - ``top_latency_pose_mesh``
+     - the same with both layers in mesh mode on the reference barrel mesh,
+       so each slice reads its own mesh rows while it is timed
    * - ``top_target1_short``, ``make target1``
      - target 1 at the reference load (see below): underruns per frame and
        per slice, smallest lead, bandwidth before overfetch and as read,

@@ -1143,7 +1143,7 @@
   // ---------------------------------------------------------------------------
   // first-pixel latency of every warm slice with a pose per slice
 
-  task automatic test_latency_pose();
+  task automatic test_latency_pose(input bit mesh_on = 1'b0);
     localparam int FRAMES = 6;
     localparam int SPF = 64 / SLICE_LINES;
     int worst[2] = '{-1, -1};
@@ -1161,8 +1161,14 @@
     env.fill_texture(RGBA8, TEX1, 256, 64, 64, 2);
     ctx_open(0, .ways(8'b0000_1111), .sid(8'h10), .prot(NONSECURE));
     ctx_open(1, .ways(8'b1111_0000), .sid(8'h11), .prot(NONSECURE));
-    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(256), .w(64), .h(64));
-    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(256), .w(64), .h(64));
+    if (mesh_on) begin
+      reference_barrel(perf_mesh(0), 64, 64);
+      reference_barrel(perf_mesh(1), 64, 64);
+    end
+    layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(TEX0), .pitch(256), .w(64), .h(64),
+               .mesh(mesh_on ? perf_mesh(0) : 0), .warp(mesh_on ? MESH : WARP_AUTO));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(TEX1), .pitch(256), .w(64), .h(64),
+               .mesh(mesh_on ? perf_mesh(1) : 0), .warp(mesh_on ? MESH : WARP_AUTO));
     eye_sid[0] = 8'h10;
     eye_sid[1] = 8'h11;
     pose_run = 2;
@@ -1947,6 +1953,7 @@
       end
       "top_mesh_cache_rate": test_mesh_cache_rate();
       "top_latency_pose": test_latency_pose();
+      "top_latency_pose_mesh": test_latency_pose(1'b1);
       "top_be_shares": test_be_shares();
       "top_be_shares_slow_writes": test_be_shares_slow_writes();
       "top_be_decerr": test_be_offender(OFFENDER_DECERR);
