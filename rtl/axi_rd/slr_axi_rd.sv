@@ -5,7 +5,7 @@ module slr_axi_rd
   import slr_axi_rd_pkg::*;
 #(
     parameter int ID_LIST_DEPTH = ID_DEPTH,
-    parameter int QUEUE_DEPTH = CTX_RAM_DEPTH
+    parameter int QUEUE_DEPTH   = CTX_RAM_DEPTH
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -53,103 +53,103 @@ module slr_axi_rd
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // microsecond tick
-  logic      [   US_CNT_W-1:0]                   us_cnt_r;
-  logic                                          us_tick;
+  logic      [   US_CNT_W-1:0]                    us_cnt_r;
+  logic                                           us_tick;
 
   // client intake
-  logic      [NUM_CLIENTS-1:0]                   client_ok;
-  logic      [   CLIENT_W-1:0]                   client_last_r;
-  logic                                          intake;
-  logic      [   CLIENT_W-1:0]                   intake_client;
-  logic      [      CTX_W-1:0]                   intake_ctx;
-  ctx_req_t                                      intake_entry;
+  logic      [NUM_CLIENTS-1:0]                    client_ok;
+  logic      [   CLIENT_W-1:0]                    client_last_r;
+  logic                                           intake;
+  logic      [   CLIENT_W-1:0]                    intake_client;
+  logic      [      CTX_W-1:0]                    intake_ctx;
+  ctx_req_t                                       intake_entry;
 
   // per-context request queues
-  logic      [    NUM_CTX-1:0]                   q_push_ready;
-  logic      [    NUM_CTX-1:0]                   q_valid;
-  logic      [    NUM_CTX-1:0]                   q_pop;
-  ctx_req_t  [    NUM_CTX-1:0]                   q_head;
-  logic      [    NUM_CTX-1:0]                   q_empty;
-  logic      [    NUM_CTX-1:0]                   front_push;
-  ctx_req_t  [    NUM_CTX-1:0]                   front_data;
-  logic      [    NUM_CTX-1:0][ FRONT_CNT_W-1:0] front_count;
-  logic      [    NUM_CTX-1:0]                   direct;
-  logic      [    NUM_CTX-1:0]                   ram_push;
+  logic      [    NUM_CTX-1:0]                    q_push_ready;
+  logic      [    NUM_CTX-1:0]                    q_valid;
+  logic      [    NUM_CTX-1:0]                    q_pop;
+  ctx_req_t  [    NUM_CTX-1:0]                    q_head;
+  logic      [    NUM_CTX-1:0]                    q_empty;
+  logic      [    NUM_CTX-1:0]                    front_push;
+  ctx_req_t  [    NUM_CTX-1:0]                    front_data;
+  logic      [    NUM_CTX-1:0][  FRONT_CNT_W-1:0] front_count;
+  logic      [    NUM_CTX-1:0]                    direct;
+  logic      [    NUM_CTX-1:0]                    ram_push;
   logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_wptr_r;
   logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_rptr_r;
   logic      [    NUM_CTX-1:0][  QUEUE_CNT_W-1:0] ram_count_r;
-  logic      [    NUM_CTX-1:0]                   refill_want;
-  logic      [    NUM_CTX-1:0]                   refill_rt;
-  logic                                          refill;
-  logic      [      CTX_W-1:0]                   refill_ctx;
-  logic      [      CTX_W-1:0]                   refill_last_r;
-  logic      [    NUM_CTX-1:0]                   refill_pending_r;
-  ctx_req_t                                      ram_rdata;
-  logic      [    NUM_CTX-1:0]                   limited_r;
+  logic      [    NUM_CTX-1:0]                    refill_want;
+  logic      [    NUM_CTX-1:0]                    refill_rt;
+  logic                                           refill;
+  logic      [      CTX_W-1:0]                    refill_ctx;
+  logic      [      CTX_W-1:0]                    refill_last_r;
+  logic      [    NUM_CTX-1:0]                    refill_pending_r;
+  ctx_req_t                                       ram_rdata;
+  logic      [    NUM_CTX-1:0]                    limited_r;
 
   // regulator
-  logic      [    NUM_CTX-1:0][     TOKEN_W-1:0] tokens_r;
-  logic      [    NUM_CTX-1:0][     TOKEN_W-1:0] tokens_nxt;
-  logic      [    NUM_CTX-1:0][   OUT_CNT_W-1:0] out_cnt_r;
-  logic      [    NUM_CTX-1:0][   OUT_CNT_W-1:0] out_cnt_nxt;
-  logic      [    NUM_CTX-1:0][READ_BYTES_W-1:0] head_bytes;
-  logic      [    NUM_CTX-1:0]                   bucket_ok;
-  logic      [    NUM_CTX-1:0]                   cap_ok;
+  logic      [    NUM_CTX-1:0][      TOKEN_W-1:0] tokens_r;
+  logic      [    NUM_CTX-1:0][      TOKEN_W-1:0] tokens_nxt;
+  logic      [    NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_r;
+  logic      [    NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_nxt;
+  logic      [    NUM_CTX-1:0][ READ_BYTES_W-1:0] head_bytes;
+  logic      [    NUM_CTX-1:0]                    bucket_ok;
+  logic      [    NUM_CTX-1:0]                    cap_ok;
 
   // ID tracker
   logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_r;
   logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_nxt;
-  logic      [    NUM_IDS-1:0][       CTX_W-1:0] id_ctx_r;
+  logic      [    NUM_IDS-1:0][        CTX_W-1:0] id_ctx_r;
   logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_wptr_r;
   logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_rptr_r;
   track_t    [    NUM_IDS-1:0][ID_LIST_DEPTH-1:0] track_r;
-  logic                                          track_we_r;
-  logic      [   AXI_ID_W-1:0]                   track_id_r;
-  logic      [   LIST_PTR_W-1:0]                    track_ptr_r;
-  track_t                                        track_entry_r;
-  logic      [    NUM_IDS-1:0]                   err_seen_r;
-  logic      [    NUM_CTX-1:0]                   id_ok;
-  logic      [    NUM_CTX-1:0][    AXI_ID_W-1:0] best_id;
-  logic      [     OPEN_W-1:0]                   open_rt;
-  logic      [     LEND_W-1:0]                   share_r;
-  logic      [    NUM_CTX-1:0][      LEND_W-1:0] lend_held_r;
-  logic                                          lend_take;
-  logic                                          lend_give;
+  logic                                           track_we_r;
+  logic      [   AXI_ID_W-1:0]                    track_id_r;
+  logic      [ LIST_PTR_W-1:0]                    track_ptr_r;
+  track_t                                         track_entry_r;
+  logic      [    NUM_IDS-1:0]                    err_seen_r;
+  logic      [    NUM_CTX-1:0]                    id_ok;
+  logic      [    NUM_CTX-1:0][     AXI_ID_W-1:0] best_id;
+  logic      [     OPEN_W-1:0]                    open_rt;
+  logic      [     LEND_W-1:0]                    share_r;
+  logic      [    NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
+  logic                                           lend_take;
+  logic                                           lend_give;
 
   // issue
-  logic                                          ar_free;
-  logic      [    NUM_CTX-1:0]                   eligible;
-  logic      [    NUM_CTX-1:0]                   rt_eligible;
-  logic      [    NUM_CTX-1:0]                   be_eligible;
-  logic                                          issue;
-  logic      [      CTX_W-1:0]                   issue_ctx;
-  logic      [   AXI_ID_W-1:0]                   issue_id;
-  logic      [      CTX_W-1:0]                   rt_last_r;
-  logic      [      CTX_W-1:0]                   be_last_r;
+  logic                                           ar_free;
+  logic      [    NUM_CTX-1:0]                    eligible;
+  logic      [    NUM_CTX-1:0]                    rt_eligible;
+  logic      [    NUM_CTX-1:0]                    be_eligible;
+  logic                                           issue;
+  logic      [      CTX_W-1:0]                    issue_ctx;
+  logic      [   AXI_ID_W-1:0]                    issue_id;
+  logic      [      CTX_W-1:0]                    rt_last_r;
+  logic      [      CTX_W-1:0]                    be_last_r;
 
   // AR register
-  logic                                          ar_valid_r;
-  logic      [     ADDR_W-1:0]                   ar_addr_r;
-  logic      [   AXI_ID_W-1:0]                   ar_id_r;
-  logic      [            3:0]                   ar_len_r;
-  logic      [     PROT_W-1:0]                   ar_prot_r;
-  logic      [      SID_W-1:0]                   ar_user_r;
+  logic                                           ar_valid_r;
+  logic      [     ADDR_W-1:0]                    ar_addr_r;
+  logic      [   AXI_ID_W-1:0]                    ar_id_r;
+  logic      [            3:0]                    ar_len_r;
+  logic      [     PROT_W-1:0]                    ar_prot_r;
+  logic      [      SID_W-1:0]                    ar_user_r;
 
   // responses
-  logic                                          r_valid;
-  logic                                          r_ready;
-  r_beat_t                                       r_in;
-  r_beat_t                                       r_beat;
-  track_t                                        rsp_head;
-  logic                                          rsp_fire;
-  logic                                          retire;
-  logic      [      CTX_W-1:0]                   rsp_ctx;
-  logic                                          beat_err;
-  logic                                          err_valid_r;
-  logic      [      CTX_W-1:0]                   err_ctx_r;
-  axi_resp_e                                     err_resp_r;
-  logic      [     ADDR_W-1:0]                   err_addr;
-  logic      [    NUM_CTX-1:0]                   progress_r;
+  logic                                           r_valid;
+  logic                                           r_ready;
+  r_beat_t                                        r_in;
+  r_beat_t                                        r_beat;
+  track_t                                         rsp_head;
+  logic                                           rsp_fire;
+  logic                                           retire;
+  logic      [      CTX_W-1:0]                    rsp_ctx;
+  logic                                           beat_err;
+  logic                                           err_valid_r;
+  logic      [      CTX_W-1:0]                    err_ctx_r;
+  axi_resp_e                                      err_resp_r;
+  logic      [     ADDR_W-1:0]                    err_addr;
+  logic      [    NUM_CTX-1:0]                    progress_r;
 
   // count cycles to one microsecond
   assign us_tick = (us_cnt_r + 1'b1 >= i_glb.cycles_per_us);
@@ -229,8 +229,11 @@ module slr_axi_rd
   end
 
   assign refill = (refill_want != '0);
-  assign refill_ctx = (refill_rt != '0) ? CTX_W'(rr_pick(refill_rt, refill_last_r))
-                                        : CTX_W'(rr_pick(refill_want, refill_last_r));
+  assign refill_ctx = (refill_rt != '0) ? CTX_W'(rr_pick(
+      refill_rt, refill_last_r
+  )) : CTX_W'(rr_pick(
+      refill_want, refill_last_r
+  ));
 
   slr_ram_1r1w #(
       .DEPTH(NUM_CTX * QUEUE_DEPTH),
@@ -346,10 +349,10 @@ module slr_axi_rd
   // takes the least loaded of its reserved ID and the lendable IDs that are
   // idle or already its own, within its share. Ties go to the lower ID.
   always_comb begin
-    logic [NUM_IDS-1:0]               cand;
+    logic [NUM_IDS-1:0]                 cand;
     logic [NUM_IDS-1:0][LIST_CNT_W-1:0] cnt;
-    logic [NUM_IDS-1:0][AXI_ID_W-1:0] idx;
-    logic [NUM_IDS-1:0]               ok;
+    logic [NUM_IDS-1:0][  AXI_ID_W-1:0] idx;
+    logic [NUM_IDS-1:0]                 ok;
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int i = 0; i < NUM_IDS; i++) begin
         cand[i] = 1'b0;
@@ -474,10 +477,10 @@ module slr_axi_rd
 
   // route each beat by the head of its ID list
   assign rsp_head = track_r[r_beat.id][id_rptr_r[r_beat.id]];
-  assign rsp_ctx = id_ctx_r[r_beat.id];
-  assign r_ready = i_rst_n && i_rsp_ready[rsp_head.client];
+  assign rsp_ctx  = id_ctx_r[r_beat.id];
+  assign r_ready  = i_rst_n && i_rsp_ready[rsp_head.client];
   assign rsp_fire = r_valid && r_ready;
-  assign retire = rsp_fire && r_beat.last;
+  assign retire   = rsp_fire && r_beat.last;
   assign beat_err = rsp_fire && r_beat.resp[1] && !err_seen_r[r_beat.id];
 
   always_comb begin
@@ -728,8 +731,7 @@ module slr_axi_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_push[c] |-> (ram_count_r[c] < QUEUE_CNT_W'(unsigned'(QUEUE_DEPTH))));
     a_direct_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(direct[c] && refill_pending_r[c]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct[c] && refill_pending_r[c]));
   end
 `endif
 
