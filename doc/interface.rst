@@ -2,8 +2,8 @@ Sylvite-LSR interface specification
 ===================================
 
 Sylvite-LSR warps and composites up to four layers per eye into two
-display streams. It computes output pixels as 2x2 quads, one quad from one
-layer per clock. Software drives it through an APB4 register file, places
+display streams. It samples each layer over groups of 6 x 2 pixels and
+hands on one 2 x 2 quad of output pixels per clock. Software drives it through an APB4 register file, places
 layer textures, meshes and descriptor rings in memory, and reads the
 results on two AXI4-Stream display outputs and in writeback images.
 
@@ -161,12 +161,32 @@ pixels of that beat are dropped when they are produced later, so the
 frame keeps its length and line order. The first beat of a frame is never
 filled.
 
+The first beat of a frame counts as available only once the frame's first
+n lines are complete in the output's line buffer, where n is
+``LEAD_TARGET`` - 1 limited to the range 1 to 5, or ``height`` when that is
+smaller. Before a scan starts, the scheduler issues row pairs until its
+lead reaches ``LEAD_TARGET``, so the scan of every frame starts with that
+lead in the line buffer and not only in the scheduler. When the engine is
+ahead of the sink, those lines are complete before the vertical blank ends
+and the first beat is not delayed. When it is behind, the first beat comes
+after the end of the vertical blank.
+
 A fill beat shown while ``tready`` is low is replaced by the real beat as
 soon as its pixels arrive, which is the one exception to AXI4-Stream data
 stability on these outputs.
 
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.
+
+When you first set ``CTRL.ENGINE_EN`` after reset, each enabled eye
+starts at line 0 of its first frame with a cold texel cache. A frame whose
+scan began before the enable was set, which happens when the enable is
+cleared and set again during a frame, may be filled in any part. Every
+later frame shows no underrun at a load that the engine sustains, and this
+includes the cold first frame, whose scan waits for its first lines as
+described above. A load is sustained when the engine, starting from the
+cache state at the enable, issues every slice of the frame and delivers
+its pixels in less time than the sink takes to scan the slice.
 
 Every output pixel appears exactly once per frame, in raster order.
 
@@ -319,7 +339,7 @@ Channel c of a pixel filters component c and alpha at sample s = 3p + c.
 YUV 4:2:0
 ~~~~~~~~~
 
-A YUV layer costs two slots per quad, luma first. A YUV sample whose u is
+A YUV layer takes a luma slot and then a chroma slot. A YUV sample whose u is
 outside 0 to 1024 x width or whose v is outside 0 to 1024 x height, or that
 is border, gives the border colour. Otherwise luma is filtered at (u, v)
 and chroma at
@@ -388,13 +408,28 @@ Slices, poses and commits
 -------------------------
 
 Each eye's frame is cut into slices of 16 lines. The engine produces a
-slice as eight row pairs, and a row pair as quads in raster order. The
-eyes progress together, interleaved one row pair at a time.
+slice as eight row pairs, and a row pair as groups from left to right. A
+group is three quads side by side (6 x 2 pixels) at x = 6g, so the last
+group of a line is cut by the right edge when ``width`` is not a multiple
+of 6. The eyes progress together, interleaved one row pair at a time.
+
+Within a group the layers are issued bottom to top. A layer in homography
+mode takes one slot for the group and a layer in mesh mode one slot for
+each quad it covers, left to right. A YUV layer takes its luma slot before
+its chroma slot, quad by quad in mesh mode. A group that no layer covers
+takes one background slot. Each slot carries the group's live quads (those
+inside the panel) and a 12-bit mask of the pixels its layer covers.
+
+Writeback work is walked the same way inside each 16 x 16 tile of the
+scaled image. Each row pair of a tile holds groups at tile columns 0, 6 and
+12, the last one cut to two quads by the tile edge, and a group with no
+quad inside the image is not issued. The live quads of a writeback group
+are those inside both the tile and the image.
 
 Poses (``H0`` to ``H8``, ``RECT0``, ``RECT1`` of the eye's four slots) are
 written into shadow registers. Writing 1 to ``POSE_COMMIT.EYEe`` requests a
 commit for eye e. The engine takes the request when it issues the first
-quad of the eye's next slice: every quad of that slice and later uses the
+group of the eye's next slice: every group of that slice and later uses the
 values the shadow registers held when the request was taken. A request
 whose APB access completes in cycle t is taken by the first slice start in
 cycle t + 1 or later, and a slice start in cycle t itself does not take
@@ -408,9 +443,9 @@ context c requests a binding commit of the slots of eye e that context c
 owns, and leaves the other slots of the eye alone. A request from a context
 that owns no slot of the eye has no effect. The request is taken at the
 eye's next frame commit point, with the same cycle rule. The frame commit
-point is reached before the first quad of the eye's next frame is issued
-and before that frame's mesh rows are fetched. Quads of the old frame still
-in flight keep their old bindings.
+point is reached before the first group of the eye's next frame is issued
+and before that frame's mesh rows are fetched. Groups of the old frame
+still in flight keep their old bindings.
 
 ``STATUS.BIND_PENDINGe`` reads 1 from a binding commit request of any
 context for eye e until the frame commit point takes it, or until a
@@ -420,9 +455,9 @@ key sweep (see Surface keys) keeps the bit set.
 A pose commit requested while ``STATUS.BIND_PENDINGe`` reads 1 is not taken
 at a slice start. It is taken at the frame commit point together with the
 binding: the engine copies the pose shadow registers there, and the first
-quad of the new frame is the first to use the new pose and the new binding.
-Quads of the old frame issued after that point keep the old pose. A pose
-request already pending is held back with it. To switch a layer between mesh
+group of the new frame is the first to use the new pose and the new
+binding. Groups of the old frame issued after that point keep the old
+pose. A pose request already pending is held back with it. To switch a layer between mesh
 and homography mode, which moves its destination rectangle, write the
 binding and request its commit, then write the pose and rectangle and
 request the pose commit while ``STATUS.BIND_PENDINGe`` still reads 1. A pose
@@ -442,8 +477,8 @@ Each eye has two capture banks, so jobs of at most two distinct captures
 per eye, four in all, run at once. A job that can neither share a capture
 nor find a free capture bank of its eye does not start. It waits, issuing
 nothing, until every job of a capture has completed or stopped and its last
-quad has left the engine. The slot-owner table is not captured, and a job
-sees slot owners as they are when each quad is issued.
+slot has left the engine. The slot-owner table is not captured, and a job
+sees slot owners as they are when each group is issued.
 
 Slot ownership
 ~~~~~~~~~~~~~~
@@ -488,13 +523,44 @@ Lead and underrun recovery
 An eye's lead is the number of its lines whose quads have been issued minus
 the number of lines that its display output has sent completely. The
 scheduler issues a row pair for an eye while the lead is below
-``LEAD_TARGET`` and at most six. The lead floor is two lines: while an eye's
-lead is below two, reads of contexts held by their own limits do not hold
-that eye's quads back (see Read IDs).
+``LEAD_TARGET`` and at most six, and while the eye's pacing allows it.
+The lead floor is two lines: while an eye's lead is below two, reads of
+contexts held by their own limits do not hold that eye's quads back (see
+Read IDs).
+
+The slot path can issue homography groups three times faster than the
+filter drains their quads, so the scheduler paces each eye in output
+quads. An eye's backlog is the number of its live display quads that the
+walker has generated and whose group's last slot has not yet retired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row pair
+     - Starts only while
+   * - first of a frame
+     - the backlog is zero
+   * - first of a slice
+     - the backlog is at most 96 quads
+   * - any other
+     - the backlog plus the row pair's ``width`` / 2 quads is at most 1536
+
+The first slot of a slice latches its pose, and its first pixel must reach
+the line FIFO within 300 cycles of that slot's issue. Both eyes share the
+filter's one quad per clock, so the eye's 96 quads leave within about 192
+cycles at worst, and the rest is left for the slot path. A frame's first
+row pair waits until every group of the eye's previous frame has retired.
+The sharpen cannot take its quads before the last row of that frame anyway,
+and that row can still be waiting for fills when the cache was cold, so a
+slot issued earlier would only latch an older pose. The limit on any
+other row pair keeps an eye from filling the filter's queues with more than
+about one and a half row pairs of the widest panel. While an eye waits,
+the walker serves the other eye or writeback work. A row pair that is
+skipped is never held by pacing.
 
 When the scheduler comes to a row pair whose two lines have both been sent
-already (a lead of -2 or less), it skips the row pair. It issues no quad for
-it, and the output keeps filling those lines as for any underrun. A frame's
+already (a lead of -2 or less), it skips the row pair. It issues no group
+for it, and the output keeps filling those lines as for any underrun. A frame's
 first and last row pairs and the first row pair of each slice are never
 skipped, because they carry the frame's start and end and the slice's pose
 commit and mesh rows. The line after a skipped row pair is
@@ -521,11 +587,36 @@ of up to 16 beats. A beat carries exactly one vertex, and no burst crosses
 a 4 KB boundary.
 
 For display work, slice j uses vertex rows j and j + 1. Both rows of every
-layer in mesh mode are read before the first quad of the slice is issued,
-with the bindings that the slice uses. The rows of slice 0 are read at the
-frame commit point. The rows of slice j + 1 are read while slice j runs,
-once the first quad of slice j has been issued, so a slice does not wait
-for its mesh when memory keeps up.
+layer in mesh mode are in the vertex buffer before the first quad of the
+slice is issued, read with the bindings that the slice uses. The rows of
+slice 0 are read at the frame commit point. The rows of slice j + 1 are
+read while slice j runs, once the first quad of slice j has been issued,
+so a slice does not wait for its mesh when memory keeps up.
+
+Row j + 1 of a layer, read for slice j, is kept for slice j + 1 of the same
+frame, and only row j + 2 is read for it. Each vertex row is therefore read
+once per frame and layer. A layer reads both rows for slice j + 1 again in
+these cases:
+
+- its rows were not read for slice j, because its owner was halted or being
+  reset or no layer of the eye was in mesh mode,
+- a read of its rows for slice j was answered with SLVERR or DECERR,
+- its owner was halted or being reset, or its slot had no valid owner, at
+  any time after its rows for slice j were read.
+
+A row read again never overwrites the kept copy, which quads of slice j may
+still be sampling. Slice 0 always reads both rows.
+
+Each context has at most 2 mesh reads outstanding, display and writeback
+reads together. Together with the cache's 256 waiting reads and a ring's
+one, they fit the read master's queue of 259, so a mesh read is never
+refused for a full queue. The two eyes' slices and the writeback tile are
+read side by side, each taking the next burst in turn, so a context held by
+its bucket or outstanding cap delays only the slices and tiles that use its
+own layers. Note that the limit makes a context that owns several layers
+in mesh mode read their rows one pair of bursts at a time. A row of a panel
+2160 pixels wide is 9 bursts, so 4 such layers of one context need about 18
+memory round trips for a slice and 36 for slice 0.
 
 For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
 uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows
@@ -544,7 +635,11 @@ address in ``C_FAULT_ADDR``. The quads of that layer that use the failed
 rows, in that slice or tile, are completed with the owner's fill colour,
 including those issued before the halt takes effect. A layer in mesh mode
 whose owner is halted or being reset when its rows are due is not read,
-and its quads in that slice or tile also get the fill colour.
+and its quads in that slice or tile also get the fill colour. The same
+holds when the owner is halted or reset while the rows of that slice or
+tile are read, from the start of its reads until the last of them has
+returned. Reads not yet issued are then dropped, and the responses still
+due are not used.
 
 A quad of a layer in mesh mode that was issued before its slot was cleared
 by an owner change is sampled at the positions of the old binding's mesh,
@@ -625,7 +720,7 @@ the lead floor does not release.
 
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's lead falls below
-two lines, quads of that eye that wait on reads of a context over its
+two lines, slots of that eye that wait on reads of a context over its
 limits are completed with that context's fill colour.
 
 Texel cache
@@ -649,21 +744,60 @@ take 16 different sets, so one tile row of a wide layer spreads over 64
 sets of its four banks. A context allocates only in the ways of its
 ``WAY_MASK``.
 
+A slot carries 12 samples. In a group slot, sample i is pixel i of the
+group. In a quad slot, sample 3p + c is channel c of pixel p of the slot's
+quad, which is pixel 4 x quad + p of the group. A sample whose pixel is
+clear in the slot's mask reads nothing, and its four taps are zero. Its
+weights and its border and outside flags are returned as usual.
+
 A slot is looked up in passes, each taking at most one line per bank.
 Looked-up passes wait in reorder queues until their lines are valid. Each
 eye has its own queue of 512 passes. Each best-effort context has its own
 queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
-best-effort context never waits behind another. At a quad boundary the
-output takes a complete quad of an eye first, alternating between the
-eyes, and otherwise a complete quad of the best-effort queues in round
-robin. A display quad can start before its last pass is queued when no
-other quad is complete, because its later passes may need pins that only
-the output releases. A best-effort quad starts only once every pass of it
-is queued, so a later pass that parks for retry never holds the output.
-Its lines can still be pending then, and the wait on them is bounded by
-the read latency because a best-effort miss takes an MSHR only when its
-read can be issued at once. A halted context's passes leave as fill, so a
-started best-effort quad always completes.
+best-effort context never waits behind another.
+
+The output sends the slots of a group together, from its first slot to its
+last. At a group boundary it takes a complete group of an eye first,
+alternating between the eyes, and otherwise a best-effort group, round
+robin over the contexts. A display group can start before its last pass is
+queued when no other display group is complete and no best-effort group can
+start, because its later passes may need pins that only the output
+releases. A best-effort group starts only once every pass of it is queued
+and every line that those passes use is valid. Its slots then go out at one
+per clock, so a display group never waits on a best-effort retry, bucket or
+fill. A halted context's passes leave as fill, so a best-effort group that
+has started always completes, with fill slots after a stop, fault or
+context reset.
+
+A best-effort group can need more lines of one set than its context's way
+mask holds, for example a writeback group at scale 1/8 over three layers
+with a two-way mask. It could then never be queued whole. When a pass of a
+best-effort context finds every way of a set pinned, the output stages
+that context's oldest group instead. In cycles that no other group uses, it
+takes the group's passes from the queue as their lines become valid,
+assembles the slots in a staging buffer of 32 slots and releases their
+pins. Once the last slot is staged, the group goes out from the buffer at a
+group boundary like any other best-effort group. One group is staged at a
+time.
+
+When a line is replaced, an invalid way goes first, then the least
+recently used way that no next row pair is predicted to use. The
+prediction shifts the pass's footprint by twice the vertical step from
+pixel 0 to pixel 2, taken in green for a quad slot and in the middle quad
+for a group slot. Each line records the prediction of the last pass that
+used it, with that pass's eye, its class and bits 2:1 of its ``y``. A
+display line is no longer predicted once the latest display pass of its
+eye in the compare stage is two or three row pairs past the recorded one,
+counted modulo 4.
+
+When every way that may be replaced is predicted, a best-effort line goes
+first, least recently used first. Display lines follow, most recently used
+first, and for a display pass the lines of its own eye go ahead of the
+other eye's. The least recently used of these lines is the one that its
+eye needs soonest, so least-recently-used order would replace each of them
+just before its reuse. The other eye's lines go last because, while one
+eye works through a row pair, the other eye's next row pair is due no
+later than its own.
 
 Every MSHR can hold a miss of any bank. The 128 MSHRs are offered in
 eight groups of 16, each group offering its lowest free MSHR, so the
@@ -739,6 +873,67 @@ in any state, no pass carrying the key is in the line selection or the
 compare stage, and every pass that was in a retry buffer at the request,
 or parked there later with the key, has left it. Only then may the key
 be reused. One sweep runs at a time.
+
+Fills in flight
+~~~~~~~~~~~~~~~
+
+The rows that the quad layer crosses set the number of MSHRs the display
+needs. In those rows both eyes scan 2.59 pixels per clock. With an RGB10A2
+eye buffer at 1.14 texels per pixel in each direction and a quad layer over
+the middle half of each row, both turned 10 degrees, a group costs 1.5
+slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
+runs these rows with read latencies uniform in 150 to 400 cycles, reads on
+in-order IDs as the read master assigns them, and every MSHR free for the
+display. It measures the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Least loaded ID
+     - ID idle longest
+   * - display slots per clock
+     - 0.338
+     - 0.330
+   * - compare-stage cycles waiting for an MSHR
+     - 65%
+     - 66%
+   * - fills per clock
+     - 0.388
+     - 0.389
+   * - fills per line filled
+     - 1.26
+     - 1.29
+   * - refetches of a line filled earlier in the run
+     - 2,338
+     - 2,539
+   * - of these, replaced while predicted unused
+     - 925
+     - 1,010
+   * - of these, replaced while predicted for a next row pair
+     - 1,413
+     - 1,529
+   * - read latency, mean (cycles)
+     - 279
+     - 277
+   * - fill latency from MSHR to valid line, mean and 99th percentile
+     - 328, 415
+     - 327, 418
+   * - MSHRs busy, mean (all display)
+     - 127.3
+     - 127.3
+
+A fill is two reads, so it takes the later of two latencies, about 50
+cycles above the mean read. The ID choice changes neither latency. Every
+refetch comes in the eye's next row pair after the line's last use, and
+28% of them follow a replacement by the other eye. At the display's 0.324
+slots per clock the rows need about 0.37 fills per clock, so about 122
+fills in flight at 328 cycles, which leaves 6 of the 128 MSHRs. Filled
+once each, the rows would need about 97 fills in flight. Of the remaining
+refetches, about 40% are lines whose reuse the prediction missed, and the
+rest are predicted lines replaced because their set held more predicted
+lines than free ways. Best-effort misses get the MSHRs that these rows
+leave, and a best-effort pass takes its misses over several passes.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~
@@ -835,12 +1030,13 @@ that is held by its own MSHR cap. The cache reports every charged pass on
 ``o_be_pass_valid`` and ``o_be_pass_ctx``, and the scheduler subtracts one
 from that context's deficit in the cycle after the report.
 
-A context can issue a writeback quad when both of these hold:
+A context can issue a writeback group when both of these hold:
 
-* it holds at most 56 writeback slots between issue and retire, so a whole
-  quad of eight slots still fits under its limit of 64 (``i_retire``
-  returns a slot);
-* it holds fewer than 128 staging entries (see Writeback staging).
+* it holds at most 40 writeback slots between issue and retire, so a whole
+  group of 24 slots (four mesh-mode YUV layers) still fits under its limit
+  of 64 (``i_retire`` returns a slot);
+* it holds at most 125 staging entries, so the three quads of a whole
+  group still fit under 128 (see Writeback staging).
 
 A tile is picked at each work-unit boundary that no due row pair takes.
 The current context keeps the walker while it has a runnable job and a
@@ -851,14 +1047,14 @@ current context itself. A visited context receives ``BE_QUANTUM`` x
 its deficit is then positive. A context whose job waits for a capture of
 its eye is not visited.
 
-The walker suspends a tile at the quad boundary where its context can no
+The walker suspends a tile at the group boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:
 
-* A context that holds all 128 of its staging entries is passed over at
-  once and keeps its deficit. The others take the walker meanwhile.
+* A context without room for a group in its staging entries is passed
+  over at once and keeps its deficit. The others take the walker meanwhile.
 * A context out of credits keeps its turn, and the walker issues no
-  writeback quad until the context's own slots retire. Passing the turn on
+  writeback group until the context's own slots retire. Passing the turn on
   at once would hand each returned credit to whichever context owns it, so
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
@@ -878,11 +1074,13 @@ one job to the next.
 
 A due row pair waits at most for the rest of the current work unit. An eye
 that may start a row pair, and has no more lead than the other eye when
-both may, is granted within T + W + 4 steps of the walker. T is the number
-of quads in a tile (64, fewer when the scaled image is smaller than a
-tile), W is the panel width in pixels, and a step is a cycle in which the
-issue queue takes a quad. The figure covers the rest of a tile, two row
-pairs of W / 2 quads each and the pipeline steps between them. It holds
+both may, is granted within T + 2G + 4 steps of the walker. T is the
+number of groups in a tile (24, fewer when the scaled image is smaller
+than a tile), G = ceil(W / 6) is the number of groups in a row pair of a
+panel W pixels wide, and a step is a cycle in which the issue queue takes
+a group. The figure covers the rest of a tile, two row pairs and the
+pipeline steps between them. Pacing does not add to it, because an eye
+held by pacing may not start a row pair. It holds
 whatever the writeback contexts' credits, holds and halts do, because a
 tile whose context cannot issue ends in the step it stops issuing.
 
@@ -927,14 +1125,14 @@ row pair in the shared write queue therefore never waits for responses of
 its own context, and a context whose responses are late or held fills only
 its own staging queue.
 
-The scheduler keeps one staging entry for every writeback quad from the
-cycle it issues the quad until the output frees the quad's entry, and it
-issues a writeback quad of context c only while fewer than 128 quads of
-context c hold an entry. Quads in the slot path and in the filter are
-counted, so a quad always finds room when it reaches the output and the
-writeback stream never stalls the filter. A context without a free entry
-is treated as one out of credits (its tile is suspended at the next quad
-boundary), except that the round robin passes over it at once and keeps
+The scheduler keeps one staging entry for every live quad of a writeback
+group from the cycle it generates the group until the output frees the
+quad's entry, and it issues a writeback group of context c only while at
+most 125 quads of context c hold an entry. Quads in the slot path and in
+the filter are counted, so a quad always finds room when it reaches the
+output and the writeback stream never stalls the filter. A context without
+room for a group is treated as one out of credits (its tile is suspended
+at the next group boundary), except that the round robin passes over it at once and keeps
 its deficit. The tile resumes where it stopped once an entry is freed.
 
 The output frees a quad's entry in the cycle after one of these events:
@@ -945,10 +1143,14 @@ The output frees a quad's entry in the cycle after one of these events:
 * the queue is emptied, because the context halts or its job state is
   cleared.
 
-The filter gives the display and writeback streams separate two-entry
-output buffers. A writeback quad therefore never holds a display quad
-behind it. Both eyes share the display buffer, so a display quad can
-still wait for the other eye's sharpen unit to take its quad.
+The display and writeback streams share one composite pipeline in the
+filter and leave it through separate two-entry output buffers. Because the
+output takes every writeback quad in the cycle it is offered, a writeback
+quad that reaches the last composite stage must always find its buffer
+ready, and it never holds a display quad behind it. A writeback quad that
+finds its buffer full is an error in the staging entries, not a wait. Both
+eyes share the display buffer, so a display quad can still wait for the
+other eye's sharpen unit to take its quad.
 
 A context whose write responses are held indefinitely keeps its job
 running, issuing nothing once its entries are used, until its job watchdog

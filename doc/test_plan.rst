@@ -35,10 +35,16 @@ Unit tests
        check of every commit against its key's history
    * - ``fault_unit``
      - capture priority, halt until clear, watchdog timing
-   * - ``sched_walker``, ``sched_walker_tall``, ``sched_commit``,
-       ``sched_commit_small``, ``sched_slack``, ``sched_drr``
-     - walker order and coverage, YUV and background slots, writeback tiles,
-       credits and suspension, commit cycles, lead order, DRR shares, the
+   * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
+       ``sched_walker_80``, ``sched_commit``, ``sched_commit_small``,
+       ``sched_slack``, ``sched_drr``
+     - walker order and coverage in groups against a model written from the
+       specification: per-pixel masks of rectangles that start or end inside
+       a group, groups cut by the right edge (widths of 64, 32, 48 and 80,
+       so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
+       slots, YUV slot order, background slots, live quads at the panel,
+       tile and image edges, writeback tiles in groups at tile columns 0, 6
+       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
        lead floor flag, writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
@@ -57,20 +63,33 @@ Unit tests
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
    * - ``sched_stage``
-     - a writeback context whose staging entries are kept back stops at
-       128 quads without an entry while two others carry on, and resumes
-       once they are freed. Every scheduler test checks that no context
-       has more than 128 quads without an entry.
+     - a writeback context whose staging entries are kept back stops with
+       126 to 128 quads without an entry while two others carry on, and
+       resumes once they are freed. Every scheduler test checks that no
+       context has more than 128 quads without an entry.
+   * - ``sched_pace``, ``sched_pace_tight``
+     - slots retire up to 400 cycles after issue while the sinks take every
+       line. At every row pair start the eye's quads issued and not retired,
+       counted at the slot port, stay within the pacing limits (none at a
+       frame start, 96 and 1536 quads, and 24 and 72 in
+       ``sched_pace_tight``), frame and slice starts wait on
+       their backlog while the other eye or writeback work issues, and row
+       pairs wait on the general limit in ``sched_pace_tight``. Every
+       scheduler test checks the pacing limits at each row pair start.
    * - ``mesh_pos``
-     - pixel-centre positions for display and writeback scales with no
-       layer in mesh mode, no mesh read, reset in mid-traffic
+     - pixel-centre positions of group and quad slots for display and
+       writeback scales with no layer in mesh mode, groups cut by the panel
+       and tile edges, no mesh read, reset in mid-traffic
    * - ``mesh_rt``, ``mesh_wide``, ``mesh_bank``
      - display slices with layers switched between mesh and homography
        mode at each frame, vertices far outside the panel, positions
        against an interpolation written in the testbench, reads out of
        order with 4 KB splits at 2160 pixels, a reset with reads in flight,
-       no slice waiting for its mesh at full rate, and vertex banks
-       reloaded while the previous slice drains slowly
+       no slice waiting for its mesh at full rate, vertex banks reloaded
+       while the previous slice drains slowly, each display vertex read
+       once per frame, and at most two mesh reads out per context. The
+       96-pixel panel of ``mesh_rt`` answers reads within 120 cycles at
+       full rate, because its slices are shorter than 300 cycles
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
        display row pairs, each read in the job's context
@@ -78,7 +97,15 @@ Unit tests
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows
    * - ``mesh_halt``
-     - no mesh read for a layer whose owner is halted or being reset
+     - no mesh read for a layer whose owner is halted or being reset, and a
+       context halted in short pulses with its reads out, whose data is then
+       lost. Its slots are released in a slice whose reads a pulse met and
+       exact in every other, so a kept row is never used after a halt
+   * - ``mesh_slow``
+     - a context answering in 4000 to 5000 cycles owns every layer of eye 0
+       on a 2160-pixel panel, three of them in mesh mode, and eye 1 has one
+       mesh layer of another context. Eye 0 waits for its mesh at full rate
+       and eye 1 never does
    * - ``mesh_owner``
      - display slots cleared at random while their quads are queued and in
        flight, each such quad checked at the old binding's mesh positions
@@ -331,6 +358,9 @@ Top-level tests
    * - ``top_latency_pose``
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary
+   * - ``top_latency_pose_mesh``
+     - the same with both layers in mesh mode on the reference barrel mesh,
+       so each slice reads its own mesh rows while it is timed
    * - ``top_target1_short``, ``make target1``
      - target 1 at the reference load (see below): underruns per frame and
        per slice, smallest lead, bandwidth before overfetch and as read,
@@ -349,6 +379,12 @@ Top-level tests
        full-panel RGB10A2 layer over another context's base layer, each
        pixel its texel or its fill colour, no underrun, and at 200 bytes
        per microsecond the fill colour after the cold frame
+   * - ``top_frame_end_fill``
+     - a 256 x 32 eye whose only layer belongs to a context with an MSHR
+       cap of 4 and minifies by two, so the eye stays below the lead floor.
+       Every pixel must equal the model, a beat of the underrun colour or
+       the model with the context's layer in its fill colour, and the fill
+       colour must appear on the last line, which the scheduler never skips
    * - ``top_weak_wb_latency``
      - the shares of ``top_be_shares`` with every write response 400
        cycles late
@@ -599,7 +635,11 @@ starts line 0 of frame 1 and closes when the sink passes the last measured
 line. The run fails on any underrun beat in the window of either eye,
 on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
-jobs.
+jobs. A pixel that equals the model with some of the eye's contexts shown
+in their fill colours is counted apart and also fails the run. It comes
+from a pass released below the lead floor while its context was limited,
+which with the display contexts at MSHR caps of 128 and 64 means that the
+context held all its MSHRs.
 
 The testbench prints the underrun beats of the window, then the fill beats
 of each frame that the sink still holds (the last four, the newest in
@@ -990,7 +1030,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - pass
      - 11 s
    * - An eye that may start a row pair and has no more lead than the
-       other eye is granted within 12 steps of the walker, and every
+       other eye is granted within 8 steps of the walker, and every
        decision takes such an eye when there is one, while the writeback
        contexts' retires (and so their credits), write holds, halts,
        drains and pass charges are free inputs
@@ -999,7 +1039,7 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - smtbmc bitwuzla
      - 20 cycles from reset
      - pass
-     - 86 s to 350 s (alone, on a shared machine)
+     - 110 s to 215 s (alone, on a shared machine at a load average near 20)
 
 Run times are wall-clock times of one ``make formal`` with the four proofs
 in parallel on a shared 8-core machine at a load average near 11, where
@@ -1029,17 +1069,20 @@ specification end to end. The bound is tight: with a bound of 9 a
 after its last drain event, because the sequence waits three settle cycles
 before the clear and three after it.
 
-With a bound of 6 steps a 16-cycle run of the same harness finds a
-counterexample, so waits of 6 steps are reached inside the proof's depth.
+With a bound of 3 steps a 16-cycle run of the same harness finds a
+counterexample at step 13, so waits of 3 steps are reached inside the
+proof's depth. Bounds of 4 and 5 steps hold over 16 cycles, so the
+proof's 8 steps are the figure of the rule, not the longest wait that 20
+cycles can reach.
 
 A walker step is a cycle in which the scheduler's issue queue takes a
-quad. Cycles in which the queue is full wait on the texel cache and are
-not counted, so the bound does not depend on the number of slots per quad
-or on the cache's rate. At 4 x 4 pixels a row pair is two quads and a
-writeback tile at most four, and 12 steps cover a tile, two row pairs and
+group. Cycles in which the queue is full wait on the texel cache and are
+not counted, so the bound does not depend on the number of slots per group
+or on the cache's rate. At 4 x 4 pixels a row pair is one group and a
+writeback tile at most two, and 8 steps cover a tile, two row pairs and
 four steps of pipeline. The unit tests run the same property with a bound
-of 132 steps, a 64-quad tile and two 32-quad row pairs, which the proof
-does not cover.
+of 56 steps, a 24-group tile and two 14-group row pairs of an 80-pixel
+panel, which the proof does not cover.
 
 The proofs rest on these assumptions:
 
@@ -1165,6 +1208,13 @@ tests that hit it.
      - ``slr_sched``
    * - ``c_row_pair_skipped``
      - a late row pair is skipped
+     - ``slr_sched``
+   * - ``c_group_cut``
+     - a display group cut by the right edge of a panel whose width is not
+       a multiple of 6
+     - ``slr_sched``
+   * - ``c_quad_slot``
+     - a quad slot of a mesh-mode layer is issued
      - ``slr_sched``
    * - ``c_ctx_reset_reads_out``
      - a context reset starts with reads of that context and of another

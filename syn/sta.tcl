@@ -34,23 +34,27 @@ if {[llength $units] == 0} {
   exit 1
 }
 
-# worst path out of each unit
+# worst path out of and into each unit
 puts "sta: unit crossings"
 foreach unit $units {
   set name [get_full_name $unit]
   set outputs [get_pins -of_objects $unit -filter "direction == output"]
+  set inputs [get_pins -of_objects $unit -filter "direction == input"]
   puts "sta: crossing from $name"
   report_checks -path_delay max -through $outputs -group_path_count 1 -format summary -digits 1
+  puts "sta: crossing into $name"
+  report_checks -path_delay max -through $inputs -group_path_count 1 -format summary -digits 1
 }
 
 # An output counts as registered when only buffers and inverters lie
 # between it and a flop or macro within a few levels. Hierarchical pins and
-# top-level ports in the cone are skipped.
+# top-level ports in the cone are skipped. The search goes ten levels deep
+# because the port buffer and a buffer tree can sit between flop and pin.
 puts "sta: unregistered unit outputs"
 foreach unit $units {
   foreach pin [get_pins -of_objects $unit -filter "direction == output"] {
     set state no_flop
-    foreach cell [get_cells -of_objects [get_fanin -to $pin -flat -levels 6]] {
+    foreach cell [get_cells -of_objects [get_fanin -to $pin -flat -levels 10]] {
       set ref [get_property $cell ref_name]
       if {[get_full_name $cell] eq "" || [lsearch -exact $::env(SLR_UNITS) $ref] >= 0} {
         continue

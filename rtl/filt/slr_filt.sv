@@ -26,6 +26,7 @@ module slr_filt
 );
 
   logic advance;
+  logic advance_front;
   logic out_ready;
   logic rt_skid_ready;
   logic rt_skid_valid;
@@ -70,20 +71,33 @@ module slr_filt
   logic diff_valid_r;
   side_t diff_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] diff_filt_r;
-  logic [NUM_SAMPLES-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
+  logic [GROUP_CHAN-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
 
   logic conv_valid_r;
   side_t conv_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
-  logic [NUM_SAMPLES-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
+  logic [GROUP_CHAN-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
 
   logic rec_valid_r;
   slot_rec_t rec_r;
 
-  layer_t [NUM_LAYERS-1:0] coll_r;
-  logic [2:0] coll_count_r;
-  logic [NUM_PIX-1:0] coll_protect_r;
-  logic [2:0] coll_flags_r;
+  logic [NUM_LAYERS-1:0][GROUP_PIX-1:0] coll_mask_r;
+  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_color_r;
+  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_alpha_r;
+  group_hdr_t coll_hdr_r;
+  logic [GROUP_PIX-1:0] coll_protect_r;
+  logic coll_done_r;
+
+  queue_entry_t queue_r[QUEUE_QUADS];
+  logic [QUEUE_CNT_W-1:0] queue_count_r;
+  logic [QUEUE_PTR_W-1:0] queue_wr_r;
+  logic [QUEUE_PTR_W-1:0] queue_rd_r;
+  logic [QUEUE_CNT_W-1:0] live_count;
+  logic [GROUP_QUADS-1:0][QUAD_W-1:0] live_quad;
+  logic queue_room;
+  logic queue_load;
+  logic emit;
+  queue_entry_t head;
 
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t comp_r[COMP_STAGES+1];
@@ -93,11 +107,38 @@ module slr_filt
   // short path.
   assign out_ready = comp_r[COMP_STAGES].hdr.be ? be_skid_ready : rt_skid_ready;
   assign advance = !comp_valid_r[COMP_STAGES] || out_ready;
-  assign o_in_ready = advance && i_rst_n;
+
+  // Hold the slot path while a finished group waits for room in the quad
+  // queue. The quad that leaves in the same cycle counts as room.
+  assign queue_room = (QUEUE_CNT_W'(QUEUE_QUADS) - queue_count_r + QUEUE_CNT_W'(queue_count_r != '0))
+      >= live_count;
+  assign queue_load = advance && coll_done_r && queue_room;
+  assign advance_front = advance && (!coll_done_r || queue_room);
+  assign o_in_ready = advance_front && i_rst_n;
 
   // retire each slot as it is taken
   assign o_retire_valid = i_in_valid && o_in_ready;
   assign o_retire = i_in.slot;
+
+  assign emit = advance && (queue_count_r != '0);
+  assign head = queue_r[queue_rd_r];
+
+  // number the live quads of the finished group from the left
+  always_comb begin
+    live_count = '0;
+    live_quad  = '0;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      if (coll_hdr_r.live_quads[q]) begin
+        live_quad[live_count[QUAD_W-1:0]] = QUAD_W'(q);
+        live_count = live_count + 1'b1;
+      end
+    end
+  end
+
+  // queue position of a sum of position and count
+  function automatic logic [QUEUE_PTR_W-1:0] wrap(input logic [QUEUE_SUM_W-1:0] sum);
+    return QUEUE_PTR_W'((sum >= QUEUE_SUM_W'(QUEUE_QUADS)) ? sum - QUEUE_SUM_W'(QUEUE_QUADS) : sum);
+  endfunction
 
   // valid pipeline
   always_ff @(posedge i_clk) begin
@@ -111,8 +152,7 @@ module slr_filt
       diff_valid_r <= 1'b0;
       conv_valid_r <= 1'b0;
       rec_valid_r <= 1'b0;
-      comp_valid_r <= '0;
-    end else if (advance) begin
+    end else if (advance_front) begin
       in_valid_r <= i_in_valid;
       tap_valid_r <= in_valid_r;
       hprod_valid_r <= tap_valid_r;
@@ -122,20 +162,27 @@ module slr_filt
       diff_valid_r <= filt_valid_r;
       conv_valid_r <= diff_valid_r;
       rec_valid_r <= conv_valid_r;
-      comp_valid_r <= {comp_valid_r[COMP_STAGES-1:0], rec_valid_r && rec_r.side.slot.last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_valid_r <= '0;
+    end else if (advance) begin
+      comp_valid_r <= {comp_valid_r[COMP_STAGES-1:0], emit};
     end
   end
 
   // capture input
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       in_r <= i_in;
     end
   end
 
   // unpack texels and substitute border or fill colour
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       /* verilator lint_off UNUSEDSIGNAL */
       bind_t    binding;
       ctx_cfg_t ctx;
@@ -167,12 +214,14 @@ module slr_filt
         tap_wgt_r[s].y0 <= WGT_W'(WGT_ONE) - WGT_W'(in_r.info[s].fy);
         tap_wgt_r[s].y1 <= WGT_W'(in_r.info[s].fy);
         for (int k = 0; k < NUM_TAPS; k++) begin
+          chan_t [NUM_LANES-1:0] lanes;
           if (use_fill || in_r.info[s].border || in_r.info[s].outside[k]) begin
-            tap_r[s][LANE_COLOR][k] <= subst[s%NUM_CHAN];
-            tap_r[s][LANE_ALPHA][k] <= subst[CHAN_A];
+            lanes = spread(subst, in_r.slot.group, s % NUM_CHAN);
           end else begin
-            {tap_r[s][LANE_ALPHA][k], tap_r[s][LANE_COLOR][k]} <=
-                unpack(binding.fmt, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
+            lanes = unpack(binding.fmt, in_r.slot.group, s % NUM_CHAN, in_r.texel[NUM_TAPS*s+k]);
+          end
+          for (int l = 0; l < NUM_LANES; l++) begin
+            tap_r[s][l][k] <= lanes[l];
           end
         end
       end
@@ -181,7 +230,7 @@ module slr_filt
 
   // horizontal products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       hprod_side_r <= tap_side_r;
       hprod_wgt_r  <= tap_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
@@ -198,7 +247,7 @@ module slr_filt
 
   // horizontal sums per tap row
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       hsum_side_r <= hprod_side_r;
       hsum_wgt_r  <= hprod_wgt_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
@@ -212,7 +261,7 @@ module slr_filt
 
   // vertical products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       vprod_side_r <= hsum_side_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
@@ -225,7 +274,7 @@ module slr_filt
 
   // round to four fraction bits
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       filt_side_r <= vprod_side_r;
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         for (int l = 0; l < NUM_LANES; l++) begin
@@ -238,10 +287,10 @@ module slr_filt
     end
   end
 
-  // Hold the luma of a YUV quad until its chroma slot reaches the matrix. The
-  // chroma slot always follows the luma slot of its quad directly.
+  // Hold the luma of a YUV layer until its chroma slot reaches the matrix. The
+  // chroma slot always follows its luma slot directly.
   always_ff @(posedge i_clk) begin
-    if (advance && filt_valid_r && filt_side_r.yuv_luma) begin
+    if (advance_front && filt_valid_r && filt_side_r.yuv_luma) begin
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         luma_r[s] <= filt_r[s][LANE_COLOR];
       end
@@ -249,9 +298,11 @@ module slr_filt
     end
   end
 
-  // subtract the matrix offsets
+  // Subtract the matrix offsets for every channel of the group. A group slot
+  // converts pixel j from sample j, a quad slot channel c of pixel p from
+  // sample 3p + c, repeated in each quad of the group.
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       logic signed [YUV_DIFF_W-1:0] y_offset;
       logic signed [YUV_DIFF_W-1:0] c_offset;
 
@@ -263,108 +314,216 @@ module slr_filt
         diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
       end
       diff_filt_r <= filt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        diff_r[s][0] <= $signed({1'b0, luma_r[s]}) - y_offset;
-        diff_r[s][1] <= $signed({1'b0, filt_r[s][LANE_COLOR]}) - c_offset;
-        diff_r[s][2] <= $signed({1'b0, filt_r[s][LANE_ALPHA]}) - c_offset;
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          fchan_t luma;
+          fchan_t cb;
+          fchan_t cr;
+          if (filt_side_r.slot.group) begin
+            luma = luma_r[j];
+            cb   = filt_r[j][LANE_COLOR];
+            cr   = filt_r[j][LANE_ALPHA];
+          end else begin
+            luma = luma_r[NUM_CHAN*(j%NUM_PIX)+c];
+            cb   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+            cr   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
+          end
+          diff_r[NUM_CHAN*j+c][0] <= $signed({1'b0, luma}) - y_offset;
+          diff_r[NUM_CHAN*j+c][1] <= $signed({1'b0, cb}) - c_offset;
+          diff_r[NUM_CHAN*j+c][2] <= $signed({1'b0, cr}) - c_offset;
+        end
       end
     end
   end
 
   // colour matrix products
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       conv_side_r <= diff_side_r;
       conv_filt_r <= diff_filt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int k = 0; k < 3; k++) begin
-          conv_prod_r[s][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*(s%NUM_CHAN)+k]) *
-              $signed(diff_r[s][k]);
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          for (int k = 0; k < 3; k++) begin
+            conv_prod_r[NUM_CHAN*j+c][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*c+k]) *
+                $signed(diff_r[NUM_CHAN*j+c][k]);
+          end
         end
       end
     end
   end
 
-  // final colour and alpha, protection per pixel
+  // final colour and alpha of every group channel, protection per pixel
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (advance_front) begin
       layer_t color;
-      color.valid = conv_side_r.contrib;
-      color.mask  = conv_side_r.slot.mask;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        logic signed [YUV_SUM_W-1:0] sum;
-        logic signed [YUV_SUM_W-1:0] scaled;
-        sum = YUV_SUM_W'($signed(conv_prod_r[s][0])) + YUV_SUM_W'($signed(conv_prod_r[s][1])) +
-            YUV_SUM_W'($signed(conv_prod_r[s][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
-        scaled = sum >>> YUV_SHIFT;
-        if (!conv_side_r.yuv_chroma) begin
-          color.color[s] = conv_filt_r[s][LANE_COLOR];
-          color.alpha[s] = conv_filt_r[s][LANE_ALPHA];
-        end else if (conv_side_r.smp_border[s]) begin
-          color.color[s] = {conv_side_r.border[s%NUM_CHAN], FRAC_W'(0)};
-          color.alpha[s] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
-        end else begin
-          if (scaled < 0) color.color[s] = '0;
-          else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[s] = FCH_MAX;
-          else color.color[s] = {scaled[CH_W-1:0], FRAC_W'(0)};
-          color.alpha[s] = FCH_MAX;
+      color.mask = conv_side_r.slot.mask;
+      for (int j = 0; j < GROUP_PIX; j++) begin
+        for (int c = 0; c < NUM_CHAN; c++) begin
+          logic signed [YUV_SUM_W-1:0] sum;
+          logic signed [YUV_SUM_W-1:0] scaled;
+          fchan_t                      filt_color;
+          fchan_t                      filt_alpha;
+          logic                        border;
+          int                          ch;
+
+          ch = NUM_CHAN * j + c;
+          if (conv_side_r.slot.group) begin
+            filt_color = conv_filt_r[j][c];
+            filt_alpha = conv_filt_r[j][LANE_ALPHA];
+            border = conv_side_r.smp_border[j];
+          end else begin
+            filt_color = conv_filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+            filt_alpha = conv_filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
+            border = conv_side_r.smp_border[NUM_CHAN*(j%NUM_PIX)+c];
+          end
+
+          sum = YUV_SUM_W'($signed(conv_prod_r[ch][0])) + YUV_SUM_W'($signed(conv_prod_r[ch][1])) +
+              YUV_SUM_W'($signed(conv_prod_r[ch][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
+          scaled = sum >>> YUV_SHIFT;
+          if (!conv_side_r.yuv_chroma) begin
+            color.color[ch] = filt_color;
+            color.alpha[ch] = filt_alpha;
+          end else if (border) begin
+            color.color[ch] = {conv_side_r.border[c], FRAC_W'(0)};
+            color.alpha[ch] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
+          end else begin
+            if (scaled < 0) color.color[ch] = '0;
+            else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[ch] = FCH_MAX;
+            else color.color[ch] = {scaled[CH_W-1:0], FRAC_W'(0)};
+            color.alpha[ch] = FCH_MAX;
+          end
         end
       end
       rec_r.side  <= conv_side_r;
       rec_r.layer <= color;
-      for (int p = 0; p < NUM_PIX; p++) begin
+      for (int j = 0; j < GROUP_PIX; j++) begin
         logic nonzero;
         nonzero = 1'b0;
         for (int c = 0; c < NUM_CHAN; c++) begin
-          nonzero |= (color.color[NUM_CHAN*p+c] != '0) || (color.alpha[NUM_CHAN*p+c] != '0);
+          nonzero |= (color.color[NUM_CHAN*j+c] != '0) || (color.alpha[NUM_CHAN*j+c] != '0);
         end
-        rec_r.protect[p] <= conv_side_r.slot.mask[p]
+        rec_r.protect[j] <= conv_side_r.slot.mask[j]
                           && ((conv_side_r.contrib && conv_side_r.protect && nonzero)
                               || conv_side_r.be_protect);
       end
     end
   end
 
-  // collect the layers of a quad until its last slot
+  // Collect the layers of a group by layer number. The first slot of a group
+  // clears the masks that the previous group left.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      coll_count_r   <= '0;
-      coll_protect_r <= '0;
-      coll_flags_r   <= '0;
-    end else if (advance && rec_valid_r) begin
-      if (rec_r.side.slot.last) begin
-        coll_count_r   <= '0;
-        coll_protect_r <= '0;
-        coll_flags_r   <= '0;
-      end else begin
-        if (rec_r.layer.valid) begin
-          coll_count_r <= coll_count_r + 1'b1;
+      coll_done_r <= 1'b0;
+      coll_mask_r <= '0;
+    end else if (advance_front) begin
+      coll_done_r <= rec_valid_r && rec_r.side.slot.last;
+      if (rec_valid_r) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          logic [GROUP_PIX-1:0] kept;
+          kept = rec_r.side.slot.first ? '0 : coll_mask_r[l];
+          if (rec_r.side.contrib && (2'(l) == rec_r.side.slot.layer)) begin
+            coll_mask_r[l] <= kept | rec_r.layer.mask;
+          end else begin
+            coll_mask_r[l] <= kept;
+          end
         end
-        coll_protect_r <= coll_protect_r | rec_r.protect;
-        coll_flags_r <= coll_flags_r
-                      | {rec_r.side.slot.sof, rec_r.side.slot.eol, rec_r.side.slot.eof};
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && rec_valid_r && !rec_r.side.slot.last && rec_r.layer.valid) begin
-      coll_r[coll_count_r[1:0]] <= rec_r.layer;
+    if (advance_front && rec_valid_r) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      slot_t slot;
+      /* verilator lint_on UNUSEDSIGNAL */
+      slot = rec_r.side.slot;
+
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (rec_r.side.contrib && (2'(l) == slot.layer)) begin
+          for (int j = 0; j < GROUP_PIX; j++) begin
+            if (slot.mask[j]) begin
+              coll_color_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
+              coll_alpha_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
+            end
+          end
+        end
+      end
+
+      coll_hdr_r.be <= slot.be;
+      coll_hdr_r.eye <= slot.eye;
+      coll_hdr_r.x <= slot.x;
+      coll_hdr_r.y <= slot.y;
+      coll_hdr_r.ctx <= slot.ctx;
+      coll_hdr_r.tag <= slot.tag;
+      coll_hdr_r.scale <= slot.scale;
+      coll_hdr_r.live_quads <= slot.live_quads;
+      if (slot.first) begin
+        coll_protect_r <= rec_r.protect;
+        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <= {slot.sof, slot.eol, slot.eof};
+      end else begin
+        coll_protect_r <= coll_protect_r | rec_r.protect;
+        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <=
+            {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} | {slot.sof, slot.eol, slot.eof};
+      end
+    end
+  end
+
+  // Queue the live quads of a finished group and send one per clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+    end else begin
+      queue_count_r <= queue_count_r - QUEUE_CNT_W'(emit) + (queue_load ? live_count : '0);
+      if (queue_load) begin
+        queue_wr_r <= wrap(QUEUE_SUM_W'(queue_wr_r) + QUEUE_SUM_W'(live_count));
+      end
+      if (emit) begin
+        queue_rd_r <= wrap(QUEUE_SUM_W'(queue_rd_r) + 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_load) begin
+      for (int e = 0; e < QUEUE_QUADS; e++) begin
+        logic [QUEUE_CNT_W-1:0] rank;
+        logic [     QUAD_W-1:0] quad;
+        rank = wrap(QUEUE_SUM_W'(e) + QUEUE_SUM_W'(QUEUE_QUADS) - QUEUE_SUM_W'(queue_wr_r));
+        quad = live_quad[rank[QUAD_W-1:0]];
+        if (rank < live_count) begin
+          queue_r[e].hdr.be <= coll_hdr_r.be;
+          queue_r[e].hdr.eye <= coll_hdr_r.eye;
+          queue_r[e].hdr.x <= coll_hdr_r.x + COORD_W'({quad, 1'b0});
+          queue_r[e].hdr.y <= coll_hdr_r.y;
+          queue_r[e].hdr.ctx <= coll_hdr_r.ctx;
+          queue_r[e].hdr.tag <= coll_hdr_r.tag;
+          queue_r[e].hdr.scale <= coll_hdr_r.scale;
+          queue_r[e].hdr.sof <= coll_hdr_r.sof && (rank == '0);
+          queue_r[e].hdr.eol <= coll_hdr_r.eol && (rank == live_count - 1'b1);
+          queue_r[e].hdr.eof <= coll_hdr_r.eof && (rank == live_count - 1'b1);
+          queue_r[e].protect <= coll_protect_r[NUM_PIX*quad+:NUM_PIX];
+          for (int l = 0; l < NUM_LAYERS; l++) begin
+            queue_r[e].layer[l].mask  <= coll_mask_r[l][NUM_PIX*quad+:NUM_PIX];
+            queue_r[e].layer[l].color <= coll_color_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+            queue_r[e].layer[l].alpha <= coll_alpha_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+          end
+        end
+      end
     end
   end
 
   // start the quad from the background colour
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      slot_t               slot;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic  [COORD_W-1:0] dst_width;
-      logic  [COORD_W-1:0] dst_height;
-      logic  [COORD_W-1:0] col_odd;
-      logic  [COORD_W-1:0] row_odd;
+      queue_hdr_t               slot;
+      logic       [COORD_W-1:0] dst_width;
+      logic       [COORD_W-1:0] dst_height;
+      logic       [COORD_W-1:0] col_odd;
+      logic       [COORD_W-1:0] row_odd;
 
-      slot = rec_r.side.slot;
+      slot = head.hdr;
       dst_width = i_glb.width >> slot.scale;
       dst_height = i_glb.height >> slot.scale;
       col_odd = {slot.x[COORD_W-1:1], 1'b1};
@@ -385,9 +544,10 @@ module slr_filt
         (col_odd < dst_width) && (slot.y < dst_height),
         (slot.x < dst_width) && (slot.y < dst_height)
       };
-      {comp_r[0].hdr.sof, comp_r[0].hdr.eol, comp_r[0].hdr.eof} <=
-        coll_flags_r | {slot.sof, slot.eol, slot.eof};
-      comp_r[0].protect <= coll_protect_r | rec_r.protect;
+      comp_r[0].hdr.sof <= slot.sof;
+      comp_r[0].hdr.eol <= slot.eol;
+      comp_r[0].hdr.eof <= slot.eof;
+      comp_r[0].protect <= head.protect;
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
@@ -407,13 +567,7 @@ module slr_filt
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
-        if (3'(l) < coll_count_r) begin
-          pipe_r[0] <= blend_layer(coll_r[l]);
-        end else if (3'(l) == coll_count_r) begin
-          pipe_r[0] <= blend_layer(rec_r.layer);
-        end else begin
-          pipe_r[0] <= '0;
-        end
+        pipe_r[0] <= blend_layer(head.layer[l]);
         for (int k = 1; k < DEPTH; k++) begin
           pipe_r[k] <= pipe_r[k-1];
         end
@@ -578,12 +732,20 @@ module slr_filt
     (o_be_valid && !i_be_ready) |=> (o_be_valid && $stable(
       o_be
   )));
-  a_collect_bound :
+  a_be_buffer_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_valid_r && rec_r.layer.valid) |-> (coll_count_r < 3'(NUM_LAYERS)));
-  a_quad_starts_empty :
+    (comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be) |-> be_skid_ready);
+  a_live_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_valid_r && rec_r.side.slot.first) |-> (coll_count_r == '0));
+    (coll_done_r && advance) |-> (coll_hdr_r.live_quads != '0));
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_load |-> ((QUEUE_SUM_W'(queue_count_r) - QUEUE_SUM_W'(emit) + QUEUE_SUM_W'(live_count))
+                    <= QUEUE_SUM_W'(QUEUE_QUADS)));
+  a_quad_slot_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rec_valid_r && !rec_r.side.slot.group) |->
+      ((rec_r.side.slot.mask & ~(GROUP_PIX'(4'hf) << (NUM_PIX * rec_r.side.slot.quad))) == '0));
   a_chroma_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.yuv_chroma) |-> !rec_r.side.slot.first);

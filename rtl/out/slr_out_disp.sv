@@ -11,6 +11,7 @@ module slr_out_disp
     input  logic                         i_sbs,
     input  logic                         i_secure,
     input  logic       [      PIX_W-1:0] i_underrun_color,
+    input  logic       [     SLOT_W-1:0] i_start_lines,
     input  logic                         i_rows_valid,
     output logic                         o_rows_ready,
     input  sharp_out_t                   i_rows,
@@ -31,6 +32,8 @@ module slr_out_disp
 
   // write side
   logic     [        GLINE_W-1:0]                       wbase_r;
+  logic     [        GLINE_W-1:0]                       row_offset_r;
+  logic     [        GLINE_W-1:0]                       offset_step;
   logic     [                1:0][         GLINE_W-1:0] row_line;
   logic     [                1:0][         GLINE_W-1:0] row_dist;
   logic     [                1:0]                       row_room;
@@ -60,6 +63,7 @@ module slr_out_disp
   lf_word_t                                             landing;
   logic                                                 underrun_r;
   logic                                                 frame_done_r;
+  logic                                                 primed;
 
   // prefetch
   lf_pos_t                                              rd_r;
@@ -103,7 +107,7 @@ module slr_out_disp
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
-      row_dist[r] = row_line[r] - send_r.line;
+      row_dist[r] = GLINE_W'(i_rows.y) + row_offset_r + GLINE_W'(r);
       row_room[r] = !i_rows.row_valid[r] ||
           ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
       row_late[r] = $signed(row_dist[r]) < 0 ||
@@ -141,6 +145,20 @@ module slr_out_disp
       wbase_r <= '0;
     end else if (rows_take && i_rows.eof) begin
       wbase_r <= wbase_r + GLINE_W'(i_rows.y);
+    end
+  end
+
+  // Track wbase_r - send_r.line - 1 in a register of its own, so the room
+  // check between the sharpen output and o_rows_ready adds only the row.
+  assign offset_step = row_offset_r - GLINE_W'(fire && last_beat);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_offset_r <= '1;
+    end else if (rows_take && i_rows.eof) begin
+      row_offset_r <= offset_step + GLINE_W'(i_rows.y);
+    end else begin
+      row_offset_r <= offset_step;
     end
   end
 
@@ -183,12 +201,26 @@ module slr_out_disp
   assign last_beat = (send_r.beat == beats_per_line - BEAT_W'(1));
   assign last_line = (send_fl_r == i_height - COORD_W'(1));
 
+  // Hold a frame's first beat until its first i_start_lines lines are
+  // complete, so the scan starts with the lead that the scheduler built.
+  always_comb begin
+    primed = 1'b1;
+    for (int j = 0; j < LINE_FIFO_LINES - 2; j++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = send_r.line[SLOT_W-1:0] + SLOT_W'(j);
+      if ((j < int'(i_start_lines)) && (COORD_W'(j) < i_height)
+          && (written_r[slot] != beats_per_line)) begin
+        primed = 1'b0;
+      end
+    end
+  end
+
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
   // one is not here. A fill shown while tready is low is replaced as soon as
   // real data lands, which departs from the AXI4-Stream rule that data holds
   // until taken. The panel-timed sink takes nothing in such a cycle.
-  assign o_first_ready = !in_frame_r && have;
+  assign o_first_ready = !in_frame_r && have && primed;
   assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
   assign fill = fire && !have;
@@ -290,6 +322,9 @@ module slr_out_disp
 `ifndef SYNTHESIS
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
+  a_row_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_offset_r == wbase_r - send_r.line - GLINE_W'(1));
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :

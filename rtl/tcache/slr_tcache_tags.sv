@@ -34,6 +34,7 @@ module slr_tcache_tags
     output logic                  o_retry_pop,
     output logic    [NUM_CTX-1:0] o_retry_busy,
     output logic    [NUM_CTX-1:0] o_room_ok,
+    output logic    [NUM_CTX-1:0] o_way_blocked,
 
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
@@ -59,6 +60,14 @@ module slr_tcache_tags
 
     output line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] o_line_state,
 
+    // best-effort lines pinned while pending, by group epoch
+    input  logic [NUM_CTX-1:0][EPOCH_W-1:0] i_be_epoch,
+    output logic [ MARK_CNT_W-1:0]          o_mark_count,
+    output logic [      CTX_W-1:0]          o_mark_ctx,
+    output logic                            o_unmark,
+    output logic [      CTX_W-1:0]          o_unmark_ctx,
+    output logic [    EPOCH_W-1:0]          o_unmark_epoch,
+
     // surface-key sweep
     input  logic       i_sweep_active,
     input  logic [7:0] i_sweep_key,
@@ -66,7 +75,8 @@ module slr_tcache_tags
     output logic       o_key_busy
 );
 
-  localparam int KEY_W = 2 + WAY_W;
+  localparam int KEY_W = 3 + WAY_W;
+  localparam int PAIR_W = 2;
   localparam int ROOM_W = MSHR_W + 3;
 
   // pass in the tag stage
@@ -89,7 +99,15 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  CTX_W-1:0]            owner_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][  PIN_W-1:0]            pins_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         eye_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         be_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][    PAIR_W-1:0]         pair_r;
+  logic        [NUM_EYES-1:0][    PAIR_W-1:0]                         eye_pair_r;
+  logic        [    PAIR_W-1:0]                                       pass_pair;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         mark_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0][    EPOCH_W-1:0]        mark_epoch_r;
+  logic        [TC_BANKS-1:0]                                         mark;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         swept;
   logic                                                               sweep_lines_r;
   logic        [TC_BANKS-1:0][ BANK_SETS-1:0][TC_WAYS-1:0][WAY_W-1:0] age_r;
@@ -122,6 +140,7 @@ module slr_tcache_tags
   logic                                                               finish;
   logic                                                               park;
   logic        [ NUM_CTX-1:0]                                         room_ok_r;
+  logic        [ NUM_CTX-1:0]                                         way_blocked_r;
   logic signed [  ROOM_W-1:0]                                         room;
   logic        [  ROOM_W-1:0]                                         free_r;
   logic        [ NUM_CTX-1:0]                                         line_live;
@@ -207,8 +226,12 @@ module slr_tcache_tags
     logic      [ KEY_W-1:0] key;
     logic      [ KEY_W-1:0] best;
     line_tag_t              way_tag;
+    logic      [PAIR_W-1:0] pair_gap;
+    logic                   kept;
 
     key = '0;
+    pair_gap = '0;
+    kept = 1'b0;
     for (int b = 0; b < TC_BANKS; b++) begin
       hit[b] = 1'b0;
       hit_way[b] = '0;
@@ -224,15 +247,26 @@ module slr_tcache_tags
           hit_way[b] = w[WAY_W-1:0];
         end
 
-        // invalid first, then lines the next row pair will not touch, then LRU
+        // Take invalid lines, then unpredicted ones oldest first, then kept
+        // best-effort lines. A kept display line is released once its eye is
+        // two row pairs past its last use. Kept display lines go newest
+        // first, this eye's ahead of the other eye's, because the oldest one
+        // is needed soonest and LRU would evict every line just before its
+        // reuse.
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
+          pair_gap = eye_pair_r[eye_r[b][line]] - pair_r[b][line];
+          kept = reuse_r[b][line] && (be_r[b][line] || (pair_gap < PAIR_W'(2)));
           if (state_r[b][line] == LINE_INVALID) begin
-            key = {2'd3, age_r[b][req_r[b].set][w]};
-          end else if (!reuse_r[b][line]) begin
-            key = {2'd2, age_r[b][req_r[b].set][w]};
+            key = {3'd5, age_r[b][req_r[b].set][w]};
+          end else if (!kept) begin
+            key = {3'd4, age_r[b][req_r[b].set][w]};
+          end else if (be_r[b][line]) begin
+            key = {3'd3, age_r[b][req_r[b].set][w]};
+          end else if (rt && (eye_r[b][line] == pass_r.slot.eye)) begin
+            key = {3'd2, ~age_r[b][req_r[b].set][w]};
           end else begin
-            key = {2'd1, age_r[b][req_r[b].set][w]};
+            key = {3'd1, ~age_r[b][req_r[b].set][w]};
           end
           if (!victim_found[b] || (key > best)) begin
             victim_found[b] = 1'b1;
@@ -241,6 +275,17 @@ module slr_tcache_tags
           end
         end
       end
+    end
+  end
+
+  // follow the row pair of each eye
+  assign pass_pair = pass_r.slot.y[PAIR_W:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eye_pair_r <= '0;
+    end else if (valid_r && rt && !pass_r.slot.bg) begin
+      eye_pair_r[pass_r.slot.eye] <= pass_pair;
     end
   end
 
@@ -390,6 +435,21 @@ module slr_tcache_tags
 
   assign o_room_ok = room_ok_r;
 
+  // flag contexts whose last pass found every way of a set pinned
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_blocked_r <= '0;
+    end else if (valid_r && pass_r.slot.be) begin
+      if (finish) begin
+        way_blocked_r[ctx] <= 1'b0;
+      end else if (park && ((want & ~hit & ~victim_found) != '0)) begin
+        way_blocked_r[ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_way_blocked = way_blocked_r;
+
   // remember the line of each committed bank
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < TC_BANKS; b++) begin
@@ -419,6 +479,52 @@ module slr_tcache_tags
     end
   end
 
+  // Mark a line when a best-effort pass pins it while it is pending. Only
+  // the first pin marks it, and that pin comes from the context's oldest
+  // group that needs the line, so the mark names the epoch to wait for.
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      mark[b] = commit[b] && !park && pass_r.slot.be
+          && (!hit[b] || ((state_r[b][commit_line[b]] == LINE_PENDING)
+                          && !mark_r[b][commit_line[b]]
+                          && !(i_done_valid && (i_done_bank == b[BANK_W-1:0])
+                               && (i_done_line == commit_line[b]))));
+    end
+  end
+
+  assign o_mark_count = MARK_CNT_W'($countones(mark));
+  assign o_mark_ctx = ctx;
+  assign o_unmark = i_done_valid && mark_r[i_done_bank][i_done_line];
+  assign o_unmark_ctx = owner_r[i_done_bank][i_done_line];
+  assign o_unmark_epoch = mark_epoch_r[i_done_bank][i_done_line];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= '0;
+    end else begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        for (int l = 0; l < BANK_LINES; l++) begin
+          if (mark[b] && (commit_line[b] == l[LINE_W-1:0])) begin
+            mark_r[b][l] <= 1'b1;
+          end else if (state_r[b][l] != LINE_PENDING) begin
+            mark_r[b][l] <= 1'b0;
+          end else if (i_done_valid && (i_done_bank == b[BANK_W-1:0])
+                       && (i_done_line == l[LINE_W-1:0])) begin
+            mark_r[b][l] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (mark[b]) begin
+        mark_epoch_r[b][commit_line[b]] <= i_be_epoch[ctx];
+      end
+    end
+  end
+
   // update line state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -428,6 +534,9 @@ module slr_tcache_tags
           owner_r[b][l] <= '0;
           pins_r[b][l]  <= '0;
           reuse_r[b][l] <= 1'b0;
+          eye_r[b][l]   <= 1'b0;
+          be_r[b][l]    <= 1'b0;
+          pair_r[b][l]  <= '0;
         end
       end
     end else begin
@@ -444,6 +553,9 @@ module slr_tcache_tags
           pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
           if (touch) begin
             reuse_r[b][l] <= req_r[b].reuse;
+            eye_r[b][l]   <= pass_r.slot.eye;
+            be_r[b][l]    <= pass_r.slot.be;
+            pair_r[b][l]  <= pass_pair;
           end
 
           if (here && !hit[b]) begin

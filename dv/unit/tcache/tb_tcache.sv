@@ -30,6 +30,7 @@ module tb_tcache;
     int              tag;
     int              ctx;
     longint          due;
+    int              id;
   } mem_req_t;
 
   // slot inside the unit, with what the testbench knew when it entered
@@ -147,6 +148,11 @@ module tb_tcache;
       $finish;
     end
     if (pending_slots() != 0 && (cycle - last_out_cycle) > HANG_CYCLES) begin
+      for (int q = 0; q < NUM_STREAMS; q++) begin
+        if (expect_q[q].size() != 0) $display("stream %0d holds %0d slots", q, expect_q[q].size());
+      end
+      $display("best-effort groups ready %b, retry held %b, MSHRs %0d", u_dut.be_ready,
+               u_dut.retry_held, u_dut.mshr_be_count);
       $display("TEST FAILED %s: no output for %0d cycles with %0d slots inside", test_name,
                HANG_CYCLES, pending_slots());
       $finish;
@@ -236,6 +242,13 @@ module tb_tcache;
     return 0;
   endfunction
 
+  // Sample i of a group slot is pixel i. Sample 3p + c of a quad slot is
+  // pixel p of its quad, which is group pixel 4 quad + p.
+  function automatic bit sample_covered(slot_t slot, int s);
+    if (slot.group) return slot.mask[s];
+    return slot.mask[NUM_PIX*int'(slot.quad)+s/NUM_CHAN];
+  endfunction
+
   task automatic ref_slot(input pdiv_out_t in, output tap_info_t info[NUM_SAMPLES],
                           output bit [31:0] tex[NUM_TEXELS], output bit err_touch);
     bind_t           b;
@@ -284,7 +297,7 @@ module tb_tcache;
           if (j < 0) j = 0;
           if (j >= ph) j = ph - 1;
         end
-        if (!border && (yuv || !out)) begin
+        if (!border && (yuv || !out) && sample_covered(in.slot, s)) begin
           if (yuv && !chroma) begin
             tex[4*s+k] = 32'(read16(base + longint'(j) * b.pitch + 2 * i));
           end else begin
@@ -438,9 +451,9 @@ module tb_tcache;
       return;
     end
 
-    // streams switch only at quad boundaries
+    // streams switch only at group boundaries
     if (in_quad && st != cur_stream) begin
-      fail($sformatf("stream %0d interleaved inside a quad of stream %0d", st, cur_stream));
+      fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
     end
     cur_stream = st;
     in_quad = !o.slot.last;
@@ -581,6 +594,31 @@ module tb_tcache;
     return 0;
   endfunction
 
+  // Read IDs as the read master gives them: a real-time context takes the
+  // least loaded of its reserved ID and its share of the lendable ones, and
+  // responses on one ID return in order. A negative ID leaves reads free.
+  int     id_share;
+  bit     id_by_age;
+  longint id_last_issue[int];
+
+  function automatic int pick_id(int c);
+    int best = -1;
+    int best_load = 0;
+    if (id_share == 0) return -1;
+    for (int k = 0; k <= id_share; k++) begin
+      int id = (k == 0) ? c : NUM_CTX + ((c * id_share + k - 1) % NUM_CTX);
+      int load = 0;
+      foreach (mem_q[m]) if (mem_q[m].id == id) load++;
+      if (id_by_age) load = id_last_issue.exists(id) ? int'(id_last_issue[id] - cycle + 100000) : 0;
+      if (best < 0 || load < best_load) begin
+        best = id;
+        best_load = load;
+      end
+    end
+    id_last_issue[best] = cycle;
+    return best;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_req_ready <= 1'b0;
@@ -636,6 +674,7 @@ module tb_tcache;
         r.tag  = int'(rd_req.tag);
         r.ctx  = int'(rd_req.ctx);
         r.due  = cycle + longint'($urandom_range(lat_max, lat_min));
+        r.id   = pick_id(r.ctx);
         mem_q.push_back(r);
       end
 
@@ -646,9 +685,12 @@ module tb_tcache;
         int       due_idx[$];
         int       k;
         mem_req_t r;
+        bit       id_seen   [int];
         due_idx.delete();
         foreach (mem_q[k]) begin
-          if (mem_q[k].due <= cycle && !hold_rsp[mem_q[k].ctx]) due_idx.push_back(k);
+          bit first_of_id = !id_seen.exists(mem_q[k].id);
+          if (mem_q[k].id >= 0) id_seen[mem_q[k].id] = 1'b1;
+          if (mem_q[k].due <= cycle && !hold_rsp[mem_q[k].ctx] && first_of_id) due_idx.push_back(k);
         end
         if (due_idx.size() != 0) begin
           k = due_idx[$urandom_range(due_idx.size()-1)];
@@ -2324,6 +2366,705 @@ module tb_tcache;
   // main
   // ------------------------------------------------------------------
 
+  // one group slot at (x, y): pixel p of quad q sits at column 2q + p % 2 and
+  // row p / 2 of the group, and its texel position steps by (dux, dvx) per
+  // column and (duy, dvy) per row from (cu, cv), in 1/256 texel
+  function automatic pdiv_out_t make_group(
+      int eye, bit be, int c, int layer, int plane, int x, int y, bit first, bit last, longint cu,
+      longint cv, longint dux, longint dvx, longint duy, longint dvy, logic [GROUP_PIX-1:0] mask);
+    pdiv_out_t d = make_slot(eye, be, c, layer, plane, x, y, first, last, cu, cv, dux, dvx, duy,
+                             dvy, 0);
+    d.slot.group = 1'b1;
+    d.slot.quad = '0;
+    d.slot.mask = mask;
+    d.slot.live_quads = '1;
+    for (int i = 0; i < GROUP_PIX; i++) begin
+      int     col = 2 * (i / NUM_PIX) + (i % 2);
+      int     row = (i % NUM_PIX) / 2;
+      longint u = cu + col * dux + row * duy;
+      longint v = cv + col * dvx + row * dvy;
+      d.uv[i].u = UV_W'(u * STIM_UV_SCALE);
+      d.uv[i].v = UV_W'(v * STIM_UV_SCALE);
+      d.uv[i].border = 1'b0;
+    end
+    return d;
+  endfunction
+
+  // one quad slot for quad q of the group at (x, y)
+  function automatic pdiv_out_t make_group_quad(
+      int eye, bit be, int c, int layer, int plane, int x, int y, int q, bit first, bit last,
+      longint cu, longint cv, longint dux, longint dvx, longint duy, longint dvy, longint ca,
+      logic [GROUP_PIX-1:0] mask);
+    pdiv_out_t d = make_slot(eye, be, c, layer, plane, x, y, first, last, cu + 2 * q * dux,
+                             cv + 2 * q * dvx, dux, dvx, duy, dvy, ca);
+    d.slot.group = 1'b0;
+    d.slot.quad = 2'(q);
+    d.slot.mask = mask & (GROUP_PIX'(4'hf) << (NUM_PIX * q));
+    d.slot.live_quads = '1;
+    return d;
+  endfunction
+
+  // a random coverage mask: whole, cut at the right or a random rectangle
+  function automatic logic [GROUP_PIX-1:0] random_mask();
+    logic [GROUP_PIX-1:0] m = '1;
+    case ($urandom_range(3))
+      0: m = '1;
+      1: m = {GROUP_PIX{1'b1}} >> (NUM_PIX * int'($urandom_range(1, 2)));
+      2: begin
+        for (int i = 0; i < GROUP_PIX; i++) m[i] = ($urandom_range(2) != 0);
+      end
+      default: begin
+        int lo = int'($urandom_range(0, 5));
+        int hi = int'($urandom_range(lo, 5));
+        for (int i = 0; i < GROUP_PIX; i++) begin
+          int col = 2 * (i / NUM_PIX) + (i % 2);
+          m[i] = (col >= lo) && (col <= hi) && ((i % NUM_PIX) / 2 == 0 || $urandom_range(4) != 0);
+        end
+      end
+    endcase
+    return m;
+  endfunction
+
+  // Push one group: a homography layer, a mesh layer in quad slots and a
+  // YUV layer in two group slots, each present at random, over a window.
+  task automatic push_mixed_group(int eye, bit be, int c, int x, int y, longint scale, int win_w,
+                                  int win_h, bit yuv_layer);
+    pdiv_out_t            group_q[$];
+    logic [GROUP_PIX-1:0] covered = random_mask();
+    longint               cu = longint'($urandom_range(win_w * 256));
+    longint               cv = longint'($urandom_range(win_h * 256));
+    longint               rot = longint'($urandom_range(scale / 4)) - scale / 8;
+    bit                   bank = 1'($urandom_range(1));
+    if ($urandom_range(3) != 0) begin
+      group_q.push_back(make_group(eye, be, c, 0, 0, x, y, 1'b0, 1'b0, cu, cv, scale, rot, -rot,
+                                   scale, covered));
+    end
+    if ($urandom_range(2) != 0) begin
+      for (int q = 0; q < GROUP_QUADS; q++) begin
+        if ((covered & (GROUP_PIX'(4'hf) << (NUM_PIX * q))) != '0 || $urandom_range(3) == 0) begin
+          group_q.push_back(make_group_quad(eye, be, c, 1, 0, x, y, q, 1'b0, 1'b0, cu + 300,
+                                            cv + 200, scale, rot, -rot, scale,
+                                            longint'($urandom_range(60)), covered));
+        end
+      end
+    end
+    if (yuv_layer && $urandom_range(2) != 0) begin
+      for (int pl = 0; pl < 2; pl++) begin
+        group_q.push_back(make_group(eye, be, c, 2, pl, x, y, 1'b0, 1'b0, cu / 2, cv / 2, scale,
+                                     rot, -rot, scale, covered));
+      end
+    end
+    if (group_q.size() == 0) begin
+      group_q.push_back(make_group(eye, be, c, 0, 0, x, y, 1'b0, 1'b0, cu, cv, scale, rot, -rot,
+                                   scale, covered));
+      group_q[0].slot.bg = 1'b1;
+    end
+    foreach (group_q[k]) begin
+      group_q[k].slot.bind_bank = bank;
+      group_q[k].slot.first = (k == 0);
+      group_q[k].slot.last = (k == group_q.size() - 1);
+      stim.push_back(group_q[k]);
+    end
+  endtask
+
+  // Group slots and mixed groups of both eyes and a best-effort context.
+  task automatic test_group();
+    longint base = 40'hC0_0000_0000;
+    open_ctx(1, 1'b0, 8'hff, 64);
+    open_ctx(6, 1'b1, 8'b0000_1111, 16);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bind_layer(e, 0, 1, FMT_RGBA8, base, 0, 2048, 300, 200, 8'h41, 41);
+      bind_layer(e, 1, 1, FMT_RGB10A2, base + 40'h10_0000, 0, 2048, 300, 200, 8'h42, 42);
+      bind_layer(e, 2, 1, FMT_YUV420, base + 40'h20_0000, base + 40'h30_0000, 1024, 300, 200,
+                 8'h43, 43);
+    end
+    bind_layer(0, 3, 6, FMT_RGBA8, base + 40'h40_0000, 0, 2048, 300, 200, 8'h44, 44);
+
+    $display("[%0d] group: display groups, unit scale and 1.5x", cycle);
+    for (int k = 0; k < 1500; k++) begin
+      push_mixed_group(k % 2, 1'b0, 1, GROUP_WIDTH * (k % 300), 2 * (k / 300),
+                       (k % 3 == 0) ? 384 : 256, 260, 180, 1'b1);
+      if (k % 300 == 299) begin
+        wait_stim(200);
+        $display("[%0d] %0d groups queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
+                 reads);
+      end
+    end
+    drain("display groups");
+
+    $display("[%0d] group: writeback groups of context 6 beside both eyes", cycle);
+    toggle_rd_ok = 1'b1;
+    for (int k = 0; k < 1200; k++) begin
+      if (k % 3 == 2) begin
+        pdiv_out_t d;
+        logic [GROUP_PIX-1:0] covered = random_mask();
+        d = make_group(0, 1'b1, 6, 3, 0, GROUP_WIDTH * (k % 200), 2 * (k / 200), 1'b1, 1'b1,
+                       longint'($urandom_range(250 * 256)), longint'($urandom_range(180 * 256)),
+                       512, 40, -40, 512, covered);
+        stim.push_back(d);
+      end else begin
+        push_mixed_group(k % 2, 1'b0, 1, GROUP_WIDTH * (k % 300), 2 * (k / 300), 256, 260, 180,
+                         1'b0);
+      end
+      if (k % 300 == 299) begin
+        wait_stim(200);
+        $display("[%0d] %0d groups queued, %0d slots out, %0d reads", cycle, k + 1, slots_out,
+                 reads);
+      end
+    end
+    drain("writeback groups");
+    toggle_rd_ok = 1'b0;
+    if (out_stream[NUM_EYES+6] == 0) fail("no writeback group came out");
+  endtask
+
+  // count groups sent from the staging buffer
+  int staged_groups = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.drain_start) staged_groups++;
+  end
+
+  // Writeback groups at scale 1/8 put their pixels eight texels apart, so a
+  // group of several layers can need many lines of one set. Two-way masks.
+  task automatic test_group8();
+    longint base = 40'hD0_0000_0000;
+    open_ctx(1, 1'b0, 8'b0000_0011, 64);
+    open_ctx(5, 1'b1, 8'b0000_1100, 24);
+    open_ctx(6, 1'b1, 8'b0011_0000, 24);
+    glb.be_mshr_max = 8'd40;
+    for (int l = 0; l < NUM_LAYERS - 1; l++) begin
+      bind_layer(0, l, 5, FMT_RGBA8, base + 40'h100_0000 * l, 0, 8192, 2000, 1000, 8'h50 + l,
+                 50 + l);
+      bind_layer(1, l, 6, FMT_RGBA8, base + 40'h100_0000 * (l + 4), 0, 8192, 2000, 1000,
+                 8'h58 + l, 58 + l);
+    end
+    bind_layer(0, 3, 1, FMT_RGBA8, base + 40'h800_0000, 0, 8192, 2000, 1000, 8'h60, 60);
+    bind_cfg[1][0][3] = bind_cfg[0][0][3];
+    lat_min = 150;
+    lat_max = 400;
+
+    $display("[%0d] group8: writeback groups at 1/8 of three layers, two-way masks", cycle);
+    for (int k = 0; k < 600; k++) begin
+      int     c = (k % 2) ? 6 : 5;
+      longint cu = longint'($urandom_range(1900 * 256));
+      longint cv = longint'($urandom_range(900 * 256));
+      longint rot = longint'($urandom_range(2048)) - 1024;
+      int     layers = int'($urandom_range(1, NUM_LAYERS - 1));
+      bit     bank = 1'($urandom_range(1));
+      logic [GROUP_PIX-1:0] covered = random_mask();
+      for (int l = 0; l < layers; l++) begin
+        stim.push_back(make_group(k % 2, 1'b1, c, l, 0, GROUP_WIDTH * (k % 3), 2 * (k / 3),
+                                  l == 0, l == layers - 1, cu + 97 * l * 256, cv + 31 * l * 256,
+                                  8 * 256, rot, -rot, 8 * 256, covered));
+        stim[$].slot.bind_bank = bank;
+      end
+      if (k % 4 == 0) begin
+        stim.push_back(make_group(k % 2 == 0 ? 0 : 1, 1'b0, 1, 3, 0, GROUP_WIDTH * (k % 300),
+                                  2 * (k / 300), 1'b1, 1'b1, longint'($urandom_range(1900 * 256)),
+                                  longint'($urandom_range(900 * 256)), 8 * 256, rot, -rot,
+                                  8 * 256, '1));
+      end
+      if (k % 100 == 99) begin
+        wait_stim(100);
+        $display("[%0d] %0d writeback groups queued, %0d slots out, %0d reads", cycle, k + 1,
+                 slots_out, reads);
+      end
+    end
+    drain("scale 1/8");
+    $display("[%0d] group8: %0d groups went out through staging", cycle, staged_groups);
+    if (staged_groups == 0) fail("no group needed staging, so the test shows nothing");
+    lat_min = 20;
+    lat_max = 400;
+  endtask
+
+  // A best-effort group whose slots are all queued but whose lines wait on
+  // held responses must not hold the output while both eyes have work.
+  // A halt of its context then completes it with fill slots.
+  task automatic test_begroup();
+    longint    base = 40'hE0_0000_0000;
+    longint    waited;
+    int        eyes_before;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(6, 1'b1, 8'b0011_0000, 16);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h71, 71);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h72, 72);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] begroup: warm the display window", cycle);
+    for (int k = 0; k < 600; k++) stim.push_back(hit_slot(k % 2, k));
+    drain("warm");
+
+    $display("[%0d] begroup: context 6 group queued with its responses held", cycle);
+    hold_rsp[6] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      stim.push_back(make_group(0, 1'b1, 6, 1, 0, 0, 0, k == 0, k == 2,
+                                longint'(40 + 30 * k) * 256, 100 * 256, 256, 0, 0, 256, '1));
+    end
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (60) @(posedge clk);
+
+    eyes_before = out_stream[0] + out_stream[1];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(k % 2, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0 || expect_q[1].size() != 0)
+           && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] begroup: eyes sent %0d of 400 slots in %0d cycles, context 6 holds %0d slots",
+             cycle, out_stream[0] + out_stream[1] - eyes_before, waited,
+             expect_q[NUM_EYES+6].size());
+    if (out_stream[0] + out_stream[1] - eyes_before != 400) begin
+      fail("the eyes waited on a best-effort group whose lines were pending");
+    end
+    if (expect_q[NUM_EYES+6].size() != 3) fail("the best-effort group left with pending lines");
+    hold_rsp[6] = 1'b0;
+    drain("responses released");
+
+    $display("[%0d] begroup: halt context 6 inside a started group", cycle);
+    lat_min = 200;
+    lat_max = 400;
+    out_rate = 30;
+    for (int g = 0; g < 40; g++) begin
+      for (int k = 0; k < 4; k++) begin
+        stim.push_back(make_group(0, 1'b1, 6, 1, 0, GROUP_WIDTH * g, 2, k == 0, k == 3,
+                                  longint'($urandom_range(180 * 256)),
+                                  longint'($urandom_range(130 * 256)), 300, 20, -20, 300, '1));
+      end
+      stim.push_back(hit_slot(g % 2, g));
+    end
+    waited = 0;
+    while (!(u_dut.u_out.locked_r && int'(u_dut.u_out.lock_queue_r) == NUM_EYES + 6)
+           && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no context 6 group started");
+    halt_context(6);
+    drain("halted inside a group");
+    clear_context(6);
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min = 20;
+    lat_max = 400;
+  endtask
+
+  // ------------------------------------------------------------------
+  // rate counters: why the compare stage holds a display pass
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_EMPTY,
+    HOLD_QUEUE,
+    HOLD_WAY,
+    HOLD_MSHR,
+    HOLD_CAP,
+    HOLD_OTHER,
+    HOLD_KINDS
+  } hold_e;
+
+  bit     perf_on = 1'b0;
+  longint perf_cycles;
+  longint perf_hold     [HOLD_KINDS];
+  longint perf_ar_stall;
+  longint perf_out_stall;
+  longint perf_head_wait;
+  longint perf_mshr_sum;
+  int     perf_mshr_max;
+  longint perf_mshr_rt;
+  longint perf_mshr_be;
+  longint perf_fills;
+  int     perf_fill_lat  [$];
+  longint mshr_alloc_at  [TC_MSHRS];
+  int     perf_line_fills[longint unsigned];
+  longint perf_read_lat;
+  longint perf_reads;
+  longint read_sent_at   [int];
+
+  // classify each cycle of the compare stage
+  function automatic hold_e hold_reason();
+    bit way = 1'b0;
+    bit offer = 1'b0;
+    bit room = 1'b0;
+    int ahead = 0;
+    if (!u_dut.u_tags.valid_r) return HOLD_EMPTY;
+    if (u_dut.u_tags.finish || u_dut.u_tags.park) return HOLD_NONE;
+    if (!u_dut.u_tags.go) return HOLD_QUEUE;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (u_dut.u_tags.want[b] && !u_dut.u_tags.hit[b] && !u_dut.u_tags.victim_found[b]) way = 1'b1;
+      if (u_dut.u_tags.miss_ready[b] && !u_dut.u_tags.miss_go[b]) begin
+        if (ahead >= int'(u_dut.mshr_offers)) offer = 1'b1;
+        else room = 1'b1;
+      end
+      if (u_dut.u_tags.miss_ready[b]) ahead++;
+    end
+    if (way) return HOLD_WAY;
+    if (offer) return HOLD_MSHR;
+    if (room) return HOLD_CAP;
+    return HOLD_OTHER;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && perf_on) begin
+      int busy;
+      int busy_be;
+      busy = 0;
+      busy_be = 0;
+      perf_cycles++;
+      perf_hold[hold_reason()]++;
+      if (rd_req_valid && !rd_req_ready) perf_ar_stall++;
+      if (out_valid && !out_ready) perf_out_stall++;
+      if (!u_dut.pop[0] && !u_dut.pop[1] && (u_dut.head_valid[0] || u_dut.head_valid[1]))
+        perf_head_wait++;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        busy += int'(u_dut.mshr_count[c]);
+        if (ctx_cfg[c].be_class) busy_be += int'(u_dut.mshr_count[c]);
+      end
+      perf_mshr_sum += busy;
+      perf_mshr_rt += busy - busy_be;
+      perf_mshr_be += busy_be;
+      if (busy > perf_mshr_max) perf_mshr_max = busy;
+    end
+  end
+
+  // time each fill from its MSHR to its line valid
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < slr_tcache_pkg::MSHR_GROUPS; g++) begin
+        if (u_dut.u_mshr.taken[g]) mshr_alloc_at[u_dut.u_mshr.taken_mshr[g]] = cycle;
+      end
+      if (perf_on && u_dut.done_valid) begin
+        longint unsigned key;
+        key = {u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].eye,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].layer,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].tx,
+               u_dut.u_mshr.info_r[u_dut.u_mshr.rsp_mshr].ty};
+        perf_fills++;
+        perf_fill_lat.push_back(int'(cycle - mshr_alloc_at[u_dut.u_mshr.rsp_mshr]));
+        if (perf_line_fills.exists(key)) perf_line_fills[key]++;
+        else perf_line_fills[key] = 1;
+      end
+      if (rd_req_valid && rd_req_ready) read_sent_at[256*int'(rd_req.ctx)+int'(rd_req.tag)] = cycle;
+      if (perf_on && rd_rsp_valid && rd_rsp_ready
+          && read_sent_at.exists(256 * int'(rd_rsp.ctx) + int'(rd_rsp.tag))) begin
+        perf_reads++;
+        perf_read_lat += cycle - read_sent_at[256*int'(rd_rsp.ctx)+int'(rd_rsp.tag)];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // refetch counters: how a refetched line left the cache
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    LEFT_UNUSED,
+    LEFT_AGED,
+    LEFT_LRU,
+    LEFT_OTHER,
+    LEFT_KINDS
+  } left_e;
+
+  typedef struct {
+    left_e rule;
+    bit    by_be;
+    bit    same_eye;
+    bit    same_layer;
+    int    row_pair;
+  } evict_t;
+
+  int     line_fill_pair [longint unsigned];
+  int     line_touch_pair[longint unsigned];
+  evict_t line_evict     [longint unsigned];
+  longint refetch_rule   [LEFT_KINDS];
+  longint refetch_be;
+  longint refetch_other_eye;
+  longint refetch_other_layer;
+  longint refetch_gap    [4];
+  longint refetch_since_fill[4];
+  longint refetch_gap_rule[LEFT_KINDS][4];
+  longint evict_rule     [LEFT_KINDS];
+
+  function automatic longint unsigned line_key(logic [7:0] surface, logic plane,
+                                               logic [slr_tcache_pkg::TX_W-1:0] tx,
+                                               logic [slr_tcache_pkg::TY_W-1:0] ty);
+    return {surface, plane, tx, ty};
+  endfunction
+
+  // follow every committed line of the compare stage
+  always @(posedge clk) begin
+    if (rst_n && perf_on && u_dut.u_tags.valid_r && !u_dut.u_tags.park) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.u_tags.commit[b]) begin
+          slr_tcache_pkg::bank_req_t req;
+          slr_tcache_pkg::line_tag_t old;
+          longint unsigned key;
+          longint unsigned old_key;
+          int pair;
+          int victim;
+          req = u_dut.u_tags.req_r[b];
+          pair = int'(u_dut.u_tags.pass_r.slot.y) / 2;
+          key = line_key(req.tag.surface, req.tag.plane, {req.tag.txh, 2'(b >> 2)},
+                         {req.tag.tyh, 2'(b)});
+
+          // note the line a miss replaces
+          if (u_dut.u_tags.miss_go[b]) begin
+            victim = {req.set, u_dut.u_tags.victim_way[b]};
+            old = u_dut.u_tags.row[b][int'(u_dut.u_tags.victim_way[b])*slr_tcache_pkg::LINE_TAG_W
+                                      +:slr_tcache_pkg::LINE_TAG_W];
+            if (u_dut.u_tags.state_r[b][victim] == slr_tcache_pkg::LINE_VALID) begin
+              evict_t e;
+              old_key = line_key(old.surface, old.plane, {old.txh, 2'(b >> 2)},
+                                 {old.tyh, 2'(b)});
+              e.rule = LEFT_UNUSED;
+              if (u_dut.u_tags.reuse_r[b][victim]) begin
+                logic [1:0] gap;
+                gap = u_dut.u_tags.eye_pair_r[u_dut.u_tags.eye_r[b][victim]]
+                    - u_dut.u_tags.pair_r[b][victim];
+                e.rule = (gap[1] && !u_dut.u_tags.be_r[b][victim]) ? LEFT_AGED : LEFT_LRU;
+              end
+              e.by_be = u_dut.u_tags.pass_r.slot.be;
+              e.same_eye = (old.surface[0] == u_dut.u_tags.pass_r.slot.eye);
+              e.same_layer = (old.surface[7:4] == req.tag.surface[7:4]);
+              e.row_pair = pair;
+              line_evict[old_key] = e;
+              evict_rule[e.rule]++;
+            end
+
+            // classify a refetch of a line filled earlier in the run
+            if (line_fill_pair.exists(key)) begin
+              evict_t e;
+              int gap;
+              int since;
+              if (line_evict.exists(key)) begin
+                e = line_evict[key];
+              end else begin
+                e.rule = LEFT_OTHER;
+                e.by_be = 1'b0;
+                e.same_eye = 1'b1;
+                e.same_layer = 1'b1;
+              end
+              gap = pair - line_touch_pair[key];
+              since = pair - line_fill_pair[key];
+              refetch_rule[e.rule]++;
+              if (e.by_be) refetch_be++;
+              if (!e.same_eye) refetch_other_eye++;
+              if (!e.same_layer) refetch_other_layer++;
+              refetch_gap[gap > 3 ? 3 : (gap < 0 ? 0 : gap)]++;
+              refetch_gap_rule[e.rule][gap > 3 ? 3 : (gap < 0 ? 0 : gap)]++;
+              refetch_since_fill[since > 3 ? 3 : (since < 0 ? 0 : since)]++;
+              line_evict.delete(key);
+            end
+            line_fill_pair[key] = pair;
+          end
+          line_touch_pair[key] = pair;
+        end
+      end
+    end
+  end
+
+  function automatic void refetch_report(string what);
+    longint total = 0;
+    foreach (refetch_rule[k]) total += refetch_rule[k];
+    $display("[%0d] %s: %0d refetches, left as predicted unused %0d, aged out %0d, kept %0d, other %0d",
+             cycle, what, total, refetch_rule[LEFT_UNUSED], refetch_rule[LEFT_AGED],
+             refetch_rule[LEFT_LRU], refetch_rule[LEFT_OTHER]);
+    $display("[%0d] %s: valid lines replaced, predicted unused %0d, aged out %0d, kept %0d",
+             cycle, what, evict_rule[LEFT_UNUSED], evict_rule[LEFT_AGED], evict_rule[LEFT_LRU]);
+    $display("[%0d] %s: refetches replaced by best effort %0d, by the other eye %0d, by the other layer %0d",
+             cycle, what, refetch_be, refetch_other_eye, refetch_other_layer);
+    $display("[%0d] %s: row pairs from last use to refetch 0: %0d, 1: %0d, 2: %0d, 3+: %0d",
+             cycle, what, refetch_gap[0], refetch_gap[1], refetch_gap[2], refetch_gap[3]);
+    $display("[%0d] %s: predicted-unused by gap 0: %0d, 1: %0d, 2: %0d, 3+: %0d", cycle, what,
+             refetch_gap_rule[LEFT_UNUSED][0], refetch_gap_rule[LEFT_UNUSED][1],
+             refetch_gap_rule[LEFT_UNUSED][2], refetch_gap_rule[LEFT_UNUSED][3]);
+    $display("[%0d] %s: kept by gap 0: %0d, 1: %0d, 2: %0d, 3+: %0d", cycle, what,
+             refetch_gap_rule[LEFT_LRU][0], refetch_gap_rule[LEFT_LRU][1],
+             refetch_gap_rule[LEFT_LRU][2], refetch_gap_rule[LEFT_LRU][3]);
+    $display("[%0d] %s: row pairs from fill to refetch 0: %0d, 1: %0d, 2: %0d, 3+: %0d",
+             cycle, what, refetch_since_fill[0], refetch_since_fill[1], refetch_since_fill[2],
+             refetch_since_fill[3]);
+  endfunction
+
+  function automatic void perf_clear();
+    perf_cycles = 0;
+    foreach (perf_hold[k]) perf_hold[k] = 0;
+    perf_ar_stall = 0;
+    perf_out_stall = 0;
+    perf_head_wait = 0;
+    perf_mshr_sum = 0;
+    perf_mshr_max = 0;
+    perf_mshr_rt = 0;
+    perf_mshr_be = 0;
+    perf_fills = 0;
+    perf_fill_lat.delete();
+    perf_line_fills.delete();
+    perf_read_lat = 0;
+    perf_reads = 0;
+    line_fill_pair.delete();
+    line_touch_pair.delete();
+    line_evict.delete();
+    foreach (refetch_rule[k]) refetch_rule[k] = 0;
+    foreach (evict_rule[k]) evict_rule[k] = 0;
+    foreach (refetch_gap[k]) refetch_gap[k] = 0;
+    foreach (refetch_since_fill[k]) refetch_since_fill[k] = 0;
+    foreach (refetch_gap_rule[k, g]) refetch_gap_rule[k][g] = 0;
+    refetch_be = 0;
+    refetch_other_eye = 0;
+    refetch_other_layer = 0;
+  endfunction
+
+  // print the counters and return the mean fill latency
+  function automatic real perf_report(string what);
+    real mean = 0.0;
+    int  p99 = 0;
+    perf_fill_lat.sort();
+    foreach (perf_fill_lat[k]) mean += real'(perf_fill_lat[k]);
+    if (perf_fill_lat.size() != 0) begin
+      mean = mean / real'(perf_fill_lat.size());
+      p99 = perf_fill_lat[(perf_fill_lat.size() * 99) / 100];
+    end
+    $display("[%0d] %s: %0d cycles, compare stage passes %0d, empty %0d, queue %0d, way %0d",
+             cycle, what, perf_cycles, perf_hold[HOLD_NONE], perf_hold[HOLD_EMPTY],
+             perf_hold[HOLD_QUEUE], perf_hold[HOLD_WAY]);
+    $display("[%0d] %s: held on MSHR %0d, cap %0d, other %0d, AR stall %0d, output stall %0d",
+             cycle, what, perf_hold[HOLD_MSHR], perf_hold[HOLD_CAP], perf_hold[HOLD_OTHER],
+             perf_ar_stall, perf_out_stall);
+    $display("[%0d] %s: fills in flight mean %.1f max %0d (display %.1f, best effort %.1f)",
+             cycle, what, real'(perf_mshr_sum) / real'(perf_cycles), perf_mshr_max,
+             real'(perf_mshr_rt) / real'(perf_cycles), real'(perf_mshr_be) / real'(perf_cycles));
+    $display("[%0d] %s: %0d fills, %.3f per clock, effective fill latency mean %.0f p99 %0d",
+             cycle, what, perf_fills, real'(perf_fills) / real'(perf_cycles), mean, p99);
+    $display("[%0d] %s: display queue heads waiting on lines %0d cycles", cycle, what,
+             perf_head_wait);
+    $display("[%0d] %s: %0d distinct lines filled, %.2f fills per line, read latency mean %.0f",
+             cycle, what, perf_line_fills.size(),
+             real'(perf_fills) / real'(perf_line_fills.size()),
+             real'(perf_read_lat) / real'(perf_reads));
+    return mean;
+  endfunction
+
+  // bind a layer without writing its texels, which read as zero
+  task automatic bind_blank(int eye, int layer, int c, longint unsigned base, int pitch, int w,
+                            int h, int surface);
+    bind_t  b = '0;
+    plane_t p;
+    b.enable = 1'b1;
+    b.fmt = FMT_RGB10A2;
+    b.base = ADDR_W'(base);
+    b.pitch = PITCH_W'(pitch);
+    b.width = LSIZE_W'(w);
+    b.height = LSIZE_W'(h);
+    b.surface = 8'(surface);
+    bind_cfg[eye][0][layer] = b;
+    bind_cfg[eye][1][layer] = b;
+    p.base = base;
+    p.pitch = pitch;
+    p.width = w;
+    p.height = h;
+    p.bytes = 4;
+    p.ctx = c;
+    planes.push_back(p);
+  endtask
+
+  // Display rows that the quad layer crosses: both eyes, an RGB10A2 eye
+  // buffer at 1.14 texels per pixel each way and a quad over the middle half
+  // of the row, both turned 10 degrees, on in-order IDs at 150 to 400 cycles.
+  localparam int RATE_WIDTH = 2160;
+  localparam int RATE_ROW_PAIRS = 10;
+  localparam real PANEL_PIX_PER_CLK = 2.59;
+
+  int run_index = 0;
+  int rate_base = 0;
+
+  task automatic rate_run(int share, bit by_age, string what, output real slot_rate,
+                          output real fill_lat, output real fills_per_clk);
+    int     groups = RATE_WIDTH / GROUP_WIDTH;
+    longint start;
+    int     first_out;
+    int     slots = 0;
+    id_share = share;
+    id_by_age = by_age;
+    lat_min = 150;
+    lat_max = 400;
+    in_rate = 100;
+    out_rate = 100;
+    req_rate = 100;
+    rsp_rate = 100;
+    for (int rp = 0; rp < RATE_ROW_PAIRS; rp++) begin
+      for (int eye = 0; eye < NUM_EYES; eye++) begin
+        for (int g = 0; g < groups; g++) begin
+          int     x = GROUP_WIDTH * g;
+          int     y = 600 + 2 * rp + 64 * run_index;
+          longint px = 2 * x + 1;
+          longint py = 2 * y + 1;
+          bit     quad = (x >= RATE_WIDTH / 4) && (x < 3 * RATE_WIDTH / 4);
+          // base: 1.14 texels per pixel, turned 10 degrees about the panel centre
+          longint bu = 200 * 256 + (px * 287 - (py - 2160) * 51) / 2;
+          longint bv = 500 * 256 + ((px - 2160) * 51 + py * 287) / 2;
+          longint qu = 80 * 256 + ((px - RATE_WIDTH / 2) * 252 - (py - 1300) * 44) / 2;
+          longint qv = 300 * 256 + ((px - RATE_WIDTH / 2) * 44 + (py - 1300) * 252) / 2;
+          stim.push_back(make_group(eye, 1'b0, 1, 0, 0, x, y, 1'b1, !quad, bu, bv, 287, 51, -51,
+                                    287, '1));
+          if (quad) begin
+            stim.push_back(make_group(eye, 1'b0, 2, 1, 0, x, y, 1'b0, 1'b1, qu, qv, 252, 44, -44,
+                                      252, '1));
+            stim[$].slot.bind_bank = stim[$-1].slot.bind_bank;
+          end
+          slots += quad ? 2 : 1;
+        end
+      end
+    end
+    run_index++;
+    while (slots_out == 0 || out_stream[0] + out_stream[1] < rate_base + slots / 20) @(posedge clk);
+    perf_clear();
+    perf_on = 1'b1;
+    start = cycle;
+    first_out = out_stream[0] + out_stream[1];
+    while (out_stream[0] + out_stream[1] < rate_base + slots - slots / 20) @(posedge clk);
+    perf_on = 1'b0;
+    slot_rate = real'(out_stream[0] + out_stream[1] - first_out) / real'(cycle - start);
+    fills_per_clk = real'(perf_fills) / real'(perf_cycles);
+    $display("[%0d] %s: %.3f display slots per clock", cycle, what, slot_rate);
+    fill_lat = perf_report(what);
+    refetch_report(what);
+    drain(what);
+    rate_base = out_stream[0] + out_stream[1];
+  endtask
+
+  task automatic test_rate();
+    real rate_count;
+    real rate_age;
+    real lat;
+    real fills;
+    real need_slots;
+    open_ctx(1, 1'b0, 8'hff, 128);
+    open_ctx(2, 1'b0, 8'hff, 128);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bind_blank(e, 0, 1, 40'hF0_0000_0000 + 40'h1000_0000 * e, 9920, 2464, 2464, 8'h80 + e);
+      bind_blank(e, 1, 2, 40'hF8_0000_0000 + 40'h1000_0000 * e, 4416, 1104, 1104, 8'h90 + e);
+    end
+
+    // Half the groups of a row carry the quad, so a group costs 1.5 slots.
+    need_slots = PANEL_PIX_PER_CLK / real'(GROUP_PIX) * 1.5;
+    $display("[%0d] rate: the display needs %.3f slots per clock in these rows", cycle,
+             need_slots);
+
+    rate_run(4, 1'b0, "two contexts, least loaded ID", rate_count, lat, fills);
+    $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
+             fills, lat, fills * lat);
+    rate_run(4, 1'b1, "two contexts, ID idle longest", rate_age, lat, fills);
+    $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
+             fills, lat, fills * lat);
+    if (rate_count < need_slots) begin
+      fail($sformatf("display rate %.3f slots per clock, below the %.3f the rows need",
+                     rate_count, need_slots));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tcache_basic";
     debug = $test$plusargs("debug");
@@ -2343,6 +3084,8 @@ module tb_tcache;
     toggle_rd_ok = 0;
     reset_cycles = 0;
     foreach (hold_rsp[c]) hold_rsp[c] = 1'b0;
+    id_share = 0;
+    id_by_age = 1'b0;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
@@ -2383,6 +3126,10 @@ module tb_tcache;
       "tcache_mshr_reserve": test_mshr_reserve();
       "tcache_pins": test_pins();
       "tcache_bequad": test_bequad();
+      "tcache_group": test_group();
+      "tcache_group8": test_group8();
+      "tcache_begroup": test_begroup();
+      "tcache_rate": test_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

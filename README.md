@@ -53,7 +53,7 @@ The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then OpenSTA at 450 MHz at the slow corner on the unit netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
@@ -82,7 +82,7 @@ cache has a testbench of its own.
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
 | RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`, `top_yuv420*`) |
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
-| Display outputs, both layouts, underrun fill, protected blanking | built, tested (`out_display`, `top_*`) |
+| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
 | Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
@@ -101,15 +101,15 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 209 (eye 0), 281 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 49,622 and 49,066 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
-| Read bandwidth at the target 1 load | none stated | 5.88 GB/s | `top_target1_short` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 329 (eye 0, known issue), 257 (eye 1) | `top_latency_pose` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 50,050 and 53,730 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
+| Read bandwidth at the target 1 load | none stated | 5.84 GB/s | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1453, 0.2886, 0.5661, with 8,743 underrun beats (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1443, 0.2866, 0.5692, with 8,743 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1424, 0.2849, 0.5727, no underrun | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1441, 0.2861, 0.5698, no underrun | `top_be_shares_slow_writes` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
@@ -117,38 +117,60 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
-| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues) | `make synth` |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues), -401.9 ps without `slr_tcache` | `make synth` |
 | Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
 | Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
 
 ### Synthesis
 
 `make synth` runs the flow's synthesis step once for each unit and once
-for the glue of `slr_top` with every unit left as a black box, then links
-the netlists and times them as one design. You can synthesize a single
-module, for example one lane, with `SYNTH_WORK=build/lane bash
-syn/run_synth.sh --unit slr_xform_lane`. The figures below come from such
-runs, each netlist timed alone with `syn/asap7/constraint.sdc`, so a unit
-port carries the same external budget as a chip port.
+for the glue of `slr_top` with every unit left as a black box. Each unit
+netlist is then buffered and sized in OpenROAD (`syn/repair.tcl`) before
+it is timed. The buffers of synthesis are removed (`remove_buffers`),
+every port gets a buffer (`buffer_ports`), and the resizer's
+`repair_design -pre_placement` repairs slew, capacitance and fan-out.
+Nothing is placed at that point, so wires count as zero length. The glue
+is not buffered, because its units are black boxes there. The buffered
+netlists are linked under `slr_top` and timed as one design in OpenSTA.
+The timing is not taken from the flow's floorplan step.
 
-| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `slr_top` glue | 1 | 0.1 | 0 | 0 | 159 | not timed alone |
-| `slr_pdiv` | 474,048 | 64,857.5 | 60,688 | 0 | 4,835 | +711.4 |
-| `slr_filt` | 336,355 | 45,027.9 | 32,103 | 0 | 4,453 | +110.4 |
-| `slr_mesh` | 143,938 | 49,669.0 | 4,533 | 120 | 767 | -19.5 |
-| `slr_csr` | 142,990 | 19,285.2 | 24,024 | 0 | 423 | +543.7 |
-| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 776 | -3543.2 |
-| `slr_out` | 62,448 | 51,828.5 | 5,854 | 162 | 322 | -1782.7 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 86 | +350.0 |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 136 | +1016.9 |
-| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 |
-| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 |
+You can synthesize and buffer a single module, for example one lane, with
+`SYNTH_WORK=build/lane bash syn/run_synth.sh --unit slr_xform_lane`. The
+run prints the worst slack of the module alone after buffering, and
+`build/lane/slr_xform_lane.repair.log` holds the slack before and after
+buffering and the ten worst endpoints. To buffer a netlist that is already
+synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
+The figures below come from such runs, each netlist timed alone with
+`syn/asap7/constraint.sdc`, so a unit port carries the same external
+budget as a chip port.
 
-The synthesis times were taken on a machine with a load average near 30
-on 8 cores, so they are several times what an idle machine takes.
+| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone, raw netlist (ps) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_top` glue | 14 | 0.1 | 0 | 0 | 70 | not timed alone | not buffered |
+| `slr_pdiv` | 485,191 | 66,132.9 | 60,688 | 0 | 4,035 | +655.3 | +475.4 |
+| `slr_xform` | 400,532 | 51,367.9 | 19,478 | 0 | 3,657 | +1167.6 | +1066.0 |
+| `slr_filt` | 340,633 | 45,399.9 | 32,425 | 0 | 4,674 | +146.0 | -18.4 |
+| `slr_csr` | 154,084 | 21,010.9 | 26,716 | 0 | 951 | +539.5 | +486.6 |
+| `slr_mesh` | 144,374 | 49,746.4 | 4,677 | 120 | 1,643 | +26.8 | -176.2 |
+| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 788 | -3543.2 | +635.8 |
+| `slr_axi_rd` | 83,130 | 17,504.4 | 13,045 | 24 | 603 | -415.1 | -200.8 |
+| `slr_out` | 63,658 | 52,502.0 | 5,948 | 164 | 523 | -1769.9 | +121.1 |
+| `slr_sched` | 27,209 | 3,280.5 | 2,294 | 0 | 411 | -334.7 | -467.0 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 119 | +350.0 | +190.1 |
+| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 89 | +1016.9 | +893.4 |
+| `slr_tcache` | synthesis not finished | | | | | | |
+| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
+| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
 
-Three units miss 450 MHz alone, and none is changed here:
+The synthesis times were taken on a machine with a load average of 10 to
+30 on 8 cores, so they are several times what an idle machine takes.
+Only `slr_out` and `slr_mesh` were buffered after `remove_buffers` was
+added to `syn/repair.tcl`. The other buffered figures can be pessimistic
+where synthesis left a buffer chain.
+Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
+`slr_out` (54,854 um^2).
+
+An earlier run of the raw netlists found these failing paths:
 
 | Unit | Start | End | Cells | Largest stage |
 | --- | --- | --- | --- | --- |
@@ -156,13 +178,36 @@ Three units miss 450 MHz alone, and none is changed here:
 | `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
 | `slr_mesh` | `i_bind[3789]` | `u_fetch.addr_r[39]` | 39 | 74.5 ps |
 
-In `slr_sharp` and `slr_out` the delay is mostly one unbuffered net,
-because the netlist has not yet been through the flow's buffering and
-sizing. With the delay of those nets taken out, both paths end inside the
-period, so they must be measured again after buffering (the flow's
-`repair_design`). The `slr_mesh` path is logic depth, a 39-cell vertex
-address computation from the binding input that misses by 19.5 ps on one
-bit.
+After buffering, the `slr_sharp` and `slr_out` paths end inside the
+period with no change to the RTL. The worst path into `flush_x_r` has
++669.2 ps (+670.3 ps from `i_in[188]`), and the worst path into
+`g_disp[0].u_disp.rd_r` has +316.3 ps (+329.2 ps from `i_glb[496]`).
+These figures are from the netlists before the change below. The worst path of `slr_sharp` is then inside the array,
+from the kernel register `cfg_r` to a partial sum (+635.8 ps).
+
+The first buffered `slr_out` missed by 171.7 ps on another path, from
+`i_rows` to `o_rows_ready`. The room check of the line FIFO added the
+incoming row number to the write base and subtracted the send line, and
+its result is the ready of the same handshake. The distance from the send
+line to the write base now has a register of its own (`row_offset_r`), so
+the check adds only the row number, and the ports behave exactly as
+before. That path then has +121.1 ps, which is also the worst slack of
+`slr_out` alone.
+
+A two-entry skid on the rows, which makes `o_rows_ready` come from a
+flop, was tried first and taken out again. It delayed the first pixel of
+the first slice of a new frame by 25 cycles, to 306 cycles on eye 1 of
+`top_latency_pose` against the target of 300.
+
+The `slr_mesh` path was logic depth, a 39-cell vertex address
+computation from the binding input that missed by 19.5 ps on one bit
+before buffering. After buffering, the worst path of `slr_mesh` runs from
+the vertex buffer RAM to the blend registers of the interpolator
+(-176.2 ps). `slr_sched`, `slr_axi_rd` and `slr_filt` also miss alone
+after buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps),
+from `i_ctx_cfg` to the token buckets (-200.8 ps) and from the YUV
+coefficients in `i_glb` to the conversion products (-18.4 ps). These four
+units are not changed here.
 
 ## Known issues
 
@@ -175,8 +220,11 @@ listed in `dv/known_failures.list`.
   MSHRs across the banks and giving each real-time context a share of the
   lendable read IDs lowered the underrun beats of `top_target1_short` from
   72,574 to 51,459 of 138,240 on eye 0, and the merged isolation fixes to
-  49,622 (49,066 on eye 1). The `make target1` figures were
-  measured before that change and have not been measured since.
+  49,622 (49,066 on eye 1). The frame-start hold leaves 50,050 and 53,730.
+  Frame 1 fills only in slices 3 to 6, through the quad rows, as the cold
+  frame 0 does, so the start-up does not reach the measured frame. The
+  `make target1` figures were measured before these changes and have not
+  been measured since.
 - A context limited to 2000 bytes/us that owns a full-panel layer reads
   1431 bytes/us, held by its outstanding cap of 32 reads, and its eye
   underruns in 68,838 and 68,814 beats of two frames (`top_lead_floor`). The test
@@ -184,16 +232,33 @@ listed in `dv/known_failures.list`.
   that context's passes waiting at its MSHR cap (64,266 of 219,904
   cycles), and the eye is below the lead floor in only 102,610 of them,
   so the lead-floor fill rarely starts and its pixels come too late.
-- The displays underrun while best-effort writeback runs in the target 4
-  runs (`top_be_shares`, `top_be_decerr`, `top_be_thrash`) and in the
-  `top_weak_*` runs. Giving the filter separate display and writeback
-  output buffers and keeping staging entries from issue left the figures
-  of `top_weak_bresp_hold` and `top_weak_wq_share` without the slow
-  context unchanged, so the cause is not on the write side and is not yet
-  found. `top_wb_errors` passes on the merged design.
-  `top_be_shares_slow_writes`, with every write response 400 cycles late,
-  underruns by exactly the 8,743 beats of `top_be_shares`. Their figures
-  are in `dv/known_failures.list`.
+- The underruns of the target 4 runs without an offender came from the
+  start-up, not from best-effort work. An output used to start a frame on
+  its first beat, before any line was complete, so frame 1 of the light
+  target 4 load began its scan with the engine's rows still on their way
+  and filled about half its beats. The output now holds a frame's first
+  beat until the frame's first lines are in the line FIFO, and
+  `top_be_shares`, `top_be_shares_slow_writes` and the runs of
+  `top_be_decerr` and `top_be_thrash` without their offender have no
+  underrun in the window. The cold first frame before the window still
+  fills about 6,000 of its 8,192 beats per output, because its first
+  slices take up to 5,800 cycles against the sink's 4,590. With no
+  writeback contexts open, context 0's next read waits at its outstanding
+  cap of 32 reads in 34,587 of the frame's 39,534 cycles, and its 4,121
+  reads of the frame come at about 3.3 bytes per clock. Opened with caps of
+  64 (reads and MSHRs), the same display phase has no underrun in any
+  frame, the cold one included. These figures come from the display phase
+  of `top_be_shares` run without its writeback contexts.
+- `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share`
+  still underrun while their writeback contexts run, with the figures in
+  `dv/known_failures.list`, and `top_offpanel_edges` now passes. The other
+  `top_weak_*` runs have not been run with the hold. In `top_wb_errors` eye 1 fills
+  31 beats of frame 2 while the writeback jobs run. The design before the
+  hold filled 21 beats of that frame too, but its jobs ended later, so the
+  test compared frame 3, which has no fill. In `top_latency_pose` the
+  first slice of frame 1 on eye 0 now takes 329 cycles to its first pixel
+  (209 before the hold, target 300), because 12 reads for the last row
+  pairs of frame 0 are still outstanding at its first slot.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops, and a
   context with responses 12,000 cycles late writes twice as much as at a
@@ -202,10 +267,14 @@ listed in `dv/known_failures.list`.
   (`top_weak_wq_share`) against the 5% bound of those tests. At the load
   of `top_weak_wb_latency` the weight-4 context owes at most 36 write
   responses, so that test no longer reaches the cap it was written for.
-- With mesh-mode base layers at the target 1 load, frame 1 reaches the
-  line FIFO after its scan begins, so nearly every beat is underrun fill
-  and the writeback contexts write nothing (`top_target1_mesh_short`,
-  `make target1_mesh`).
+- With mesh-mode base layers at the target 1 load, the slices take longer
+  than the sink's (a mean of 28,325 cycles on eye 0 against 26,672), with
+  the walker waiting on a full issue queue, so from slice 3 of frame 1 on
+  every beat is underrun fill and the writeback contexts write nothing
+  (`top_target1_mesh_short`, `make target1_mesh`). Frame 1's first pixel
+  reaches the line FIFO inside the vertical blank. The frame-start hold
+  lengthens frame 1 of `top_target1_mesh_short` by 8,129 cycles, because
+  the sink waits for its first beat.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
   delays display slots and both eyes underrun while its job runs
@@ -247,16 +316,22 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
-- `make synth` has not completed on the full design. Each unit now has
-  its own run of the flow's synthesis step, and the unit netlists are
-  linked under `slr_top` for one OpenSTA run. The last run shared the
-  machine with other builds (load average about 30 on 8 cores). After 95
-  minutes it had finished the units in the synthesis table, and
-  `slr_xform`, `slr_tcache` and `slr_axi_rd` were still in synthesis, with
-  `slr_sched` not started. Whole-design WNS, TNS, area
-  and macro count are therefore unmeasured. An earlier unit run of the
-  same flow met 450 MHz for `slr_axi_rd` (+46.7 ps worst slack, before its
-  ID lists were deepened to 64 reads and the lendable-ID share was added).
+- `make synth` has not completed on the full design. In the last run
+  every unit but two finished synthesis in 81 minutes with a load average
+  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check,
+  which `syn/asap7/config.mk` now sets above the filter's output buffers,
+  and `slr_tcache` was ended by a signal after 25 minutes in synthesis
+  (6.5 GB at that point). A separate `slr_filt` run took 4,674 s. The
+  other units were then buffered and timed as one design with
+  `slr_tcache` left as a black box. That run gave a WNS of -401.9 ps and
+  a TNS of -738,783 ps, with all 20 worst paths in the interpolator of
+  `slr_mesh`. Those paths ran through a synthesis buffer chain in which
+  each link had been given its own buffer tree, so `syn/repair.tcl` now
+  removes the buffers of synthesis first, and `slr_mesh` alone then has
+  -176.2 ps on a real path from the vertex RAM to the blend. OpenSTA was
+  stopped by the memory limit of the machine (5.9 GB) before it had
+  listed every unit crossing and the unregistered outputs. Whole-design
+  WNS, TNS and area are therefore still open.
   No layout (`make pnr`) or gate-level simulation has been run.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
@@ -268,10 +343,13 @@ listed in `dv/known_failures.list`.
   | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
   | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
-  | `slr_sharp` | `o_in_ready` | flush, credit and frame-start state |
+  | `slr_sharp` | `o_in_ready`, `o_out_valid`, `o_out` | flush, credit and frame-start state, and the read mux of the output queue |
+  | `slr_out` | `o_rows_ready` | the line FIFO room check on the incoming row number |
+  | `slr_out` | `o_job_done`, `o_ctx_busy`, `o_err_valid`, `o_err`, `o_idle`, AXI4 write and display outputs | writeback state and the display beat mux |
 
-  `make synth` lists every such output bit from the linked netlist, and
-  the worst path out of each unit, once it completes.
+  `make synth` lists every such output bit from the linked netlist, with
+  the worst path out of each unit and into it. The `slr_sharp` and
+  `slr_out` rows come from their buffered netlists linked alone.
 - The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
   has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
