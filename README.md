@@ -74,13 +74,13 @@ cache has a testbench of its own.
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
 | A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, tested (`csr_commit`, `top_warp_mode_commit`) |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
-| Slice scheduler by lead, quad walker with coverage masks, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_iso_underrun_recover`) |
+| Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_group_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer, bilinear mesh interpolation of twelve positions per clock, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
-| Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement, per-eye queues, a best-effort queue and retry buffer per context, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
+| Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement that evicts predicted display lines newest first, per-eye queues, a best-effort queue and retry buffer per context, best-effort groups started only with every line valid and staged when a set needs more ways than the mask, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
-| RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag | built, tested (`filt_unit`, `top_yuv420*`) |
+| RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag, groups composited from homography group slots, mesh quad slots and YUV layers and handed on one quad per clock | built, tested (`filt_unit`, `top_yuv420*`, `top_group_mix`) |
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
@@ -100,19 +100,21 @@ target is named:
 | Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 99.95% and 99.98% on blue, max 1.07 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
-| First pixel of a warm slice, static pose | 300 cycles | 276 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 329 (eye 0, known issue), 257 (eye 1) | `top_latency_pose` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, target 1 load | 0 | 50,050 and 53,730 of 138,240, smallest lead -2.2 lines | `top_target1_short` |
-| Read bandwidth at the target 1 load | none stated | 5.84 GB/s | `top_target1_short` |
-| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, target 1 load | 0 | 505,806 and 506,597 of 1,105,920, smallest lead -4.1 lines, 4.97 GB/s, 4.01 bytes per pixel (4.27 with writeback) | `make target1` |
-| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.00 and 2.43 | `top_bytes_0deg`, `top_bytes_10deg` |
-| Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 2.99 and 3.21 | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1432, 0.2859, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1424, 0.2849, 0.5727, no underrun | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1441, 0.2861, 0.5698, no underrun | `top_be_shares_slow_writes` |
+| First pixel of a warm slice, static pose | 300 cycles | 97 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 91 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 97,287 and 96,628 of 138,240, 8,730 display slots per sink slice in the quad rows (budget 8,640) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 1,163 and 5,962 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 9.17 GB/s, 8.22 bytes per output pixel | `top_target1_short` |
+| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
+| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.55 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
+| Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.38 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2861, 0.5709 | `sched_drr` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.2879, 0.3259, 0.3862 with 64,622 underrun beats (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3211, 0.3799 and the rest, with 65,781 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.338 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 64 slices per eye, target 1 load with mesh-mode base layers | 0 | 1,105,915 and 1,105,870 of 1,105,920, 6.97 GB/s, 6.08 bytes per pixel | `make target1_mesh` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,604 and 128,056 of 138,240 | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
@@ -161,6 +163,12 @@ budget as a chip port.
 | `slr_tcache` | synthesis not finished | | | | | | |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
+
+The table was measured on the quad-slot RTL. The group-slot versions of
+`slr_sched`, `slr_tcache` and `slr_filt` have not been synthesized. The
+group-slot `slr_mesh`, with its binding inputs registered, was
+synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
+macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
 
 The synthesis times were taken on a machine with a load average of 10 to
 30 on 8 cores, so they are several times what an idle machine takes.
@@ -214,105 +222,83 @@ units are not changed here.
 Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
-- Display throughput misses target 1. At the reference load, slices through
-  the quad rows take longer than the 26,672 cycles of a sink slice, so both
-  eyes underrun (`top_target1_short`, `make target1`). Sharing the 128
-  MSHRs across the banks and giving each real-time context a share of the
-  lendable read IDs lowered the underrun beats of `top_target1_short` from
-  72,574 to 51,459 of 138,240 on eye 0, and the merged isolation fixes to
-  49,622 (49,066 on eye 1). The frame-start hold leaves 50,050 and 53,730.
-  Frame 1 fills only in slices 3 to 6, through the quad rows, as the cold
-  frame 0 does, so the start-up does not reach the measured frame. The
-  `make target1` figures were measured before these changes and have not
-  been measured since.
-- A context limited to 2000 bytes/us that owns a full-panel layer reads
-  1431 bytes/us, held by its outstanding cap of 32 reads, and its eye
-  underruns in 68,838 and 68,814 beats of two frames (`top_lead_floor`). The test
-  counts why the compare stage does not take a pass. The largest cause is
-  that context's passes waiting at its MSHR cap (64,266 of 219,904
-  cycles), and the eye is below the lead floor in only 102,610 of them,
-  so the lead-floor fill rarely starts and its pixels come too late.
-- The underruns of the target 4 runs without an offender came from the
-  start-up, not from best-effort work. An output used to start a frame on
-  its first beat, before any line was complete, so frame 1 of the light
-  target 4 load began its scan with the engine's rows still on their way
-  and filled about half its beats. The output now holds a frame's first
-  beat until the frame's first lines are in the line FIFO, and
-  `top_be_shares`, `top_be_shares_slow_writes` and the runs of
-  `top_be_decerr` and `top_be_thrash` without their offender have no
-  underrun in the window. The cold first frame before the window still
-  fills about 6,000 of its 8,192 beats per output, because its first
-  slices take up to 5,800 cycles against the sink's 4,590. With no
-  writeback contexts open, context 0's next read waits at its outstanding
-  cap of 32 reads in 34,587 of the frame's 39,534 cycles, and its 4,121
-  reads of the frame come at about 3.3 bytes per clock. Opened with caps of
-  64 (reads and MSHRs), the same display phase has no underrun in any
-  frame, the cold one included. These figures come from the display phase
-  of `top_be_shares` run without its writeback contexts.
-- `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share`
-  still underrun while their writeback contexts run, with the figures in
-  `dv/known_failures.list`, and `top_offpanel_edges` now passes. The other
-  `top_weak_*` runs have not been run with the hold. In `top_wb_errors` eye 1 fills
-  31 beats of frame 2 while the writeback jobs run. The design before the
-  hold filled 21 beats of that frame too, but its jobs ended later, so the
-  test compared frame 3, which has no fill. In `top_latency_pose` the
-  first slice of frame 1 on eye 0 now takes 329 cycles to its first pixel
-  (209 before the hold, target 300), because 12 reads for the last row
-  pairs of frame 0 are still outstanding at its first slot.
+- Display throughput misses target 1. Homography-only layers are now
+  sampled one group of 6 x 2 pixels per slot, so the quad rows of the
+  reference load cost 8,730 display slots per 16-line sink slice of both
+  eyes (the plan's budget is 8,640). The slot path is no longer the limit.
+  At the reference load (6.94 GB/s before overfetch) `top_target1_short`
+  fills 97,287 and 96,628 of 138,240 beats of frame 1 (131,301 and 128,169
+  with quad slots). Its counters show the 128 MSHRs as the limit: 125.4
+  fills in flight on average in the quad rows, an effective fill latency
+  of 398 cycles mean and 685 at the 99th percentile, and 0.299 display
+  slots per clock at the cache input. A line fill is two single-beat reads
+  that return in order on their IDs, so a fill waits for the later of two
+  reads. `tcache_rate` needs about 122 fills in flight at 0.324 slots per
+  clock, and about 97 if every line were filled once (1.26 fills per
+  distinct line after the replacement change). At the lighter load of
+  `top_target1_short_light` (3.31 GB/s) the fill is 1,163 and 5,962 beats
+  (49,622 and 49,066 with quad slots). `make target1` and
+  `make target1_mesh` have not been run on the group design.
+- The group design underruns every frame of the light start-up load
+  (`top_start_underrun`, 6,134 to 6,796 of 8,192 beats per frame), where
+  the quad design with the same frame-start hold had no underrun after the
+  cold frame. Context 0 waits at its outstanding cap of 32 reads in about
+  89% of cycles, and each frame reads about 4,100 single beats for about
+  2,320 distinct 32-byte units, so about 43% of the reads fetch data
+  already read in that frame. Read bytes per output pixel of a full-width
+  layer rose with the group design too (2.55 against 2.00 at 0 degrees in
+  `top_bytes_0deg`). The cause of those re-reads in the cache is not yet
+  found. The same shortage makes `top_be_shares`,
+  `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
+  `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
+  missed with shares of 0.2879, 0.3259 and 0.3862 at weights 1:2:4. The
+  black pixels on line 127 of `top_be_shares` are context 0's default fill
+  colour, which the lead-floor rule sends while the eye is below two lines.
+- An output holds a frame's first beat until the frame's first lines are in
+  the line FIFO, and a frame's first row pair waits until every earlier
+  group of its eye has retired. With these, `top_latency_pose` and
+  `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
+  cycles. Neither latency test has a writeback tile in progress at a
+  slice start.
+- A context limited to 2000 bytes/us that owns a full-panel layer does
+  not release its eye through the lead-floor fill, and the eye underruns
+  60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
+  the context's fill colour never appears (`top_lead_floor_limited`).
 - At the write cap of 64 bursts a context whose write responses are held
-  takes 64 bursts and 128 staging entries of quads before it stops, and a
-  context with responses 12,000 cycles late writes twice as much as at a
-  cap of 32. The other contexts' write bursts therefore move by -7.52%
-  (`top_weak_bresp_hold`, `top_wb_hold_release`) and -13.82%
-  (`top_weak_wq_share`) against the 5% bound of those tests. At the load
-  of `top_weak_wb_latency` the weight-4 context owes at most 36 write
-  responses, so that test no longer reaches the cap it was written for.
-- With mesh-mode base layers at the target 1 load, the slices take longer
-  than the sink's (a mean of 28,325 cycles on eye 0 against 26,672), with
-  the walker waiting on a full issue queue, so from slice 3 of frame 1 on
-  every beat is underrun fill and the writeback contexts write nothing
-  (`top_target1_mesh_short`, `make target1_mesh`). Frame 1's first pixel
-  reaches the line FIFO inside the vertical blank. The frame-start hold
-  lengthens frame 1 of `top_target1_mesh_short` by 8,129 cycles, because
-  the sink waits for its first beat.
+  takes 64 bursts and 128 staging entries of quads before it stops. The
+  other contexts' write bursts move by -5.32% and -7.52%
+  (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
+  and the displays underrun in these runs and in `top_weak_wq_share`,
+  `top_weak_be_lock` and `top_wb_errors`. At the load of
+  `top_weak_wb_latency` the weight-4 context owes at most 48 write
+  responses, so that test does not reach the cap it was written for.
+- With mesh-mode base layers at the target 1 load, 128,604 and 128,056 of
+  138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
+  the MSHRs as with homography-only layers.
 - A writeback tile of a mesh-mode layer holds the slot path, display slots
   included, while its vertices are read, so a slow best-effort context
-  delays display slots and both eyes underrun while its job runs
-  (`top_mesh_be_slow`). Each vertex row is read twice, once by each slice
-  that uses it. A design that kept each row for the next slice and set
-  writeback quads aside in the mesh stage was withdrawn.
+  delays display slots and the eyes underrun while its job runs
+  (`top_mesh_be_slow`). Each vertex row is now read once per frame and
+  layer: the unit testbench counts 0.139 vertex bytes per pixel of a mesh
+  layer on a 2160 x 256 panel where reading each row twice took 0.256.
+  `top_mesh_bytes_0deg` and `top_mesh_bytes_10deg` have not been compared
+  with the earlier figures.
 - Open faults of the third review in `doc/design_review.rst`: an ID share
-  of one still caps a context below the base layer's bandwidth (the wait
-  now raises `o_ctx_limited`, so the lead floor can release the eye), and
-  a held writeback job keeps its capture and can freeze a binding commit
-  after 32 key steps.
+  of one still caps a context below the base layer's bandwidth
+  (`top_iso_id_share`), and a held writeback job keeps its capture and can
+  freeze a binding commit after 32 key steps (`top_iso_held_capture`).
 - A nearly full retry buffer holds the lookup. It has no test.
-- Homography-only layers are still sampled one quad per slot. The plan's
-  groups of three quads per slot, the pacing of real-time issue in output
-  quads, and the counters of why the lookup does not take a slot in the
-  target 1 runs are not built, and the target 1 runs still sample the
-  lighter load of about 3.3 GB/s before overfetch.
-- The texel cache and the round robin do not keep the other contexts'
-  writeback rate with an offender beside them. With a DECERR or thrashing
-  context running, the compare stage stalls on display passes in about 75%
-  of cycles, so the scheduler's issue queue is full and writeback quads
-  cannot enter (`top_be_decerr`, `top_be_thrash`). A context that keeps
-  its turn while it waits for its own retires also idles the walker.
 - Limited real-time contexts still starve an unlimited one at the top
-  level (`top_iso_mshr_reserve`, which stops when a limited pass waits at
-  the MSHR reserve at a frame start), a context limited to 200 bytes/us
-  never shows its fill colour while its eye underruns
-  (`top_lead_floor_limited`), an ID share of one underruns beside four idle
-  real-time contexts (`top_iso_id_share`), and a warm frame after passes
-  of up to 12 misses still reads 44 bursts (`top_iso_many_misses`).
+  level (`top_iso_mshr_reserve`), and a warm frame after passes of up to
+  12 misses still issues reads (`top_iso_many_misses`).
 - The fourth review in `doc/design_review.rst` found open faults in the
-  newest rules: a best-effort quad that deadlocks on its own pins with a
-  two-way mask, any context's binding commit holding the eye's pose
-  commits until the frame commit, a started best-effort quad that holds
-  the output while its reads wait on a slow bucket, best-effort misses
-  taking the MSHR reserve, a limited pass of one eye blocking the other
-  eye, and a writeback quad issued before an owner change that gets no
-  mesh rows.
+  newest rules: any context's binding commit holding the eye's pose
+  commits until the frame commit, best-effort misses taking the MSHR
+  reserve, a limited pass of one eye blocking the other eye, and a
+  writeback quad issued before an owner change that gets no mesh rows.
+  A best-effort group whose set needs more ways than its mask is now
+  staged whole, but two best-effort contexts with overlapping way masks
+  can still block each other there.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
@@ -350,8 +336,9 @@ listed in `dv/known_failures.list`.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 29 rows, one short of 30, and no row
-  has been drawn to replace row 30. Of the 29 mutants, 25 are killed by tests, rows 7,
+- The table `dv/mutants.tsv` holds 31 rows. Rows 34 and 35 were drawn
+  from the scheduler after its rewrite, with seed 2612, to make up for
+  row 30. Of the 31 mutants, 27 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
   copies with two reads per ID list and per context queue), and row 5 is
   waived with the reason in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
@@ -361,11 +348,12 @@ listed in `dv/known_failures.list`.
   the mesh unit.
 - `make formal` proves the context reset drain bound and the MSHR fill
   ownership by k-induction, and the read master's routing (10 cycles) and
-  the display row pair grant (20 cycles from reset, a bound of 12 walker
+  the display row pair grant (20 cycles from reset, a bound of 8 walker
   steps) by bounded checks only.
 - `make coverage` is not part of CI, because no whole run of it has
   completed, so the figures for RTL lines, branches and cover points
   against the 90% target are unmeasured.
-- CI takes longer than half an hour. Most of it is the C++ compile of the
-  top-level testbench, now split into three builds (`dv/top/tb.f`,
-  `tb_iso.f`, `tb_edge.f`) that compile side by side.
+- CI takes longer than half an hour (36 minutes for lint, elab and test
+  on 8 cores). Most of it is the C++ compile of the top-level testbenches
+  (`dv/top/tb.f`, `tb_iso.f`, `tb_edge.f`, `tb_group.f`, `tb_perf.f`),
+  which compile two at a time.
