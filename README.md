@@ -299,6 +299,12 @@ listed in `dv/known_failures.list`.
   A best-effort group whose set needs more ways than its mask is now
   staged whole, but two best-effort contexts with overlapping way masks
   can still block each other there.
+- The newest rules have had no design review of their own: the pacing
+  of real-time issue in output quads and the wait of a frame's first row
+  pair, the frame-start hold of the display outputs, the replacement order
+  that keeps predicted display lines newest first, the staging of a
+  best-effort group, and the reuse of vertex rows with its limit of two
+  mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
