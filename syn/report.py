@@ -183,31 +183,40 @@ def main():
     for name, stat, _, seconds, repair in runs:
         stats[name] = parse_stat(stat, name, prefixes, names) + (seconds, parse_repair(repair))
     glue = runs[0][0]
-    count = dict(stats[glue][3])
-    count[glue] = 1
+    count = {glue: 1}
+    parent = {}
+    todo = [glue]
+    while todo:
+        name = todo.pop()
+        for kind, n in stats[name][3].items():
+            count[kind] = count.get(kind, 0) + count[name] * n
+            parent[kind] = name
+            todo.append(kind)
     for name in names:
         if name not in count:
             fail(f"{name} is not instantiated under {glue}")
 
     print("synth: cells and area per unit (area in um^2, macros included; buffered area and "
           "worst slack alone in ps after repair_design)")
-    print(f"  {'unit':<12} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8} "
+    print(f"  {'unit':<15} {'inst':>4} {'cells':>9} {'area':>11} {'macros':>6} {'synth s':>8} "
           f"{'buf area':>11} {'alone':>8}")
     total_cells = total_area = total_macros = total_buffered = 0
     for name, _, _, _, _ in sorted(runs, key=lambda r: -stats[r[0]][1] * count[r[0]]):
         cells, area, macros, _, seconds, (buffered, alone) = stats[name]
         n = count[name]
-        if name == glue:
-            cells -= sum(stats[glue][3].values())
+        # black-box instances are counted in their own rows
+        cells -= sum(stats[name][3].values())
         total_cells += n * cells
         total_area += n * area
         total_macros += n * macros
-        total_buffered += n * (buffered if buffered is not None else area)
+        # a lane's buffered area is already in its unit's flat netlist
+        if parent.get(name, glue) == glue:
+            total_buffered += n * (buffered if buffered is not None else area)
         buffered_text = f"{buffered:.1f}" if buffered is not None else "-"
         alone_text = f"{alone:.1f}" if alone is not None else "-"
-        print(f"  {name:<12} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8} "
+        print(f"  {name:<15} {n:>4} {cells:>9} {area:>11.1f} {macros:>6} {seconds:>8} "
               f"{buffered_text:>11} {alone_text:>8}")
-    print(f"  {'total':<12} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
+    print(f"  {'total':<15} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
           f"{'':>8} {total_buffered:>11.1f}")
 
     wns, tns, worst, rows, crossings, entries, unregistered = parse_sta(args.sta)

@@ -24,6 +24,11 @@ for list in $(sed -n 's|^-F \([a-z_]*\)/.*|\1|p' rtl/slr.f); do
   case $list in pkg | prim | top) ;; *) units+=("slr_$list") ;; esac
 done
 
+# A unit whose lanes are identical synthesizes one lane in a run of its
+# own and leaves the lanes as black boxes, because flat runs of the 12
+# lanes took over an hour each.
+declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane)
+
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
 repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
 stat() { echo "$work/reports/asap7/$1/base/synth_stat.txt"; }
@@ -43,10 +48,18 @@ repair_unit() {
     return
   fi
 
+  # read the lane netlist with its unit, so the unit is buffered flat
+  local input
+  input=$(netlist "$unit")
+  if [[ -n ${lanes[$unit]:-} ]]; then
+    input=$work/$unit.with_lanes.v
+    cat "$(netlist "${lanes[$unit]}")" "$(netlist "$unit")" > "$input"
+  fi
+
   echo "synth: $unit buffering"
   if ! SLR_LEFS="$(flow_var TECH_LEF) $(flow_var SC_LEF) $(flow_var ADDITIONAL_LEFS)" \
       SLR_LIBS="$(flow_var LIB_FILES)" SLR_DONT_USE="$(flow_var DONT_USE_CELLS)" \
-      SLR_UNIT="$unit" SLR_NETLIST="$(netlist "$unit")" SLR_REPAIRED="$(repaired "$unit")" \
+      SLR_UNIT="$unit" SLR_NETLIST="$input" SLR_REPAIRED="$(repaired "$unit")" \
       SLR_SDC="$root/syn/asap7/constraint.sdc" SLR_PATHS="$work/$unit.paths.rpt" \
       openroad -no_init -exit syn/repair.tcl > "$work/$unit.repair.log" 2>&1 \
       || ! grep -q '^repair: done' "$work/$unit.repair.log"; then
@@ -64,6 +77,7 @@ repair_unit() {
 synth_unit() {
   local unit=$1 blackboxes="" start
   [[ $unit == slr_top ]] && blackboxes="${units[*]}"
+  blackboxes+=${lanes[$unit]:-}
   start=$(date +%s)
   mkdir -p "$work"
 
@@ -87,7 +101,10 @@ synth_unit() {
   fi
   echo "synth: $unit done in $(($(date +%s) - start)) s"
 
-  repair_unit "$unit" || { touch "$work/$unit.failed"; return 1; }
+  # A unit with lanes is buffered after the runs, once its lane is done.
+  if [[ -z ${lanes[$unit]:-} ]]; then
+    repair_unit "$unit" || { touch "$work/$unit.failed"; return 1; }
+  fi
   echo "$(($(date +%s) - start))" > "$work/$unit.seconds"
 }
 
@@ -109,7 +126,7 @@ if [[ ${1:-} != --sta-only ]]; then
   mkdir -p "$work"
 
   # start the largest units first
-  order=(slr_pdiv slr_filt slr_xform slr_tcache)
+  order=(slr_tcache slr_filt slr_pdiv_lane slr_xform_lane)
   for unit in "${units[@]}" slr_top; do
     [[ " ${order[*]} " == *" $unit "* ]] || order+=("$unit")
   done
@@ -154,7 +171,7 @@ fi
 echo "synth: timing done in $(($(date +%s) - sta_start)) s"
 
 stats=()
-for unit in slr_top "${units[@]}"; do
+for unit in slr_top "${units[@]}" "${lanes[@]}"; do
   stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)=$work/$unit.repair.log")
 done
 python3 syn/report.py --units "${stats[@]}" --sta "$work/sta.log" --paths "$work/paths.rpt" \
