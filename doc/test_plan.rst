@@ -476,6 +476,10 @@ Top-level tests
        wide with YUV, mesh-mode and homography-only layers
    * - ``top_start_underrun``
      - underrun beats of every frame from a cold start (see below)
+   * - ``top_random_seed1`` to ``top_random_seed3``
+     - random panels, layouts, layers, formats, meshes, poses, rectangles,
+       sharpen, pose commits near slice starts and writeback jobs, every
+       display pixel against the model (see below)
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
@@ -919,6 +923,76 @@ sink waits for the first beat of a frame, so every frame in this test
 starts after the enable. The test fails on any fill beat in such a
 frame, and on any frame that differs from the model outside its fill
 beats.
+
+Random frames
+~~~~~~~~~~~~~
+
+``top_random`` draws its scenes from a seed given as ``+SEED``, runs them
+through the real registers and compares every display pixel of every
+frame with the bit-exact model at 0 LSB, with the three scoreboards
+running. ``dv/tests.list`` runs it at seeds 1, 2 and 3
+(``top_random_seed1`` to ``top_random_seed3``). The draws come from the
+testbench's own generator, so a seed replays the same run, and ``+EPISODES``
+sets the number of episodes (4 by default).
+
+Each episode starts with a block reset together with the memory model and
+draws the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Drawn from
+   * - Panel
+     - width 32 to 96 and height 32 to 80 in steps of 16, two panels or
+       side by side (30%), both eyes or one in the two-panel layout
+   * - Colours
+     - background of each eye, underrun colour, fill colour of each
+       context, border colour of each layer (any alpha)
+   * - Contexts
+     - one to three real-time contexts, each with two, four or eight
+       ways, an outstanding cap of 32 to 64 and secure or non-secure
+       protection, and a best-effort writeback context in half of the
+       episodes
+   * - Layers
+     - one to four per shown eye, each RGBA8, RGB10A2 or YUV 4:2:0 with a
+       BT.601 or BT.709 matrix and random siting, 16 texels up to 1.5 times the panel in
+       each direction, odd sizes included, noise texels, mesh mode on a
+       barrel mesh with lateral colour in 25% and disabled in 10%
+   * - Poses
+     - rotation within 10 degrees, 1/2 to 2 texels per pixel, a
+       perspective row in 30%, and a rectangle that is the panel, inside
+       it, past its right or bottom edge up to 4095, wholly off it, or
+       empty
+   * - Sharpen
+     - on or off per eye, with the default, strong, extreme or a random
+       kernel and a shift of 0 to 15
+
+Memory reads return after 150 to 400 cycles, reordered across IDs, and the
+sinks drain at the pixel rate of a 2250 x 2250 raster at 120 Hz. Frame 0 is
+compared with pose set A. During frame 1 a new pose set B is written for
+some layers of one or both eyes, and the pose commit is written a few lines
+before the sink reaches a slice start, where the scheduler issues that
+slice. Frames 1 and 2 must then show set A up to one slice start and set B
+from it on, sharpened across the seam, and every later frame shows set B.
+In half of the episodes a writeback job of a random eye, scale and format
+is then submitted, and its image and guard words are compared with the
+model while the display frames go on being checked. One more frame
+follows the job.
+
+The underrun beats of every frame are printed. A beat of two pixels in
+the underrun colour is fill and is not compared, and the rest of the
+frame is. The specification leaves the line after a skipped row pair
+undefined when sharpen is on, and the testbench cannot tell a skipped row
+pair from one that was sent late, so with sharpen on the line after a row
+pair sent wholly as fill is not compared either. The test does not fail
+on underrun beats, because it cannot tell whether a drawn load is one
+that the engine sustains. A failure prints the seed, episode, frame, eye,
+pixel, expected and seen values.
+
+Panel size, bindings and sharpen change only across a block reset. A
+binding commit or a sharpen write while the engine runs is taken at a
+frame start that the ports do not show, and the test does not draw them.
 
 Shared MSHRs, read IDs and writeback state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -555,6 +555,9 @@ module tb_top;
   `include "tests_corner.svh"
   `include "tests_weak.svh"
   `include "tests_group.svh"
+`ifdef SLR_TB_RANDOM
+  `include "tests_random.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // test selection
@@ -583,6 +586,8 @@ module tb_top;
     run_iso_test(test_name, found);
 `elsif SLR_TB_GROUP
     run_group_test(test_name, found);
+`elsif SLR_TB_RANDOM
+    run_random_test(test_name, found);
 `elsif SLR_TB_EDGE
     run_corner_test(test_name, found);
     if (!found) run_weak_test(test_name, found);
