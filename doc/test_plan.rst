@@ -933,7 +933,7 @@ frame with the bit-exact model at 0 LSB, with the three scoreboards
 running. ``dv/tests.list`` runs it at seeds 1, 2 and 3
 (``top_random_seed1`` to ``top_random_seed3``). The draws come from the
 testbench's own generator, so a seed replays the same run, and ``+EPISODES``
-sets the number of episodes (4 by default).
+sets the number of episodes (8 by default).
 
 Each episode starts with a block reset together with the memory model and
 draws the following:
@@ -968,13 +968,17 @@ draws the following:
      - on or off per eye, with the default, strong, extreme or a random
        kernel and a shift of 0 to 15
 
-Memory reads return after 150 to 400 cycles, reordered across IDs, and the
-sinks drain at the pixel rate of a 2250 x 2250 raster at 120 Hz. Frame 0 is
+Memory reads return after 150 to 400 cycles, reordered across IDs, with
+0% to 20% backpressure drawn for each AXI channel, and the sinks drain at the pixel rate of a 2250 x 2250 raster at 120 Hz. Frame 0 is
 compared with pose set A. During frame 1 a new pose set B is written for
 some layers of one or both eyes, and the pose commit is written a few lines
 before the sink reaches a slice start, where the scheduler issues that
 slice. Frames 1 and 2 must then show set A up to one slice start and set B
 from it on, sharpened across the seam, and every later frame shows set B.
+The testbench polls ``POSE_COMMIT`` until the bit of each committed eye
+falls. By then the slice that took the commit has started, so its first
+line may lie at most the six lines of the largest lead, plus two lines
+for the output latency, beyond the lines the sink has sent.
 In half of the episodes a writeback job of a random eye, scale and format
 is then submitted, and its image and guard words are compared with the
 model while the display frames go on being checked. One more frame

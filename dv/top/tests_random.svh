@@ -32,6 +32,8 @@
   // frame bookkeeping of the running episode
   int          random_next_frame[2];
   int          random_switch_frame[2];
+  bit [1:0]    random_commit_mask = 2'b00;
+  int          random_sent_at_clear[2];
   string       random_fill_list[2];
   int          random_frames_checked = 0;
   int          random_frames_failed = 0;
@@ -491,6 +493,17 @@
       end
     end
 
+    // The slice that takes the commit must have started by the time
+    // POSE_COMMIT falls, so it is at most the lead ahead of the sink then.
+    if (found >= 0 && random_commit_mask[eye]) begin
+      env.checks_done++;
+      if (RANDOM_SLICE_LINES * found > random_sent_at_clear[eye] + RANDOM_LEAD_LINES + 2) begin
+        env.check_fail($sformatf("seed %0d episode %0d eye %0d: POSE_COMMIT fell with %0d lines sent, but pose B starts at line %0d",
+                                 random_seed, random_episode, eye, random_sent_at_clear[eye],
+                                 RANDOM_SLICE_LINES * found));
+      end
+    end
+
     if (found >= 0) begin
       note($sformatf("seed %0d episode %0d eye %0d: pose B from slice %0d of frame %0d (splits%s of %0d match)",
                      random_seed, random_episode, eye, found % slices, frame + found / slices,
@@ -619,6 +632,35 @@
                              WB_GUARD));
   endtask
 
+  // Poll POSE_COMMIT until the bit of every committed eye falls, and note
+  // how many lines of the commit frame each sink had sent by then.
+  task automatic random_commit_wait(input bit [1:0] mask);
+    logic [31:0] data;
+    bit [1:0] pending = mask;
+    random_commit_mask = mask;
+    for (int poll = 0; poll < 6000 && pending != 2'b00; poll++) begin
+      reg_read(env.gaddr(G_POSE_COMMIT), data);
+      for (int e = 0; e < 2; e++) begin
+        if (pending[e] && !data[e]) begin
+          pending[e] = 1'b0;
+          random_sent_at_clear[e] = (frames_of(e) - random_switch_frame[e]) * random_height +
+              (e == 0 ? sink0.line : sink1.line);
+          note($sformatf("POSE_COMMIT.EYE%0d falls with %0d lines of frame %0d on sent", e,
+                         random_sent_at_clear[e], random_switch_frame[e]));
+        end
+      end
+      random_cycles(8);
+    end
+    env.checks_done++;
+    if (pending != 2'b00) begin
+      env.check_fail($sformatf("seed %0d episode %0d: POSE_COMMIT still reads %02b", random_seed,
+                               random_episode, pending));
+      for (int e = 0; e < 2; e++) begin
+        random_sent_at_clear[e] = 1 << 20;
+      end
+    end
+  endtask
+
   task automatic random_run_episode();
     int contexts;
     bit sbs;
@@ -637,7 +679,10 @@
     env.wr_ranges.delete();
     env.wb_images.delete();
     mem.set_latency(150, 400);
+    mem.set_backpressure(random_range(0, 20), random_range(0, 20), random_range(0, 20),
+                         random_range(0, 20), random_range(0, 20));
     random_have_b = 1'b0;
+    random_commit_mask = 2'b00;
     random_fill_list = '{"", ""};
 
     // panel, layout and colours
@@ -766,6 +811,7 @@
     note($sformatf("pose commit of eyes %02b at sink line %0d of frame %0d, aimed at line %0d before slice %0d",
                    commit_mask, lead_eye == 0 ? sink0.line : sink1.line, frames_of(lead_eye),
                    target_line, boundary));
+    random_commit_wait(commit_mask);
 
     // writeback of the new poses once they are shown, then one more frame
     random_until_frames(3);
@@ -785,7 +831,7 @@
   endtask
 
   task automatic test_random();
-    int episodes = 4;
+    int episodes = 8;
     if (!$value$plusargs("SEED=%d", random_seed)) begin
       random_seed = 1;
     end
