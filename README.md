@@ -100,6 +100,7 @@ target is named:
 | Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 99.95% and 99.98% on blue, max 1.07 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
+| Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
 | First pixel of a warm slice, static pose | 300 cycles | 97 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 91 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 97,287 and 96,628 of 138,240, 8,730 display slots per sink slice in the quad rows (budget 8,640) | `top_target1_short` |
