@@ -620,12 +620,48 @@ memory round trips for a slice and 36 for slice 0.
 
 For writeback work at scale 1/2^k, the tile at tile coordinates (tx, ty)
 uses vertex columns tx << k to min((tx << k) + 2^k, width / 16) and rows
-ty << k to min((ty << k) + 2^k, height / 16). When the first slot of a
-layer in mesh mode of a tile reaches the mesh stage, the engine reads
-those vertices of every layer of the eye that is in mesh mode, in the
-job's context, and holds the slot path, display slots included, until they
-have arrived. A tile that resumes after another context's tile, or after
-a frame commit point of its eye, reads them again.
+ty << k to min((ty << k) + 2^k, height / 16). These vertices of every
+layer of the eye that is in mesh mode are read in the job's context before
+the tile's first group is issued, and they are kept in one of two tile
+entries of the vertex buffer. Each entry holds the vertices of one tile of
+one job for all four layers. The scheduler fetches a tile's vertices even
+when no layer of its eye is in mesh mode, in which case no read is made
+and the entry is ready within a few cycles.
+
+The scheduler follows the context that holds the writeback turn. It
+fetches that context's current tile first, and then its next tile in walk
+order into the other entry, so the reads of one tile normally overlap the
+issue of the tile before it. An entry is given to a new tile only when no
+group of its old tile is left between the walker and the mesh stage, and
+never while its reads are outstanding. A tile that still has its vertices
+in an entry is not read again, whether it resumes after a row pair, after
+another context's tile, or after a frame commit point, because the job's
+bindings are captured for the whole job.
+
+A writeback group is generated only while the vertices of its tile are in
+an entry. A context whose tile waits for its vertices is treated as one
+out of credits: it keeps the writeback turn and the walker issues no
+writeback group, but due row pairs are served at every step. The slot path
+therefore never waits for a vertex read of a writeback tile, and a display
+slot never waits behind one.
+
+A writeback tile's reads take at most one of its context's two mesh reads,
+so a display slice whose layers that context owns always finds the other
+one. A context held by its own bucket or cap therefore delays only its own
+tiles and its own layers' slices. The engine keeps 16 mesh reads in
+flight, two for each context.
+
+A tile entry is dropped, and its tile read again when it is next due, in
+these cases:
+
+- the job's context halts or starts a context reset, or its job ends,
+- a slot of the job's eye changes owner.
+
+When a tile's read fails, or its context halts or is reset while the tile
+is read, the quads of the layers concerned that use that entry are
+completed with the fill colour, as for display work below. A dropped entry
+that is still read by queued quads keeps its vertices until they have left
+the mesh stage.
 
 The mesh base is 64-byte aligned because ``B_MESH_LO`` bits 5:0 are not
 stored. Vertex addresses are computed modulo 2^40 and are not checked
@@ -1058,6 +1094,8 @@ turn depends on the reason:
   at once would hand each returned credit to whichever context owns it, so
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
+* A context whose tile waits for its vertices (see Mesh fetch) keeps its
+  turn as one out of credits does, until they are in the vertex buffer.
 * A context that waits 1024 cycles with its turn and no slot of its own
   retiring is passed over while it is out of credits, and keeps its
   deficit. It may take a turn again once one of its slots retires.

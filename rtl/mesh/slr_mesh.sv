@@ -15,6 +15,13 @@ module slr_mesh
     output logic                           o_pf_ready,
     input  pf_req_t                        i_pf,
     output logic      [      NUM_EYES-1:0] o_pf_done,
+    input  logic                           i_vtx_valid,
+    output logic                           o_vtx_ready,
+    input  vtx_req_t                       i_vtx,
+    output logic                           o_vtx_done,
+    output logic      [   VTX_ENTRY_W-1:0] o_vtx_done_entry,
+    output logic                           o_vtx_used,
+    output logic      [   VTX_ENTRY_W-1:0] o_vtx_used_entry,
     input  logic                           i_slot_valid,
     output logic                           o_slot_ready,
     input  slot_t                          i_slot,
@@ -30,13 +37,11 @@ module slr_mesh
 );
 
   logic     [   NUM_EYES-1:0]                      slice_start;
-  logic                                            be_valid;
-  be_tile_t                                        be_tile;
-  logic                                            be_done;
-  logic     [   NUM_EYES-1:0]                      frame_commit;
+  logic     [NUM_VTX_TILES-1:0]                    vtx_live;
+  vtx_tile_t [NUM_VTX_TILES-1:0]                   vtx_tile;
   logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0] rt_poison;
   logic     [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] rt_rows;
-  logic     [ NUM_LAYERS-1:0]                      be_poison;
+  logic     [NUM_VTX_TILES-1:0][NUM_LAYERS-1:0]    be_poison;
   logic     [NUM_VB_RAMS-1:0]                      vb_we;
   logic     [  VB_ADDR_W-1:0]                      vb_waddr;
   vertex_t                                         vb_wdata;
@@ -58,10 +63,13 @@ module slr_mesh
       .i_pf          (i_pf),
       .o_pf_done     (o_pf_done),
       .i_slice_start (slice_start),
-      .i_be_valid    (be_valid),
-      .i_be          (be_tile),
-      .o_be_done     (be_done),
-      .o_frame_commit(frame_commit),
+      .i_vtx_valid   (i_vtx_valid),
+      .o_vtx_ready   (o_vtx_ready),
+      .i_vtx         (i_vtx),
+      .o_vtx_done    (o_vtx_done),
+      .o_vtx_done_entry(o_vtx_done_entry),
+      .o_vtx_live    (vtx_live),
+      .o_vtx_tile    (vtx_tile),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req      (o_rd_req),
@@ -107,10 +115,10 @@ module slr_mesh
       .o_vb_raddr   (vb_raddr),
       .i_vb_rdata   (vb_rdata),
       .o_slice_start(slice_start),
-      .o_be_valid   (be_valid),
-      .o_be         (be_tile),
-      .i_be_done    (be_done),
-      .i_frame_commit(frame_commit),
+      .i_vtx_live   (vtx_live),
+      .i_vtx_tile   (vtx_tile),
+      .o_vtx_used   (o_vtx_used),
+      .o_vtx_used_entry(o_vtx_used_entry),
       .i_rt_poison  (rt_poison),
       .i_rt_rows    (rt_rows),
       .i_be_poison  (be_poison)

@@ -19,10 +19,13 @@ module slr_mesh_fetch
     input  pf_req_t                                                  i_pf,
     output logic      [      NUM_EYES-1:0]                           o_pf_done,
     input  logic      [      NUM_EYES-1:0]                           i_slice_start,
-    input  logic                                                     i_be_valid,
-    input  be_tile_t                                                 i_be,
-    output logic                                                     o_be_done,
-    output logic      [      NUM_EYES-1:0]                           o_frame_commit,
+    input  logic                                                     i_vtx_valid,
+    output logic                                                     o_vtx_ready,
+    input  vtx_req_t                                                 i_vtx,
+    output logic                                                     o_vtx_done,
+    output logic      [   VTX_ENTRY_W-1:0]                           o_vtx_done_entry,
+    output logic      [ NUM_VTX_TILES-1:0]                           o_vtx_live,
+    output vtx_tile_t [ NUM_VTX_TILES-1:0]                           o_vtx_tile,
     output logic                                                     o_rd_req_valid,
     input  logic                                                     i_rd_req_ready,
     output rd_req_t                                                  o_rd_req,
@@ -37,7 +40,7 @@ module slr_mesh_fetch
     output vertex_t                                                  o_vb_data,
     output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]      o_rt_poison,
     output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] o_rt_rows,
-    output logic      [    NUM_LAYERS-1:0]                           o_be_poison
+    output logic      [ NUM_VTX_TILES-1:0][    NUM_LAYERS-1:0]      o_be_poison
 );
 
   // prefetch intake
@@ -135,7 +138,9 @@ module slr_mesh_fetch
   logic         [      VB_ADDR_W-1:0]                                          waddr_r;
   vertex_t                                                                     wdata_r;
   logic         [       NUM_EYES-1:0][               1:0][NUM_LAYERS-1:0]      rt_poison_r;
-  logic         [     NUM_LAYERS-1:0]                                          be_poison_r;
+  logic         [  NUM_VTX_TILES-1:0][    NUM_LAYERS-1:0]                      be_poison_r;
+  logic         [  NUM_VTX_TILES-1:0]                                          vtx_live_r;
+  vtx_tile_t    [  NUM_VTX_TILES-1:0]                                          vtx_tile_r;
 
   // Register the row stride, so no vertex address starts at the panel size
   // input.
@@ -164,26 +169,26 @@ module slr_mesh_fetch
     end
   end
 
-  // pick a job to start: a writeback tile first because it holds the slot path
+  // pick a job to start, a display slice ahead of a writeback tile
   always_comb begin
     start = 1'b0;
     start_job = JOB_BE;
-    start_eye = i_be.eye;
-    start_bind = i_be.bind_bank;
-    if (i_be_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
-      start = 1'b1;
-    end else if ((pf_can_start & ~active_r[NUM_EYES-1:0]) != '0) begin
+    start_eye = i_vtx.tile.eye;
+    start_bind = i_vtx.tile.bind_bank;
+    if ((pf_can_start & ~active_r[NUM_EYES-1:0]) != '0) begin
       start = 1'b1;
       start_eye = !(pf_can_start[0] && !active_r[0]);
       start_job = JOB_W'(start_eye);
       start_bind = SET_BANK_W'(pf_bind_r[start_eye]);
+    end else if (i_vtx_valid && !active_r[JOB_BE] && !done_r[JOB_BE]) begin
+      start = 1'b1;
     end
     start = start && i_rst_n;
 
     for (int l = 0; l < NUM_LAYERS; l++) begin
       owner_t owner;
       owner = i_slot_owner[NUM_LAYERS*int'(start_eye)+l];
-      start_ctx[l] = (start_job == JOB_BE) ? i_be.ctx : owner.ctx;
+      start_ctx[l] = (start_job == JOB_BE) ? i_vtx.tile.ctx : owner.ctx;
       start_mesh[l] = owner.valid && i_bind[start_eye][start_bind][l].enable
                       && i_bind[start_eye][start_bind][l].mesh_mode;
       start_fetch[l] = start_mesh[l] && !i_ctx_halted[start_ctx[l]] && !i_ctx_drain[start_ctx[l]];
@@ -240,6 +245,10 @@ module slr_mesh_fetch
       eligible[j] = (state_r[j] == FETCH_BURST) && !walk_stop[j]
                     && (ctx_cnt_r[walk_ctx[j]] < CTX_READ_CNT_W'(CTX_READS));
     end
+
+    // A writeback tile leaves one read of its context to display slices.
+    eligible[JOB_BE] = eligible[JOB_BE]
+                       && (ctx_cnt_r[walk_ctx[JOB_BE]] < CTX_READ_CNT_W'(CTX_READS - 1));
   end
 
   // lowest free read entry
@@ -283,7 +292,7 @@ module slr_mesh_fetch
     entry_nxt.row_parity = row_r[grant][0];
     entry_nxt.column = col_r[grant];
     if (grant == JOB_BE) begin
-      entry_nxt.base = be_row(layer_r[grant], half_row);
+      entry_nxt.base = be_row(job_vbank_r[grant], layer_r[grant], half_row);
       entry_nxt.first_half = col0_r[grant][VINDEX_W-1:1];
     end else begin
       entry_nxt.base = rt_region(
@@ -396,10 +405,10 @@ module slr_mesh_fetch
         logic [VINDEX_W-1:0] col0;
         logic [VINDEX_W-1:0] row0;
         logic [VINDEX_W-1:0] span;
-        col0 = VINDEX_W'(i_be.tile_x) << i_be.scale;
-        row0 = VINDEX_W'(i_be.tile_y) << i_be.scale;
-        span = VINDEX_W'(1) << i_be.scale;
-        job_vbank_r[JOB_BE] <= 1'b0;
+        col0 = VINDEX_W'(i_vtx.tile.tile_x) << i_vtx.tile.scale;
+        row0 = VINDEX_W'(i_vtx.tile.tile_y) << i_vtx.tile.scale;
+        span = VINDEX_W'(1) << i_vtx.tile.scale;
+        job_vbank_r[JOB_BE] <= i_vtx.entry;
         job_share_r[JOB_BE] <= '0;
         job_rows_r[JOB_BE] <= '0;
         col0_r[JOB_BE] <= col0;
@@ -448,6 +457,8 @@ module slr_mesh_fetch
       free_r <= '1;
       rt_poison_r <= '0;
       be_poison_r <= '0;
+      vtx_live_r <= '0;
+      vtx_tile_r <= '0;
       kept_r <= '0;
       kept_slice_r <= '0;
       kept_bind_r <= '0;
@@ -477,7 +488,9 @@ module slr_mesh_fetch
       if (start) begin
         active_r[start_job] <= 1'b1;
         if (start_job == JOB_BE) begin
-          be_poison_r <= start_mesh & ~start_fetch;
+          be_poison_r[i_vtx.entry] <= start_mesh & ~start_fetch;
+          vtx_live_r[i_vtx.entry] <= 1'b1;
+          vtx_tile_r[i_vtx.entry] <= i_vtx.tile;
         end else begin
           pf_pend_r[start_eye] <= 1'b0;
           rt_poison_r[start_eye][pf_vbank_r[start_eye]] <= start_mesh & ~start_fetch;
@@ -514,7 +527,7 @@ module slr_mesh_fetch
       // a failed beat spoils its rows for the slice or tile
       if (beat_valid_r && beat_err_r) begin
         if (beat_entry.job == JOB_BE) begin
-          be_poison_r[beat_entry.layer] <= 1'b1;
+          be_poison_r[beat_entry.vbank][beat_entry.layer] <= 1'b1;
         end else begin
           rt_poison_r[beat_entry.job[0]][beat_entry.vbank][beat_entry.layer] <= 1'b1;
           kept_r[beat_entry.job[0]][beat_entry.layer] <= 1'b0;
@@ -526,7 +539,7 @@ module slr_mesh_fetch
         for (int l = 0; l < NUM_LAYERS; l++) begin
           if (active_r[j] && job_fetch_r[j][l] && ctx_stop[job_ctx_r[j][l]]) begin
             if (j == NUM_EYES) begin
-              be_poison_r[l] <= 1'b1;
+              be_poison_r[job_vbank_r[j]][l] <= 1'b1;
             end else begin
               rt_poison_r[1'(j)][job_vbank_r[j]][l] <= 1'b1;
             end
@@ -549,14 +562,12 @@ module slr_mesh_fetch
   assign o_rd_req_valid = req_valid_r && i_rst_n;
   assign o_rd_req = req_r;
   assign o_pf_done = done_r[NUM_EYES-1:0];
-  assign o_be_done = done_r[JOB_BE];
+  assign o_vtx_ready = start && (start_job == JOB_BE);
+  assign o_vtx_done = done_r[JOB_BE];
+  assign o_vtx_done_entry = job_vbank_r[JOB_BE];
+  assign o_vtx_live = vtx_live_r;
+  assign o_vtx_tile = vtx_tile_r;
 
-  // a slice-0 prefetch is the frame commit point of its eye
-  always_comb begin
-    for (int e = 0; e < NUM_EYES; e++) begin
-      o_frame_commit[e] = pf_take[e] && (i_pf.slice == '0);
-    end
-  end
   assign o_rt_poison = rt_poison_r;
   assign o_rt_rows = rt_rows_r;
   assign o_be_poison = be_poison_r;

@@ -20,13 +20,13 @@ module slr_mesh_interp
     output logic      [NUM_VB_RAMS-1:0][VB_ADDR_W-1:0]           o_vb_raddr,
     input  vertex_t   [NUM_VB_RAMS-1:0]                          i_vb_rdata,
     output logic      [   NUM_EYES-1:0]                          o_slice_start,
-    output logic                                                 o_be_valid,
-    output be_tile_t                                             o_be,
-    input  logic                                                 i_be_done,
-    input  logic      [   NUM_EYES-1:0]                          i_frame_commit,
+    input  logic      [NUM_VTX_TILES-1:0]                        i_vtx_live,
+    input  vtx_tile_t [NUM_VTX_TILES-1:0]                        i_vtx_tile,
+    output logic                                                 o_vtx_used,
+    output logic      [VTX_ENTRY_W-1:0]                          o_vtx_used_entry,
     input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
     input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] i_rt_rows,
-    input  logic      [ NUM_LAYERS-1:0]                          i_be_poison
+    input  logic      [NUM_VTX_TILES-1:0][NUM_LAYERS-1:0]        i_be_poison
 );
 
   localparam int BLEND_W = VERTEX_VALUE_W + 6;
@@ -47,12 +47,8 @@ module slr_mesh_interp
   // stage 0: cell, weights and vertex addresses
   logic                                                  s0_valid_r;
   slot_t                                                 s0_slot_r;
-  logic                                                  s0_fetched_r;
   logic                                                  s0_move;
-  logic                                                  s0_wait;
   logic       [      NUM_EYES-1:0]                       rd_bank_r;
-  logic                                                  box_valid_r;
-  be_tile_t                                              box_tag_r;
   logic       [               1:0]                       scale;
   logic       [         COORD_W-1:0]                     s0_quad_x_r;
   logic                                                  s0_slice_first_r;
@@ -63,9 +59,9 @@ module slr_mesh_interp
   logic                                                  use_mesh;
   logic                                                  slice_start;
   logic                                                  vbank;
-  logic                                                  tile_first;
-  be_tile_t                                              tile;
-  logic                                                  be_miss;
+  vtx_tile_t                                             tile;
+  logic       [NUM_VTX_TILES-1:0]                        tile_hit;
+  logic       [  VTX_ENTRY_W-1:0]                        tile_entry;
   logic                                                  poison;
   slot_t                                                 s0_out_slot;
 
@@ -126,12 +122,17 @@ module slr_mesh_interp
     tile.scale = s0_slot_r.scale;
     tile.tile_x = s0_slot_r.x[COORD_W-1:CELL_LOG2];
     tile.tile_y = s0_slot_r.y[COORD_W-1:CELL_LOG2];
-    tile_first = s0_slot_r.be && s0_slot_r.first && (s0_slot_r.x[CELL_LOG2-1:0] == '0)
-                 && (s0_slot_r.y[CELL_LOG2-1:0] == '0);
-    be_miss = s0_slot_r.be && use_mesh && !s0_fetched_r
-              && (tile_first || !box_valid_r || (box_tag_r != tile));
 
-    poison = s0_slot_r.be ? i_be_poison[s0_slot_r.layer]
+    // find the tile entry of a writeback slot
+    tile_entry = '0;
+    for (int k = 0; k < NUM_VTX_TILES; k++) begin
+      tile_hit[k] = i_vtx_live[k] && (i_vtx_tile[k] == tile);
+      if (tile_hit[k]) begin
+        tile_entry = VTX_ENTRY_W'(k);
+      end
+    end
+
+    poison = s0_slot_r.be ? i_be_poison[tile_entry][s0_slot_r.layer]
                           : i_rt_poison[s0_slot_r.eye][vbank][s0_slot_r.layer];
     s0_out_slot = s0_slot_r;
     s0_out_slot.released = s0_slot_r.released || (use_mesh && poison);
@@ -157,7 +158,7 @@ module slr_mesh_interp
         if (half_j > (VINDEX_W - 1)'(BE_SIDE - 1)) begin
           half_j = (VINDEX_W - 1)'(BE_SIDE - 1);
         end
-        o_vb_raddr[r] = be_row(s0_slot_r.layer, 3'(half_j)) + VB_ADDR_W'(half_i);
+        o_vb_raddr[r] = be_row(tile_entry, s0_slot_r.layer, 3'(half_j)) + VB_ADDR_W'(half_i);
       end else begin
         if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
           half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
@@ -169,13 +170,13 @@ module slr_mesh_interp
     end
   end
 
-  // stage 0 holds a writeback slot until its tile's vertices are in
-  assign s0_wait = s0_valid_r && be_miss;
-  assign s0_move = s0_valid_r && !s0_wait && advance && i_rst_n;
+  assign s0_move = s0_valid_r && advance && i_rst_n;
   assign o_slot_ready = i_rst_n && (!s0_valid_r || s0_move);
   assign o_vb_re = {NUM_VB_RAMS{s0_move}};
-  assign o_be_valid = s0_wait;
-  assign o_be = tile;
+
+  // hand each writeback slot's entry back as the slot leaves
+  assign o_vtx_used = s0_move && s0_slot_r.be && (tile_hit != '0);
+  assign o_vtx_used_entry = tile_entry;
 
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
@@ -186,27 +187,15 @@ module slr_mesh_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
-      s0_fetched_r <= 1'b0;
       rd_bank_r <= '1;
-      box_valid_r <= 1'b0;
     end else begin
       if (o_slot_ready) begin
         s0_valid_r <= i_slot_valid;
-        s0_fetched_r <= 1'b0;
-      end else if (i_be_done) begin
-        s0_fetched_r <= 1'b1;
       end
       for (int e = 0; e < NUM_EYES; e++) begin
         if (o_slice_start[e]) begin
           rd_bank_r[e] <= !rd_bank_r[e];
         end
-      end
-      // A commit lets the bank behind the held tile be reloaded at the next
-      // one, so the held vertices are dropped at every commit of their eye.
-      if (i_be_done) begin
-        box_valid_r <= 1'b1;
-      end else if ((s0_move && tile_first && !s0_fetched_r) || i_frame_commit[box_tag_r.eye]) begin
-        box_valid_r <= 1'b0;
       end
     end
   end
@@ -219,9 +208,6 @@ module slr_mesh_interp
       s0_quad_x_r <= i_slot.group ? i_slot.x : i_slot.x + COORD_W'({i_slot.quad, 1'b0});
       s0_slice_first_r <= !i_slot.be && i_slot.first && (i_slot.x == '0)
                           && (i_slot.y[CELL_LOG2-1:0] == '0);
-    end
-    if (i_be_done) begin
-      box_tag_r <= tile;
     end
   end
 
@@ -377,13 +363,9 @@ module slr_mesh_interp
   a_one_pixel_cell_y :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s0_valid_r |-> (frac_y[1] >= frac_y[0]));
-  a_wait_only_be :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_wait |-> s0_slot_r.be);
-  a_be_done_while_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_be_done |-> s0_wait);
-  a_be_request_held :
+  a_be_tile_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_be_valid && !i_be_done) |=> (o_be_valid && $stable(o_be)));
+    (s0_valid_r && s0_slot_r.be) |-> $onehot(tile_hit));
 `endif
 
 endmodule

@@ -24,7 +24,8 @@ package slr_mesh_pkg;
   localparam int BE_SIDE = 5;
   localparam int BE_LAYER_WORDS = BE_SIDE * BE_SIDE;
   localparam int BE_BASE = NUM_RT_REGIONS * HALF_ROW;
-  localparam int VB_DEPTH = BE_BASE + NUM_LAYERS * BE_LAYER_WORDS;
+  localparam int BE_TILE_WORDS = NUM_LAYERS * BE_LAYER_WORDS;
+  localparam int VB_DEPTH = BE_BASE + NUM_VTX_TILES * BE_TILE_WORDS;
   localparam int VB_ADDR_W = $clog2(VB_DEPTH);
 
   // reads in flight, an equal share for each context
@@ -42,8 +43,6 @@ package slr_mesh_pkg;
   localparam int JOB_W = 2;
   localparam logic [JOB_W-1:0] JOB_BE = JOB_W'(NUM_EYES);
 
-  localparam int TILE_INDEX_W = COORD_W - CELL_LOG2;
-
   localparam int AHEAD_W = 4;
 
   typedef logic signed [VERTEX_COORDS-1:0][VERTEX_VALUE_W-1:0] vertex_t;
@@ -56,17 +55,7 @@ package slr_mesh_pkg;
     FETCH_BURST = 3'd4
   } fetch_state_e;
 
-  // writeback tile whose vertices the buffer holds
-  typedef struct packed {
-    logic                    eye;
-    logic [SET_BANK_W-1:0]   bind_bank;
-    logic [CTX_W-1:0]        ctx;
-    logic [1:0]              scale;
-    logic [TILE_INDEX_W-1:0] tile_x;
-    logic [TILE_INDEX_W-1:0] tile_y;
-  } be_tile_t;
-
-  // where the beats of one read go
+  // where the beats of one read go; a writeback read keeps its tile entry in vbank
   typedef struct packed {
     logic [JOB_W-1:0]      job;
     logic                  vbank;
@@ -84,10 +73,12 @@ package slr_mesh_pkg;
     return VB_ADDR_W'({eye, row_bank, layer}) * VB_ADDR_W'(HALF_ROW);
   endfunction
 
-  // first word of a writeback row of one layer
-  function automatic logic [VB_ADDR_W-1:0] be_row(input logic [1:0] layer,
+  // first word of a writeback row of one layer in a tile entry
+  function automatic logic [VB_ADDR_W-1:0] be_row(input logic [VTX_ENTRY_W-1:0] entry,
+                                                 input logic [1:0] layer,
                                                  input logic [2:0] half_row);
-    return VB_ADDR_W'(BE_BASE) + VB_ADDR_W'(layer) * VB_ADDR_W'(BE_LAYER_WORDS)
+    return VB_ADDR_W'(BE_BASE) + VB_ADDR_W'(entry) * VB_ADDR_W'(BE_TILE_WORDS)
+           + VB_ADDR_W'(layer) * VB_ADDR_W'(BE_LAYER_WORDS)
            + VB_ADDR_W'(half_row) * VB_ADDR_W'(BE_SIDE);
   endfunction
 

@@ -347,6 +347,25 @@ package slr_pkg;
     logic       bank;
   } pf_req_t;
 
+  // vertex fetch of one writeback tile into a tile entry
+  localparam int NUM_VTX_TILES = 2;
+  localparam int VTX_ENTRY_W = $clog2(NUM_VTX_TILES);
+  localparam int TILE_INDEX_W = COORD_W - 4;
+
+  typedef struct packed {
+    logic                    eye;
+    logic [SET_BANK_W-1:0]   bind_bank;
+    logic [CTX_W-1:0]        ctx;
+    logic [1:0]              scale;
+    logic [TILE_INDEX_W-1:0] tile_x;
+    logic [TILE_INDEX_W-1:0] tile_y;
+  } vtx_tile_t;
+
+  typedef struct packed {
+    logic [VTX_ENTRY_W-1:0] entry;
+    vtx_tile_t              tile;
+  } vtx_req_t;
+
   // slot-owner table entry
   typedef struct packed {
     logic             valid;

@@ -4,4 +4,5 @@ slr_sched_issue.sv
 slr_sched_rt.sv
 slr_sched_drr.sv
 slr_sched_walker.sv
+slr_sched_vtx.sv
 slr_sched.sv

@@ -30,6 +30,13 @@ module slr_sched
     input  logic                                                i_pf_ready,
     output pf_req_t                                             o_pf,
     input  logic      [      NUM_EYES-1:0]                      i_pf_done,
+    output logic                                                o_vtx_valid,
+    input  logic                                                i_vtx_ready,
+    output vtx_req_t                                            o_vtx,
+    input  logic                                                i_vtx_done,
+    input  logic      [   VTX_ENTRY_W-1:0]                      i_vtx_done_entry,
+    input  logic                                                i_vtx_used,
+    input  logic      [   VTX_ENTRY_W-1:0]                      i_vtx_used_entry,
     output logic                                                o_slot_valid,
     input  logic                                                i_slot_ready,
     output slot_t                                               o_slot,
@@ -83,6 +90,12 @@ module slr_sched
   logic    [       NUM_CTX-1:0]                                cap_ready;
   logic                                                        be_pick;
   logic    [         CTX_W-1:0]                                be_ctx;
+
+  // writeback tile vertices
+  logic                                                        tile_ready;
+  be_pos_t                                                     tile_pos;
+  logic                                                        next_valid;
+  be_pos_t                                                     next_pos;
 
   // slots in flight
   logic    [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
@@ -190,6 +203,10 @@ module slr_sched
       .i_be_bank       (be_bank),
       .i_runnable      (runnable),
       .i_can_issue     (can_issue),
+      .i_tile_ready    (tile_ready),
+      .o_tile          (tile_pos),
+      .o_next_valid    (next_valid),
+      .o_next          (next_pos),
       .o_decide        (decide),
       .o_gen           (gen),
       .o_gen_be        (gen_be),
@@ -201,6 +218,36 @@ module slr_sched
       .o_valid         (s0_valid),
       .o_group         (s0_group),
       .o_sample        (s0_sample)
+  );
+
+  slr_sched_vtx u_vtx (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job           (i_job),
+      .i_s0_group      (s0_group),
+      .i_s1_cover      (s1_cover),
+      .i_ctx_halted    (i_ctx_halted),
+      .i_ctx_drain     (i_ctx_drain),
+      .i_slot_owner    (i_slot_owner),
+      .i_runnable      (runnable),
+      .i_pick          (decide && !rt_pick && be_pick),
+      .i_pick_ctx      (be_ctx),
+      .i_pick_bank     (be_bank),
+      .i_tile          (tile_pos),
+      .i_next_valid    (next_valid),
+      .i_next          (next_pos),
+      .i_s0_valid      (s0_valid),
+      .i_s1_valid      (s1_valid),
+      .i_push          (push),
+      .i_push_count    (s1_count),
+      .o_tile_ready    (tile_ready),
+      .o_vtx_valid     (o_vtx_valid),
+      .i_vtx_ready     (i_vtx_ready),
+      .o_vtx           (o_vtx),
+      .i_vtx_done      (i_vtx_done),
+      .i_vtx_done_entry(i_vtx_done_entry),
+      .i_vtx_used      (i_vtx_used),
+      .i_vtx_used_entry(i_vtx_used_entry)
   );
 
   slr_sched_cover u_cover (

@@ -23,6 +23,10 @@ module slr_sched_walker
     input  logic     [SET_BANK_W-1:0]                 i_be_bank,
     input  logic     [   NUM_CTX-1:0]                 i_runnable,
     input  logic     [   NUM_CTX-1:0]                 i_can_issue,
+    input  logic                                      i_tile_ready,
+    output be_pos_t                                   o_tile,
+    output logic                                      o_next_valid,
+    output be_pos_t                                   o_next,
     output logic                                      o_decide,
     output logic                                      o_gen,
     output logic                                      o_gen_be,
@@ -89,7 +93,7 @@ module slr_sched_walker
               && (pos.tile_y == last_tile_y_r[unit_ctx_r]);
     dst_x = {pos.tile_x, 4'd0} + COORD_W'({pos.group_x, 2'b00}) + COORD_W'({pos.group_x, 1'b0});
     dst_y = {pos.tile_y, pos.row, 1'b0};
-    be_can_gen = i_runnable[unit_ctx_r] && i_can_issue[unit_ctx_r];
+    be_can_gen = i_runnable[unit_ctx_r] && i_can_issue[unit_ctx_r] && i_tile_ready;
 
     pos_nxt = pos;
     if (pos.group_x != last_group_x) begin
@@ -107,6 +111,20 @@ module slr_sched_walker
           pos_nxt.tile_y = pos.tile_y + 1'b1;
         end
       end
+    end
+  end
+
+  // tile after the current one, for its vertex fetch
+  always_comb begin
+    o_tile = pos;
+    o_next = '0;
+    o_next_valid = !((pos.tile_x == last_tile_x_r[unit_ctx_r])
+                     && (pos.tile_y == last_tile_y_r[unit_ctx_r]));
+    if (pos.tile_x != last_tile_x_r[unit_ctx_r]) begin
+      o_next.tile_x = pos.tile_x + 1'b1;
+      o_next.tile_y = pos.tile_y;
+    end else begin
+      o_next.tile_y = pos.tile_y + 1'b1;
     end
   end
 

@@ -135,6 +135,13 @@ module slr_top
   logic                              pf_ready;
   pf_req_t                           pf_req;
   logic [NUM_EYES-1:0]               pf_done;
+  logic                              vtx_valid;
+  logic                              vtx_ready;
+  vtx_req_t                          vtx_req;
+  logic                              vtx_done;
+  logic [VTX_ENTRY_W-1:0]            vtx_done_entry;
+  logic                              vtx_used;
+  logic [VTX_ENTRY_W-1:0]            vtx_used_entry;
 
   // slot pipeline
   logic                              slot_valid;
@@ -291,6 +298,13 @@ module slr_top
     .i_pf_ready       (pf_ready),
     .o_pf             (pf_req),
     .i_pf_done        (pf_done),
+    .o_vtx_valid      (vtx_valid),
+    .i_vtx_ready      (vtx_ready),
+    .o_vtx            (vtx_req),
+    .i_vtx_done       (vtx_done),
+    .i_vtx_done_entry (vtx_done_entry),
+    .i_vtx_used       (vtx_used),
+    .i_vtx_used_entry (vtx_used_entry),
     .o_slot_valid     (slot_valid),
     .i_slot_ready     (slot_ready),
     .o_slot           (slot),
@@ -318,6 +332,13 @@ module slr_top
     .o_pf_ready       (pf_ready),
     .i_pf             (pf_req),
     .o_pf_done        (pf_done),
+    .i_vtx_valid      (vtx_valid),
+    .o_vtx_ready      (vtx_ready),
+    .i_vtx            (vtx_req),
+    .o_vtx_done       (vtx_done),
+    .o_vtx_done_entry (vtx_done_entry),
+    .o_vtx_used       (vtx_used),
+    .o_vtx_used_entry (vtx_used_entry),
     .i_slot_valid     (slot_valid),
     .o_slot_ready     (slot_ready),
     .i_slot           (slot),
