@@ -639,9 +639,9 @@ another context's tile, or after a frame commit point, because the job's
 bindings are captured for the whole job.
 
 A writeback group is generated only while the vertices of its tile are in
-an entry. A context whose tile waits for its vertices is treated as one
-out of credits: it keeps the writeback turn and the walker issues no
-writeback group, but due row pairs are served at every step. The slot path
+an entry. A context whose tile waits for its vertices keeps the writeback
+turn while it has a positive deficit, and the walker issues no writeback
+group meanwhile, but due row pairs are served at every step. The slot path
 therefore never waits for a vertex read of a writeback tile, and a display
 slot never waits behind one.
 
@@ -1095,7 +1095,8 @@ turn depends on the reason:
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
 * A context whose tile waits for its vertices (see Mesh fetch) keeps its
-  turn as one out of credits does, until they are in the vertex buffer.
+  turn until they are in the vertex buffer. It is not passed over after
+  1024 cycles, because the wait ends with reads of its own context.
 * A context that waits 1024 cycles with its turn and no slot of its own
   retiring is passed over while it is out of credits, and keeps its
   deficit. It may take a turn again once one of its slots retires.

@@ -66,7 +66,10 @@ Unit tests
      - a writeback context whose staging entries are kept back stops with
        126 to 128 quads without an entry while two others carry on, and
        resumes once they are freed. Every scheduler test checks that no
-       context has more than 128 quads without an entry.
+       context has more than 128 quads without an entry, and that every
+       writeback slot is issued while its tile is in a fetched tile entry
+       of a mesh stand-in that answers after 1 to 5 cycles, or after 60
+       cycles for about one tile in 16.
    * - ``sched_pace``, ``sched_pace_tight``
      - slots retire up to 400 cycles after issue while the sinks take every
        line. At every row pair start the eye's quads issued and not retired,
@@ -92,7 +95,9 @@ Unit tests
        full rate, because its slices are shorter than 300 cycles
    * - ``mesh_be``
      - writeback tiles at every scale interleaved between contexts and
-       display row pairs, each read in the job's context
+       display row pairs, each tile fetched into one of two tile entries
+       before its slots are sent and read in the job's context, with every
+       writeback slot handed back to its entry by the mesh stage
    * - ``mesh_err``
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows
@@ -1134,7 +1139,8 @@ written.
      - the frame after it is wholly old or wholly new
    * - A writeback tile of a mesh-mode layer that resumes after another
        context's tile, and a mesh read error on a writeback tile
-     - the tile rereads its vertices, and the job's context faults alone
+     - the tile is sampled from its tile entry, or reread when the entry
+       was given to another tile, and the job's context faults alone
 
 Coverage
 --------

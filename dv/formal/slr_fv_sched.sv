@@ -27,7 +27,12 @@ module slr_fv_sched
     input logic      [       NUM_CTX-1:0]             i_ctx_halted,
     input logic      [       NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free,
     input logic                                       i_be_pass_valid,
-    input logic      [         CTX_W-1:0]             i_be_pass_ctx
+    input logic      [         CTX_W-1:0]             i_be_pass_ctx,
+    input logic                                       i_vtx_ready,
+    input logic                                       i_vtx_done,
+    input logic      [     VTX_ENTRY_W-1:0]           i_vtx_done_entry,
+    input logic                                       i_vtx_used,
+    input logic      [     VTX_ENTRY_W-1:0]           i_vtx_used_entry
 );
 
   logic                                       rst_n_r = 1'b0;
@@ -42,6 +47,8 @@ module slr_fv_sched
   logic                                       slot_valid;
   slot_t                                      slot;
   logic      [       NUM_CTX-1:0]             ctx_busy;
+  logic                                       vtx_valid;
+  vtx_req_t                                   vtx;
 
   // hold reset for the first cycle only
   always_ff @(posedge i_clk) begin
@@ -71,6 +78,13 @@ module slr_fv_sched
       .i_pf_ready      (i_pf_ready),
       .o_pf            (pf),
       .i_pf_done       (i_pf_done),
+      .o_vtx_valid     (vtx_valid),
+      .i_vtx_ready     (i_vtx_ready),
+      .o_vtx           (vtx),
+      .i_vtx_done      (i_vtx_done),
+      .i_vtx_done_entry(i_vtx_done_entry),
+      .i_vtx_used      (i_vtx_used),
+      .i_vtx_used_entry(i_vtx_used_entry),
       .o_slot_valid    (slot_valid),
       .i_slot_ready    (i_slot_ready),
       .o_slot          (slot),
@@ -84,6 +98,15 @@ module slr_fv_sched
       .i_be_pass_ctx   (i_be_pass_ctx),
       .o_ctx_busy      (ctx_busy)
   );
+
+  // The mesh stage answers only the tile it was asked for, and hands back
+  // only entries that hold queued slots.
+  m_vtx_done_asked :
+  assume property (@(posedge i_clk) disable iff (!rst_n_r)
+      i_vtx_done |-> u_sched.u_vtx.fetching_r[i_vtx_done_entry]);
+  m_vtx_used_queued :
+  assume property (@(posedge i_clk) disable iff (!rst_n_r)
+      i_vtx_used |-> (u_sched.u_vtx.queued_r[i_vtx_used_entry] != '0));
 
   // hold the configuration still on a small panel
   glb_cfg_t             glb_r;

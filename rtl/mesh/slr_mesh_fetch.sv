@@ -4,43 +4,43 @@ module slr_mesh_fetch
   import slr_pkg::*;
   import slr_mesh_pkg::*;
 (
-    input  logic                                                     i_clk,
-    input  logic                                                     i_rst_n,
+    input  logic                                                                i_clk,
+    input  logic                                                                i_rst_n,
     // only the panel size is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  glb_cfg_t                                                 i_glb,
-    input  bind_set_t                                                i_bind,
+    input  glb_cfg_t                                                            i_glb,
+    input  bind_set_t                                                           i_bind,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  owner_t    [NUM_SLOTS_BIND-1:0]                           i_slot_owner,
-    input  logic      [       NUM_CTX-1:0]                           i_ctx_halted,
-    input  logic      [       NUM_CTX-1:0]                           i_ctx_drain,
-    input  logic                                                     i_pf_valid,
-    output logic                                                     o_pf_ready,
-    input  pf_req_t                                                  i_pf,
-    output logic      [      NUM_EYES-1:0]                           o_pf_done,
-    input  logic      [      NUM_EYES-1:0]                           i_slice_start,
-    input  logic                                                     i_vtx_valid,
-    output logic                                                     o_vtx_ready,
-    input  vtx_req_t                                                 i_vtx,
-    output logic                                                     o_vtx_done,
-    output logic      [   VTX_ENTRY_W-1:0]                           o_vtx_done_entry,
-    output logic      [ NUM_VTX_TILES-1:0]                           o_vtx_live,
-    output vtx_tile_t [ NUM_VTX_TILES-1:0]                           o_vtx_tile,
-    output logic                                                     o_rd_req_valid,
-    input  logic                                                     i_rd_req_ready,
-    output rd_req_t                                                  o_rd_req,
-    input  logic                                                     i_rd_rsp_valid,
-    output logic                                                     o_rd_rsp_ready,
+    input  owner_t    [NUM_SLOTS_BIND-1:0]                                      i_slot_owner,
+    input  logic      [       NUM_CTX-1:0]                                      i_ctx_halted,
+    input  logic      [       NUM_CTX-1:0]                                      i_ctx_drain,
+    input  logic                                                                i_pf_valid,
+    output logic                                                                o_pf_ready,
+    input  pf_req_t                                                             i_pf,
+    output logic      [      NUM_EYES-1:0]                                      o_pf_done,
+    input  logic      [      NUM_EYES-1:0]                                      i_slice_start,
+    input  logic                                                                i_vtx_valid,
+    output logic                                                                o_vtx_ready,
+    input  vtx_req_t                                                            i_vtx,
+    output logic                                                                o_vtx_done,
+    output logic      [   VTX_ENTRY_W-1:0]                                      o_vtx_done_entry,
+    output logic      [ NUM_VTX_TILES-1:0]                                      o_vtx_live,
+    output vtx_tile_t [ NUM_VTX_TILES-1:0]                                      o_vtx_tile,
+    output logic                                                                o_rd_req_valid,
+    input  logic                                                                i_rd_req_ready,
+    output rd_req_t                                                             o_rd_req,
+    input  logic                                                                i_rd_rsp_valid,
+    output logic                                                                o_rd_rsp_ready,
     // the upper beat bits hold the reserved bytes and the tag only its index
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rd_rsp_t                                                  i_rd_rsp,
+    input  rd_rsp_t                                                             i_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [   NUM_VB_RAMS-1:0]                           o_vb_we,
-    output logic      [     VB_ADDR_W-1:0]                           o_vb_addr,
-    output vertex_t                                                  o_vb_data,
-    output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]      o_rt_poison,
-    output logic      [      NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] o_rt_rows,
-    output logic      [ NUM_VTX_TILES-1:0][    NUM_LAYERS-1:0]      o_be_poison
+    output logic      [   NUM_VB_RAMS-1:0]                                      o_vb_we,
+    output logic      [     VB_ADDR_W-1:0]                                      o_vb_addr,
+    output vertex_t                                                             o_vb_data,
+    output logic      [      NUM_EYES-1:0][           1:0][NUM_LAYERS-1:0]      o_rt_poison,
+    output logic      [      NUM_EYES-1:0][           1:0][NUM_LAYERS-1:0][1:0] o_rt_rows,
+    output logic      [ NUM_VTX_TILES-1:0][NUM_LAYERS-1:0]                      o_be_poison
 );
 
   // prefetch intake
@@ -336,7 +336,9 @@ module slr_mesh_fetch
       for (int j = 0; j < NUM_JOBS; j++) begin
         case (state_r[j])
           FETCH_IDLE: begin
-            if (start && (start_job == JOB_W'(j))) begin
+            // A writeback tile with nothing to read finishes in the next cycle.
+            if (start && (start_job == JOB_W'(j)) && ((start_job != JOB_BE) || (start_fetch != '0)))
+            begin
               layer_r[j] <= '0;
               state_r[j] <= FETCH_LAYER;
             end
@@ -489,8 +491,8 @@ module slr_mesh_fetch
         active_r[start_job] <= 1'b1;
         if (start_job == JOB_BE) begin
           be_poison_r[i_vtx.entry] <= start_mesh & ~start_fetch;
-          vtx_live_r[i_vtx.entry] <= 1'b1;
-          vtx_tile_r[i_vtx.entry] <= i_vtx.tile;
+          vtx_live_r[i_vtx.entry]  <= 1'b1;
+          vtx_tile_r[i_vtx.entry]  <= i_vtx.tile;
         end else begin
           pf_pend_r[start_eye] <= 1'b0;
           rt_poison_r[start_eye][pf_vbank_r[start_eye]] <= start_mesh & ~start_fetch;
@@ -650,6 +652,9 @@ module slr_mesh_fetch
   a_ctx_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> (ctx_cnt_r[walk_ctx[grant]] < CTX_READ_CNT_W'(CTX_READS)));
+  a_be_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load && (grant == JOB_BE)) |-> (ctx_cnt_r[walk_ctx[JOB_BE]] == '0));
   a_share_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));

@@ -4,71 +4,71 @@ module slr_sched_vtx
   import slr_pkg::*;
   import slr_sched_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // shared job and group structs, of which only some fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_t      [     NUM_CTX-1:0]                i_job,
-    input  group_t                                      i_s0_group,
-    input  cover_t                                      i_s1_cover,
+    input  job_t     [       NUM_CTX-1:0] i_job,
+    input  group_t                        i_s0_group,
+    input  cover_t                        i_s1_cover,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [     NUM_CTX-1:0]                i_ctx_halted,
-    input  logic      [     NUM_CTX-1:0]                i_ctx_drain,
-    input  owner_t    [NUM_SLOTS_BIND-1:0]              i_slot_owner,
-    input  logic      [     NUM_CTX-1:0]                i_runnable,
-    input  logic                                        i_pick,
-    input  logic      [       CTX_W-1:0]                i_pick_ctx,
-    input  logic      [  SET_BANK_W-1:0]                i_pick_bank,
-    input  be_pos_t                                     i_tile,
-    input  logic                                        i_next_valid,
-    input  be_pos_t                                     i_next,
-    input  logic                                        i_s0_valid,
-    input  logic                                        i_s1_valid,
-    input  logic                                        i_push,
-    input  logic      [  SLOT_CNT_W-1:0]                i_push_count,
-    output logic                                        o_tile_ready,
-    output logic                                        o_vtx_valid,
-    input  logic                                        i_vtx_ready,
-    output vtx_req_t                                    o_vtx,
-    input  logic                                        i_vtx_done,
-    input  logic      [ VTX_ENTRY_W-1:0]                i_vtx_done_entry,
-    input  logic                                        i_vtx_used,
-    input  logic      [ VTX_ENTRY_W-1:0]                i_vtx_used_entry
+    input  logic     [       NUM_CTX-1:0] i_ctx_halted,
+    input  logic     [       NUM_CTX-1:0] i_ctx_drain,
+    input  owner_t   [NUM_SLOTS_BIND-1:0] i_slot_owner,
+    input  logic     [       NUM_CTX-1:0] i_runnable,
+    input  logic                          i_pick,
+    input  logic     [         CTX_W-1:0] i_pick_ctx,
+    input  logic     [    SET_BANK_W-1:0] i_pick_bank,
+    input  be_pos_t                       i_tile,
+    input  logic                          i_next_valid,
+    input  be_pos_t                       i_next,
+    input  logic                          i_s0_valid,
+    input  logic                          i_s1_valid,
+    input  logic                          i_push,
+    input  logic     [    SLOT_CNT_W-1:0] i_push_count,
+    output logic                          o_tile_ready,
+    output logic                          o_vtx_valid,
+    input  logic                          i_vtx_ready,
+    output vtx_req_t                      o_vtx,
+    input  logic                          i_vtx_done,
+    input  logic     [   VTX_ENTRY_W-1:0] i_vtx_done_entry,
+    input  logic                          i_vtx_used,
+    input  logic     [   VTX_ENTRY_W-1:0] i_vtx_used_entry
 );
 
   // context that holds the writeback turn
-  logic                                            target_r;
-  logic      [     CTX_W-1:0]                      target_ctx_r;
-  logic                                            target_eye_r;
-  logic      [SET_BANK_W-1:0]                      target_bank_r;
-  logic      [           1:0]                      target_scale_r;
-  logic                                            active;
-  vtx_tile_t                                       want_now;
-  vtx_tile_t                                       want_next;
+  logic                                         target_r;
+  logic      [         CTX_W-1:0]               target_ctx_r;
+  logic                                         target_eye_r;
+  logic      [    SET_BANK_W-1:0]               target_bank_r;
+  logic      [               1:0]               target_scale_r;
+  logic                                         active;
+  vtx_tile_t                                    want_now;
+  vtx_tile_t                                    want_next;
 
   // tile entries
-  logic      [NUM_VTX_TILES-1:0]                   live_r;
-  vtx_tile_t [NUM_VTX_TILES-1:0]                   tag_r;
-  logic      [NUM_VTX_TILES-1:0]                   fetching_r;
-  logic      [NUM_VTX_TILES-1:0]                   ready_r;
-  logic      [NUM_VTX_TILES-1:0]                   stale_r;
-  logic      [NUM_VTX_TILES-1:0][FLIGHT_W-1:0]     queued_r;
-  logic      [NUM_VTX_TILES-1:0]                   stale;
-  logic      [NUM_VTX_TILES-1:0]                   busy;
-  logic      [NUM_VTX_TILES-1:0]                   hit_now;
-  logic      [NUM_VTX_TILES-1:0]                   hit_next;
-  logic      [      NUM_EYES-1:0]                  owner_change;
-  owner_t    [NUM_SLOTS_BIND-1:0]                  owner_seen_r;
+  logic      [ NUM_VTX_TILES-1:0]               live_r;
+  vtx_tile_t [ NUM_VTX_TILES-1:0]               tag_r;
+  logic      [ NUM_VTX_TILES-1:0]               fetching_r;
+  logic      [ NUM_VTX_TILES-1:0]               ready_r;
+  logic      [ NUM_VTX_TILES-1:0]               stale_r;
+  logic      [ NUM_VTX_TILES-1:0][FLIGHT_W-1:0] queued_r;
+  logic      [ NUM_VTX_TILES-1:0]               stale;
+  logic      [ NUM_VTX_TILES-1:0]               busy;
+  logic      [ NUM_VTX_TILES-1:0]               hit_now;
+  logic      [ NUM_VTX_TILES-1:0]               hit_next;
+  logic      [      NUM_EYES-1:0]               owner_change;
+  owner_t    [NUM_SLOTS_BIND-1:0]               owner_seen_r;
 
   // allocation
-  logic                                            need;
-  vtx_tile_t                                       want;
-  logic      [NUM_VTX_TILES-1:0]                   same;
-  logic      [NUM_VTX_TILES-1:0]                   free;
-  logic                                            alloc;
-  logic      [  VTX_ENTRY_W-1:0]                   alloc_entry;
-  logic                                            req_valid_r;
-  vtx_req_t                                        req_r;
+  logic                                         need;
+  vtx_tile_t                                    want;
+  logic      [ NUM_VTX_TILES-1:0]               same;
+  logic      [ NUM_VTX_TILES-1:0]               free;
+  logic                                         alloc;
+  logic      [   VTX_ENTRY_W-1:0]               alloc_entry;
+  logic                                         req_valid_r;
+  vtx_req_t                                     req_r;
 
   // the tiles the walker needs now and next
   assign active = target_r && i_runnable[target_ctx_r];
@@ -104,10 +104,9 @@ module slr_sched_vtx
   // the mesh stage.
   always_comb begin
     for (int k = 0; k < NUM_VTX_TILES; k++) begin
-      busy[k] = (queued_r[k] != '0)
-                || (i_s0_valid && i_s0_group.be && (group_tile(i_s0_group) == tag_r[k]))
-                || (i_s1_valid && i_s1_cover.group.be
-                    && (group_tile(i_s1_cover.group) == tag_r[k]));
+      busy[k] = (queued_r[k] != '0) ||
+          (i_s0_valid && i_s0_group.be && (group_tile(i_s0_group) == tag_r[k])) ||
+          (i_s1_valid && i_s1_cover.group.be && (group_tile(i_s1_cover.group) == tag_r[k]));
       hit_now[k] = live_r[k] && !stale[k] && (tag_r[k] == want_now);
       hit_next[k] = live_r[k] && !stale[k] && (tag_r[k] == want_next);
     end
@@ -194,11 +193,10 @@ module slr_sched_vtx
         req_r.tile <= want;
       end
       for (int k = 0; k < NUM_VTX_TILES; k++) begin
-        queued_r[k] <= queued_r[k]
-                       + ((i_push && i_s1_cover.group.be
-                           && (group_tile(i_s1_cover.group) == tag_r[k]))
-                          ? FLIGHT_W'(i_push_count) : '0)
-                       - FLIGHT_W'(i_vtx_used && (i_vtx_used_entry == VTX_ENTRY_W'(k)));
+        queued_r[k] <= queued_r[k] +
+            ((i_push && i_s1_cover.group.be && (group_tile(i_s1_cover.group) == tag_r[k])) ?
+             FLIGHT_W'(i_push_count) : '0) -
+            FLIGHT_W'(i_vtx_used && (i_vtx_used_entry == VTX_ENTRY_W'(k)));
       end
     end
   end
@@ -233,7 +231,9 @@ module slr_sched_vtx
     alloc |-> !(live_r[alloc_entry] && busy[alloc_entry]));
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_vtx_valid && !i_vtx_ready) |=> (o_vtx_valid && $stable(o_vtx)));
+    (o_vtx_valid && !i_vtx_ready) |=> (o_vtx_valid && $stable(
+      o_vtx
+  )));
 `endif
 
 endmodule

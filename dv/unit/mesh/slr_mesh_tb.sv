@@ -57,6 +57,13 @@ module slr_mesh_tb;
   logic                           out_valid;
   logic                           out_ready;
   mesh_out_t                      out;
+  logic                           vtx_valid;
+  logic                           vtx_ready;
+  vtx_req_t                       vtx_req;
+  logic                           vtx_done;
+  logic      [   VTX_ENTRY_W-1:0] vtx_done_entry;
+  logic                           vtx_used;
+  logic      [   VTX_ENTRY_W-1:0] vtx_used_entry;
   logic                           rd_req_valid;
   logic                           rd_req_ready;
   rd_req_t                        rd_req;
@@ -78,6 +85,13 @@ module slr_mesh_tb;
       .o_pf_ready    (pf_ready),
       .i_pf          (pf_req),
       .o_pf_done     (pf_done),
+      .i_vtx_valid   (vtx_valid),
+      .o_vtx_ready   (vtx_ready),
+      .i_vtx         (vtx_req),
+      .o_vtx_done    (vtx_done),
+      .o_vtx_done_entry(vtx_done_entry),
+      .o_vtx_used    (vtx_used),
+      .o_vtx_used_entry(vtx_used_entry),
       .i_slot_valid  (in_valid),
       .o_slot_ready  (in_ready),
       .i_slot        (in_slot),
@@ -136,6 +150,15 @@ module slr_mesh_tb;
   int              tie_eye;
   be_job_t         be_jobs      [2];
   int              be_tiles_done;
+  bit              entry_live   [NUM_VTX_TILES];
+  bit              entry_ready  [NUM_VTX_TILES];
+  vtx_tile_t       entry_tile   [NUM_VTX_TILES];
+  bit              fetch_busy;
+  int              fetch_entry;
+  int              fetches;
+  int              be_slots_sent;
+  int              used_pulses;
+  bit              vtx_trace;
   slot_t           slot_q       [$];
 
   // counters and checks
@@ -493,6 +516,103 @@ module slr_mesh_tb;
     end
   endtask
 
+  // tile tag of a writeback job's current tile
+  function automatic vtx_tile_t job_tile(int index);
+    vtx_tile_t t;
+    int        tiles_x;
+    tiles_x = ((width >> be_jobs[index].scale) + 15) / 16;
+    t.eye = 1'(be_jobs[index].eye);
+    t.bind_bank = 1'(commit_bank[be_jobs[index].eye]);
+    t.ctx = CTX_W'(be_jobs[index].ctx);
+    t.scale = 2'(be_jobs[index].scale);
+    t.tile_x = TILE_INDEX_W'(be_jobs[index].tile % tiles_x);
+    t.tile_y = TILE_INDEX_W'(be_jobs[index].tile / tiles_x);
+    return t;
+  endfunction
+
+  // the tile of a writeback slot
+  function automatic vtx_tile_t slot_tile(slot_t s);
+    vtx_tile_t t;
+    t.eye = s.eye;
+    t.bind_bank = s.bind_bank;
+    t.ctx = s.ctx;
+    t.scale = s.scale;
+    t.tile_x = s.x[COORD_W-1:4];
+    t.tile_y = s.y[COORD_W-1:4];
+    return t;
+  endfunction
+
+  // an entry is free once no slot of its tile waits or is inside
+  function automatic bit entry_free(int k);
+    if (!entry_live[k]) begin
+      return 1'b1;
+    end
+    if (fetch_busy && (fetch_entry == k)) begin
+      return 1'b0;
+    end
+    if (in_valid && in_slot.be && (slot_tile(in_slot) == entry_tile[k])) begin
+      return 1'b0;
+    end
+    foreach (slot_q[n]) begin
+      if (slot_q[n].be && (slot_tile(slot_q[n]) == entry_tile[k])) begin
+        return 1'b0;
+      end
+    end
+    foreach (exp_q[n]) begin
+      if (exp_q[n].be && (slot_tile(exp_q[n]) == entry_tile[k])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Push a job's groups once its tile is fetched, or else ask for the tile
+  // in an entry that no queued slot uses. An entry that held the same tile
+  // is reused, so no two entries carry one tile.
+  task automatic fetch_or_push(int index);
+    vtx_tile_t t;
+    int        pick;
+    t = job_tile(index);
+    for (int k = 0; k < NUM_VTX_TILES; k++) begin
+      if (entry_live[k] && entry_ready[k] && (entry_tile[k] == t)) begin
+        push_be_groups(index);
+        return;
+      end
+    end
+    if (fetch_busy || vtx_valid) begin
+      return;
+    end
+    pick = -1;
+    for (int k = 0; k < NUM_VTX_TILES; k++) begin
+      if (entry_live[k] && (entry_tile[k] == t)) begin
+        pick = k;
+      end
+    end
+    if (pick < 0) begin
+      for (int k = NUM_VTX_TILES - 1; k >= 0; k--) begin
+        if (entry_free(k)) begin
+          pick = k;
+        end
+      end
+    end
+    if ((pick < 0) || !entry_free(pick)) begin
+      return;
+    end
+    entry_live[pick] = 1'b1;
+    entry_ready[pick] = 1'b0;
+    entry_tile[pick] = t;
+    fetch_busy = 1'b1;
+    fetch_entry = pick;
+    fetches++;
+    vtx_valid <= 1'b1;
+    vtx_req.entry <= VTX_ENTRY_W'(pick);
+    vtx_req.tile <= t;
+    if (vtx_trace) begin
+      $display("cycle %0d: fetch tile (%0d,%0d) scale %0d eye %0d bank %0d ctx %0d into entry %0d",
+               cyc, t.tile_x, t.tile_y, t.scale, t.eye, t.bind_bank, t.ctx, pick);
+    end
+  endtask
+
   // Some groups of a writeback job, never past the end of its tile. A tile
   // holds eight row pairs of three groups at tile x + 0, 6 and 12.
   task automatic push_be_groups(int index);
@@ -601,6 +721,11 @@ module slr_mesh_tb;
                 if (rebind || !bound[e]) begin
                   bind_bank_random(e, bank);
                   bound[e] = 1'b1;
+                  for (int k = 0; k < NUM_VTX_TILES; k++) begin
+                    if ((int'(entry_tile[k].eye) == e) && (int'(entry_tile[k].bind_bank) == bank)) begin
+                      entry_ready[k] = 1'b0;
+                    end
+                  end
                 end else begin
                   bind_cfg[e][bank] = bind_cfg[e][1-bank];
                 end
@@ -669,16 +794,49 @@ module slr_mesh_tb;
             frames_done[pick]++;
           end
         end else if (use_be && (be_tiles_done < be_tiles_target)) begin
-          push_be_groups($urandom_range(0, 1));
+          fetch_or_push($urandom_range(0, 1));
         end
       end
+
+      // tile fetch handshake
+      if (vtx_valid && vtx_ready) begin
+        vtx_valid <= 1'b0;
+      end
+      if (vtx_done) begin
+        check(fetch_busy && (int'(vtx_done_entry) == fetch_entry),
+              $sformatf("tile entry %0d done without its request", vtx_done_entry));
+        check(!(vtx_valid && !vtx_ready), "tile fetch done before its request was taken");
+        fetch_busy = 1'b0;
+        entry_ready[vtx_done_entry] = 1'b1;
+      end
+      used_pulses += int'(vtx_used);
 
       // offer queued slots
       if (in_valid && in_ready) begin
         exp_q.push_back(in_slot);
         exp_spoil_q.push_back(in_spoil);
         if (in_slot.be) begin
+          bit held;
+          held = 1'b0;
+          for (int k = 0; k < NUM_VTX_TILES; k++) begin
+            held |= entry_live[k] && entry_ready[k] && (entry_tile[k] == slot_tile(in_slot));
+          end
+          check(held, $sformatf("writeback slot (%0d,%0d) of context %0d sent without its tile",
+                                in_slot.x, in_slot.y, in_slot.ctx));
+          if (!held && vtx_trace) begin
+            vtx_tile_t t;
+            t = slot_tile(in_slot);
+            $display("  slot tile (%0d,%0d) scale %0d eye %0d bank %0d ctx %0d %p", t.tile_x,
+                     t.tile_y, t.scale, t.eye, t.bind_bank, t.ctx, in_slot);
+            for (int k = 0; k < NUM_VTX_TILES; k++) begin
+              $display("  entry %0d live %0d ready %0d tile (%0d,%0d) scale %0d eye %0d bank %0d ctx %0d",
+                       k, entry_live[k], entry_ready[k], entry_tile[k].tile_x,
+                       entry_tile[k].tile_y, entry_tile[k].scale, entry_tile[k].eye,
+                       entry_tile[k].bind_bank, entry_tile[k].ctx);
+            end
+          end
           be_pending[in_slot.ctx]++;
+          be_slots_sent++;
         end
         sent++;
       end
@@ -757,14 +915,17 @@ module slr_mesh_tb;
           end
           check(outstanding <= 2, $sformatf("context %0d has %0d mesh reads out", r.ctx,
                                             outstanding));
+          check(rd_req.rt || (outstanding == 1), $sformatf(
+                "writeback mesh read of context %0d beside %0d reads of its own", r.ctx,
+                outstanding - 1));
         end
         if (rd_req.rt) begin
           check(found && (int'(rd_req.ctx) == region.ctx),
                 $sformatf("display mesh read at 0x%0h in context %0d", r.addr, rd_req.ctx));
         end else begin
-          check(be_pending[rd_req.ctx] > 0,
-                $sformatf("writeback mesh read at 0x%0h in context %0d without its slots", r.addr,
-                          rd_req.ctx));
+          check(fetch_busy && (entry_tile[fetch_entry].ctx == rd_req.ctx),
+                $sformatf("writeback mesh read at 0x%0h in context %0d without its tile fetch",
+                          r.addr, rd_req.ctx));
         end
         foreach (pending[k]) begin
           check(pending[k].tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
@@ -954,8 +1115,16 @@ module slr_mesh_tb;
     for (int k = 0; k < 2; k++) begin
       be_jobs[k].group = 0;
     end
+    for (int k = 0; k < NUM_VTX_TILES; k++) begin
+      entry_live[k] = 1'b0;
+      entry_ready[k] = 1'b0;
+    end
+    fetch_busy = 1'b0;
+    be_slots_sent = 0;
+    used_pulses = 0;
     in_valid <= 1'b0;
     pf_valid <= 1'b0;
+    vtx_valid <= 1'b0;
     rd_rsp_valid <= 1'b0;
   endtask
 
@@ -968,7 +1137,8 @@ module slr_mesh_tb;
     clear_state();
     repeat (3) begin
       @(posedge clk);
-      check(!out_valid && !in_ready && !pf_ready && (pf_done == '0) && !rd_req_valid,
+      check(!out_valid && !in_ready && !pf_ready && (pf_done == '0) && !rd_req_valid
+            && !vtx_ready && !vtx_done && !vtx_used,
             "a port is active during reset");
     end
     rst_n <= 1'b1;
@@ -1044,6 +1214,8 @@ module slr_mesh_tb;
     count_waits = 0;
     tie_eye = 0;
     be_tiles_done = 0;
+    fetches = 0;
+    vtx_trace = $test$plusargs("VTX_TRACE");
     next_base = 64'h00_8123_4000;
     err_base = 0;
     inject_err = 1'b0;
@@ -1278,6 +1450,12 @@ module slr_mesh_tb;
     end
     if (use_be && use_mesh_layers) begin
       check(be_mesh_checked > 0, "no writeback mesh slot was checked");
+    end
+    if (use_be) begin
+      $display("%0d tile fetches, %0d writeback slots sent, %0d handed back by the mesh stage",
+               fetches, be_slots_sent, used_pulses);
+      check(fetches > 0, "no writeback tile was fetched");
+      check(used_pulses == be_slots_sent, "writeback slots and entry hand-backs differ");
     end
     if (owner_clears) begin
       $display("%0d slots cleared, %0d mesh slots checked after their slot was cleared", clears,

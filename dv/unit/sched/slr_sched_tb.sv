@@ -59,8 +59,98 @@ module slr_sched_tb
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic                                 be_pass_valid;
   logic      [         CTX_W-1:0]       be_pass_ctx;
+  logic                                 vtx_valid;
+  logic                                 vtx_ready;
+  vtx_req_t                             vtx_req;
+  logic                                 vtx_done;
+  logic      [   VTX_ENTRY_W-1:0]       vtx_done_entry;
+  logic                                 vtx_used;
+  logic      [   VTX_ENTRY_W-1:0]       vtx_used_entry;
 
   always #1 clk = ~clk;
+
+  // Stand in for the mesh stage's tile entries: a request is answered after
+  // 1 to 5 cycles, or 60 for about one tile in 16, every writeback slot must
+  // find its tile in a fetched entry when it is issued, and its entry is
+  // handed back as it is taken. The delay follows the tile, so that runs
+  // that replay the same stimulus see the same timing.
+  bit        vtx_live[NUM_VTX_TILES];
+  bit        vtx_fetched[NUM_VTX_TILES];
+  vtx_tile_t vtx_tile[NUM_VTX_TILES];
+  bit        vtx_busy = 1'b0;
+  int        vtx_entry;
+  int        vtx_wait;
+  int        vtx_fetches = 0;
+  int        vtx_slots = 0;
+  int        vtx_errors = 0;
+
+  always @(posedge clk) begin
+    vtx_done <= 1'b0;
+    vtx_used <= 1'b0;
+    if (!rst_n) begin
+      vtx_ready <= 1'b0;
+      vtx_busy = 1'b0;
+      for (int k = 0; k < NUM_VTX_TILES; k++) begin
+        vtx_live[k] = 1'b0;
+        vtx_fetched[k] = 1'b0;
+      end
+    end else begin
+      if (vtx_busy) begin
+        if (vtx_wait == 0) begin
+          vtx_done <= 1'b1;
+          vtx_done_entry <= VTX_ENTRY_W'(vtx_entry);
+          vtx_fetched[vtx_entry] = 1'b1;
+          vtx_busy = 1'b0;
+        end else begin
+          vtx_wait--;
+        end
+      end
+      if (vtx_valid && vtx_ready) begin
+        vtx_busy = 1'b1;
+        vtx_entry = int'(vtx_req.entry);
+        begin
+          int key;
+          key = int'(vtx_req.tile.tile_x) + 3 * int'(vtx_req.tile.tile_y) + int'(vtx_req.tile.ctx);
+          vtx_wait = (key % 16 == 15) ? 60 : 1 + key % 5;
+        end
+        vtx_live[vtx_entry] = 1'b1;
+        vtx_fetched[vtx_entry] = 1'b0;
+        vtx_tile[vtx_entry] = vtx_req.tile;
+        vtx_fetches++;
+        for (int k = 0; k < NUM_VTX_TILES; k++) begin
+          if ((k != vtx_entry) && vtx_live[k] && (vtx_tile[k] == vtx_req.tile)) begin
+            vtx_errors++;
+            $display("ERROR: tile entries %0d and %0d both hold one tile", k, vtx_entry);
+          end
+        end
+      end
+      vtx_ready <= !vtx_busy && !(vtx_valid && vtx_ready);
+      if (slot_valid && slot_ready && slot.be) begin
+        int hit;
+        hit = -1;
+        for (int k = 0; k < NUM_VTX_TILES; k++) begin
+          if (vtx_live[k] && vtx_fetched[k] && (vtx_tile[k].eye == slot.eye)
+              && (vtx_tile[k].bind_bank == slot.bind_bank) && (vtx_tile[k].ctx == slot.ctx)
+              && (vtx_tile[k].scale == slot.scale)
+              && (vtx_tile[k].tile_x == slot.x[COORD_W-1:4])
+              && (vtx_tile[k].tile_y == slot.y[COORD_W-1:4])) begin
+            hit = k;
+          end
+        end
+        vtx_slots++;
+        if (hit < 0) begin
+          vtx_errors++;
+          if (vtx_errors < 5) begin
+            $display("ERROR: writeback slot (%0d,%0d) of context %0d issued before its tile was fetched",
+                     slot.x, slot.y, slot.ctx);
+          end
+        end else begin
+          vtx_used <= 1'b1;
+          vtx_used_entry <= VTX_ENTRY_W'(hit);
+        end
+      end
+    end
+  end
 
   // Stand in for the writeback staging queues: the entries of a group's live
   // quads are freed as its last slot retires, except that the frees of stage_held_ctx are kept
@@ -143,6 +233,13 @@ module slr_sched_tb
       .i_pf_ready      (pf_ready),
       .o_pf            (pf_req),
       .i_pf_done       (pf_done),
+      .o_vtx_valid     (vtx_valid),
+      .i_vtx_ready     (vtx_ready),
+      .o_vtx           (vtx_req),
+      .i_vtx_done      (vtx_done),
+      .i_vtx_done_entry(vtx_done_entry),
+      .i_vtx_used      (vtx_used),
+      .i_vtx_used_entry(vtx_used_entry),
       .o_slot_valid    (slot_valid),
       .i_slot_ready    (slot_ready),
       .o_slot          (slot),
@@ -1637,6 +1734,7 @@ module slr_sched_tb
     $display("frees given back: context 6 issued %0d slots in 5000 cycles", issued_slots[6] - start_slots[6]);
     check(issued_slots[6] > start_slots[6], "context 6 did not resume after its frees");
     check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
+    check(vtx_errors == 0, $sformatf("%0d tile entry errors", vtx_errors));
   endtask
 
   // Retire slowly while the sinks take every line, so that backlogs build
@@ -1727,6 +1825,7 @@ module slr_sched_tb
       default: check(0, {"unknown test ", test_name});
     endcase
     check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
+    check(vtx_errors == 0, $sformatf("%0d tile entry errors", vtx_errors));
     $display("%0d groups and %0d slots checked, %0d errors", groups_checked, slots_checked, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
