@@ -76,7 +76,7 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_group_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, writeback tile vertices fetched into two tile entries before the tile is issued, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement that evicts predicted display lines newest first, per-eye queues, a best-effort queue and retry buffer per context, best-effort groups started only with every line valid and staged when a set needs more ways than the mask, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
