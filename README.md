@@ -275,10 +275,12 @@ listed in `dv/known_failures.list`.
 - With mesh-mode base layers at the target 1 load, 128,604 and 128,056 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers.
-- A writeback tile of a mesh-mode layer holds the slot path, display slots
-  included, while its vertices are read, so a slow best-effort context
-  delays display slots and the eyes underrun while its job runs
-  (`top_mesh_be_slow`). Each vertex row is now read once per frame and
+- A writeback tile's vertices are now read into a tile entry before the
+  tile is issued, so no display slot waits for them. `top_mesh_be_slow`
+  still fails: eye 0 fills 32 beats in the warm frame before the job is
+  submitted, 18 to 56 beats per frame while the job runs and none after
+  it, which points at the display's texel reads rather than the vertex
+  path. Each vertex row is now read once per frame and
   layer: the unit testbench counts 0.139 vertex bytes per pixel of a mesh
   layer on a 2160 x 256 panel where reading each row twice took 0.256.
   `top_mesh_bytes_0deg` and `top_mesh_bytes_10deg` have not been compared
