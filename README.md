@@ -279,7 +279,9 @@ listed in `dv/known_failures.list`.
   tile is issued, so no display slot waits for them. `top_mesh_be_slow`
   still fails: eye 0 fills 32 beats in the warm frame before the job is
   submitted, 18 to 56 beats per frame while the job runs and none after
-  it, which points at the display's texel reads rather than the vertex
+  it. With the display line prediction fix of the texel cache the figures
+  are 30 and 15 to 47, and context 0 reaches its outstanding cap of 48
+  reads, so the fill comes from eye 0's own reads rather than the vertex
   path. Each vertex row is now read once per frame and
   layer: the unit testbench counts 0.139 vertex bytes per pixel of a mesh
   layer on a 2160 x 256 panel where reading each row twice took 0.256.
