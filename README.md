@@ -281,7 +281,7 @@ listed in `dv/known_failures.list`.
   submitted, 18 to 56 beats per frame while the job runs and none after
   it. With the display line prediction fix of the texel cache the figures
   are 30 and 15 to 47, and context 0 reaches its outstanding cap of 48
-  reads, so the fill comes from eye 0's own reads rather than the vertex
+  reads, which points at eye 0's own reads rather than the vertex
   path. Each vertex row is now read once per frame and
   layer: the unit testbench counts 0.139 vertex bytes per pixel of a mesh
   layer on a 2160 x 256 panel where reading each row twice took 0.256.
