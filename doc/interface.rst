@@ -681,12 +681,23 @@ reserved ID and the lendable IDs that are idle or already its own has the
 fewest reads outstanding. A best-effort context uses its reserved ID.
 
 A real-time context holds at most its share of the lendable IDs at once.
-The share is eight divided by the number of open real-time contexts,
-rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts). A
-context holds an ID while the ID has reads of that context outstanding.
+The share is eight divided by the number of active real-time contexts,
+rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts), and
+eight while none is active. A real-time context is active while its queue
+holds a read or it has a read outstanding. The share is registered, so a
+choice in cycle t uses the count of cycle t - 1. An open context that
+reads nothing holds no ID, and it does not lower the share of the others.
+A context holds an ID while the ID has reads of that context outstanding.
 A context that holds more lendable IDs than its share, because another
-real-time context was opened, sends its reads on its reserved ID only
+real-time context became active, sends its reads on its reserved ID only
 until it is back within its share.
+
+A context that becomes active can always send on its reserved ID. Once
+every read that was outstanding on a lendable ID when it became
+active has returned, the other contexts hold no more than their shares,
+so at least its own share of the lendable IDs is idle or its own. The
+wait is therefore bounded by the read latency of at most 64 reads on one
+ID, and no idle context holds an ID meanwhile.
 
 Read queues
 ~~~~~~~~~~~
@@ -707,7 +718,7 @@ outstanding cap, one cycle after the condition. For a real-time context it
 is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
 Such a context is held by its own reads as much as by its cap, and with
-five or more real-time contexts open its two IDs carry less than a base
+five or more real-time contexts active its two IDs carry less than a base
 layer needs.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``

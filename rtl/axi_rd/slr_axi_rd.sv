@@ -110,7 +110,7 @@ module slr_axi_rd
   logic      [    NUM_IDS-1:0]                    err_seen_r;
   logic      [    NUM_CTX-1:0]                    id_ok;
   logic      [    NUM_CTX-1:0][     AXI_ID_W-1:0] best_id;
-  logic      [     OPEN_W-1:0]                    open_rt;
+  logic      [     OPEN_W-1:0]                    active_rt;
   logic      [     LEND_W-1:0]                    share_r;
   logic      [    NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
   logic                                           lend_take;
@@ -309,11 +309,14 @@ module slr_axi_rd
     end
   end
 
-  // share the lendable IDs among the open real-time contexts
+  // Share the lendable IDs among the real-time contexts with reads waiting
+  // or outstanding. An open context that reads nothing leaves its share to
+  // the others.
   always_comb begin
-    open_rt = '0;
+    active_rt = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      open_rt = open_rt + OPEN_W'(i_ctx_cfg[c].open && !i_ctx_cfg[c].be_class);
+      active_rt = active_rt + OPEN_W'(i_ctx_cfg[c].open && !i_ctx_cfg[c].be_class
+                                  && ((out_cnt_r[c] != '0) || !q_empty[c]));
     end
   end
 
@@ -321,7 +324,7 @@ module slr_axi_rd
     if (!i_rst_n) begin
       share_r <= LEND_W'(NUM_LEND_IDS);
     end else begin
-      share_r <= LEND_SHARE[open_rt];
+      share_r <= LEND_SHARE[active_rt];
     end
   end
 

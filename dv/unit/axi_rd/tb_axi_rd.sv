@@ -148,6 +148,9 @@ module tb_axi_rd;
   int     share_bound_checks = 0;
   int     over_share_checks = 0;
   int     lend_issues[NUM_CTX] = '{default: 0};
+  int     ctx_taken[NUM_CTX];
+  int     active_hist[3] = '{default: 0};
+  int     share_changes = 0;
   int     client_pct[NUM_CLIENTS] = '{-1, -1, -1};
   int     skew_client = -1;
   int     skew_ctx = -1;
@@ -205,15 +208,24 @@ module tb_axi_rd;
     return held;
   endfunction
 
+  // open real-time contexts with reads taken and not yet answered
+  function automatic int active_rt_now();
+    int n = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_cfg[c].open && is_rt(c) && ctx_taken[c] > 0) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int share_of(int active);
+    return (active == 0) ? 8 : 8 / active;
+  endfunction
+
   // every ID that a real-time context may send on is full, within its share
   function automatic bit ids_full_of(int ctx);
-    int open_rt = 0;
     int share;
     if (id_out_cnt[ctx] < 64) return 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx_cfg[c].open && is_rt(c)) open_rt++;
-    end
-    share = 8 / open_rt;
+    share = share_of(active_hist[0]);
     for (int i = 8; i < 16; i++) begin
       if (id_out_cnt[i] == 0 && lend_held_of(ctx) < share) return 1'b0;
       if (id_out_cnt[i] != 0 && id_out_ctx[i] == ctx && id_out_cnt[i] < 64) return 1'b0;
@@ -375,6 +387,7 @@ module tb_axi_rd;
       for (int k = 0; k < NUM_CLIENTS; k++) begin
         if (req_valid[k] && req_ready[k]) begin
           req_taken[k] = 1'b1;
+          ctx_taken[int'(req[k].ctx)]++;
         end
       end
 
@@ -412,14 +425,10 @@ module tb_axi_rd;
         int best;
         int held;
         int share;
-        int open_rt;
         bit ok[16];
         ctx = int'(araddr[26:24]);
-        open_rt = 0;
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (ctx_cfg[c].open && !ctx_cfg[c].be_class) open_rt++;
-        end
-        share = 8 / open_rt;
+        // the master chose this read a cycle ago, on the count of the cycle before
+        share = share_of(active_hist[2]);
         held = 0;
         for (int i = 8; i < 16; i++) begin
           if (snap_cnt[i] != 0 && snap_ctx[i] == ctx) held++;
@@ -517,6 +526,7 @@ module tb_axi_rd;
               ctx_done[r.ctx]++;
               id_out_cnt[r.id]--;
               ctx_out[r.ctx]--;
+              ctx_taken[r.ctx]--;
               reads.delete(key);
             end else begin
               reads[key].beats++;
@@ -560,6 +570,12 @@ module tb_axi_rd;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ctx_progress[c]) ctx_progress_seen[c]++;
       end
+
+      // active real-time contexts as the master counts them in the next cycle
+      active_hist[2] = active_hist[1];
+      active_hist[1] = active_hist[0];
+      active_hist[0] = active_rt_now();
+      if (active_hist[0] != active_hist[1]) share_changes++;
       if (cycle > WATCHDOG_CYCLES) begin
         $display("TEST FAILED: watchdog at cycle %0d", cycle);
         $finish;
@@ -592,6 +608,7 @@ module tb_axi_rd;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_out[c] = 0;
+      ctx_taken[c] = 0;
       ctx_done[c] = 0;
       ctx_progress_seen[c] = 0;
     end
@@ -895,8 +912,8 @@ module tb_axi_rd;
     stop_clients_and_drain(20000);
     check_counts("phase 7");
 
-    // five real-time contexts leave ctx 0 a share of one lendable ID
-    $display("phase 8: ctx 0 waits on its two ID lists with five real-time contexts open");
+    // four open real-time contexts that read nothing leave ctx 0 all eight lendable IDs
+    $display("phase 8: ctx 0 beside four idle real-time contexts");
     @(negedge clk);
     ctx_cfg[4].be_class = 1'b0;
     ctx_cfg[0].out_cap = 8'd200;
@@ -905,6 +922,13 @@ module tb_axi_rd;
     max_len = 1;
     client_ctx_mask = '{default: 8'h01};
     client_on = '{default: 1'b1};
+    wait_cycles(1500);
+    $display("phase 8: ctx 0 holds %0d lendable IDs beside idle contexts (share 8)", lend_held_of(0));
+    if (lend_held_of(0) <= 2) fail("phase 8: idle real-time contexts lowered the share of ctx 0");
+
+    // the four others start reading, so the share of ctx 0 falls to one
+    $display("phase 8: ctx 0 waits on its two ID lists with five real-time contexts active");
+    client_ctx_mask[2] = 8'h1e;
     wait_cycles(1500);
     open_window();
     id_full_cycles = 0;
@@ -921,6 +945,11 @@ module tb_axi_rd;
     if (id_full_cycles < window_cycles / 5) fail("phase 8: ctx 0 did not fill its ID lists");
     if (id_full_missed > id_full_cycles / 50) fail("phase 8: ctx 0 waits on its IDs without being limited");
     if (win_bytes[0] == 0) fail("phase 8: ctx 0 sent no read");
+    if (lend_held_of(0) > 1) fail("phase 8: ctx 0 holds more than its share of one lendable ID");
+    for (int c = 1; c <= 4; c++) begin
+      if (win_bytes[c] == 0) fail($sformatf("phase 8: ctx %0d sent no read, so it was not active", c));
+    end
+    $display("phase 8: the active count changed %0d times over the run", share_changes);
     client_on = '{default: 1'b0};
     lat_min = 4;
     lat_max = 60;
