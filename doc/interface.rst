@@ -497,21 +497,30 @@ Surface keys
 
 The texture cache tags its lines with a surface key, which the engine keeps
 per slot and which you never see. A slot's key names the slot in bits 7:5
-and counts in bits 4:0, so two slots never share a key. The count steps by
-one when the slot changes owner, and when a binding write changes the value
+and counts in bits 4:0, so two slots never share a key. The count steps
+when the slot changes owner, and when a binding write changes the value
 of a field that describes the surface: ``FORMAT``, ``B_BASE``, ``B_CBASE``,
 ``B_PITCH`` or ``B_SIZE``. It steps at most once between two binding commits
 of the slot that are taken. A write that leaves those fields as they were
 keeps the key, so a driver that rewrites its bindings every frame keeps its
 cache lines.
 
+A step moves the count to the first of the next three values (modulo 32)
+that no enabled display binding and no binding in a busy capture of the
+slot carries. The two captures of an eye carry at most two values, so one
+of the three is always free. A writeback job that keeps its capture for a
+long time, for example one whose write responses are held, therefore
+never holds back a binding commit of the slot, however often the slot is
+rebound.
+
 A key value is used for a new binding only while no cache line and no fill
 carries it from an earlier binding. After reset every key is clean. A key
 value that a slot takes for the second time or later since reset is first
 swept: the engine asks the cache to drop every line of that key and waits
-for its answer. The engine sweeps a slot's next key ahead, once no active or
-captured binding of an enabled layer still holds it, so a sweep normally
-ends long before it is needed. One sweep runs at a time.
+for its answer. The engine sweeps a slot's next key (the value its count
+would step to now) ahead, so a sweep normally ends long before it is
+needed. A key is never swept while an enabled display binding or a busy
+capture carries it. One sweep runs at a time.
 
 A binding commit waits for the sweep of every key it would make active. At a
 frame commit point where a requested slot's key is not yet swept, the eye's

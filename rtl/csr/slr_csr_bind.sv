@@ -29,6 +29,7 @@ module slr_csr_bind
 );
 
   localparam int SURFACE_COUNT_W = 5;
+  localparam int KEY_SKIP_MAX = NUM_CAPTURE + 1;
   localparam logic [3:0] WORD_CTRL = 4'd0;
   localparam logic [3:0] WORD_BASE_LO = 4'd1;
   localparam logic [3:0] WORD_BASE_HI = 4'd2;
@@ -40,27 +41,30 @@ module slr_csr_bind
   localparam logic [3:0] WORD_MESH_HI = 4'd8;
   localparam logic [3:0] WORD_BORDER = 4'd9;
 
-  bind_t [NUM_LAYERS-1:0]                 shadow_r;
-  bind_t [NUM_LAYERS-1:0]                 shadow_nxt;
-  bind_t [ SET_BANKS-1:0][NUM_LAYERS-1:0] bank_set;
-  logic                                   wr_hit;
-  logic  [           1:0]                 wr_layer;
-  logic  [           3:0]                 wr_word;
-  bind_t [NUM_LAYERS-1:0]                 written;
-  logic  [NUM_LAYERS-1:0]                 surface_change;
-  logic  [NUM_LAYERS-1:0]                 taken;
-  logic  [NUM_LAYERS-1:0]                 step;
-  logic  [NUM_LAYERS-1:0]                 rebound_r;
-  logic  [NUM_LAYERS-1:0]                 rebound_nxt;
+  bind_t [NUM_LAYERS-1:0]                      shadow_r;
+  bind_t [NUM_LAYERS-1:0]                      shadow_nxt;
+  bind_t [ SET_BANKS-1:0][     NUM_LAYERS-1:0] bank_set;
+  logic                                        wr_hit;
+  logic  [           1:0]                      wr_layer;
+  logic  [           3:0]                      wr_word;
+  bind_t [NUM_LAYERS-1:0]                      written;
+  logic  [NUM_LAYERS-1:0]                      surface_change;
+  logic  [NUM_LAYERS-1:0]                      taken;
+  logic  [NUM_LAYERS-1:0]                      step;
+  logic  [NUM_LAYERS-1:0]                      rebound_r;
+  logic  [NUM_LAYERS-1:0]                      rebound_nxt;
 
   // key cleanliness: the current key and the next one are free of old lines
-  logic  [NUM_LAYERS-1:0]                 wrapped_r;
-  logic  [NUM_LAYERS-1:0]                 cur_clean_r;
-  logic  [NUM_LAYERS-1:0]                 next_clean_r;
-  logic  [NUM_LAYERS-1:0][7:0]            cur_key;
-  logic  [NUM_LAYERS-1:0][7:0]            next_key;
-  logic  [NUM_LAYERS-1:0]                 cur_held;
-  logic  [NUM_LAYERS-1:0]                 next_held;
+  logic  [NUM_LAYERS-1:0]                      wrapped_r;
+  logic  [NUM_LAYERS-1:0]                      cur_clean_r;
+  logic  [NUM_LAYERS-1:0]                      ahead_clean_r;
+  logic  [NUM_LAYERS-1:0][SURFACE_COUNT_W-1:0] ahead_count_r;
+  logic  [NUM_LAYERS-1:0][  SURFACE_COUNT_W:0] next_sum;
+  logic  [NUM_LAYERS-1:0]                      next_clean;
+  logic  [NUM_LAYERS-1:0][                7:0] cur_key;
+  logic  [NUM_LAYERS-1:0][                7:0] next_key;
+  logic  [NUM_LAYERS-1:0]                      cur_held;
+  logic  [NUM_LAYERS-1:0]                      next_held;
 
   // register view of one shadow word, which never shows the surface key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,7 +111,8 @@ module slr_csr_bind
 
   // The key is the slot number over a 5-bit count, so no two slots share
   // a key. It steps once per commit window of the slot, when the
-  // surface changes value or the slot changes owner.
+  // surface changes value or the slot changes owner, to the next count
+  // that no binding holds.
   assign taken = {NUM_LAYERS{i_flip}} & o_pending;
 
   always_comb begin
@@ -153,8 +158,7 @@ module slr_csr_bind
     shadow_nxt = written;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       if (step[l]) begin
-        shadow_nxt[l].surface[SURFACE_COUNT_W-1:0] =
-            shadow_r[l].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1);
+        shadow_nxt[l].surface[SURFACE_COUNT_W-1:0] = next_sum[l][SURFACE_COUNT_W-1:0];
       end
       if (i_owner_change[l]) begin
         shadow_nxt[l] = '{surface: shadow_nxt[l].surface, fmt: FMT_RGBA8, default: '0};
@@ -181,45 +185,77 @@ module slr_csr_bind
   // carries it, and is swept only once nothing holds it.
   always_comb begin
     for (int l = 0; l < NUM_LAYERS; l++) begin
+      logic [SET_BANKS-1:0] live;
+      logic                 found;
+      for (int b = 0; b < SET_BANKS; b++) begin
+        live[b] = bank_set[b][l].enable
+                  && ((b < 2) || i_capture_busy[(b+NUM_CAPTURE-2)%NUM_CAPTURE]);
+      end
+
+      // Pass over counts that a busy capture still carries, so a job that
+      // keeps its capture never holds back a commit. Two captures leave one
+      // of the next three counts free.
+      found = 1'b0;
+      next_sum[l] = {1'b0, shadow_r[l].surface[SURFACE_COUNT_W-1:0]}
+                    + (SURFACE_COUNT_W + 1)'(KEY_SKIP_MAX);
+      for (int d = 1; d <= KEY_SKIP_MAX; d++) begin
+        logic [SURFACE_COUNT_W:0] sum;
+        logic                     held;
+        sum  = {1'b0, shadow_r[l].surface[SURFACE_COUNT_W-1:0]} + (SURFACE_COUNT_W + 1)'(d);
+        held = 1'b0;
+        for (int b = 0; b < SET_BANKS; b++) begin
+          held = held || (live[b] && bank_set[b][l].surface
+                          == {shadow_r[l].surface[7:SURFACE_COUNT_W], sum[SURFACE_COUNT_W-1:0]});
+        end
+        if (!found && !held) begin
+          found = 1'b1;
+          next_sum[l] = sum;
+        end
+      end
+
       cur_key[l] = shadow_r[l].surface;
-      next_key[l] = {shadow_r[l].surface[7:SURFACE_COUNT_W],
-                     shadow_r[l].surface[SURFACE_COUNT_W-1:0] + SURFACE_COUNT_W'(1'b1)};
+      next_key[l] = {shadow_r[l].surface[7:SURFACE_COUNT_W], next_sum[l][SURFACE_COUNT_W-1:0]};
+      next_clean[l] = (!wrapped_r[l] && !next_sum[l][SURFACE_COUNT_W])
+                      || (ahead_clean_r[l]
+                          && ahead_count_r[l] == next_sum[l][SURFACE_COUNT_W-1:0]);
       cur_held[l] = 1'b0;
       next_held[l] = 1'b0;
       for (int b = 0; b < SET_BANKS; b++) begin
-        logic live;
-        live = bank_set[b][l].enable && ((b < 2) || i_capture_busy[(b+NUM_CAPTURE-2)%NUM_CAPTURE]);
-        cur_held[l] = cur_held[l] || (live && bank_set[b][l].surface == cur_key[l]);
-        next_held[l] = next_held[l] || (live && bank_set[b][l].surface == next_key[l]);
+        cur_held[l]  = cur_held[l] || (live[b] && bank_set[b][l].surface == cur_key[l]);
+        next_held[l] = next_held[l] || (live[b] && bank_set[b][l].surface == next_key[l]);
       end
-      o_sweep_want[l] = (!cur_clean_r[l] && !cur_held[l]) || (!next_clean_r[l] && !next_held[l]);
-      o_sweep_key[l] = !cur_clean_r[l] ? cur_key[l] : next_key[l];
+      o_sweep_want[l] = (!cur_clean_r[l] && !cur_held[l]) || (!next_clean[l] && !next_held[l]);
+      o_sweep_key[l]  = !cur_clean_r[l] ? cur_key[l] : next_key[l];
       if (!cur_clean_r[l] && cur_held[l]) begin
         o_sweep_want[l] = 1'b0;
       end
     end
   end
 
+  // A count ahead is clean when it was never used since reset, or when it
+  // was swept as the next key after the last step.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wrapped_r <= '0;
       cur_clean_r <= '1;
-      next_clean_r <= '1;
+      ahead_clean_r <= '0;
+      ahead_count_r <= '0;
     end else begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
         logic cur_done;
         logic next_done;
-        logic [SURFACE_COUNT_W-1:0] count;
-        cur_done = i_sweep_done && i_sweep_done_key == cur_key[l];
+        cur_done  = i_sweep_done && i_sweep_done_key == cur_key[l];
         next_done = i_sweep_done && i_sweep_done_key == next_key[l];
-        count = next_key[l][SURFACE_COUNT_W-1:0];
         if (step[l]) begin
-          wrapped_r[l] <= wrapped_r[l] || (count == '0);
-          cur_clean_r[l] <= next_clean_r[l] || next_done;
-          next_clean_r[l] <= !wrapped_r[l] && (count != '0) && (count != '1);
+          wrapped_r[l] <= wrapped_r[l] || next_sum[l][SURFACE_COUNT_W];
+          cur_clean_r[l] <= next_clean[l] || next_done;
+          ahead_clean_r[l] <= 1'b0;
         end else begin
           cur_clean_r[l] <= cur_clean_r[l] || cur_done;
-          next_clean_r[l] <= next_clean_r[l] || next_done;
+          if (next_done) begin
+            ahead_clean_r[l] <= 1'b1;
+            ahead_count_r[l] <= next_sum[l][SURFACE_COUNT_W-1:0];
+          end
         end
       end
     end
@@ -259,6 +295,8 @@ module slr_csr_bind
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_check
     a_commit_clean_key :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip && o_pending[l] |-> cur_clean_r[l]);
+    a_next_key_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !next_held[l]);
   end
   a_key_names_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

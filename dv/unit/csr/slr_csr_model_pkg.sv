@@ -159,6 +159,7 @@ package slr_csr_model_pkg;
     bit       capture_bank [2];
     bit       sweep_done;
     bit [7:0] sweep_done_key;
+    bit [1:0][1:0] capture_busy;
   } hw_events_t;
 
   typedef struct {
@@ -182,7 +183,10 @@ package slr_csr_model_pkg;
     bit        [ 7:0] surface      [8];
     bit               wrapped      [8];
     bit               cur_clean    [8];
-    bit               next_clean   [8];
+    bit               ahead_clean  [8];
+    bit        [ 4:0] ahead_count  [8];
+    bit        [ 5:0] next_pick    [8];
+    bit        [1:0][1:0] busy;
     bit               rebound      [8];
     bit        [31:0] underrun_cnt [2];
     bit        [ 3:0] irq_status;
@@ -227,7 +231,9 @@ package slr_csr_model_pkg;
         surface[x] = 8'(x << 5);
         wrapped[x] = 0;
         cur_clean[x] = 1;
-        next_clean[x] = 1;
+        ahead_clean[x] = 0;
+        ahead_count[x] = 0;
+        next_pick[x] = 6'(1);
         rebound[x] = 0;
         c_irq_status[x] = 0;
       end
@@ -246,6 +252,7 @@ package slr_csr_model_pkg;
       foreach (pose_bank[e, k, l, w]) pose_bank[e][k][l][w] = 0;
       foreach (bind_bank[e, k, l, w]) bind_bank[e][k][l][w] = 0;
       foreach (bind_surface[e, k, l]) bind_surface[e][k][l] = 0;
+      busy = 0;
       doorbell  = 0;
       reset_req = 0;
     endfunction
@@ -352,21 +359,50 @@ package slr_csr_model_pkg;
       endcase
     endfunction
 
-    // step a slot's key at most once between two of its commits, the slot in its top bits
-    // A key value not used since reset is clean, since reset empties the
-    // cache, and any other becomes clean when a sweep of it is answered.
+    // Step a slot's key at most once between two of its commits, the slot in
+    // its top bits, to the first of the next three counts that no binding
+    // carries. A key value not used since reset is clean, since reset
+    // empties the cache, and any other becomes clean when a sweep of it is
+    // answered.
     function void step_key(int s);
       if (!rebound[s]) begin
-        surface[s] = {surface[s][7:5], 5'(surface[s][4:0] + 1)};
-        if (surface[s][4:0] == 0) wrapped[s] = 1;
-        cur_clean[s] = next_clean[s];
-        next_clean[s] = !wrapped[s] && surface[s][4:0] != 31;
+        cur_clean[s] = clean_ahead(s, next_pick[s]);
+        surface[s] = {surface[s][7:5], next_pick[s][4:0]};
+        if (next_pick[s][5]) wrapped[s] = 1;
+        ahead_clean[s] = 0;
       end
       rebound[s] = 1;
     endfunction
 
+    // the count the key would step to, with the carry out of bit 4
+    function bit [5:0] pick_next(int s);
+      for (int d = 1; d <= 3; d++) begin
+        bit [5:0] sum = 6'(surface[s][4:0]) + 6'(d);
+        if (!held({surface[s][7:5], sum[4:0]}, busy)) return sum;
+      end
+      return 6'(surface[s][4:0]) + 6'(3);
+    endfunction
+
+    function bit clean_ahead(int s, bit [5:0] sum);
+      return (!wrapped[s] && !sum[5]) || (ahead_clean[s] && ahead_count[s] == sum[4:0]);
+    endfunction
+
     function bit [7:0] next_key(int s);
-      return {surface[s][7:5], 5'(surface[s][4:0] + 1)};
+      return {surface[s][7:5], next_pick[s][4:0]};
+    endfunction
+
+    // a key up to three counts ahead of the slot's key that is not clean
+    function bit unclean_ahead(bit [7:0] key);
+      int s = key[7:5];
+      for (int d = 1; d <= 3; d++) begin
+        bit [5:0] sum = 6'(surface[s][4:0]) + 6'(d);
+        if (sum[4:0] == key[4:0]) return !clean_ahead(s, sum);
+      end
+      return 0;
+    endfunction
+
+    function bit next_clean(int s);
+      return clean_ahead(s, next_pick[s]);
     endfunction
 
     // an enabled display entry or a capture in use carries the key
@@ -393,11 +429,18 @@ package slr_csr_model_pkg;
       bit [7:0] reset_req_nxt = 0;
       foreach (c_irq_clear[i]) c_irq_clear[i] = 0;
 
+      // the next key of each slot from the bindings held before this cycle
+      busy = ev.capture_busy;
+      for (int x = 0; x < 8; x++) next_pick[x] = pick_next(x);
+
       // a sweep answer cleans its key
       if (ev.sweep_done) begin
         for (int x = 0; x < 8; x++) begin
           if (ev.sweep_done_key == surface[x]) cur_clean[x] = 1;
-          if (ev.sweep_done_key == next_key(x)) next_clean[x] = 1;
+          if (ev.sweep_done_key == next_key(x)) begin
+            ahead_clean[x] = 1;
+            ahead_count[x] = next_pick[x][4:0];
+          end
         end
       end
 

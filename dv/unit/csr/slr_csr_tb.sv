@@ -236,6 +236,7 @@ module slr_csr_tb;
     ev.bind_flip = bind_flip;
     ev.capture = capture;
     for (int e = 0; e < NUM_EYES; e++) ev.capture_bank[e] = capture_bank[e];
+    for (int e = 0; e < NUM_EYES; e++) ev.capture_busy[e] = capture_busy[e];
     ev.sweep_done = rst_n && sweep_done;
     ev.sweep_done_key = stub_same_cycle ? sweep_key : stub_key;
     a.valid = psel && penable;
@@ -292,8 +293,9 @@ module slr_csr_tb;
     end
     if (sweep_valid && sweep_ready) begin
       int s = sweep_key[7:5];
-      check((sweep_key == m.surface[s] && !m.cur_clean[s])
-              || (sweep_key == m.next_key(s) && !m.next_clean[s]),
+      // the key was chosen a cycle or more before the handshake, when the
+      // captures in use may have left another count next
+      check((sweep_key == m.surface[s] && !m.cur_clean[s]) || m.unclean_ahead(sweep_key),
             $sformatf("sweep of key %h that needs none", sweep_key));
       check(!m.held(sweep_key, busy), $sformatf("sweep of key %h while a binding holds it",
                                                  sweep_key));
@@ -1450,7 +1452,7 @@ module slr_csr_tb;
     flip(1, 0);
     check(bind_out[0][bind_bank[0]][0].surface == 8'(101 % 32), "key after the slow sweep");
 
-    $display("sweep: a capture in use holds its key until released");
+    $display("sweep: the key passes over a count that a capture in use holds");
     key = bind_out[0][bind_bank[0]][0].surface;
     capture[0] = 1'b1;
     capture_bank[0] = 1'b0;
@@ -1459,19 +1461,44 @@ module slr_csr_tb;
     capture_busy[0][0] = 1'b1;
     for (int i = 102; i <= 132; i++) begin
       rebind(0, i, 2000, waited);
+      check(waited < 2000, $sformatf("rebind %0d beside a capture in use not taken", i));
     end
-    check(m.next_key(0) == key && !m.next_clean[0], "held key is the next one and not swept");
-    rebind(0, 133, 400, waited);
-    check(waited == 400, "commit of a key held by a capture in use");
+    check(bind_out[0][bind_bank[0]][0].surface == {key[7:5], 5'(key[4:0] + 31)},
+          "31 rebinds beside the capture step the key by one each");
+    check(m.next_key(0) == {key[7:5], 5'(key[4:0] + 1)}, "the held key is not the next one");
+    rebind(0, 133, 2000, waited);
+    check(waited < 2000, "commit held back by a capture in use");
+    check(bind_out[0][bind_bank[0]][0].surface == {key[7:5], 5'(key[4:0] + 1)},
+          "the key passed over the held count");
     capture_busy[0][0] = 1'b0;
-    waited = 0;
-    while (!bind_pending[0] && waited < 400) begin
-      @(negedge clk);
-      waited++;
+    rebind(0, 134, 2000, waited);
+    check(waited < 2000, "commit after the capture was freed not taken");
+    check(bind_out[0][bind_bank[0]][0].surface == {key[7:5], 5'(key[4:0] + 2)},
+          "key after the capture was freed");
+
+    $display("sweep: two captures in use, the key passes over both counts");
+    key = bind_out[0][bind_bank[0]][0].surface;
+    capture[0] = 1'b1;
+    capture_bank[0] = 1'b1;
+    @(negedge clk);
+    capture = '0;
+    capture_busy[0][1] = 1'b1;
+    rebind(0, 135, 2000, waited);
+    capture[0] = 1'b1;
+    capture_bank[0] = 1'b0;
+    @(negedge clk);
+    capture = '0;
+    capture_busy[0][0] = 1'b1;
+    for (int i = 136; i <= 165; i++) begin
+      rebind(0, i, 2000, waited);
+      check(waited < 2000, $sformatf("rebind %0d beside two captures in use not taken", i));
     end
-    check(bind_pending[0], "commit not released after the capture was freed");
-    flip(1, 0);
-    check(bind_out[0][bind_bank[0]][0].surface == key, "held key used after its sweep");
+    check(m.next_key(0) == {key[7:5], 5'(key[4:0] + 2)}, "both held keys passed over");
+    rebind(0, 166, 2000, waited);
+    check(waited < 2000, "commit held back by two captures in use");
+    check(bind_out[0][bind_bank[0]][0].surface == {key[7:5], 5'(key[4:0] + 2)},
+          "the key passed over both held counts");
+    capture_busy[0] = '0;
 
     $display("sweep: owner changes step the key once per commit window");
     wr_expect(16'(ctx_addr(5, 'h054)), 32'h2, 0);
