@@ -1996,7 +1996,9 @@
     share_id_phase(1'b0, underruns[0], reads_max[0], ids_max[0]);
     share_id_phase(1'b1, underruns[1], reads_max[1], ids_max[1]);
 
-    // the load must fit the MSHRs alone and need more than one lendable ID
+    // The load must fit the MSHRs alone and need more than one lendable ID.
+    // Contexts that read nothing hold no ID, so beside them ctx 0 keeps the
+    // whole lendable share.
     env.checks_done++;
     $display("reads outstanding at most: %0d alone on %0d IDs, %0d beside four idle contexts on %0d IDs",
              reads_max[0], ids_max[0], reads_max[1], ids_max[1]);
@@ -2004,14 +2006,19 @@
       env.check_fail($sformatf("ctx 0 alone underran by %0d beats, so the load is beyond the MSHRs",
                                underruns[0]));
     end
-    if (ids_max[0] <= 2 || reads_max[0] <= reads_max[1]) begin
-      env.check_fail("ctx 0 alone used no more IDs or reads than on a share of one, so the case is void");
+    if (ids_max[0] <= 2) begin
+      env.check_fail("ctx 0 alone used no more than two IDs, so the case is void");
     end
     env.checks_done++;
-    $display("output 0: %0d underrun beats after the cold frame on a share of one (bound 0)",
+    if (ids_max[1] <= 2) begin
+      env.check_fail($sformatf("ctx 0 used at most %0d IDs beside four idle contexts, which hold none",
+                               ids_max[1]));
+    end
+    env.checks_done++;
+    $display("output 0: %0d underrun beats after the cold frame beside four idle contexts (bound 0)",
              underruns[1]);
     if (underruns[1] != 0) begin
-      env.check_fail($sformatf("output 0 sent %0d underrun beats with ctx 0 on its ID share",
+      env.check_fail($sformatf("output 0 sent %0d underrun beats beside four idle contexts",
                                underruns[1]));
     end
   endtask
