@@ -218,15 +218,17 @@ writeback quad.
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
        ``o_ctx_limited`` stays low and the lead-floor release never starts.
      - high
-     - Fixed in part. A real-time context whose head read waits on its
-       full ID lists is flagged limited, so the lead floor releases its
-       eye. The share is still counted over every open real-time context.
-     - ``axi_rd_unit`` phase 8 (five open real-time contexts). The
+     - Fixed. A real-time context whose head read waits on its full ID
+       lists is flagged limited, so the lead floor releases its eye. The
+       share is counted over the real-time contexts that have reads
+       waiting or outstanding, so an open context that reads nothing
+       holds no share.
+     - ``axi_rd_unit`` phase 8 (ctx 0 beside four idle real-time
+       contexts, then beside the same four reading).
+       ``top_iso_id_share`` (a context minifying 4x at 400 cycles of
+       latency, alone and beside four idle real-time contexts). The
        ``top_target1_short`` case with idle contexts open is not
-       written. ``top_iso_id_share`` (a context minifying 4x at 400
-       cycles of latency, alone and beside four idle real-time
-       contexts), a listed known failure. The axi_rd_unit case is not
-       built.
+       written.
    * - A pass with more than eight misses allocates over several cycles
        and, by the protocol table, pins its own pending lines a second
        time. The leaked pins keep ways from replacement and can hang a
@@ -259,11 +261,14 @@ writeback quad.
        of that slot stays pending and its display freezes, and two held
        jobs of one eye block every other job of that eye.
      - high
-     - Step a key to a value no binding or capture holds, and bound how
-       long a held job keeps its capture.
+     - Fixed in part. A key steps to the first of the next three counts
+       that no display binding or busy capture carries, so a held job
+       never holds back a binding commit. Two held jobs of one eye still
+       block every other job of that eye, since how long a job keeps its
+       capture is not bounded.
      - ``top_iso_held_capture`` (40 rebinds beside a held job of the
-       same eye), a listed known failure. The csr_sweep case and the test
-       with two held writers are not built.
+       same eye) and ``csr_sweep`` (one and two captures in use). The
+       test with two held writers is not built.
    * - The write cap of 32 bursts gives 2048 bytes a round trip, so at
        400 cycles of write latency the weight-4 context of
        ``top_be_shares`` falls from 57% to about 40% of the writeback.

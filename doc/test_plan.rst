@@ -31,8 +31,9 @@ Unit tests
    * - ``csr_sweep``
      - surface-key sweeps answered by a stub with random latency: fresh keys
        without a sweep, reuse after the wrap only once swept, a commit
-       waiting on a slow sweep or on a key held by a capture in use, and a
-       check of every commit against its key's history
+       waiting on a slow sweep, key steps that pass over the counts held by
+       one and by two captures in use, and a check of every commit against
+       its key's history
    * - ``fault_unit``
      - capture priority, halt until clear, watchdog timing
    * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
@@ -153,9 +154,10 @@ Unit tests
      - ID ownership and lending, each real-time context's share of the
        lendable IDs, a context left over its share when three more
        real-time contexts open, buckets, caps, a read that never returns,
-       queue isolation and the limited-context output (below), and a
-       real-time context flagged limited while it waits on its full ID
-       lists with five real-time contexts open
+       queue isolation and the limited-context output (below), a context
+       that keeps all eight lendable IDs beside four open real-time
+       contexts that read nothing, and a real-time context flagged limited
+       while it waits on its full ID lists once those four read too
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
@@ -454,9 +456,9 @@ Top-level tests
        ``top_iso_many_misses``, ``top_iso_reset_staged``,
        ``top_iso_held_capture``
      - limited contexts beside an unlimited one on the shared MSHRs, a
-       context on an ID share of one, passes of more than eight misses, a
-       context reset with a row pair partly staged, binding commits beside
-       a held writeback job (see below)
+       context beside idle real-time contexts on the lendable IDs, passes
+       of more than eight misses, a context reset with a row pair partly
+       staged, binding commits beside a held writeback job (see below)
 
    * - ``top_group_width48``, ``top_group_width64``,
        ``top_group_width80``
@@ -944,13 +946,14 @@ its fill colour.
        limited context is flagged limited in less than half the cycles
    * - ``top_iso_id_share``
      - context 0 minifying a layer 4x in two ways at 400 cycles of read
-       latency on lines of 287 cycles, once alone and once with four idle
-       real-time contexts open, so that it holds one lendable ID
-     - alone, context 0 underruns or uses no more IDs and reads than on a
-       share of one (the case is void), or, on the share of one, eye 0 is
-       below the lead floor for more than 200 cycles while context 0 is
-       never flagged limited, output 0 underruns after the cold frame, or
-       a pixel equals neither the model nor context 0's fill colour
+       latency on lines of 287 cycles, once alone and once with four
+       real-time contexts open that read nothing
+     - alone, context 0 underruns or uses no more than two IDs (the case
+       is void), or, beside the idle contexts, context 0 uses no more than
+       two IDs, eye 0 is below the lead floor for more than 200 cycles
+       while context 0 is never flagged limited, output 0 underruns after
+       the cold frame, or a pixel equals neither the model nor context 0's
+       fill colour
    * - ``top_iso_many_misses``
      - a mesh layer with channel offsets of 4.5 to 6 pixels under a 4x
        minification, in two ways, then a pose that magnifies a 32 x 32

@@ -283,10 +283,9 @@ listed in `dv/known_failures.list`.
   layer on a 2160 x 256 panel where reading each row twice took 0.256.
   `top_mesh_bytes_0deg` and `top_mesh_bytes_10deg` have not been compared
   with the earlier figures.
-- Open faults of the third review in `doc/design_review.rst`: an ID share
-  of one still caps a context below the base layer's bandwidth
-  (`top_iso_id_share`), and a held writeback job keeps its capture and can
-  freeze a binding commit after 32 key steps (`top_iso_held_capture`).
+- Two writeback jobs of one eye whose write responses are held keep both
+  captures of the eye, so every other job of that eye waits. It has no
+  test.
 - A nearly full retry buffer holds the lookup. It has no test.
 - Limited real-time contexts still starve an unlimited one at the top
   level (`top_iso_mshr_reserve`), and a warm frame after passes of up to
