@@ -246,6 +246,16 @@ The pass conditions are:
 Top-level tests
 ---------------
 
+Two plusargs of the top-level testbenches print diagnostics and change no
+check. With ``+UNDERRUN_DIAG`` the first underrun of each run prints the
+slots, texel outputs and quads of the 4,096 to 8,192 cycles before it, the
+cycles with 120 or more MSHRs busy, the average best-effort MSHRs, and the
+real-time contexts whose head read waited on its cap, bucket or IDs. With
+``+WB_DIAG`` every 20,000 cycles print, for each writeback context, its
+groups, passes, retires and row pairs loaded, and the cycles it was out of
+credits, out of staging entries, holding the turn, at its write cap, with
+a staged row pair waiting, or with its reads at their cap.
+
 .. list-table::
    :header-rows: 1
 

@@ -240,6 +240,207 @@
   // ---------------------------------------------------------------------------
   // monitors
 
+  // With +WB_DIAG, print every 20000 cycles what held each writeback
+  // context: its credits, staging entries, turn, write cap and reads.
+  localparam int WB_DIAG_SPAN = 20_000;
+  bit wb_diag_on = 1'b0;
+  int wb_diag_age = 0;
+  int wbd_credit[8];
+  int wbd_stage[8];
+  int wbd_turn[8];
+  int wbd_groups[8];
+  int wbd_retires[8];
+  int wbd_cap_full[8];
+  int wbd_staged_wait[8];
+  int wbd_loads[8];
+  int wbd_rd_cap[8];
+  int wbd_passes[8];
+  int wbd_queue_full = 0;
+  int wbd_loader_busy = 0;
+  int wbd_walker_idle = 0;
+
+  initial begin
+    wb_diag_on = $test$plusargs("WB_DIAG");
+    wbd_clear();
+  end
+
+  function automatic void wbd_clear();
+    for (int c = 0; c < 8; c++) begin
+      wbd_credit[c] = 0;
+      wbd_stage[c] = 0;
+      wbd_turn[c] = 0;
+      wbd_groups[c] = 0;
+      wbd_retires[c] = 0;
+      wbd_cap_full[c] = 0;
+      wbd_staged_wait[c] = 0;
+      wbd_loads[c] = 0;
+      wbd_rd_cap[c] = 0;
+      wbd_passes[c] = 0;
+    end
+    wbd_queue_full = 0;
+    wbd_loader_busy = 0;
+    wbd_walker_idle = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (wb_diag_on && rst_n) begin
+      for (int c = 0; c < 8; c++) begin
+        if (u_dut.u_sched.u_drr.o_runnable[c]) begin
+          if (!u_dut.u_sched.u_drr.credit_ok[c]) wbd_credit[c]++;
+          if (!u_dut.u_sched.u_drr.stage_ok[c]) wbd_stage[c]++;
+          if (u_dut.u_sched.u_drr.rr_ptr_r == 3'(c)) wbd_turn[c]++;
+        end
+        if (int'(u_dut.u_out.u_wb.out_cnt_r[c]) + int'(u_dut.u_out.u_wb.resv_r[c]) + 2 > 64) begin
+          wbd_cap_full[c]++;
+        end
+        if (u_dut.u_out.u_wb.staged_r[c] != '0 && !u_dut.u_out.u_wb.can_load[c]) wbd_staged_wait[c]++;
+        if (u_dut.u_axi_rd.q_valid[c] && !u_dut.u_axi_rd.cap_ok[c]) wbd_rd_cap[c]++;
+      end
+      if (u_dut.u_sched.u_drr.i_gen) wbd_groups[u_dut.u_sched.u_drr.i_gen_ctx]++;
+      if (u_dut.retire_valid && u_dut.retire.be) wbd_retires[u_dut.retire.ctx]++;
+      if (u_dut.u_out.u_wb.pick) wbd_loads[u_dut.u_out.u_wb.pick_ctx]++;
+      if (u_dut.u_sched.u_drr.i_be_pass_valid) wbd_passes[u_dut.u_sched.u_drr.i_be_pass_ctx]++;
+      if (int'(u_dut.u_out.u_wb.pairs_in_flight) >= 3) wbd_queue_full++;
+      if (u_dut.u_out.u_wb.ld_active_r) wbd_loader_busy++;
+      if (!u_dut.slot_valid) wbd_walker_idle++;
+      wb_diag_age++;
+      if (wb_diag_age == WB_DIAG_SPAN) begin
+        $display("[%0d] wb diag over %0d cycles: write queue full %0d, loader busy %0d, no slot offered %0d",
+                 cycle, WB_DIAG_SPAN, wbd_queue_full, wbd_loader_busy, wbd_walker_idle);
+        for (int c = 0; c < 8; c++) begin
+          if (wbd_groups[c] != 0 || wbd_loads[c] != 0) begin
+            $display("[%0d] wb diag ctx %0d: groups %0d, passes %0d, retires %0d, row pairs loaded %0d; cycles out of credits %0d, staging full %0d, with the turn %0d, write cap full %0d, staged pair waiting %0d, reads at cap %0d, deficit %0d",
+                     cycle, c, wbd_groups[c], wbd_passes[c], wbd_retires[c], wbd_loads[c],
+                     wbd_credit[c], wbd_stage[c], wbd_turn[c], wbd_cap_full[c],
+                     wbd_staged_wait[c], wbd_rd_cap[c], u_dut.u_sched.u_drr.deficit_r[c]);
+          end
+        end
+        wbd_clear();
+        wb_diag_age = 0;
+      end
+    end
+  end
+
+  // With +UNDERRUN_DIAG, print at the first underrun of a run what the slot
+  // path, the read master and the cache did in the 4096 cycles before it.
+  localparam int DIAG_SPAN = 4096;
+  typedef struct {
+    int slots_rt;
+    int slots_be;
+    int slot_wait;
+    int tex_rt;
+    int tex_be;
+    int tex_wait;
+    int quads_rt[2];
+    int quads_be;
+    int rt_cap[8];
+    int rt_ids[8];
+    int rt_bucket[8];
+    int mshr_high;
+    longint mshr_be_sum;
+    int lead_low[2];
+  } diag_t;
+  bit     diag_on = 1'b0;
+  diag_t  diag_cur;
+  diag_t  diag_prev;
+  int     diag_age = 0;
+  longint diag_last_underrun[2] = '{-100000, -100000};
+
+  function automatic diag_t diag_clear();
+    diag_t d;
+    d.slots_rt = 0;
+    d.slots_be = 0;
+    d.slot_wait = 0;
+    d.tex_rt = 0;
+    d.tex_be = 0;
+    d.tex_wait = 0;
+    d.quads_rt = '{0, 0};
+    d.quads_be = 0;
+    d.rt_cap = '{default: 0};
+    d.rt_ids = '{default: 0};
+    d.rt_bucket = '{default: 0};
+    d.mshr_high = 0;
+    d.mshr_be_sum = 0;
+    d.lead_low = '{0, 0};
+    return d;
+  endfunction
+
+  function automatic string diag_ctx_list(input int counts[8]);
+    string text = "";
+    for (int c = 0; c < 8; c++) begin
+      if (counts[c] != 0) text = {text, $sformatf(" ctx%0d:%0d", c, counts[c])};
+    end
+    return (text == "") ? " none" : text;
+  endfunction
+
+  initial begin
+    diag_on = $test$plusargs("UNDERRUN_DIAG");
+    diag_cur = diag_clear();
+    diag_prev = diag_clear();
+  end
+
+  always @(posedge clk) begin
+    if (diag_on && rst_n) begin
+      int mshrs = 0;
+      if (u_dut.slot_valid && u_dut.slot_ready) begin
+        if (u_dut.slot.be) diag_cur.slots_be++;
+        else diag_cur.slots_rt++;
+      end
+      if (u_dut.slot_valid && !u_dut.slot_ready) diag_cur.slot_wait++;
+      if (u_dut.tex_valid && u_dut.tex_ready) begin
+        if (u_dut.tex_out.slot.be) diag_cur.tex_be++;
+        else diag_cur.tex_rt++;
+      end
+      if (u_dut.tex_valid && !u_dut.tex_ready) diag_cur.tex_wait++;
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.rt_valid[e] && u_dut.rt_ready[e]) diag_cur.quads_rt[e]++;
+        if (u_dut.lead_low[e]) diag_cur.lead_low[e]++;
+      end
+      if (u_dut.be_valid && u_dut.be_ready) diag_cur.quads_be++;
+      for (int c = 0; c < 8; c++) begin
+        if (u_dut.u_axi_rd.q_valid[c] && !u_dut.ctx_cfg[c].be_class) begin
+          if (!u_dut.u_axi_rd.cap_ok[c]) diag_cur.rt_cap[c]++;
+          else if (!u_dut.u_axi_rd.bucket_ok[c]) diag_cur.rt_bucket[c]++;
+          else if (!u_dut.u_axi_rd.id_ok[c]) diag_cur.rt_ids[c]++;
+        end
+        mshrs += int'(u_dut.u_tcache.mshr_count[c]);
+      end
+      if (mshrs >= 120) diag_cur.mshr_high++;
+      diag_cur.mshr_be_sum += longint'(u_dut.u_tcache.mshr_be_count);
+
+      // report the first underrun after a quiet stretch, over the last two spans
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.underrun_evt[e]) begin
+          if (longint'(cycle) - diag_last_underrun[e] > 2000) begin
+            $display("[%0d] diag: eye %0d underruns; last %0d cycles: slots rt %0d be %0d, slot wait %0d, tex rt %0d be %0d, tex wait %0d, quads eye0 %0d eye1 %0d be %0d, lead low %0d %0d, MSHRs >= 120 %0d",
+                     cycle, e, diag_age + DIAG_SPAN,
+                     diag_prev.slots_rt + diag_cur.slots_rt, diag_prev.slots_be + diag_cur.slots_be,
+                     diag_prev.slot_wait + diag_cur.slot_wait,
+                     diag_prev.tex_rt + diag_cur.tex_rt, diag_prev.tex_be + diag_cur.tex_be,
+                     diag_prev.tex_wait + diag_cur.tex_wait,
+                     diag_prev.quads_rt[0] + diag_cur.quads_rt[0],
+                     diag_prev.quads_rt[1] + diag_cur.quads_rt[1],
+                     diag_prev.quads_be + diag_cur.quads_be,
+                     diag_prev.lead_low[0] + diag_cur.lead_low[0],
+                     diag_prev.lead_low[1] + diag_cur.lead_low[1],
+                     diag_prev.mshr_high + diag_cur.mshr_high);
+            $display("[%0d] diag: real-time head read held, at cap%s; bucket%s; IDs%s; best-effort MSHRs %0.1f on average",
+                     cycle, diag_ctx_list(diag_cur.rt_cap), diag_ctx_list(diag_cur.rt_bucket),
+                     diag_ctx_list(diag_cur.rt_ids),
+                     real'(diag_prev.mshr_be_sum + diag_cur.mshr_be_sum) / real'(diag_age + DIAG_SPAN));
+          end
+          diag_last_underrun[e] = longint'(cycle);
+        end
+      end
+      diag_age++;
+      if (diag_age == DIAG_SPAN) begin
+        diag_prev = diag_cur;
+        diag_cur = diag_clear();
+        diag_age = 0;
+      end
+    end
+  end
+
   // follow every read, response and write at the ports
   always @(posedge clk) begin
     if (rst_n && mem_rst_n) begin
