@@ -497,21 +497,30 @@ Surface keys
 
 The texture cache tags its lines with a surface key, which the engine keeps
 per slot and which you never see. A slot's key names the slot in bits 7:5
-and counts in bits 4:0, so two slots never share a key. The count steps by
-one when the slot changes owner, and when a binding write changes the value
+and counts in bits 4:0, so two slots never share a key. The count steps
+when the slot changes owner, and when a binding write changes the value
 of a field that describes the surface: ``FORMAT``, ``B_BASE``, ``B_CBASE``,
 ``B_PITCH`` or ``B_SIZE``. It steps at most once between two binding commits
 of the slot that are taken. A write that leaves those fields as they were
 keeps the key, so a driver that rewrites its bindings every frame keeps its
 cache lines.
 
+A step moves the count to the first of the next three values (modulo 32)
+that no enabled display binding and no binding in a busy capture of the
+slot carries. The two captures of an eye carry at most two values, so one
+of the three is always free. A writeback job that keeps its capture for a
+long time, for example one whose write responses are held, therefore
+never holds back a binding commit of the slot, however often the slot is
+rebound.
+
 A key value is used for a new binding only while no cache line and no fill
 carries it from an earlier binding. After reset every key is clean. A key
 value that a slot takes for the second time or later since reset is first
 swept: the engine asks the cache to drop every line of that key and waits
-for its answer. The engine sweeps a slot's next key ahead, once no active or
-captured binding of an enabled layer still holds it, so a sweep normally
-ends long before it is needed. One sweep runs at a time.
+for its answer. The engine sweeps a slot's next key (the value its count
+would step to now) ahead, so a sweep normally ends long before it is
+needed. A key is never swept while an enabled display binding or a busy
+capture carries it. One sweep runs at a time.
 
 A binding commit waits for the sweep of every key it would make active. At a
 frame commit point where a requested slot's key is not yet swept, the eye's
@@ -717,12 +726,23 @@ reserved ID and the lendable IDs that are idle or already its own has the
 fewest reads outstanding. A best-effort context uses its reserved ID.
 
 A real-time context holds at most its share of the lendable IDs at once.
-The share is eight divided by the number of open real-time contexts,
-rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts). A
-context holds an ID while the ID has reads of that context outstanding.
+The share is eight divided by the number of active real-time contexts,
+rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts), and
+eight while none is active. A real-time context is active while its queue
+holds a read or it has a read outstanding. The share is registered, so a
+choice in cycle t uses the count of cycle t - 1. An open context that
+reads nothing holds no ID, and it does not lower the share of the others.
+A context holds an ID while the ID has reads of that context outstanding.
 A context that holds more lendable IDs than its share, because another
-real-time context was opened, sends its reads on its reserved ID only
+real-time context became active, sends its reads on its reserved ID only
 until it is back within its share.
+
+A context that becomes active can always send on its reserved ID. Once
+every read that was outstanding on a lendable ID when it became
+active has returned, the other contexts hold no more than their shares,
+so at least its own share of the lendable IDs is idle or its own. The
+wait is therefore bounded by the read latency of at most 64 reads on one
+ID, and no idle context holds an ID meanwhile.
 
 Read queues
 ~~~~~~~~~~~
@@ -743,7 +763,7 @@ outstanding cap, one cycle after the condition. For a real-time context it
 is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
 Such a context is held by its own reads as much as by its cap, and with
-five or more real-time contexts open its two IDs carry less than a base
+five or more real-time contexts active its two IDs carry less than a base
 layer needs.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
