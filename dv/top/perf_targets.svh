@@ -201,6 +201,7 @@
     bursts_now = 0;
     in_frame = '{-1, -1};
     in_last_y = '{32'h7FFF_FFFF, 32'h7FFF_FFFF};
+    budget_clear();
   endfunction
 
   // Sort each cycle of the compare stage by the first reason its pass does
@@ -437,6 +438,210 @@
              where, latency_text(r, CLASS_WRITEBACK));
     $display("target 1 %s: read burst latency, AR to last R, %s", where,
              latency_text(r, 2));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // display slots of the measured rows by kind, and slot cycles lost
+
+  typedef enum int {
+    SLOT_BACKGROUND,
+    SLOT_LAYER_FULL,
+    SLOT_LAYER_PART,
+    SLOT_MESH_QUAD,
+    SLOT_KINDS
+  } slot_kind_e;
+
+  typedef enum int {
+    IDLE_READY,
+    IDLE_FRAME_START,
+    IDLE_SLICE_START,
+    IDLE_BACKLOG,
+    IDLE_PREFETCH,
+    IDLE_POSE,
+    IDLE_KINDS
+  } idle_kind_e;
+
+  int              sched_frame[2] = '{-1, -1};
+  int              sched_row[2] = '{0, 0};
+  longint unsigned budget_slots[REGIONS][2][NUM_LAYERS][SLOT_KINDS];
+  longint unsigned budget_bg[REGIONS][2];
+  longint unsigned budget_groups[REGIONS][2];
+  longint unsigned budget_cut_groups[REGIONS][2];
+  longint unsigned budget_cut_slots[REGIONS][2];
+  longint unsigned budget_pairs[REGIONS][2];
+  longint unsigned budget_redone[REGIONS][2];
+  longint unsigned budget_prefetch[REGIONS][2];
+  longint unsigned budget_cycles[REGIONS];
+  longint unsigned budget_busy[REGIONS];
+  longint unsigned budget_stalled[REGIONS];
+  longint unsigned budget_idle_behind[REGIONS];
+  longint unsigned budget_idle[REGIONS][2][IDLE_KINDS];
+  bit              budget_pair_seen[2][int];
+
+  function automatic void budget_clear();
+    foreach (budget_slots[r, e, l, k]) budget_slots[r][e][l][k] = 0;
+    foreach (budget_bg[r, e]) begin
+      budget_bg[r][e] = 0;
+      budget_groups[r][e] = 0;
+      budget_cut_groups[r][e] = 0;
+      budget_cut_slots[r][e] = 0;
+      budget_pairs[r][e] = 0;
+      budget_redone[r][e] = 0;
+      budget_prefetch[r][e] = 0;
+    end
+    foreach (budget_cycles[r]) begin
+      budget_cycles[r] = 0;
+      budget_busy[r] = 0;
+      budget_stalled[r] = 0;
+      budget_idle_behind[r] = 0;
+    end
+    foreach (budget_idle[r, e, k]) budget_idle[r][e][k] = 0;
+    foreach (budget_pair_seen[e]) budget_pair_seen[e].delete();
+    sched_frame = '{-1, -1};
+  endfunction
+
+  function automatic bit [1:0] budget_regions(input int frame, input int row);
+    bit [1:0] regions = '0;
+    if (frame == limiter_frame && row >= limiter_row_lo && row < limiter_row_hi) begin
+      regions[REGION_FRAME] = 1'b1;
+      regions[REGION_QUAD] = (row >= limiter_quad_lo && row < limiter_quad_hi);
+    end
+    return regions;
+  endfunction
+
+  // first reason that holds an eye's next row pair
+  function automatic idle_kind_e idle_kind(input int e);
+    if (u_dut.u_sched.u_rt.o_rt_ok[e]) return IDLE_READY;
+    if (!u_dut.u_sched.u_rt.pace_ok[e]) begin
+      if (u_dut.u_sched.u_rt.frame_start[e]) return IDLE_FRAME_START;
+      if (u_dut.u_sched.u_rt.slice_start[e]) return IDLE_SLICE_START;
+      return IDLE_BACKLOG;
+    end
+    if (u_dut.u_sched.u_rt.pf_state_r[e] != slr_sched_pkg::PF_READY) return IDLE_PREFETCH;
+    return IDLE_POSE;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && limiter_on) begin
+      slot_t    slot;
+      bit [1:0] regions;
+      bit [1:0] now;
+      bit       idle;
+      bit       behind;
+      int       e;
+      int       key;
+
+      // sort each display slot by its own eye, frame and row
+      slot = u_dut.u_sched.o_slot;
+      if (u_dut.u_sched.o_slot_valid && u_dut.u_sched.i_slot_ready && !slot.be) begin
+        logic [GROUP_PIX-1:0] live_pix;
+        e = int'(slot.eye);
+        if (slot.first && slot.sof) begin
+          sched_frame[e]++;
+          budget_pair_seen[e].delete();
+        end
+        sched_row[e] = int'(slot.y);
+        regions = budget_regions(sched_frame[e], sched_row[e]);
+        for (int q = 0; q < GROUP_QUADS; q++) begin
+          live_pix[NUM_PIX*q+:NUM_PIX] = {NUM_PIX{slot.live_quads[q]}};
+        end
+        for (int r = 0; r < REGIONS; r++) begin
+          if (!regions[r]) continue;
+          if (slot.first) begin
+            budget_groups[r][e]++;
+            if (slot.live_quads != '1) budget_cut_groups[r][e]++;
+            if (slot.x == '0) begin
+              key = int'(slot.y);
+              if (budget_pair_seen[e].exists(key)) begin
+                budget_redone[r][e]++;
+              end else begin
+                budget_pairs[r][e]++;
+              end
+            end
+          end
+          if (slot.live_quads != '1) budget_cut_slots[r][e]++;
+          if (slot.bg) begin
+            budget_bg[r][e]++;
+          end else if (!slot.group) begin
+            budget_slots[r][e][slot.layer][SLOT_MESH_QUAD]++;
+          end else if (slot.mask == live_pix) begin
+            budget_slots[r][e][slot.layer][SLOT_LAYER_FULL]++;
+          end else begin
+            budget_slots[r][e][slot.layer][SLOT_LAYER_PART]++;
+          end
+        end
+        if (slot.first && slot.x == '0) begin
+          budget_pair_seen[e][int'(slot.y)] = 1'b1;
+        end
+      end
+
+      // prefetch requests of the eyes
+      if (u_dut.u_sched.o_pf_valid && u_dut.u_sched.i_pf_ready) begin
+        e = int'(u_dut.u_sched.o_pf.eye);
+        regions = budget_regions(sched_frame[e], sched_row[e]);
+        for (int r = 0; r < REGIONS; r++) begin
+          if (regions[r]) budget_prefetch[r][e]++;
+        end
+      end
+
+      // count slot cycles, and idle ones while an eye is behind its lead target
+      now = budget_regions(sched_frame[0], sched_row[0])
+            | budget_regions(sched_frame[1], sched_row[1]);
+      idle = !u_dut.u_sched.o_slot_valid;
+      behind = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (u_dut.u_sched.u_rt.due[k] && u_dut.u_sched.u_rt.i_glb.eye_en[k]) behind = 1'b1;
+      end
+      for (int r = 0; r < REGIONS; r++) begin
+        if (!now[r]) continue;
+        budget_cycles[r]++;
+        if (u_dut.u_sched.o_slot_valid && u_dut.u_sched.i_slot_ready) budget_busy[r]++;
+        if (u_dut.u_sched.o_slot_valid && !u_dut.u_sched.i_slot_ready) budget_stalled[r]++;
+        if (idle && behind) begin
+          budget_idle_behind[r]++;
+          for (int k = 0; k < 2; k++) begin
+            if (u_dut.u_sched.u_rt.due[k] && u_dut.u_sched.u_rt.i_glb.eye_en[k]) begin
+              budget_idle[r][k][idle_kind(k)]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void budget_report(input int r);
+    string where = (r == REGION_QUAD) ? "quad rows" : "measured rows";
+    int rows = (r == REGION_QUAD) ? (limiter_quad_hi - limiter_quad_lo)
+        : (limiter_row_hi - limiter_row_lo);
+    real scale = (rows == 0) ? 0.0 : 16.0 / real'(rows);
+    longint unsigned total = 0;
+    for (int e = 0; e < 2; e++) begin
+      longint unsigned eye_total = budget_bg[r][e];
+      foreach (budget_slots[r][e][l, k]) eye_total += budget_slots[r][e][l][k];
+      total += eye_total;
+      $display("target 1 %s slots eye %0d: %0d slots, %0d groups in %0d row pairs (%0d redone, %0d skipped), background %0d",
+               where, e, eye_total, budget_groups[r][e], budget_pairs[r][e], budget_redone[r][e],
+               rows / 2 - int'(budget_pairs[r][e]), budget_bg[r][e]);
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (budget_slots[r][e][l][SLOT_LAYER_FULL] + budget_slots[r][e][l][SLOT_LAYER_PART]
+            + budget_slots[r][e][l][SLOT_MESH_QUAD] == 0) continue;
+        $display("target 1 %s slots eye %0d layer %0d: %0d group slots covering every live pixel, %0d covering some, %0d quad slots",
+                 where, e, l, budget_slots[r][e][l][SLOT_LAYER_FULL],
+                 budget_slots[r][e][l][SLOT_LAYER_PART], budget_slots[r][e][l][SLOT_MESH_QUAD]);
+      end
+      $display("target 1 %s slots eye %0d: %0d groups cut by the line end with %0d slots, %0d mesh prefetches (no slot)",
+               where, e, budget_cut_groups[r][e], budget_cut_slots[r][e], budget_prefetch[r][e]);
+    end
+    $display("target 1 %s slots: %0.0f display slots per 16-line sink slice of both eyes from the rows of the slots (budget 8640)",
+             where, real'(total) * scale);
+    $display("target 1 %s slot path: %0d cycles, slot issued %0d, held by the mesh stage %0d, idle while an eye is behind its lead target %0d",
+             where, budget_cycles[r], budget_busy[r], budget_stalled[r], budget_idle_behind[r]);
+    for (int e = 0; e < 2; e++) begin
+      $display("target 1 %s slot path idle, eye %0d behind: could start %0d, frame start pacing %0d, slice start pacing %0d, backlog pacing %0d, prefetch %0d, pose %0d",
+               where, e, budget_idle[r][e][IDLE_READY], budget_idle[r][e][IDLE_FRAME_START],
+               budget_idle[r][e][IDLE_SLICE_START], budget_idle[r][e][IDLE_BACKLOG],
+               budget_idle[r][e][IDLE_PREFETCH], budget_idle[r][e][IDLE_POSE]);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1183,6 +1388,8 @@
     // print where the lookup and the reads wait
     limiter_report(REGION_FRAME, '{0, 1, 4, 5, 6});
     limiter_report(REGION_QUAD, '{0, 1, 4, 5, 6});
+    budget_report(REGION_FRAME);
+    budget_report(REGION_QUAD);
     note("counting the texels that the measured rows touch");
     bandwidth_table(1, spf, row_lo, row_hi, bytes_display_close - bytes_display_open,
                     bytes_close - bytes_open);
