@@ -558,20 +558,17 @@ about one and a half row pairs of the widest panel. While an eye waits,
 the walker serves the other eye or writeback work. A row pair that is
 skipped is never held by pacing.
 
-When the scheduler comes to a row pair whose first line has been sent
-already (a lead of -1 or less), it skips the row pair. It issues no group
-for it, and the output keeps filling those lines as for any underrun. The
-second line of such a row pair is already being scanned or comes next, and
-its quads would reach the output behind the scan, so the time is given to
-the next row pair instead. A frame's first and last row pairs and the first
-row pair of each slice are never skipped, because they carry the frame's
-start and end and the slice's pose commit and mesh rows. The line after a
-skipped row pair is sharpened with undefined values in place of the
-skipped line above it, so with sharpening enabled that line can differ from
-the model where it is shown.
+When the scheduler comes to a row pair whose two lines have both been sent
+already (a lead of -2 or less), it skips the row pair. It issues no group
+for it, and the output keeps filling those lines as for any underrun. A frame's
+first and last row pairs and the first row pair of each slice are never
+skipped, because they carry the frame's start and end and the slice's pose
+commit and mesh rows. The line after a skipped row pair is
+sharpened with undefined values in place of the skipped line above it, and
+that line is normally late and filled too.
 
 Skipping bounds the recovery from a stall. After a stall ends, the first row
-pair issued that is not a slice's first has a lead of 0 or more. The output
+pair issued that is not a slice's first has a lead of -1 or more. The output
 fills no line that starts more than 2 + k lines after the stall ends, where
 k is the number of slice starts that the sink passed during the stall,
 provided the eye issues a row pair in less than one line time of the sink

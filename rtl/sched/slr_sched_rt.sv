@@ -47,7 +47,7 @@ module slr_sched_rt
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
   localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
-  localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(1);
+  localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [BACKLOG_W-1:0] FRAME_START_LIMIT = BACKLOG_W'(FRAME_START_QUADS);
@@ -133,10 +133,9 @@ module slr_sched_rt
       frame_start[e] = (row_y_r[e] == '0);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
-      // A row pair whose first line the sink has already sent is skipped,
-      // because its quads would trail the scan of its second line. A frame's
-      // first and last and a slice's first are kept, which the mesh and the
-      // sharpen and output stages need to see.
+      // A row pair the sink has already passed is skipped, except a frame's
+      // first and last and a slice's first, which the mesh and the sharpen
+      // and output stages need to see.
       o_late[e] = (lead[e] <= LEAD_LATE) && !slice_start[e]
                   && (row_y_r[e] + ROW_STEP < i_glb.height);
 

@@ -510,13 +510,13 @@ module slr_sched_tb
           if (rt_next_x[e] != 0) begin
             check(last_rt && (last_eye == e[0]), "row pair interrupted by another stream");
           end else begin
-            // Row pairs skipped since the last one must have had their first
-            // line sent, and be neither a frame's first nor its last.
+            // Row pairs skipped since the last one must have been passed by the
+            // sink, and neither a frame's first nor its last.
             while ((int'(slot.y) > rt_next_y[e]) && (slot.x == '0)) begin
               check((rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT), $sformatf(
                     "eye %0d skipped row pair %0d at a frame edge or slice start", e,
                     rt_next_y[e]));
-              check(produced_lines[e] < int'(lines_consumed[e]), $sformatf(
+              check(produced_lines[e] + 1 < int'(lines_consumed[e]), $sformatf(
                     "eye %0d skipped row pair %0d at line %0d with %0d lines sent", e,
                     rt_next_y[e], produced_lines[e], lines_consumed[e]));
               produced_lines[e] += 2;
@@ -525,7 +525,7 @@ module slr_sched_tb
               skipped_pairs++;
             end
             if (skip_check_on && (rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT)) begin
-              check(produced_lines[e] >= int'(lines_consumed[e]), $sformatf(
+              check(produced_lines[e] + 1 >= int'(lines_consumed[e]), $sformatf(
                     "eye %0d issued row pair %0d at line %0d with %0d lines sent", e,
                     rt_next_y[e], produced_lines[e], lines_consumed[e]));
             end
