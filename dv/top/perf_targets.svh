@@ -396,7 +396,7 @@
              real'(slots_in[r][CLASS_WRITEBACK]) / cycles, real'(quads_out[r]) / cycles);
     // scale to one 16-line sink slice of both eyes, the unit of the budget rows
     rows = (r == REGION_QUAD) ? (limiter_quad_hi - limiter_quad_lo) : (limiter_row_hi - limiter_row_lo);
-    $display("target 1 %s: %0.0f display slots per 16-line sink slice of both eyes",
+    $display("target 1 %s: %0.0f display slots per 16-line sink slice of both eyes, over the cycles in which either eye is in these rows",
              where, (rows == 0) ? 0.0 : real'(slots_in[r][CLASS_DISPLAY]) * 16.0 / real'(rows));
     $display("target 1 %s: lookup finished %0d display and %0d writeback passes, parked %0d, had no pass %0d, retry buffer full %0d, behind retry %0d",
              where, look_cnt[r][LOOK_DISPLAY], look_cnt[r][LOOK_WRITEBACK],
