@@ -76,7 +76,7 @@ module slr_tcache_tags
 );
 
   localparam int KEY_W = 3 + WAY_W;
-  localparam int PAIR_W = 2;
+  localparam int PAIR_W = COORD_W - 1;
   localparam int ROOM_W = MSHR_W + 3;
 
   // pass in the tag stage
@@ -101,9 +101,12 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         reuse_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         eye_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         be_r;
-  logic        [TC_BANKS-1:0][BANK_LINES-1:0][    PAIR_W-1:0]         pair_r;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         pair_odd_r;
   logic        [NUM_EYES-1:0][    PAIR_W-1:0]                         eye_pair_r;
   logic        [    PAIR_W-1:0]                                       pass_pair;
+  logic        [NUM_EYES-1:0]                                         pair_moved;
+  logic        [NUM_EYES-1:0]                                         pair_step;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         aged;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         mark_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][    EPOCH_W-1:0]        mark_epoch_r;
@@ -226,11 +229,9 @@ module slr_tcache_tags
     logic      [ KEY_W-1:0] key;
     logic      [ KEY_W-1:0] best;
     line_tag_t              way_tag;
-    logic      [PAIR_W-1:0] pair_gap;
     logic                   kept;
 
-    key = '0;
-    pair_gap = '0;
+    key  = '0;
     kept = 1'b0;
     for (int b = 0; b < TC_BANKS; b++) begin
       hit[b] = 1'b0;
@@ -248,15 +249,12 @@ module slr_tcache_tags
         end
 
         // Take invalid lines, then unpredicted ones oldest first, then kept
-        // best-effort lines. A kept display line is released once its eye is
-        // two row pairs past its last use. Kept display lines go newest
-        // first, this eye's ahead of the other eye's, because the oldest one
-        // is needed soonest and LRU would evict every line just before its
-        // reuse.
+        // best-effort lines. Kept display lines go newest first, this eye's
+        // ahead of the other eye's, because the oldest one is needed soonest
+        // and LRU would evict every line just before its reuse.
         if (i_ctx_cfg[ctx].way_mask[w] && (state_r[b][line] != LINE_PENDING)
             && (pins_r[b][line] == '0)) begin
-          pair_gap = eye_pair_r[eye_r[b][line]] - pair_r[b][line];
-          kept = reuse_r[b][line] && (be_r[b][line] || (pair_gap < PAIR_W'(2)));
+          kept = reuse_r[b][line];
           if (state_r[b][line] == LINE_INVALID) begin
             key = {3'd5, age_r[b][req_r[b].set][w]};
           end else if (!kept) begin
@@ -279,13 +277,32 @@ module slr_tcache_tags
   end
 
   // follow the row pair of each eye
-  assign pass_pair = pass_r.slot.y[PAIR_W:1];
+  assign pass_pair = pass_r.slot.y[COORD_W-1:1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eye_pair_r <= '0;
     end else if (valid_r && rt && !pass_r.slot.bg) begin
       eye_pair_r[pass_r.slot.eye] <= pass_pair;
+    end
+  end
+
+  // Release a display line's prediction as soon as its eye is two row pairs
+  // past the line's last use. A line records only the parity of that row
+  // pair, which is enough while its eye steps one row pair at a time, so
+  // any other move of the eye (a new frame, skipped row pairs) releases
+  // every display line of the eye.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      pair_moved[e] = valid_r && rt && !pass_r.slot.bg && (pass_r.slot.eye == e[0])
+          && (pass_pair != eye_pair_r[e]);
+      pair_step[e] = (pass_pair == eye_pair_r[e] + PAIR_W'(1));
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < BANK_LINES; l++) begin
+        aged[b][l] = !be_r[b][l] && pair_moved[eye_r[b][l]]
+            && (!pair_step[eye_r[b][l]] || (pair_odd_r[b][l] == pass_pair[0]));
+      end
     end
   end
 
@@ -536,7 +553,7 @@ module slr_tcache_tags
           reuse_r[b][l] <= 1'b0;
           eye_r[b][l]   <= 1'b0;
           be_r[b][l]    <= 1'b0;
-          pair_r[b][l]  <= '0;
+          pair_odd_r[b][l] <= 1'b0;
         end
       end
     end else begin
@@ -555,7 +572,9 @@ module slr_tcache_tags
             reuse_r[b][l] <= req_r[b].reuse;
             eye_r[b][l]   <= pass_r.slot.eye;
             be_r[b][l]    <= pass_r.slot.be;
-            pair_r[b][l]  <= pass_pair;
+            pair_odd_r[b][l] <= pass_pair[0];
+          end else if (aged[b][l]) begin
+            reuse_r[b][l] <= 1'b0;
           end
 
           if (here && !hit[b]) begin
@@ -657,6 +676,32 @@ module slr_tcache_tags
   logic [TC_BANKS-1:0] row_stale;
   logic [TC_BANKS-1:0] line_twice;
   logic [TC_BANKS-1:0][BANK_SETS-1:0][TAG_ROW_W-1:0] shadow_r;
+  logic [TC_BANKS-1:0][BANK_LINES-1:0][PAIR_W-1:0] pair_shadow_r;
+  logic kept_far;
+
+  // keep the whole row pair of each line's last use
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      if (commit[b] && !park) begin
+        pair_shadow_r[b][commit_line[b]] <= pass_pair;
+      end
+    end
+  end
+
+  always_comb begin
+    kept_far = 1'b0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < BANK_LINES; l++) begin
+        if (reuse_r[b][l] && !be_r[b][l]
+            && ((eye_pair_r[eye_r[b][l]] - pair_shadow_r[b][l]) > PAIR_W'(1))) begin
+          kept_far = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_kept_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !kept_far);
 
   // copy the tag RAMs in flops to check the rows the compare uses
   always_ff @(posedge i_clk) begin

@@ -2779,6 +2779,7 @@ module tb_tcache;
   int     line_fill_pair [longint unsigned];
   int     line_touch_pair[longint unsigned];
   evict_t line_evict     [longint unsigned];
+  bit     line_predicted [longint unsigned];
   longint refetch_rule   [LEFT_KINDS];
   longint refetch_be;
   longint refetch_other_eye;
@@ -2793,6 +2794,20 @@ module tb_tcache;
                                                logic [slr_tcache_pkg::TY_W-1:0] ty);
     return {surface, plane, tx, ty};
   endfunction
+
+  // note whether the last display use of each line predicted its reuse
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tags.valid_r && !u_dut.u_tags.park) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.u_tags.commit[b]) begin
+          slr_tcache_pkg::bank_req_t req;
+          req = u_dut.u_tags.req_r[b];
+          line_predicted[line_key(req.tag.surface, req.tag.plane, {req.tag.txh, 2'(b >> 2)},
+                                  {req.tag.tyh, 2'(b)})] = req.reuse && !u_dut.u_tags.pass_r.slot.be;
+        end
+      end
+    end
+  end
 
   // follow every committed line of the compare stage
   always @(posedge clk) begin
@@ -2821,10 +2836,9 @@ module tb_tcache;
                                  {old.tyh, 2'(b)});
               e.rule = LEFT_UNUSED;
               if (u_dut.u_tags.reuse_r[b][victim]) begin
-                logic [1:0] gap;
-                gap = u_dut.u_tags.eye_pair_r[u_dut.u_tags.eye_r[b][victim]]
-                    - u_dut.u_tags.pair_r[b][victim];
-                e.rule = (gap[1] && !u_dut.u_tags.be_r[b][victim]) ? LEFT_AGED : LEFT_LRU;
+                e.rule = LEFT_LRU;
+              end else if (line_predicted.exists(old_key) && line_predicted[old_key]) begin
+                e.rule = LEFT_AGED;
               end
               e.by_be = u_dut.u_tags.pass_r.slot.be;
               e.same_eye = (old.surface[0] == u_dut.u_tags.pass_r.slot.eye);
