@@ -780,20 +780,20 @@ pins. Once the last slot is staged, the group goes out from the buffer at a
 group boundary like any other best-effort group. One group is staged at a
 time.
 
-When a line is replaced, an invalid way goes first, then the least
-recently used way that no next row pair is predicted to use. The
-prediction shifts the pass's footprint by twice the vertical step from
-pixel 0 to pixel 2, taken in green for a quad slot and in the middle quad
-for a group slot. Each line records the prediction of the last pass that
-used it, with that pass's eye, its class and bit 1 of its ``y``. A display
-line stays predicted while the latest display pass of its eye in the
-compare stage is on the recorded row pair or the next one. When a display
-pass of the eye reaches the compare stage one row pair further on, the
-eye's lines two row pairs behind it lose their prediction. When it reaches
-the compare stage on any other row pair (the first of a frame, or one
-after skipped row pairs), every display line of that eye loses it. No display
-line keeps a prediction from an earlier frame, so stale lines are replaced
-least recently used first, ahead of every predicted line.
+When a line is replaced, an invalid way goes first, then the least recently
+used way that no next row pair is predicted to use. The prediction shifts
+the pass's footprint by twice the vertical step from pixel 0 to pixel 2,
+taken in green for a quad slot and in the middle quad for a group slot.
+Each line records the prediction of the last pass that used it, with that
+pass's eye, its class and bit 1 of its ``y``. A display line stays
+predicted while the latest display pass of its eye in the compare stage is
+on the recorded row pair or the next one. When a display pass of the eye
+reaches the compare stage one row pair further on, the eye's lines two row
+pairs behind it lose their prediction. When it reaches the compare stage on
+any other row pair (the first of a frame, or one after skipped row pairs),
+every display line of that eye loses it. No display line keeps a prediction
+from an earlier frame, so stale lines are replaced least recently used
+first, ahead of every predicted line.
 
 When every way that may be replaced is predicted, a best-effort line goes
 first, least recently used first. Display lines follow, most recently used
