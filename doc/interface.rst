@@ -899,7 +899,7 @@ display. It measures the following:
      - ID idle longest
    * - display slots per clock
      - 0.338
-     - 0.330
+     - 0.331
    * - compare-stage cycles waiting for an MSHR
      - 65%
      - 66%
@@ -908,22 +908,22 @@ display. It measures the following:
      - 0.389
    * - fills per line filled
      - 1.26
-     - 1.29
+     - 1.28
    * - refetches of a line filled earlier in the run
      - 2,338
-     - 2,539
+     - 2,514
    * - of these, replaced while predicted unused
      - 925
-     - 1,010
+     - 1,002
    * - of these, replaced while predicted for a next row pair
      - 1,413
-     - 1,529
+     - 1,512
    * - read latency, mean (cycles)
      - 279
-     - 277
+     - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
      - 328, 415
-     - 327, 418
+     - 328, 416
    * - MSHRs busy, mean (all display)
      - 127.3
      - 127.3
