@@ -243,12 +243,17 @@ listed in `dv/known_failures.list`.
   (`top_start_underrun`, 6,134 to 6,796 of 8,192 beats per frame), where
   the quad design with the same frame-start hold had no underrun after the
   cold frame. Context 0 waits at its outstanding cap of 32 reads in about
-  89% of cycles, and each frame reads about 4,100 single beats for about
-  2,320 distinct 32-byte units, so about 43% of the reads fetch data
-  already read in that frame. Read bytes per output pixel of a full-width
-  layer rose with the group design too (2.55 against 2.00 at 0 degrees in
-  `top_bytes_0deg`). The cause of those re-reads in the cache is not yet
-  found. The same shortage makes `top_be_shares`,
+  89% of cycles. Each frame fills about 2,070 lines (about 4,130 single
+  beats for 2,320 distinct 32-byte units). No line is filled twice in a
+  frame. The reads above the distinct units are the other eye's copies,
+  which carry that eye's own surface key, and a frame uses twice the 1,024
+  lines of context 0's four ways, so no line is kept for the next frame.
+  Read bytes per output pixel of a full-width layer rose with the group
+  design too (2.55 against 2.00 at 0 degrees in `top_bytes_0deg`). There,
+  about 52 of the 4,130 fills of a frame refill a line of the same frame,
+  and the rise comes from lines no longer kept from one frame to the next
+  (3.11 bytes per pixel in the cold frame, 2.55 after, against a texel area
+  of 2.37). The same shortage makes `top_be_shares`,
   `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
   `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
   missed with shares of 0.2879, 0.3259 and 0.3862 at weights 1:2:4. The
