@@ -102,14 +102,14 @@ target is named:
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | First pixel of a warm slice, static pose | 300 cycles | 97 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 91 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 97,287 and 96,628 of 138,240, 8,730 display slots per sink slice in the quad rows (budget 8,640) | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 1,163 and 5,962 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 9.17 GB/s, 8.22 bytes per output pixel | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 97,678 and 97,332 of 138,240 | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 849 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 9.12 GB/s, 8.14 bytes per output pixel | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
-| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.55 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
+| Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.38 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2861, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.2879, 0.3259, 0.3862 with 64,622 underrun beats (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.2857, 0.4400, 0.2743 with 68,214 underrun beats (known issue) | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3211, 0.3799 and the rest, with 65,781 underrun beats (known issue) | `top_be_shares_slow_writes` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.338 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
@@ -236,7 +236,7 @@ listed in `dv/known_failures.list`.
   reads. `tcache_rate` needs about 122 fills in flight at 0.324 slots per
   clock, and about 97 if every line were filled once (1.26 fills per
   distinct line after the replacement change). At the lighter load of
-  `top_target1_short_light` (3.31 GB/s) the fill is 1,163 and 5,962 beats
+  `top_target1_short_light` (3.31 GB/s) the fill is 0 and 849 beats
   (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
 - The group design underruns every frame of the light start-up load
@@ -249,14 +249,13 @@ listed in `dv/known_failures.list`.
   which carry that eye's own surface key, and a frame uses twice the 1,024
   lines of context 0's four ways, so no line is kept for the next frame.
   Read bytes per output pixel of a full-width layer rose with the group
-  design too (2.55 against 2.00 at 0 degrees in `top_bytes_0deg`). There,
-  about 52 of the 4,130 fills of a frame refill a line of the same frame,
-  and the rise comes from lines no longer kept from one frame to the next
-  (3.11 bytes per pixel in the cold frame, 2.55 after, against a texel area
-  of 2.37). The same shortage makes `top_be_shares`,
+  design too (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
+  is filled twice in a frame there either, so the rise comes from lines no
+  longer kept from one frame to the next (3.08 bytes per pixel in the cold
+  frame, 2.57 after, against a texel area of 2.37). The same shortage makes `top_be_shares`,
   `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
   `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
-  missed with shares of 0.2879, 0.3259 and 0.3862 at weights 1:2:4. The
+  missed with shares of 0.2857, 0.4400 and 0.2743 at weights 1:2:4. The
   black pixels on line 127 of `top_be_shares` are context 0's default fill
   colour, which the lead-floor rule sends while the eye is below two lines.
 - An output holds a frame's first beat until the frame's first lines are in
