@@ -836,15 +836,20 @@ pins. Once the last slot is staged, the group goes out from the buffer at a
 group boundary like any other best-effort group. One group is staged at a
 time.
 
-When a line is replaced, an invalid way goes first, then the least
-recently used way that no next row pair is predicted to use. The
-prediction shifts the pass's footprint by twice the vertical step from
-pixel 0 to pixel 2, taken in green for a quad slot and in the middle quad
-for a group slot. Each line records the prediction of the last pass that
-used it, with that pass's eye, its class and bits 2:1 of its ``y``. A
-display line is no longer predicted once the latest display pass of its
-eye in the compare stage is two or three row pairs past the recorded one,
-counted modulo 4.
+When a line is replaced, an invalid way goes first, then the least recently
+used way that no next row pair is predicted to use. The prediction shifts
+the pass's footprint by twice the vertical step from pixel 0 to pixel 2,
+taken in green for a quad slot and in the middle quad for a group slot.
+Each line records the prediction of the last pass that used it, with that
+pass's eye, its class and bit 1 of its ``y``. A display line stays
+predicted while the latest display pass of its eye in the compare stage is
+on the recorded row pair or the next one. When a display pass of the eye
+reaches the compare stage one row pair further on, the eye's lines two row
+pairs behind it lose their prediction. When it reaches the compare stage on
+any other row pair (the first of a frame, or one after skipped row pairs),
+every display line of that eye loses it. No display line keeps a prediction
+from an earlier frame, so stale lines are replaced least recently used
+first, ahead of every predicted line.
 
 When every way that may be replaced is predicted, a best-effort line goes
 first, least recently used first. Display lines follow, most recently used
@@ -950,7 +955,7 @@ display. It measures the following:
      - ID idle longest
    * - display slots per clock
      - 0.338
-     - 0.330
+     - 0.331
    * - compare-stage cycles waiting for an MSHR
      - 65%
      - 66%
@@ -959,22 +964,22 @@ display. It measures the following:
      - 0.389
    * - fills per line filled
      - 1.26
-     - 1.29
+     - 1.28
    * - refetches of a line filled earlier in the run
      - 2,338
-     - 2,539
+     - 2,514
    * - of these, replaced while predicted unused
      - 925
-     - 1,010
+     - 1,002
    * - of these, replaced while predicted for a next row pair
      - 1,413
-     - 1,529
+     - 1,512
    * - read latency, mean (cycles)
      - 279
-     - 277
+     - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
      - 328, 415
-     - 327, 418
+     - 328, 416
    * - MSHRs busy, mean (all display)
      - 127.3
      - 127.3
