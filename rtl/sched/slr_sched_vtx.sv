@@ -19,9 +19,12 @@ module slr_sched_vtx
     input  logic                          i_pick,
     input  logic     [         CTX_W-1:0] i_pick_ctx,
     input  logic     [    SET_BANK_W-1:0] i_pick_bank,
+    // tile positions, of which the pixel offsets are not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  be_pos_t                       i_tile,
     input  logic                          i_next_valid,
     input  be_pos_t                       i_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_s0_valid,
     input  logic                          i_s1_valid,
     input  logic                          i_push,
@@ -205,6 +208,7 @@ module slr_sched_vtx
   assign o_vtx = req_r;
 
   // tile of a writeback group
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic vtx_tile_t group_tile(input group_t group);
     vtx_tile_t tile;
     tile.eye = group.eye;
@@ -215,6 +219,7 @@ module slr_sched_vtx
     tile.tile_y = group.y[COORD_W-1:4];
     return tile;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_one_entry_per_tile :
