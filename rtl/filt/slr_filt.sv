@@ -88,7 +88,7 @@ module slr_filt
   logic [GROUP_PIX-1:0] coll_protect_r;
   logic coll_done_r;
 
-  queue_entry_t queue_r[QUEUE_QUADS];
+  queue_entry_t [QUEUE_QUADS-1:0] queue_r;
   logic [QUEUE_CNT_W-1:0] queue_count_r;
   logic [QUEUE_PTR_W-1:0] queue_wr_r;
   logic [QUEUE_PTR_W-1:0] queue_rd_r;
@@ -100,7 +100,7 @@ module slr_filt
   queue_entry_t head;
 
   logic [COMP_STAGES:0] comp_valid_r;
-  comp_t comp_r[COMP_STAGES+1];
+  comp_t [COMP_STAGES:0] comp_r;
 
   // Stall only for the output buffer of the finished quad's own stream. Both
   // readies and the stream bit come from flops, so every stage enable is a
@@ -563,7 +563,7 @@ module slr_filt
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
     localparam int DEPTH = BLEND_STEPS * (l + 1);
 
-    blend_layer_t pipe_r[DEPTH];
+    blend_layer_t [DEPTH-1:0] pipe_r;
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
