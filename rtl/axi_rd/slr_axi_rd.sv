@@ -52,6 +52,12 @@ module slr_axi_rd
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
+  // configuration copies, of which the issue logic reads some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_cfg_t  [    NUM_CTX-1:0]                    ctx_cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [   US_CNT_W-1:0]                    us_cycles_r;
+
   // microsecond tick
   logic      [   US_CNT_W-1:0]                    us_cnt_r;
   logic                                           us_tick;
@@ -151,8 +157,16 @@ module slr_axi_rd
   logic      [     ADDR_W-1:0]                    err_addr;
   logic      [    NUM_CTX-1:0]                    progress_r;
 
+  // Copy the configuration into flops next to the issue logic. The ID
+  // choice, buckets and caps see a register write one cycle late, and no
+  // path runs from the register block through the issue decision.
+  always_ff @(posedge i_clk) begin
+    ctx_cfg_r   <= i_ctx_cfg;
+    us_cycles_r <= i_glb.cycles_per_us;
+  end
+
   // count cycles to one microsecond
-  assign us_tick = (us_cnt_r + 1'b1 >= i_glb.cycles_per_us);
+  assign us_tick = (us_cnt_r + 1'b1 >= us_cycles_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -224,7 +238,7 @@ module slr_axi_rd
   // cannot pass it.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      refill_rt[c] = refill_want[c] && !i_ctx_cfg[c].be_class;
+      refill_rt[c] = refill_want[c] && !ctx_cfg_r[c].be_class;
     end
   end
 
@@ -302,10 +316,10 @@ module slr_axi_rd
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       head_bytes[c] = READ_BYTES_W'({1'b0, q_head[c].len} + 5'd1) << BEAT_BYTES_LOG2;
-      bucket_ok[c] = (i_ctx_cfg[c].rate == '0)
+      bucket_ok[c] = (ctx_cfg_r[c].rate == '0)
                      || ({{(TOKEN_W + 1 - READ_BYTES_W) {1'b0}}, head_bytes[c]}
                          <= {1'b0, tokens_r[c]});
-      cap_ok[c] = out_cnt_r[c] < i_ctx_cfg[c].out_cap;
+      cap_ok[c] = out_cnt_r[c] < ctx_cfg_r[c].out_cap;
     end
   end
 
@@ -358,7 +372,7 @@ module slr_axi_rd
         cand[i] = 1'b0;
         if (i == c) begin
           cand[i] = 1'b1;
-        end else if (i >= FIRST_LEND_ID && !i_ctx_cfg[c].be_class) begin
+        end else if (i >= FIRST_LEND_ID && !ctx_cfg_r[c].be_class) begin
           if (id_cnt_r[i] == '0) begin
             cand[i] = lend_held_r[c] < share_r;
           end else begin
@@ -395,8 +409,8 @@ module slr_axi_rd
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      rt_eligible[c] = eligible[c] && !i_ctx_cfg[c].be_class;
-      be_eligible[c] = eligible[c] && i_ctx_cfg[c].be_class;
+      rt_eligible[c] = eligible[c] && !ctx_cfg_r[c].be_class;
+      be_eligible[c] = eligible[c] && ctx_cfg_r[c].be_class;
     end
   end
 
@@ -440,8 +454,8 @@ module slr_axi_rd
       ar_addr_r <= q_head[issue_ctx].addr;
       ar_id_r   <= issue_id;
       ar_len_r  <= q_head[issue_ctx].len;
-      ar_prot_r <= i_ctx_cfg[issue_ctx].prot;
-      ar_user_r <= i_ctx_cfg[issue_ctx].sid;
+      ar_prot_r <= ctx_cfg_r[issue_ctx].prot;
+      ar_user_r <= ctx_cfg_r[issue_ctx].sid;
     end
   end
 
@@ -601,29 +615,36 @@ module slr_axi_rd
   assign o_err.addr = err_addr;
   assign o_ctx_progress = progress_r;
 
-  // token buckets and outstanding counts
+  // Update the token buckets and outstanding counts for both outcomes of
+  // the issue decision, and let the decision only pick one at the end.
   always_comb begin
-    logic [TOKEN_W:0] level;
+    logic [TOKEN_W:0] refill_by;
+    logic [TOKEN_W:0] kept;
+    logic [TOKEN_W:0] spent;
+    logic [OUT_CNT_W-1:0] out_kept;
+    logic issued;
     for (int c = 0; c < NUM_CTX; c++) begin
-      level = {1'b0, tokens_r[c]};
-      if (issue && issue_ctx == CTX_W'(unsigned'(c)) && i_ctx_cfg[c].rate != '0) begin
-        level = level - (TOKEN_W + 1)'(head_bytes[c]);
-      end
-      if (us_tick && i_ctx_cfg[c].rate != '0) begin
-        level = level + {1'b0, i_ctx_cfg[c].rate};
-      end
-      if (level > {1'b0, i_ctx_cfg[c].depth}) begin
-        level = {1'b0, i_ctx_cfg[c].depth};
-      end
-      tokens_nxt[c]  = level[TOKEN_W-1:0];
+      issued = issue && (issue_ctx == CTX_W'(unsigned'(c)));
 
-      out_cnt_nxt[c] = out_cnt_r[c];
-      if (issue && issue_ctx == CTX_W'(unsigned'(c))) begin
-        out_cnt_nxt[c] = out_cnt_nxt[c] + 1'b1;
+      refill_by = (us_tick && ctx_cfg_r[c].rate != '0) ? {1'b0, ctx_cfg_r[c].rate} : '0;
+      kept = {1'b0, tokens_r[c]} + refill_by;
+      spent = kept;
+      if (ctx_cfg_r[c].rate != '0) begin
+        spent = kept - (TOKEN_W + 1)'(head_bytes[c]);
       end
+      if (kept > {1'b0, ctx_cfg_r[c].depth}) begin
+        kept = {1'b0, ctx_cfg_r[c].depth};
+      end
+      if (spent > {1'b0, ctx_cfg_r[c].depth}) begin
+        spent = {1'b0, ctx_cfg_r[c].depth};
+      end
+      tokens_nxt[c] = issued ? spent[TOKEN_W-1:0] : kept[TOKEN_W-1:0];
+
+      out_kept = out_cnt_r[c];
       if (retire && rsp_ctx == CTX_W'(unsigned'(c))) begin
-        out_cnt_nxt[c] = out_cnt_nxt[c] - 1'b1;
+        out_kept = out_kept - 1'b1;
       end
+      out_cnt_nxt[c] = issued ? out_kept + 1'b1 : out_kept;
     end
   end
 
@@ -641,10 +662,10 @@ module slr_axi_rd
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       o_ctx_rd_ok[c] = q_empty[c]
-                       && ((i_ctx_cfg[c].rate == '0)
+                       && ((ctx_cfg_r[c].rate == '0)
                            || (tokens_r[c] >= TOKEN_W'(unsigned'(FILL_BYTES))))
                        && ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(unsigned'(FILL_READS))
-                           <= {1'b0, i_ctx_cfg[c].out_cap});
+                           <= {1'b0, ctx_cfg_r[c].out_cap});
       o_ctx_busy[c] = (out_cnt_r[c] != '0) || !q_empty[c];
     end
   end
@@ -660,7 +681,7 @@ module slr_axi_rd
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         limited_r[c] <= q_valid[c]
-            && (!bucket_ok[c] || !cap_ok[c] || (!id_ok[c] && !i_ctx_cfg[c].be_class));
+            && (!bucket_ok[c] || !cap_ok[c] || (!id_ok[c] && !ctx_cfg_r[c].be_class));
       end
     end
   end
@@ -675,7 +696,7 @@ module slr_axi_rd
   )));
   a_issue_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> (out_cnt_r[issue_ctx] < i_ctx_cfg[issue_ctx].out_cap));
+    issue |-> (out_cnt_r[issue_ctx] < ctx_cfg_r[issue_ctx].out_cap));
   a_issue_bucket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> bucket_ok[issue_ctx]);
   a_id_one_ctx :
@@ -702,11 +723,11 @@ module slr_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lend_held_r == lend_held);
   a_be_own_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && i_ctx_cfg[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));
+    (issue && ctx_cfg_r[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));
   a_lend_rt_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((issue_id == AXI_ID_W'(issue_ctx))
-               || (int'(issue_id) >= FIRST_LEND_ID && !i_ctx_cfg[issue_ctx].be_class)));
+               || (int'(issue_id) >= FIRST_LEND_ID && !ctx_cfg_r[issue_ctx].be_class)));
   a_id_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (id_cnt_r[issue_id] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH))));
