@@ -1,2 +1,3 @@
 slr_filt_pkg.sv
+slr_filt_bilinear.sv
 slr_filt.sv

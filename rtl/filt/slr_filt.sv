@@ -49,22 +49,18 @@ module slr_filt
 
   logic hprod_valid_r;
   side_t hprod_side_r;
-  logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][NUM_TAPS-1:0][HSUM_W-1:0] hprod_r;
-  weight_t [NUM_SAMPLES-1:0] hprod_wgt_r;
-
   logic hsum_valid_r;
   side_t hsum_side_r;
-  logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][1:0][HSUM_W-1:0] hsum_r;
-  weight_t [NUM_SAMPLES-1:0] hsum_wgt_r;
-
   logic vprod_valid_r;
   side_t vprod_side_r;
-  logic [NUM_SAMPLES-1:0][NUM_LANES-1:0][1:0][VPROD_W-1:0] vprod_r;
-
   logic filt_valid_r;
   side_t filt_side_r;
-  fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] filt_r;
+  fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] filt;
 
+  // The siting bits are used before the cache.
+  /* verilator lint_off UNUSEDSIGNAL */
+  yuv_cfg_t yuv_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   fchan_t [NUM_SAMPLES-1:0] luma_r;
   logic [NUM_SAMPLES-1:0] luma_border_r;
 
@@ -209,10 +205,8 @@ module slr_filt
 
       for (int s = 0; s < NUM_SAMPLES; s++) begin
         tap_side_r.smp_border[s] <= in_r.info[s].border;
-        tap_wgt_r[s].x0 <= WGT_W'(WGT_ONE) - WGT_W'(in_r.info[s].fx);
-        tap_wgt_r[s].x1 <= WGT_W'(in_r.info[s].fx);
-        tap_wgt_r[s].y0 <= WGT_W'(WGT_ONE) - WGT_W'(in_r.info[s].fy);
-        tap_wgt_r[s].y1 <= WGT_W'(in_r.info[s].fy);
+        tap_wgt_r[s].fx <= in_r.info[s].fx;
+        tap_wgt_r[s].fy <= in_r.info[s].fy;
         for (int k = 0; k < NUM_TAPS; k++) begin
           chan_t [NUM_LANES-1:0] lanes;
           if (use_fill || in_r.info[s].border || in_r.info[s].outside[k]) begin
@@ -228,63 +222,33 @@ module slr_filt
     end
   end
 
-  // horizontal products
+  // Filter every lane of every sample. The slot attributes run beside the
+  // four stages of the filters.
   always_ff @(posedge i_clk) begin
     if (advance_front) begin
       hprod_side_r <= tap_side_r;
-      hprod_wgt_r  <= tap_wgt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          for (int k = 0; k < NUM_TAPS; k++) begin
-            logic [WGT_W-1:0] weight;
-            weight = (k % 2 == 1) ? tap_wgt_r[s].x1 : tap_wgt_r[s].x0;
-            hprod_r[s][l][k] <= HSUM_W'(weight) * HSUM_W'(tap_r[s][l][k]);
-          end
-        end
-      end
-    end
-  end
-
-  // horizontal sums per tap row
-  always_ff @(posedge i_clk) begin
-    if (advance_front) begin
-      hsum_side_r <= hprod_side_r;
-      hsum_wgt_r  <= hprod_wgt_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          hsum_r[s][l][0] <= hprod_r[s][l][0] + hprod_r[s][l][1];
-          hsum_r[s][l][1] <= hprod_r[s][l][2] + hprod_r[s][l][3];
-        end
-      end
-    end
-  end
-
-  // vertical products
-  always_ff @(posedge i_clk) begin
-    if (advance_front) begin
+      hsum_side_r  <= hprod_side_r;
       vprod_side_r <= hsum_side_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          vprod_r[s][l][0] <= VPROD_W'(hsum_wgt_r[s].y0) * VPROD_W'(hsum_r[s][l][0]);
-          vprod_r[s][l][1] <= VPROD_W'(hsum_wgt_r[s].y1) * VPROD_W'(hsum_r[s][l][1]);
-        end
-      end
+      filt_side_r  <= vprod_side_r;
     end
   end
 
-  // round to four fraction bits
-  always_ff @(posedge i_clk) begin
-    if (advance_front) begin
-      filt_side_r <= vprod_side_r;
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          logic [FSUM_W-1:0] sum;
-          sum = FSUM_W'(vprod_r[s][l][0]) + FSUM_W'(vprod_r[s][l][1])
-              + FSUM_W'(1 << (FILT_SHIFT - 1));
-          filt_r[s][l] <= FCH_W'(sum >> FILT_SHIFT);
-        end
-      end
+  for (genvar s = 0; s < NUM_SAMPLES; s++) begin : g_sample
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      slr_filt_bilinear u_bilinear (
+          .i_clk (i_clk),
+          .i_en  (advance_front),
+          .i_tap (tap_r[s][l]),
+          .i_wgt (tap_wgt_r[s]),
+          .o_filt(filt[s][l])
+      );
     end
+  end
+
+  // Copy the colour matrix into flops beside its products, so a product
+  // does not start at the register block.
+  always_ff @(posedge i_clk) begin
+    yuv_r <= i_glb.yuv;
   end
 
   // Hold the luma of a YUV layer until its chroma slot reaches the matrix. The
@@ -292,7 +256,7 @@ module slr_filt
   always_ff @(posedge i_clk) begin
     if (advance_front && filt_valid_r && filt_side_r.yuv_luma) begin
       for (int s = 0; s < NUM_SAMPLES; s++) begin
-        luma_r[s] <= filt_r[s][LANE_COLOR];
+        luma_r[s] <= filt[s][LANE_COLOR];
       end
       luma_border_r <= filt_side_r.smp_border;
     end
@@ -306,14 +270,14 @@ module slr_filt
       logic signed [YUV_DIFF_W-1:0] y_offset;
       logic signed [YUV_DIFF_W-1:0] c_offset;
 
-      y_offset = $signed({1'b0, i_glb.yuv.y_offset, FRAC_W'(0)});
-      c_offset = $signed({1'b0, i_glb.yuv.c_offset, FRAC_W'(0)});
+      y_offset = $signed({1'b0, yuv_r.y_offset, FRAC_W'(0)});
+      c_offset = $signed({1'b0, yuv_r.c_offset, FRAC_W'(0)});
 
       diff_side_r <= filt_side_r;
       if (filt_side_r.yuv_chroma) begin
         diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
       end
-      diff_filt_r <= filt_r;
+      diff_filt_r <= filt;
       for (int j = 0; j < GROUP_PIX; j++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           fchan_t luma;
@@ -321,12 +285,12 @@ module slr_filt
           fchan_t cr;
           if (filt_side_r.slot.group) begin
             luma = luma_r[j];
-            cb   = filt_r[j][LANE_COLOR];
-            cr   = filt_r[j][LANE_ALPHA];
+            cb   = filt[j][LANE_COLOR];
+            cr   = filt[j][LANE_ALPHA];
           end else begin
             luma = luma_r[NUM_CHAN*(j%NUM_PIX)+c];
-            cb   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
-            cr   = filt_r[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
+            cb   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+            cr   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
           end
           diff_r[NUM_CHAN*j+c][0] <= $signed({1'b0, luma}) - y_offset;
           diff_r[NUM_CHAN*j+c][1] <= $signed({1'b0, cb}) - c_offset;
@@ -344,7 +308,7 @@ module slr_filt
       for (int j = 0; j < GROUP_PIX; j++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
           for (int k = 0; k < 3; k++) begin
-            conv_prod_r[NUM_CHAN*j+c][k] <= $signed(i_glb.yuv.coef[NUM_CHAN*c+k]) *
+            conv_prod_r[NUM_CHAN*j+c][k] <= $signed(yuv_r.coef[NUM_CHAN*c+k]) *
                 $signed(diff_r[NUM_CHAN*j+c][k]);
           end
         end
@@ -705,7 +669,7 @@ module slr_filt
     dst_in_range  = 1'b1;
     for (int s = 0; s < NUM_SAMPLES; s++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        filt_in_range &= (filt_r[s][l] <= FCH_MAX);
+        filt_in_range &= (filt[s][l] <= FCH_MAX);
       end
       dst_in_range &= (comp_r[COMP_STAGES].dst[s] <= FCH_MAX);
     end

@@ -12,12 +12,16 @@ package slr_filt_pkg;
   localparam int CHAN_A = 3;
   localparam int GROUP_CHAN = GROUP_PIX * NUM_CHAN;
 
-  // bilinear filter
-  localparam int WGT_W = WEIGHT_W + 1;
-  localparam int WGT_ONE = 1 << WEIGHT_W;
-  localparam int HSUM_W = WGT_W + CH_W - 1;
-  localparam int VPROD_W = 2 * WGT_W + CH_W - 2;
-  localparam int FSUM_W = VPROD_W + 1;
+  // Bilinear filter as two steps of t0 + f (t1 - t0), each a product of
+  // the 10-bit fraction split into two halves.
+  localparam int WGT_LO_W = WEIGHT_W / 2;
+  localparam int WGT_HI_W = WEIGHT_W - WGT_LO_W;
+  localparam int TAP_DIFF_W = CH_W + 1;
+  localparam int HPART_W = WGT_HI_W + TAP_DIFF_W;
+  localparam int ROW_W = CH_W + WEIGHT_W;
+  localparam int ROW_DIFF_W = ROW_W + 1;
+  localparam int VPART_W = WGT_HI_W + ROW_DIFF_W;
+  localparam int FSUM_W = ROW_W + WEIGHT_W + 1;
   localparam int FRAC_W = COMP_FRAC_W;
   localparam int FCH_W = COMP_CH_W;
   localparam int FILT_SHIFT = 2 * WEIGHT_W - FRAC_W;
@@ -50,11 +54,13 @@ package slr_filt_pkg;
   typedef chan_t [3:0] rgba_t;
 
   typedef struct packed {
-    logic [WGT_W-1:0] x0;
-    logic [WGT_W-1:0] x1;
-    logic [WGT_W-1:0] y0;
-    logic [WGT_W-1:0] y1;
+    logic [WEIGHT_W-1:0] fx;
+    logic [WEIGHT_W-1:0] fy;
   } weight_t;
+
+  // partial products of the filter
+  typedef logic signed [HPART_W-1:0] hpart_t;
+  typedef logic signed [VPART_W-1:0] vpart_t;
 
   // quads waiting to blend, one group's worth
   localparam int QUAD_W = $clog2(GROUP_QUADS);
