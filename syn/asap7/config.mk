@@ -17,9 +17,9 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export SYNTH_BLACKBOXES = $(SLR_BLACKBOXES)
 
-# The filter's output buffers are arrays of two to four wide rows (5,456
-# bits at most) kept in flops on purpose. Raise the flow's RAM check above
-# them so that it still stops a deep array left outside the RAM wrappers.
+# Small arrays are kept in flops on purpose, and every deep one sits behind
+# the RAM wrappers. The flow's RAM check stops any inferred memory above
+# this size that was left outside them.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # register-file tiles behind slr_ram_1r1w

@@ -163,12 +163,32 @@ budget as a chip port.
 | `slr_tcache` | synthesis not finished | | | | | | |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
+| `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
+| `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
 
-The table was measured on the quad-slot RTL. The group-slot versions of
+The table was measured on the quad-slot RTL, except the two rows of
+`slr_filt_bilinear`. The group-slot versions of
 `slr_sched`, `slr_tcache` and `slr_filt` have not been synthesized. The
 group-slot `slr_mesh`, with its binding inputs registered, was
 synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
 macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
+
+`slr_filt_bilinear` is one of the 48 filters of `slr_filt` (12 samples
+of 4 lanes). Both of its rows come from unit runs
+(`bash syn/run_synth.sh --unit slr_filt_bilinear`) on the group-slot RTL,
+the first on the filter as it was, with two products of 11 x 10 bits for
+each tap row and two of 11 x 20 bits across the rows, and the second on
+the filter as it is now. The filter now forms t0 x 1024 + fx (t1 - t0)
+for each tap row and then the same step across the rows with fy. It
+splits each fraction into two 5-bit halves, whose partial products are
+added in the next stage, so it has one product of 10 x 11 bits per tap
+row and one of 10 x 21 bits across the rows. The result is the same
+integer, so the filter stays bit-exact. Each run times the module alone,
+with the tap and weight ports carrying the chip port budget. Inside
+`slr_filt` the weight flops of the four lanes of a sample are shared. A
+unit run of `slr_filt` (`--unit slr_filt`) passed the RAM check of the
+flow with no inferred memory, and was stopped in synthesis to free the
+machine.
 
 The synthesis times were taken on a machine with a load average of 10 to
 30 on 8 cores, so they are several times what an idle machine takes.
@@ -214,8 +234,12 @@ the vertex buffer RAM to the blend registers of the interpolator
 (-176.2 ps). `slr_sched`, `slr_axi_rd` and `slr_filt` also miss alone
 after buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps),
 from `i_ctx_cfg` to the token buckets (-200.8 ps) and from the YUV
-coefficients in `i_glb` to the conversion products (-18.4 ps). These four
-units are not changed here.
+coefficients in `i_glb` to the conversion products (-18.4 ps).
+`slr_axi_rd` now keeps its own copy of the context configuration and of
+the microsecond length, and works out the bucket and outstanding-count
+updates for both outcomes of the issue choice. `slr_filt` keeps its own
+copy of the colour matrix. A register write therefore reaches these
+units one cycle later. Neither unit has been synthesized since.
 
 ## Known issues
 
@@ -310,10 +334,11 @@ listed in `dv/known_failures.list`.
   values above it, as specified.
 - `make synth` has not completed on the full design. In the last run
   every unit but two finished synthesis in 81 minutes with a load average
-  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check,
-  which `syn/asap7/config.mk` now sets above the filter's output buffers,
-  and `slr_tcache` was ended by a signal after 25 minutes in synthesis
-  (6.5 GB at that point). A separate `slr_filt` run took 4,674 s. The
+  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check.
+  Its quad queue and blend pipelines are now packed arrays of flops, and
+  the check finds no memory in it. `slr_tcache` was ended by a signal
+  after 25 minutes in synthesis (6.5 GB at that point). A separate
+  `slr_filt` run of the quad-slot RTL took 4,674 s. The
   other units were then buffered and timed as one design with
   `slr_tcache` left as a black box. That run gave a WNS of -401.9 ps and
   a TNS of -738,783 ps, with all 20 worst paths in the interpolator of
