@@ -179,8 +179,9 @@ module slr_miter_axi_rd
   assign skid_beat = r_beat_t'(u_gold.u_r_slice.skid_data_r);
 
   always_comb begin
-    assert ({u_gold.us_cnt_r, u_gold.client_last_r, u_gold.ram_wptr_r, u_gold.ram_rptr_r,
-             u_gold.ram_count_r, u_gold.refill_last_r, u_gold.refill_pending_r,
+    assert ({u_gold.ctx_cfg_r, u_gold.us_cycles_r, u_gold.us_cnt_r, u_gold.client_last_r,
+             u_gold.ram_wptr_r, u_gold.ram_rptr_r, u_gold.ram_count_r, u_gold.refill_last_r,
+             u_gold.refill_pending_r,
              u_gold.limited_r, u_gold.tokens_r, u_gold.out_cnt_r, u_gold.id_cnt_r,
              u_gold.id_wptr_r, u_gold.id_rptr_r, u_gold.track_r, u_gold.track_we_r,
              u_gold.track_id_r, u_gold.track_ptr_r, u_gold.track_entry_r, u_gold.err_seen_r,
@@ -191,8 +192,9 @@ module slr_miter_axi_rd
              u_gold.u_r_slice.out_data_r, u_gold.u_r_slice.skid_valid_r,
              u_gold.u_r_slice.skid_data_r, u_gold.u_queue_ram.g_flops.rdata_r,
              u_gold.u_addr_ram.g_flops.rdata_r} ==
-            {u_gate.us_cnt_r, u_gate.client_last_r, u_gate.ram_wptr_r, u_gate.ram_rptr_r,
-             u_gate.ram_count_r, u_gate.refill_last_r, u_gate.refill_pending_r,
+            {u_gate.ctx_cfg_r, u_gate.us_cycles_r, u_gate.us_cnt_r, u_gate.client_last_r,
+             u_gate.ram_wptr_r, u_gate.ram_rptr_r, u_gate.ram_count_r, u_gate.refill_last_r,
+             u_gate.refill_pending_r,
              u_gate.limited_r, u_gate.tokens_r, u_gate.out_cnt_r, u_gate.id_cnt_r,
              u_gate.id_wptr_r, u_gate.id_rptr_r, u_gate.track_r, u_gate.track_we_r,
              u_gate.track_id_r, u_gate.track_ptr_r, u_gate.track_entry_r, u_gate.err_seen_r,
