@@ -163,11 +163,12 @@ budget as a chip port.
 | `slr_tcache` | synthesis not finished | | | | | | |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
+| `slr_axi_rd`, configuration copies | 84,203 | 17,744.7 | 13,473 | 24 | 601 | +66.4 | +348.9 |
 | `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
 | `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
 
-The table was measured on the quad-slot RTL, except the two rows of
-`slr_filt_bilinear`. The group-slot versions of
+The table was measured on the quad-slot RTL, except the second row of
+`slr_axi_rd` and the two rows of `slr_filt_bilinear`. The group-slot versions of
 `slr_sched`, `slr_tcache` and `slr_filt` have not been synthesized. The
 group-slot `slr_mesh`, with its binding inputs registered, was
 synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
@@ -239,7 +240,11 @@ coefficients in `i_glb` to the conversion products (-18.4 ps).
 the microsecond length, and works out the bucket and outstanding-count
 updates for both outcomes of the issue choice. `slr_filt` keeps its own
 copy of the colour matrix. A register write therefore reaches these
-units one cycle later. Neither unit has been synthesized since.
+units one cycle later. A unit run of `slr_axi_rd`
+(`bash syn/run_synth.sh --unit slr_axi_rd`) then gave +348.9 ps alone
+after buffering (second row of the table above), with its worst path
+from the lendable-ID counts through the ID choice and the issue back to
+those counts. `slr_filt` has not been synthesized to the end since.
 
 ## Known issues
 
