@@ -163,13 +163,15 @@ budget as a chip port.
 | `slr_tcache` | synthesis not finished | | | | | | |
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
+| `slr_sched`, group slots | 32,718 | 3,945.1 | 2,704 | 0 | 631 | -463.0 | -414.5 |
 | `slr_axi_rd`, configuration copies | 84,203 | 17,744.7 | 13,473 | 24 | 601 | +66.4 | +348.9 |
 | `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
 | `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
 
-The table was measured on the quad-slot RTL, except the second row of
-`slr_axi_rd` and the two rows of `slr_filt_bilinear`. The group-slot versions of
-`slr_sched`, `slr_tcache` and `slr_filt` have not been synthesized. The
+The table was measured on the quad-slot RTL, except the second rows of
+`slr_sched` and `slr_axi_rd` and the two rows of `slr_filt_bilinear`,
+which come from unit runs on the group-slot RTL. The group-slot versions
+of `slr_tcache` and `slr_filt` have not been synthesized to the end. The
 group-slot `slr_mesh`, with its binding inputs registered, was
 synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
 macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
@@ -245,6 +247,11 @@ units one cycle later. A unit run of `slr_axi_rd`
 after buffering (second row of the table above), with its worst path
 from the lendable-ID counts through the ID choice and the issue back to
 those counts. `slr_filt` has not been synthesized to the end since.
+The unit run of the group-slot `slr_sched` misses by 414.5 ps after
+buffering, from `i_glb.engine_en` through the best-effort choice and the
+capture selection to `o_capture_bank`, a path from port to port of 40
+cells. `i_glb.width` reaches `o_pose_flip` (-298.5 ps) and the deficit
+counters of `slr_sched_drr` (-270.5 ps) in the same run.
 
 ## Known issues
 
