@@ -24,10 +24,10 @@ for list in $(sed -n 's|^-F \([a-z_]*\)/.*|\1|p' rtl/slr.f); do
   case $list in pkg | prim | top) ;; *) units+=("slr_$list") ;; esac
 done
 
-# A unit whose lanes are identical synthesizes one lane in a run of its
+# A unit built of identical lanes synthesizes one lane in a run of its
 # own and leaves the lanes as black boxes, because flat runs of the 12
-# lanes took over an hour each.
-declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane)
+# divide or homography lanes and the 48 filters took over an hour each.
+declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane [slr_filt]=slr_filt_bilinear)
 
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
 repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
@@ -126,7 +126,7 @@ if [[ ${1:-} != --sta-only ]]; then
   mkdir -p "$work"
 
   # start the largest units first
-  order=(slr_tcache slr_filt slr_pdiv_lane slr_xform_lane)
+  order=(slr_tcache slr_filt slr_pdiv_lane slr_xform_lane slr_filt_bilinear)
   for unit in "${units[@]}" slr_top; do
     [[ " ${order[*]} " == *" $unit "* ]] || order+=("$unit")
   done
