@@ -149,6 +149,19 @@ Unit tests
      - a best-effort quad whose first slot hits and whose last slot parks
        with read permission low. All 300 hit slots of eye 0 that follow
        must leave within 5,000 cycles while the quad stays inside
+   * - ``tcache_retry_full``
+     - as ``tcache_retry``, with 120 slots of the blocked context 7 mixed
+       in, more passes than its retry buffer of 64 holds. Its buffer must
+       reach 62 passes, each eye's rate must stay at least 0.98 of its free
+       rate, measured over at most four times the free run, and every slot
+       of context 7 must leave in order once it is released
+   * - ``tcache_begroup_end``
+     - a best-effort group halted while the output sends it must free the
+       output within 400 cycles. A group whose later slots park with read
+       permission low must let 400 eye slots pass within 5,000 cycles and
+       complete within 400 cycles of its context's halt. A group of five
+       slots over tiles A, B, C, A and B of one set in two ways must
+       complete beside 400 eye slots, reading A or B again
    * - ``axi_rd_unit``
      - ID ownership and lending, each real-time context's share of the
        lendable IDs, a context left over its share when three more

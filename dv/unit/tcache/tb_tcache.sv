@@ -1860,7 +1860,8 @@ module tb_tcache;
 
   // run a slot list at full rate and return the rates of eye 0, eye 1 and
   // context 6, in slots per clock not taken by a slot of the other context
-  task automatic run_rates(pdiv_out_t list[$], int other, string what, output real rate[3]);
+  task automatic run_rates(pdiv_out_t list[$], int other, string what, output real rate[3],
+                           input longint limit = 0);
     longint start;
     int     start_out[3];
     int     other_out[3];
@@ -1881,8 +1882,8 @@ module tb_tcache;
     end
     start = cycle;
     foreach (list[k]) stim.push_back(list[k]);
-    while (stim.size() != 0 || in_valid || expect_q[0].size() != 0 || expect_q[1].size() != 0
-           || expect_q[NUM_EYES+6].size() != 0) begin
+    while ((stim.size() != 0 || in_valid || expect_q[0].size() != 0 || expect_q[1].size() != 0
+            || expect_q[NUM_EYES+6].size() != 0) && (limit == 0 || cycle - start < limit)) begin
       @(posedge clk);
     end
     foreach (streams[i]) begin
@@ -1975,6 +1976,113 @@ module tb_tcache;
     hold_rsp[7] = 1'b0;
     ctx_rd_ok[7] <= 1'b1;
     drain("released");
+    in_rate  = 80;
+    out_rate = 85;
+  endtask
+
+  // As tcache_retry, but context 7 parks more passes than its retry buffer
+  // holds. A pass that finds its buffer nearly full waits in front of the
+  // compare stage, so it must not hold the eyes behind it.
+  localparam int RETRY_PASSES = 64;
+
+  task automatic test_retry_full();
+    longint    base = 40'hB8_0000_0000;
+    pdiv_out_t list      [$];
+    pdiv_out_t mixed     [$];
+    real       free_rate [3];
+    real       held_rate [3];
+    longint    free_cycles;
+    longint    start;
+    int        blocked_slots;
+    int        parked_peak;
+    int        held_cycles;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(6, 1'b1, 8'b0011_0000, 16);
+    open_ctx(7, 1'b1, 8'b1100_0000, 4);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h34, 34);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_cfg[1][1][0] = bind_cfg[0][1][0];
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h35, 35);
+    bind_layer(1, 1, 7, FMT_RGBA8, base + 40'h20_0000, 0, 2048, 400, 300, 8'h36, 36);
+    in_rate  = 100;
+    out_rate = 100;
+
+    // build one list of hits, a third for each stream
+    for (int k = 0; k < 3000; k++) list.push_back(hit_slot(k % 3, k));
+
+    $display("[%0d] retry_full: warm the windows", cycle);
+    foreach (list[k]) stim.push_back(list[k]);
+    drain("warm");
+    $display("[%0d] retry_full: the list without context 7", cycle);
+    start = cycle;
+    run_rates(list, 7, "free", free_rate);
+    free_cycles = cycle - start;
+
+    // take context 7 to its MSHR cap with its reads held, then drop its permission
+    $display("[%0d] retry_full: hold the reads of context 7 until its MSHR cap is reached", cycle);
+    hold_rsp[7] = 1'b1;
+    blocked_slots = 0;
+    for (int k = 0; k < 8; k++) begin
+      stim.push_back(make_slot(1, 1'b1, 7, 1, 0, 2 * k, 0, 1'b1, 1'b1,
+                               longint'(k * 40 + 10) * 256, 20 * 256, 512, 0, 0, 512, 0));
+      blocked_slots++;
+    end
+    while (miss_peak_ctx[7] < 4) @(posedge clk);
+    repeat (50) @(posedge clk);
+    ctx_rd_ok[7] <= 1'b0;
+    @(posedge clk);
+
+    // mix 120 more slots of context 7 into the list, twice what its buffer holds
+    for (int k = 0; k < list.size(); k++) begin
+      mixed.push_back(list[k]);
+      if (k % 25 == 10) begin
+        mixed.push_back(make_slot(1, 1'b1, 7, 1, 0, 2 * (k % 500), 2, 1'b1, 1'b1,
+                                  longint'((k / 25) % 9 * 40 + 10) * 256, 60 * 256, 512, 0, 0,
+                                  512, 0));
+        blocked_slots++;
+      end
+    end
+
+    // Release context 7 after four times the free run at the latest, so a
+    // held lookup shows as a lower rate rather than a hang.
+    parked_peak = 0;
+    fork
+      begin
+        run_rates(mixed, 7, "context 7 parked", held_rate, 4 * free_cycles);
+      end
+      begin
+        held_cycles = 0;
+        while (stim.size() != 0 || expect_q[0].size() != 0 || expect_q[1].size() != 0) begin
+          @(posedge clk);
+          if (int'(u_dut.retry_count_r[7]) > parked_peak) parked_peak = int'(u_dut.retry_count_r[7]);
+          if (u_dut.retry_full) held_cycles++;
+        end
+      end
+    join_any
+    $display("[%0d] retry_full: retry buffer of context 7 peaked at %0d of %0d passes, lookup held in %0d cycles",
+             cycle, parked_peak, RETRY_PASSES, held_cycles);
+    if (parked_peak < RETRY_PASSES - 2) begin
+      fail($sformatf("the retry buffer held at most %0d passes, so the case is void", parked_peak));
+    end
+    for (int i = 0; i < 2; i++) begin
+      $display("[%0d] retry_full: eye %0d at %0.4f of its free rate (bound %0.2f)", cycle, i,
+               held_rate[i] / free_rate[i], 1.0 - RETRY_RATE_TOLERANCE);
+      if (held_rate[i] < free_rate[i] * (1.0 - RETRY_RATE_TOLERANCE)) begin
+        fail($sformatf("eye %0d rate %0.4f with the retry buffer of context 7 full, %0.4f without",
+                       i, held_rate[i], free_rate[i]));
+      end
+    end
+
+    // release context 7, whose slots must leave in order
+    $display("[%0d] retry_full: release context 7", cycle);
+    hold_rsp[7] = 1'b0;
+    ctx_rd_ok[7] <= 1'b1;
+    disable fork;
+    drain("released");
+    if (out_stream[NUM_EYES+7] != blocked_slots) begin
+      fail($sformatf("%0d slots of context 7 out, expected %0d", out_stream[NUM_EYES+7],
+                     blocked_slots));
+    end
     in_rate  = 80;
     out_rate = 85;
   endtask
@@ -2651,6 +2759,152 @@ module tb_tcache;
     lat_max = 400;
   endtask
 
+  // A best-effort group that has started must complete and free the output:
+  // halted while the output sends it, halted while its later slots wait in
+  // the retry buffer, and with lines that its own later slots replace and
+  // read again.
+  localparam int GROUP_END_BOUND = 400;
+
+  task automatic test_begroup_end();
+    longint base = 40'hE8_0000_0000;
+    longint waited;
+    int     eyes_before;
+    int     be_before;
+    int     tx[3];
+    int     ty[3];
+    int     order[5] = '{0, 1, 2, 0, 1};
+    int     staged_before;
+    int     refetched;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(6, 1'b1, 8'b0011_0000, 16);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h74, 74);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h75, 75);
+    bind_layer(0, 2, 6, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h76, 76);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] begroup_end: warm the windows", cycle);
+    for (int k = 0; k < 900; k++) stim.push_back(hit_slot(k % 3, k));
+    drain("warm");
+
+    // halt context 6 while the output sends one of its groups
+    $display("[%0d] begroup_end: halt context 6 while its group goes out", cycle);
+    lat_min  = 200;
+    lat_max  = 400;
+    out_rate = 30;
+    for (int g = 0; g < 40; g++) begin
+      for (int k = 0; k < 4; k++) begin
+        stim.push_back(make_group(0, 1'b1, 6, 1, 0, GROUP_WIDTH * g, 4, k == 0, k == 3,
+                                  longint'($urandom_range(180 * 256)),
+                                  longint'($urandom_range(130 * 256)), 300, 20, -20, 300, '1));
+      end
+      stim.push_back(hit_slot(g % 2, g));
+    end
+    waited = 0;
+    while (!(u_dut.u_out.locked_r && int'(u_dut.u_out.lock_queue_r) == NUM_EYES + 6)
+           && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no context 6 group started");
+    halt_context(6);
+    waited = 0;
+    while (u_dut.u_out.locked_r && int'(u_dut.u_out.lock_queue_r) == NUM_EYES + 6
+           && waited < GROUP_END_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] begroup_end: the halted group freed the output in %0d cycles (bound %0d)",
+             cycle, waited, GROUP_END_BOUND);
+    if (waited >= GROUP_END_BOUND) fail("a started group of a halted context kept the output");
+    drain("halted while sending");
+    clear_context(6);
+    out_rate = 100;
+
+    // halt context 6 while the later slots of a group wait in its retry buffer
+    $display("[%0d] begroup_end: later slots of a group parked, then the context halted", cycle);
+    be_before = out_stream[NUM_EYES+6];
+    stim.push_back(hit_slot(2, 0));
+    stim[$].slot.last = 1'b0;
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    ctx_rd_ok[6] <= 1'b0;
+    @(posedge clk);
+    for (int k = 1; k < 3; k++) begin
+      stim.push_back(make_group(0, 1'b1, 6, 1, 0, 0, 6, 1'b0, k == 2,
+                                longint'(60 + 40 * k) * 256, 100 * 256, 256, 0, 0, 256, '1));
+    end
+    eyes_before = out_stream[0] + out_stream[1];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(k % 2, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0 || expect_q[1].size() != 0)
+           && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] begroup_end: eyes sent %0d of 400 slots in %0d cycles, context 6 holds %0d slots, %0d parked",
+             cycle, out_stream[0] + out_stream[1] - eyes_before, waited,
+             expect_q[NUM_EYES+6].size(), u_dut.retry_count_r[6]);
+    if (out_stream[0] + out_stream[1] - eyes_before != 400) begin
+      fail("the eyes waited on a best-effort group with parked slots");
+    end
+    if (u_dut.retry_count_r[6] == 0) fail("no slot of the group parked, so the case is void");
+    halt_context(6);
+    waited = 0;
+    while (expect_q[NUM_EYES+6].size() != 0 && waited < GROUP_END_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] begroup_end: the parked group completed %0d cycles after the halt (bound %0d)",
+             cycle, waited, GROUP_END_BOUND);
+    if (waited >= GROUP_END_BOUND) fail("a group with parked slots did not complete after a halt");
+    if (out_stream[NUM_EYES+6] - be_before != 3) fail("the parked group lost slots");
+    drain("halted while parked");
+    ctx_rd_ok[6] <= 1'b1;
+    clear_context(6);
+
+    // Five slots of one group take tiles A, B, C, A, B of one set in two
+    // ways, so the group is staged and its later slots read A and B again.
+    $display("[%0d] begroup_end: one group over three lines of a set in two ways", cycle);
+    lat_min = 100;
+    lat_max = 300;
+    same_set_tiles(128, 256, 8'h76, tx, ty);
+    staged_before = staged_groups;
+    be_before = out_stream[NUM_EYES+6];
+    foreach (order[k]) begin
+      int t = order[k];
+      stim.push_back(make_group(0, 1'b1, 6, 2, 0, 0, 8, k == 0, k == 4,
+                                longint'(8 * tx[t] + 3) * 256, longint'(2 * ty[t]) * 256 + 192,
+                                32, 0, 0, 32, '1));
+    end
+    eyes_before = out_stream[0] + out_stream[1];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(k % 2, k));
+    waited = 0;
+    while ((stim.size() != 0 || pending_slots() != 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    refetched = 0;
+    for (int t = 0; t < 2; t++) begin
+      longint unsigned a = base + 40'h20_0000 + longint'(2 * ty[t]) * 4096 + 32 * tx[t];
+      if (line_reads.exists(a) && line_reads[a] > 1) refetched++;
+    end
+    $display("[%0d] begroup_end: %0d of 5 slots out in %0d cycles, %0d groups staged, %0d of lines A and B read again",
+             cycle, out_stream[NUM_EYES+6] - be_before, waited, staged_groups - staged_before,
+             refetched);
+    if (out_stream[NUM_EYES+6] - be_before != 5) fail("the group over one set did not complete");
+    if (out_stream[0] + out_stream[1] - eyes_before != 400) begin
+      fail("the eyes lost slots beside the group over one set");
+    end
+    if (refetched == 0) fail("no line of the group was read again, so the case is void");
+    drain("group over one set");
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
   // ------------------------------------------------------------------
   // rate counters: why the compare stage holds a display pass
   // ------------------------------------------------------------------
@@ -3129,6 +3383,8 @@ module tb_tcache;
       "tcache_group": test_group();
       "tcache_group8": test_group8();
       "tcache_begroup": test_begroup();
+      "tcache_begroup_end": test_begroup_end();
+      "tcache_retry_full": test_retry_full();
       "tcache_rate": test_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
