@@ -289,7 +289,9 @@ writeback quad.
      - A hold from the cache to the scheduler while a retry buffer is
        nearly full, sized to the passes that can still arrive, as for
        writeback staging.
-     - Not built, no test yet.
+     - ``tcache_retry_full`` (a blocked best-effort context parking more
+       passes than its buffer holds beside both eyes), a listed known
+       failure. The hold is not built.
 
 Review of the revised plan
 --------------------------
@@ -397,7 +399,8 @@ otherwise, and each is in the README's known-issues list.
      - Let the output take the queued passes of an incomplete best-effort
        quad into a buffer of its own, or start such a quad once its next
        pass parks for lack of a way, completing it as fill on a halt.
-     - No test yet.
+     - ``tcache_group8``, and ``tcache_begroup_end`` (one group over three
+       lines of a set in two ways, read again by its own later slots).
    * - Any context's binding commit sets ``BIND_PENDINGe`` for the rest of
        the frame, so every pose commit of the eye in that window waits
        for the frame commit. A context that swaps its buffer each frame

@@ -863,6 +863,12 @@ as the passes of a halted context do, so the filter shows the context's
 fill colour. Their lines keep filling and stay in the cache. Best-effort
 passes are not affected.
 
+For the MSHR reserve, a context stays limited until it has been neither
+flagged nor at ``MSHR_CAP`` for 256 cycles in a row. The read master
+lowers the flag for a few cycles whenever the bucket lets one read go, and
+a pass waiting at the reserve would otherwise take all its misses in those
+cycles.
+
 A sweep removes a surface key from the cache, so that the key can be given
 to a new binding. You must request it only for a key that no binding bank
 holds. From the request on, every line with that key in its tag (of any

@@ -137,10 +137,11 @@ Unit tests
        positions, and a sweep of a key no line holds
    * - ``tcache_mshr_reserve``
      - four limited real-time contexts at an MSHR cap of 32 with their
-       reads held, then an unlimited context beside them. The limited
-       contexts must peak within 8 of 112 lines in flight and never above,
-       and all 300 slots of the unlimited context must leave within 20,000
-       cycles
+       reads held, then an unlimited context beside them. Each limited
+       flag drops for three cycles in every 300, as it does when a bucket
+       lets one read go. The limited contexts must peak within 8 of 112
+       lines in flight and never above, and all 300 slots of the unlimited
+       context must leave within 20,000 cycles
    * - ``tcache_pins``
      - real-time and best-effort passes at 8x minification that allocate
        over several compare cycles. After each of three rounds drains, no

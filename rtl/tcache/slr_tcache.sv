@@ -142,6 +142,9 @@ module slr_tcache
 
   // contexts held by the read master or at their own MSHR cap
   logic        [    NUM_CTX-1:0]                            limited_r;
+  logic        [    NUM_CTX-1:0]                            limited_now;
+  logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
+  logic        [    NUM_CTX-1:0]                            reserve_limited;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -297,6 +300,7 @@ module slr_tcache
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
       .i_ctx_limited  (limited_r),
+      .i_held_limited  (reserve_limited),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
       .i_valid        (tags_valid),
@@ -542,13 +546,41 @@ module slr_tcache
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      limited_now[c] = i_ctx_limited[c] || (mshr_count[c] >= i_ctx_cfg[c].mshr_cap);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limited_r <= '0;
     end else begin
+      limited_r <= limited_now;
+    end
+  end
+
+  // The read master drops a throttled context's flag for a few cycles
+  // whenever its bucket lets one read go, and a pass waiting at the MSHR
+  // reserve would take all its misses then. So the reserve keeps a context
+  // limited until the flag has stayed low for LIMIT_HOLD cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_hold_r <= '0;
+    end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        limited_r[c] <= i_ctx_limited[c] || (mshr_count[c] >= i_ctx_cfg[c].mshr_cap);
+        if (limited_now[c]) begin
+          limit_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
+        end else if (limit_hold_r[c] != '0) begin
+          limit_hold_r[c] <= limit_hold_r[c] - 1'b1;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      reserve_limited[c] = limited_r[c] || (limit_hold_r[c] != '0);
     end
   end
 

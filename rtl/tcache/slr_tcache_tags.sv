@@ -16,6 +16,7 @@ module slr_tcache_tags
     input  logic     [NUM_CTX-1:0] i_ctx_clear,
     input  logic     [NUM_EYES-1:0] i_lead_low,
     input  logic     [NUM_CTX-1:0] i_ctx_limited,
+    input  logic     [NUM_CTX-1:0] i_held_limited,
     output logic     [NUM_CTX-1:0] o_ctx_stop,
     output logic     [NUM_CTX-1:0] o_ctx_clearing,
 
@@ -318,7 +319,7 @@ module slr_tcache_tags
 
     // leave the last free MSHRs to real-time contexts that are not limited
     spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
-    if (rt && i_ctx_limited[ctx] && (spare < room)) begin
+    if (rt && i_held_limited[ctx] && (spare < room)) begin
       room = spare;
     end
     if (!rt && !i_ctx_rd_ok[ctx]) begin

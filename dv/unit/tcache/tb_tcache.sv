@@ -2184,6 +2184,14 @@ module tb_tcache;
   // MSHR cap of 32, must leave the last 16 MSHRs to an unlimited context.
   localparam int MSHR_RESERVE = 16;
 
+  // Drop the limited flags of contexts 2 to 5 for three cycles in every
+  // 300, as the read master does when a bucket lets one read go.
+  function automatic void flicker_limited();
+    for (int c = 2; c <= 5; c++) begin
+      ctx_limited[c] <= ((cycle + 75 * c) % 300) >= 3;
+    end
+  endfunction
+
   task automatic test_mshr_reserve();
     longint base = 40'hD0_0000_0000;
     int     peak;
@@ -2223,6 +2231,7 @@ module tb_tcache;
     end
     while (stim.size() != 0 || expect_q[0].size() != 0) begin
       @(posedge clk);
+      flicker_limited();
       if (limited_misses() > peak) peak = limited_misses();
     end
     repeat (400) @(posedge clk);
@@ -2252,6 +2261,7 @@ module tb_tcache;
     while ((stim.size() != 0 || expect_q[1].size() != 0) && waited < 20000) begin
       @(posedge clk);
       waited++;
+      flicker_limited();
       if (limited_misses() > peak) peak = limited_misses();
     end
     $display("[%0d] mshr_reserve: eye 1 sent %0d of %0d slots in %0d cycles, limited peak %0d misses",
