@@ -863,8 +863,8 @@ as the passes of a halted context do, so the filter shows the context's
 fill colour. Their lines keep filling and stay in the cache. Best-effort
 passes are not affected.
 
-For the MSHR reserve, a context stays limited until it has been neither
-flagged nor at ``MSHR_CAP`` for 256 cycles in a row. The read master
+For the MSHR reserve, a context also counts as limited until
+``i_ctx_limited`` has been low for 64 cycles in a row. The read master
 lowers the flag for a few cycles whenever the bucket lets one read go, and
 a pass waiting at the reserve would otherwise take all its misses in those
 cycles.

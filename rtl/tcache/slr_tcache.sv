@@ -563,13 +563,14 @@ module slr_tcache
   // The read master drops a throttled context's flag for a few cycles
   // whenever its bucket lets one read go, and a pass waiting at the MSHR
   // reserve would take all its misses then. So the reserve keeps a context
-  // limited until the flag has stayed low for LIMIT_HOLD cycles.
+  // limited until the flag has stayed low for LIMIT_HOLD cycles. The own
+  // cap is left out, because it frees one MSHR at a time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_hold_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (limited_now[c]) begin
+        if (i_ctx_limited[c]) begin
           limit_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
         end else if (limit_hold_r[c] != '0) begin
           limit_hold_r[c] <= limit_hold_r[c] - 1'b1;

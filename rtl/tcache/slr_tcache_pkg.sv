@@ -26,7 +26,7 @@ package slr_tcache_pkg;
   localparam int MSHR_GROUPS = 8;
   localparam int OFFER_W = $clog2(MSHR_GROUPS + 1);
   localparam int MSHR_RT_RESERVE = 16;
-  localparam int LIMIT_HOLD = 256;
+  localparam int LIMIT_HOLD = 64;
   localparam int LIMIT_HOLD_W = $clog2(LIMIT_HOLD + 1);
 
   // reorder queues, one per eye, then one per best-effort context
