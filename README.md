@@ -287,10 +287,14 @@ listed in `dv/known_failures.list`.
   of one still caps a context below the base layer's bandwidth
   (`top_iso_id_share`), and a held writeback job keeps its capture and can
   freeze a binding commit after 32 key steps (`top_iso_held_capture`).
-- A nearly full retry buffer holds the lookup. It has no test.
-- Limited real-time contexts still starve an unlimited one at the top
-  level (`top_iso_mshr_reserve`), and a warm frame after passes of up to
-  12 misses still issues reads (`top_iso_many_misses`).
+- A nearly full retry buffer holds the lookup, and both eyes then fall to
+  about 0.12 of their free rate (`tcache_retry_full`).
+- Limited real-time contexts still make an unlimited context's display
+  underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
+  holds, but their passes wait in the compare stage and at the queue head
+  while the eye's lead stays at two lines or more. A warm frame after
+  passes of up to 12 misses still issues reads (`top_iso_many_misses`),
+  because a line whose row-pair record aliases as predicted keeps its way.
 - The fourth review in `doc/design_review.rst` found open faults in the
   newest rules: any context's binding commit holding the eye's pose
   commits until the frame commit, best-effort misses taking the MSHR
