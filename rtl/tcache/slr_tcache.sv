@@ -300,7 +300,7 @@ module slr_tcache
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
       .i_ctx_limited  (limited_r),
-      .i_held_limited  (reserve_limited),
+      .i_held_limited (reserve_limited),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
       .i_valid        (tags_valid),
@@ -563,8 +563,8 @@ module slr_tcache
   // The read master drops a throttled context's flag for a few cycles
   // whenever its bucket lets one read go, and a pass waiting at the MSHR
   // reserve would take all its misses then. So the reserve keeps a context
-  // limited until the flag has stayed low for LIMIT_HOLD cycles. The own
-  // cap is left out, because it frees one MSHR at a time.
+  // limited until the flag has stayed low for LIMIT_HOLD cycles. A context's
+  // own cap is left out, because it frees one MSHR at a time.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_hold_r <= '0;
