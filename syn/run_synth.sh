@@ -34,17 +34,21 @@ repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
 stat() { echo "$work/reports/asap7/$1/base/synth_stat.txt"; }
 flow_var() { "${flow[@]}" SLR_UNIT=slr_top "print-$1" | sed -n "s/^$1: //p"; }
 
+# OpenSTA reads no parameter values on an instance, so drop those that a
+# netlist passes to its black boxes.
+drop_parameters() {
+  perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^()\n]*\),?\n)+\s*\) /$1 /mg' "$1"
+}
+
 # Buffer and size one unit netlist in OpenROAD, then time it alone. The
 # glue is left as it is, because its units are black boxes there.
 repair_unit() {
   local unit=$1 start slack
   start=$(date +%s)
 
-  # OpenSTA reads no parameter values on an instance, so drop those that
-  # the glue passes to its black boxes.
+  # the glue only loses its black-box parameters
   if [[ $unit == slr_top ]]; then
-    perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^()\n]*\),?\n)+\s*\) /$1 /mg' \
-      "$(netlist "$unit")" > "$(repaired "$unit")"
+    drop_parameters "$(netlist "$unit")" > "$(repaired "$unit")"
     return
   fi
 
@@ -53,7 +57,7 @@ repair_unit() {
   input=$(netlist "$unit")
   if [[ -n ${lanes[$unit]:-} ]]; then
     input=$work/$unit.with_lanes.v
-    cat "$(netlist "${lanes[$unit]}")" "$(netlist "$unit")" > "$input"
+    { cat "$(netlist "${lanes[$unit]}")"; drop_parameters "$(netlist "$unit")"; } > "$input"
   fi
 
   echo "synth: $unit buffering"
