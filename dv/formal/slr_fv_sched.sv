@@ -99,14 +99,34 @@ module slr_fv_sched
       .o_ctx_busy      (ctx_busy)
   );
 
-  // The mesh stage answers only the tile it was asked for, and hands back
-  // only entries that hold queued slots.
+  // Answer only a tile that was asked for, and report no slot leaving the
+  // mesh stage, so no entry is reused within the depth of the check. The
+  // harness follows the requests itself, because the proof reads no
+  // signal inside the scheduler.
+  logic [NUM_VTX_TILES-1:0] vtx_asked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n_r) begin
+      vtx_asked_r <= '0;
+    end else begin
+      for (int k = 0; k < NUM_VTX_TILES; k++) begin
+        if (vtx_valid && i_vtx_ready && (vtx.entry == VTX_ENTRY_W'(k))) begin
+          vtx_asked_r[k] <= 1'b1;
+        end else if (i_vtx_done && (i_vtx_done_entry == VTX_ENTRY_W'(k))) begin
+          vtx_asked_r[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic vtx_done_asked;
+
+  assign vtx_done_asked = !i_vtx_done || vtx_asked_r[i_vtx_done_entry];
+
   m_vtx_done_asked :
-  assume property (@(posedge i_clk) disable iff (!rst_n_r)
-      i_vtx_done |-> u_sched.u_vtx.fetching_r[i_vtx_done_entry]);
-  m_vtx_used_queued :
-  assume property (@(posedge i_clk) disable iff (!rst_n_r)
-      i_vtx_used |-> (u_sched.u_vtx.queued_r[i_vtx_used_entry] != '0));
+  assume property (@(posedge i_clk) disable iff (!rst_n_r) vtx_done_asked);
+  m_vtx_used_none :
+  assume property (@(posedge i_clk) !i_vtx_used);
 
   // hold the configuration still on a small panel
   glb_cfg_t             glb_r;

@@ -101,21 +101,21 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
-| First pixel of a warm slice, static pose | 300 cycles | 97 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 91 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 97,678 and 97,332 of 138,240 | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 849 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 9.12 GB/s, 8.14 bytes per output pixel | `top_target1_short` |
+| First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 93,108 and 93,611 of 138,240 | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 2,298 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 8.96 GB/s, 7.99 bytes per output pixel | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
-| Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.38 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2861, 0.5709 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.2857, 0.4400, 0.2743 with 68,214 underrun beats (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3211, 0.3799 and the rest, with 65,781 underrun beats (known issue) | `top_be_shares_slow_writes` |
-| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.338 (0.308 before the replacement change) | `tcache_rate` |
+| Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3150, 0.3815, 0.3035 with 68,028 underrun beats (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3291, 0.3418, 0.3291 with 67,737 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,604 and 128,056 of 138,240 | `top_target1_mesh_short` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,520 and 127,954 of 138,240 | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
