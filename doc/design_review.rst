@@ -241,8 +241,10 @@ writeback quad.
        checking that pins return to zero and no line stays pending). The
        model extension is not done. ``top_iso_many_misses`` (slots of up
        to 12 misses in one pass in two ways, then a warm frame that must
-       read nothing), a listed known failure. The tcache unit test and
-       the extended model are not built.
+       read nothing), which passes since a display line loses its
+       prediction two row pairs after its last use, so a stale line no
+       longer keeps its way. The tcache unit test and the extended model
+       are not built.
    * - A context reset mid row pair leaves five of its eight quads in the
        staging queue. The next job's first three quads complete the row
        pair and write old pixels into the new image.

@@ -336,9 +336,7 @@ listed in `dv/known_failures.list`.
 - Limited real-time contexts still make an unlimited context's display
   underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
   holds, but their passes wait in the compare stage and at the queue head
-  while the eye's lead stays at two lines or more. A warm frame after
-  passes of up to 12 misses still issues reads (`top_iso_many_misses`),
-  because a line whose row-pair record aliases as predicted keeps its way.
+  while the eye's lead stays at two lines or more.
 - The fourth review in `doc/design_review.rst` found open faults in the
   newest rules: any context's binding commit holding the eye's pose
   commits until the frame commit, best-effort misses taking the MSHR
