@@ -202,6 +202,46 @@ where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
+`slr_pdiv`, `slr_xform` and `slr_filt` are built of identical lanes (12
+divide lanes, 12 homography lanes and 48 component filters). `make synth`
+synthesizes one lane of each in a run of its own and leaves the lanes of
+its unit as black boxes. The unit is then buffered flat with its lane
+netlist read beside it, so the buffered unit and the timing hold every
+lane. Each flat run of these units had taken over an hour.
+
+The last `make synth` ran on the tree before the merges of the
+vertex-entry, read-ID share, surface-key, reserve and prediction changes,
+with the filter as it is now. Its units were synthesized in parallel
+with other builds on the machine (load average 10 to 48 on 8 cores), so
+the times below are several times an idle machine's. These units were
+synthesized and buffered:
+
+| Unit | Cells | Area (um^2) | Synthesis and buffering (s) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `slr_pdiv_lane` (12 per `slr_pdiv`) | 39,963 | 5,405.5 | 430 | 5,676 | +730.0 |
+| `slr_pdiv` without its lanes | 13,725 | 2,331.7 | 83 | 70,434 with lanes | +730.0 |
+| `slr_xform_lane` (12 per `slr_xform`) | 30,772 | 3,991.7 | 522 | 4,205 | +857.4 |
+| `slr_xform` without its lanes | 31,848 | 4,176.2 | 191 | 55,092 with lanes | +1289.9 |
+| `slr_filt_bilinear` (48 per `slr_filt`) | 4,672 | 555.0 | 171 | 604 | +565.6 |
+| `slr_filt` without its filters | 390,630 | 52,918.1 | 4,879 | buffering not finished | not timed |
+| `slr_csr` | 154,084 | 21,010.9 | 3,711 | 22,179 | +513.1 |
+| `slr_mesh` | 155,193 | 50,995.1 | 2,363 | 53,501 | -169.9 |
+| `slr_sharp` | 122,520 | 29,957.0 | 2,963 | 31,511 | +643.4 |
+| `slr_axi_rd` | 83,130 | 17,504.4 | 456 | 18,166 | -116.4 |
+| `slr_out` | 64,737 | 52,639.7 | 563 | 54,954 | -62.1 |
+| `slr_sched` | 32,718 | 3,945.1 | 1,598 | 4,387 | -414.5 |
+| `slr_ctxq` | 9,287 | 1,402.4 | 853 | 1,571 | +137.4 |
+| `slr_fault` | 6,229 | 849.6 | 91 | 929 | +991.6 |
+| `slr_tcache` | synthesis not finished | | | | |
+
+`slr_tcache` was ended by the memory limit of the machine once in that
+run, while other builds ran, and its second run had not finished
+synthesis after 90 minutes, so the linked design was not timed. The
+`slr_axi_rd` of that run is the one before its configuration copies
+(+348.9 ps alone now, table above). `slr_out` misses alone on the path
+from `i_rows` to `o_rows_ready`, the room check of the line FIFO. Most of
+the area of `slr_filt` is outside its 48 filters.
+
 An earlier run of the raw netlists found these failing paths:
 
 | Unit | Start | End | Cells | Largest stage |
@@ -318,16 +358,15 @@ listed in `dv/known_failures.list`.
   the MSHRs as with homography-only layers.
 - A writeback tile's vertices are now read into a tile entry before the
   tile is issued, so no display slot waits for them. `top_mesh_be_slow`
-  still fails: eye 0 fills 32 beats in the warm frame before the job is
-  submitted, 18 to 56 beats per frame while the job runs and none after
-  it. With the display line prediction fix of the texel cache the figures
-  are 30 and 15 to 47, and context 0 reaches its outstanding cap of 48
-  reads, which points at eye 0's own reads rather than the vertex
-  path. Each vertex row is now read once per frame and
-  layer: the unit testbench counts 0.139 vertex bytes per pixel of a mesh
-  layer on a 2160 x 256 panel where reading each row twice took 0.256.
-  `top_mesh_bytes_0deg` and `top_mesh_bytes_10deg` have not been compared
-  with the earlier figures.
+  still fails: eye 0 fills 15, 18, 3 and 82 beats in frames 2, 3, 5 and 6
+  while the job runs and none before it. In an earlier run context 0
+  reached its outstanding cap of 48 reads while eye 0 filled, which points
+  at eye 0's own reads rather than the vertex path. Each vertex row is
+  read once per frame and layer: the unit testbench counts 0.139 vertex
+  bytes per pixel of a mesh layer on a 2160 x 256 panel where reading each
+  row twice took 0.256. Read bytes per output pixel in mesh mode are 3.21
+  and 3.33 at 0 and 10 degrees (`top_mesh_bytes_0deg`,
+  `top_mesh_bytes_10deg`).
 - Two writeback jobs of one eye whose write responses are held keep both
   captures of the eye, so every other job of that eye waits. It has no
   test.
@@ -355,22 +394,20 @@ listed in `dv/known_failures.list`.
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
 - `make synth` has not completed on the full design. In the last run
-  every unit but two finished synthesis in 81 minutes with a load average
-  of 10 to 25 on 8 cores. `slr_filt` stopped at the flow's RAM check.
-  Its quad queue and blend pipelines are now packed arrays of flops, and
-  the check finds no memory in it. `slr_tcache` was ended by a signal
-  after 25 minutes in synthesis (6.5 GB at that point). A separate
-  `slr_filt` run of the quad-slot RTL took 4,674 s. The
-  other units were then buffered and timed as one design with
-  `slr_tcache` left as a black box. That run gave a WNS of -401.9 ps and
-  a TNS of -738,783 ps, with all 20 worst paths in the interpolator of
-  `slr_mesh`. Those paths ran through a synthesis buffer chain in which
-  each link had been given its own buffer tree, so `syn/repair.tcl` now
-  removes the buffers of synthesis first, and `slr_mesh` alone then has
-  -176.2 ps on a real path from the vertex RAM to the blend. OpenSTA was
-  stopped by the memory limit of the machine (5.9 GB) before it had
-  listed every unit crossing and the unregistered outputs. Whole-design
-  WNS, TNS and area are therefore still open.
+  (see Synthesis) every unit but `slr_tcache` was synthesized and every
+  unit but `slr_filt` was buffered, with the lanes of `slr_pdiv`,
+  `slr_xform` and `slr_filt` synthesized once each. `slr_tcache` was
+  ended by the memory limit of the machine once while other builds ran,
+  and its second run had not finished after 90 minutes. The linked design
+  was therefore not timed, and whole-design WNS, TNS and area are still
+  open. Alone after buffering, `slr_sched` (-414.5 ps, from
+  `i_glb.engine_en` through the best-effort choice to `o_capture_bank`),
+  `slr_mesh` (-169.9 ps, from the vertex RAM through the corner select to
+  the blend registers) and `slr_out` (-62.1 ps, `i_rows` to
+  `o_rows_ready`) miss 450 MHz. The proposed fixes are local copies of
+  `i_glb` and `i_ctx_cfg` in `slr_sched` with the capture outputs from
+  flops, a register on the selected corner words in `slr_mesh`, and a
+  flop on `o_rows_ready`, which must not add to the first-pixel latency.
   No layout (`make pnr`) or gate-level simulation has been run.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
