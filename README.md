@@ -223,7 +223,7 @@ synthesized and buffered:
 | `slr_xform_lane` (12 per `slr_xform`) | 30,772 | 3,991.7 | 522 | 4,205 | +857.4 |
 | `slr_xform` without its lanes | 31,848 | 4,176.2 | 191 | 55,092 with lanes | +1289.9 |
 | `slr_filt_bilinear` (48 per `slr_filt`) | 4,672 | 555.0 | 171 | 604 | +565.6 |
-| `slr_filt` without its filters | 390,630 | 52,918.1 | 4,879 | buffering not finished | not timed |
+| `slr_filt` without its filters | 390,630 | 52,918.1 | 4,879 | 84,499 with filters | +429.1 |
 | `slr_csr` | 154,084 | 21,010.9 | 3,711 | 22,179 | +513.1 |
 | `slr_mesh` | 155,193 | 50,995.1 | 2,363 | 53,501 | -169.9 |
 | `slr_sharp` | 122,520 | 29,957.0 | 2,963 | 31,511 | +643.4 |
@@ -394,8 +394,8 @@ listed in `dv/known_failures.list`.
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
 - `make synth` has not completed on the full design. In the last run
-  (see Synthesis) every unit but `slr_tcache` was synthesized and every
-  unit but `slr_filt` was buffered, with the lanes of `slr_pdiv`,
+  (see Synthesis) every unit but `slr_tcache` was synthesized and
+  buffered, with the lanes of `slr_pdiv`,
   `slr_xform` and `slr_filt` synthesized once each. `slr_tcache` was
   ended by the memory limit of the machine once while other builds ran,
   and its second run had not finished after 90 minutes. The linked design
