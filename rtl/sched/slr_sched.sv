@@ -110,6 +110,7 @@ module slr_sched
   logic    [      NUM_EYES-1:0]                                fresh_r;
   logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               fresh_index_r;
   owner_t  [NUM_SLOTS_BIND-1:0]                                owner_seen_r;
+  logic    [      NUM_EYES-1:0]                                owner_change;
   logic    [      NUM_EYES-1:0][NUM_CAPTURE-1:0]               cap_free;
   logic    [      NUM_EYES-1:0]                                cap_avail;
   logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               cap_pick;
@@ -228,7 +229,7 @@ module slr_sched
       .i_s1_cover      (s1_cover),
       .i_ctx_halted    (i_ctx_halted),
       .i_ctx_drain     (i_ctx_drain),
-      .i_slot_owner    (i_slot_owner),
+      .i_owner_change  (owner_change),
       .i_runnable      (runnable),
       .i_pick          (decide && !rt_pick && be_pick),
       .i_pick_ctx      (be_ctx),
@@ -346,6 +347,14 @@ module slr_sched
 
   assign o_capture_busy = ~cap_free;
 
+  // note a slot owner change of each eye
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      owner_change[e] = (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS]
+                         != i_slot_owner[NUM_LAYERS*e+:NUM_LAYERS]);
+    end
+  end
+
   // hold, share and release captures
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,8 +383,7 @@ module slr_sched
         end
 
         // any commit or owner change of the eye ends sharing
-        if (o_pose_flip[e] || o_bind_flip[e]
-            || (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS] != i_slot_owner[NUM_LAYERS*e+:NUM_LAYERS])) begin
+        if (o_pose_flip[e] || o_bind_flip[e] || owner_change[e]) begin
           fresh_r[e] <= 1'b0;
         end else if (o_capture[e]) begin
           fresh_r[e] <= 1'b1;

@@ -14,7 +14,7 @@ module slr_sched_vtx
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [       NUM_CTX-1:0] i_ctx_halted,
     input  logic     [       NUM_CTX-1:0] i_ctx_drain,
-    input  owner_t   [NUM_SLOTS_BIND-1:0] i_slot_owner,
+    input  logic     [      NUM_EYES-1:0] i_owner_change,
     input  logic     [       NUM_CTX-1:0] i_runnable,
     input  logic                          i_pick,
     input  logic     [         CTX_W-1:0] i_pick_ctx,
@@ -60,8 +60,6 @@ module slr_sched_vtx
   logic      [ NUM_VTX_TILES-1:0]               busy;
   logic      [ NUM_VTX_TILES-1:0]               hit_now;
   logic      [ NUM_VTX_TILES-1:0]               hit_next;
-  logic      [      NUM_EYES-1:0]               owner_change;
-  owner_t    [NUM_SLOTS_BIND-1:0]               owner_seen_r;
 
   // allocation
   logic                                         need;
@@ -91,15 +89,11 @@ module slr_sched_vtx
   // Drop an entry whose job ends or stops, or whose eye changes a slot owner,
   // because the owners decide which layers were read.
   always_comb begin
-    for (int e = 0; e < NUM_EYES; e++) begin
-      owner_change[e] = (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS]
-                         != i_slot_owner[NUM_LAYERS*e+:NUM_LAYERS]);
-    end
     for (int k = 0; k < NUM_VTX_TILES; k++) begin
       logic [CTX_W-1:0] ctx;
       ctx = tag_r[k].ctx;
       stale[k] = stale_r[k] || !i_job[ctx].valid || i_ctx_halted[ctx] || i_ctx_drain[ctx]
-                 || owner_change[tag_r[k].eye];
+                 || i_owner_change[tag_r[k].eye];
     end
   end
 
@@ -174,9 +168,7 @@ module slr_sched_vtx
       queued_r <= '0;
       req_valid_r <= 1'b0;
       req_r <= '0;
-      owner_seen_r <= '0;
     end else begin
-      owner_seen_r <= i_slot_owner;
       stale_r <= stale;
       if (i_vtx_ready) begin
         req_valid_r <= 1'b0;
