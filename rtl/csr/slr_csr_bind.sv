@@ -218,11 +218,11 @@ module slr_csr_bind
       next_clean[l] = (!wrapped_r[l] && !next_sum[l][SURFACE_COUNT_W])
                       || (ahead_clean_r[l]
                           && ahead_count_r[l] == next_sum[l][SURFACE_COUNT_W-1:0]);
+      // the next key is held only when every count it may take is held
+      next_held[l] = !found;
       cur_held[l] = 1'b0;
-      next_held[l] = 1'b0;
       for (int b = 0; b < SET_BANKS; b++) begin
-        cur_held[l]  = cur_held[l] || (live[b] && bank_set[b][l].surface == cur_key[l]);
-        next_held[l] = next_held[l] || (live[b] && bank_set[b][l].surface == next_key[l]);
+        cur_held[l] = cur_held[l] || (live[b] && bank_set[b][l].surface == cur_key[l]);
       end
       o_sweep_want[l] = (!cur_clean_r[l] && !cur_held[l]) || (!next_clean[l] && !next_held[l]);
       o_sweep_key[l]  = !cur_clean_r[l] ? cur_key[l] : next_key[l];
