@@ -1118,25 +1118,30 @@ The walker suspends a tile at the group boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:
 
-* A context without room for a group in its staging entries is passed
-  over at once and keeps its deficit. The others take the walker meanwhile.
 * A context out of credits keeps its turn, and the walker issues no
   writeback group until the context's own slots retire. Passing the turn on
   at once would hand each returned credit to whichever context owns it, so
   the shares of contexts held by their own read limits would follow those
   limits instead of ``WEIGHT``.
+* A context without room for a group in its staging entries keeps its turn
+  in the same way until the output frees one of its entries. Its entries
+  are freed as its row pairs leave for the write queue, so the shares of
+  contexts held by their write latency follow ``WEIGHT`` too.
 * A context whose tile waits for its vertices (see Mesh fetch) keeps its
   turn until they are in the vertex buffer. It is not passed over after
   1024 cycles, because the wait ends with reads of its own context.
-* A context that waits 1024 cycles with its turn and no slot of its own
-  retiring is passed over while it is out of credits, and keeps its
-  deficit. It may take a turn again once one of its slots retires.
+* A context that waits 1024 cycles with its turn, with no slot of its own
+  retiring and none of its staging entries freed, is passed over while it
+  cannot issue a group, and keeps its deficit. It may take a turn again
+  once one of its slots retires or one of its entries is freed. A context
+  whose write responses are held is passed over in this way.
 
 Note that the walker serves due row pairs in every one of these cases, so
 no wait of a writeback context ever holds display work. A context whose
 slots retire slowly (one held by its own read limits, or one thrashing in
-the cache) lowers the writeback rate of the others for the rest of its
-turn, by up to 1024 cycles for each of its retires.
+the cache) or whose entries are freed slowly lowers the writeback rate of
+the others for the rest of its turn, by up to 1024 cycles for each of its
+retires or frees.
 
 A halted context or one being reset has no runnable job and loses its turn
 at once, and its deficit is held at zero. A context keeps its deficit from
@@ -1201,9 +1206,9 @@ quad's entry, and it issues a writeback group of context c only while at
 most 125 quads of context c hold an entry. Quads in the slot path and in
 the filter are counted, so a quad always finds room when it reaches the
 output and the writeback stream never stalls the filter. A context without
-room for a group is treated as one out of credits (its tile is suspended
-at the next group boundary), except that the round robin passes over it at once and keeps
-its deficit. The tile resumes where it stopped once an entry is freed.
+room for a group is treated as one out of credits. Its tile is suspended
+at the next group boundary and keeps its turn (see Writeback round robin),
+and the tile resumes where it stopped once enough entries are freed.
 
 The output frees a quad's entry in the cycle after one of these events:
 

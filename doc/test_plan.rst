@@ -60,6 +60,12 @@ Unit tests
      - DRR shares of three writeback contexts at weights 1, 2 and 4 when
        retires, taken in issue order on 40% of cycles, hold the contexts at
        their credit limit, and no retire slot lost to the wait
+   * - ``sched_drr_stage``
+     - DRR shares of three writeback contexts at weights 1, 2 and 4 when
+       every staging entry is freed 400 cycles after its group's last slot
+       retires, so that the staging entries bound each context in at least
+       60,000 of the 200,000 cycles and the turn holder keeps its turn while
+       it waits
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards

@@ -49,18 +49,16 @@ module slr_sched_drr
   logic        [    NUM_CTX-1:0][STAGE_CNT_W-1:0] stage_used_r;
   logic        [    NUM_CTX-1:0]                  credit_ok;
   logic        [    NUM_CTX-1:0]                  stage_ok;
-  logic        [    NUM_CTX-1:0]                  credit_wait;
+  logic        [    NUM_CTX-1:0]                  held;
+  logic        [    NUM_CTX-1:0]                  own_progress;
   logic        [    NUM_CTX-1:0]                  passed_r;
   logic        [TURN_WAIT_W-1:0]                  turn_wait_r;
-  logic                                           own_retire;
   logic        [    NUM_CTX-1:0]                  be_ok;
   logic                                           be_turn;
   logic        [    NUM_CTX-1:0]                  be_visit;
   logic                                           visit;
 
-  // Check which contexts have a job to walk and room for a whole group.
-  // A context held on its staging entries loses its turn at once, and one
-  // that waits only for its own credits may keep it.
+  // check which contexts have a job to walk and room for a whole group
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       o_runnable[c] = i_glb.engine_en && i_job[c].valid && i_ctx_cfg[c].open
@@ -68,7 +66,9 @@ module slr_sched_drr
       credit_ok[c] = (int'(be_used_r[c]) <= BE_CREDITS - SLOTS_PER_GROUP);
       stage_ok[c] = (int'(stage_used_r[c]) <= WB_STAGE_QUADS - GROUP_QUADS);
       o_can_issue[c] = credit_ok[c] && stage_ok[c];
-      credit_wait[c] = !credit_ok[c] && stage_ok[c];
+      held[c] = !o_can_issue[c];
+      own_progress[c] = (i_retire_valid && i_retire.be && (int'(i_retire.ctx) == c))
+                        || (i_stage_free[c] != '0);
     end
   end
 
@@ -128,9 +128,10 @@ module slr_sched_drr
   always_comb begin
     // A context that finished its job in this cycle is not picked again, and
     // a job that has not started waits for a capture of its eye. A context
-    // that is out of credits only keeps its turn until it is passed over.
+    // out of credits or staging entries only keeps its turn until it is
+    // passed over.
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = o_runnable[c] && (o_can_issue[c] || (credit_wait[c] && !passed_r[c]))
+      be_ok[c] = o_runnable[c] && (o_can_issue[c] || !passed_r[c])
                  && !(i_gen && i_gen_job_end && (int'(i_gen_ctx) == c))
                  && i_cap_ready[c];
     end
@@ -153,11 +154,12 @@ module slr_sched_drr
       end
     end
 
-    // A context out of credits keeps its turn while its own slots retire,
-    // and the walker idles meanwhile. Passing the turn on at once would hand
-    // each returned credit to whichever context owns it, so the shares of
-    // contexts held by their own read limits would follow those limits
-    // instead of the weights.
+    // A context out of credits or staging entries keeps its turn while its
+    // own slots retire and its own entries are freed, and the walker idles
+    // meanwhile. Passing the turn on at once would hand each returned credit
+    // or entry to whichever context owns it, so the shares of contexts held
+    // by their own read or write latency would follow that latency instead
+    // of the weights.
     o_be_pick = be_turn && o_can_issue[o_be_ctx];
   end
 
@@ -194,18 +196,17 @@ module slr_sched_drr
     end
   end
 
-  // Pass over a context that waits TURN_WAIT_CYCLES for a retire of its own,
-  // until one comes, so that a context whose reads stall cannot hold the
-  // writeback work of the others for longer.
-  assign own_retire = i_retire_valid && i_retire.be;
-
+  // Pass over a context that waits TURN_WAIT_CYCLES with neither a retire
+  // nor a staging free of its own, until one comes, so that a context whose
+  // reads stall or whose write responses are held cannot hold the writeback
+  // work of the others for longer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_wait_r <= '0;
       passed_r <= '0;
     end else begin
-      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && credit_wait[rr_ptr_r]
-          && !(own_retire && (i_retire.ctx == rr_ptr_r))) begin
+      if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0) && held[rr_ptr_r]
+          && !own_progress[rr_ptr_r]) begin
         if (int'(turn_wait_r) == TURN_WAIT_CYCLES - 1) begin
           passed_r[rr_ptr_r] <= 1'b1;
           turn_wait_r <= '0;
@@ -215,8 +216,10 @@ module slr_sched_drr
       end else begin
         turn_wait_r <= '0;
       end
-      if (own_retire) begin
-        passed_r[i_retire.ctx] <= 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (own_progress[c]) begin
+          passed_r[c] <= 1'b0;
+        end
       end
     end
   end

@@ -154,13 +154,24 @@ module slr_sched_tb
 
   // Stand in for the writeback staging queues: the entries of a group's live
   // quads are freed as its last slot retires, except that the frees of stage_held_ctx are kept
-  // back and given at once when the hold ends.
+  // back and given at once when the hold ends. With stage_delay set, every
+  // free comes that many cycles after the retire, as a write round trip would.
+  typedef struct {
+    longint due;
+    int     ctx;
+    int     quads;
+  } stage_late_t;
+
   logic [NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] stage_free;
   int stage_held_ctx = -1;
+  int stage_delay = 0;
   int stage_owed[NUM_CTX];
   int stage_kept[NUM_CTX];
   int stage_peak[NUM_CTX];
   int stage_errors = 0;
+  stage_late_t stage_late_q[$];
+  bit count_stage_limited = 1'b0;
+  int stage_limited_cycles = 0;
 
   always @(posedge clk) begin
     stage_free <= '0;
@@ -191,8 +202,25 @@ module slr_sched_tb
       if (retire_valid && retire.be && retire.last) begin
         if (int'(retire.ctx) == stage_held_ctx) begin
           stage_kept[retire.ctx] += $countones(retire.live_quads);
+        end else if (stage_delay > 0) begin
+          stage_late_q.push_back('{cyc + stage_delay, int'(retire.ctx),
+                                   $countones(retire.live_quads)});
         end else begin
           freed[retire.ctx] += $countones(retire.live_quads);
+        end
+      end
+      while (stage_late_q.size() != 0 && stage_late_q[0].due <= cyc) begin
+        freed[stage_late_q[0].ctx] += stage_late_q[0].quads;
+        void'(stage_late_q.pop_front());
+      end
+
+      // count cycles in which a writeback context has no room for a group
+      if (count_stage_limited) begin
+        for (int c = 5; c < NUM_CTX; c++) begin
+          if (stage_owed[c] > WB_STAGE_QUADS - GROUP_QUADS) begin
+            stage_limited_cycles++;
+            break;
+          end
         end
       end
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -1696,6 +1724,60 @@ module slr_sched_tb
     end
   endtask
 
+  // Free every staging entry 400 cycles after its last slot retires, so that
+  // the staging entries, not the credits, bound each context. The turn
+  // holder must keep its turn while it waits, and the passes must still
+  // follow the weights.
+  task automatic test_drr_stage();
+    int total;
+    int weight_sum;
+    start_pass(32'h057a_6e40);
+    glb.eye_en = 2'b00;
+    glb.be_quantum = 16'd64;
+    ready_pct = 100;
+    retire_max = 20;
+    consume_auto = 1'b0;
+    be_on = 1'b1;
+    job_fixed = 1'b1;
+    retire_pct = 100;
+    stage_delay = 400;
+    $display("staging entries freed %0d cycles after the retire", stage_delay);
+    run_cycles(2000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      issued_slots[c] = 0;
+      passes_taken[c] = 0;
+    end
+    stage_limited_cycles = 0;
+    count_stage_limited = 1'b1;
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(20000);
+      $display("cycle %0d: slots %0d/%0d/%0d, passes %0d/%0d/%0d, %0d staging-limited cycles",
+               cyc, issued_slots[5], issued_slots[6], issued_slots[7], passes_taken[5],
+               passes_taken[6], passes_taken[7], stage_limited_cycles);
+      $fflush();
+    end
+    count_stage_limited = 1'b0;
+
+    total = passes_taken[5] + passes_taken[6] + passes_taken[7];
+    weight_sum = 0;
+    for (int c = 5; c < NUM_CTX; c++) begin
+      weight_sum += int'(ctx_cfg[c].weight);
+    end
+    for (int c = 5; c < NUM_CTX; c++) begin
+      real share;
+      real want;
+      share = real'(passes_taken[c]) / real'(total);
+      want  = real'(ctx_cfg[c].weight) / real'(weight_sum);
+      $display("context %0d weight %0d: share of passes %0.4f, want %0.4f", c, ctx_cfg[c].weight,
+               share, want);
+      check((share >= want * 0.95) && (share <= want * 1.05), $sformatf(
+            "context %0d share off by more than 5%%", c));
+    end
+    check(stage_limited_cycles > 60000, "the staging entries did not bound the contexts");
+    check(total > 20000, "too few writeback slots in the staging run");
+    stage_delay = 0;
+  endtask
+
   // Keep back context 6's staging frees for a while. It must stop at 128
   // quads without an entry while contexts 5 and 7 carry on, and resume
   // once the frees come.
@@ -1821,6 +1903,7 @@ module slr_sched_tb
       "drr_retire": test_drr(40, 1);
       "recover": test_recover();
       "stage": test_stage();
+      "drr_stage": test_drr_stage();
       "pace": test_pace();
       default: check(0, {"unknown test ", test_name});
     endcase
