@@ -470,8 +470,9 @@ A writeback job renders the eye's bindings and poses as they were when the
 job started, for the whole job, so a job that spans a frame commit still
 captures one frame. You must keep the job's layer buffers and meshes
 unchanged until the job completes. The job starts when its first tile is
-picked, and then copies the eye's active bindings and poses into a capture
-bank. Jobs of one eye that start with no pose commit, binding commit or
+picked, and the eye's active bindings and poses are copied into a capture
+bank in the next cycle, so a binding commit taken in the cycle of the pick
+is part of the job's capture. Jobs of one eye that start with no pose commit, binding commit or
 ``SLOT_OWNER`` change of that eye taken between them share one capture.
 Each eye has two capture banks, so jobs of at most two distinct captures
 per eye, four in all, run at once. A job that can neither share a capture
@@ -1310,7 +1311,9 @@ phase, and the way-mask and ``PROTECT`` checks look at the register value
 that the write would leave (``PROTECT`` is set only when ``PSTRB[0]`` and
 ``PWDATA[5]`` are both set). Bits not listed read zero and ignore writes.
 A doorbell or a context reset request takes effect in the cycle after its
-write completes.
+write completes. The scheduler works on its own registered copy of the
+global page and of each context's policy, so it acts on a write to them one
+cycle later than the other units do.
 
 Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S
 write 1 to set (reads the pending bits), WC any write clears.

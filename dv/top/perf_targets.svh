@@ -1554,6 +1554,105 @@
     return lines.num();
   endfunction
 
+  int wr_owed_sid[256];
+  int wr_owed_max[256];
+  int wr_sid_of_id[16][$];
+
+  // What holds each writeback context in the window, counted per cycle
+  typedef enum int {
+    BE_TURN,
+    BE_TURN_CREDITS,
+    BE_TURN_STAGING,
+    BE_GROUPS,
+    BE_CREDITS_OUT,
+    BE_STAGING_OUT,
+    BE_PASSES,
+    BE_READ_CAP,
+    BE_READ_BUCKET,
+    BE_READ_ID,
+    BE_MSHR_CAP,
+    BE_WRITE_CAP,
+    BE_KINDS
+  } be_limit_e;
+
+  bit              be_limit_on = 1'b0;
+  longint unsigned be_limit[BE_COUNT][BE_KINDS];
+  longint unsigned be_walker_cycles;
+  longint unsigned be_walker_display;
+  longint unsigned be_walker_idle;
+  longint unsigned be_walker_held;
+
+  always @(posedge clk) begin
+    if (rst_n && be_limit_on) begin
+      be_walker_cycles++;
+      if (u_dut.u_sched.gen && !u_dut.u_sched.gen_be) begin
+        be_walker_display++;
+      end
+      if (!u_dut.u_sched.gen) begin
+        be_walker_idle++;
+        if (!u_dut.u_sched.adv) begin
+          be_walker_held++;
+        end
+      end
+      for (int i = 0; i < BE_COUNT; i++) begin
+        int c = BE_FIRST + i;
+        bit turn = (int'(u_dut.u_sched.u_drr.rr_ptr_r) == c) && u_dut.u_sched.u_drr.be_ok[c];
+        if (turn) begin
+          be_limit[i][BE_TURN]++;
+          if (!u_dut.u_sched.u_drr.credit_ok[c]) be_limit[i][BE_TURN_CREDITS]++;
+          if (!u_dut.u_sched.u_drr.stage_ok[c]) be_limit[i][BE_TURN_STAGING]++;
+        end
+        if (u_dut.u_sched.gen && u_dut.u_sched.gen_be && int'(u_dut.u_sched.gen_ctx) == c) begin
+          be_limit[i][BE_GROUPS]++;
+        end
+        if (!u_dut.u_sched.u_drr.credit_ok[c]) be_limit[i][BE_CREDITS_OUT]++;
+        if (!u_dut.u_sched.u_drr.stage_ok[c]) be_limit[i][BE_STAGING_OUT]++;
+        if (u_dut.u_sched.i_be_pass_valid && int'(u_dut.u_sched.i_be_pass_ctx) == c) begin
+          be_limit[i][BE_PASSES]++;
+        end
+        if (probe_rd_queued[c]) begin
+          case (read_kind(c))
+            READ_CAP: be_limit[i][BE_READ_CAP]++;
+            READ_BUCKET: be_limit[i][BE_READ_BUCKET]++;
+            READ_ID: be_limit[i][BE_READ_ID]++;
+            default: ;
+          endcase
+        end
+        if (int'(probe_mshr_count[c]) >= be_caps) be_limit[i][BE_MSHR_CAP]++;
+        if (wr_owed_sid[be_sid(i)] >= 64) be_limit[i][BE_WRITE_CAP]++;
+      end
+    end
+  end
+
+  function automatic void be_limit_clear();
+    foreach (be_limit[i, k]) be_limit[i][k] = 0;
+    be_walker_cycles = 0;
+    be_walker_display = 0;
+    be_walker_idle = 0;
+    be_walker_held = 0;
+  endfunction
+
+  function automatic void be_limit_report(input string name);
+    real cycles = (be_walker_cycles == 0) ? 1.0 : real'(be_walker_cycles);
+    $display("%s: walker generates display groups in %0.4f of the cycles, none in %0.4f (%0.4f with the issue queue full)",
+             name, real'(be_walker_display) / cycles, real'(be_walker_idle) / cycles,
+             real'(be_walker_held) / cycles);
+    for (int i = 0; i < BE_COUNT; i++) begin
+      $display("%s: ctx %0d turn %0.4f (out of credits %0.4f, staging %0.4f), groups %0.4f, passes %0.4f, credits out %0.4f, staging out %0.4f",
+               name, BE_FIRST + i, real'(be_limit[i][BE_TURN]) / cycles,
+               real'(be_limit[i][BE_TURN_CREDITS]) / cycles,
+               real'(be_limit[i][BE_TURN_STAGING]) / cycles,
+               real'(be_limit[i][BE_GROUPS]) / cycles, real'(be_limit[i][BE_PASSES]) / cycles,
+               real'(be_limit[i][BE_CREDITS_OUT]) / cycles,
+               real'(be_limit[i][BE_STAGING_OUT]) / cycles);
+      $display("%s: ctx %0d head read held by its outstanding cap %0.4f, bucket %0.4f, IDs %0.4f, MSHR cap reached %0.4f, write cap reached %0.4f",
+               name, BE_FIRST + i, real'(be_limit[i][BE_READ_CAP]) / cycles,
+               real'(be_limit[i][BE_READ_BUCKET]) / cycles,
+               real'(be_limit[i][BE_READ_ID]) / cycles, real'(be_limit[i][BE_MSHR_CAP]) / cycles,
+               real'(be_limit[i][BE_WRITE_CAP]) / cycles);
+    end
+  endfunction
+
   // Run one best-effort phase: display on both eyes, writeback contexts at
   // weights 1:2:4 and the offender, then count write bursts over the window.
   task automatic be_phase(input int offender, output longint unsigned bursts[BE_COUNT],
@@ -1620,6 +1719,8 @@
     be_bursts(start_bursts);
     start_underruns = sink0.underrun_beats + sink1.underrun_beats;
     sid_count_on = 1'b1;
+    be_limit_clear();
+    be_limit_on = 1'b1;
     start_bytes = ar_bytes_of_sid[OFFENDER_SID];
     start_reads = mem.reads_of_user[OFFENDER_SID];
     start_outside = offender_reads_outside;
@@ -1672,6 +1773,8 @@
     end
     be_bursts(end_bursts);
     sid_count_on = 1'b0;
+    be_limit_on = 1'b0;
+    be_limit_report(name);
     for (int i = 0; i < BE_COUNT; i++) begin
       bursts[i] = end_bursts[i] - start_bursts[i];
     end
@@ -1806,9 +1909,6 @@
   endtask
 
   // write responses owed to each stream ID, and the most seen
-  int wr_owed_sid[256];
-  int wr_owed_max[256];
-  int wr_sid_of_id[16][$];
 
   always @(posedge clk) begin
     if (!(rst_n && mem_rst_n)) begin

@@ -51,73 +51,93 @@ module slr_sched
     output logic      [       NUM_CTX-1:0]                      o_ctx_busy
 );
 
+  // registered configuration
+  glb_cfg_t                                                     glb_r;
+  ctx_cfg_t [       NUM_CTX-1:0]                                ctx_cfg_r;
+
   // walker, coverage and issue
-  logic                                                        adv;
-  logic                                                        decide;
-  logic                                                        gen;
-  logic                                                        gen_be;
-  logic                                                        gen_eye;
-  logic    [         CTX_W-1:0]                                gen_ctx;
-  logic    [    LIVE_CNT_W-1:0]                                gen_quads;
-  logic                                                        gen_job_end;
-  logic                                                        s0_valid;
-  group_t                                                      s0_group;
-  sample_t                                                     s0_sample;
-  logic                                                        s1_valid;
-  cover_t                                                      s1_cover;
-  logic    [    SLOT_CNT_W-1:0]                                s1_count;
-  logic    [       NUM_CTX-1:0][ SLOT_CNT_W-1:0]               s1_ctx_inc;
-  logic                                                        push;
+  logic                                                         adv;
+  logic                                                         decide;
+  logic                                                         gen;
+  logic                                                         gen_be;
+  logic                                                         gen_eye;
+  logic     [         CTX_W-1:0]                                gen_ctx;
+  logic     [    LIVE_CNT_W-1:0]                                gen_quads;
+  logic                                                         gen_job_end;
+  logic                                                         s0_valid;
+  group_t                                                       s0_group;
+  sample_t                                                      s0_sample;
+  logic                                                         s1_valid;
+  cover_t                                                       s1_cover;
+  logic     [    SLOT_CNT_W-1:0]                                s1_count;
+  logic     [       NUM_CTX-1:0][ SLOT_CNT_W-1:0]               s1_ctx_inc;
+  logic                                                         push;
 
   // real-time issue, of which rt_ok and produced are read by the grant properties
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [      NUM_EYES-1:0]                                rt_ok;
-  logic    [      NUM_EYES-1:0][     LEAD_W-1:0]               produced;
+  logic     [      NUM_EYES-1:0]                                rt_ok;
+  logic     [      NUM_EYES-1:0][     LEAD_W-1:0]               produced;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                        rt_pick;
-  logic                                                        rt_eye;
-  logic    [      NUM_EYES-1:0]                                late;
-  logic    [      NUM_EYES-1:0][    COORD_W-1:0]               row_y;
-  logic    [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_pose_bank;
-  logic    [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_bind_bank;
-  logic    [      NUM_EYES-1:0]                                pose_busy;
-  logic    [      NUM_EYES-1:0]                                bind_busy;
+  logic                                                         rt_pick;
+  logic                                                         rt_eye;
+  logic     [      NUM_EYES-1:0]                                late;
+  logic     [      NUM_EYES-1:0][    COORD_W-1:0]               row_y;
+  logic     [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_pose_bank;
+  logic     [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_bind_bank;
+  logic     [      NUM_EYES-1:0]                                pose_busy;
+  logic     [      NUM_EYES-1:0]                                bind_busy;
 
   // writeback round robin
-  logic    [       NUM_CTX-1:0]                                runnable;
-  logic    [       NUM_CTX-1:0]                                can_issue;
-  logic    [       NUM_CTX-1:0]                                be_done;
-  logic    [       NUM_CTX-1:0]                                cap_ready;
-  logic                                                        be_pick;
-  logic    [         CTX_W-1:0]                                be_ctx;
+  logic     [       NUM_CTX-1:0]                                runnable;
+  logic     [       NUM_CTX-1:0]                                can_issue;
+  logic     [       NUM_CTX-1:0]                                be_done;
+  logic     [       NUM_CTX-1:0]                                cap_ready;
+  logic                                                         be_pick;
+  logic     [         CTX_W-1:0]                                be_ctx;
 
   // writeback tile vertices
-  logic                                                        tile_ready;
-  be_pos_t                                                     tile_pos;
-  logic                                                        next_valid;
-  be_pos_t                                                     next_pos;
+  logic                                                         tile_ready;
+  be_pos_t                                                      tile_pos;
+  logic                                                         next_valid;
+  be_pos_t                                                      next_pos;
 
   // slots in flight
-  logic    [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
-  logic    [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] bind_cnt_r;
-  logic    [       NUM_CTX-1:0][   FLIGHT_W-1:0]               ctx_cnt_r;
+  logic     [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] pose_cnt_r;
+  logic     [      NUM_EYES-1:0][  SET_BANKS-1:0][FLIGHT_W-1:0] bind_cnt_r;
+  logic     [       NUM_CTX-1:0][   FLIGHT_W-1:0]               ctx_cnt_r;
 
   // writeback captures, shared by jobs that start with no commit between them
-  logic    [       NUM_CTX-1:0]                                cap_held_r;
-  logic    [       NUM_CTX-1:0][  CAPTURE_W-1:0]               cap_index_r;
-  logic    [       NUM_CTX-1:0]                                cap_eye_r;
-  logic    [      NUM_EYES-1:0][NUM_CAPTURE-1:0][     CTX_W:0] cap_refs_r;
-  logic    [      NUM_EYES-1:0]                                fresh_r;
-  logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               fresh_index_r;
-  owner_t  [NUM_SLOTS_BIND-1:0]                                owner_seen_r;
-  logic    [      NUM_EYES-1:0]                                owner_change;
-  logic    [      NUM_EYES-1:0][NUM_CAPTURE-1:0]               cap_free;
-  logic    [      NUM_EYES-1:0]                                cap_avail;
-  logic    [      NUM_EYES-1:0][  CAPTURE_W-1:0]               cap_pick;
-  logic                                                        cap_start;
-  logic                                                        cap_eye;
-  logic    [     CAPTURE_W-1:0]                                cap_index;
-  logic    [    SET_BANK_W-1:0]                                be_bank;
+  logic     [       NUM_CTX-1:0]                                cap_held_r;
+  logic     [       NUM_CTX-1:0][  CAPTURE_W-1:0]               cap_index_r;
+  logic     [       NUM_CTX-1:0]                                cap_eye_r;
+  logic     [      NUM_EYES-1:0][NUM_CAPTURE-1:0][     CTX_W:0] cap_refs_r;
+  logic     [      NUM_EYES-1:0]                                fresh_r;
+  logic     [      NUM_EYES-1:0][  CAPTURE_W-1:0]               fresh_index_r;
+  owner_t   [NUM_SLOTS_BIND-1:0]                                owner_seen_r;
+  logic     [      NUM_EYES-1:0]                                owner_change;
+  logic     [      NUM_EYES-1:0][NUM_CAPTURE-1:0]               cap_free;
+  logic     [      NUM_EYES-1:0]                                cap_avail;
+  logic     [      NUM_EYES-1:0][  CAPTURE_W-1:0]               cap_pick;
+  logic                                                         cap_start;
+  logic                                                         cap_eye;
+  logic     [     CAPTURE_W-1:0]                                cap_index;
+  logic     [    SET_BANK_W-1:0]                                be_bank;
+  logic     [      NUM_EYES-1:0]                                capture_req;
+  logic     [      NUM_EYES-1:0]                                capture_r;
+  logic     [      NUM_EYES-1:0][  CAPTURE_W-1:0]               capture_bank_r;
+
+  // Take the configuration through a register, so the writeback pick and the
+  // capture start from flops. A register write reaches the scheduler one
+  // cycle later than the other units.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      glb_r <= '0;
+      ctx_cfg_r <= '0;
+    end else begin
+      glb_r <= i_glb;
+      ctx_cfg_r <= i_ctx_cfg;
+    end
+  end
 
   slr_sched_rt #(
       .FRAME_START_QUADS(FRAME_START_QUADS),
@@ -126,7 +146,7 @@ module slr_sched
   ) u_rt (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_glb           (i_glb),
+      .i_glb           (glb_r),
       .i_retire        (i_retire),
       .i_retire_valid  (i_retire_valid),
       .i_pose_bank     (i_pose_bank),
@@ -160,8 +180,8 @@ module slr_sched
   slr_sched_drr u_drr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_glb          (i_glb),
-      .i_ctx_cfg      (i_ctx_cfg),
+      .i_glb          (glb_r),
+      .i_ctx_cfg      (ctx_cfg_r),
       .i_job          (i_job),
       .i_retire       (i_retire),
       .i_retire_valid (i_retire_valid),
@@ -190,7 +210,7 @@ module slr_sched
   slr_sched_walker u_walker (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_glb           (i_glb),
+      .i_glb           (glb_r),
       .i_job           (i_job),
       .i_adv           (adv),
       .i_rt_pick       (rt_pick),
@@ -261,7 +281,7 @@ module slr_sched
       .i_pose      (i_pose),
       .i_bind      (i_bind),
       .i_slot_owner(i_slot_owner),
-      .i_ctx_cfg   (i_ctx_cfg),
+      .i_ctx_cfg   (ctx_cfg_r),
       .i_ctx_halted(i_ctx_halted),
       .i_ctx_drain (i_ctx_drain),
       .o_valid     (s1_valid),
@@ -340,10 +360,28 @@ module slr_sched
     be_bank = SET_BANK_W'(2 + int'(cap_index));
 
     for (int e = 0; e < NUM_EYES; e++) begin
-      o_capture[e] = cap_start && (cap_eye == e[0]) && !fresh_r[e];
-      o_capture_bank[e] = cap_index;
+      capture_req[e] = cap_start && (cap_eye == e[0]) && !fresh_r[e];
     end
   end
+
+  // Send the capture from flops. The first group of the job reaches the
+  // coverage stage two cycles after the pick, so the copy is in place.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_r <= '0;
+      capture_bank_r <= '0;
+    end else begin
+      capture_r <= capture_req;
+      for (int e = 0; e < NUM_EYES; e++) begin
+        if (capture_req[e]) begin
+          capture_bank_r[e] <= cap_index;
+        end
+      end
+    end
+  end
+
+  assign o_capture = capture_r;
+  assign o_capture_bank = capture_bank_r;
 
   assign o_capture_busy = ~cap_free;
 
@@ -385,9 +423,9 @@ module slr_sched
         // any commit or owner change of the eye ends sharing
         if (o_pose_flip[e] || o_bind_flip[e] || owner_change[e]) begin
           fresh_r[e] <= 1'b0;
-        end else if (o_capture[e]) begin
+        end else if (capture_req[e]) begin
           fresh_r[e] <= 1'b1;
-          fresh_index_r[e] <= o_capture_bank[e];
+          fresh_index_r[e] <= cap_index;
         end
       end
 

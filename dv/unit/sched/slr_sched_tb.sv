@@ -609,8 +609,15 @@ module slr_sched_tb
     end
   end
 
+  // The scheduler works on a registered copy of the global page.
+  glb_cfg_t glb_seen;
+
+  always @(posedge clk) begin
+    glb_seen <= glb;
+  end
+
   function automatic bit due_of(int e);
-    return (lead_of(e) < int'(glb.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
+    return (lead_of(e) < int'(glb_seen.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
   endfunction
 
   // The scheduler counts a group's quads from its walker stage, up to seven
@@ -660,8 +667,8 @@ module slr_sched_tb
               o = 1 - e;
               order_checks++;
               check(due_of(e), $sformatf(
-                    "eye %0d issued with lead %0d, target %0d", e, lead_of(e), glb.lead_target));
-              if (due_of(o) && glb.eye_en[o] && !pace_may_hold(o)) begin
+                    "eye %0d issued with lead %0d, target %0d", e, lead_of(e), glb_seen.lead_target));
+              if (due_of(o) && glb_seen.eye_en[o] && !pace_may_hold(o)) begin
                 check(lead_of(e) <= lead_of(o), $sformatf(
                       "eye %0d lead %0d went before eye %0d lead %0d", e, lead_of(e), o, lead_of(o)
                       ));
@@ -1510,6 +1517,9 @@ module slr_sched_tb
       end else if (step > 10 && (step % 5 == 0)) begin
         glb.lead_target <= 4'(urange(1, 15));
       end
+
+      // move the leads as the scheduler's copy of the target changes
+      @(posedge clk);
       if (step == 0) begin
         lines_consumed[0] <= lines_consumed[0] + 16'd2;
         lines_consumed[1] <= lines_consumed[1] + 16'd4;
