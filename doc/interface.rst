@@ -1312,8 +1312,8 @@ that the write would leave (``PROTECT`` is set only when ``PSTRB[0]`` and
 ``PWDATA[5]`` are both set). Bits not listed read zero and ignore writes.
 A doorbell or a context reset request takes effect in the cycle after its
 write completes. The scheduler works on its own registered copy of the
-global page and of each context's policy, so it acts on a write to them one
-cycle later than the other units do.
+global page, of each context's policy and of ``SLOT_OWNER``, so it acts on
+a write to them one cycle later than the other units do.
 
 Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S
 write 1 to set (reads the pending bits), WC any write clears.

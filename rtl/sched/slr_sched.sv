@@ -54,6 +54,7 @@ module slr_sched
   // registered configuration
   glb_cfg_t                                                     glb_r;
   ctx_cfg_t [       NUM_CTX-1:0]                                ctx_cfg_r;
+  owner_t   [NUM_SLOTS_BIND-1:0]                                slot_owner_r;
 
   // walker, coverage and issue
   logic                                                         adv;
@@ -126,16 +127,18 @@ module slr_sched
   logic     [      NUM_EYES-1:0]                                capture_r;
   logic     [      NUM_EYES-1:0][  CAPTURE_W-1:0]               capture_bank_r;
 
-  // Take the configuration through a register, so the writeback pick and the
-  // capture start from flops. A register write reaches the scheduler one
-  // cycle later than the other units.
+  // Take the configuration and the slot owners through a register, so the
+  // writeback pick and the capture start from flops. A register write
+  // reaches the scheduler one cycle later than the other units.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       glb_r <= '0;
       ctx_cfg_r <= '0;
+      slot_owner_r <= '0;
     end else begin
       glb_r <= i_glb;
       ctx_cfg_r <= i_ctx_cfg;
+      slot_owner_r <= i_slot_owner;
     end
   end
 
@@ -280,7 +283,7 @@ module slr_sched
       .i_sample    (s0_sample),
       .i_pose      (i_pose),
       .i_bind      (i_bind),
-      .i_slot_owner(i_slot_owner),
+      .i_slot_owner(slot_owner_r),
       .i_ctx_cfg   (ctx_cfg_r),
       .i_ctx_halted(i_ctx_halted),
       .i_ctx_drain (i_ctx_drain),
@@ -389,7 +392,7 @@ module slr_sched
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
       owner_change[e] = (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS]
-                         != i_slot_owner[NUM_LAYERS*e+:NUM_LAYERS]);
+                         != slot_owner_r[NUM_LAYERS*e+:NUM_LAYERS]);
     end
   end
 
@@ -438,7 +441,7 @@ module slr_sched
           cap_eye_r[c]   <= cap_eye;
         end
       end
-      owner_seen_r <= i_slot_owner;
+      owner_seen_r <= slot_owner_r;
     end
   end
 
