@@ -1595,8 +1595,10 @@
         end
       end
       for (int i = 0; i < BE_COUNT; i++) begin
-        int c = BE_FIRST + i;
-        bit turn = (int'(u_dut.u_sched.u_drr.rr_ptr_r) == c) && u_dut.u_sched.u_drr.be_ok[c];
+        int c;
+        bit turn;
+        c = BE_FIRST + i;
+        turn = (int'(u_dut.u_sched.u_drr.rr_ptr_r) == c) && u_dut.u_sched.u_drr.be_ok[c];
         if (turn) begin
           be_limit[i][BE_TURN]++;
           if (!u_dut.u_sched.u_drr.credit_ok[c]) be_limit[i][BE_TURN_CREDITS]++;

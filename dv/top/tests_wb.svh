@@ -334,6 +334,77 @@
   // Three jobs of three contexts while both eyes display, write responses late
   // and under backpressure. One job takes SLVERR on part of its destination and
   // one DECERR on all of it: those contexts fault and the third completes.
+  // What the engine does while an eye is below its lead floor, and a
+  // snapshot at the first underrun beats, to find what holds the eye
+  typedef enum int {
+    LOW_CYCLES,
+    LOW_DUE,
+    LOW_GEN_EYE,
+    LOW_GEN_OTHER_EYE,
+    LOW_GEN_BE,
+    LOW_GEN_NONE,
+    LOW_QUEUE_FULL,
+    LOW_SLOT_HELD,
+    LOW_HEAD_WAIT,
+    LOW_CACHE_OUT_HELD,
+    LOW_MSHR_BUSY,
+    LOW_KINDS
+  } low_kind_e;
+
+  bit              wb_low_on = 1'b0;
+  longint unsigned wb_low[2][LOW_KINDS];
+  int              wb_underrun_shots = 0;
+  bit [1:0]        wb_underrun_prev = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && wb_low_on) begin
+      int mshrs;
+      mshrs = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        mshrs += int'(u_dut.u_tcache.mshr_count[c]);
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.lead_low[e]) begin
+          wb_low[e][LOW_CYCLES]++;
+          if (u_dut.u_sched.rt_ok[e]) wb_low[e][LOW_DUE]++;
+          if (u_dut.u_sched.gen && !u_dut.u_sched.gen_be) begin
+            if (u_dut.u_sched.gen_eye == e[0]) wb_low[e][LOW_GEN_EYE]++;
+            else wb_low[e][LOW_GEN_OTHER_EYE]++;
+          end
+          if (u_dut.u_sched.gen && u_dut.u_sched.gen_be) wb_low[e][LOW_GEN_BE]++;
+          if (!u_dut.u_sched.gen) wb_low[e][LOW_GEN_NONE]++;
+          if (!u_dut.u_sched.adv) wb_low[e][LOW_QUEUE_FULL]++;
+          if (u_dut.u_sched.o_slot_valid && !u_dut.u_sched.i_slot_ready) wb_low[e][LOW_SLOT_HELD]++;
+          if (u_dut.u_tcache.head_valid[e] && !u_dut.u_tcache.u_out.ready[e]) begin
+            wb_low[e][LOW_HEAD_WAIT]++;
+          end
+          if (u_dut.tex_valid && !u_dut.tex_ready) wb_low[e][LOW_CACHE_OUT_HELD]++;
+          if (mshrs >= 120) wb_low[e][LOW_MSHR_BUSY]++;
+        end
+        if (u_dut.u_out.o_underrun_evt[e] && !wb_underrun_prev[e] && wb_underrun_shots < 12) begin
+          wb_underrun_shots++;
+          $display("[cycle %0d] eye %0d underrun starts: due %0b, walker unit be %0b ctx %0d, gen %0b be %0b, queue ready %0b, slot valid %0b ready %0b, head valid %0b ready %0b, MSHRs %0d (writeback %0d), cache out valid %0b ready %0b",
+                   cycle, e, u_dut.u_sched.rt_ok[e], u_dut.u_sched.u_walker.unit_be_r,
+                   u_dut.u_sched.u_walker.unit_ctx_r, u_dut.u_sched.gen, u_dut.u_sched.gen_be,
+                   u_dut.u_sched.adv, u_dut.u_sched.o_slot_valid, u_dut.u_sched.i_slot_ready,
+                   u_dut.u_tcache.head_valid[e], u_dut.u_tcache.u_out.ready[e], mshrs,
+                   u_dut.u_tcache.mshr_be_count, u_dut.tex_valid, u_dut.tex_ready);
+        end
+        wb_underrun_prev[e] = u_dut.u_out.o_underrun_evt[e];
+      end
+    end
+  end
+
+  function automatic void wb_low_report();
+    for (int e = 0; e < 2; e++) begin
+      $display("eye %0d below its lead floor %0d cycles: due %0d, walker on the eye %0d, on the other eye %0d, on writeback %0d, idle %0d, issue queue full %0d, slot held %0d, queue head waiting on fills %0d, cache output held %0d, 120 or more MSHRs busy %0d",
+               e, wb_low[e][LOW_CYCLES], wb_low[e][LOW_DUE], wb_low[e][LOW_GEN_EYE],
+               wb_low[e][LOW_GEN_OTHER_EYE], wb_low[e][LOW_GEN_BE], wb_low[e][LOW_GEN_NONE],
+               wb_low[e][LOW_QUEUE_FULL], wb_low[e][LOW_SLOT_HELD], wb_low[e][LOW_HEAD_WAIT],
+               wb_low[e][LOW_CACHE_OUT_HELD], wb_low[e][LOW_MSHR_BUSY]);
+    end
+  endfunction
+
   task automatic test_wb_errors();
     localparam int PITCH2 = 192;
     localparam int PITCH3 = 320;
@@ -365,6 +436,8 @@
     run_frames(1);
 
     note("three jobs");
+    foreach (wb_low[e, k]) wb_low[e][k] = 0;
+    wb_low_on = 1'b1;
     wb_submit(2, LEFT, HALF, RGB10A2, dst2, PITCH2, 16'h200);
     wb_submit(3, RIGHT, FULL, RGBA8, dst3, PITCH3, 16'h300);
     wb_submit(4, LEFT, QUARTER, RGBA8, dst4, PITCH4, 16'h400);
@@ -427,6 +500,8 @@
 
     // both displays carry on
     run_frames(1);
+    wb_low_on = 1'b0;
+    wb_low_report();
     check_frame(.eye(LEFT), .tol_lsb(TOL));
     check_frame(.eye(RIGHT), .tol_lsb(TOL));
   endtask

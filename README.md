@@ -110,8 +110,10 @@ target is named:
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3150, 0.3815, 0.3035 with 68,028 underrun beats (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3291, 0.3418, 0.3291 with 67,737 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1610, 0.2959, 0.5431 over 534 write bursts, with 68,602 underrun beats and the issue queue full in 87% of the cycles (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1744, 0.2403, 0.5853 over 516 write bursts, with 69,128 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 400 cycles late, cheap reads | within 5% | 0.1430, 0.2836, 0.5734 over 19,044 write bursts, no underrun | `top_weak_wb_latency` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
@@ -165,13 +167,18 @@ budget as a chip port.
 | `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
 | `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
 | `slr_sched`, group slots | 32,718 | 3,945.1 | 2,704 | 0 | 631 | -463.0 | -414.5 |
+| `slr_sched`, registered configuration and captures | 34,268 | 4,171.4 | 2,981 | 0 | 301 | -126.9 | -229.5 |
 | `slr_axi_rd`, configuration copies | 84,203 | 17,744.7 | 13,473 | 24 | 601 | +66.4 | +348.9 |
 | `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
 | `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
 
-The table was measured on the quad-slot RTL, except the second rows of
+The table was measured on the quad-slot RTL, except the later rows of
 `slr_sched` and `slr_axi_rd` and the two rows of `slr_filt_bilinear`,
-which come from unit runs on the group-slot RTL. The group-slot versions
+which come from unit runs on the group-slot RTL. The last `slr_sched` row
+takes the configuration, the slot owners and the capture outputs from
+flops. Its worst paths run from `i_ctx_halted` through the writeback pick
+to the capture counts and deficits, and from `i_lines_consumed` to
+`o_pose_flip`. The group-slot versions
 of `slr_tcache` and `slr_filt` have not been synthesized to the end. The
 group-slot `slr_mesh`, with its binding inputs registered, was
 synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
