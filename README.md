@@ -339,7 +339,12 @@ listed in `dv/known_failures.list`.
   frame, 2.57 after, against a texel area of 2.37). The same shortage makes `top_be_shares`,
   `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
   `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
-  missed with shares of 0.2857, 0.4400 and 0.2743 at weights 1:2:4. The
+  missed with shares of 0.1610, 0.2959 and 0.5431 at weights 1:2:4
+  (`top_be_shares`). The issue queue is full in 87% of the window's cycles
+  behind the display slots, so the three writeback contexts write only 534
+  bursts in it, a few tiles each, and one row pair moves a share by 1% to
+  2%. The moves of the offender tests (`top_be_decerr`, `top_be_thrash`)
+  are a few row pairs for the same reason. The
   black pixels on line 127 of `top_be_shares` are context 0's default fill
   colour, which the lead-floor rule sends while the eye is below two lines.
 - An output holds a frame's first beat until the frame's first lines are in
@@ -358,8 +363,10 @@ listed in `dv/known_failures.list`.
   (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
   and the displays underrun in these runs and in `top_weak_wq_share`,
   `top_weak_be_lock` and `top_wb_errors`. At the load of
-  `top_weak_wb_latency` the weight-4 context owes at most 48 write
-  responses, so that test does not reach the cap it was written for.
+  `top_weak_wb_latency` the shares follow the weights, because a context
+  that waits for its staging entries keeps its turn, but the weight-4
+  context owes at most 53 write responses, so that test does not reach the
+  cap it was written for.
 - With mesh-mode base layers at the target 1 load, 128,604 and 128,056 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers.
