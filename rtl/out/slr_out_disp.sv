@@ -27,6 +27,8 @@ module slr_out_disp
     output logic                         o_frame_done_evt
 );
 
+  localparam int ROOM_W = GLINE_W + 1;
+
   // line geometry
   logic     [         BEAT_W-1:0]                       beats_per_line;
 
@@ -37,6 +39,12 @@ module slr_out_disp
   logic     [                1:0][         GLINE_W-1:0] row_line;
   logic     [                1:0][         GLINE_W-1:0] row_dist;
   logic     [                1:0]                       row_room;
+  logic     [                1:0][          ROOM_W-1:0] room_r;
+  logic     [                1:0][          ROOM_W-1:0] room_base;
+  logic     [                1:0][          ROOM_W-1:0] room_nxt;
+  logic     [                1:0]                       room_all_r;
+  logic     [                1:0]                       room_none_r;
+  logic     [                1:0][         COORD_W-1:0] room_limit_r;
   logic     [                1:0]                       row_late;
   logic     [                1:0]                       row_we;
   logic     [         BEAT_W-1:0]                       in_beat;
@@ -97,6 +105,20 @@ module slr_out_disp
     return next;
   endfunction
 
+  // Compare without a carry chain: a is below b at the highest bit where
+  // they differ.
+  function automatic logic below(logic [COORD_W-1:0] a, logic [COORD_W-1:0] b);
+    logic [COORD_W-1:0] same;
+    logic [COORD_W-1:0] first;
+    same = ~(a ^ b);
+    for (int i = 0; i < COORD_W; i++) begin
+      logic [COORD_W-1:0] above;
+      above = ~((COORD_W'(2) << i) - COORD_W'(1));
+      first[i] = !a[i] && b[i] && (&(same | ~above));
+    end
+    return |first;
+  endfunction
+
   function automatic logic [LF_ADDR_W-1:0] lf_addr(lf_pos_t pos);
     return LF_ADDR_W'(pos.line[SLOT_W-1:1]) * LF_ADDR_W'(LINE_BEATS) + LF_ADDR_W'(pos.beat);
   endfunction
@@ -104,12 +126,14 @@ module slr_out_disp
   // place each row of the beat against the send position
   assign in_beat = BEAT_W'(i_rows.x >> 1);
 
+  // A row has room when its y is below the room count of its row, which is
+  // kept as three flags so that the ready on the port is one compare deep.
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       row_line[r] = wbase_r + GLINE_W'(i_rows.y) - GLINE_W'(1) + GLINE_W'(r);
       row_dist[r] = GLINE_W'(i_rows.y) + row_offset_r + GLINE_W'(r);
-      row_room[r] = !i_rows.row_valid[r] ||
-          ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
+      row_room[r] = !i_rows.row_valid[r] || room_all_r[r] ||
+          (!room_none_r[r] && below(i_rows.y, room_limit_r[r]));
       row_late[r] = $signed(row_dist[r]) < 0 ||
           ((row_dist[r] == 0) && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
     end
@@ -159,6 +183,34 @@ module slr_out_disp
       row_offset_r <= offset_step + GLINE_W'(i_rows.y);
     end else begin
       row_offset_r <= offset_step;
+    end
+  end
+
+  // Keep LINE_FIFO_LINES - r - row_offset_r for each row of a beat. Both
+  // outcomes of the end of frame are worked out first, so the handshake
+  // only picks one.
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      room_base[r] = (fire && last_beat) ? room_r[r] + ROOM_W'(1) : room_r[r];
+      room_nxt[r]  = (rows_take && i_rows.eof) ? room_base[r] - ROOM_W'(i_rows.y) : room_base[r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < 2; r++) begin
+        room_r[r] <= ROOM_W'(LINE_FIFO_LINES + 1 - r);
+        room_all_r[r] <= 1'b0;
+        room_none_r[r] <= 1'b0;
+        room_limit_r[r] <= COORD_W'(LINE_FIFO_LINES + 1 - r);
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        room_r[r] <= room_nxt[r];
+        room_all_r[r] <= $signed(room_nxt[r]) > $signed(ROOM_W'((1 << COORD_W) - 1));
+        room_none_r[r] <= $signed(room_nxt[r]) <= 0;
+        room_limit_r[r] <= room_nxt[r][COORD_W-1:0];
+      end
     end
   end
 
@@ -320,11 +372,26 @@ module slr_out_disp
   assign o_frame_done_evt = frame_done_r;
 
 `ifndef SYNTHESIS
+  logic [1:0] room_ref;
+
+  // the room check as the line distance gives it
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      room_ref[r] = !i_rows.row_valid[r] ||
+          ($signed(row_dist[r]) < $signed(GLINE_W'(LINE_FIFO_LINES)));
+    end
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
   a_row_offset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_offset_r == wbase_r - send_r.line - GLINE_W'(1));
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    room_r[0][GLINE_W-1:0] == GLINE_W'(LINE_FIFO_LINES) - row_offset_r);
+  a_room_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rows_ready == (&room_ref));
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :
