@@ -49,8 +49,10 @@ module slr_filt
 
   logic hprod_valid_r;
   side_t hprod_side_r;
+  logic [NUM_SAMPLES-1:0][WEIGHT_W-1:0] hprod_fy_r;
   logic hsum_valid_r;
   side_t hsum_side_r;
+  logic [NUM_SAMPLES-1:0][WEIGHT_W-1:0] hsum_fy_r;
   logic vprod_valid_r;
   side_t vprod_side_r;
   logic filt_valid_r;
@@ -223,13 +225,18 @@ module slr_filt
   end
 
   // Filter every lane of every sample. The slot attributes run beside the
-  // four stages of the filters.
+  // four stages of the filters, and fy reaches the filters of a sample from
+  // one shared copy when their vertical products start.
   always_ff @(posedge i_clk) begin
     if (advance_front) begin
       hprod_side_r <= tap_side_r;
       hsum_side_r  <= hprod_side_r;
       vprod_side_r <= hsum_side_r;
       filt_side_r  <= vprod_side_r;
+      for (int s = 0; s < NUM_SAMPLES; s++) begin
+        hprod_fy_r[s] <= tap_wgt_r[s].fy;
+        hsum_fy_r[s]  <= hprod_fy_r[s];
+      end
     end
   end
 
@@ -239,7 +246,8 @@ module slr_filt
           .i_clk (i_clk),
           .i_en  (advance_front),
           .i_tap (tap_r[s][l]),
-          .i_wgt (tap_wgt_r[s]),
+          .i_fx  (tap_wgt_r[s].fx),
+          .i_fy  (hsum_fy_r[s]),
           .o_filt(filt[s][l])
       );
     end

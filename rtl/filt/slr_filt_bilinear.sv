@@ -4,20 +4,20 @@ module slr_filt_bilinear
   import slr_pkg::*;
   import slr_filt_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_en,
-    input  chan_t   [NUM_TAPS-1:0] i_tap,
-    input  weight_t                i_wgt,
-    output fchan_t                 o_filt
+    input  logic                  i_clk,
+    input  logic                  i_en,
+    input  chan_t  [NUM_TAPS-1:0] i_tap,
+    input  logic   [WEIGHT_W-1:0] i_fx,
+    // two stages after the taps and fx
+    input  logic   [WEIGHT_W-1:0] i_fy,
+    output fchan_t                o_filt
 );
 
   logic        [           1:0][CH_W-1:0] hbase_r;
   hpart_t      [           1:0]           hpart_lo_r;
   hpart_t      [           1:0]           hpart_hi_r;
-  logic        [  WEIGHT_W-1:0]           hpart_fy_r;
   logic        [     ROW_W-1:0]           row_r;
   logic signed [ROW_DIFF_W-1:0]           row_diff_r;
-  logic        [  WEIGHT_W-1:0]           row_fy_r;
   logic        [     ROW_W-1:0]           vbase_r;
   vpart_t                                 vpart_lo_r;
   vpart_t                                 vpart_hi_r;
@@ -31,10 +31,9 @@ module slr_filt_bilinear
       for (int r = 0; r < 2; r++) begin
         diff = $signed({1'b0, i_tap[2*r+1]}) - $signed({1'b0, i_tap[2*r]});
         hbase_r[r] <= i_tap[2*r];
-        hpart_lo_r[r] <= HPART_W'($signed({1'b0, i_wgt.fx[WGT_LO_W-1:0]}) * diff);
-        hpart_hi_r[r] <= HPART_W'($signed({1'b0, i_wgt.fx[WEIGHT_W-1:WGT_LO_W]}) * diff);
+        hpart_lo_r[r] <= HPART_W'($signed({1'b0, i_fx[WGT_LO_W-1:0]}) * diff);
+        hpart_hi_r[r] <= HPART_W'($signed({1'b0, i_fx[WEIGHT_W-1:WGT_LO_W]}) * diff);
       end
-      hpart_fy_r <= i_wgt.fy;
     end
   end
 
@@ -53,7 +52,6 @@ module slr_filt_bilinear
       end
       row_r <= ROW_W'(row[0]);
       row_diff_r <= $signed(row[1]) - $signed(row[0]);
-      row_fy_r <= hpart_fy_r;
     end
   end
 
@@ -61,8 +59,8 @@ module slr_filt_bilinear
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       vbase_r <= row_r;
-      vpart_lo_r <= VPART_W'($signed({1'b0, row_fy_r[WGT_LO_W-1:0]}) * row_diff_r);
-      vpart_hi_r <= VPART_W'($signed({1'b0, row_fy_r[WEIGHT_W-1:WGT_LO_W]}) * row_diff_r);
+      vpart_lo_r <= VPART_W'($signed({1'b0, i_fy[WGT_LO_W-1:0]}) * row_diff_r);
+      vpart_hi_r <= VPART_W'($signed({1'b0, i_fy[WEIGHT_W-1:WGT_LO_W]}) * row_diff_r);
     end
   end
 
