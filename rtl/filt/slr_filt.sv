@@ -31,13 +31,12 @@ module slr_filt
   logic rt_skid_ready;
   logic rt_skid_valid;
   logic be_skid_ready;
-  logic be_skid_valid;
-  // Each buffer carries the whole record, and its stream reads only part of it.
+  // The display buffer carries the whole record, and its stream reads only part of it.
   /* verilator lint_off UNUSEDSIGNAL */
   out_rec_t rt_skid_out;
-  out_rec_t be_skid_out;
   /* verilator lint_on UNUSEDSIGNAL */
   out_rec_t comp_out;
+  be_quad_t be_quad;
 
   logic in_valid_r;
   tex_out_t in_r;
@@ -619,18 +618,38 @@ module slr_filt
       .o_data (rt_skid_out)
   );
 
+  // round writeback pixels to 10 bits ahead of their buffer
+  always_comb begin
+    be_quad.ctx = comp_out.hdr.ctx;
+    be_quad.tag = comp_out.hdr.tag;
+    be_quad.x = comp_out.hdr.x;
+    be_quad.y = comp_out.hdr.y;
+    be_quad.mask = comp_out.hdr.mask;
+
+    for (int p = 0; p < NUM_PIX; p++) begin
+      be_quad.pix[p] = {CH_MAX, PIX_W'(0)};
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        logic [FCH_W:0] rounded;
+        rounded = {1'b0, comp_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
+        be_quad.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
+      end
+    end
+    be_quad.protect = comp_out.protect;
+    be_quad.eof = comp_out.hdr.eof;
+  end
+
   // writeback output buffer
   slr_skid #(
-      .WIDTH($bits(out_rec_t))
+      .WIDTH($bits(be_quad_t))
   ) u_be_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be),
       .o_ready(be_skid_ready),
-      .i_data (comp_out),
-      .o_valid(be_skid_valid),
+      .i_data (be_quad),
+      .o_valid(o_be_valid),
       .i_ready(i_be_ready),
-      .o_data (be_skid_out)
+      .o_data (o_be)
   );
 
   // display quads
@@ -644,28 +663,6 @@ module slr_filt
     o_rt.sof = rt_skid_out.hdr.sof;
     o_rt.eol = rt_skid_out.hdr.eol;
     o_rt.eof = rt_skid_out.hdr.eof;
-  end
-
-  // writeback quads
-  always_comb begin
-    o_be_valid = be_skid_valid;
-    o_be.ctx = be_skid_out.hdr.ctx;
-    o_be.tag = be_skid_out.hdr.tag;
-    o_be.x = be_skid_out.hdr.x;
-    o_be.y = be_skid_out.hdr.y;
-    o_be.mask = be_skid_out.hdr.mask;
-
-    // round writeback pixels to 10 bits
-    for (int p = 0; p < NUM_PIX; p++) begin
-      o_be.pix[p] = {CH_MAX, PIX_W'(0)};
-      for (int c = 0; c < NUM_CHAN; c++) begin
-        logic [FCH_W:0] rounded;
-        rounded = {1'b0, be_skid_out.pix[p][FCH_W*c+:FCH_W]} + (FCH_W + 1)'(1 << (FRAC_W - 1));
-        o_be.pix[p][CH_W*c+:CH_W] = rounded[FCH_W] ? CH_MAX : rounded[FRAC_W+:CH_W];
-      end
-    end
-    o_be.protect = be_skid_out.protect;
-    o_be.eof = be_skid_out.hdr.eof;
   end
 
 `ifndef SYNTHESIS
