@@ -4,32 +4,31 @@ module slr_mesh_interp
   import slr_pkg::*;
   import slr_mesh_pkg::*;
 (
-    input  logic                                                               i_clk,
-    input  logic                                                               i_rst_n,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // only the bindings' mesh mode is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bind_set_t                                                          i_bind,
+    input  bind_set_t                                            i_bind,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                               i_slot_valid,
-    output logic                                                               o_slot_ready,
-    input  slot_t                                                              i_slot,
-    output logic                                                               o_out_valid,
-    input  logic                                                               i_out_ready,
-    output mesh_out_t                                                          o_out,
-    output logic      [  NUM_VB_RAMS-1:0]                                      o_vb_re,
-    output logic      [  NUM_VB_RAMS-1:0][ VB_ADDR_W-1:0]                      o_vb_raddr,
-    input  vertex_t   [  NUM_VB_RAMS-1:0]                                      i_vb_rdata,
-    output logic      [     NUM_EYES-1:0]                                      o_slice_start,
-    input  logic      [NUM_VTX_TILES-1:0]                                      i_vtx_live,
-    input  vtx_tile_t [NUM_VTX_TILES-1:0]                                      i_vtx_tile,
-    output logic                                                               o_vtx_used,
-    output logic      [  VTX_ENTRY_W-1:0]                                      o_vtx_used_entry,
-    input  logic      [     NUM_EYES-1:0][           1:0][NUM_LAYERS-1:0]      i_rt_poison,
-    input  logic      [     NUM_EYES-1:0][           1:0][NUM_LAYERS-1:0][1:0] i_rt_rows,
-    input  logic      [NUM_VTX_TILES-1:0][NUM_LAYERS-1:0]                      i_be_poison
+    input  logic                                                 i_slot_valid,
+    output logic                                                 o_slot_ready,
+    input  slot_t                                                i_slot,
+    output logic                                                 o_out_valid,
+    input  logic                                                 i_out_ready,
+    output mesh_out_t                                            o_out,
+    output logic      [NUM_VB_RAMS-1:0]                          o_vb_re,
+    output logic      [NUM_VB_RAMS-1:0][VB_ADDR_W-1:0]           o_vb_raddr,
+    input  vertex_t   [NUM_VB_RAMS-1:0]                          i_vb_rdata,
+    output logic      [   NUM_EYES-1:0]                          o_slice_start,
+    input  logic      [NUM_VTX_TILES-1:0]                        i_vtx_live,
+    input  vtx_tile_t [NUM_VTX_TILES-1:0]                        i_vtx_tile,
+    output logic                                                 o_vtx_used,
+    output logic      [VTX_ENTRY_W-1:0]                          o_vtx_used_entry,
+    input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0]     i_rt_poison,
+    input  logic      [   NUM_EYES-1:0][1:0][NUM_LAYERS-1:0][1:0] i_rt_rows,
+    input  logic      [NUM_VTX_TILES-1:0][NUM_LAYERS-1:0]        i_be_poison
 );
 
-  localparam int STEP_W = VERTEX_VALUE_W + 1;
   localparam int BLEND_W = VERTEX_VALUE_W + 6;
   localparam int SUM_W = BLEND_W + 6;
   localparam int POINT_W = COORD_W + 4;
@@ -41,76 +40,55 @@ module slr_mesh_interp
 
   typedef logic [1:0][4:0] frac_pair_t;
 
-  logic advance;
-  logic skid_ready;
-  logic skid_valid;
+  logic                                                  advance;
+  logic                                                  skid_ready;
+  logic                                                  skid_valid;
 
   // stage 0: cell, weights and vertex addresses
-  logic s0_valid_r;
-  slot_t s0_slot_r;
-  logic s0_move;
-  logic [NUM_EYES-1:0] rd_bank_r;
-  logic [1:0] scale;
-  logic [COORD_W-1:0] s0_quad_x_r;
-  logic s0_slice_first_r;
-  logic [VINDEX_W-1:0] cell_i;
-  logic [VINDEX_W-1:0] cell_j;
-  frac_pair_t frac_x;
-  frac_pair_t frac_y;
-  logic use_mesh;
-  logic slice_start;
-  logic vbank;
-  vtx_tile_t tile;
-  logic [NUM_VTX_TILES-1:0] tile_hit;
-  logic [VTX_ENTRY_W-1:0] tile_entry;
-  logic poison;
-  slot_t s0_out_slot;
+  logic                                                  s0_valid_r;
+  slot_t                                                 s0_slot_r;
+  logic                                                  s0_move;
+  logic       [      NUM_EYES-1:0]                       rd_bank_r;
+  logic       [               1:0]                       scale;
+  logic       [         COORD_W-1:0]                     s0_quad_x_r;
+  logic                                                  s0_slice_first_r;
+  logic       [  VINDEX_W-1:0]                           cell_i;
+  logic       [  VINDEX_W-1:0]                           cell_j;
+  frac_pair_t                                            frac_x;
+  frac_pair_t                                            frac_y;
+  logic                                                  use_mesh;
+  logic                                                  slice_start;
+  logic                                                  vbank;
+  vtx_tile_t                                             tile;
+  logic       [NUM_VTX_TILES-1:0]                        tile_hit;
+  logic       [  VTX_ENTRY_W-1:0]                        tile_entry;
+  logic                                                  poison;
+  slot_t                                                 s0_out_slot;
 
-  // stage 1: vertex words, corners and steps along x
-  logic s1_valid_r;
-  slot_t s1_slot_r;
-  logic s1_mesh_r;
-  logic s1_odd_i_r;
-  logic s1_odd_j_r;
-  frac_pair_t s1_frac_x_r;
-  frac_pair_t s1_frac_y_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][STEP_W-1:0] row_left;
-  logic signed [1:0][VERTEX_COORDS-1:0][STEP_W-1:0] row_step;
-
-  // stage 2: blend along x
-  logic s2_valid_r;
-  slot_t s2_slot_r;
-  logic s2_mesh_r;
-  frac_pair_t s2_frac_x_r;
-  frac_pair_t s2_frac_y_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][STEP_W-1:0] s2_left_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][STEP_W-1:0] s2_step_r;
+  // stage 1: vertex words, blend along x
+  logic                                                  s1_valid_r;
+  slot_t                                                 s1_slot_r;
+  logic                                                  s1_mesh_r;
+  logic                                                  s1_odd_i_r;
+  logic                                                  s1_odd_j_r;
+  frac_pair_t                                            s1_frac_x_r;
+  frac_pair_t                                            s1_frac_y_r;
   logic signed [1:0][1:0][VERTEX_COORDS-1:0][BLEND_W-1:0] row_blend;
 
-  // stage 3: steps along y
-  logic s3_valid_r;
-  slot_t s3_slot_r;
-  logic s3_mesh_r;
-  frac_pair_t s3_frac_y_r;
-  logic signed [1:0][1:0][VERTEX_COORDS-1:0][BLEND_W-1:0] s3_blend_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][SUM_W-1:0] column_top;
-  logic signed [1:0][VERTEX_COORDS-1:0][SUM_W-1:0] column_step;
-
-  // stage 4: blend along y
-  logic s4_valid_r;
-  slot_t s4_slot_r;
-  logic s4_mesh_r;
-  frac_pair_t s4_frac_y_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][SUM_W-1:0] s4_top_r;
-  logic signed [1:0][VERTEX_COORDS-1:0][SUM_W-1:0] s4_step_r;
+  // stage 2: blend along y
+  logic                                                  s2_valid_r;
+  slot_t                                                 s2_slot_r;
+  logic                                                  s2_mesh_r;
+  frac_pair_t                                            s2_frac_y_r;
+  logic signed [1:0][1:0][VERTEX_COORDS-1:0][BLEND_W-1:0] s2_blend_r;
   logic signed [NUM_PIX-1:0][VERTEX_COORDS-1:0][SUM_W-1:0] pix_sum;
 
-  // stage 5: saturate or take the pixel centre
-  logic s5_valid_r;
-  slot_t s5_slot_r;
-  logic s5_mesh_r;
-  logic signed [NUM_PIX-1:0][VERTEX_COORDS-1:0][SCALED_W-1:0] s5_sum_r;
-  mesh_out_t out_nxt;
+  // stage 3: saturate or take the pixel centre
+  logic                                                  s3_valid_r;
+  slot_t                                                 s3_slot_r;
+  logic                                                  s3_mesh_r;
+  logic signed [NUM_PIX-1:0][VERTEX_COORDS-1:0][SCALED_W-1:0] s3_sum_r;
+  mesh_out_t                                             out_nxt;
 
   assign advance = skid_ready;
 
@@ -118,8 +96,8 @@ module slr_mesh_interp
   always_comb begin
     logic [POINT_W-1:0] tx0;
     logic [POINT_W-1:0] ty0;
-    logic [        4:0] tx1;
-    logic [        4:0] ty1;
+    logic [4:0]         tx1;
+    logic [4:0]         ty1;
 
     scale = s0_slot_r.be ? s0_slot_r.scale : 2'd0;
     tx0 = POINT_W'({s0_quad_x_r, 1'b1}) << scale;
@@ -185,8 +163,9 @@ module slr_mesh_interp
         if (half_i > (VINDEX_W - 1)'(HALF_ROW - 1)) begin
           half_i = (VINDEX_W - 1)'(HALF_ROW - 1);
         end
-        o_vb_raddr[r] = rt_region(s0_slot_r.eye, i_rt_rows[s0_slot_r.eye][vbank][s0_slot_r.layer][
-                                  r[1]], s0_slot_r.layer) + VB_ADDR_W'(half_i);
+        o_vb_raddr[r] = rt_region(s0_slot_r.eye,
+                                  i_rt_rows[s0_slot_r.eye][vbank][s0_slot_r.layer][r[1]],
+                                  s0_slot_r.layer) + VB_ADDR_W'(half_i);
       end
     end
   end
@@ -208,7 +187,7 @@ module slr_mesh_interp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
-      rd_bank_r  <= '1;
+      rd_bank_r <= '1;
     end else begin
       if (o_slot_ready) begin
         s0_valid_r <= i_slot_valid;
@@ -238,51 +217,21 @@ module slr_mesh_interp
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
-      s4_valid_r <= 1'b0;
-      s5_valid_r <= 1'b0;
     end else if (advance) begin
       s1_valid_r <= s0_move;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
-      s4_valid_r <= s3_valid_r;
-      s5_valid_r <= s4_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      s1_slot_r   <= s0_out_slot;
-      s1_mesh_r   <= use_mesh;
-      s1_odd_i_r  <= cell_i[0];
-      s1_odd_j_r  <= cell_j[0];
+      s1_slot_r <= s0_out_slot;
+      s1_mesh_r <= use_mesh;
+      s1_odd_i_r <= cell_i[0];
+      s1_odd_j_r <= cell_j[0];
       s1_frac_x_r <= frac_x;
       s1_frac_y_r <= frac_y;
-    end
-  end
-
-  // Take the left corner and the step to the right corner of each cell
-  // row, so that a blend is 32 left + f (right - left) with one product.
-  always_comb begin
-    for (int dj = 0; dj < 2; dj++) begin
-      for (int c = 0; c < VERTEX_COORDS; c++) begin
-        logic signed [STEP_W-1:0] left;
-        logic signed [STEP_W-1:0] right;
-        left = STEP_W'($signed(i_vb_rdata[{dj[0]^s1_odd_j_r, s1_odd_i_r}][c]));
-        right = STEP_W'($signed(i_vb_rdata[{dj[0]^s1_odd_j_r, !s1_odd_i_r}][c]));
-        row_left[dj][c] = left;
-        row_step[dj][c] = right - left;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      s2_slot_r   <= s1_slot_r;
-      s2_mesh_r   <= s1_mesh_r;
-      s2_frac_x_r <= s1_frac_x_r;
-      s2_frac_y_r <= s1_frac_y_r;
-      s2_left_r   <= row_left;
-      s2_step_r   <= row_step;
     end
   end
 
@@ -290,14 +239,16 @@ module slr_mesh_interp
   always_comb begin
     for (int dj = 0; dj < 2; dj++) begin
       for (int col = 0; col < 2; col++) begin
+        logic signed [BLEND_W-1:0] weight_left;
         logic signed [BLEND_W-1:0] weight_right;
-        weight_right = BLEND_W'(s2_frac_x_r[col]);
+        weight_right = BLEND_W'(s1_frac_x_r[col]);
+        weight_left = BLEND_W'(6'd32 - {1'b0, s1_frac_x_r[col]});
         for (int c = 0; c < VERTEX_COORDS; c++) begin
           logic signed [BLEND_W-1:0] left;
-          logic signed [BLEND_W-1:0] step;
-          left = BLEND_W'($signed(s2_left_r[dj][c]));
-          step = BLEND_W'($signed(s2_step_r[dj][c]));
-          row_blend[dj][col][c] = (left <<< 5) + weight_right * step;
+          logic signed [BLEND_W-1:0] right;
+          left = BLEND_W'($signed(i_vb_rdata[{dj[0] ^ s1_odd_j_r, s1_odd_i_r}][c]));
+          right = BLEND_W'($signed(i_vb_rdata[{dj[0] ^ s1_odd_j_r, !s1_odd_i_r}][c]));
+          row_blend[dj][col][c] = weight_left * left + weight_right * right;
         end
       end
     end
@@ -305,34 +256,10 @@ module slr_mesh_interp
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      s3_slot_r   <= s2_slot_r;
-      s3_mesh_r   <= s2_mesh_r;
-      s3_frac_y_r <= s2_frac_y_r;
-      s3_blend_r  <= row_blend;
-    end
-  end
-
-  // take the top row and the step to the bottom row at each pixel column
-  always_comb begin
-    for (int col = 0; col < 2; col++) begin
-      for (int c = 0; c < VERTEX_COORDS; c++) begin
-        logic signed [SUM_W-1:0] top;
-        logic signed [SUM_W-1:0] bottom;
-        top = SUM_W'($signed(s3_blend_r[0][col][c]));
-        bottom = SUM_W'($signed(s3_blend_r[1][col][c]));
-        column_top[col][c] = top;
-        column_step[col][c] = bottom - top;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      s4_slot_r <= s3_slot_r;
-      s4_mesh_r <= s3_mesh_r;
-      s4_frac_y_r <= s3_frac_y_r;
-      s4_top_r <= column_top;
-      s4_step_r <= column_step;
+      s2_slot_r <= s1_slot_r;
+      s2_mesh_r <= s1_mesh_r;
+      s2_frac_y_r <= s1_frac_y_r;
+      s2_blend_r <= row_blend;
     end
   end
 
@@ -340,24 +267,26 @@ module slr_mesh_interp
   always_comb begin
     for (int p = 0; p < NUM_PIX; p++) begin
       logic signed [SUM_W-1:0] weight_bottom;
-      weight_bottom = SUM_W'(s4_frac_y_r[p/2]);
+      logic signed [SUM_W-1:0] weight_top;
+      weight_bottom = SUM_W'(s2_frac_y_r[p/2]);
+      weight_top = SUM_W'(6'd32 - {1'b0, s2_frac_y_r[p/2]});
       for (int c = 0; c < VERTEX_COORDS; c++) begin
         logic signed [SUM_W-1:0] top;
-        logic signed [SUM_W-1:0] step;
-        top = $signed(s4_top_r[p%2][c]);
-        step = $signed(s4_step_r[p%2][c]);
-        pix_sum[p][c] = (top <<< 5) + weight_bottom * step;
+        logic signed [SUM_W-1:0] bottom;
+        top = SUM_W'($signed(s2_blend_r[0][p%2][c]));
+        bottom = SUM_W'($signed(s2_blend_r[1][p%2][c]));
+        pix_sum[p][c] = weight_top * top + weight_bottom * bottom;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      s5_slot_r <= s4_slot_r;
-      s5_mesh_r <= s4_mesh_r;
+      s3_slot_r <= s2_slot_r;
+      s3_mesh_r <= s2_mesh_r;
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < VERTEX_COORDS; c++) begin
-          s5_sum_r[p][c] <= pix_sum[p][c][SUM_W-1:MESH_SHIFT];
+          s3_sum_r[p][c] <= pix_sum[p][c][SUM_W-1:MESH_SHIFT];
         end
       end
     end
@@ -365,15 +294,15 @@ module slr_mesh_interp
 
   // scale to 12 fraction bits and saturate, or take the pixel centre
   always_comb begin
-    logic [            1:0]              out_scale;
+    logic [1:0]                          out_scale;
     logic [GROUP_QUADS-1:0][COORD_W-1:0] group_x;
-    logic [    COORD_W-1:0]              slot_quad_x;
-    out_nxt.slot = s5_slot_r;
-    out_scale = s5_slot_r.be ? s5_slot_r.scale : 2'd0;
+    logic [COORD_W-1:0]                  slot_quad_x;
+    out_nxt.slot = s3_slot_r;
+    out_scale = s3_slot_r.be ? s3_slot_r.scale : 2'd0;
     for (int q = 0; q < GROUP_QUADS; q++) begin
-      group_x[q] = s5_slot_r.x + COORD_W'(2 * q);
+      group_x[q] = s3_slot_r.x + COORD_W'(2 * q);
     end
-    slot_quad_x = s5_slot_r.x + COORD_W'({s5_slot_r.quad, 1'b0});
+    slot_quad_x = s3_slot_r.x + COORD_W'({s3_slot_r.quad, 1'b0});
 
     // place sample i at pixel i of a group, or at pixel i / 3 of a quad
     for (int i = 0; i < NUM_SAMPLES; i++) begin
@@ -382,19 +311,19 @@ module slr_mesh_interp
       logic [POINT_W-1:0] point_x;
       logic [POINT_W-1:0] point_y;
       int                 pixel;
-      if (s5_slot_r.group) begin
+      if (s3_slot_r.group) begin
         pixel  = i % NUM_PIX;
         column = group_x[i/NUM_PIX] | COORD_W'(pixel % 2);
       end else begin
         pixel  = i / NUM_CHAN;
         column = slot_quad_x | COORD_W'(pixel % 2);
       end
-      row = s5_slot_r.y | COORD_W'(pixel / 2);
+      row = s3_slot_r.y | COORD_W'(pixel / 2);
       point_x = POINT_W'({column, 1'b1}) << out_scale;
       point_y = POINT_W'({row, 1'b1}) << out_scale;
-      if (s5_mesh_r) begin
-        out_nxt.pos[i].x = sat_pos(s5_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)]);
-        out_nxt.pos[i].y = sat_pos(s5_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)+1]);
+      if (s3_mesh_r) begin
+        out_nxt.pos[i].x = sat_pos(s3_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)]);
+        out_nxt.pos[i].y = sat_pos(s3_sum_r[i/NUM_CHAN][2*(i%NUM_CHAN)+1]);
       end else begin
         out_nxt.pos[i].x = $signed(POS_W'({point_x, POS_SHIFT'(0)}));
         out_nxt.pos[i].y = $signed(POS_W'({point_y, POS_SHIFT'(0)}));
@@ -417,7 +346,7 @@ module slr_mesh_interp
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(s5_valid_r),
+      .i_valid(s3_valid_r),
       .o_ready(skid_ready),
       .i_data (out_nxt),
       .o_valid(skid_valid),
@@ -429,13 +358,14 @@ module slr_mesh_interp
 
 `ifndef SYNTHESIS
   a_one_pixel_cell_x :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid_r |-> (frac_x[1] >= frac_x[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid_r |-> (frac_x[1] >= frac_x[0]));
   a_one_pixel_cell_y :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid_r |-> (frac_y[1] >= frac_y[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid_r |-> (frac_y[1] >= frac_y[0]));
   a_be_tile_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s0_valid_r && s0_slot_r.be) |-> $onehot(
-      tile_hit
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s0_valid_r && s0_slot_r.be) |-> $onehot(tile_hit));
 `endif
 
 endmodule

@@ -30,7 +30,8 @@ module slr_out_disp
   localparam int ROOM_W = GLINE_W + 1;
 
   // line geometry
-  logic     [         BEAT_W-1:0]                       beats_per_line;
+  logic     [         BEAT_W-1:0]                       line_beats_r;
+  logic     [         BEAT_W-1:0]                       last_index_r;
 
   // write side
   logic     [        GLINE_W-1:0]                       wbase_r;
@@ -91,12 +92,18 @@ module slr_out_disp
   lf_word_t                                             head_data;
   logic     [     HEAD_CNT_W-1:0]                       head_count;
 
-  assign beats_per_line = BEAT_W'(i_width >> 1);
+  // Copy the line length into flops, so the panel width does not start the
+  // send and room paths at the port. A width write reaches the output one
+  // cycle later.
+  always_ff @(posedge i_clk) begin
+    line_beats_r <= BEAT_W'(i_width >> 1);
+    last_index_r <= BEAT_W'(i_width >> 1) - BEAT_W'(1);
+  end
 
-  function automatic lf_pos_t pos_inc(lf_pos_t pos, logic [BEAT_W-1:0] beats);
+  function automatic lf_pos_t pos_inc(lf_pos_t pos, logic [BEAT_W-1:0] last_index);
     lf_pos_t next;
     next = pos;
-    if (pos.beat == beats - BEAT_W'(1)) begin
+    if (pos.beat == last_index) begin
       next.beat = '0;
       next.line = pos.line + GLINE_W'(1);
     end else begin
@@ -250,7 +257,7 @@ module slr_out_disp
   assign landing = lf_word_t'(lf_rdata[inflight_odd_r]);
   assign have = head_valid || inflight_r;
   assign head_word = head_valid ? head_data : landing;
-  assign last_beat = (send_r.beat == beats_per_line - BEAT_W'(1));
+  assign last_beat = (send_r.beat == last_index_r);
   assign last_line = (send_fl_r == i_height - COORD_W'(1));
 
   // Hold a frame's first beat until its first i_start_lines lines are
@@ -261,7 +268,7 @@ module slr_out_disp
       logic [SLOT_W-1:0] slot;
       slot = send_r.line[SLOT_W-1:0] + SLOT_W'(j);
       if ((j < int'(i_start_lines)) && (COORD_W'(j) < i_height)
-          && (written_r[slot] != beats_per_line)) begin
+          && (written_r[slot] != line_beats_r)) begin
         primed = 1'b0;
       end
     end
@@ -306,7 +313,7 @@ module slr_out_disp
       underrun_r   <= fill;
       frame_done_r <= fire && last_beat && last_line;
       if (fire) begin
-        send_r <= pos_inc(send_r, beats_per_line);
+        send_r <= pos_inc(send_r, last_index_r);
         in_frame_r <= !(last_beat && last_line);
         if (last_beat) begin
           send_fl_r <= last_line ? '0 : send_fl_r + COORD_W'(1);
@@ -317,8 +324,8 @@ module slr_out_disp
 
   // Prefetch ahead of the send position. A fill skips the position being
   // filled in the same cycle, so the read after an underrun is not late too.
-  assign rd_next = pos_inc(rd_r, beats_per_line);
-  assign rd_next2 = pos_inc(rd_next, beats_per_line);
+  assign rd_next = pos_inc(rd_r, last_index_r);
+  assign rd_next2 = pos_inc(rd_next, last_index_r);
   assign avail_cur = rd_r.beat < written_r[rd_r.line[SLOT_W-1:0]];
   assign avail_next = rd_next.beat < written_r[rd_next.line[SLOT_W-1:0]];
   assign cand = fill ? rd_next : rd_r;
