@@ -101,8 +101,8 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
-| First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| First pixel of a warm slice, static pose | 300 cycles | 93 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 109 (eye 0), 93 (eye 1), 95 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 93,108 and 93,611 of 138,240 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 2,298 of 138,240 | `top_target1_short_light` |
 | Read bandwidth at the reference load | none stated | 8.96 GB/s, 7.99 bytes per output pixel | `top_target1_short` |
@@ -168,9 +168,10 @@ budget as a chip port.
 | `slr_axi_rd`, configuration copies | 84,203 | 17,744.7 | 13,473 | 24 | 601 | +66.4 | +348.9 |
 | `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
 | `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
+| `slr_filt_bilinear`, fy from a copy shared by the filters of a sample | 4,563 | 542.9 | 205 | 0 | 62 | +746.6 | +597.7 |
 
 The table was measured on the quad-slot RTL, except the second rows of
-`slr_sched` and `slr_axi_rd` and the two rows of `slr_filt_bilinear`,
+`slr_sched` and `slr_axi_rd` and the rows of `slr_filt_bilinear`,
 which come from unit runs on the group-slot RTL. The group-slot versions
 of `slr_tcache` and `slr_filt` have not been synthesized to the end. The
 group-slot `slr_mesh`, with its binding inputs registered, was
@@ -178,11 +179,14 @@ synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
 macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
 
 `slr_filt_bilinear` is one of the 48 filters of `slr_filt` (12 samples
-of 4 lanes). Both of its rows come from unit runs
+of 4 lanes). Its rows come from unit runs
 (`bash syn/run_synth.sh --unit slr_filt_bilinear`) on the group-slot RTL,
-the first on the filter as it was, with two products of 11 x 10 bits for
-each tap row and two of 11 x 20 bits across the rows, and the second on
-the filter as it is now. The filter now forms t0 x 1024 + fx (t1 - t0)
+the first on the filter with two products of 11 x 10 bits for each tap
+row and two of 11 x 20 bits across the rows, the second on the
+products described below, and the third on the filter as it is now, which takes fy two
+stages after its taps from a copy that the four filters of a sample
+share in `slr_filt`. That takes 960 flops out of the filters and adds 240
+to `slr_filt`, and the lanes are still synthesized once. The filter now forms t0 x 1024 + fx (t1 - t0)
 for each tap row and then the same step across the rows with fy. It
 splits each fraction into two 5-bit halves, whose partial products are
 added in the next stage, so it has one product of 10 x 11 bits per tap
@@ -238,8 +242,9 @@ synthesized and buffered:
 run, while other builds ran, and its second run had not finished
 synthesis after 90 minutes, so the linked design was not timed. The
 `slr_axi_rd` of that run is the one before its configuration copies
-(+348.9 ps alone now, table above). `slr_out` misses alone on the path
-from `i_rows` to `o_rows_ready`, the room check of the line FIFO. Most of
+(+348.9 ps alone now, table above). `slr_out` of that run misses alone on
+the path from `i_rows` to `o_rows_ready`, the room check of the line FIFO,
+which the unit runs below take out. Most of
 the area of `slr_filt` is outside its 48 filters.
 
 An earlier run of the raw netlists found these failing paths:
@@ -294,6 +299,39 @@ capture selection to `o_capture_bank`, a path from port to port of 40
 cells. `i_glb.width` reaches `o_pose_flip` (-298.5 ps) and the deficit
 counters of `slr_sched_drr` (-270.5 ps) in the same run.
 
+Unit runs of `slr_out` and `slr_mesh` after that `make synth`
+(`bash syn/run_synth.sh --unit slr_out` and `--unit slr_mesh`), both
+buffered as above, gave these figures:
+
+| Unit | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Buffering (s) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_out`, room flags | 65,781 | 52,713.2 | 6,024 | 164 | 226 | 153 | 55,036 | -86.3 |
+| `slr_out`, room flags and line length copy | 65,441 | 52,701.6 | 6,046 | 164 | 189 | 124 | 55,012 | -3.4 |
+| `slr_mesh`, blends of one product each (taken out) | 121,800 | 50,698.6 | 7,287 | 132 | 1,522 | 393 | 53,269 | -165.5 |
+
+The room check of `slr_out` compares the incoming row number with a room
+count that the output keeps for each row of a beat. Each count is held as
+three flags, for no room, room for any row number and the 12-bit limit, so
+the compare has no carry chain, and the counts are updated for both
+outcomes of the end of frame before the handshake picks one. The ports
+behave exactly as before. In the first run the path from `i_rows` to
+`o_rows_ready` had +310.1 ps, but the panel width in `i_glb` reached the
+room flags (-86.3 ps) and `row_offset_r` (-64.3 ps) through the last-beat
+compare. The output now keeps its own copy of the line length, so a width
+write reaches it one cycle later. In the second run `o_rows_ready` has
++308.2 ps and the worst path into the display outputs +97.7 ps (OpenSTA
+on the buffered netlist). The worst path of the unit, -3.4 ps, is in the
+writeback, from the pitch in `i_job` into the pair queue of `slr_out_wb`.
+
+The `slr_mesh` run formed each blend as 32 a + f (b - a), with the step
+between the corners and the step between the cell rows in stages of their
+own, two cycles more than now. It did not close. The worst paths run from
+the fraction registers through a fan-out tree of about 250 ps and a
+5 x 44-bit product and add of about 2 ns into the y blend (-165.5 ps), and
+likewise into the x blend (-149.4 ps). The change was taken out again, so
+`slr_mesh` is as in the `make synth` row above. Each blend needs its
+product split over two stages, as in `slr_filt_bilinear`.
+
 ## Known issues
 
 Each line is an open item with its reason. The failing tests among them are
@@ -338,7 +376,7 @@ listed in `dv/known_failures.list`.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
-  `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
+  `top_latency_pose_mesh` meet target 2 with a worst case of 109 and 95
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
 - A context limited to 2000 bytes/us that owns a full-panel layer does
@@ -402,25 +440,33 @@ listed in `dv/known_failures.list`.
   was therefore not timed, and whole-design WNS, TNS and area are still
   open. Alone after buffering, `slr_sched` (-414.5 ps, from
   `i_glb.engine_en` through the best-effort choice to `o_capture_bank`),
-  `slr_mesh` (-169.9 ps, from the vertex RAM through the corner select to
-  the blend registers) and `slr_out` (-62.1 ps, `i_rows` to
-  `o_rows_ready`) miss 450 MHz. The proposed fixes are local copies of
-  `i_glb` and `i_ctx_cfg` in `slr_sched` with the capture outputs from
-  flops, a register on the selected corner words in `slr_mesh`, and a
-  flop on `o_rows_ready`, which must not add to the first-pixel latency.
+  `slr_mesh` (-169.9 ps, from the fraction registers and the vertex RAM
+  into the blend registers) misses 450 MHz, and `slr_out` alone misses by
+  3.4 ps in its writeback (see Synthesis). The proposed fixes are local
+  copies of `i_glb` and `i_ctx_cfg` in `slr_sched` with the capture outputs
+  from flops, and mesh blends with each product split over two stages.
   No layout (`make pnr`) or gate-level simulation has been run.
+- `mesh_rt` passes at the seed that `dv/run_tests.sh` uses (7), but its
+  check that no slice waits for its mesh at full rate fails on 11 of the
+  seeds 1 to 40 (2, 4, 10, 13, 17, 18, 20, 26, 27, 33 and 36), by 1 to 6
+  cycles and by 164 cycles on seed 20. With two more interpolation stages
+  it failed at seed 7 (60 cycles, at the first slice of a frame, whose
+  prefetch the testbench's walker holds until the slots of the binding
+  bank it rewrites have left the unit) and on 16 of the 40 seeds.
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
 
   | Unit | Outputs | Logic |
   | --- | --- | --- |
-  | `slr_ctxq`, `slr_sched`, `slr_xform`, `slr_pdiv`, `slr_tcache`, `slr_axi_rd`, `slr_sharp` | read request valid, response ready, prefetch valid, input ready, output valid, sweep ready, AR valid | one flop gated with `i_rst_n`, untimed because reset is a false path |
+  | `slr_ctxq`, `slr_sched`, `slr_xform`, `slr_pdiv`, `slr_tcache`, `slr_axi_rd`, `slr_sharp`, `slr_mesh` | read request valid, response ready, prefetch valid, input ready, output valid, sweep ready, AR valid | one flop gated with `i_rst_n`, untimed because reset is a false path |
   | `slr_csr` | `o_pready`, `o_pslverr`, `o_prdata`, `o_bind_pending` | access decode and read mux, commit state |
   | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
   | `slr_filt` | `o_in_ready`, `o_retire_valid`, `o_retire` | the skid ready of its last stage, and its input handshake and slot passed through to `slr_sched` |
+  | `slr_filt` | `o_rt_valid` | the eye decode of the display buffer's valid |
+  | `slr_mesh` | `o_slot_ready`, `o_pf_ready`, `o_vtx_ready`, `o_rd_rsp_ready` | the stall of the first interpolation stage, the pending flag of the requesting eye, the start of a tile fetch, and the reset itself |
   | `slr_sharp` | `o_in_ready`, `o_out_valid`, `o_out` | flush, credit and frame-start state, and the read mux of the output queue |
-  | `slr_out` | `o_rows_ready` | the line FIFO room check on the incoming row number |
+  | `slr_out` | `o_rows_ready` | the line FIFO room check, one compare of the incoming row number against registered room counts |
   | `slr_out` | `o_job_done`, `o_ctx_busy`, `o_err_valid`, `o_err`, `o_idle`, AXI4 write and display outputs | writeback state and the display beat mux |
 
   `make synth` lists every such output bit from the linked netlist, with
