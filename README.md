@@ -179,24 +179,24 @@ synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
 macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
 
 `slr_filt_bilinear` is one of the 48 filters of `slr_filt` (12 samples
-of 4 lanes). Its rows come from unit runs
-(`bash syn/run_synth.sh --unit slr_filt_bilinear`) on the group-slot RTL,
-the first on the filter with two products of 11 x 10 bits for each tap
-row and two of 11 x 20 bits across the rows, the second on the
-products described below, and the third on the filter as it is now, which takes fy two
-stages after its taps from a copy that the four filters of a sample
-share in `slr_filt`. That takes 960 flops out of the filters and adds 240
-to `slr_filt`, and the lanes are still synthesized once. The filter now forms t0 x 1024 + fx (t1 - t0)
-for each tap row and then the same step across the rows with fy. It
-splits each fraction into two 5-bit halves, whose partial products are
-added in the next stage, so it has one product of 10 x 11 bits per tap
-row and one of 10 x 21 bits across the rows. The result is the same
-integer, so the filter stays bit-exact. Each run times the module alone,
-with the tap and weight ports carrying the chip port budget. Inside
-`slr_filt` the weight flops of the four lanes of a sample are shared. A
-unit run of `slr_filt` (`--unit slr_filt`) passed the RAM check of the
-flow with no inferred memory, and was stopped in synthesis to free the
-machine.
+of 4 lanes). Its rows come from unit runs (`bash syn/run_synth.sh --unit
+slr_filt_bilinear`) on the group-slot RTL, the first on the filter with
+two products of 11 x 10 bits for each tap row and two of 11 x 20 bits
+across the rows, the second on the products described below, and the
+third on the filter as it is now, which takes fy two stages after its
+taps from a copy that the four filters of a sample share in `slr_filt`.
+That takes 960 flops out of the filters and adds 240 to `slr_filt`, and
+the lanes are still synthesized once. The filter now forms t0 x 1024 +
+fx (t1 - t0) for each tap row and then the same step across the rows
+with fy. It splits each fraction into two 5-bit halves, whose partial
+products are added in the next stage, so it has one product of 10 x 11
+bits per tap row and one of 10 x 21 bits across the rows. The result is
+the same integer, so the filter stays bit-exact. Each run times the
+module alone, with the tap and weight ports carrying the chip port
+budget. Inside `slr_filt` the weight flops of the four lanes of a sample
+are shared. A unit run of `slr_filt` (`--unit slr_filt`) passed the RAM
+check of the flow with no inferred memory, and was stopped in synthesis
+to free the machine.
 
 The synthesis times were taken on a machine with a load average of 10 to
 30 on 8 cores, so they are several times what an idle machine takes.
