@@ -101,8 +101,8 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
-| First pixel of a warm slice, static pose | 300 cycles | 93 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 109 (eye 0), 93 (eye 1), 95 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 93,108 and 93,611 of 138,240 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 2,298 of 138,240 | `top_target1_short_light` |
 | Read bandwidth at the reference load | none stated | 8.96 GB/s, 7.99 bytes per output pixel | `top_target1_short` |
@@ -376,7 +376,7 @@ listed in `dv/known_failures.list`.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
-  `top_latency_pose_mesh` meet target 2 with a worst case of 109 and 95
+  `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
 - A context limited to 2000 bytes/us that owns a full-panel layer does
