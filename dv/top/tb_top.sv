@@ -557,6 +557,7 @@ module tb_top;
   `include "tests_group.svh"
 `ifdef SLR_TB_RANDOM
   `include "tests_random.svh"
+  `include "tests_random_iso.svh"
 `endif
 
   // ---------------------------------------------------------------------------

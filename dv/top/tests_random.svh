@@ -17,6 +17,7 @@
   int          random_tex_w[2][4];
   int          random_tex_h[2][4];
   int          random_layers[2];
+  int          random_protect_pct = 0;
 
   // expected composition of pose set A and B of each eye, before sharpen
   ref_eye_t    random_cfg_a[2];
@@ -218,8 +219,13 @@
     longint unsigned base = random_surface(8 * eye + 2 * layer);
     longint unsigned chroma = random_surface(8 * eye + 2 * layer + 1);
     int unsigned border = random_next();
+    bit protect = 1'b0;
     string pose;
 
+    // only a secure owner may set PROTECT
+    if (random_protect_pct != 0 && env.ctx_prot[ctx][1] == 1'b0) begin
+      protect = random_chance(random_protect_pct);
+    end
     random_tex_w[eye][layer] = tex_w;
     random_tex_h[eye][layer] = tex_h;
     if (mesh) begin
@@ -233,11 +239,11 @@
     layer_bind(ctx, .eye(eye), .layer(layer), .fmt(fmt), .base(base), .pitch(pitch), .w(tex_w),
                .h(tex_h), .mesh(mesh ? random_surface(16 + 4 * eye + layer) : 0),
                .warp(mesh ? MESH : HOMOGRAPHY), .chroma(fmt == YUV420 ? chroma : 0),
-               .border(border), .enable(enable), .commit(1'b0));
+               .border(border), .protect(protect), .enable(enable), .commit(1'b0));
     pose = random_pose(eye, layer);
-    note($sformatf("eye %0d layer %0d: ctx %0d, %s %0dx%0d, %s%s, border 0x%08h, %s", eye, layer,
-                   ctx, fmt.name(), tex_w, tex_h, mesh ? "mesh" : "homography",
-                   enable ? "" : ", disabled", border, pose));
+    note($sformatf("eye %0d layer %0d: ctx %0d, %s %0dx%0d, %s%s%s, border 0x%08h, %s", eye,
+                   layer, ctx, fmt.name(), tex_w, tex_h, mesh ? "mesh" : "homography",
+                   enable ? "" : ", disabled", protect ? ", protected" : "", border, pose));
   endfunction
 
   // Draw the sharpen stage of an eye.
@@ -858,6 +864,6 @@
     found = 1'b1;
     case (name)
       "top_random": test_random();
-      default: found = 1'b0;
+      default: run_random_iso_test(name, found);
     endcase
   endtask
