@@ -511,6 +511,16 @@ a staged row pair waiting, or with its reads at their cap.
      - random panels, layouts, layers, formats, meshes, poses, rectangles,
        sharpen, pose commits near slice starts and writeback jobs, every
        display pixel against the model (see below)
+   * - ``top_random_iso_seed1`` to ``top_random_iso_seed3``
+     - the scenes of ``top_random`` with protected layers, secure and
+       non-secure displays and jobs, a context whose surfaces answer
+       DECERR, H2 writes up to the slice start that takes a pose commit, a
+       binding commit with its pose, and underrun beats against the load
+       budgets (see below)
+   * - ``top_wb_capture_held``
+     - two jobs of eye 0 with withheld write responses hold both capture
+       banks, a job of a third capture does not start until the job
+       watchdog stops one of them, then renders its own scene (see below)
 
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
@@ -1028,6 +1038,80 @@ pixel, expected and seen values.
 Panel size, bindings and sharpen change only across a block reset. A
 binding commit or a sharpen write while the engine runs is taken at a
 frame start that the ports do not show, and the test does not draw them.
+
+Random isolation frames
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_random_iso`` draws its panels, layers, poses and sharpen as
+``top_random`` does, with its own generator, four episodes by default and
+``+SEED`` and ``+EPISODES`` as there. Each context is secure in 40% of the
+episodes, and a layer of a secure owner sets ``PROTECT`` in half of the
+draws. ``DISP_SECURE`` is set in 40% of the episodes, and the writeback
+context is secure in 40%. Every frame is compared with the model at
+0 LSB after sharpen, with protected pixels black unless the display is
+secure. Every frame that the sinks send is checked or, where the
+specification leaves it open, counted, and the episode fails on a frame
+that was not. The read scoreboard runs in every episode and the test fails
+when it saw no read. A read must carry the stream ID and protection of a
+context that owns the surface, within that context's outstanding cap. For
+a non-secure job, the surfaces of protected layers are not owned by the job's
+context, so a read of them by the job fails.
+
+In 40% of the episodes every surface of one context answers DECERR from
+the start. Frames 0 and 1 are only counted, because the halt lands in
+the cold frame. The testbench then reads the context's status. A context
+that has read must be halted with fault code 2 and an address inside its
+surfaces, and from frame 2 on its layers show its fill colour. A context
+that has not read is not halted, and its error ranges are removed.
+
+After frame 2 some layers of one or both eyes take new poses, and the pose
+commit is written a few lines before a slice start. The testbench then
+writes H2 of layer 0 of one eye with a new value and reads
+``POSE_COMMIT`` after each write until the bit falls. The slice that takes
+the commit sees every write completed before the last read of 1 and none
+after the first read of 0. Its pose therefore holds one of two H2 values,
+and a write in the last cycle before the slice start is one of them. The
+two frames from the request must show the old poses up to one slice start
+and one of the two candidates from it on.
+
+In 75% of the episodes one layer is then rebound by its owner, with a new
+border colour, a new surface in half of the draws, ``ENABLE`` cleared in
+15% and ``PROTECT`` drawn for a secure owner. Its binding commit is
+followed by a new pose and a pose commit. When ``STATUS.BIND_PENDINGe``
+still reads 1 after the pose commit, both are taken at one frame commit
+point, and the three frames from the request must show the old scene up
+to a frame start and the new one from it on. Otherwise the three frames
+are only counted. A writeback job of a random eye, scale and format then
+runs in 60% of the episodes, and its image is compared with the model of
+the current scene, with protected pixels black when its context is not
+secure.
+
+The underrun beats of every frame are counted. An episode is within the
+load budgets when every context that is not halted can fill its layers'
+bytes in half of a frame's scan time, and the filter can take both eyes'
+quads of a row pair in three quarters of two line times. A context's
+bytes are twice its layers' covered pixels at the pose's texel density,
+at most twice its planes, plus its meshes. It is given the smaller of its
+MSHR cap and half its outstanding-read cap in 64-byte fills at 400 cycles
+each. A layer takes the three quads of each group that it covers, twice
+for YUV. An episode within the budgets fails on any underrun beat, and an
+episode above them prints its beats.
+
+Held writeback captures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_wb_capture_held`` runs eye 0 at 64 x 64 with two layers. The write
+responses of the jobs of contexts 2 and 3 are withheld, and a pose commit
+between their starts gives them the two capture banks of eye 0. A job of
+context 4 is queued after another pose commit and must make no read and
+no write in the next 60,000 cycles. The specification lets it wait until a
+job of a held capture completes or stops, so with the responses withheld
+and no watchdog it waits indefinitely. The testbench then sets the job
+watchdog of context 2 to 20 microseconds. Context 2 must halt with fault
+code 7 and keep its ring index, the job of context 4 must complete with
+the image of the scene at its start, and once the responses are released
+the job of context 3 completes with the image of its own capture. The
+display frame after that must equal the model.
 
 Shared MSHRs, read IDs and writeback state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -473,9 +473,14 @@
         env.check_fail($sformatf("seed %0d episode %0d ctx %0d halted with code %0d at 0x%010h, expected code 2 inside its surfaces",
                                  random_seed, random_episode, ctx, code[3:0], addr));
       end
-    end else if (reads != 0) begin
-      env.check_fail($sformatf("seed %0d episode %0d ctx %0d had %0d reads answered DECERR but is not halted (C_STATUS 0x%0h)",
-                               random_seed, random_episode, ctx, reads, status));
+    end else begin
+      if (reads != 0) begin
+        env.check_fail($sformatf("seed %0d episode %0d ctx %0d had %0d reads answered DECERR but is not halted (C_STATUS 0x%0h)",
+                                 random_seed, random_episode, ctx, reads, status));
+      end
+
+      // Remove the error ranges, so a later pose or job does not fault it.
+      slr_tb_mem_pkg::err_ranges.delete();
     end
   endtask
 
@@ -603,6 +608,13 @@
     string pose;
     logic [31:0] status;
     ref_eye_t cfg;
+
+    // leave the layers of a halted context alone
+    if (riso_halted[ctx]) begin
+      note($sformatf("seed %0d episode %0d: no rebind, layer %0d of eye %0d belongs to halted ctx %0d",
+                     random_seed, random_episode, layer, eye, ctx));
+      return;
+    end
 
     if (lay.fmt != YUV420 && random_chance(50)) begin
       base = random_surface(24 + 4 * eye + layer);
