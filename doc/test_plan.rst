@@ -1088,8 +1088,10 @@ secure.
 
 The underrun beats of every frame are counted. An episode is within the
 load budgets when every context that is not halted can fill its layers'
-bytes in half of a frame's scan time, and the filter can take both eyes'
-quads of a row pair in three quarters of two line times. A context's
+bytes in half of a frame's scan time, the filter can take both eyes'
+quads of a row pair in three quarters of two line times, and five line
+times cover a fill at 400 cycles plus the 300 cycles from a slice's first
+slot to its first pixel. A context's
 bytes are twice its layers' covered pixels at the pose's texel density,
 at most twice its planes, plus its meshes. It is given the smaller of its
 MSHR cap and half its outstanding-read cap in 64-byte fills at 400 cycles

@@ -10,6 +10,8 @@
   localparam int RISO_LATENCY_MAX = 400;
   localparam int RISO_FILL_BYTES = 64;
   localparam int RISO_MSHR_CAP = 32;
+  localparam int RISO_FIRST_PIXEL = 300;
+  localparam int RISO_LEAD_SCAN = 5;
   localparam bit [1:0] RISO_DECERR = 2'b11;
 
   // expectations of each eye, composition before sharpen and the frame shown
@@ -393,8 +395,9 @@
   // A scene is within the budgets when, with every fill at the longest read
   // latency and half the frame's scan time to spare, each context's fills in
   // flight (the smaller of its MSHR cap and half its outstanding-read cap)
-  // deliver its layers' bytes, and the filter's one quad per clock takes both
-  // eyes' quads of a row pair within three quarters of two lines.
+  // deliver its layers' bytes, the filter's one quad per clock takes both
+  // eyes' quads of a row pair within three quarters of two lines, and the
+  // lead at the scan start covers one fill.
   function automatic bit riso_sustained(output string text);
     real beat_rate = (2250.0 * 2250.0 * 120 / 2.0) / CLOCK_HZ;
     int active = int'((random_width / 2) / beat_rate) + 1;
@@ -432,8 +435,16 @@
         end
       end
     end
-    text = {text, $sformatf(" %0d quads per row pair of %0d", quads, (3 * line_cycles) / 2)};
+    text = {text, $sformatf(" %0d quads per row pair of %0d;", quads, (3 * line_cycles) / 2)};
     if (4 * quads > 6 * line_cycles) begin
+      ok = 1'b0;
+    end
+
+    // The scan starts five lines ahead, which must cover a fill at the
+    // longest latency and the 300 cycles from a slice's issue to its pixels.
+    text = {text, $sformatf(" lead of %0d cycles for %0d", RISO_LEAD_SCAN * line_cycles,
+                            RISO_LATENCY_MAX + RISO_FIRST_PIXEL)};
+    if (RISO_LEAD_SCAN * line_cycles < RISO_LATENCY_MAX + RISO_FIRST_PIXEL) begin
       ok = 1'b0;
     end
     return ok;
@@ -795,7 +806,15 @@
 
     // every surface of one context answers DECERR
     if (random_chance(40)) begin
-      fault_ctx = random_range(0, contexts - 1);
+      int owners[$];
+      for (int e = 0; e < 2; e++) begin
+        for (int l = 0; l < 4; l++) begin
+          if (random_eyes[e] && env.shadow_cfg[e].layer[l].owner_valid) begin
+            owners.push_back(env.shadow_cfg[e].layer[l].owner_ctx);
+          end
+        end
+      end
+      fault_ctx = owners[random_range(0, owners.size() - 1)];
       foreach (env.rd_ranges[i]) begin
         if (env.rd_ranges[i].owners == (8'h1 << fault_ctx)) begin
           slr_tb_mem_pkg::add_err_range(env.rd_ranges[i].lo, env.rd_ranges[i].hi, RISO_DECERR);
