@@ -60,6 +60,7 @@ module slr_axi_mem (
     int              user;
     bit [1:0]        resp;
     longint unsigned due;
+    longint unsigned accepted;
   } req_t;
 
   typedef struct {
@@ -97,10 +98,20 @@ module slr_axi_mem (
   int unsigned     write_bursts = 0;
   int unsigned     reordered = 0;
 
+  // latency split of the read being served, and totals
+  int unsigned     r_drawn = 0;
+  int unsigned     r_order_wait = 0;
+  int unsigned     reads_of_id[NUM_IDS];
+  longint unsigned drawn_sum = 0;
+  longint unsigned order_wait_sum = 0;
+  longint unsigned channel_wait_sum = 0;
+  longint unsigned served_reads = 0;
+
   // internal state
   req_t            rd_queue[NUM_IDS][$];
   req_t            aw_queue[$];
   req_t            b_queue[NUM_IDS][$];
+  longint unsigned head_since[NUM_IDS];
   bit              r_busy = 1'b0;
   int              r_id = 0;
   int              r_beat = 0;
@@ -236,6 +247,8 @@ module slr_axi_mem (
     end
     for (int i = 0; i < NUM_IDS; i++) begin
       max_outstanding_id[i] = 0;
+      reads_of_id[i] = 0;
+      head_since[i] = 0;
     end
     if ($value$plusargs("MEM_LAT_MIN=%d", lat_min)) $display("mem: latency min %0d", lat_min);
     if ($value$plusargs("MEM_LAT_MAX=%d", lat_max)) $display("mem: latency max %0d", lat_max);
@@ -279,6 +292,7 @@ module slr_axi_mem (
         req.len = int'(i_arlen);
         req.user = int'(i_aruser);
         req.due = cycle + read_latency(i_araddr);
+        req.accepted = cycle;
         if (i_arsize != 3'd5 || i_arburst != 2'b01 || i_arcache != 4'b0011) begin
           $display("ERROR mem: read 0x%010h size %0d burst %0d cache %04b, expected 5, INCR, 0011",
                    i_araddr, i_arsize, i_arburst, i_arcache);
@@ -292,7 +306,11 @@ module slr_axi_mem (
           $display("ERROR mem: read 0x%010h len %0d crosses 4 KB", i_araddr, i_arlen);
           errors++;
         end
+        if (rd_queue[req.id].size() == 0) begin
+          head_since[req.id] = cycle;
+        end
         rd_queue[req.id].push_back(req);
+        reads_of_id[req.id]++;
         outstanding_id[req.id]++;
         if (outstanding_id[req.id] > max_outstanding_id[req.id]) begin
           max_outstanding_id[req.id] = outstanding_id[req.id];
@@ -307,6 +325,7 @@ module slr_axi_mem (
         bytes_read += BEAT_BYTES;
         if (o_rlast) begin
           req = rd_queue[r_id].pop_front();
+          head_since[r_id] = cycle;
           outstanding_id[r_id]--;
           outstanding_user[req.user]--;
           r_busy = 1'b0;
@@ -333,6 +352,16 @@ module slr_axi_mem (
             r_busy = 1'b1;
             r_id = pick;
             r_beat = 0;
+
+            // split the wait into the drawn latency, the wait behind earlier reads of the ID
+            // and the wait for the channel
+            req = rd_queue[pick][0];
+            r_drawn <= int'(req.due - req.accepted);
+            r_order_wait <= (head_since[pick] > req.due) ? int'(head_since[pick] - req.due) : 0;
+            drawn_sum += req.due - req.accepted;
+            order_wait_sum += (head_since[pick] > req.due) ? head_since[pick] - req.due : 0;
+            channel_wait_sum += cycle - ((head_since[pick] > req.due) ? head_since[pick] : req.due);
+            served_reads++;
           end
         end
         if (r_busy && !chance(r_gap_pct)) begin

@@ -299,6 +299,8 @@
         bursts_now--;
       end
 
+      part_step(regions);
+
       // count the cycle in each region it belongs to
       kind = look_kind();
       display_mshrs = 0;
@@ -438,6 +440,247 @@
              where, latency_text(r, CLASS_WRITEBACK));
     $display("target 1 %s: read burst latency, AR to last R, %s", where,
              latency_text(r, 2));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // fill latency by part
+
+  // Every display fill is split along the read that completes it, from MSHR
+  // allocation to the line being valid. The parts add up to the fill latency.
+  typedef enum int {
+    PART_PICK,
+    PART_TO_MASTER,
+    PART_Q_PASS,
+    PART_Q_BEHIND,
+    PART_Q_REFILL,
+    PART_Q_BUCKET,
+    PART_Q_CAP,
+    PART_Q_ID_SHARE,
+    PART_Q_ID_BUSY,
+    PART_Q_AR,
+    PART_Q_ARBITRATION,
+    PART_AR_WAIT,
+    PART_DRAWN,
+    PART_ID_ORDER,
+    PART_R_CHANNEL,
+    PART_TO_LINE,
+    PARTS
+  } part_e;
+
+  localparam int PART_TAGS = 2 * TC_MSHRS;
+  localparam int PART_Q_FIRST = PART_Q_PASS;
+  localparam int PART_Q_LAST = PART_Q_ARBITRATION;
+
+  longint unsigned part_alloc[TC_MSHRS];
+  bit [1:0]        part_region[TC_MSHRS];
+  bit              part_rt[TC_MSHRS];
+  longint unsigned part_pick[PART_TAGS];
+  longint unsigned part_intake[PART_TAGS];
+  longint unsigned part_issue[PART_TAGS];
+  longint unsigned part_ar[PART_TAGS];
+  longint unsigned part_r[PART_TAGS];
+  int              part_drawn[PART_TAGS];
+  int              part_order[PART_TAGS];
+  longint unsigned part_queue[PART_TAGS][PARTS];
+  int              part_waiting[NUM_CTX][$];
+  int              part_on_id[16][$];
+  int              part_ar_tag = -1;
+  longint unsigned part_sum[REGIONS][PARTS];
+  longint unsigned part_fills[REGIONS];
+  longint unsigned part_ids_held[REGIONS][NUM_CTX];
+  longint unsigned part_reads_out[REGIONS][NUM_CTX];
+  longint unsigned part_issued_on[REGIONS][16];
+  longint unsigned part_cycles[REGIONS];
+
+  function automatic void part_clear();
+    foreach (part_sum[r, k]) part_sum[r][k] = 0;
+    foreach (part_fills[r]) part_fills[r] = 0;
+    foreach (part_ids_held[r, c]) part_ids_held[r][c] = 0;
+    foreach (part_reads_out[r, c]) part_reads_out[r][c] = 0;
+    foreach (part_issued_on[r, i]) part_issued_on[r][i] = 0;
+    foreach (part_cycles[r]) part_cycles[r] = 0;
+  endfunction
+
+  // what keeps the reads of a context in the read master's queue this cycle
+  function automatic part_e part_queue_kind(input int c);
+    bit share_held = 1'b0;
+    if (!u_dut.u_axi_rd.q_valid[c]) return PART_Q_REFILL;
+    if (!u_dut.u_axi_rd.bucket_ok[c]) return PART_Q_BUCKET;
+    if (!u_dut.u_axi_rd.cap_ok[c]) return PART_Q_CAP;
+    if (!u_dut.u_axi_rd.id_ok[c]) begin
+      for (int i = NUM_CTX; i < 16; i++) begin
+        if (u_dut.u_axi_rd.id_cnt_r[i] == 0 &&
+            u_dut.u_axi_rd.lend_held_r[c] >= u_dut.u_axi_rd.share_r) begin
+          share_held = 1'b1;
+        end
+      end
+      return share_held ? PART_Q_ID_SHARE : PART_Q_ID_BUSY;
+    end
+    if (!u_dut.u_axi_rd.ar_free) return PART_Q_AR;
+    return PART_Q_ARBITRATION;
+  endfunction
+
+  function automatic void part_step(input bit [1:0] regions);
+    int tag;
+    int m;
+    int c;
+    int head_tag;
+    longint unsigned total;
+    longint unsigned parts[PARTS];
+
+    // allocations and picks in the cache
+    for (int g = 0; g < slr_tcache_pkg::MSHR_GROUPS; g++) begin
+      if (u_dut.u_tcache.u_mshr.taken[g]) begin
+        m = int'(u_dut.u_tcache.u_mshr.taken_mshr[g]);
+        part_alloc[m] = cycle;
+        part_region[m] = regions;
+        part_rt[m] = u_dut.u_tcache.u_mshr.taken_info[g].rt;
+      end
+    end
+    if (u_dut.u_tcache.u_mshr.pick_valid) begin
+      tag = 2 * int'(u_dut.u_tcache.u_mshr.pick) + int'(u_dut.u_tcache.u_mshr.pick_row);
+      part_pick[tag] = cycle;
+    end
+
+    // waits in the read master's queues, by what holds each context's head
+    for (c = 0; c < NUM_CTX; c++) begin
+      part_e kind;
+      if (part_waiting[c].size() == 0) continue;
+      kind = part_queue_kind(c);
+      head_tag = -1;
+      if (u_dut.u_axi_rd.issue && int'(u_dut.u_axi_rd.issue_ctx) == c) begin
+        kind = PART_Q_BEHIND;
+        if (u_dut.u_axi_rd.q_head[c].client == RD_CLIENT_TCACHE) begin
+          head_tag = int'(u_dut.u_axi_rd.q_head[c].tag);
+        end
+      end
+      foreach (part_waiting[c][k]) begin
+        tag = part_waiting[c][k];
+        part_queue[tag][(tag == head_tag && k == 0) ? PART_Q_PASS : kind]++;
+      end
+    end
+
+    // issue and intake at the read master
+    if (u_dut.u_axi_rd.issue) begin
+      c = int'(u_dut.u_axi_rd.issue_ctx);
+      if (u_dut.u_axi_rd.q_head[c].client == RD_CLIENT_TCACHE) begin
+        tag = int'(u_dut.u_axi_rd.q_head[c].tag);
+        if (part_waiting[c].size() != 0 && part_waiting[c][0] == tag) begin
+          void'(part_waiting[c].pop_front());
+        end
+        part_issue[tag] = cycle;
+      end
+      for (int r = 0; r < REGIONS; r++) begin
+        if (regions[r]) part_issued_on[r][int'(u_dut.u_axi_rd.issue_id)]++;
+      end
+    end
+    if (u_dut.u_axi_rd.intake && u_dut.u_axi_rd.intake_client == RD_CLIENT_TCACHE) begin
+      tag = int'(u_dut.u_axi_rd.intake_entry.tag);
+      c = int'(u_dut.u_axi_rd.intake_ctx);
+      part_intake[tag] = cycle;
+      for (int k = 0; k < PARTS; k++) part_queue[tag][k] = 0;
+      part_waiting[c].push_back(tag);
+    end
+
+    // address and data channels
+    if (arvalid && arready) begin
+      part_on_id[arid].push_back(part_ar_tag);
+      if (part_ar_tag >= 0) part_ar[part_ar_tag] = cycle;
+    end
+    if (u_dut.u_axi_rd.issue) begin
+      c = int'(u_dut.u_axi_rd.issue_ctx);
+      part_ar_tag = (u_dut.u_axi_rd.q_head[c].client == RD_CLIENT_TCACHE) ?
+          int'(u_dut.u_axi_rd.q_head[c].tag) : -1;
+    end
+    if (rvalid && rready && rlast && part_on_id[rid].size() != 0) begin
+      tag = part_on_id[rid].pop_front();
+      if (tag >= 0) begin
+        part_r[tag] = cycle;
+        part_drawn[tag] = int'(mem.r_drawn);
+        part_order[tag] = int'(mem.r_order_wait);
+      end
+    end
+
+    // split each completed display fill along its last read
+    if (u_dut.u_tcache.u_mshr.o_done_valid) begin
+      m = int'(u_dut.u_tcache.u_mshr.rsp_mshr);
+      tag = 2 * m + int'(u_dut.u_tcache.u_mshr.rsp_row);
+      if (part_rt[m] && part_region[m] != '0) begin
+        foreach (parts[k]) parts[k] = 0;
+        parts[PART_PICK] = part_pick[tag] - part_alloc[m];
+        parts[PART_TO_MASTER] = part_intake[tag] - part_pick[tag];
+        for (int k = PART_Q_FIRST; k <= PART_Q_LAST; k++) parts[k] = part_queue[tag][k];
+        parts[PART_AR_WAIT] = part_ar[tag] - part_issue[tag];
+        parts[PART_DRAWN] = longint'(part_drawn[tag]);
+        parts[PART_ID_ORDER] = longint'(part_order[tag]);
+        parts[PART_R_CHANNEL] = part_r[tag] - part_ar[tag] - parts[PART_DRAWN]
+            - parts[PART_ID_ORDER];
+        parts[PART_TO_LINE] = cycle - part_r[tag];
+        total = 0;
+        foreach (parts[k]) total += parts[k];
+        if (total != cycle - part_alloc[m]) begin
+          env.check_fail($sformatf("fill parts of MSHR %0d add to %0d cycles, fill took %0d", m,
+                                   total, cycle - part_alloc[m]));
+        end
+        for (int r = 0; r < REGIONS; r++) begin
+          if (!part_region[m][r]) continue;
+          part_fills[r]++;
+          foreach (parts[k]) part_sum[r][k] += parts[k];
+        end
+      end
+    end
+
+    // IDs held and reads outstanding per context
+    for (int r = 0; r < REGIONS; r++) begin
+      if (!regions[r]) continue;
+      part_cycles[r]++;
+      for (int i = 0; i < 16; i++) begin
+        if (u_dut.u_axi_rd.id_cnt_r[i] != 0) begin
+          c = int'(u_dut.u_axi_rd.id_ctx_r[i]);
+          part_ids_held[r][c]++;
+          part_reads_out[r][c] += u_dut.u_axi_rd.id_cnt_r[i];
+        end
+      end
+    end
+  endfunction
+
+  function automatic void part_report(input int r, input int ctxs[5]);
+    string where = (r == REGION_QUAD) ? "quad rows" : "measured rows";
+    real fills = (part_fills[r] == 0) ? 1.0 : real'(part_fills[r]);
+    real cycles = (part_cycles[r] == 0) ? 1.0 : real'(part_cycles[r]);
+    real queue = 0.0;
+    real total = 0.0;
+    string ids = "";
+    for (int k = PART_Q_FIRST; k <= PART_Q_LAST; k++) queue += real'(part_sum[r][k]);
+    for (int k = 0; k < PARTS; k++) total += real'(part_sum[r][k]);
+    $display("fill parts %s: %0d display fills, mean %0.1f cycles from MSHR allocation to line valid along the read that completes them",
+             where, part_fills[r], total / fills);
+    $display("fill parts %s: cache %0.1f (MSHR pick %0.1f, to read master %0.1f)", where,
+             real'(part_sum[r][PART_PICK] + part_sum[r][PART_TO_MASTER]) / fills,
+             real'(part_sum[r][PART_PICK]) / fills, real'(part_sum[r][PART_TO_MASTER]) / fills);
+    $display("fill parts %s: read master queue %0.1f (pass %0.2f, behind own reads %0.2f, refill %0.2f, bucket %0.2f, OUT_CAP %0.2f, ID share %0.2f, ID busy %0.2f, AR backpressure %0.2f, round robin %0.2f)",
+             where, queue / fills, real'(part_sum[r][PART_Q_PASS]) / fills,
+             real'(part_sum[r][PART_Q_BEHIND]) / fills, real'(part_sum[r][PART_Q_REFILL]) / fills,
+             real'(part_sum[r][PART_Q_BUCKET]) / fills, real'(part_sum[r][PART_Q_CAP]) / fills,
+             real'(part_sum[r][PART_Q_ID_SHARE]) / fills,
+             real'(part_sum[r][PART_Q_ID_BUSY]) / fills, real'(part_sum[r][PART_Q_AR]) / fills,
+             real'(part_sum[r][PART_Q_ARBITRATION]) / fills);
+    $display("fill parts %s: AR register to handshake %0.1f, drawn latency %0.1f, behind earlier reads of the ID %0.1f, R channel %0.1f, R beat to line valid %0.1f",
+             where, real'(part_sum[r][PART_AR_WAIT]) / fills, real'(part_sum[r][PART_DRAWN]) / fills,
+             real'(part_sum[r][PART_ID_ORDER]) / fills, real'(part_sum[r][PART_R_CHANNEL]) / fills,
+             real'(part_sum[r][PART_TO_LINE]) / fills);
+    foreach (ctxs[i]) begin
+      int c = ctxs[i];
+      real held = real'(part_ids_held[r][c]) / cycles;
+      $display("fill parts %s: ctx %0d holds %0.2f IDs with %0.1f reads outstanding, %0.1f per ID",
+               where, c, held, real'(part_reads_out[r][c]) / cycles,
+               (part_ids_held[r][c] == 0) ? 0.0
+               : real'(part_reads_out[r][c]) / real'(part_ids_held[r][c]));
+    end
+    for (int i = 0; i < 16; i++) begin
+      ids = {ids, $sformatf(" %0d", part_issued_on[r][i])};
+    end
+    $display("fill parts %s: reads issued on IDs 0 to 15:%s", where, ids);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1303,6 +1546,7 @@
     probe_on = 1'b1;
     lead_on = 1'b1;
     limiter_clear();
+    part_clear();
     limiter_frame = 1;
     limiter_row_lo = row_lo;
     limiter_row_hi = row_hi;
@@ -1388,6 +1632,8 @@
     // print where the lookup and the reads wait
     limiter_report(REGION_FRAME, '{0, 1, 4, 5, 6});
     limiter_report(REGION_QUAD, '{0, 1, 4, 5, 6});
+    part_report(REGION_FRAME, '{0, 1, 4, 5, 6});
+    part_report(REGION_QUAD, '{0, 1, 4, 5, 6});
     budget_report(REGION_FRAME);
     budget_report(REGION_QUAD);
     note("counting the texels that the measured rows touch");
