@@ -734,8 +734,11 @@ choice in cycle t uses the count of cycle t - 1. An open context that
 reads nothing holds no ID, and it does not lower the share of the others.
 A context holds an ID while the ID has reads of that context outstanding.
 A context that holds more lendable IDs than its share, because another
-real-time context became active, sends its reads on its reserved ID only
-until it is back within its share.
+real-time context became active, takes no idle lendable ID until it is back
+within its share. Meanwhile it sends its reads on its reserved ID and on the
+lowest-numbered lendable IDs that it held in the cycle before, as many as its
+share, and sends nothing on its other lendable IDs, so these drain. Its reads
+then wait behind no more reads per ID than within its share.
 
 A context that becomes active can always send on its reserved ID. Once
 every read that was outstanding on a lendable ID when it became

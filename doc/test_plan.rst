@@ -172,7 +172,8 @@ Unit tests
    * - ``axi_rd_unit``
      - ID ownership and lending, each real-time context's share of the
        lendable IDs, a context left over its share when three more
-       real-time contexts open, buckets, caps, a read that never returns,
+       real-time contexts open, which must keep sending on the lendable IDs
+       it keeps and come back within its share, buckets, caps, a read that never returns,
        queue isolation and the limited-context output (below), a context
        that keeps all eight lendable IDs beside four open real-time
        contexts that read nothing, and a real-time context flagged limited

@@ -491,6 +491,12 @@
   longint unsigned part_reads_out[REGIONS][NUM_CTX];
   longint unsigned part_issued_on[REGIONS][16];
   longint unsigned part_cycles[REGIONS];
+  int              part_id[PART_TAGS];
+  longint unsigned part_order_on[REGIONS][16];
+  longint unsigned part_last_on[REGIONS][16];
+  longint unsigned part_over_share[REGIONS][NUM_CTX];
+  longint unsigned part_share_changes[REGIONS];
+  int              part_share_last = -1;
 
   function automatic void part_clear();
     foreach (part_sum[r, k]) part_sum[r][k] = 0;
@@ -499,6 +505,10 @@
     foreach (part_reads_out[r, c]) part_reads_out[r][c] = 0;
     foreach (part_issued_on[r, i]) part_issued_on[r][i] = 0;
     foreach (part_cycles[r]) part_cycles[r] = 0;
+    foreach (part_order_on[r, i]) part_order_on[r][i] = 0;
+    foreach (part_last_on[r, i]) part_last_on[r][i] = 0;
+    foreach (part_over_share[r, c]) part_over_share[r][c] = 0;
+    foreach (part_share_changes[r]) part_share_changes[r] = 0;
   endfunction
 
   // what keeps the reads of a context in the read master's queue this cycle
@@ -569,6 +579,7 @@
           void'(part_waiting[c].pop_front());
         end
         part_issue[tag] = cycle;
+        part_id[tag] = int'(u_dut.u_axi_rd.issue_id);
       end
       for (int r = 0; r < REGIONS; r++) begin
         if (regions[r]) part_issued_on[r][int'(u_dut.u_axi_rd.issue_id)]++;
@@ -625,6 +636,8 @@
         for (int r = 0; r < REGIONS; r++) begin
           if (!part_region[m][r]) continue;
           part_fills[r]++;
+          part_last_on[r][part_id[tag]]++;
+          part_order_on[r][part_id[tag]] += parts[PART_ID_ORDER];
           foreach (parts[k]) part_sum[r][k] += parts[k];
         end
       end
@@ -634,6 +647,12 @@
     for (int r = 0; r < REGIONS; r++) begin
       if (!regions[r]) continue;
       part_cycles[r]++;
+      if (part_share_last >= 0 && int'(u_dut.u_axi_rd.share_r) != part_share_last) begin
+        part_share_changes[r]++;
+      end
+      for (c = 0; c < NUM_CTX; c++) begin
+        if (u_dut.u_axi_rd.lend_held_r[c] > u_dut.u_axi_rd.share_r) part_over_share[r][c]++;
+      end
       for (int i = 0; i < 16; i++) begin
         if (u_dut.u_axi_rd.id_cnt_r[i] != 0) begin
           c = int'(u_dut.u_axi_rd.id_ctx_r[i]);
@@ -642,6 +661,7 @@
         end
       end
     end
+    part_share_last = int'(u_dut.u_axi_rd.share_r);
   endfunction
 
   function automatic void part_report(input int r, input int ctxs[5]);
@@ -681,6 +701,16 @@
       ids = {ids, $sformatf(" %0d", part_issued_on[r][i])};
     end
     $display("fill parts %s: reads issued on IDs 0 to 15:%s", where, ids);
+    ids = "";
+    for (int i = 0; i < 16; i++) begin
+      ids = {ids, $sformatf(" %0.1f", (part_last_on[r][i] == 0) ? 0.0
+                            : real'(part_order_on[r][i]) / real'(part_last_on[r][i]))};
+    end
+    $display("fill parts %s: wait behind earlier reads of the ID per completing read, IDs 0 to 15:%s",
+             where, ids);
+    $display("fill parts %s: lendable ID share changed %0d times, ctx 0 over its share %0d and ctx 1 %0d of %0d cycles",
+             where, part_share_changes[r], part_over_share[r][0], part_over_share[r][1],
+             part_cycles[r]);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -119,6 +119,7 @@ module slr_axi_rd
   logic      [     OPEN_W-1:0]                    active_rt;
   logic      [     LEND_W-1:0]                    share_r;
   logic      [    NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
+  logic      [    NUM_CTX-1:0][ NUM_LEND_IDS-1:0] lend_keep_r;
   logic                                           lend_take;
   logic                                           lend_give;
 
@@ -362,6 +363,28 @@ module slr_axi_rd
     end
   end
 
+  // Mark the lowest-numbered lendable IDs of each context, as many as the
+  // share of the next cycle. A context over its share keeps sending on these
+  // and lets its other lendable IDs drain. The mark is a cycle old when used,
+  // so it can only name fewer IDs than the context then holds.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lend_keep_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [LEND_W-1:0] kept;
+        logic              held;
+        kept = '0;
+        for (int j = 0; j < NUM_LEND_IDS; j++) begin
+          held = (id_cnt_r[FIRST_LEND_ID+j] != '0)
+                 && (id_ctx_r[FIRST_LEND_ID+j] == CTX_W'(unsigned'(c)));
+          lend_keep_r[c][j] <= held && (kept < LEND_SHARE[active_rt]);
+          kept = kept + LEND_W'(held);
+        end
+      end
+    end
+  end
+
   // Each context gets its ID candidate in parallel. A real-time context
   // takes the least loaded of its reserved ID and the lendable IDs that are
   // idle or already its own, within its share. Ties go to the lower ID.
@@ -379,7 +402,8 @@ module slr_axi_rd
           if (id_cnt_r[i] == '0) begin
             cand[i] = lend_held_r[c] < share_r;
           end else begin
-            cand[i] = (id_ctx_r[i] == CTX_W'(unsigned'(c))) && (lend_held_r[c] <= share_r);
+            cand[i] = (id_ctx_r[i] == CTX_W'(unsigned'(c)))
+                      && ((lend_held_r[c] <= share_r) || lend_keep_r[c][i-FIRST_LEND_ID]);
           end
         end
         ok[i]  = cand[i] && (id_cnt_r[i] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH)));
@@ -724,6 +748,28 @@ module slr_axi_rd
 
   a_lend_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lend_held_r == lend_held);
+
+  // count the IDs a context over its share may still send on
+  logic [NUM_CTX-1:0][LEND_W:0] keep_count;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      keep_count[c] = '0;
+      for (int j = 0; j < NUM_LEND_IDS; j++) begin
+        keep_count[c] = keep_count[c] + (LEND_W + 1)'(lend_keep_r[c][j]
+            && (id_cnt_r[FIRST_LEND_ID+j] != '0)
+            && (id_ctx_r[FIRST_LEND_ID+j] == CTX_W'(unsigned'(c))));
+      end
+    end
+  end
+
+  a_keep_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (lend_held_r[issue_ctx] > share_r)) |-> (keep_count[issue_ctx] <= (LEND_W + 1)'(share_r)));
+  a_over_share_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue && (int'(issue_id) >= FIRST_LEND_ID) && (lend_held_r[issue_ctx] > share_r))
+    |-> lend_keep_r[issue_ctx][int'(issue_id)-FIRST_LEND_ID]);
   a_be_own_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && ctx_cfg_r[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));

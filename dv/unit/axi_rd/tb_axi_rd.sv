@@ -143,10 +143,13 @@ module tb_axi_rd;
   bit     inject = 1'b0;
   int     snap_cnt[16];
   int     snap_ctx[16];
+  int     snap_prev_cnt[16];
+  int     snap_prev_ctx[16];
   bit     ar_new = 1'b1;
   int     least_loaded_checks = 0;
   int     share_bound_checks = 0;
   int     over_share_checks = 0;
+  int     kept_choices = 0;
   int     lend_issues[NUM_CTX] = '{default: 0};
   int     ctx_taken[NUM_CTX];
   int     active_hist[3] = '{default: 0};
@@ -425,7 +428,9 @@ module tb_axi_rd;
         int best;
         int held;
         int share;
+        int kept;
         bit ok[16];
+        bit keep[16];
         ctx = int'(araddr[26:24]);
         // the master chose this read a cycle ago, on the count of the cycle before
         share = share_of(active_hist[2]);
@@ -434,6 +439,15 @@ module tb_axi_rd;
           if (snap_cnt[i] != 0 && snap_ctx[i] == ctx) held++;
         end
         if (held > share) over_share_checks++;
+        // over its share, a context keeps the lowest lendable IDs it held a cycle earlier
+        kept = 0;
+        for (int i = 0; i < 16; i++) keep[i] = 1'b0;
+        for (int i = 8; i < 16; i++) begin
+          if (snap_prev_cnt[i] != 0 && snap_prev_ctx[i] == ctx) begin
+            keep[i] = kept < share;
+            kept++;
+          end
+        end
         best = snap_cnt[ctx];
         for (int i = 0; i < 16; i++) ok[i] = (i == ctx);
         for (int i = 8; i < 16; i++) begin
@@ -441,10 +455,11 @@ module tb_axi_rd;
             ok[i] = held < share;
             if (!ok[i]) share_bound_checks++;
           end else begin
-            ok[i] = snap_ctx[i] == ctx && held <= share;
+            ok[i] = snap_ctx[i] == ctx && (held <= share || keep[i]);
           end
           if (ok[i] && snap_cnt[i] < best) best = snap_cnt[i];
         end
+        if (held > share && arid >= 8 && ok[arid]) kept_choices++;
         if (!ok[arid]) begin
           fail($sformatf("RT ctx %0d took ID %0d holding %0d lendable IDs, share %0d", ctx, arid, held, share));
         end else if (snap_cnt[arid] != best) begin
@@ -499,6 +514,8 @@ module tb_axi_rd;
 
       // ID counts as the master saw them when it picked the next read
       for (int i = 0; i < 16; i++) begin
+        snap_prev_cnt[i] = snap_cnt[i];
+        snap_prev_ctx[i] = snap_ctx[i];
         snap_cnt[i] = id_out_cnt[i];
         snap_ctx[i] = id_out_ctx[i];
       end
@@ -887,6 +904,7 @@ module tb_axi_rd;
       for (int c = 1; c <= 3; c++) ctx_cfg[c].open = 1'b1;
       for (int c = 0; c < NUM_CTX; c++) lend_issues[c] = 0;
       over_share_checks = 0;
+      kept_choices = 0;
       wait_cycles(3);
       client_ctx_mask = '{default: 8'h0f};
       hold_ar = 1'b0;
@@ -899,6 +917,9 @@ module tb_axi_rd;
                waited, over_share_checks);
       if (waited >= 5000) fail("ctx 0 did not come back within its share");
       if (over_share_checks == 0) fail("no ID choice of ctx 0 was made over its share");
+      $display("phase 7: %0d reads of ctx 0 over its share went on the lendable IDs it kept",
+               kept_choices);
+      if (kept_choices == 0) fail("ctx 0 over its share sent nothing on the lendable IDs it kept");
       wait_cycles(2000);
       $display("phase 7: reads on lendable IDs, ctx 1 %0d, ctx 2 %0d, ctx 3 %0d", lend_issues[1],
                lend_issues[2], lend_issues[3]);
