@@ -872,6 +872,11 @@ looks up only the others, so a line that the pass allocated in an earlier
 cycle is not taken again as a secondary miss. Every line of a pass holds
 exactly one pin for it, released when the pass leaves its queue.
 
+The MSHRs send their reads to the read master at most one per cycle, round
+robin over the MSHRs. An MSHR sends both reads of its line before the turn
+passes on, so the second read of a fill never waits behind the first reads
+of later fills.
+
 A real-time pass that cannot take a line (no MSHR offered, its context at
 ``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
 replace) waits in the compare stage.

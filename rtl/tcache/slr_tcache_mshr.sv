@@ -66,6 +66,7 @@ module slr_tcache_mshr
   logic                                             pick_valid;
   logic        [   ENTRY_W-1:0]                     pick;
   logic                                             pick_row;
+  logic                                             pick_again;
   logic        [   ENTRY_W-1:0]                     ptr_r;
   logic                                             p1_valid_r;
   logic        [   ENTRY_W-1:0]                     p1_mshr_r;
@@ -197,6 +198,7 @@ module slr_tcache_mshr
     pick_valid = pick_valid
         && ((int'(fifo_count) + int'(p1_valid_r) + int'(p2_valid_r)) < REQ_FIFO_DEPTH);
     pick_row = !pend0_r[pick];
+    pick_again = pend0_r[pick] && pend1_r[pick];
   end
 
   // compute the row address, base + (2 ty + row) pitch + 32 tx
@@ -208,8 +210,10 @@ module slr_tcache_mshr
     end else begin
       p1_valid_r <= pick_valid;
       p2_valid_r <= p1_valid_r;
+      // Stay on an entry until both its reads are sent. The second read of
+      // a fill then follows the first, not the first reads of later fills.
       if (pick_valid) begin
-        ptr_r <= pick + 1'b1;
+        ptr_r <= pick_again ? pick : pick + 1'b1;
       end
     end
   end
