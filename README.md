@@ -103,9 +103,9 @@ target is named:
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
 | First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 93,108 and 93,611 of 138,240 | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 2,298 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.96 GB/s, 7.99 bytes per output pixel | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 95,655 and 96,187 of 138,240 | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 9.15 GB/s, 8.13 bytes per output pixel | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -304,17 +304,23 @@ listed in `dv/known_failures.list`.
   reference load cost 8,730 display slots per 16-line sink slice of both
   eyes (the plan's budget is 8,640). The slot path is no longer the limit.
   At the reference load (6.94 GB/s before overfetch) `top_target1_short`
-  fills 97,287 and 96,628 of 138,240 beats of frame 1 (131,301 and 128,169
-  with quad slots). Its counters show the 128 MSHRs as the limit: 125.4
-  fills in flight on average in the quad rows, an effective fill latency
-  of 398 cycles mean and 685 at the 99th percentile, and 0.299 display
-  slots per clock at the cache input. A line fill is two single-beat reads
-  that return in order on their IDs, so a fill waits for the later of two
-  reads. `tcache_rate` needs about 122 fills in flight at 0.324 slots per
-  clock, and about 97 if every line were filled once (1.26 fills per
-  distinct line after the replacement change). At the lighter load of
-  `top_target1_short_light` (3.31 GB/s) the fill is 0 and 849 beats
-  (49,622 and 49,066 with quad slots). `make target1` and
+  fills 95,655 and 96,187 of 138,240 beats of frame 1. Its counters show
+  the 128 MSHRs as the limit: 123.4 fills in flight on average in the quad
+  rows and an effective fill latency of 400.2 cycles mean and 691 at the
+  99th percentile (413.8 and 680 before the read master kept its lendable
+  IDs over its share and the MSHRs sent both reads of a line together). The
+  test splits each display fill along the read that completes it. In the
+  quad rows 284.0 cycles are the drawn memory latency, 84.6 the wait behind
+  earlier reads of the same ID, 15.4 the read master's queue (8.4 of them at
+  the context's `OUT_CAP` of 255 reads) and 11.5 the cache before the read
+  master. Context 0 holds 6.2 IDs there with 28.8 reads outstanding on each,
+  so after the drawn latency the largest part is the wait for reads on the
+  same ID, which return in order. A line fill is two single-beat reads, so a fill waits for
+  the later of two reads. `tcache_rate` needs about 122 fills in flight at
+  0.324 slots per clock, and about 97 if every line were filled once (1.26
+  fills per distinct line after the replacement change). At the lighter
+  load of `top_target1_short_light` (3.31 GB/s) the fill is 0 and 336
+  beats (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
 - The group design underruns every frame of the light start-up load
   (`top_start_underrun`, 6,134 to 6,796 of 8,192 beats per frame), where
