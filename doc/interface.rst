@@ -735,8 +735,11 @@ choice in cycle t uses the count of cycle t - 1. An open context that
 reads nothing holds no ID, and it does not lower the share of the others.
 A context holds an ID while the ID has reads of that context outstanding.
 A context that holds more lendable IDs than its share, because another
-real-time context became active, sends its reads on its reserved ID only
-until it is back within its share.
+real-time context became active, takes no idle lendable ID until it is back
+within its share. Meanwhile it sends its reads on its reserved ID and on the
+lowest-numbered lendable IDs that it held in the cycle before, as many as its
+share, and sends nothing on its other lendable IDs, so these drain. Its reads
+then wait behind no more reads per ID than within its share.
 
 A context that becomes active can always send on its reserved ID. Once
 every read that was outstanding on a lendable ID when it became
@@ -869,6 +872,11 @@ stage keeps a mask of the banks that the pass has taken (hit or miss) and
 looks up only the others, so a line that the pass allocated in an earlier
 cycle is not taken again as a secondary miss. Every line of a pass holds
 exactly one pin for it, released when the pass leaves its queue.
+
+The MSHRs send their reads to the read master at most one per cycle, round
+robin over the MSHRs. An MSHR sends both reads of its line before the turn
+passes on, so the second read of a fill never waits behind the first reads
+of later fills.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
 ``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
