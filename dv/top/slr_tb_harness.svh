@@ -441,6 +441,161 @@
     end
   end
 
+  // Per-frame read and pacing counters of context 0, printed as each frame
+  // of output 0 ends, with +FRAME_DIAG.
+  localparam int FD_LAT_BINS = 4096;
+  typedef struct {
+    longint reads;
+    longint cycles;
+    longint head_cap;
+    longint head_bucket;
+    longint head_ids;
+    longint mshr_cap;
+    longint look_room;
+    longint mshr_sum;
+    longint fills;
+    longint fill_lat_sum;
+    int     fill_hist[FD_LAT_BINS];
+    int     skipped[2];
+    int     late_pairs[2];
+    int     late_groups[2];
+    longint idle_behind;
+    longint idle_paced;
+    longint slots_rt;
+  } frame_diag_t;
+  bit                 fd_on = 1'b0;
+  frame_diag_t        fd;
+  int                 fd_frame = 0;
+  longint unsigned    fd_alloc_cycle[longint];
+  bit                 fd_unit_late = 1'b0;
+
+  function automatic void fd_clear();
+    fd.reads = 0;
+    fd.cycles = 0;
+    fd.head_cap = 0;
+    fd.head_bucket = 0;
+    fd.head_ids = 0;
+    fd.mshr_cap = 0;
+    fd.look_room = 0;
+    fd.mshr_sum = 0;
+    fd.fills = 0;
+    fd.fill_lat_sum = 0;
+    foreach (fd.fill_hist[b]) fd.fill_hist[b] = 0;
+    fd.skipped = '{0, 0};
+    fd.late_pairs = '{0, 0};
+    fd.late_groups = '{0, 0};
+    fd.idle_behind = 0;
+    fd.idle_paced = 0;
+    fd.slots_rt = 0;
+  endfunction
+
+  function automatic void fd_report();
+    longint seen = 0;
+    int p99 = 0;
+    for (int b = 0; b < FD_LAT_BINS && fd.fills != 0; b++) begin
+      seen += fd.fill_hist[b];
+      if (real'(seen) >= 0.99 * real'(fd.fills)) begin
+        p99 = b;
+        break;
+      end
+    end
+    $display("[%0d] frame diag %0d: %0d cycles, %0d reads (%0.2f bytes per cycle), ctx 0 head read held by OUT_CAP %0d, bucket %0d, IDs %0d cycles; ctx 0 at MSHR_CAP %0d cycles, compare stage short of MSHR room %0d, MSHRs %0.1f on average",
+             cycle, fd_frame, fd.cycles, fd.reads,
+             (fd.cycles == 0) ? 0.0 : 32.0 * real'(fd.reads) / real'(fd.cycles),
+             fd.head_cap, fd.head_bucket, fd.head_ids, fd.mshr_cap, fd.look_room,
+             (fd.cycles == 0) ? 0.0 : real'(fd.mshr_sum) / real'(fd.cycles));
+    $display("[%0d] frame diag %0d: %0d fills, latency mean %0.1f, 99th percentile %0d; row pairs skipped %0d and %0d, issued behind the sink %0d and %0d costing %0d and %0d groups; display slots %0d; slot path idle while an eye is below the lead floor %0d cycles, %0d of them with a due eye held by pacing",
+             cycle, fd_frame, fd.fills, (fd.fills == 0) ? 0.0 : real'(fd.fill_lat_sum) / real'(fd.fills),
+             p99, fd.skipped[0], fd.skipped[1], fd.late_pairs[0], fd.late_pairs[1],
+             fd.late_groups[0], fd.late_groups[1], fd.slots_rt, fd.idle_behind, fd.idle_paced);
+  endfunction
+
+  initial begin
+    fd_on = $test$plusargs("FRAME_DIAG");
+    fd_clear();
+  end
+
+  always @(posedge clk) begin
+    if (fd_on && rst_n && env.engine_on) begin
+      longint key;
+      longint unsigned latency;
+      bit behind;
+      bit paced;
+
+      // report each frame of output 0 as its scan ends
+      if (int'(sink0.frames_done) > fd_frame) begin
+        fd_report();
+        fd_clear();
+        fd_frame = int'(sink0.frames_done);
+      end
+      fd.cycles++;
+
+      // reads and the head read of context 0
+      if (arvalid && arready) fd.reads += longint'(arlen) + 1;
+      if (u_dut.u_axi_rd.q_valid[0]) begin
+        if (!u_dut.u_axi_rd.cap_ok[0]) fd.head_cap++;
+        else if (!u_dut.u_axi_rd.bucket_ok[0]) fd.head_bucket++;
+        else if (!u_dut.u_axi_rd.id_ok[0]) fd.head_ids++;
+      end
+      if (u_dut.u_tcache.mshr_count[0] >= u_dut.ctx_cfg[0].mshr_cap) fd.mshr_cap++;
+      if (u_dut.u_tcache.u_tags.valid_r && !u_dut.u_tcache.u_tags.finish
+          && ($countones(u_dut.u_tcache.u_tags.miss_ready) > int'(u_dut.u_tcache.u_tags.room))) begin
+        fd.look_room++;
+      end
+      fd.mshr_sum += longint'(u_dut.u_tcache.mshr_count[0]);
+
+      // fill latency from allocation to the valid line
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.u_tcache.u_tags.o_alloc[b]) begin
+          key = (longint'(b) << 32) | longint'(u_dut.u_tcache.u_tags.o_alloc_info[b].line);
+          fd_alloc_cycle[key] = cycle;
+        end
+      end
+      if (u_dut.u_tcache.done_valid) begin
+        key = (longint'(u_dut.u_tcache.done_bank) << 32) | longint'(u_dut.u_tcache.done_line);
+        if (fd_alloc_cycle.exists(key)) begin
+          latency = cycle - fd_alloc_cycle[key];
+          fd.fills++;
+          fd.fill_lat_sum += longint'(latency);
+          fd.fill_hist[(latency >= FD_LAT_BINS) ? FD_LAT_BINS - 1 : int'(latency)]++;
+          fd_alloc_cycle.delete(key);
+        end
+      end
+
+      // row pairs skipped or issued behind the sink, and their groups
+      if (u_dut.u_sched.u_walker.o_decide && u_dut.u_sched.u_rt.o_rt_pick) begin
+        int eye = int'(u_dut.u_sched.u_rt.o_rt_eye);
+        if (u_dut.u_sched.u_rt.o_late[eye]) begin
+          fd.skipped[eye]++;
+          fd_unit_late = 1'b0;
+        end else begin
+          fd_unit_late = u_dut.u_sched.u_rt.lead[eye] < 0;
+          if (fd_unit_late) fd.late_pairs[eye]++;
+        end
+      end else if (u_dut.u_sched.u_walker.o_decide) begin
+        fd_unit_late = 1'b0;
+      end
+      if (u_dut.u_sched.u_walker.i_adv && u_dut.u_sched.u_walker.o_gen && fd_unit_late
+          && !u_dut.u_sched.u_walker.unit_be_r) begin
+        fd.late_groups[int'(u_dut.u_sched.u_walker.unit_eye_r)]++;
+      end
+      if (u_dut.slot_valid && u_dut.slot_ready && !u_dut.slot.be) fd.slots_rt++;
+
+      // slot path idle while an eye is below the lead floor
+      behind = (u_dut.lead_low != '0);
+      paced = 1'b0;
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.lead_low[e] && u_dut.u_sched.u_rt.due[e] && !u_dut.u_sched.u_rt.o_rt_ok[e]) begin
+          paced = 1'b1;
+        end
+      end
+      if (behind && !u_dut.slot_valid) begin
+        fd.idle_behind++;
+        if (paced) fd.idle_paced++;
+      end
+    end
+  end
+
   // follow every read, response and write at the ports
   always @(posedge clk) begin
     if (rst_n && mem_rst_n) begin
