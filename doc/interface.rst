@@ -715,6 +715,16 @@ is issued only when the bucket holds at least its bytes. A rate of zero
 disables the bucket. Buckets are empty after reset. At no time does a context have more than
 ``OUT_CAP`` reads outstanding.
 
+``C_CAP`` resets to 255 reads outstanding and 128 misses, so a real-time
+context that you open without writing ``C_CAP`` can keep every MSHR busy
+with two reads each, which a base layer of both panels at the reference
+load needs. A best-effort context opened the same way is still bounded by
+the rules that hold whatever its caps are. It reads on its reserved ID
+only, which carries at most 64 reads, and best-effort contexts together
+hold at most ``BE_MSHR_MAX`` misses. Write smaller caps to share the
+best-effort MSHRs between several best-effort contexts, or to bound a
+real-time context that the others must not wait for (see Read queues).
+
 Read IDs
 ~~~~~~~~
 
@@ -1498,7 +1508,7 @@ Context page
    * - 0x010
      - C_CAP
      - RW, privileged
-     - 0x00002020
+     - 0x000080FF
      - 7:0 OUT_CAP, 15:8 MSHR_CAP
    * - 0x014
      - C_FILL

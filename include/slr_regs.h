@@ -268,6 +268,6 @@
 #define SLR_BE_MSHR_MAX_RESET       0x00000040u
 #define SLR_SHARP_K1_RESET          0x00000001u
 #define SLR_C_POLICY_RESET          0x0000FF01u
-#define SLR_C_CAP_RESET             0x00002020u
+#define SLR_C_CAP_RESET             0x000080FFu
 
 #endif

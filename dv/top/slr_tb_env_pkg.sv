@@ -6,6 +6,10 @@ package slr_tb_env_pkg;
   import slr_ref_types_pkg::*;
   import slr_tb_pkg::*;
 
+  // C_CAP fields after reset, which ctx_open keeps unless a test asks
+  localparam int CAP_RESET_OUT = 255;
+  localparam int CAP_RESET_MSHR = 128;
+
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -159,7 +163,7 @@ package slr_tb_env_pkg;
         ctx_sid[c] = 0;
         ctx_prot[c] = 3'b000;
         ctx_be[c] = 1'b0;
-        ctx_out_cap[c] = 32;
+        ctx_out_cap[c] = CAP_RESET_OUT;
         ctx_is_open[c] = 1'b0;
         ring_base[c] = 0;
         ring_size_log2[c] = 0;
@@ -240,7 +244,8 @@ package slr_tb_env_pkg;
     function void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
                            input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
                            input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
-                           input int depth = 4096, input int out_cap = 32, input int mshr_cap = 32,
+                           input int depth = 4096, input int out_cap = CAP_RESET_OUT,
+                           input int mshr_cap = CAP_RESET_MSHR,
                            input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0);
       reg_write(caddr(ctx, C_POLICY), {15'h0, best_effort, ways, 8'(weight)});
       reg_write(caddr(ctx, C_STREAM), {21'h0, prot, sid});

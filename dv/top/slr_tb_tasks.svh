@@ -32,8 +32,9 @@ endfunction
 function automatic void ctx_open(input int ctx, input int weight = 1, input bit [7:0] ways = 8'hFF,
                                  input int rd_bytes_per_us = 0, input bit [7:0] sid = 8'h00,
                                  input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
-                                 input int depth = 4096, input int out_cap = 32,
-                                 input int mshr_cap = 32, input int unsigned fill = 32'hFF00_0000,
+                                 input int depth = 4096, input int out_cap = CAP_RESET_OUT,
+                                 input int mshr_cap = CAP_RESET_MSHR,
+                                 input int unsigned fill = 32'hFF00_0000,
                                  input int watchdog_us = 0);
   env.ctx_open(ctx, weight, ways, rd_bytes_per_us, sid, prot, best_effort, depth, out_cap,
                mshr_cap, fill, watchdog_us);

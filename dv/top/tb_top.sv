@@ -303,7 +303,7 @@ module tb_top;
     apb.post_read_check(env.caddr(0, C_CTRL), 32'h0, 32'h1, APB_PRIV_SECURE, "C_CTRL");
     apb.post_read_check(env.caddr(0, C_POLICY), 32'h0000_FF01, 32'h1_FFFF, APB_PRIV_SECURE, "C_POLICY");
     apb.post_read_check(env.caddr(0, C_STREAM), 32'h0, 32'h7FF, APB_PRIV_SECURE, "C_STREAM");
-    apb.post_read_check(env.caddr(0, C_CAP), 32'h0000_2020, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
+    apb.post_read_check(env.caddr(0, C_CAP), 32'h0000_80FF, 32'hFFFF, APB_PRIV_SECURE, "C_CAP");
     apb.post_read_check(env.caddr(0, C_STATUS), 32'h0, 32'hF, APB_PRIV_SECURE, "C_STATUS");
     apb.post_read_check(env.caddr(0, C_RING_CONS), 32'h0, 32'hFFFF, APB_PRIV_SECURE, "C_RING_CONS");
     reg_read(env.bind_addr(0, 0, B_CTRL), data, APB_PRIV_SECURE, 1'b1);

@@ -131,6 +131,6 @@ package slr_reg_pkg;
   localparam logic [31:0] RST_BE_MSHR_MAX = 32'd64;
   localparam logic [31:0] RST_SHARP_K1 = 32'h0000_0001;
   localparam logic [31:0] RST_POLICY = 32'h0000_FF01;
-  localparam logic [31:0] RST_CAP = 32'h0000_2020;
+  localparam logic [31:0] RST_CAP = 32'h0000_80FF;
 
 endpackage

@@ -77,7 +77,7 @@ package slr_csr_model_pkg;
     t.push_back('{"C_POLICY", 'h004, ACC_RW, 32'h0000FF01, 32'h0001FFFF, 1});
     t.push_back('{"C_STREAM", 'h008, ACC_RW, 0, 32'h000007FF, 1});
     t.push_back('{"C_RATE", 'h00C, ACC_RW, 0, 32'hFFFFFFFF, 1});
-    t.push_back('{"C_CAP", 'h010, ACC_RW, 32'h00002020, 32'h0000FFFF, 1});
+    t.push_back('{"C_CAP", 'h010, ACC_RW, 32'h000080FF, 32'h0000FFFF, 1});
     t.push_back('{"C_FILL", 'h014, ACC_RW, 0, 32'hFFFFFFFF, 0});
     t.push_back('{"C_WATCHDOG", 'h018, ACC_RW, 0, 32'h0000FFFF, 1});
     t.push_back('{"C_STATUS", 'h01C, ACC_RO, 0, 32'h0000000F, 0});
