@@ -946,7 +946,8 @@ first frame is no exception.
 best-effort work: 128 x 128 panels, one RGBA8 layer of 160 x 160 texels
 per eye from context 0, rotated by 5 degrees on eye 0 and -5 degrees on
 eye 1, and sinks that drain 173 beats per 256 cycles with a horizontal
-blank of 192 cycles and a vertical blank of 576. The engine is enabled
+blank of 192 cycles and a vertical blank of 576. Context 0 keeps the
+reset values of ``C_CAP``, as a context opened by the driver does. The engine is enabled
 after the setup is written, and four frames of each output are recorded.
 The testbench takes the cycle of each frame's first beat at the port and
 counts the fill beats of each frame, and it prints both per frame. The
@@ -954,6 +955,14 @@ sink waits for the first beat of a frame, so every frame in this test
 starts after the enable. The test fails on any fill beat in such a
 frame, and on any frame that differs from the model outside its fill
 beats.
+
+With ``+FRAME_DIAG`` the top-level testbench prints, as each frame of
+output 0 ends, the reads of the frame, the cycles in which context 0's
+head read waits on ``OUT_CAP``, its bucket or the IDs, the cycles at
+``MSHR_CAP``, the fill latency from MSHR to valid line (mean and 99th
+percentile), the row pairs skipped or issued behind the sink, and the
+cycles in which the slot path is idle while an eye is below the lead
+floor.
 
 Random frames
 ~~~~~~~~~~~~~

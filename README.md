@@ -103,6 +103,7 @@ target is named:
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
 | First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 93,108 and 93,611 of 138,240 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 2,298 of 138,240 | `top_target1_short_light` |
 | Read bandwidth at the reference load | none stated | 8.96 GB/s, 7.99 bytes per output pixel | `top_target1_short` |
@@ -316,15 +317,19 @@ listed in `dv/known_failures.list`.
   `top_target1_short_light` (3.31 GB/s) the fill is 0 and 849 beats
   (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
-- The group design underruns every frame of the light start-up load
-  (`top_start_underrun`, 6,134 to 6,796 of 8,192 beats per frame), where
-  the quad design with the same frame-start hold had no underrun after the
-  cold frame. Context 0 waits at its outstanding cap of 32 reads in about
-  89% of cycles. Each frame fills about 2,070 lines (about 4,130 single
-  beats for 2,320 distinct 32-byte units). No line is filled twice in a
-  frame. The reads above the distinct units are the other eye's copies,
-  which carry that eye's own surface key, and a frame uses twice the 1,024
-  lines of context 0's four ways, so no line is kept for the next frame.
+- `C_CAP` resets to 255 reads and 128 misses, so a context opened without
+  caps, as the driver opens it, carries its display. At the former reset
+  caps of 32 the light start-up load of `top_start_underrun` underran
+  6,134 to 6,920 of 8,192 beats in every frame. Context 0's head read
+  waited on its outstanding cap in 88% of cycles and the reads ran at 3.32
+  bytes per cycle. No row pair was skipped, because the scheduler's lead
+  counts issued lines and stayed at its target while the output dropped
+  the late pixels. At the reset caps the reads run at 3.84 bytes per cycle
+  (4,456 single beats for 2,228 fills a frame, 22 MSHRs busy on average)
+  with a fill latency of 367 cycles mean and 436 at the 99th percentile,
+  and no frame underruns. No line is kept from one frame to the next,
+  because each eye's binding carries its own surface key and a frame uses
+  about twice the 1,024 lines of context 0's four ways.
   Read bytes per output pixel of a full-width layer rose with the group
   design too (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
   is filled twice in a frame there either, so the rise comes from lines no
