@@ -112,7 +112,7 @@ target is named:
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3321, 0.3382, 0.3297 with no underrun beat (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3291, 0.3418, 0.3291 with 67,737 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3370, 0.3325, 0.3305 with no underrun beat (known issue) | `top_be_shares_slow_writes` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
@@ -334,12 +334,17 @@ listed in `dv/known_failures.list`.
   design too (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
   is filled twice in a frame there either, so the rise comes from lines no
   longer kept from one frame to the next (3.08 bytes per pixel in the cold
-  frame, 2.57 after, against a texel area of 2.37). The same shortage makes `top_be_shares`,
-  `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
-  `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
-  missed with shares of 0.2857, 0.4400 and 0.2743 at weights 1:2:4. The
-  black pixels on line 127 of `top_be_shares` are context 0's default fill
-  colour, which the lead-floor rule sends while the eye is below two lines.
+  frame, 2.57 after, against a texel area of 2.37).
+- At the reset caps `top_be_shares`, `top_be_shares_slow_writes` and
+  `top_be_decerr` no longer underrun, but the best-effort shares at
+  weights 1:2:4 are about a third each (0.3321, 0.3382 and 0.3297 in
+  `top_be_shares`), and the context that takes DECERR on every read moves
+  the others' write bursts by about -66% (`top_be_decerr`), so target 4 is
+  missed.
+- `top_iso_reset_staged` underruns 15 beats on eye 1 at the new reset
+  caps. Its display contexts run at an `OUT_CAP` of 64 with the reset
+  `MSHR_CAP` of 128, and 120 or more of the 128 MSHRs are busy before the
+  underrun, as in `top_weak_bresp_hold`.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
