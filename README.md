@@ -314,7 +314,7 @@ listed in `dv/known_failures.list`.
   reads. `tcache_rate` needs about 122 fills in flight at 0.324 slots per
   clock, and about 97 if every line were filled once (1.26 fills per
   distinct line after the replacement change). At the lighter load of
-  `top_target1_short_light` (3.31 GB/s) the fill is 0 and 849 beats
+  `top_target1_short_light` (3.31 GB/s) the fill is 0 and 2,298 beats
   (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
 - `C_CAP` resets to 255 reads and 128 misses, so a context opened without
