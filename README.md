@@ -331,7 +331,7 @@ listed in `dv/known_failures.list`.
   because each eye's binding carries its own surface key and a frame uses
   about twice the 1,024 lines of context 0's four ways.
   Read bytes per output pixel of a full-width layer rose with the group
-  design too (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
+  design (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
   is filled twice in a frame there either, so the rise comes from lines no
   longer kept from one frame to the next (3.08 bytes per pixel in the cold
   frame, 2.57 after, against a texel area of 2.37).
