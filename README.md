@@ -101,8 +101,9 @@ target is named:
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
-| First pixel of a warm slice, static pose | 300 cycles | 100 cycles worst | `top_latency` |
-| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 94 (eye 0), 114 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| First pixel of a warm slice, static pose | 300 cycles | 107 cycles worst | `top_latency` |
+| First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
+| Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 95,655 and 96,187 of 138,240 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
 | Read bandwidth at the reference load | none stated | 9.15 GB/s, 8.13 bytes per output pixel | `top_target1_short` |
@@ -111,8 +112,8 @@ target is named:
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1610, 0.2959, 0.5431 over 534 write bursts, with 68,602 underrun beats and the issue queue full in 87% of the cycles (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1744, 0.2403, 0.5853 over 516 write bursts, with 69,128 underrun beats (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3321, 0.3382, 0.3297 with no underrun beat (known issue) | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3370, 0.3325, 0.3305 with no underrun beat (known issue) | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 400 cycles late, cheap reads | within 5% | 0.1430, 0.2836, 0.5734 over 19,044 write bursts, no underrun | `top_weak_wb_latency` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
@@ -367,30 +368,34 @@ listed in `dv/known_failures.list`.
   load of `top_target1_short_light` (3.31 GB/s) the fill is 0 and 336
   beats (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
-- The group design underruns every frame of the light start-up load
-  (`top_start_underrun`, 6,134 to 6,796 of 8,192 beats per frame), where
-  the quad design with the same frame-start hold had no underrun after the
-  cold frame. Context 0 waits at its outstanding cap of 32 reads in about
-  89% of cycles. Each frame fills about 2,070 lines (about 4,130 single
-  beats for 2,320 distinct 32-byte units). No line is filled twice in a
-  frame. The reads above the distinct units are the other eye's copies,
-  which carry that eye's own surface key, and a frame uses twice the 1,024
-  lines of context 0's four ways, so no line is kept for the next frame.
+- `C_CAP` resets to 255 reads and 128 misses, so a context opened without
+  caps, as the driver opens it, carries its display. At the former reset
+  caps of 32 the light start-up load of `top_start_underrun` underran
+  6,134 to 6,920 of 8,192 beats in every frame. Context 0's head read
+  waited on its outstanding cap in 88% of cycles and the reads ran at 3.32
+  bytes per cycle. No row pair was skipped, because the scheduler's lead
+  counts issued lines and stayed at its target while the output dropped
+  the late pixels. At the reset caps the reads run at 3.84 bytes per cycle
+  (4,456 single beats for 2,228 fills a frame, 22 MSHRs busy on average)
+  with a fill latency of 367 cycles mean and 436 at the 99th percentile,
+  and no frame underruns. No line is kept from one frame to the next,
+  because each eye's binding carries its own surface key and a frame uses
+  about twice the 1,024 lines of context 0's four ways.
   Read bytes per output pixel of a full-width layer rose with the group
-  design too (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
+  design (2.57 against 2.00 at 0 degrees in `top_bytes_0deg`). No line
   is filled twice in a frame there either, so the rise comes from lines no
   longer kept from one frame to the next (3.08 bytes per pixel in the cold
-  frame, 2.57 after, against a texel area of 2.37). The same shortage makes `top_be_shares`,
-  `top_be_shares_slow_writes`, `top_be_decerr`, `top_be_thrash`,
-  `top_offpanel_edges` and `top_weak_be_park` underrun, so target 4 is
-  missed with shares of 0.1610, 0.2959 and 0.5431 at weights 1:2:4
-  (`top_be_shares`). The issue queue is full in 87% of the window's cycles
-  behind the display slots, so the three writeback contexts write only 534
-  bursts in it, a few tiles each, and one row pair moves a share by 1% to
-  2%. The moves of the offender tests (`top_be_decerr`, `top_be_thrash`)
-  are a few row pairs for the same reason. The
-  black pixels on line 127 of `top_be_shares` are context 0's default fill
-  colour, which the lead-floor rule sends while the eye is below two lines.
+  frame, 2.57 after, against a texel area of 2.37).
+- At the reset caps `top_be_shares`, `top_be_shares_slow_writes` and
+  `top_be_decerr` no longer underrun, but the best-effort shares at
+  weights 1:2:4 are about a third each (0.3321, 0.3382 and 0.3297 in
+  `top_be_shares`), and the context that takes DECERR on every read moves
+  the others' write bursts by about -66% (`top_be_decerr`), so target 4 is
+  missed.
+- `top_iso_reset_staged` underruns 15 beats on eye 1 at the new reset
+  caps. Its display contexts run at an `OUT_CAP` of 64 with the reset
+  `MSHR_CAP` of 128, and 120 or more of the 128 MSHRs are busy before the
+  underrun, as in `top_weak_bresp_hold`.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
