@@ -1901,6 +1901,8 @@
       env.check_fail($sformatf("output 0 sent %0d underrun beats beside limited ctxs holding MSHRs",
                                underruns));
     end
+    // the sink holds the last four frames
+    first = (first > frames_of(0) - 4) ? first : frames_of(0) - 4;
     for (int f = first; f < frames_of(0); f++) begin
       share_check_either(0, f, 8'b0000_1110, 1'b0, "MSHR reserve", fill_pixels);
       fill_total += fill_pixels;
