@@ -21,6 +21,7 @@ module slr_sched_drr
     input  logic     [     CTX_W-1:0]                      i_be_pass_ctx,
     input  logic     [   NUM_CTX-1:0]                      i_be_done,
     input  logic     [   NUM_CTX-1:0]                      i_cap_ready,
+    input  logic     [   NUM_CTX-1:0]                      i_be_hold,
     input  logic                                           i_decide,
     input  logic                                           i_rt_pick,
     input  logic                                           i_gen,
@@ -67,7 +68,7 @@ module slr_sched_drr
                       && !i_ctx_halted[c] && !i_ctx_drain[c] && !i_be_done[c];
       credit_ok[c] = (int'(be_used_r[c]) <= BE_CREDITS - SLOTS_PER_GROUP);
       stage_ok[c] = (int'(stage_used_r[c]) <= WB_STAGE_QUADS - GROUP_QUADS);
-      o_can_issue[c] = credit_ok[c] && stage_ok[c];
+      o_can_issue[c] = credit_ok[c] && stage_ok[c] && !i_be_hold[c];
       credit_wait[c] = !credit_ok[c] && stage_ok[c];
     end
   end
