@@ -533,13 +533,9 @@ An eye's lead is the number of its lines whose quads have been issued minus
 the number of lines that its display output has sent completely. The
 scheduler issues a row pair for an eye while the lead is below
 ``LEAD_TARGET`` and at most six, and while the eye's pacing allows it.
-The lead floor is two lines. It is measured on the composited lead, which
-counts only lines whose row pair has retired from the filter (a skipped row
-pair counts at its skip) minus the lines that the display output has sent.
-Issued row pairs can wait in the cache for fills while the sink runs dry,
-so the issue lead can stay at two lines or more during an underrun. While
-an eye's composited lead is below two, reads of contexts held by their own
-limits do not hold that eye's quads back (see Read IDs).
+The lead floor is two lines: while an eye's lead is below two, reads of
+contexts held by their own limits do not hold that eye's quads back (see
+Read IDs).
 
 The slot path can issue homography groups three times faster than the
 filter drains their quads, so the scheduler paces each eye in output
@@ -779,9 +775,9 @@ limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
 A real-time context whose reads are held by its own bucket or cap must not
-make another context's display underrun. When an eye's composited lead
-falls below two lines, slots of that eye that wait on reads of a context
-over its limits are completed with that context's fill colour.
+make another context's display underrun. When an eye's lead falls below
+two lines, slots of that eye that wait on reads of a context over its
+limits are completed with that context's fill colour.
 
 Texel cache
 ~~~~~~~~~~~
@@ -910,7 +906,7 @@ internal ports:
      - Meaning
    * - ``i_lead_low`` [1:0]
      - scheduler ``o_lead_low``
-     - eye e has less than two lines of composited lead over its display sink
+     - eye e has less than two lines of lead over its display sink
    * - ``i_ctx_limited`` [7:0]
      - read master ``o_ctx_limited``
      - context c has a read waiting that its bucket, ``OUT_CAP`` or, for a

@@ -65,7 +65,6 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0]                pf_frame_r;
   logic                                      tie_eye_r;
   logic        [NUM_EYES-1:0]                lead_low_r;
-  logic        [NUM_EYES-1:0][   LEAD_W-1:0] composited_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_now;
   logic        [NUM_EYES-1:0]                due;
@@ -87,29 +86,13 @@ module slr_sched_rt
     end
   end
 
-  // Count the lines whose row pair has retired, and skipped row pairs at
-  // their grant. The lead floor reads these lines, because issued row pairs
-  // can wait in the cache while the sink runs dry.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      composited_r <= '0;
-    end else begin
-      for (int e = 0; e < NUM_EYES; e++) begin
-        if ((i_retire_valid && !i_retire.be && i_retire.last && i_retire.eol
-             && (i_retire.eye == e[0])) || (grant[e] && o_late[e])) begin
-          composited_r[e] <= composited_r[e] + ROW_PAIR_LINES;
-        end
-      end
-    end
-  end
-
   // flag eyes below the lead floor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lead_low_r <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
-        lead_low_r[e] <= $signed(composited_r[e] - i_lines_consumed[e]) < LEAD_FLOOR;
+        lead_low_r[e] <= lead[e] < LEAD_FLOOR;
       end
     end
   end

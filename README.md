@@ -119,7 +119,6 @@ target is named:
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Eye slot rates with a blocked best-effort context bringing twice its retry buffer in passes, its groups held by the scheduler | at least 0.98 of the free rate | unchanged (0.3321 each, 0.119 of it before the hold), at most 17 passes parked | `tcache_retry_full` |
 | Real-time slots refused at the cache input beside a best-effort context at 64 bytes/us whose quads need two passes | at most 0.125 above the share without it | 0.2035 against 0.1975 (0.8526 before the hold), 0 underrun beats | `top_weak_be_park` |
-| Underrun beats of an unlimited context's eye beside three limited real-time contexts, five frames | 0 | 0 (9,120 with the lead floor on the issue lead) | `top_iso_mshr_reserve` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
@@ -373,13 +372,10 @@ listed in `dv/known_failures.list`.
 - Two writeback jobs of one eye whose write responses are held keep both
   captures of the eye, so every other job of that eye waits. It has no
   test.
-- A limited real-time pass that waits at the MSHR reserve still holds
-  every pass behind it in the compare stage, including those of the
-  unlimited context that the reserve is kept for, until the lead floor
-  completes it as fill. The lead floor now reads the composited lead, so
-  output 0 of `top_iso_mshr_reserve` sends no underrun beat after the cold
-  frame (9,120 with the issue lead), and the limited contexts' layers show
-  their fill colours in every later frame.
+- Limited real-time contexts still make an unlimited context's display
+  underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
+  holds, but their passes wait in the compare stage and at the queue head
+  while the eye's lead stays at two lines or more.
 - The fourth review in `doc/design_review.rst` found open faults in the
   newest rules: any context's binding commit holding the eye's pose
   commits until the frame commit, best-effort misses taking the MSHR
