@@ -1252,7 +1252,10 @@ progress. The first fault is kept in
 job, its running job stops, its layers show its fill colour from the next
 quad issued on, and quads already waiting on its reads are completed with
 its fill colour. Responses that arrive later for its reads are dropped. It
-raises ``C_IRQ_STATUS.FAULT``. Other contexts carry on.
+raises ``C_IRQ_STATUS.FAULT``. Other contexts carry on. A writeback job
+of another context composites the halted context's layers with the halted
+context's fill colour, and its tiles read neither their surfaces nor their
+meshes.
 
 Context reset
 ~~~~~~~~~~~~~

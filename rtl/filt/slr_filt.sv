@@ -192,7 +192,7 @@ module slr_filt
       binding = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
       ctx = i_ctx_cfg[in_r.slot.ctx];
       border = expand_rgba8(binding.border);
-      subst = use_fill ? expand_rgba8(ctx.fill) : border;
+      subst = use_fill ? expand_rgba8(i_ctx_cfg[in_r.slot.owner].fill) : border;
       is_yuv = (binding.fmt == FMT_YUV420);
 
       tap_side_r.slot <= in_r.slot;

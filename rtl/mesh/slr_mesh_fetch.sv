@@ -64,6 +64,7 @@ module slr_mesh_fetch
   logic         [     NUM_LAYERS-1:0]                                          start_mesh;
   logic         [     NUM_LAYERS-1:0]                                          start_fetch;
   logic         [     NUM_LAYERS-1:0][         CTX_W-1:0]                      start_ctx;
+  logic         [     NUM_LAYERS-1:0][         CTX_W-1:0]                      start_owner;
   logic         [     NUM_LAYERS-1:0]                                          start_share;
   logic         [     NUM_LAYERS-1:0][               1:0]                      start_rows;
 
@@ -83,6 +84,7 @@ module slr_mesh_fetch
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0]                      job_fetch_r;
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0]                      job_share_r;
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][     CTX_W-1:0]      job_ctx_r;
+  logic         [     NUM_LAYERS-1:0][         CTX_W-1:0]                      tile_owner_r;
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][           1:0]      job_rows_r;
   logic         [       NUM_JOBS-1:0][               1:0]                      layer_r;
   logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col0_r;
@@ -188,10 +190,13 @@ module slr_mesh_fetch
     for (int l = 0; l < NUM_LAYERS; l++) begin
       owner_t owner;
       owner = i_slot_owner[NUM_LAYERS*int'(start_eye)+l];
+      start_owner[l] = owner.ctx;
       start_ctx[l] = (start_job == JOB_BE) ? i_vtx.tile.ctx : owner.ctx;
       start_mesh[l] = owner.valid && i_bind[start_eye][start_bind][l].enable
                       && i_bind[start_eye][start_bind][l].mesh_mode;
-      start_fetch[l] = start_mesh[l] && !i_ctx_halted[start_ctx[l]] && !i_ctx_drain[start_ctx[l]];
+
+      // A writeback tile reads in its job's context but skips a stopped owner's layers.
+      start_fetch[l] = start_mesh[l] && !ctx_stop[start_ctx[l]] && !ctx_stop[owner.ctx];
     end
   end
 
@@ -241,7 +246,7 @@ module slr_mesh_fetch
       row_end[j] = (left_r[j] == beats[j]);
       layer_end[j] = row_end[j] && (row_r[j] == row_last_r[j]);
       walk_ctx[j] = job_ctx_r[j][layer_r[j]];
-      walk_stop[j] = ctx_stop[walk_ctx[j]];
+      walk_stop[j] = ctx_stop[walk_ctx[j]] || ((j == int'(JOB_BE)) && ctx_stop[tile_owner_r[layer_r[j]]]);
       eligible[j] = (state_r[j] == FETCH_BURST) && !walk_stop[j]
                     && (ctx_cnt_r[walk_ctx[j]] < CTX_READ_CNT_W'(CTX_READS));
     end
@@ -407,6 +412,7 @@ module slr_mesh_fetch
         logic [VINDEX_W-1:0] col0;
         logic [VINDEX_W-1:0] row0;
         logic [VINDEX_W-1:0] span;
+        tile_owner_r <= start_owner;
         col0 = VINDEX_W'(i_vtx.tile.tile_x) << i_vtx.tile.scale;
         row0 = VINDEX_W'(i_vtx.tile.tile_y) << i_vtx.tile.scale;
         span = VINDEX_W'(1) << i_vtx.tile.scale;
@@ -539,7 +545,8 @@ module slr_mesh_fetch
       // A halt or reset while a job reads spoils that owner's layers of the job.
       for (int j = 0; j < NUM_JOBS; j++) begin
         for (int l = 0; l < NUM_LAYERS; l++) begin
-          if (active_r[j] && job_fetch_r[j][l] && ctx_stop[job_ctx_r[j][l]]) begin
+          if (active_r[j] && job_fetch_r[j][l] && (ctx_stop[job_ctx_r[j][l]]
+              || ((j == NUM_EYES) && ctx_stop[tile_owner_r[l]]))) begin
             if (j == NUM_EYES) begin
               be_poison_r[job_vbank_r[j]][l] <= 1'b1;
             end else begin

@@ -232,6 +232,7 @@ package slr_pkg;
     logic                 released;
     logic [GROUP_PIX-1:0] mask;
     logic [CTX_W-1:0]     ctx;
+    logic [CTX_W-1:0]     owner;
     logic [1:0]           scale;
     logic [TAG_W-1:0]     tag;
     logic                 first;

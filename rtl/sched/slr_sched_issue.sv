@@ -99,6 +99,7 @@ module slr_sched_issue
     end else begin
       slot_nxt.ctx = background ? '0 : head.owner[layer];
     end
+    slot_nxt.owner = background ? '0 : head.owner[layer];
     slot_nxt.scale = head.group.scale;
     slot_nxt.tag = head.group.tag;
     slot_nxt.first = !started_r;

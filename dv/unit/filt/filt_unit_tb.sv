@@ -96,6 +96,7 @@ module filt_unit_tb;
   int             n_outside;
   int             n_border;
   int             n_fill;
+  int             n_fill_owner;
   int             n_bg;
   int             n_layers          [5];
   int             n_partial;
@@ -222,7 +223,7 @@ module filt_unit_tb;
     int    taps[4];
     int    f;
     b = binds[slot.slot.eye][slot.slot.bind_bank][slot.slot.layer];
-    if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.ctx].fill, subst);
+    if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.owner].fill, subst);
     else expand_word(b.border, subst);
     // fill and border samples take the colour itself, shifted up
     if (slot.slot.fill || slot.info[s].border) return 16 * subst[comp];
@@ -520,6 +521,8 @@ module filt_unit_tb;
     gen_slots.delete();
     base = slot_t'({$urandom(), $urandom(), $urandom()});
     base.be = (force_stream < 0) ? ($urandom_range(0, 3) == 0) : force_stream[0];
+    // display slots carry their owner as their context
+    if (!base.be) base.owner = base.ctx;
     base.y[0] = 1'b0;
     if (base.be) begin
       base.x = COORD_W'($urandom_range(0, (int'(glb.width) >> base.scale) / 2 + 8) * 2);
@@ -579,6 +582,9 @@ module filt_unit_tb;
         n_be_prot++;
       end
       if (sl.fill) n_fill++;
+      if (sl.fill && sl.be && !b.protect && (ctx_cfg[sl.owner].fill != ctx_cfg[sl.ctx].fill)) begin
+        n_fill_owner++;
+      end
       zero_alpha = ($urandom_range(0, 99) < zero_alpha_layers);
       white = !zero_alpha && ($urandom_range(0, 19) == 0);
       if (white) n_white++;
@@ -636,6 +642,7 @@ module filt_unit_tb;
       gen_slots.delete();
       base = slot_t'({$urandom(), $urandom(), $urandom()});
       base.be = 0;
+      base.owner = base.ctx;
       base.x = COORD_W'($urandom_range(0, 680) * 6);
       base.y[0] = 1'b0;
       base.bg = 0;
@@ -841,6 +848,7 @@ module filt_unit_tb;
     n_outside = 0;
     n_border = 0;
     n_fill = 0;
+    n_fill_owner = 0;
     n_bg = 0;
     foreach (n_layers[i]) n_layers[i] = 0;
     n_partial = 0;
@@ -1087,6 +1095,7 @@ module filt_unit_tb;
         n_group_slots, n_quad_slots, n_mixed, n_cut1, n_cut2);
     $display("corners: weight 0 %0d, weight 1023 %0d, outside %0d, border %0d, fill %0d, bg %0d",
              n_w0, n_w_max, n_outside, n_border, n_fill, n_bg);
+    $display("corners: writeback fill in another owner's colour %0d", n_fill_owner);
     $display(
         "corners: RGBA8 %0d, RGB10A2 %0d, YUV %0d (group %0d, mesh %0d), YUV border %0d, YUV clamped %0d",
         n_rgba8, n_rgb10, n_yuv, n_yuv_group, n_yuv_mesh, n_yuv_border, n_sat_yuv);
@@ -1104,7 +1113,8 @@ module filt_unit_tb;
     $display("corners: display eye 0 %0d, eye 1 %0d, writeback %0d, stalls %0d %0d", n_rt[0],
              n_rt[1], n_be, n_stall_rt, n_stall_be);
     if (n_layers[1] == 0 || n_layers[4] == 0 || n_partial == 0 || n_w0 == 0 || n_w_max == 0
-        || n_outside == 0 || n_border == 0 || n_fill == 0 || n_bg == 0 || n_yuv == 0
+        || n_outside == 0 || n_border == 0 || n_fill == 0 || n_fill_owner == 0 || n_bg == 0
+        || n_yuv == 0
         || n_yuv_border == 0 || n_sat_yuv == 0 || n_rgb10 == 0 || n_rgba8 == 0
         || n_group_slots == 0 || n_quad_slots == 0 || n_mixed == 0 || n_cut1 == 0 || n_cut2 == 0
         || n_yuv_group == 0 || n_yuv_mesh == 0
