@@ -107,6 +107,11 @@ Unit tests
        context halted in short pulses with its reads out, whose data is then
        lost. Its slots are released in a slice whose reads a pulse met and
        exact in every other, so a kept row is never used after a halt
+   * - ``mesh_halt_be``
+     - writeback tiles of two contexts over eyes where one layer belongs to
+       a halted context and another to one being reset. No tile reads the
+       mesh of either owner's layers, and the slots of those layers arrive
+       as fill
    * - ``mesh_slow``
      - a context answering in 4000 to 5000 cycles owns every layer of eye 0
        on a 2160-pixel panel, three of them in mesh mode, and eye 1 has one

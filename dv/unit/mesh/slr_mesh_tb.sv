@@ -191,6 +191,7 @@ module slr_mesh_tb;
   int              pulse_left;
   int              pulses;
   int              spoiled_reads;
+  int              be_stopped_slots;
   bit              pulse_in_window[NUM_EYES];
   bit              slice_spoiled  [NUM_EYES][256];
   bit              slot_spoil_q   [$];
@@ -439,9 +440,14 @@ module slr_mesh_tb;
         bit    fill;
         s = group;
         s.layer = 2'(l);
-        s.ctx = group.be ? group.ctx : slot_owner[NUM_LAYERS*int'(group.eye)+l].ctx;
-        fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx];
+        s.owner = slot_owner[NUM_LAYERS*int'(group.eye)+l].ctx;
+        s.ctx = group.be ? group.ctx : s.owner;
+        fill = ($urandom_range(0, 15) == 0) || ctx_halted[s.ctx] || ctx_drain[s.ctx]
+               || ctx_halted[s.owner] || ctx_drain[s.owner];
         s.fill = fill;
+        if (s.be && b.mesh_mode && (ctx_halted[s.owner] || ctx_drain[s.owner])) begin
+          be_stopped_slots++;
+        end
         if (b.mesh_mode) begin
           for (int q = 0; q < GROUP_QUADS; q++) begin
             if (group.live_quads[q] && ($urandom_range(0, 7) != 0)) begin
@@ -907,6 +913,9 @@ module slr_mesh_tb;
         check(!halted_before[rd_req.ctx] && !drain_before[rd_req.ctx],
               $sformatf("mesh read at 0x%0h for halted or resetting context %0d", r.addr,
                         rd_req.ctx));
+        check(!found || (!halted_before[region.ctx] && !drain_before[region.ctx]),
+              $sformatf("mesh read at 0x%0h of a layer of halted or resetting context %0d",
+                        r.addr, region.ctx));
         begin
           int outstanding;
           outstanding = 1 + int'(active_valid && (active.ctx == r.ctx));
@@ -1203,6 +1212,7 @@ module slr_mesh_tb;
     pulse_left = 0;
     pulses = 0;
     spoiled_reads = 0;
+    be_stopped_slots = 0;
     released_allowed = 0;
     req_waiting = 1'b0;
     halted_last = '0;
@@ -1282,6 +1292,13 @@ module slr_mesh_tb;
       "mesh_halt": begin
         frames_target = 6;
       end
+      "mesh_halt_be": begin
+        width = 80;
+        use_be = 1'b1;
+        be_tiles_target = 150;
+        frames_target = 4;
+        be_jobs[1].ctx = 4;
+      end
       "mesh_slow": begin
         width = 2160;
         height = 32;
@@ -1328,7 +1345,7 @@ module slr_mesh_tb;
     ctx_halted = '0;
     ctx_drain = '0;
     setup_owners();
-    if (test_name == "mesh_halt") begin
+    if ((test_name == "mesh_halt") || (test_name == "mesh_halt_be")) begin
       int halted_layer;
       int drain_layer;
       halted_layer = $urandom_range(0, 3);
@@ -1343,12 +1360,14 @@ module slr_mesh_tb;
                drain_layer);
 
       // context 5 owns another layer of eye 0 and is halted in short pulses
-      do begin
-        pulse_layer = $urandom_range(0, 3);
-      end while ((pulse_layer == halted_layer) || (pulse_layer == drain_layer));
-      pulse_ctx = 5;
-      slot_owner[pulse_layer] = '{valid: 1'b1, ctx: CTX_W'(5)};
-      $display("context 5 halted in pulses on layer %0d of eye 0", pulse_layer);
+      if (test_name == "mesh_halt") begin
+        do begin
+          pulse_layer = $urandom_range(0, 3);
+        end while ((pulse_layer == halted_layer) || (pulse_layer == drain_layer));
+        pulse_ctx = 5;
+        slot_owner[pulse_layer] = '{valid: 1'b1, ctx: CTX_W'(5)};
+        $display("context 5 halted in pulses on layer %0d of eye 0", pulse_layer);
+      end
     end
     if (slow_ctx >= 0) begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -1479,6 +1498,11 @@ module slr_mesh_tb;
       $display("%0d halt pulses, %0d reads lost to them, %0d slots released after them", pulses,
                spoiled_reads, released_allowed);
       check(spoiled_reads > 0, "no read was out during a halt pulse");
+    end
+    if (test_name == "mesh_halt_be") begin
+      $display("%0d writeback slots of mesh-mode layers of halted or resetting owners",
+               be_stopped_slots);
+      check(be_stopped_slots > 0, "no writeback tile met a halted or resetting owner's mesh");
     end
     if (!inject_err && (pulse_ctx < 0)) begin
       check(reread_vertices == 0, "a display vertex was read twice in one frame");
