@@ -447,6 +447,7 @@ module slr_sched_tb
       s.y = COORD_W'(y);
       s.layer = 2'(l);
       s.ctx = be ? CTX_W'(ctx) : own.ctx;
+      s.owner = own.ctx;
       s.fill = fill;
       if (b.mesh_mode) begin
         // one quad slot per covered quad, luma then chroma
@@ -528,7 +529,7 @@ module slr_sched_tb
 
   function automatic string slot_str(slot_t s);
     return $sformatf(
-        "be%0d eye%0d (%0d,%0d) L%0d P%0d g%0d q%0d live%b bg%0d fill%0d m%h ctx%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
+        "be%0d eye%0d (%0d,%0d) L%0d P%0d g%0d q%0d live%b bg%0d fill%0d m%h ctx%0d own%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
         s.be,
         s.eye,
         s.x,
@@ -542,6 +543,7 @@ module slr_sched_tb
         s.fill,
         s.mask,
         s.ctx,
+        s.owner,
         s.scale,
         s.tag,
         s.first,
