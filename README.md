@@ -413,10 +413,10 @@ listed in `dv/known_failures.list`.
   other contexts' write bursts move by -5.32% and -7.52%
   (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
   and the displays underrun in these runs and in `top_weak_wq_share` and
-  `top_weak_be_lock`. `top_wb_errors` passes, but eye 1 still sends 15 and
-  19 beats of underrun fill in frames 1 and 2 while its lead never falls
-  below the lead floor, with writeback fills holding 49 to 53 of the 56 to
-  60 MSHRs in use as each underrun starts. At the load of
+  `top_weak_be_lock`. In `top_wb_errors` eye 1 sends 96 and 70 beats of
+  underrun fill in frames 1 and 2 while its lead never falls below the lead
+  floor, with 37 to 42 MSHRs busy (21 to 26 of them writeback fills) and
+  the cache output empty as each underrun starts. At the load of
   `top_weak_wb_latency` the shares follow the weights, because a context
   that waits for its staging entries keeps its turn, but the weight-4
   context owes at most 53 write responses, so that test does not reach the
