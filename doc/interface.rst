@@ -902,17 +902,10 @@ once its context has room (below both MSHR caps, read permission high
 and queue room) or is halted. A retry takes the compare stage in a cycle
 in which no new pass waits, or when no retry has taken it in the seven
 cycles before, so retries take at most one compare cycle in eight from
-the eyes. Each retry buffer holds 64 passes.
-
-The later passes of a blocked context must wait before the slot path, not
-in it. While a context's retry buffer holds 16 or more passes, the cache
-raises ``o_be_hold`` for it, and the scheduler walks no new group of that
-context until the flag falls. The 47 places left in the buffer take the
-passes of the groups already on their way. A best-effort pass enters the
+the eyes. Each retry buffer holds 64 passes. A best-effort pass enters the
 compare stage only while its buffer has room for two more passes, so it
 can always leave in its first cycle. Otherwise it waits in front of the
-compare stage, and the passes behind it wait too. This happens only when
-the groups issued before the hold need more than those 47 passes.
+compare stage, and the passes behind it wait too.
 
 The cache takes the lead floor and the surface-key sweep on these
 internal ports:
@@ -1123,14 +1116,13 @@ that is held by its own MSHR cap. The cache reports every charged pass on
 ``o_be_pass_valid`` and ``o_be_pass_ctx``, and the scheduler subtracts one
 from that context's deficit in the cycle after the report.
 
-A context can issue a writeback group when all of these hold:
+A context can issue a writeback group when both of these hold:
 
 * it holds at most 40 writeback slots between issue and retire, so a whole
   group of 24 slots (four mesh-mode YUV layers) still fits under its limit
   of 64 (``i_retire`` returns a slot);
 * it holds at most 125 staging entries, so the three quads of a whole
-  group still fit under 128 (see Writeback staging);
-* the cache does not hold it on ``i_be_hold`` (see Texel cache).
+  group still fit under 128 (see Writeback staging).
 
 A tile is picked at each work-unit boundary that no due row pair takes.
 The current context keeps the walker while it has a runnable job and a
@@ -1145,9 +1137,6 @@ The walker suspends a tile at the group boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:
 
-* A context held by the cache (its retry buffer is filling, see Texel
-  cache) is passed over at once and keeps its deficit. The others take the
-  walker meanwhile.
 * A context out of credits keeps its turn, and the walker issues no
   writeback group until the context's own slots retire. Passing the turn on
   at once would hand each returned credit to whichever context owns it, so
@@ -1201,9 +1190,6 @@ tile whose context cannot issue ends in the step it stops issuing.
    * - ``o_be_pass_ctx`` [2:0]
      - scheduler ``i_be_pass_ctx``
      - the context of that slot
-   * - ``o_be_hold`` [7:0]
-     - scheduler ``i_be_hold``
-     - registered, context c starts no writeback group
 
 Writeback staging
 ~~~~~~~~~~~~~~~~~

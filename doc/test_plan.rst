@@ -169,11 +169,8 @@ Unit tests
        must leave within 5,000 cycles while the quad stays inside
    * - ``tcache_retry_full``
      - as ``tcache_retry``, with 120 slots of the blocked context 7 mixed
-       in, more passes than its retry buffer of 64 holds. The driver
-       follows ``o_be_hold`` as the scheduler does, 32 cycles late, and
-       takes the other streams' slots meanwhile. Context 7 must be held
-       with at least 16 passes parked, no pass may wait in front of the
-       compare stage, each eye's rate must stay at least 0.98 of its free
+       in, more passes than its retry buffer of 64 holds. Its buffer must
+       reach 62 passes, each eye's rate must stay at least 0.98 of its free
        rate, measured over at most four times the free run, and every slot
        of context 7 must leave in order once it is released
    * - ``tcache_begroup_end``

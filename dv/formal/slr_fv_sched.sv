@@ -96,7 +96,6 @@ module slr_fv_sched
       .i_stage_free    (i_stage_free),
       .i_be_pass_valid (i_be_pass_valid),
       .i_be_pass_ctx   (i_be_pass_ctx),
-      .i_be_hold       ('0),
       .o_ctx_busy      (ctx_busy)
   );
 

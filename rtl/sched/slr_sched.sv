@@ -48,7 +48,6 @@ module slr_sched
     input  logic      [       NUM_CTX-1:0][WB_STAGE_FREE_W-1:0] i_stage_free,
     input  logic                                                i_be_pass_valid,
     input  logic      [         CTX_W-1:0]                      i_be_pass_ctx,
-    input  logic      [       NUM_CTX-1:0]                      i_be_hold,
     output logic      [       NUM_CTX-1:0]                      o_ctx_busy
 );
 
@@ -196,7 +195,6 @@ module slr_sched
       .i_be_pass_ctx  (i_be_pass_ctx),
       .i_be_done      (be_done),
       .i_cap_ready    (cap_ready),
-      .i_be_hold      (i_be_hold),
       .i_decide       (decide),
       .i_rt_pick      (rt_pick),
       .i_gen          (gen && gen_be),

@@ -21,7 +21,6 @@ module slr_sched_drr
     input  logic     [     CTX_W-1:0]                      i_be_pass_ctx,
     input  logic     [   NUM_CTX-1:0]                      i_be_done,
     input  logic     [   NUM_CTX-1:0]                      i_cap_ready,
-    input  logic     [   NUM_CTX-1:0]                      i_be_hold,
     input  logic                                           i_decide,
     input  logic                                           i_rt_pick,
     input  logic                                           i_gen,
@@ -66,8 +65,8 @@ module slr_sched_drr
                       && !i_ctx_halted[c] && !i_ctx_drain[c] && !i_be_done[c];
       credit_ok[c] = (int'(be_used_r[c]) <= BE_CREDITS - SLOTS_PER_GROUP);
       stage_ok[c] = (int'(stage_used_r[c]) <= WB_STAGE_QUADS - GROUP_QUADS);
-      o_can_issue[c] = credit_ok[c] && stage_ok[c] && !i_be_hold[c];
-      held[c] = !(credit_ok[c] && stage_ok[c]);
+      o_can_issue[c] = credit_ok[c] && stage_ok[c];
+      held[c] = !o_can_issue[c];
       own_progress[c] = (i_retire_valid && i_retire.be && (int'(i_retire.ctx) == c))
                         || (i_stage_free[c] != '0);
     end
@@ -132,7 +131,7 @@ module slr_sched_drr
     // out of credits or staging entries only keeps its turn until it is
     // passed over.
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = o_runnable[c] && !i_be_hold[c] && (o_can_issue[c] || !passed_r[c])
+      be_ok[c] = o_runnable[c] && (o_can_issue[c] || !passed_r[c])
                  && !(i_gen && i_gen_job_end && (int'(i_gen_ctx) == c))
                  && i_cap_ready[c];
     end

@@ -32,8 +32,7 @@ module slr_tcache
     output logic                    o_sweep_ready,
     output logic                    o_sweep_done,
     output logic                    o_be_pass_valid,
-    output logic      [  CTX_W-1:0] o_be_pass_ctx,
-    output logic      [NUM_CTX-1:0] o_be_hold
+    output logic      [  CTX_W-1:0] o_be_pass_ctx
 );
 
   // input skid to footprint
@@ -481,19 +480,6 @@ module slr_tcache
         retry_count_r[c] <= retry_count_r[c]
             + RETRY_CNT_W'(park && (park_entry.pass.slot.ctx == c[CTX_W-1:0]))
             - RETRY_CNT_W'(retry_pop && retry_busy[c]);
-      end
-    end
-  end
-
-  // Ask the scheduler to hold a context's groups while its retry buffer
-  // fills, so its later passes wait ahead of the slot path and never in
-  // front of the compare stage that the eyes share.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_be_hold <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        o_be_hold[c] <= int'(retry_count_r[c]) >= RETRY_HOLD;
       end
     end
   end

@@ -40,7 +40,6 @@ package slr_tcache_pkg;
   // best-effort retry buffers
   localparam int RETRY_DEPTH = 64;
   localparam int RETRY_GAP = 8;
-  localparam int RETRY_HOLD = 16;
   localparam int GAP_W = $clog2(RETRY_GAP);
   localparam int PIN_W = 11;
   localparam int GROUP_CNT_W = 10;

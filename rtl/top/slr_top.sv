@@ -189,7 +189,6 @@ module slr_top
   // best-effort pass charge
   logic                              be_pass_valid;
   logic [CTX_W-1:0]                  be_pass_ctx;
-  logic [NUM_CTX-1:0]                be_hold;
 
   // registers
   slr_csr u_csr (
@@ -317,7 +316,6 @@ module slr_top
     .i_stage_free     (stage_free),
     .i_be_pass_valid  (be_pass_valid),
     .i_be_pass_ctx    (be_pass_ctx),
-    .i_be_hold        (be_hold),
     .o_ctx_busy       (sched_ctx_busy)
   );
 
@@ -411,8 +409,7 @@ module slr_top
     .o_sweep_ready    (sweep_ready),
     .o_sweep_done     (sweep_done),
     .o_be_pass_valid  (be_pass_valid),
-    .o_be_pass_ctx    (be_pass_ctx),
-    .o_be_hold        (be_hold)
+    .o_be_pass_ctx    (be_pass_ctx)
   );
 
   // AXI read master

@@ -279,7 +279,6 @@ module slr_sched_tb
       .i_stage_free    (stage_free),
       .i_be_pass_valid (be_pass_valid),
       .i_be_pass_ctx   (be_pass_ctx),
-      .i_be_hold       ('0),
       .o_ctx_busy      (ctx_busy)
   );
 

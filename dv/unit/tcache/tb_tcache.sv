@@ -7,7 +7,6 @@ module tb_tcache;
 
   localparam int MAX_CYCLES = 400000;
   localparam int HANG_CYCLES = 20000;
-  localparam int HOLD_LAG = 32;
   localparam int NUM_STREAMS = NUM_EYES + NUM_CTX;
   // reads already picked when a context halts may still leave for this long
   localparam int HALT_DRAIN = 40;
@@ -105,11 +104,6 @@ module tb_tcache;
   bit                      hold_rsp       [      NUM_CTX];
   bit                      lead_fill_ok   [      NUM_CTX];
   int                      out_stream     [  NUM_STREAMS];
-  int                      in_taken       [      NUM_CTX];
-  logic      [NUM_CTX-1:0] be_hold;
-  logic      [NUM_CTX-1:0] hold_seen;
-  logic      [NUM_CTX-1:0] hold_lag       [   HOLD_LAG];
-  bit                      follow_hold;
 
   slr_tcache u_dut (
       .i_clk         (clk),
@@ -138,8 +132,7 @@ module tb_tcache;
       .i_sweep_valid (sweep_valid),
       .i_sweep_key   (sweep_key),
       .o_sweep_ready (sweep_ready),
-      .o_sweep_done  (sweep_done),
-      .o_be_hold     (be_hold)
+      .o_sweep_done  (sweep_done)
   );
 
   initial begin
@@ -347,38 +340,11 @@ module tb_tcache;
         in_valid <= 1'b0;
       end
       if ((!in_valid || in_ready) && stim.size() != 0 && ($urandom_range(99) < in_rate)) begin
-        int pick;
-
-        // As the scheduler does, leave the slots of a held context for later
-        // and take the next slot of any other stream.
-        pick = 0;
-        if (follow_hold) begin
-          pick = -1;
-          foreach (stim[k]) begin
-            if (!(stim[k].slot.be && hold_seen[stim[k].slot.ctx])) begin
-              pick = k;
-              break;
-            end
-          end
-        end
-        if (pick >= 0) begin
-          in_data  <= stim[pick];
-          in_valid <= 1'b1;
-          in_taken[stim[pick].slot.ctx]++;
-          stim.delete(pick);
-        end
+        in_data  <= stim.pop_front();
+        in_valid <= 1'b1;
       end
     end
   end
-
-  // See the cache's hold HOLD_LAG cycles late, as the scheduler's groups
-  // already on their way still arrive.
-  always @(posedge clk) begin
-    for (int k = HOLD_LAG - 1; k > 0; k--) hold_lag[k] <= hold_lag[k-1];
-    hold_lag[0] <= rst_n ? be_hold : '0;
-  end
-
-  assign hold_seen = hold_lag[HOLD_LAG-1];
 
   // Best-effort read permission: 300 cycles on, 600 off, offset per context.
   // A miss allocated while on is sent within the window below, so a first-row
@@ -1892,15 +1858,6 @@ module tb_tcache;
                      -20, 200, 30);
   endfunction
 
-  // count the waiting slots of every context but one
-  function automatic int stim_others(int skip);
-    int n = 0;
-    foreach (stim[k]) begin
-      if (stim[k].slot.ctx != CTX_W'(skip)) n++;
-    end
-    return n;
-  endfunction
-
   // run a slot list at full rate and return the rates of eye 0, eye 1 and
   // context 6, in slots per clock not taken by a slot of the other context
   task automatic run_rates(pdiv_out_t list[$], int other, string what, output real rate[3],
@@ -1909,7 +1866,6 @@ module tb_tcache;
     int     start_out[3];
     int     other_out[3];
     int     blocked_in;
-    int     taken_start;
     int     streams[3] = '{0, 1, NUM_EYES + 6};
     foreach (streams[i]) begin
       start_out[i] = out_stream[streams[i]];
@@ -1925,18 +1881,11 @@ module tb_tcache;
       end
     end
     start = cycle;
-    taken_start = in_taken[other];
     foreach (list[k]) stim.push_back(list[k]);
-
-    // While the driver follows the hold, the held context's slots may stay behind.
-    while ((stim_others(other) != 0 || (!follow_hold && stim.size() != 0) || in_valid
-            || expect_q[0].size() != 0 || expect_q[1].size() != 0
+    while ((stim.size() != 0 || in_valid || expect_q[0].size() != 0 || expect_q[1].size() != 0
             || expect_q[NUM_EYES+6].size() != 0) && (limit == 0 || cycle - start < limit)) begin
       @(posedge clk);
     end
-
-    // count only the input cycles that the other context's slots took
-    blocked_in = in_taken[other] - taken_start;
     foreach (streams[i]) begin
       rate[i] = real'(out_stream[streams[i]] - start_out[i] - other_out[i])
           / real'(cycle - start - blocked_in);
@@ -2031,12 +1980,10 @@ module tb_tcache;
     out_rate = 85;
   endtask
 
-  // As tcache_retry, but context 7 brings twice as many passes as its retry
-  // buffer holds. The driver holds its slots back while the cache asks, as
-  // the scheduler does, and sees the hold late. No pass may then wait in
-  // front of the compare stage, and the eyes keep their rate.
+  // As tcache_retry, but context 7 parks more passes than its retry buffer
+  // holds. A pass that finds its buffer nearly full waits in front of the
+  // compare stage, so it must not hold the eyes behind it.
   localparam int RETRY_PASSES = 64;
-  localparam int RETRY_HOLD_PASSES = 16;
 
   task automatic test_retry_full();
     longint    base = 40'hB8_0000_0000;
@@ -2049,7 +1996,6 @@ module tb_tcache;
     int        blocked_slots;
     int        parked_peak;
     int        held_cycles;
-    int        hold_cycles;
     open_ctx(1, 1'b0, 8'b0000_1111, 32);
     open_ctx(6, 1'b1, 8'b0011_0000, 16);
     open_ctx(7, 1'b1, 8'b1100_0000, 4);
@@ -2100,32 +2046,23 @@ module tb_tcache;
     // Release context 7 after four times the free run at the latest, so a
     // held lookup shows as a lower rate rather than a hang.
     parked_peak = 0;
-    hold_cycles = 0;
-    follow_hold = 1'b1;
     fork
       begin
         run_rates(mixed, 7, "context 7 parked", held_rate, 4 * free_cycles);
       end
       begin
         held_cycles = 0;
-        while (1) begin
+        while (stim.size() != 0 || expect_q[0].size() != 0 || expect_q[1].size() != 0) begin
           @(posedge clk);
           if (int'(u_dut.retry_count_r[7]) > parked_peak) parked_peak = int'(u_dut.retry_count_r[7]);
           if (u_dut.retry_full) held_cycles++;
-          if (be_hold[7]) hold_cycles++;
         end
       end
     join_any
-    disable fork;
-    $display("[%0d] retry_full: retry buffer of context 7 peaked at %0d of %0d passes, context 7 held in %0d cycles, lookup held in %0d cycles",
-             cycle, parked_peak, RETRY_PASSES, hold_cycles, held_cycles);
-    if (hold_cycles == 0 || parked_peak < RETRY_HOLD_PASSES) begin
-      fail($sformatf("context 7 parked at most %0d passes and was never held, so the case is void",
-                     parked_peak));
-    end
-    if (held_cycles != 0) begin
-      fail($sformatf("a pass of context 7 waited in front of the compare stage for %0d cycles",
-                     held_cycles));
+    $display("[%0d] retry_full: retry buffer of context 7 peaked at %0d of %0d passes, lookup held in %0d cycles",
+             cycle, parked_peak, RETRY_PASSES, held_cycles);
+    if (parked_peak < RETRY_PASSES - 2) begin
+      fail($sformatf("the retry buffer held at most %0d passes, so the case is void", parked_peak));
     end
     for (int i = 0; i < 2; i++) begin
       $display("[%0d] retry_full: eye %0d at %0.4f of its free rate (bound %0.2f)", cycle, i,
@@ -2137,12 +2074,11 @@ module tb_tcache;
     end
 
     // release context 7, whose slots must leave in order
-    $display("[%0d] retry_full: release context 7, %0d of its slots not yet taken", cycle,
-             stim.size());
+    $display("[%0d] retry_full: release context 7", cycle);
     hold_rsp[7] = 1'b0;
     ctx_rd_ok[7] <= 1'b1;
+    disable fork;
     drain("released");
-    follow_hold = 1'b0;
     if (out_stream[NUM_EYES+7] != blocked_slots) begin
       fail($sformatf("%0d slots of context 7 out, expected %0d", out_stream[NUM_EYES+7],
                      blocked_slots));

@@ -120,8 +120,6 @@ target is named:
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,520 and 127,954 of 138,240 | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
-| Eye slot rates with a blocked best-effort context bringing twice its retry buffer in passes, its groups held by the scheduler | at least 0.98 of the free rate | unchanged (0.3321 each, 0.119 of it before the hold), at most 17 passes parked | `tcache_retry_full` |
-| Real-time slots refused at the cache input beside a best-effort context at 64 bytes/us whose quads need two passes | at most 0.125 above the share without it | 0.2074 against 0.1975 (0.8526 before the hold), 0 underrun beats | `top_weak_be_park` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
@@ -438,6 +436,8 @@ listed in `dv/known_failures.list`.
 - Two writeback jobs of one eye whose write responses are held keep both
   captures of the eye, so every other job of that eye waits. It has no
   test.
+- A nearly full retry buffer holds the lookup, and both eyes then fall to
+  about 0.12 of their free rate (`tcache_retry_full`).
 - Limited real-time contexts still make an unlimited context's display
   underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
   holds, but their passes wait in the compare stage and at the queue head
