@@ -434,10 +434,19 @@ listed in `dv/known_failures.list`.
   and 3.33 at 0 and 10 degrees (`top_mesh_bytes_0deg`,
   `top_mesh_bytes_10deg`).
 - Two writeback jobs of one eye whose write responses are held keep both
-  captures of the eye, so every other job of that eye waits. It has no
-  test.
+  captures of the eye, so every other job of that eye waits until one of
+  them completes or its context is halted, for example by its job watchdog
+  (`top_wb_capture_held`). Without a watchdog the wait has no bound.
 - A nearly full retry buffer holds the lookup, and both eyes then fall to
-  about 0.12 of their free rate (`tcache_retry_full`).
+  about 0.12 of their free rate (`tcache_retry_full`). A hold that stopped
+  the scheduler from walking a context's groups while its retry buffer held
+  16 passes made `tcache_retry_full` and `top_weak_be_park` pass on their
+  own, but with the scheduler's staging turn and the new reset caps the
+  engine stopped in `top_wb_protected` (no frame or job after cycle
+  20,000), so the hold was taken out again and the cause was not found.
+- `mesh_wide` fails since the slot record carries each layer's owner: one
+  slice waits one cycle for its mesh at full rate (bound 0), in the scene
+  that the testbench now draws. The display mesh fetch did not change.
 - Limited real-time contexts still make an unlimited context's display
   underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
   holds, but their passes wait in the compare stage and at the queue head
@@ -459,21 +468,26 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait. The line after a skipped row pair is sharpened with undefined
   values above it, as specified.
-- `make synth` has not completed on the full design. In the last run
-  (see Synthesis) every unit but `slr_tcache` was synthesized and
-  buffered, with the lanes of `slr_pdiv`,
-  `slr_xform` and `slr_filt` synthesized once each. `slr_tcache` was
-  ended by the memory limit of the machine once while other builds ran,
-  and its second run had not finished after 90 minutes. The linked design
-  was therefore not timed, and whole-design WNS, TNS and area are still
-  open. Alone after buffering, `slr_sched` (-414.5 ps, from
-  `i_glb.engine_en` through the best-effort choice to `o_capture_bank`),
-  `slr_mesh` (-169.9 ps, from the fraction registers and the vertex RAM
-  into the blend registers) misses 450 MHz, and `slr_out` alone misses by
-  3.4 ps in its writeback (see Synthesis). The proposed fixes are local
-  copies of `i_glb` and `i_ctx_cfg` in `slr_sched` with the capture outputs
-  from flops, and mesh blends with each product split over two stages.
-  No layout (`make pnr`) or gate-level simulation has been run.
+- `make synth` has not completed on the full design, so whole-design WNS,
+  TNS, area and run time are still open. Two runs with `SYNTH_JOBS=2` on
+  the 8-core, 24 GB machine were stopped while test builds shared it. The
+  first was stopped after 47 minutes with the machine out of memory. The
+  second, on the tree before the latest scheduler, output, filter and
+  read-master changes, synthesized and buffered `slr_filt` (1,674 s),
+  the lanes of `slr_pdiv` (+730.0 ps alone), `slr_xform` (+857.4 ps) and
+  `slr_filt` (+565.6 ps), `slr_csr` (+465.3 ps), `slr_ctxq` (+137.4 ps)
+  and `slr_sched` (-641.6 ps), and synthesized `slr_mesh` (1,069 s). It
+  was stopped after 77 minutes with `slr_tcache` still in synthesis. Alone
+  after buffering, `slr_sched` now misses by -229.5 ps in a unit run with
+  its configuration, slot owners and capture outputs taken from flops
+  (paths from `i_ctx_halted` through the writeback pick to the capture
+  counts and deficits, and from `i_lines_consumed` to `o_pose_flip`).
+  `slr_mesh` misses by -169.9 ps (from the fraction registers and the
+  vertex RAM into the blend registers). Blends written as one product each
+  reached only -165.5 ps and were taken out, so splitting each product over
+  two stages is the remaining fix. `slr_out` misses by 3.4 ps in its
+  writeback (see Synthesis). No layout (`make pnr`) or gate-level
+  simulation has been run.
 - `mesh_rt` passes at the seed that `dv/run_tests.sh` uses (7), but its
   check that no slice waits for its mesh at full rate fails on 11 of the
   seeds 1 to 40 (2, 4, 10, 13, 17, 18, 20, 26, 27, 33 and 36), by 1 to 6
