@@ -391,7 +391,10 @@ listed in `dv/known_failures.list`.
   weights 1:2:4 are about a third each (0.3321, 0.3382 and 0.3297 in
   `top_be_shares`), and the context that takes DECERR on every read moves
   the others' write bursts by about -66% (`top_be_decerr`), so target 4 is
-  missed.
+  missed. These figures come from `make test` on the reset-cap change alone.
+  With the staging turn alone the shares were 0.1610, 0.2959 and 0.5431
+  beside underrunning displays. The target 4 tests have not been measured
+  with both changes together.
 - `top_iso_reset_staged` underruns 15 beats on eye 1 at the new reset
   caps. Its display contexts run at an `OUT_CAP` of 64 with the reset
   `MSHR_CAP` of 128, and 120 or more of the 128 MSHRs are busy before the
