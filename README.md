@@ -395,10 +395,6 @@ listed in `dv/known_failures.list`.
   With the staging turn alone the shares were 0.1610, 0.2959 and 0.5431
   beside underrunning displays. The target 4 tests have not been measured
   with both changes together.
-- `top_iso_reset_staged` underruns 15 beats on eye 1 at the new reset
-  caps. Its display contexts run at an `OUT_CAP` of 64 with the reset
-  `MSHR_CAP` of 128, and 120 or more of the 128 MSHRs are busy before the
-  underrun, as in `top_weak_bresp_hold`.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
