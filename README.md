@@ -112,8 +112,8 @@ target is named:
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.3321, 0.3382, 0.3297 with no underrun beat (known issue) | `top_be_shares` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.3370, 0.3325, 0.3305 with no underrun beat (known issue) | `top_be_shares_slow_writes` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 400 cycles late, cheap reads | within 5% | 0.1430, 0.2836, 0.5734 over 19,044 write bursts, no underrun | `top_weak_wb_latency` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
@@ -386,15 +386,13 @@ listed in `dv/known_failures.list`.
   is filled twice in a frame there either, so the rise comes from lines no
   longer kept from one frame to the next (3.08 bytes per pixel in the cold
   frame, 2.57 after, against a texel area of 2.37).
-- At the reset caps `top_be_shares`, `top_be_shares_slow_writes` and
-  `top_be_decerr` no longer underrun, but the best-effort shares at
-  weights 1:2:4 are about a third each (0.3321, 0.3382 and 0.3297 in
-  `top_be_shares`), and the context that takes DECERR on every read moves
-  the others' write bursts by about -66% (`top_be_decerr`), so target 4 is
-  missed. These figures come from `make test` on the reset-cap change alone.
-  With the staging turn alone the shares were 0.1610, 0.2959 and 0.5431
-  beside underrunning displays. The target 4 tests have not been measured
-  with both changes together.
+- With the reset caps and the staging turn together, `top_be_shares` and
+  `top_be_shares_slow_writes` pass (shares 0.1454, 0.2877 and 0.5669, no
+  underrun beat). With the reset caps alone the shares were about a third
+  each and the context that takes DECERR on every read moved the others'
+  write bursts by about -66% (`top_be_decerr`), and target 4 is still
+  missed by `top_be_decerr` and `top_be_thrash`. The offender figures in `dv/known_failures.list` come from `make test`
+  on the reset-cap change alone.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
