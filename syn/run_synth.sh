@@ -27,7 +27,10 @@ done
 # A unit built of identical lanes synthesizes one lane in a run of its
 # own and leaves the lanes as black boxes, because flat runs of the 12
 # divide or homography lanes and the 48 filters took over an hour each.
-declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane [slr_filt]=slr_filt_bilinear)
+# The texel cache is split the same way into its sub-blocks, because a
+# flat run of it had not finished after 90 minutes.
+declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane [slr_filt]=slr_filt_bilinear
+  [slr_tcache]="slr_tcache_tags slr_tcache_mshr slr_tcache_out slr_tcache_foot slr_tcache_pass slr_tcache_group")
 
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
 repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
@@ -57,7 +60,8 @@ repair_unit() {
   input=$(netlist "$unit")
   if [[ -n ${lanes[$unit]:-} ]]; then
     input=$work/$unit.with_lanes.v
-    { cat "$(netlist "${lanes[$unit]}")"; drop_parameters "$(netlist "$unit")"; } > "$input"
+    { for lane in ${lanes[$unit]}; do cat "$(netlist "$lane")"; done
+      drop_parameters "$(netlist "$unit")"; } > "$input"
   fi
 
   echo "synth: $unit buffering"
@@ -65,6 +69,7 @@ repair_unit() {
       SLR_LIBS="$(flow_var LIB_FILES)" SLR_DONT_USE="$(flow_var DONT_USE_CELLS)" \
       SLR_UNIT="$unit" SLR_NETLIST="$input" SLR_REPAIRED="$(repaired "$unit")" \
       SLR_SDC="$root/syn/asap7/constraint.sdc" SLR_PATHS="$work/$unit.paths.rpt" \
+      /usr/bin/time -f %M -o "$work/$unit.repair.kb" \
       openroad -no_init -exit syn/repair.tcl > "$work/$unit.repair.log" 2>&1 \
       || ! grep -q '^repair: done' "$work/$unit.repair.log"; then
     tail -n 20 "$work/$unit.repair.log"
@@ -73,7 +78,7 @@ repair_unit() {
     return 1
   fi
   slack=$(sed -n '/after buffering/,$ s/^worst slack max //p' "$work/$unit.repair.log" | head -n 1)
-  echo "synth: $unit buffered in $(($(date +%s) - start)) s, worst slack alone $slack ps"
+  echo "synth: $unit buffered in $(($(date +%s) - start)) s, peak $(($(cat "$work/$unit.repair.kb") / 1024)) MB, worst slack alone $slack ps"
 }
 
 # One unit through the flow's synthesis step. The top-level glue is
@@ -81,7 +86,7 @@ repair_unit() {
 synth_unit() {
   local unit=$1 blackboxes="" start
   [[ $unit == slr_top ]] && blackboxes="${units[*]}"
-  blackboxes+=${lanes[$unit]:-}
+  blackboxes+=" ${lanes[$unit]:-}"
   start=$(date +%s)
   mkdir -p "$work"
 
@@ -96,14 +101,15 @@ synth_unit() {
   fi
 
   echo "synth: $unit started"
-  if ! "${flow[@]}" SLR_UNIT="$unit" SLR_BLACKBOXES="$blackboxes" "$(netlist "$unit")" \
+  if ! /usr/bin/time -f %M -o "$work/$unit.kb" \
+      "${flow[@]}" SLR_UNIT="$unit" SLR_BLACKBOXES="$blackboxes" "$(netlist "$unit")" \
       > "$work/$unit.log" 2>&1; then
     tail -n 20 "$work/$unit.log"
     echo "synth: $unit FAILED after $(($(date +%s) - start)) s (log in $work/$unit.log)"
     touch "$work/$unit.failed"
     return 1
   fi
-  echo "synth: $unit done in $(($(date +%s) - start)) s"
+  echo "synth: $unit done in $(($(date +%s) - start)) s, peak $(($(cat "$work/$unit.kb") / 1024)) MB"
 
   # A unit with lanes is buffered after the runs, once its lane is done.
   if [[ -z ${lanes[$unit]:-} ]]; then
@@ -130,8 +136,9 @@ if [[ ${1:-} != --sta-only ]]; then
   mkdir -p "$work"
 
   # start the largest units first
-  order=(slr_tcache slr_filt slr_pdiv_lane slr_xform_lane slr_filt_bilinear)
-  for unit in "${units[@]}" slr_top; do
+  order=(slr_tcache_tags slr_tcache_mshr slr_tcache_out slr_filt slr_pdiv_lane slr_xform_lane
+    slr_filt_bilinear)
+  for unit in "${units[@]}" ${lanes[@]} slr_top; do
     [[ " ${order[*]} " == *" $unit "* ]] || order+=("$unit")
   done
 
@@ -175,7 +182,7 @@ fi
 echo "synth: timing done in $(($(date +%s) - sta_start)) s"
 
 stats=()
-for unit in slr_top "${units[@]}" "${lanes[@]}"; do
+for unit in slr_top "${units[@]}" ${lanes[@]}; do
   stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)=$work/$unit.repair.log")
 done
 python3 syn/report.py --units "${stats[@]}" --sta "$work/sta.log" --paths "$work/paths.rpt" \
