@@ -51,112 +51,139 @@ module slr_axi_rd
   localparam int LIST_CNT_W = $clog2(ID_LIST_DEPTH + 1);
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int DEMAND_W = $clog2((1 << OUT_CNT_W) + QUEUE_DEPTH + FRONT_DEPTH + 2);
+  localparam int TOTAL_W = DEMAND_W + CTX_W;
+  localparam int SPARE_W = $clog2(NUM_LEND_IDS);
+  localparam int SCALED_W = DEMAND_W + SPARE_W;
+  localparam int STEP_W = TOTAL_W + SPARE_W;
 
   // configuration copies, of which the issue logic reads some fields
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_cfg_t  [    NUM_CTX-1:0]                    ctx_cfg_r;
+  ctx_cfg_t  [     NUM_CTX-1:0]                    ctx_cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   US_CNT_W-1:0]                    us_cycles_r;
+  logic      [    US_CNT_W-1:0]                    us_cycles_r;
 
   // microsecond tick
-  logic      [   US_CNT_W-1:0]                    us_cnt_r;
-  logic                                           us_tick;
+  logic      [    US_CNT_W-1:0]                    us_cnt_r;
+  logic                                            us_tick;
 
   // client intake
-  logic      [NUM_CLIENTS-1:0]                    client_ok;
-  logic      [   CLIENT_W-1:0]                    client_last_r;
-  logic                                           intake;
-  logic      [   CLIENT_W-1:0]                    intake_client;
-  logic      [      CTX_W-1:0]                    intake_ctx;
-  ctx_req_t                                       intake_entry;
+  logic      [ NUM_CLIENTS-1:0]                    client_ok;
+  logic      [    CLIENT_W-1:0]                    client_last_r;
+  logic                                            intake;
+  logic      [    CLIENT_W-1:0]                    intake_client;
+  logic      [       CTX_W-1:0]                    intake_ctx;
+  ctx_req_t                                        intake_entry;
 
   // per-context request queues
-  logic      [    NUM_CTX-1:0]                    q_push_ready;
-  logic      [    NUM_CTX-1:0]                    q_valid;
-  logic      [    NUM_CTX-1:0]                    q_pop;
-  ctx_req_t  [    NUM_CTX-1:0]                    q_head;
-  logic      [    NUM_CTX-1:0]                    q_empty;
-  logic      [    NUM_CTX-1:0]                    front_push;
-  ctx_req_t  [    NUM_CTX-1:0]                    front_data;
-  logic      [    NUM_CTX-1:0][  FRONT_CNT_W-1:0] front_count;
-  logic      [    NUM_CTX-1:0]                    direct;
-  logic      [    NUM_CTX-1:0]                    ram_push;
-  logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_wptr_r;
-  logic      [    NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_rptr_r;
-  logic      [    NUM_CTX-1:0][  QUEUE_CNT_W-1:0] ram_count_r;
-  logic      [    NUM_CTX-1:0]                    refill_want;
-  logic      [    NUM_CTX-1:0]                    refill_rt;
-  logic                                           refill;
-  logic      [      CTX_W-1:0]                    refill_ctx;
-  logic      [      CTX_W-1:0]                    refill_last_r;
-  logic      [    NUM_CTX-1:0]                    refill_pending_r;
-  ctx_req_t                                       ram_rdata;
-  logic      [    NUM_CTX-1:0]                    limited_r;
+  logic      [     NUM_CTX-1:0]                    q_push_ready;
+  logic      [     NUM_CTX-1:0]                    q_valid;
+  logic      [     NUM_CTX-1:0]                    q_pop;
+  ctx_req_t  [     NUM_CTX-1:0]                    q_head;
+  logic      [     NUM_CTX-1:0]                    q_empty;
+  logic      [     NUM_CTX-1:0]                    front_push;
+  ctx_req_t  [     NUM_CTX-1:0]                    front_data;
+  logic      [     NUM_CTX-1:0][  FRONT_CNT_W-1:0] front_count;
+  logic      [     NUM_CTX-1:0]                    direct;
+  logic      [     NUM_CTX-1:0]                    ram_push;
+  logic      [     NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_wptr_r;
+  logic      [     NUM_CTX-1:0][  QUEUE_PTR_W-1:0] ram_rptr_r;
+  logic      [     NUM_CTX-1:0][  QUEUE_CNT_W-1:0] ram_count_r;
+  logic      [     NUM_CTX-1:0]                    refill_want;
+  logic      [     NUM_CTX-1:0]                    refill_rt;
+  logic                                            refill;
+  logic      [       CTX_W-1:0]                    refill_ctx;
+  logic      [       CTX_W-1:0]                    refill_last_r;
+  logic      [     NUM_CTX-1:0]                    refill_pending_r;
+  ctx_req_t                                        ram_rdata;
+  logic      [     NUM_CTX-1:0]                    limited_r;
 
   // regulator
-  logic      [    NUM_CTX-1:0][      TOKEN_W-1:0] tokens_r;
-  logic      [    NUM_CTX-1:0][      TOKEN_W-1:0] tokens_nxt;
-  logic      [    NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_r;
-  logic      [    NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_nxt;
-  logic      [    NUM_CTX-1:0][ READ_BYTES_W-1:0] head_bytes;
-  logic      [    NUM_CTX-1:0]                    bucket_ok;
-  logic      [    NUM_CTX-1:0]                    cap_ok;
+  logic      [     NUM_CTX-1:0][      TOKEN_W-1:0] tokens_r;
+  logic      [     NUM_CTX-1:0][      TOKEN_W-1:0] tokens_nxt;
+  logic      [     NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_r;
+  logic      [     NUM_CTX-1:0][    OUT_CNT_W-1:0] out_cnt_nxt;
+  logic      [     NUM_CTX-1:0][ READ_BYTES_W-1:0] head_bytes;
+  logic      [     NUM_CTX-1:0]                    bucket_ok;
+  logic      [     NUM_CTX-1:0]                    cap_ok;
 
   // ID tracker
-  logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_r;
-  logic      [    NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_nxt;
-  logic      [    NUM_IDS-1:0][        CTX_W-1:0] id_ctx_r;
-  logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_wptr_r;
-  logic      [    NUM_IDS-1:0][   LIST_PTR_W-1:0] id_rptr_r;
-  track_t    [    NUM_IDS-1:0][ID_LIST_DEPTH-1:0] track_r;
-  logic                                           track_we_r;
-  logic      [   AXI_ID_W-1:0]                    track_id_r;
-  logic      [ LIST_PTR_W-1:0]                    track_ptr_r;
-  track_t                                         track_entry_r;
-  logic      [    NUM_IDS-1:0]                    err_seen_r;
-  logic      [    NUM_CTX-1:0]                    id_ok;
-  logic      [    NUM_CTX-1:0][     AXI_ID_W-1:0] best_id;
-  logic      [     OPEN_W-1:0]                    active_rt;
-  logic      [     LEND_W-1:0]                    share_r;
-  logic      [    NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
-  logic      [    NUM_CTX-1:0][ NUM_LEND_IDS-1:0] lend_keep_r;
-  logic                                           lend_take;
-  logic                                           lend_give;
+  logic      [     NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_r;
+  logic      [     NUM_IDS-1:0][   LIST_CNT_W-1:0] id_cnt_nxt;
+  logic      [     NUM_IDS-1:0][        CTX_W-1:0] id_ctx_r;
+  logic      [     NUM_IDS-1:0][   LIST_PTR_W-1:0] id_wptr_r;
+  logic      [     NUM_IDS-1:0][   LIST_PTR_W-1:0] id_rptr_r;
+  track_t    [     NUM_IDS-1:0][ID_LIST_DEPTH-1:0] track_r;
+  logic                                            track_we_r;
+  logic      [    AXI_ID_W-1:0]                    track_id_r;
+  logic      [  LIST_PTR_W-1:0]                    track_ptr_r;
+  track_t                                          track_entry_r;
+  logic      [     NUM_IDS-1:0]                    err_seen_r;
+  logic      [     NUM_CTX-1:0]                    id_ok;
+  logic      [     NUM_CTX-1:0][     AXI_ID_W-1:0] best_id;
+  logic      [     NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
+  logic      [     NUM_CTX-1:0][ NUM_LEND_IDS-1:0] lend_keep_r;
+  logic                                            lend_take;
+  logic                                            lend_give;
+
+  // lendable ID shares
+  logic      [     NUM_CTX-1:0][     DEMAND_W-1:0] demand;
+  logic      [     NUM_CTX-1:0][     DEMAND_W-1:0] demand_r;
+  logic      [     NUM_CTX-1:0][     DEMAND_W-1:0] demand_cut_r;
+  logic      [     TOTAL_W-1:0]                    total;
+  logic      [     TOTAL_W-1:0]                    total_r;
+  logic      [     SPARE_W-1:0]                    spare;
+  logic      [     SPARE_W-1:0]                    spare_r;
+  logic      [     SPARE_W-1:0]                    spare_step_r;
+  logic      [     SPARE_W-1:0]                    spare_cnt_r;
+  logic      [       CTX_W-1:0]                    top;
+  logic      [       CTX_W-1:0]                    top_r;
+  logic      [       CTX_W-1:0]                    top_step_r;
+  logic      [       CTX_W-1:0]                    top_cnt_r;
+  logic      [     NUM_CTX-1:0][     SCALED_W-1:0] scaled_r;
+  logic      [NUM_LEND_IDS-1:0][       STEP_W-1:0] step_r;
+  logic      [     NUM_CTX-1:0]                    active_r;
+  logic      [     NUM_CTX-1:0]                    active_cnt_r;
+  logic      [     NUM_CTX-1:0][      SPARE_W-1:0] extra_r;
+  logic      [     NUM_CTX-1:0][       LEND_W-1:0] share_calc;
+  logic      [     NUM_CTX-1:0][       LEND_W-1:0] share_nxt;
+  logic      [     NUM_CTX-1:0][       LEND_W-1:0] share_r;
+  logic      [     NUM_CTX-1:0]                    starved_r;
 
   // issue
-  logic                                           ar_free;
-  logic      [    NUM_CTX-1:0]                    eligible;
-  logic      [    NUM_CTX-1:0]                    rt_eligible;
-  logic      [    NUM_CTX-1:0]                    be_eligible;
-  logic                                           issue;
-  logic      [      CTX_W-1:0]                    issue_ctx;
-  logic      [   AXI_ID_W-1:0]                    issue_id;
-  logic      [      CTX_W-1:0]                    rt_last_r;
-  logic      [      CTX_W-1:0]                    be_last_r;
+  logic                                            ar_free;
+  logic      [     NUM_CTX-1:0]                    eligible;
+  logic      [     NUM_CTX-1:0]                    rt_eligible;
+  logic      [     NUM_CTX-1:0]                    be_eligible;
+  logic                                            issue;
+  logic      [       CTX_W-1:0]                    issue_ctx;
+  logic      [    AXI_ID_W-1:0]                    issue_id;
+  logic      [       CTX_W-1:0]                    rt_last_r;
+  logic      [       CTX_W-1:0]                    be_last_r;
 
   // AR register
-  logic                                           ar_valid_r;
-  logic      [     ADDR_W-1:0]                    ar_addr_r;
-  logic      [   AXI_ID_W-1:0]                    ar_id_r;
-  logic      [            3:0]                    ar_len_r;
-  logic      [     PROT_W-1:0]                    ar_prot_r;
-  logic      [      SID_W-1:0]                    ar_user_r;
+  logic                                            ar_valid_r;
+  logic      [      ADDR_W-1:0]                    ar_addr_r;
+  logic      [    AXI_ID_W-1:0]                    ar_id_r;
+  logic      [             3:0]                    ar_len_r;
+  logic      [      PROT_W-1:0]                    ar_prot_r;
+  logic      [       SID_W-1:0]                    ar_user_r;
 
   // responses
-  logic                                           r_valid;
-  logic                                           r_ready;
-  r_beat_t                                        r_in;
-  r_beat_t                                        r_beat;
-  track_t                                         rsp_head;
-  logic                                           rsp_fire;
-  logic                                           retire;
-  logic      [      CTX_W-1:0]                    rsp_ctx;
-  logic                                           beat_err;
-  logic                                           err_valid_r;
-  logic      [      CTX_W-1:0]                    err_ctx_r;
-  axi_resp_e                                      err_resp_r;
-  logic      [     ADDR_W-1:0]                    err_addr;
-  logic      [    NUM_CTX-1:0]                    progress_r;
+  logic                                            r_valid;
+  logic                                            r_ready;
+  r_beat_t                                         r_in;
+  r_beat_t                                         r_beat;
+  track_t                                          rsp_head;
+  logic                                            rsp_fire;
+  logic                                            retire;
+  logic      [       CTX_W-1:0]                    rsp_ctx;
+  logic                                            beat_err;
+  logic                                            err_valid_r;
+  logic      [       CTX_W-1:0]                    err_ctx_r;
+  axi_resp_e                                       err_resp_r;
+  logic      [      ADDR_W-1:0]                    err_addr;
+  logic      [     NUM_CTX-1:0]                    progress_r;
 
   // Copy the configuration into flops next to the issue logic. The ID
   // choice, buckets and caps see a register write one cycle late, and no
@@ -324,22 +351,156 @@ module slr_axi_rd
     end
   end
 
-  // Share the lendable IDs among the real-time contexts with reads waiting
-  // or outstanding. An open context that reads nothing leaves its share to
-  // the others.
+  // Real-time demand is the count of reads waiting and outstanding. The
+  // shares below are computed from it over five registered stages, so the
+  // share used in cycle t follows the demand of cycle t - 5.
   always_comb begin
-    active_rt = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      active_rt = active_rt + OPEN_W'(i_ctx_cfg[c].open && !i_ctx_cfg[c].be_class
-                                  && ((out_cnt_r[c] != '0) || !q_empty[c]));
+      demand[c] = DEMAND_W'(out_cnt_r[c]) + DEMAND_W'(ram_count_r[c]) + DEMAND_W'(front_count[c])
+                  + DEMAND_W'(refill_pending_r[c]);
+      if (!i_ctx_cfg[c].open || i_ctx_cfg[c].be_class) begin
+        demand[c] = '0;
+      end
+    end
+  end
+
+  // stage 1: register the demand
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_r <= '0;
+    end else begin
+      demand_r <= demand;
+    end
+  end
+
+  // stage 2: total, spare IDs beyond one each, and the largest demand
+  always_comb begin
+    logic [OPEN_W-1:0] active_count;
+    total = '0;
+    active_count = '0;
+    top = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      total = total + TOTAL_W'(demand_r[c]);
+      active_count = active_count + OPEN_W'(demand_r[c] != '0);
+      if (demand_r[c] > demand_r[top]) begin
+        top = CTX_W'(unsigned'(c));
+      end
+    end
+    spare = SPARE_W'(NUM_LEND_IDS - int'(active_count));
+    if (int'(active_count) >= NUM_LEND_IDS) begin
+      spare = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      share_r <= LEND_W'(NUM_LEND_IDS);
+      total_r      <= '0;
+      spare_r      <= '0;
+      top_r        <= '0;
+      demand_cut_r <= '0;
     end else begin
-      share_r <= LEND_SHARE[active_rt];
+      total_r      <= total;
+      spare_r      <= spare;
+      top_r        <= top;
+      demand_cut_r <= demand_r;
+    end
+  end
+
+  // stage 3: scale each demand by the spare IDs, and step through the total
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scaled_r     <= '0;
+      step_r       <= '0;
+      active_r     <= '0;
+      spare_step_r <= '0;
+      top_step_r   <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        scaled_r[c] <= SCALED_W'(demand_cut_r[c]) * SCALED_W'(spare_r);
+        active_r[c] <= demand_cut_r[c] != '0;
+      end
+      for (int k = 1; k < NUM_LEND_IDS; k++) begin
+        step_r[k] <= STEP_W'(total_r) * STEP_W'(unsigned'(k));
+      end
+      step_r[0]    <= '0;
+      spare_step_r <= spare_r;
+      top_step_r   <= top_r;
+    end
+  end
+
+  // Stage 4 takes floor(spare * demand / total) as the number of steps
+  // k * total at or below the scaled demand, which needs no divider.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extra_r      <= '0;
+      active_cnt_r <= '0;
+      spare_cnt_r  <= '0;
+      top_cnt_r    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [SPARE_W-1:0] steps;
+        steps = '0;
+        for (int k = 1; k < NUM_LEND_IDS; k++) begin
+          steps = steps + SPARE_W'(active_r[c] && (step_r[k] <= STEP_W'(scaled_r[c])));
+        end
+        extra_r[c] <= steps;
+      end
+      active_cnt_r <= active_r;
+      spare_cnt_r  <= spare_step_r;
+      top_cnt_r    <= top_step_r;
+    end
+  end
+
+  // Stage 5 gives every active context one ID and its extra ones, and the
+  // IDs that rounding down left over to the context of largest demand.
+  always_comb begin
+    logic [SPARE_W-1:0] extra_sum;
+    logic [SPARE_W-1:0] left;
+    extra_sum = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      extra_sum = extra_sum + extra_r[c];
+    end
+    left = spare_cnt_r - extra_sum;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      share_calc[c] = '0;
+      if (active_cnt_r[c]) begin
+        share_calc[c] = LEND_W'(1) + LEND_W'(extra_r[c]);
+        if (top_cnt_r == CTX_W'(unsigned'(c))) begin
+          share_calc[c] = share_calc[c] + LEND_W'(left);
+        end
+      end
+    end
+  end
+
+  // A real-time context is starved while it has a read waiting, its
+  // reserved ID is busy and it holds no lendable ID.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starved_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        starved_r[c] <= !q_empty[c] && i_ctx_cfg[c].open && !i_ctx_cfg[c].be_class
+                        && (lend_held_r[c] == '0) && (id_cnt_r[c] != '0);
+      end
+    end
+  end
+
+  // While a context is starved no other share rises. Shares that only fall
+  // drain the other contexts, so the starved one finds an idle ID.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      share_nxt[c] = share_calc[c];
+      if ((starved_r != '0) && !starved_r[c] && (share_r[c] < share_calc[c])) begin
+        share_nxt[c] = share_r[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_r <= '0;
+    end else begin
+      share_r <= share_nxt;
     end
   end
 
@@ -378,7 +539,7 @@ module slr_axi_rd
         for (int j = 0; j < NUM_LEND_IDS; j++) begin
           held = (id_cnt_r[FIRST_LEND_ID+j] != '0)
                  && (id_ctx_r[FIRST_LEND_ID+j] == CTX_W'(unsigned'(c)));
-          lend_keep_r[c][j] <= held && (kept < LEND_SHARE[active_rt]);
+          lend_keep_r[c][j] <= held && (kept < share_nxt[c]);
           kept = kept + LEND_W'(held);
         end
       end
@@ -400,10 +561,10 @@ module slr_axi_rd
           cand[i] = 1'b1;
         end else if (i >= FIRST_LEND_ID && !ctx_cfg_r[c].be_class) begin
           if (id_cnt_r[i] == '0) begin
-            cand[i] = lend_held_r[c] < share_r;
+            cand[i] = lend_held_r[c] < share_r[c];
           end else begin
             cand[i] = (id_ctx_r[i] == CTX_W'(unsigned'(c)))
-                      && ((lend_held_r[c] <= share_r) || lend_keep_r[c][i-FIRST_LEND_ID]);
+                      && ((lend_held_r[c] <= share_r[c]) || lend_keep_r[c][i-FIRST_LEND_ID]);
           end
         end
         ok[i]  = cand[i] && (id_cnt_r[i] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH)));
@@ -731,7 +892,7 @@ module slr_axi_rd
     issue |-> ((id_cnt_r[issue_id] == '0) || (id_ctx_r[issue_id] == issue_ctx)));
   a_lend_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lend_take |-> (lend_held_r[issue_ctx] < share_r));
+    lend_take |-> (lend_held_r[issue_ctx] < share_r[issue_ctx]));
 
   // count the lendable IDs each context holds, from the ID lists
   logic [NUM_CTX-1:0][LEND_W-1:0] lend_held;
@@ -765,11 +926,36 @@ module slr_axi_rd
 
   a_keep_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && (lend_held_r[issue_ctx] > share_r)) |-> (keep_count[issue_ctx] <= (LEND_W + 1)'(share_r)));
+    (issue && (lend_held_r[issue_ctx] > share_r[issue_ctx]))
+    |-> (keep_count[issue_ctx] <= (LEND_W + 1)'(share_r[issue_ctx])));
   a_over_share_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (issue && (int'(issue_id) >= FIRST_LEND_ID) && (lend_held_r[issue_ctx] > share_r))
+    (issue && (int'(issue_id) >= FIRST_LEND_ID) && (lend_held_r[issue_ctx] > share_r[issue_ctx]))
     |-> lend_keep_r[issue_ctx][int'(issue_id)-FIRST_LEND_ID]);
+  // add up the shares
+  logic [LEND_W+CTX_W-1:0] share_sum;
+  logic [LEND_W+CTX_W-1:0] calc_sum;
+  logic                    calc_min_ok;
+
+  always_comb begin
+    share_sum = '0;
+    calc_sum = '0;
+    calc_min_ok = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      share_sum = share_sum + (LEND_W + CTX_W)'(share_r[c]);
+      calc_sum = calc_sum + (LEND_W + CTX_W)'(share_calc[c]);
+      calc_min_ok = calc_min_ok && ((share_calc[c] != '0) == active_cnt_r[c]);
+    end
+  end
+
+  a_share_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    share_sum <= (LEND_W + CTX_W)'(unsigned'(NUM_LEND_IDS)));
+  a_share_calc_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (active_cnt_r != '0) |-> (calc_sum == (LEND_W + CTX_W)'(unsigned'(NUM_LEND_IDS))));
+  a_share_calc_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) calc_min_ok);
   a_be_own_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (issue && ctx_cfg_r[issue_ctx].be_class) |-> (issue_id == AXI_ID_W'(issue_ctx)));

@@ -50,16 +50,6 @@ package slr_axi_rd_pkg;
     logic                  last;
   } r_beat_t;
 
-  // lendable IDs a real-time context may hold, by the number of open ones
-  function automatic logic [NUM_CTX:0][LEND_W-1:0] lend_shares();
-    lend_shares[0] = LEND_W'(NUM_LEND_IDS);
-    for (int n = 1; n <= NUM_CTX; n++) begin
-      lend_shares[n] = LEND_W'(NUM_LEND_IDS / n);
-    end
-  endfunction
-
-  localparam logic [NUM_CTX:0][LEND_W-1:0] LEND_SHARE = lend_shares();
-
   // next set bit of a request vector after the last grant, wrapping
   function automatic int unsigned rr_pick(input logic [NUM_CTX-1:0] request,
                                           input logic [CTX_W-1:0] last);

@@ -141,10 +141,6 @@ module tb_axi_rd;
   bit     req_taken[NUM_CLIENTS];
   bit     r_taken = 1'b0;
   bit     inject = 1'b0;
-  int     snap_cnt[16];
-  int     snap_ctx[16];
-  int     snap_prev_cnt[16];
-  int     snap_prev_ctx[16];
   bit     ar_new = 1'b1;
   int     least_loaded_checks = 0;
   int     share_bound_checks = 0;
@@ -152,7 +148,6 @@ module tb_axi_rd;
   int     kept_choices = 0;
   int     lend_issues[NUM_CTX] = '{default: 0};
   int     ctx_taken[NUM_CTX];
-  int     active_hist[3] = '{default: 0};
   int     share_changes = 0;
   int     client_pct[NUM_CLIENTS] = '{-1, -1, -1};
   int     skew_client = -1;
@@ -169,6 +164,30 @@ module tb_axi_rd;
   longint id_full_cycles = 0;
   longint id_full_missed = 0;
   int     r_in_slice = 0;
+  int     stall_id = -1;
+
+  // the master's ID lists and shares, rebuilt from its ports
+  typedef int ctx_int_t[NUM_CTX];
+  typedef bit ctx_bit_t[NUM_CTX];
+  int       ex_cnt[16];
+  int       ex_ctx[16];
+  int       cur_cnt[16];
+  int       cur_ctx[16];
+  int       prev_cnt[16];
+  int       prev_ctx[16];
+  int       prev2_cnt[16];
+  int       prev2_ctx[16];
+  int       out_now[NUM_CTX];
+  ctx_int_t demand_hist[5];
+  ctx_bit_t starved_hist[2];
+  ctx_int_t share_hist[3];
+
+  // lendable ID sums over a measuring window
+  bit       split_window = 1'b0;
+  longint   split_cycles = 0;
+  longint   held_sum[NUM_CTX];
+  longint   demand_sum[NUM_CTX];
+  int       held_min[NUM_CTX];
 
   // memory model burst in progress
   bit     burst_on = 1'b0;
@@ -211,29 +230,127 @@ module tb_axi_rd;
     return held;
   endfunction
 
-  // open real-time contexts with reads taken and not yet answered
-  function automatic int active_rt_now();
-    int n = 0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx_cfg[c].open && is_rt(c) && ctx_taken[c] > 0) n++;
+  function automatic int held_in(const ref int cnt[16], const ref int owner[16], input int ctx);
+    int held = 0;
+    for (int i = 8; i < 16; i++) begin
+      if (cnt[i] != 0 && owner[i] == ctx) held++;
     end
-    return n;
+    return held;
   endfunction
 
-  function automatic int share_of(int active);
-    return (active == 0) ? 8 : 8 / active;
+  // Shares by the rule: one lendable ID for each active real-time context,
+  // the spare ones in proportion to demand, rounded down, and what rounding
+  // leaves to the context of largest demand (the lowest one on a tie).
+  function automatic void rule_shares(input ctx_int_t demand, output ctx_int_t share);
+    int active = 0;
+    int total = 0;
+    int top = 0;
+    int spare;
+    int extra_sum = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (demand[c] > 0) active++;
+      total += demand[c];
+      if (demand[c] > demand[top]) top = c;
+    end
+    spare = (active >= 8) ? 0 : 8 - active;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      share[c] = 0;
+      if (demand[c] > 0) begin
+        share[c] = 1 + spare * demand[c] / total;
+        extra_sum += spare * demand[c] / total;
+      end
+    end
+    if (active > 0) share[top] += spare - extra_sum;
+  endfunction
+
+  // while a context is starved no other share rises
+  function automatic void next_shares(input ctx_int_t now, input ctx_int_t calc,
+                                      input ctx_bit_t starved, output ctx_int_t next);
+    bit any = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) any |= starved[c];
+    for (int c = 0; c < NUM_CTX; c++) begin
+      next[c] = calc[c];
+      if (any && !starved[c] && now[c] < calc[c]) next[c] = now[c];
+    end
   endfunction
 
   // every ID that a real-time context may send on is full, within its share
   function automatic bit ids_full_of(int ctx);
     int share;
-    if (id_out_cnt[ctx] < 64) return 1'b0;
-    share = share_of(active_hist[0]);
+    int held;
+    int kept;
+    if (cur_cnt[ctx] < 64) return 1'b0;
+    share = share_hist[1][ctx];
+    held = held_in(cur_cnt, cur_ctx, ctx);
+    kept = 0;
     for (int i = 8; i < 16; i++) begin
-      if (id_out_cnt[i] == 0 && lend_held_of(ctx) < share) return 1'b0;
-      if (id_out_cnt[i] != 0 && id_out_ctx[i] == ctx && id_out_cnt[i] < 64) return 1'b0;
+      bit keep;
+      keep = 1'b0;
+      if (prev_cnt[i] != 0 && prev_ctx[i] == ctx) begin
+        keep = kept < share;
+        kept++;
+      end
+      if (cur_cnt[i] == 0 && held < share) return 1'b0;
+      if (cur_cnt[i] != 0 && cur_ctx[i] == ctx && (held <= share || keep) && cur_cnt[i] < 64) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic void clear_model();
+    for (int i = 0; i < 16; i++) begin
+      ex_cnt[i] = 0;
+      ex_ctx[i] = 0;
+      cur_cnt[i] = 0;
+      cur_ctx[i] = 0;
+      prev_cnt[i] = 0;
+      prev_ctx[i] = 0;
+      prev2_cnt[i] = 0;
+      prev2_ctx[i] = 0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      out_now[c] = 0;
+      for (int k = 0; k < 5; k++) demand_hist[k][c] = 0;
+      for (int k = 0; k < 2; k++) starved_hist[k][c] = 1'b0;
+      for (int k = 0; k < 3; k++) share_hist[k][c] = 0;
+    end
+  endfunction
+
+  // Demand of a cycle sets the shares five cycles later. A starved context
+  // of a cycle holds the other shares from rising two cycles later.
+  function automatic void step_model();
+    ctx_int_t demand;
+    ctx_bit_t starved;
+    ctx_int_t calc;
+    ctx_int_t next;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bit rt_open;
+      rt_open = ctx_cfg[c].open && is_rt(c);
+      demand[c] = rt_open ? ctx_taken[c] : 0;
+      starved[c] = rt_open && (ctx_taken[c] - out_now[c] > 0)
+                   && held_in(cur_cnt, cur_ctx, c) == 0 && cur_cnt[c] != 0;
+    end
+    for (int k = 4; k >= 1; k--) demand_hist[k] = demand_hist[k-1];
+    demand_hist[0] = demand;
+    starved_hist[1] = starved_hist[0];
+    starved_hist[0] = starved;
+    rule_shares(demand_hist[4], calc);
+    next_shares(share_hist[0], calc, starved_hist[1], next);
+    share_hist[2] = share_hist[1];
+    share_hist[1] = share_hist[0];
+    share_hist[0] = next;
+    if (share_hist[0] != share_hist[1]) share_changes++;
+
+    // sum the lendable IDs held and the demand of each context
+    if (split_window) begin
+      split_cycles++;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        int held;
+        held = held_in(cur_cnt, cur_ctx, c);
+        held_sum[c] += held;
+        demand_sum[c] += demand[c];
+        if (held < held_min[c]) held_min[c] = held;
+      end
+    end
   endfunction
 
   // configuration: contexts 0 to 3 real-time, 4 to 7 best-effort
@@ -354,7 +471,8 @@ module tb_axi_rd;
         int cand[$];
         cand.delete();
         for (int i = 0; i < 16; i++) begin
-          if (id_q[i].size() > 0 && id_q[i][0].due <= cycle && id_q[i][0].ctx != stall_ctx) begin
+          if (id_q[i].size() > 0 && id_q[i][0].due <= cycle && id_q[i][0].ctx != stall_ctx
+              && i != stall_id) begin
             cand.push_back(i);
           end
         end
@@ -385,7 +503,25 @@ module tb_axi_rd;
       if (arvalid || rready || req_ready != '0 || rsp_valid != '0) begin
         fail("a handshake signal is high in reset");
       end
+      clear_model();
     end else begin
+      // rebuild the ID lists of this cycle, with the read loaded at the last edge
+      for (int i = 0; i < 16; i++) begin
+        prev2_cnt[i] = prev_cnt[i];
+        prev2_ctx[i] = prev_ctx[i];
+        prev_cnt[i] = cur_cnt[i];
+        prev_ctx[i] = cur_ctx[i];
+      end
+      if (arvalid && ar_new) begin
+        ex_cnt[arid]++;
+        ex_ctx[arid] = int'(araddr[26:24]);
+        out_now[int'(araddr[26:24])]++;
+      end
+      for (int i = 0; i < 16; i++) begin
+        cur_cnt[i] = ex_cnt[i];
+        cur_ctx[i] = ex_ctx[i];
+      end
+      step_model();
       // request handshakes
       for (int k = 0; k < NUM_CLIENTS; k++) begin
         if (req_valid[k] && req_ready[k]) begin
@@ -432,38 +568,38 @@ module tb_axi_rd;
         bit ok[16];
         bit keep[16];
         ctx = int'(araddr[26:24]);
-        // the master chose this read a cycle ago, on the count of the cycle before
-        share = share_of(active_hist[2]);
-        held = 0;
-        for (int i = 8; i < 16; i++) begin
-          if (snap_cnt[i] != 0 && snap_ctx[i] == ctx) held++;
-        end
+        // the master chose this read in the cycle before, on that cycle's counts
+        share = share_hist[2][ctx];
+        held = held_in(prev_cnt, prev_ctx, ctx);
         if (held > share) over_share_checks++;
         // over its share, a context keeps the lowest lendable IDs it held a cycle earlier
         kept = 0;
         for (int i = 0; i < 16; i++) keep[i] = 1'b0;
         for (int i = 8; i < 16; i++) begin
-          if (snap_prev_cnt[i] != 0 && snap_prev_ctx[i] == ctx) begin
+          if (prev2_cnt[i] != 0 && prev2_ctx[i] == ctx) begin
             keep[i] = kept < share;
             kept++;
           end
         end
-        best = snap_cnt[ctx];
         for (int i = 0; i < 16; i++) ok[i] = (i == ctx);
         for (int i = 8; i < 16; i++) begin
-          if (snap_cnt[i] == 0) begin
+          if (prev_cnt[i] == 0) begin
             ok[i] = held < share;
             if (!ok[i]) share_bound_checks++;
           end else begin
-            ok[i] = snap_ctx[i] == ctx && (held <= share || keep[i]);
+            ok[i] = prev_ctx[i] == ctx && (held <= share || keep[i]);
           end
-          if (ok[i] && snap_cnt[i] < best) best = snap_cnt[i];
+        end
+        best = 64;
+        for (int i = 0; i < 16; i++) begin
+          if (prev_cnt[i] >= 64) ok[i] = 1'b0;
+          if (ok[i] && prev_cnt[i] < best) best = prev_cnt[i];
         end
         if (held > share && arid >= 8 && ok[arid]) kept_choices++;
         if (!ok[arid]) begin
           fail($sformatf("RT ctx %0d took ID %0d holding %0d lendable IDs, share %0d", ctx, arid, held, share));
-        end else if (snap_cnt[arid] != best) begin
-          fail($sformatf("RT ctx %0d took ID %0d with %0d reads out, least is %0d", ctx, arid, snap_cnt[arid], best));
+        end else if (prev_cnt[arid] != best) begin
+          fail($sformatf("RT ctx %0d took ID %0d with %0d reads out, least is %0d", ctx, arid, prev_cnt[arid], best));
         end
         least_loaded_checks++;
       end
@@ -512,13 +648,6 @@ module tb_axi_rd;
         end
       end
 
-      // ID counts as the master saw them when it picked the next read
-      for (int i = 0; i < 16; i++) begin
-        snap_prev_cnt[i] = snap_cnt[i];
-        snap_prev_ctx[i] = snap_ctx[i];
-        snap_cnt[i] = id_out_cnt[i];
-        snap_ctx[i] = id_out_ctx[i];
-      end
       ar_new = !arvalid || arready;
 
       // response to the client, from beats the master has registered
@@ -542,6 +671,8 @@ module tb_axi_rd;
             if (r.beats == r.len) begin
               ctx_done[r.ctx]++;
               id_out_cnt[r.id]--;
+              ex_cnt[r.id]--;
+              out_now[r.ctx]--;
               ctx_out[r.ctx]--;
               ctx_taken[r.ctx]--;
               reads.delete(key);
@@ -588,11 +719,6 @@ module tb_axi_rd;
         if (ctx_progress[c]) ctx_progress_seen[c]++;
       end
 
-      // active real-time contexts as the master counts them in the next cycle
-      active_hist[2] = active_hist[1];
-      active_hist[1] = active_hist[0];
-      active_hist[0] = active_rt_now();
-      if (active_hist[0] != active_hist[1]) share_changes++;
       if (cycle > WATCHDOG_CYCLES) begin
         $display("TEST FAILED: watchdog at cycle %0d", cycle);
         $finish;
@@ -896,8 +1022,7 @@ module tb_axi_rd;
       $display("phase 7: ctx 0 alone holds %0d lendable IDs (share 8)", alone);
       if (alone <= 2) fail("ctx 0 alone took too few lendable IDs to pass its later share");
 
-      // change the share only while the AR channel is held, so that the
-      // checker and the master see the same share at each choice
+      // open the others while the AR channel is held
       hold_ar = 1'b1;
       wait_cycles(2);
       @(negedge clk);
@@ -908,13 +1033,23 @@ module tb_axi_rd;
       wait_cycles(3);
       client_ctx_mask = '{default: 8'h0f};
       hold_ar = 1'b0;
+
+      // wait for the others' demand to cut the share of ctx 0, then for it to drain
       waited = 0;
-      while (lend_held_of(0) > 2 && waited < 5000) begin
+      while (held_in(cur_cnt, cur_ctx, 0) <= share_hist[1][0] && waited < 5000) begin
         @(posedge clk);
         waited++;
       end
-      $display("phase 7: ctx 0 back within its share of 2 after %0d cycles, %0d choices over it",
-               waited, over_share_checks);
+      $display("phase 7: ctx 0 holds %0d lendable IDs over its share of %0d after %0d cycles",
+               held_in(cur_cnt, cur_ctx, 0), share_hist[1][0], waited);
+      if (waited >= 5000) fail("the share of ctx 0 never fell below what it held");
+      waited = 0;
+      while (held_in(cur_cnt, cur_ctx, 0) > share_hist[1][0] && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("phase 7: ctx 0 back within its share of %0d after %0d cycles, %0d choices over it",
+               share_hist[1][0], waited, over_share_checks);
       if (waited >= 5000) fail("ctx 0 did not come back within its share");
       if (over_share_checks == 0) fail("no ID choice of ctx 0 was made over its share");
       $display("phase 7: %0d reads of ctx 0 over its share went on the lendable IDs it kept",
@@ -947,8 +1082,13 @@ module tb_axi_rd;
     $display("phase 8: ctx 0 holds %0d lendable IDs beside idle contexts (share 8)", lend_held_of(0));
     if (lend_held_of(0) <= 2) fail("phase 8: idle real-time contexts lowered the share of ctx 0");
 
-    // the four others start reading, so the share of ctx 0 falls to one
-    $display("phase 8: ctx 0 waits on its two ID lists with five real-time contexts active");
+    // Four others start reading and the reads of ctx 1 hang, so ctx 1 has
+    // the largest demand and takes the spare IDs, and ctx 0 keeps one.
+    $display("phase 8: ctx 0 waits on its two ID lists beside a larger demand of ctx 1");
+    @(negedge clk);
+    ctx_cfg[1].out_cap = 8'd255;
+    stall_ctx = 1;
+    client_ctx_mask[1] = 8'h02;
     client_ctx_mask[2] = 8'h1e;
     wait_cycles(1500);
     open_window();
@@ -966,18 +1106,124 @@ module tb_axi_rd;
     if (id_full_cycles < window_cycles / 5) fail("phase 8: ctx 0 did not fill its ID lists");
     if (id_full_missed > id_full_cycles / 50) fail("phase 8: ctx 0 waits on its IDs without being limited");
     if (win_bytes[0] == 0) fail("phase 8: ctx 0 sent no read");
-    if (lend_held_of(0) > 1) fail("phase 8: ctx 0 holds more than its share of one lendable ID");
+    if (held_in(cur_cnt, cur_ctx, 0) > share_hist[1][0] && share_hist[1][0] == share_hist[2][0]) begin
+      fail($sformatf("phase 8: ctx 0 holds more than its share of %0d lendable IDs", share_hist[1][0]));
+    end
     for (int c = 1; c <= 4; c++) begin
       if (win_bytes[c] == 0) fail($sformatf("phase 8: ctx %0d sent no read, so it was not active", c));
     end
-    $display("phase 8: the active count changed %0d times over the run", share_changes);
+    $display("phase 8: the shares changed %0d times over the run", share_changes);
     client_on = '{default: 1'b0};
+    stall_ctx = -1;
     lat_min = 4;
     lat_max = 60;
     stop_clients_and_drain(40000);
     @(negedge clk);
     ctx_cfg[4].be_class = 1'b1;
     check_counts("phase 8");
+
+    // two real-time contexts with demand 3:1 split the lendable IDs
+    $display("phase 9: lendable IDs of ctx 0 and ctx 1 at demand 3:1");
+    @(negedge clk);
+    ctx_cfg[0].out_cap = 8'd200;
+    ctx_cfg[1].out_cap = 8'd200;
+    lat_min = 300;
+    lat_max = 340;
+    max_len = 0;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[0] = 8'h01;
+    client_ctx_mask[1] = 8'h02;
+    client_pct = '{30, 10, -1};
+    client_on = '{1'b1, 1'b1, 1'b0};
+    wait_cycles(3000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held_sum[c] = 0;
+      demand_sum[c] = 0;
+      held_min[c] = 8;
+    end
+    split_cycles = 0;
+    split_window = 1'b1;
+    wait_cycles(10000);
+    split_window = 1'b0;
+    begin
+      ctx_int_t mean_demand;
+      ctx_int_t expected;
+      real held_mean[2];
+      real ratio;
+      for (int c = 0; c < NUM_CTX; c++) mean_demand[c] = int'(demand_sum[c] / split_cycles);
+      rule_shares(mean_demand, expected);
+      for (int c = 0; c < 2; c++) held_mean[c] = real'(held_sum[c]) / real'(split_cycles);
+      ratio = held_mean[0] / held_mean[1];
+      $display("phase 9: mean demand %0d and %0d, rule shares %0d and %0d", mean_demand[0],
+               mean_demand[1], expected[0], expected[1]);
+      $display("phase 9: mean lendable IDs held %0.2f and %0.2f (ratio %0.2f), least %0d and %0d",
+               held_mean[0], held_mean[1], ratio, held_min[0], held_min[1]);
+      if (mean_demand[0] < 2 * mean_demand[1] || mean_demand[0] > 4 * mean_demand[1]) begin
+        fail("phase 9: the demand is not near 3:1");
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (held_mean[c] < real'(expected[c]) - 0.75 || held_mean[c] > real'(expected[c])) begin
+          fail($sformatf("phase 9: ctx %0d holds %0.2f lendable IDs on average, rule share %0d",
+                         c, held_mean[c], expected[c]));
+        end
+        if (held_min[c] < 1) fail($sformatf("phase 9: ctx %0d held no lendable ID", c));
+      end
+      if (ratio < 2.4 || ratio > 3.6) fail("phase 9: the lendable IDs are not split about 3:1");
+    end
+    client_pct = '{-1, -1, -1};
+    stop_clients_and_drain(20000);
+    check_counts("phase 9");
+
+    // A lendable ID of ctx 0 hangs. The other IDs of ctx 0 keep going, and
+    // best-effort ctx 4, idle until then, reads on its reserved ID.
+    $display("phase 10: a hung read on ID 8 beside best-effort ctx 4");
+    lat_min = 20;
+    lat_max = 60;
+    max_len = 1;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[0] = 8'h01;
+    client_ctx_mask[2] = 8'h10;
+    client_pct = '{40, -1, 20};
+    client_on = '{1'b1, 1'b0, 1'b0};
+    begin
+      int waited;
+      int done_0;
+      int done_4;
+      int others_0;
+      int hung;
+      waited = 0;
+      while (ex_cnt[8] == 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 2000) fail("phase 10: ctx 0 never sent on ID 8");
+      stall_id = 8;
+      wait_cycles(2000);
+      hung = ex_cnt[8];
+      done_0 = ctx_done[0];
+      done_4 = ctx_done[4];
+      for (int i = 0; i < 16; i++) lend_issues[i % NUM_CTX] = 0;
+      others_0 = lend_issues[0];
+      client_on[2] = 1'b1;
+      wait_cycles(6000);
+      client_on = '{default: 1'b0};
+      waited = 0;
+      while (waiting_of(4) + ctx_out[4] > 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("phase 10: %0d reads hung on ID 8, ctx 0 completed %0d and sent %0d on lendable IDs, ctx 4 completed %0d",
+               ex_cnt[8], ctx_done[0] - done_0, lend_issues[0] - others_0, ctx_done[4] - done_4);
+      if (hung == 0 || ex_cnt[8] < hung) fail("phase 10: the reads on ID 8 did not hang");
+      if (ctx_done[4] - done_4 < 200) fail("phase 10: best-effort ctx 4 completed too few reads");
+      if (waiting_of(4) + ctx_out[4] > 0) fail("phase 10: reads of ctx 4 did not complete");
+      if (ctx_done[0] - done_0 < 500) fail("phase 10: ctx 0 stopped beside its hung ID");
+      if (lend_issues[0] - others_0 < 200) fail("phase 10: ctx 0 sent too few reads on its other lendable IDs");
+    end
+    stall_id = -1;
+    client_pct = '{-1, -1, -1};
+    stop_clients_and_drain(20000);
+    check_counts("phase 10");
 
     // block reset in mid-traffic, together with the memory model
     $display("phase 5: reset in mid-traffic and a request right after it");
