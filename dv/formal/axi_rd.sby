@@ -1,7 +1,7 @@
-# Read routing of the ID tracker, bounded to 10 cycles from reset
+# Read routing and read IDs, bounded to 12 cycles from reset
 [options]
 mode bmc
-depth 10
+depth 12
 
 [engines]
 smtbmc bitwuzla

@@ -378,18 +378,37 @@ module slr_axi_rd
     logic [OPEN_W-1:0] active_count;
     total = '0;
     active_count = '0;
-    top = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       total = total + TOTAL_W'(demand_r[c]);
       active_count = active_count + OPEN_W'(demand_r[c] != '0);
-      if (demand_r[c] > demand_r[top]) begin
-        top = CTX_W'(unsigned'(c));
-      end
     end
     spare = SPARE_W'(NUM_LEND_IDS - int'(active_count));
     if (int'(active_count) >= NUM_LEND_IDS) begin
       spare = '0;
     end
+  end
+
+  // Find the largest demand in a tree of pairs. The right one of a pair
+  // wins only when larger, so a tie goes to the lower context.
+  always_comb begin
+    logic [NUM_CTX-1:0][DEMAND_W-1:0] most;
+    logic [NUM_CTX-1:0][   CTX_W-1:0] who;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      most[c] = demand_r[c];
+      who[c]  = CTX_W'(unsigned'(c));
+    end
+    for (int width = NUM_CTX / 2; width >= 1; width = width / 2) begin
+      for (int j = 0; j < width; j++) begin
+        if (most[2*j+1] > most[2*j]) begin
+          most[j] = most[2*j+1];
+          who[j]  = who[2*j+1];
+        end else begin
+          most[j] = most[2*j];
+          who[j]  = who[2*j];
+        end
+      end
+    end
+    top = who[0];
   end
 
   always_ff @(posedge i_clk) begin

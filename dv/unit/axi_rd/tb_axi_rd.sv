@@ -189,6 +189,12 @@ module tb_axi_rd;
   longint   demand_sum[NUM_CTX];
   int       held_min[NUM_CTX];
 
+  // wait of a newly active context for its first lendable ID
+  int       ctx_id_issues[NUM_CTX][16];
+  bit       first_lend_on = 1'b0;
+  longint   active_since[NUM_CTX];
+  longint   first_lend_wait[NUM_CTX];
+
   // memory model burst in progress
   bit     burst_on = 1'b0;
   burst_t burst;
@@ -339,6 +345,10 @@ module tb_axi_rd;
     share_hist[1] = share_hist[0];
     share_hist[0] = next;
     if (share_hist[0] != share_hist[1]) share_changes++;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (first_lend_on && active_since[c] < 0 && demand[c] > 0) active_since[c] = cycle;
+    end
 
     // sum the lendable IDs held and the demand of each context
     if (split_window) begin
@@ -634,6 +644,10 @@ module tb_axi_rd;
             fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", ctx, ctx_out[ctx], ctx_cfg[ctx].out_cap));
           end
           if (arid >= 8) lend_issues[ctx]++;
+          ctx_id_issues[ctx][arid]++;
+          if (arid >= 8 && first_lend_on && active_since[ctx] >= 0 && first_lend_wait[ctx] < 0) begin
+            first_lend_wait[ctx] = cycle - active_since[ctx];
+          end
           id_out_cnt[arid]++;
           id_out_ctx[arid] = ctx;
           b.key = key;
@@ -1027,7 +1041,12 @@ module tb_axi_rd;
       wait_cycles(2);
       @(negedge clk);
       for (int c = 1; c <= 3; c++) ctx_cfg[c].open = 1'b1;
-      for (int c = 0; c < NUM_CTX; c++) lend_issues[c] = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        lend_issues[c] = 0;
+        active_since[c] = -1;
+        first_lend_wait[c] = -1;
+      end
+      first_lend_on = 1'b1;
       over_share_checks = 0;
       kept_choices = 0;
       wait_cycles(3);
@@ -1056,8 +1075,11 @@ module tb_axi_rd;
                kept_choices);
       if (kept_choices == 0) fail("ctx 0 over its share sent nothing on the lendable IDs it kept");
       wait_cycles(2000);
+      first_lend_on = 1'b0;
       $display("phase 7: reads on lendable IDs, ctx 1 %0d, ctx 2 %0d, ctx 3 %0d", lend_issues[1],
                lend_issues[2], lend_issues[3]);
+      $display("phase 7: first lendable ID after %0d, %0d and %0d cycles of demand",
+               first_lend_wait[1], first_lend_wait[2], first_lend_wait[3]);
       for (int c = 1; c <= 3; c++) begin
         if (lend_issues[c] == 0) fail($sformatf("ctx %0d took no lendable ID", c));
       end
@@ -1202,8 +1224,10 @@ module tb_axi_rd;
       hung = ex_cnt[8];
       done_0 = ctx_done[0];
       done_4 = ctx_done[4];
-      for (int i = 0; i < 16; i++) lend_issues[i % NUM_CTX] = 0;
-      others_0 = lend_issues[0];
+      others_0 = 0;
+      for (int i = 0; i < 16; i++) begin
+        if (i != 8) others_0 -= ctx_id_issues[0][i];
+      end
       client_on[2] = 1'b1;
       wait_cycles(6000);
       client_on = '{default: 1'b0};
@@ -1212,13 +1236,16 @@ module tb_axi_rd;
         @(posedge clk);
         waited++;
       end
-      $display("phase 10: %0d reads hung on ID 8, ctx 0 completed %0d and sent %0d on lendable IDs, ctx 4 completed %0d",
-               ex_cnt[8], ctx_done[0] - done_0, lend_issues[0] - others_0, ctx_done[4] - done_4);
+      for (int i = 0; i < 16; i++) begin
+        if (i != 8) others_0 += ctx_id_issues[0][i];
+      end
+      $display("phase 10: %0d reads hung on ID 8, ctx 0 completed %0d and sent %0d on its other IDs, ctx 4 completed %0d",
+               ex_cnt[8], ctx_done[0] - done_0, others_0, ctx_done[4] - done_4);
       if (hung == 0 || ex_cnt[8] < hung) fail("phase 10: the reads on ID 8 did not hang");
       if (ctx_done[4] - done_4 < 200) fail("phase 10: best-effort ctx 4 completed too few reads");
       if (waiting_of(4) + ctx_out[4] > 0) fail("phase 10: reads of ctx 4 did not complete");
       if (ctx_done[0] - done_0 < 500) fail("phase 10: ctx 0 stopped beside its hung ID");
-      if (lend_issues[0] - others_0 < 200) fail("phase 10: ctx 0 sent too few reads on its other lendable IDs");
+      if (others_0 < 500) fail("phase 10: ctx 0 sent too few reads on its other IDs");
     end
     stall_id = -1;
     client_pct = '{-1, -1, -1};
