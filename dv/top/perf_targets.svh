@@ -520,7 +520,7 @@
     if (!u_dut.u_axi_rd.id_ok[c]) begin
       for (int i = NUM_CTX; i < 16; i++) begin
         if (u_dut.u_axi_rd.id_cnt_r[i] == 0 &&
-            u_dut.u_axi_rd.lend_held_r[c] >= u_dut.u_axi_rd.share_r) begin
+            u_dut.u_axi_rd.lend_held_r[c] >= u_dut.u_axi_rd.share_r[c]) begin
           share_held = 1'b1;
         end
       end
@@ -651,7 +651,7 @@
         part_share_changes[r]++;
       end
       for (c = 0; c < NUM_CTX; c++) begin
-        if (u_dut.u_axi_rd.lend_held_r[c] > u_dut.u_axi_rd.share_r) part_over_share[r][c]++;
+        if (u_dut.u_axi_rd.lend_held_r[c] > u_dut.u_axi_rd.share_r[c]) part_over_share[r][c]++;
       end
       for (int i = 0; i < 16; i++) begin
         if (u_dut.u_axi_rd.id_cnt_r[i] != 0) begin
