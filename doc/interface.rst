@@ -729,34 +729,58 @@ real-time context that the others must not wait for (see Read queues).
 Read IDs
 ~~~~~~~~
 
-ID c (0 to 7) is reserved for context c. IDs 8 to 15 are lent to
-real-time contexts only. While an ID has reads outstanding it carries
-reads of one context only, so a read that never returns stalls only its
-own context. A real-time context sends each read on whichever of its
-reserved ID and the lendable IDs that are idle or already its own has the
-fewest reads outstanding. A best-effort context uses its reserved ID.
+ID c (0 to 7) is reserved for context c and is never lent. IDs 8 to 15
+are lent to real-time contexts only. While an ID has reads outstanding it
+carries reads of one context only, so a read that never returns stalls only
+its own context, and a context that becomes active can always send on its
+reserved ID. Each ID holds at most 64 reads outstanding. A real-time
+context sends each read on whichever ID it may use has the fewest reads
+outstanding, and a tie goes to the lower ID. The IDs it may use are its
+reserved ID, the lendable IDs that are already its own and, while it holds
+fewer lendable IDs than its share, the idle ones. A best-effort context
+uses its reserved ID only. A context holds an ID while the ID has reads of
+that context outstanding.
 
-A real-time context holds at most its share of the lendable IDs at once.
-The share is eight divided by the number of active real-time contexts,
-rounded down (8, 4, 2, 2, 1, 1, 1 and 1 for one to eight contexts), and
-eight while none is active. A real-time context is active while its queue
-holds a read or it has a read outstanding. The share is registered, so a
-choice in cycle t uses the count of cycle t - 1. An open context that
-reads nothing holds no ID, and it does not lower the share of the others.
-A context holds an ID while the ID has reads of that context outstanding.
-A context that holds more lendable IDs than its share, because another
-real-time context became active, takes no idle lendable ID until it is back
-within its share. Meanwhile it sends its reads on its reserved ID and on the
-lowest-numbered lendable IDs that it held in the cycle before, as many as its
-share, and sends nothing on its other lendable IDs, so these drain. Its reads
-then wait behind no more reads per ID than within its share.
+The lendable IDs are shared by demand. A real-time context's demand is the
+number of its reads waiting in its queue plus its reads outstanding, and
+the context is active while its demand is not zero. With n active
+real-time contexts, each keeps one lendable ID and the 8 - n spare ones are
+split in proportion to demand. The share of active context c is
+``1 + floor((8 - n) * demand[c] / total)``, where ``total`` is the demand
+of all active contexts, and the spare IDs that rounding down leaves go to
+the active context of largest demand (the lowest-numbered one on a tie).
+The shares add up to exactly eight while any real-time context is active.
+An inactive or best-effort context has a share of zero and holds no
+lendable ID. For example, two active contexts of demand 3:1 get shares of
+6 and 2, and five of equal demand get shares of 4, 1, 1, 1 and 1.
 
-A context that becomes active can always send on its reserved ID. Once
-every read that was outstanding on a lendable ID when it became
-active has returned, the other contexts hold no more than their shares,
-so at least its own share of the lendable IDs is idle or its own. The
-wait is therefore bounded by the read latency of at most 64 reads on one
-ID, and no idle context holds an ID meanwhile.
+The shares are computed in five registered stages, with a multiply by the
+spare count and compares against multiples of the total instead of a
+divider. The share used in cycle t therefore follows the demand and
+configuration of cycle t - 5.
+
+A context that holds more lendable IDs than its share, because its share
+fell, takes no idle lendable ID until it is back within its share.
+Meanwhile it sends its reads on its reserved ID and on the lowest-numbered
+lendable IDs that it held in the cycle before, as many as its share, and
+sends nothing on its other lendable IDs, so these drain.
+
+A real-time context is starved while it has a read waiting, its reserved
+ID has a read outstanding and it holds no lendable ID. The starved flags
+are registered, and while any flag is set no share of a context that is not
+starved rises above its share of the cycle before. A context that became
+active meanwhile and is not starved therefore keeps a share of zero, and
+sends on its reserved ID, until the flag clears or it is starved itself.
+
+The shares of the others add up to at most seven while a context is
+starved, and they can only fall, so the contexts over their shares only
+drain and the others stop at their shares. An ID beyond a share frees once
+the memory returns the reads on it, at most 64, and after at most eight
+such IDs have freed, a lendable ID stays idle for the starved context,
+which takes it with its next read. A context that becomes active can
+therefore send on its reserved ID at once. It waits for its first lendable
+ID at most the five cycles of the share stages, plus the time in which the
+memory returns the reads of eight lendable IDs one after the other.
 
 Read queues
 ~~~~~~~~~~~
@@ -776,9 +800,8 @@ read at the head of context c's queue waits on that context's own bucket or
 outstanding cap, one cycle after the condition. For a real-time context it
 is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
-Such a context is held by its own reads as much as by its cap, and with
-five or more real-time contexts active its two IDs carry less than a base
-layer needs.
+Such a context is held by its own reads as much as by its cap. A context
+whose share is one has two IDs, which carry less than a base layer needs.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most

@@ -181,14 +181,16 @@ Unit tests
        slots over tiles A, B, C, A and B of one set in two ways must
        complete beside 400 eye slots, reading A or B again
    * - ``axi_rd_unit``
-     - ID ownership and lending, each real-time context's share of the
-       lendable IDs, a context left over its share when three more
-       real-time contexts open, which must keep sending on the lendable IDs
-       it keeps and come back within its share, buckets, caps, a read that never returns,
-       queue isolation and the limited-context output (below), a context
-       that keeps all eight lendable IDs beside four open real-time
-       contexts that read nothing, and a real-time context flagged limited
-       while it waits on its full ID lists once those four read too
+     - ID ownership and lending, with every real-time ID choice compared
+       with a cycle-by-cycle model of the demand shares, a context left
+       over its share when three more real-time contexts open, which must
+       keep sending on the lendable IDs it keeps and come back within its
+       share, buckets, caps, a read that never returns, queue isolation and
+       the limited-context output (below), a context that keeps all eight
+       lendable IDs beside four open real-time contexts that read nothing,
+       a real-time context flagged limited while it waits on its full ID
+       lists beside a context of larger demand, the demand split and a hung
+       ID (below)
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
@@ -243,6 +245,41 @@ of context 2.
 cycles, completes while slots on the key are inside, reads no line again
 for the rebound key, or returns a texel of the old memory. A sweep of a
 key that no line holds must complete within 20 cycles.
+
+Lendable ID split
+~~~~~~~~~~~~~~~~~
+
+``axi_rd_unit`` checks every real-time ID choice against a model of the
+rule in "Read IDs" of the specification, built from the testbench's own
+count of each context's reads waiting and outstanding, five cycles
+delayed. In phase 9, client 0 reads for context 0 in 30% of cycles and
+client 1 for context 1 in 10%, at a memory latency of 300 to 340 cycles.
+Over 10,000 cycles the test averages each context's demand and the
+lendable IDs it holds. In phase 10, lendable ID 8 of context 0 stops
+answering, and 2,000 cycles later best-effort context 4, idle until then,
+reads for 6,000 cycles beside it. The pass conditions are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Bound
+   * - Mean demand of context 0 over that of context 1 (phase 9)
+     - 2 to 4
+   * - Mean lendable IDs held by each context (phase 9)
+     - between its share by the rule at the mean demand and 0.75 below
+   * - Ratio of the mean lendable IDs held (phase 9)
+     - 2.4 to 3.6
+   * - Fewest lendable IDs held by either context in a cycle (phase 9)
+     - at least 1
+   * - Reads of context 4 completed, and reads of it left outstanding
+       (phase 10)
+     - at least 200, and none
+   * - Reads of context 0 completed, and sent on IDs other than 8
+       (phase 10)
+     - at least 500 each
+   * - Reads on ID 8 (phase 10)
+     - still outstanding at the end
 
 Read queue isolation
 ~~~~~~~~~~~~~~~~~~~~
@@ -1221,14 +1258,20 @@ test and every ``tcache_`` test. Of the ``tcache_`` tests,
      - Run time
    * - Every response beat goes to exactly one client that is owed a read
        of that context and tag, and no read is owed while ``o_idle`` is
-       high, so no fill is lost or duplicated
+       high, so no fill is lost or duplicated. An ID with reads
+       outstanding takes reads of its own context only, a read on a
+       reserved ID is its owner's, a best-effort read goes on its reserved
+       ID, no ID takes a read beyond its list depth, the shares add up to at
+       most eight, an idle lendable ID is taken only within the share, and
+       a real-time head read that could go on its reserved ID waits behind
+       at most one read of the other context
      - ``slr_axi_rd``
      - ID lists of 2, queue regions of 2, reads of 2 contexts and 2 tags
        of 1 or 2 beats
-     - smtbmc bitwuzla
-     - 10 cycles from reset
+     - abc bmc3
+     - 11 cycles from reset
      - pass
-     - 62 s
+     - 542 s (alone, at a load average near 30)
    * - Each expected row of a busy MSHR is in exactly one of pending,
        queued, sent and filled, a fill comes only for a sent row and only
        once, and an entry frees only after its last row
@@ -1325,11 +1368,21 @@ The proofs rest on these assumptions:
 
 The ``slr_axi_rd`` and ``slr_sched`` proofs are bounded. A cover run of
 the ``slr_axi_rd`` harness reaches a full ID list in 5 cycles and the last
-beat of a read delivered while another is owed in 6, so the 10 cycles
-include both. Deeper runs did not
-finish within the time of ``make formal``, and an attempt at an unbounded
-proof of the scheduler with ABC's PDR engine was stopped after 40 minutes
-without a result.
+beat of a read delivered while another is owed in 6. Because the shares
+follow the demand five cycles late, lending starts later.
+``FORMAL_JOBS=axi_rd_cover make formal`` runs the covers of the ID
+properties to 12 cycles and reaches a head read waiting behind the other
+context at step 6, the first read on an idle lendable ID at step 8, shares
+for both contexts at step 9 and a second read on a lendable ID that still
+has reads outstanding at step 11. The proof of 11 cycles includes the
+first three but not the last, so the ownership of a lent ID with reads
+outstanding is checked by the unit tests only. With smtbmc and bitwuzla,
+12 cycles had not finished after 35 minutes at a load average near 28, and
+ABC's bmc3 took 213 s to reach 10 cycles. An attempt at an unbounded proof
+of the scheduler with ABC's PDR engine was stopped after 40 minutes
+without a result. The unit tests run the same properties with
+a bound of seven reads of other contexts, because there all eight
+contexts read.
 
 
 Planned cases

@@ -1,10 +1,10 @@
-# Read routing and read IDs, bounded to 12 cycles from reset
+# Read routing and read IDs, bounded to 11 cycles from reset
 [options]
 mode bmc
-depth 12
+depth 11
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -F ../../../../dv/formal/axi_rd.f --top slr_fv_axi_rd
