@@ -191,6 +191,7 @@ module tb_axi_rd;
 
   // wait of a newly active context for its first lendable ID
   int       ctx_id_issues[NUM_CTX][16];
+  longint   share_drop_cycle[NUM_CTX];
   bit       first_lend_on = 1'b0;
   longint   active_since[NUM_CTX];
   longint   first_lend_wait[NUM_CTX];
@@ -318,6 +319,7 @@ module tb_axi_rd;
       for (int k = 0; k < 5; k++) demand_hist[k][c] = 0;
       for (int k = 0; k < 2; k++) starved_hist[k][c] = 1'b0;
       for (int k = 0; k < 3; k++) share_hist[k][c] = 0;
+      share_drop_cycle[c] = 0;
     end
   endfunction
 
@@ -345,6 +347,9 @@ module tb_axi_rd;
     share_hist[1] = share_hist[0];
     share_hist[0] = next;
     if (share_hist[0] != share_hist[1]) share_changes++;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (share_hist[0][c] < share_hist[1][c]) share_drop_cycle[c] = cycle;
+    end
 
     for (int c = 0; c < NUM_CTX; c++) begin
       if (first_lend_on && active_since[c] < 0 && demand[c] > 0) active_since[c] = cycle;
@@ -1128,8 +1133,10 @@ module tb_axi_rd;
     if (id_full_cycles < window_cycles / 5) fail("phase 8: ctx 0 did not fill its ID lists");
     if (id_full_missed > id_full_cycles / 50) fail("phase 8: ctx 0 waits on its IDs without being limited");
     if (win_bytes[0] == 0) fail("phase 8: ctx 0 sent no read");
-    if (held_in(cur_cnt, cur_ctx, 0) > share_hist[1][0] && share_hist[1][0] == share_hist[2][0]) begin
-      fail($sformatf("phase 8: ctx 0 holds more than its share of %0d lendable IDs", share_hist[1][0]));
+    // over its share, ctx 0 may only be draining after a recent drop
+    if (held_in(cur_cnt, cur_ctx, 0) > share_hist[1][0] && cycle - share_drop_cycle[0] > 2000) begin
+      fail($sformatf("phase 8: ctx 0 holds more than its share of %0d lendable IDs %0d cycles after it fell",
+                     share_hist[1][0], cycle - share_drop_cycle[0]));
     end
     for (int c = 1; c <= 4; c++) begin
       if (win_bytes[c] == 0) fail($sformatf("phase 8: ctx %0d sent no read, so it was not active", c));
