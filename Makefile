@@ -32,12 +32,15 @@ synth:
 test:
 	bash dv/run_tests.sh
 
-# every test built with line, branch and cover-point counters, then the report against 90%
+# Every testbench built once with line, branch and cover-point counters, every test run, then
+# the report of each unit against 90%. The target fails on a failing test, a missing counter
+# file, a line the report cannot parse, a cover point never hit or a unit figure below 90%.
 .PHONY: coverage
 coverage:
 	@COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
 	  python3 scripts/coverage.py --out $(BUILD)/cov --tests "$(TESTS)"; report=$$?; \
-	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
+	  if [ $$tests -ne 0 ] || [ $$report -ne 0 ]; then \
+	    echo "coverage FAILED (tests $$tests, report $$report)"; exit 1; fi
 
 # SymbiYosys proofs at small sizes
 formal:

@@ -1357,15 +1357,22 @@ written.
 Coverage
 --------
 
-``make coverage`` builds every test of ``dv/tests.list`` with Verilator's
-line and cover-property counters (``--coverage-line --coverage-user``),
-runs it, and keeps each test's counters under ``build/cov/data``. The
-report merges them with ``verilator_coverage`` and counts only the RTL
-under ``rtl/``. It fails when the RTL's lines or branches are below 90%,
-when a cover point below is never hit, when a test's counters or a report
-is missing or has a line it cannot parse, or when a test fails that is not
-listed in ``dv/known_failures.list``. The annotated sources are left in
-``build/cov/annotate``.
+``make coverage`` builds each testbench of ``dv/tests.list`` once with
+Verilator's line and cover-property counters (``--coverage-line
+--coverage-user``), runs every test, and keeps each test's counters under
+``build/cov/data``. The report merges them with ``verilator_coverage`` and
+counts only the RTL under ``rtl/``. It gives the lines, branches and cover
+points of each unit (each folder of ``rtl/``) and fails when any of these
+figures is below 90%, when a cover point below is never hit, when a test's
+counters or a report is missing or has a line it cannot parse, or when a
+test fails that is not listed in ``dv/known_failures.list``. A failing test
+ends in ``$fatal`` before its counters are written, so a listed known
+failure that fails in the run is named in the report and its lines are not
+counted. The annotated sources are left in ``build/cov/annotate``.
+
+The run takes every core you give it. Start it with ``JOBS=3 make
+coverage`` on a shared machine. Each test's run time is written to
+``build/cov/test_times.list``.
 
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
@@ -1416,6 +1423,14 @@ tests that hit it.
      - a chroma slot of a YUV layer of odd width clamps a footprint at the
        right edge
      - ``slr_tcache_foot``
+   * - ``c_pose_write_last_cycle``
+     - a shadow pose word is written while the eye's pose commit is
+       pending, one cycle before the eye flips its pose bank
+     - ``slr_csr_pose``
+   * - ``c_pose_write_flip_cycle``
+     - a shadow pose word is written in the cycle the eye flips its pose
+       bank, so the flip does not take it
+     - ``slr_csr_pose``
    * - ``c_pose_last_cycle``
      - an eye flips its pose bank in the first cycle its pose commit is
        pending, so the commit came in the last cycle before the slice
@@ -1441,6 +1456,9 @@ tests that hit it.
    * - ``c_ctx_reset_interleaved``
      - during a context reset, a read of another context returns between
        two reads of the context being reset
+     - ``slr_top``
+   * - ``c_ctx_reset_shared_interleaved``
+     - both of the two events above in the drain of one context reset
      - ``slr_top``
    * - ``c_be_retry_park``
      - a best-effort pass parks in its retry buffer

@@ -5,19 +5,28 @@ cd "$(dirname "$0")/.."
 
 list=${TEST_LIST:-dv/tests.list}
 known=dv/known_failures.list
+times=${TEST_TIMES:-dv/test_times.list}
 jobs=${JOBS:-$(nproc)}
 select=${TESTS:-}
 coverage=${COVERAGE:-}
 if [ -n "$coverage" ]; then
   out=${SIM_OUT:-build/cov}
+  timeout_default=2400
 else
   out=${SIM_OUT:-build/sim}
+  timeout_default=1200
 fi
-mkdir -p "$out"
+
+# A build takes this many cores, as Verilator's -j sets both its own threads and the C++ make.
+build_cores=${BUILD_JOBS:-$((jobs < 2 ? 1 : 2))}
+if [ "$build_cores" -gt "$jobs" ]; then build_cores=$jobs; fi
+
+mkdir -p "$out" build/sim
 run=$(mktemp -d "$out/run.XXXXXX")
+mkdir -p "$run/done"
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  --x-assign unique --x-initial unique -O2 -j 2 ${VFLAGS:-})
+  --x-assign unique --x-initial unique -O2 -j "$build_cores" ${VFLAGS:-})
 
 # add line, branch and cover-property counters
 if [ -n "$coverage" ]; then
@@ -40,10 +49,14 @@ if [ ! -s "$run/sel.list" ]; then
   exit 1
 fi
 
-# build each file list and top once
+build_dir() {
+  echo "$out/$(basename "$1" .f)_$2"
+}
+
 build_one() {
   local flist=$1 top=$2
-  local dir="$out/$(basename "$flist" .f)_$top"
+  local dir
+  dir=$(build_dir "$flist" "$top")
   mkdir -p "$dir"
   rm -f "$dir/sim"
 
@@ -58,30 +71,24 @@ build_one() {
     fi
   fi
 
-  echo "building $top from $flist"
+  local start=$SECONDS
   if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
       > "$dir/build.log" 2>&1; then
-    echo "built $top"
+    echo "built $top from $flist in $((SECONDS - start)) s"
   else
-    echo "BUILD FAILED $top (see $dir/build.log)"
+    echo "BUILD FAILED $top from $flist after $((SECONDS - start)) s (see $dir/build.log)"
     tail -20 "$dir/build.log"
   fi
+  echo "build:$(basename "$dir") $((SECONDS - start))" > "$run/done/build.$(basename "$dir")"
 }
-export -f build_one
-export out coverage
-awk '{print $2, $3}' "$run/sel.list" | sort -u > "$run/builds.list"
-while read -r flist top; do
-  build_one "$flist" "$top" &
-  while [ "$(jobs -r | wc -l)" -ge "$(( (jobs + 1) / 2 ))" ]; do sleep 1; done
-done < "$run/builds.list"
-wait
 
-# run every test against its build
 run_one() {
   local name=$1 flist=$2 top=$3
   shift 3
-  local bin="$out/$(basename "$flist" .f)_$top/sim"
+  local bin
+  bin="$(build_dir "$flist" "$top")/sim"
   local log="$out/$name.log"
+  local verdict
 
   # keep each test's counters apart, so a stale file never counts
   local covfile=()
@@ -90,26 +97,130 @@ run_one() {
     covfile=(+verilator+coverage+file+"$out/data/$name.dat")
   fi
 
+  local start=$SECONDS
   if [ ! -x "$bin" ]; then
-    echo "FAIL $name (no build)"
-    return
-  fi
-  timeout "${TEST_TIMEOUT:-1200}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} "${covfile[@]}" "$@" \
-    > "$log" 2>&1
-  local status=$?
-  if [ "$status" -eq 124 ]; then
-    echo "FAIL $name (wall-clock time-out, see $log)"
-  elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
-      && { [ ! -f "dv/post/$name.sh" ] || bash "dv/post/$name.sh" "$log" >> "$log" 2>&1; }; then
-    echo "PASS $name"
+    verdict="FAIL $name (no build)"
   else
-    echo "FAIL $name (see $log)"
+    timeout "${TEST_TIMEOUT:-$timeout_default}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} \
+      "${covfile[@]}" "$@" > "$log" 2>&1
+    local status=$?
+    if [ "$status" -eq 124 ]; then
+      verdict="FAIL $name (wall-clock time-out, see $log)"
+    elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
+        && { [ ! -f "dv/post/$name.sh" ] || bash "dv/post/$name.sh" "$log" >> "$log" 2>&1; }; then
+      verdict="PASS $name"
+    else
+      verdict="FAIL $name (see $log)"
+    fi
   fi
+  echo "$verdict" >> "$run/results.txt"
+  echo "$name $((SECONDS - start))" > "$run/done/test.$name"
+  echo "$verdict in $((SECONDS - start)) s"
 }
-export -f run_one
-while read -r line; do
-  echo "$line"
-done < "$run/sel.list" | xargs -P "$jobs" -I{} bash -c 'run_one {}' > "$run/results.txt"
+
+# look up an earlier run time, or a long default so an unmeasured test starts early
+estimate() {
+  local value
+  value=$(awk -v k="$1" '$1 == k {print $2; exit}' "$times" 2>/dev/null)
+  echo "${value:-$2}"
+}
+
+# Give every test and build a priority, the longest path of work behind it, so the builds of
+# the longest tests start first and every test starts as soon as its build is done.
+declare -A build_of test_line test_est build_est build_prio build_state build_flist build_top
+declare -a builds=() tests=()
+while read -r name flist top rest; do
+  key=$(basename "$(build_dir "$flist" "$top")")
+  build_of[$name]=$key
+  test_line[$name]="$name $flist $top $rest"
+  test_est[$name]=$(estimate "$name" 600)
+  tests+=("$name")
+  if [ -z "${build_state[$key]:-}" ]; then
+    build_state[$key]=waiting
+    build_est[$key]=$(estimate "build:$key" 600)
+    build_prio[$key]=0
+    builds+=("$key")
+    build_flist[$key]=$flist
+    build_top[$key]=$top
+  fi
+  path=$((build_est[$key] + test_est[$name]))
+  if [ "$path" -gt "${build_prio[$key]}" ]; then build_prio[$key]=$path; fi
+done < "$run/sel.list"
+mapfile -t builds < <(for b in "${builds[@]}"; do echo "${build_prio[$b]} $b"; done | sort -k1,1nr | awk '{print $2}')
+mapfile -t tests < <(for t in "${tests[@]}"; do echo "${test_est[$t]} $t"; done | sort -k1,1nr | awk '{print $2}')
+echo "running ${#tests[@]} tests of ${#builds[@]} builds on $jobs cores, $build_cores per build"
+
+declare -A started cores_of
+free=$jobs
+pending_tests=${#tests[@]}
+pending_builds=${#builds[@]}
+running=0
+builds_running=0
+: > "$run/results.txt"
+
+while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
+
+  # Start the item of highest priority while it fits. Tests fill the cores that a waiting build
+  # cannot use only while another build runs, whose cores will then go to the waiting build.
+  while :; do
+    best_build=""
+    for b in "${builds[@]}"; do
+      if [ "${build_state[$b]}" = waiting ]; then best_build=$b; break; fi
+    done
+    best_test=""
+    for t in "${tests[@]}"; do
+      if [ -z "${started[$t]:-}" ] && [ "${build_state[${build_of[$t]}]}" = done ]; then best_test=$t; break; fi
+    done
+    if [ -n "$best_build" ] && { [ -z "$best_test" ] || [ "${build_prio[$best_build]}" -ge "${test_est[$best_test]}" ]; } \
+        && { [ "$free" -ge "$build_cores" ] || [ "$builds_running" -eq 0 ]; }; then
+      if [ "$free" -lt "$build_cores" ]; then break; fi
+      echo "building ${build_top[$best_build]} from ${build_flist[$best_build]}"
+      build_one "${build_flist[$best_build]}" "${build_top[$best_build]}" &
+      cores_of[$!]="$build_cores build $best_build"
+      build_state[$best_build]=running
+      builds_running=$((builds_running + 1))
+      free=$((free - build_cores))
+      pending_builds=$((pending_builds - 1))
+    elif [ -n "$best_test" ]; then
+      if [ "$free" -lt 1 ]; then break; fi
+      # shellcheck disable=SC2086
+      run_one ${test_line[$best_test]} &
+      cores_of[$!]="1 test $best_test"
+      started[$best_test]=1
+      free=$((free - 1))
+      pending_tests=$((pending_tests - 1))
+    else
+      break
+    fi
+    running=$((running + 1))
+  done
+
+  if [ "$running" -eq 0 ]; then
+    echo "nothing can start, $pending_tests tests left"
+    break
+  fi
+
+  # wait for one job and give back its cores
+  finished=""
+  wait -n -p finished
+  if [ -z "$finished" ]; then
+    echo "lost track of $running jobs"
+    break
+  fi
+  if [ -z "${cores_of[$finished]:-}" ]; then continue; fi
+  read -r count kind key <<< "${cores_of[$finished]}"
+  unset "cores_of[$finished]"
+  free=$((free + count))
+  running=$((running - 1))
+  if [ "$kind" = build ]; then
+    build_state[$key]=done
+    builds_running=$((builds_running - 1))
+  fi
+done
+
+# keep this run's times, in the format of dv/test_times.list
+cat "$run"/done/build.* "$run"/done/test.* 2>/dev/null | sort -k2,2nr > "$out/test_times.list"
+echo "run times in $out/test_times.list"
 
 # report, with listed known failures kept apart
 passed=0
@@ -129,6 +240,11 @@ while read -r status name rest; do
     if [ "$status" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
   fi
 done < <(sort -k2 "$run/results.txt")
+missing=$((${#tests[@]} - passed - failed - xfail))
+if [ "$missing" -ne 0 ]; then
+  echo "FAIL $missing tests gave no result"
+  failed=$((failed + missing))
+fi
 echo "known failures (listed in $known): $xfail"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

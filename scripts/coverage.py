@@ -119,6 +119,15 @@ def uncovered_runs(lines):
     return runs
 
 
+def failed_in_run(log):
+    """Tell whether a test's log shows it ran and failed."""
+    if not os.path.exists(log):
+        return False
+    with open(log, encoding="latin-1") as handle:
+        text = handle.read()
+    return "TEST PASSED" not in text or "TEST FAILED" in text
+
+
 def check_waivers(path):
     """Check that every exclusion has a reason and still names the source line it quotes."""
     problems = []
@@ -159,18 +168,43 @@ def check_waivers(path):
 
 
 def cover_names(plan):
+    """Return [(name, module)] of the test plan's Cover points table."""
     names = []
     in_section = False
+    current = None
+    column = 0
     with open(plan, encoding="utf-8") as handle:
         for line in handle:
             if line.strip() == "Cover points":
                 in_section = True
+                continue
+            if not in_section:
+                continue
+            if re.match(r"^\S", line) and names:
+                break
             match = COVER_ROW.match(line)
-            if in_section and match:
-                names.append(match.group(1))
+            if match:
+                current = match.group(1)
+                column = 0
+                continue
+            if current and re.match(r"^\s+- ", line):
+                column += 1
+                module = re.match(r"^\s+- ``(\w+)``\s*$", line)
+                if column == 2:
+                    if not module:
+                        raise CoverageError(f"{plan}: cover point {current} names no module it is bound into")
+                    names.append((current, module.group(1)))
+                    current = None
     if not names:
         raise CoverageError(f"{plan}: no cover point found in its Cover points table")
     return names
+
+
+def unit_of_module(module):
+    """Return the rtl/ folder that holds a module."""
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "*", module + ".sv"))):
+        return os.path.basename(os.path.dirname(path))
+    raise CoverageError(f"module {module} is in no file rtl/*/{module}.sv")
 
 
 def main():
@@ -202,8 +236,9 @@ def main():
     for test in tests:
         if os.path.exists(os.path.join(data, test + ".dat")):
             present.append(test)
-        elif test in known:
-            print(f"no counters from {test} (listed known failure), its coverage is not counted")
+        elif test in known and failed_in_run(os.path.join(out, test + ".log")):
+            # A failing test ends in $fatal, which leaves before Verilator writes its counters.
+            print(f"no counters from {test}, a listed known failure that failed, so its lines are not counted")
         else:
             failures.append(f"no counters from {test}")
     if not present:
@@ -254,26 +289,57 @@ def main():
 
     units = {}
     for path, record in lines.items():
-        unit = units.setdefault(unit_of(path), [0, 0, 0, 0])
+        unit = units.setdefault(unit_of(path), [0, 0, 0, 0, 0, 0])
         unit[0] += sum(1 for c in record["lines"].values() if c > 0)
         unit[1] += len(record["lines"])
     for path, record in branches.items():
-        unit = units.setdefault(unit_of(path), [0, 0, 0, 0])
+        unit = units.setdefault(unit_of(path), [0, 0, 0, 0, 0, 0])
         unit[2] += sum(1 for _, c in record["branches"] if c > 0)
         unit[3] += len(record["branches"])
 
+    # count each test's hits of the test plan's cover points
+    names = cover_names(os.path.join(ROOT, "doc", "test_plan.rst"))
+    hits = {name: 0 for name, _ in names}
+    hit_by = {name: [] for name, _ in names}
+    seen = set()
+    for test, points in per_test.items():
+        counts = {}
+        for fields, count in points:
+            if fields["t"] != "user":
+                continue
+            name = fields.get("o", "")
+            seen.add(name)
+            counts[name] = counts.get(name, 0) + count
+        for name, count in counts.items():
+            if name in hits:
+                hits[name] += count
+                if count:
+                    hit_by[name].append(test)
+    for name, module in names:
+        unit = units.setdefault(unit_of_module(module), [0, 0, 0, 0, 0, 0])
+        unit[4] += 1 if hits[name] else 0
+        unit[5] += 1
+
+    def figure(hit, total):
+        return f"{hit:>6}/{total:<6} {percent(hit, total):>6.2f}" if total else f"{'-':>13} {'-':>6}"
+
     print()
-    print(f"{'unit':<10} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
-    totals = [0, 0, 0, 0]
+    print(f"{'unit':<8} {'lines':>13} {'%':>6}   {'branches':>13} {'%':>6}   {'cover points':>13} {'%':>6}")
+    totals = [0] * 6
+    below = []
     for unit in sorted(units):
-        hit_l, all_l, hit_b, all_b = units[unit]
-        totals = [a + b for a, b in zip(totals, units[unit])]
-        print(f"{unit:<10} {hit_l:>7}/{all_l:<7} {percent(hit_l, all_l):>7.2f} "
-              f"{hit_b:>7}/{all_b:<7} {percent(hit_b, all_b):>7.2f}")
+        record = units[unit]
+        totals = [a + b for a, b in zip(totals, record)]
+        print(f"{unit:<8} {figure(record[0], record[1])}   {figure(record[2], record[3])}   "
+              f"{figure(record[4], record[5])}")
+        for kind, hit, total in (("lines", record[0], record[1]), ("branches", record[2], record[3]),
+                                 ("cover points", record[4], record[5])):
+            if total and percent(hit, total) < BOUND:
+                below.append(f"{unit} {kind} {percent(hit, total):.2f}% below {BOUND:.0f}%")
+    print(f"{'total':<8} {figure(totals[0], totals[1])}   {figure(totals[2], totals[3])}   "
+          f"{figure(totals[4], totals[5])}")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    print(f"{'total':<10} {totals[0]:>7}/{totals[1]:<7} {line_pct:>7.2f} "
-          f"{totals[2]:>7}/{totals[3]:<7} {branch_pct:>7.2f}")
 
     # list the largest uncovered runs of lines
     gaps = []
@@ -298,48 +364,28 @@ def main():
     # report every cover point of the test plan with its hits and tests
     print()
     print("cover points")
-    names = cover_names(os.path.join(ROOT, "doc", "test_plan.rst"))
-    hits = {name: 0 for name in names}
-    hit_by = {name: [] for name in names}
-    seen = set()
-    for test, points in per_test.items():
-        counts = {}
-        for fields, count in points:
-            if fields["t"] != "user":
-                continue
-            name = fields.get("o", "")
-            seen.add(name)
-            counts[name] = counts.get(name, 0) + count
-        for name, count in counts.items():
-            if name in hits:
-                hits[name] += count
-                if count:
-                    hit_by[name].append(test)
-    for name in names:
+    for name, module in names:
         if name not in seen:
             failures.append(f"cover point {name} is in no build")
-            print(f"  {name:<28} not built")
+            print(f"  {name:<32} not built")
             continue
         state = "hit" if hits[name] else "MISS"
         tests_hit = " ".join(hit_by[name][:6]) + (" ..." if len(hit_by[name]) > 6 else "")
-        print(f"  {name:<28} {hits[name]:>10}  {state}  {tests_hit}")
+        print(f"  {name:<32} {hits[name]:>10}  {state:<4}  {tests_hit}")
         if not hits[name]:
             failures.append(f"cover point {name} never hit")
-    for name in sorted(seen - set(names)):
+    for name in sorted(seen - set(hits)):
         failures.append(f"cover point {name} is not in the test plan")
 
-    # compare with the bound
-    if line_pct < BOUND:
-        failures.append(f"lines {line_pct:.2f}% below {BOUND:.0f}%")
-    if branch_pct < BOUND:
-        failures.append(f"branches {branch_pct:.2f}% below {BOUND:.0f}%")
+    # compare every unit with the bound
+    failures.extend(below)
     print()
     for failure in failures:
         print("COVERAGE FAILED: " + failure)
     if failures:
         return 1
-    print(f"coverage passed: lines {line_pct:.2f}%, branches {branch_pct:.2f}%, "
-          f"{len(names)} cover points hit")
+    print(f"coverage passed: every unit at {BOUND:.0f}% or more, lines {line_pct:.2f}%, "
+          f"branches {branch_pct:.2f}%, {len(names)} cover points hit")
     return 0
 
 

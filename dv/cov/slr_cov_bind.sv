@@ -52,6 +52,14 @@ bind slr_sched slr_cov_sched u_cov (
     .i_skip        (decide && rt_pick && late[rt_eye])
 );
 
+bind slr_csr_pose slr_cov_csr_pose u_cov (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_write  (wr_hit),
+    .i_pending(o_pending),
+    .i_flip   (i_flip)
+);
+
 bind slr_top slr_cov_ctx_reset u_cov (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),

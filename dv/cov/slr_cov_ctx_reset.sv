@@ -15,6 +15,7 @@ module slr_cov_ctx_reset
   logic [NUM_CTX-1:0] drain_r;
   logic [NUM_CTX-1:0] own_seen_r;
   logic [NUM_CTX-1:0] other_after_own_r;
+  logic [NUM_CTX-1:0] shared_r;
   logic [NUM_CTX-1:0] start_shared;
   logic [NUM_CTX-1:0] interleaved;
 
@@ -37,9 +38,16 @@ module slr_cov_ctx_reset
       drain_r <= '0;
       own_seen_r <= '0;
       other_after_own_r <= '0;
+      shared_r <= '0;
     end else begin
       drain_r <= i_drain;
       for (int c = 0; c < NUM_CTX; c++) begin
+        if (!i_drain[c]) begin
+          shared_r[c] <= 1'b0;
+        end else if (start_shared[c]) begin
+          shared_r[c] <= 1'b1;
+        end
+
         if (!i_drain[c]) begin
           own_seen_r[c] <= 1'b0;
           other_after_own_r[c] <= 1'b0;
@@ -63,5 +71,9 @@ module slr_cov_ctx_reset
 
   c_ctx_reset_interleaved :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) interleaved != '0);
+
+  // both in one drain
+  c_ctx_reset_shared_interleaved :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (interleaved & shared_r) != '0);
 
 endmodule
