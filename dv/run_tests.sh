@@ -53,6 +53,16 @@ build_dir() {
   echo "$out/$(basename "$1" .f)_$2"
 }
 
+# tell whether a file list holds the whole design, following its nested lists
+whole_design() {
+  local flist=$1 sub
+  if grep -q 'rtl/slr\.f' "$flist"; then return 0; fi
+  for sub in $(awk '$1 == "-F" {print $2}' "$flist"); do
+    if whole_design "$(dirname "$flist")/$sub"; then return 0; fi
+  done
+  return 1
+}
+
 build_one() {
   local flist=$1 top=$2
   local dir
@@ -66,7 +76,7 @@ build_one() {
   local covers=()
   if [ -n "$coverage" ]; then
     waivers=(dv/coverage_waivers.vlt)
-    if grep -q 'rtl/slr\.f' "$flist"; then
+    if whole_design "$flist"; then
       covers=(-F dv/cov/cov.f)
     fi
   fi
@@ -118,7 +128,7 @@ run_one() {
   echo "$verdict in $((SECONDS - start)) s"
 }
 
-# look up an earlier run time, or a long default so an unmeasured test starts early
+# look up an earlier run time, or a default that puts an unmeasured test early
 estimate() {
   local value
   value=$(awk -v k="$1" '$1 == k {print $2; exit}' "$times" 2>/dev/null)
@@ -133,11 +143,19 @@ while read -r name flist top rest; do
   key=$(basename "$(build_dir "$flist" "$top")")
   build_of[$name]=$key
   test_line[$name]="$name $flist $top $rest"
-  test_est[$name]=$(estimate "$name" 600)
+  # builds of the whole design take several minutes, and so do most of their tests
+  if whole_design "$flist"; then
+    default_build=400
+    default_test=600
+  else
+    default_build=60
+    default_test=300
+  fi
+  test_est[$name]=$(estimate "$name" "$default_test")
   tests+=("$name")
   if [ -z "${build_state[$key]:-}" ]; then
     build_state[$key]=waiting
-    build_est[$key]=$(estimate "build:$key" 600)
+    build_est[$key]=$(estimate "build:$key" "$default_build")
     build_prio[$key]=0
     builds+=("$key")
     build_flist[$key]=$flist
