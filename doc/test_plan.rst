@@ -1371,8 +1371,7 @@ failure that fails in the run is named in the report and its lines are not
 counted. The annotated sources are left in ``build/cov/annotate``.
 
 The run takes every core you give it. Start it with ``JOBS=3 make
-coverage`` on a shared machine. Each test's run time is written to
-``build/cov/test_times.list``.
+coverage`` on a shared machine.
 
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
@@ -1472,3 +1471,18 @@ tests that hit it.
    * - ``c_watchdog_job``
      - a job watchdog expires
      - ``slr_fault``
+
+Run order
+~~~~~~~~~
+
+``dv/run_tests.sh`` builds each testbench once and starts a test as soon
+as its build is done. It gives every build the cores of Verilator's ``-j``
+(2, or 1 when ``JOBS`` is 1) and every test one core, and it never uses
+more than ``JOBS`` cores in all. The builds behind the longest tests start
+first, and the longest tests start first among those that are ready. The
+times come from ``dv/test_times.list``, which holds the seconds of each
+build (``build:`` and the build folder) and each test of an earlier run.
+Every run writes its own times to ``test_times.list`` in its output folder
+(``build/sim`` or ``build/cov``), so you can copy that file over the
+committed one when the tests change. A build or test missing from the list
+is taken to be long, so it starts early.

@@ -234,6 +234,16 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
     build_state[$key]=done
     builds_running=$((builds_running - 1))
   fi
+
+  # A mutant is killed by its first failing test, so the rest need not start.
+  if [ -n "${STOP_ON_FAIL:-}" ] && [ "$kind" = test ] && grep -q "^FAIL $key " "$run/results.txt"; then
+    echo "stopping after the failure of $key"
+    for t in "${tests[@]}"; do started[$t]=1; done
+    for b in "${builds[@]}"; do
+      if [ "${build_state[$b]}" = waiting ]; then build_state[$b]=skipped; fi
+    done
+    pending_tests=0
+  fi
 done
 
 # keep this run's times, in the format of dv/test_times.list

@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -174,7 +175,8 @@ def run_one(row):
     text[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(text)
-    env = dict(os.environ, TESTS=row["tests"], JOBS="2", TEST_TIMEOUT="600")
+    env = dict(os.environ, TESTS=row["tests"], JOBS="2", TEST_TIMEOUT="600", STOP_ON_FAIL="1",
+               TEST_TIMES=os.path.join(ROOT, "dv", "test_times.list"))
     result = subprocess.run(["bash", "dv/run_tests.sh"], cwd=work, env=env,
                             capture_output=True, text=True)
     with open(os.path.join(work, "result.log"), "w") as handle:
@@ -215,6 +217,19 @@ def run_resolved(row, equivalent, waived):
     return row, "waived: " + waived[row["id"]][1]
 
 
+def run_cost(row):
+    """Seconds a row is expected to take, from the recorded test times."""
+    times = {}
+    path = os.path.join(ROOT, "dv", "test_times.list")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                fields = text.split()
+                if len(fields) == 2 and not text.startswith("#"):
+                    times[fields[0]] = int(fields[1])
+    return sum(times.get(test, 60) for test in row["tests"].split())
+
+
 def run(args):
     rows = load_table()
     equivalent = load_resolved("mutants_equiv.tsv")
@@ -226,18 +241,26 @@ def run(args):
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     counts = {}
-    print(f"running {len(rows)} mutants, {args.jobs} at a time")
+    print(f"running {len(rows)} mutants, {args.jobs} at a time", flush=True)
+    start = time.monotonic()
     def dispatch(row):
+        begun = time.monotonic()
         if row["id"] in still_open:
-            return row, "open, listed as a known issue: " + still_open[row["id"]][1]
+            return row, "open, listed as a known issue: " + still_open[row["id"]][1], 0
         if row["id"] in equivalent or row["id"] in waived:
-            return run_resolved(row, equivalent, waived)
-        return run_one(row)
+            return (*run_resolved(row, equivalent, waived), time.monotonic() - begun)
+        return (*run_one(row), time.monotonic() - begun)
 
+    # start the rows with the longest tests first
+    rows.sort(key=run_cost, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(dispatch, rows):
+        futures = [pool.submit(dispatch, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, seconds = future.result()
             counts[verdict] = counts.get(verdict, 0) + 1
-            print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}", flush=True)
+            print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict} in {seconds:.0f} s",
+                  flush=True)
+    print(f"mutants took {time.monotonic() - start:.0f} s")
     killed = counts.get("killed", 0)
     proved = counts.get("proved equivalent", 0)
     excused = sum(v for k, v in counts.items() if k.startswith("waived"))
