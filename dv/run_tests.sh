@@ -82,9 +82,14 @@ build_one() {
   fi
 
   local start=$SECONDS
-  if verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
-      > "$dir/build.log" 2>&1; then
-    echo "built $top from $flist in $((SECONDS - start)) s"
+  local status cpu
+  local TIMEFORMAT='%U %S'
+  { time verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
+      > "$dir/build.log" 2>&1; } 2> "$dir/build.cpu"
+  status=$?
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$dir/build.cpu")
+  if [ "$status" -eq 0 ]; then
+    echo "built $top from $flist in $((SECONDS - start)) s, $cpu s of cpu"
   else
     echo "BUILD FAILED $top from $flist after $((SECONDS - start)) s (see $dir/build.log)"
     tail -20 "$dir/build.log"
