@@ -96,9 +96,21 @@ def load_table():
     return rows
 
 
-def save_table(rows):
+def draw_notes():
+    """Header lines that record earlier draws."""
+    notes = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            notes = [text.rstrip("\n") for text in handle if text.startswith("# drawn ")]
+    return notes
+
+
+def save_table(rows, note):
+    notes = draw_notes() + [note]
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL only.\n")
+        for text in notes:
+            handle.write(text + "\n")
         handle.write("# " + "\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
@@ -134,6 +146,7 @@ def draw(args):
 
     rng = random.Random(args.seed)
     next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    first_id = next_id
     for kind in ("control", "data"):
         pool = shuffled(pools[kind], args.seed)
         added = 0
@@ -155,7 +168,8 @@ def draw(args):
                     next_id += 1
                     added += 1
                     break
-    save_table(rows)
+    save_table(rows, f"# drawn with shuf and seed {args.seed} from {' '.join(sorted(args.units))}: "
+                     f"rows {first_id} to {next_id - 1}")
 
 
 def run_one(row):
