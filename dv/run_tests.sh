@@ -133,34 +133,39 @@ run_one() {
   echo "$verdict in $((SECONDS - start)) s"
 }
 
-# look up an earlier run time, or a default that puts an unmeasured test early
-estimate() {
-  local value
-  value=$(awk -v k="$1" '$1 == k {print $2; exit}' "$times" 2>/dev/null)
-  echo "${value:-$2}"
-}
-
+# Read the earlier run times. A build or test without one gets a default that starts it early.
+declare -A build_of test_line test_est build_est build_prio build_state build_flist build_top build_whole known_times
+if [ -f "$times" ]; then
+  while read -r key seconds; do
+    known_times[$key]=$seconds
+  done < <(grep -v '^#' "$times")
+fi
 # Give every test and build a priority, the longest path of work behind it, so the builds of
 # the longest tests start first and every test starts as soon as its build is done.
-declare -A build_of test_line test_est build_est build_prio build_state build_flist build_top
 declare -a builds=() tests=()
 while read -r name flist top rest; do
-  key=$(basename "$(build_dir "$flist" "$top")")
+  base=${flist##*/}
+  key=${base%.f}_$top
   build_of[$name]=$key
   test_line[$name]="$name $flist $top $rest"
   # builds of the whole design take several minutes, and so do most of their tests
-  if whole_design "$flist"; then
-    default_build=400
-    default_test=600
-  else
-    default_build=60
-    default_test=300
+  if [ -z "${build_state[$key]:-}" ]; then
+    if whole_design "$flist"; then
+      build_whole[$key]=1
+      build_est[$key]=${known_times[build:$key]:-400}
+    else
+      build_whole[$key]=""
+      build_est[$key]=${known_times[build:$key]:-60}
+    fi
   fi
-  test_est[$name]=$(estimate "$name" "$default_test")
+  if [ -n "${build_whole[$key]}" ]; then
+    test_est[$name]=${known_times[$name]:-600}
+  else
+    test_est[$name]=${known_times[$name]:-300}
+  fi
   tests+=("$name")
   if [ -z "${build_state[$key]:-}" ]; then
     build_state[$key]=waiting
-    build_est[$key]=$(estimate "build:$key" "$default_build")
     build_prio[$key]=0
     builds+=("$key")
     build_flist[$key]=$flist
