@@ -1373,6 +1373,112 @@ counted. The annotated sources are left in ``build/cov/annotate``.
 The run takes every core you give it. Start it with ``JOBS=3 make
 coverage`` on a shared machine.
 
+No run of ``make coverage`` has completed. The last one ran with
+``JOBS=3`` on 8 cores shared with other runs at a load average of 20 to
+38, with every free byte of the 24 GB in use. It built ``tb_edge`` (563 s)
+and ``tb_group`` (682 s), and the kernel's out-of-memory killer ended the
+C++ compile of ``tb_iso`` after 2,192 s. In 67 minutes 20 tests ran, 17 of
+them with counters. The report of those 17 top-level tests gives these
+figures, which leave out every unit test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points
+   * - ``axi_rd``
+     - 100.00%
+     - 97.62%
+     - none bound
+   * - ``csr``
+     - 94.78%
+     - 90.42%
+     - 2 of 2
+   * - ``ctxq``
+     - 98.72%
+     - 95.83%
+     - none bound
+   * - ``fault``
+     - 79.41%
+     - 50.00%
+     - 0 of 2
+   * - ``filt``
+     - 100.00%
+     - 98.81%
+     - none bound
+   * - ``mesh``
+     - 97.47%
+     - 91.97%
+     - none bound
+   * - ``out``
+     - 98.99%
+     - 96.58%
+     - 1 of 1
+   * - ``pdiv``
+     - 100.00%
+     - 100.00%
+     - 2 of 2
+   * - ``prim``
+     - 100.00%
+     - 96.67%
+     - none bound
+   * - ``sched``
+     - 99.54%
+     - 99.01%
+     - 4 of 5
+   * - ``sharp``
+     - 100.00%
+     - 98.18%
+     - none bound
+   * - ``tcache``
+     - 95.81%
+     - 92.25%
+     - 5 of 5
+   * - ``top``
+     - no line points
+     - no branch points
+     - 3 of 3
+   * - ``xform``
+     - 100.00%
+     - 100.00%
+     - none bound
+   * - all
+     - 97.44% (2,476 of 2,541)
+     - 94.78% (1,780 of 1,878)
+     - 17 of 20
+
+The figures below 90% are for logic whose tests did not run. The watchdog
+and row-pair tests are in ``tb_iso``, and ``fault_unit`` is a unit test. The
+corner cases of the requirements are each hit at the top level, as the
+table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Cover point
+     - Hit by
+   * - W at or below zero
+     - ``c_w_at_or_below_zero``
+     - ``top_w_zero``, ``top_w_zero_negative_thresh``
+   * - A 2x2 footprint across four banks and across two lines
+     - ``c_foot_four_banks``, ``c_foot_two_lines``
+     - ``top_bank_straddle`` and every top-level test that ran
+   * - A pose write in the last cycle before a slice start
+     - ``c_pose_write_last_cycle``
+     - ``top_pose_write_last_cycle``
+   * - A context reset with reads out, interleaved with another context's
+     - ``c_ctx_reset_shared_interleaved``
+     - ``top_ctx_reset_interleave``
+   * - A layer wholly off the panel
+     - ``c_layer_off_panel``
+     - ``top_offpanel_edges``
+   * - 4:2:0 chroma at the right edge of an odd width
+     - ``c_chroma_right_edge_odd``
+     - ``top_group_sbs``
+
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
 counted with the lines. An ``if`` without an ``else`` and each conditional

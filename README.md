@@ -525,10 +525,20 @@ listed in `dv/known_failures.list`.
   ownership by k-induction, and the read master's routing (10 cycles) and
   the display row pair grant (20 cycles from reset, a bound of 8 walker
   steps) by bounded checks only.
-- `make coverage` is not part of CI, because no whole run of it has
-  completed, so the figures for RTL lines, branches and cover points
-  against the 90% target are unmeasured.
-- CI takes longer than half an hour (36 minutes for lint, elab and test
-  on 8 cores). Most of it is the C++ compile of the top-level testbenches
-  (`dv/top/tb.f`, `tb_iso.f`, `tb_edge.f`, `tb_group.f`, `tb_perf.f`),
-  which compile two at a time.
+- `make coverage` is not part of CI, and no whole run of it has completed.
+  The last run (`JOBS=3`, 8 cores shared with other runs, memory full)
+  built two of the six whole-design testbenches in 67 minutes before the
+  out-of-memory killer ended the compile of the third. From the 17
+  top-level tests that wrote counters it reports 97.44% of lines, 94.78%
+  of branches and 17 of 20 cover points, with `fault` at 79.41% of lines
+  and 50.00% of branches, because its tests did not run. The figures per
+  unit are in `doc/test_plan.rst`.
+- CI takes longer than half an hour. Most of it is the C++ compile of the
+  six whole-design testbenches, each about 400 s of processor time with
+  coverage counters. `dv/run_tests.sh` now starts the builds of the longest
+  tests first and each test as soon as its build is done, in the order of
+  `dv/test_times.list`, and `.ci/run` runs lint, elab and the proofs beside
+  the tests and prints each stage's time. Elab takes about 4 minutes, most
+  of it in the slang frontend's process lowering of the flattened design,
+  so it stays off the critical path. The time of `.ci/run` with these
+  changes has not been measured.
