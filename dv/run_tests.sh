@@ -245,8 +245,10 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
     builds_running=$((builds_running - 1))
   fi
 
-  # A mutant is killed by its first failing test, so the rest need not start.
-  if [ -n "${STOP_ON_FAIL:-}" ] && [ "$kind" = test ] && grep -q "^FAIL $key " "$run/results.txt"; then
+  # A mutant is killed by its first failing test that is not a listed known failure, so the
+  # rest need not start.
+  if [ -n "${STOP_ON_FAIL:-}" ] && [ "$kind" = test ] && grep -q "^FAIL $key " "$run/results.txt" \
+      && ! grep -q "^$key\b" "$known" 2>/dev/null; then
     echo "stopping after the failure of $key"
     for t in "${tests[@]}"; do started[$t]=1; done
     for b in "${builds[@]}"; do
