@@ -1378,7 +1378,9 @@ No run of ``make coverage`` has completed. The last one ran with
 38, with every free byte of the 24 GB in use. It built ``tb_edge`` (563 s)
 and ``tb_group`` (682 s), and the kernel's out-of-memory killer ended the
 C++ compile of ``tb_iso`` after 2,192 s. In 67 minutes 20 tests ran, 17 of
-them with counters. The report of those 17 top-level tests gives these
+them with counters. A second run of the other 148 tests, with one core per
+build, was stopped after 43 minutes with one unit testbench built
+(``tb_axi_rd``, 1,282 s). The report of those 17 top-level tests gives these
 figures, which leave out every unit test:
 
 .. list-table::
