@@ -1410,15 +1410,129 @@ written.
 Coverage
 --------
 
-``make coverage`` builds every test of ``dv/tests.list`` with Verilator's
-line and cover-property counters (``--coverage-line --coverage-user``),
-runs it, and keeps each test's counters under ``build/cov/data``. The
-report merges them with ``verilator_coverage`` and counts only the RTL
-under ``rtl/``. It fails when the RTL's lines or branches are below 90%,
-when a cover point below is never hit, when a test's counters or a report
-is missing or has a line it cannot parse, or when a test fails that is not
-listed in ``dv/known_failures.list``. The annotated sources are left in
-``build/cov/annotate``.
+``make coverage`` builds each testbench of ``dv/tests.list`` once with
+Verilator's line and cover-property counters (``--coverage-line
+--coverage-user``), runs every test, and keeps each test's counters under
+``build/cov/data``. The report merges them with ``verilator_coverage`` and
+counts only the RTL under ``rtl/``. It gives the lines, branches and cover
+points of each unit (each folder of ``rtl/``) and fails when any of these
+figures is below 90%, when a cover point below is never hit, when a test's
+counters or a report is missing or has a line it cannot parse, or when a
+test fails that is not listed in ``dv/known_failures.list``. A failing test
+ends in ``$fatal`` before its counters are written, so a listed known
+failure that fails in the run is named in the report and its lines are not
+counted. The annotated sources are left in ``build/cov/annotate``.
+
+The run takes every core you give it. Start it with ``JOBS=3 make
+coverage`` on a shared machine.
+
+No run of ``make coverage`` has completed. The last one ran with
+``JOBS=3`` on 8 cores shared with other runs at a load average of 20 to
+38, with every free byte of the 24 GB in use. It built ``tb_edge`` (563 s)
+and ``tb_group`` (682 s), and the kernel's out-of-memory killer ended the
+C++ compile of ``tb_iso`` after 2,192 s. In 67 minutes 20 tests ran, 17 of
+them with counters. A second run of the other 148 tests, with one core per
+build, was stopped after 43 minutes with one unit testbench built
+(``tb_axi_rd``, 1,282 s). The report of those 17 top-level tests gives these
+figures, which leave out every unit test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points
+   * - ``axi_rd``
+     - 100.00%
+     - 97.62%
+     - none bound
+   * - ``csr``
+     - 94.78%
+     - 90.42%
+     - 2 of 2
+   * - ``ctxq``
+     - 98.72%
+     - 95.83%
+     - none bound
+   * - ``fault``
+     - 79.41%
+     - 50.00%
+     - 0 of 2
+   * - ``filt``
+     - 100.00%
+     - 98.81%
+     - none bound
+   * - ``mesh``
+     - 97.47%
+     - 91.97%
+     - none bound
+   * - ``out``
+     - 98.99%
+     - 96.58%
+     - 1 of 1
+   * - ``pdiv``
+     - 100.00%
+     - 100.00%
+     - 2 of 2
+   * - ``prim``
+     - 100.00%
+     - 96.67%
+     - none bound
+   * - ``sched``
+     - 99.54%
+     - 99.01%
+     - 4 of 5
+   * - ``sharp``
+     - 100.00%
+     - 98.18%
+     - none bound
+   * - ``tcache``
+     - 95.81%
+     - 92.25%
+     - 5 of 5
+   * - ``top``
+     - no line points
+     - no branch points
+     - 3 of 3
+   * - ``xform``
+     - 100.00%
+     - 100.00%
+     - none bound
+   * - all
+     - 97.44% (2,476 of 2,541)
+     - 94.78% (1,780 of 1,878)
+     - 17 of 20
+
+The figures below 90% are for logic whose tests did not run. The watchdog
+and row-pair tests are in ``tb_iso``, and ``fault_unit`` is a unit test. The
+corner cases of the requirements are each hit at the top level, as the
+table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Cover point
+     - Hit by
+   * - W at or below zero
+     - ``c_w_at_or_below_zero``
+     - ``top_w_zero``, ``top_w_zero_negative_thresh``
+   * - A 2x2 footprint across four banks and across two lines
+     - ``c_foot_four_banks``, ``c_foot_two_lines``
+     - ``top_bank_straddle`` and every top-level test that ran
+   * - A pose write in the last cycle before a slice start
+     - ``c_pose_write_last_cycle``
+     - ``top_pose_write_last_cycle``
+   * - A context reset with reads out, interleaved with another context's
+     - ``c_ctx_reset_shared_interleaved``
+     - ``top_ctx_reset_interleave``
+   * - A layer wholly off the panel
+     - ``c_layer_off_panel``
+     - ``top_offpanel_edges``
+   * - 4:2:0 chroma at the right edge of an odd width
+     - ``c_chroma_right_edge_odd``
+     - ``top_group_sbs``
 
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
@@ -1469,6 +1583,14 @@ tests that hit it.
      - a chroma slot of a YUV layer of odd width clamps a footprint at the
        right edge
      - ``slr_tcache_foot``
+   * - ``c_pose_write_last_cycle``
+     - a shadow pose word is written while the eye's pose commit is
+       pending, one cycle before the eye flips its pose bank
+     - ``slr_csr_pose``
+   * - ``c_pose_write_flip_cycle``
+     - a shadow pose word is written in the cycle the eye flips its pose
+       bank, so the flip does not take it
+     - ``slr_csr_pose``
    * - ``c_pose_last_cycle``
      - an eye flips its pose bank in the first cycle its pose commit is
        pending, so the commit came in the last cycle before the slice
@@ -1495,6 +1617,9 @@ tests that hit it.
      - during a context reset, a read of another context returns between
        two reads of the context being reset
      - ``slr_top``
+   * - ``c_ctx_reset_shared_interleaved``
+     - both of the two events above in the drain of one context reset
+     - ``slr_top``
    * - ``c_be_retry_park``
      - a best-effort pass parks in its retry buffer
      - ``slr_tcache_tags``
@@ -1507,3 +1632,18 @@ tests that hit it.
    * - ``c_watchdog_job``
      - a job watchdog expires
      - ``slr_fault``
+
+Run order
+~~~~~~~~~
+
+``dv/run_tests.sh`` builds each testbench once and starts a test as soon
+as its build is done. It gives every build the cores of Verilator's ``-j``
+(2, or 1 when ``JOBS`` is 1) and every test one core, and it never uses
+more than ``JOBS`` cores in all. The builds behind the longest tests start
+first, and the longest tests start first among those that are ready. The
+times come from ``dv/test_times.list``, which holds the seconds of each
+build (``build:`` and the build folder) and each test of an earlier run.
+Every run writes its own times to ``test_times.list`` in its output folder
+(``build/sim`` or ``build/cov``), so you can copy that file over the
+committed one when the tests change. A build or test missing from the list
+is taken to be long, so it starts early.

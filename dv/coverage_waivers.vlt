@@ -11,8 +11,8 @@
 coverage_off -file "*rtl/csr/slr_csr_sweep.sv" -lines 71
 
 // mesh fetch state recovery
-// `default: state_r <= FETCH_IDLE;`
-coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 279
+// `default: state_r[j] <= FETCH_IDLE;`
+coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 398
 
 // context state recovery
 // `default: begin`
@@ -21,3 +21,6 @@ coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 212-214
 // context reset state recovery
 // `default: begin`
 coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 342-344
+
+// No module of the design instantiates the single-port RAM wrapper, so no build holds its lines.
+coverage_off -file "*rtl/prim/slr_ram_sp.sv"
