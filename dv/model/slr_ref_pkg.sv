@@ -497,6 +497,17 @@ package slr_ref_pkg;
   function automatic void sharpen_frame(input ref_eye_t cfg, input int wide_in[],
                                         input bit prot_in[], output int unsigned pix_out[],
                                         output bit prot_out[]);
+    bit no_skip[];
+    sharpen_frame_skip(cfg, wide_in, prot_in, no_skip, pix_out, prot_out);
+  endfunction
+
+  // Sharpen with skipped row pairs. A row whose neighbour above or below was skipped
+  // replicates its own row in that neighbour's place, as at the frame's edges. skipped
+  // holds one flag per row and may be empty.
+  function automatic void sharpen_frame_skip(input ref_eye_t cfg, input int wide_in[],
+                                             input bit prot_in[], input bit skipped[],
+                                             output int unsigned pix_out[],
+                                             output bit prot_out[]);
     /* verilator no_inline_task */
     int width;
     int height;
@@ -537,7 +548,12 @@ package slr_ref_pkg;
         for (int i = 0; i < 3; i++) begin
           for (int j = 0; j < 3; j++) begin
             int p;
-            p = clamp_index(y + i - 1, height) * width + clamp_index(x + j - 1, width);
+            int row;
+            row = clamp_index(y + i - 1, height);
+            if (skipped.size() == height && skipped[row]) begin
+              row = y;
+            end
+            p = row * width + clamp_index(x + j - 1, width);
             any |= prot_in[p];
             for (int c = 0; c < 3; c++) begin
               sum[c] += longint'(kernel[3 * i + j]) * longint'(wide_in[3*p+c]);
@@ -559,6 +575,14 @@ package slr_ref_pkg;
   // Eye frame in raster order after sharpen and before protected blanking.
   function automatic void render_eye(input ref_eye_t cfg, output int unsigned pix[],
                                      output bit prot[]);
+    bit no_skip[];
+    render_eye_skip(cfg, no_skip, pix, prot);
+  endfunction
+
+  // Eye frame with the rows flagged in skipped left out of the sharpen windows. The pixels
+  // of skipped rows themselves are computed as usual, though the output never shows them.
+  function automatic void render_eye_skip(input ref_eye_t cfg, input bit skipped[],
+                                          output int unsigned pix[], output bit prot[]);
     int composed[];
     bit composed_prot[];
 
@@ -576,7 +600,7 @@ package slr_ref_pkg;
       end
     end
 
-    sharpen_frame(cfg, composed, composed_prot, pix, prot);
+    sharpen_frame_skip(cfg, composed, composed_prot, skipped, pix, prot);
   endfunction
 
   // destination word of a writeback pixel

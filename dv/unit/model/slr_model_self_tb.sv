@@ -398,6 +398,30 @@ module slr_model_self_tb;
     sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
     check("right (1,2) R", pix[2*4+1] & 32'h3ff, 220);
     check("right (3,2) R", pix[2*4+3] & 32'h3ff, 230);
+
+    // skipped row pairs: with rows 2 and 3 skipped, k21 at (1, 1) reads its own 110 in place of
+    // (1, 2) = 210, and the window of (1, 1) no longer holds the protected (2, 2). With rows 0 and
+    // 1 skipped, k01 at (1, 2) reads its own 210 in place of (1, 1) = 110.
+    begin
+      bit skip_low[] = new[4];
+      bit skip_high[] = new[4];
+      skip_low = '{0, 0, 1, 1};
+      skip_high = '{1, 1, 0, 0};
+      cfg.sharp_k = '{0, 0, 0, 0, 0, 0, 0, 1, 0};
+      sharpen_frame_skip(cfg, ref_wide, ref_prot, skip_low, pix, prot);
+      check("below, rows 2 and 3 skipped, (1,1) R", pix[1*4+1] & 32'h3ff, 110);
+      sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
+      check("below (1,1) R", pix[1*4+1] & 32'h3ff, 210);
+      cfg.sharp_k = '{0, 1, 0, 0, 0, 0, 0, 0, 0};
+      sharpen_frame_skip(cfg, ref_wide, ref_prot, skip_high, pix, prot);
+      check("above, rows 0 and 1 skipped, (1,2) R", pix[2*4+1] & 32'h3ff, 210);
+      cfg.sharp_k = '{1, 1, 1, 1, 1, 1, 1, 1, 1};
+      cfg.sharp_shift = 3;
+      sharpen_frame_skip(cfg, ref_wide, ref_prot, skip_low, pix, prot);
+      check("ones, rows 2 and 3 skipped, (1,1) prot", prot[1*4+1], 0);
+      sharpen_frame(cfg, ref_wide, ref_prot, pix, prot);
+      check("ones (1,1) prot again", prot[1*4+1], 1);
+    end
     @(posedge clk);
 
     // YUV with a limited-range matrix (1192, 0, 1634 / 1192, -401, -833 / 1192, 2066, 0),
