@@ -793,6 +793,62 @@ make another context's display underrun. When an eye's lead falls below
 two lines, slots of that eye that wait on reads of a context over its
 limits are completed with that context's fill colour.
 
+Reference configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference load of target 1 is two 2160 x 2160 panels at 120 Hz. Each
+eye has an RGB10A2 eye buffer at 1.3 texels per output pixel in layer 0,
+owned by context 0, under an RGBA8 quad at 1.0 texel per output pixel over
+the middle half of the panel in layer 1, owned by context 1. Both are
+turned by up to 10 degrees. Best-effort contexts 4, 5 and 6 write back
+full frames beside them. Program the contexts for this load as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context
+     - Owns
+     - ``WAY_MASK``
+     - ``MSHR_CAP``
+     - ``OUT_CAP``
+   * - 0
+     - eye buffers of both eyes
+     - 0x1F (ways 0 to 4)
+     - 112
+     - 224
+   * - 1
+     - quads of both eyes
+     - 0xE0 (ways 5 to 7)
+     - 48
+     - 96
+   * - 4, 5, 6
+     - writeback jobs
+     - 0xC0 (ways 6 and 7)
+     - 8 each
+     - 16 each
+
+``BE_MSHR_MAX`` is 16.
+
+The way masks follow the lines that each layer carries from one row pair
+to the next. At 10 degrees a row pair of one eye touches 841 lines of the
+eye buffer, and the next row pair uses 488 of them again. Both eyes
+therefore carry 976 lines, which fill four of the 256-line ways, and the
+fifth way takes the new lines of the row pair being filled. A row pair of
+the quad touches 364 lines and carries 228, so both eyes carry 456 lines
+in two ways, and the third way, shared with the writeback contexts, takes
+the new ones.
+
+The MSHR caps follow each context's share of the fills in flight. In the
+quad rows the display needs about 122 fills in flight (see Fills in
+flight). A row pair of one eye brings 353 new lines of the eye buffer and
+136 of the quad, so the eye buffers need about 88 fills in flight and the
+quads about 34. The caps leave room for the spread of the read latency,
+and each ``OUT_CAP`` allows two reads per miss, so a fill made of one
+64-byte read or of two single-beat reads is never held by it. The display
+caps add up to more than the 128 MSHRs, so neither display context is held
+by its own cap while the other needs few. ``BE_MSHR_MAX`` keeps 112 MSHRs
+for the display, and each writeback context can always take a miss.
+
 Texel cache
 ~~~~~~~~~~~
 

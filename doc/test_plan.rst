@@ -361,6 +361,13 @@ a staged row pair waiting, or with its reads at their cap.
    * - ``top_iso_underrun_recover``
      - a read stall of sixteen line times, no filled line starting more than
        two lines after the stall ends
+   * - ``top_skip_sharpen``
+     - the stall of ``top_iso_underrun_recover`` from line 20 with sharpen
+       on both eyes (see below)
+   * - ``top_iso_hung_read``
+     - two texel rows of a real-time context that never answer, beside an
+       open best-effort context that has read nothing and then writes back
+       the other eye (see below)
    * - ``top_iso_block_reset``
      - block reset alone and during an APB access with reads, writes and
        both outputs active, quiet ports in reset, accesses in the first cycle
@@ -398,12 +405,22 @@ a staged row pair waiting, or with its reads at their cap.
        the last chroma column and luma column set apart from their
        neighbours, centred and co-sited chroma, the samples that weigh the
        last chroma column and clamp the tap beyond it counted with the model
+   * - ``top_latency_wb``
+     - the frames of ``top_latency`` with a best-effort context writing
+       back eye 0 from a ring of 31 jobs, worst first-pixel latency of the
+       warm eye over every slice, writeback reads or writes between every
+       two slice starts, the ring not empty at the end, and the image
+       against the model
    * - ``top_latency_pose``
      - worst first-pixel latency over every warm slice of both eyes with a
        new pose before each slice boundary
    * - ``top_latency_pose_mesh``
      - the same with both layers in mesh mode on the reference barrel mesh,
        so each slice reads its own mesh rows while it is timed
+   * - ``top_t1_shortfall``
+     - the load of ``top_target1_short`` with read data limited to 90% of
+       the rate it needs, filled beats of the next frame against twice the
+       shortfall (see below)
    * - ``top_target1_short``, ``make target1``
      - target 1 at the reference load (see below): underruns per frame and
        per slice, smallest lead, bandwidth before overfetch and as read,
@@ -534,6 +551,32 @@ a staged row pair waiting, or with its reads at their cap.
        banks, a job of a third capture does not start until the job
        watchdog stops one of them, then renders its own scene (see below)
 
+In ``top_skip_sharpen`` eye 0 reads a layer that does not fit in its two
+ways, and both eyes sharpen with the kernel -1, -2, -1 / -2, 16, -2 /
+-1, -2, -1 at a shift of 2. Eye 0's reads are held for 16 line times from
+line 20 of frame 2. The skipped row pairs are taken from the frame as the
+row pairs whose two lines are wholly underrun fill. Every other row must
+then equal the model with those row pairs skipped, in which the row above
+a skipped row pair replicates itself as its lower edge and the row below
+replicates itself as its upper edge. The first row sent after the stall
+may instead follow a row pair that was issued before the stall and arrived
+late, which the test reports. The test fails on fill in the frame's first
+row pair, on a partly filled row that starts more than one line time after
+the reads are released, on any fill in a row that starts more than 2 + k
+line times after the release (k slice starts passed during the stall), when
+no row pair is skipped or no sent row shows a replicated edge, and on fill
+or a difference in the next frame of eye 0 or in eye 1.
+
+In ``top_iso_hung_read`` the reads of texel rows 40 and 41, columns 32
+to 47, of context 0's layer on eye 0 are held for the whole run, and
+every context has a watchdog of 1,000 microseconds at ``CYCLES_PER_US``
+of 100. After frame 0, best-effort context 2 writes back eye 1, whose
+layer belongs to context 1. Its job must complete with the model's image
+and every read of context 2 must carry ID 2, with none before the job.
+Context 0 must then halt with fault code 6, contexts 1 and 2 must not
+fault, eye 0 must show context 0's fill colour two frames later, and eye
+1 must equal the model throughout.
+
 Unless a test says otherwise, the top-level mesh tests use the reference
 barrel mesh. Vertex (i, j) is placed at c + o (1 + 0.12 r\ :sup:`2`) s,
 where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
@@ -652,33 +695,10 @@ some texels twice.
 Contexts
 ^^^^^^^^
 
-The way masks and caps are those a driver would program for this load.
-The eye buffer carries about five sixths of the bytes and its rotated row
-pairs touch the most lines, so it gets half of the ways and every MSHR.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Context
-     - Owns
-     - Ways
-     - MSHR cap
-     - Read cap
-   * - 0
-     - eye buffers of both eyes
-     - 0 to 3
-     - 128
-     - 255 reads
-   * - 1
-     - quads of both eyes
-     - 4 and 5
-     - 64
-     - 64 reads
-   * - 4, 5, 6
-     - writeback jobs
-     - 6 and 7, shared
-     - 16 each
-     - 16 reads each
+Every target 1 run, and ``top_t1_shortfall``, opens its contexts in the
+reference configuration of the specification (Contexts, Reference
+configuration), with the three writeback contexts' jobs active through
+the window. ``+T1_OUT_CAP`` replaces only the read cap of context 0.
 
 Measured frame and slices
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -695,12 +715,30 @@ and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
 in their fill colours is counted apart and also fails the run. It comes
 from a pass released below the lead floor while its context was limited,
-which with the display contexts at MSHR caps of 128 and 64 means that the
+which at the MSHR caps of the reference configuration means that the
 context held all its MSHRs.
 
 The testbench prints the underrun beats of the window, then the fill beats
 of each frame that the sink still holds (the last four, the newest in
 part) and of each measured slice of frame 1.
+
+Read shortfall
+^^^^^^^^^^^^^^
+
+``top_t1_shortfall`` runs the load of ``top_target1_short`` and measures
+frame 1 the same way, except that fill in that window is reported and not
+failed. The read rate that the load needs is then taken from the window:
+the display contexts' read bytes scaled up by the share of beats that were
+filled, because those pixels were never read, plus the writeback contexts'
+read bytes, over the window's cycles. From the end of the window the
+memory model sends at most 90% of that rate in read data
+(``+T1_SHORTFALL`` sets another shortfall), and the testbench prints the
+needed rate, the limit, the shortfall it makes and the rate delivered in
+frame 2. Frame 2 of both eyes runs at the limit. The test fails when an
+eye fills more than twice the shortfall's share of its 138,240 beats of
+frame 2, on a pixel of frame 2 that is not fill and differs from the model
+of its slice's pose, and when a writeback context runs out of jobs. Note
+that the first lines of frame 2 were read before the limit took effect.
 
 Limiter counters
 ^^^^^^^^^^^^^^^^

@@ -81,6 +81,7 @@ module slr_axi_mem (
   int unsigned b_lat_max = 60;
   int unsigned b_gap_pct = 10;
   bit          reorder = 1'b1;
+  int unsigned r_rate = 0;
   int unsigned write_trace = 0;
   int unsigned seed = 32'h1234_5678;
   latency_range_t latency_ranges[$];
@@ -119,6 +120,7 @@ module slr_axi_mem (
   int              last_r_id = -1;
   longint unsigned cycle = 0;
   int unsigned     rng_state = 32'h1234_5678;
+  int unsigned     r_credit = 0;
 
   // Use a private xorshift generator so a reset replays the same stall and
   // latency pattern, which the cycle-exact pose tests rely on.
@@ -185,6 +187,13 @@ module slr_axi_mem (
     b_gap_pct = b_pct;
   endtask
 
+  // Limit read data to a number of beats per 256 cycles, 0 for no limit. Up to 16 beats of
+  // credit build up while the channel is idle.
+  function automatic void set_read_rate(input int unsigned beats_per_256);
+    r_rate = beats_per_256;
+    r_credit = 0;
+  endfunction
+
   task automatic set_write_response(input int unsigned lo, input int unsigned hi,
                                     input int unsigned gap_pct);
     b_lat_min = lo;
@@ -235,6 +244,7 @@ module slr_axi_mem (
       outstanding_user[u] = 0;
     end
     r_busy = 1'b0;
+    r_credit = 0;
     w_beat = 0;
     last_r_id = -1;
     rng_state = (seed == 0) ? 32'h1234_5678 : seed;
@@ -364,7 +374,11 @@ module slr_axi_mem (
             served_reads++;
           end
         end
-        if (r_busy && !chance(r_gap_pct)) begin
+        // The rate check follows the gap draw, so a run without a limit draws the same numbers.
+        if (r_busy && !chance(r_gap_pct) && (r_rate == 0 || r_credit >= 256)) begin
+          if (r_rate != 0) begin
+            r_credit -= 256;
+          end
           req = rd_queue[r_id][0];
           o_rvalid <= 1'b1;
           o_rid <= 4'(r_id);
@@ -456,6 +470,11 @@ module slr_axi_mem (
         end else begin
           o_bvalid <= 1'b0;
         end
+      end
+
+      // refill the read data credit
+      if (r_rate != 0 && r_credit < 16 * 256) begin
+        r_credit += r_rate;
       end
 
       o_arready <= !chance(ar_stall_pct);

@@ -1137,6 +1137,7 @@
   // ways and caps of the best-effort contexts
   bit [7:0] be_ways = 8'b1100_0000;
   int       be_caps = 16;
+  int       be_read_caps = 16;
 
   // Open best-effort contexts 4 to 6 at weights 1, 2 and 4, each with its
   // ring stocked with full-scale writeback jobs of alternate eyes.
@@ -1144,7 +1145,7 @@
     for (int i = 0; i < BE_COUNT; i++) begin
       int ctx = BE_FIRST + i;
       ctx_open(ctx, .weight(be_weight(i)), .ways(be_ways), .sid(be_sid(i)), .prot(NONSECURE),
-               .best_effort(1'b1), .out_cap(be_caps), .mshr_cap(be_caps));
+               .best_effort(1'b1), .out_cap(be_read_caps), .mshr_cap(be_caps));
       env.ring_setup(ctx, RING_AREA + longint'(ctx) * 40'h1_0000, ring_log2);
       for (int j = 0; j < jobs; j++) begin
         eye_e eye = (eyes == 2'b11) ? eye_e'(j % 2) : (eyes[1] ? RIGHT : LEFT);
@@ -1191,6 +1192,20 @@
   int pose_seen[2] = '{0, 0};
   int pose_errors = 0;
   int pose_taken[2][int];
+
+  // Reference configuration of the target 1 runs. The eye buffers keep the
+  // lines that both eyes carry from one row pair to the next, and each
+  // display context's caps cover its share of the fills in flight.
+  localparam bit [7:0] T1_EYE_WAYS = 8'b0001_1111;
+  localparam int T1_EYE_MSHR_CAP = 112;
+  localparam int T1_EYE_OUT_CAP = 224;
+  localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
+  localparam int T1_QUAD_MSHR_CAP = 48;
+  localparam int T1_QUAD_OUT_CAP = 96;
+  localparam bit [7:0] T1_BE_WAYS = 8'b1100_0000;
+  localparam int T1_BE_MSHR_CAP = 8;
+  localparam int T1_BE_OUT_CAP = 16;
+  localparam int T1_BE_MSHR_MAX = 16;
 
   function automatic real t1_angle(input int eye, input int slice);
     int phase = (slice + 16 * eye) % 64;
@@ -1298,11 +1313,12 @@
 
   // Check the slices of frame f that lie in global slices g_lo to g_hi - 1.
   function automatic void window_check(input int eye, input int frame, input int spf,
-                                       input int g_lo, input int g_hi);
+                                       input int g_lo, input int g_hi,
+                                       input bit fill_allowed = 1'b0);
     int s_lo = (g_lo > frame * spf) ? g_lo - frame * spf : 0;
     int s_hi = (g_hi < (frame + 1) * spf) ? g_hi - frame * spf : spf;
     if (s_lo < s_hi) begin
-      check_slices(eye, frame, spf, s_lo, s_hi, 1'b0);
+      check_slices(eye, frame, spf, s_lo, s_hi, fill_allowed);
     end
   endfunction
 
@@ -1479,7 +1495,8 @@
   // The cold first frame is left out of the window, because the engine
   // starts it with an empty cache and the sink starts on its first beat.
   task automatic test_target1(input int width, input int height, input int slices,
-                              input int jobs, input bit mesh_on = 1'b0);
+                              input int jobs, input bit mesh_on = 1'b0,
+                              input real shortfall = 0.0);
     int spf = height / SLICE_LINES;
     int g_lo = spf;
     int g_hi = spf + slices;
@@ -1503,7 +1520,7 @@
     longint unsigned window_cycles;
     real pixels;
     real bandwidth;
-    int out_cap = 255;
+    int out_cap = T1_EYE_OUT_CAP;
     int eye_pitch = 4 * t1_eye_size;
     int row_lo = line_lo - spf * SLICE_LINES;
     int row_hi = (line_hi - line_lo < height) ? line_hi - spf * SLICE_LINES : height;
@@ -1536,14 +1553,18 @@
                      band_lo, band_hi, quad, quad));
     end
 
-    // eye buffers, quads and writeback contexts
-    // The eye buffers get 128 fills, the figure that sustains 12 GB/s at 300
-    // cycles of latency. A 64-byte line is two single-beat reads, so the
-    // read cap is 255 unless +T1_OUT_CAP asks for another.
-    ctx_open(0, .weight(1), .ways(8'b0000_1111), .sid(SID_EYE), .prot(NONSECURE),
-             .out_cap(out_cap), .mshr_cap(128));
-    ctx_open(1, .weight(1), .ways(8'b0011_0000), .sid(SID_QUAD), .prot(NONSECURE), .out_cap(64),
-             .mshr_cap(64));
+    // open the contexts in the reference configuration
+    ctx_open(0, .weight(1), .ways(T1_EYE_WAYS), .sid(SID_EYE), .prot(NONSECURE),
+             .out_cap(out_cap), .mshr_cap(T1_EYE_MSHR_CAP));
+    ctx_open(1, .weight(1), .ways(T1_QUAD_WAYS), .sid(SID_QUAD), .prot(NONSECURE),
+             .out_cap(T1_QUAD_OUT_CAP), .mshr_cap(T1_QUAD_MSHR_CAP));
+    env.reg_write(env.gaddr(G_BE_MSHR_MAX), T1_BE_MSHR_MAX);
+    be_ways = T1_BE_WAYS;
+    be_caps = T1_BE_MSHR_CAP;
+    be_read_caps = T1_BE_OUT_CAP;
+    note($sformatf("reference configuration: ctx 0 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 1 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 4 to 6 ways %08b MSHR_CAP %0d OUT_CAP %0d, BE_MSHR_MAX %0d",
+                   T1_EYE_WAYS, T1_EYE_MSHR_CAP, out_cap, T1_QUAD_WAYS, T1_QUAD_MSHR_CAP,
+                   T1_QUAD_OUT_CAP, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
     eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
       if (mesh_on) begin
@@ -1619,18 +1640,28 @@
         // check each frame of the window once it is complete
         if (frames_of(e) > checked_frame[e] + 1) begin
           checked_frame[e]++;
-          window_check(e, checked_frame[e], spf, g_lo, g_hi);
+          window_check(e, checked_frame[e], spf, g_lo, g_hi, shortfall > 0.0);
         end
       end
     end
     probe_on = 1'b0;
     lead_on = 1'b0;
-    sid_count_on = 1'b0;
     limiter_on = 1'b0;
+
+    // slow the reads down for the next frame
+    if (shortfall > 0.0) begin
+      t1_throttle(shortfall, close_cycle[0] - open_cycle[0],
+                  bytes_display_close - bytes_display_open,
+                  (bytes_close - bytes_open) - (bytes_display_close - bytes_display_open),
+                  (underruns_close[0] - underruns_open[0]) + (underruns_close[1] - underruns_open[1]),
+                  (line_hi - line_lo) * width);
+    end else begin
+      sid_count_on = 1'b0;
+    end
 
     // check the slices of a frame still arriving
     for (int e = 0; e < 2; e++) begin
-      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi);
+      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi, shortfall > 0.0);
     end
 
     // figures of the window
@@ -1644,7 +1675,7 @@
                e, underruns, slices, underruns_open[e]);
       $display("target 1 eye %0d: smallest lead %0.2f lines of rows at the line FIFO over the scan line, %0d rows (no bound stated; the lead floor is 2)",
                e, lead_min[e], lead_samples[e]);
-      if (underruns != 0) begin
+      if (underruns != 0 && shortfall == 0.0) begin
         env.check_fail($sformatf("eye %0d: %0d underrun beats over %0d slices", e, underruns,
                                  slices));
       end
@@ -1685,6 +1716,99 @@
     end else begin
       env.check_fail("writeback contexts were left closed");
     end
+    if (shortfall > 0.0) begin
+      t1_shortfall_frame(width, height, spf, jobs);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // a frame with reads slower than the load needs
+
+  real t1_planned_shortfall = 0.0;
+  real t1_need_rate = 0.0;
+  int  t1_read_rate = 0;
+
+  // Take the bytes the load needs per cycle from the unthrottled window and
+  // limit the read data to a fraction of it. Display bytes are scaled up by
+  // the beats that were filled, because those pixels were never read.
+  function automatic void t1_throttle(input real shortfall, input longint unsigned cycles,
+                                      input longint unsigned display_bytes,
+                                      input longint unsigned other_bytes, input int filled,
+                                      input int beats);
+    real delivered = (filled >= beats) ? 0.01 : real'(beats - filled) / real'(beats);
+    real rate;
+    t1_need_rate = (real'(display_bytes) / delivered + real'(other_bytes)) / real'(cycles);
+    rate = (1.0 - shortfall) * t1_need_rate;
+    t1_read_rate = int'(rate / 32.0 * 256.0);
+    t1_planned_shortfall = 1.0 - real'(t1_read_rate) * 32.0 / 256.0 / t1_need_rate;
+    mem.set_read_rate(t1_read_rate);
+    $display("shortfall: the load needs %0.2f read bytes per cycle (%0.2f GB/s, display %0.2f with %0.2f%% of its beats filled, other %0.2f), reads limited to %0d beats per 256 cycles (%0.2f bytes per cycle), a shortfall of %0.2f%%",
+             t1_need_rate, t1_need_rate * CLOCK_HZ / 1.0e9,
+             real'(display_bytes) / delivered / real'(cycles), 100.0 * (1.0 - delivered),
+             real'(other_bytes) / real'(cycles), t1_read_rate, real'(t1_read_rate) * 32.0 / 256.0,
+             100.0 * t1_planned_shortfall);
+  endfunction
+
+  // Run the next frame of both eyes at the limited read rate and bound its
+  // filled beats by twice the shortfall's share of an eye's beats.
+  task automatic t1_shortfall_frame(input int width, input int height, input int spf,
+                                    input int jobs);
+    int frame = 2;
+    int beats = width / 2 * height;
+    int bound = int'(2.0 * t1_planned_shortfall * real'(beats));
+    int underruns_open[2];
+    int checked[2] = '{0, 0};
+    bit done[2] = '{1'b0, 1'b0};
+    longint unsigned open_cycle;
+    longint unsigned r_open;
+    longint unsigned bytes_open;
+    note($sformatf("shortfall: frame %0d of each eye runs at %0d beats per 256 cycles", frame,
+                   t1_read_rate));
+
+    // wait for the frame to start on both outputs
+    while (sink0.frames_started < frame || sink1.frames_started < frame) begin
+      @(posedge clk);
+      pose_follow(spf);
+    end
+    underruns_open[0] = int'(sink0.underrun_beats);
+    underruns_open[1] = int'(sink1.underrun_beats);
+    open_cycle = cycle;
+    r_open = mem.bytes_read;
+    bytes_open = ar_bytes_all();
+
+    // follow the poses until both outputs finish it
+    while (!(done[0] && done[1])) begin
+      @(posedge clk);
+      pose_follow(spf);
+      for (int e = 0; e < 2; e++) begin
+        if (!done[e] && frames_of(e) > frame) begin
+          done[e] = 1'b1;
+          note($sformatf("shortfall: eye %0d frame %0d complete", e, frame));
+        end
+      end
+    end
+    sid_count_on = 1'b0;
+
+    // figures and bound
+    $display("shortfall: %0.2f read bytes per cycle delivered and %0.2f requested over %0d cycles, %0.2f%% under the need of %0.2f",
+             real'(mem.bytes_read - r_open) / real'(cycle - open_cycle),
+             real'(ar_bytes_all() - bytes_open) / real'(cycle - open_cycle), cycle - open_cycle,
+             100.0 * (1.0 - real'(mem.bytes_read - r_open) / real'(cycle - open_cycle) / t1_need_rate),
+             t1_need_rate);
+    for (int e = 0; e < 2; e++) begin
+      int filled = int'((e == 0) ? sink0.underrun_beats : sink1.underrun_beats) - underruns_open[e];
+      env.checks_done++;
+      $display("shortfall eye %0d: %0d of %0d beats of frame %0d filled (%0.2f%%), bound %0d (twice the shortfall of %0.2f%%)",
+               e, filled, beats, frame, 100.0 * real'(filled) / real'(beats), bound,
+               100.0 * t1_planned_shortfall);
+      if (filled > bound) begin
+        env.check_fail($sformatf("eye %0d: %0d filled beats at a read shortfall of %0.2f%%, bound %0d",
+                                 e, filled, 100.0 * t1_planned_shortfall, bound));
+      end
+      check_slices(e, frame, spf, 0, spf, 1'b1);
+    end
+    underrun_table(frame, spf, 0, spf);
+    be_check_busy(jobs, "at the end of the slow frame");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2226,6 +2350,7 @@
     mem.set_latency(60, 120);
     be_ways = 8'b1111_0000;
     be_caps = 32;
+    be_read_caps = 32;
     for (int u = 0; u < 256; u++) begin
       wr_owed_max[u] = 0;
     end
@@ -2675,6 +2800,12 @@
         void'($value$plusargs("T1_JOBS=%d", jobs));
         test_target1(width, height, slices, jobs,
                      name == "top_target1_mesh" || name == "top_target1_mesh_short");
+      end
+      "top_t1_shortfall": begin
+        real shortfall = 0.10;
+        t1_load(1'b0);
+        void'($value$plusargs("T1_SHORTFALL=%f", shortfall));
+        test_target1(width, 128, 8, jobs, 1'b0, shortfall);
       end
       "top_mesh_cache_rate": test_mesh_cache_rate();
       "top_latency_pose": test_latency_pose();

@@ -14,6 +14,7 @@ module tb_perf;
     int              y;
     longint unsigned issued;
     int unsigned     reads;
+    int unsigned     wb_bursts;
   } slice_start_t;
 
   typedef struct {
@@ -22,10 +23,12 @@ module tb_perf;
     int y;
     int cycles;
     int reads;
+    int unsigned wb_bursts;
   } slice_latency_t;
 
   bit             probe_on = 1'b0;
   bit [7:0]       eye_sid[2] = '{8'h00, 8'h00};
+  int             wb_watch_sid = -1;
   int             slice_frame[2] = '{-1, -1};
   int             slice_count[2] = '{0, 0};
   int             slice_last_y[2] = '{-1, -1};
@@ -42,6 +45,9 @@ module tb_perf;
     start.y = y;
     start.issued = cycle;
     start.reads = mem.reads_of_user[eye_sid[eye]];
+    if (wb_watch_sid >= 0) begin
+      start.wb_bursts = mem.reads_of_user[wb_watch_sid] + mem.writes_of_user[wb_watch_sid];
+    end
     slice_pending[eye].push_back(start);
     slice_count[eye]++;
     slice_last_y[eye] = y;
@@ -65,6 +71,7 @@ module tb_perf;
     result.y = y;
     result.cycles = int'(cycle - start.issued);
     result.reads = int'(mem.reads_of_user[eye_sid[eye]] - start.reads);
+    result.wb_bursts = start.wb_bursts;
     slice_results.push_back(result);
     note($sformatf("slice eye %0d frame %0d y %0d: first pixel %0d cycles after its first slot, %0d reads of the eye meanwhile",
                    eye, result.frame, y, result.cycles, result.reads));
@@ -524,6 +531,90 @@ module tb_perf;
   endtask
 
   // ---------------------------------------------------------------------------
+  // first-pixel latency with a writeback job running at every slice start
+
+  localparam longint unsigned LAT_WB_RING = 40'h88_0000_0000;
+  localparam longint unsigned LAT_WB_DST = 40'h90_0000_0000;
+  localparam bit [7:0] LAT_WB_SID = 8'h52;
+  localparam int LAT_WB_CTX = 2;
+  localparam int LAT_WB_JOBS = 31;
+
+  task automatic test_latency_wb();
+    int worst[2] = '{-1, -1};
+    int measured = 0;
+    int idle_slices = 0;
+    int prev_bursts = -1;
+    logic [31:0] status;
+    logic [31:0] cons;
+    watchdog_cycles = 600_000;
+
+    // display scene of top_latency and a best-effort ring of eye 0 writebacks
+    slide_setup(1.0);
+    ctx_open(LAT_WB_CTX, .weight(1), .ways(8'b1100_0000), .sid(LAT_WB_SID), .prot(NONSECURE),
+             .best_effort(1'b1), .out_cap(16), .mshr_cap(16));
+    env.ring_setup(LAT_WB_CTX, LAT_WB_RING, 5);
+    for (int j = 0; j < LAT_WB_JOBS; j++) begin
+      job_submit(LAT_WB_CTX, .kind(WRITEBACK), .dst(LAT_WB_DST), .scale(FULL), .eye(LEFT),
+                 .fmt(RGBA8), .tag(j), .doorbell(j == LAT_WB_JOBS - 1));
+    end
+    wb_watch_sid = int'(LAT_WB_SID);
+
+    // run the frames of top_latency
+    probe_on = 1'b1;
+    run_frames(0);
+    for (int f = 0; f < SLIDE_FRAMES; f++) begin
+      slide_frame(f);
+      slide_check(f, f == 0);
+    end
+    probe_on = 1'b0;
+
+    // worst latency of each eye over the warm frames, and writeback progress between slice starts
+    foreach (slice_results[i]) begin
+      if (slice_results[i].frame < 1 || slice_results[i].frame >= SLIDE_FRAMES) begin
+        continue;
+      end
+      if (slice_results[i].cycles > worst[slice_results[i].eye]) begin
+        worst[slice_results[i].eye] = slice_results[i].cycles;
+      end
+      if (slice_results[i].eye == 0) begin
+        measured++;
+        if (prev_bursts >= 0 && int'(slice_results[i].wb_bursts) <= prev_bursts) begin
+          idle_slices++;
+          note($sformatf("no writeback read or write between the slice starts before frame %0d y %0d",
+                         slice_results[i].frame, slice_results[i].y));
+        end
+        prev_bursts = int'(slice_results[i].wb_bursts);
+      end
+    end
+    env.checks_done++;
+    if (measured != (SLIDE_FRAMES - 1) * 64 / SLICE_LINES) begin
+      env.check_fail($sformatf("%0d slices of eye 0 measured, expected %0d", measured,
+                               (SLIDE_FRAMES - 1) * 64 / SLICE_LINES));
+    end
+    if (idle_slices != 0) begin
+      env.check_fail($sformatf("writeback made no progress across %0d slice starts", idle_slices));
+    end
+
+    // the ring still holds work, so a job ran across every slice start
+    reg_read(env.caddr(LAT_WB_CTX, C_STATUS), status);
+    reg_read(env.caddr(LAT_WB_CTX, C_RING_CONS), cons);
+    note($sformatf("writeback ctx %0d: C_STATUS 0x%0h, %0d of %0d jobs done, %0d write bursts",
+                   LAT_WB_CTX, status, cons[15:0], LAT_WB_JOBS, mem.writes_of_user[LAT_WB_SID]));
+    if (status[1] || !status[3] || int'(cons[15:0]) == 0 || int'(cons[15:0]) >= LAT_WB_JOBS) begin
+      env.check_fail($sformatf("writeback ctx %0d was not busy throughout (C_STATUS 0x%0h, %0d jobs done)",
+                               LAT_WB_CTX, status, cons[15:0]));
+    end
+    env.check_writeback(LEFT, LAT_WB_DST, 256, RGBA8);
+
+    $display("first-pixel latency with writeback, worst over every warm slice: eye 0 %0d cycles, eye 1 (missing lines) %0d cycles (target %0d)",
+             worst[0], worst[1], LATENCY_TARGET);
+    if (worst[0] > LATENCY_TARGET) begin
+      env.check_fail($sformatf("first-pixel latency %0d cycles with writeback exceeds the target of %0d",
+                               worst[0], LATENCY_TARGET));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // read bytes per output pixel on a full-width RGB10A2 layer
 
   task automatic test_bytes(input int angle);
@@ -803,6 +894,7 @@ module tb_perf;
 
     case (test_name)
       "top_latency": test_latency();
+      "top_latency_wb": test_latency_wb();
       "top_bytes_0deg": test_bytes(0);
       "top_bytes_10deg": test_bytes(10);
       "top_decerr": test_decerr();

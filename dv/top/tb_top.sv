@@ -555,6 +555,7 @@ module tb_top;
   `include "tests_corner.svh"
   `include "tests_weak.svh"
   `include "tests_group.svh"
+  `include "tests_read.svh"
 `ifdef SLR_TB_RANDOM
   `include "tests_random.svh"
   `include "tests_random_iso.svh"
@@ -585,6 +586,7 @@ module tb_top;
     found = 1'b0;
 `ifdef SLR_TB_ISO
     run_iso_test(test_name, found);
+    if (!found) run_read_test(test_name, found);
 `elsif SLR_TB_GROUP
     run_group_test(test_name, found);
 `elsif SLR_TB_RANDOM
