@@ -727,10 +727,10 @@ Read shortfall
 
 ``top_t1_shortfall`` runs the load of ``top_target1_short`` and measures
 frame 1 the same way, except that fill in that window is reported and not
-failed. The read rate that the load needs is then taken from the window:
-the display contexts' read bytes scaled up by the share of beats that were
-filled, because those pixels were never read, plus the writeback contexts'
-read bytes, over the window's cycles. From the end of the window the
+failed. The read rate that the load needs is then taken as the bytes read
+in that window over its cycles. The rate is too small by the bytes of any
+row pair that was skipped, in which case the shortfall is larger than the
+one printed. From the end of the window the
 memory model sends at most 90% of that rate in read data
 (``+T1_SHORTFALL`` sets another shortfall), and the testbench prints the
 needed rate, the limit, the shortfall it makes and the rate delivered in

@@ -1644,7 +1644,8 @@
         end
       end
     end
-    probe_on = 1'b0;
+    // The slice probe stays on for a shortfall frame, because the poses follow its slice starts.
+    probe_on = (shortfall > 0.0);
     lead_on = 1'b0;
     limiter_on = 1'b0;
 
@@ -1729,24 +1730,25 @@
   int  t1_read_rate = 0;
 
   // Take the bytes the load needs per cycle from the unthrottled window and
-  // limit the read data to a fraction of it. Display bytes are scaled up by
-  // the beats that were filled, because those pixels were never read.
+  // limit the read data to a fraction of it. The need is the window's read
+  // bytes, so it is too small by the bytes of row pairs that were skipped,
+  // and the shortfall made is then larger than the one printed.
   function automatic void t1_throttle(input real shortfall, input longint unsigned cycles,
                                       input longint unsigned display_bytes,
                                       input longint unsigned other_bytes, input int filled,
                                       input int beats);
-    real delivered = (filled >= beats) ? 0.01 : real'(beats - filled) / real'(beats);
     real rate;
-    t1_need_rate = (real'(display_bytes) / delivered + real'(other_bytes)) / real'(cycles);
+    t1_need_rate = real'(display_bytes + other_bytes) / real'(cycles);
     rate = (1.0 - shortfall) * t1_need_rate;
     t1_read_rate = int'(rate / 32.0 * 256.0);
     t1_planned_shortfall = 1.0 - real'(t1_read_rate) * 32.0 / 256.0 / t1_need_rate;
     mem.set_read_rate(t1_read_rate);
-    $display("shortfall: the load needs %0.2f read bytes per cycle (%0.2f GB/s, display %0.2f with %0.2f%% of its beats filled, other %0.2f), reads limited to %0d beats per 256 cycles (%0.2f bytes per cycle), a shortfall of %0.2f%%",
-             t1_need_rate, t1_need_rate * CLOCK_HZ / 1.0e9,
-             real'(display_bytes) / delivered / real'(cycles), 100.0 * (1.0 - delivered),
-             real'(other_bytes) / real'(cycles), t1_read_rate, real'(t1_read_rate) * 32.0 / 256.0,
-             100.0 * t1_planned_shortfall);
+    $display("shortfall: the load read %0.2f bytes per cycle (%0.2f GB/s) over %0d cycles of frame 1, display %0.2f and writeback %0.2f, with %0d of %0d beats filled",
+             t1_need_rate, t1_need_rate * CLOCK_HZ / 1.0e9, cycles,
+             real'(display_bytes) / real'(cycles), real'(other_bytes) / real'(cycles), filled,
+             beats);
+    $display("shortfall: reads limited to %0d beats per 256 cycles (%0.2f bytes per cycle), a shortfall of %0.2f%%",
+             t1_read_rate, real'(t1_read_rate) * 32.0 / 256.0, 100.0 * t1_planned_shortfall);
   endfunction
 
   // Run the next frame of both eyes at the limited read rate and bound its
@@ -1807,6 +1809,7 @@
       end
       check_slices(e, frame, spf, 0, spf, 1'b1);
     end
+    probe_on = 1'b0;
     underrun_table(frame, spf, 0, spf);
     be_check_busy(jobs, "at the end of the slow frame");
   endtask
