@@ -102,11 +102,12 @@ target is named:
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
 | Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
 | First pixel of a warm slice, static pose | 300 cycles | 107 cycles worst | `top_latency` |
+| First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 95,655 and 96,187 of 138,240 | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 83,258 and 85,202 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 9.15 GB/s, 8.13 bytes per output pixel | `top_target1_short` |
+| Read bandwidth at the reference load | none stated | 8.77 GB/s, 7.75 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -368,6 +369,16 @@ listed in `dv/known_failures.list`.
   load of `top_target1_short_light` (3.31 GB/s) the fill is 0 and 336
   beats (49,622 and 49,066 with quad slots). `make target1` and
   `make target1_mesh` have not been run on the group design.
+  Every target 1 run now opens its contexts in the reference configuration
+  of the specification. There `top_target1_short` fills 83,258 and 85,202
+  beats of frame 1, with 116.8 fills in flight on average and an effective
+  fill latency of 383.8 cycles mean and 459 at the 99th percentile. Context
+  0 is held at its `MSHR_CAP` of 112 in 121,020 of the lookup's stalled
+  cycles and every MSHR is busy in 41,288, so the eye buffers need more
+  fills in flight than the 88 of the sizing, which assumed a fill latency
+  of 328 cycles. `top_t1_shortfall` limits the read data to 90% of the
+  rate the load reads, but its measured run set the limit too high to bind
+  (see `dv/known_failures.list`), so no figure for a shortfall is stated.
 - `C_CAP` resets to 255 reads and 128 misses, so a context opened without
   caps, as the driver opens it, carries its display. At the former reset
   caps of 32 the light start-up load of `top_start_underrun` underran
