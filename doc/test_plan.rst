@@ -570,7 +570,7 @@ or a difference in the next frame of eye 0 or in eye 1.
 In ``top_iso_hung_read`` the reads of texel rows 40 and 41, columns 32
 to 47, of context 0's layer on eye 0 are held for the whole run, and
 every context has a watchdog of 1,000 microseconds at ``CYCLES_PER_US``
-of 100. After frame 0, best-effort context 2 writes back eye 1, whose
+of 100 and its interrupts enabled. After frame 0, best-effort context 2 writes back eye 1, whose
 layer belongs to context 1. Its job must complete with the model's image
 and every read of context 2 must carry ID 2, with none before the job.
 Context 0 must then halt with fault code 6, contexts 1 and 2 must not

@@ -113,7 +113,9 @@
     env.bg_color(RIGHT, pix_word(90, 60, 30));
     env.fill_texture(RGBA8, READ_TEX_A, 512, 128, 128, 0);
     env.fill_texture(RGBA8, READ_TEX_B, 256, 48, 48, 0);
-    ctx_open(0, .ways(8'b0000_0011), .sid(8'h70), .prot(NONSECURE), .mshr_cap(128));
+    // Cap eye 0's misses, or its held fills take every MSHR and eye 1 underruns as well.
+    ctx_open(0, .ways(8'b0000_0011), .sid(8'h70), .prot(NONSECURE), .out_cap(128),
+             .mshr_cap(64));
     ctx_open(1, .ways(8'b1111_0000), .sid(8'h71), .prot(NONSECURE));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(READ_TEX_A), .pitch(512), .w(128),
                .h(128));
@@ -353,6 +355,9 @@
     ctx_open(2, .ways(8'b1111_0000), .sid(HUNG_SID2), .prot(NONSECURE), .best_effort(1'b1),
              .watchdog_us(HUNG_WD_US));
     env.ring_setup(2, READ_RING, 2);
+    for (int c = 0; c < 3; c++) begin
+      env.reg_write(env.caddr(c, C_IRQ_ENABLE), 32'h7);
+    end
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(READ_TEX_A), .pitch(384), .w(80),
                .h(80));
     layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(READ_TEX_B), .pitch(256), .w(48),
