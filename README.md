@@ -379,6 +379,15 @@ listed in `dv/known_failures.list`.
   of 328 cycles. `top_t1_shortfall` limits the read data to 90% of the
   rate the load reads, but its measured run set the limit too high to bind
   (see `dv/known_failures.list`), so no figure for a shortfall is stated.
+- `top_skip_sharpen` fails on the current scheduler. After a 16-line read
+  stall of eye 0 the late row pairs are issued rather than skipped, so the
+  first row sent after them is sharpened from their lines and no row shows
+  an edge replicated for a skipped row pair. In that run eye 1 also sent 64
+  fill beats while eye 0's context held 255 reads at an `MSHR_CAP` of 128.
+  `top_iso_hung_read` shows the best-effort job complete with the model's
+  image on ID 2 alone and only the hung context halt (fault code 6), but
+  its first run waited for a context interrupt it had not enabled. Both
+  tests were changed after that run and have not been run again.
 - `C_CAP` resets to 255 reads and 128 misses, so a context opened without
   caps, as the driver opens it, carries its display. At the former reset
   caps of 32 the light start-up load of `top_start_underrun` underran
