@@ -620,11 +620,12 @@ still be sampling. Slice 0 always reads both rows.
 Each context has at most 2 mesh reads outstanding, display and writeback
 reads together. Together with the cache's 256 waiting reads and a ring's
 one, they fit the read master's queue of 259, so a mesh read is never
-refused for a full queue. The two eyes' slices and the writeback tile are
-read side by side, each taking the next burst in turn, so a context held by
-its bucket or outstanding cap delays only the slices and tiles that use its
-own layers. Note that the limit makes a context that owns several layers
-in mesh mode read their rows one pair of bursts at a time. A row of a panel
+refused for a full queue. The layers of the two eyes' slices and of the
+writeback tile are read side by side, each layer taking the next burst in
+turn, so a context held by its bucket or outstanding cap delays only the
+slices and tiles that use its own layers, and never the other layers of
+the same slice. Note that the limit makes a context that owns several
+layers in mesh mode read their rows one pair of bursts at a time. A row of a panel
 2160 pixels wide is 9 bursts, so 4 such layers of one context need about 18
 memory round trips for a slice and 36 for slice 0.
 

@@ -76,8 +76,7 @@ module slr_mesh_fetch
   logic         [       NUM_EYES-1:0][               1:0][NUM_LAYERS-1:0][1:0] rt_rows_r;
   logic         [       NUM_EYES-1:0][    NUM_LAYERS-1:0]                      owner_stop;
 
-  // one walker per job
-  fetch_state_e [       NUM_JOBS-1:0]                                          state_r;
+  // one job each for the display slices of both eyes and the writeback tile
   logic         [       NUM_JOBS-1:0]                                          job_eye_r;
   logic         [       NUM_JOBS-1:0][    SET_BANK_W-1:0]                      job_bind_r;
   logic         [       NUM_JOBS-1:0]                                          job_vbank_r;
@@ -86,29 +85,34 @@ module slr_mesh_fetch
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][     CTX_W-1:0]      job_ctx_r;
   logic         [     NUM_LAYERS-1:0][         CTX_W-1:0]                      tile_owner_r;
   logic         [       NUM_JOBS-1:0][    NUM_LAYERS-1:0][           1:0]      job_rows_r;
-  logic         [       NUM_JOBS-1:0][               1:0]                      layer_r;
   logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col0_r;
   logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col_last_r;
   logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row0_r;
   logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row_last_r;
-  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      row_r;
-  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      col_r;
-  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      left_r;
-  logic         [       NUM_JOBS-1:0][              19:0]                      vertex_index_r;
-  logic         [       NUM_JOBS-1:0][        ADDR_W-1:0]                      base_r;
-  logic         [       NUM_JOBS-1:0][        ADDR_W-1:0]                      addr_r;
-  logic         [       NUM_JOBS-1:0][      VINDEX_W-1:0]                      beats;
-  logic         [       NUM_JOBS-1:0]                                          row_end;
-  logic         [       NUM_JOBS-1:0]                                          layer_end;
-  logic         [       NUM_JOBS-1:0][         CTX_W-1:0]                      walk_ctx;
-  logic         [       NUM_JOBS-1:0]                                          walk_stop;
+  logic         [       NUM_JOBS-1:0]                                          job_idle;
+
+  // one walker per layer of each job
+  fetch_state_e [    NUM_WALKERS-1:0]                                          state_r;
+  logic         [    NUM_WALKERS-1:0][      VINDEX_W-1:0]                      row_r;
+  logic         [    NUM_WALKERS-1:0][      VINDEX_W-1:0]                      col_r;
+  logic         [    NUM_WALKERS-1:0][      VINDEX_W-1:0]                      left_r;
+  logic         [    NUM_WALKERS-1:0][              19:0]                      vertex_index_r;
+  logic         [    NUM_WALKERS-1:0][        ADDR_W-1:0]                      base_r;
+  logic         [    NUM_WALKERS-1:0][        ADDR_W-1:0]                      addr_r;
+  logic         [    NUM_WALKERS-1:0][      VINDEX_W-1:0]                      beats;
+  logic         [    NUM_WALKERS-1:0]                                          row_end;
+  logic         [    NUM_WALKERS-1:0]                                          walk_end;
+  logic         [    NUM_WALKERS-1:0][         CTX_W-1:0]                      walk_ctx;
+  logic         [    NUM_WALKERS-1:0]                                          walk_stop;
   logic         [        NUM_CTX-1:0]                                          ctx_stop;
 
   // burst issue
-  logic         [       NUM_JOBS-1:0]                                          eligible;
-  logic         [          JOB_W-1:0]                                          turn_r;
+  logic         [    NUM_WALKERS-1:0]                                          eligible;
+  logic         [       WALKER_W-1:0]                                          turn_r;
   logic                                                                        grant_any;
-  logic         [          JOB_W-1:0]                                          grant;
+  logic         [       WALKER_W-1:0]                                          grant;
+  logic         [          JOB_W-1:0]                                          grant_job;
+  logic         [        LAYER_W-1:0]                                          grant_layer;
   logic                                                                        req_valid_r;
   rd_req_t                                                                     req_r;
   logic         [      NUM_READS-1:0]                                          free_r;
@@ -233,27 +237,32 @@ module slr_mesh_fetch
 
   // burst length: vertices left in the row, the 4 KB page and the burst limit
   always_comb begin
-    for (int j = 0; j < NUM_JOBS; j++) begin
+    for (int w = 0; w < NUM_WALKERS; w++) begin
+      int                  j;
+      int                  l;
       logic [VINDEX_W-1:0] page_left;
-      page_left = VINDEX_W'(PAGE_BEATS) - VINDEX_W'(addr_r[j][11:VERTEX_BYTES_LOG2]);
-      beats[j]  = left_r[j];
-      if (page_left < beats[j]) begin
-        beats[j] = page_left;
+      j = w / NUM_LAYERS;
+      l = w % NUM_LAYERS;
+      page_left = VINDEX_W'(PAGE_BEATS) - VINDEX_W'(addr_r[w][11:VERTEX_BYTES_LOG2]);
+      beats[w] = left_r[w];
+      if (page_left < beats[w]) begin
+        beats[w] = page_left;
       end
-      if (VINDEX_W'(MAX_BURST) < beats[j]) begin
-        beats[j] = VINDEX_W'(MAX_BURST);
+      if (VINDEX_W'(MAX_BURST) < beats[w]) begin
+        beats[w] = VINDEX_W'(MAX_BURST);
       end
-      row_end[j] = (left_r[j] == beats[j]);
-      layer_end[j] = row_end[j] && (row_r[j] == row_last_r[j]);
-      walk_ctx[j] = job_ctx_r[j][layer_r[j]];
-      walk_stop[j] = ctx_stop[walk_ctx[j]] || ((j == int'(JOB_BE)) && ctx_stop[tile_owner_r[layer_r[j]]]);
-      eligible[j] = (state_r[j] == FETCH_BURST) && !walk_stop[j]
-                    && (ctx_cnt_r[walk_ctx[j]] < CTX_READ_CNT_W'(CTX_READS));
-    end
+      row_end[w] = (left_r[w] == beats[w]);
+      walk_end[w] = row_end[w] && (row_r[w] == row_last_r[j]);
+      walk_ctx[w] = job_ctx_r[j][l];
+      walk_stop[w] = ctx_stop[walk_ctx[w]] || ((j == int'(JOB_BE)) && ctx_stop[tile_owner_r[l]]);
+      eligible[w] = (state_r[w] == FETCH_BURST) && !walk_stop[w]
+                    && (ctx_cnt_r[walk_ctx[w]] < CTX_READ_CNT_W'(CTX_READS));
 
-    // A writeback tile leaves one read of its context to display slices.
-    eligible[JOB_BE] = eligible[JOB_BE]
-                       && (ctx_cnt_r[walk_ctx[JOB_BE]] < CTX_READ_CNT_W'(CTX_READS - 1));
+      // A writeback tile leaves one read of its context to display slices.
+      if (j == int'(JOB_BE)) begin
+        eligible[w] = eligible[w] && (ctx_cnt_r[walk_ctx[w]] < CTX_READ_CNT_W'(CTX_READS - 1));
+      end
+    end
   end
 
   // lowest free read entry
@@ -268,40 +277,43 @@ module slr_mesh_fetch
   end
 
   // Take walkers in turn, so a context held at its read share never stops
-  // the walkers of other jobs.
+  // the layers of other contexts, in the same job or another.
   always_comb begin
     grant_any = 1'b0;
     grant = turn_r;
-    for (int n = NUM_JOBS - 1; n >= 0; n--) begin
-      int j;
-      j = int'(turn_r) + n;
-      if (j >= NUM_JOBS) begin
-        j = j - NUM_JOBS;
+    for (int n = NUM_WALKERS - 1; n >= 0; n--) begin
+      int w;
+      w = int'(turn_r) + n;
+      if (w >= NUM_WALKERS) begin
+        w = w - NUM_WALKERS;
       end
-      if (eligible[j]) begin
+      if (eligible[w]) begin
         grant_any = 1'b1;
-        grant = JOB_W'(j);
+        grant = WALKER_W'(w);
       end
     end
   end
+
+  assign grant_job = grant[WALKER_W-1:LAYER_W];
+  assign grant_layer = grant[LAYER_W-1:0];
 
   assign load = grant_any && (!req_valid_r || i_rd_req_ready) && free_any;
 
   always_comb begin
     logic [2:0] half_row;
-    half_row = 3'(row_r[grant][VINDEX_W-1:1] - row0_r[grant][VINDEX_W-1:1]);
-    entry_nxt.job = grant;
-    entry_nxt.vbank = job_vbank_r[grant];
-    entry_nxt.layer = layer_r[grant];
+    half_row = 3'(row_r[grant][VINDEX_W-1:1] - row0_r[grant_job][VINDEX_W-1:1]);
+    entry_nxt.job = grant_job;
+    entry_nxt.vbank = job_vbank_r[grant_job];
+    entry_nxt.layer = grant_layer;
     entry_nxt.ctx = walk_ctx[grant];
     entry_nxt.row_parity = row_r[grant][0];
     entry_nxt.column = col_r[grant];
-    if (grant == JOB_BE) begin
-      entry_nxt.base = be_row(job_vbank_r[grant], layer_r[grant], half_row);
-      entry_nxt.first_half = col0_r[grant][VINDEX_W-1:1];
+    if (grant_job == JOB_BE) begin
+      entry_nxt.base = be_row(job_vbank_r[grant_job], grant_layer, half_row);
+      entry_nxt.first_half = col0_r[grant_job][VINDEX_W-1:1];
     end else begin
-      entry_nxt.base = rt_region(
-          job_eye_r[grant], job_rows_r[grant][layer_r[grant]][row_r[grant][0]], layer_r[grant]);
+      entry_nxt.base = rt_region(job_eye_r[grant_job],
+                                 job_rows_r[grant_job][grant_layer][row_r[grant][0]], grant_layer);
       entry_nxt.first_half = '0;
     end
   end
@@ -317,7 +329,7 @@ module slr_mesh_fetch
       end
       if (load) begin
         req_valid_r <= 1'b1;
-        turn_r <= (grant == JOB_W'(NUM_JOBS - 1)) ? '0 : grant + 1'b1;
+        turn_r <= (grant == WALKER_W'(NUM_WALKERS - 1)) ? '0 : grant + 1'b1;
       end
     end
   end
@@ -327,75 +339,59 @@ module slr_mesh_fetch
       req_r.addr <= addr_r[grant];
       req_r.len  <= 4'(beats[grant] - 1'b1);
       req_r.ctx  <= walk_ctx[grant];
-      req_r.rt   <= (grant != JOB_BE);
+      req_r.rt   <= (grant_job != JOB_BE);
       req_r.tag  <= 8'(free_idx);
     end
   end
 
-  // walk the layers, rows and bursts of each job
+  // walk the rows and bursts of each layer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= {NUM_JOBS{FETCH_IDLE}};
-      layer_r <= '0;
+      state_r <= {NUM_WALKERS{FETCH_IDLE}};
     end else begin
-      for (int j = 0; j < NUM_JOBS; j++) begin
-        case (state_r[j])
+      for (int w = 0; w < NUM_WALKERS; w++) begin
+        int j;
+        int l;
+        j = w / NUM_LAYERS;
+        l = w % NUM_LAYERS;
+        case (state_r[w])
           FETCH_IDLE: begin
-            // A writeback tile with nothing to read finishes in the next cycle.
-            if (start && (start_job == JOB_W'(j)) && ((start_job != JOB_BE) || (start_fetch != '0)))
-            begin
-              layer_r[j] <= '0;
-              state_r[j] <= FETCH_LAYER;
+            if (start && (start_job == JOB_W'(j)) && start_fetch[l]) begin
+              state_r[w] <= FETCH_LAYER;
             end
           end
           FETCH_LAYER: begin
-            if (job_fetch_r[j][layer_r[j]]) begin
-              row_r[j]   <= job_share_r[j][layer_r[j]] ? row_last_r[j] : row0_r[j];
-              state_r[j] <= FETCH_ROW;
-            end else if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
-              state_r[j] <= FETCH_IDLE;
-            end else begin
-              layer_r[j] <= layer_r[j] + 1'b1;
-            end
+            row_r[w]   <= job_share_r[j][l] ? row_last_r[j] : row0_r[j];
+            state_r[w] <= FETCH_ROW;
           end
           FETCH_ROW: begin
-            vertex_index_r[j] <= 20'(row_r[j]) * 20'(stride_r) + 20'(col0_r[j]);
-            base_r[j] <= i_bind[job_eye_r[j]][job_bind_r[j]][layer_r[j]].mesh_base;
-            state_r[j] <= FETCH_ADDR;
+            vertex_index_r[w] <= 20'(row_r[w]) * 20'(stride_r) + 20'(col0_r[j]);
+            base_r[w] <= i_bind[job_eye_r[j]][job_bind_r[j]][l].mesh_base;
+            state_r[w] <= FETCH_ADDR;
           end
           FETCH_ADDR: begin
-            addr_r[j]  <= base_r[j] + (ADDR_W'(vertex_index_r[j]) << VERTEX_BYTES_LOG2);
-            col_r[j]   <= col0_r[j];
-            left_r[j]  <= col_last_r[j] - col0_r[j] + 1'b1;
-            state_r[j] <= FETCH_BURST;
+            addr_r[w]  <= base_r[w] + (ADDR_W'(vertex_index_r[w]) << VERTEX_BYTES_LOG2);
+            col_r[w]   <= col0_r[j];
+            left_r[w]  <= col_last_r[j] - col0_r[j] + 1'b1;
+            state_r[w] <= FETCH_BURST;
           end
           FETCH_BURST: begin
             // drop the rest of a layer whose owner stops
-            if (walk_stop[j]) begin
-              if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
-                state_r[j] <= FETCH_IDLE;
-              end else begin
-                layer_r[j] <= layer_r[j] + 1'b1;
-                state_r[j] <= FETCH_LAYER;
-              end
-            end else if (load && (grant == JOB_W'(j))) begin
-              addr_r[j] <= addr_r[j] + (ADDR_W'(beats[j]) << VERTEX_BYTES_LOG2);
-              col_r[j]  <= col_r[j] + beats[j];
-              left_r[j] <= left_r[j] - beats[j];
-              if (!row_end[j]) begin
-                state_r[j] <= FETCH_BURST;
-              end else if (!layer_end[j]) begin
-                row_r[j]   <= row_r[j] + 1'b1;
-                state_r[j] <= FETCH_ROW;
-              end else if (layer_r[j] == 2'(NUM_LAYERS - 1)) begin
-                state_r[j] <= FETCH_IDLE;
-              end else begin
-                layer_r[j] <= layer_r[j] + 1'b1;
-                state_r[j] <= FETCH_LAYER;
+            if (walk_stop[w]) begin
+              state_r[w] <= FETCH_IDLE;
+            end else if (load && (grant == WALKER_W'(w))) begin
+              addr_r[w] <= addr_r[w] + (ADDR_W'(beats[w]) << VERTEX_BYTES_LOG2);
+              col_r[w]  <= col_r[w] + beats[w];
+              left_r[w] <= left_r[w] - beats[w];
+              if (walk_end[w]) begin
+                state_r[w] <= FETCH_IDLE;
+              end else if (row_end[w]) begin
+                row_r[w]   <= row_r[w] + 1'b1;
+                state_r[w] <= FETCH_ROW;
               end
             end
           end
-          default: state_r[j] <= FETCH_IDLE;
+          default: state_r[w] <= FETCH_IDLE;
         endcase
       end
     end
@@ -444,10 +440,16 @@ module slr_mesh_fetch
     end
   end
 
-  // finish a job once it is issued and its reads have all returned
+  // finish a job once its layers are issued and their reads have all returned
   always_comb begin
     for (int k = 0; k < NUM_JOBS; k++) begin
-      finish[k] = active_r[k] && (state_r[k] == FETCH_IDLE) && (cnt_r[k] == '0);
+      job_idle[k] = 1'b1;
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (state_r[NUM_LAYERS*k+l] != FETCH_IDLE) begin
+          job_idle[k] = 1'b0;
+        end
+      end
+      finish[k] = active_r[k] && job_idle[k] && (cnt_r[k] == '0);
     end
   end
 
@@ -518,7 +520,7 @@ module slr_mesh_fetch
 
       // reads in flight per job and per context
       for (int k = 0; k < NUM_JOBS; k++) begin
-        cnt_r[k] <= cnt_r[k] + READ_CNT_W'(load && (grant == JOB_W'(k)))
+        cnt_r[k] <= cnt_r[k] + READ_CNT_W'(load && (grant_job == JOB_W'(k)))
                     - READ_CNT_W'(beat_done && (beat_entry.job == JOB_W'(k)));
       end
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -661,7 +663,7 @@ module slr_mesh_fetch
     load |-> (ctx_cnt_r[walk_ctx[grant]] < CTX_READ_CNT_W'(CTX_READS)));
   a_be_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (load && (grant == JOB_BE)) |-> (ctx_cnt_r[walk_ctx[JOB_BE]] == '0));
+    (load && (grant_job == JOB_BE)) |-> (ctx_cnt_r[walk_ctx[grant]] == '0));
   a_share_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (start && (start_job != JOB_BE) && (start_share != '0)) |-> (pf_slice_r[start_eye] != '0));

@@ -43,6 +43,11 @@ package slr_mesh_pkg;
   localparam int JOB_W = 2;
   localparam logic [JOB_W-1:0] JOB_BE = JOB_W'(NUM_EYES);
 
+  // one fetch walker per layer of each job, numbered {job, layer}
+  localparam int LAYER_W = 2;
+  localparam int NUM_WALKERS = NUM_JOBS * NUM_LAYERS;
+  localparam int WALKER_W = JOB_W + LAYER_W;
+
   localparam int AHEAD_W = 4;
 
   typedef logic signed [VERTEX_COORDS-1:0][VERTEX_VALUE_W-1:0] vertex_t;
@@ -57,26 +62,25 @@ package slr_mesh_pkg;
 
   // where the beats of one read go; a writeback read keeps its tile entry in vbank
   typedef struct packed {
-    logic [JOB_W-1:0]      job;
-    logic                  vbank;
-    logic [1:0]            layer;
-    logic [CTX_W-1:0]      ctx;
-    logic                  row_parity;
-    logic [VB_ADDR_W-1:0]  base;
-    logic [VINDEX_W-2:0]   first_half;
-    logic [VINDEX_W-1:0]   column;
+    logic [JOB_W-1:0]     job;
+    logic                 vbank;
+    logic [1:0]           layer;
+    logic [CTX_W-1:0]     ctx;
+    logic                 row_parity;
+    logic [VB_ADDR_W-1:0] base;
+    logic [VINDEX_W-2:0]  first_half;
+    logic [VINDEX_W-1:0]  column;
   } read_entry_t;
 
   // first word of a display region: eye, row bank and layer
   function automatic logic [VB_ADDR_W-1:0] rt_region(input logic eye, input logic row_bank,
-                                                    input logic [1:0] layer);
+                                                     input logic [1:0] layer);
     return VB_ADDR_W'({eye, row_bank, layer}) * VB_ADDR_W'(HALF_ROW);
   endfunction
 
   // first word of a writeback row of one layer in a tile entry
-  function automatic logic [VB_ADDR_W-1:0] be_row(input logic [VTX_ENTRY_W-1:0] entry,
-                                                 input logic [1:0] layer,
-                                                 input logic [2:0] half_row);
+  function automatic logic [VB_ADDR_W-1:0] be_row(
+      input logic [VTX_ENTRY_W-1:0] entry, input logic [1:0] layer, input logic [2:0] half_row);
     return VB_ADDR_W'(BE_BASE) + VB_ADDR_W'(entry) * VB_ADDR_W'(BE_TILE_WORDS)
            + VB_ADDR_W'(layer) * VB_ADDR_W'(BE_LAYER_WORDS)
            + VB_ADDR_W'(half_row) * VB_ADDR_W'(BE_SIDE);
