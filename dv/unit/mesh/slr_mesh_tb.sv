@@ -234,6 +234,57 @@ module slr_mesh_tb;
     return longint'(width / 16 + 1) * longint'(height / 16 + 1) * 32;
   endfunction
 
+  // bursts of one vertex row, cut at 4 KB pages and at 16 beats
+  function automatic int row_bursts(longint unsigned base, int row);
+    longint unsigned addr;
+    int              left;
+    int              count;
+    left  = width / 16 + 1;
+    addr  = base + longint'(row) * longint'(left) * 32;
+    count = 0;
+    while (left > 0) begin
+      int beats;
+      beats = int'((4096 - addr % 4096) / 32);
+      if (beats > left) begin
+        beats = left;
+      end
+      if (beats > 16) begin
+        beats = 16;
+      end
+      addr += 32 * longint'(beats);
+      left -= beats;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // round trips of two reads that the busiest context needs for the rows of slice 0
+  function automatic int slice0_round_trips();
+    int bursts[NUM_CTX];
+    int most;
+    foreach (bursts[c]) begin
+      bursts[c] = 0;
+    end
+    for (int e = 0; e < NUM_EYES; e++) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        owner_t owner;
+        bind_t  b;
+        owner = slot_owner[NUM_LAYERS*e+l];
+        b = bind_cfg[e][commit_bank[e]][l];
+        if (owner.valid && b.enable && b.mesh_mode) begin
+          bursts[owner.ctx] += row_bursts(b.mesh_base, 0) + row_bursts(b.mesh_base, 1);
+        end
+      end
+    end
+    most = 1;
+    foreach (bursts[c]) begin
+      if ((bursts[c] + 1) / 2 > most) begin
+        most = (bursts[c] + 1) / 2;
+      end
+    end
+    return most;
+  endfunction
+
   // place a region at a random 64-byte offset inside a fresh 8 KB stretch
   function automatic longint unsigned new_region(int eye, int ctx, bit forbidden);
     region_t r;
@@ -1420,10 +1471,16 @@ module slr_mesh_tb;
         lat_max = 300;
       end
       // Answer reads within 120 cycles on the 96-pixel panel, because its
-      // slices of group slots can take less than 300 cycles.
+      // slices of group slots can take less than 300 cycles. A context has
+      // two mesh reads, so the 120 cycles are shared out over the round trips
+      // that the busiest context needs for the two rows of slice 0.
       if (width < 256) begin
-        lat_min = 20;
-        lat_max = 120;
+        int round_trips;
+        round_trips = slice0_round_trips();
+        lat_max = 120 / round_trips;
+        lat_min = (lat_max < 20) ? lat_max : 20;
+        $display("full rate: reads answered in %0d to %0d cycles, %0d round trips for slice 0",
+                 lat_min, lat_max, round_trips);
       end
       queue_max = 8;
       rebind = 1'b0;
