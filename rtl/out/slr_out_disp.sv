@@ -23,6 +23,7 @@ module slr_out_disp
     output logic                         o_tuser,
     output logic                         o_tlast,
     output logic       [    GLINE_W-1:0] o_lines_consumed,
+    output logic                         o_quad_taken,
     output logic                         o_underrun_evt,
     output logic                         o_frame_done_evt
 );
@@ -71,6 +72,7 @@ module slr_out_disp
   lf_word_t                                             head_word;
   lf_word_t                                             landing;
   logic                                                 underrun_r;
+  logic                                                 quad_taken_r;
   logic                                                 frame_done_r;
   logic                                                 primed;
 
@@ -170,6 +172,18 @@ module slr_out_disp
       end
     end
   end
+
+  // Report each beat that carries a quad's upper row, so the scheduler
+  // knows which of its quads the line FIFO has taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_taken_r <= 1'b0;
+    end else begin
+      quad_taken_r <= rows_take && i_rows.row_valid[1];
+    end
+  end
+
+  assign o_quad_taken = quad_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -380,6 +394,22 @@ module slr_out_disp
 
 `ifndef SYNTHESIS
   logic [1:0] room_ref;
+  logic pair_known_r;
+  logic [GLINE_W-1:0] pair_line_r;
+  logic pair_start;
+
+  // line of the upper row of the last row pair, to place rows after a skip
+  assign pair_start = rows_take && i_rows.row_valid[1] && (in_beat == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_known_r <= 1'b0;
+      pair_line_r  <= '0;
+    end else if (pair_start) begin
+      pair_known_r <= 1'b1;
+      pair_line_r  <= row_line[1];
+    end
+  end
 
   // the room check as the line distance gives it
   always_comb begin
@@ -422,6 +452,13 @@ module slr_out_disp
   ) || $changed(
       i_secure
   ))));
+  a_pair_after_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pair_start && pair_known_r)
+    |-> (row_line[1] == pair_line_r + GLINE_W'(2) + GLINE_W'({i_rows.skip, 1'b0})));
+  a_skip_starts_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rows_take && (i_rows.skip != '0)) |-> (pair_start && (i_rows.row_valid == 2'b10)));
   a_rows_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(
