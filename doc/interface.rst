@@ -609,13 +609,15 @@ The next row pair can reach the line FIFO in time when
 The left side is the time to deliver the backlog at the sink's own pace, Q
 quads in two line times, plus 128 cycles from the walker to the line FIFO,
 all multiplied by Q. The right side is the time before the sink starts the
-row pair's first line, multiplied by Q. A lead of 0 or less never meets
-it. The terms are sampled up to four cycles before the decision.
+row pair's first line, multiplied by Q. The terms are sampled five cycles
+before the decision. A lead of 0 or less never meets the estimate, and it
+is judged at once from the current lead.
 
 When the next row pair does not meet the estimate and may be skipped, the
 scheduler skips it. It issues no group for it and counts its two lines as
-issued, so the lead grows by two. The eye then issues nothing for four
-cycles, until the estimate for the following row pair is ready. The skip
+issued, so the lead grows by two. The eye then issues nothing for five
+cycles, until the estimate for the following row pair is ready. A row pair
+is not skipped within five cycles of the eye's previous grant either. The skip
 ends at the first row pair that meets the estimate or may not be skipped,
 and that row pair is issued under the lead and pacing rules above.
 Skipping does not wait for ``LEAD_TARGET`` or pacing, but it happens only
@@ -628,8 +630,10 @@ never skipped:
   is late.
 * The last row pair of a frame, which carries the frame end. A skip never
   crosses into the next frame.
-* A row pair that holds one of the first n lines that the output waits for
-  before a frame's first beat (see Display outputs).
+* Any row pair of a frame before the output has sent the frame's first
+  line. Until then the output may still wait for the frame's first lines
+  (see Display outputs), and the sink's line time includes the vertical
+  blank.
 
 A skip therefore covers 1 to 7 row pairs. The first slot of the first group
 issued after it carries that number in its skip count, and every other slot
