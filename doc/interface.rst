@@ -172,9 +172,10 @@ ahead of the sink, those lines are complete before the vertical blank ends
 and the first beat is not delayed. When it is behind, the first beat comes
 after the end of the vertical blank.
 
-A fill beat shown while ``tready`` is low is replaced by the real beat as
-soon as its pixels arrive, which is the one exception to AXI4-Stream data
-stability on these outputs.
+Once ``tvalid`` is high, ``tdata``, ``tuser`` and ``tlast`` hold until the
+beat is taken, fill beats included. A fill beat shown while ``tready`` is
+low is therefore sent as fill even when its pixels arrive before it is
+taken. It counts as one underrun beat, and its pixels are dropped.
 
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.

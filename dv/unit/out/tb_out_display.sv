@@ -68,6 +68,12 @@ module tb_out_display;
   int                                         skipped          [NUM_EYES];
   bit                                         skip_map         [NUM_EYES] [SLOTS][MAX_H];
   int                                         skipped_fills    [NUM_EYES];
+  bit                                         held             [NUM_EYES];
+  logic       [AXIS_DATA_W-1:0]               held_data        [NUM_EYES];
+  logic                                       held_user        [NUM_EYES];
+  logic                                       held_last        [NUM_EYES];
+  int                                         held_fills;
+  int                                         held_real;
 
   always #5 clk = ~clk;
 
@@ -261,6 +267,27 @@ module tb_out_display;
         $display("ERROR: side-by-side outputs at different positions");
         errors++;
       end
+      // a beat shown while tready is low holds until it is taken, fills included
+      for (int o = 0; o < NUM_EYES; o++) begin
+        if (held[o]) begin
+          if (!tvalid[o] || tdata[o] != held_data[o] || tuser[o] != held_user[o]
+              || tlast[o] != held_last[o]) begin
+            $display("ERROR: output %0d beat changed before it was taken at cycle %0d", o, cycle);
+            errors++;
+          end
+        end
+        held[o] = tvalid[o] && !tready[o];
+        if (held[o]) begin
+          held_data[o] = tdata[o];
+          held_user[o] = tuser[o];
+          held_last[o] = tlast[o];
+          if (tdata[o][PIX_W-1:0] == FILL && tdata[o][2*PIX_W-1:PIX_W] == FILL) begin
+            held_fills++;
+          end else begin
+            held_real++;
+          end
+        end
+      end
       for (int o = 0; o < NUM_EYES; o++) begin
         if (rows_valid[o] && rows_ready[o] && tvalid[o] && tready[o]
             && int'(rows[o].x) / 2 == out_beat[o]
@@ -374,6 +401,7 @@ module tb_out_display;
       src_frame[o] = 0;
       skipped[o] = 0;
       skipped_fills[o] = 0;
+      held[o] = 1'b0;
       drive_now[o] = 1'b1;
     end
   endtask
@@ -451,6 +479,9 @@ module tb_out_display;
     glb = '0;
     skip_late = 1'b0;
     skip_early = 1'b0;
+    held = '{default: 0};
+    held_fills = 0;
+    held_real = 0;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -513,6 +544,11 @@ module tb_out_display;
     $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
     $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
              same_cycle_drops, same_cycle_last);
+    $display("%0d fill and %0d real cycles held while tready was low", held_fills, held_real);
+    if (held_fills == 0 || held_real == 0) begin
+      $display("ERROR: no fill or no real beat was held under a low tready");
+      errors++;
+    end
     if (first_takes != 17 || same_cycle_last == 0) begin
       $display("ERROR: expected 17 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
