@@ -1048,10 +1048,10 @@ follows the job.
 
 The underrun beats of every frame are printed. A beat of two pixels in
 the underrun colour is fill and is not compared, and the rest of the
-frame is. The specification leaves the line after a skipped row pair
-undefined when sharpen is on, and the testbench cannot tell a skipped row
-pair from one that was sent late, so with sharpen on the line after a row
-pair sent wholly as fill is not compared either. The test does not fail
+frame is. With sharpen on, the lines on either side of a skipped row pair
+are sharpened as edges, and the testbench cannot tell a skipped row pair
+from one that was sent late, so with sharpen on the lines on either side
+of a row pair sent wholly as fill are not compared either. The test does not fail
 on underrun beats, because it cannot tell whether a drawn load is one
 that the engine sustains. A failure prints the seed, episode, frame, eye,
 pixel, expected and seen values.
