@@ -104,9 +104,9 @@ target is named:
 | First pixel of a warm slice, static pose | 300 cycles | 107 cycles worst | `top_latency` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 95,655 and 96,187 of 138,240 | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 9.15 GB/s, 8.13 bytes per output pixel | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 66,975 and 56,341 of 138,240, with 21 and 13 of 64 row pairs skipped | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 621 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 8.23 GB/s, 7.35 bytes per output pixel | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
