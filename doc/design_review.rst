@@ -467,3 +467,57 @@ otherwise, and each is in the README's known-issues list.
      - Fixed for the first two in the specification. The charge of a
        two-cycle pass is not yet stated.
      - Text only.
+
+Review of the display read-throughput rules
+-------------------------------------------
+
+The rules for display read throughput (fill time, read IDs, MSHRs taken
+per line, lateness judged at the output, overfetch and the reference
+configuration) were reviewed from the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At 120 fills in flight the display's 21.1 bytes per clock in the
+       quad rows allow about 364 cycles per fill, while the later of two
+       reads drawn from 150 to 400 cycles averages 317 before any ID
+       ordering. A fill of two reads on 12 in-order IDs takes about 380
+       cycles, 96% of the need.
+     - high
+     - Open in part. Lendable IDs follow demand and late row pairs are
+       skipped. A line of 16 x 1 texels filled by one burst was measured
+       and read 1.49 fills per line against 1.26, so lines stay 8 x 2.
+       Best-effort contexts are not yet held to one new MSHR while
+       display misses wait.
+     - ``tcache_rate``, ``top_target1_short`` and ``top_t1_shortfall``,
+       listed known failures.
+   * - Eye 0 skips row pair (y, y+1) and issues (y+2, y+3) on time. The
+       output fills rows y and y+1 and then takes rows y+2 and y+3 as rows
+       y and y+1, or drops them as late, so every later row pair is lost.
+     - high
+     - The first slot after a skip carries the number of row pairs
+       skipped, and the output counts those rows as filled and expects no
+       pixels for them.
+     - ``out_display`` (skip runs of 1 to 7 row pairs), ``sched_skip``,
+       ``top_skip_sharpen`` and ``top_t1_shortfall``.
+   * - After a skip the sharpen's held row y-1 has no row y below it, and
+       row y+2 would be sharpened against row y-1.
+     - medium
+     - The sharpen emits its held row with its lower edge replicated and
+       starts the next row pair with its upper edge replicated.
+     - ``sharp_unit`` and ``top_skip_sharpen`` against the model's
+       sharpen with skipped row pairs.
+   * - A read on a lent reserved ID never returns. The ID stays busy, and
+       its owner, which may send only on its reserved ID, never sends, so
+       its watchdog faults it for another context's read.
+     - medium
+     - Reserved IDs are never lent. Only the eight lendable IDs follow
+       demand, each active real-time context keeping at least one.
+     - ``make formal`` (read ID properties at depth 11), ``axi_rd_unit``
+       (a hung lendable ID beside an idle best-effort context) and
+       ``top_iso_hung_read``.
