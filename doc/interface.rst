@@ -1171,6 +1171,36 @@ rest are predicted lines replaced because their set held more predicted
 lines than free ways. Best-effort misses get the MSHRs that these rows
 leave, and a best-effort pass takes its misses over several passes.
 
+A line of 16 x 1 texels (32 x 1 luma samples), contiguous in memory and
+filled by one 64-byte burst, was built and measured against the 8 x 2
+line in the same rows. Its banks were {tx[0], ty[2:0]}, so every slot of
+these rows still took one pass. It shortens a fill by 39 cycles but
+refetches nearly twice as many lines, mostly lines that the next-row
+prediction had marked unused, so the display gets fewer slots per clock.
+Lines therefore stay 8 x 2 and a fill stays two reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tcache_rate``, least loaded ID
+     - 8 x 2 lines
+     - 16 x 1 lines
+   * - display slots per clock (0.324 needed)
+     - 0.338
+     - 0.311
+   * - fills per clock
+     - 0.388
+     - 0.441
+   * - fills per line filled
+     - 1.26
+     - 1.49
+   * - refetches of a line filled earlier in the run
+     - 2,349
+     - 4,561
+   * - fill latency, mean and 99th percentile (cycles)
+     - 328, 417
+     - 289, 418
+
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
