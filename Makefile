@@ -5,7 +5,7 @@ TOP := slr_top
 RTL_F := rtl/slr.f
 BUILD := build
 
-.PHONY: all lint elab test formal model mutants clean synth
+.PHONY: all lint elab test formal model mutants clean synth gate pnr
 
 all: lint test elab
 
@@ -27,6 +27,10 @@ elab:
 SYNTH_JOBS ?= 3
 synth:
 	SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_synth.sh
+
+# unit netlists in Icarus with the ASAP7 cell models, replaying their RTL unit tests
+gate:
+	bash dv/gate/run_gate.sh
 
 # self-checking unit and top-level tests
 test:

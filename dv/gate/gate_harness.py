@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+"""Gate-level trace recorder and replay bench."""
+
+import argparse
+import re
+import sys
+
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_]\w*)\s*;")
+
+
+def read_ports(netlist, module):
+    """Return (direction, name, width) of every port of one netlist module."""
+    ports = []
+    inside = False
+    with open(netlist) as text:
+        for line in text:
+            if not inside:
+                if re.match(r"^\s*module\s+%s\s*\(" % re.escape(module), line):
+                    inside = True
+                continue
+            if re.match(r"^\s*endmodule", line):
+                break
+            found = PORT.match(line)
+            if found:
+                direction, high, low, name = found.groups()
+                if direction == "inout":
+                    sys.exit(f"gate: {module} has an inout port {name}, which the bench cannot replay")
+                width = abs(int(high) - int(low)) + 1 if high is not None else 1
+                ports.append((direction, name, width))
+    if not inside:
+        sys.exit(f"gate: no module {module} in {netlist}")
+    if not ports:
+        sys.exit(f"gate: no ports found on {module} in {netlist}")
+    return ports
+
+
+def declare(width, always=False):
+    return f"[{width - 1}:0] " if width > 1 or always else ""
+
+
+def recorder(module, ports, clock):
+    """Verilator module bound to the RTL unit that writes its ports at each rising clock edge."""
+    traced = [p for p in ports if p[1] != clock]
+    lines = [f"// Port trace of {module}", ""]
+    lines.append(f"module slr_gate_rec_{module} (")
+    decls = [f"    input logic {clock}"]
+    decls += [f"    input logic {declare(width)}{name}" for _, name, width in traced]
+    lines.append(",\n".join(decls))
+    lines.append(");")
+    lines.append("")
+    lines.append("  int fd;")
+    lines.append("  string base;")
+    lines.append("")
+    lines.append("  // open one file per bound instance")
+    lines.append("  initial begin")
+    lines.append('    if (!$value$plusargs("gate_trace=%s", base)) base = "trace";')
+    lines.append('    fd = $fopen({base, ".", $sformatf("%m"), ".txt"}, "w");')
+    lines.append("  end")
+    lines.append("")
+    lines.append("  // Inputs and outputs are written as they stand just before the edge.")
+    fmt = " ".join(["%h"] * len(traced))
+    args = ", ".join(name for _, name, _ in traced)
+    lines.append(f"  always @(posedge {clock}) $fwrite(fd, \"{fmt}\\n\", {args});")
+    lines.append("")
+    lines.append("  final $fclose(fd);")
+    lines.append("")
+    lines.append("endmodule")
+    lines.append("")
+    connections = [f".{clock}({clock})"] + [f".{name}({name})" for _, name, _ in traced]
+    lines.append(f"bind {module} slr_gate_rec_{module} u_gate_rec (")
+    lines.append(",\n".join("    " + c for c in connections))
+    lines.append(");")
+    return "\n".join(lines) + "\n"
+
+
+def replay(module, ports, clock, reset, loose):
+    """Icarus bench that drives the netlist from a trace and checks every output bit."""
+    traced = [p for p in ports if p[1] != clock]
+    inputs = [p for p in traced if p[0] == "input"]
+    outputs = [p for p in traced if p[0] == "output"]
+    widths = {name: width for _, name, width in outputs}
+    for name, valid in loose.items():
+        if name not in widths or valid not in widths:
+            sys.exit(f"gate: {name}@{valid} does not name two outputs of {module}")
+        if widths[name] % widths[valid] != 0:
+            sys.exit(f"gate: {name} does not split into one slice per bit of {valid}")
+    has_reset = reset in {n for _, n, _ in inputs}
+
+    lines = [f"// Gate-level replay of {module}", "", "`timescale 1ns/1ps", ""]
+    lines.append("module slr_gate_replay;")
+    lines.append("")
+    lines.append(f"  reg {clock} = 1'b0;")
+    for _, name, width in inputs:
+        lines.append(f"  reg {declare(width)}{name};")
+    for _, name, width in outputs:
+        lines.append(f"  wire {declare(width, True)}{name};")
+        lines.append(f"  reg {declare(width, True)}exp_{name};")
+        lines.append(f"  integer unknown_{name} = 0;")
+        lines.append(f"  integer wrong_{name} = 0;")
+        lines.append(f"  integer skipped_{name} = 0;")
+        lines.append(f"  integer first_{name} = -1;")
+    lines.append("")
+    connections = [f".{clock}({clock})"] + [f".{name}({name})" for _, name, _ in traced]
+    lines.append(f"  {module} u_gate (")
+    lines.append(",\n".join("      " + c for c in connections))
+    lines.append("  );")
+    lines.append("")
+    lines.append("  integer fd;")
+    lines.append("  integer got;")
+    lines.append("  integer cycle = 0;")
+    lines.append("  integer checked = 0;")
+    lines.append("  integer errors = 0;")
+    lines.append("  integer bit_index;")
+    lines.append("  reg armed = 1'b0;")
+    lines.append("  reg in_reset = 1'b0;")
+    lines.append("  reg [1023:0] trace;")
+    lines.append("")
+
+    # one compare task per output
+    for _, name, width in outputs:
+        report = (f"          if (errors <= 20) $display(\"gate: cycle %0d {name}[%0d] is %b, RTL %b\", "
+                  f"cycle, bit_index, {name}[bit_index], exp_{name}[bit_index]);")
+        lines.append(f"  task check_{name};")
+        lines.append("    begin")
+        lines.append(f"      for (bit_index = 0; bit_index < {width}; bit_index = bit_index + 1) begin")
+        if name in loose:
+            valid = loose[name]
+            lines.append(f"        if (exp_{valid}[bit_index / {width // widths[valid]}] !== 1'b1) begin")
+            lines.append(f"          skipped_{name} = skipped_{name} + 1;")
+            lines.append("        end else begin")
+        else:
+            lines.append("        begin")
+        lines.append("          checked = checked + 1;")
+        lines.append("          if ({0}[bit_index] !== 1'b0 && {0}[bit_index] !== 1'b1) begin".format(name))
+        lines.append(f"            unknown_{name} = unknown_{name} + 1;")
+        lines.append("            errors = errors + 1;")
+        lines.append(f"            if (first_{name} < 0) first_{name} = cycle;")
+        lines.append("  " + report)
+        lines.append(f"          end else if ({name}[bit_index] !== exp_{name}[bit_index]) begin")
+        lines.append(f"            wrong_{name} = wrong_{name} + 1;")
+        lines.append("            errors = errors + 1;")
+        lines.append(f"            if (first_{name} < 0) first_{name} = cycle;")
+        lines.append("  " + report)
+        lines.append("          end")
+        lines.append("        end")
+        lines.append("      end")
+        lines.append("    end")
+        lines.append("  endtask")
+        lines.append("")
+
+
+    fmt = " ".join(["%h"] * len(traced)) + "\\n"
+    targets = [name if direction == "input" else f"exp_{name}" for direction, name, _ in traced]
+    lines.append("  initial begin")
+    lines.append('    if (!$value$plusargs("trace=%s", trace)) begin')
+    lines.append('      $display("gate: no +trace file given");')
+    lines.append("      $finish(1);")
+    lines.append("    end")
+    lines.append('    fd = $fopen(trace, "r");')
+    lines.append("    if (fd == 0) begin")
+    lines.append('      $display("gate: cannot open %0s", trace);')
+    lines.append("      $finish(1);")
+    lines.append("    end")
+    lines.append("")
+    lines.append("    // drive each traced cycle, then compare before the edge")
+    lines.append(f"    got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
+    lines.append(f"    while (got == {len(targets)}) begin")
+    if has_reset:
+        lines.append("      // Outputs are checked from the first cycle after the first reset, because")
+        lines.append("      // every flop of the netlist starts unknown.")
+        lines.append(f"      if ({reset} === 1'b0) in_reset = 1'b1;")
+        lines.append(f"      else if (in_reset && {reset} === 1'b1) armed = 1'b1;")
+    else:
+        lines.append("      armed = 1'b1;")
+    lines.append("      #1;")
+    lines.append("      if (armed) begin")
+    for _, name, _ in outputs:
+        lines.append(f"        check_{name};")
+    lines.append("      end")
+    lines.append(f"      {clock} = 1'b1;")
+    lines.append("      #1;")
+    lines.append(f"      {clock} = 1'b0;")
+    lines.append("      cycle = cycle + 1;")
+    lines.append("      if (cycle % 20000 == 0) $display(\"gate: %0d cycles, %0d mismatches\", cycle, errors);")
+    lines.append(f"      got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
+    lines.append("    end")
+    lines.append("")
+    lines.append("    // report the run")
+    lines.append("    if (got != -1) begin")
+    lines.append('      $display("gate: unparsed trace line after cycle %0d", cycle);')
+    lines.append("      errors = errors + 1;")
+    lines.append("    end")
+    lines.append("    if (!armed) begin")
+    lines.append('      $display("gate: the trace never left reset");')
+    lines.append("      errors = errors + 1;")
+    lines.append("    end")
+    lines.append("")
+    lines.append("    // list each output that differed or stayed unknown")
+    for _, name, _ in outputs:
+        lines.append(f"    if (first_{name} >= 0)")
+        lines.append(f"      $display(\"gate: {name} wrong in %0d and unknown in %0d bit-cycles, "
+                     f"first at cycle %0d\", wrong_{name}, unknown_{name}, first_{name});")
+    for name, valid in loose.items():
+        lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles without {valid}\", skipped_{name});")
+    lines.append(f'    $display("gate: {module} %0d cycles, %0d output bit-cycles checked, %0d mismatches", '
+                 "cycle, checked, errors);")
+    lines.append("    if (errors == 0 && checked > 0) $display(\"GATE PASSED\");")
+    lines.append("    else $display(\"GATE FAILED\");")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["record", "replay", "ports", "probe"])
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--module", required=True)
+    parser.add_argument("--clock", default="i_clk")
+    parser.add_argument("--reset", default="i_rst_n")
+    parser.add_argument("--loose", default="-", help="data outputs compared only under a valid output, as data@valid,...")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    ports = read_ports(args.netlist, args.module)
+    if args.clock not in {name for _, name, _ in ports}:
+        sys.exit(f"gate: {args.module} has no clock port {args.clock}")
+    loose = {}
+    for entry in args.loose.split(","):
+        if entry and entry != "-":
+            name, _, valid = entry.partition("@")
+            if not valid:
+                sys.exit(f"gate: {entry} names no valid output")
+            loose[name] = valid
+    if args.kind == "record":
+        text = recorder(args.module, ports, args.clock)
+    elif args.kind == "replay":
+        text = replay(args.module, ports, args.clock, args.reset, loose)
+    elif args.kind == "probe":
+        # trace field of the last output that is compared on every cycle
+        traced = [p for p in ports if p[1] != args.clock]
+        strict = [i for i, (d, n, _) in enumerate(traced, 1) if d == "output" and n not in loose]
+        if not strict:
+            sys.exit(f"gate: {args.module} has no output compared on every cycle")
+        text = f"{strict[-1]}\n"
+    else:
+        text = "".join(f"{d} {n} {w}\n" for d, n, w in ports)
+    with open(args.out, "w") as out:
+        out.write(text)
+
+
+if __name__ == "__main__":
+    main()
