@@ -32,6 +32,10 @@ synth:
 gate:
 	bash dv/gate/run_gate.sh
 
+# layout of the units that fit on one machine, with their timing, area, DRC and power
+pnr:
+	bash syn/pnr/run_pnr.sh
+
 # self-checking unit and top-level tests
 test:
 	bash dv/run_tests.sh

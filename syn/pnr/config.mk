@@ -1,0 +1,13 @@
+# Sylvite-LSR unit layout on ASAP7
+
+# Synthesis, corners and macro settings come from the synthesis config.
+include $(SLR_ROOT)/syn/asap7/config.mk
+
+export SDC_FILE = $(SLR_ROOT)/syn/pnr/constraint.sdc
+
+# floorplan with room for the register-file tiles and their halos
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+# write the slack of each corner apart after the final report
+export POST_FINAL_REPORT_TCL = $(SLR_ROOT)/syn/pnr/corners.tcl
