@@ -5,6 +5,8 @@ import argparse
 import re
 import sys
 
+SETTLE_LIMIT = 1000
+FILL = "fill"
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_]\w*)\s*;")
 
 
@@ -79,12 +81,16 @@ def replay(module, ports, clock, reset, loose):
     inputs = [p for p in traced if p[0] == "input"]
     outputs = [p for p in traced if p[0] == "output"]
     widths = {name: width for _, name, width in outputs}
-    for name, valid in loose.items():
-        if name not in widths or valid not in widths:
-            sys.exit(f"gate: {name}@{valid} does not name two outputs of {module}")
-        if widths[name] % widths[valid] != 0:
-            sys.exit(f"gate: {name} does not split into one slice per bit of {valid}")
     has_reset = reset in {n for _, n, _ in inputs}
+    loose = dict(loose)
+    if not has_reset:
+        for name in widths:
+            loose.setdefault(name, FILL)
+    for name, valid in loose.items():
+        if name not in widths or (valid != FILL and valid not in widths):
+            sys.exit(f"gate: {name}@{valid} does not name two outputs of {module}")
+        if valid != FILL and widths[name] % widths[valid] != 0:
+            sys.exit(f"gate: {name} does not split into one slice per bit of {valid}")
 
     lines = [f"// Gate-level replay of {module}", "", "`timescale 1ns/1ps", ""]
     lines.append("module slr_gate_replay;")
@@ -99,6 +105,8 @@ def replay(module, ports, clock, reset, loose):
         lines.append(f"  integer wrong_{name} = 0;")
         lines.append(f"  integer skipped_{name} = 0;")
         lines.append(f"  integer first_{name} = -1;")
+        if loose.get(name) == FILL:
+            lines.append(f"  reg filled_{name} = 1'b0;")
     lines.append("")
     connections = [f".{clock}({clock})"] + [f".{name}({name})" for _, name, _ in traced]
     lines.append(f"  {module} u_gate (")
@@ -112,6 +120,7 @@ def replay(module, ports, clock, reset, loose):
     lines.append("  integer errors = 0;")
     lines.append("  integer bit_index;")
     lines.append("  reg armed = 1'b0;")
+    lines.append("  integer armed_cycle = 0;")
     lines.append("  reg in_reset = 1'b0;")
     lines.append("  reg [1023:0] trace;")
     lines.append("")
@@ -122,8 +131,21 @@ def replay(module, ports, clock, reset, loose):
                   f"cycle, bit_index, {name}[bit_index], exp_{name}[bit_index]);")
         lines.append(f"  task check_{name};")
         lines.append("    begin")
+        if loose.get(name) == FILL:
+            lines.append(f"      if (!filled_{name} && ^{name} !== 1'bx) begin")
+            lines.append(f"        filled_{name} = 1'b1;")
+            lines.append(f"        $display(\"gate: {name} known from cycle %0d\", cycle);")
+            lines.append("      end")
+            lines.append(f"      if (!filled_{name} && cycle - armed_cycle == {SETTLE_LIMIT}) begin")
+            lines.append(f"        $display(\"gate: {name} still unknown {SETTLE_LIMIT} cycles after the check started\");")
+            lines.append("        errors = errors + 1;")
+            lines.append("      end")
         lines.append(f"      for (bit_index = 0; bit_index < {width}; bit_index = bit_index + 1) begin")
-        if name in loose:
+        if loose.get(name) == FILL:
+            lines.append(f"        if (!filled_{name}) begin")
+            lines.append(f"          skipped_{name} = skipped_{name} + 1;")
+            lines.append("        end else begin")
+        elif name in loose:
             valid = loose[name]
             lines.append(f"        if (exp_{valid}[bit_index / {width // widths[valid]}] !== 1'b1) begin")
             lines.append(f"          skipped_{name} = skipped_{name} + 1;")
@@ -169,7 +191,10 @@ def replay(module, ports, clock, reset, loose):
         lines.append("      // Outputs are checked from the first cycle after the first reset, because")
         lines.append("      // every flop of the netlist starts unknown.")
         lines.append(f"      if ({reset} === 1'b0) in_reset = 1'b1;")
-        lines.append(f"      else if (in_reset && {reset} === 1'b1) armed = 1'b1;")
+        lines.append(f"      else if (in_reset && !armed && {reset} === 1'b1) begin")
+        lines.append("        armed = 1'b1;")
+        lines.append("        armed_cycle = cycle;")
+        lines.append("      end")
     else:
         lines.append("      armed = 1'b1;")
     lines.append("      #1;")
@@ -191,7 +216,7 @@ def replay(module, ports, clock, reset, loose):
     lines.append("      errors = errors + 1;")
     lines.append("    end")
     lines.append("    if (!armed) begin")
-    lines.append('      $display("gate: the trace never left reset");')
+    lines.append('      $display("gate: the check never started");')
     lines.append("      errors = errors + 1;")
     lines.append("    end")
     lines.append("")
@@ -201,7 +226,10 @@ def replay(module, ports, clock, reset, loose):
         lines.append(f"      $display(\"gate: {name} wrong in %0d and unknown in %0d bit-cycles, "
                      f"first at cycle %0d\", wrong_{name}, unknown_{name}, first_{name});")
     for name, valid in loose.items():
-        lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles without {valid}\", skipped_{name});")
+        if valid == FILL:
+            lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles before it was known\", skipped_{name});")
+        else:
+            lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles without {valid}\", skipped_{name});")
     lines.append(f'    $display("gate: {module} %0d cycles, %0d output bit-cycles checked, %0d mismatches", '
                  "cycle, checked, errors);")
     lines.append("    if (errors == 0 && checked > 0) $display(\"GATE PASSED\");")
@@ -220,7 +248,8 @@ def main():
     parser.add_argument("--module", required=True)
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--reset", default="i_rst_n")
-    parser.add_argument("--loose", default="-", help="data outputs compared only under a valid output, as data@valid,...")
+    parser.add_argument("--loose", default="-", help="data outputs compared only while a valid output is set (data@valid) or once "
+                        "every bit is known (data@fill), comma separated")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -242,6 +271,7 @@ def main():
         # trace field of the last output that is compared on every cycle
         traced = [p for p in ports if p[1] != args.clock]
         strict = [i for i, (d, n, _) in enumerate(traced, 1) if d == "output" and n not in loose]
+        strict = strict or [i for i, (d, n, _) in enumerate(traced, 1) if d == "output" and loose.get(n) == FILL]
         if not strict:
             sys.exit(f"gate: {args.module} has no output compared on every cycle")
         text = f"{strict[-1]}\n"

@@ -102,7 +102,7 @@ replay() {
   python3 dv/gate/gate_harness.py probe --netlist "$out/netlists/$module.v" --module "$module" \
     --loose "$loose" --out "$dir/probe.field" || return 1
   field=$(cat "$dir/probe.field")
-  head -n 3000 "${picked[0]}" | awk -v n="$field" 'NR == 2000 { split($0, f, " "); d = substr(f[n], length(f[n]), 1);
+  head -n 600 "${picked[0]}" | awk -v n="$field" 'NR == 500 { split($0, f, " "); d = substr(f[n], length(f[n]), 1);
       v = index("0123456789abcdef", d) - 1; f[n] = substr(f[n], 1, length(f[n]) - 1) substr("1032547698badcfe", v + 1, 1);
       line = f[1]; for (i = 2; i <= NF; i++) line = line " " f[i]; $0 = line } { print }' > "$probe"
   vvp -n "$dir/replay.vvp" +trace="$probe" > "$dir/probe.log" 2>&1
@@ -127,7 +127,7 @@ replay() {
       grep "^gate:" "$log" | tail -n 25
       status=1
     fi
-    grep "^gate: $module\|bit-cycles" "$log" | sed "s/^gate:/gate: $test/"
+    grep "^gate: $module\|bit-cycles\|known from" "$log" | sed "s/^gate:/gate: $test/"
     echo "gate: $test replay took $(($(date +%s) - start)) s"
     index=$((index + 1))
   done
