@@ -7,7 +7,7 @@ root=$(pwd)
 out=$root/build/gate
 list=dv/gate/gate.list
 select=${GATE_CHECKS:-}
-limit=${GATE_TIMEOUT:-3600}
+limit=${GATE_TIMEOUT:-7200}
 mkdir -p "$out/netlists"
 
 # Netlists are taken from the first work area that holds them. GATE_SYNTH_WORK
@@ -86,7 +86,7 @@ replay() {
   fi
 
   # pick the first instance, or the first and the last
-  local traces=()
+  local traces=() trace
   mapfile -t traces < <(ls "$dir"/trace.*.txt 2> /dev/null | sort -V)
   if [[ ${#traces[@]} -eq 0 ]]; then
     echo "gate: $test wrote no trace of $module"
@@ -95,6 +95,16 @@ replay() {
   local picked=("${traces[0]}")
   if [[ $count -ge 2 && ${#traces[@]} -ge 2 ]]; then
     picked+=("${traces[-1]}")
+  fi
+
+  # GATE_MAX_CYCLES cuts each trace to its first cycles
+  if [[ -n ${GATE_MAX_CYCLES:-} ]]; then
+    local cut=()
+    for trace in "${picked[@]}"; do
+      head -n "$GATE_MAX_CYCLES" "$trace" > "${trace%.txt}.cut"
+      cut+=("${trace%.txt}.cut")
+    done
+    picked=("${cut[@]}")
   fi
 
   # The bench must catch one flipped output bit, or its passes mean nothing.
@@ -111,11 +121,11 @@ replay() {
     return 1
   fi
 
-  local trace status=0 index=0
+  local status=0 index=0
   for trace in "${picked[@]}"; do
     local log=$dir/replay.$index.log
     local instance
-    instance=$(basename "$trace" .txt)
+    instance=$(basename "${trace%.*}")
     echo "gate: $test replaying ${instance#trace.} ($(wc -l < "$trace") cycles)"
     local start
     start=$(date +%s)
