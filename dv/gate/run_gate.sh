@@ -51,6 +51,17 @@ record() {
   local test=$1 module=$2 flist=$3 top=$4
   shift 4
   local dir=$out/$test.$module
+
+  # GATE_REPLAY_ONLY reuses the traces of an earlier passing run
+  if [[ -n ${GATE_REPLAY_ONLY:-} ]]; then
+    if grep -q "TEST PASSED" "$dir/rtl.log" 2> /dev/null && ls "$dir"/trace.*.txt > /dev/null 2>&1; then
+      echo "gate: $test reusing the traces in $dir"
+      return 0
+    fi
+    echo "gate: $test has no traces of an earlier run"
+    return 1
+  fi
+
   rm -rf "$dir"
   mkdir -p "$dir"
   python3 dv/gate/gate_harness.py record --netlist "$out/netlists/$module.v" --module "$module" \
