@@ -340,6 +340,94 @@ likewise into the x blend (-149.4 ps). The change was taken out again, so
 `slr_mesh` is as in the `make synth` row above. Each blend needs its
 product split over two stages, as in `slr_filt_bilinear`.
 
+### Gate-level check
+
+`make gate` runs unit netlists of ASAP7 in Icarus against the RTL unit
+tests. Neither the RTL nor its unit testbenches compile in Icarus 13
+(assignment patterns, concurrent assertions, unpacked structs and queues
+of structs), so the RTL side runs in Verilator as in `make test`. Each
+check builds the unit test of `dv/tests.list` with a recorder bound to one
+module (`dv/gate/gate_harness.py`), which writes the module's ports at
+every rising clock edge. The trace then drives the module's buffered
+netlist (`1_3_repaired.v`) in Icarus, with the `*RVT*.v` and `empty.v`
+cell models from `$FLOW_HOME/platforms/asap7/verilog/stdcell` and the
+register-file tile models of `dv/gate/slr_gate_macros.v`. The flow has
+no simulation models of its own for the tiles.
+
+The checks are listed in `dv/gate/gate.list`. Each netlist is copied
+into `build/gate/netlists` from the first work area of
+`syn/run_synth.sh` that holds it. `GATE_SYNTH_WORK` names work areas to
+search ahead of `build/syn`, and `GATE_CHECKS` selects checks by test or
+module name. A check fails when its netlist is missing.
+
+The rules of a check are these:
+
+- Every flop of the netlist starts unknown. From the first cycle after
+  the first reset, every output bit must be known and equal to the RTL on
+  every cycle.
+- A data output named with its valid in `dv/gate/gate.list` (for
+  example `o_rd_req@o_rd_req_valid`) is compared while the RTL asserts
+  that valid. A vector valid splits the data into one slice per bit.
+- A data output named with `@fill`, and every output of a module
+  without a reset, is compared from the first cycle on which all its bits
+  are known. That cycle must come within 1,000 cycles.
+- A copy of the first 600 cycles of the trace with one output bit
+  flipped at cycle 500 must fail.
+
+These netlists were checked, each from a unit run of `syn/run_synth.sh`
+(`--unit`) on this tree:
+
+| Check | Netlist | Cell instances | Cycles | Result |
+| --- | --- | --- | --- | --- |
+| `fault_unit` | `slr_fault` | 6,866 | 50,612 | pass, every output compared on every cycle |
+| `ctxq_unit` | `slr_ctxq` | 10,983 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
+| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | 4,872 | 24,141 each | pass, from cycle 5 |
+| `xform_unit` | `slr_xform_lane`, lane 0 | 31,678 | first 2,000 of 22,740 | pass, from cycle 6 |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | 40,882 | first 2,000 of 22,252 | pass, from cycle 32 |
+
+The lanes have no valid output of their own, so `o_trip` and `o_uv` are
+checked from the first cycle they are known. The filter has no reset, so
+its output is checked the same way. The two lanes were replayed with
+`GATE_MAX_CYCLES=2000` and `GATE_REPLAY_ONLY=1`, because a whole trace of
+the homography lane did not finish within an hour of Icarus on a loaded
+machine (about 12 cycles per second or less).
+
+The other checks of `dv/gate/gate.list` have not run, because no netlist
+of these modules has been made on this tree: `slr_sharp`, `slr_axi_rd`,
+`slr_out`, `slr_mesh`, the flat `slr_xform` and `slr_pdiv`, and the
+texel cache sub-blocks `slr_tcache_mshr`, `slr_tcache_tags` and
+`slr_tcache_out` under `tcache_basic`. `make gate` fails on them as
+missing. The top level has not been simulated at gate level, because its
+linked netlist needs every unit.
+
+### Layout
+
+`make pnr` lays out single units in the stock flow with
+`syn/pnr/config.mk`, which takes the synthesis settings of
+`syn/asap7/config.mk` and adds a floorplan at 40% core utilization with
+room for the register-file tiles. The SDC `syn/pnr/constraint.sdc` keeps
+the port budgets of synthesis with minimum and maximum input and output
+delays on every port. Unlike the synthesis SDC it times the reset, because
+the layout builds the reset buffer tree. Setup and hold are checked at
+both the slow corner (WC) and the fast corner (BC). After the final
+report, `syn/pnr/corners.tcl` writes the setup and hold slack of each
+corner to `6_corners.rpt`, because the flow's reports give only the worst
+over both corners.
+`syn/pnr/pnr_report.py` prints routed nets, DRC count, area,
+utilization, WNS, TNS and hold slack at each corner and power, and it
+fails on any missing section.
+
+The whole block is far beyond what one machine routes (about 30,000
+cells an hour, and 18 GB for 60,000 cells). `PNR_UNITS` selects the units
+and defaults to these two:
+
+| Unit | Cells after synthesis | Macros |
+| --- | --- | --- |
+| `slr_tcache_queue` at its default size (512 x 64 bits) | 1,351 | 4 `fakeregfile_128x64` |
+| `slr_xform_lane` | 31,678 buffered | none |
+
+No layout has been run yet, so there are no layout figures.
+
 ## Known issues
 
 Each line is an open item with its reason. The failing tests among them are
