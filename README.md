@@ -392,12 +392,12 @@ its output is checked the same way. The two lanes were replayed with
 the homography lane did not finish within an hour of Icarus on a loaded
 machine (about 12 cycles per second or less).
 
-The other checks of `dv/gate/gate.list` have not run, because no netlist
-of these modules has been made on this tree: `slr_sharp`, `slr_axi_rd`,
-`slr_out`, `slr_mesh`, the flat `slr_xform` and `slr_pdiv`, and the
-texel cache sub-blocks `slr_tcache_mshr`, `slr_tcache_tags` and
-`slr_tcache_out` under `tcache_basic`. `make gate` fails on them as
-missing. The top level has not been simulated at gate level, because its
+The other checks of `dv/gate/gate.list` have not run. No netlist of
+`slr_sharp`, `slr_axi_rd`, `slr_out`, `slr_mesh`, the flat `slr_xform`
+and `slr_pdiv` or `slr_tcache_tags` had been made on this tree, and
+`make gate` fails on them as missing. Netlists of `slr_tcache_mshr` and
+`slr_tcache_out` came from a `make synth` run, but their checks under
+`tcache_basic` were not run. The top level has not been simulated at gate level, because its
 linked netlist needs every unit.
 
 ### Layout
