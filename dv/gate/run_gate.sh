@@ -27,7 +27,7 @@ done
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -O2 -j 2)
 
-results=$out/results.txt
+results=$(mktemp "$out/results.XXXXXX")
 : > "$results"
 report() { echo "$*" | tee -a "$results"; }
 

@@ -382,13 +382,13 @@ These netlists were checked, each from a unit run of `syn/run_synth.sh`
 | `fault_unit` | `slr_fault` | 6,866 | 50,612 | pass, every output compared on every cycle |
 | `ctxq_unit` | `slr_ctxq` | 10,983 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | 4,872 | 24,141 each | pass, from cycle 5 |
-| `xform_unit` | `slr_xform_lane`, lane 0 | 31,678 | first 2,000 of 22,740 | pass, from cycle 6 |
-| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | 40,882 | first 2,000 of 22,252 | pass, from cycle 32 |
+| `xform_unit` | `slr_xform_lane`, lane 0 | 31,678 | first 6,000 of 22,740 | pass, from cycle 6 |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | 40,882 | first 6,000 of 22,252 | pass, from cycle 32 |
 
 The lanes have no valid output of their own, so `o_trip` and `o_uv` are
 checked from the first cycle they are known. The filter has no reset, so
 its output is checked the same way. The two lanes were replayed with
-`GATE_MAX_CYCLES=2000` and `GATE_REPLAY_ONLY=1`, because a whole trace of
+`GATE_MAX_CYCLES=6000` and `GATE_REPLAY_ONLY=1`, because a whole trace of
 the homography lane did not finish within an hour of Icarus on a loaded
 machine (about 12 cycles per second or less).
 
