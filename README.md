@@ -375,7 +375,8 @@ The rules of a check are these:
   flipped at cycle 500 must fail.
 
 These netlists were checked, each from a unit run of `syn/run_synth.sh`
-(`--unit`) on this tree:
+(`--unit`) on this tree, except `slr_tcache_mshr`, which comes from a
+`make synth` run on it:
 
 | Check | Netlist | Cell instances | Cycles | Result |
 | --- | --- | --- | --- | --- |
@@ -384,6 +385,7 @@ These netlists were checked, each from a unit run of `syn/run_synth.sh`
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | 4,872 | 24,141 each | pass, from cycle 5 |
 | `xform_unit` | `slr_xform_lane`, lane 0 | 31,678 | first 6,000 of 22,740 | pass, from cycle 6 |
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | 40,882 | first 6,000 of 22,252 | pass, from cycle 32 |
+| `tcache_basic` | `slr_tcache_mshr` | 56,321 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids |
 
 The lanes have no valid output of their own, so `o_trip` and `o_uv` are
 checked from the first cycle they are known. The filter has no reset, so
@@ -395,9 +397,8 @@ machine (about 12 cycles per second or less).
 The other checks of `dv/gate/gate.list` have not run. No netlist of
 `slr_sharp`, `slr_axi_rd`, `slr_out`, `slr_mesh`, the flat `slr_xform`
 and `slr_pdiv` or `slr_tcache_tags` had been made on this tree, and
-`make gate` fails on them as missing. Netlists of `slr_tcache_mshr` and
-`slr_tcache_out` came from a `make synth` run, but their checks under
-`tcache_basic` were not run. The top level has not been simulated at gate level, because its
+`make gate` fails on them as missing. A netlist of `slr_tcache_out` came
+from the `make synth` run, but its check was not run. The top level has not been simulated at gate level, because its
 linked netlist needs every unit.
 
 ### Layout
