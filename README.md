@@ -76,13 +76,13 @@ cache has a testbench of its own.
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, skipping of late row pairs judged from the quads the output has taken and the sink's line time | built, tested (`sched_*`, `sched_skip`, `top_group_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
-| Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, writeback tile vertices fetched into two tile entries before the tile is issued, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
+| Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, the layers of a fetch read side by side, writeback tile vertices fetched into two tile entries before the tile is issued, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement that evicts predicted display lines newest first, per-eye queues, a best-effort queue and retry buffer per context, best-effort groups started only with every line valid and staged when a set needs more ways than the mask, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
-| AXI4 read master: per-context queues, ID pool with per-context ownership and a per-context share of the lendable IDs, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
+| AXI4 read master: per-context queues, ID pool with per-context ownership, reserved IDs never lent and the lendable IDs split by each real-time context's reads waiting and outstanding, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
 | RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag, groups composited from homography group slots, mesh quad slots and YUV layers and handed on one quad per clock | built, tested (`filt_unit`, `top_yuv420*`, `top_group_mix`) |
-| 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
-| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
+| 3x3 sharpen per eye on the composite with four fraction bits, edges replicated at a skipped row pair | built, tested (`sharp_unit`, `top_sharp_*`) |
+| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO, every beat held from TVALID until taken, skipped row pairs counted as filled | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
 | Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
@@ -550,9 +550,6 @@ listed in `dv/known_failures.list`.
   own, but with the scheduler's staging turn and the new reset caps the
   engine stopped in `top_wb_protected` (no frame or job after cycle
   20,000), so the hold was taken out again and the cause was not found.
-- `mesh_wide` fails since the slot record carries each layer's owner: one
-  slice waits one cycle for its mesh at full rate (bound 0), in the scene
-  that the testbench now draws. The display mesh fetch did not change.
 - Limited real-time contexts still make an unlimited context's display
   underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
   holds, but their passes wait in the compare stage and at the queue head
@@ -572,35 +569,35 @@ listed in `dv/known_failures.list`.
   best-effort group, and the reuse of vertex rows with its limit of two
   mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
-  jobs wait. The line after a skipped row pair is sharpened with undefined
-  values above it, as specified.
+  jobs wait.
 - `make synth` has not completed on the full design, so whole-design WNS,
-  TNS, area and run time are still open. Two runs with `SYNTH_JOBS=2` on
-  the 8-core, 24 GB machine were stopped while test builds shared it. The
-  first was stopped after 47 minutes with the machine out of memory. The
-  second, on the tree before the latest scheduler, output, filter and
-  read-master changes, synthesized and buffered `slr_filt` (1,674 s),
-  the lanes of `slr_pdiv` (+730.0 ps alone), `slr_xform` (+857.4 ps) and
-  `slr_filt` (+565.6 ps), `slr_csr` (+465.3 ps), `slr_ctxq` (+137.4 ps)
-  and `slr_sched` (-641.6 ps), and synthesized `slr_mesh` (1,069 s). It
-  was stopped after 77 minutes with `slr_tcache` still in synthesis. Alone
-  after buffering, `slr_sched` now misses by -229.5 ps in a unit run with
-  its configuration, slot owners and capture outputs taken from flops
-  (paths from `i_ctx_halted` through the writeback pick to the capture
-  counts and deficits, and from `i_lines_consumed` to `o_pose_flip`).
-  `slr_mesh` misses by -169.9 ps (from the fraction registers and the
-  vertex RAM into the blend registers). Blends written as one product each
-  reached only -165.5 ps and were taken out, so splitting each product over
-  two stages is the remaining fix. `slr_out` misses by 3.4 ps in its
-  writeback (see Synthesis). No layout (`make pnr`) or gate-level
-  simulation has been run.
-- `mesh_rt` passes at the seed that `dv/run_tests.sh` uses (7), but its
-  check that no slice waits for its mesh at full rate fails on 11 of the
-  seeds 1 to 40 (2, 4, 10, 13, 17, 18, 20, 26, 27, 33 and 36), by 1 to 6
-  cycles and by 164 cycles on seed 20. With two more interpolation stages
-  it failed at seed 7 (60 cycles, at the first slice of a frame, whose
-  prefetch the testbench's walker holds until the slots of the binding
-  bank it rewrites have left the unit) and on 16 of the 40 seeds.
+  TNS, area and run time are still open. `syn/run_synth.sh` now
+  synthesizes the sub-blocks of `slr_tcache` (tags, MSHRs, output, line
+  selection, pass building, group staging) in runs of their own and prints
+  each run's peak memory. The latest run (`SYNTH_JOBS=2`) shared the
+  machine with test builds at a load average of 25 to 50 with memory full.
+  It finished `slr_tcache_mshr` (168 s, 522 MB, -82.3 ps alone after
+  buffering) and synthesized `slr_tcache_out` (1,615 s, 2,672 MB), whose
+  buffering had not finished after 100 minutes. The out-of-memory killer
+  ended `slr_tcache_tags` after 22 minutes at a peak of 5.3 GB, in the
+  technology mapping of its 2,048 per-line state entries, which are kept
+  in flops. The run was then stopped to free the machine. Unit runs on the
+  current RTL, each alone after buffering (`bash syn/run_synth.sh
+  --unit`): `slr_mesh` +263.3 ps (160,966 cells, 56,569 um^2, 9,574 flops,
+  132 macros; -169.9 ps before its blends were kept in carry-save form and
+  added a stage later), `slr_axi_rd` +264.0 ps (90,291 cells, 18,515 um^2,
+  with the lendable IDs by demand). `slr_sched` last missed by -229.5 ps,
+  before the skip of late row pairs added its estimate, which has not been
+  synthesized. `slr_out` last missed by 3.4 ps in its writeback.
+- Two deep arrays of 4,096 bits or more are kept in flops: the per-line
+  state of `slr_tcache_tags` (pins, keys, owners, ages, states and epochs
+  of 2,048 lines, 59,392 bits) and the read tracker of `slr_axi_rd` (1,024
+  entries of 10 bits, read by the R beat's ID). Every other such array sits
+  behind the RAM wrappers (vertex buffer, data banks, reorder queues, retry
+  buffers, staging buffer, read queues, line buffers, line FIFOs,
+  writeback staging), or is a queue of a few entries or a register that is
+  read whole in one cycle (MSHR records, output FIFO, filter queue, pose
+  sets).
 - Some unit outputs are not driven straight from a flop. A search of the
   continuous assignments of the unit tops finds these:
 
