@@ -74,7 +74,7 @@ cache has a testbench of its own.
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
 | A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, tested (`csr_commit`, `top_warp_mode_commit`) |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
-| Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, skipping of late row pairs judged from the quads the output has taken and the sink's line time | built, tested (`sched_*`, `sched_skip`, `top_group_*`, `top_iso_underrun_recover`) |
+| Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_group_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
 | Mesh fetch into a double-banked vertex buffer with each vertex row read once per frame, the layers of a fetch read side by side, writeback tile vertices fetched into two tile entries before the tile is issued, at most two mesh reads per context, bilinear mesh interpolation of twelve positions per clock, pixel centres of group slots, mesh read faults | built, tested (`mesh_*`, `top_mesh_*`) |
 | Homography, 12 triples per clock, and the perspective divide with border decision | built, tested (`xform_unit`, `pdiv_unit`) |
@@ -105,9 +105,9 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch) | 0 | 66,975 and 56,341 of 138,240, with 21 and 13 of 64 row pairs skipped | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 621 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.23 GB/s, 7.35 bytes per output pixel | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 83,258 and 85,202 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 8.77 GB/s, 7.75 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
