@@ -489,8 +489,8 @@ configuration) were reviewed from the requirements and the plan.
        ordering. A fill of two reads on 12 in-order IDs takes about 380
        cycles, 96% of the need.
      - high
-     - Open in part. Lendable IDs follow demand and late row pairs are
-       skipped. A line of 16 x 1 texels filled by one burst was measured
+     - Open in part. Lendable IDs follow demand. A line of 16 x 1 texels
+       filled by one burst was measured
        and read 1.49 fills per line against 1.26, so lines stay 8 x 2.
        Best-effort contexts are not yet held to one new MSHR while
        display misses wait.
@@ -500,18 +500,20 @@ configuration) were reviewed from the requirements and the plan.
        output fills rows y and y+1 and then takes rows y+2 and y+3 as rows
        y and y+1, or drops them as late, so every later row pair is lost.
      - high
-     - The first slot after a skip carries the number of row pairs
-       skipped, and the output counts those rows as filled and expects no
-       pixels for them.
-     - ``out_display`` (skip runs of 1 to 7 row pairs), ``sched_skip``,
-       ``top_skip_sharpen`` and ``top_t1_shortfall``.
+     - Open. Proposed: the first slot after a skip carries the number of
+       row pairs skipped, and the output counts those rows as filled and
+       expects no pixels for them. Today a row pair is skipped only when
+       both its lines have been sent, so no slot follows a skip early.
+     - ``top_skip_sharpen`` and ``top_t1_shortfall``, listed known
+       failures.
    * - After a skip the sharpen's held row y-1 has no row y below it, and
        row y+2 would be sharpened against row y-1.
      - medium
-     - The sharpen emits its held row with its lower edge replicated and
-       starts the next row pair with its upper edge replicated.
-     - ``sharp_unit`` and ``top_skip_sharpen`` against the model's
-       sharpen with skipped row pairs.
+     - Open. Proposed: the sharpen emits its held row with its lower edge
+       replicated and starts the next row pair with its upper edge
+       replicated. The model's sharpen with skipped row pairs is written.
+     - ``top_skip_sharpen`` against the model's sharpen with skipped row
+       pairs, a listed known failure.
    * - A read on a lent reserved ID never returns. The ID stays busy, and
        its owner, which may send only on its reserved ID, never sends, so
        its watchdog faults it for another context's read.

@@ -81,8 +81,8 @@ cache has a testbench of its own.
 | Texel cache: 16 banks, folded set index, 128 MSHRs shared by the banks with merging, pins, next-row replacement that evicts predicted display lines newest first, per-eye queues, a best-effort queue and retry buffer per context, best-effort groups started only with every line valid and staged when a set needs more ways than the mask, caps, lead-floor fill, key sweep | built, tested (`tcache_*`) |
 | AXI4 read master: per-context queues, ID pool with per-context ownership, reserved IDs never lent and the lendable IDs split by each real-time context's reads waiting and outstanding, token buckets, caps, limited-context output | built, tested (`axi_rd_unit`) |
 | RGBA8, RGB10A2 and YUV 4:2:0 filtering, premultiplied-alpha over, protected tag, groups composited from homography group slots, mesh quad slots and YUV layers and handed on one quad per clock | built, tested (`filt_unit`, `top_yuv420*`, `top_group_mix`) |
-| 3x3 sharpen per eye on the composite with four fraction bits, edges replicated at a skipped row pair | built, tested (`sharp_unit`, `top_sharp_*`) |
-| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO, every beat held from TVALID until taken, skipped row pairs counted as filled | built, tested (`out_display`, `top_*`) |
+| 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
+| Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
 | Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
