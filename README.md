@@ -468,6 +468,29 @@ listed in `dv/known_failures.list`.
   of 328 cycles. `top_t1_shortfall` limits the read data to 90% of the
   rate the load reads, but its measured run set the limit too high to bind
   (see `dv/known_failures.list`), so no figure for a shortfall is stated.
+- Three read-path changes were built and measured but are not in this
+  tree. A skip of late row pairs judged from the quads the output has
+  taken and the sink's line time, with a skip count carried to the
+  sharpen and the output, filled 57,190 and 51,582 beats of frame 1 in
+  `top_target1_short`. Its estimate delivers the eye's backlog at the
+  sink's pace, so after a read stall it skips whole lines that the engine
+  could still have delivered: `top_iso_underrun_recover` then filled 10
+  lines that start more than two line times after the stall ends, and
+  `top_iso_reset_staged` sent 2 beats of underrun fill in a late frame.
+  The same change held every display beat from TVALID until taken, fill
+  beats included, which raised the fill of `top_target1_short_light` from
+  336 to 621 beats. So the display outputs still replace a fill beat that
+  was shown while TREADY was low when real data lands, and
+  `a_tdata_stable` still excludes fill beats. Second, per-eye wait slots
+  in the compare stage let a display pass short of MSHRs keep the lines it
+  took and step aside for at most 4 cycles of the other eye's passes, and
+  held best-effort contexts to one new MSHR while a display pass waits.
+  `tcache_rate` was unchanged by it (0.337 slots per clock, 125.9 fills in
+  flight), and `top_lead_floor_limited` reached its cycle watchdog with
+  it, so it was not taken in. Third, lines of 16 x 1 texels filled by one
+  64-byte burst shortened a fill by 39 cycles but read 1.49 fills per line
+  against 1.26 (`tcache_rate` 0.311 slots per clock against 0.338), so
+  lines stay 8 x 2 (see Fills in flight in `doc/interface.rst`).
 - `top_skip_sharpen` fails on the current scheduler. After a 16-line read
   stall of eye 0 the late row pairs are issued rather than skipped, so the
   first row sent after them is sharpened from their lines and no row shows
