@@ -41,7 +41,9 @@ software is `include/slr_regs.h`.
 
 ## Use
 
-The test command is `make lint elab test formal mutants`, which `.ci/run` calls.
+The test command is `make lint elab test formal mutants`. `.ci/run` runs
+these targets, with lint, elab and formal beside the tests, and prints the
+time of each.
 
 | Target | What it does |
 | --- | --- |
