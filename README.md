@@ -107,9 +107,9 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 83,258 and 85,202 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 336 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.77 GB/s, 7.75 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 84,605 and 86,192 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
+| Read bandwidth at the reference load | none stated | 8.75 GB/s, 7.73 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -121,7 +121,7 @@ target is named:
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,520 and 127,954 of 138,240 | `top_target1_mesh_short` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,520 and 127,882 of 138,240, 8.43 read bytes per output pixel | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
@@ -437,39 +437,34 @@ No layout has been run yet, so there are no layout figures.
 Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
-- Display throughput misses target 1. Homography-only layers are now
-  sampled one group of 6 x 2 pixels per slot, so the quad rows of the
-  reference load cost 8,730 display slots per 16-line sink slice of both
-  eyes (the plan's budget is 8,640). The slot path is no longer the limit.
+- Display throughput misses target 1. Homography-only layers are sampled
+  one group of 6 x 2 pixels per slot, so the quad rows of the reference
+  load cost 8,730 display slots per 16-line sink slice of both eyes (the
+  plan's budget is 8,640) and the slot path is not the limit. Every target
+  1 run opens its contexts in the reference configuration of the
+  specification, and the read master splits its lendable IDs by demand.
   At the reference load (6.94 GB/s before overfetch) `top_target1_short`
-  fills 95,655 and 96,187 of 138,240 beats of frame 1. Its counters show
-  the 128 MSHRs as the limit: 123.4 fills in flight on average in the quad
-  rows and an effective fill latency of 400.2 cycles mean and 691 at the
-  99th percentile (413.8 and 680 before the read master kept its lendable
-  IDs over its share and the MSHRs sent both reads of a line together). The
-  test splits each display fill along the read that completes it. In the
-  quad rows 284.0 cycles are the drawn memory latency, 84.6 the wait behind
-  earlier reads of the same ID, 15.4 the read master's queue (8.4 of them at
-  the context's `OUT_CAP` of 255 reads) and 11.5 the cache before the read
-  master. Context 0 holds 6.2 IDs there with 28.8 reads outstanding on each,
-  so after the drawn latency the largest part is the wait for reads on the
-  same ID, which return in order. A line fill is two single-beat reads, so a fill waits for
-  the later of two reads. `tcache_rate` needs about 122 fills in flight at
-  0.324 slots per clock, and about 97 if every line were filled once (1.26
-  fills per distinct line after the replacement change). At the lighter
-  load of `top_target1_short_light` (3.31 GB/s) the fill is 0 and 336
-  beats (49,622 and 49,066 with quad slots). `make target1` and
-  `make target1_mesh` have not been run on the group design.
-  Every target 1 run now opens its contexts in the reference configuration
-  of the specification. There `top_target1_short` fills 83,258 and 85,202
-  beats of frame 1, with 116.8 fills in flight on average and an effective
-  fill latency of 383.8 cycles mean and 459 at the 99th percentile. Context
-  0 is held at its `MSHR_CAP` of 112 in 121,020 of the lookup's stalled
-  cycles and every MSHR is busy in 41,288, so the eye buffers need more
-  fills in flight than the 88 of the sizing, which assumed a fill latency
-  of 328 cycles. `top_t1_shortfall` limits the read data to 90% of the
-  rate the load reads, but its measured run set the limit too high to bind
-  (see `dv/known_failures.list`), so no figure for a shortfall is stated.
+  fills 84,605 and 86,192 of 138,240 beats of frame 1 (95,655 and 96,187
+  at the former caps and masks with equal ID shares, 83,258 and 85,202 in
+  the reference configuration with equal ID shares). In the measured rows
+  116.8 fills are in flight on average. The lookup waits on context 0's
+  `MSHR_CAP` of 112 in 121,923 cycles and on a full MSHR array in 40,250,
+  so the eye buffers need more fills in flight than the 88 of the sizing,
+  which assumed a fill latency of 328 cycles. The test splits each display
+  fill along the read that completes it: 283.9 cycles are the drawn memory
+  latency, 83.4 the wait behind earlier reads of the same ID, 3.9 the read
+  master's queue and 1.1 the AR register. Context 0 holds 8.13 IDs with
+  22.9 reads outstanding on each, so after the drawn latency the largest
+  part is still the wait for reads on the same ID, which return in order,
+  and a fill waits for the later of its two reads. `tcache_rate` needs
+  about 122 fills in flight at 0.324 slots per clock, and about 97 if
+  every line were filled once (1.26 fills per distinct line). At the
+  lighter load of `top_target1_short_light` (3.31 GB/s) no beat is filled.
+  `top_t1_shortfall` limits the read data to 17.50 bytes per cycle, 10.01%
+  under the 19.45 that the load reads, and frame 2 fills 95,218 and 93,135
+  beats against its bound of 27,673, because late row pairs are issued
+  rather than skipped. `make target1` and `make target1_mesh` have not been
+  run on the group design.
 - Three read-path changes were built and measured but are not in this
   tree. A skip of late row pairs judged from the quads the output has
   taken and the sink's line time, with a skip count carried to the
@@ -494,14 +489,12 @@ listed in `dv/known_failures.list`.
   against 1.26 (`tcache_rate` 0.311 slots per clock against 0.338), so
   lines stay 8 x 2 (see Fills in flight in `doc/interface.rst`).
 - `top_skip_sharpen` fails on the current scheduler. After a 16-line read
-  stall of eye 0 the late row pairs are issued rather than skipped, so the
-  first row sent after them is sharpened from their lines and no row shows
-  an edge replicated for a skipped row pair. In that run eye 1 also sent 64
-  fill beats while eye 0's context held 255 reads at an `MSHR_CAP` of 128.
-  `top_iso_hung_read` shows the best-effort job complete with the model's
-  image on ID 2 alone and only the hung context halt (fault code 6), but
-  its first run waited for a context interrupt it had not enabled. Both
-  tests were changed after that run and have not been run again.
+  stall of eye 0 the late row pairs are issued rather than skipped, row 37
+  starts 500 cycles after the release only partly filled, and no row shows
+  an edge replicated for a skipped row pair. Eye 1, which is not stalled,
+  sends 192 fill beats in that frame. `top_iso_hung_read` passes: the
+  best-effort job completes with the model's image on its reserved ID
+  alone, and only the context whose read never returns halts.
 - `C_CAP` resets to 255 reads and 128 misses, so a context opened without
   caps, as the driver opens it, carries its display. At the former reset
   caps of 32 the light start-up load of `top_start_underrun` underran
@@ -542,15 +535,14 @@ listed in `dv/known_failures.list`.
   other contexts' write bursts move by -5.32% and -7.52%
   (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
   and the displays underrun in these runs and in `top_weak_wq_share` and
-  `top_weak_be_lock`. In `top_wb_errors` eye 1 sends 96 and 70 beats of
-  underrun fill in frames 1 and 2 while its lead never falls below the lead
-  floor, with 37 to 42 MSHRs busy (21 to 26 of them writeback fills) and
-  the cache output empty as each underrun starts. At the load of
+  `top_weak_be_lock`. `top_wb_errors` now passes with no underrun fill
+  after its first frame. Which change of this tree ended its underruns was
+  not measured. At the load of
   `top_weak_wb_latency` the shares follow the weights, because a context
   that waits for its staging entries keeps its turn, but the weight-4
   context owes at most 53 write responses, so that test does not reach the
   cap it was written for.
-- With mesh-mode base layers at the target 1 load, 128,604 and 128,056 of
+- With mesh-mode base layers at the target 1 load, 128,520 and 127,882 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers.
 - A writeback tile's vertices are now read into a tile entry before the
