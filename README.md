@@ -638,16 +638,17 @@ listed in `dv/known_failures.list`.
   from the scheduler after its rewrite, with seed 2612, to make up for
   row 30. Of the 31 mutants, 27 are killed by tests, rows 7,
   15 and 23 are proved equivalent (row 7 by k-induction on read master
-  copies with two reads per ID list and per context queue), and row 5 is
+  copies with two reads per ID list and per context queue, with the
+  registers of the lendable-ID split held equal in both copies), and row 5 is
   waived with the reason in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
   left the table when the read master and divider lines they changed were
   rewritten, row 30 left it when the filter's blend stages stopped
   carrying a layer past its last blend, and rows 31 to 33 were drawn for
   the mesh unit.
 - `make formal` proves the context reset drain bound and the MSHR fill
-  ownership by k-induction, and the read master's routing (10 cycles) and
-  the display row pair grant (20 cycles from reset, a bound of 8 walker
-  steps) by bounded checks only.
+  ownership by k-induction, and the read master's routing (10 cycles), its
+  read ID rules (11 cycles) and the display row pair grant (20 cycles from
+  reset, a bound of 8 walker steps) by bounded checks only.
 - `make coverage` is not part of CI, and no whole run of it has completed.
   The last run (`JOBS=3`, 8 cores shared with other runs, memory full)
   built two of the six whole-design testbenches in 67 minutes before the
@@ -656,12 +657,12 @@ listed in `dv/known_failures.list`.
   of branches and 17 of 20 cover points, with `fault` at 79.41% of lines
   and 50.00% of branches, because its tests did not run. The figures per
   unit are in `doc/test_plan.rst`.
-- CI takes longer than half an hour. Most of it is the C++ compile of the
-  six whole-design testbenches, each about 400 s of processor time with
-  coverage counters. `dv/run_tests.sh` now starts the builds of the longest
-  tests first and each test as soon as its build is done, in the order of
-  `dv/test_times.list`, and `.ci/run` runs lint, elab and the proofs beside
-  the tests and prints each stage's time. Elab takes about 4 minutes, most
-  of it in the slang frontend's process lowering of the flattened design,
-  so it stays off the critical path. The time of `.ci/run` with these
-  changes has not been measured.
+- CI takes longer than half an hour. On a clean clone with an empty HOME
+  on this 8-core machine, `.ci/run` took 2,389 s (about 40 minutes): the
+  test stage 1,717 s, with lint (15 s), elab (247 s) and formal (62 s)
+  beside it, then mutants 671 s. Most of the test stage is the C++ compile
+  of the six whole-design testbenches. `dv/run_tests.sh` starts the builds
+  of the longest tests first and each test as soon as its build is done,
+  in the order of `dv/test_times.list`. The time with `JOBS=2` was not
+  measured. Estimated from processor times it is about 141 minutes for the
+  test stage, past the 120-minute limit of a CI run.
