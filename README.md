@@ -586,7 +586,8 @@ listed in `dv/known_failures.list`.
   best-effort group, and the reuse of vertex rows with its limit of two
   mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
-  jobs wait.
+  jobs wait. The line after a skipped row pair is sharpened with undefined
+  values above it, as specified.
 - `make synth` has not completed on the full design, so whole-design WNS,
   TNS, area and run time are still open. `syn/run_synth.sh` now
   synthesizes the sub-blocks of `slr_tcache` (tags, MSHRs, output, line
