@@ -406,8 +406,10 @@ otherwise, and each is in the README's known-issues list.
      - Let the output take the queued passes of an incomplete best-effort
        quad into a buffer of its own, or start such a quad once its next
        pass parks for lack of a way, completing it as fill on a halt.
-     - ``tcache_group8``, and ``tcache_begroup_end`` (one group over three
-       lines of a set in two ways, read again by its own later slots).
+     - ``tcache_group8``, ``tcache_begroup_end`` (one group over three
+       lines of a set in two ways, read again by its own later slots), and
+       ``top_rev_be_overlap`` (staged groups of two contexts whose two-way
+       masks share a way).
    * - Any context's binding commit sets ``BIND_PENDINGe`` for the rest of
        the frame, so every pose commit of the eye in that window waits
        for the frame commit. A context that swaps its buffer each frame
@@ -418,7 +420,7 @@ otherwise, and each is in the README's known-issues list.
        it, or only for a binding commit that changes ``MESH`` or
        ``ENABLE``, and state what a commit point that keeps the binding
        pending does to a held pose.
-     - No test yet.
+     - ``top_rev_bind_pose``.
    * - A started best-effort quad whose last pass takes eight misses at
        64 bytes/us waits about 3,150 cycles for its reads, and both eyes'
        quads wait behind it at the output.
@@ -426,7 +428,7 @@ otherwise, and each is in the README's known-issues list.
      - Start a best-effort quad only when its lines are valid, as the plan
        says, or define the read allowance behind ``i_ctx_rd_ok`` to cover
        every miss of a quad.
-     - No test yet.
+     - ``top_rev_be_quad_wait``.
    * - Three limited real-time contexts take 32 MSHRs each, and a
        best-effort pass then takes the last 32, because the reserve does
        not bind best-effort misses. Even with the reserve kept, 16 MSHRs
@@ -451,7 +453,8 @@ otherwise, and each is in the README's known-issues list.
      - Decide a quad's mesh layers at issue and carry them with it, read
        the tile's rows for every slot that an issued quad uses, and fault
        the context that issued the read.
-     - No test yet. ``mesh_owner`` covers display quads only.
+     - ``top_rev_wb_owner_mesh``. ``mesh_owner`` covers display quads
+       only.
    * - A thrashing weight-1 context keeps its turn while it waits for its
        own retires, about 1,100 walker cycles a round, so the others'
        share of walker time falls by about 70%. The 1024-cycle rule never

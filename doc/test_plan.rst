@@ -1268,6 +1268,80 @@ its fill colour.
        the frame after a commit differs from the new buffer, or the held
        context no longer reads as running with ``RING_CONS`` at 0
 
+Review cases
+~~~~~~~~~~~~
+
+These tests of ``tb_iso`` work the failing cases of the fourth review in
+``doc/design_review.rst`` and the cycles that earlier notes named as weak,
+on 64-pixel-wide panels. Where a test checks a split, it classifies every
+quad of a frame or writeback image as the model's first image, its
+second, both or neither, in the order the engine issues quads (row pairs
+and groups of three quads for the display, 16 x 16 tiles, row pairs and
+groups for writeback). The first image must end at one group, so no quad
+of it may follow a quad of the second and no homography group may mix
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Fails when
+   * - ``top_rev_bind_pose``
+     - context 1 swaps the buffer of layer 1 of eye 0 at line 2 of every
+       frame with a binding commit, while the pose of layer 0 is committed
+       12 lines ahead of each slice; every slice of six frames is matched
+       against each pose and buffer it may show
+     - a slice shows a pose older than the last one committed before its
+       start (target 2), a slice matches no pose or more than one, a frame
+       changes buffer inside itself, or the output underruns after the
+       cold frame
+   * - ``top_rev_be_quad_wait``
+     - eye 1's layer is rotated to the first angle at which the model's
+       taps give a writeback group at 1/8 scale of two or more passes
+       whose last takes eight lines or more; best-effort context 5 writes
+       it back through a bucket of 64 bytes/us and 64 bytes of depth
+       while both eyes display
+     - an output underruns or a frame of either eye differs from the model
+       while the job runs, or the job does not complete, with the model's
+       image, within its lines at the bucket rate plus 20 us
+   * - ``top_rev_wb_owner_mesh``
+     - layer 1 of eye 0 is in mesh mode and changes owner while context 5
+       writes eye 0 back, 0 to 128 cycles after the 4th to 14th vertex
+       response of the job, in six trials; the new owner binds its own
+       mesh once the job is done
+     - the image does not split once between the old binding and the
+       cleared slot at quad granularity, the job does not complete, a
+       context faults, the display after the rebind differs from the
+       model, or no trial splits an image
+   * - ``top_rev_be_overlap``
+     - three layers of eye 0 map each writeback pixel at 1/8 scale to one
+       line of bank {2, 2}, so a group needs 36 lines of 16 sets and is
+       staged; contexts 4 and 5 have the two-way masks 0x30 and 0x60 and
+       each write eye 0 back at once
+     - either job does not complete with the model's image within every
+       line filled one after another at 500 cycles, a context faults, or
+       output 0 underruns or differs from the model while they run
+   * - ``top_rev_halt_after_read``
+     - context 1 owns layer 1 of eye 0 and halts on a descriptor error 0
+       to 384 cycles after the 24th read of that layer by context 5's
+       writeback job, in six trials from reset, with the ring read at a
+       fixed latency of 20 cycles
+     - the image does not split once from the texture to context 1's fill
+       colour, the job does not complete, context 1 does not record fault
+       code 5, context 0 or 5 faults, the display two frames later differs
+       from the model with context 1 halted, or no trial splits the image
+   * - ``top_rev_owner_change_cycle``
+     - slot 1 of a 64 x 32 panel moves from context 1 to context 2 at a
+       delay after frame 0 of a run from reset; the delay is bisected to
+       the cycle at which the group of quad (32, 16) turns from old to
+       cleared, and every delay from four cycles before to four after is
+       run
+     - frame 1 does not split once between the old binding and the cleared
+       slot, a later change leaves fewer quads old, any context faults or
+       raises an interrupt, a read carries the wrong context's stream, or
+       the sweep never moves the split
+
 
 Formal proofs
 -------------

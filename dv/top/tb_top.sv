@@ -556,6 +556,7 @@ module tb_top;
   `include "tests_weak.svh"
   `include "tests_group.svh"
   `include "tests_read.svh"
+  `include "tests_review.svh"
 `ifdef SLR_TB_RANDOM
   `include "tests_random.svh"
   `include "tests_random_iso.svh"
@@ -587,6 +588,7 @@ module tb_top;
 `ifdef SLR_TB_ISO
     run_iso_test(test_name, found);
     if (!found) run_read_test(test_name, found);
+    if (!found) run_review_test(test_name, found);
 `elsif SLR_TB_GROUP
     run_group_test(test_name, found);
 `elsif SLR_TB_RANDOM
