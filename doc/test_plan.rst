@@ -1312,8 +1312,9 @@ them.
        mesh once the job is done
      - the image does not split once between the old binding and the
        cleared slot at quad granularity, the job does not complete, a
-       context faults, the display after the rebind differs from the
-       model, or no trial splits an image
+       context faults, the display frame after the job differs from the
+       cleared slot or the one after the rebind from the new binding, or
+       no trial splits an image
    * - ``top_rev_be_overlap``
      - three layers of eye 0 map each writeback pixel at 1/8 scale to one
        line of bank {2, 2}, so a group needs 36 lines of 16 sets and is

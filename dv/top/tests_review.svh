@@ -765,6 +765,8 @@
                                  what, status, code));
         break;
       end
+      note($sformatf("%s: job done with %0d vertex reads answered in all", what,
+                     rev_watch_answered));
       rev_wb_words(dst, pitch, REV_PANEL, REV_PANEL, seen);
       rev_wb_order(REV_PANEL, REV_PANEL, 1'b1, order);
       r = rev_split(seen, old_words, clear_words, REV_PANEL, order, 1'b0);
