@@ -66,6 +66,12 @@ Unit tests
        retires, so that the staging entries bound each context in at least
        60,000 of the 200,000 cycles and the turn holder keeps its turn while
        it waits
+   * - ``sched_drr_idle``
+     - the scenario of ``sched_drr`` run twice from one reset state, the
+       second time with every slot of the weight-1 context retiring 1,100
+       cycles late, as a thrashing context's slots do. The lookup passes
+       of the weight-2 and weight-4 contexts move by less than 5% between
+       the runs, and the late context takes fewer than half its passes
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards

@@ -306,6 +306,7 @@ module slr_sched_tb
   int                                         issued_slots      [ NUM_CTX];
   bit                                         count_limited = 1'b0;
   int                                         pass_cost         [ NUM_CTX];
+  int                                         retire_late       [ NUM_CTX];
   int                                         passes_taken      [ NUM_CTX];
   int                                         pass_q            [       $];
   int                                         limited_cycles;
@@ -913,6 +914,9 @@ module slr_sched_tb
         flight_t f;
         f.slot = slot;
         f.due  = cyc + longint'(urange(3, retire_max));
+        if (slot.be) begin
+          f.due += longint'(retire_late[slot.ctx]);
+        end
         flight_q.push_back(f);
         flight_pose[slot.eye][slot.pose_bank]++;
         flight_bind[slot.eye][slot.bind_bank]++;
@@ -1245,6 +1249,7 @@ module slr_sched_tb
       flight_be[c] = 0;
       issued_slots[c] = 0;
       pass_cost[c] = 1;
+      retire_late[c] = 0;
       passes_taken[c] = 0;
       flight_counted[c] = 0;
       job_live[c] = 1'b0;
@@ -1790,6 +1795,61 @@ module slr_sched_tb
     stage_delay = 0;
   endtask
 
+  // Run the share scenario of test_drr twice from one reset state, the
+  // second time with every slot of context 5 retiring 1100 cycles late, as
+  // a thrashing context's slots do. Context 5 keeps its turn while it waits,
+  // so its idle cycles must be charged to it, and the passes of contexts 6
+  // and 7 must move by less than 5% between the runs.
+  task automatic drr_idle_run(input int late, output int passes[NUM_CTX], output int held);
+    start_pass(32'h1d1e_0c05);
+    glb.eye_en = 2'b00;
+    glb.be_quantum = 16'd64;
+    ready_pct = 100;
+    retire_max = 20;
+    consume_auto = 1'b0;
+    be_on = 1'b1;
+    job_fixed = 1'b1;
+    retire_pct = 100;
+    retire_late[5] = late;
+    run_cycles(4000);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      passes_taken[c] = 0;
+    end
+    limited_cycles = 0;
+    count_limited = 1'b1;
+    for (int k = 0; k < 5; k++) begin
+      run_cycles(20000);
+      $display("cycle %0d: context 5 slots %0d late, passes %0d/%0d/%0d, %0d credit-limited cycles",
+               cyc, late, passes_taken[5], passes_taken[6], passes_taken[7], limited_cycles);
+      $fflush();
+    end
+    count_limited = 1'b0;
+    passes = passes_taken;
+    held = limited_cycles;
+  endtask
+
+  task automatic test_drr_idle();
+    int alone[NUM_CTX];
+    int beside[NUM_CTX];
+    int held_alone;
+    int held_beside;
+    drr_idle_run(0, alone, held_alone);
+    drr_idle_run(1100, beside, held_beside);
+    for (int c = 6; c < NUM_CTX; c++) begin
+      real move;
+      move = (real'(beside[c]) - real'(alone[c])) / real'(alone[c]);
+      $display("context %0d weight %0d: %0d passes with context 5 on time, %0d with it late, moved %0.2f%% (bound 5%%)",
+               c, ctx_cfg[c].weight, alone[c], beside[c], 100.0 * move);
+      check((move > -0.05) && (move < 0.05), $sformatf(
+            "context %0d passes moved by more than 5%% beside a late context", c));
+    end
+    $display("context 5: %0d passes on time and %0d late, %0d and %0d credit-limited cycles",
+             alone[5], beside[5], held_alone, held_beside);
+    check(beside[5] > 0, "the late context took no pass");
+    check(beside[5] < alone[5] / 2, "the late context was not held by its retires");
+    check(alone[6] + alone[7] > 60000, "too few passes in the run with every context on time");
+  endtask
+
   // Keep back context 6's staging frees for a while. It must stop at 128
   // quads without an entry while contexts 5 and 7 carry on, and resume
   // once the frees come.
@@ -1916,6 +1976,7 @@ module slr_sched_tb
       "recover": test_recover();
       "stage": test_stage();
       "drr_stage": test_drr_stage();
+      "drr_idle": test_drr_idle();
       "pace": test_pace();
       default: check(0, {"unknown test ", test_name});
     endcase
