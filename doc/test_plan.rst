@@ -848,6 +848,10 @@ context 0 on each eye. Best-effort contexts 4, 5 and 6 at weights 1, 2 and
 jobs. After one cold frame, the testbench counts each context's write
 bursts at the memory model's write address channel over a window of
 200,000 cycles. The offender is context 3, which owns layer 1 of eye 1.
+In both runs of ``top_be_decerr`` and ``top_be_thrash`` the jobs are of
+eye 0 only. The reads of a writeback job belong to the job's context, so a
+job of eye 1 would read the offender's layer itself, take the DECERR and
+halt, or thrash in its own ways.
 
 .. list-table::
    :header-rows: 1

@@ -2061,7 +2061,7 @@
   // Run one best-effort phase: display on both eyes, writeback contexts at
   // weights 1:2:4 and the offender, then count write bursts over the window.
   task automatic be_phase(input int offender, output longint unsigned bursts[BE_COUNT],
-                          output int underruns);
+                          output int underruns, input bit [1:0] be_eyes = 2'b11);
     hmat_t h;
     ref_eye_t cfg;
     int unsigned exp_pix[];
@@ -2115,7 +2115,7 @@
       make_homography(h, 3.0, 8.0, 64.0, 64.0, 256.0, 256.0);
       pose_write(.eye(RIGHT), .h(h), .layer(1), .x0(48), .y0(48), .x1(80), .y1(80));
     end
-    be_open(BE_JOBS, 6, 2'b11);
+    be_open(BE_JOBS, 6, be_eyes);
 
     // run the cold frame, then the window
     sink_timing_hz(120);
@@ -2374,6 +2374,10 @@
 
   // Run without and then with the offender from the same reset state and
   // memory seed, and compare the writeback throughput of the others.
+  // The writeback jobs are of eye 0 only. A job of eye 1 would composite the
+  // offender's layer with reads of its own context, so the job's context
+  // would take the DECERR itself, or thrash in its own ways, and be an
+  // offender too.
   task automatic test_be_offender(input int offender);
     longint unsigned without[BE_COUNT];
     longint unsigned with_offender[BE_COUNT];
@@ -2390,10 +2394,10 @@
     end else begin
       env.fill_texture(RGBA8, THRASH_TEX, 2048, 512, 512, 0);
     end
-    be_phase(OFFENDER_NONE, without, underruns_without);
+    be_phase(OFFENDER_NONE, without, underruns_without, 2'b01);
     jobs_without = be_jobs_done;
     target_reset();
-    be_phase(offender, with_offender, underruns_with);
+    be_phase(offender, with_offender, underruns_with, 2'b01);
     jobs_with = be_jobs_done;
 
     be_shares($sformatf("%s run without the offender", name), without);

@@ -515,11 +515,27 @@ listed in `dv/known_failures.list`.
   frame, 2.57 after, against a texel area of 2.37).
 - With the reset caps and the staging turn together, `top_be_shares` and
   `top_be_shares_slow_writes` pass (shares 0.1454, 0.2877 and 0.5669, no
-  underrun beat). With the reset caps alone the shares were about a third
-  each and the context that takes DECERR on every read moved the others'
-  write bursts by about -66% (`top_be_decerr`), and target 4 is still
-  missed by `top_be_decerr` and `top_be_thrash`. The offender figures in `dv/known_failures.list` come from `make test`
-  on the reset-cap change alone.
+  underrun beat). The offender runs write back jobs of eye 0 only, because
+  a job of eye 1 reads the offender's layer as its own context and took the
+  DECERR itself (every best-effort context halted, shares 0.3784, 0.3404
+  and 0.2812) or thrashed in its own ways. So run, the context that takes
+  DECERR on every read moves the others' write bursts by 0.00%, -0.15% and
+  +0.21% with shares 0.1409, 0.2818 and 0.5773 and no underrun
+  (`top_be_decerr`). The thrashing context moves them by -7.02%, -6.28%
+  and -8.94% with shares within 1.4% and no underrun (`top_be_thrash`,
+  -34.71% to -39.02% with jobs of both eyes), while the best-effort
+  contexts stay bound by their slot credits and the walker idles in 0.89
+  of the cycles of both runs.
+- A writeback context whose slots retire late, or whose staging entries
+  are freed late, keeps its turn with the walker idle, which the rule for
+  shares under a context's own latency needs. `sched_drr_idle` measures
+  the cost. Beside a weight-1 context whose slots retire 1,100 cycles
+  late, the other two contexts' passes fall by 68.9%. Charging each idle
+  cycle of a turn as one pass brought that to -1.67% and -4.04%, but
+  moved the shares of `sched_drr_pass`, `sched_drr_retire` and
+  `sched_drr_stage` off 1:2:4 (0.2387 against 0.1429 at most), so it was
+  not taken in. Isolation from such a context and shares by weight among
+  contexts held by their own latency cannot both hold under one charge.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
