@@ -887,12 +887,14 @@ one frame time of eye 1 plus 4,000 cycles, including the stretch from its
 last reset to the end of the window.
 
 ``top_weak_wb_latency`` runs the scenario of ``top_be_shares`` without an
-offender and with every write response 400 cycles after its burst. In the
+offender and with every write response 1,600 cycles after its burst. In the
 scenario as it stands the texel reads bound the writeback rate, so the
 test gives the best-effort contexts four ways and caps of 32 and the reads
-60 to 120 cycles of latency. It checks the shares, within 5% of 1/7, 2/7
-and 4/7, and that context 6 has 32 write responses owed at some time, or
-the write cap was not in play. Underruns in that run are reported and are
+60 to 120 cycles of latency. Context 6 then writes about 3.2 bytes per
+cycle, under the 10 bytes per cycle that its write cap of 64 bursts carries
+at 400 cycles, so the latency is chosen where the cap carries 2.56. It
+checks the shares, within 5% of 1/7, 2/7 and 4/7, and that context 6 has
+64 write responses owed at some time, or the write cap was not in play. Underruns in that run are reported and are
 checked by ``top_be_shares``.
 
 A run cannot pass without load. Each best-effort context must still be

@@ -2337,11 +2337,14 @@
     end
   end
 
-  // Every write response comes 400 cycles after its burst, so the write
-  // cap must not hold the weight-4 context below its share.
+  // Every write response comes 1600 cycles after its burst. The weight-4
+  // context writes about 3.2 bytes per cycle here at 400 cycles, under the
+  // 10 its write cap of 4096 bytes carries at that latency, so the cap would
+  // never be reached. At 1600 cycles the cap carries 2.56 bytes per cycle
+  // and holds it, and the shares must still follow the weights.
   // Reads are made cheap (four ways, caps of 32, 60 to 120 cycles) so that
   // the writes, not the texel reads, bound the writeback rate.
-  localparam int WB_LATENCY = 400;
+  localparam int WB_LATENCY = 1600;
   localparam int WB_WRITE_CAP = 64;
 
   task automatic test_weak_wb_latency();

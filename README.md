@@ -117,7 +117,7 @@ target is named:
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 400 cycles late, cheap reads | within 5% | 0.1430, 0.2836, 0.5734 over 19,044 write bursts, no underrun | `top_weak_wb_latency` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
@@ -553,11 +553,12 @@ listed in `dv/known_failures.list`.
   and the displays underrun in these runs and in `top_weak_wq_share` and
   `top_weak_be_lock`. `top_wb_errors` now passes with no underrun fill
   after its first frame. Which change of this tree ended its underruns was
-  not measured. At the load of
-  `top_weak_wb_latency` the shares follow the weights, because a context
-  that waits for its staging entries keeps its turn, but the weight-4
-  context owes at most 53 write responses, so that test does not reach the
-  cap it was written for.
+  not measured. At 400 cycles of write latency the weight-4 context of
+  `top_weak_wb_latency` writes about 3.2 bytes per cycle, under the 10
+  that its write cap carries, so it owed at most 55 responses and the cap
+  was never reached. The test now runs at 1,600 cycles, where each context
+  reaches its cap of 64, and the weight-4 context falls to a share of
+  0.5304, because its own cap holds it although it keeps its turn.
 - With mesh-mode base layers at the target 1 load, 128,520 and 127,882 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers.
