@@ -66,6 +66,12 @@ Unit tests
        retires, so that the staging entries bound each context in at least
        60,000 of the 200,000 cycles and the turn holder keeps its turn while
        it waits
+   * - ``sched_drr_idle``
+     - the scenario of ``sched_drr`` run twice from one reset state, the
+       second time with every slot of the weight-1 context retiring 1,100
+       cycles late, as a thrashing context's slots do. The lookup passes
+       of the weight-2 and weight-4 contexts move by less than 5% between
+       the runs, and the late context takes fewer than half its passes
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
@@ -842,6 +848,10 @@ context 0 on each eye. Best-effort contexts 4, 5 and 6 at weights 1, 2 and
 jobs. After one cold frame, the testbench counts each context's write
 bursts at the memory model's write address channel over a window of
 200,000 cycles. The offender is context 3, which owns layer 1 of eye 1.
+In both runs of ``top_be_decerr`` and ``top_be_thrash`` the jobs are of
+eye 0 only. The reads of a writeback job belong to the job's context, so a
+job of eye 1 would read the offender's layer itself, take the DECERR and
+halt, or thrash in its own ways.
 
 .. list-table::
    :header-rows: 1
@@ -877,12 +887,14 @@ one frame time of eye 1 plus 4,000 cycles, including the stretch from its
 last reset to the end of the window.
 
 ``top_weak_wb_latency`` runs the scenario of ``top_be_shares`` without an
-offender and with every write response 400 cycles after its burst. In the
+offender and with every write response 1,600 cycles after its burst. In the
 scenario as it stands the texel reads bound the writeback rate, so the
 test gives the best-effort contexts four ways and caps of 32 and the reads
-60 to 120 cycles of latency. It checks the shares, within 5% of 1/7, 2/7
-and 4/7, and that context 6 has 32 write responses owed at some time, or
-the write cap was not in play. Underruns in that run are reported and are
+60 to 120 cycles of latency. Context 6 then writes about 3.2 bytes per
+cycle, under the 10 bytes per cycle that its write cap of 64 bursts carries
+at 400 cycles, so the latency is chosen where the cap carries 2.56. It
+checks the shares, within 5% of 1/7, 2/7 and 4/7, and that context 6 has
+64 write responses owed at some time, or the write cap was not in play. Underruns in that run are reported and are
 checked by ``top_be_shares``.
 
 A run cannot pass without load. Each best-effort context must still be

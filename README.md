@@ -117,7 +117,7 @@ target is named:
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 400 cycles late, cheap reads | within 5% | 0.1430, 0.2836, 0.5734 over 19,044 write bursts, no underrun | `top_weak_wb_latency` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
@@ -515,11 +515,27 @@ listed in `dv/known_failures.list`.
   frame, 2.57 after, against a texel area of 2.37).
 - With the reset caps and the staging turn together, `top_be_shares` and
   `top_be_shares_slow_writes` pass (shares 0.1454, 0.2877 and 0.5669, no
-  underrun beat). With the reset caps alone the shares were about a third
-  each and the context that takes DECERR on every read moved the others'
-  write bursts by about -66% (`top_be_decerr`), and target 4 is still
-  missed by `top_be_decerr` and `top_be_thrash`. The offender figures in `dv/known_failures.list` come from `make test`
-  on the reset-cap change alone.
+  underrun beat). The offender runs write back jobs of eye 0 only, because
+  a job of eye 1 reads the offender's layer as its own context and took the
+  DECERR itself (every best-effort context halted, shares 0.3784, 0.3404
+  and 0.2812) or thrashed in its own ways. So run, the context that takes
+  DECERR on every read moves the others' write bursts by 0.00%, -0.15% and
+  +0.21% with shares 0.1409, 0.2818 and 0.5773 and no underrun
+  (`top_be_decerr`). The thrashing context moves them by -7.02%, -6.28%
+  and -8.94% with shares within 1.4% and no underrun (`top_be_thrash`,
+  -34.71% to -39.02% with jobs of both eyes), while the best-effort
+  contexts stay bound by their slot credits and the walker idles in 0.89
+  of the cycles of both runs.
+- A writeback context whose slots retire late, or whose staging entries
+  are freed late, keeps its turn with the walker idle, which the rule for
+  shares under a context's own latency needs. `sched_drr_idle` measures
+  the cost. Beside a weight-1 context whose slots retire 1,100 cycles
+  late, the other two contexts' passes fall by 68.9%. Charging each idle
+  cycle of a turn as one pass brought that to -1.67% and -4.04%, but
+  moved the shares of `sched_drr_pass`, `sched_drr_retire` and
+  `sched_drr_stage` off 1:2:4 (0.2387 against 0.1429 at most), so it was
+  not taken in. Isolation from such a context and shares by weight among
+  contexts held by their own latency cannot both hold under one charge.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
@@ -537,11 +553,12 @@ listed in `dv/known_failures.list`.
   and the displays underrun in these runs and in `top_weak_wq_share` and
   `top_weak_be_lock`. `top_wb_errors` now passes with no underrun fill
   after its first frame. Which change of this tree ended its underruns was
-  not measured. At the load of
-  `top_weak_wb_latency` the shares follow the weights, because a context
-  that waits for its staging entries keeps its turn, but the weight-4
-  context owes at most 53 write responses, so that test does not reach the
-  cap it was written for.
+  not measured. At 400 cycles of write latency the weight-4 context of
+  `top_weak_wb_latency` writes about 3.2 bytes per cycle, under the 10
+  that its write cap carries, so it owed at most 55 responses and the cap
+  was never reached. The test now runs at 1,600 cycles, where each context
+  reaches its cap of 64, and the weight-4 context falls to a share of
+  0.5304, because its own cap holds it although it keeps its turn.
 - With mesh-mode base layers at the target 1 load, 128,520 and 127,882 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers.
