@@ -714,10 +714,16 @@ Each context's reads are limited by a token bucket in bytes, refilled
 every microsecond (``CYCLES_PER_US`` cycles) by ``C_RATE.RATE`` bytes up to
 ``C_RATE.DEPTH`` bytes, and by ``C_CAP.OUT_CAP`` reads outstanding. A read
 is issued only when the bucket holds at least its bytes. A rate of zero
-disables the bucket. Buckets are empty after reset. At no time does a context have more than
-``OUT_CAP`` reads outstanding.
+disables the bucket. Buckets are empty after reset. Below 255,
+``OUT_CAP`` is a cap, and at no time does the context have more than
+``OUT_CAP`` reads outstanding. An ``OUT_CAP`` of 255 sets no cap. The
+context's reads are then bounded by their sources only, which are its
+misses (two reads each, 256 with all 128 MSHRs), two mesh reads and one
+descriptor read, so it has at most 259 reads outstanding. A context whose
+``MSHR_CAP`` allows more than 127 misses therefore needs ``OUT_CAP`` 255,
+or its last fills wait on its own cap and it is flagged limited.
 
-``C_CAP`` resets to 255 reads outstanding and 128 misses, so a real-time
+``C_CAP`` resets to ``OUT_CAP`` 255 and 128 misses, so a real-time
 context that you open without writing ``C_CAP`` can keep every MSHR busy
 with two reads each, which a base layer of both panels at the reference
 load needs. A best-effort context opened the same way is still bounded by

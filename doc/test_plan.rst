@@ -280,6 +280,9 @@ reads for 6,000 cycles beside it. The pass conditions are:
      - at least 500 each
    * - Reads on ID 8 (phase 10)
      - still outstanding at the end
+   * - Most reads outstanding of context 0 at ``OUT_CAP`` 255, two
+       clients reading for it at a latency of 350 to 400 cycles (phase 11)
+     - above 255, and never flagged limited
 
 Read queue isolation
 ~~~~~~~~~~~~~~~~~~~~

@@ -1521,6 +1521,9 @@
     real pixels;
     real bandwidth;
     int out_cap = T1_EYE_OUT_CAP;
+    int eye_mshr_cap = T1_EYE_MSHR_CAP;
+    int quad_out_cap = T1_QUAD_OUT_CAP;
+    int quad_mshr_cap = T1_QUAD_MSHR_CAP;
     int eye_pitch = 4 * t1_eye_size;
     int row_lo = line_lo - spf * SLICE_LINES;
     int row_hi = (line_hi - line_lo < height) ? line_hi - spf * SLICE_LINES : height;
@@ -1529,6 +1532,9 @@
     string base_mode = mesh_on ? "mesh" : "homography";
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
     void'($value$plusargs("T1_OUT_CAP=%d", out_cap));
+    void'($value$plusargs("T1_MSHR_CAP=%d", eye_mshr_cap));
+    void'($value$plusargs("T1_QUAD_OUT_CAP=%d", quad_out_cap));
+    void'($value$plusargs("T1_QUAD_MSHR_CAP=%d", quad_mshr_cap));
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
                    width, height, slices - 1, base_mode));
@@ -1555,16 +1561,16 @@
 
     // open the contexts in the reference configuration
     ctx_open(0, .weight(1), .ways(T1_EYE_WAYS), .sid(SID_EYE), .prot(NONSECURE),
-             .out_cap(out_cap), .mshr_cap(T1_EYE_MSHR_CAP));
+             .out_cap(out_cap), .mshr_cap(eye_mshr_cap));
     ctx_open(1, .weight(1), .ways(T1_QUAD_WAYS), .sid(SID_QUAD), .prot(NONSECURE),
-             .out_cap(T1_QUAD_OUT_CAP), .mshr_cap(T1_QUAD_MSHR_CAP));
+             .out_cap(quad_out_cap), .mshr_cap(quad_mshr_cap));
     env.reg_write(env.gaddr(G_BE_MSHR_MAX), T1_BE_MSHR_MAX);
     be_ways = T1_BE_WAYS;
     be_caps = T1_BE_MSHR_CAP;
     be_read_caps = T1_BE_OUT_CAP;
     note($sformatf("reference configuration: ctx 0 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 1 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 4 to 6 ways %08b MSHR_CAP %0d OUT_CAP %0d, BE_MSHR_MAX %0d",
-                   T1_EYE_WAYS, T1_EYE_MSHR_CAP, out_cap, T1_QUAD_WAYS, T1_QUAD_MSHR_CAP,
-                   T1_QUAD_OUT_CAP, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
+                   T1_EYE_WAYS, eye_mshr_cap, out_cap, T1_QUAD_WAYS, quad_mshr_cap,
+                   quad_out_cap, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
     eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
       if (mesh_on) begin

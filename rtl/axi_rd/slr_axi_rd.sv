@@ -347,7 +347,8 @@ module slr_axi_rd
       bucket_ok[c] = (ctx_cfg_r[c].rate == '0)
                      || ({{(TOKEN_W + 1 - READ_BYTES_W) {1'b0}}, head_bytes[c]}
                          <= {1'b0, tokens_r[c]});
-      cap_ok[c] = out_cnt_r[c] < ctx_cfg_r[c].out_cap;
+      cap_ok[c] = (ctx_cfg_r[c].out_cap == 8'(OUT_CAP_NONE))
+                  || (out_cnt_r[c] < OUT_CNT_W'(ctx_cfg_r[c].out_cap));
     end
   end
 
@@ -871,8 +872,9 @@ module slr_axi_rd
       o_ctx_rd_ok[c] = q_empty[c]
                        && ((ctx_cfg_r[c].rate == '0)
                            || (tokens_r[c] >= TOKEN_W'(unsigned'(FILL_BYTES))))
-                       && ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(unsigned'(FILL_READS))
-                           <= {1'b0, ctx_cfg_r[c].out_cap});
+                       && ((ctx_cfg_r[c].out_cap == 8'(OUT_CAP_NONE))
+                           || ({1'b0, out_cnt_r[c]} + (OUT_CNT_W + 1)'(unsigned'(FILL_READS))
+                               <= (OUT_CNT_W + 1)'(ctx_cfg_r[c].out_cap)));
       o_ctx_busy[c] = (out_cnt_r[c] != '0) || !q_empty[c];
     end
   end
@@ -903,7 +905,10 @@ module slr_axi_rd
   )));
   a_issue_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> (out_cnt_r[issue_ctx] < ctx_cfg_r[issue_ctx].out_cap));
+    issue |-> ((ctx_cfg_r[issue_ctx].out_cap == 8'(OUT_CAP_NONE))
+               || (out_cnt_r[issue_ctx] < OUT_CNT_W'(ctx_cfg_r[issue_ctx].out_cap))));
+  a_out_cnt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (out_cnt_r[issue_ctx] != '1));
   a_issue_bucket :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> bucket_ok[issue_ctx]);
   a_id_one_ctx :

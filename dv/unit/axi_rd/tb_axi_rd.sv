@@ -645,7 +645,7 @@ module tb_axi_rd;
           if (!is_rt(ctx) && int'(arid) != ctx) fail($sformatf("BE ctx %0d on ID %0d", ctx, arid));
           if (is_rt(ctx) && int'(arid) != ctx && arid < 8) fail($sformatf("RT ctx %0d on ID %0d", ctx, arid));
           ctx_out[ctx]++;
-          if (ctx_out[ctx] > int'(ctx_cfg[ctx].out_cap)) begin
+          if (ctx_cfg[ctx].out_cap != 8'hFF && ctx_out[ctx] > int'(ctx_cfg[ctx].out_cap)) begin
             fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", ctx, ctx_out[ctx], ctx_cfg[ctx].out_cap));
           end
           if (arid >= 8) lend_issues[ctx]++;
@@ -1258,6 +1258,42 @@ module tb_axi_rd;
     client_pct = '{-1, -1, -1};
     stop_clients_and_drain(20000);
     check_counts("phase 10");
+
+    // An OUT_CAP of 255 sets no cap, so a real-time context can have more
+    // than 255 reads out, as 128 fills of two reads need.
+    $display("phase 11: ctx 0 at OUT_CAP 255 with long read latencies");
+    @(negedge clk);
+    ctx_cfg[0].out_cap = 8'hFF;
+    lat_min = 350;
+    lat_max = 400;
+    max_len = 0;
+    client_ctx_mask = '{default: 0};
+    client_ctx_mask[0] = 8'h01;
+    client_ctx_mask[1] = 8'h01;
+    client_on = '{1'b1, 1'b1, 1'b0};
+    wait_cycles(1000);
+    open_window();
+    begin
+      int peak;
+      int over_cycles;
+      peak = 0;
+      over_cycles = 0;
+      for (int i = 0; i < 3000; i++) begin
+        @(posedge clk);
+        if (ctx_out[0] > peak) peak = ctx_out[0];
+        if (ctx_out[0] > 255) over_cycles++;
+      end
+      iso_window = 1'b0;
+      $display("phase 11: ctx 0 had up to %0d reads outstanding, over 255 in %0d of 3000 cycles, limited in %0d",
+               peak, over_cycles, limited_cycles[0]);
+      if (peak <= 255) fail("phase 11: ctx 0 was held at 255 reads outstanding");
+      if (limited_cycles[0] != 0) fail("phase 11: ctx 0 was flagged limited with no cap");
+    end
+    client_on = '{default: 1'b0};
+    lat_min = 4;
+    lat_max = 60;
+    stop_clients_and_drain(20000);
+    check_counts("phase 11");
 
     // block reset in mid-traffic, together with the memory model
     $display("phase 5: reset in mid-traffic and a request right after it");
