@@ -844,8 +844,8 @@ full frames beside them. Program the contexts for this load as follows.
    * - 0
      - eye buffers of both eyes
      - 0x1F (ways 0 to 4)
-     - 112
-     - 224
+     - 128
+     - 255 (no cap)
    * - 1
      - quads of both eyes
      - 0xE0 (ways 5 to 7)
@@ -868,16 +868,21 @@ the quad touches 364 lines and carries 228, so both eyes carry 456 lines
 in two ways, and the third way, shared with the writeback contexts, takes
 the new ones.
 
-The MSHR caps follow each context's share of the fills in flight. In the
-quad rows the display needs about 122 fills in flight (see Fills in
-flight). A row pair of one eye brings 353 new lines of the eye buffer and
-136 of the quad, so the eye buffers need about 88 fills in flight and the
-quads about 34. The caps leave room for the spread of the read latency,
-and each ``OUT_CAP`` allows two reads per miss, so a fill made of one
-64-byte read or of two single-beat reads is never held by it. The display
-caps add up to more than the 128 MSHRs, so neither display context is held
-by its own cap while the other needs few. ``BE_MSHR_MAX`` keeps 112 MSHRs
-for the display, and each writeback context can always take a miss.
+The compare stage takes the passes of both eyes and both display contexts
+in one order, so a display context's own ``MSHR_CAP`` does not keep MSHRs
+for the other. While the pass at the head waits on its context's cap, the
+passes behind it wait too and the free MSHRs stay idle. Context 0
+therefore may hold all 128 MSHRs, and its ``OUT_CAP`` of 255 sets no read
+cap, because 128 fills need 256 reads and any lower cap would hold its
+last fills and flag it limited. With a cap of 112, ``top_target1_short``
+measured context 0 at its cap in 121,923 cycles of the lookup and at 100.2
+MSHRs on average, so its load is above any cap short of 128. Context 1
+held 15.5 MSHRs on average and 48 at most, against the 34 fills in flight
+that its 136 new lines per row pair need, so its caps stay. It is not starved by context 0, because its
+passes take MSHRs in the same order as context 0's, and a limited context
+leaves the last 16 free MSHRs to contexts that are not limited.
+``BE_MSHR_MAX`` keeps 112 MSHRs for the display, and each writeback
+context can always take a miss.
 
 Texel cache
 ~~~~~~~~~~~

@@ -1194,11 +1194,12 @@
   int pose_taken[2][int];
 
   // Reference configuration of the target 1 runs. The eye buffers keep the
-  // lines that both eyes carry from one row pair to the next, and each
-  // display context's caps cover its share of the fills in flight.
+  // lines that both eyes carry from one row pair to the next. Context 0 may
+  // hold every MSHR with no read cap, because the compare stage serves both
+  // display contexts in one order and a lower cap only leaves MSHRs idle.
   localparam bit [7:0] T1_EYE_WAYS = 8'b0001_1111;
-  localparam int T1_EYE_MSHR_CAP = 112;
-  localparam int T1_EYE_OUT_CAP = 224;
+  localparam int T1_EYE_MSHR_CAP = 128;
+  localparam int T1_EYE_OUT_CAP = 255;
   localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
   localparam int T1_QUAD_MSHR_CAP = 48;
   localparam int T1_QUAD_OUT_CAP = 96;
