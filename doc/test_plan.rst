@@ -693,9 +693,10 @@ layer 0 in mesh mode with the reference barrel mesh and leave the quad
 homography-only.
 
 You can change the panel size, the number of measured slices, the number
-of jobs per writeback ring and the read cap of context 0 with
-``+T1_WIDTH``, ``+T1_HEIGHT``, ``+T1_SLICES``, ``+T1_JOBS`` and
-``+T1_OUT_CAP``.
+of jobs per writeback ring and the caps of the display contexts with
+``+T1_WIDTH``, ``+T1_HEIGHT``, ``+T1_SLICES``, ``+T1_JOBS``,
+``+T1_OUT_CAP`` and ``+T1_MSHR_CAP`` (context 0), and
+``+T1_QUAD_OUT_CAP`` and ``+T1_QUAD_MSHR_CAP`` (context 1).
 
 Load
 ^^^^
@@ -738,7 +739,7 @@ Contexts
 Every target 1 run, and ``top_t1_shortfall``, opens its contexts in the
 reference configuration of the specification (Contexts, Reference
 configuration), with the three writeback contexts' jobs active through
-the window. ``+T1_OUT_CAP`` replaces only the read cap of context 0.
+the window. The cap plusargs above replace only the caps they name.
 
 Measured frame and slices
 ^^^^^^^^^^^^^^^^^^^^^^^^^
