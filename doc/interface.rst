@@ -849,8 +849,8 @@ full frames beside them. Program the contexts for this load as follows.
    * - 1
      - quads of both eyes
      - 0xE0 (ways 5 to 7)
-     - 48
      - 96
+     - 192
    * - 4, 5, 6
      - writeback jobs
      - 0xC0 (ways 6 and 7)

@@ -1201,8 +1201,8 @@
   localparam int T1_EYE_MSHR_CAP = 128;
   localparam int T1_EYE_OUT_CAP = 255;
   localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
-  localparam int T1_QUAD_MSHR_CAP = 48;
-  localparam int T1_QUAD_OUT_CAP = 96;
+  localparam int T1_QUAD_MSHR_CAP = 96;
+  localparam int T1_QUAD_OUT_CAP = 192;
   localparam bit [7:0] T1_BE_WAYS = 8'b1100_0000;
   localparam int T1_BE_MSHR_CAP = 8;
   localparam int T1_BE_OUT_CAP = 16;

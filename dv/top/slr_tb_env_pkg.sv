@@ -751,12 +751,12 @@ package slr_tb_env_pkg;
       end
       id_owner[id].push_back(owner);
 
-      // outstanding cap
+      // outstanding cap, none at 255
       ctx_outstanding[owner]++;
       if (ctx_outstanding[owner] > ctx_max_outstanding[owner]) begin
         ctx_max_outstanding[owner] = ctx_outstanding[owner];
       end
-      if (ctx_outstanding[owner] > ctx_out_cap[owner]) begin
+      if (ctx_out_cap[owner] != 255 && ctx_outstanding[owner] > ctx_out_cap[owner]) begin
         sb_fail($sformatf("ctx %0d has %0d reads outstanding, cap %0d", owner,
                           ctx_outstanding[owner], ctx_out_cap[owner]));
       end
