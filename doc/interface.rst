@@ -876,13 +876,14 @@ therefore may hold all 128 MSHRs, and its ``OUT_CAP`` of 255 sets no read
 cap, because 128 fills need 256 reads and any lower cap would hold its
 last fills and flag it limited. With a cap of 112, ``top_target1_short``
 measured context 0 at its cap in 121,923 cycles of the lookup and at 100.2
-MSHRs on average, so its load is above any cap short of 128. Context 1
-held 15.5 MSHRs on average and 48 at most, against the 34 fills in flight
-that its 136 new lines per row pair need, so its caps stay. It is not starved by context 0, because its
-passes take MSHRs in the same order as context 0's, and a limited context
-leaves the last 16 free MSHRs to contexts that are not limited.
-``BE_MSHR_MAX`` keeps 112 MSHRs for the display, and each writeback
-context can always take a miss.
+MSHRs on average, so its load is above any cap short of 128. With context 0
+at 128, context 1 reached caps of 48 and 64, and without a cap it held 20.2
+MSHRs on average and 95 at most, so its caps are 96 and 192. Context 1 is
+not starved by context 0, because its passes take MSHRs in the same order
+as context 0's, and a limited context leaves the last 16 free MSHRs to
+contexts that are not limited. ``BE_MSHR_MAX`` keeps 112 MSHRs for the
+display. The display may hold all 128, so a writeback context takes a
+miss only when the display leaves one free.
 
 Texel cache
 ~~~~~~~~~~~

@@ -107,9 +107,9 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 84,605 and 86,192 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 59,820 and 61,195 of 138,240 (84,605 and 86,192 with context 0 at 112 MSHRs and 224 reads, context 1 at 48 and 96) | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.75 GB/s, 7.73 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
+| Read bandwidth at the reference load | none stated | 9.31 GB/s, 8.02 bytes per output pixel (8.75 GB/s and 7.73 at the former caps) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -121,7 +121,7 @@ target is named:
 | Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 128,520 and 127,882 of 138,240, 8.43 read bytes per output pixel | `top_target1_mesh_short` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 127,440 and 126,596 of 138,240, 9.09 read bytes per output pixel, no writeback in the window (128,520 and 127,882 and 8.43 at the former caps) | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
@@ -444,17 +444,16 @@ listed in `dv/known_failures.list`.
   1 run opens its contexts in the reference configuration of the
   specification, and the read master splits its lendable IDs by demand.
   At the reference load (6.94 GB/s before overfetch) `top_target1_short`
-  fills 84,605 and 86,192 of 138,240 beats of frame 1 (95,655 and 96,187
-  at the former caps and masks with equal ID shares, 83,258 and 85,202 in
-  the reference configuration with equal ID shares). In the measured rows
-  116.8 fills are in flight on average. The lookup waits on context 0's
-  `MSHR_CAP` of 112 in 121,923 cycles and on a full MSHR array in 40,250,
-  so the eye buffers need more fills in flight than the 88 of the sizing,
-  which assumed a fill latency of 328 cycles. The test splits each display
-  fill along the read that completes it: 283.9 cycles are the drawn memory
-  latency, 83.4 the wait behind earlier reads of the same ID, 3.9 the read
-  master's queue and 1.1 the AR register. Context 0 holds 8.13 IDs with
-  22.9 reads outstanding on each, so after the drawn latency the largest
+  fills 59,820 and 61,195 of 138,240 beats of frame 1. Context 0 now may
+  hold all 128 MSHRs with no read cap (`OUT_CAP` 255) and context 1 96
+  MSHRs and 192 reads. With context 0 at 112 MSHRs the run filled 84,605
+  and 86,192 beats and the lookup waited on that cap in 121,923 cycles. In
+  the measured rows 125.1 fills are now in flight on average and the
+  MSHR array is full in most lookup stalls. The test splits each display
+  fill along the read that completes it: 283.4 cycles are the drawn memory
+  latency, 85.4 the wait behind earlier reads of the same ID, 3.9 the read
+  master's queue and 1.1 the AR register. Context 0 holds 7.91 IDs with
+  24.2 reads outstanding on each, so after the drawn latency the largest
   part is still the wait for reads on the same ID, which return in order,
   and a fill waits for the later of its two reads. `tcache_rate` needs
   about 122 fills in flight at 0.324 slots per clock, and about 97 if
@@ -495,7 +494,8 @@ listed in `dv/known_failures.list`.
   sends 192 fill beats in that frame. `top_iso_hung_read` passes: the
   best-effort job completes with the model's image on its reserved ID
   alone, and only the context whose read never returns halts.
-- `C_CAP` resets to 255 reads and 128 misses, so a context opened without
+- `C_CAP` resets to `OUT_CAP` 255, which sets no read cap, and 128
+  misses, so a context opened without
   caps, as the driver opens it, carries its display. At the former reset
   caps of 32 the light start-up load of `top_start_underrun` underran
   6,134 to 6,920 of 8,192 beats in every frame. Context 0's head read
@@ -542,9 +542,10 @@ listed in `dv/known_failures.list`.
   that waits for its staging entries keeps its turn, but the weight-4
   context owes at most 53 write responses, so that test does not reach the
   cap it was written for.
-- With mesh-mode base layers at the target 1 load, 128,520 and 127,882 of
+- With mesh-mode base layers at the target 1 load, 127,440 and 126,596 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
-  the MSHRs as with homography-only layers.
+  the MSHRs as with homography-only layers. The display holds every MSHR
+  there, so writeback contexts 4 to 6 write nothing in the window.
 - A writeback tile's vertices are now read into a tile entry before the
   tile is issued, so no display slot waits for them. `top_mesh_be_slow`
   still fails: eye 0 fills 15, 18, 3 and 82 beats in frames 2, 3, 5 and 6
