@@ -714,10 +714,16 @@ Each context's reads are limited by a token bucket in bytes, refilled
 every microsecond (``CYCLES_PER_US`` cycles) by ``C_RATE.RATE`` bytes up to
 ``C_RATE.DEPTH`` bytes, and by ``C_CAP.OUT_CAP`` reads outstanding. A read
 is issued only when the bucket holds at least its bytes. A rate of zero
-disables the bucket. Buckets are empty after reset. At no time does a context have more than
-``OUT_CAP`` reads outstanding.
+disables the bucket. Buckets are empty after reset. Below 255,
+``OUT_CAP`` is a cap, and at no time does the context have more than
+``OUT_CAP`` reads outstanding. An ``OUT_CAP`` of 255 sets no cap. The
+context's reads are then bounded by their sources only, which are its
+misses (two reads each, 256 with all 128 MSHRs), two mesh reads and one
+descriptor read, so it has at most 259 reads outstanding. A context whose
+``MSHR_CAP`` allows more than 127 misses therefore needs ``OUT_CAP`` 255,
+or its last fills wait on its own cap and it is flagged limited.
 
-``C_CAP`` resets to 255 reads outstanding and 128 misses, so a real-time
+``C_CAP`` resets to ``OUT_CAP`` 255 and 128 misses, so a real-time
 context that you open without writing ``C_CAP`` can keep every MSHR busy
 with two reads each, which a base layer of both panels at the reference
 load needs. A best-effort context opened the same way is still bounded by
@@ -838,13 +844,13 @@ full frames beside them. Program the contexts for this load as follows.
    * - 0
      - eye buffers of both eyes
      - 0x1F (ways 0 to 4)
-     - 112
-     - 224
+     - 128
+     - 255 (no cap)
    * - 1
      - quads of both eyes
      - 0xE0 (ways 5 to 7)
-     - 48
      - 96
+     - 192
    * - 4, 5, 6
      - writeback jobs
      - 0xC0 (ways 6 and 7)
@@ -862,16 +868,22 @@ the quad touches 364 lines and carries 228, so both eyes carry 456 lines
 in two ways, and the third way, shared with the writeback contexts, takes
 the new ones.
 
-The MSHR caps follow each context's share of the fills in flight. In the
-quad rows the display needs about 122 fills in flight (see Fills in
-flight). A row pair of one eye brings 353 new lines of the eye buffer and
-136 of the quad, so the eye buffers need about 88 fills in flight and the
-quads about 34. The caps leave room for the spread of the read latency,
-and each ``OUT_CAP`` allows two reads per miss, so a fill made of one
-64-byte read or of two single-beat reads is never held by it. The display
-caps add up to more than the 128 MSHRs, so neither display context is held
-by its own cap while the other needs few. ``BE_MSHR_MAX`` keeps 112 MSHRs
-for the display, and each writeback context can always take a miss.
+The compare stage takes the passes of both eyes and both display contexts
+in one order, so a display context's own ``MSHR_CAP`` does not keep MSHRs
+for the other. While the pass at the head waits on its context's cap, the
+passes behind it wait too and the free MSHRs stay idle. Context 0
+therefore may hold all 128 MSHRs, and its ``OUT_CAP`` of 255 sets no read
+cap, because 128 fills need 256 reads and any lower cap would hold its
+last fills and flag it limited. With a cap of 112, ``top_target1_short``
+measured context 0 at its cap in 121,923 cycles of the lookup and at 100.2
+MSHRs on average, so its load is above any cap short of 128. With context 0
+at 128, context 1 reached caps of 48 and 64, and without a cap it held 20.2
+MSHRs on average and 95 at most, so its caps are 96 and 192. Context 1 is
+not starved by context 0, because its passes take MSHRs in the same order
+as context 0's, and a limited context leaves the last 16 free MSHRs to
+contexts that are not limited. ``BE_MSHR_MAX`` keeps 112 MSHRs for the
+display. The display may hold all 128, so a writeback context takes a
+miss only when the display leaves one free.
 
 Texel cache
 ~~~~~~~~~~~

@@ -1194,14 +1194,15 @@
   int pose_taken[2][int];
 
   // Reference configuration of the target 1 runs. The eye buffers keep the
-  // lines that both eyes carry from one row pair to the next, and each
-  // display context's caps cover its share of the fills in flight.
+  // lines that both eyes carry from one row pair to the next. Context 0 may
+  // hold every MSHR with no read cap, because the compare stage serves both
+  // display contexts in one order and a lower cap only leaves MSHRs idle.
   localparam bit [7:0] T1_EYE_WAYS = 8'b0001_1111;
-  localparam int T1_EYE_MSHR_CAP = 112;
-  localparam int T1_EYE_OUT_CAP = 224;
+  localparam int T1_EYE_MSHR_CAP = 128;
+  localparam int T1_EYE_OUT_CAP = 255;
   localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
-  localparam int T1_QUAD_MSHR_CAP = 48;
-  localparam int T1_QUAD_OUT_CAP = 96;
+  localparam int T1_QUAD_MSHR_CAP = 96;
+  localparam int T1_QUAD_OUT_CAP = 192;
   localparam bit [7:0] T1_BE_WAYS = 8'b1100_0000;
   localparam int T1_BE_MSHR_CAP = 8;
   localparam int T1_BE_OUT_CAP = 16;
@@ -1521,6 +1522,9 @@
     real pixels;
     real bandwidth;
     int out_cap = T1_EYE_OUT_CAP;
+    int eye_mshr_cap = T1_EYE_MSHR_CAP;
+    int quad_out_cap = T1_QUAD_OUT_CAP;
+    int quad_mshr_cap = T1_QUAD_MSHR_CAP;
     int eye_pitch = 4 * t1_eye_size;
     int row_lo = line_lo - spf * SLICE_LINES;
     int row_hi = (line_hi - line_lo < height) ? line_hi - spf * SLICE_LINES : height;
@@ -1529,6 +1533,9 @@
     string base_mode = mesh_on ? "mesh" : "homography";
     watchdog_cycles = 64'(line_hi + 4 * SLICE_LINES) * LINE_CYCLES_120HZ * 3;
     void'($value$plusargs("T1_OUT_CAP=%d", out_cap));
+    void'($value$plusargs("T1_MSHR_CAP=%d", eye_mshr_cap));
+    void'($value$plusargs("T1_QUAD_OUT_CAP=%d", quad_out_cap));
+    void'($value$plusargs("T1_QUAD_MSHR_CAP=%d", quad_mshr_cap));
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
                    width, height, slices - 1, base_mode));
@@ -1555,16 +1562,16 @@
 
     // open the contexts in the reference configuration
     ctx_open(0, .weight(1), .ways(T1_EYE_WAYS), .sid(SID_EYE), .prot(NONSECURE),
-             .out_cap(out_cap), .mshr_cap(T1_EYE_MSHR_CAP));
+             .out_cap(out_cap), .mshr_cap(eye_mshr_cap));
     ctx_open(1, .weight(1), .ways(T1_QUAD_WAYS), .sid(SID_QUAD), .prot(NONSECURE),
-             .out_cap(T1_QUAD_OUT_CAP), .mshr_cap(T1_QUAD_MSHR_CAP));
+             .out_cap(quad_out_cap), .mshr_cap(quad_mshr_cap));
     env.reg_write(env.gaddr(G_BE_MSHR_MAX), T1_BE_MSHR_MAX);
     be_ways = T1_BE_WAYS;
     be_caps = T1_BE_MSHR_CAP;
     be_read_caps = T1_BE_OUT_CAP;
     note($sformatf("reference configuration: ctx 0 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 1 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 4 to 6 ways %08b MSHR_CAP %0d OUT_CAP %0d, BE_MSHR_MAX %0d",
-                   T1_EYE_WAYS, T1_EYE_MSHR_CAP, out_cap, T1_QUAD_WAYS, T1_QUAD_MSHR_CAP,
-                   T1_QUAD_OUT_CAP, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
+                   T1_EYE_WAYS, eye_mshr_cap, out_cap, T1_QUAD_WAYS, quad_mshr_cap,
+                   quad_out_cap, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
     eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
       if (mesh_on) begin
