@@ -159,7 +159,8 @@ an underrun: the output sends a beat with both pixels set to
 increments ``UNDERRUN_CNTe``, and sets ``IRQ_STATUS.UNDERRUNe``. The
 pixels of that beat are dropped when they are produced later, so the
 frame keeps its length and line order. The first beat of a frame is never
-filled.
+filled. The lines of row pairs that the scheduler skips receive no pixels
+and are filled in the same way (see Lead and underrun recovery).
 
 The first beat of a frame counts as available only once the frame's first
 n lines are complete in the output's line buffer, where n is
@@ -171,9 +172,10 @@ ahead of the sink, those lines are complete before the vertical blank ends
 and the first beat is not delayed. When it is behind, the first beat comes
 after the end of the vertical blank.
 
-A fill beat shown while ``tready`` is low is replaced by the real beat as
-soon as its pixels arrive, which is the one exception to AXI4-Stream data
-stability on these outputs.
+Once ``tvalid`` is high, ``tdata``, ``tuser`` and ``tlast`` hold until the
+beat is taken, fill beats included. A fill beat shown while ``tready`` is
+low is therefore sent as fill even when its pixels arrive before it is
+taken. It counts as one underrun beat, and its pixels are dropped.
 
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.
@@ -404,6 +406,14 @@ its own protected flag. When it is 1, a sharpened pixel is protected when
 any pixel of its 3x3 window is. The sharpen registers and the panel size
 are taken at the first quad of each frame.
 
+A quad with a non-zero skip count starts a row pair after skipped row pairs.
+Before it takes that quad, the sharpen sends the lower line of the row pair
+before the skip as it sends a frame's last line, with the line below
+replaced by that line itself. It then sharpens the first line of the new row
+pair as a frame's first line, with the line above replaced by that line
+itself. No output pixel is computed from a skipped line, and the protected
+rule is the same as within a frame.
+
 Slices, poses and commits
 -------------------------
 
@@ -568,14 +578,74 @@ about one and a half row pairs of the widest panel. While an eye waits,
 the walker serves the other eye or writeback work. A row pair that is
 skipped is never held by pacing.
 
-When the scheduler comes to a row pair whose two lines have both been sent
-already (a lead of -2 or less), it skips the row pair. It issues no group
-for it, and the output keeps filling those lines as for any underrun. A frame's
-first and last row pairs and the first row pair of each slice are never
-skipped, because they carry the frame's start and end and the slice's pose
-commit and mesh rows. The line after a skipped row pair is
-sharpened with undefined values in place of the skipped line above it, and
-that line is normally late and filled too.
+An eye that runs late skips forward by whole row pairs to the first row
+pair that can still reach the line FIFO before the sink scans it. The
+scheduler judges this from what the output has received, not from what it
+has issued, with the terms below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - C
+     - lines that the eye's output has sent completely, so the next row pair
+       starts at line C + lead
+   * - B
+     - live display quads of the eye that the walker has generated and whose
+       beat the output has not yet taken from the sharpen (written into the
+       line FIFO or dropped as late)
+   * - Q
+     - ``width`` / 2, the quads of one row pair
+   * - T
+     - cycles between the output's last two line ends, at most 65535, and
+       65535 until two lines have ended after reset
+   * - E
+     - cycles since the output's last line end, at most T
+
+The next row pair can reach the line FIFO in time when
+
+  2 x B x T + 128 x Q <= (lead x T - E) x Q
+
+The left side is the time to deliver the backlog at the sink's own pace, Q
+quads in two line times, plus 128 cycles from the walker to the line FIFO,
+all multiplied by Q. The right side is the time before the sink starts the
+row pair's first line, multiplied by Q. The terms are sampled five cycles
+before the decision. A lead of 0 or less never meets the estimate, and it
+is judged at once from the current lead.
+
+When the next row pair does not meet the estimate and may be skipped, the
+scheduler skips it. It issues no group for it and counts its two lines as
+issued, so the lead grows by two. The eye then issues nothing for five
+cycles, until the estimate for the following row pair is ready. A row pair
+is not skipped within five cycles of the eye's previous grant either. The skip
+ends at the first row pair that meets the estimate or may not be skipped,
+and that row pair is issued under the lead and pacing rules above.
+Skipping does not wait for ``LEAD_TARGET`` or pacing, but it happens only
+while ``CTRL.ENGINE_EN`` and the eye's enable are set. These row pairs are
+never skipped:
+
+* The first row pair of a slice, and so of a frame. It latches the slice's
+  pose, takes a pending pose commit and uses the mesh rows of the slice's
+  prefetch, so a skip stops there and the row pair is issued even when it
+  is late.
+* The last row pair of a frame, which carries the frame end. A skip never
+  crosses into the next frame.
+* Any row pair of a frame before the output has sent the frame's first
+  line. Until then the output may still wait for the frame's first lines
+  (see Display outputs), and the sink's line time includes the vertical
+  blank.
+
+A skip therefore covers 1 to 7 row pairs. The first slot of the first group
+issued after it carries that number in its skip count, and every other slot
+carries 0. The count travels with the quad through the filter to the
+sharpen and the output. The sharpen ends the row pair before the skip and
+starts the one after it as at the edges of a frame (see Sharpen). The
+output receives no pixels for the skipped lines. It places every row by its
+line number, so later rows land on their own lines, and it sends each
+skipped line as fill, every beat counted in ``UNDERRUN_CNTe``. A steady read
+shortfall therefore fills whole lines, and the lines after them are on
+time.
 
 Skipping bounds the recovery from a stall. After a stall ends, the first row
 pair issued that is not a slice's first has a lead of -1 or more. The output

@@ -69,6 +69,13 @@ Unit tests
    * - ``sched_recover``
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
+   * - ``sched_skip``
+     - a panel-timed sink that keeps scanning while retires are held, so
+       that an eye falls behind. No row pair is skipped while the eyes keep
+       up, and in every scheduler test each skip and each grant of a row
+       pair that may be skipped is checked against the testbench's own
+       lateness estimate, with the skip count on the next row pair's first
+       slot
    * - ``sched_stage``
      - a writeback context whose staging entries are kept back stops with
        126 to 128 quads without an entry while two others carry on, and
@@ -195,7 +202,10 @@ Unit tests
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
      - 3x3 arithmetic on the composite with four fraction bits, edges,
-       skipped row pairs, line FIFO, underrun fill with stale rows dropped,
+       runs of one to seven skipped row pairs with the edges on either side
+       replicated, skipped lines sent as fill with later rows on their own
+       lines, beats held while ``tready`` is low, fill beats included, line
+       FIFO, underrun fill with stale rows dropped,
        blanking, layouts, writeback bursts and strobes at every scale and
        format, black protected pixels, error responses that fault one job
        while others complete, a context halted with its responses held
@@ -1123,10 +1133,10 @@ follows the job.
 
 The underrun beats of every frame are printed. A beat of two pixels in
 the underrun colour is fill and is not compared, and the rest of the
-frame is. The specification leaves the line after a skipped row pair
-undefined when sharpen is on, and the testbench cannot tell a skipped row
-pair from one that was sent late, so with sharpen on the line after a row
-pair sent wholly as fill is not compared either. The test does not fail
+frame is. With sharpen on, the lines on either side of a skipped row pair
+are sharpened as edges, and the testbench cannot tell a skipped row pair
+from one that was sent late, so with sharpen on the lines on either side
+of a row pair sent wholly as fill are not compared either. The test does not fail
 on underrun beats, because it cannot tell whether a drawn load is one
 that the engine sustains. A failure prints the seed, episode, frame, eye,
 pixel, expected and seen values.

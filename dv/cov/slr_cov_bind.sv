@@ -49,7 +49,7 @@ bind slr_sched slr_cov_sched u_cov (
     .i_slot_valid  (o_slot_valid),
     .i_slot_ready  (i_slot_ready),
     .i_slot        (o_slot),
-    .i_skip        (decide && rt_pick && late[rt_eye])
+    .i_skip        (skip != '0)
 );
 
 bind slr_csr_pose slr_cov_csr_pose u_cov (

@@ -563,15 +563,13 @@
       end
 
       // row pairs skipped or issued behind the sink, and their groups
+      for (int e = 0; e < 2; e++) begin
+        if (u_dut.u_sched.u_rt.o_skip[e]) fd.skipped[e]++;
+      end
       if (u_dut.u_sched.u_walker.o_decide && u_dut.u_sched.u_rt.o_rt_pick) begin
         int eye = int'(u_dut.u_sched.u_rt.o_rt_eye);
-        if (u_dut.u_sched.u_rt.o_late[eye]) begin
-          fd.skipped[eye]++;
-          fd_unit_late = 1'b0;
-        end else begin
-          fd_unit_late = u_dut.u_sched.u_rt.lead[eye] < 0;
-          if (fd_unit_late) fd.late_pairs[eye]++;
-        end
+        fd_unit_late = u_dut.u_sched.u_rt.lead[eye] < 0;
+        if (fd_unit_late) fd.late_pairs[eye]++;
       end else if (u_dut.u_sched.u_walker.o_decide) begin
         fd_unit_late = 1'b0;
       end

@@ -334,9 +334,9 @@
   endfunction
 
   // Compare a frame with the model. A beat of two underrun-colour pixels is
-  // fill and is skipped. With sharpen on, the line after a row pair sent
-  // wholly as fill is skipped too, because the scheduler may have skipped
-  // that row pair and left the line's upper neighbour undefined.
+  // fill and is skipped. With sharpen on, the lines on either side of a row
+  // pair sent wholly as fill are skipped too, because the scheduler may have
+  // skipped that row pair, and the sharpen then treats them as edges.
   function automatic int random_compare(input int eye, input int frame, input int unsigned seen[],
                                         input int unsigned expected[], input bit sharp_en,
                                         input bit quiet, output int fill_beats,
@@ -374,8 +374,12 @@
     if (sharp_en) begin
       for (int y = 0; y + 2 < height; y += 2) begin
         if (row_fill[y] && row_fill[y+1]) begin
+          undefined_lines += int'(!undefined[y+2]);
           undefined[y+2] = 1'b1;
-          undefined_lines++;
+          if (y > 0) begin
+            undefined_lines += int'(!undefined[y-1]);
+            undefined[y-1] = 1'b1;
+          end
         end
       end
     end

@@ -431,6 +431,7 @@ module slr_filt
       if (slot.first) begin
         coll_protect_r <= rec_r.protect;
         {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <= {slot.sof, slot.eol, slot.eof};
+        coll_hdr_r.skip <= slot.skip;
       end else begin
         coll_protect_r <= coll_protect_r | rec_r.protect;
         {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <=
@@ -474,6 +475,7 @@ module slr_filt
           queue_r[e].hdr.sof <= coll_hdr_r.sof && (rank == '0);
           queue_r[e].hdr.eol <= coll_hdr_r.eol && (rank == live_count - 1'b1);
           queue_r[e].hdr.eof <= coll_hdr_r.eof && (rank == live_count - 1'b1);
+          queue_r[e].hdr.skip <= (rank == '0) ? coll_hdr_r.skip : '0;
           queue_r[e].protect <= coll_protect_r[NUM_PIX*quad+:NUM_PIX];
           for (int l = 0; l < NUM_LAYERS; l++) begin
             queue_r[e].layer[l].mask  <= coll_mask_r[l][NUM_PIX*quad+:NUM_PIX];
@@ -518,6 +520,7 @@ module slr_filt
       comp_r[0].hdr.sof <= slot.sof;
       comp_r[0].hdr.eol <= slot.eol;
       comp_r[0].hdr.eof <= slot.eof;
+      comp_r[0].hdr.skip <= slot.skip;
       comp_r[0].protect <= head.protect;
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
@@ -663,6 +666,7 @@ module slr_filt
     o_rt.sof = rt_skid_out.hdr.sof;
     o_rt.eol = rt_skid_out.hdr.eol;
     o_rt.eof = rt_skid_out.hdr.eof;
+    o_rt.skip = rt_skid_out.hdr.skip;
   end
 
 `ifndef SYNTHESIS

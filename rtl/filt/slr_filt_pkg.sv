@@ -107,6 +107,7 @@ package slr_filt_pkg;
     logic               sof;
     logic               eol;
     logic               eof;
+    logic [SKIP_W-1:0]  skip;
   } quad_hdr_t;
 
   // a filtered slot on its way to the collector
@@ -134,6 +135,7 @@ package slr_filt_pkg;
     logic               sof;
     logic               eol;
     logic               eof;
+    logic [SKIP_W-1:0]  skip;
   } queue_hdr_t;
 
   typedef struct packed {
@@ -155,6 +157,7 @@ package slr_filt_pkg;
     logic                   sof;
     logic                   eol;
     logic                   eof;
+    logic [SKIP_W-1:0]      skip;
   } group_hdr_t;
 
   // a quad on its way through the blend stages

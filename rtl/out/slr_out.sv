@@ -44,6 +44,7 @@ module slr_out
     input  logic       [  AXI_ID_W-1:0]                      i_bid,
     input  logic       [           1:0]                      i_bresp,
     output logic       [  NUM_EYES-1:0][               15:0] o_lines_consumed,
+    output logic       [  NUM_EYES-1:0]                      o_quad_taken,
     output logic       [  NUM_EYES-1:0]                      o_underrun_evt,
     output logic       [  NUM_EYES-1:0]                      o_frame_done_evt,
     output logic       [   NUM_CTX-1:0]                      o_job_done,
@@ -94,6 +95,7 @@ module slr_out
         .o_tuser           (o_disp_tuser[e]),
         .o_tlast           (o_disp_tlast[e]),
         .o_lines_consumed  (o_lines_consumed[e]),
+        .o_quad_taken      (o_quad_taken[e]),
         .o_underrun_evt    (o_underrun_evt[e]),
         .o_frame_done_evt  (o_frame_done_evt[e])
     );

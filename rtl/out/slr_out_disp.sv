@@ -23,6 +23,7 @@ module slr_out_disp
     output logic                         o_tuser,
     output logic                         o_tlast,
     output logic       [    GLINE_W-1:0] o_lines_consumed,
+    output logic                         o_quad_taken,
     output logic                         o_underrun_evt,
     output logic                         o_frame_done_evt
 );
@@ -67,10 +68,17 @@ module slr_out_disp
   logic                                                 have;
   logic                                                 fire;
   logic                                                 fill;
-  logic                                                 send_real;
+  logic                                                 pass_empty;
+  logic                                                 consume;
+  logic                                                 beat_fill;
+  logic                                                 shown_r;
+  logic                                                 shown_fill_r;
+  logic     [    AXIS_DATA_W-1:0]                       shown_data_r;
+  logic     [    AXIS_DATA_W-1:0]                       live_data;
   lf_word_t                                             head_word;
   lf_word_t                                             landing;
   logic                                                 underrun_r;
+  logic                                                 quad_taken_r;
   logic                                                 frame_done_r;
   logic                                                 primed;
 
@@ -142,7 +150,8 @@ module slr_out_disp
       row_room[r] = !i_rows.row_valid[r] || room_all_r[r] ||
           (!room_none_r[r] && below(i_rows.y, room_limit_r[r]));
       row_late[r] = $signed(row_dist[r]) < 0 ||
-          ((row_dist[r] == 0) && ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && fill)));
+          ((row_dist[r] == 0) &&
+           ((in_beat < send_r.beat) || ((in_beat == send_r.beat) && pass_empty)));
     end
   end
 
@@ -170,6 +179,18 @@ module slr_out_disp
       end
     end
   end
+
+  // Report each beat that carries a quad's upper row, so the scheduler
+  // knows which of its quads the line FIFO has taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_taken_r <= 1'b0;
+    end else begin
+      quad_taken_r <= rows_take && i_rows.row_valid[1];
+    end
+  end
+
+  assign o_quad_taken = quad_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,27 +297,47 @@ module slr_out_disp
 
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
-  // one is not here. A fill shown while tready is low is replaced as soon as
-  // real data lands, which departs from the AXI4-Stream rule that data holds
-  // until taken. The panel-timed sink takes nothing in such a cycle.
+  // one is not here.
   assign o_first_ready = !in_frame_r && have && primed;
   assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
-  assign fill = fire && !have;
-  assign send_real = fire && have;
+
+  // A beat shown while tready is low is held until it is taken. A held fill
+  // is sent as fill even when its pixels land meanwhile, and those pixels are
+  // then read and dropped, so the stream stays stable.
+  assign beat_fill = shown_r ? shown_fill_r : !have;
+  assign fill = fire && beat_fill;
+  assign pass_empty = fire && !have;
+  assign consume = fire && have;
 
   always_comb begin
-    o_tdata = '0;
+    live_data = '0;
     for (int p = 0; p < AXIS_PIX; p++) begin
       if (!have) begin
-        o_tdata[p*PIX_W+:PIX_W] = i_underrun_color;
+        live_data[p*PIX_W+:PIX_W] = i_underrun_color;
       end else if (head_word.protect[p] && !i_secure) begin
-        o_tdata[p*PIX_W+:PIX_W] = '0;
+        live_data[p*PIX_W+:PIX_W] = '0;
       end else begin
-        o_tdata[p*PIX_W+:PIX_W] = head_word.pix[p];
+        live_data[p*PIX_W+:PIX_W] = head_word.pix[p];
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shown_r <= 1'b0;
+      shown_fill_r <= 1'b0;
+    end else begin
+      shown_r <= o_tvalid && !i_tready;
+      shown_fill_r <= beat_fill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shown_data_r <= o_tdata;
+  end
+
+  assign o_tdata = shown_r ? shown_data_r : live_data;
 
   assign o_tuser = !in_frame_r;
   assign o_tlast = last_beat;
@@ -322,16 +363,17 @@ module slr_out_disp
     end
   end
 
-  // Prefetch ahead of the send position. A fill skips the position being
-  // filled in the same cycle, so the read after an underrun is not late too.
+  // Prefetch ahead of the send position. A beat passed with nothing read
+  // skips its position in the same cycle, so the read after an underrun is
+  // not late too.
   assign rd_next = pos_inc(rd_r, last_index_r);
   assign rd_next2 = pos_inc(rd_next, last_index_r);
   assign avail_cur = rd_r.beat < written_r[rd_r.line[SLOT_W-1:0]];
   assign avail_next = rd_next.beat < written_r[rd_next.line[SLOT_W-1:0]];
-  assign cand = fill ? rd_next : rd_r;
-  assign cand_next = fill ? rd_next2 : rd_next;
+  assign cand = pass_empty ? rd_next : rd_r;
+  assign cand_next = pass_empty ? rd_next2 : rd_next;
   assign issue = i_rst_n && (head_count + HEAD_CNT_W'(inflight_r) < HEAD_CNT_W'(HEAD_DEPTH))
-                 && (fill ? avail_next : avail_cur);
+                 && (pass_empty ? avail_next : avail_cur);
   assign lf_raddr = lf_addr(cand);
 
   always_comb begin
@@ -349,15 +391,15 @@ module slr_out_disp
       if (issue) begin
         inflight_odd_r <= cand.line[0];
         rd_r <= cand_next;
-      end else if (fill) begin
+      end else if (pass_empty) begin
         rd_r <= rd_next;
       end
     end
   end
 
   // beats read ahead of the output
-  assign head_pop  = send_real && head_valid;
-  assign head_push = inflight_r && !(send_real && !head_valid);
+  assign head_pop  = consume && head_valid;
+  assign head_push = inflight_r && !(consume && !head_valid);
 
   slr_fifo #(
       .DEPTH(HEAD_DEPTH),
@@ -380,6 +422,25 @@ module slr_out_disp
 
 `ifndef SYNTHESIS
   logic [1:0] room_ref;
+  // read only by the skip placement property
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pair_known_r;
+  logic [GLINE_W-1:0] pair_line_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pair_start;
+
+  // line of the upper row of the last row pair, to place rows after a skip
+  assign pair_start = rows_take && i_rows.row_valid[1] && (in_beat == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_known_r <= 1'b0;
+      pair_line_r  <= '0;
+    end else if (pair_start) begin
+      pair_known_r <= 1'b1;
+      pair_line_r  <= row_line[1];
+    end
+  end
 
   // the room check as the line distance gives it
   always_comb begin
@@ -402,7 +463,7 @@ module slr_out_disp
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill |-> (rd_r == send_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_empty |-> (rd_r == send_r));
   a_first_never_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && !in_frame_r) |-> have);
   a_rows_one_per_ram :
@@ -417,11 +478,13 @@ module slr_out_disp
     issue |-> ((cand.line - send_r.line) < GLINE_W'(2)));
   a_tdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_tvalid && !i_tready && have) |=> (o_tvalid && ($stable(
+    (o_tvalid && !i_tready) |=> (o_tvalid && $stable(
       o_tdata
-  ) || $changed(
-      i_secure
-  ))));
+  ) && $stable(
+      o_tuser
+  ) && $stable(
+      o_tlast
+  )));
   a_rows_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(

@@ -64,6 +64,7 @@ package slr_pkg;
   // display
   localparam int LINE_FIFO_LINES = 8;
   localparam int SLICE_LINES = 16;
+  localparam int SKIP_W = 3;
   localparam int TILE_PIX = 16;
 
   // writeback staging entries per context, and the entries freed in one cycle
@@ -216,7 +217,8 @@ package slr_pkg;
   // samples the three channels of one quad (sample 3p + c). Pixel 4q + p of
   // the group is pixel p of quad q, and quad q starts at column x + 2q.
   // Every slot of a group carries the same live_quads, the quads that leave
-  // the filter; first and last mark the group's first and last slots.
+  // the filter; first and last mark the group's first and last slots. The
+  // first slot issued after skipped row pairs carries their number in skip.
   typedef struct packed {
     logic                 be;
     logic                 eye;
@@ -242,6 +244,7 @@ package slr_pkg;
     logic                 sof;
     logic                 eol;
     logic                 eof;
+    logic [SKIP_W-1:0]    skip;
   } slot_t;
 
   // A slot that reads counts toward its context's busy.
@@ -306,6 +309,7 @@ package slr_pkg;
     logic                               sof;
     logic                               eol;
     logic                               eof;
+    logic [SKIP_W-1:0]                  skip;
   } rt_quad_t;
 
   // two pixels of rows y-1 and y after sharpen
@@ -316,6 +320,7 @@ package slr_pkg;
     logic [NUM_PIX-1:0][PIX_W-1:0] pix;
     logic [NUM_PIX-1:0]            protect;
     logic                          eof;
+    logic [SKIP_W-1:0]             skip;
   } sharp_out_t;
 
   // composited quad toward writeback

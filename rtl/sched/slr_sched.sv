@@ -25,6 +25,7 @@ module slr_sched
     output logic      [      NUM_EYES-1:0][    NUM_CAPTURE-1:0] o_capture_busy,
     input  owner_t    [NUM_SLOTS_BIND-1:0]                      i_slot_owner,
     input  logic      [      NUM_EYES-1:0][               15:0] i_lines_consumed,
+    input  logic      [      NUM_EYES-1:0]                      i_quad_taken,
     output logic      [      NUM_EYES-1:0]                      o_lead_low,
     output logic                                                o_pf_valid,
     input  logic                                                i_pf_ready,
@@ -74,15 +75,17 @@ module slr_sched
   logic     [       NUM_CTX-1:0][ SLOT_CNT_W-1:0]               s1_ctx_inc;
   logic                                                         push;
 
-  // real-time issue, of which rt_ok and produced are read by the grant properties
+  // real-time issue, of which rt_ok and produced are read by the grant
+  // properties and skip by the coverage points
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [      NUM_EYES-1:0]                                rt_ok;
   logic     [      NUM_EYES-1:0][     LEAD_W-1:0]               produced;
+  logic     [      NUM_EYES-1:0]                                skip;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                         rt_pick;
   logic                                                         rt_eye;
-  logic     [      NUM_EYES-1:0]                                late;
   logic     [      NUM_EYES-1:0][    COORD_W-1:0]               row_y;
+  logic     [      NUM_EYES-1:0][     SKIP_W-1:0]               pair_skip;
   logic     [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_pose_bank;
   logic     [      NUM_EYES-1:0][ SET_BANK_W-1:0]               pair_bind_bank;
   logic     [      NUM_EYES-1:0]                                pose_busy;
@@ -161,6 +164,7 @@ module slr_sched
       .i_bind_busy     (bind_busy),
       .o_bind_flip     (o_bind_flip),
       .i_lines_consumed(i_lines_consumed),
+      .i_quad_taken    (i_quad_taken),
       .o_lead_low      (o_lead_low),
       .o_pf_valid      (o_pf_valid),
       .i_pf_ready      (i_pf_ready),
@@ -173,9 +177,10 @@ module slr_sched
       .o_rt_ok         (rt_ok),
       .o_rt_pick       (rt_pick),
       .o_rt_eye        (rt_eye),
-      .o_late          (late),
+      .o_skip          (skip),
       .o_produced      (produced),
       .o_row_y         (row_y),
+      .o_pair_skip     (pair_skip),
       .o_pair_pose_bank(pair_pose_bank),
       .o_pair_bind_bank(pair_bind_bank)
   );
@@ -218,8 +223,8 @@ module slr_sched
       .i_adv           (adv),
       .i_rt_pick       (rt_pick),
       .i_rt_eye        (rt_eye),
-      .i_late          (late),
       .i_row_y         (row_y),
+      .i_pair_skip     (pair_skip),
       .i_pair_pose_bank(pair_pose_bank),
       .i_pair_bind_bank(pair_bind_bank),
       .i_be_pick       (be_pick),

@@ -109,6 +109,7 @@ module slr_sched_issue
     slot_nxt.sof = head.group.sof;
     slot_nxt.eol = head.group.eol;
     slot_nxt.eof = head.group.eof;
+    slot_nxt.skip = started_r ? '0 : head.group.skip;
   end
 
   // i_slot_ready only enables the output register

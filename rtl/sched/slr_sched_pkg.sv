@@ -35,6 +35,7 @@ package slr_sched_pkg;
     logic                   sof;
     logic                   eol;
     logic                   eof;
+    logic [SKIP_W-1:0]      skip;
     logic [GROUP_QUADS-1:0] live_quads;
     logic [GROUP_PIX-1:0]   pix_mask;
   } group_t;

@@ -6,7 +6,8 @@ module slr_sched_rt
 #(
     parameter int FRAME_START_QUADS = 0,
     parameter int SLICE_START_QUADS = 96,
-    parameter int RT_BACKLOG_QUADS  = 1536
+    parameter int RT_BACKLOG_QUADS  = 1536,
+    parameter int SKIP_LATENCY      = 128
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -25,6 +26,7 @@ module slr_sched_rt
     input  logic     [  NUM_EYES-1:0]                 i_bind_busy,
     output logic     [  NUM_EYES-1:0]                 o_bind_flip,
     input  logic     [  NUM_EYES-1:0][          15:0] i_lines_consumed,
+    input  logic     [  NUM_EYES-1:0]                 i_quad_taken,
     output logic     [  NUM_EYES-1:0]                 o_lead_low,
     output logic                                      o_pf_valid,
     input  logic                                      i_pf_ready,
@@ -37,9 +39,10 @@ module slr_sched_rt
     output logic     [  NUM_EYES-1:0]                 o_rt_ok,
     output logic                                      o_rt_pick,
     output logic                                      o_rt_eye,
-    output logic     [  NUM_EYES-1:0]                 o_late,
+    output logic     [  NUM_EYES-1:0]                 o_skip,
     output logic     [  NUM_EYES-1:0][    LEAD_W-1:0] o_produced,
     output logic     [  NUM_EYES-1:0][   COORD_W-1:0] o_row_y,
+    output logic     [  NUM_EYES-1:0][    SKIP_W-1:0] o_pair_skip,
     output logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] o_pair_pose_bank,
     output logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] o_pair_bind_bank
 );
@@ -47,16 +50,29 @@ module slr_sched_rt
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
   localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
-  localparam logic signed [LEAD_W-1:0] LEAD_LATE = -LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [BACKLOG_W-1:0] FRAME_START_LIMIT = BACKLOG_W'(FRAME_START_QUADS);
   localparam logic [BACKLOG_W-1:0] SLICE_START_LIMIT = BACKLOG_W'(SLICE_START_QUADS);
   localparam logic [BACKLOG_W:0] BACKLOG_LIMIT = (BACKLOG_W + 1)'(RT_BACKLOG_QUADS);
 
+  // lateness estimate widths and the cycles it takes to settle
+  localparam int TIME_W = 16;
+  localparam int QUAD_W = COORD_W - 1;
+  localparam int LEAD_C_W = 5;
+  localparam int SCAN_W = LEAD_C_W + TIME_W;
+  localparam int COST_W = BACKLOG_W + TIME_W + 2;
+  localparam int ROOM_W = SCAN_W + QUAD_W;
+  localparam int SETTLE = 5;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam logic [LEAD_C_W-1:0] LEAD_C_MAX = '1;
+  localparam logic [TIME_W-1:0] TIME_MAX = '1;
+  localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
+  localparam logic [7:0] LATENCY = 8'(SKIP_LATENCY);
+
   logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
-  logic signed [  LEAD_W-1:0]                lead           [NUM_EYES];
+  logic signed [  LEAD_W-1:0]                lead              [NUM_EYES];
   logic        [NUM_EYES-1:0]                rt_pose_bank_r;
   logic        [NUM_EYES-1:0]                frame_bind_r;
   logic        [NUM_EYES-1:0]                next_bind_r;
@@ -78,6 +94,37 @@ module slr_sched_rt
   logic                                      pf_valid_r;
   pf_req_t                                   pf_r;
   logic        [NUM_EYES-1:0]                grant;
+
+  // lateness estimate and skips
+  logic        [NUM_EYES-1:0][BACKLOG_W-1:0] untaken_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] consumed_seen_r;
+  logic        [NUM_EYES-1:0]                line_seen_r;
+  logic        [NUM_EYES-1:0][   TIME_W-1:0] since_line_r;
+  logic        [NUM_EYES-1:0][   TIME_W-1:0] line_time_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] frame_base_r;
+  logic        [NUM_EYES-1:0]                frame_started;
+  logic        [NUM_EYES-1:0]                s0_ahead_r;
+  logic        [NUM_EYES-1:0][ LEAD_C_W-1:0] s0_lead_r;
+  logic        [NUM_EYES-1:0][BACKLOG_W-1:0] s0_untaken_r;
+  logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_since_r;
+  logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_time_r;
+  logic        [NUM_EYES-1:0]                s1_ahead_r;
+  logic        [NUM_EYES-1:0][   COST_W-1:0] s1_backlog_time_r;
+  logic        [NUM_EYES-1:0][   SCAN_W-1:0] s1_lead_time_r;
+  logic        [NUM_EYES-1:0][   TIME_W-1:0] s1_since_r;
+  logic        [NUM_EYES-1:0]                s2_ahead_r;
+  logic        [NUM_EYES-1:0][   COST_W-1:0] s2_cost_r;
+  logic        [NUM_EYES-1:0][   SCAN_W-1:0] s2_scan_r;
+  logic        [NUM_EYES-1:0]                s3_ahead_r;
+  logic        [NUM_EYES-1:0][   COST_W-1:0] s3_cost_r;
+  logic        [NUM_EYES-1:0][   ROOM_W-1:0] s3_room_r;
+  logic        [NUM_EYES-1:0]                late_r;
+  logic        [NUM_EYES-1:0][ SETTLE_W-1:0] settle_r;
+  logic        [NUM_EYES-1:0]                settle_hold_r;
+  logic        [NUM_EYES-1:0][   SKIP_W-1:0] skip_count_r;
+  logic        [NUM_EYES-1:0]                skippable;
+  logic        [NUM_EYES-1:0]                skip;
+  logic        [  QUAD_W-1:0]                pair_quads;
 
   // lead of each eye against the lines the sink has taken
   always_comb begin
@@ -126,6 +173,100 @@ module slr_sched_rt
     end
   end
 
+  // Count each eye's display quads from the walker until the output takes
+  // their beat from the sharpen.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      untaken_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        logic [BACKLOG_W-1:0] count;
+        count = untaken_r[e] - BACKLOG_W'(i_quad_taken[e]);
+        if (i_gen && (i_gen_eye == e[0])) begin
+          count = count + BACKLOG_W'(i_gen_quads);
+        end
+        untaken_r[e] <= count;
+      end
+    end
+  end
+
+  // time the sink's lines from the output's line ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      consumed_seen_r <= '0;
+      line_seen_r <= '0;
+      since_line_r <= '0;
+      line_time_r <= '1;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        consumed_seen_r[e] <= i_lines_consumed[e];
+        if (i_lines_consumed[e] != consumed_seen_r[e]) begin
+          since_line_r[e] <= '0;
+          line_seen_r[e]  <= 1'b1;
+          if (line_seen_r[e]) begin
+            line_time_r[e] <= (since_line_r[e] == TIME_MAX) ? TIME_MAX : since_line_r[e] + 1'b1;
+          end
+        end else if (since_line_r[e] != TIME_MAX) begin
+          since_line_r[e] <= since_line_r[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Estimate in five stages whether the next row pair can reach the line
+  // FIFO in time: twice the untaken quads times the line time, plus the
+  // latency in quads, against the cycles to the row pair's scan times Q.
+  assign pair_quads = i_glb.width[COORD_W-1:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_ahead_r <= '0;
+      s1_ahead_r <= '0;
+      s2_ahead_r <= '0;
+      s3_ahead_r <= '0;
+      late_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        s0_ahead_r[e] <= lead[e] > 0;
+        s0_lead_r[e] <= (lead[e] > $signed(LEAD_W'(LEAD_C_MAX))) ? LEAD_C_MAX : LEAD_C_W'(lead[e]);
+        s0_untaken_r[e] <= untaken_r[e];
+        s0_since_r[e] <= (since_line_r[e] > line_time_r[e]) ? line_time_r[e] : since_line_r[e];
+        s0_time_r[e] <= line_time_r[e];
+
+        s1_ahead_r[e] <= s0_ahead_r[e];
+        s1_backlog_time_r[e] <= COST_W'(s0_untaken_r[e]) * COST_W'(s0_time_r[e]);
+        s1_lead_time_r[e] <= SCAN_W'(s0_lead_r[e]) * SCAN_W'(s0_time_r[e]);
+        s1_since_r[e] <= s0_since_r[e];
+
+        s2_ahead_r[e] <= s1_ahead_r[e];
+        s2_cost_r[e] <= {s1_backlog_time_r[e][COST_W-2:0], 1'b0}
+                        + COST_W'(pair_quads) * COST_W'(LATENCY);
+        s2_scan_r[e] <= s1_lead_time_r[e] - SCAN_W'(s1_since_r[e]);
+
+        s3_ahead_r[e] <= s2_ahead_r[e];
+        s3_cost_r[e] <= s2_cost_r[e];
+        s3_room_r[e] <= ROOM_W'(s2_scan_r[e]) * ROOM_W'(pair_quads);
+
+        late_r[e] <= !s3_ahead_r[e] || (s3_cost_r[e] > s3_room_r[e]);
+      end
+    end
+  end
+
+  // Skip a late row pair unless it is a slice's first or a frame's last, or
+  // the output has not yet sent the frame's first line. Each skip waits for
+  // the estimate of the row pair after it. A lead of zero or less is judged
+  // at once, because the sink can pass many lines between two estimates.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      frame_started[e] = $signed(i_lines_consumed[e] - frame_base_r[e]) > 0;
+      skippable[e] = i_glb.engine_en && i_glb.eye_en[e] && frame_started[e]
+                     && (row_y_r[e][3:0] != 4'd0) && (row_y_r[e] + ROW_STEP < i_glb.height);
+      skip[e] = skippable[e] && (settle_r[e] == '0) && (late_r[e] || (lead[e] <= 0));
+    end
+  end
+
+  assign o_skip = skip;
+
   // check which eyes are due and may start
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
@@ -133,24 +274,18 @@ module slr_sched_rt
       frame_start[e] = (row_y_r[e] == '0);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
-      // A row pair the sink has already passed is skipped, except a frame's
-      // first and last and a slice's first, which the mesh and the sharpen
-      // and output stages need to see.
-      o_late[e] = (lead[e] <= LEAD_LATE) && !slice_start[e]
-                  && (row_y_r[e] + ROW_STEP < i_glb.height);
-
       // A row pair waits until the eye's backlog leaves room for all its
       // quads, and a slice's first row pair until the backlog is short
       // enough for its first pixel to reach the line FIFO in time. A frame's
       // first row pair waits for the whole backlog to retire, because the
       // sharpen holds it behind the last row of the frame before anyway, and
       // that row may still wait for fills of a cold cache.
-      pace_ok[e] = o_late[e]
-                   || (({1'b0, backlog_now[e]} + (BACKLOG_W + 1)'(i_glb.width >> 1) <= BACKLOG_LIMIT)
-                       && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT))
-                       && (!frame_start[e] || (backlog_now[e] <= FRAME_START_LIMIT)));
+      pace_ok[e] = ({1'b0, backlog_now[e]} + (BACKLOG_W + 1)'(i_glb.width >> 1) <= BACKLOG_LIMIT)
+                   && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT))
+                   && (!frame_start[e] || (backlog_now[e] <= FRAME_START_LIMIT));
 
-      o_rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e] && pace_ok[e]
+      o_rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e] && pace_ok[e] && !skip[e]
+                   && !(settle_hold_r[e] && (settle_r[e] != '0))
                    && (!slice_start[e]
                        || ((pf_state_r[e] == PF_READY) && (!i_pose_pending[e] || !i_pose_busy[e])));
     end
@@ -193,7 +328,8 @@ module slr_sched_rt
       end else begin
         o_pair_bind_bank[e] = SET_BANK_W'(frame_bind_r[e]);
       end
-      o_produced[e] = produced_r[e];
+      o_produced[e]  = produced_r[e];
+      o_pair_skip[e] = skip_count_r[e];
     end
   end
 
@@ -210,6 +346,10 @@ module slr_sched_rt
       pf_valid_r <= 1'b0;
       pf_r <= '0;
       tie_eye_r <= 1'b0;
+      frame_base_r <= '0;
+      settle_r <= '0;
+      settle_hold_r <= '0;
+      skip_count_r <= '0;
       for (int e = 0; e < NUM_EYES; e++) begin
         pf_state_r[e] <= PF_NEED;
       end
@@ -228,6 +368,12 @@ module slr_sched_rt
           produced_r[e] <= produced_r[e] + ROW_PAIR_LINES;
           next_y = row_y_r[e] + ROW_STEP;
           row_y_r[e] <= (next_y >= i_glb.height) ? '0 : next_y;
+          if (next_y >= i_glb.height) begin
+            frame_base_r[e] <= produced_r[e] + ROW_PAIR_LINES;
+          end
+          skip_count_r[e] <= '0;
+          settle_r[e] <= SETTLE_W'(SETTLE);
+          settle_hold_r[e] <= 1'b0;
           if (row_y_r[e] == '0) begin
             frame_bind_r[e] <= next_bind_r[e];
           end
@@ -239,6 +385,14 @@ module slr_sched_rt
             pf_frame_r[e] <= (next_slice_y >= i_glb.height);
             pf_slice_r[e] <= (next_slice_y >= i_glb.height) ? 8'd0 : 8'(next_slice_y >> 4);
           end
+        end else if (skip[e]) begin
+          produced_r[e] <= produced_r[e] + ROW_PAIR_LINES;
+          row_y_r[e] <= row_y_r[e] + ROW_STEP;
+          skip_count_r[e] <= skip_count_r[e] + 1'b1;
+          settle_r[e] <= SETTLE_W'(SETTLE);
+          settle_hold_r[e] <= 1'b1;
+        end else if (settle_r[e] != '0) begin
+          settle_r[e] <= settle_r[e] - 1'b1;
         end
 
         if (pf_launch && (pf_eye == e[0])) begin
@@ -308,6 +462,13 @@ module slr_sched_rt
     a_pf_done_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pf_done[e] |-> (pf_state_r[e] == PF_SENT));
+    a_untaken_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_quad_taken[e] |-> (untaken_r[e] != '0));
+    a_skip_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) skip[e] |-> (skip_count_r[e] != SKIP_MAX));
+    a_skip_not_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(skip[e] && grant[e]));
   end
 `endif
 

@@ -14,8 +14,8 @@ module slr_sched_walker
     input  logic                                      i_adv,
     input  logic                                      i_rt_pick,
     input  logic                                      i_rt_eye,
-    input  logic     [  NUM_EYES-1:0]                 i_late,
     input  logic     [  NUM_EYES-1:0][   COORD_W-1:0] i_row_y,
+    input  logic     [  NUM_EYES-1:0][    SKIP_W-1:0] i_pair_skip,
     input  logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_pose_bank,
     input  logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] i_pair_bind_bank,
     input  logic                                      i_be_pick,
@@ -52,6 +52,7 @@ module slr_sched_walker
   logic    [     TAG_W-1:0]              unit_tag_r;
   logic    [SET_BANK_W-1:0]              unit_pose_bank_r;
   logic    [SET_BANK_W-1:0]              unit_bind_bank_r;
+  logic    [    SKIP_W-1:0]              unit_skip_r;
   logic    [   COORD_W-1:0]              rt_x_r;
   logic    [   COORD_W-1:0]              rt_y_r;
 
@@ -180,11 +181,12 @@ module slr_sched_walker
         sample_nxt.row[r] = COORD_W'(scaled >> 1);
       end
     end else begin
-      group_nxt.x   = rt_x_r;
-      group_nxt.y   = rt_y_r;
+      group_nxt.x = rt_x_r;
+      group_nxt.y = rt_y_r;
       group_nxt.sof = (rt_x_r == '0) && (rt_y_r == '0);
       group_nxt.eol = rt_last;
       group_nxt.eof = rt_last && (rt_y_r + ROW_STEP >= i_glb.height);
+      group_nxt.skip = (rt_x_r == '0) ? unit_skip_r : '0;
       for (int q = 0; q < GROUP_QUADS; q++) begin
         group_nxt.live_quads[q] = (rt_x_r + COORD_W'(2 * q) < i_glb.width);
         group_nxt.pix_mask[NUM_PIX*q+:NUM_PIX] = {NUM_PIX{group_nxt.live_quads[q]}};
@@ -215,6 +217,7 @@ module slr_sched_walker
       unit_tag_r <= '0;
       unit_pose_bank_r <= '0;
       unit_bind_bank_r <= '0;
+      unit_skip_r <= '0;
       rt_x_r <= '0;
       rt_y_r <= '0;
     end else if (i_adv) begin
@@ -223,7 +226,7 @@ module slr_sched_walker
         rt_x_r <= rt_x_r + GROUP_STEP;
       end
       if (o_decide) begin
-        unit_active_r <= i_rt_pick ? !i_late[i_rt_eye] : i_be_pick;
+        unit_active_r <= i_rt_pick || i_be_pick;
         if (i_rt_pick) begin
           unit_be_r <= 1'b0;
           unit_eye_r <= i_rt_eye;
@@ -231,6 +234,7 @@ module slr_sched_walker
           rt_y_r <= i_row_y[i_rt_eye];
           unit_pose_bank_r <= i_pair_pose_bank[i_rt_eye];
           unit_bind_bank_r <= i_pair_bind_bank[i_rt_eye];
+          unit_skip_r <= i_pair_skip[i_rt_eye];
         end else if (i_be_pick) begin
           unit_be_r <= 1'b1;
           unit_ctx_r <= i_be_ctx;

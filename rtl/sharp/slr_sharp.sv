@@ -30,6 +30,13 @@ module slr_sharp
   logic                                                                expect_sof_r;
   logic                                                                flush_r;
   logic       [            COORD_W-1:0]                                flush_x_r;
+  logic       [            COORD_W-1:0]                                flush_y_r;
+  logic                                                                skip_flush_r;
+  logic                                                                skip_done_r;
+  logic                                                                top_edge_r;
+  logic       [            COORD_W-1:0]                                pair_y_r;
+  logic                                                                skip_wait;
+  logic                                                                skip_start;
   logic                                                                wr_bank_r;
   logic       [           CREDIT_W-1:0]                                credit_r;
   logic                                                                credit_ok;
@@ -120,7 +127,10 @@ module slr_sharp
   // kernel registers feed every stage of the array directly.
   assign pipe_busy = s1_valid_r || cur_valid_r || s2_valid_r || arr_busy;
   assign credit_ok = (credit_r < CREDIT_W'(OUT_DEPTH));
-  assign o_in_ready = i_rst_n && !flush_r && credit_ok && !(expect_sof_r && pipe_busy);
+  // A quad that follows skipped row pairs waits while the held row is sent.
+  assign skip_wait = i_in_valid && (i_in.skip != '0) && !skip_done_r;
+  assign skip_start = i_rst_n && skip_wait && !flush_r;
+  assign o_in_ready = i_rst_n && !flush_r && credit_ok && !(expect_sof_r && pipe_busy) && !skip_wait;
   assign in_take = i_in_valid && o_in_ready;
   assign flush_take = i_rst_n && flush_r && credit_ok;
   assign tok_valid = in_take || flush_take;
@@ -132,43 +142,69 @@ module slr_sharp
     tok.x = flush_r ? flush_x_r : i_in.x;
     tok.first_col = (tok.x == '0);
     tok.last_col = ({1'b0, tok.x} + (COORD_W + 1)'(2)) >= {1'b0, width_eff};
-    // The flush beat carries row H-1 in the y-1 half, with y = H.
+    // The flush beat carries the held row in the y-1 half: row H-1 with
+    // y = H at a frame's end, or the row above a skip.
     if (flush_r) begin
-      tok.y = height_r;
+      tok.y = skip_flush_r ? flush_y_r : height_r;
       tok.row_valid = 2'b01;
-      tok.eof = tok.last_col;
+      tok.eof = tok.last_col && !skip_flush_r;
     end else begin
       tok.y = i_in.y;
-      tok.first_row = (i_in.y == '0);
+      tok.first_row = (i_in.y == '0) || (i_in.skip != '0) || top_edge_r;
       tok.row_valid = tok.first_row ? 2'b10 : 2'b11;
+      tok.skip = i_in.skip;
     end
   end
 
   assign last_pair = ({1'b0, i_in.y} + (COORD_W + 1)'(2) >= {1'b0, height_eff}) && tok.last_col;
 
-  // frame sequencing and the last-row flush
+  // frame sequencing, the last-row flush and the flush before a skip
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expect_sof_r <= 1'b1;
       flush_r <= 1'b0;
       flush_x_r <= '0;
+      flush_y_r <= '0;
+      skip_flush_r <= 1'b0;
+      skip_done_r <= 1'b0;
+      top_edge_r <= 1'b0;
+      pair_y_r <= '0;
       wr_bank_r <= 1'b0;
     end else begin
       if (in_take) begin
         expect_sof_r <= 1'b0;
+        pair_y_r <= i_in.y;
+        skip_done_r <= 1'b0;
         if (tok.last_col) begin
-          wr_bank_r <= !wr_bank_r;
+          wr_bank_r  <= !wr_bank_r;
+          top_edge_r <= 1'b0;
+        end else if (i_in.skip != '0) begin
+          top_edge_r <= 1'b1;
         end
         if (last_pair) begin
           flush_r   <= 1'b1;
           flush_x_r <= '0;
         end
       end
+
+      // send the held row before the first quad after a skip
+      if (skip_start) begin
+        flush_r <= 1'b1;
+        flush_x_r <= '0;
+        flush_y_r <= pair_y_r + COORD_W'(2);
+        skip_flush_r <= 1'b1;
+      end
+
       if (flush_take) begin
         flush_x_r <= flush_x_r + COORD_W'(2);
         if (tok.last_col) begin
           flush_r <= 1'b0;
-          expect_sof_r <= 1'b1;
+          skip_flush_r <= 1'b0;
+          if (skip_flush_r) begin
+            skip_done_r <= 1'b1;
+          end else begin
+            expect_sof_r <= 1'b1;
+          end
         end
       end
     end
@@ -319,6 +355,7 @@ module slr_sharp
       s2_meta_r.row_valid <= cur_tok_r.row_valid;
       s2_meta_r.protect <= beat_prot;
       s2_meta_r.eof <= cur_tok_r.eof;
+      s2_meta_r.skip <= cur_tok_r.skip;
     end
   end
 
@@ -371,6 +408,15 @@ module slr_sharp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.sof == expect_sof_r));
   a_eof_at_last_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.eof == last_pair));
+  a_skip_at_row_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (in_take && (i_in.skip != '0)) |-> (tok.first_col && !expect_sof_r && skip_done_r));
+  a_skip_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (in_take && tok.first_col && !expect_sof_r)
+    |-> (i_in.y == pair_y_r + COORD_W'(2) + COORD_W'({i_in.skip, 1'b0})));
+  a_skip_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_start |-> !expect_sof_r);
   a_eol_at_last_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_take |-> (i_in.eol == tok.last_col));
   a_columns_in_order :

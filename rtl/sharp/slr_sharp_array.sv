@@ -131,6 +131,7 @@ module slr_sharp_array
     o_beat.row_valid = meta_r[DEPTH-1].row_valid;
     o_beat.protect = meta_r[DEPTH-1].protect;
     o_beat.eof = meta_r[DEPTH-1].eof;
+    o_beat.skip = meta_r[DEPTH-1].skip;
     o_beat.pix = result_r;
   end
 

@@ -32,6 +32,7 @@ package slr_sharp_pkg;
     logic               first_row;
     logic               flush;
     logic               eof;
+    logic [SKIP_W-1:0]  skip;
   } token_t;
 
   // line buffer word: rows y and y+1 at x and x+1
@@ -47,6 +48,7 @@ package slr_sharp_pkg;
     logic [1:0]         row_valid;
     logic [NUM_PIX-1:0] protect;
     logic               eof;
+    logic [SKIP_W-1:0]  skip;
   } beat_meta_t;
 
   typedef logic signed [7:0] coef_t;

@@ -124,6 +124,7 @@ module slr_top
 
   // display progress
   logic [NUM_EYES-1:0][15:0]         lines_consumed;
+  logic [NUM_EYES-1:0]               quad_taken;
   logic [NUM_EYES-1:0]               lead_low;
   logic [NUM_EYES-1:0]               underrun_evt;
   logic [NUM_EYES-1:0]               frame_done_evt;
@@ -293,6 +294,7 @@ module slr_top
     .o_capture_busy   (capture_busy),
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
+    .i_quad_taken     (quad_taken),
     .o_lead_low       (lead_low),
     .o_pf_valid       (pf_valid),
     .i_pf_ready       (pf_ready),
@@ -526,6 +528,7 @@ module slr_top
     .i_bid            (i_bid),
     .i_bresp          (i_bresp),
     .o_lines_consumed (lines_consumed),
+    .o_quad_taken     (quad_taken),
     .o_underrun_evt   (underrun_evt),
     .o_frame_done_evt (frame_done_evt),
     .o_job_done       (job_done),

@@ -64,7 +64,16 @@ module tb_out_display;
   int                                         first_takes;
   bit                                         drive_now        [NUM_EYES];
   bit                                         skip_late;
+  bit                                         skip_early;
   int                                         skipped          [NUM_EYES];
+  bit                                         skip_map         [NUM_EYES] [SLOTS][MAX_H];
+  int                                         skipped_fills    [NUM_EYES];
+  bit                                         held             [NUM_EYES];
+  logic       [AXIS_DATA_W-1:0]               held_data        [NUM_EYES];
+  logic                                       held_user        [NUM_EYES];
+  logic                                       held_last        [NUM_EYES];
+  int                                         held_fills;
+  int                                         held_real;
 
   always #5 clk = ~clk;
 
@@ -130,7 +139,7 @@ module tb_out_display;
 
   // send rows in the order sharpen produces them
   task automatic send_beat(int e, int s, int y, int x, logic [1:0] row_valid, bit eof, int rate,
-                           bit stale_top);
+                           int skip);
     while (!drive_now[e] && $urandom_range(
         99
     ) >= rate) begin
@@ -147,12 +156,13 @@ module tb_out_display;
     rows[e].y = COORD_W'(y);
     rows[e].row_valid = row_valid;
     rows[e].eof = eof;
+    rows[e].skip = SKIP_W'(skip);
     for (int r = 0; r < 2; r++) begin
       int line;
       line = y - 1 + r;
       if (row_valid[r]) begin
         for (int c = 0; c < 2; c++) begin
-          rows[e].pix[2*r+c] = PIX_W'(img[e][s][line][x+c]) ^ PIX_W'(r == 0 && stale_top);
+          rows[e].pix[2*r+c] = PIX_W'(img[e][s][line][x+c]);
           rows[e].protect[2*r+c] = prot[e][s][line][x+c];
         end
       end
@@ -170,17 +180,23 @@ module tb_out_display;
     return (out_frame[e] > f) || (out_frame[e] == f && out_line[e] > l);
   endfunction
 
-  // With skip_late set, a row pair other than the first and last is skipped
-  // when both its lines have been sent, as the scheduler does. The beat after
-  // it then carries a stale line above, which must be dropped as late.
+  // Row pairs other than a frame's first and last are skipped as the
+  // sharpen sends them: the row above the skip goes alone as for a frame's
+  // last row, and the next row pair starts alone with the skip count on its
+  // first beat. With skip_late set a row pair is skipped once both its lines
+  // have been sent, and with skip_early set the row pairs at lines 4 to 7 of
+  // each frame are skipped before the sink reaches them.
   task automatic source(int e, int frames, int rate, int stall_frame, int stall_y, int stall_len);
     for (int f = 0; f < frames; f++) begin
       int s;
-      bit after_skip;
+      int run;
       s = f % SLOTS;
-      after_skip = 1'b0;
+      run = 0;
       while (src_frame[e] - frames_done[e] >= SLOTS - 1) @(negedge clk);
       make_frame(e, s);
+      for (int y = 0; y < MAX_H; y++) begin
+        skip_map[e][s][y] = 1'b0;
+      end
       for (int y = 0; y <= height; y += 2) begin
         logic [1:0] rv;
         rv = (y == 0) ? 2'b10 : ((y == height) ? 2'b01 : 2'b11);
@@ -189,15 +205,26 @@ module tb_out_display;
           rows_valid[e] = 1'b0;
           repeat (stall_len) @(negedge clk);
         end
-        if (skip_late && y >= 2 && y <= height - 4 && line_sent(e, f, y + 1)) begin
+        if ((y >= 2) && (y <= height - 4) && (run < 7)
+            && ((skip_late && line_sent(e, f, y + 1)) || (skip_early && (y == 4 || y == 6)))) begin
+          if (run == 0) begin
+            for (int x = 0; x < width; x += 2) begin
+              send_beat(e, s, y, x, 2'b01, 1'b0, rate, 0);
+            end
+          end
           skipped[e]++;
-          after_skip = 1'b1;
+          skip_map[e][s][y] = 1'b1;
+          skip_map[e][s][y+1] = 1'b1;
+          run++;
           continue;
         end
-        for (int x = 0; x < width; x += 2) begin
-          send_beat(e, s, y, x, rv, (y == height) && (x == width - 2), rate, after_skip);
+        if (run != 0) begin
+          rv = 2'b10;
         end
-        after_skip = 1'b0;
+        for (int x = 0; x < width; x += 2) begin
+          send_beat(e, s, y, x, rv, (y == height) && (x == width - 2), rate, (x == 0) ? run : 0);
+        end
+        run = 0;
       end
       src_frame[e]++;
     end
@@ -239,6 +266,27 @@ module tb_out_display;
           && (out_line[0] != out_line[1] || out_beat[0] != out_beat[1] || !tready[1])) begin
         $display("ERROR: side-by-side outputs at different positions");
         errors++;
+      end
+      // a beat shown while tready is low holds until it is taken, fills included
+      for (int o = 0; o < NUM_EYES; o++) begin
+        if (held[o]) begin
+          if (!tvalid[o] || tdata[o] != held_data[o] || tuser[o] != held_user[o]
+              || tlast[o] != held_last[o]) begin
+            $display("ERROR: output %0d beat changed before it was taken at cycle %0d", o, cycle);
+            errors++;
+          end
+        end
+        held[o] = tvalid[o] && !tready[o];
+        if (held[o]) begin
+          held_data[o] = tdata[o];
+          held_user[o] = tuser[o];
+          held_last[o] = tlast[o];
+          if (tdata[o][PIX_W-1:0] == FILL && tdata[o][2*PIX_W-1:PIX_W] == FILL) begin
+            held_fills++;
+          end else begin
+            held_real++;
+          end
+        end
       end
       for (int o = 0; o < NUM_EYES; o++) begin
         if (rows_valid[o] && rows_ready[o] && tvalid[o] && tready[o]
@@ -295,8 +343,13 @@ module tb_out_display;
                tuser[o], tlast[o]);
       errors++;
     end
+    if (skip_map[o][s][l] && !(got[0] == FILL && got[1] == FILL)) begin
+      $display("ERROR: output %0d frame %0d skipped line %0d beat %0d not filled", o, f, l, k);
+      errors++;
+    end
     if (got[0] == FILL && got[1] == FILL) begin
       fills[o]++;
+      skipped_fills[o] += int'(skip_map[o][s][l]);
       if (l == 0 && k == 0) begin
         $display("ERROR: output %0d filled the first beat of frame %0d", o, f);
         errors++;
@@ -347,6 +400,8 @@ module tb_out_display;
       blanked[o] = 0;
       src_frame[o] = 0;
       skipped[o] = 0;
+      skipped_fills[o] = 0;
+      held[o] = 1'b0;
       drive_now[o] = 1'b1;
     end
   endtask
@@ -372,13 +427,22 @@ module tb_out_display;
       end
     join_any
     disable fork;
+
+    // stop the sink so the last underrun events land before the counts are compared
+    run_sink = 1'b0;
+    repeat (3) @(negedge clk);
     for (int o = 0; o < NUM_EYES; o++) begin
       $display("  output %0d: %0d frames, %0d beats, %0d filled, %0d underrun events, %0d blanked",
                o, out_frame[o], beats[o], fills[o], underruns[o], blanked[o]);
-      if (skip_late) begin
-        $display("  output %0d: %0d row pairs skipped", o, skipped[o]);
-        if (o == stall_eye && skipped[o] == 0) begin
+      if (skip_late || skip_early) begin
+        $display("  output %0d: %0d row pairs skipped, %0d beats of them filled", o, skipped[o],
+                 skipped_fills[o]);
+        if ((skip_early || o == stall_eye) && skipped[o] == 0) begin
           $display("ERROR: output %0d stalled but no row pair was skipped", o);
+          errors++;
+        end
+        if (skip_early && skipped_fills[o] == 0) begin
+          $display("ERROR: output %0d sent no skipped line", o);
           errors++;
         end
       end
@@ -414,6 +478,10 @@ module tb_out_display;
     void'($urandom(32'h0d15_0001));
     glb = '0;
     skip_late = 1'b0;
+    skip_early = 1'b0;
+    held = '{default: 0};
+    held_fills = 0;
+    held_real = 0;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -441,6 +509,12 @@ module tb_out_display;
     run_phase("side by side, eye 0 stalls, late row pairs skipped", 64, 32, 1'b1, 1'b0, 3, 100, 0,
               900, 1);
     skip_late = 1'b0;
+    skip_early = 1'b1;
+    run_phase("two panels, row pairs skipped ahead of the sink", 32, 16, 1'b0, 1'b0, 3, 100, -1, 0,
+              1);
+    run_phase("side by side, row pairs skipped ahead of the sink", 64, 32, 1'b1, 1'b0, 3, 90, -1,
+              0, 1);
+    skip_early = 1'b0;
 
     // A source slower than a jittery sink keeps crossing the output position,
     // so rows often arrive in the very cycle their beat is filled. Each source
@@ -470,8 +544,13 @@ module tb_out_display;
     $display("%0d beats checked, %0d first-cycle takes after reset", total_beats, first_takes);
     $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
              same_cycle_drops, same_cycle_last);
-    if (first_takes != 15 || same_cycle_last == 0) begin
-      $display("ERROR: expected 15 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    $display("%0d fill and %0d real cycles held while tready was low", held_fills, held_real);
+    if (held_fills == 0 || held_real == 0) begin
+      $display("ERROR: no fill or no real beat was held under a low tready");
+      errors++;
+    end
+    if (first_takes != 17 || same_cycle_last == 0) begin
+      $display("ERROR: expected 17 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end

@@ -55,6 +55,7 @@ module slr_sched_tb
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
   logic      [      NUM_EYES-1:0]       lead_low;
+  logic      [      NUM_EYES-1:0]       quad_taken;
   logic      [      NUM_EYES-1:0]       capture;
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic                                 be_pass_valid;
@@ -256,6 +257,7 @@ module slr_sched_tb
       .o_capture_busy  (),
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
+      .i_quad_taken    (quad_taken),
       .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (pf_ready),
@@ -355,6 +357,11 @@ module slr_sched_tb
   bit                                         skip_check_on;
   bit                                         rt_jobs;
   int                                         skipped_pairs;
+  int                                         next_group_skip;
+  int                                         taken_owed        [NUM_EYES];
+  bit                                         panel_on;
+  int                                         panel_period;
+  longint                                     panel_next;
   int                                         captures_shared;
   int                                         flight_be         [ NUM_CTX];
   int                                         flight_counted    [ NUM_CTX];
@@ -381,6 +388,7 @@ module slr_sched_tb
   int                                         busy_cycles;
   int                                         valid_cycles;
   int                                         frame_wait_cycles;
+  int                                         skip_wait_cycles;
 
   // best-effort jobs
   bit                                         job_live          [ NUM_CTX];
@@ -525,8 +533,10 @@ module slr_sched_tb
       list[k].eof = eof;
       list[k].first = (k == 0);
       list[k].last = (k == list.size() - 1);
+      list[k].skip = (k == 0) ? SKIP_W'(next_group_skip) : '0;
       exp_q.push_back(list[k]);
     end
+    next_group_skip = 0;
   endtask
 
   // Walk a job tile by tile. Each 16 x 16 tile holds three groups per row
@@ -557,7 +567,7 @@ module slr_sched_tb
 
   function automatic string slot_str(slot_t s);
     return $sformatf(
-        "be%0d eye%0d (%0d,%0d) L%0d P%0d g%0d q%0d live%b bg%0d fill%0d m%h ctx%0d own%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d",
+        "be%0d eye%0d (%0d,%0d) L%0d P%0d g%0d q%0d live%b bg%0d fill%0d m%h ctx%0d own%0d sc%0d tag%0h f%0d l%0d pb%0d bb%0d sof%0d eol%0d eof%0d skip%0d",
         s.be,
         s.eye,
         s.x,
@@ -580,7 +590,8 @@ module slr_sched_tb
         s.bind_bank,
         s.sof,
         s.eol,
-        s.eof
+        s.eof,
+        s.skip
     );
   endfunction
 
@@ -622,6 +633,173 @@ module slr_sched_tb
     return (lead_of(e) < int'(glb_seen.lead_target)) && (lead_of(e) + 2 <= LINE_FIFO_LINES);
   endfunction
 
+  // Lateness model of the skip rule, from the walker's quads, the quads the
+  // output has taken and the line ends. The scheduler samples these terms
+  // five cycles before it decides, so a decision is checked against the
+  // model's verdicts over a window around that point.
+  localparam int EST_HIST = 16;
+  localparam longint TIME_LIMIT = 65535;
+  bit     est_late_hist   [NUM_EYES][EST_HIST];
+  bit     est_start_hist  [NUM_EYES][EST_HIST];
+  longint est_produced    [NUM_EYES];
+  int     est_row         [NUM_EYES];
+  longint est_frame_base  [NUM_EYES];
+  longint est_untaken     [NUM_EYES];
+  longint est_last_end    [NUM_EYES];
+  longint est_line_time   [NUM_EYES];
+  int     est_ends        [NUM_EYES];
+  longint est_last_decide [NUM_EYES];
+  longint est_last_skip   [NUM_EYES];
+  longint est_lead_prev   [NUM_EYES];
+  int     est_prev_skips  [NUM_EYES];
+  logic [15:0] est_consumed_prev [NUM_EYES];
+  int     est_skips;
+  int     est_grant_checks;
+
+  // leads of the granted eye and the other one at each grant
+  typedef struct {
+    int lead[2];
+    bit due[2];
+  } grant_rec_t;
+  grant_rec_t grant_q[NUM_EYES][$];
+
+  function automatic bit est_late(int e);
+    longint lead;
+    longint since;
+    longint cost;
+    longint room;
+    lead  = est_produced[e] - longint'(lines_consumed[e]);
+    since = cyc - est_last_end[e] - 1;
+    since = (since > TIME_LIMIT) ? TIME_LIMIT : since;
+    since = (since > est_line_time[e]) ? est_line_time[e] : since;
+    if (lead <= 0) begin
+      return 1'b1;
+    end
+    lead = (lead > 31) ? 31 : lead;
+    cost = 2 * est_untaken[e] * est_line_time[e] + 128 * (WIDTH / 2);
+    room = (lead * est_line_time[e] - since) * (WIDTH / 2);
+    return cost > room;
+  endfunction
+
+  function automatic bit est_window(int e, bit want);
+    for (int k = 3; k <= 8; k++) begin
+      if (est_late_hist[e][(cyc-k)%EST_HIST] == want) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        est_produced[e] = 0;
+        est_row[e] = 0;
+        est_frame_base[e] = 0;
+        est_untaken[e] = 0;
+        est_last_end[e] = -1;
+        est_line_time[e] = TIME_LIMIT;
+        est_ends[e] = 0;
+        est_last_decide[e] = -100;
+        est_last_skip[e] = -100;
+        est_lead_prev[e] = -1000;
+        est_prev_skips[e] = 0;
+        est_consumed_prev[e] = '0;
+        est_late_hist[e] = '{default: 0};
+        est_start_hist[e] = '{default: 0};
+      end
+      est_skips = 0;
+      est_grant_checks = 0;
+      grant_q[0].delete();
+      grant_q[1].delete();
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        bit skip_now;
+        bit grant_now;
+        bit may_skip;
+        est_late_hist[e][cyc%EST_HIST] = est_late(e);
+        est_start_hist[e][cyc%EST_HIST] = $signed(lines_consumed[e] - 16'(est_frame_base[e])) > 0;
+        skip_now = u_dut.u_rt.skip[e];
+
+        // the lead floor flag follows a lead that held for a cycle
+        begin
+          longint cur;
+          cur = est_produced[e] - longint'(lines_consumed[e]);
+          if (cur == est_lead_prev[e]) begin
+            check(lead_low[e] == (cur < 2), $sformatf("eye %0d lead floor flag %0d at lead %0d", e,
+                                                    lead_low[e], cur));
+            floor_checks[cur < 2]++;
+          end
+          est_lead_prev[e] = cur;
+        end
+        grant_now = u_dut.u_rt.grant[e];
+        may_skip = glb_seen.engine_en && glb_seen.eye_en[e] && (est_row[e] % SLICE_LINES != 0)
+                   && (est_row[e] + 2 < HEIGHT) && est_start_hist[e][cyc%EST_HIST];
+
+        // judge the decision of this cycle
+        if (skip_now) begin
+          est_skips++;
+          produced_lines[e] += 2;
+          completed_lines[e] += 2;
+          check(may_skip, $sformatf("eye %0d skipped row pair %0d, which may not be skipped", e,
+                                    est_row[e]));
+          check(est_window(e, 1'b1) || (est_produced[e] <= longint'(lines_consumed[e])), $sformatf(
+                "eye %0d skipped row pair %0d that the estimate finds in time", e, est_row[e]));
+          check(est_prev_skips[e] < 7, "more than seven row pairs skipped at once");
+        end
+        if (grant_now && may_skip && (cyc - est_last_decide[e] > 6)) begin
+          est_grant_checks++;
+          check(est_window(e, 1'b0) && (est_produced[e] > longint'(lines_consumed[e])), $sformatf(
+                "eye %0d issued row pair %0d that the estimate finds late", e, est_row[e]));
+        end
+
+        if (grant_now) begin
+          grant_rec_t g;
+          for (int k = 0; k < 2; k++) begin
+            int eye;
+            eye = (k == 0) ? e : 1 - e;
+            g.lead[k] = int'(est_produced[eye] - longint'(lines_consumed[eye]));
+            g.due[k] = (g.lead[k] < int'(glb_seen.lead_target)) && (g.lead[k] + 2 <= LINE_FIFO_LINES);
+            // the other eye waits while it skips and for five cycles after
+            if ((k == 1) && (u_dut.u_rt.skip[eye] || (est_last_skip[eye] >= cyc - 5))) begin
+              g.due[k] = 1'b0;
+            end
+          end
+          grant_q[e].push_back(g);
+        end
+
+        // follow the eye's rows, quads and line ends
+        if (skip_now || grant_now) begin
+          est_last_decide[e] = cyc;
+          est_produced[e] += 2;
+          if (grant_now && (est_row[e] + 2 >= HEIGHT)) begin
+            est_frame_base[e] = est_produced[e];
+          end
+          est_row[e] = (est_row[e] + 2 >= HEIGHT) ? 0 : est_row[e] + 2;
+          est_prev_skips[e] = skip_now ? est_prev_skips[e] + 1 : 0;
+          if (skip_now) begin
+            est_last_skip[e] = cyc;
+          end
+        end
+        if (u_dut.gen && !u_dut.gen_be && (u_dut.gen_eye == e[0])) begin
+          est_untaken[e] += longint'(u_dut.gen_quads);
+        end
+        if (quad_taken[e]) begin
+          est_untaken[e]--;
+        end
+        if (lines_consumed[e] != est_consumed_prev[e]) begin
+          if (est_ends[e] > 0) begin
+            est_line_time[e] = cyc - est_last_end[e];
+            est_line_time[e] = (est_line_time[e] > TIME_LIMIT) ? TIME_LIMIT : est_line_time[e];
+          end
+          est_ends[e]++;
+          est_last_end[e] = cyc;
+          est_consumed_prev[e] = lines_consumed[e];
+        end
+      end
+    end
+  end
+
   // The scheduler counts a group's quads from its walker stage, up to seven
   // groups before they show here, so an eye near a pacing limit may be held.
   localparam int PIPE_QUADS = 7 * GROUP_QUADS;
@@ -644,36 +822,40 @@ module slr_sched_tb
           if (rt_next_x[e] != 0) begin
             check(last_rt && (last_eye == e[0]), "row pair interrupted by another stream");
           end else begin
-            // Row pairs skipped since the last one must have been passed by the
-            // sink, and neither a frame's first nor its last.
+            // Row pairs skipped since the last one are neither a frame's first
+            // nor its last nor a slice's first, and the first slot counts them.
+            // The lines were counted at the skip, where the estimate judges it.
             while ((int'(slot.y) > rt_next_y[e]) && (slot.x == '0)) begin
               check((rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT), $sformatf(
                     "eye %0d skipped row pair %0d at a frame edge or slice start", e,
                     rt_next_y[e]));
-              check(produced_lines[e] + 1 < int'(lines_consumed[e]), $sformatf(
-                    "eye %0d skipped row pair %0d at line %0d with %0d lines sent", e,
-                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
-              produced_lines[e] += 2;
-              completed_lines[e] += 2;
               rt_next_y[e] += 2;
               skipped_pairs++;
+              next_group_skip++;
             end
-            if (skip_check_on && (rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT)) begin
-              check(produced_lines[e] + 1 >= int'(lines_consumed[e]), $sformatf(
-                    "eye %0d issued row pair %0d at line %0d with %0d lines sent", e,
-                    rt_next_y[e], produced_lines[e], lines_consumed[e]));
-            end
-            // slack rule at each row pair start
-            if (test_name == "slack") begin
-              int o;
-              o = 1 - e;
-              order_checks++;
-              check(due_of(e), $sformatf(
-                    "eye %0d issued with lead %0d, target %0d", e, lead_of(e), glb_seen.lead_target));
-              if (due_of(o) && glb_seen.eye_en[o] && !pace_may_hold(o)) begin
-                check(lead_of(e) <= lead_of(o), $sformatf(
-                      "eye %0d lead %0d went before eye %0d lead %0d", e, lead_of(e), o, lead_of(o)
-                      ));
+            // Leads are taken as the scheduler saw them at the grant, because
+            // a skip can follow the grant before the first slot shows here.
+            if (grant_q[e].size() == 0) begin
+              check(0, $sformatf("eye %0d row pair %0d issued without a grant", e, rt_next_y[e]));
+            end else begin
+              grant_rec_t g;
+              g = grant_q[e].pop_front();
+              if (skip_check_on && (rt_next_y[e] % SLICE_LINES != 0) && (rt_next_y[e] + 2 < HEIGHT)) begin
+                check(g.lead[0] >= -1, $sformatf("eye %0d issued row pair %0d at lead %0d", e,
+                                                 rt_next_y[e], g.lead[0]));
+              end
+              check(g.lead[0] + 2 <= LINE_FIFO_LINES, "line FIFO room exceeded");
+              // slack rule at each row pair start
+              if (test_name == "slack") begin
+                int o;
+                o = 1 - e;
+                order_checks++;
+                check(g.due[0], $sformatf("eye %0d issued with lead %0d, target %0d", e, g.lead[0],
+                                          glb_seen.lead_target));
+                if (g.due[1] && glb_seen.eye_en[o] && !pace_may_hold(o)) begin
+                  check(g.lead[0] <= g.lead[1], $sformatf(
+                        "eye %0d lead %0d went before eye %0d lead %0d", e, g.lead[0], o, g.lead[1]));
+                end
               end
             end
             // pacing of every row pair and of each slice's first
@@ -692,7 +874,6 @@ module slr_sched_tb
                     "eye %0d started a frame with %0d quads unretired", e, rt_backlog[e]));
             end
             produced_lines[e] += 2;
-            check(lead_of(e) <= LINE_FIFO_LINES, "line FIFO room exceeded");
             if (rt_next_y[e] % SLICE_LINES == 0) begin
               // strict up to the expected switch, then follow later commits
               if (learn_pose[e] || (slices_seen[e] > pose_switch_slice[e])) begin
@@ -928,6 +1109,7 @@ module slr_sched_tb
       if (retire_valid) begin
         if (!retire.be && retire.last) begin
           rt_backlog[retire.eye] -= $countones(retire.live_quads);
+          taken_owed[retire.eye] += $countones(retire.live_quads);
         end
         flight_pose[retire.eye][retire.pose_bank]--;
         flight_bind[retire.eye][retire.bind_bank]--;
@@ -967,6 +1149,22 @@ module slr_sched_tb
       end
 
       slot_ready <= (urange(0, 99) < ready_pct) && (pass_q.size() < 16);
+
+      // the output takes one beat per eye and cycle, some cycles after the retire
+      for (int e = 0; e < NUM_EYES; e++) begin
+        quad_taken[e] <= (taken_owed[e] > 0);
+        if (taken_owed[e] > 0) begin
+          taken_owed[e]--;
+        end
+      end
+
+      // a panel-timed sink sends a line per period whether it is written or not
+      if (panel_on && (cyc >= panel_next)) begin
+        for (int e = 0; e < NUM_EYES; e++) begin
+          lines_consumed[e] <= lines_consumed[e] + 1'b1;
+        end
+        panel_next = cyc + panel_period;
+      end
 
       // mesh prefetch answers after a short delay
       pf_ready <= (urange(0, 3) != 0);
@@ -1082,8 +1280,11 @@ module slr_sched_tb
       busy_cycles++;
       valid_cycles += int'(slot_valid);
 
-      // count idle cycles while an eye drains before its next frame
-      if (!slot_valid) begin
+      // count idle cycles while an eye drains before its next frame, or while
+      // an eye waits after a skip
+      if (!slot_valid && ((est_last_skip[0] >= cyc - 9) || (est_last_skip[1] >= cyc - 9))) begin
+        skip_wait_cycles++;
+      end else if (!slot_valid) begin
         for (int e = 0; e < NUM_EYES; e++) begin
           if ((rt_next_x[e] == 0) && (rt_next_y[e] == 0)) begin
             frame_wait_cycles++;
@@ -1201,8 +1402,13 @@ module slr_sched_tb
     bind_bank = '0;
     bind_pending = '0;
     lines_consumed = '0;
+    quad_taken = '0;
     skip_check_on = 1'b0;
     skipped_pairs = 0;
+    next_group_skip = 0;
+    panel_on = 1'b0;
+    panel_period = 0;
+    panel_next = 0;
     rt_jobs = 1'b0;
     flight_q.delete();
     exp_q.delete();
@@ -1215,6 +1421,7 @@ module slr_sched_tb
       pf_busy[e] = 1'b0;
       pf_wait[e] = 0;
       completed_lines[e] = 0;
+      taken_owed[e] = 0;
       rt_backlog[e] = 0;
       produced_lines[e] = 0;
       frames_done[e] = 0;
@@ -1483,10 +1690,11 @@ module slr_sched_tb
     busy_cycles  = 0;
     valid_cycles = 0;
     frame_wait_cycles = 0;
+    skip_wait_cycles = 0;
     run_cycles(6000);
-    $display("full rate: o_slot_valid in %0d of %0d cycles, %0d idle before a frame start",
-             valid_cycles, busy_cycles, frame_wait_cycles);
-    check(valid_cycles * 100 >= (busy_cycles - frame_wait_cycles) * 99,
+    $display("full rate: o_slot_valid in %0d of %0d cycles, %0d idle before a frame start, %0d after skips",
+             valid_cycles, busy_cycles, frame_wait_cycles, skip_wait_cycles);
+    check(valid_cycles * 100 >= (busy_cycles - frame_wait_cycles - skip_wait_cycles) * 99,
           "slot port below one slot per clock");
     $display("writeback captures: %0d taken, %0d job starts shared one", captures_taken,
              captures_shared);
@@ -1575,6 +1783,46 @@ module slr_sched_tb
     check(skipped_pairs > 20, $sformatf("only %0d row pairs skipped", skipped_pairs));
     check(frames_done[0] > 0 && frames_done[1] > 0, "no frame completed across the stalls");
     check(cyc < WATCHDOG, "cycle watchdog expired in the recovery test");
+  endtask
+
+  // A panel-timed sink keeps scanning while retires are held, so an eye falls
+  // behind and must skip to the first row pair it can still deliver in time.
+  task automatic test_skip();
+    int skipped_before;
+    start_pass(32'h5eed_0009);
+    ready_pct = 100;
+    retire_max = 20;
+    consume_auto = 1'b0;
+    be_on = 1'b0;
+    wait_quiet();
+    panel_period = 8 * WIDTH;
+    panel_next = cyc + panel_period;
+    panel_on = 1'b1;
+
+    // on time
+    run_cycles(2 * HEIGHT * panel_period);
+    $display("cycle %0d: on time, %0d row pairs skipped, %0d grants checked", cyc, skipped_pairs,
+             est_grant_checks);
+    check((skipped_pairs == 0) && (est_skips == 0), $sformatf(
+          "%0d row pairs skipped while the eyes kept up", est_skips));
+
+    // late, then recovering
+    for (int round = 0; round < 6; round++) begin
+      skipped_before = est_skips;
+      retire_hold_until = cyc + longint'((4 + round) * panel_period);
+      run_cycles((4 + round) * panel_period);
+      run_cycles(3 * HEIGHT * panel_period / 2);
+      $display("round %0d cycle %0d: %0d row pairs skipped, leads %0d and %0d", round, cyc,
+               est_skips - skipped_before, lead_of(0), lead_of(1));
+      $fflush();
+    end
+    panel_on = 1'b0;
+    check(est_skips > 10, $sformatf("only %0d row pairs skipped", est_skips));
+    check(skipped_pairs == est_skips, $sformatf("%0d skipped row pairs seen in the slots, %0d decided",
+                                               skipped_pairs, est_skips));
+    check(est_grant_checks > 100, $sformatf("only %0d row pair grants checked", est_grant_checks));
+    $display("%0d skips and %0d grants checked against the estimate", est_skips, est_grant_checks);
+    check(cyc < WATCHDOG, "cycle watchdog expired in the skip test");
   endtask
 
   // pose commit raised at a given cycle, a second one right after the first flip
@@ -1914,6 +2162,7 @@ module slr_sched_tb
       "drr_pass": test_drr(100, 3);
       "drr_retire": test_drr(40, 1);
       "recover": test_recover();
+      "skip": test_skip();
       "stage": test_stage();
       "drr_stage": test_drr_stage();
       "pace": test_pace();

@@ -28,6 +28,8 @@ module tb_sharp;
   int                       fh                [SLOTS];
   sharp_cfg_t               fcfg              [SLOTS];
   int                       fskip             [SLOTS];
+  int                       fskip_pairs       [SLOTS];
+  int                       skip_beats;
   int                       seen              [MAX_H] [MAX_W];
 
   int                       frames_sent;
@@ -90,12 +92,33 @@ module tb_sharp;
     return (v >> (COMP_CH_W * c)) & ((longint'(1) << COMP_CH_W) - 1);
   endfunction
 
+  // Rows above and below a run of skipped row pairs are edges, so each row
+  // takes its neighbours from the part of the frame it lies in.
+  function automatic int row_of(int s, int y, int i);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = fh[s] - 1;
+    if (fskip[s] >= 0) begin
+      if (y < fskip[s]) begin
+        hi = fskip[s] - 1;
+      end else begin
+        lo = fskip[s] + 2 * fskip_pairs[s];
+      end
+    end
+    return clampi(y + i - 1, lo, hi);
+  endfunction
+
+  function automatic bit skipped_row(int s, int y);
+    return (fskip[s] >= 0) && (y >= fskip[s]) && (y < fskip[s] + 2 * fskip_pairs[s]);
+  endfunction
+
   function automatic int model_pixel(int s, int x, int y, output bit p);
     int result;
     p = 1'b0;
     for (int i = 0; i < 3; i++) begin
       for (int j = 0; j < 3; j++) begin
-        p |= prot[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)];
+        p |= prot[s][row_of(s, y, i)][clampi(x+j-1, 0, fw[s]-1)];
       end
     end
     result = 0;
@@ -114,7 +137,7 @@ module tb_sharp;
       for (int i = 0; i < 3; i++) begin
         for (int j = 0; j < 3; j++) begin
           longint d;
-          d = comp(img[s][clampi(y+i-1, 0, fh[s]-1)][clampi(x+j-1, 0, fw[s]-1)], ch);
+          d = comp(img[s][row_of(s, y, i)][clampi(x+j-1, 0, fw[s]-1)], ch);
           sum += longint'(coef(fcfg[s], i, j)) * d;
         end
       end
@@ -159,7 +182,7 @@ module tb_sharp;
   // send one frame as quads in row-pair raster order
   task automatic send_frame(int s, int gap_pct);
     for (int y = 0; y < fh[s]; y += 2) begin
-      if (y == fskip[s]) continue;
+      if (skipped_row(s, y)) continue;
       for (int x = 0; x < fw[s]; x += 2) begin
         while ($urandom_range(
             99
@@ -187,6 +210,8 @@ module tb_sharp;
         in_quad.sof = (x == 0) && (y == 0);
         in_quad.eol = (x == fw[s] - 2);
         in_quad.eof = (x == fw[s] - 2) && (y == fh[s] - 2);
+        in_quad.skip = ((x == 0) && (fskip[s] >= 0) && (y == fskip[s] + 2 * fskip_pairs[s]))
+                       ? SKIP_W'(fskip_pairs[s]) : '0;
         in_valid = 1'b1;
         #1;
         while (!in_ready) begin
@@ -266,8 +291,10 @@ module tb_sharp;
         errors++;
       end
       if (out_beat.row_valid == 2'b00
-          || (out_beat.row_valid == 2'b10 && out_beat.y != 0)
-          || (out_beat.row_valid == 2'b01 && int'(out_beat.y) != h)
+          || (out_beat.row_valid == 2'b10 && out_beat.y != 0
+              && !(fskip[s] >= 0 && int'(out_beat.y) == fskip[s] + 2 * fskip_pairs[s]))
+          || (out_beat.row_valid == 2'b01 && int'(out_beat.y) != h
+              && !(fskip[s] >= 0 && int'(out_beat.y) == fskip[s]))
           || (out_beat.row_valid == 2'b11 && (out_beat.y[0] != 1'b0 || out_beat.y == 0
               || int'(out_beat.y) >= h))) begin
         $display("ERROR: row_valid %b with y %0d", out_beat.row_valid, out_beat.y);
@@ -284,8 +311,6 @@ module tb_sharp;
               x = int'(out_beat.x) + c;
               expv = model_pixel(s, x, row, expp);
               seen[row][x]++;
-              // the two rows after a skipped row pair have undefined values
-              if (fskip[s] >= 0 && (row == fskip[s] + 1 || row == fskip[s] + 2)) continue;
               pixels_checked++;
               if (expp) prot_out++;
               if (int'(out_beat.pix[2*r+c]) != expv || out_beat.protect[2*r+c] != expp) begin
@@ -300,7 +325,20 @@ module tb_sharp;
           end
         end
       end
-      if (out_beat.eof != (out_beat.row_valid == 2'b01 && int'(out_beat.x) == w - 2)) begin
+      // the first beat after a skip carries the count, every other beat 0
+      begin
+        int want;
+        want = (fskip[s] >= 0 && out_beat.x == 0 && out_beat.row_valid == 2'b10
+                && int'(out_beat.y) == fskip[s] + 2 * fskip_pairs[s]) ? fskip_pairs[s] : 0;
+        skip_beats += int'(want != 0);
+        if (int'(out_beat.skip) != want) begin
+          $display("ERROR: skip count %0d on beat x %0d y %0d, expected %0d", out_beat.skip,
+                   out_beat.x, out_beat.y, want);
+          errors++;
+        end
+      end
+      if (out_beat.eof != (out_beat.row_valid == 2'b01 && int'(out_beat.y) == h
+                           && int'(out_beat.x) == w - 2)) begin
         $display("ERROR: eof %0b on beat x %0d y %0d", out_beat.eof, out_beat.x, out_beat.y);
         errors++;
       end
@@ -308,7 +346,7 @@ module tb_sharp;
         for (int y = 0; y < h; y++) begin
           for (int x = 0; x < w; x++) begin
             int times;
-            times = (fskip[s] >= 0 && (y == fskip[s] - 1 || y == fskip[s])) ? 0 : 1;
+            times = skipped_row(s, y) ? 0 : 1;
             if (seen[y][x] != times) begin
               $display("ERROR: frame %0d pixel (%0d,%0d) seen %0d times", frames_checked, x, y,
                        seen[y][x]);
@@ -330,13 +368,14 @@ module tb_sharp;
   end
 
   task automatic run_frame(int w, int h, sharp_cfg_t c, int prot_pct, int style, int gap_pct,
-                           int rdy, int skip = -1);
+                           int rdy, int skip = -1, int pairs = 1);
     int s;
     s = frames_sent % SLOTS;
     while (frames_sent - frames_checked >= SLOTS - 1) @(posedge clk);
     ready_pct = rdy;
     make_frame(s, w, h, c, prot_pct, style);
     fskip[s] = skip;
+    fskip_pairs[s] = pairs;
     send_frame(s, gap_pct);
   endtask
 
@@ -348,6 +387,7 @@ module tb_sharp;
     void'($urandom(32'h5eed_0003));
     in_valid = 1'b0;
     in_quad = '0;
+    skip_beats = 0;
     cfg = '0;
     width = '0;
     height = '0;
@@ -392,12 +432,17 @@ module tb_sharp;
     $display("protected windows");
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b1), 2, 0, 0, 100);
     run_frame(32, 16, kern(0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 1'b0), 30, 0, 0, 100);
-    // The scheduler skips a late row pair other than a frame's first and last.
+    // The scheduler skips late row pairs other than a frame's first and last.
+    // The rows on either side of a skip are edges, in colour and protection.
     $display("skipped row pairs, then whole frames");
     run_frame(32, 16, kern(-1, -2, -1, -2, 28, -2, -1, -2, -1, 4, 1'b1), 10, 0, 0, 100, 2);
     run_frame(32, 16, kern(1, 2, 1, 2, 4, 2, 1, 2, 1, 4, 1'b1), 10, 0, 20, 60, 8);
     run_frame(16, 8, kern(-1, -1, -1, -1, 9, -1, -1, -1, -1, 0, 1'b1), 10, 0, 0, 100, 4);
     run_frame(32, 16, kern(-1, -1, -1, -1, 9, -1, -1, -1, -1, 0, 1'b0), 10, 0, 0, 100, 12);
+    run_frame(32, 16, kern(1, 2, 3, 4, 5, 6, 7, 8, 9, 5, 1'b1), 10, 2, 0, 100, 2, 3);
+    run_frame(64, 32, kern(-1, -2, -1, -2, 28, -2, -1, -2, -1, 4, 1'b1), 20, 1, 30, 50, 4, 7);
+    run_frame(32, 16, kern(0, 0, 0, 0, 0, 0, 0, 7, 0, 0, 1'b1), 30, 2, 0, 100, 6, 2);
+    run_frame(32, 16, kern(0, 7, 0, 0, 0, 0, 0, 0, 0, 0, 1'b1), 30, 2, 10, 70, 4, 1);
     run_frame(32, 16, kern(-1, -2, -1, -2, 28, -2, -1, -2, -1, 4, 1'b1), 10, 0, 0, 100);
     run_frame(16, 8, kern(1, 2, 1, 2, 4, 2, 1, 2, 1, 4, 1'b1), 10, 0, 10, 80);
     $display("random kernels, sizes and backpressure");
@@ -436,8 +481,9 @@ module tb_sharp;
 
     $display("%0d pixels checked, %0d saturated high, %0d low, %0d protected", pixels_checked,
              sat_high, sat_low, prot_out);
+    $display("%0d beats after skips carried their count", skip_beats);
     if (sat_high == 0 || sat_low == 0 || prot_out == 0 || pixels_checked < 10000
-        || first_cycle_takes != 2) begin
+        || first_cycle_takes != 2 || skip_beats != 8) begin
       $display("ERROR: stimulus did not reach saturation, protection or volume");
       errors++;
     end
