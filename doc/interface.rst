@@ -580,8 +580,8 @@ skipped is never held by pacing.
 
 An eye that runs late skips forward by whole row pairs to the first row
 pair that can still reach the line FIFO before the sink scans it. The
-scheduler judges this from what the output has received, not from what it
-has issued, with the terms below.
+scheduler judges this at the engine's own rate, from what the output has
+received, with the terms below.
 
 .. list-table::
    :header-rows: 1
@@ -595,24 +595,24 @@ has issued, with the terms below.
      - live display quads of the eye that the walker has generated and whose
        beat the output has not yet taken from the sharpen (written into the
        line FIFO or dropped as late)
-   * - Q
-     - ``width`` / 2, the quads of one row pair
    * - T
      - cycles between the output's last two line ends, at most 65535, and
        65535 until two lines have ended after reset
-   * - E
+   * - S
      - cycles since the output's last line end, at most T
 
 The next row pair can reach the line FIFO in time when
 
-  2 x B x T + 128 x Q <= (lead x T - E) x Q
+  2 x B + 128 <= lead x T - S
 
-The left side is the time to deliver the backlog at the sink's own pace, Q
-quads in two line times, plus 128 cycles from the walker to the line FIFO,
-all multiplied by Q. The right side is the time before the sink starts the
-row pair's first line, multiplied by Q. The terms are sampled five cycles
-before the decision. A lead of 0 or less never meets the estimate, and it
-is judged at once from the current lead.
+The filter hands on one quad per clock for both eyes, so the quads ahead of
+the row pair reach the line FIFO at about two cycles each, and the row
+pair's first quad then takes 128 cycles from the walker to the line FIFO.
+The right side is the time before the sink starts the row pair's first
+line. A backlog that builds up behind a stall therefore does not make the
+eye skip while the engine can still deliver it ahead of the sink. The terms
+are sampled five cycles before the decision. A lead of 0 or less never meets
+the estimate, and it is judged at once from the current lead.
 
 When the next row pair does not meet the estimate and may be skipped, the
 scheduler skips it. It issues no group for it and counts its two lines as

@@ -70,10 +70,12 @@ Unit tests
      - row pairs skipped after the sinks pass a stalled engine, never a
        frame's first or last, and the lead regained afterwards
    * - ``sched_skip``
-     - a panel-timed sink that keeps scanning while retires are held, so
+     - a panel-timed sink of two cycles per pixel that keeps scanning while
+       the retires or the output's takes are held for 10 to 20 line times, so
        that an eye falls behind. No row pair is skipped while the eyes keep
-       up, and in every scheduler test each skip and each grant of a row
-       pair that may be skipped is checked against the testbench's own
+       up, and some row pairs are skipped on the estimate with the lead
+       still above zero. In every scheduler test each skip and each grant of
+       a row pair that may be skipped is checked against the testbench's own
        lateness estimate, with the skip count on the next row pair's first
        slot
    * - ``sched_stage``

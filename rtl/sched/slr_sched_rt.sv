@@ -58,21 +58,20 @@ module slr_sched_rt
 
   // lateness estimate widths and the cycles it takes to settle
   localparam int TIME_W = 16;
-  localparam int QUAD_W = COORD_W - 1;
   localparam int LEAD_C_W = 5;
   localparam int SCAN_W = LEAD_C_W + TIME_W;
-  localparam int COST_W = BACKLOG_W + TIME_W + 2;
-  localparam int ROOM_W = SCAN_W + QUAD_W;
+  localparam int COST_W = BACKLOG_W + 2;
+  localparam int SLACK_W = SCAN_W + 1;
   localparam int SETTLE = 5;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
   localparam logic [LEAD_C_W-1:0] LEAD_C_MAX = '1;
   localparam logic [TIME_W-1:0] TIME_MAX = '1;
   localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
-  localparam logic [7:0] LATENCY = 8'(SKIP_LATENCY);
+  localparam logic [COST_W-1:0] LATENCY = COST_W'(SKIP_LATENCY);
 
   logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
-  logic signed [  LEAD_W-1:0]                lead              [NUM_EYES];
+  logic signed [  LEAD_W-1:0]                lead            [NUM_EYES];
   logic        [NUM_EYES-1:0]                rt_pose_bank_r;
   logic        [NUM_EYES-1:0]                frame_bind_r;
   logic        [NUM_EYES-1:0]                next_bind_r;
@@ -109,22 +108,20 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_since_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_time_r;
   logic        [NUM_EYES-1:0]                s1_ahead_r;
-  logic        [NUM_EYES-1:0][   COST_W-1:0] s1_backlog_time_r;
+  logic        [NUM_EYES-1:0][   COST_W-1:0] s1_cost_r;
   logic        [NUM_EYES-1:0][   SCAN_W-1:0] s1_lead_time_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s1_since_r;
   logic        [NUM_EYES-1:0]                s2_ahead_r;
   logic        [NUM_EYES-1:0][   COST_W-1:0] s2_cost_r;
   logic        [NUM_EYES-1:0][   SCAN_W-1:0] s2_scan_r;
   logic        [NUM_EYES-1:0]                s3_ahead_r;
-  logic        [NUM_EYES-1:0][   COST_W-1:0] s3_cost_r;
-  logic        [NUM_EYES-1:0][   ROOM_W-1:0] s3_room_r;
+  logic        [NUM_EYES-1:0][  SLACK_W-1:0] s3_slack_r;
   logic        [NUM_EYES-1:0]                late_r;
   logic        [NUM_EYES-1:0][ SETTLE_W-1:0] settle_r;
   logic        [NUM_EYES-1:0]                settle_hold_r;
   logic        [NUM_EYES-1:0][   SKIP_W-1:0] skip_count_r;
   logic        [NUM_EYES-1:0]                skippable;
   logic        [NUM_EYES-1:0]                skip;
-  logic        [  QUAD_W-1:0]                pair_quads;
 
   // lead of each eye against the lines the sink has taken
   always_comb begin
@@ -214,10 +211,10 @@ module slr_sched_rt
   end
 
   // Estimate in five stages whether the next row pair can reach the line
-  // FIFO in time: twice the untaken quads times the line time, plus the
-  // latency in quads, against the cycles to the row pair's scan times Q.
-  assign pair_quads = i_glb.width[COORD_W-1:1];
-
+  // FIFO in time. The untaken quads drain at two cycles each, because both
+  // eyes share the filter's one quad per clock, and the row pair's first quad
+  // then takes the fixed latency to the line FIFO. That must fit in the
+  // cycles before the sink starts the row pair's first line.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_ahead_r <= '0;
@@ -234,20 +231,18 @@ module slr_sched_rt
         s0_time_r[e] <= line_time_r[e];
 
         s1_ahead_r[e] <= s0_ahead_r[e];
-        s1_backlog_time_r[e] <= COST_W'(s0_untaken_r[e]) * COST_W'(s0_time_r[e]);
+        s1_cost_r[e] <= {1'b0, s0_untaken_r[e], 1'b0} + LATENCY;
         s1_lead_time_r[e] <= SCAN_W'(s0_lead_r[e]) * SCAN_W'(s0_time_r[e]);
         s1_since_r[e] <= s0_since_r[e];
 
         s2_ahead_r[e] <= s1_ahead_r[e];
-        s2_cost_r[e] <= {s1_backlog_time_r[e][COST_W-2:0], 1'b0}
-                        + COST_W'(pair_quads) * COST_W'(LATENCY);
+        s2_cost_r[e] <= s1_cost_r[e];
         s2_scan_r[e] <= s1_lead_time_r[e] - SCAN_W'(s1_since_r[e]);
 
         s3_ahead_r[e] <= s2_ahead_r[e];
-        s3_cost_r[e] <= s2_cost_r[e];
-        s3_room_r[e] <= ROOM_W'(s2_scan_r[e]) * ROOM_W'(pair_quads);
+        s3_slack_r[e] <= SLACK_W'(s2_scan_r[e]) - SLACK_W'(s2_cost_r[e]);
 
-        late_r[e] <= !s3_ahead_r[e] || (s3_cost_r[e] > s3_room_r[e]);
+        late_r[e] <= !s3_ahead_r[e] || s3_slack_r[e][SLACK_W-1];
       end
     end
   end

@@ -296,6 +296,7 @@ module slr_sched_tb
   bit                                         consume_auto;
   bit                                         be_on;
   longint                                     retire_hold_until;
+  longint                                     taken_hold_until;
   bit                                         job_fixed;
   int                                         total_cycles = 0;
   longint                                     drain_changed_at  [ NUM_CTX];
@@ -654,6 +655,7 @@ module slr_sched_tb
   int     est_prev_skips  [NUM_EYES];
   logic [15:0] est_consumed_prev [NUM_EYES];
   int     est_skips;
+  int     est_skips_ahead;
   int     est_grant_checks;
 
   // leads of the granted eye and the other one at each grant
@@ -676,8 +678,8 @@ module slr_sched_tb
       return 1'b1;
     end
     lead = (lead > 31) ? 31 : lead;
-    cost = 2 * est_untaken[e] * est_line_time[e] + 128 * (WIDTH / 2);
-    room = (lead * est_line_time[e] - since) * (WIDTH / 2);
+    cost = 2 * est_untaken[e] + 128;
+    room = lead * est_line_time[e] - since;
     return cost > room;
   endfunction
 
@@ -709,6 +711,7 @@ module slr_sched_tb
         est_start_hist[e] = '{default: 0};
       end
       est_skips = 0;
+      est_skips_ahead = 0;
       est_grant_checks = 0;
       grant_q[0].delete();
       grant_q[1].delete();
@@ -739,6 +742,9 @@ module slr_sched_tb
         // judge the decision of this cycle
         if (skip_now) begin
           est_skips++;
+          if (est_produced[e] > longint'(lines_consumed[e])) begin
+            est_skips_ahead++;
+          end
           produced_lines[e] += 2;
           completed_lines[e] += 2;
           check(may_skip, $sformatf("eye %0d skipped row pair %0d, which may not be skipped", e,
@@ -1152,8 +1158,8 @@ module slr_sched_tb
 
       // the output takes one beat per eye and cycle, some cycles after the retire
       for (int e = 0; e < NUM_EYES; e++) begin
-        quad_taken[e] <= (taken_owed[e] > 0);
-        if (taken_owed[e] > 0) begin
+        quad_taken[e] <= (taken_owed[e] > 0) && (cyc >= taken_hold_until);
+        if ((taken_owed[e] > 0) && (cyc >= taken_hold_until)) begin
           taken_owed[e]--;
         end
       end
@@ -1413,6 +1419,7 @@ module slr_sched_tb
     flight_q.delete();
     exp_q.delete();
     retire_hold_until = 0;
+    taken_hold_until = 0;
     in_group = 1'b0;
     launch_due = 1'b0;
     last_rt = 1'b0;
@@ -1789,13 +1796,15 @@ module slr_sched_tb
   // behind and must skip to the first row pair it can still deliver in time.
   task automatic test_skip();
     int skipped_before;
+    int lead_min;
+    longint untaken_max;
     start_pass(32'h5eed_0009);
     ready_pct = 100;
     retire_max = 20;
     consume_auto = 1'b0;
     be_on = 1'b0;
     wait_quiet();
-    panel_period = 8 * WIDTH;
+    panel_period = 2 * WIDTH;
     panel_next = cyc + panel_period;
     panel_on = 1'b1;
 
@@ -1809,19 +1818,31 @@ module slr_sched_tb
     // late, then recovering
     for (int round = 0; round < 6; round++) begin
       skipped_before = est_skips;
-      retire_hold_until = cyc + longint'((4 + round) * panel_period);
-      run_cycles((4 + round) * panel_period);
-      run_cycles(3 * HEIGHT * panel_period / 2);
-      $display("round %0d cycle %0d: %0d row pairs skipped, leads %0d and %0d", round, cyc,
-               est_skips - skipped_before, lead_of(0), lead_of(1));
+      // hold the retires, or the output's takes behind retired quads
+      if (round % 2 == 0) begin
+        retire_hold_until = cyc + longint'((10 + 2 * round) * panel_period);
+      end else begin
+        taken_hold_until = cyc + longint'((10 + 2 * round) * panel_period);
+      end
+      lead_min = 1000;
+      untaken_max = 0;
+      repeat ((10 + 2 * round) * panel_period + 3 * HEIGHT * panel_period / 2) begin
+        @(posedge clk);
+        lead_min = (lead_of(0) < lead_min) ? lead_of(0) : lead_min;
+        untaken_max = (est_untaken[0] > untaken_max) ? est_untaken[0] : untaken_max;
+      end
+      $display("round %0d cycle %0d: %0d row pairs skipped, leads %0d and %0d, lowest lead %0d and most untaken quads %0d of eye 0",
+               round, cyc, est_skips - skipped_before, lead_of(0), lead_of(1), lead_min, untaken_max);
       $fflush();
     end
     panel_on = 1'b0;
     check(est_skips > 10, $sformatf("only %0d row pairs skipped", est_skips));
+    check(est_skips_ahead > 0, "no row pair skipped on the estimate with the lead above zero");
     check(skipped_pairs == est_skips, $sformatf("%0d skipped row pairs seen in the slots, %0d decided",
                                                skipped_pairs, est_skips));
     check(est_grant_checks > 100, $sformatf("only %0d row pair grants checked", est_grant_checks));
-    $display("%0d skips and %0d grants checked against the estimate", est_skips, est_grant_checks);
+    $display("%0d skips, %0d of them with the lead above zero, and %0d grants checked against the estimate",
+             est_skips, est_skips_ahead, est_grant_checks);
     check(cyc < WATCHDOG, "cycle watchdog expired in the skip test");
   endtask
 
