@@ -177,6 +177,18 @@ beat is taken, fill beats included. A fill beat shown while ``tready`` is
 low is therefore sent as fill even when its pixels arrive before it is
 taken. It counts as one underrun beat, and its pixels are dropped.
 
+The output decides whether to show a fill from its own registered state,
+never from the current ``tready``. To avoid holding a fill through the
+horizontal blank, ``tvalid`` stays low after the last beat of a line while
+the next line's first beat is not available, until two cycles before the
+sink is expected to raise ``tready`` again. The output takes that time from
+the previous line, as the cycles from the taking of its last beat to the
+next cycle with ``tready`` high. Until it has timed one such blank after
+reset, and always in side-by-side layout, ``tvalid`` stays high from a
+frame's first beat to its last. The sink must therefore keep its horizontal
+blank from line to line. A sink that shortens its blank by more than two
+cycles can find ``tvalid`` low in its first ready cycle of a line.
+
 A pixel that is protected is sent as zero (black) unless
 ``DISP_SECURE.SECURE`` is 1.
 

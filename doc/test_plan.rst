@@ -206,9 +206,10 @@ Unit tests
      - 3x3 arithmetic on the composite with four fraction bits, edges,
        runs of one to seven skipped row pairs with the edges on either side
        replicated, skipped lines sent as fill with later rows on their own
-       lines, beats held while ``tready`` is low, fill beats included, line
-       FIFO, underrun fill with stale rows dropped,
-       blanking, layouts, writeback bursts and strobes at every scale and
+       lines, beats held while ``tready`` is low, fill beats included,
+       ``tvalid`` low only at a line start while the sink is in its blank
+       and never in a ready cycle of a steady sink, line FIFO, underrun
+       fill with stale rows dropped, blanking, layouts, writeback bursts and strobes at every scale and
        format, black protected pixels, error responses that fault one job
        while others complete, a context halted with its responses held
        while another context's job completes, a context whose responses

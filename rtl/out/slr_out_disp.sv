@@ -29,6 +29,8 @@ module slr_out_disp
 );
 
   localparam int ROOM_W = GLINE_W + 1;
+  localparam int BLANK_W = 16;
+  localparam logic [BLANK_W-1:0] BLANK_MARGIN = BLANK_W'(2);
 
   // line geometry
   logic     [         BEAT_W-1:0]                       line_beats_r;
@@ -81,6 +83,13 @@ module slr_out_disp
   logic                                                 quad_taken_r;
   logic                                                 frame_done_r;
   logic                                                 primed;
+
+  // line start
+  logic                                                 gap_run_r;
+  logic     [        BLANK_W-1:0]                       gap_r;
+  logic     [        BLANK_W-1:0]                       remain_r;
+  logic     [        BLANK_W-1:0]                       blank_r;
+  logic                                                 line_wait;
 
   // prefetch
   lf_pos_t                                              rd_r;
@@ -299,8 +308,46 @@ module slr_out_disp
   // ready cycle sends a beat, filled with the underrun colour when the next
   // one is not here.
   assign o_first_ready = !in_frame_r && have && primed;
-  assign o_tvalid = i_rst_n && (in_frame_r || (o_first_ready && (!i_sbs || i_peer_first_ready)));
+  assign o_tvalid = i_rst_n && ((in_frame_r && !line_wait)
+                                || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
+
+  // Keep tvalid low at a line's first beat while it is missing, until two
+  // cycles before the sink is due back from its blank. A fill shown earlier
+  // would be held through the blank even when the beat lands in time. The
+  // blank is the one the sink kept after the previous line, so a sink that
+  // shortens it may find no beat at its first ready. Side-by-side outputs
+  // keep tvalid together and show the beat at once.
+  assign line_wait = gap_run_r && !have && !i_sbs && (remain_r != '0);
+
+  // time the sink's blank from a line's last beat to its next ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_run_r <= 1'b0;
+      gap_r <= '0;
+      remain_r <= '0;
+      blank_r <= '0;
+    end else begin
+      if (gap_run_r && i_tready) begin
+        blank_r <= gap_r;
+      end
+
+      if (fire) begin
+        gap_run_r <= last_beat && !last_line;
+        gap_r <= '0;
+        remain_r <= (blank_r > BLANK_MARGIN) ? blank_r - BLANK_MARGIN : '0;
+      end else if (gap_run_r && i_tready) begin
+        gap_run_r <= 1'b0;
+      end else if (gap_run_r) begin
+        if (gap_r != '1) begin
+          gap_r <= gap_r + 1'b1;
+        end
+        if (remain_r != '0) begin
+          remain_r <= remain_r - 1'b1;
+        end
+      end
+    end
+  end
 
   // A beat shown while tready is low is held until it is taken. A held fill
   // is sent as fill even when its pixels land meanwhile, and those pixels are
@@ -464,6 +511,9 @@ module slr_out_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> head_push_ready);
   a_fill_at_read_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_empty |-> (rd_r == send_r));
+  a_wait_at_line_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_wait |-> (in_frame_r && (send_r.beat == '0) && !have));
   a_first_never_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire && !in_frame_r) |-> have);
   a_rows_one_per_ram :

@@ -73,6 +73,7 @@ module tb_out_display;
   logic                                       held_user        [NUM_EYES];
   logic                                       held_last        [NUM_EYES];
   int                                         held_fills;
+  int                                         line_waits;
   int                                         held_real;
 
   always #5 clk = ~clk;
@@ -267,6 +268,20 @@ module tb_out_display;
         $display("ERROR: side-by-side outputs at different positions");
         errors++;
       end
+      // Within a frame tvalid may be low only while tready is low, at a line
+      // start. The jittery sink moves its blank, so it is not checked there.
+      for (int o = 0; o < NUM_EYES; o++) begin
+        if (!tvalid[o] && (out_line[o] != 0 || out_beat[o] != 0) && run_sink) begin
+          if (tready[o] && jitter == 0) begin
+            $display("ERROR: output %0d offered no beat to a ready sink at line %0d beat %0d", o,
+                     out_line[o], out_beat[o]);
+            errors++;
+          end else if (!tready[o]) begin
+            line_waits++;
+          end
+        end
+      end
+
       // a beat shown while tready is low holds until it is taken, fills included
       for (int o = 0; o < NUM_EYES; o++) begin
         if (held[o]) begin
@@ -482,6 +497,7 @@ module tb_out_display;
     held = '{default: 0};
     held_fills = 0;
     held_real = 0;
+    line_waits = 0;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -545,6 +561,11 @@ module tb_out_display;
     $display("%0d rows arrived in the cycle their beat was filled, %0d at a line end",
              same_cycle_drops, same_cycle_last);
     $display("%0d fill and %0d real cycles held while tready was low", held_fills, held_real);
+    $display("%0d cycles with tvalid low at a line start within a frame", line_waits);
+    if (line_waits == 0) begin
+      $display("ERROR: tvalid never waited at a line start");
+      errors++;
+    end
     if (held_fills == 0 || held_real == 0) begin
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
