@@ -107,9 +107,9 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 84,605 and 86,192 of 138,240 (95,655 and 96,187 at the former caps and masks) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 54,980 and 47,426 of 138,240 with late row pairs skipped (84,605 and 86,192 when they were issued) | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.75 GB/s, 7.73 bytes per output pixel (9.15 GB/s and 8.13 at the former caps and masks) | `top_target1_short` |
+| Read bandwidth at the reference load | none stated | 8.38 GB/s, 7.34 bytes per output pixel for the display contexts (8.75 GB/s and 7.73 when late row pairs were issued) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -444,55 +444,59 @@ listed in `dv/known_failures.list`.
   1 run opens its contexts in the reference configuration of the
   specification, and the read master splits its lendable IDs by demand.
   At the reference load (6.94 GB/s before overfetch) `top_target1_short`
-  fills 84,605 and 86,192 of 138,240 beats of frame 1 (95,655 and 96,187
-  at the former caps and masks with equal ID shares, 83,258 and 85,202 in
-  the reference configuration with equal ID shares). In the measured rows
-  116.8 fills are in flight on average. The lookup waits on context 0's
-  `MSHR_CAP` of 112 in 121,923 cycles and on a full MSHR array in 40,250,
+  fills 54,980 and 47,426 of 138,240 beats of frame 1 with late row pairs
+  skipped (84,605 and 86,192 when they were issued). In the measured rows
+  112.2 fills are in flight on average. The lookup waits on context 0's
+  `MSHR_CAP` of 112 in 159,510 cycles and on a full MSHR array in 14,090,
   so the eye buffers need more fills in flight than the 88 of the sizing,
   which assumed a fill latency of 328 cycles. The test splits each display
-  fill along the read that completes it: 283.9 cycles are the drawn memory
-  latency, 83.4 the wait behind earlier reads of the same ID, 3.9 the read
-  master's queue and 1.1 the AR register. Context 0 holds 8.13 IDs with
-  22.9 reads outstanding on each, so after the drawn latency the largest
-  part is still the wait for reads on the same ID, which return in order,
-  and a fill waits for the later of its two reads. `tcache_rate` needs
-  about 122 fills in flight at 0.324 slots per clock, and about 97 if
-  every line were filled once (1.26 fills per distinct line). At the
-  lighter load of `top_target1_short_light` (3.31 GB/s) no beat is filled.
-  `top_t1_shortfall` limits the read data to 17.50 bytes per cycle, 10.01%
-  under the 19.45 that the load reads, and frame 2 fills 95,218 and 93,135
-  beats against its bound of 27,673, because late row pairs are issued
-  rather than skipped. `make target1` and `make target1_mesh` have not been
-  run on the group design.
-- Three read-path changes were built and measured but are not in this
-  tree. A skip of late row pairs judged from the quads the output has
-  taken and the sink's line time, with a skip count carried to the
-  sharpen and the output, filled 57,190 and 51,582 beats of frame 1 in
-  `top_target1_short`. Its estimate delivers the eye's backlog at the
-  sink's pace, so after a read stall it skips whole lines that the engine
-  could still have delivered: `top_iso_underrun_recover` then filled 10
-  lines that start more than two line times after the stall ends, and
-  `top_iso_reset_staged` sent 2 beats of underrun fill in a late frame.
-  The same change held every display beat from TVALID until taken, fill
-  beats included, which raised the fill of `top_target1_short_light` from
-  336 to 621 beats. So the display outputs still replace a fill beat that
-  was shown while TREADY was low when real data lands, and
-  `a_tdata_stable` still excludes fill beats. Second, per-eye wait slots
-  in the compare stage let a display pass short of MSHRs keep the lines it
-  took and step aside for at most 4 cycles of the other eye's passes, and
-  held best-effort contexts to one new MSHR while a display pass waits.
+  fill along the read that completes it: 284.2 cycles are the drawn memory
+  latency, 82.3 the wait behind earlier reads of the same ID, 2.6 the R
+  channel and 1.1 the AR register. Context 0 holds 8.02 IDs with 21.8
+  reads outstanding on each, so after the drawn latency the largest part
+  is still the wait for reads on the same ID, which return in order, and a
+  fill waits for the later of its two reads. `tcache_rate` needs about 122
+  fills in flight at 0.324 slots per clock, and about 97 if every line
+  were filled once (1.26 fills per distinct line). At the lighter load of
+  `top_target1_short_light` (3.31 GB/s) no beat is filled.
+  `top_t1_shortfall` limits the read data to 16.75 bytes per cycle, 10.04%
+  under the 18.62 that the load reads, and frame 2 fills 67,559 and 72,593
+  beats against its bound of 27,769 (95,218 and 93,135 when late row pairs
+  were issued). `make target1` and `make target1_mesh` have not been run on
+  the group design.
+- Late row pairs are skipped when the eye's untaken quads, at two cycles
+  each, plus 128 cycles of latency no longer fit before the sink starts the
+  row pair. An earlier estimate that charged the backlog at the sink's own
+  pace filled 57,190 and 51,582 beats of frame 1 in `top_target1_short`,
+  but after a read stall it skipped lines that the engine could still
+  deliver, so `top_iso_underrun_recover` filled 10 lines beyond its bound.
+  Every display beat is held from TVALID until taken, fill beats included,
+  and `a_tdata_stable` has no exception. A held fill shown at the start of
+  the horizontal blank stays a fill even when its beat lands during the
+  blank. With the hold and no wait, the earlier change filled 621 beats in
+  `top_target1_short_light`, and `top_iso_reset_staged` filled 1 to 6
+  beats in each of frames 2 to 5 of eye 1. TVALID therefore stays low at a line
+  start while the first beat is missing, until two cycles before the sink
+  is due back after the blank it kept on the previous line, and both tests
+  then fill no beat. A sink whose horizontal blank shrinks by more than two
+  cycles from one line to the next can find TVALID low in a ready cycle.
+  Side-by-side outputs do not wait.
+- Two other read-path changes were built and measured but are not in this
+  tree. First, per-eye wait slots in the compare stage let a display pass
+  short of MSHRs keep the lines it took and step aside for at most 4
+  cycles of the other eye's passes, and held best-effort contexts to one
+  new MSHR while a display pass waits.
   `tcache_rate` was unchanged by it (0.337 slots per clock, 125.9 fills in
   flight), and `top_lead_floor_limited` reached its cycle watchdog with
-  it, so it was not taken in. Third, lines of 16 x 1 texels filled by one
+  it, so it was not taken in. Second, lines of 16 x 1 texels filled by one
   64-byte burst shortened a fill by 39 cycles but read 1.49 fills per line
   against 1.26 (`tcache_rate` 0.311 slots per clock against 0.338), so
   lines stay 8 x 2 (see Fills in flight in `doc/interface.rst`).
-- `top_skip_sharpen` fails on the current scheduler. After a 16-line read
-  stall of eye 0 the late row pairs are issued rather than skipped, row 37
-  starts 500 cycles after the release only partly filled, and no row shows
-  an edge replicated for a skipped row pair. Eye 1, which is not stalled,
-  sends 192 fill beats in that frame. `top_iso_hung_read` passes: the
+- `top_skip_sharpen` fails. After a 16-line read stall of eye 0, rows 26
+  to 37 are sent wholly as fill, but the rows beside them come from row
+  pairs that were issued and arrived late, so no row shows an edge
+  replicated for a skipped row pair. Eye 1, which is not stalled, sends
+  192 fill beats in that frame. `top_iso_hung_read` passes: the
   best-effort job completes with the model's image on its reserved ID
   alone, and only the context whose read never returns halts.
 - `C_CAP` resets to 255 reads and 128 misses, so a context opened without
