@@ -884,14 +884,18 @@ The tile's bank and set are
 .. code-block:: none
 
    bank = {tx[1:0], ty[1:0]}
-   set  = tx[5:2] ^ {tx[7:6], ty[3:2]} ^ {ty[5] ^ ty[4], ty[4], ty[7:6]}
-          ^ {ty[9:8], tx[8], ty[10]} ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
+   set  = tx[5:2] ^ {ty[3:2], ty[5:4]} ^ {1'b0, tx[8:6]} ^ ty[9:6] ^ {3'b000, ty[10]}
+          ^ key[3:0] ^ key[7:4] ^ {3'b000, plane}
 
 where key is the binding's surface key and plane is 1 for a chroma plane.
 Every tile-coordinate bit takes part, so a small layer spreads over every
 set. For one ty, the 16 tiles of a bank between two multiples of 64 in tx
 take 16 different sets, so one tile row of a wide layer spreads over 64
-sets of its four banks. A context allocates only in the ways of its
+sets of its four banks. The two halves of ty[5:2] are swapped before they
+are folded in. A turned layer climbs a fraction of a tile row for every
+tile across, and without the swap the tiles of one row pair of a bank
+fall into a few sets, which then hold more lines carried to the next row
+pair than they have ways. A context allocates only in the ways of its
 ``WAY_MASK``.
 
 A slot carries 12 samples. In a group slot, sample i is pixel i of the

@@ -143,12 +143,12 @@ package slr_tcache_pkg;
     logic [ROW_W-1:0]  data;
   } fill_wr_t;
 
-  // set index within a bank
+  // Set index within a bank. The two halves of tyh[3:0] swap places so that
+  // a tilted row of tiles spreads over the sets instead of repeating a few.
   function automatic logic [SET_W-1:0] set_hash(input logic [TXH_W-1:0] txh,
                                                 input logic [TYH_W-1:0] tyh,
                                                 input logic [7:0] surface, input logic plane);
-    return txh[3:0] ^ {txh[5:4], tyh[1:0]} ^ {tyh[3] ^ tyh[2], tyh[2], tyh[5:4]}
-        ^ {tyh[7:6], txh[6], tyh[8]}
+    return txh[3:0] ^ {tyh[1:0], tyh[3:2]} ^ {1'b0, txh[6:4]} ^ tyh[7:4] ^ {3'b000, tyh[8]}
         ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 

@@ -1374,9 +1374,10 @@ module tb_tcache;
   // set of a tile as the specification states it
   function automatic int spec_set(int tx, int ty, int key, int plane);
     int set = (tx >> 2) & 15;
-    set ^= (((tx >> 6) & 3) << 2) | ((ty >> 2) & 3);
-    set ^= ((((ty >> 5) ^ (ty >> 4)) & 1) << 3) | (((ty >> 4) & 1) << 2) | ((ty >> 6) & 3);
-    set ^= (((ty >> 8) & 3) << 2) | (((tx >> 8) & 1) << 1) | ((ty >> 10) & 1);
+    set ^= (((ty >> 2) & 3) << 2) | ((ty >> 4) & 3);
+    set ^= (tx >> 6) & 7;
+    set ^= (ty >> 6) & 15;
+    set ^= (ty >> 10) & 1;
     set ^= (key & 15) ^ ((key >> 4) & 15) ^ plane;
     return set;
   endfunction
