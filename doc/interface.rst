@@ -935,11 +935,16 @@ group boundary like any other best-effort group. One group is staged at a
 time.
 
 When a line is replaced, an invalid way goes first, then the least recently
-used way that no next row pair is predicted to use. The prediction shifts
-the pass's footprint by twice the vertical step from pixel 0 to pixel 2,
-taken in green for a quad slot and in the middle quad for a group slot.
-Each line records the prediction of the last pass that used it, with that
-pass's eye, its class and bit 1 of its ``y``. A display line stays
+used way that no next row pair is predicted to use. The prediction moves
+every tap of the slot by the step of two rows, which is twice the step
+from pixel 0 to pixel 2 rounded to whole texels, taken in green for a
+quad slot and in the middle quad for a group slot. A line of the pass is
+predicted when a moved tap lands in it. Each line records the prediction
+of the last pass that used it, with that pass's eye, its class and bit 1
+of its ``y``. A display pass keeps a line predicted when an earlier pass
+of the same eye predicted it on the same row pair, because the last pass
+to touch a line is often the neighbour of the pass that reads it again.
+A display line stays
 predicted while the latest display pass of its eye in the compare stage is
 on the recorded row pair or the next one. When a display pass of the eye
 reaches the compare stage one row pair further on, the eye's lines two row
@@ -1054,7 +1059,9 @@ the middle half of each row, both turned 10 degrees, a group costs 1.5
 slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
 runs these rows with read latencies uniform in 150 to 400 cycles, reads on
 in-order IDs as the read master assigns them, and every MSHR free for the
-display. It measures the following:
+display. It measures the figures below. The columns marked before were
+measured with the earlier set hash and a prediction that shifted the
+bounding box of the pass's taps by the step truncated to whole texels.
 
 .. list-table::
    :header-rows: 1
@@ -1062,53 +1069,77 @@ display. It measures the following:
    * - Quantity
      - Least loaded ID
      - ID idle longest
+     - Least loaded ID, before
+     - ID idle longest, before
    * - display slots per clock
+     - 0.389
+     - 0.374
      - 0.338
      - 0.331
    * - compare-stage cycles waiting for an MSHR
+     - 60%
+     - 62%
      - 65%
      - 66%
    * - fills per clock
+     - 0.389
+     - 0.388
      - 0.388
      - 0.389
    * - fills per line filled
+     - 1.12
+     - 1.15
      - 1.26
      - 1.28
    * - refetches of a line filled earlier in the run
+     - 1,009
+     - 1,292
      - 2,338
      - 2,514
    * - of these, replaced while predicted unused
+     - 11
+     - 13
      - 925
      - 1,002
    * - of these, replaced while predicted for a next row pair
+     - 998
+     - 1,279
      - 1,413
      - 1,512
    * - read latency, mean (cycles)
+     - 278
+     - 278
      - 279
      - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
+     - 327, 414
+     - 328, 417
      - 328, 415
      - 328, 416
    * - MSHRs busy, mean (all display)
+     - 127.2
+     - 127.3
      - 127.3
      - 127.3
 
 A fill is two reads, so it takes the later of two latencies, about 50
 cycles above the mean read. The ID choice changes neither latency. Every
-refetch comes in the eye's next row pair after the line's last use, and
-28% of them follow a replacement by the other eye. At the display's 0.324
-slots per clock the rows need about 0.37 fills per clock, so about 122
-fills in flight at 328 cycles, which leaves 6 of the 128 MSHRs. Filled
-once each, the rows would need about 97 fills in flight. Of the remaining
-refetches, about 40% are lines whose reuse the prediction missed, and the
-rest are predicted lines replaced because their set held more predicted
-lines than free ways. Best-effort misses get the MSHRs that these rows
-leave, and a best-effort pass takes its misses over several passes.
+refetch comes in the eye's next row pair after the line's last use. At
+the display's 0.324 slots per clock the rows need about 0.32 fills per
+clock at 1.12 fills per line, so about 106 fills in flight at 328 cycles,
+against 122 before. Filled once each, the rows would need about 95 fills
+in flight. The rows still fill 1.12 and 1.15 times per line against the
+1.10 required. Nearly every remaining refetch is a line that was
+predicted but replaced because its set held more predicted lines than
+free ways, and 6% of them follow a replacement by the other eye.
+Best-effort misses get the MSHRs that these rows leave, and a best-effort
+pass takes its misses over several passes.
 
 A line of 16 x 1 texels (32 x 1 luma samples), contiguous in memory and
 filled by one 64-byte burst, was built and measured against the 8 x 2
-line in the same rows. Its banks were {tx[0], ty[2:0]}, so every slot of
-these rows still took one pass. It shortens a fill by 39 cycles but
+line in the same rows, with the earlier set hash and prediction. Its
+banks were {tx[0], ty[2:0]}, so every slot of these rows still took one
+pass. It shortens a fill by 39 cycles but
 refetches nearly twice as many lines, mostly lines that the next-row
 prediction had marked unused, so the display gets fewer slots per clock.
 Lines therefore stay 8 x 2 and a fill stays two reads.

@@ -180,6 +180,13 @@ Unit tests
        complete within 400 cycles of its context's halt. A group of five
        slots over tiles A, B, C, A and B of one set in two ways must
        complete beside 400 eye slots, reading A or B again
+   * - ``tcache_victim``, ``tcache_rate``
+     - the rows of ``tcache_rate`` under the reference way masks, then rows
+       further down that drop every prediction, and ``tcache_rate`` itself.
+       A model in the testbench keeps its own age order and next-row marks
+       of every line and picks the victim of every missing bank in every
+       compare cycle, which must equal the cache's choice. Each test fails
+       when no predicted line was replaced
    * - ``axi_rd_unit``
      - ID ownership and lending, with every real-time ID choice compared
        with a cycle-by-cycle model of the demand shares, a context left

@@ -158,6 +158,8 @@ module slr_tcache_foot
   // Measure the step of two rows from pixel 0 to pixel 2, in green for a
   // quad slot and in the middle quad for a group slot. Every pixel of a
   // group has a position, covered or not, so the middle quad always serves.
+  // The step is rounded to whole texels, because a step cut short by
+  // truncation predicts rows that the next row pair no longer reads.
   always_comb begin
     logic signed [SU_W-1:0] du;
     logic signed [SU_W-1:0] dv;
@@ -174,8 +176,8 @@ module slr_tcache_foot
     o_ctx.surface = layer.surface;
     o_ctx.plane = chroma;
     o_ctx.plane_height = plane_h;
-    o_ctx.step_i = 16'(du >>> (chroma ? UV_FRAC : UV_FRAC - 1));
-    o_ctx.step_j = 16'(dv >>> (chroma ? UV_FRAC : UV_FRAC - 1));
+    o_ctx.step_i = 16'((du + (chroma ? HALF_TEXEL : HALF_TEXEL >>> 1)) >>> (chroma ? UV_FRAC : UV_FRAC - 1));
+    o_ctx.step_j = 16'((dv + (chroma ? HALF_TEXEL : HALF_TEXEL >>> 1)) >>> (chroma ? UV_FRAC : UV_FRAC - 1));
   end
 
 `ifndef SYNTHESIS

@@ -20,30 +20,32 @@ module slr_tcache_pass
 
   localparam int BOX_W = TEXCOORD_W + 4;
 
-  logic                                      valid_r;
-  slot_t                                     slot_r;
-  tap_info_t   [NUM_SAMPLES-1:0]             info_r;
-  tap_t        [ NUM_TEXELS-1:0]             tap_r;
-  slot_ctx_t                                 ctx_r;
-  logic        [ NUM_TEXELS-1:0]             remain_r;
-  logic        [ NUM_TEXELS-1:0]             remain_nxt;
-  logic                                      take;
+  logic                                    valid_r;
+  slot_t                                   slot_r;
+  tap_info_t [NUM_SAMPLES-1:0]             info_r;
+  tap_t      [ NUM_TEXELS-1:0]             tap_r;
+  slot_ctx_t                               ctx_r;
+  logic      [ NUM_TEXELS-1:0]             remain_r;
+  logic      [ NUM_TEXELS-1:0]             remain_nxt;
+  logic                                    take;
 
-  logic        [ NUM_TEXELS-1:0][  TX_W-1:0] tap_tx;
-  logic        [ NUM_TEXELS-1:0][  TY_W-1:0] tap_ty;
-  logic        [ NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
-  logic        [ NUM_TEXELS-1:0]             tap_row;
-  logic        [ NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
+  logic      [ NUM_TEXELS-1:0][  TX_W-1:0] tap_tx;
+  logic      [ NUM_TEXELS-1:0][  TY_W-1:0] tap_ty;
+  logic      [ NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
+  logic      [ NUM_TEXELS-1:0]             tap_row;
+  logic      [ NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
 
-  logic        [   TC_BANKS-1:0]             sel_found;
-  logic        [   TC_BANKS-1:0][  TX_W-1:0] sel_tx;
-  logic        [   TC_BANKS-1:0][  TY_W-1:0] sel_ty;
-  logic        [ NUM_TEXELS-1:0]             served;
+  logic      [   TC_BANKS-1:0]             sel_found;
+  logic      [   TC_BANKS-1:0][  TX_W-1:0] sel_tx;
+  logic      [   TC_BANKS-1:0][  TY_W-1:0] sel_ty;
+  logic      [ NUM_TEXELS-1:0]             served;
 
-  logic signed [      BOX_W-1:0]             pred_tx_lo;
-  logic signed [      BOX_W-1:0]             pred_tx_hi;
-  logic signed [      BOX_W-1:0]             pred_ty_lo;
-  logic signed [      BOX_W-1:0]             pred_ty_hi;
+  logic      [ NUM_TEXELS-1:0]             next_in;
+  logic      [ NUM_TEXELS-1:0][  TX_W-1:0] next_tx;
+  logic      [ NUM_TEXELS-1:0][  TY_W-1:0] next_ty;
+  logic      [ NUM_TEXELS-1:0][BANK_W-1:0] next_bank;
+  logic      [ NUM_TEXELS-1:0]             next_hit;
+  logic      [   TC_BANKS-1:0]             predicted;
 
   // hold the slot over its passes
   assign take = !valid_r || (i_ready && (remain_nxt == '0));
@@ -111,41 +113,41 @@ module slr_tcache_pass
 
   assign remain_nxt = remain_r & ~served;
 
-  // predict the footprint box of the next row pair, in tiles
+  // Move every tap one row pair on and find its tile. A line is predicted
+  // when a moved tap lands in it, which a bounding box of the moved taps
+  // overstates once the layer is turned.
   always_comb begin
-    logic [TEXCOORD_W-1:0] i_min;
-    logic [TEXCOORD_W-1:0] i_max;
-    logic [TEXCOORD_W-1:0] j_min;
-    logic [TEXCOORD_W-1:0] j_max;
-    logic signed [BOX_W-1:0] shifted;
+    logic signed [BOX_W-1:0] shifted_i;
+    logic signed [BOX_W-1:0] shifted_j;
 
-    i_min = '1;
-    i_max = '0;
-    j_min = '1;
-    j_max = '0;
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      if (tap_r[t].need) begin
-        if (tap_r[t].i < i_min) i_min = tap_r[t].i;
-        if (tap_r[t].i > i_max) i_max = tap_r[t].i;
-        if (tap_r[t].j < j_min) j_min = tap_r[t].j;
-        if (tap_r[t].j > j_max) j_max = tap_r[t].j;
+      shifted_i = $signed(BOX_W'(tap_r[t].i)) + BOX_W'(ctx_r.step_i);
+      shifted_j = $signed(BOX_W'(tap_r[t].j)) + BOX_W'(ctx_r.step_j);
+      next_in[t] = tap_r[t].need && !shifted_i[BOX_W-1] && !shifted_j[BOX_W-1];
+      next_tx[t] = TX_W'(shifted_i >>> (ctx_r.luma ? 4 : 3));
+      next_ty[t] = TY_W'(shifted_j >>> 1);
+      next_bank[t] = {next_tx[t][1:0], next_ty[t][1:0]};
+    end
+  end
+
+  // match each moved tap with the line of its bank
+  always_comb begin
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      next_hit[t] = next_in[t] && sel_found[next_bank[t]] && (next_tx[t] == sel_tx[next_bank[t]])
+          && (next_ty[t] == sel_ty[next_bank[t]]);
+    end
+    for (int b = 0; b < TC_BANKS; b++) begin
+      predicted[b] = 1'b0;
+      for (int t = 0; t < NUM_TEXELS; t++) begin
+        if (next_hit[t] && (next_bank[t] == b[BANK_W-1:0])) begin
+          predicted[b] = 1'b1;
+        end
       end
     end
-    shifted = $signed(BOX_W'(i_min)) + BOX_W'(ctx_r.step_i);
-    pred_tx_lo = shifted >>> (ctx_r.luma ? 4 : 3);
-    shifted = $signed(BOX_W'(i_max)) + BOX_W'(ctx_r.step_i);
-    pred_tx_hi = shifted >>> (ctx_r.luma ? 4 : 3);
-    shifted = $signed(BOX_W'(j_min)) + BOX_W'(ctx_r.step_j);
-    pred_ty_lo = shifted >>> 1;
-    shifted = $signed(BOX_W'(j_max)) + BOX_W'(ctx_r.step_j);
-    pred_ty_hi = shifted >>> 1;
   end
 
   // build the pass for the tag stage
   always_comb begin
-    logic signed [BOX_W-1:0] line_tx;
-    logic signed [BOX_W-1:0] line_ty;
-
     o_pass = '0;
     o_pass.slot = slot_r;
     o_pass.info = info_r;
@@ -158,8 +160,6 @@ module slr_tcache_pass
     o_pass.tap_half = tap_half;
     o_pass.bank_used = sel_found;
     for (int b = 0; b < TC_BANKS; b++) begin
-      line_tx = $signed(BOX_W'(sel_tx[b]));
-      line_ty = $signed(BOX_W'(sel_ty[b]));
       o_req[b].used = sel_found[b];
       o_req[b].set = set_hash(sel_tx[b][TX_W-1:2], sel_ty[b][TY_W-1:2], ctx_r.surface, ctx_r.plane);
       o_req[b].tag.ctx = ctx_r.ctx;
@@ -167,8 +167,7 @@ module slr_tcache_pass
       o_req[b].tag.plane = ctx_r.plane;
       o_req[b].tag.txh = sel_tx[b][TX_W-1:2];
       o_req[b].tag.tyh = sel_ty[b][TY_W-1:2];
-      o_req[b].reuse = (line_tx >= pred_tx_lo) && (line_tx <= pred_tx_hi)
-          && (line_ty >= pred_ty_lo) && (line_ty <= pred_ty_hi);
+      o_req[b].reuse = predicted[b];
       o_req[b].row1 = (LSIZE_W'({sel_ty[b], 1'b1}) < ctx_r.plane_height);
     end
   end

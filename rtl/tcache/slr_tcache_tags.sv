@@ -108,6 +108,7 @@ module slr_tcache_tags
   logic        [NUM_EYES-1:0]                                         pair_moved;
   logic        [NUM_EYES-1:0]                                         pair_step;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         aged;
+  logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         kept_pair;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][        7:0]            key_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0]                         mark_r;
   logic        [TC_BANKS-1:0][BANK_LINES-1:0][    EPOCH_W-1:0]        mark_epoch_r;
@@ -303,6 +304,18 @@ module slr_tcache_tags
       for (int l = 0; l < BANK_LINES; l++) begin
         aged[b][l] = !be_r[b][l] && pair_moved[eye_r[b][l]]
             && (!pair_step[eye_r[b][l]] || (pair_odd_r[b][l] == pass_pair[0]));
+      end
+    end
+  end
+
+  // A display line keeps a prediction made earlier in the same row pair of
+  // its eye, because the next pass to touch it may lie beside the pass that
+  // will use it again.
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < BANK_LINES; l++) begin
+        kept_pair[b][l] = reuse_r[b][l] && !aged[b][l] && rt && !be_r[b][l]
+            && (eye_r[b][l] == pass_r.slot.eye) && (pair_odd_r[b][l] == pass_pair[0]);
       end
     end
   end
@@ -570,7 +583,7 @@ module slr_tcache_tags
           release_pin = i_unpin[b] && (i_unpin_line[b] == l[LINE_W-1:0]);
           pins_r[b][l] <= pins_r[b][l] + PIN_W'(touch) - PIN_W'(release_pin);
           if (touch) begin
-            reuse_r[b][l] <= req_r[b].reuse;
+            reuse_r[b][l] <= req_r[b].reuse || kept_pair[b][l];
             eye_r[b][l]   <= pass_r.slot.eye;
             be_r[b][l]    <= pass_r.slot.be;
             pair_odd_r[b][l] <= pass_pair[0];

@@ -3226,6 +3226,153 @@ module tb_tcache;
     return mean;
   endfunction
 
+  // ------------------------------------------------------------------
+  // victim check: an own model of ages and predictions picks every victim
+  // ------------------------------------------------------------------
+
+  bit     victim_on = 1'b0;
+  longint victim_checked;
+  longint victim_kept;
+  longint victim_touch   [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  bit     victim_mark    [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  bit     victim_eye     [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  bit     victim_be      [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  int     victim_pair    [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  int     victim_epoch   [TC_BANKS][slr_tcache_pkg::BANK_LINES];
+  int     victim_eye_pair[NUM_EYES];
+  int     victim_eye_epoch[NUM_EYES];
+  longint victim_stamp;
+
+  // start from the reset order, in which the highest way is the oldest
+  function automatic void victim_clear();
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < slr_tcache_pkg::BANK_LINES; l++) begin
+        victim_touch[b][l] = longint'(-1 - (l % TC_WAYS));
+        victim_mark[b][l] = 1'b0;
+        victim_eye[b][l] = 1'b0;
+        victim_be[b][l] = 1'b0;
+        victim_pair[b][l] = 0;
+        victim_epoch[b][l] = 0;
+      end
+    end
+    foreach (victim_eye_pair[e]) begin
+      victim_eye_pair[e] = -2;
+      victim_eye_epoch[e] = 0;
+    end
+    victim_stamp = 0;
+    victim_checked = 0;
+    victim_kept = 0;
+  endfunction
+
+  // A display line is predicted while its eye is on the row pair of its
+  // last use or the next one, reached one row pair at a time.
+  function automatic bit victim_marked(int b, int l);
+    int e = int'(victim_eye[b][l]);
+    if (!victim_mark[b][l]) return 1'b0;
+    if (victim_be[b][l]) return 1'b1;
+    return (victim_epoch[b][l] == victim_eye_epoch[e])
+        && (victim_eye_pair[e] - victim_pair[b][l] <= 1);
+  endfunction
+
+  // Rank a way for replacement, higher first: invalid, unpredicted and
+  // predicted best-effort lines oldest first, then predicted display lines
+  // newest first, the pass's own eye ahead of the other.
+  function automatic longint victim_rank(int b, int l, bit eye, bit rt);
+    longint age_order = longint'(1) << 40;
+    if (u_dut.u_tags.state_r[b][l] == slr_tcache_pkg::LINE_INVALID)
+      return 5 * (age_order * 2) - victim_touch[b][l];
+    if (!victim_marked(b, l)) return 4 * (age_order * 2) - victim_touch[b][l];
+    if (victim_be[b][l]) return 3 * (age_order * 2) - victim_touch[b][l];
+    if (rt && (victim_eye[b][l] == eye)) return 2 * (age_order * 2) + victim_touch[b][l];
+    return 1 * (age_order * 2) + victim_touch[b][l];
+  endfunction
+
+  always @(posedge clk) begin
+    slr_tcache_pkg::qentry_t pass;
+    int     c;
+    bit     rt;
+    int     pair;
+    int     e;
+    int     set;
+    int     l;
+    int     best;
+    longint best_rank;
+    longint rank;
+    bit     kept;
+
+    if (!rst_n) begin
+      victim_clear();
+    end else if (u_dut.u_tags.valid_r) begin
+      pass = u_dut.u_tags.pass_r;
+      c = int'(pass.slot.ctx);
+      rt = !pass.slot.be;
+      pair = int'(pass.slot.y) / 2;
+      e = int'(pass.slot.eye);
+
+      // pick the victim of every bank that misses
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (victim_on && u_dut.u_tags.want[b] && !u_dut.u_tags.hit[b]) begin
+          set = int'(u_dut.u_tags.req_r[b].set);
+          best = -1;
+          best_rank = 0;
+          for (int w = 0; w < TC_WAYS; w++) begin
+            l = set * TC_WAYS + w;
+            if (ctx_cfg[c].way_mask[w]
+                && u_dut.u_tags.state_r[b][l] != slr_tcache_pkg::LINE_PENDING
+                && u_dut.u_tags.pins_r[b][l] == 0) begin
+              rank = victim_rank(b, l, pass.slot.eye, rt);
+              if (best < 0 || rank > best_rank) begin
+                best = w;
+                best_rank = rank;
+              end
+            end
+          end
+          if ((best >= 0) != u_dut.u_tags.victim_found[b]) begin
+            fail($sformatf("bank %0d set %0d: victim found %0b, model %0b", b, set,
+                           u_dut.u_tags.victim_found[b], best >= 0));
+          end else if (best >= 0 && int'(u_dut.u_tags.victim_way[b]) != best) begin
+            fail($sformatf("bank %0d set %0d: victim way %0d, model way %0d", b, set,
+                           u_dut.u_tags.victim_way[b], best));
+          end else if (best >= 0) begin
+            victim_checked++;
+            if (best_rank < 4 * (longint'(1) << 41)) victim_kept++;
+          end
+        end
+      end
+
+      // move the eye after the victims, which still see the old row pair
+      if (rt && !pass.slot.bg && pair != victim_eye_pair[e]) begin
+        if (pair != victim_eye_pair[e] + 1) victim_eye_epoch[e]++;
+        victim_eye_pair[e] = pair;
+        for (int b = 0; b < TC_BANKS; b++) begin
+          for (int k = 0; k < slr_tcache_pkg::BANK_LINES; k++) begin
+            if (victim_eye[b][k] == pass.slot.eye && !victim_be[b][k]) begin
+              victim_epoch[b][k] = victim_marked(b, k) ? victim_eye_epoch[e] : -1;
+            end
+          end
+        end
+      end
+
+      // note the uses of this cycle, where a parked pass only ages its ways
+      for (int b = 0; b < TC_BANKS; b++) begin
+        if (u_dut.u_tags.commit[b]) begin
+          victim_stamp++;
+          victim_touch[b][int'(u_dut.u_tags.commit_line[b])] = victim_stamp;
+        end
+        if (u_dut.u_tags.commit[b] && !u_dut.u_tags.park) begin
+          l = int'(u_dut.u_tags.commit_line[b]);
+          kept = rt && victim_marked(b, l) && !victim_be[b][l]
+              && (victim_eye[b][l] == pass.slot.eye) && (victim_pair[b][l] == pair);
+          victim_mark[b][l] = u_dut.u_tags.req_r[b].reuse || kept;
+          victim_eye[b][l] = pass.slot.eye;
+          victim_be[b][l] = pass.slot.be;
+          victim_pair[b][l] = pair;
+          victim_epoch[b][l] = victim_eye_epoch[e];
+        end
+      end
+    end
+  end
+
   // bind a layer without writing its texels, which read as zero
   task automatic bind_blank(int eye, int layer, int c, longint unsigned base, int pitch, int w,
                             int h, int surface);
@@ -3259,8 +3406,8 @@ module tb_tcache;
   int run_index = 0;
   int rate_base = 0;
 
-  task automatic rate_run(int share, bit by_age, string what, output real slot_rate,
-                          output real fill_lat, output real fills_per_clk);
+  task automatic rate_run(int share, bit by_age, int row_pairs, string what,
+                          output real slot_rate, output real fill_lat, output real fills_per_clk);
     int     groups = RATE_WIDTH / GROUP_WIDTH;
     longint start;
     int     first_out;
@@ -3273,7 +3420,7 @@ module tb_tcache;
     out_rate = 100;
     req_rate = 100;
     rsp_rate = 100;
-    for (int rp = 0; rp < RATE_ROW_PAIRS; rp++) begin
+    for (int rp = 0; rp < row_pairs; rp++) begin
       for (int eye = 0; eye < NUM_EYES; eye++) begin
         for (int g = 0; g < groups; g++) begin
           int     x = GROUP_WIDTH * g;
@@ -3327,21 +3474,51 @@ module tb_tcache;
       bind_blank(e, 1, 2, 40'hF8_0000_0000 + 40'h1000_0000 * e, 4416, 1104, 1104, 8'h90 + e);
     end
 
+    victim_on = 1'b1;
+
     // Half the groups of a row carry the quad, so a group costs 1.5 slots.
     need_slots = PANEL_PIX_PER_CLK / real'(GROUP_PIX) * 1.5;
     $display("[%0d] rate: the display needs %.3f slots per clock in these rows", cycle,
              need_slots);
 
-    rate_run(4, 1'b0, "two contexts, least loaded ID", rate_count, lat, fills);
+    rate_run(4, 1'b0, RATE_ROW_PAIRS, "two contexts, least loaded ID", rate_count, lat, fills);
     $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
              fills, lat, fills * lat);
-    rate_run(4, 1'b1, "two contexts, ID idle longest", rate_age, lat, fills);
+    rate_run(4, 1'b1, RATE_ROW_PAIRS, "two contexts, ID idle longest", rate_age, lat, fills);
     $display("[%0d] rate: %.3f fills per clock at %.0f cycles need %.0f fills in flight", cycle,
              fills, lat, fills * lat);
     if (rate_count < need_slots) begin
       fail($sformatf("display rate %.3f slots per clock, below the %.3f the rows need",
                      rate_count, need_slots));
     end
+    victim_report("rate", 1'b1);
+  endtask
+
+  // print the victim check and fail if it saw no replacement of a kept line
+  function automatic void victim_report(string what, bit need_kept);
+    $display("[%0d] %s: %0d victims checked against the model, %0d of them predicted lines",
+             cycle, what, victim_checked, victim_kept);
+    if (victim_checked == 0) fail("no victim was checked");
+    if (need_kept && victim_kept == 0) fail("no predicted line was replaced");
+  endfunction
+
+  // The rows of the rate test under the reference way masks, eye buffers in
+  // ways 0 to 4 and quads in ways 5 to 7, then a jump to rows further down
+  // that drops every prediction, with each victim checked against the model.
+  task automatic test_victim();
+    real rate;
+    real lat;
+    real fills;
+    open_ctx(1, 1'b0, 8'h1f, 112);
+    open_ctx(2, 1'b0, 8'he0, 48);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      bind_blank(e, 0, 1, 40'hF0_0000_0000 + 40'h1000_0000 * e, 9920, 2464, 2464, 8'h80 + e);
+      bind_blank(e, 1, 2, 40'hF8_0000_0000 + 40'h1000_0000 * e, 4416, 1104, 1104, 8'h90 + e);
+    end
+    victim_on = 1'b1;
+    rate_run(4, 1'b0, 4, "reference masks", rate, lat, fills);
+    rate_run(4, 1'b0, 3, "reference masks, rows further down", rate, lat, fills);
+    victim_report("victim", 1'b1);
   endtask
 
   initial begin
@@ -3411,6 +3588,7 @@ module tb_tcache;
       "tcache_begroup_end": test_begroup_end();
       "tcache_retry_full": test_retry_full();
       "tcache_rate": test_rate();
+      "tcache_victim": test_victim();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
