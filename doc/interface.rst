@@ -944,13 +944,15 @@ of the last pass that used it, with that pass's eye, its class and bit 1
 of its ``y``. A display pass keeps a line predicted when an earlier pass
 of the same eye predicted it on the same row pair, because the last pass
 to touch a line is often the neighbour of the pass that reads it again.
-A display line stays
-predicted while the latest display pass of its eye in the compare stage is
-on the recorded row pair or the next one. When a display pass of the eye
-reaches the compare stage one row pair further on, the eye's lines two row
-pairs behind it lose their prediction. When it reaches the compare stage on
-any other row pair (the first of a frame, or one after skipped row pairs),
-every display line of that eye loses it. No display line keeps a prediction
+A display line stays predicted while the latest display pass of its eye
+in the compare stage is on the recorded row pair or the next one. When a
+display pass of the eye reaches the compare stage one row pair further
+on, the eye's lines two row pairs behind it lose their prediction. When
+it reaches the compare stage on any other row pair (the first of a frame,
+or one after skipped row pairs), every display line of that eye loses it.
+Either loss takes effect after the pass's first compare cycle, so the
+victims of that cycle are still chosen by the earlier predictions. No
+display line keeps a prediction
 from an earlier frame, so stale lines are replaced least recently used
 first, ahead of every predicted line.
 
