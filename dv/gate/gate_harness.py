@@ -7,6 +7,7 @@ import sys
 
 SETTLE_LIMIT = 1000
 FILL = "fill"
+TILE = re.compile(r"^\s*(fakeregfile_\w+)\s+\S+\s*\(")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_]\w*)\s*;")
 
 
@@ -34,6 +35,12 @@ def read_ports(netlist, module):
     if not ports:
         sys.exit(f"gate: no ports found on {module} in {netlist}")
     return ports
+
+
+def count_tiles(netlist):
+    """Number of register-file tile instances in the netlist."""
+    with open(netlist) as text:
+        return sum(1 for line in text if TILE.match(line))
 
 
 def declare(width, always=False):
@@ -75,7 +82,7 @@ def recorder(module, ports, clock):
     return "\n".join(lines) + "\n"
 
 
-def replay(module, ports, clock, reset, loose):
+def replay(module, ports, clock, reset, loose, tiles):
     """Icarus bench that drives the netlist from a trace and checks every output bit."""
     traced = [p for p in ports if p[1] != clock]
     inputs = [p for p in traced if p[0] == "input"]
@@ -123,6 +130,12 @@ def replay(module, ports, clock, reset, loose):
     lines.append("  integer armed_cycle = 0;")
     lines.append("  reg in_reset = 1'b0;")
     lines.append("  reg [1023:0] trace;")
+    lines.append("")
+    lines.append("  // tile use, counted by the tile models")
+    lines.append("  integer tile_writes = 0;")
+    lines.append("  integer tile_reads = 0;")
+    lines.append("  integer tiles_written = 0;")
+    lines.append("  integer tiles_read = 0;")
     lines.append("")
 
     # one compare task per output
@@ -230,6 +243,13 @@ def replay(module, ports, clock, reset, loose):
             lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles before it was known\", skipped_{name});")
         else:
             lines.append(f"    $display(\"gate: {name} not compared in %0d bit-cycles without {valid}\", skipped_{name});")
+    if tiles:
+        lines.append(f'    $display("gate: {module} tiles: {tiles} in the netlist, %0d written (%0d writes), '
+                     '%0d read (%0d reads)", tiles_written, tile_writes, tiles_read, tile_reads);')
+        lines.append("    if (tiles_written == 0 || tiles_read == 0) begin")
+        lines.append('      $display("gate: the tiles were never both written and read");')
+        lines.append("      errors = errors + 1;")
+        lines.append("    end")
     lines.append(f'    $display("gate: {module} %0d cycles, %0d output bit-cycles checked, %0d mismatches", '
                  "cycle, checked, errors);")
     lines.append("    if (errors == 0 && checked > 0) $display(\"GATE PASSED\");")
@@ -266,7 +286,7 @@ def main():
     if args.kind == "record":
         text = recorder(args.module, ports, args.clock)
     elif args.kind == "replay":
-        text = replay(args.module, ports, args.clock, args.reset, loose)
+        text = replay(args.module, ports, args.clock, args.reset, loose, count_tiles(args.netlist))
     elif args.kind == "probe":
         # trace field of the last output that is compared on every cycle
         traced = [p for p in ports if p[1] != args.clock]

@@ -17,10 +17,19 @@ module slr_gate_regfile #(
 );
 
   reg [WIDTH-1:0] mem [0:DEPTH-1];
+  reg written = 1'b0;
+  reg read = 1'b0;
+  integer index;
 
-  // masked write
+  // write under the mask
+  // An unknown enable or address spoils every word it could reach, where a
+  // plain if would skip the write and keep the old word.
   always @(posedge wclk) begin
-    if (wen_in) begin
+    if (wen_in !== 1'b0 && ^waddr_in === 1'bx) begin
+      for (index = 0; index < DEPTH; index = index + 1) mem[index] <= {WIDTH{1'bx}};
+    end else if (wen_in !== 1'b0 && wen_in !== 1'b1) begin
+      mem[waddr_in] <= {WIDTH{1'bx}};
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -29,8 +38,30 @@ module slr_gate_regfile #(
   // address written on the same edge returns the old word, as the RAM
   // wrappers do in RTL.
   always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+    if (ren_in !== 1'b0 && ren_in !== 1'b1) begin
+      rdata_out <= {WIDTH{1'bx}};
+    end else if (ren_in) begin
+      if (^raddr_in === 1'bx) rdata_out <= {WIDTH{1'bx}};
+      else rdata_out <= mem[raddr_in];
+    end
+  end
+
+  // count the tiles in use
+  // The counts live in the replay bench, the only top these models are
+  // built under, which fails a check whose tiles stayed idle.
+  always @(posedge wclk) begin
+    if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
+      slr_gate_replay.tile_writes = slr_gate_replay.tile_writes + 1;
+      if (!written) slr_gate_replay.tiles_written = slr_gate_replay.tiles_written + 1;
+      written = 1'b1;
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in === 1'b1 && ^raddr_in !== 1'bx) begin
+      slr_gate_replay.tile_reads = slr_gate_replay.tile_reads + 1;
+      if (!read) slr_gate_replay.tiles_read = slr_gate_replay.tiles_read + 1;
+      read = 1'b1;
     end
   end
 
