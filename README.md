@@ -354,8 +354,10 @@ module (`dv/gate/gate_harness.py`), which writes the module's ports at
 every rising clock edge. The trace then drives the module's buffered
 netlist (`1_3_repaired.v`) in Icarus, with the `*RVT*.v` and `empty.v`
 cell models from `$FLOW_HOME/platforms/asap7/verilog/stdcell` and the
-register-file tile models of `dv/gate/slr_gate_macros.v`. The flow has
-no simulation models of its own for the tiles.
+register-file tile models of `dv/gate/slr_gate_macros.v`. The flow's own
+Verilog models of the tiles have one address port, which does not match
+the separate read and write pins of the tiles' LEF and Liberty files, so
+the bench uses its own.
 
 The checks are listed in `dv/gate/gate.list`. Each netlist is copied
 into `build/gate/netlists` from the first work area of
@@ -376,33 +378,40 @@ The rules of a check are these:
   are known. That cycle must come within 1,000 cycles.
 - A copy of the first 600 cycles of the trace with one output bit
   flipped at cycle 500 must fail.
+- A tile model writes unknown data into every word that an unknown write
+  enable or address could reach, and returns unknown data for an unknown
+  read enable or address. Every tile starts unknown.
+- A netlist with tiles must write and read at least one of them. The
+  replay prints how many tiles were written and read.
 
-These netlists were checked, each from a unit run of `syn/run_synth.sh`
-(`--unit`) on this tree, except `slr_tcache_mshr`, which comes from a
-`make synth` run on it:
+The netlists of these checks come from unit runs of `syn/run_synth.sh`
+(`--unit`) or from the latest `make synth` run, as the table says. The
+unit-run rows were measured on earlier netlists and were not run again.
 
-| Check | Netlist | Cell instances | Cycles | Result |
-| --- | --- | --- | --- | --- |
-| `fault_unit` | `slr_fault` | 6,866 | 50,612 | pass, every output compared on every cycle |
-| `ctxq_unit` | `slr_ctxq` | 10,983 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
-| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | 4,872 | 24,141 each | pass, from cycle 5 |
-| `xform_unit` | `slr_xform_lane`, lane 0 | 31,678 | first 6,000 of 22,740 | pass, from cycle 6 |
-| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | 40,882 | first 6,000 of 22,252 | pass, from cycle 32 |
-| `tcache_basic` | `slr_tcache_mshr` | 56,321 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids |
+| Check | Netlist | Made by | Cell instances | Tiles | Cycles | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
+| `ctxq_unit` | `slr_ctxq` | unit run | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
+| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | unit run | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
+| `xform_unit` | `slr_xform_lane`, lane 0 | unit run | 31,678 | 0 | first 6,000 of 22,740 | pass, from cycle 6 |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | unit run | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 |
+| `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
+| `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
+| `tcache_basic` | `slr_tcache_out` | `make synth` | | | | not run, buffering had not finished |
 
-The lanes have no valid output of their own, so `o_trip` and `o_uv` are
+The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
+`slr_out` under `out_display` and `out_writeback`, `slr_mesh`, and the
+flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
+run had not reached those units, and `make gate` fails on them as
+missing. So no netlist with tiles has been checked yet, although
+`slr_out` and `slr_sharp` carry 164 and 54 of them. The lanes were
+replayed with `GATE_MAX_CYCLES=6000` and `GATE_REPLAY_ONLY=1`, because a
+whole trace of the homography lane did not finish within an hour of
+Icarus on a loaded machine (about 12 cycles per second or less). The
+lanes have no valid output of their own, so `o_trip` and `o_uv` are
 checked from the first cycle they are known. The filter has no reset, so
-its output is checked the same way. The two lanes were replayed with
-`GATE_MAX_CYCLES=6000` and `GATE_REPLAY_ONLY=1`, because a whole trace of
-the homography lane did not finish within an hour of Icarus on a loaded
-machine (about 12 cycles per second or less).
-
-The other checks of `dv/gate/gate.list` have not run. No netlist of
-`slr_sharp`, `slr_axi_rd`, `slr_out`, `slr_mesh`, the flat `slr_xform`
-and `slr_pdiv` or `slr_tcache_tags` had been made on this tree, and
-`make gate` fails on them as missing. A netlist of `slr_tcache_out` came
-from the `make synth` run, but its check was not run. The top level has not been simulated at gate level, because its
-linked netlist needs every unit.
+its output is checked the same way. The top level has not been simulated
+at gate level, because its linked netlist needs every unit.
 
 ### Layout
 
@@ -430,7 +439,17 @@ and defaults to these two:
 | `slr_tcache_queue` at its default size (512 x 64 bits) | 1,351 | 4 `fakeregfile_128x64` |
 | `slr_xform_lane` | 31,678 buffered | none |
 
-No layout has been run yet, so there are no layout figures.
+No layout has been run, so there are no layout figures. A layout was
+not started while `make synth` ran, because the machine's memory was
+full, and that run had not finished. The whole block has not been laid
+out and will not fit one such run, by the figures above.
+The configuration was checked without a layout: the flow prints its file
+list, SDC, corners, tile LEF and Liberty files and floorplan settings,
+`syn/pnr/corners.tcl` gives setup and hold slack of both corners in
+OpenSTA on a small netlist, and the metrics that `pnr_report.py` reads
+(`detailedroute__route__net`, `detailedroute__route__drc_errors`,
+`finish__design__instance__area` and `__utilization`) are names that this
+OpenROAD writes.
 
 ## Known issues
 
