@@ -155,8 +155,17 @@ replay() {
   return $status
 }
 
-# run every selected check
+# check the tile models against their own reference first
 failed=0
+echo "gate: tile models against their reference"
+if python3 dv/gate/tile_check.py --out "$out/tiles" --models "${models[@]}"; then
+  report "PASS tile models"
+else
+  report "FAIL tile models (see $out/tiles)"
+  failed=$((failed + 1))
+fi
+
+# run every selected check
 while read -r test module count loose; do
   if [[ -n $select && " $select " != *" $test "* && " $select " != *" $module "* ]]; then
     continue
@@ -187,6 +196,7 @@ done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 # summary
 echo "gate: netlists checked"
 sort -k2 "$results"
-passed=$(grep -c '^PASS' "$results")
+passed=$(grep -v '^PASS tile models' "$results" | grep -c '^PASS')
 echo "gate: $passed passed, $failed failed"
+[[ $passed -eq 0 && $failed -eq 0 ]] && echo "gate: FAILED, no netlist check was selected"
 [[ $failed -eq 0 && $passed -gt 0 ]]

@@ -384,6 +384,14 @@ The rules of a check are these:
 - A netlist with tiles must write and read at least one of them. The
   replay prints how many tiles were written and read.
 
+Before the netlists, `dv/gate/tile_check.py` replays each of the three
+tile models alone against a reference model in Python, over 4,000
+cycles of masked writes and reads with about one read in five at the
+address written on the same edge. The reference trace must pass, and two altered traces
+must fail: one that expects the new word on such a read, and one with a
+write under an unknown enable. This check does not count as a netlist
+check, so `make gate` still fails when no netlist was checked.
+
 The netlists of these checks come from unit runs of `syn/run_synth.sh`
 (`--unit`) or from the latest `make synth` run, as the table says. The
 unit-run rows were measured on earlier netlists and were not run again.
