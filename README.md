@@ -400,9 +400,9 @@ unit-run rows were measured on earlier netlists and were not run again.
 | --- | --- | --- | --- | --- | --- | --- |
 | `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
 | `ctxq_unit` | `slr_ctxq` | unit run | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
-| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | unit run | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
+| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | `make synth` | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
 | `xform_unit` | `slr_xform_lane`, lane 0 | unit run | 31,678 | 0 | first 6,000 of 22,740 | pass, from cycle 6 |
-| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | unit run | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
 | `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 | `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
 | `tcache_basic` | `slr_tcache_out` | `make synth` | | | | not run, buffering had not finished |
