@@ -401,7 +401,7 @@ unit-run rows were measured on earlier netlists and were not run again.
 | `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
 | `ctxq_unit` | `slr_ctxq` | unit run | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | `make synth` | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
-| `xform_unit` | `slr_xform_lane`, lane 0 | `make synth` | 31,678 | 0 | first 6,000 of 22,740 | pass, from cycle 6 (160 s of Icarus) |
+| `xform_unit` | `slr_xform_lane`, lane 0 | `make synth` | 31,678 | 0 | 22,740 | pass, from cycle 6 (564 s of Icarus) |
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
 | `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 | `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
@@ -412,11 +412,13 @@ The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
 flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
 run had not reached those units, and `make gate` fails on them as
 missing. So no netlist with tiles has been checked yet, although
-`slr_out` and `slr_sharp` carry 164 and 54 of them. The lanes were
-replayed with `GATE_MAX_CYCLES=6000`, because a whole trace of the
+`slr_out` and `slr_sharp` carry 164 and 54 of them. The divide lane
+was replayed with `GATE_MAX_CYCLES=6000`, because a whole trace of the
 homography lane once did not finish within an hour of Icarus on a loaded
-machine (about 12 cycles per second or less). In the latest runs they
-replayed 6,000 cycles in 160 s and 207 s. The
+machine (about 12 cycles per second or less). In the latest runs the
+divide lane replayed 6,000 cycles in 207 s, and the homography lane its
+whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of the 6,000-cycle
+run). The
 lanes have no valid output of their own, so `o_trip` and `o_uv` are
 checked from the first cycle they are known. The filter has no reset, so
 its output is checked the same way. The top level has not been simulated
