@@ -394,12 +394,14 @@ check, so `make gate` still fails when no netlist was checked.
 
 The netlists of these checks come from unit runs of `syn/run_synth.sh`
 (`--unit`) or from the latest `make synth` run, as the table says. The
-unit-run rows were measured on earlier netlists and were not run again.
+`slr_fault` row was measured on an earlier netlist and was not run again.
+Each check ran alone (`GATE_CHECKS`), so the table is not the output of
+one `make gate`.
 
 | Check | Netlist | Made by | Cell instances | Tiles | Cycles | Result |
 | --- | --- | --- | --- | --- | --- | --- |
 | `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
-| `ctxq_unit` | `slr_ctxq` | unit run | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
+| `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | `make synth` | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
 | `xform_unit` | `slr_xform_lane`, lane 0 | `make synth` | 31,678 | 0 | 22,740 | pass, from cycle 6 (564 s of Icarus) |
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
