@@ -407,14 +407,15 @@ one `make gate`.
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
 | `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 | `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
-| `tcache_basic` | `slr_tcache_out` | `make synth` | | | | not run, buffering had not finished |
+| `tcache_basic` | `slr_tcache_out` | `make synth` | 842,053 | 42 | | not run, the netlist was buffered (2,885 s) too late for a check |
 
 The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
 `slr_out` under `out_display` and `out_writeback`, `slr_mesh`, and the
 flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
 run had not reached those units, and `make gate` fails on them as
 missing. So no netlist with tiles has been checked yet, although
-`slr_out` and `slr_sharp` carry 164 and 54 of them. The divide lane
+`slr_out`, `slr_sharp` and `slr_tcache_out` carry 164, 54 and 42 of them.
+The tile models have been checked only against their own reference. The divide lane
 was replayed with `GATE_MAX_CYCLES=6000`, because a whole trace of the
 homography lane once did not finish within an hour of Icarus on a loaded
 machine (about 12 cycles per second or less). In the latest runs the
