@@ -414,18 +414,19 @@ The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
 flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
 run had not reached those units, and `make gate` fails on them as
 missing. So no netlist with tiles has been checked yet, although
-`slr_out`, `slr_sharp` and `slr_tcache_out` carry 164, 54 and 42 of them.
-The tile models have been checked only against their own reference. The divide lane
-was replayed with `GATE_MAX_CYCLES=6000`, because a whole trace of the
-homography lane once did not finish within an hour of Icarus on a loaded
-machine (about 12 cycles per second or less). In the latest runs the
-divide lane replayed 6,000 cycles in 207 s, and the homography lane its
-whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of the 6,000-cycle
-run). The
-lanes have no valid output of their own, so `o_trip` and `o_uv` are
-checked from the first cycle they are known. The filter has no reset, so
-its output is checked the same way. The top level has not been simulated
-at gate level, because its linked netlist needs every unit.
+`slr_out`, `slr_sharp` and `slr_tcache_out` carry 164, 54 and 42 of them,
+and the tile models have been checked only against their own reference.
+
+The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
+trace of the homography lane once did not finish within an hour of Icarus
+on a loaded machine (about 12 cycles per second or less). In the latest
+runs the divide lane replayed 6,000 cycles in 207 s, and the homography
+lane its whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of its
+6,000-cycle run). The lanes have no valid output of their own, so
+`o_trip` and `o_uv` are checked from the first cycle they are known. The
+filter has no reset, so its output is checked the same way. The top
+level has not been simulated at gate level, because its linked netlist
+needs every unit.
 
 ### Layout
 
