@@ -423,7 +423,8 @@ on a loaded machine (about 12 cycles per second or less). In the latest
 runs the divide lane replayed 6,000 cycles in 207 s, and the homography
 lane its whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of its
 6,000-cycle run). A replay of the whole divide-lane trace reached its
-time limit of 800 s (`GATE_TIMEOUT`) and counts as failed. The lanes have no valid output of their own, so
+time limit of 800 s (`GATE_TIMEOUT`) after more than 20,000 of its
+22,252 cycles with no mismatch, and counts as failed. The lanes have no valid output of their own, so
 `o_trip` and `o_uv` are checked from the first cycle they are known. The
 filter has no reset, so its output is checked the same way. The top
 level has not been simulated at gate level, because its linked netlist
