@@ -34,6 +34,7 @@ UNIT_TESTS = {
                "tcache_twoeye tcache_be tcache_protocol tcache_quadlock tcache_becap"),
     "axi_rd": "axi_rd_unit",
     "ctxq": "ctxq_unit",
+    "prim": "pdiv_unit xform_unit filt_unit sharp_unit out_display",
 }
 
 # fault operators, tried in this order of preference after a seeded shuffle
@@ -101,7 +102,7 @@ def draw_notes():
     notes = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            notes = [text.rstrip("\n") for text in handle if text.startswith("# drawn ")]
+            notes = [text.rstrip("\n") for text in handle if text.startswith("# rows ")]
     return notes
 
 
@@ -168,8 +169,65 @@ def draw(args):
                     next_id += 1
                     added += 1
                     break
-    save_table(rows, f"# drawn with shuf and seed {args.seed} from {' '.join(sorted(args.units))}: "
-                     f"rows {first_id} to {next_id - 1}")
+    save_table(rows, f"# rows {first_id} to {next_id - 1} drawn with shuf and seed {args.seed} "
+                     f"from {' '.join(sorted(args.units))}")
+
+
+def check_rows(rows, equivalent, waived, still_open):
+    """Return a problem for every row whose text has moved, and for every broken reference."""
+    problems = []
+    listed = set()
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for text in handle:
+            if text.strip() and not text.startswith("#"):
+                listed.add(text.split()[0])
+    ids = set()
+    for row in rows:
+        where = f"row {row.get('id', '?')}"
+        if len(row) != len(COLUMNS) or any(not row[c] for c in COLUMNS):
+            problems.append(f"{where}: needs {len(COLUMNS)} filled columns")
+            continue
+        if row["id"] in ids:
+            problems.append(f"{where}: id used twice")
+        ids.add(row["id"])
+        if row["file"].split("/")[:2] != ["rtl", row["unit"]]:
+            problems.append(f"{where}: {row['file']} is not in rtl/{row['unit']}")
+        if row["old"] == row["new"]:
+            problems.append(f"{where}: the new text equals the old")
+        path = os.path.join(ROOT, row["file"])
+        if not os.path.exists(path):
+            problems.append(f"{where}: {row['file']} does not exist")
+            continue
+        with open(path) as handle:
+            text = handle.read().splitlines()
+        number = int(row["line"])
+        found = text[number - 1].strip() if 0 < number <= len(text) else "<past the end>"
+        if found != row["old"]:
+            problems.append(f"{where}: {row['file']}:{number} reads {found!r}, not {row['old']!r}")
+        resolved = row["id"] in equivalent or row["id"] in waived or row["id"] in still_open
+        for test in row["tests"].split():
+            if test not in listed:
+                problems.append(f"{where}: test {test} is not in dv/tests.list")
+        if not resolved and not row["tests"].split():
+            problems.append(f"{where}: no test named")
+    for name, table in (("mutants_equiv.tsv", equivalent), ("mutants_waived.tsv", waived),
+                        ("mutants_open.tsv", still_open)):
+        for key in sorted(set(table) - ids):
+            problems.append(f"dv/{name}: row {key} is not in dv/mutants.tsv")
+    return problems
+
+
+def check(args):
+    rows = load_table()
+    problems = check_rows(rows, load_resolved("mutants_equiv.tsv"), load_resolved("mutants_waived.tsv"),
+                          load_resolved("mutants_open.tsv"))
+    for problem in problems:
+        print("MUTANT TABLE: " + problem)
+    if problems:
+        print(f"mutant table FAILED: {len(problems)} problems in {len(rows)} rows")
+        return 1
+    print(f"mutant table: every one of {len(rows)} rows reads its old text at its line")
+    return 0
 
 
 def run_one(row):
@@ -184,7 +242,7 @@ def run_one(row):
         text = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(text) or text[index].strip() != row["old"]:
-        return row, "gone"
+        return row, "TEXT CHANGED, not run"
     indent = text[index][:len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
@@ -252,6 +310,14 @@ def run(args):
     if len(waived) > 2:
         print(f"{len(waived)} mutants waived, at most 2 may be")
         return 1
+
+    # refuse to start while any row has lost its line, equivalent and waived rows too
+    problems = check_rows(rows, equivalent, waived, still_open)
+    for problem in problems:
+        print("MUTANT TABLE: " + problem)
+    if problems:
+        print(f"mutants FAILED: {len(problems)} problems in the table, no mutant run")
+        return 1
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     counts = {}
@@ -295,10 +361,13 @@ def main():
     running = sub.add_parser("run")
     running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     running.add_argument("units", nargs="*")
+    sub.add_parser("check")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 
