@@ -11,8 +11,8 @@
 coverage_off -file "*rtl/csr/slr_csr_sweep.sv" -lines 71
 
 // mesh fetch state recovery
-// `default: state_r[j] <= FETCH_IDLE;`
-coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 398
+// `default: state_r[w] <= FETCH_IDLE;`
+coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 394
 
 // context state recovery
 // `default: begin`
