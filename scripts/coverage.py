@@ -19,6 +19,7 @@ WHOLE_FILE_OFF = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s*$')
 LINES_OFF = re.compile(r'^coverage_off\s+-file\s+"\*?([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*$')
 QUOTED = re.compile(r"^//\s*`(.+)`\s*$")
 WAIVERS = os.path.join("dv", "coverage_waivers.vlt")
+SPECIALIZED = re.compile(r"__[A-Za-z0-9_]+$")
 
 
 class CoverageError(Exception):
@@ -245,14 +246,19 @@ def main():
         raise CoverageError("no coverage data")
     print(f"reading counters of {len(present)} tests", flush=True)
 
-    # Drop the hierarchy from every point before merging, because Verilator names a
-    # point after the first instance of its module, so the same RTL line built into
-    # a unit testbench and into tb_top would otherwise count as two points.
+    # Drop the hierarchy, the build's path to the source and the parameter set from every
+    # point before merging. Verilator names a point after the first instance of its module
+    # and after the specialized module, so the same RTL arm built into a unit testbench and
+    # into tb_top, or into two FIFOs of different depths, would otherwise count as several.
     per_test = {}
     for test in present:
         points = read_points(os.path.join(data, test + ".dat"))
         for fields, _ in points:
             fields.pop("h", None)
+            fields.pop("n", None)
+            fields["f"] = os.path.normpath(fields["f"])
+            if "page" in fields:
+                fields["page"] = SPECIALIZED.sub("", fields["page"])
         write_points(os.path.join(norm, test + ".dat"), points)
         per_test[test] = points
 
