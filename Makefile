@@ -45,8 +45,11 @@ test:
 # file, a line the report cannot parse, a cover point never hit or a unit figure below 90%.
 .PHONY: coverage
 coverage:
-	@COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
+	@start=$$(date +%s); echo "coverage: started $$(date -u +%H:%M:%S) UTC, JOBS=$${JOBS:-$$(nproc)}"; \
+	  COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
+	  echo "coverage: tests done after $$(( $$(date +%s) - start )) s"; \
 	  python3 scripts/coverage.py --out $(BUILD)/cov --tests "$(TESTS)"; report=$$?; \
+	  echo "coverage: wall time $$(( $$(date +%s) - start )) s"; \
 	  if [ $$tests -ne 0 ] || [ $$report -ne 0 ]; then \
 	    echo "coverage FAILED (tests $$tests, report $$report)"; exit 1; fi
 

@@ -21,6 +21,13 @@ fi
 build_cores=${BUILD_JOBS:-$((jobs < 2 ? 1 : 2))}
 if [ "$build_cores" -gt "$jobs" ]; then build_cores=$jobs; fi
 
+# A compile with counters takes several times the memory of a plain one, so a coverage run
+# builds at most this many whole-design testbenches at once.
+whole_limit=${WHOLE_BUILDS:-}
+if [ -z "$whole_limit" ]; then
+  if [ -n "$coverage" ]; then whole_limit=1; else whole_limit=$jobs; fi
+fi
+
 mkdir -p "$out" build/sim
 run=$(mktemp -d "$out/run.XXXXXX")
 mkdir -p "$run/done"
@@ -88,7 +95,9 @@ build_one() {
       > "$dir/build.log" 2>&1; } 2> "$dir/build.cpu"
   status=$?
   cpu=$(awk '{printf "%.0f", $1 + $2}' "$dir/build.cpu")
-  if [ "$status" -eq 0 ]; then
+  if [ "$status" -eq 0 ] && grep -q "sources in 0 modules" "$dir/build.log"; then
+    echo "built $top from $flist in $((SECONDS - start)) s, sources unchanged, so only linked"
+  elif [ "$status" -eq 0 ]; then
     echo "built $top from $flist in $((SECONDS - start)) s, $cpu s of cpu"
   else
     echo "BUILD FAILED $top from $flist after $((SECONDS - start)) s (see $dir/build.log)"
@@ -176,7 +185,8 @@ while read -r name flist top rest; do
 done < "$run/sel.list"
 mapfile -t builds < <(for b in "${builds[@]}"; do echo "${build_prio[$b]} $b"; done | sort -k1,1nr | awk '{print $2}')
 mapfile -t tests < <(for t in "${tests[@]}"; do echo "${test_est[$t]} $t"; done | sort -k1,1nr | awk '{print $2}')
-echo "running ${#tests[@]} tests of ${#builds[@]} builds on $jobs cores, $build_cores per build"
+echo "running ${#tests[@]} tests of ${#builds[@]} builds on $jobs cores, $build_cores per build," \
+  "at most $whole_limit whole-design builds at once"
 
 declare -A started cores_of
 free=$jobs
@@ -184,6 +194,7 @@ pending_tests=${#tests[@]}
 pending_builds=${#builds[@]}
 running=0
 builds_running=0
+whole_running=0
 : > "$run/results.txt"
 
 while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
@@ -193,7 +204,10 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
   while :; do
     best_build=""
     for b in "${builds[@]}"; do
-      if [ "${build_state[$b]}" = waiting ]; then best_build=$b; break; fi
+      if [ "${build_state[$b]}" != waiting ]; then continue; fi
+      if [ -n "${build_whole[$b]}" ] && [ "$whole_running" -ge "$whole_limit" ]; then continue; fi
+      best_build=$b
+      break
     done
     best_test=""
     for t in "${tests[@]}"; do
@@ -207,6 +221,7 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
       cores_of[$!]="$build_cores build $best_build"
       build_state[$best_build]=running
       builds_running=$((builds_running + 1))
+      if [ -n "${build_whole[$best_build]}" ]; then whole_running=$((whole_running + 1)); fi
       free=$((free - build_cores))
       pending_builds=$((pending_builds - 1))
     elif [ -n "$best_test" ]; then
@@ -243,6 +258,7 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
   if [ "$kind" = build ]; then
     build_state[$key]=done
     builds_running=$((builds_running - 1))
+    if [ -n "${build_whole[$key]}" ]; then whole_running=$((whole_running - 1)); fi
   fi
 
   # A mutant is killed by its first failing test that is not a listed known failure, so the
