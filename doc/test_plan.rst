@@ -128,6 +128,12 @@ Unit tests
        flight, each such quad checked at the old binding's mesh positions
    * - ``xform_unit``, ``pdiv_unit``
      - homography and divide against integer models, threshold corners
+   * - ``ram_macro``
+     - the RAM wrapper built with ``SLR_ASAP7_MACROS`` on the register-file
+       tile models of the gate-level check, in three tile shapes (three rows
+       of two 128-word columns, two 64-word columns, four 32-word columns)
+       and as flops, each against a behavioural array over 20,000 cycles of
+       random writes and reads, some of the word being written
    * - ``filt_unit``
      - formats, border and fill, YUV matrix, over step, composite with four
        fraction bits to sharpen and rounded to writeback, protected rules,
