@@ -1691,3 +1691,58 @@ Every run writes its own times to ``test_times.list`` in its output folder
 (``build/sim`` or ``build/cov``), so you can copy that file over the
 committed one when the tests change. A build or test missing from the list
 is taken to be long, so it starts early.
+
+Deliberate faults
+-----------------
+
+``dv/mutants.tsv`` holds deliberate RTL faults. Each row names a unit, a
+file, a line, the exact text of that line, its replacement and the tests
+that must catch it. ``make mutants`` applies each row to a copy of the tree
+under ``build/mutants`` and runs the row's tests there. A row is killed
+when one of its tests fails that is not a listed known failure. A row that
+no test can kill is either proved equivalent (``dv/mutants_equiv.tsv``,
+with its proof under ``syn/eqy``) or waived with its reason
+(``dv/mutants_waived.tsv``, at most two rows).
+
+``python3 scripts/mutants.py check`` reads every row, including the
+proved and waived ones, and fails when a line no longer reads the row's
+text, when a named test is not in ``dv/tests.list`` or when a proof or
+waiver names a row that is not in the table. ``make mutants`` runs the
+same check first and runs no mutant when it fails. When you move a line
+that a row names, change the row's line number in the same commit.
+
+New rows are drawn with ``python3 scripts/mutants.py draw --seed N
+--count C UNIT ...``. The candidate lines of the named units are shuffled
+by ``shuf`` with a random source made from the seed, half of the rows
+come from lines with control words and half from the rest, and the draw
+writes its seed and rows into the header of the table. ``--rows`` runs
+only the rows named, for example ``python3 scripts/mutants.py run --rows
+41``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Drawn
+     - Units
+   * - 1 to 30
+     - with ``shuf``, seed not recorded
+     - not recorded
+   * - 31 to 33
+     - written for the mesh unit, not drawn
+     - ``mesh``
+   * - 34 and 35
+     - seed 2612
+     - ``sched``
+   * - 36 to 41
+     - seed 2212, two rows from each unit
+     - ``xform``, ``pdiv``, ``prim``
+
+Rows 1, 24, 29 and 30 left the table when the lines they changed were
+rewritten, so 37 rows remain. Every folder of ``rtl/`` that holds logic
+has a row except ``top``, whose glue would need a whole-design build for
+each row. Row 41 changes the row select of the register-file tiles in
+``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is
+killed by ``ram_macro``. Rows 36 to 40 were run with ``python3
+scripts/mutants.py run --jobs 1 xform pdiv prim`` and row 41 with
+``--rows 41`` once ``ram_macro`` was added. All six are killed.

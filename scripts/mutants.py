@@ -34,7 +34,7 @@ UNIT_TESTS = {
                "tcache_twoeye tcache_be tcache_protocol tcache_quadlock tcache_becap"),
     "axi_rd": "axi_rd_unit",
     "ctxq": "ctxq_unit",
-    "prim": "pdiv_unit xform_unit filt_unit sharp_unit out_display",
+    "prim": "ram_macro pdiv_unit xform_unit filt_unit sharp_unit out_display",
 }
 
 # fault operators, tried in this order of preference after a seeded shuffle
@@ -320,6 +320,8 @@ def run(args):
         return 1
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    if args.rows:
+        rows = [r for r in rows if r["id"] in args.rows.split(",")]
     counts = {}
     print(f"running {len(rows)} mutants, {args.jobs} at a time", flush=True)
     start = time.monotonic()
@@ -360,6 +362,7 @@ def main():
     drawing.add_argument("units", nargs="+")
     running = sub.add_parser("run")
     running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    running.add_argument("--rows", default="", help="run only these ids, separated by commas")
     running.add_argument("units", nargs="*")
     sub.add_parser("check")
     args = parser.parse_args()
