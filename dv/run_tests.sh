@@ -35,9 +35,11 @@ mkdir -p "$run/done"
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique -O2 -j "$build_cores" ${VFLAGS:-})
 
-# add line, branch and cover-property counters
+# Add line, branch and cover-property counters. The C++ of a whole-design coverage build is
+# compiled in many smaller groups, because the two groups per build core that Verilator makes
+# by default need 1.5 to 2 GB each and were the first to be ended by the out-of-memory killer.
 if [ -n "$coverage" ]; then
-  vflags+=(--coverage-line --coverage-user)
+  vflags+=(--coverage-line --coverage-user --output-groups "${COV_GROUPS:-16}")
   mkdir -p "$out/data"
 fi
 
