@@ -93,12 +93,19 @@ build_one() {
   local start=$SECONDS
   local status cpu
   local TIMEFORMAT='%U %S'
-  { time verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
-      > "$dir/build.log" 2>&1; } 2> "$dir/build.cpu"
-  status=$?
+  # A compile ended by a signal (the out-of-memory killer, or a kill from outside) is tried
+  # again up to twice. Make keeps the objects that were finished.
+  local attempt
+  for attempt in 1 2 3; do
+    { time verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
+        > "$dir/build.log" 2>&1; } 2> "$dir/build.cpu"
+    status=$?
+    if [ "$status" -eq 0 ] || ! grep -q "signal terminated program" "$dir/build.log"; then break; fi
+    echo "build of $top from $flist ended by a signal after $((SECONDS - start)) s, attempt $attempt"
+  done
   cpu=$(awk '{printf "%.0f", $1 + $2}' "$dir/build.cpu")
   if [ "$status" -eq 0 ] && grep -q "sources in 0 modules" "$dir/build.log"; then
-    echo "built $top from $flist in $((SECONDS - start)) s, sources unchanged, so only linked"
+    echo "built $top from $flist in $((SECONDS - start)) s, Verilator output reused"
   elif [ "$status" -eq 0 ]; then
     echo "built $top from $flist in $((SECONDS - start)) s, $cpu s of cpu"
   else
