@@ -635,17 +635,17 @@ listed in `dv/known_failures.list`.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 31 rows. Rows 34 and 35 were drawn
-  from the scheduler after its rewrite, with seed 2612, to make up for
-  row 30. Of the 31 mutants, 27 are killed by tests, rows 7,
-  15 and 23 are proved equivalent (row 7 by k-induction on read master
-  copies with two reads per ID list and per context queue, with the
-  registers of the lendable-ID split held equal in both copies), and row 5 is
-  waived with the reason in `dv/mutants_waived.tsv`. Rows 1, 24 and 29
-  left the table when the read master and divider lines they changed were
-  rewritten, row 30 left it when the filter's blend stages stopped
-  carrying a layer past its last blend, and rows 31 to 33 were drawn for
-  the mesh unit.
+- The table `dv/mutants.tsv` holds 37 rows. Of them, 33 are killed by
+  tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
+  read master copies with two reads per ID list and per context queue,
+  with the registers of the lendable-ID split held equal in both copies),
+  and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
+  and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
+  from `xform`, `pdiv` and `prim` with seed 2212. The seed of rows 1 to 30
+  was not recorded, and rows 31 to 33 were written by hand for the mesh
+  unit. `slr_top` has no row. Rows 1, 24, 29 and 30 left the table when
+  the lines they changed were rewritten. The draws are listed in
+  `doc/test_plan.rst`.
 - `make formal` proves the context reset drain bound and the MSHR fill
   ownership by k-induction, and the read master's routing (10 cycles), its
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
