@@ -96,15 +96,17 @@ build_one() {
   # A compile ended by a signal (the out-of-memory killer, or a kill from outside) is tried
   # again up to twice. Make keeps the objects that were finished.
   local attempt
+  local converted=""
   for attempt in 1 2 3; do
     { time verilator "${vflags[@]}" --Mdir "$dir" --top-module "$top" "${waivers[@]}" -F "$flist" "${covers[@]}" -o sim \
         > "$dir/build.log" 2>&1; } 2> "$dir/build.cpu"
     status=$?
+    if ! grep -q "sources in 0 modules" "$dir/build.log"; then converted=1; fi
     if [ "$status" -eq 0 ] || ! grep -q "signal terminated program" "$dir/build.log"; then break; fi
     echo "build of $top from $flist ended by a signal after $((SECONDS - start)) s, attempt $attempt"
   done
   cpu=$(awk '{printf "%.0f", $1 + $2}' "$dir/build.cpu")
-  if [ "$status" -eq 0 ] && grep -q "sources in 0 modules" "$dir/build.log"; then
+  if [ "$status" -eq 0 ] && [ -z "$converted" ]; then
     echo "built $top from $flist in $((SECONDS - start)) s, Verilator output reused"
   elif [ "$status" -eq 0 ]; then
     echo "built $top from $flist in $((SECONDS - start)) s, $cpu s of cpu"
