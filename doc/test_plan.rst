@@ -1468,17 +1468,30 @@ failure that fails in the run is named in the report and its lines are not
 counted. The annotated sources are left in ``build/cov/annotate``.
 
 The run takes every core you give it. Start it with ``JOBS=3 make
-coverage`` on a shared machine.
+coverage`` on a shared machine. It prints its start time, the time its
+tests are done and its wall time.
 
-No run of ``make coverage`` has completed. The last one ran with
-``JOBS=3`` on 8 cores shared with other runs at a load average of 20 to
-38, with every free byte of the 24 GB in use. It built ``tb_edge`` (563 s)
-and ``tb_group`` (682 s), and the kernel's out-of-memory killer ended the
-C++ compile of ``tb_iso`` after 2,192 s. In 67 minutes 20 tests ran, 17 of
-them with counters. A second run of the other 148 tests, with one core per
-build, was stopped after 43 minutes with one unit testbench built
-(``tb_axi_rd``, 1,282 s). The report of those 17 top-level tests gives these
-figures, which leave out every unit test:
+A build with counters needs more memory than a plain one. Verilator
+takes about 3.3 GB to convert a whole-design testbench with counters. Its
+C++ is compiled in 16 groups of files (``COV_GROUPS``), because
+Verilator's default of two groups per build core made compiles of 1.5 to
+2 GB each, which the out-of-memory killer ended first. A coverage run
+builds one whole-design testbench at a time (``WHOLE_BUILDS``) on two
+cores, and builds no toggle counters. A compile ended by a signal is tried
+again up to twice, and make keeps the objects that were finished. A
+testbench whose sources and options have not changed since its last
+coverage build is only linked again.
+
+No run of ``make coverage`` has completed. The latest was started with
+``JOBS=3`` on 8 cores shared with a whole-design synthesis and other
+builds, at a load average of 11 to 18. In its first 35 minutes it built
+``tb_group`` (345 s, 439 s of processor time), ``tb_edge`` (678 s, one
+compile ended from outside and tried again) and ``tb_iso`` (480 s), with
+at most 2.0 GB in use by the run, and ran 22 tests. The same
+``tb_edge`` build with two C++ groups had taken 565 s and 3.3 GB. The
+report of those 22 tests (``python3 scripts/coverage.py --tests``) gives
+the figures below. They leave out the unit tests and the other three
+whole-design testbenches, so they do not decide the 90% bound.
 
 .. list-table::
    :header-rows: 1
@@ -1489,27 +1502,27 @@ figures, which leave out every unit test:
      - Cover points
    * - ``axi_rd``
      - 100.00%
-     - 97.62%
+     - 100.00%
      - none bound
    * - ``csr``
-     - 94.78%
-     - 90.42%
+     - 96.02%
+     - 96.26%
      - 2 of 2
    * - ``ctxq``
-     - 98.72%
-     - 95.83%
+     - 100.00%
+     - 97.92%
      - none bound
    * - ``fault``
-     - 79.41%
-     - 50.00%
-     - 0 of 2
+     - 100.00%
+     - 66.67%
+     - 1 of 2
    * - ``filt``
      - 100.00%
      - 98.81%
      - none bound
    * - ``mesh``
-     - 97.47%
-     - 91.97%
+     - 98.43%
+     - 92.72%
      - none bound
    * - ``out``
      - 98.99%
@@ -1518,22 +1531,22 @@ figures, which leave out every unit test:
    * - ``pdiv``
      - 100.00%
      - 100.00%
-     - 2 of 2
+     - 0 of 2
    * - ``prim``
      - 100.00%
-     - 96.67%
+     - 100.00%
      - none bound
    * - ``sched``
-     - 99.54%
-     - 99.01%
+     - 100.00%
+     - 99.51%
      - 4 of 5
    * - ``sharp``
      - 100.00%
      - 98.18%
      - none bound
    * - ``tcache``
-     - 95.81%
-     - 92.25%
+     - 99.52%
+     - 97.66%
      - 5 of 5
    * - ``top``
      - no line points
@@ -1544,14 +1557,22 @@ figures, which leave out every unit test:
      - 100.00%
      - none bound
    * - all
-     - 97.44% (2,476 of 2,541)
-     - 94.78% (1,780 of 1,878)
-     - 17 of 20
+     - 99.04% (2,588 of 2,613)
+     - 97.33% (1,238 of 1,272)
+     - 16 of 20
 
-The figures below 90% are for logic whose tests did not run. The watchdog
-and row-pair tests are in ``tb_iso``, and ``fault_unit`` is a unit test. The
-corner cases of the requirements are each hit at the top level, as the
-table shows.
+The figures below 90% are for tests that had not run. The branches of
+``fault`` are those of the job watchdog and of ``fault_unit``, and the
+divide points are hit by ``top_w_zero`` in ``tb_edge``, which had not
+started. The earlier report of the same tests counted each branch arm once
+per build path and parameter set, so a FIFO of two depths gave two arms
+for one line. Each arm now counts once, as a line does.
+
+Each corner case of the requirements has a cover point that a named
+top-level test hits. A sample's bank is taken from the low bits of its
+tile column and row, so a footprint in four banks always lies in four
+lines, and the case of a footprint across four banks and two lines is
+covered by two points.
 
 .. list-table::
    :header-rows: 1
@@ -1561,22 +1582,27 @@ table shows.
      - Hit by
    * - W at or below zero
      - ``c_w_at_or_below_zero``
-     - ``top_w_zero``, ``top_w_zero_negative_thresh``
+     - ``top_w_zero`` (804 hits with ``top_w_zero_negative_thresh``)
    * - A 2x2 footprint across four banks and across two lines
      - ``c_foot_four_banks``, ``c_foot_two_lines``
-     - ``top_bank_straddle`` and every top-level test that ran
+     - ``top_bank_straddle`` and every ``tb_group`` test
    * - A pose write in the last cycle before a slice start
      - ``c_pose_write_last_cycle``
      - ``top_pose_write_last_cycle``
    * - A context reset with reads out, interleaved with another context's
      - ``c_ctx_reset_shared_interleaved``
-     - ``top_ctx_reset_interleave``
+     - ``top_ctx_reset_interleave`` (49 hits), ``top_iso_ctx_reset`` (50)
    * - A layer wholly off the panel
      - ``c_layer_off_panel``
-     - ``top_offpanel_edges``
+     - ``top_offpanel_edges`` (154 hits)
    * - 4:2:0 chroma at the right edge of an odd width
      - ``c_chroma_right_edge_odd``
-     - ``top_group_sbs``
+     - ``top_group_sbs``, ``top_yuv420_odd_edge_sited``
+
+The hits of ``top_w_zero``, ``top_bank_straddle``,
+``top_ctx_reset_interleave`` and ``top_offpanel_edges`` come from a
+``tb_edge`` coverage build run alone with those tests, whose options
+differed only in the C++ groups and in the line of one exclusion.
 
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are
