@@ -1564,9 +1564,7 @@ whole-design testbenches, so they do not decide the 90% bound.
 The figures below 90% are for tests that had not run. The branches of
 ``fault`` are those of the job watchdog and of ``fault_unit``, and the
 divide points are hit by ``top_w_zero`` in ``tb_edge``, which had not
-started. The earlier report of the same tests counted each branch arm once
-per build path and parameter set, so a FIFO of two depths gave two arms
-for one line. Each arm now counts once, as a line does.
+started.
 
 Each corner case of the requirements has a cover point that a named
 top-level test hits. A sample's bank is taken from the low bits of its
@@ -1610,8 +1608,10 @@ counted with the lines. An ``if`` without an ``else`` and each conditional
 operator give a pair of branch points, and these are the branches. Both
 figures come from the ``--filter-type line`` and ``--filter-type branch``
 reports of the merged counters. Verilator names a point after the first
-instance of its module, so the report drops that name before the merge,
-and a line run in a unit testbench and in ``tb_top`` counts once.
+instance of its module and after its parameter set, and gives each build
+its own path to the source. The report drops all three before the merge,
+so an arm run in a unit testbench and in ``tb_top``, or in two FIFOs of
+different depths, counts once.
 
 Exclusions are Verilator ``coverage_off`` lines in
 ``dv/coverage_waivers.vlt``, each with its reason. They are read only by

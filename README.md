@@ -651,13 +651,13 @@ listed in `dv/known_failures.list`.
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
 - `make coverage` is not part of CI, and no whole run of it has completed.
-  The last run (`JOBS=3`, 8 cores shared with other runs, memory full)
-  built two of the six whole-design testbenches in 67 minutes before the
-  out-of-memory killer ended the compile of the third. From the 17
-  top-level tests that wrote counters it reports 97.44% of lines, 94.78%
-  of branches and 17 of 20 cover points, with `fault` at 79.41% of lines
-  and 50.00% of branches, because its tests did not run. The figures per
-  unit are in `doc/test_plan.rst`.
+  The latest (`JOBS=3`, 8 cores shared with a synthesis run) builds one
+  whole-design testbench at a time in 16 C++ groups and built `tb_group`,
+  `tb_edge` and `tb_iso` in 345 s, 678 s and 480 s with at most 2.0 GB in
+  use. Its first 22 tests report 99.04% of lines, 97.33% of branches and
+  16 of 20 cover points, without the unit tests, so the 90% bound is not
+  decided. Each corner case of the requirements has a cover point hit by a
+  named top-level test. The figures are in `doc/test_plan.rst`.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,389 s (about 40 minutes): the
   test stage 1,717 s, with lint (15 s), elab (247 s) and formal (62 s)
