@@ -936,10 +936,14 @@ time.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves
-every tap of the slot by the step of two rows, which is twice the step
-from pixel 0 to pixel 2 rounded to whole texels, taken in green for a
-quad slot and in the middle quad for a group slot. A line of the pass is
-predicted when a moved tap lands in it. Each line records the prediction
+every sample of the slot by the step of two rows, which is twice the step
+from pixel 0 to pixel 2 at the full precision of ``(u, v)``, taken in
+green for a quad slot and in the middle quad for a group slot. The four
+taps of the moved sample are found as for the sample itself, without
+clamping, and a line of the pass is predicted when a moved tap lands in
+it while the same tap of the unmoved sample is needed. A sample moved by
+a step rounded to whole texels can land one texel off, on a line that the
+next row pair never reads. Each line records the prediction
 of the last pass that used it, with that pass's eye, its class and bit 1
 of its ``y``. A display pass keeps a line predicted when an earlier pass
 of the same eye predicted it on the same row pair, because the last pass
@@ -1062,8 +1066,10 @@ slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
 runs these rows with read latencies uniform in 150 to 400 cycles, reads on
 in-order IDs as the read master assigns them, and every MSHR free for the
 display. It measures the figures below. The columns marked before were
-measured with the earlier set hash and a prediction that shifted the
-bounding box of the pass's taps by the step truncated to whole texels.
+measured with a prediction that moved each tap by the step rounded to
+whole texels. With the earlier set hash and a prediction that shifted the
+bounding box of the pass's taps by the truncated step, the rows filled
+1.26 and 1.28 times per line at 0.338 and 0.331 display slots per clock.
 
 .. list-table::
    :header-rows: 1
@@ -1074,66 +1080,66 @@ bounding box of the pass's taps by the step truncated to whole texels.
      - Least loaded ID, before
      - ID idle longest, before
    * - display slots per clock
+     - 0.405
+     - 0.393
      - 0.389
      - 0.374
-     - 0.338
-     - 0.331
    * - compare-stage cycles waiting for an MSHR
+     - 59%
+     - 60%
      - 60%
      - 62%
-     - 65%
-     - 66%
    * - fills per clock
-     - 0.389
-     - 0.388
      - 0.388
      - 0.389
+     - 0.389
+     - 0.388
    * - fills per line filled
+     - 1.07
+     - 1.09
      - 1.12
      - 1.15
-     - 1.26
-     - 1.28
    * - refetches of a line filled earlier in the run
+     - 636
+     - 842
      - 1,009
      - 1,292
-     - 2,338
-     - 2,514
    * - of these, replaced while predicted unused
+     - 0
+     - 0
      - 11
      - 13
-     - 925
-     - 1,002
    * - of these, replaced while predicted for a next row pair
+     - 636
+     - 842
      - 998
      - 1,279
-     - 1,413
-     - 1,512
    * - read latency, mean (cycles)
+     - 277
+     - 277
      - 278
-     - 278
-     - 279
      - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
+     - 328, 418
+     - 327, 415
      - 327, 414
      - 328, 417
-     - 328, 415
-     - 328, 416
    * - MSHRs busy, mean (all display)
      - 127.2
-     - 127.3
-     - 127.3
+     - 127.2
+     - 127.2
      - 127.3
 
 A fill is two reads, so it takes the later of two latencies, about 50
 cycles above the mean read. The ID choice changes neither latency. Every
 refetch comes in the eye's next row pair after the line's last use. At
-the display's 0.324 slots per clock the rows need about 0.32 fills per
-clock at 1.12 fills per line, so about 106 fills in flight at 328 cycles,
-against 122 before. Filled once each, the rows would need about 95 fills
-in flight. The rows still fill 1.12 and 1.15 times per line against the
-1.10 required. Nearly every remaining refetch is a line that was
-predicted but replaced because its set held more predicted lines than
-free ways, and 6% of them follow a replacement by the other eye.
+the display's 0.324 slots per clock the rows need about 0.31 fills per
+clock at 1.07 fills per line, so about 100 fills in flight at 328 cycles.
+Filled once each, the rows would need about 95 fills in flight. The rows
+fill 1.07 and 1.09 times per line, within the 1.10 required. Every
+remaining refetch is a line that was predicted but replaced because its
+set held more predicted lines than free ways, and 8% of them follow a
+replacement by the other eye.
 Best-effort misses get the MSHRs that these rows leave, and a best-effort
 pass takes its misses over several passes.
 

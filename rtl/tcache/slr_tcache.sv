@@ -47,6 +47,7 @@ module slr_tcache
   tap_info_t   [NUM_SAMPLES-1:0]                            foot_info;
   tap_t        [ NUM_TEXELS-1:0]                            foot_tap;
   slot_ctx_t                                                foot_ctx;
+  next_tap_t   [NUM_SAMPLES-1:0]                            foot_next;
   logic        [    NUM_CTX-1:0]                            ctx_stop;
   logic        [    NUM_CTX-1:0]                            ctx_clearing;
 
@@ -179,7 +180,8 @@ module slr_tcache
       .o_slot    (foot_slot),
       .o_info    (foot_info),
       .o_tap     (foot_tap),
-      .o_ctx     (foot_ctx)
+      .o_ctx     (foot_ctx),
+      .o_next    (foot_next)
   );
 
   slr_tcache_pass u_pass (
@@ -191,6 +193,7 @@ module slr_tcache
       .i_info (foot_info),
       .i_tap  (foot_tap),
       .i_ctx  (foot_ctx),
+      .i_next (foot_next),
       .o_valid(pass_valid),
       .i_ready(pass_ready),
       .o_pass (pass),

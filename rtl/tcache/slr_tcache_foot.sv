@@ -20,7 +20,8 @@ module slr_tcache_foot
     output slot_t                       o_slot,
     output tap_info_t [NUM_SAMPLES-1:0] o_info,
     output tap_t      [ NUM_TEXELS-1:0] o_tap,
-    output slot_ctx_t                   o_ctx
+    output slot_ctx_t                   o_ctx,
+    output next_tap_t [NUM_SAMPLES-1:0] o_next
 );
 
   localparam int SU_W = UV_W + 2;
@@ -29,9 +30,17 @@ module slr_tcache_foot
   localparam logic signed [SU_W-1:0] NO_SHIFT = '0;
   localparam logic signed [IDX_W-1:0] ONE_TEXEL = 1;
   localparam int MID_QUAD_PIX = NUM_PIX;
+  localparam int MOVE_W = UV_W + 3;
+  localparam logic signed [MOVE_W-1:0] MOVE_HALF = MOVE_W'(1 << (UV_FRAC - 1));
 
   logic                    in_valid_r;
   pdiv_out_t               in_r;
+  logic signed [MOVE_W-1:0] step_u_r;
+  logic signed [MOVE_W-1:0] step_v_r;
+  logic signed [MOVE_W-1:0] step_u_nxt;
+  logic signed [MOVE_W-1:0] step_v_nxt;
+  logic signed [MOVE_W-1:0] move_base_u;
+  logic signed [MOVE_W-1:0] move_base_v;
   // The binding also holds fields for the filter and the mesh.
   /* verilator lint_off UNUSEDSIGNAL */
   bind_t                   layer;
@@ -59,7 +68,26 @@ module slr_tcache_foot
   always_ff @(posedge i_clk) begin
     if (o_ready && i_valid) begin
       in_r <= i_in;
+      step_u_r <= step_u_nxt;
+      step_v_r <= step_v_nxt;
     end
+  end
+
+  // Measure the step of two rows from pixel 0 to pixel 2, in green for a
+  // quad slot and in the middle quad for a group slot. Every pixel of a
+  // group has a position, covered or not, so the middle quad always serves.
+  // The step is taken ahead of the input register to keep its subtract off
+  // the path of the moved samples.
+  always_comb begin
+    if (i_in.slot.group) begin
+      step_u_nxt = MOVE_W'(i_in.uv[MID_QUAD_PIX+2].u) - MOVE_W'(i_in.uv[MID_QUAD_PIX].u);
+      step_v_nxt = MOVE_W'(i_in.uv[MID_QUAD_PIX+2].v) - MOVE_W'(i_in.uv[MID_QUAD_PIX].v);
+    end else begin
+      step_u_nxt = MOVE_W'(i_in.uv[7].u) - MOVE_W'(i_in.uv[1].u);
+      step_v_nxt = MOVE_W'(i_in.uv[7].v) - MOVE_W'(i_in.uv[1].v);
+    end
+    step_u_nxt = step_u_nxt <<< 1;
+    step_v_nxt = step_v_nxt <<< 1;
   end
 
   // select the layer and the plane size
@@ -155,29 +183,31 @@ module slr_tcache_foot
     end
   end
 
-  // Measure the step of two rows from pixel 0 to pixel 2, in green for a
-  // quad slot and in the middle quad for a group slot. Every pixel of a
-  // group has a position, covered or not, so the middle quad always serves.
-  // The step is rounded to whole texels, because a step cut short by
-  // truncation predicts rows that the next row pair no longer reads.
+  // pass on the layer facts
   always_comb begin
-    logic signed [SU_W-1:0] du;
-    logic signed [SU_W-1:0] dv;
-
-    if (in_r.slot.group) begin
-      du = SU_W'(in_r.uv[MID_QUAD_PIX+2].u) - SU_W'(in_r.uv[MID_QUAD_PIX].u);
-      dv = SU_W'(in_r.uv[MID_QUAD_PIX+2].v) - SU_W'(in_r.uv[MID_QUAD_PIX].v);
-    end else begin
-      du = SU_W'(in_r.uv[7].u) - SU_W'(in_r.uv[1].u);
-      dv = SU_W'(in_r.uv[7].v) - SU_W'(in_r.uv[1].v);
-    end
     o_ctx.luma = yuv && !chroma;
     o_ctx.ctx = in_r.slot.ctx;
     o_ctx.surface = layer.surface;
     o_ctx.plane = chroma;
     o_ctx.plane_height = plane_h;
-    o_ctx.step_i = 16'((du + (chroma ? HALF_TEXEL : HALF_TEXEL >>> 1)) >>> (chroma ? UV_FRAC : UV_FRAC - 1));
-    o_ctx.step_j = 16'((dv + (chroma ? HALF_TEXEL : HALF_TEXEL >>> 1)) >>> (chroma ? UV_FRAC : UV_FRAC - 1));
+  end
+
+  // Move every sample by the exact step and find its first tap. The chroma
+  // siting, the half-texel offset and the halving fold into one constant and
+  // one shift, so the move is a single three-input add.
+  assign move_base_u = chroma ? ((i_glb.yuv.site_x ? MOVE_HALF : '0) - (MOVE_HALF <<< 1)) : -MOVE_HALF;
+  assign move_base_v = chroma ? ((i_glb.yuv.site_y ? MOVE_HALF : '0) - (MOVE_HALF <<< 1)) : -MOVE_HALF;
+
+  always_comb begin
+    logic signed [MOVE_W-1:0] moved_u;
+    logic signed [MOVE_W-1:0] moved_v;
+
+    for (int s = 0; s < NUM_SAMPLES; s++) begin
+      moved_u = MOVE_W'(in_r.uv[s].u) + step_u_r + move_base_u;
+      moved_v = MOVE_W'(in_r.uv[s].v) + step_v_r + move_base_v;
+      o_next[s].i = NEXT_W'(moved_u >>> (chroma ? UV_FRAC + 1 : UV_FRAC));
+      o_next[s].j = NEXT_W'(moved_v >>> (chroma ? UV_FRAC + 1 : UV_FRAC));
+    end
   end
 
 `ifndef SYNTHESIS

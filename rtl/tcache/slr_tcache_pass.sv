@@ -12,19 +12,19 @@ module slr_tcache_pass
     input  tap_info_t [NUM_SAMPLES-1:0] i_info,
     input  tap_t      [ NUM_TEXELS-1:0] i_tap,
     input  slot_ctx_t                   i_ctx,
+    input  next_tap_t [NUM_SAMPLES-1:0] i_next,
     output logic                        o_valid,
     input  logic                        i_ready,
     output qentry_t                     o_pass,
     output bank_req_t [   TC_BANKS-1:0] o_req
 );
 
-  localparam int BOX_W = TEXCOORD_W + 4;
-
   logic                                    valid_r;
   slot_t                                   slot_r;
   tap_info_t [NUM_SAMPLES-1:0]             info_r;
   tap_t      [ NUM_TEXELS-1:0]             tap_r;
   slot_ctx_t                               ctx_r;
+  next_tap_t [NUM_SAMPLES-1:0]             next_r;
   logic      [ NUM_TEXELS-1:0]             remain_r;
   logic      [ NUM_TEXELS-1:0]             remain_nxt;
   logic                                    take;
@@ -72,6 +72,7 @@ module slr_tcache_pass
       info_r <= i_info;
       tap_r  <= i_tap;
       ctx_r  <= i_ctx;
+      next_r <= i_next;
     end
   end
 
@@ -113,19 +114,20 @@ module slr_tcache_pass
 
   assign remain_nxt = remain_r & ~served;
 
-  // Move every tap one row pair on and find its tile. A line is predicted
-  // when a moved tap lands in it, which a bounding box of the moved taps
-  // overstates once the layer is turned.
+  // Give every tap in use the tile of the same tap of its moved sample.
+  // The first tap comes moved from the footprint stage, so only the step to
+  // the second tap is added here.
   always_comb begin
-    logic signed [BOX_W-1:0] shifted_i;
-    logic signed [BOX_W-1:0] shifted_j;
+    logic signed [NEXT_W-1:0] moved_i;
+    logic signed [NEXT_W-1:0] moved_j;
 
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      shifted_i = $signed(BOX_W'(tap_r[t].i)) + BOX_W'(ctx_r.step_i);
-      shifted_j = $signed(BOX_W'(tap_r[t].j)) + BOX_W'(ctx_r.step_j);
-      next_in[t] = tap_r[t].need && !shifted_i[BOX_W-1] && !shifted_j[BOX_W-1];
-      next_tx[t] = TX_W'(shifted_i >>> (ctx_r.luma ? 4 : 3));
-      next_ty[t] = TY_W'(shifted_j >>> 1);
+      moved_i = next_r[t/NUM_TAPS].i + NEXT_W'(t % 2);
+      moved_j = next_r[t/NUM_TAPS].j + NEXT_W'((t / 2) % 2);
+      next_in[t] = tap_r[t].need && (moved_i[NEXT_W-1:TEXCOORD_W] == '0)
+          && (moved_j[NEXT_W-1:TEXCOORD_W] == '0);
+      next_tx[t] = TX_W'(moved_i >>> (ctx_r.luma ? 4 : 3));
+      next_ty[t] = TY_W'(moved_j >>> 1);
       next_bank[t] = {next_tx[t][1:0], next_ty[t][1:0]};
     end
   end

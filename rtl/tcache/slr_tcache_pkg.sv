@@ -19,6 +19,7 @@ package slr_tcache_pkg;
   localparam int TXH_W = TX_W - 2;
   localparam int TYH_W = TY_W - 2;
   localparam int TEXCOORD_W = 13;
+  localparam int NEXT_W = UV_W + 3 - UV_FRAC;
   localparam int HALF_W = 4;
 
   // MSHRs, shared by all banks and offered in groups
@@ -84,9 +85,13 @@ package slr_tcache_pkg;
     logic [7:0]         surface;
     logic               plane;
     logic [LSIZE_W-1:0] plane_height;
-    logic signed [15:0] step_i;
-    logic signed [15:0] step_j;
   } slot_ctx_t;
+
+  // first tap of a sample moved one row pair on
+  typedef struct packed {
+    logic signed [NEXT_W-1:0] i;
+    logic signed [NEXT_W-1:0] j;
+  } next_tap_t;
 
   // line wanted from one bank in one pass
   typedef struct packed {
