@@ -153,6 +153,9 @@
   longint unsigned mshr_reads[REGIONS][READ_KINDS + 1];
   longint unsigned head_reads[REGIONS][NUM_CTX][READ_KINDS];
   longint unsigned slots_in[REGIONS][2];
+  longint unsigned be_slots_in[REGIONS][NUM_CTX];
+  longint unsigned be_look[REGIONS][NUM_CTX][3];
+  longint unsigned be_retry_sum[REGIONS][NUM_CTX];
   longint unsigned quads_out[REGIONS];
   longint unsigned out_stalled[REGIONS];
   longint unsigned heads_waiting[REGIONS][NUM_EYES];
@@ -345,6 +348,19 @@
         end
         if (probe_in_valid && probe_in_ready) begin
           slots_in[r][probe_in_be ? CLASS_WRITEBACK : CLASS_DISPLAY]++;
+          if (probe_in_be) begin
+            be_slots_in[r][int'(u_dut.pdiv_out.slot.ctx)]++;
+          end
+        end
+
+        // count the passes of each best-effort context at the compare stage
+        if (probe_look_valid && probe_look_be) begin
+          be_look[r][probe_look_ctx][0]++;
+          if (probe_look_finish) be_look[r][probe_look_ctx][1]++;
+          if (probe_look_park) be_look[r][probe_look_ctx][2]++;
+        end
+        for (int c = 0; c < NUM_CTX; c++) begin
+          be_retry_sum[r][c] += u_dut.u_tcache.retry_count_r[c];
         end
         if (probe_out_valid && probe_out_ready) begin
           quads_out[r]++;
@@ -418,6 +434,11 @@
                where, c, head_reads[r][c][READ_ISSUED], head_reads[r][c][READ_BUCKET],
                head_reads[r][c][READ_CAP], head_reads[r][c][READ_ID], head_reads[r][c][READ_AR],
                head_reads[r][c][READ_OTHER]);
+    end
+    for (int c = 4; c < 7; c++) begin
+      $display("target 1 %s: ctx %0d writeback slots into the cache %0d, cycles at the compare stage %0d, passes finished %0d, parked %0d, retry buffer mean %0.1f",
+               where, c, be_slots_in[r][c], be_look[r][c][0], be_look[r][c][1], be_look[r][c][2],
+               real'(be_retry_sum[r][c]) / cycles);
     end
     $display("target 1 %s: cache output held by the filter %0d cycles, eye queue heads waiting on fills %0d and %0d cycles",
              where, out_stalled[r], heads_waiting[r][0], heads_waiting[r][1]);
@@ -1704,6 +1725,15 @@
     for (int i = 0; i < BE_COUNT; i++) begin
       note($sformatf("writeback ctx %0d (weight %0d): %0d write bursts in the window", BE_FIRST + i,
                      be_weight(i), bursts_close[i] - bursts_open[i]));
+      note($sformatf("writeback ctx %0d at the window end: capture ready %0b, runnable %0b, can issue %0b, deficit %0d, credits used %0d, staging used %0d, retry buffer %0d, way blocked %0b, MSHRs %0d",
+                     BE_FIRST + i, u_dut.u_sched.cap_ready[BE_FIRST+i],
+                     u_dut.u_sched.u_drr.o_runnable[BE_FIRST+i],
+                     u_dut.u_sched.u_drr.o_can_issue[BE_FIRST+i],
+                     u_dut.u_sched.u_drr.deficit_r[BE_FIRST+i],
+                     u_dut.u_sched.u_drr.be_used_r[BE_FIRST+i],
+                     u_dut.u_sched.u_drr.stage_used_r[BE_FIRST+i],
+                     u_dut.u_tcache.retry_count_r[BE_FIRST+i], u_dut.u_tcache.way_blocked[BE_FIRST+i],
+                     probe_mshr_count[BE_FIRST+i]));
       env.checks_done++;
       if (jobs > 0 && bursts_close[i] == bursts_open[i]) begin
         env.check_fail($sformatf("writeback ctx %0d wrote nothing in the window", BE_FIRST + i));
