@@ -217,6 +217,46 @@ where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
+The latest `make synth` ran with `SYNTH_JOBS=3` on the tree before the
+merges of the late row-pair skip, the reference configuration with no
+read cap at `OUT_CAP` 255 and the prediction changes. It did not finish:
+after 3 hours `slr_tcache_tags` was still in synthesis (in ABC, 5.1 GB),
+`slr_tcache_pass`, `slr_tcache_group` and the glue had not finished, and
+the flat buffering of `slr_filt`, `slr_pdiv`, `slr_xform`, `slr_sharp`
+and `slr_tcache` had not started, so the run was stopped to free the
+machine. No linked netlist was timed, so no whole-design WNS, TNS or area
+exists. The runs that finished, on a machine shared with test builds (load
+average 12 to 25 on 8 cores):
+
+| Unit | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `slr_tcache_out` | 866,255 | 86,646 | 4,478, 2,674 | 2,885, 3,682 | -418.7 |
+| `slr_tcache_foot` | 18,479 | 2,003 | 272, 224 | 167, 305 | -370.5 |
+| `slr_sched` | 34,965 | 4,246 | 330, 379 | 164, 412 | -322.8 |
+| `slr_tcache_mshr` | 53,184 | 6,773 | 290, 516 | 206, 449 | -82.3 |
+| `slr_out` | 65,441 | 52,702 | 428, 325 | 232, 505 | -3.4 |
+| `slr_ctxq` | 9,287 | 1,402 | 70, 172 | 62, 238 | +137.4 |
+| `slr_mesh` | 160,966 | 56,569 | 705, 765 | 1,120, 854 | +263.3 |
+| `slr_axi_rd` | 90,291 | 18,515 | 578, 957 | 536, 535 | +264.0 |
+| `slr_csr` | 155,825 | 21,192 | 727, 688 | 401, 878 | +484.3 |
+| `slr_filt_bilinear` | 4,563 | 543 | 63, 171 | 67, 207 | +597.7 |
+| `slr_pdiv_lane` | 39,963 | 5,405 | 229, 265 | 75, 345 | +730.0 |
+| `slr_xform_lane` | 30,772 | 3,992 | 158, 270 | 50, 306 | +857.4 |
+| `slr_fault` | 6,229 | 850 | 88, 174 | 87, 223 | +991.6 |
+| `slr_filt` without its filters | 392,166 | 53,044 | 4,683, 1,518 | not run | not timed |
+| `slr_tcache` without its sub-blocks | 258,667 | 181,990 | 235, 1,011 | not run | not timed |
+| `slr_pdiv` without its lanes | 14,048 | 2,409 | 62, 171 | not run | not timed |
+| `slr_xform` without its lanes | 31,919 | 4,187 | 98, 197 | not run | not timed |
+
+The worst path of `slr_tcache_out` runs from its `i_head` input to its
+`o_re` output through no flop, so alone it carries both port budgets. The
+worst path of `slr_sched` ran from `i_ctx_halted` through the writeback
+pick to the deficits. With the pick computed from registered context
+flags (this tree), a unit run of `slr_sched` gives -330.4 ps (TNS -650.6
+ps), now on two paths from `i_lines_consumed` to `o_pose_flip`, and every
+path into the round robin meets 450 MHz. The change of the prediction
+step in this tree was not synthesized.
+
 `slr_pdiv`, `slr_xform` and `slr_filt` are built of identical lanes (12
 divide lanes, 12 homography lanes and 48 component filters). `make synth`
 synthesizes one lane of each in a run of its own and leaves the lanes of
