@@ -1337,6 +1337,15 @@ current context itself. A visited context receives ``BE_QUANTUM`` x
 its deficit is then positive. A context whose job waits for a capture of
 its eye is not visited.
 
+The visits are decided on the runnable and capture flags of the previous
+cycle, and the picked context is checked again against those of the
+current cycle. A context that becomes runnable is therefore visited one
+cycle later, and a pick whose context was halted, drained, finished or
+left without its capture in that cycle is not given. Such a context takes
+the turn without a quantum, and the next pick is one cycle later. A
+visited context that is not runnable in the current cycle receives no
+quantum either.
+
 The walker suspends a tile at the group boundary where its context can no
 longer issue, and the tile resumes where it stopped. What happens to the
 turn depends on the reason:

@@ -53,7 +53,12 @@ module slr_sched_drr
   logic        [    NUM_CTX-1:0]                  own_progress;
   logic        [    NUM_CTX-1:0]                  passed_r;
   logic        [TURN_WAIT_W-1:0]                  turn_wait_r;
+  logic        [    NUM_CTX-1:0]                  ready;
+  logic        [    NUM_CTX-1:0]                  ready_r;
   logic        [    NUM_CTX-1:0]                  be_ok;
+  logic        [    NUM_CTX-1:0]                  chain_ok;
+  logic        [    NUM_CTX-1:0]                  has_deficit;
+  logic        [    NUM_CTX-1:0]                  gains_turn;
   logic                                           be_turn;
   logic        [    NUM_CTX-1:0]                  be_visit;
   logic                                           visit;
@@ -124,29 +129,53 @@ module slr_sched_drr
     end
   end
 
-  // pick a tile by deficit round robin
+  // check each context against the flags of this cycle
   always_comb begin
     // A context that finished its job in this cycle is not picked again, and
     // a job that has not started waits for a capture of its eye. A context
     // out of credits or staging entries only keeps its turn until it is
     // passed over.
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_ok[c] = o_runnable[c] && (o_can_issue[c] || !passed_r[c])
-                 && !(i_gen && i_gen_job_end && (int'(i_gen_ctx) == c))
-                 && i_cap_ready[c];
+      ready[c] = o_runnable[c] && i_cap_ready[c]
+                 && !(i_gen && i_gen_job_end && (int'(i_gen_ctx) == c));
+      be_ok[c] = ready[c] && (o_can_issue[c] || !passed_r[c]);
     end
+  end
 
+  // Run the pick chain on the flags of the previous cycle and qualify only
+  // the picked context with this cycle's flags. The input ports arrive too
+  // late to pass through the chain at 450 MHz, so a change of flag costs at
+  // most one cycle of pick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      ready_r <= ready;
+    end
+  end
+
+  // per-context flags for the chain
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      chain_ok[c]    = ready_r[c] && (o_can_issue[c] || !passed_r[c]);
+      has_deficit[c] = deficit_r[c] > 0;
+      gains_turn[c]  = deficit_after[c] > 0;
+    end
+  end
+
+  // pick a tile by deficit round robin
+  always_comb begin
     // keep the current context while it has deficit, else visit the others in turn
     be_turn  = 1'b0;
     o_be_ctx = rr_ptr_r;
     be_visit = '0;
-    if (be_ok[rr_ptr_r] && (deficit_r[rr_ptr_r] > 0)) begin
+    if (chain_ok[rr_ptr_r] && has_deficit[rr_ptr_r]) begin
       be_turn = 1'b1;
     end else begin
       for (int k = 0; k < NUM_CTX; k++) begin
-        if (!be_turn && be_ok[rr_order[k]]) begin
+        if (!be_turn && chain_ok[rr_order[k]]) begin
           be_visit[rr_order[k]] = 1'b1;
-          if (deficit_after[rr_order[k]] > 0) begin
+          if (gains_turn[rr_order[k]]) begin
             be_turn  = 1'b1;
             o_be_ctx = rr_order[k];
           end
@@ -160,7 +189,7 @@ module slr_sched_drr
     // or entry to whichever context owns it, so the shares of contexts held
     // by their own read or write latency would follow that latency instead
     // of the weights.
-    o_be_pick = be_turn && o_can_issue[o_be_ctx];
+    o_be_pick = be_turn && ready[o_be_ctx] && o_can_issue[o_be_ctx];
   end
 
   assign visit = i_decide && !i_rt_pick;
@@ -176,7 +205,7 @@ module slr_sched_drr
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [DEFICIT_W-1:0] deficit;
         deficit = deficit_r[c];
-        if (visit && be_visit[c]) begin
+        if (visit && be_visit[c] && ready[c]) begin
           deficit = deficit_after[c];
         end
         if (i_be_pass_valid && (int'(i_be_pass_ctx) == c)) begin
