@@ -59,6 +59,8 @@ module slr_sched_drr
   logic        [    NUM_CTX-1:0]                  chain_ok;
   logic        [    NUM_CTX-1:0]                  has_deficit;
   logic        [    NUM_CTX-1:0]                  gains_turn;
+  logic signed [  DEFICIT_W-1:0]                  kept_charged  [NUM_CTX];
+  logic signed [  DEFICIT_W-1:0]                  grant_charged [NUM_CTX];
   logic                                           be_turn;
   logic        [    NUM_CTX-1:0]                  be_visit;
   logic                                           visit;
@@ -194,6 +196,33 @@ module slr_sched_drr
 
   assign visit = i_decide && !i_rt_pick;
 
+  // Charge the pass into both candidate deficits ahead of the visit select.
+  // The select arrives late from the walker's decision, so no carry chain may
+  // follow it. The granted sum takes the charge by carry-save and the cap
+  // test uses deficit > quantum, which equals sum > twice the quantum.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [DEFICIT_W-1:0] charge;
+      logic [DEFICIT_W-1:0] grant;
+      logic [DEFICIT_W-1:0] limit;
+      logic [DEFICIT_W-1:0] partial;
+      logic [DEFICIT_W-1:0] carry;
+      charge = {DEFICIT_W{i_be_pass_valid && (int'(i_be_pass_ctx) == c)}};
+      grant = {{(DEFICIT_W - QW_W) {1'b0}}, grant_r[c]};
+      limit = {{(DEFICIT_W - QW_W - 1) {1'b0}}, grant_r[c], 1'b0};
+      kept_charged[c] = deficit_r[c] + $signed(charge);
+
+      partial = $unsigned(deficit_r[c]) ^ grant ^ charge;
+      carry = ($unsigned(deficit_r[c]) & grant) | ($unsigned(deficit_r[c]) & charge) |
+          (grant & charge);
+      if (deficit_r[c] > $signed(grant)) begin
+        grant_charged[c] = $signed(limit + charge);
+      end else begin
+        grant_charged[c] = $signed(partial + (carry << 1));
+      end
+    end
+  end
+
   // grant quanta on visits, charge each lookup pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,12 +233,10 @@ module slr_sched_drr
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [DEFICIT_W-1:0] deficit;
-        deficit = deficit_r[c];
         if (visit && be_visit[c] && ready[c]) begin
-          deficit = deficit_after[c];
-        end
-        if (i_be_pass_valid && (int'(i_be_pass_ctx) == c)) begin
-          deficit = deficit - $signed(DEFICIT_W'(1));
+          deficit = grant_charged[c];
+        end else begin
+          deficit = kept_charged[c];
         end
 
         // keep the deficit between jobs, since the cap bounds it
