@@ -61,6 +61,7 @@ module slr_sched_drr
   logic        [    NUM_CTX-1:0]                  gains_turn;
   logic signed [  DEFICIT_W-1:0]                  kept_charged  [NUM_CTX];
   logic signed [  DEFICIT_W-1:0]                  grant_charged [NUM_CTX];
+  logic signed [  DEFICIT_W-1:0]                  grant_plain   [NUM_CTX];
   logic                                           be_turn;
   logic        [    NUM_CTX-1:0]                  be_visit;
   logic                                           visit;
@@ -196,28 +197,28 @@ module slr_sched_drr
 
   assign visit = i_decide && !i_rt_pick;
 
-  // Charge the pass into both candidate deficits ahead of the visit select.
-  // The select arrives late from the walker's decision, so no carry chain may
-  // follow it. The granted sum takes the charge by carry-save and the cap
-  // test uses deficit > quantum, which equals sum > twice the quantum.
+  // Work out every candidate deficit from registers alone. The visit select
+  // arrives late from the walker's decision and the pass report late from its
+  // port, so both only pick among finished values. The granted sum less one
+  // is a carry-save add of all ones, and the cap test compares the deficit
+  // with the quantum, which equals comparing the sum with twice the quantum.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      logic [DEFICIT_W-1:0] charge;
       logic [DEFICIT_W-1:0] grant;
       logic [DEFICIT_W-1:0] limit;
       logic [DEFICIT_W-1:0] partial;
       logic [DEFICIT_W-1:0] carry;
-      charge = {DEFICIT_W{i_be_pass_valid && (int'(i_be_pass_ctx) == c)}};
       grant = {{(DEFICIT_W - QW_W) {1'b0}}, grant_r[c]};
       limit = {{(DEFICIT_W - QW_W - 1) {1'b0}}, grant_r[c], 1'b0};
-      kept_charged[c] = deficit_r[c] + $signed(charge);
+      kept_charged[c] = deficit_r[c] - $signed(DEFICIT_W'(1));
 
-      partial = $unsigned(deficit_r[c]) ^ grant ^ charge;
-      carry = ($unsigned(deficit_r[c]) & grant) | ($unsigned(deficit_r[c]) & charge) |
-          (grant & charge);
+      partial = ~($unsigned(deficit_r[c]) ^ grant);
+      carry = $unsigned(deficit_r[c]) | grant;
       if (deficit_r[c] > $signed(grant)) begin
-        grant_charged[c] = $signed(limit + charge);
+        grant_plain[c]   = $signed(limit);
+        grant_charged[c] = $signed(limit - 1'b1);
       end else begin
+        grant_plain[c]   = deficit_r[c] + $signed(grant);
         grant_charged[c] = $signed(partial + (carry << 1));
       end
     end
@@ -233,10 +234,12 @@ module slr_sched_drr
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [DEFICIT_W-1:0] deficit;
+        logic                        charge;
+        charge = i_be_pass_valid && (int'(i_be_pass_ctx) == c);
         if (visit && be_visit[c] && ready[c]) begin
-          deficit = grant_charged[c];
+          deficit = charge ? grant_charged[c] : grant_plain[c];
         end else begin
-          deficit = kept_charged[c];
+          deficit = charge ? kept_charged[c] : deficit_r[c];
         end
 
         // keep the deficit between jobs, since the cap bounds it
