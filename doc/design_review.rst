@@ -416,11 +416,14 @@ otherwise, and each is in the README's known-issues list.
        makes about 124 of 135 slices use an old pose, which breaks
        target 2 through another context.
      - high
-     - Hold a pose commit only when the privileged pose writer asks for
-       it, or only for a binding commit that changes ``MESH`` or
-       ``ENABLE``, and state what a commit point that keeps the binding
-       pending does to a held pose.
-     - ``top_rev_bind_pose``.
+     - Fixed. A pose commit is held only while a pending binding commit
+       changes ``ENABLE`` or ``MESH`` of a slot of the eye, and
+       ``STATUS.BIND_PENDINGe`` shows that case alone. A frame commit
+       point that keeps the binding pending for a key sweep keeps the
+       held pose with it.
+     - ``top_rev_bind_pose``, ``csr_commit`` (buffer change beside a pose
+       commit, shadow written back to the active mode),
+       ``top_warp_mode_commit``.
    * - A started best-effort quad whose last pass takes eight misses at
        64 bytes/us waits about 3,150 cycles for its reads, and both eyes'
        quads wait behind it at the output.

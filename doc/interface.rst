@@ -469,24 +469,38 @@ point is reached before the first group of the eye's next frame is issued
 and before that frame's mesh rows are fetched. Groups of the old frame
 still in flight keep their old bindings.
 
-``STATUS.BIND_PENDINGe`` reads 1 from a binding commit request of any
-context for eye e until the frame commit point takes it, or until a
-``SLOT_OWNER`` change drops every slot it named. A request that waits for a
-key sweep (see Surface keys) keeps the bit set.
+A binding commit request stays pending until the frame commit point takes
+it, or until a ``SLOT_OWNER`` change drops every slot it named. A request
+that waits for a key sweep (see Surface keys) stays pending, and the eye
+keeps its old bindings at that frame commit point. The context's own
+``C_BIND_COMMIT.EYEe`` reads 1 while a request of its slots is pending.
+
+A pose commit is held back only by a pending binding commit of a slot of
+the eye whose shadow ``ENABLE`` or ``MESH`` differs from the active
+binding. Such a commit turns a layer on or off or switches its warp mode,
+and it must take effect together with the pose. A binding commit that
+leaves both fields as they are, for example a buffer swap, holds no pose
+commit, so a pose is still taken at the next slice start while another
+context swaps its buffers every frame. ``STATUS.BIND_PENDINGe`` reads 1
+while such a commit of eye e is pending.
 
 A pose commit requested while ``STATUS.BIND_PENDINGe`` reads 1 is not taken
 at a slice start. It is taken at the frame commit point together with the
 binding: the engine copies the pose shadow registers there, and the first
 group of the new frame is the first to use the new pose and the new
 binding. Groups of the old frame issued after that point keep the old
-pose. A pose request already pending is held back with it. To switch a layer between mesh
-and homography mode, which moves its destination rectangle, write the
-binding and request its commit, then write the pose and rectangle and
-request the pose commit while ``STATUS.BIND_PENDINGe`` still reads 1. A pose
-commit requested after the bit has fallen is taken at the next slice start,
-and if the binding commit is dropped, a pose request held back for it is
-taken at the next slice start too. ``POSE_COMMIT.EYEe`` reads 1 until the
-slice start that first uses the requested pose.
+pose. A pose request already pending is held back with it. A frame commit
+point that keeps the binding pending for a key sweep takes neither, and
+the held pose waits for the frame commit point that takes the binding.
+To switch a layer between mesh and homography mode, which moves its
+destination rectangle, write the binding and request its commit, then
+write the pose and rectangle and request the pose commit while
+``STATUS.BIND_PENDINGe`` still reads 1. A pose commit requested after the
+bit has fallen is taken at the next slice start. The bit also falls when
+the binding commit is dropped, or when the slot's shadow ``ENABLE`` and
+``MESH`` are written back to the active values, and a pose request held
+back is then taken at the next slice start. ``POSE_COMMIT.EYEe`` reads 1
+until the slice start that first uses the requested pose.
 
 A writeback job renders the eye's bindings and poses as they were when the
 job started, for the whole job, so a job that spans a frame commit still
@@ -1573,7 +1587,8 @@ Global page
      - RO
      - 1
      - 0 IDLE (no read or write outstanding), 1 BIND_PENDING0,
-       2 BIND_PENDING1 (a binding commit of the eye is pending)
+       2 BIND_PENDING1 (a binding commit that changes ``ENABLE`` or
+       ``MESH`` of a slot of the eye is pending)
    * - 0x00C
      - PANEL_SIZE
      - RW
@@ -1864,9 +1879,14 @@ Where requests meet
    * - ``SLOT_OWNER`` change and a binding commit of that slot taken in one
        cycle
      - The slot is cleared and disabled, and its commit is dropped.
-   * - Pose commit request while a binding commit of the eye is pending
+   * - Pose commit request while a binding commit that changes ``ENABLE``
+       or ``MESH`` of a slot of the eye is pending
      - Both are taken at the eye's next frame commit point, and the new
        frame's first quad is the first to use them.
+   * - Pose commit request while a binding commit of the eye that keeps
+       ``ENABLE`` and ``MESH`` is pending
+     - The next slice start takes the pose, and the binding waits for
+       the frame commit point.
    * - Pose commit request in the cycle of a frame commit point
      - It is not taken there, and the next slice start takes it with the
        shadow values of that slice start.

@@ -96,7 +96,9 @@ module slr_csr
   logic     [ NUM_CTX-1:0][NUM_EYES-1:0] ctx_bind_pending;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_commit;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_pending;
+  logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_mode_change;
   logic     [NUM_EYES-1:0]               bind_requested;
+  logic     [NUM_EYES-1:0]               mode_requested;
   logic     [NUM_EYES-1:0]               pose_requested;
   logic     [NUM_SLOTS_BIND-1:0]           owner_change;
   logic     [NUM_EYES-1:0][NUM_LAYERS-1:0] slot_clean;
@@ -188,7 +190,7 @@ module slr_csr
       .o_owner_change  (owner_change),
       .o_pose_commit   (pose_commit),
       .i_pose_pending  (pose_requested),
-      .i_bind_pending  (bind_requested),
+      .i_bind_pending  (mode_requested),
       .i_underrun_evt  (i_underrun_evt),
       .i_frame_done_evt(i_frame_done_evt),
       .i_idle          (i_idle),
@@ -215,7 +217,7 @@ module slr_csr
         .i_rd_offset   (req_r.offset),
         .o_rdata       (pose_rdata[e]),
         .i_commit      (pose_commit[e]),
-        .i_bind_pending(bind_requested[e]),
+        .i_mode_pending(mode_requested[e]),
         .i_bind_flip   (i_bind_flip[e]),
         .i_flip        (i_pose_flip[e]),
         .i_capture     (i_capture[e]),
@@ -242,6 +244,7 @@ module slr_csr
         .o_bind          (o_bind[e]),
         .o_bank          (o_bind_bank[e]),
         .o_pending       (slot_pending[e]),
+        .o_mode_change   (slot_mode_change[e]),
         .o_clean         (slot_clean[e]),
         .i_capture_busy  (i_capture_busy[e]),
         .o_sweep_want    (sweep_want[e]),
@@ -253,6 +256,10 @@ module slr_csr
     // a commit waits until every key it would make active is swept
     assign bind_requested[e] = slot_pending[e] != '0;
     assign o_bind_pending[e] = bind_requested[e] && ((slot_pending[e] & ~slot_clean[e]) == '0);
+
+    // Only a pending warp-mode or enable change holds the eye's pose
+    // commits, so another context's buffer swap never delays a pose.
+    assign mode_requested[e] = (slot_pending[e] & slot_mode_change[e]) != '0;
   end
 
   // sweep keys before their reuse

@@ -20,6 +20,7 @@ module slr_csr_bind
     output bind_t   [SET_BANKS-1:0][NUM_LAYERS-1:0] o_bind,
     output logic                                   o_bank,
     output logic    [NUM_LAYERS-1:0]               o_pending,
+    output logic    [NUM_LAYERS-1:0]               o_mode_change,
     output logic    [NUM_LAYERS-1:0]               o_clean,
     input  logic    [NUM_CAPTURE-1:0]              i_capture_busy,
     output logic    [NUM_LAYERS-1:0]               o_sweep_want,
@@ -290,6 +291,14 @@ module slr_csr_bind
   end
 
   assign o_bind = bank_set;
+
+  // shadow slots whose commit would change the warp mode or the enable
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      o_mode_change[l] = shadow_r[l].enable != bank_set[o_bank][l].enable
+                         || shadow_r[l].mesh_mode != bank_set[o_bank][l].mesh_mode;
+    end
+  end
 
 `ifndef SYNTHESIS
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_check

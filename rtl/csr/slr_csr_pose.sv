@@ -12,7 +12,7 @@ module slr_csr_pose
     input  logic    [OFFSET_W-1:0]                 i_rd_offset,
     output logic    [  DATA_W-1:0]                 o_rdata,
     input  logic                                   i_commit,
-    input  logic                                   i_bind_pending,
+    input  logic                                   i_mode_pending,
     input  logic                                   i_bind_flip,
     input  logic                                   i_flip,
     input  logic                                   i_capture,
@@ -92,13 +92,14 @@ module slr_csr_pose
     end
   end
 
-  // A request made while a binding commit of the eye is pending waits for
-  // the frame commit, so a warp-mode change and its rectangle start on the
-  // same quad. A request in the frame commit cycle is not taken there.
-  assign hold = i_bind_pending && !i_bind_flip;
+  // A request made while a binding commit that changes a slot's warp mode
+  // or enable is pending waits for the frame commit, so the change and its
+  // rectangle start on the same quad. A request in the frame commit cycle
+  // is not taken there.
+  assign hold = i_mode_pending && !i_bind_flip;
   assign defer = i_commit && hold;
   assign stage = i_bind_flip && deferred_r;
-  assign release_request = deferred_r && !i_bind_pending;
+  assign release_request = deferred_r && !i_mode_pending;
   assign bank_commit = i_commit || stage || release_request;
 
   // The bank flips only at the next slice start, by which time software may
@@ -167,8 +168,8 @@ module slr_csr_pose
 `ifndef SYNTHESIS
   a_flip_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> o_pending);
-  a_deferred_has_binding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_bind_pending |=> !deferred_r);
+  a_deferred_has_mode_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_mode_pending |=> !deferred_r);
   a_staged_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_valid_r |-> o_pending);
 `endif

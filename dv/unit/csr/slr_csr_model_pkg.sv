@@ -328,6 +328,16 @@ package slr_csr_model_pkg;
       return p;
     endfunction
 
+    // a pending binding commit of the eye that changes a slot's ENABLE or MESH
+    function bit mode_hold(int e);
+      for (int l = 0; l < 4; l++) begin
+        bit [31:0] active = bind_bank[e][bind_sel[e]][l][0];
+        bit [31:0] shadow = b[4*e+l][0];
+        if (slot_pending[4*e+l] && (shadow[0] != active[0] || shadow[4] != active[4])) return 1;
+      end
+      return 0;
+    endfunction
+
     // value a successful read returns
     function bit [31:0] read(bit [15:0] addr);
       int page, offset, slot, word, x;
@@ -336,7 +346,7 @@ package slr_csr_model_pkg;
       x = page - 1;
       if (page == 0) begin
         case (offset)
-          'h008:   return {29'd0, |slot_pending[7:4], |slot_pending[3:0], hw.idle};
+          'h008:   return {29'd0, mode_hold(1), mode_hold(0), hw.idle};
           'h028:   return underrun_cnt[0];
           'h02C:   return underrun_cnt[1];
           'h030:   return {28'd0, irq_status};
@@ -454,10 +464,10 @@ package slr_csr_model_pkg;
         end
       end
 
-      // a binding commit of the eye pending before this cycle's access
+      // a warp-mode or enable change of the eye pending before this cycle's access
       for (int e = 0; e < 2; e++) begin
-        bind_held[e] = |slot_pending[4*e+:4] && !ev.bind_flip[e];
-        bind_seen[e] = |slot_pending[4*e+:4];
+        bind_held[e] = mode_hold(e) && !ev.bind_flip[e];
+        bind_seen[e] = mode_hold(e);
       end
 
       // Flips copy the shadow from before this cycle's write, or the copy
@@ -555,9 +565,10 @@ package slr_csr_model_pkg;
         end
       end
 
-      // Pose requests: one made while the eye's binding commit is pending waits
-      // for the frame commit, and one that a dropped binding leaves behind is
-      // taken at the next slice start.
+      // Pose requests: one made while a binding commit that changes the eye's
+      // warp mode or enable is pending waits for the frame commit, and one
+      // that a dropped or rewritten binding leaves behind is taken at the next
+      // slice start.
       for (int e = 0; e < 2; e++) begin
         if (pose_deferred[e] && !bind_seen[e]) begin
           pose_deferred[e] = 0;

@@ -1032,6 +1032,15 @@ module slr_csr_tb;
     check(!err && data[1+eye] == expected, $sformatf("%s: STATUS %h", msg, data));
   endtask
 
+  // toggle ENABLE or MESH of a slot's shadow binding in its owner's page
+  task automatic toggle_ctrl(input int s, input bit [31:0] bits);
+    bit [31:0] data;
+    bit        err;
+    rd(16'(bind_addr(s, s, 'h00)), data, err);
+    check(!err, "control word read");
+    wr_expect(16'(bind_addr(s, s, 'h00)), data ^ bits, 0);
+  endtask
+
   function automatic bit [31:0] live_border(int eye, int layer);
     return bind_out[eye][bind_bank[eye]][layer].border;
   endfunction
@@ -1180,8 +1189,9 @@ module slr_csr_tb;
       border = 16'(bind_addr(s, s, 'h24));
       commit = 16'(ctx_addr(s, 'h054));
 
-      $display("commit: eye %0d, pose requested before the frame commit waits for it", eye);
+      $display("commit: eye %0d, pose requested before a warp-mode change waits for it", eye);
       wr_expect(border, 32'hB100_0001, 0);
+      toggle_ctrl(s, 32'h10);
       wr_expect(commit, 32'(1 << eye), 0);
       expect_bind_status(eye, 1, "STATUS shows the binding commit pending");
       wr_expect(h0, 32'hA100_0001, 0);
@@ -1220,6 +1230,7 @@ module slr_csr_tb;
       check(live_h0(eye, layer) == 32'hA100_0004, "pose taken at the slice start");
 
       $display("commit: eye %0d, pose requested in the frame commit cycle", eye);
+      toggle_ctrl(s, 32'h10);
       wr_expect(commit, 32'(1 << eye), 0);
       wr_expect(h0, 32'hA100_0005, 0);
       wr_expect(16'h038, 32'(1 << eye), 0);
@@ -1239,11 +1250,13 @@ module slr_csr_tb;
       check(live_h0(eye, layer) == 32'hA100_0007, "later request takes the shadow at the slice start");
 
       $display("commit: eye %0d, a second frame commit before the slice start", eye);
+      toggle_ctrl(s, 32'h10);
       wr_expect(commit, 32'(1 << eye), 0);
       wr_expect(h0, 32'hA100_0008, 0);
       wr_expect(16'h038, 32'(1 << eye), 0);
       flip(1, eye);
       wr_expect(h0, 32'hA100_0009, 0);
+      toggle_ctrl(s, 32'h10);
       wr_expect(commit, 32'(1 << eye), 0);
       wr_expect(16'h038, 32'(1 << eye), 0);
       check(pose_pending[eye], "first frame commit's pose still due at the slice start");
@@ -1255,7 +1268,39 @@ module slr_csr_tb;
       flip(0, eye);
       check(live_h0(eye, layer) == 32'hA100_0009, "second request taken with its binding");
 
+      $display("commit: eye %0d, a binding commit that keeps MESH and ENABLE holds no pose", eye);
+      wr_expect(border, 32'hB100_0003, 0);
+      wr_expect(commit, 32'(1 << eye), 0);
+      expect_bind_status(eye, 0, "STATUS clear for a buffer change");
+      check(bind_pending[eye], "buffer change pending for the frame commit");
+      wr_expect(h0, 32'hA100_0010, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      check(pose_pending[eye], "pose request seen by the next slice start");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0010, "pose taken before the binding");
+      check(live_border(eye, layer) != 32'hB100_0003 && bind_pending[eye],
+            "binding still waits for the frame commit");
+      flip(1, eye);
+      check(live_border(eye, layer) == 32'hB100_0003, "binding taken at the frame commit");
+
+      $display("commit: eye %0d, a shadow written back to the active mode releases the pose", eye);
+      toggle_ctrl(s, 32'h10);
+      wr_expect(commit, 32'(1 << eye), 0);
+      wr_expect(h0, 32'hA100_0011, 0);
+      wr_expect(16'h038, 32'(1 << eye), 0);
+      expect_bind_status(eye, 1, "STATUS shows the warp-mode change");
+      check(!pose_pending[eye], "pose request held for the warp-mode change");
+      toggle_ctrl(s, 32'h10);
+      idle_cycles(2);
+      expect_bind_status(eye, 0, "STATUS clear once the shadow keeps the mode");
+      check(pose_pending[eye] && bind_pending[eye], "pose released, binding still pending");
+      flip(0, eye);
+      check(live_h0(eye, layer) == 32'hA100_0011, "released request taken at the slice start");
+      flip(1, eye);
+      check(!bind_pending[eye], "binding taken");
+
       $display("commit: eye %0d, a dropped binding commit releases the pose request", eye);
+      toggle_ctrl(s, 32'h01);
       wr_expect(commit, 32'(1 << eye), 0);
       wr_expect(h0, 32'hA100_000A, 0);
       wr_expect(16'h038, 32'(1 << eye), 0);
