@@ -24,10 +24,13 @@ Unit tests
        before, at and after the boundary, reset in mid-traffic, binding
        commits of the writer's own slots, slot clearing on an owner change,
        keys kept by same-value rewrites, writeback captures, pose commits
-       held for a pending binding commit and taken at its frame commit
-       point (requested before, in and after that cycle, with a second
-       frame commit before the slice start, and with the binding commit
-       dropped), and the ``STATUS`` bits of pending binding commits
+       held for a pending binding commit that changes ``MESH`` or
+       ``ENABLE`` and taken at its frame commit point (requested before,
+       in and after that cycle, with a second frame commit before the
+       slice start, with the binding commit dropped, and with the shadow
+       written back to the active mode), a pose taken at the next slice
+       start beside a pending buffer change, and the ``STATUS`` bits of
+       pending warp-mode changes
    * - ``csr_sweep``
      - surface-key sweeps answered by a stub with random latency: fresh keys
        without a sweep, reuse after the wrap only once swept, a commit
