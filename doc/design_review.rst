@@ -452,9 +452,14 @@ otherwise, and each is in the README's known-issues list.
      - medium
      - Decide a quad's mesh layers at issue and carry them with it, read
        the tile's rows for every slot that an issued quad uses, and fault
-       the context that issued the read.
-     - ``top_rev_wb_owner_mesh``. ``mesh_owner`` covers display quads
-       only.
+       the context that issued the read. Fixed: the capture banks are
+       never cleared, so a quad issued before the change keeps its mesh
+       mode and its tile entry's rows. The scheduler clears the slot in
+       the eye's captures in the cycle the display banks are cleared, so
+       quads issued after the change leave the layer out, and a tile read
+       after it skips the layer's mesh.
+     - ``top_rev_wb_owner_mesh``, ``mesh_be_cleared``. ``mesh_owner``
+       covers display quads only.
    * - A thrashing weight-1 context keeps its turn while it waits for its
        own retires, about 1,100 walker cycles a round, so the others'
        share of walker time falls by about 70%. The 1024-cycle rule never

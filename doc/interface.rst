@@ -501,7 +501,9 @@ per eye, four in all, run at once. A job that can neither share a capture
 nor find a free capture bank of its eye does not start. It waits, issuing
 nothing, until every job of a capture has completed or stopped and its last
 slot has left the engine. The slot-owner table is not captured, and a job
-sees slot owners as they are when each group is issued.
+sees slot owners as they are when each group is issued. A slot that
+changes owner while a job runs is cleared in the job's capture as well
+(see Slot ownership).
 
 Slot ownership
 ~~~~~~~~~~~~~~
@@ -514,6 +516,14 @@ surface key. No quad issued after that cycle uses the slot until its new
 owner has written a binding and committed it. Quads already issued complete
 with the old binding. A write that leaves a slot's fields unchanged does not
 clear it, so you can rewrite the whole table when one slot changes hands.
+
+The clear reaches writeback captures too. In the same cycle, the slot is
+disabled in both capture banks of its eye, so a running job issues no
+further quad of that layer, and a tile whose vertices are read after the
+change reads none for the slot. A job keeps the slot cleared until it
+completes, even after the new owner commits a binding, because its
+bindings are captured for the whole job. Writeback quads issued before the
+change keep the old binding and the mesh rows of their tile entry.
 
 Surface keys
 ~~~~~~~~~~~~

@@ -120,6 +120,11 @@ Unit tests
        display row pairs, each tile fetched into one of two tile entries
        before its slots are sent and read in the job's context, with every
        writeback slot handed back to its entry by the mesh stage
+   * - ``mesh_be_cleared``
+     - writeback tiles as in ``mesh_be`` whose requests clear random
+       layers, as an owner change does to a capture. No writeback read
+       touches the mesh of a cleared layer, and the slots of the other
+       layers still sample their tile's vertices
    * - ``mesh_err``
      - a read answered with SLVERR or DECERR releases exactly the quads
        of that layer whose slice or tile uses the failed rows
@@ -1341,8 +1346,9 @@ them.
        mesh once the job is done
      - the image does not split once between the old binding and the
        cleared slot at quad granularity, the job does not complete, a
-       context faults, the display frame after the job differs from the
-       cleared slot or the one after the rebind from the new binding, or
+       context faults, the first display frame issued wholly after the
+       change differs from the cleared slot or the one after the rebind
+       from the new binding, or
        no trial splits an image
    * - ``top_rev_be_overlap``
      - three layers of eye 0 map each writeback pixel at 1/8 scale to one

@@ -712,6 +712,7 @@
       rev_quad_t order[$];
       rev_split_t r;
       longint unsigned change;
+      int change_frames;
       logic [31:0] cons;
       bit done = 1'b0;
       string what = $sformatf("trial %0d (ctx %0d to ctx %0d, %0d cycles after vertex response %0d)",
@@ -742,6 +743,7 @@
       env.slot_owner_reg |= (32'h8 | 32'(new_owner)) << 4;
       apb.write(env.gaddr(G_SLOT_OWNER), env.slot_owner_reg, 4'hF, APB_PRIV_SECURE);
       change = apb.last_done_cycle;
+      change_frames = frames_of(0);
       env.shadow_cfg[0].layer[1] = iso_cleared(env.shadow_cfg[0].layer[1]);
       env.active_cfg[0].layer[1] = iso_cleared(env.active_cfg[0].layer[1]);
       env.shadow_cfg[0].layer[1].owner_ctx = new_owner;
@@ -779,8 +781,12 @@
       end
       rev_no_fault(WBO_CTX, what);
 
-      // the display of the next whole frame shows the cleared slot
-      run_frames(1);
+      // Compare the first display frame whose quads were all issued after
+      // the change. The frame in flight at the change and the first rows of
+      // the one after it may be issued before it, while a short job ends.
+      do begin
+        run_frames(1);
+      end while (frames_of(0) < change_frames + 3);
       note($sformatf("%s: display frame %0d against the cleared slot", what, frames_of(0) - 1));
       env.render(0, clear_cfg, seen, prot);
       void'(compare_frame(0, frames_of(0) - 1, seen, prot, TOL));

@@ -197,7 +197,8 @@ module slr_mesh_fetch
       start_owner[l] = owner.ctx;
       start_ctx[l] = (start_job == JOB_BE) ? i_vtx.tile.ctx : owner.ctx;
       start_mesh[l] = owner.valid && i_bind[start_eye][start_bind][l].enable
-                      && i_bind[start_eye][start_bind][l].mesh_mode;
+                      && i_bind[start_eye][start_bind][l].mesh_mode
+                      && !((start_job == JOB_BE) && i_vtx.cleared[l]);
 
       // A writeback tile reads in its job's context but skips a stopped owner's layers.
       start_fetch[l] = start_mesh[l] && !ctx_stop[start_ctx[l]] && !ctx_stop[owner.ctx];

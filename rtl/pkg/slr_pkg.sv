@@ -370,6 +370,7 @@ package slr_pkg;
   typedef struct packed {
     logic [VTX_ENTRY_W-1:0] entry;
     vtx_tile_t              tile;
+    logic [NUM_LAYERS-1:0]  cleared;
   } vtx_req_t;
 
   // slot-owner table entry

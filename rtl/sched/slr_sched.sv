@@ -130,6 +130,11 @@ module slr_sched
   logic     [      NUM_EYES-1:0]                                capture_r;
   logic     [      NUM_EYES-1:0][  CAPTURE_W-1:0]               capture_bank_r;
 
+  // capture slots cleared by an owner change
+  logic     [NUM_SLOTS_BIND-1:0]                                owner_move;
+  logic     [NUM_SLOTS_BIND-1:0][NUM_CAPTURE-1:0]               cap_clear_r;
+  logic     [NUM_SLOTS_BIND-1:0][  SET_BANKS-1:0]               bank_clear;
+
   // Take the configuration and the slot owners through a register, so the
   // writeback pick and the capture start from flops. A register write
   // reaches the scheduler one cycle later than the other units.
@@ -258,6 +263,7 @@ module slr_sched
       .i_ctx_halted    (i_ctx_halted),
       .i_ctx_drain     (i_ctx_drain),
       .i_owner_change  (owner_change),
+      .i_bank_clear    (bank_clear),
       .i_runnable      (runnable),
       .i_pick          (decide && !rt_pick && be_pick),
       .i_pick_ctx      (be_ctx),
@@ -289,6 +295,7 @@ module slr_sched
       .i_pose      (i_pose),
       .i_bind      (i_bind),
       .i_slot_owner(slot_owner_r),
+      .i_bank_clear(bank_clear),
       .i_ctx_cfg   (ctx_cfg_r),
       .i_ctx_halted(i_ctx_halted),
       .i_ctx_drain (i_ctx_drain),
@@ -398,6 +405,42 @@ module slr_sched
     for (int e = 0; e < NUM_EYES; e++) begin
       owner_change[e] = (owner_seen_r[NUM_LAYERS*e+:NUM_LAYERS]
                          != slot_owner_r[NUM_LAYERS*e+:NUM_LAYERS]);
+    end
+  end
+
+  // The new owner table reaches this unit in the cycle after the write, when
+  // the display banks are already cleared, so compare it against its copy to
+  // clear the capture slots in that same cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS_BIND; s++) begin
+      owner_move[s] = (i_slot_owner[s] != slot_owner_r[s]);
+      bank_clear[s] = '0;
+      for (int k = 0; k < NUM_CAPTURE; k++) begin
+        bank_clear[s][2+k] = cap_clear_r[s][k] || owner_move[s];
+      end
+    end
+  end
+
+  // A new capture copies the display banks, which already carry any clear,
+  // so it starts with no slot cleared. An owner change in the cycle of the
+  // copy still marks the slot, which is harmless on a cleared copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_clear_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          int s;
+          s = NUM_LAYERS * e + l;
+          for (int k = 0; k < NUM_CAPTURE; k++) begin
+            if (capture_req[e] && (int'(cap_index) == k)) begin
+              cap_clear_r[s][k] <= owner_move[s];
+            end else begin
+              cap_clear_r[s][k] <= cap_clear_r[s][k] || owner_move[s];
+            end
+          end
+        end
+      end
     end
   end
 

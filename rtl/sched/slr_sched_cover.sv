@@ -16,6 +16,7 @@ module slr_sched_cover
     input  bind_set_t                                      i_bind,
     /* verilator lint_on UNUSEDSIGNAL */
     input  owner_t    [NUM_SLOTS_BIND-1:0]                 i_slot_owner,
+    input  logic      [NUM_SLOTS_BIND-1:0][ SET_BANKS-1:0] i_bank_clear,
     input  ctx_cfg_t  [       NUM_CTX-1:0]                 i_ctx_cfg,
     input  logic      [       NUM_CTX-1:0]                 i_ctx_halted,
     input  logic      [       NUM_CTX-1:0]                 i_ctx_drain,
@@ -61,7 +62,8 @@ module slr_sched_cover
       x1 = i_pose[i_group.eye][i_group.pose_bank][l].x1;
       y0 = i_pose[i_group.eye][i_group.pose_bank][l].y0;
       y1 = i_pose[i_group.eye][i_group.pose_bank][l].y1;
-      enable = i_bind[i_group.eye][i_group.bind_bank][l].enable;
+      enable = i_bind[i_group.eye][i_group.bind_bank][l].enable
+               && !i_bank_clear[NUM_LAYERS*int'(i_group.eye)+l][i_group.bind_bank];
       protect = i_bind[i_group.eye][i_group.bind_bank][l].protect;
       yuv = (i_bind[i_group.eye][i_group.bind_bank][l].fmt == FMT_YUV420);
       mesh[l] = i_bind[i_group.eye][i_group.bind_bank][l].mesh_mode;

@@ -15,6 +15,7 @@ module slr_sched_vtx
     input  logic     [       NUM_CTX-1:0] i_ctx_halted,
     input  logic     [       NUM_CTX-1:0] i_ctx_drain,
     input  logic     [      NUM_EYES-1:0] i_owner_change,
+    input  logic     [NUM_SLOTS_BIND-1:0][SET_BANKS-1:0] i_bank_clear,
     input  logic     [       NUM_CTX-1:0] i_runnable,
     input  logic                          i_pick,
     input  logic     [         CTX_W-1:0] i_pick_ctx,
@@ -154,6 +155,11 @@ module slr_sched_vtx
       target_eye_r <= i_job[i_pick_ctx].eye;
       target_bank_r <= i_pick_bank;
       target_scale_r <= i_job[i_pick_ctx].scale;
+    end else if (!i_job[target_ctx_r].valid) begin
+      // Forget the turn when its job ends. The next job of the context
+      // would otherwise fetch its first tile with the old job's capture bank
+      // before its own pick, and keep that entry once the bank matches.
+      target_r <= 1'b0;
     end
   end
 
@@ -186,6 +192,9 @@ module slr_sched_vtx
         req_valid_r <= 1'b1;
         req_r.entry <= alloc_entry;
         req_r.tile <= want;
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          req_r.cleared[l] <= i_bank_clear[NUM_LAYERS*int'(want.eye)+l][want.bind_bank];
+        end
       end
       for (int k = 0; k < NUM_VTX_TILES; k++) begin
         queued_r[k] <= queued_r[k] +

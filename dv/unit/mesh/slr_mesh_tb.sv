@@ -156,6 +156,12 @@ module slr_mesh_tb;
   bit              fetch_busy;
   int              fetch_entry;
   int              fetches;
+  bit              clear_tiles;
+  logic [NUM_LAYERS-1:0] cleared_layers;
+  logic [NUM_LAYERS-1:0] entry_cleared[NUM_VTX_TILES];
+  logic [NUM_LAYERS-1:0] be_skip_layers;
+  int              cleared_fetches;
+  int              cleared_reads_checked;
   int              be_slots_sent;
   int              used_pulses;
   bit              vtx_trace;
@@ -486,7 +492,8 @@ module slr_mesh_tb;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       bind_t b;
       b = bind_cfg[group.eye][group.bind_bank][l];
-      if (b.enable && slot_owner[NUM_LAYERS*int'(group.eye)+l].valid) begin
+      if (b.enable && slot_owner[NUM_LAYERS*int'(group.eye)+l].valid
+          && !(group.be && be_skip_layers[l])) begin
         slot_t s;
         bit    fill;
         s = group;
@@ -632,7 +639,9 @@ module slr_mesh_tb;
     t = job_tile(index);
     for (int k = 0; k < NUM_VTX_TILES; k++) begin
       if (entry_live[k] && entry_ready[k] && (entry_tile[k] == t)) begin
+        be_skip_layers = entry_cleared[k];
         push_be_groups(index);
+        be_skip_layers = '0;
         return;
       end
     end
@@ -658,12 +667,28 @@ module slr_mesh_tb;
     entry_live[pick] = 1'b1;
     entry_ready[pick] = 1'b0;
     entry_tile[pick] = t;
+
+    // clear some layers of the tile, as an owner change does to a capture
+    cleared_layers = '0;
+    if (clear_tiles) begin
+      cleared_layers = NUM_LAYERS'($urandom_range(0, (1 << NUM_LAYERS) - 1));
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        bind_t b;
+        b = bind_cfg[t.eye][t.bind_bank][l];
+        if (cleared_layers[l] && b.enable && b.mesh_mode
+            && slot_owner[NUM_LAYERS*int'(t.eye)+l].valid) begin
+          cleared_fetches++;
+        end
+      end
+    end
+    entry_cleared[pick] = cleared_layers;
     fetch_busy = 1'b1;
     fetch_entry = pick;
     fetches++;
     vtx_valid <= 1'b1;
     vtx_req.entry <= VTX_ENTRY_W'(pick);
     vtx_req.tile <= t;
+    vtx_req.cleared <= cleared_layers;
     if (vtx_trace) begin
       $display("cycle %0d: fetch tile (%0d,%0d) scale %0d eye %0d bank %0d ctx %0d into entry %0d",
                cyc, t.tile_x, t.tile_y, t.scale, t.eye, t.bind_bank, t.ctx, pick);
@@ -986,6 +1011,18 @@ module slr_mesh_tb;
           check(fetch_busy && (entry_tile[fetch_entry].ctx == rd_req.ctx),
                 $sformatf("writeback mesh read at 0x%0h in context %0d without its tile fetch",
                           r.addr, rd_req.ctx));
+          if (fetch_busy && found) begin
+            vtx_tile_t t;
+            t = entry_tile[fetch_entry];
+            for (int l = 0; l < NUM_LAYERS; l++) begin
+              if (longint'(bind_cfg[t.eye][t.bind_bank][l].mesh_base) == region.base) begin
+                check(!entry_cleared[fetch_entry][l], $sformatf(
+                      "writeback mesh read at 0x%0h of layer %0d, cleared for its tile", r.addr,
+                      l));
+                cleared_reads_checked++;
+              end
+            end
+          end
         end
         foreach (pending[k]) begin
           check(pending[k].tag != r.tag, $sformatf("read tag %0d reused while in flight", r.tag));
@@ -1178,6 +1215,7 @@ module slr_mesh_tb;
     for (int k = 0; k < NUM_VTX_TILES; k++) begin
       entry_live[k] = 1'b0;
       entry_ready[k] = 1'b0;
+      entry_cleared[k] = '0;
     end
     fetch_busy = 1'b0;
     be_slots_sent = 0;
@@ -1276,6 +1314,11 @@ module slr_mesh_tb;
     tie_eye = 0;
     be_tiles_done = 0;
     fetches = 0;
+    clear_tiles = 1'b0;
+    cleared_layers = '0;
+    be_skip_layers = '0;
+    cleared_fetches = 0;
+    cleared_reads_checked = 0;
     vtx_trace = $test$plusargs("VTX_TRACE");
     next_base = 64'h00_8123_4000;
     err_base = 0;
@@ -1365,6 +1408,13 @@ module slr_mesh_tb;
         use_be = 1'b1;
         be_tiles_target = 150;
         frames_target = 4;
+      end
+      "mesh_be_cleared": begin
+        width = 80;
+        use_be = 1'b1;
+        be_tiles_target = 150;
+        frames_target = 4;
+        clear_tiles = 1'b1;
       end
       "mesh_owner": begin
         owner_clears = 1'b1;
@@ -1532,6 +1582,12 @@ module slr_mesh_tb;
                fetches, be_slots_sent, used_pulses);
       check(fetches > 0, "no writeback tile was fetched");
       check(used_pulses == be_slots_sent, "writeback slots and entry hand-backs differ");
+    end
+    if (clear_tiles) begin
+      $display("%0d tile fetches with a cleared mesh-mode layer, %0d writeback reads checked against the cleared layers",
+               cleared_fetches, cleared_reads_checked);
+      check(cleared_fetches > 0, "no tile fetch cleared a mesh-mode layer");
+      check(cleared_reads_checked > 0, "no writeback read was checked");
     end
     if (owner_clears) begin
       $display("%0d slots cleared, %0d mesh slots checked after their slot was cleared", clears,
