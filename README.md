@@ -74,7 +74,7 @@ cache has a testbench of its own.
 | --- | --- |
 | APB4 registers, eight context pages, shadow and double-banked poses and bindings, access checks, interrupts | built, tested (`csr_*`, `top_iso_irq`) |
 | Slot ownership: a slot that changes owner is cleared, a binding commit takes only the writer's own slots | built, tested (`csr_commit`, `top_iso_owner`) |
-| A pose commit requested while a binding commit of the eye is pending is taken at the frame commit with it, and `STATUS` shows the pending binding commit per eye | built, tested (`csr_commit`, `top_warp_mode_commit`) |
+| A pose commit requested while a binding commit that changes `ENABLE` or `MESH` of a slot of the eye is pending is taken at the frame commit with it, and `STATUS` shows such a pending commit per eye | built, tested (`csr_commit`, `top_warp_mode_commit`, `top_rev_bind_pose`) |
 | Surface keys that step only on a changed surface, swept from the cache before reuse | built, tested (`csr_sweep`, `tcache_sweep`, `top_iso_surface_keys`) |
 | Slice scheduler by lead, walker of 6 x 2 pixel groups with per-pixel coverage, real-time issue paced in output quads, pose and binding commits, row-pair skipping after a stall | built, tested (`sched_*`, `top_group_*`, `top_iso_underrun_recover`) |
 | Best-effort deficit round robin charged in lookup passes, tiles, credits and suspension, writeback captures (two per eye) | built, tested (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`, `top_be_shares`, `top_wb_capture*`) |
@@ -118,7 +118,8 @@ target is named:
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
-| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.339 (0.308 before the replacement change) | `tcache_rate` |
+| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.405 (0.338 before the set hash and the next-row prediction by the exact step) | `tcache_rate` |
+| Fills per distinct line in the quad rows at 10 degrees, texel cache unit | at most 1.10 | 1.07 with the least loaded ID, 1.09 with the ID idle longest (1.26 and 1.28 before) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
 | Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 127,440 and 126,596 of 138,240, 9.09 read bytes per output pixel, no writeback in the window (128,520 and 127,882 and 8.43 at the former caps) | `top_target1_mesh_short` |
@@ -670,14 +671,21 @@ listed in `dv/known_failures.list`.
   underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
   holds, but their passes wait in the compare stage and at the queue head
   while the eye's lead stays at two lines or more.
-- The fourth review in `doc/design_review.rst` found open faults in the
-  newest rules: any context's binding commit holding the eye's pose
-  commits until the frame commit, best-effort misses taking the MSHR
-  reserve, a limited pass of one eye blocking the other eye, and a
-  writeback quad issued before an owner change that gets no mesh rows.
-  A best-effort group whose set needs more ways than its mask is now
-  staged whole, but two best-effort contexts with overlapping way masks
-  can still block each other there.
+- The fourth review in `doc/design_review.rst` found faults in the newest
+  rules. Two are fixed with their tests: a binding commit now holds the
+  eye's pose commits only when it changes `ENABLE` or `MESH` of a slot of
+  that eye (`top_rev_bind_pose`, 0 of 28 slices on an old pose, 21 before),
+  and a slot that changes owner is cleared in the writeback captures as in
+  the display banks (`top_rev_wb_owner_mesh`). Best-effort misses taking
+  the MSHR reserve and a limited pass of one eye blocking the other eye
+  are still open (`top_iso_mshr_reserve`). A started best-effort quad
+  whose last pass takes eight misses at 64 bytes/us leaves both displays
+  exact and without underrun (`top_rev_be_quad_wait`), and two best-effort
+  contexts with overlapping way masks both finish their jobs
+  (`top_rev_be_overlap`, 7,812 and 8,728 cycles). That test runs lines of
+  747 cycles: in its first form, with lines of 347 cycles, output 0
+  filled 361 beats while the two jobs ran, with context 0 at its then
+  limit of 255 reads outstanding, and no test of that case is in the suite.
 - The newest rules have had no design review of their own: the pacing
   of real-time issue in output quads and the wait of a frame's first row
   pair, the frame-start hold of the display outputs, the replacement order
@@ -685,27 +693,51 @@ listed in `dv/known_failures.list`.
   best-effort group, and the reuse of vertex rows with its limit of two
   mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
-  jobs wait. The line after a skipped row pair is sharpened with undefined
-  values above it, as specified.
+  jobs wait.
+- Weaknesses found by reasoning or by a probe, without a failing test:
+  - The skip estimate charges two cycles per untaken quad and 128 cycles
+    of latency, which holds while the filter is the limit. When reads are
+    the limit, late row pairs are still issued and arrive late, as
+    `top_skip_sharpen` and `top_t1_shortfall` show.
+  - A row pair right after a late slice start can be granted within the
+    five settle cycles of the estimate with a lead of zero or less.
+  - `OUT_CAP` 255 sets no read cap, and it is the reset value, so a
+    context opened at the reset caps has no outstanding-read cap. A
+    best-effort context is still bound by its one reserved ID of 64
+    reads and by the best-effort MSHR total.
+  - The writeback pick runs on registered context flags. A context whose
+    flags change every cycle could be passed over on every decision, and
+    the pick still compares a deficit sum formed in 26 bits, which can
+    wrap for a quantum times weight near 2^24 (the stored deficit cannot).
+  - A writeback tile request already waiting when a slot changes owner
+    carries the old cleared flags, so it can read the cleared layer's mesh
+    once in the job's context before the entry is dropped and read again.
+    A job keeps a cleared slot cleared until it ends.
+  - The next-row prediction marks are not checked against an independent
+    model. The victim checks of `tcache_rate` and `tcache_victim` take the
+    prediction bit from the design, so only the rate figures cover it. A
+    moved tap at or beyond 2^13 texels, or negative, is not predicted.
+  - `STATUS.BIND_PENDINGe` now shows only a pending commit that changes
+    `ENABLE` or `MESH`, so software that polled it for a buffer swap must
+    read `C_BIND_COMMIT`. The csr testbench flags a commit of a slot whose
+    key was enabled once and is now disabled in both display banks, which
+    the design allows, so the case is not tested.
+  - The register-file tile models of the gate-level check are checked
+    against a reference of their own only, and no netlist checked so far
+    uses a tile.
 - `make synth` has not completed on the full design, so whole-design WNS,
-  TNS, area and run time are still open. `syn/run_synth.sh` now
-  synthesizes the sub-blocks of `slr_tcache` (tags, MSHRs, output, line
-  selection, pass building, group staging) in runs of their own and prints
-  each run's peak memory. The latest run (`SYNTH_JOBS=2`) shared the
-  machine with test builds at a load average of 25 to 50 with memory full.
-  It finished `slr_tcache_mshr` (168 s, 522 MB, -82.3 ps alone after
-  buffering) and synthesized `slr_tcache_out` (1,615 s, 2,672 MB), whose
-  buffering had not finished after 100 minutes. The out-of-memory killer
-  ended `slr_tcache_tags` after 22 minutes at a peak of 5.3 GB, in the
-  technology mapping of its 2,048 per-line state entries, which are kept
-  in flops. The run was then stopped to free the machine. Unit runs on the
-  current RTL, each alone after buffering (`bash syn/run_synth.sh
-  --unit`): `slr_mesh` +263.3 ps (160,966 cells, 56,569 um^2, 9,574 flops,
-  132 macros; -169.9 ps before its blends were kept in carry-save form and
-  added a stage later), `slr_axi_rd` +264.0 ps (90,291 cells, 18,515 um^2,
-  with the lendable IDs by demand). `slr_sched` last missed by -229.5 ps,
-  before the skip of late row pairs added its estimate, which has not been
-  synthesized. `slr_out` last missed by 3.4 ps in its writeback.
+  TNS, area and run time are still open. The latest run (`SYNTH_JOBS=3`,
+  started alone and then shared with test builds) was stopped after 3
+  hours with `slr_tcache_tags` still in technology mapping at 5.1 GB, in
+  its 2,048 per-line state entries kept in flops, and with the flat
+  buffering of the lane units and of `slr_tcache` not started. The units
+  it finished are in the Synthesis section. Units that miss 450 MHz alone
+  after buffering: `slr_tcache_out` -418.7 ps (a path from `i_head` to
+  `o_re` through no flop), `slr_tcache_foot` -370.5 ps, `slr_sched`
+  -330.4 ps on this tree (from `i_lines_consumed` to `o_pose_flip`),
+  `slr_tcache_mshr` -82.3 ps (from `i_ctx_halted` to its in-flight
+  counts) and `slr_out` -3.4 ps. The prediction step of `slr_tcache_foot`
+  and `slr_tcache_pass` changed after that run and was not synthesized.
 - Two deep arrays of 4,096 bits or more are kept in flops: the per-line
   state of `slr_tcache_tags` (pins, keys, owners, ages, states and epochs
   of 2,048 lines, 59,392 bits) and the read tracker of `slr_axi_rd` (1,024
@@ -750,13 +782,15 @@ listed in `dv/known_failures.list`.
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
 - `make coverage` is not part of CI, and no whole run of it has completed.
-  The latest (`JOBS=3`, 8 cores shared with a synthesis run) builds one
-  whole-design testbench at a time in 16 C++ groups and built `tb_group`,
-  `tb_edge` and `tb_iso` in 345 s, 678 s and 480 s with at most 2.0 GB in
-  use. Its first 22 tests report 99.04% of lines, 97.33% of branches and
-  16 of 20 cover points, without the unit tests, so the 90% bound is not
-  decided. Each corner case of the requirements has a cover point hit by a
-  named top-level test. The figures are in `doc/test_plan.rst`.
+  The latest (`JOBS=3`, beside a synthesis run and test builds) builds one
+  whole-design testbench at a time in 16 C++ groups and retries a compile
+  ended by a signal. It built `tb_group`, `tb_edge`, `tb_iso` and `tb_perf`
+  in 345 s, 678 s, 480 s and 980 s with at most 3.0 GB in use, and had run
+  88 of 186 tests after 94 minutes when it was stopped to free the
+  machine, so the 90% bound is not decided. Its first 22 tests report
+  99.04% of lines, 97.33% of branches and 16 of 20 cover points, without
+  the unit tests. Each corner case of the requirements has a cover point
+  hit by a named top-level test. The figures are in `doc/test_plan.rst`.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,389 s (about 40 minutes): the
   test stage 1,717 s, with lint (15 s), elab (247 s) and formal (62 s)
