@@ -500,29 +500,34 @@ configuration) were reviewed from the requirements and the plan.
        ordering. A fill of two reads on 12 in-order IDs takes about 380
        cycles, 96% of the need.
      - high
-     - Open in part. Lendable IDs follow demand. A line of 16 x 1 texels
-       filled by one burst was measured
-       and read 1.49 fills per line against 1.26, so lines stay 8 x 2.
-       Best-effort contexts are not yet held to one new MSHR while
-       display misses wait.
+     - Open in part. Lendable IDs follow demand, the eye-buffer context
+       may hold every MSHR with no read cap (``OUT_CAP`` 255), and the
+       next-row prediction moves each sample by the exact step, which
+       brings the quad rows to 1.07 fills per line. A line of 16 x 1
+       texels filled by one burst was measured and read 1.49 fills per
+       line against 1.26, so lines stay 8 x 2. Best-effort contexts are
+       not yet held to one new MSHR while display misses wait.
      - ``tcache_rate``, ``top_target1_short`` and ``top_t1_shortfall``,
        listed known failures.
    * - Eye 0 skips row pair (y, y+1) and issues (y+2, y+3) on time. The
        output fills rows y and y+1 and then takes rows y+2 and y+3 as rows
        y and y+1, or drops them as late, so every later row pair is lost.
      - high
-     - Open. Proposed: the first slot after a skip carries the number of
-       row pairs skipped, and the output counts those rows as filled and
-       expects no pixels for them. Today a row pair is skipped only when
-       both its lines have been sent, so no slot follows a skip early.
+     - Fixed. The first slot after a skip carries the number of row
+       pairs skipped, and the output counts those rows as filled and
+       expects no pixels for them. A row pair is skipped when the eye's
+       untaken quads at two cycles each and 128 cycles of latency no
+       longer fit before its scan.
      - ``top_skip_sharpen`` and ``top_t1_shortfall``, listed known
        failures.
    * - After a skip the sharpen's held row y-1 has no row y below it, and
        row y+2 would be sharpened against row y-1.
      - medium
-     - Open. Proposed: the sharpen emits its held row with its lower edge
-       replicated and starts the next row pair with its upper edge
-       replicated. The model's sharpen with skipped row pairs is written.
+     - Fixed in the design and the model's sharpen. The sharpen emits its
+       held row with its lower edge replicated and starts the next row
+       pair with its upper edge replicated. ``top_skip_sharpen`` still
+       fails because its stall makes the late row pairs arrive late
+       rather than be skipped, so no sent row shows the replication.
      - ``top_skip_sharpen`` against the model's sharpen with skipped row
        pairs, a listed known failure.
    * - A read on a lent reserved ID never returns. The ID stays busy, and
