@@ -114,6 +114,7 @@ module slr_out_wb
   logic      [                 2:0]                       w_idx_r;
   logic      [                 1:0]                       bursts;
   logic                                                   aw_fire;
+  logic                                                   aw_shown_r;
   logic                                                   w_fire;
   logic                                                   w_last_beat;
   logic                                                   pair_pop;
@@ -418,9 +419,11 @@ module slr_out_wb
   // reserved under the write cap when the row pair was loaded, so an address
   // never waits for responses. A halted context gets no new address, and its
   // row pair leaves the queue once the data of its addressed bursts is out.
+  // An address shown before the halt is held until taken, as AXI4 requires,
+  // and its data then goes out too.
   assign bursts = head.two_rows ? 2'd2 : 2'd1;
   assign o_awvalid = i_rst_n && head_valid && (aw_idx_r < bursts)
-                     && !i_ctx_halted[head.ctx];
+                     && (!i_ctx_halted[head.ctx] || aw_shown_r);
   assign o_awaddr = aw_idx_r[0] ? head.addr1 : head.addr0;
   assign o_awid = AXI_ID_W'(head.ctx);
   assign o_awlen = 8'd1;
@@ -436,14 +439,23 @@ module slr_out_wb
   assign o_wlast = w_idx_r[0];
   assign w_fire = o_wvalid && i_wready;
   assign w_last_beat = (w_idx_r == {bursts, 1'b0} - 3'd1);
-  assign head_drop = head_valid && i_ctx_halted[head.ctx] && (w_idx_r == {aw_idx_r, 1'b0})
-                     && (aw_idx_r < bursts);
+  assign head_drop = head_valid && i_ctx_halted[head.ctx] && !aw_shown_r
+                     && (w_idx_r == {aw_idx_r, 1'b0}) && (aw_idx_r < bursts);
   assign pair_pop = w_fire && w_last_beat;
   assign pair_leave = pair_pop || head_drop;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       o_wstrb[i*PIX_STRB+:PIX_STRB] = {PIX_STRB{head.pix_mask[8*int'(w_idx_r[0])+i]}};
+    end
+  end
+
+  // remember an address shown and not yet taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_shown_r <= 1'b0;
+    end else begin
+      aw_shown_r <= o_awvalid && !i_awready;
     end
   end
 
