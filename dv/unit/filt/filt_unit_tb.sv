@@ -389,6 +389,7 @@ module filt_unit_tb;
       e.rt.sof = head.sof && (q == first_live);
       e.rt.eol = head.eol && (q == last_live);
       e.rt.eof = head.eof && (q == last_live);
+      e.rt.skip = (q == first_live) ? head.skip : '0;
       // display quads keep the fraction bits, writeback quads are rounded
       for (int p = 0; p < 4; p++) begin
         int j;

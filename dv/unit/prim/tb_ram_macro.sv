@@ -81,10 +81,18 @@ module tb_ram_macro_port #(
 
 endmodule
 
-module tb_ram_macro;
+// The tile models count their use in the module of this name, which is the
+// top of the gate-level replay as well.
+module slr_gate_replay;
 
   localparam int CYCLES = 20000;
   localparam int PORTS = 4;
+
+  // tile use, counted by the tile models
+  integer tile_writes = 0;
+  integer tiles_written = 0;
+  integer tile_reads = 0;
+  integer tiles_read = 0;
 
   logic           clk = 1'b0;
   int             cycle_count = 0;
