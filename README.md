@@ -107,9 +107,9 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 54,980 and 47,426 of 138,240 with late row pairs skipped (84,605 and 86,192 when they were issued) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 36,531 and 40,898 of 138,240 (84,605 and 86,192 before the skip of late row pairs, the new caps and the exact-step prediction) | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
-| Read bandwidth at the reference load | none stated | 8.38 GB/s, 7.34 bytes per output pixel for the display contexts (8.75 GB/s and 7.73 when late row pairs were issued) | `top_target1_short` |
+| Read bytes per output pixel at the reference load | none stated | 7.70 for the display contexts, 7.82 with writeback (7.73 before) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -122,7 +122,7 @@ target is named:
 | Fills per distinct line in the quad rows at 10 degrees, texel cache unit | at most 1.10 | 1.07 with the least loaded ID, 1.09 with the ID idle longest (1.26 and 1.28 before) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 127,440 and 126,596 of 138,240, 9.09 read bytes per output pixel, no writeback in the window (128,520 and 127,882 and 8.43 at the former caps) | `top_target1_mesh_short` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 110,098 and 105,574 of 138,240, 8.48 read bytes per output pixel (128,520 and 127,882 before) | `top_target1_mesh_short` |
 | Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
@@ -514,33 +514,31 @@ OpenROAD writes.
 Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
 
-- Display throughput misses target 1. Homography-only layers are sampled
-  one group of 6 x 2 pixels per slot, so the quad rows of the reference
-  load cost 8,730 display slots per 16-line sink slice of both eyes (the
-  plan's budget is 8,640) and the slot path is not the limit. Every target
-  1 run opens its contexts in the reference configuration of the
-  specification, and the read master splits its lendable IDs by demand.
-  At the reference load (6.94 GB/s before overfetch) `top_target1_short`
-  fills 54,980 and 47,426 of 138,240 beats of frame 1 with late row pairs
-  skipped (84,605 and 86,192 when they were issued). In the measured rows
-  112.2 fills are in flight on average. The lookup waits on context 0's
-  `MSHR_CAP` of 112 in 159,510 cycles and on a full MSHR array in 14,090,
-  so the eye buffers need more fills in flight than the 88 of the sizing,
-  which assumed a fill latency of 328 cycles. The test splits each display
-  fill along the read that completes it: 284.2 cycles are the drawn memory
-  latency, 82.3 the wait behind earlier reads of the same ID, 2.6 the R
-  channel and 1.1 the AR register. Context 0 holds 8.02 IDs with 21.8
-  reads outstanding on each, so after the drawn latency the largest part
-  is still the wait for reads on the same ID, which return in order, and a
-  fill waits for the later of its two reads. `tcache_rate` needs about 122
-  fills in flight at 0.324 slots per clock, and about 97 if every line
-  were filled once (1.26 fills per distinct line). At the lighter load of
-  `top_target1_short_light` (3.31 GB/s) no beat is filled.
-  `top_t1_shortfall` limits the read data to 16.75 bytes per cycle, 10.04%
-  under the 18.62 that the load reads, and frame 2 fills 67,559 and 72,593
-  beats against its bound of 27,769 (95,218 and 93,135 when late row pairs
-  were issued). `make target1` and `make target1_mesh` have not been run on
-  the group design.
+- Display throughput misses target 1. Every target 1 run opens its
+  contexts in the reference configuration of the specification (context 0
+  may hold all 128 MSHRs with no read cap, context 1 96 MSHRs and 192
+  reads), skips late row pairs, and predicts next-row lines by the exact
+  step. At the reference load (6.94 GB/s before overfetch)
+  `top_target1_short` fills 36,531 and 40,898 of 138,240 beats of frame 1
+  (84,605 and 86,192 before these three changes) and reads 7.70 bytes per
+  output pixel. The MSHRs are the limit: 121.3 fills are in flight in the
+  measured rows and 125.2 of 128 in the quad rows. A fill spends 284.1
+  cycles in drawn memory latency and 84.6 behind earlier reads of its ID
+  (context 0 holds 7.75 IDs at 24.1 reads each), so a fill of two reads
+  on in-order IDs holds its MSHR about 370 cycles. In the texel cache
+  unit's quad rows (`tcache_rate`) the display now gets 0.405 slots per
+  clock against 0.324 needed, with 1.07 fills per distinct line, but there
+  every MSHR serves the display and latencies are uniform in 150 to 400
+  cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
+  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
+  per cycle, 9.80% under the 19.96 that the load reads, and frame 2 fills
+  61,320 and 67,642 beats against its bound of 27,101 (95,218 and 93,135
+  when late row pairs were issued): the skip estimate assumes the filter's
+  rate, so when reads are the limit late row pairs are still issued and
+  arrive late. `make target1` and `make target1_mesh` have not been run on
+  the group design. The next steps measured as the largest are MSHRs taken
+  per line with best-effort misses held back while display misses wait,
+  and a shorter fill (both reads of a line back to back on one ID).
 - Late row pairs are skipped when the eye's untaken quads, at two cycles
   each, plus 128 cycles of latency no longer fit before the sink starts the
   row pair. An earlier estimate that charged the backlog at the sink's own
