@@ -790,11 +790,20 @@ listed in `dv/known_failures.list`.
   the unit tests. Each corner case of the requirements has a cover point
   hit by a named top-level test. The figures are in `doc/test_plan.rst`.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
-  on this 8-core machine, `.ci/run` took 2,389 s (about 40 minutes): the
-  test stage 1,717 s, with lint (15 s), elab (247 s) and formal (62 s)
-  beside it, then mutants 671 s. Most of the test stage is the C++ compile
-  of the six whole-design testbenches. `dv/run_tests.sh` starts the builds
-  of the longest tests first and each test as soon as its build is done,
-  in the order of `dv/test_times.list`. The time with `JOBS=2` was not
+  on this 8-core machine, `.ci/run` took 2,476 s (about 41 minutes) on the
+  tree before its last three fixes, with a test build of three testbenches
+  beside it for part of the run: the test stage 1,819 s, with lint (25 s),
+  elab (382 s) and formal (121 s) beside it, then mutants 655 s. That run
+  failed on `filt_unit` (the expected quads left the skip count unset),
+  `ram_macro` (no top holding the tile counters) and `top_wb_errors`
+  (a writeback address withdrawn when its context halted), and mutant rows
+  40 and 41 had no build because `ram_macro` had none. After the fixes
+  these three tests, `out_writeback`, `top_wb_reset_staged`,
+  `top_wb_protected`, `top_iso_ctx_reset` and mutant rows 6, 9, 12, 28, 40
+  and 41 were run again on their own, and `.ci/run` as one command was not
+  run again on the final tree. Most of the test stage is the C++ compile
+  of the whole-design testbenches. `dv/run_tests.sh` starts the builds of
+  the longest tests first and each test as soon as its build is done, in
+  the order of `dv/test_times.list`. The time with `JOBS=2` was not
   measured. Estimated from processor times it is about 141 minutes for the
   test stage, past the 120-minute limit of a CI run.
