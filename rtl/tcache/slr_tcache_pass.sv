@@ -79,16 +79,11 @@ module slr_tcache_pass
   // place every tap in its tile and bank
   always_comb begin
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      if (ctx_r.luma) begin
-        tap_tx[t]   = TX_W'(tap_r[t].i >> 4);
-        tap_half[t] = tap_r[t].i[3:0];
-      end else begin
-        tap_tx[t]   = TX_W'(tap_r[t].i >> 3);
-        tap_half[t] = {tap_r[t].i[2:0], 1'b0};
-      end
-      tap_ty[t]   = TY_W'(tap_r[t].j >> 1);
+      tap_tx[t]   = tile_x(tap_r[t].i, ctx_r.luma);
+      tap_half[t] = ctx_r.luma ? tap_r[t].i[3:0] : {tap_r[t].i[2:0], 1'b0};
+      tap_ty[t]   = tile_y(tap_r[t].j);
       tap_row[t]  = tap_r[t].j[0];
-      tap_bank[t] = {tap_tx[t][1:0], tap_ty[t][1:0]};
+      tap_bank[t] = bank_of(tap_tx[t][1:0], tap_ty[t][1:0]);
     end
   end
 
@@ -126,9 +121,9 @@ module slr_tcache_pass
       moved_j = next_r[t/NUM_TAPS].j + NEXT_W'((t / 2) % 2);
       next_in[t] = tap_r[t].need && (moved_i[NEXT_W-1:TEXCOORD_W] == '0)
           && (moved_j[NEXT_W-1:TEXCOORD_W] == '0);
-      next_tx[t] = TX_W'(moved_i >>> (ctx_r.luma ? 4 : 3));
-      next_ty[t] = TY_W'(moved_j >>> 1);
-      next_bank[t] = {next_tx[t][1:0], next_ty[t][1:0]};
+      next_tx[t] = tile_x(TEXCOORD_W'(moved_i), ctx_r.luma);
+      next_ty[t] = tile_y(TEXCOORD_W'(moved_j));
+      next_bank[t] = bank_of(next_tx[t][1:0], next_ty[t][1:0]);
     end
   end
 

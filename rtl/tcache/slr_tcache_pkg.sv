@@ -157,4 +157,17 @@ package slr_tcache_pkg;
         ^ surface[3:0] ^ surface[7:4] ^ {3'b000, plane};
   endfunction
 
+  // tile and bank of a texel, 8 x 2 texels or 16 x 2 luma samples a line
+  function automatic logic [TX_W-1:0] tile_x(input logic [TEXCOORD_W-1:0] i, input logic luma);
+    return luma ? TX_W'(i >> 4) : TX_W'(i >> 3);
+  endfunction
+
+  function automatic logic [TY_W-1:0] tile_y(input logic [TEXCOORD_W-1:0] j);
+    return TY_W'(j >> 1);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_of(input logic [1:0] tx_low, input logic [1:0] ty_low);
+    return {tx_low, ty_low};
+  endfunction
+
 endpackage
