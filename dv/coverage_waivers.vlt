@@ -12,7 +12,7 @@ coverage_off -file "*rtl/csr/slr_csr_sweep.sv" -lines 71
 
 // mesh fetch state recovery
 // `default: state_r[w] <= FETCH_IDLE;`
-coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 394
+coverage_off -file "*rtl/mesh/slr_mesh_fetch.sv" -lines 395
 
 // context state recovery
 // `default: begin`

@@ -14,7 +14,7 @@ done
 
 # The whole block is far beyond what one machine routes, so only units that
 # fit are laid out. The reorder queue carries four register-file tiles.
-units=(${PNR_UNITS:-slr_tcache_queue slr_xform_lane})
+units=(${PNR_UNITS:-slr_tcache_queue})
 work=$(realpath -m "${PNR_WORK:-$root/build/pnr}")
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$work"
   SLR_ROOT="$root")

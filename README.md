@@ -489,25 +489,19 @@ utilization, WNS, TNS and hold slack at each corner and power, and it
 fails on any missing section.
 
 The whole block is far beyond what one machine routes (about 30,000
-cells an hour, and 18 GB for 60,000 cells). `PNR_UNITS` selects the units
-and defaults to these two:
+cells an hour, and 18 GB for 60,000 cells), so it has not been laid out.
+`make pnr` lays out the units named in `PNR_UNITS`, which defaults to the
+one unit laid out so far. Its netlist comes from the layout flow's own
+synthesis step, because the whole-design `make synth` has never finished.
 
-| Unit | Cells after synthesis | Macros |
-| --- | --- | --- |
-| `slr_tcache_queue` at its default size (512 x 64 bits) | 1,351 | 4 `fakeregfile_128x64` |
-| `slr_xform_lane` | 31,678 buffered | none |
+| Unit | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_tcache_queue` at its default size (512 x 64 bits) | 4 `fakeregfile_128x64` | 2,078 | 0 | 1,335.2 | 41.7% | 0.0 / 0.0 | +840.1 / +927.7 | +31.8 / +3.9 | 10.8 / 11.1 | 593 s | 3.4 GB |
 
-No layout has been run, so there are no layout figures. A layout was
-not started while `make synth` ran, because the machine's memory was
-full, and that run had not finished. The whole block has not been laid
-out and will not fit one such run, by the figures above.
-The configuration was checked without a layout: the flow prints its file
-list, SDC, corners, tile LEF and Liberty files and floorplan settings,
-`syn/pnr/corners.tcl` gives setup and hold slack of both corners in
-OpenSTA on a small netlist, and the metrics that `pnr_report.py` reads
-(`detailedroute__route__net`, `detailedroute__route__drc_errors`,
-`finish__design__instance__area` and `__utilization`) are names that this
-OpenROAD writes.
+The figures are the output of `syn/pnr/pnr_report.py` on that run
+(`PNR_UNITS=slr_tcache_queue make pnr`). No other unit has been laid
+out. `slr_ctxq`, `slr_fault` and `slr_xform_lane` were planned and not
+started for lack of time.
 
 ## Known issues
 
@@ -779,16 +773,50 @@ listed in `dv/known_failures.list`.
   ownership by k-induction, and the read master's routing (10 cycles), its
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
-- `make coverage` is not part of CI, and no whole run of it has completed.
-  The latest (`JOBS=3`, beside a synthesis run and test builds) builds one
-  whole-design testbench at a time in 16 C++ groups and retries a compile
-  ended by a signal. It built `tb_group`, `tb_edge`, `tb_iso` and `tb_perf`
-  in 345 s, 678 s, 480 s and 980 s with at most 3.0 GB in use, and had run
-  88 of 186 tests after 94 minutes when it was stopped to free the
-  machine, so the 90% bound is not decided. Its first 22 tests report
-  99.04% of lines, 97.33% of branches and 16 of 20 cover points, without
-  the unit tests. Each corner case of the requirements has a cover point
-  hit by a named top-level test. The figures are in `doc/test_plan.rst`.
+- `make coverage` is not part of CI. Its first whole run (`JOBS=6` on 8
+  cores, beside a layout run and two unit builds) took 2,963 s: every
+  testbench built once with counters, all 186 tests run, then the report.
+  Every unit is above 90% on lines, branches and cover points, and all 20
+  cover points are hit:
+
+  | Unit | Lines | Branches | Cover points |
+  | --- | --- | --- | --- |
+  | `axi_rd` | 213/213 (100.00%) | 106/106 (100.00%) | none |
+  | `csr` | 405/406 (99.75%) | 105/107 (98.13%) | 2/2 |
+  | `ctxq` | 78/78 (100.00%) | 48/48 (100.00%) | none |
+  | `fault` | 34/34 (100.00%) | 11/12 (91.67%) | 2/2 |
+  | `filt` | 217/217 (100.00%) | 86/87 (98.85%) | none |
+  | `mesh` | 252/255 (98.82%) | 148/151 (98.01%) | none |
+  | `out` | 212/214 (99.07%) | 138/141 (97.87%) | 1/1 |
+  | `pdiv` | 27/27 (100.00%) | 37/37 (100.00%) | 2/2 |
+  | `prim` | 16/16 (100.00%) | 39/39 (100.00%) | none |
+  | `sched` | 530/530 (100.00%) | 236/237 (99.58%) | 5/5 |
+  | `sharp` | 90/90 (100.00%) | 62/62 (100.00%) | none |
+  | `tcache` | 629/629 (100.00%) | 293/295 (99.32%) | 5/5 |
+  | `top` | none | none | 3/3 |
+  | `xform` | 31/31 (100.00%) | 16/16 (100.00%) | none |
+  | total | 2,734/2,740 (99.78%) | 1,325/1,338 (99.03%) | 20/20 |
+
+  The run still failed, for three reasons. The waiver of the mesh fetch
+  state recovery named line 394, one line above its `default` arm, and the
+  report rejects a waiver whose quoted text is not at its line. The line
+  is now 395, and the report was not run again. Six tests that need NumPy
+  and SciPy (`model_int_check`, the three `model_vs_float` tests,
+  `top_mesh_float` and `top_mesh_ca_float`) failed because those packages
+  were not installed on this machine at the start. `.ci/run` installs
+  them, and these tests were not run again with counters. Seven scheduler
+  unit tests fail in the coverage build only: `sched_commit` and
+  `sched_commit_small` ("an output is active during reset" at cycles 10,500
+  and 10,878), `sched_drr`, `sched_drr_pass`, `sched_drr_retire` and
+  `sched_drr_stage` (contexts 5 to 7 off their writeback share by more than
+  5%), and `sched_stage` (context 6 below its staging limit). The same
+  tests pass in the normal build of `make test`, so the counters change
+  the outcome. The cause, a race between testbench and design or an order
+  dependence, was not found. They are not in
+  `dv/known_failures.list`, because they pass in `make test`, so
+  `make coverage` fails until the cause is fixed. The uncovered lines and
+  branches (6 lines and 13 branch arms over 11 files) are printed by the
+  report and have been neither reached by a new test nor waived.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,476 s (about 41 minutes) on the
   tree before its last three fixes, with a test build of three testbenches
