@@ -811,8 +811,16 @@ listed in `dv/known_failures.list`.
   `sched_drr_stage` (contexts 5 to 7 off their writeback share by more than
   5%), and `sched_stage` (context 6 below its staging limit). The same
   tests pass in the normal build of `make test`, so the counters change
-  the outcome. The cause, a race between testbench and design or an order
-  dependence, was not found. They are not in
+  the outcome. In `sched_commit_small` each
+  error falls on the cycle where the scheduler testbench starts its next
+  pass and drops `rst_n` with a blocking assignment straight after a
+  rising clock edge, in the same time step as its own reset check and the
+  design's flops, so the check can see the new reset with the old outputs.
+  That points at the testbench, but it has not been fixed or proved. In
+  `sched_drr` contexts 5 to 7 get no writeback slot after cycle 2,000 in
+  the coverage build, and the testbench also writes its configuration
+  with blocking assignments at the edge. That cause was not found, and a
+  fault in `slr_sched_drr` under the different stimulus is not ruled out. They are not in
   `dv/known_failures.list`, because they pass in `make test`, so
   `make coverage` fails until the cause is fixed. The uncovered lines and
   branches (6 lines and 13 branch arms over 11 files) are printed by the
