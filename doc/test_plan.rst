@@ -1602,16 +1602,11 @@ again up to twice, and make keeps the objects that were finished. A
 testbench whose sources and options have not changed since its last
 coverage build is only linked again.
 
-No run of ``make coverage`` has completed. The latest was started with
-``JOBS=3`` on 8 cores shared with a whole-design synthesis and other
-builds, at a load average of 11 to 18. In its first 35 minutes it built
-``tb_group`` (345 s, 439 s of processor time), ``tb_edge`` (678 s, one
-compile ended from outside and tried again) and ``tb_iso`` (480 s), with
-at most 2.0 GB in use by the run, and ran 22 tests. The same
-``tb_edge`` build with two C++ groups had taken 565 s and 3.3 GB. The
-report of those 22 tests (``python3 scripts/coverage.py --tests``) gives
-the figures below. They leave out the unit tests and the other three
-whole-design testbenches, so they do not decide the 90% bound.
+The first whole run of ``make coverage`` took 2,963 s with ``JOBS=6`` on
+8 cores, beside a layout run and unit test builds. It built every
+testbench once with counters, ran all 186 tests and wrote the report
+below. Every unit is above 90% and every cover point is hit. The run still
+failed, and the reasons are listed with the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -1621,70 +1616,70 @@ whole-design testbenches, so they do not decide the 90% bound.
      - Branches
      - Cover points
    * - ``axi_rd``
-     - 100.00%
-     - 100.00%
-     - none bound
+     - 213/213 (100.00%)
+     - 106/106 (100.00%)
+     - none
    * - ``csr``
-     - 96.02%
-     - 96.26%
-     - 2 of 2
+     - 405/406 (99.75%)
+     - 105/107 (98.13%)
+     - 2/2
    * - ``ctxq``
-     - 100.00%
-     - 97.92%
-     - none bound
+     - 78/78 (100.00%)
+     - 48/48 (100.00%)
+     - none
    * - ``fault``
-     - 100.00%
-     - 66.67%
-     - 1 of 2
+     - 34/34 (100.00%)
+     - 11/12 (91.67%)
+     - 2/2
    * - ``filt``
-     - 100.00%
-     - 98.81%
-     - none bound
+     - 217/217 (100.00%)
+     - 86/87 (98.85%)
+     - none
    * - ``mesh``
-     - 98.43%
-     - 92.72%
-     - none bound
+     - 252/255 (98.82%)
+     - 148/151 (98.01%)
+     - none
    * - ``out``
-     - 98.99%
-     - 96.58%
-     - 1 of 1
+     - 212/214 (99.07%)
+     - 138/141 (97.87%)
+     - 1/1
    * - ``pdiv``
-     - 100.00%
-     - 100.00%
-     - 0 of 2
+     - 27/27 (100.00%)
+     - 37/37 (100.00%)
+     - 2/2
    * - ``prim``
-     - 100.00%
-     - 100.00%
-     - none bound
+     - 16/16 (100.00%)
+     - 39/39 (100.00%)
+     - none
    * - ``sched``
-     - 100.00%
-     - 99.51%
-     - 4 of 5
+     - 530/530 (100.00%)
+     - 236/237 (99.58%)
+     - 5/5
    * - ``sharp``
-     - 100.00%
-     - 98.18%
-     - none bound
+     - 90/90 (100.00%)
+     - 62/62 (100.00%)
+     - none
    * - ``tcache``
-     - 99.52%
-     - 97.66%
-     - 5 of 5
+     - 629/629 (100.00%)
+     - 293/295 (99.32%)
+     - 5/5
    * - ``top``
-     - no line points
-     - no branch points
-     - 3 of 3
+     - none
+     - none
+     - 3/3
    * - ``xform``
-     - 100.00%
-     - 100.00%
-     - none bound
+     - 31/31 (100.00%)
+     - 16/16 (100.00%)
+     - none
    * - all
-     - 99.04% (2,588 of 2,613)
-     - 97.33% (1,238 of 1,272)
-     - 16 of 20
+     - 2,734/2,740 (99.78%)
+     - 1,325/1,338 (99.03%)
+     - 20/20
 
-The figures below 90% are for tests that had not run. The branches of
-``fault`` are those of the job watchdog and of ``fault_unit``, and the
-divide points are hit by ``top_w_zero`` in ``tb_edge``, which had not
-started.
+The uncovered lines and branch arms lie in ten files. One of the six
+lines, the ``default`` arm of the mesh fetch state, was meant to be waived
+but its waiver named the line above it. The other five lines and the 13
+branch arms are neither reached by a test nor waived.
 
 Each corner case of the requirements has a cover point that a named
 top-level test hits. A sample's bank is taken from the low bits of its
@@ -1717,10 +1712,7 @@ covered by two points.
      - ``c_chroma_right_edge_odd``
      - ``top_group_sbs``, ``top_yuv420_odd_edge_sited``
 
-The hits of ``top_w_zero``, ``top_bank_straddle``,
-``top_ctx_reset_interleave`` and ``top_offpanel_edges`` come from a
-``tb_edge`` coverage build run alone with those tests, whose options
-differed only in the C++ groups and in the line of one exclusion.
+The hits are those of the whole run above.
 
 Verilator 5.052 gives two kinds of points for this. The arms of an ``if``
 that has an ``else``, and each ``case`` item, are line points, so they are

@@ -774,57 +774,40 @@ listed in `dv/known_failures.list`.
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
 - `make coverage` is not part of CI. Its first whole run (`JOBS=6` on 8
-  cores, beside a layout run and two unit builds) took 2,963 s: every
-  testbench built once with counters, all 186 tests run, then the report.
-  Every unit is above 90% on lines, branches and cover points, and all 20
-  cover points are hit:
+  cores, beside a layout run and unit test builds) took 2,963 s and
+  reports 99.78% of lines, 99.03% of branches and 20 of 20 cover points,
+  every unit above 90%. The figures per unit are in `doc/test_plan.rst`.
+  The run still failed, for three reasons:
+  - The waiver of the mesh fetch state recovery named line 394, one line
+    above its `default` arm, and the report rejects a waiver whose quoted
+    text is not at its line. The line is now 395, and the report was not
+    run again.
+  - Six tests that need NumPy and SciPy (`model_int_check`, the three
+    `model_vs_float` tests, `top_mesh_float` and `top_mesh_ca_float`)
+    failed because those packages were not installed on this machine at
+    the start. `.ci/run` installs them. These tests were not run again
+    with counters.
+  - Seven scheduler unit tests fail in the coverage build only and pass
+    in `make test`: `sched_commit` and `sched_commit_small` ("an output
+    is active during reset" at cycles 10,500 and 10,878), `sched_drr`,
+    `sched_drr_pass`, `sched_drr_retire` and `sched_drr_stage` (contexts 5
+    to 7 off their writeback share by more than 5%), and `sched_stage`
+    (context 6 below its staging limit). In `sched_commit_small` each
+    error falls on the cycle where the testbench starts its next pass and
+    drops `rst_n` with a blocking assignment straight after a rising
+    clock edge, in the same time step as its own reset check and the
+    design's flops, so the check can see the new reset with the old
+    outputs. That points at the testbench, but it has not been fixed or
+    proved. In `sched_drr` contexts 5 to 7 get no writeback slot after
+    cycle 2,000 in the coverage build, and the testbench also writes its
+    configuration with blocking assignments at the edge. That cause was
+    not found, and a fault in `slr_sched_drr` under the different
+    stimulus is not ruled out. These tests are not in
+    `dv/known_failures.list`, because they pass in `make test`, so
+    `make coverage` fails until the cause is fixed.
 
-  | Unit | Lines | Branches | Cover points |
-  | --- | --- | --- | --- |
-  | `axi_rd` | 213/213 (100.00%) | 106/106 (100.00%) | none |
-  | `csr` | 405/406 (99.75%) | 105/107 (98.13%) | 2/2 |
-  | `ctxq` | 78/78 (100.00%) | 48/48 (100.00%) | none |
-  | `fault` | 34/34 (100.00%) | 11/12 (91.67%) | 2/2 |
-  | `filt` | 217/217 (100.00%) | 86/87 (98.85%) | none |
-  | `mesh` | 252/255 (98.82%) | 148/151 (98.01%) | none |
-  | `out` | 212/214 (99.07%) | 138/141 (97.87%) | 1/1 |
-  | `pdiv` | 27/27 (100.00%) | 37/37 (100.00%) | 2/2 |
-  | `prim` | 16/16 (100.00%) | 39/39 (100.00%) | none |
-  | `sched` | 530/530 (100.00%) | 236/237 (99.58%) | 5/5 |
-  | `sharp` | 90/90 (100.00%) | 62/62 (100.00%) | none |
-  | `tcache` | 629/629 (100.00%) | 293/295 (99.32%) | 5/5 |
-  | `top` | none | none | 3/3 |
-  | `xform` | 31/31 (100.00%) | 16/16 (100.00%) | none |
-  | total | 2,734/2,740 (99.78%) | 1,325/1,338 (99.03%) | 20/20 |
-
-  The run still failed, for three reasons. The waiver of the mesh fetch
-  state recovery named line 394, one line above its `default` arm, and the
-  report rejects a waiver whose quoted text is not at its line. The line
-  is now 395, and the report was not run again. Six tests that need NumPy
-  and SciPy (`model_int_check`, the three `model_vs_float` tests,
-  `top_mesh_float` and `top_mesh_ca_float`) failed because those packages
-  were not installed on this machine at the start. `.ci/run` installs
-  them, and these tests were not run again with counters. Seven scheduler
-  unit tests fail in the coverage build only: `sched_commit` and
-  `sched_commit_small` ("an output is active during reset" at cycles 10,500
-  and 10,878), `sched_drr`, `sched_drr_pass`, `sched_drr_retire` and
-  `sched_drr_stage` (contexts 5 to 7 off their writeback share by more than
-  5%), and `sched_stage` (context 6 below its staging limit). The same
-  tests pass in the normal build of `make test`, so the counters change
-  the outcome. In `sched_commit_small` each
-  error falls on the cycle where the scheduler testbench starts its next
-  pass and drops `rst_n` with a blocking assignment straight after a
-  rising clock edge, in the same time step as its own reset check and the
-  design's flops, so the check can see the new reset with the old outputs.
-  That points at the testbench, but it has not been fixed or proved. In
-  `sched_drr` contexts 5 to 7 get no writeback slot after cycle 2,000 in
-  the coverage build, and the testbench also writes its configuration
-  with blocking assignments at the edge. That cause was not found, and a
-  fault in `slr_sched_drr` under the different stimulus is not ruled out. They are not in
-  `dv/known_failures.list`, because they pass in `make test`, so
-  `make coverage` fails until the cause is fixed. The uncovered lines and
-  branches (6 lines and 13 branch arms over 11 files) are printed by the
-  report and have been neither reached by a new test nor waived.
+  Five uncovered lines and 13 uncovered branch arms in ten files are
+  neither reached by a new test nor waived.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,476 s (about 41 minutes) on the
   tree before its last three fixes, with a test build of three testbenches
