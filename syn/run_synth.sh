@@ -15,6 +15,8 @@ done
 # The flow runs from its own folder, so the work area must be absolute.
 work=$(realpath -m "${SYNTH_WORK:-$root/build/syn}")
 jobs=${SYNTH_JOBS:-3}
+synth_mem_mb=${SYNTH_MEM_MB:-6144}
+synth_seconds=${SYNTH_SECONDS:-2700}
 config=$root/syn/asap7/config.mk
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work" SLR_ROOT="$root")
 
@@ -70,7 +72,7 @@ repair_unit() {
       SLR_UNIT="$unit" SLR_NETLIST="$input" SLR_REPAIRED="$(repaired "$unit")" \
       SLR_SDC="$root/syn/asap7/constraint.sdc" SLR_PATHS="$work/$unit.paths.rpt" \
       /usr/bin/time -f %M -o "$work/$unit.repair.kb" \
-      openroad -no_init -exit syn/repair.tcl > "$work/$unit.repair.log" 2>&1 \
+      timeout "$synth_seconds" openroad -no_init -exit syn/repair.tcl > "$work/$unit.repair.log" 2>&1 \
       || ! grep -q '^repair: done' "$work/$unit.repair.log"; then
     tail -n 20 "$work/$unit.repair.log"
     echo "synth: $unit FAILED in buffering (log in $work/$unit.repair.log)"
@@ -100,9 +102,13 @@ synth_unit() {
     return
   fi
 
+  # Each run is held to 6 GB of address space and 45 minutes, so that
+  # three runs at once fit the machine; a run past either limit fails
+  # and its module is to be split into identical instances.
   echo "synth: $unit started"
-  if ! /usr/bin/time -f %M -o "$work/$unit.kb" \
-      "${flow[@]}" SLR_UNIT="$unit" SLR_BLACKBOXES="$blackboxes" "$(netlist "$unit")" \
+  if ! ( ulimit -v $((synth_mem_mb * 1024)); /usr/bin/time -f %M -o "$work/$unit.kb" \
+      timeout "$synth_seconds" \
+      "${flow[@]}" SLR_UNIT="$unit" SLR_BLACKBOXES="$blackboxes" "$(netlist "$unit")" ) \
       > "$work/$unit.log" 2>&1; then
     tail -n 20 "$work/$unit.log"
     echo "synth: $unit FAILED after $(($(date +%s) - start)) s (log in $work/$unit.log)"
