@@ -518,6 +518,11 @@
   longint unsigned part_over_share[REGIONS][NUM_CTX];
   longint unsigned part_share_changes[REGIONS];
   int              part_share_last = -1;
+  longint unsigned part_wait_run = 0;
+  longint unsigned part_wait_longest[REGIONS];
+  longint unsigned part_waits[REGIONS];
+  longint unsigned part_wait_cycles[REGIONS];
+  longint unsigned part_be_held[REGIONS];
 
   function automatic void part_clear();
     foreach (part_sum[r, k]) part_sum[r][k] = 0;
@@ -530,6 +535,11 @@
     foreach (part_last_on[r, i]) part_last_on[r][i] = 0;
     foreach (part_over_share[r, c]) part_over_share[r][c] = 0;
     foreach (part_share_changes[r]) part_share_changes[r] = 0;
+    foreach (part_wait_longest[r]) part_wait_longest[r] = 0;
+    foreach (part_waits[r]) part_waits[r] = 0;
+    foreach (part_wait_cycles[r]) part_wait_cycles[r] = 0;
+    foreach (part_be_held[r]) part_be_held[r] = 0;
+    part_wait_run = 0;
   endfunction
 
   // what keeps the reads of a context in the read master's queue this cycle
@@ -664,9 +674,23 @@
       end
     end
 
+    // spells of a display pass held at the compare stage with every MSHR busy
+    if (u_dut.u_tcache.rt_mshr_wait) begin
+      part_wait_run++;
+    end else if (part_wait_run != 0) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        if (!regions[r]) continue;
+        part_waits[r]++;
+        part_wait_cycles[r] += part_wait_run;
+        if (part_wait_run > part_wait_longest[r]) part_wait_longest[r] = part_wait_run;
+      end
+      part_wait_run = 0;
+    end
+
     // IDs held and reads outstanding per context
     for (int r = 0; r < REGIONS; r++) begin
       if (!regions[r]) continue;
+      if (u_dut.u_tcache.be_hold_r != 0) part_be_held[r]++;
       part_cycles[r]++;
       if (part_share_last >= 0 && int'(u_dut.u_axi_rd.share_r) != part_share_last) begin
         part_share_changes[r]++;
@@ -765,6 +789,10 @@
     $display("fill parts %s: lendable ID share changed %0d times, ctx 0 over its share %0d and ctx 1 %0d of %0d cycles",
              where, part_share_changes[r], part_over_share[r][0], part_over_share[r][1],
              part_cycles[r]);
+    $display("MSHR wait %s: a display pass held the compare stage with every MSHR busy %0d times, %0.1f cycles each, longest %0d; writeback contexts held to one MSHR each in %0d of %0d cycles",
+             where, part_waits[r],
+             (part_waits[r] == 0) ? 0.0 : real'(part_wait_cycles[r]) / real'(part_waits[r]),
+             part_wait_longest[r], part_be_held[r], part_cycles[r]);
   endfunction
 
   // ---------------------------------------------------------------------------
