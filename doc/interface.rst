@@ -847,12 +847,21 @@ are lent to real-time contexts only. While an ID has reads outstanding it
 carries reads of one context only, so a read that never returns stalls only
 its own context, and a context that becomes active can always send on its
 reserved ID. Each ID holds at most 64 reads outstanding. A real-time
-context sends each read on whichever ID it may use has the fewest reads
-outstanding, and a tie goes to the lower ID. The IDs it may use are its
-reserved ID, the lendable IDs that are already its own and, while it holds
-fewer lendable IDs than its share, the idle ones. A best-effort context
-uses its reserved ID only. A context holds an ID while the ID has reads of
-that context outstanding.
+context sends each read on whichever ID it may use has gone longest
+without taking a read, counted in cycles up to 511, and a tie goes to the
+lower ID. The IDs it may use are its reserved ID, the lendable IDs that
+are already its own and, while it holds fewer lendable IDs than its share,
+the idle ones. A best-effort context uses its reserved ID only. A context
+holds an ID while the ID has reads of that context outstanding.
+
+The cache marks the second read of a line fill, which it sends right
+after the first. A marked read goes on the ID of its context's previous
+read while the context may still use that ID and the ID holds fewer than
+64 reads, and otherwise on the ID chosen as above. The memory returns the
+reads of one ID in order, so a fill whose two reads share an ID waits
+behind the earlier reads of one ID instead of two. The choice by idle time
+spreads the reads over IDs whose earlier reads are older and so closer to
+their return.
 
 The lendable IDs are shared by demand. A real-time context's demand is the
 number of its reads waiting in its queue plus its reads outstanding, and
