@@ -1,6 +1,7 @@
 slr_tcache_pkg.sv
 slr_tcache_foot.sv
 slr_tcache_pass.sv
+slr_tcache_tag_bank.sv
 slr_tcache_tags.sv
 slr_tcache_mshr.sv
 slr_tcache_queue.sv

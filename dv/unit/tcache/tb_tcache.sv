@@ -135,6 +135,21 @@ module tb_tcache;
       .o_sweep_done  (sweep_done)
   );
 
+  // line state and victim of each tag bank, indexed by bank
+  slr_tcache_pkg::line_state_e [TC_BANKS-1:0][slr_tcache_pkg::BANK_LINES-1:0] tags_state;
+  logic [TC_BANKS-1:0][slr_tcache_pkg::BANK_LINES-1:0][slr_tcache_pkg::PIN_W-1:0] tags_pins;
+  logic [TC_BANKS-1:0][slr_tcache_pkg::BANK_LINES-1:0] tags_reuse;
+  logic [TC_BANKS-1:0][slr_tcache_pkg::WAY_W-1:0] tags_victim_way;
+  logic [TC_BANKS-1:0][slr_tcache_pkg::TAG_ROW_W-1:0] tags_row;
+
+  for (genvar b = 0; b < TC_BANKS; b++) begin : g_tags_probe
+    assign tags_state[b] = u_dut.u_tags.g_bank[b].u_bank.state_r;
+    assign tags_pins[b] = u_dut.u_tags.g_bank[b].u_bank.pins_r;
+    assign tags_reuse[b] = u_dut.u_tags.g_bank[b].u_bank.reuse_r;
+    assign tags_victim_way[b] = u_dut.u_tags.g_bank[b].u_bank.victim_way;
+    assign tags_row[b] = u_dut.u_tags.g_bank[b].u_bank.row;
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -2328,8 +2343,8 @@ module tb_tcache;
       pending = 0;
       for (int b = 0; b < TC_BANKS; b++) begin
         for (int l = 0; l < 128; l++) begin
-          if (u_dut.u_tags.pins_r[b][l] != '0) pinned++;
-          if (u_dut.u_tags.state_r[b][l] == 2'd1) pending++;
+          if (tags_pins[b][l] != '0) pinned++;
+          if (tags_state[b][l] == 2'd1) pending++;
         end
       end
       $display("[%0d] pins: %0d passes allocated over several cycles, %0d lines pinned, %0d pending",
@@ -3092,15 +3107,15 @@ module tb_tcache;
 
           // note the line a miss replaces
           if (u_dut.u_tags.miss_go[b]) begin
-            victim = {req.set, u_dut.u_tags.victim_way[b]};
-            old = u_dut.u_tags.row[b][int'(u_dut.u_tags.victim_way[b])*slr_tcache_pkg::LINE_TAG_W
+            victim = {req.set, tags_victim_way[b]};
+            old = tags_row[b][int'(tags_victim_way[b])*slr_tcache_pkg::LINE_TAG_W
                                       +:slr_tcache_pkg::LINE_TAG_W];
-            if (u_dut.u_tags.state_r[b][victim] == slr_tcache_pkg::LINE_VALID) begin
+            if (tags_state[b][victim] == slr_tcache_pkg::LINE_VALID) begin
               evict_t e;
               old_key = line_key(old.surface, old.plane, {old.txh, 2'(b >> 2)},
                                  {old.tyh, 2'(b)});
               e.rule = LEFT_UNUSED;
-              if (u_dut.u_tags.reuse_r[b][victim]) begin
+              if (tags_reuse[b][victim]) begin
                 e.rule = LEFT_LRU;
               end else if (line_predicted.exists(old_key) && line_predicted[old_key]) begin
                 e.rule = LEFT_AGED;
@@ -3279,7 +3294,7 @@ module tb_tcache;
   // newest first, the pass's own eye ahead of the other.
   function automatic longint victim_rank(int b, int l, bit eye, bit rt);
     longint age_order = longint'(1) << 40;
-    if (u_dut.u_tags.state_r[b][l] == slr_tcache_pkg::LINE_INVALID)
+    if (tags_state[b][l] == slr_tcache_pkg::LINE_INVALID)
       return 5 * (age_order * 2) - victim_touch[b][l];
     if (!victim_marked(b, l)) return 4 * (age_order * 2) - victim_touch[b][l];
     if (victim_be[b][l]) return 3 * (age_order * 2) - victim_touch[b][l];
@@ -3318,8 +3333,8 @@ module tb_tcache;
           for (int w = 0; w < TC_WAYS; w++) begin
             l = set * TC_WAYS + w;
             if (ctx_cfg[c].way_mask[w]
-                && u_dut.u_tags.state_r[b][l] != slr_tcache_pkg::LINE_PENDING
-                && u_dut.u_tags.pins_r[b][l] == 0) begin
+                && tags_state[b][l] != slr_tcache_pkg::LINE_PENDING
+                && tags_pins[b][l] == 0) begin
               rank = victim_rank(b, l, pass.slot.eye, rt);
               if (best < 0 || rank > best_rank) begin
                 best = w;
@@ -3330,9 +3345,9 @@ module tb_tcache;
           if ((best >= 0) != u_dut.u_tags.victim_found[b]) begin
             fail($sformatf("bank %0d set %0d: victim found %0b, model %0b", b, set,
                            u_dut.u_tags.victim_found[b], best >= 0));
-          end else if (best >= 0 && int'(u_dut.u_tags.victim_way[b]) != best) begin
+          end else if (best >= 0 && int'(tags_victim_way[b]) != best) begin
             fail($sformatf("bank %0d set %0d: victim way %0d, model way %0d", b, set,
-                           u_dut.u_tags.victim_way[b], best));
+                           tags_victim_way[b], best));
           end else if (best >= 0) begin
             victim_checked++;
             if (best_rank < 4 * (longint'(1) << 41)) victim_kept++;
