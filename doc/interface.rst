@@ -1000,6 +1000,20 @@ contexts that are not limited. ``BE_MSHR_MAX`` keeps 112 MSHRs for the
 display. The display may hold all 128, so a writeback context takes a
 miss only when the display leaves one free.
 
+Display misses take MSHRs per line as they free. A display pass whose
+misses do not all find an MSHR keeps the ones that did and stays in the
+compare stage until the rest find one, and the passes behind it, of both
+eyes, wait meanwhile. While a display pass waits there with every MSHR
+busy, and for 512 cycles after the last such cycle, a best-effort context
+takes a new MSHR only while it holds none, whatever its ``MSHR_CAP`` and
+``BE_MSHR_MAX``. The writeback contexts then come down to one MSHR each
+as their fills return, so the display can hold every MSHR but those, at
+least 125 of the 128, and every writeback job keeps moving. A pass needs
+at most 16 MSHRs and takes each one that frees, so a pass of the other
+eye waits behind it at most until 16 of the fills in flight have
+returned, which is no longer than the longest fill.
+``top_target1_short`` prints the number and length of these waits.
+
 Texel cache
 ~~~~~~~~~~~
 
@@ -1191,8 +1205,9 @@ eye buffer at 1.14 texels per pixel in each direction and a quad layer over
 the middle half of each row, both turned 10 degrees, a group costs 1.5
 slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
 runs these rows with read latencies uniform in 150 to 400 cycles, reads on
-in-order IDs as the read master assigns them, and every MSHR free for the
-display. It measures the figures below. The columns marked before were
+in-order IDs, each read on its own ID as the read master assigned them
+before the second read of a fill followed the first, and every MSHR free
+for the display. It measures the figures below. The columns marked before were
 measured with a prediction that moved each tap by the step rounded to
 whole texels. With the earlier set hash and a prediction that shifted the
 bounding box of the pass's taps by the truncated step, the rows filled

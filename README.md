@@ -530,9 +530,35 @@ listed in `dv/known_failures.list`.
   when late row pairs were issued): the skip estimate assumes the filter's
   rate, so when reads are the limit late row pairs are still issued and
   arrive late. `make target1` and `make target1_mesh` have not been run on
-  the group design. The next steps measured as the largest are MSHRs taken
-  per line with best-effort misses held back while display misses wait,
-  and a shorter fill (both reads of a line back to back on one ID).
+  the group design.
+- The fill time of `top_target1_short`, printed by part, was measured
+  before the read path changes below. In the quad rows a display fill
+  takes 388.1 cycles from MSHR allocation to line valid: 14.3 engine
+  cycles before ARVALID, 283.9 of drawn latency, 85.1 behind earlier reads
+  of the ID, 2.7 waiting for the R channel and 2.0 engine cycles after
+  the last beat. The engine's 16.3 cycles miss the bound of 10. Nine of
+  them are the pipeline (two MSHR picks, two address stages, the request
+  FIFO, the read master's queue head and the AR register, then the R slice
+  and the line state), and the rest is reads waiting for the one AR
+  channel behind the other misses of the same pass. At 165 to 440 cycles
+  the fill takes 422.9 cycles with 15.4 engine cycles. Since then a read
+  leaves the MSHRs straight from the address stage while their request
+  FIFO is empty, the second read of a fill goes on the ID of the first,
+  the read master takes the ID idle longest, and writeback contexts are
+  held to one MSHR each while display misses wait. A model of 125 fills
+  on 10 in-order IDs at 150 to 400 cycles gives 371 cycles a fill with
+  the reads on separate least-loaded IDs, 360 with both reads on one ID
+  and 352 with the ID idle longest as well. None of these changes has yet
+  been measured at the top level.
+- The display's reads against its line bytes per slice are printed per
+  context by `top_target1_short`, counted over the row pairs issued. Before
+  the read path changes the run printed 1.099 for context 0 and 1.001 for
+  context 1 counted over every row pair, while 18 of 128 and 17 of 64 of
+  their row pairs were skipped, so the ratio over the row pairs issued is
+  higher and was not measured. `tcache_rate`, with every way open to both
+  display contexts, fills 1.07 times per line, so the way masks of the
+  reference configuration (five ways for the eye buffers, three for the
+  quads, two of them shared with writeback) remain the first suspect.
 - Late row pairs are skipped when the eye's untaken quads, at two cycles
   each, plus 128 cycles of latency no longer fit before the sink starts the
   row pair. An earlier estimate that charged the backlog at the sink's own
