@@ -958,12 +958,12 @@ full frames beside them. Program the contexts for this load as follows.
      - ``OUT_CAP``
    * - 0
      - eye buffers of both eyes
-     - 0x1F (ways 0 to 4)
+     - 0xFF (every way)
      - 128
      - 255 (no cap)
    * - 1
      - quads of both eyes
-     - 0xE0 (ways 5 to 7)
+     - 0xFF (every way)
      - 96
      - 192
    * - 4, 5, 6
@@ -974,14 +974,18 @@ full frames beside them. Program the contexts for this load as follows.
 
 ``BE_MSHR_MAX`` is 16.
 
-The way masks follow the lines that each layer carries from one row pair
-to the next. At 10 degrees a row pair of one eye touches 841 lines of the
-eye buffer, and the next row pair uses 488 of them again. Both eyes
-therefore carry 976 lines, which fill four of the 256-line ways, and the
-fifth way takes the new lines of the row pair being filled. A row pair of
-the quad touches 364 lines and carries 228, so both eyes carry 456 lines
-in two ways, and the third way, shared with the writeback contexts, takes
-the new ones.
+Both display contexts may use every way. At 10 degrees a row pair of one
+eye touches 841 lines of the eye buffer and carries 488 of them to the
+next, and a row pair of the quad touches 364 and carries 228, so both
+eyes carry 1,432 lines of the 2,048. Split into five ways for the eye
+buffers and three for the quads, each layer's carried lines filled its
+ways to 89% or more, and any set that the hash gave more carried lines
+than the layer's ways lost them before their reuse. ``top_target1_short``
+then read 1.136 and 1.060 times the line bytes of contexts 0 and 1,
+counted per slice over the row pairs issued, and filled 33,688 and 30,822
+beats. With every way open to both, the next-row prediction decides which
+lines stay, and the same run read 1.014 and 1.028 times the line bytes and
+filled 8,002 and 9,309 beats.
 
 The compare stage takes the passes of both eyes and both display contexts
 in one order, so a display context's own ``MSHR_CAP`` does not keep MSHRs

@@ -1281,10 +1281,10 @@
   // lines that both eyes carry from one row pair to the next. Context 0 may
   // hold every MSHR with no read cap, because the compare stage serves both
   // display contexts in one order and a lower cap only leaves MSHRs idle.
-  localparam bit [7:0] T1_EYE_WAYS = 8'b0001_1111;
+  localparam bit [7:0] T1_EYE_WAYS = 8'b1111_1111;
   localparam int T1_EYE_MSHR_CAP = 128;
   localparam int T1_EYE_OUT_CAP = 255;
-  localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
+  localparam bit [7:0] T1_QUAD_WAYS = 8'b1111_1111;
   localparam int T1_QUAD_MSHR_CAP = 96;
   localparam int T1_QUAD_OUT_CAP = 192;
   localparam bit [7:0] T1_BE_WAYS = 8'b1100_0000;

@@ -107,7 +107,10 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 36,531 and 40,898 of 138,240 (84,605 and 86,192 before the skip of late row pairs, the new caps and the exact-step prediction) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 8,002 and 9,309 of 138,240 with both display contexts on every way (33,688 and 30,822 with the former way masks, 36,531 and 40,898 before the shared ID of a fill's two reads) | `top_target1_short` |
+| Same, read latency 165 to 440 cycles | 0 | 44,937 and 49,957 with the former way masks (not run with the new ones) | `top_target1_short` with `+MEM_LAT_MIN=165 +MEM_LAT_MAX=440` |
+| Display reads against line bytes per slice over the row pairs issued, contexts 0 and 1 | at most 1.10 | 1.014 and 1.028 (1.136 and 1.060 with the former way masks) | `top_target1_short` |
+| Engine cycles of a display fill beyond the memory and the R channel, quad rows | at most 10 | 16.8 (14.8 before ARVALID, 2.0 after the last beat), measured before the read leaves the MSHRs straight from the address stage | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
 | Read bytes per output pixel at the reference load | none stated | 7.70 for the display contexts, 7.82 with writeback (7.73 before) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
@@ -549,7 +552,10 @@ listed in `dv/known_failures.list`.
   on 10 in-order IDs at 150 to 400 cycles gives 371 cycles a fill with
   the reads on separate least-loaded IDs, 360 with both reads on one ID
   and 352 with the ID idle longest as well. None of these changes has yet
-  been measured at the top level.
+  been measured at the top level in one run with the former way masks:
+  the fill took 374.3 cycles in the quad rows (79.8 behind earlier reads
+  of the ID) and the run filled 33,688 and 30,822 beats. The bypass of the
+  request FIFO came after that run and is not measured.
 - The display's reads against its line bytes per slice are printed per
   context by `top_target1_short`, counted over the row pairs issued. Before
   the read path changes the run printed 1.099 for context 0 and 1.001 for
