@@ -557,14 +557,14 @@ listed in `dv/known_failures.list`.
   of the ID) and the run filled 33,688 and 30,822 beats. The bypass of the
   request FIFO came after that run and is not measured.
 - The display's reads against its line bytes per slice are printed per
-  context by `top_target1_short`, counted over the row pairs issued. Before
-  the read path changes the run printed 1.099 for context 0 and 1.001 for
-  context 1 counted over every row pair, while 18 of 128 and 17 of 64 of
-  their row pairs were skipped, so the ratio over the row pairs issued is
-  higher and was not measured. `tcache_rate`, with every way open to both
-  display contexts, fills 1.07 times per line, so the way masks of the
-  reference configuration (five ways for the eye buffers, three for the
-  quads, two of them shared with writeback) remain the first suspect.
+  context by `top_target1_short`, counted over the row pairs issued. With
+  the former way masks (five ways for the eye buffers, three for the
+  quads) the run read 1.136 and 1.060 times the line bytes of contexts 0
+  and 1, against 1.07 fills per line in `tcache_rate`, where every way is
+  open to both. The reference configuration now opens every way to both
+  display contexts, and the run reads 1.014 and 1.028 times. That run was
+  made with the writeback contexts on ways 6 and 7 and was not repeated at
+  165 to 440 cycles.
 - Late row pairs are skipped when the eye's untaken quads, at two cycles
   each, plus 128 cycles of latency no longer fit before the sink starts the
   row pair. An earlier estimate that charged the backlog at the sink's own
