@@ -129,6 +129,9 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("  reg armed = 1'b0;")
     lines.append("  integer armed_cycle = 0;")
     lines.append("  reg in_reset = 1'b0;")
+    lines.append("  reg reset_checked = 1'b0;")
+    lines.append("  reg skip_reset = 1'b0;")
+    lines.append("  integer reset_unknown = 0;")
     lines.append("  reg [1023:0] trace;")
     lines.append("")
     lines.append("  // tile use, counted by the tile models")
@@ -184,6 +187,29 @@ def replay(module, ports, clock, reset, loose, tiles):
         lines.append("")
 
 
+    # Every output that is not data under a valid or a fill rule counts as control.
+    controls = [(name, width) for _, name, width in outputs if name not in loose]
+    if has_reset:
+        lines.append("  task check_reset;")
+        lines.append("    begin")
+        for name, width in controls:
+            lines.append(f"      for (bit_index = 0; bit_index < {width}; bit_index = bit_index + 1)")
+            lines.append(f"        if ({name}[bit_index] !== 1'b0 && {name}[bit_index] !== 1'b1) begin")
+            lines.append("          reset_unknown = reset_unknown + 1;")
+            lines.append(f"          $display(\"gate: {name}[%0d] unknown on leaving reset at cycle %0d\", bit_index, cycle);")
+            lines.append("        end")
+        total = sum(width for _, width in controls)
+        lines.append("      if (reset_unknown == 0)")
+        lines.append(f"        $display(\"gate: {len(controls)} control outputs ({total} bits) known on leaving reset "
+                     "at cycle %0d\", cycle);")
+        lines.append("      else begin")
+        lines.append("        $display(\"gate: RESET X, %0d control output bits unknown on leaving reset\", reset_unknown);")
+        lines.append("        errors = errors + 1;")
+        lines.append("      end")
+        lines.append("    end")
+        lines.append("  endtask")
+        lines.append("")
+
     fmt = " ".join(["%h"] * len(traced)) + "\\n"
     targets = [name if direction == "input" else f"exp_{name}" for direction, name, _ in traced]
     lines.append("  initial begin")
@@ -197,12 +223,21 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("      $finish(1);")
     lines.append("    end")
     lines.append("")
+    if has_reset:
+        lines.append("    // +skip_reset holds the reset off and starts the check at once, to show")
+        lines.append("    // that the reset check fails on flops that were never reset.")
+        lines.append('    skip_reset = $test$plusargs("skip_reset");')
+        lines.append("")
     lines.append("    // drive each traced cycle, then compare before the edge")
     lines.append(f"    got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
     lines.append(f"    while (got == {len(targets)}) begin")
     if has_reset:
         lines.append("      // Outputs are checked from the first cycle after the first reset, because")
         lines.append("      // every flop of the netlist starts unknown.")
+        lines.append("      if (skip_reset) begin")
+        lines.append(f"        {reset} = 1'b1;")
+        lines.append("        in_reset = 1'b1;")
+        lines.append("      end")
         lines.append(f"      if ({reset} === 1'b0) in_reset = 1'b1;")
         lines.append(f"      else if (in_reset && !armed && {reset} === 1'b1) begin")
         lines.append("        armed = 1'b1;")
@@ -211,6 +246,11 @@ def replay(module, ports, clock, reset, loose, tiles):
     else:
         lines.append("      armed = 1'b1;")
     lines.append("      #1;")
+    if has_reset:
+        lines.append("      if (armed && !reset_checked) begin")
+        lines.append("        reset_checked = 1'b1;")
+        lines.append("        check_reset;")
+        lines.append("      end")
     lines.append("      if (armed) begin")
     for _, name, _ in outputs:
         lines.append(f"        check_{name};")
@@ -250,6 +290,8 @@ def replay(module, ports, clock, reset, loose, tiles):
         lines.append('      $display("gate: the tiles were never both written and read");')
         lines.append("      errors = errors + 1;")
         lines.append("    end")
+    if not has_reset:
+        lines.append(f'    $display("gate: {module} has no {reset}, so no reset check applies");')
     lines.append(f'    $display("gate: {module} %0d cycles, %0d output bit-cycles checked, %0d mismatches", '
                  "cycle, checked, errors);")
     lines.append("    if (errors == 0 && checked > 0) $display(\"GATE PASSED\");")

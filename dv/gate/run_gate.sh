@@ -132,6 +132,17 @@ replay() {
     return 1
   fi
 
+  # A module with a reset must also fail the reset check when its reset is held off.
+  if grep -q "task check_reset" "$dir/replay.v"; then
+    head -n 600 "${picked[0]}" > "$dir/probe_reset.txt"
+    vvp -n "$dir/replay.vvp" +trace="$dir/probe_reset.txt" +skip_reset > "$dir/probe_reset.log" 2>&1
+    if ! grep -q "RESET X" "$dir/probe_reset.log"; then
+      echo "gate: $test reset check passed a netlist that was never reset (log in $dir/probe_reset.log)"
+      return 1
+    fi
+    echo "gate: $test reset check fails without a reset, as it must"
+  fi
+
   local status=0 index=0
   for trace in "${picked[@]}"; do
     local log=$dir/replay.$index.log
@@ -148,7 +159,7 @@ replay() {
       grep "^gate:" "$log" | tail -n 25
       status=1
     fi
-    grep "^gate: $module\|bit-cycles\|known from" "$log" | sed "s/^gate:/gate: $test/"
+    grep "^gate: $module\|bit-cycles\|known from\|leaving reset" "$log" | sed "s/^gate:/gate: $test/"
     echo "gate: $test replay took $(($(date +%s) - start)) s"
     index=$((index + 1))
   done
