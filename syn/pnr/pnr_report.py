@@ -33,11 +33,25 @@ def metric(path, key):
 
 
 def corners(path, expected):
-    """Setup and hold slack of each corner, as syn/pnr/corners.tcl writes them."""
+    """Setup and hold slack of each corner, routed nets and unconstrained lines, as syn/pnr/corners.tcl writes them."""
     found = {}
+    nets = None
+    unconstrained = []
+    done = False
     pattern = re.compile(r"^corner (\S+) (setup|hold) worst_slack (\S+) total_negative_slack (\S+)$")
     for line in read(path).splitlines():
-        match = pattern.match(line.strip())
+        line = line.strip()
+        if line.startswith("unconstrained "):
+            unconstrained.append(line[len("unconstrained "):])
+            continue
+        if line == "check_setup done":
+            done = True
+            continue
+        counted = re.match(r"^nets connected (\d+) unrouted (\d+)$", line)
+        if counted:
+            nets = (int(counted.group(1)), int(counted.group(2)))
+            continue
+        match = pattern.match(line)
         if not match:
             raise Missing(f"{path} has an unparsed line: {line!r}")
         corner, check, worst, total = match.groups()
@@ -49,7 +63,11 @@ def corners(path, expected):
         for check in ("setup", "hold"):
             if (corner, check) not in found:
                 raise Missing(f"{path} has no {check} slack for corner {corner}")
-    return found
+    if nets is None:
+        raise Missing(f"{path} has no count of routed nets")
+    if not done:
+        raise Missing(f"{path} has no check_setup result")
+    return found, nets, unconstrained
 
 
 def power(path, expected):
@@ -87,20 +105,38 @@ def main():
         drc = metric(route, "detailedroute__route__drc_errors")
         area = metric(finish, "finish__design__instance__area")
         utilization = metric(finish, "finish__design__instance__utilization")
-        slack = corners(os.path.join(args.reports, "6_corners.rpt"), expected)
+        slack, (connected, unrouted), unconstrained = corners(os.path.join(args.reports, "6_corners.rpt"), expected)
         totals = power(os.path.join(args.reports, "6_finish.rpt"), expected)
     except Missing as error:
         print(f"pnr: {args.unit} FAILED, {error}")
         return 1
 
-    print(f"pnr: {args.unit} routed nets {nets}, DRC count {drc}")
+    print(f"pnr: {args.unit} routed nets {nets}, {unrouted} of {connected} connected signal nets without a wire, "
+          f"DRC count {drc}")
     print(f"pnr: {args.unit} cell area {area:.1f} um^2, utilization {utilization * 100:.1f}%")
+    problems = []
     for corner in expected:
         setup_ws, setup_tns = slack[(corner, "setup")]
         hold_ws, hold_tns = slack[(corner, "hold")]
         print(f"pnr: {args.unit} {corner} WNS {min(setup_ws, 0.0):.1f} ps, TNS {setup_tns:.1f} ps, "
               f"worst setup slack {setup_ws:.1f} ps, worst hold slack {hold_ws:.1f} ps, "
               f"hold TNS {hold_tns:.1f} ps, power {totals[corner] * 1000:.3f} mW")
+        if setup_ws < 0 or hold_ws < 0:
+            problems.append(f"negative slack at {corner}")
+    for line in unconstrained[:20]:
+        print(f"pnr: {args.unit} unconstrained: {line}")
+
+    # The layout passes only routed, clean and timed with every port constrained.
+    if unrouted:
+        problems.append(f"{unrouted} unrouted nets")
+    if drc:
+        problems.append(f"{drc} DRC violations")
+    if unconstrained:
+        problems.append(f"{len(unconstrained)} lines of unconstrained ports or endpoints")
+    if problems:
+        print(f"pnr: {args.unit} FAILED, " + ", ".join(problems))
+        return 1
+    print(f"pnr: {args.unit} passed")
     return 0
 
 
