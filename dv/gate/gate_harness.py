@@ -2,6 +2,7 @@
 """Gate-level trace recorder and replay bench."""
 
 import argparse
+import os
 import re
 import sys
 
@@ -259,7 +260,7 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("      #1;")
     lines.append(f"      {clock} = 1'b0;")
     lines.append("      cycle = cycle + 1;")
-    lines.append("      if (cycle % 20000 == 0) $display(\"gate: %0d cycles, %0d mismatches\", cycle, errors);")
+    lines.append("      if (cycle % 1000 == 0) $display(\"gate: %0d cycles, %0d mismatches\", cycle, errors);")
     lines.append(f"      got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
     lines.append("    end")
     lines.append("")
@@ -303,17 +304,75 @@ def replay(module, ports, clock, reset, loose, tiles):
     return "\n".join(lines) + "\n"
 
 
+def expand_list(path, seen=None):
+    """Lines of a Verilator file list with every -F list expanded and paths made absolute."""
+    base = os.path.dirname(os.path.abspath(path))
+    seen = seen if seen is not None else set()
+    lines = []
+    with open(path) as text:
+        for line in text:
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-F "):
+                lines += expand_list(os.path.join(base, line[3:].strip()), seen)
+            elif line.startswith("+incdir+"):
+                lines.append("+incdir+" + os.path.join(base, line[len("+incdir+"):]))
+            elif line.startswith(("-", "+")):
+                lines.append(line)
+            else:
+                source = os.path.normpath(os.path.join(base, line))
+                if source not in seen:
+                    seen.add(source)
+                    lines.append(source)
+    return lines
+
+
+def substitute(flist, netlists):
+    """File list of a testbench with the RTL of each netlist module taken out and the netlist put in."""
+    modules = {}
+    for netlist in netlists:
+        with open(netlist) as text:
+            found = re.findall(r"^module\s+(\w+)", text.read(), re.M)
+        if len(found) != 1:
+            sys.exit(f"gate: {netlist} must hold exactly one module, it holds {len(found)}")
+        modules[found[0]] = netlist
+    lines = []
+    replaced = set()
+    for line in expand_list(flist):
+        if not line.startswith(("-", "+")) and line.endswith((".sv", ".v")):
+            with open(line) as text:
+                defined = set(re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)", text.read(), re.M))
+            if defined & set(modules):
+                if len(defined) > 1:
+                    sys.exit(f"gate: {line} defines {sorted(defined)}, so one of them cannot be swapped alone")
+                replaced |= defined
+                continue
+        lines.append(line)
+    missing = set(modules) - replaced
+    if missing:
+        sys.exit(f"gate: no RTL file of {sorted(missing)} in {flist}")
+    return "".join(f"{line}\n" for line in lines + list(netlists))
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["record", "replay", "ports", "probe"])
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--module", required=True)
+    parser.add_argument("kind", choices=["record", "replay", "ports", "probe", "filelist"])
+    parser.add_argument("--netlist", required=True, help="netlist, or for filelist the netlists to substitute, comma separated")
+    parser.add_argument("--module", help="netlist module, or for filelist the testbench file list")
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--reset", default="i_rst_n")
     parser.add_argument("--loose", default="-", help="data outputs compared only while a valid output is set (data@valid) or once "
                         "every bit is known (data@fill), comma separated")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+
+    if args.kind == "filelist":
+        with open(args.out, "w") as out:
+            out.write(substitute(args.module, args.netlist.split(",")))
+        return
+    if not args.module:
+        sys.exit("gate: --module is required")
 
     ports = read_ports(args.netlist, args.module)
     if args.clock not in {name for _, name, _ in ports}:

@@ -153,7 +153,8 @@ replay() {
     start=$(date +%s)
     timeout "$limit" vvp -n "$dir/replay.vvp" +trace="$trace" > "$log" 2>&1
     if [[ $? -eq 124 ]]; then
-      echo "gate: $test time-out after $limit s (log in $log)"
+      echo "gate: $test time-out after $limit s, $(grep "cycles, .* mismatches" "$log" | tail -n 1 | sed 's/^gate: //')" \
+        "replayed before it (log in $log)"
       status=1
     elif ! grep -q "GATE PASSED" "$log"; then
       grep "^gate:" "$log" | tail -n 25
@@ -166,13 +167,94 @@ replay() {
   return $status
 }
 
+# GATE_TOP runs one top-level test with the netlists of GATE_TOP_UNITS in
+# place of their RTL, in Verilator, and skips the unit checks. Verilator has
+# no unknown values and reads no UDPs, so each netlist is first rebuilt from
+# the cell functions of the Liberty files and flattened in Yosys.
+if [[ -n ${GATE_TOP:-} ]]; then
+  test=$GATE_TOP
+  dir=$out/top.$test
+  libs=$FLOW_HOME/platforms/asap7/lib/NLDM
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  read -r _ flist top plusargs <<< "$(awk -v t="$test" '$1 == t' dv/tests.list)"
+  if [[ -z ${top:-} ]]; then
+    echo "gate: FAILED, $test is not in dv/tests.list"
+    exit 1
+  fi
+
+  # rebuild each netlist from cell functions
+  flat=()
+  for module in ${GATE_TOP_UNITS:-slr_fault slr_ctxq slr_tcache_mshr slr_sharp slr_out}; do
+    if ! fetch_netlist "$module"; then
+      echo "gate: FAILED, no netlist of $module"
+      exit 1
+    fi
+    {
+      for lib in "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_TT_nldm_2*.lib*; do
+        echo "read_liberty -ignore_miss_func $lib"
+      done
+      echo "read_verilog $out/netlists/$module.v"
+      echo "hierarchy -top $module"
+      echo "flatten"
+      echo "opt_clean"
+      echo "write_verilog -noattr $dir/$module.v"
+    } > "$dir/$module.ys"
+    if ! yosys -q -l "$dir/$module.yosys.log" "$dir/$module.ys" > /dev/null 2>&1; then
+      tail -n 20 "$dir/$module.yosys.log"
+      echo "gate: FAILED, Yosys could not rebuild $module"
+      exit 1
+    fi
+    if grep -q "_ASAP7_75t_R " "$dir/$module.v"; then
+      echo "gate: FAILED, $module keeps cells without a function"
+      exit 1
+    fi
+    echo "gate: $module from $(cat "$out/netlists/$module.from"), $(grep -c "_ASAP7_75t_R " "$out/netlists/$module.v") cells"
+    flat+=("$dir/$module.v")
+  done
+
+  # build the top testbench with the netlists in place of their RTL
+  python3 dv/gate/gate_harness.py filelist --module "$flist" --netlist "$(IFS=,; echo "${flat[*]}")" \
+    --out "$dir/top.f" || exit 1
+  echo "$root/dv/gate/slr_gate_macros.v" >> "$dir/top.f"
+  echo "gate: $test building $top"
+  start=$(date +%s)
+  if ! verilator "${vflags[@]}" +define+SLR_GATE_TOP --Mdir "$dir/obj" --top-module "$top" -F "$dir/top.f" -o sim \
+      > "$dir/build.log" 2>&1; then
+    tail -n 20 "$dir/build.log"
+    echo "gate: FAILED, $test build (log in $dir/build.log)"
+    exit 1
+  fi
+  echo "gate: $test built in $(($(date +%s) - start)) s"
+
+  # run it as make test does
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  timeout "$limit" "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $plusargs > "$dir/sim.log" 2>&1
+  code=$?
+  echo "gate: $test ran for $(($(date +%s) - start)) s"
+  if [[ $code -eq 124 ]]; then
+    echo "gate: FAILED, $test time-out after $limit s (log in $dir/sim.log)"
+    exit 1
+  fi
+  if [[ $code -ne 0 ]] || ! grep -q "TEST PASSED" "$dir/sim.log" || grep -q "TEST FAILED" "$dir/sim.log"; then
+    tail -n 20 "$dir/sim.log"
+    echo "gate: FAILED, $test (log in $dir/sim.log)"
+    exit 1
+  fi
+  echo "gate: PASS $test with ${GATE_TOP_UNITS:-slr_fault slr_ctxq slr_tcache_mshr slr_sharp slr_out} as netlists"
+  exit 0
+fi
+
 # check the tile models against their own reference first
 failed=0
 echo "gate: tile models against their reference"
-if python3 dv/gate/tile_check.py --out "$out/tiles" --models "${models[@]}"; then
+# Each run takes its own folder, because runs of separate checks can overlap.
+tiles=$(mktemp -d "$out/tiles.XXXXXX")
+if python3 dv/gate/tile_check.py --out "$tiles" --models "${models[@]}"; then
   report "PASS tile models"
 else
-  report "FAIL tile models (see $out/tiles)"
+  report "FAIL tile models (see $tiles)"
   failed=$((failed + 1))
 fi
 

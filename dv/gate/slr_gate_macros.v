@@ -47,8 +47,10 @@ module slr_gate_regfile #(
   end
 
   // count the tiles in use
-  // The counts live in the replay bench, the only top these models are
-  // built under, which fails a check whose tiles stayed idle.
+  // The counts live in the unit replay bench, which fails a check whose
+  // tiles stayed idle. A top-level build defines SLR_GATE_TOP, because
+  // that bench is not there.
+`ifndef SLR_GATE_TOP
   always @(posedge wclk) begin
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
       slr_gate_replay.tile_writes = slr_gate_replay.tile_writes + 1;
@@ -64,6 +66,7 @@ module slr_gate_regfile #(
       read = 1'b1;
     end
   end
+`endif
 
 endmodule
 
