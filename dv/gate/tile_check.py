@@ -118,7 +118,7 @@ def main():
                 failed += 1
             else:
                 counts = [line.split(", ", 1)[1] for line in summary if "mismatches" in line]
-                print(f"gate: tile {name}, {label} ({counts[0] if counts else 'no counts'})")
+                print(f"gate: tile {name}, {label} ({counts[-1] if counts else 'no counts'})")
     return 1 if failed else 0
 
 
