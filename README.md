@@ -57,6 +57,8 @@ time of each.
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
 | `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
+| `make gate` | unit netlists of ASAP7 replayed in Icarus against traces of the RTL unit tests, or with `GATE_TOP` one top-level test with unit netlists in place of their RTL (outside CI, see Gate-level check) |
+| `make pnr` | layout of the units of `PNR_UNITS` in the stock flow with its figures at both corners (outside CI, see Layout) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
 and SciPy.
@@ -402,15 +404,27 @@ the bench uses its own.
 
 The checks are listed in `dv/gate/gate.list`. Each netlist is copied
 into `build/gate/netlists` from the first work area of
-`syn/run_synth.sh` that holds it. `GATE_SYNTH_WORK` names work areas to
-search ahead of `build/syn`, and `GATE_CHECKS` selects checks by test or
-module name. A check fails when its netlist is missing.
+`syn/run_synth.sh` that holds it. A check fails when its netlist is
+missing.
+
+| Variable | Effect |
+| --- | --- |
+| `GATE_SYNTH_WORK` | work areas of `syn/run_synth.sh` searched for netlists ahead of `build/syn` |
+| `GATE_CHECKS` | checks to run, by test or module name (every line of `dv/gate/gate.list` by default) |
+| `GATE_TIMEOUT` | wall-clock limit in seconds of each RTL run and each replay (7,200 by default) |
+| `GATE_MAX_CYCLES` | replay only the first cycles of each trace |
+| `GATE_REPLAY_ONLY` | replay the traces of an earlier passing RTL run |
+| `GATE_TOP`, `GATE_TOP_UNITS` | run one top-level test with unit netlists in place of their RTL (see below) |
 
 The rules of a check are these:
 
 - Every flop of the netlist starts unknown. From the first cycle after
   the first reset, every output bit must be known and equal to the RTL on
   every cycle.
+- On the first cycle after the first reset, every control output must be
+  known. A control output is any output that `dv/gate/gate.list` does not
+  name as data. The replay prints how many control outputs and bits were
+  known on that cycle, and any unknown bit fails the check (`RESET X`).
 - A data output named with its valid in `dv/gate/gate.list` (for
   example `o_rd_req@o_rd_req_valid`) is compared while the RTL asserts
   that valid. A vector valid splits the data into one slice per bit.
@@ -419,89 +433,158 @@ The rules of a check are these:
   are known. That cycle must come within 1,000 cycles.
 - A copy of the first 600 cycles of the trace with one output bit
   flipped at cycle 500 must fail.
+- A copy of the first 600 cycles with the reset held off must fail the
+  reset check, which shows that the check sees flops that were never
+  reset.
 - A tile model writes unknown data into every word that an unknown write
   enable or address could reach, and returns unknown data for an unknown
   read enable or address. Every tile starts unknown.
 - A netlist with tiles must write and read at least one of them. The
   replay prints how many tiles were written and read.
+- A replay that reaches `GATE_TIMEOUT` fails. It prints the last cycle
+  count it reached, in steps of 1,000 cycles.
 
 Before the netlists, `dv/gate/tile_check.py` replays each of the three
 tile models alone against a reference model in Python, over 4,000
 cycles of masked writes and reads with about one read in five at the
-address written on the same edge. The reference trace must pass, and two altered traces
-must fail: one that expects the new word on such a read, and one with a
-write under an unknown enable. This check does not count as a netlist
-check, so `make gate` still fails when no netlist was checked.
+address written on the same edge. The reference trace must pass, and two
+altered traces must fail: one that expects the new word on such a read,
+and one with a write under an unknown enable. This check does not count
+as a netlist check, so `make gate` still fails when no netlist was
+checked.
 
-The netlists of these checks come from unit runs of `syn/run_synth.sh`
-(`--unit`) or from the latest `make synth` run, as the table says. The
-`slr_fault` row was measured on an earlier netlist and was not run again.
-Each check ran alone (`GATE_CHECKS`), so the table is not the output of
-one `make gate`.
+The rows marked `make synth` come from the netlists of the latest
+`make synth` run, read through `GATE_SYNTH_WORK`. The rows marked
+earlier come from the run before it and were not run again, and they
+predate the reset check. Each check ran alone (`GATE_CHECKS`), so the
+table is not the output of one `make gate`.
 
-| Check | Netlist | Made by | Cell instances | Tiles | Cycles | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
-| `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
-| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | `make synth` | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
-| `xform_unit` | `slr_xform_lane`, lane 0 | `make synth` | 31,678 | 0 | 22,740 | pass, from cycle 6 (564 s of Icarus) |
-| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
-| `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
-| `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
-| `tcache_basic` | `slr_tcache_out` | `make synth` | 842,053 | 42 | | not run, the netlist was buffered (2,885 s) too late for a check |
+| Check | Netlist | Made by | Cell instances | Tiles | Cycles | Control outputs known after reset | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `fault_unit` | `slr_fault` | `make synth` | 6,866 | 0 | 50,612 | 3 outputs, 400 bits, at cycle 4 | pass, every output compared on every cycle (1,162 s of Icarus) |
+| `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | 10 outputs, 179 bits, at cycle 4 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids (18 s of Icarus) |
+| `mesh_pos` | `slr_mesh` | `make synth` | 171,308 | 120 | 40,591 in the trace | control outputs known, data outputs not (below) | not finished, counts as failed |
+| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | | | not finished, the RTL testbench was still building |
+| `out_display`, `out_writeback` | `slr_out` | `make synth` | | 164 | | | not run |
+| `sharp_unit` | `slr_sharp` | `make synth` | | 54 | | | not run, the netlist was still being buffered |
+| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | earlier | 4,872 | 0 | 24,141 each | no reset and no control output | pass, from cycle 5 |
+| `xform_unit` | `slr_xform_lane`, lane 0 | earlier | 31,678 | 0 | 22,740 | | pass, from cycle 6 (564 s of Icarus) |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | earlier | 40,882 | 0 | first 6,000 of 22,252 | | pass, from cycle 32 (207 s of Icarus) |
+| `tcache_basic` | `slr_tcache_mshr` | earlier | 56,321 | 0 | 27,291 | | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 
-The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
-`slr_out` under `out_display` and `out_writeback`, `slr_mesh`, and the
-flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
-run had not reached those units, and `make gate` fails on them as
-missing. So no netlist with tiles has been checked yet, although
-`slr_out`, `slr_sharp` and `slr_tcache_out` carry 164, 54 and 42 of them,
-and the tile models have been checked only against their own reference.
+The first replay of `slr_mesh` compared every output on every cycle. Its
+valid outputs were all known on leaving reset, and the reset check
+failed on 763 bits of `o_out`, `o_rd_req` and `o_vtx_done_entry`, whose
+flops have no reset. These are data under `o_out_valid`,
+`o_rd_req_valid` and `o_vtx_done`, and `dv/gate/gate.list` now names them
+so, with `o_vtx_used_entry` under `o_vtx_used`. The replay of the first
+6,000 cycles with those rules had not finished at the time of writing.
+The whole trace runs at a few cycles per second in Icarus on a loaded
+machine, and 6,000 cycles hold 5,437 output beats and 9 vertex-done
+pulses.
+
+No netlist with tiles has passed a check yet, although `slr_mesh`,
+`slr_out`, `slr_sharp` and `slr_axi_rd` carry 120, 164, 54 and 24 of
+them, so the tile models have been checked only against their own
+reference. The tag stage (`slr_tcache_tags`) has no netlist, and the
+`slr_tcache_out` netlist was not checked.
 
 The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
 trace of the homography lane once did not finish within an hour of Icarus
-on a loaded machine (about 12 cycles per second or less). In the latest
-runs the divide lane replayed 6,000 cycles in 207 s, and the homography
-lane its whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of its
-6,000-cycle run). A replay of the whole divide-lane trace reached its
-time limit of 800 s (`GATE_TIMEOUT`) after more than 20,000 of its
-22,252 cycles with no mismatch, and counts as failed. The lanes have no valid output of their own, so
-`o_trip` and `o_uv` are checked from the first cycle they are known. The
-filter has no reset, so its output is checked the same way. The top
-level has not been simulated at gate level, because its linked netlist
-needs every unit.
+on a loaded machine. A replay of the whole divide-lane trace reached its
+time limit of 800 s after more than 20,000 of its 22,252 cycles with no
+mismatch, and counts as failed. The lanes have no valid output of their
+own, so `o_trip` and `o_uv` are checked from the first cycle they are
+known. The filter has no reset, so its output is checked the same way.
+
+#### Top-level test on netlists
+
+The RTL top and its testbenches do not compile in Icarus, so a top-level
+test on netlists can run only in Verilator on this machine. Verilator has
+no unknown values and reads no UDPs, so `make gate` with `GATE_TOP` set
+first rebuilds each netlist of `GATE_TOP_UNITS` from the cell functions
+of the ASAP7 Liberty files in Yosys (`read_liberty -ignore_miss_func`,
+then `flatten`). It then builds the test named by `GATE_TOP` from its own
+file list, with those netlists in place of their RTL files, the tile
+models of `dv/gate/slr_gate_macros.v` and `SLR_GATE_TOP` defined. The
+test passes as in `make test`, and the unit checks are skipped in that
+mode. For example:
+
+```
+GATE_SYNTH_WORK=<synthesis work area> GATE_TOP=top_e2e_rgba8 \
+  GATE_TOP_UNITS="slr_fault slr_ctxq slr_tcache_mshr slr_sharp slr_out" make gate
+```
+
+Such a run shows that the netlists work inside the whole design. It
+cannot show the reset behaviour, because Verilator starts every flop at
+a random value, so the reset check is made on each unit in Icarus. A
+whole gate-level top would need a netlist of every unit, and
+`slr_tcache_tags`, `slr_tcache_pass` and the flat `slr_filt`, `slr_pdiv`
+and `slr_xform` have not been synthesized and buffered to the end.
+
+No top-level test has passed on netlists. One build of `top_e2e_rgba8`
+with `slr_ctxq` and `slr_tcache_mshr` as netlists got through the Yosys
+step and was ended by the out-of-memory killer inside Verilator at
+1.7 GB, while the machine had no memory free. It was not run again.
 
 ### Layout
 
 `make pnr` lays out single units in the stock flow with
 `syn/pnr/config.mk`, which takes the synthesis settings of
 `syn/asap7/config.mk` and adds a floorplan at 40% core utilization with
-room for the register-file tiles. The SDC `syn/pnr/constraint.sdc` keeps
-the port budgets of synthesis with minimum and maximum input and output
-delays on every port. Unlike the synthesis SDC it times the reset, because
-the layout builds the reset buffer tree. Setup and hold are checked at
-both the slow corner (WC) and the fast corner (BC). After the final
-report, `syn/pnr/corners.tcl` writes the setup and hold slack of each
-corner to `6_corners.rpt`, because the flow's reports give only the worst
-over both corners.
+room for the register-file tiles. A unit with more ports than that die
+edge holds is given a lower utilization in `syn/pnr/config.mk`
+(`PNR_UTILIZATION_<unit>`), because the pin placer stops when the pins do
+not fit. `slr_ctxq` is placed at 30% for its 2,776 pins, which need 266.5
+um of die edge against 244.8 um at 40%.
+
+The SDC `syn/pnr/constraint.sdc` keeps the port budgets of synthesis,
+with minimum and maximum input and output delays on every port but the
+clock. Unlike the synthesis SDC it times the reset, because the layout
+builds the reset buffer tree. Setup and hold are checked at both the
+slow corner (WC) and the fast corner (BC).
+
+After the final report, `syn/pnr/corners.tcl` writes to `6_corners.rpt`
+the setup and hold slack of each corner, because the flow's reports give
+only the worst over both corners. It also counts the connected signal
+nets that have no wire, and lists the ports without an input or output
+delay and the endpoints without a check (`check_setup`).
 `syn/pnr/pnr_report.py` prints routed nets, DRC count, area,
-utilization, WNS, TNS and hold slack at each corner and power, and it
-fails on any missing section.
+utilization, WNS, TNS and hold slack at each corner and power. It fails
+the unit on any missing section, an unrouted net, a DRC violation,
+negative setup or hold slack at either corner, or an unconstrained port
+or endpoint.
+
+| Variable | Effect |
+| --- | --- |
+| `PNR_UNITS` | units to lay out, one after another (`slr_tcache_queue` by default) |
+| `PNR_WORK` | work area of the flow (`build/pnr` by default) |
+| `NUM_CORES` | threads of each flow step |
 
 The whole block is far beyond what one machine routes (about 30,000
 cells an hour, and 18 GB for 60,000 cells), so it has not been laid out.
-`make pnr` lays out the units named in `PNR_UNITS`, which defaults to the
-one unit laid out so far. Its netlist comes from the layout flow's own
-synthesis step, because the whole-design `make synth` has never finished.
+The config has no reduced size of a unit, so each unit is laid out whole.
+The netlist of a layout comes from the layout flow's own synthesis step.
 
 | Unit | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `slr_tcache_queue` at its default size (512 x 64 bits) | 4 `fakeregfile_128x64` | 2,078 | 0 | 1,335.2 | 41.7% | 0.0 / 0.0 | +840.1 / +927.7 | +31.8 / +3.9 | 10.8 / 11.1 | 593 s | 3.4 GB |
 
-The figures are the output of `syn/pnr/pnr_report.py` on that run
-(`PNR_UNITS=slr_tcache_queue make pnr`). No other unit has been laid
-out. `slr_ctxq`, `slr_fault` and `slr_xform_lane` were planned and not
-started for lack of time.
+The row is the output of `syn/pnr/pnr_report.py` on that run
+(`PNR_UNITS=slr_tcache_queue make pnr`), before the checks of routed nets
+and port constraints were added.
+
+A layout of `slr_ctxq` (`PNR_UNITS=slr_ctxq NUM_CORES=2 make pnr`) first
+stopped in pin placement at 40%, as above. At 30% it passed
+floorplan, placement, clock tree and global route, and its detailed
+route had reached 10% of the first iteration with no violation after 23
+minutes, on a machine with a load average of about 40 on 8 cores. It had
+not finished at the time of writing, so it has no figures. `slr_fault`,
+`slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
+`slr_tcache_mshr` and `slr_sched` have not been laid out, because only
+one layout may run beside synthesis and never with less than 8 GB free.
+`slr_tcache_mshr` (53,184 cells) and `slr_pdiv_lane` (39,963 cells) would
+be laid out whole.
 
 ## Known issues
 
