@@ -464,9 +464,10 @@ table is not the output of one `make gate`.
 | `fault_unit` | `slr_fault` | `make synth` | 6,866 | 0 | 50,612 | 3 outputs, 400 bits, at cycle 4 | pass, every output compared on every cycle (1,162 s of Icarus) |
 | `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | 10 outputs, 179 bits, at cycle 4 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids (18 s of Icarus) |
 | `mesh_pos` | `slr_mesh` | `make synth` | 171,308 | 120 | 40,591 in the trace | control outputs known, data outputs not (below) | not finished, counts as failed |
-| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | | | not finished, the RTL testbench was still building |
+| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | | | not finished, counts as failed |
 | `out_display`, `out_writeback` | `slr_out` | `make synth` | | 164 | | | not run |
 | `sharp_unit` | `slr_sharp` | `make synth` | | 54 | | | not run, the netlist was still being buffered |
+| `tcache_basic`, first and last of the 16 banks | `slr_tcache_tag_bank` | | | | | | not run, no netlist |
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | earlier | 4,872 | 0 | 24,141 each | no reset and no control output | pass, from cycle 5 |
 | `xform_unit` | `slr_xform_lane`, lane 0 | earlier | 31,678 | 0 | 22,740 | | pass, from cycle 6 (564 s of Icarus) |
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | earlier | 40,882 | 0 | first 6,000 of 22,252 | | pass, from cycle 32 (207 s of Icarus) |
@@ -477,8 +478,10 @@ valid outputs were all known on leaving reset, and the reset check
 failed on 763 bits of `o_out`, `o_rd_req` and `o_vtx_done_entry`, whose
 flops have no reset. These are data under `o_out_valid`,
 `o_rd_req_valid` and `o_vtx_done`, and `dv/gate/gate.list` now names them
-so, with `o_vtx_used_entry` under `o_vtx_used`. The replay of the first
-6,000 cycles with those rules had not finished at the time of writing.
+so, with `o_vtx_used_entry` under `o_vtx_used`. A replay of the first
+6,000 cycles with those rules was stopped while Icarus was still
+building it, together with the `axi_rd_unit` check while its RTL
+testbench was building, and neither was run again.
 The whole trace runs at a few cycles per second in Icarus on a loaded
 machine, and 6,000 cycles hold 5,437 output beats and 9 vertex-done
 pulses.
@@ -486,8 +489,11 @@ pulses.
 No netlist with tiles has passed a check yet, although `slr_mesh`,
 `slr_out`, `slr_sharp` and `slr_axi_rd` carry 120, 164, 54 and 24 of
 them, so the tile models have been checked only against their own
-reference. The tag stage (`slr_tcache_tags`) has no netlist, and the
-`slr_tcache_out` netlist was not checked.
+reference. The tag stage is now built of 16 instances of
+`slr_tcache_tag_bank`, whose check replays the first and the last bank.
+Neither the bank nor `slr_tcache_tags` has a netlist, because the bank
+has not been synthesized alone, and the `slr_tcache_out` netlist was not
+checked.
 
 The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
 trace of the homography lane once did not finish within an hour of Icarus
@@ -578,10 +584,10 @@ A layout of `slr_ctxq` (`PNR_UNITS=slr_ctxq NUM_CORES=2 make pnr`) first
 stopped in pin placement at 40%, as above. At 30% it passed
 floorplan, placement, clock tree and global route, and its detailed
 route had reached 10% of the first iteration with no violation after 23
-minutes, on a machine with a load average of about 40 on 8 cores. It had
-not finished at the time of writing, so it has no figures. `slr_fault`,
+minutes, on a machine with a load average of about 40 on 8 cores. That
+run was then stopped and not started again, so it has no figures. `slr_fault`,
 `slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
-`slr_tcache_mshr` and `slr_sched` have not been laid out, because only
+`slr_tcache_mshr`, `slr_sched` and `slr_tcache_tag_bank` have not been laid out, because only
 one layout may run beside synthesis and never with less than 8 GB free.
 `slr_tcache_mshr` (53,184 cells) and `slr_pdiv_lane` (39,963 cells) would
 be laid out whole.
