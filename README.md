@@ -463,37 +463,41 @@ table is not the output of one `make gate`.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `fault_unit` | `slr_fault` | `make synth` | 6,866 | 0 | 50,612 | 3 outputs, 400 bits, at cycle 4 | pass, every output compared on every cycle (1,162 s of Icarus) |
 | `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | 10 outputs, 179 bits, at cycle 4 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids (18 s of Icarus) |
-| `mesh_pos` | `slr_mesh` | `make synth` | 171,308 | 120 | 40,591 in the trace | control outputs known, data outputs not (below) | not finished, counts as failed |
-| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | | | not finished, counts as failed |
-| `out_display`, `out_writeback` | `slr_out` | `make synth` | | 164 | | | not run |
-| `sharp_unit` | `slr_sharp` | `make synth` | | 54 | | | not run, the netlist was still being buffered |
+| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | first 3,000 of 163,437 | 13 outputs, 51 bits, at cycle 5 | pass, the AR payload, `o_err` and `o_rsp` under their valids, 21 tiles written and 14 read (102 s of Icarus) |
+| `out_writeback` | `slr_out` | `make synth` | 74,141 | 164 | first 3,000 of 12,067 | 24 outputs, 286 bits, at cycle 5 | pass, the AW and W payloads and `o_err` under their valids, 28 tiles written and read (37 s of Icarus) |
+| `out_display` | `slr_out` | `make synth` | 74,141 | 164 | first 3,000 of 91,639 | 24 outputs, 286 bits, at cycle 4 | pass, payloads under their valids as above, 16 tiles written and read (29 s of Icarus) |
+| `mesh_pos` | `slr_mesh` | `make synth` | 171,308 | 132 | first 3,000 of 40,591 | 9 outputs, 10 bits, at cycle 3 | fail, every compared output bit matched but no tile was written (624 s of Icarus) |
+| `sharp_unit` | `slr_sharp` | `make synth` | | 54 | | | not run, buffering failed in `make synth` |
 | `tcache_basic`, first and last of the 16 banks | `slr_tcache_tag_bank` | | | | | | not run, no netlist |
 | `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | earlier | 4,872 | 0 | 24,141 each | no reset and no control output | pass, from cycle 5 |
 | `xform_unit` | `slr_xform_lane`, lane 0 | earlier | 31,678 | 0 | 22,740 | | pass, from cycle 6 (564 s of Icarus) |
 | `pdiv_unit` | `slr_pdiv_lane`, lane 0 | earlier | 40,882 | 0 | first 6,000 of 22,252 | | pass, from cycle 32 (207 s of Icarus) |
 | `tcache_basic` | `slr_tcache_mshr` | earlier | 56,321 | 0 | 27,291 | | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 
-The first replay of `slr_mesh` compared every output on every cycle. Its
-valid outputs were all known on leaving reset, and the reset check
-failed on 763 bits of `o_out`, `o_rd_req` and `o_vtx_done_entry`, whose
-flops have no reset. These are data under `o_out_valid`,
-`o_rd_req_valid` and `o_vtx_done`, and `dv/gate/gate.list` now names them
-so, with `o_vtx_used_entry` under `o_vtx_used`. A replay of the first
-6,000 cycles with those rules was stopped while Icarus was still
-building it, together with the `axi_rd_unit` check while its RTL
-testbench was building, and neither was run again.
-The whole trace runs at a few cycles per second in Icarus on a loaded
-machine, and 6,000 cycles hold 5,437 output beats and 9 vertex-done
-pulses.
+The first replays of `slr_mesh`, `slr_axi_rd` and `slr_out` compared
+every output on every cycle. Every valid was known on leaving reset, and
+the reset check failed on payload outputs whose flops have no reset:
+`o_out`, `o_rd_req` and `o_vtx_done_entry` of `slr_mesh` (763 bits), the
+AR payload, `o_err` and `o_rsp` of `slr_axi_rd` (112 bits), and the AW
+and W payloads and `o_err` of `slr_out` (387 bits). `dv/gate/gate.list`
+now names each of them as data under its valid, and the rows above were
+measured so. The AXI payloads are then compared exactly when the valid
+is asserted, as the AXI protocol requires.
 
-No netlist with tiles has passed a check yet, although `slr_mesh`,
-`slr_out`, `slr_sharp` and `slr_axi_rd` carry 120, 164, 54 and 24 of
-them, so the tile models have been checked only against their own
-reference. The tag stage is now built of 16 instances of
-`slr_tcache_tag_bank`, whose check replays the first and the last bank.
-Neither the bank nor `slr_tcache_tags` has a netlist, because the bank
-has not been synthesized alone, and the `slr_tcache_out` netlist was not
-checked.
+The `mesh_pos` check fails on the tile rule. In its first 3,000 cycles
+72 of the 132 vertex-buffer tiles are read and none is written, because
+that test sends no read request and so no vertex fill. Its outputs match
+the RTL on every compared bit, with the unwritten words never reaching a
+compared output. A mesh test that fetches vertices is needed to exercise
+the tiles. The `slr_sharp` netlist has none, because its buffering failed
+in the latest `make synth`. The replays were cut to 3,000 cycles
+(`GATE_MAX_CYCLES=3000`) to finish on a machine with a load average of
+20 to 40 on 8 cores, so the rest of each trace was not replayed.
+
+The tag stage is now built of 16 instances of `slr_tcache_tag_bank`,
+whose check replays the first and the last bank. Neither the bank nor
+`slr_tcache_tags` has a netlist, because the bank has not been
+synthesized alone, and the `slr_tcache_out` netlist was not checked.
 
 The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
 trace of the homography lane once did not finish within an hour of Icarus
