@@ -43,8 +43,11 @@ test:
 # Every testbench built once with line, branch and cover-point counters, every test run, then
 # the report of each unit against 90%. The target fails on a failing test, a missing counter
 # file, a line the report cannot parse, a cover point never hit or a unit figure below 90%.
+# The model tests import NumPy and SciPy, so they are installed first, as in CI.
 .PHONY: coverage
 coverage:
+	@echo "coverage: installing Python packages"
+	python3 -m pip install --quiet numpy scipy
 	@start=$$(date +%s); echo "coverage: started $$(date -u +%H:%M:%S) UTC, JOBS=$${JOBS:-$$(nproc)}"; \
 	  COVERAGE=1 SIM_OUT=$(BUILD)/cov bash dv/run_tests.sh; tests=$$?; \
 	  echo "coverage: tests done after $$(( $$(date +%s) - start )) s"; \
