@@ -544,11 +544,11 @@ module slr_sched_tb
   // Walk a job tile by tile. Each 16 x 16 tile holds three groups per row
   // pair at tile columns 0, 6 and 12, and a group with no quad inside both
   // the tile and the image is left out.
-  task automatic plan_job(int c);
+  task automatic plan_job(int c, int scale);
     int wd;
     int hd;
-    wd = WIDTH >> job[c].scale;
-    hd = HEIGHT >> job[c].scale;
+    wd = WIDTH >> scale;
+    hd = HEIGHT >> scale;
     be_groups[c].delete();
     for (int ty = 0; ty < (hd + 15) / 16; ty++) begin
       for (int tx = 0; tx < (wd + 15) / 16; tx++) begin
@@ -1247,9 +1247,10 @@ module slr_sched_tb
             j.eye = job_fixed ? 1'b0 : 1'(urange(0, 1));
             j.scale = job_fixed ? 2'd0 : 2'(urange(0, 3));
             j.tag = TAG_W'(urange(0, 65535));
+            // The design must see the valid low of the job that ended for one cycle, so the
+            // new job goes out at the next edge only.
             job[c] <= j;
-            job[c] = j;
-            plan_job(c);
+            plan_job(c, int'(j.scale));
             job_live[c] = 1'b1;
             job_seen_at[c] = cyc + 1;
             job_flip_seen[c] = eye_flip_at[j.eye];
@@ -1403,8 +1404,12 @@ module slr_sched_tb
 
   // reset the engine and every model
   task automatic start_pass(int unsigned seed);
-    models_on = 1'b0;
-    rst_n = 1'b0;
+    // Drop reset at a falling edge and write the configuration one cycle later, so that no
+    // rising edge sees the models, the design's flops and the reset check race with these writes.
+    @(negedge clk);
+    rst_n <= 1'b0;
+    models_on <= 1'b0;
+    @(negedge clk);
     rng = seed;
     setup_config();
     pose_bank = '0;
@@ -1481,6 +1486,9 @@ module slr_sched_tb
     peak_held = 0;
     retire_pct = 75;
     repeat (3) @(posedge clk);
+
+    // release at a falling edge, so that the caller's own writes also land away from the clock
+    @(negedge clk);
     cyc = 0;
     rst_n <= 1'b1;
     models_on = 1'b1;
