@@ -22,5 +22,27 @@ coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 212-214
 // `default: begin`
 coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 342-344
 
+// A write reaches a slot block only at a mapped word, because the register file answers an
+// unmapped one with an error and writes nothing. Binding blocks map words 0 to 9 and pose blocks
+// words 0 to 10, so these arms take no write.
+
+// binding word decode past the border word
+// `default: ;`
+coverage_off -file "*rtl/csr/slr_csr_bind.sv" -lines 152
+
+// pose word decode past the second rectangle word
+// `end else if (wr_word == WORD_RECT1) begin`
+coverage_off -file "*rtl/csr/slr_csr_pose.sv" -lines 79
+
+// The shadow key is dirty only after a step onto a count used before its last sweep. A step never
+// lands on a held count, because the display banks hold the last two committed keys, behind the
+// shadow key, and the two captures leave one of the next three counts free. A bank takes the
+// shadow key only at a flip, which waits until the key is clean. So no bank holds a dirty shadow
+// key, and the override below is a guard only. This is argued from the design, not proved.
+
+// dirty and held current key
+// `if (!cur_clean_r[l] && cur_held[l]) begin`
+coverage_off -file "*rtl/csr/slr_csr_bind.sv" -lines 230
+
 // No module of the design instantiates the single-port RAM wrapper, so no build holds its lines.
 coverage_off -file "*rtl/prim/slr_ram_sp.sv"
