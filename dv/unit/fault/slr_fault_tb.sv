@@ -4,7 +4,7 @@ module slr_fault_tb;
 
   import slr_pkg::*;
 
-  localparam int MAX_CYCLES = 200000;
+  localparam int MAX_CYCLES = 500000;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
@@ -104,7 +104,8 @@ module slr_fault_tb;
       bit          rd_wd;
       bit          job_wd;
       fault_info_t info;
-      limit = longint'(ctx_cfg[c].watchdog_us) * longint'(glb.cycles_per_us);
+      limit = longint'(ctx_cfg[c].watchdog_us)
+              * ((glb.cycles_per_us == '0) ? 64'd1 : longint'(glb.cycles_per_us));
       rd_hit = rd_err_valid && rd_err.ctx == c && is_error(rd_err.resp);
       wr_hit = wr_err_valid && wr_err.ctx == c && is_error(wr_err.resp);
       desc_hit = desc_err_valid && desc_err.ctx == c && desc_err.code >= DESC_ERR_KIND &&
@@ -329,6 +330,27 @@ module slr_fault_tb;
         check(fault_info[3].code == (job ? FAULT_WD_JOB : FAULT_WD_READ), "watchdog code");
         $display("fault: %s watchdog of %0d us took %0d cycles", job ? "job" : "read",
                  wd_values[i], cycles);
+        clear_all();
+      end
+    end
+
+    // The microsecond count must hold at its top value, so that the longest setting still
+    // expires rather than wrapping to zero.
+    $display("fault: longest watchdog at one cycle per microsecond, and zero counted as one");
+    for (int setting = 0; setting < 2; setting++) begin
+      glb.cycles_per_us = 12'(setting);
+      for (int job = 0; job < 2; job++) begin
+        ctx_cfg[3].watchdog_us = 16'hffff;
+        time_watchdog(3, job[0], cycles);
+        check(cycles == 65535 + 1, $sformatf(
+              "%s watchdog of 65535 us at CYCLES_PER_US %0d halted after %0d cycles",
+              job ? "job" : "read",
+              setting,
+              cycles
+              ));
+        check(fault_info[3].code == (job ? FAULT_WD_JOB : FAULT_WD_READ), "watchdog code");
+        $display("fault: %s watchdog of 65535 us at CYCLES_PER_US %0d took %0d cycles",
+                 job ? "job" : "read", setting, cycles);
         clear_all();
       end
     end
