@@ -1367,6 +1367,11 @@ module slr_sched_tb
     slot_owner[6] = '{valid: 1'b1, ctx: 3'd2};
     slot_owner[7] = '{valid: 1'b0, ctx: 3'd2};
 
+    // keep every slot without an owner, as after reset, so that no owner change clears a capture
+    if ($test$plusargs("no_owners")) begin
+      slot_owner = '0;
+    end
+
     pose = '0;
     bind_cfg = '0;
     // eye 0: full base, partial YUV in mesh mode, off-panel, protected layer past the corner
