@@ -38,7 +38,9 @@ Unit tests
        one and by two captures in use, and a check of every commit against
        its key's history
    * - ``fault_unit``
-     - capture priority, halt until clear, watchdog timing
+     - capture priority, halt until clear, watchdog timing, including
+       65,535 us at one cycle per microsecond and at ``CYCLES_PER_US`` 0,
+       which counts as 1 (65,536 cycles to the halt)
    * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
        ``sched_walker_80``, ``sched_commit``, ``sched_commit_small``,
        ``sched_slack``, ``sched_drr``
@@ -55,6 +57,10 @@ Unit tests
        slots they issued in the 6,000 cycles before, scaled by the 4,976
        cycles left after the held context's 1,024-cycle turn wait, and
        each completes a job.
+   * - ``sched_drr_no_owner``
+     - the scenario of ``sched_drr`` with every slot left without an owner,
+       as after reset, so that no owner change clears a capture that the
+       first writeback job may share
    * - ``sched_drr_pass``
      - DRR shares of three writeback contexts at weights 1, 2 and 4,
        counted in lookup passes, when each slot of the heaviest context
@@ -1678,8 +1684,33 @@ failed, and the reasons are listed with the known issues of the README.
 
 The uncovered lines and branch arms lie in ten files. One of the six
 lines, the ``default`` arm of the mesh fetch state, was meant to be waived
-but its waiver named the line above it. The other five lines and the 13
-branch arms are neither reached by a test nor waived.
+but its waiver named the line above it, which is now fixed. The run
+failed on that waiver, on six model tests whose Python packages were
+missing, which ``make coverage`` now installs, and on seven scheduler
+tests that raced their design in the coverage build, whose testbench now
+drives reset, configuration and jobs away from the rising edge.
+
+Coverage runs of the unit tests of ``csr`` and ``fault`` give the same
+figures for those units as the whole run, and locate four of the points
+left open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Outcome
+   * - ``slr_csr_bind.sv`` line 152, the ``default`` arm of the word decode
+     - waived, no mapped write reaches it
+   * - ``slr_csr_pose.sv`` line 79, the arm past the second rectangle word
+     - waived, no mapped write reaches it
+   * - ``slr_csr_bind.sv`` line 230, the guard of a dirty and held key
+     - waived, argued unreachable from the design, not proved
+   * - ``slr_fault_watchdog.sv`` line 27, the microsecond count at its top
+     - reached by the 65,535 us case of ``fault_unit``
+
+The other 4 lines and 9 branch arms, in ``filt``, ``mesh``, ``out``,
+``sched`` and ``tcache``, were not located, so they are neither reached
+nor waived.
 
 Each corner case of the requirements has a cover point that a named
 top-level test hits. A sample's bank is taken from the low bits of its
@@ -1875,12 +1906,34 @@ only the rows named, for example ``python3 scripts/mutants.py run --rows
    * - 36 to 41
      - seed 2212, two rows from each unit
      - ``xform``, ``pdiv``, ``prim``
+   * - 42 to 47
+     - seed 2213, two rows from each unit
+     - ``out``, ``sched``, ``tcache``
 
 Rows 1, 24, 29 and 30 left the table when the lines they changed were
-rewritten, so 37 rows remain. Every folder of ``rtl/`` that holds logic
+rewritten, so 43 rows remain. Every folder of ``rtl/`` that holds logic
 has a row except ``top``, whose glue would need a whole-design build for
 each row. Row 41 changes the row select of the register-file tiles in
 ``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is
 killed by ``ram_macro``. Rows 36 to 40 were run with ``python3
 scripts/mutants.py run --jobs 1 xform pdiv prim`` and row 41 with
 ``--rows 41`` once ``ram_macro`` was added. All six are killed.
+
+Rows 42 to 47 were drawn with ``python3 scripts/mutants.py draw --seed
+2213 --count 2`` once for each of ``out``, ``sched`` and ``tcache``, in
+that order, and the table was committed before they ran. They land in
+``slr_out_disp`` (42, 43), ``slr_sched`` (44), ``slr_sched_rt`` (45) and
+``slr_tcache_tags`` (46, 47). They were run with ``python3 scripts/mutants.py
+run --jobs 2 --rows 42,43,44,45,46,47`` before the tag stage was split
+into bank instances. Rows 42, 45 and 47 are killed. Rows 43 and 46 had
+not finished when the shared machine ran short of memory, so their
+outcome is open. Row 44 survives and is listed in
+``dv/mutants_open.tsv``. It sets the reset value of the scheduler's fresh
+capture flag, which lets the first writeback job after reset share
+capture 0 without taking it. Every scheduler test sets slot owners at
+reset, and their change in the first cycle clears the flag.
+``sched_drr_no_owner`` keeps every slot without an owner to reach the
+case, but it fails on its shares on the design itself, so it cannot kill
+the row. After the split, rows 16 and 46 name the same statements in
+``slr_tcache_tag_bank`` without the bank index, and row 47 names its
+moved line.

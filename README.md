@@ -113,8 +113,8 @@ target is named:
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2858, 0.5712 | `sched_drr` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1425, 0.2861, 0.5714 | `sched_drr_stage` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
@@ -758,13 +758,18 @@ listed in `dv/known_failures.list`.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 37 rows. Of them, 33 are killed by
-  tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
+- The table `dv/mutants.tsv` holds 43 rows. Of the first 37, 33 are
+  killed by tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
   read master copies with two reads per ID list and per context queue,
   with the registers of the lendable-ID split held equal in both copies),
   and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
   and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
-  from `xform`, `pdiv` and `prim` with seed 2212. The seed of rows 1 to 30
+  from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
+  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 45
+  and 47 are killed, rows 43 and 46 did not finish their run, and row 44
+  survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
+  written for it, `sched_drr_no_owner`, fails on the design itself (see
+  below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
   was not recorded, and rows 31 to 33 were written by hand for the mesh
   unit. `slr_top` has no row. Rows 1, 24, 29 and 30 left the table when
   the lines they changed were rewritten. The draws are listed in
@@ -773,41 +778,49 @@ listed in `dv/known_failures.list`.
   ownership by k-induction, and the read master's routing (10 cycles), its
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
+- With every slot left without an owner, as after reset, the scheduler
+  gives three writeback contexts at weights 1, 2 and 4 shares of 0.1670,
+  0.3323 and 0.5008 and 97,750 slots in 200,000 cycles
+  (`sched_drr_no_owner`), against 0.1430, 0.2858 and 0.5712 with owners
+  (`sched_drr`). The cause was not found.
 - `make coverage` is not part of CI. Its first whole run (`JOBS=6` on 8
   cores, beside a layout run and unit test builds) took 2,963 s and
   reports 99.78% of lines, 99.03% of branches and 20 of 20 cover points,
   every unit above 90%. The figures per unit are in `doc/test_plan.rst`.
-  The run still failed, for three reasons:
-  - The waiver of the mesh fetch state recovery named line 394, one line
-    above its `default` arm, and the report rejects a waiver whose quoted
-    text is not at its line. The line is now 395, and the report was not
-    run again.
-  - Six tests that need NumPy and SciPy (`model_int_check`, the three
-    `model_vs_float` tests, `top_mesh_float` and `top_mesh_ca_float`)
-    failed because those packages were not installed on this machine at
-    the start. `.ci/run` installs them. These tests were not run again
-    with counters.
-  - Seven scheduler unit tests fail in the coverage build only and pass
-    in `make test`: `sched_commit` and `sched_commit_small` ("an output
-    is active during reset" at cycles 10,500 and 10,878), `sched_drr`,
-    `sched_drr_pass`, `sched_drr_retire` and `sched_drr_stage` (contexts 5
-    to 7 off their writeback share by more than 5%), and `sched_stage`
-    (context 6 below its staging limit). In `sched_commit_small` each
-    error falls on the cycle where the testbench starts its next pass and
-    drops `rst_n` with a blocking assignment straight after a rising
-    clock edge, in the same time step as its own reset check and the
-    design's flops, so the check can see the new reset with the old
-    outputs. That points at the testbench, but it has not been fixed or
-    proved. In `sched_drr` contexts 5 to 7 get no writeback slot after
-    cycle 2,000 in the coverage build, and the testbench also writes its
-    configuration with blocking assignments at the edge. That cause was
-    not found, and a fault in `slr_sched_drr` under the different
-    stimulus is not ruled out. These tests are not in
-    `dv/known_failures.list`, because they pass in `make test`, so
-    `make coverage` fails until the cause is fixed.
+  That run failed for three reasons, each since fixed, and the whole run
+  has not been made again:
+  - The waiver of the mesh fetch state recovery named the line above its
+    `default` arm. It now names line 395, and the report's check of the
+    quoted lines passes on the waiver file.
+  - Six tests that import NumPy and SciPy failed because the packages were
+    missing. `make coverage` now installs them first, as `.ci/run` does.
+    These tests were not run again with counters.
+  - Seven scheduler unit tests failed in the coverage build only. The
+    cause was the testbench, which made blocking writes to the design's
+    inputs right after a rising edge, so the build's process order chose
+    whether the design's flops took them in that edge. The reset check
+    saw the reset drop with the old outputs (`sched_commit`,
+    `sched_commit_small`). The design never saw the job valid of a
+    writeback context fall between two jobs, so it took no further job
+    after cycle 2,000 (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`,
+    `sched_drr_stage`, `sched_stage`). The scheduler takes a new job only
+    after its valid has been low for a cycle, which `slr_ctxq` always
+    gives. The testbench now drops and releases reset at a falling edge,
+    writes the configuration a cycle later and sends each new job with a
+    nonblocking write. The seven pass in both builds, with equal shares
+    (`sched_drr` 0.1430, 0.2858, 0.5712).
 
-  Five uncovered lines and 13 uncovered branch arms in ten files are
-  neither reached by a new test nor waived.
+  The first whole run left 6 lines and 13 branch arms neither reached nor
+  waived. Coverage runs of the `csr` and `fault` unit tests give the same
+  figures for those units as the whole run. Their four points are now
+  handled: two decode arms of `slr_csr_bind` and `slr_csr_pose` that no
+  mapped write reaches are waived, as is the dirty and held key guard of
+  `slr_csr_bind` (argued from the design, not proved), and the saturation
+  of the microsecond count of `slr_fault_watchdog` is reached by a new
+  case of `fault_unit`. The other 4 lines and 9 branch arms, in `filt`,
+  `mesh`, `out`, `sched` and `tcache`, were not located, because their
+  unit coverage runs did not finish on the shared machine, so they are
+  still neither reached nor waived.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,476 s (about 41 minutes) on the
   tree before its last three fixes, with a test build of three testbenches
