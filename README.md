@@ -765,8 +765,8 @@ listed in `dv/known_failures.list`.
   and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
   and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
   from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
-  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 45
-  and 47 are killed, rows 43 and 46 did not finish their run, and row 44
+  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
+  45 and 47 are killed, row 46 did not finish its run, and row 44
   survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
   written for it, `sched_drr_no_owner`, fails on the design itself (see
   below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
