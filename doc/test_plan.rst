@@ -1929,9 +1929,8 @@ that order, and the table was committed before they ran. They land in
 ``slr_out_disp`` (42, 43), ``slr_sched`` (44), ``slr_sched_rt`` (45) and
 ``slr_tcache_tags`` (46, 47). They were run with ``python3 scripts/mutants.py
 run --jobs 2 --rows 42,43,44,45,46,47`` before the tag stage was split
-into bank instances. Rows 42, 43, 45 and 47 are killed. Row 46 had not
-finished when the shared machine ran short of memory, so its outcome is
-open. Row 44 survives and is listed in
+into bank instances. Rows 42, 43, 45, 46 and 47 are killed (row 46 by
+``tcache_basic``, which stalls with every line pinned from reset). Row 44 survives and is listed in
 ``dv/mutants_open.tsv``. It sets the reset value of the scheduler's fresh
 capture flag, which lets the first writeback job after reset share
 capture 0 without taking it. Every scheduler test sets slot owners at

@@ -766,8 +766,8 @@ listed in `dv/known_failures.list`.
   and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
   from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
   drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
-  45 and 47 are killed, row 46 did not finish its run, and row 44
-  survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
+  45, 46 and 47 are killed on the tree before the tag stage split, and
+  row 44 survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
   written for it, `sched_drr_no_owner`, fails on the design itself (see
   below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
   was not recorded, and rows 31 to 33 were written by hand for the mesh
