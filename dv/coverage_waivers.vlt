@@ -21,6 +21,3 @@ coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 212-214
 // context reset state recovery
 // `default: begin`
 coverage_off -file "*rtl/ctxq/slr_ctxq.sv" -lines 342-344
-
-// No module of the design instantiates the single-port RAM wrapper, so no build holds its lines.
-coverage_off -file "*rtl/prim/slr_ram_sp.sv"

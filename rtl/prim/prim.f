@@ -1,5 +1,4 @@
 slr_fifo.sv
 slr_skid.sv
 slr_pipe_skid.sv
-slr_ram_sp.sv
 slr_ram_1r1w.sv
