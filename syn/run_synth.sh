@@ -32,7 +32,12 @@ done
 # The texel cache is split the same way into its sub-blocks, because a
 # flat run of it had not finished after 90 minutes.
 declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane [slr_filt]=slr_filt_bilinear
-  [slr_tcache]="slr_tcache_tags slr_tcache_mshr slr_tcache_out slr_tcache_foot slr_tcache_pass slr_tcache_group")
+  [slr_tcache]="slr_tcache_tags slr_tcache_tag_bank slr_tcache_mshr slr_tcache_out
+    slr_tcache_foot slr_tcache_pass slr_tcache_group")
+
+# The tag stage of the cache is split once more, into its 16 banks, because
+# a flat run of it was still in technology mapping after 3 hours.
+declare -A parts=([slr_tcache_tags]=slr_tcache_tag_bank)
 
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
 repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
@@ -60,9 +65,9 @@ repair_unit() {
   # read the lane netlist with its unit, so the unit is buffered flat
   local input
   input=$(netlist "$unit")
-  if [[ -n ${lanes[$unit]:-} ]]; then
+  if [[ -n ${lanes[$unit]:-}${parts[$unit]:-} ]]; then
     input=$work/$unit.with_lanes.v
-    { for lane in ${lanes[$unit]}; do cat "$(netlist "$lane")"; done
+    { for lane in ${lanes[$unit]:-} ${parts[$unit]:-}; do cat "$(netlist "$lane")"; done
       drop_parameters "$(netlist "$unit")"; } > "$input"
   fi
 
@@ -88,7 +93,7 @@ repair_unit() {
 synth_unit() {
   local unit=$1 blackboxes="" start
   [[ $unit == slr_top ]] && blackboxes="${units[*]}"
-  blackboxes+=" ${lanes[$unit]:-}"
+  blackboxes+=" ${lanes[$unit]:-} ${parts[$unit]:-}"
   start=$(date +%s)
   mkdir -p "$work"
 
@@ -117,8 +122,9 @@ synth_unit() {
   fi
   echo "synth: $unit done in $(($(date +%s) - start)) s, peak $(($(cat "$work/$unit.kb") / 1024)) MB"
 
-  # A unit with lanes is buffered after the runs, once its lane is done.
-  if [[ -z ${lanes[$unit]:-} ]]; then
+  # A unit with lanes or parts is buffered after the runs, once they are
+  # done, and a lane with parts only with --repair.
+  if [[ -z ${lanes[$unit]:-}${parts[$unit]:-} ]]; then
     repair_unit "$unit" || { touch "$work/$unit.failed"; return 1; }
   fi
   echo "$(($(date +%s) - start))" > "$work/$unit.seconds"
@@ -142,8 +148,8 @@ if [[ ${1:-} != --sta-only ]]; then
   mkdir -p "$work"
 
   # start the largest units first
-  order=(slr_tcache_tags slr_tcache_mshr slr_tcache_out slr_filt slr_pdiv_lane slr_xform_lane
-    slr_filt_bilinear)
+  order=(slr_tcache_out slr_filt slr_tcache_tag_bank slr_tcache_mshr slr_pdiv_lane slr_xform_lane
+    slr_filt_bilinear slr_tcache_tags)
   for unit in "${units[@]}" ${lanes[@]} slr_top; do
     [[ " ${order[*]} " == *" $unit "* ]] || order+=("$unit")
   done

@@ -265,6 +265,40 @@ its unit as black boxes. The unit is then buffered flat with its lane
 netlist read beside it, so the buffered unit and the timing hold every
 lane. Each flat run of these units had taken over an hour.
 
+The texel cache is synthesized as its sub-blocks in the same way, and
+the tag stage is split once more. `slr_tcache_tags` keeps the pass
+register, the context flags, the MSHR room, the commit order of the
+misses and the mark counts, and holds 16 instances of
+`slr_tcache_tag_bank`. Each bank instance holds the tag RAM, the state of
+the bank's 128 lines (owner, pins, age, prediction, key, mark and epoch),
+the way compare and the updates of that state. The split changes no
+behaviour, and every tcache test prints the same figures as before it.
+The `parts` map of `syn/run_synth.sh` names the bank module, so a run of
+`slr_tcache_tags` leaves the banks as black boxes, and the flat buffering
+of `slr_tcache` reads the bank netlist beside the others. A run of
+`slr_tcache_tags` alone is not buffered, because that needs the 16 banks
+read flat beside it (`--repair slr_tcache_tags`).
+
+Unit runs of the new modules (`SYNTH_WORK=$PWD/build/syn_unit
+SYNTH_JOBS=1 TMPDIR=/tmp bash syn/run_synth.sh --unit <module>`) ran on
+a machine shared with test builds and a `make synth` run,
+with a load average of 20 to 42 on 8 cores and no free memory in the
+later part:
+
+| Module | Instances | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 60,451 | 7,904.7 | 934, 397 | 4,027, 400 | -1036.5 raw, -1211.0 buffered |
+| `slr_tcache_tags` without its banks | 1 | 9,549 | 1,305.5 | 214, 174 | not run | not timed |
+
+The 16 banks come to about 967,000 cells and 126,475 um^2 before
+buffering. The bank misses 450 MHz alone. Its worst paths start at the set
+of `i_req`, which comes from the request register of `slr_tcache_tags`
+and so carries the input budget of a chip port, and run through the way
+compare and the committed line to `o_mark` (-1211.0 ps), `o_line` and
+`o_commit_line` (-886.6 ps) and the age flops (-696.5 ps). A copy of the
+request register in each bank would take the input budget off these
+paths. It has not been made.
+
 The last `make synth` ran on the tree before the merges of the
 vertex-entry, read-ID share, surface-key, reserve and prediction changes,
 with the filter as it is now. Its units were synthesized in parallel
@@ -730,10 +764,18 @@ listed in `dv/known_failures.list`.
   `slr_tcache_mshr` -82.3 ps (from `i_ctx_halted` to its in-flight
   counts) and `slr_out` -3.4 ps. The prediction step of `slr_tcache_foot`
   and `slr_tcache_pass` changed after that run and was not synthesized.
-- Two deep arrays of 4,096 bits or more are kept in flops: the per-line
-  state of `slr_tcache_tags` (pins, keys, owners, ages, states and epochs
-  of 2,048 lines, 59,392 bits) and the read tracker of `slr_axi_rd` (1,024
-  entries of 10 bits, read by the R beat's ID). Every other such array sits
+  The tag stage is now split into 16 bank instances, each synthesized
+  once (934 s, 397 MB in a unit run), and the bank misses 450 MHz alone
+  by 1211.0 ps after buffering (Synthesis section). No `make synth` has
+  run since, so the flat `slr_tcache` has not been timed.
+  The `slr_tcache_tags` check of `dv/gate/gate.list` needs the bank
+  netlist read beside the tag stage.
+- The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
+  R beat's ID) is the one array of 4,096 bits or more kept in flops. The
+  per-line state of the texel cache (pins, keys, owners, ages, states and
+  epochs of 2,048 lines, 59,392 bits) is kept in flops too, but in 16
+  instances of `slr_tcache_tag_bank` of 3,712 bits each. Every other such
+  array sits
   behind the RAM wrappers (vertex buffer, data banks, reorder queues, retry
   buffers, staging buffer, read queues, line buffers, line FIFOs,
   writeback staging), or is a queue of a few entries or a register that is
