@@ -43,6 +43,3 @@ coverage_off -file "*rtl/csr/slr_csr_pose.sv" -lines 79
 // dirty and held current key
 // `if (!cur_clean_r[l] && cur_held[l]) begin`
 coverage_off -file "*rtl/csr/slr_csr_bind.sv" -lines 230
-
-// No module of the design instantiates the single-port RAM wrapper, so no build holds its lines.
-coverage_off -file "*rtl/prim/slr_ram_sp.sv"
