@@ -875,6 +875,7 @@ module tb_perf;
   // target runs
 
   `include "perf_targets.svh"
+  `include "tests_load.svh"
 
   initial begin
     env = new(apb.queue);
@@ -903,6 +904,7 @@ module tb_perf;
         bit found;
         found = 1'b0;
         run_target_test(test_name, found);
+        if (!found) run_load_test(test_name, found);
         if (!found) begin
           $display("TEST FAILED: unknown test %s", test_name);
           $fatal(1, "unknown test");

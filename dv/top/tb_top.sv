@@ -557,6 +557,9 @@ module tb_top;
   `include "tests_group.svh"
   `include "tests_read.svh"
   `include "tests_review.svh"
+`ifdef SLR_TB_ISO
+  `include "tests_enable.svh"
+`endif
 `ifdef SLR_TB_RANDOM
   `include "tests_random.svh"
   `include "tests_random_iso.svh"
@@ -589,6 +592,7 @@ module tb_top;
     run_iso_test(test_name, found);
     if (!found) run_read_test(test_name, found);
     if (!found) run_review_test(test_name, found);
+    if (!found) run_enable_test(test_name, found);
 `elsif SLR_TB_GROUP
     run_group_test(test_name, found);
 `elsif SLR_TB_RANDOM

@@ -845,6 +845,7 @@
     longint unsigned bound;
     longint unsigned finish[2] = '{0, 0};
     logic [31:0] cons;
+    int hblank = 700;
     watchdog_cycles = 1_500_000;
 
     // three layers of one real-time context over the top 32 lines
@@ -877,7 +878,8 @@
 
     // The display reads 33 lines a layer per texel row, so lines are long
     // enough that it needs well under half of the MSHRs.
-    sink_timing(173, 700, 3000);
+    void'($value$plusargs("OVL_HBLANK=%d", hblank));
+    sink_timing(173, hblank, 3000);
     run_frames(2);
     rev_expect_now(2'b01);
 
