@@ -1394,6 +1394,92 @@ them.
        raises an interrupt, a read carries the wrong context's stream, or
        the sweep never moves the split
 
+Margin, enable and grant cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover cases that earlier notes named as weak and had no test.
+``top_target1_margin``, ``top_be_shares_mesh`` and ``top_be_weight_drop``
+run in ``tb_perf`` and the others in ``tb_iso``. The shares rule is the
+one of ``top_be_shares``: each context's share of the write bursts counted
+at the memory model's write address channel lies within 5% of its weight's
+share, relative to that share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Fails when
+   * - ``top_target1_margin``
+     - the load, configuration, seed and jobs of ``top_target1_short``,
+       built by the same task, with every read latency drawn from 165 to
+       440 cycles instead of 150 to 400
+     - any beat of the measured window (frame 1) is an underrun beat, or a
+       pixel there shows a context's fill colour or differs from the model
+   * - ``top_enable_mid_frame``
+     - two 64 x 64 eyes, one magnified layer each, lines of about 500
+       cycles.
+       After two frames both eye enables are cleared at line 16 and set
+       again at line 40 of the same frame, with ``ENGINE_EN`` held
+     - the frame scanned across the enable sends a pixel that is neither
+       fill nor the model's, either of the two frames after it has a fill
+       beat or a pixel that differs from the model, or an eye skips a row
+       pair in those frames
+   * - ``top_be_shares_mesh``
+     - ``top_be_shares`` with jobs of eye 0 only, whose base layer is in
+       mesh mode under a barrel mesh that places red 40 pixels left and 24
+       down of green and blue as far to the other side, minified 1.5 times
+       from a 384 x 384 texture, below a homography quad layer of context
+       1 over the middle half. Every context has a job watchdog of 400 us
+       and six jobs queued at all times during the window of 200,000
+       cycles, then its queue is left to drain
+     - the shares miss 1:2:4 by more than 5%, a context halts, or a job
+       queued is not complete 2,000,000 cycles after the window
+   * - ``top_be_weight_drop``
+     - the display of ``top_be_shares`` with contexts 4, 5 and 6 at
+       weights 1, 2 and 4 kept busy as above. After a window of 100,000
+       cycles, context 6's ``C_POLICY`` is written to weight 1 once it has
+       written 8 of the 16 rows of a tile. 20,000 cycles later a second
+       window of 100,000 cycles starts
+     - the shares of the first window miss 1:2:4 or those of the second
+       miss 1:2:1 by more than 5%, a context halts, or a job is not
+       complete after the drain
+   * - ``top_rev_be_overlap_short``
+     - ``top_rev_be_overlap`` with a horizontal blank of 300 cycles
+       (``+OVL_HBLANK=300``), which gives lines of 347 cycles
+     - as ``top_rev_be_overlap``, so any underrun beat while the jobs run
+       fails it
+   * - ``top_grant_settle``
+     - the eyes of ``top_skip_sharpen`` without sharpen. Eye 0's reads are
+       held for 12, 16 and 20 line times from lines 24, 22 and 26 of three
+       frames, so slice 2 starts late
+     - a row pair that may be skipped is granted with a lead of -1 or less
+       more than six cycles after the eye's previous grant, a pixel of a
+       stalled frame that is not fill differs from the model, or the frame
+       after a stall has a fill beat
+   * - ``top_owner_change_tile_wait``
+     - the setup of ``top_rev_wb_owner_mesh`` with vertex reads of 1,500 to
+       2,000 cycles, so the job's next tile request waits. The slot changes
+       owner 0 to 1,600 cycles after the job's second vertex response, in
+       six trials
+     - a read of the old mesh in the job's stream ID is issued more than 64
+       cycles after the change, a mesh read carries a stream ID of neither
+       an owner nor the job, the job does not complete, a context faults,
+       or the display after the new owner's binding differs from the model
+
+The testbench takes a grant from the scheduler's grant pulse and the row
+pair from the first slot that follows it, and it takes the lead as the row
+pair's first line minus the lines that the sink has taken completely.
+The sink can count a line one or two cycles before the scheduler does, so
+a lead of 0 at the sink can be 1 in the scheduler, and only -1 or less is
+judged. A read of the old mesh within 64 cycles of the change may have been
+requested before it, so it is allowed.
+
+A frame whose scan began before the eye enables were set again may be
+filled in any part, so ``top_enable_mid_frame`` checks only the pixels
+that such a frame sends. Every frame whose scan starts after the enable
+must show no fill beat at this load.
+
 
 Formal proofs
 -------------
