@@ -1475,6 +1475,15 @@ a lead of 0 at the sink can be 1 in the scheduler, and only -1 or less is
 judged. A read of the old mesh within 64 cycles of the change may have been
 requested before it, so it is allowed.
 
+Measured before the merge of the per-bank tag stage: in
+``top_enable_mid_frame`` the frame scanned across the enable sends 672 fill
+beats on each output, every other pixel equal to the model, and the two
+frames after it send none. ``top_rev_be_overlap_short`` passes with no
+underrun beat. ``top_grant_settle`` fills 224, 352 and 544 beats of the
+three stalled frames with every pixel sent equal to the model, but no row
+pair after a late slice start is granted at a lead of 0 or less, so it
+fails for want of the case (see ``dv/known_failures.list``).
+
 A frame whose scan began before the eye enables were set again may be
 filled in any part, so ``top_enable_mid_frame`` checks only the pixels
 that such a frame sends. Every frame whose scan starts after the enable

@@ -337,7 +337,7 @@
     grant_leads = 1'b0;
     env.checks_done++;
     if (grant_late_after_slice[0] == 0) begin
-      note("no row pair after a late slice start was issued at a lead of 0 or less");
+      env.check_fail("no row pair after a late slice start was granted at a lead of 0 or less, so the case was not reached");
     end
   endtask
 
