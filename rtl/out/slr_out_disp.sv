@@ -624,6 +624,10 @@ module slr_out_disp
     end
   end
 
+  a_ready_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r <= READY_W'(LINE_FIFO_LINES));
+  a_no_blank_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vblank_r |-> !in_frame_r);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
   a_row_offset :

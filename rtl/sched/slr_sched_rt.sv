@@ -511,6 +511,8 @@ module slr_sched_rt
       i_quad_taken[e] |-> (untaken_r[e] != '0));
     a_skip_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) skip[e] |-> (skip_count_r[e] != SKIP_MAX));
+    a_rate_window_timed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) window_cycles_r[e] != '0);
     a_skip_not_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(skip[e] && grant[e]));
   end
