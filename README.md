@@ -533,12 +533,18 @@ listed in `dv/known_failures.list`.
   the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
-- Late row pairs are skipped when the eye's untaken quads, at two cycles
-  each, plus 128 cycles of latency no longer fit before the sink starts the
-  row pair. An earlier estimate that charged the backlog at the sink's own
-  pace filled 57,190 and 51,582 beats of frame 1 in `top_target1_short`,
-  but after a read stall it skipped lines that the engine could still
-  deliver, so `top_iso_underrun_recover` filled 10 lines beyond its bound.
+- Late row pairs are skipped when the eye's untaken quads, at the rate
+  measured over the eye's last window of 256 quads taken by the output,
+  plus 128 cycles of latency no longer fit before the sink starts the row
+  pair. Only cycles with quads outstanding count toward the rate, which
+  starts from one quad every two cycles at a frame's first row pair and
+  while the eye is off. An earlier estimate that charged the backlog at the
+  sink's own pace filled 57,190 and 51,582 beats of frame 1 in
+  `top_target1_short`, but after a read stall it skipped lines that the
+  engine could still deliver, so `top_iso_underrun_recover` filled 10 lines
+  beyond its bound. The stall cycles of a window also count toward the
+  measured rate, so the window after a stall judges the eye slower than it
+  is until the next 256 quads have been taken.
   Every display beat is held from TVALID until taken, fill beats included,
   and `a_tdata_stable` has no exception. A held fill shown at the start of
   the horizontal blank stays a fill even when its beat lands during the
@@ -687,10 +693,15 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait.
 - Weaknesses found by reasoning or by a probe, without a failing test:
-  - The skip estimate charges two cycles per untaken quad and 128 cycles
-    of latency, which holds while the filter is the limit. When reads are
-    the limit, late row pairs are still issued and arrive late, as
-    `top_skip_sharpen` and `top_t1_shortfall` show.
+  - The lead-floor fill releases a context's passes only in its low eye's
+    queue and in the compare stage while the pass there belongs to that
+    eye. A pass of the same context for the other eye that waits in the
+    shared compare stage is not released, and it holds the low eye's
+    passes behind it.
+  - The output lead counts the rest of the vertical blank as long as the
+    previous blank was. When the blank shrinks from one frame to the next,
+    the lead floor acts only from the sink's first ready cycle, and the
+    frame's first beat, which is never filled, waits meanwhile.
   - A row pair right after a late slice start can be granted within the
     five settle cycles of the estimate with a lead of zero or less.
   - `OUT_CAP` 255 sets no read cap, and it is the reset value, so a
