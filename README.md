@@ -622,10 +622,23 @@ listed in `dv/known_failures.list`.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- A context limited to 2000 bytes/us that owns a full-panel layer does
-  not release its eye through the lead-floor fill, and the eye underruns
-  60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
-  the context's fill colour never appears (`top_lead_floor_limited`).
+- The lead floor is judged on the output lead. A context limited to 2000
+  bytes/us that owns a full-panel layer now releases its eye, and
+  `top_lead_floor` sends no underrun beat after the cold frame (60,877 and
+  60,955 before), but 62,914 and 65,784 pixels of frames 1 and 2 show the
+  context's fill colour, which that test does not allow. The context reads
+  1,976.8 bytes/us against its bucket of 2,000 and is held by it in
+  173,932 of 224,086 cycles. At 200 bytes/us the frames now end inside
+  the watchdog and the fill colour shows in 68,826 pixels after the cold
+  frame, but output 0 still sends 9,720 underrun beats in each frame
+  (`top_lead_floor_limited`), for a cause not yet measured. These runs
+  were made on `tb_perf` built before the tag stage was split into bank
+  instances. `top_t1_shortfall`, `top_target1_short_light`,
+  `top_iso_mshr_reserve`, `top_skip_sharpen`, `top_iso_underrun_recover`,
+  `top_iso_reset_staged`, the latency tests and `top_pose_write_last_cycle`
+  have not been run on the output lead, because a top-level build took 82
+  minutes on the shared machine. The register on `i_lines_consumed` has
+  not been synthesized.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -5.32% and -7.52%
