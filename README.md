@@ -633,8 +633,11 @@ listed in `dv/known_failures.list`.
   frame, but output 0 still sends 9,720 underrun beats in each frame
   (`top_lead_floor_limited`), for a cause not yet measured. These runs
   were made on `tb_perf` built before the tag stage was split into bank
-  instances. `top_t1_shortfall`, `top_target1_short_light`,
-  `top_iso_mshr_reserve`, `top_skip_sharpen`, `top_iso_underrun_recover`,
+  instances. In the same build `top_target1_short_light` passes with no
+  underrun beat and no fill-colour pixel, and `top_t1_shortfall` (reads
+  limited to 17.88 bytes per cycle, a 10.18% shortfall) fills 57,809 and
+  67,531 beats of frame 2 against its bound of 28,140, with 10 and 9 row
+  pairs of the measured rows skipped. `top_iso_mshr_reserve`, `top_skip_sharpen`, `top_iso_underrun_recover`,
   `top_iso_reset_staged`, the latency tests and `top_pose_write_last_cycle`
   have not been run on the output lead, because a top-level build took 82
   minutes on the shared machine. The register on `i_lines_consumed` has
