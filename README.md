@@ -524,12 +524,11 @@ listed in `dv/known_failures.list`.
   clock against 0.324 needed, with 1.07 fills per distinct line, but there
   every MSHR serves the display and latencies are uniform in 150 to 400
   cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
-  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
-  per cycle, 9.80% under the 19.96 that the load reads, and frame 2 fills
-  61,320 and 67,642 beats against its bound of 27,101 (95,218 and 93,135
-  when late row pairs were issued): the skip estimate assumes the filter's
-  rate, so when reads are the limit late row pairs are still issued and
-  arrive late. `make target1` and `make target1_mesh` have not been run on
+  beat is filled. `top_t1_shortfall` limits the read data to 17.88 bytes
+  per cycle, a 10.18% shortfall, and frame 2 fills 57,809 and 67,531
+  beats against its bound of 28,140 (61,320 and 67,642 when the skip
+  estimate assumed the filter's rate, 95,218 and 93,135 when late row
+  pairs were issued). `make target1` and `make target1_mesh` have not been run on
   the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
