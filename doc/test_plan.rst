@@ -38,7 +38,9 @@ Unit tests
        one and by two captures in use, and a check of every commit against
        its key's history
    * - ``fault_unit``
-     - capture priority, halt until clear, watchdog timing
+     - capture priority, halt until clear, watchdog timing, including
+       65,535 us at one cycle per microsecond and at ``CYCLES_PER_US`` 0,
+       which counts as 1 (65,536 cycles to the halt)
    * - ``sched_walker``, ``sched_walker_tall``, ``sched_walker_48``,
        ``sched_walker_80``, ``sched_commit``, ``sched_commit_small``,
        ``sched_slack``, ``sched_drr``
@@ -48,13 +50,17 @@ Unit tests
        so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
        slots, YUV slot order, background slots, live quads at the panel,
        tile and image edges, writeback tiles in groups at tile columns 0, 6
-       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
-       lead floor flag, writeback captures across commits, jobs of a
+       and 12, credits and suspension, commit cycles, lead order, DRR shares,
+       writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
        slots they issued in the 6,000 cycles before, scaled by the 4,976
        cycles left after the held context's 1,024-cycle turn wait, and
        each completes a job.
+   * - ``sched_drr_no_owner``
+     - the scenario of ``sched_drr`` with every slot left without an owner,
+       as after reset, so that no owner change clears a capture that the
+       first writeback job may share
    * - ``sched_drr_pass``
      - DRR shares of three writeback contexts at weights 1, 2 and 4,
        counted in lookup passes, when each slot of the heaviest context
@@ -85,8 +91,9 @@ Unit tests
        up, and some row pairs are skipped on the estimate with the lead
        still above zero. In every scheduler test each skip and each grant of
        a row pair that may be skipped is checked against the testbench's own
-       lateness estimate, with the skip count on the next row pair's first
-       slot
+       lateness estimate, which follows the eye's measured write rate in
+       windows of 256 quads, with the skip count on the next row pair's
+       first slot
    * - ``sched_stage``
      - a writeback context whose staging entries are kept back stops with
        126 to 128 quads without an entry while two others carry on, and
@@ -274,7 +281,8 @@ blocked is below 0.98 times its rate without it, or when a slot of
 context 7 leaves before its reads are released.
 
 ``tcache_leadfill`` measures the same three rates with 100 slots of a
-limited real-time context 2 mixed into eye 0 while eye 0's lead is low.
+real-time context 2, held by its own limits (``i_ctx_limited`` and
+``i_ctx_held`` high), mixed into eye 0 while eye 0 is below the lead floor.
 It fails when a rate is below 0.98 times its rate without them, when
 other than those 100 slots leave as fill, or when a slot of context 2
 leaves as fill with the lead above the floor. With the lead above the
@@ -795,9 +803,9 @@ on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
 in their fill colours is counted apart and also fails the run. It comes
-from a pass released below the lead floor while its context was limited,
-which at the MSHR caps of the reference configuration means that the
-context held all its MSHRs.
+from a pass released below the lead floor while its context was held by
+its own limits, which in the reference configuration can only be context
+1 at its ``MSHR_CAP`` of 96 or its ``OUT_CAP`` of 192.
 
 The testbench prints the underrun beats of the window, then the fill beats
 of each frame that the sink still holds (the last four, the newest in
@@ -1394,6 +1402,101 @@ them.
        raises an interrupt, a read carries the wrong context's stream, or
        the sweep never moves the split
 
+Margin, enable and grant cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover cases that earlier notes named as weak and had no test.
+``top_target1_margin``, ``top_be_shares_mesh`` and ``top_be_weight_drop``
+run in ``tb_perf`` and the others in ``tb_iso``. The shares rule is the
+one of ``top_be_shares``: each context's share of the write bursts counted
+at the memory model's write address channel lies within 5% of its weight's
+share, relative to that share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+     - Fails when
+   * - ``top_target1_margin``
+     - the load, configuration, seed and jobs of ``top_target1_short``,
+       built by the same task, with every read latency drawn from 165 to
+       440 cycles instead of 150 to 400
+     - any beat of the measured window (frame 1) is an underrun beat, or a
+       pixel there shows a context's fill colour or differs from the model
+   * - ``top_enable_mid_frame``
+     - two 64 x 64 eyes, one magnified layer each, lines of about 500
+       cycles.
+       After two frames both eye enables are cleared at line 16 and set
+       again at line 40 of the same frame, with ``ENGINE_EN`` held
+     - the frame scanned across the enable sends a pixel that is neither
+       fill nor the model's, either of the two frames after it has a fill
+       beat or a pixel that differs from the model, or an eye skips a row
+       pair in those frames
+   * - ``top_be_shares_mesh``
+     - ``top_be_shares`` with jobs of eye 0 only, whose base layer is in
+       mesh mode under a barrel mesh that places red 40 pixels left and 24
+       down of green and blue as far to the other side, minified 1.5 times
+       from a 384 x 384 texture, below a homography quad layer of context
+       1 over the middle half. Every context has a job watchdog of 400 us
+       and six jobs queued at all times during the window of 200,000
+       cycles, then its queue is left to drain
+     - the shares miss 1:2:4 by more than 5%, a context halts, or a job
+       queued is not complete 2,000,000 cycles after the window
+   * - ``top_be_weight_drop``
+     - the display of ``top_be_shares`` with contexts 4, 5 and 6 at
+       weights 1, 2 and 4 kept busy as above. After a window of 100,000
+       cycles, context 6's ``C_POLICY`` is written to weight 1 once it has
+       written 8 of the 16 rows of a tile. 20,000 cycles later a second
+       window of 100,000 cycles starts
+     - the shares of the first window miss 1:2:4 or those of the second
+       miss 1:2:1 by more than 5%, a context halts, or a job is not
+       complete after the drain
+   * - ``top_rev_be_overlap_short``
+     - ``top_rev_be_overlap`` with a horizontal blank of 300 cycles
+       (``+OVL_HBLANK=300``), which gives lines of 347 cycles
+     - as ``top_rev_be_overlap``, so any underrun beat while the jobs run
+       fails it
+   * - ``top_grant_settle``
+     - the eyes of ``top_skip_sharpen`` without sharpen. Eye 0's reads are
+       held for 12, 16 and 20 line times from lines 24, 22 and 26 of three
+       frames, so slice 2 starts late
+     - a row pair that may be skipped is granted with a lead of -1 or less
+       more than six cycles after the eye's previous grant, a pixel of a
+       stalled frame that is not fill differs from the model, or the frame
+       after a stall has a fill beat
+   * - ``top_owner_change_tile_wait``
+     - the setup of ``top_rev_wb_owner_mesh`` with vertex reads of 1,500 to
+       2,000 cycles, so the job's next tile request waits. The slot changes
+       owner 0 to 1,600 cycles after the job's second vertex response, in
+       six trials
+     - a read of the old mesh in the job's stream ID is issued more than 64
+       cycles after the change, a mesh read carries a stream ID of neither
+       an owner nor the job, the job does not complete, a context faults,
+       or the display after the new owner's binding differs from the model
+
+The testbench takes a grant from the scheduler's grant pulse and the row
+pair from the first slot that follows it, and it takes the lead as the row
+pair's first line minus the lines that the sink has taken completely.
+The sink can count a line one or two cycles before the scheduler does, so
+a lead of 0 at the sink can be 1 in the scheduler, and only -1 or less is
+judged. A read of the old mesh within 64 cycles of the change may have been
+requested before it, so it is allowed.
+
+Measured before the merge of the per-bank tag stage: in
+``top_enable_mid_frame`` the frame scanned across the enable sends 672 fill
+beats on each output, every other pixel equal to the model, and the two
+frames after it send none. ``top_rev_be_overlap_short`` passes with no
+underrun beat. ``top_grant_settle`` fills 224, 352 and 544 beats of the
+three stalled frames with every pixel sent equal to the model, but no row
+pair after a late slice start is granted at a lead of 0 or less, so it
+fails for want of the case (see ``dv/known_failures.list``).
+
+A frame whose scan began before the eye enables were set again may be
+filled in any part, so ``top_enable_mid_frame`` checks only the pixels
+that such a frame sends. Every frame whose scan starts after the enable
+must show no fill beat at this load.
+
 
 Formal proofs
 -------------
@@ -1678,8 +1781,37 @@ failed, and the reasons are listed with the known issues of the README.
 
 The uncovered lines and branch arms lie in ten files. One of the six
 lines, the ``default`` arm of the mesh fetch state, was meant to be waived
-but its waiver named the line above it. The other five lines and the 13
-branch arms are neither reached by a test nor waived.
+but its waiver named the line above it, which is now fixed. The run
+failed on that waiver, on six model tests whose Python packages were
+missing, which ``make coverage`` now installs, and on seven scheduler
+tests that raced their design in the coverage build, whose testbench now
+drives reset, configuration and jobs away from the rising edge.
+
+Coverage runs of the unit tests of ``csr`` and ``fault`` give the same
+figures for those units as the whole run, and locate four of the points
+left open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Outcome
+   * - ``slr_csr_bind.sv`` line 152, the ``default`` arm of the word decode
+     - waived, no mapped write reaches it
+   * - ``slr_csr_pose.sv`` line 79, the arm past the second rectangle word
+     - waived, no mapped write reaches it
+   * - ``slr_csr_bind.sv`` line 230, the guard of a dirty and held key
+     - waived, argued unreachable from the design, not proved
+   * - ``slr_fault_watchdog.sv`` line 27, the microsecond count at its top
+     - reached by the 65,535 us case of ``fault_unit``
+
+With these changes, coverage runs of the same unit tests report 405/405
+lines and 103/103 branches for ``csr`` and 34/34 lines and 12/12 branches
+for ``fault``.
+
+The other 4 lines and 9 branch arms, in ``filt``, ``mesh``, ``out``,
+``sched`` and ``tcache``, were not located, so they are neither reached
+nor waived.
 
 Each corner case of the requirements has a cover point that a named
 top-level test hits. A sample's bank is taken from the low bits of its
@@ -1875,12 +2007,33 @@ only the rows named, for example ``python3 scripts/mutants.py run --rows
    * - 36 to 41
      - seed 2212, two rows from each unit
      - ``xform``, ``pdiv``, ``prim``
+   * - 42 to 47
+     - seed 2213, two rows from each unit
+     - ``out``, ``sched``, ``tcache``
 
 Rows 1, 24, 29 and 30 left the table when the lines they changed were
-rewritten, so 37 rows remain. Every folder of ``rtl/`` that holds logic
+rewritten, so 43 rows remain. Every folder of ``rtl/`` that holds logic
 has a row except ``top``, whose glue would need a whole-design build for
 each row. Row 41 changes the row select of the register-file tiles in
 ``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is
 killed by ``ram_macro``. Rows 36 to 40 were run with ``python3
 scripts/mutants.py run --jobs 1 xform pdiv prim`` and row 41 with
 ``--rows 41`` once ``ram_macro`` was added. All six are killed.
+
+Rows 42 to 47 were drawn with ``python3 scripts/mutants.py draw --seed
+2213 --count 2`` once for each of ``out``, ``sched`` and ``tcache``, in
+that order, and the table was committed before they ran. They land in
+``slr_out_disp`` (42, 43), ``slr_sched`` (44), ``slr_sched_rt`` (45) and
+``slr_tcache_tags`` (46, 47). They were run with ``python3 scripts/mutants.py
+run --jobs 2 --rows 42,43,44,45,46,47`` before the tag stage was split
+into bank instances. Rows 42, 43, 45, 46 and 47 are killed (row 46 by
+``tcache_basic``, which stalls with every line pinned from reset). Row 44 survives and is listed in
+``dv/mutants_open.tsv``. It sets the reset value of the scheduler's fresh
+capture flag, which lets the first writeback job after reset share
+capture 0 without taking it. Every scheduler test sets slot owners at
+reset, and their change in the first cycle clears the flag.
+``sched_drr_no_owner`` keeps every slot without an owner to reach the
+case, but it fails on its shares on the design itself, so it cannot kill
+the row. After the split, rows 16 and 46 name the same statements in
+``slr_tcache_tag_bank`` without the bank index, and row 47 names its
+moved line.

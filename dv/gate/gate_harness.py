@@ -2,6 +2,7 @@
 """Gate-level trace recorder and replay bench."""
 
 import argparse
+import os
 import re
 import sys
 
@@ -129,6 +130,9 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("  reg armed = 1'b0;")
     lines.append("  integer armed_cycle = 0;")
     lines.append("  reg in_reset = 1'b0;")
+    lines.append("  reg reset_checked = 1'b0;")
+    lines.append("  reg skip_reset = 1'b0;")
+    lines.append("  integer reset_unknown = 0;")
     lines.append("  reg [1023:0] trace;")
     lines.append("")
     lines.append("  // tile use, counted by the tile models")
@@ -184,6 +188,29 @@ def replay(module, ports, clock, reset, loose, tiles):
         lines.append("")
 
 
+    # Every output that is not data under a valid or a fill rule counts as control.
+    controls = [(name, width) for _, name, width in outputs if name not in loose]
+    if has_reset:
+        lines.append("  task check_reset;")
+        lines.append("    begin")
+        for name, width in controls:
+            lines.append(f"      for (bit_index = 0; bit_index < {width}; bit_index = bit_index + 1)")
+            lines.append(f"        if ({name}[bit_index] !== 1'b0 && {name}[bit_index] !== 1'b1) begin")
+            lines.append("          reset_unknown = reset_unknown + 1;")
+            lines.append(f"          $display(\"gate: {name}[%0d] unknown on leaving reset at cycle %0d\", bit_index, cycle);")
+            lines.append("        end")
+        total = sum(width for _, width in controls)
+        lines.append("      if (reset_unknown == 0)")
+        lines.append(f"        $display(\"gate: {len(controls)} control outputs ({total} bits) known on leaving reset "
+                     "at cycle %0d\", cycle);")
+        lines.append("      else begin")
+        lines.append("        $display(\"gate: RESET X, %0d control output bits unknown on leaving reset\", reset_unknown);")
+        lines.append("        errors = errors + 1;")
+        lines.append("      end")
+        lines.append("    end")
+        lines.append("  endtask")
+        lines.append("")
+
     fmt = " ".join(["%h"] * len(traced)) + "\\n"
     targets = [name if direction == "input" else f"exp_{name}" for direction, name, _ in traced]
     lines.append("  initial begin")
@@ -197,12 +224,21 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("      $finish(1);")
     lines.append("    end")
     lines.append("")
+    if has_reset:
+        lines.append("    // +skip_reset holds the reset off and starts the check at once, to show")
+        lines.append("    // that the reset check fails on flops that were never reset.")
+        lines.append('    skip_reset = $test$plusargs("skip_reset");')
+        lines.append("")
     lines.append("    // drive each traced cycle, then compare before the edge")
     lines.append(f"    got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
     lines.append(f"    while (got == {len(targets)}) begin")
     if has_reset:
         lines.append("      // Outputs are checked from the first cycle after the first reset, because")
         lines.append("      // every flop of the netlist starts unknown.")
+        lines.append("      if (skip_reset) begin")
+        lines.append(f"        {reset} = 1'b1;")
+        lines.append("        in_reset = 1'b1;")
+        lines.append("      end")
         lines.append(f"      if ({reset} === 1'b0) in_reset = 1'b1;")
         lines.append(f"      else if (in_reset && !armed && {reset} === 1'b1) begin")
         lines.append("        armed = 1'b1;")
@@ -211,6 +247,11 @@ def replay(module, ports, clock, reset, loose, tiles):
     else:
         lines.append("      armed = 1'b1;")
     lines.append("      #1;")
+    if has_reset:
+        lines.append("      if (armed && !reset_checked) begin")
+        lines.append("        reset_checked = 1'b1;")
+        lines.append("        check_reset;")
+        lines.append("      end")
     lines.append("      if (armed) begin")
     for _, name, _ in outputs:
         lines.append(f"        check_{name};")
@@ -219,7 +260,7 @@ def replay(module, ports, clock, reset, loose, tiles):
     lines.append("      #1;")
     lines.append(f"      {clock} = 1'b0;")
     lines.append("      cycle = cycle + 1;")
-    lines.append("      if (cycle % 20000 == 0) $display(\"gate: %0d cycles, %0d mismatches\", cycle, errors);")
+    lines.append("      if (cycle % 1000 == 0) $display(\"gate: %0d cycles, %0d mismatches\", cycle, errors);")
     lines.append(f"      got = $fscanf(fd, \"{fmt}\", {', '.join(targets)});")
     lines.append("    end")
     lines.append("")
@@ -250,6 +291,8 @@ def replay(module, ports, clock, reset, loose, tiles):
         lines.append('      $display("gate: the tiles were never both written and read");')
         lines.append("      errors = errors + 1;")
         lines.append("    end")
+    if not has_reset:
+        lines.append(f'    $display("gate: {module} has no {reset}, so no reset check applies");')
     lines.append(f'    $display("gate: {module} %0d cycles, %0d output bit-cycles checked, %0d mismatches", '
                  "cycle, checked, errors);")
     lines.append("    if (errors == 0 && checked > 0) $display(\"GATE PASSED\");")
@@ -261,17 +304,75 @@ def replay(module, ports, clock, reset, loose, tiles):
     return "\n".join(lines) + "\n"
 
 
+def expand_list(path, seen=None):
+    """Lines of a Verilator file list with every -F list expanded and paths made absolute."""
+    base = os.path.dirname(os.path.abspath(path))
+    seen = seen if seen is not None else set()
+    lines = []
+    with open(path) as text:
+        for line in text:
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-F "):
+                lines += expand_list(os.path.join(base, line[3:].strip()), seen)
+            elif line.startswith("+incdir+"):
+                lines.append("+incdir+" + os.path.join(base, line[len("+incdir+"):]))
+            elif line.startswith(("-", "+")):
+                lines.append(line)
+            else:
+                source = os.path.normpath(os.path.join(base, line))
+                if source not in seen:
+                    seen.add(source)
+                    lines.append(source)
+    return lines
+
+
+def substitute(flist, netlists):
+    """File list of a testbench with the RTL of each netlist module taken out and the netlist put in."""
+    modules = {}
+    for netlist in netlists:
+        with open(netlist) as text:
+            found = re.findall(r"^module\s+(\w+)", text.read(), re.M)
+        if len(found) != 1:
+            sys.exit(f"gate: {netlist} must hold exactly one module, it holds {len(found)}")
+        modules[found[0]] = netlist
+    lines = []
+    replaced = set()
+    for line in expand_list(flist):
+        if not line.startswith(("-", "+")) and line.endswith((".sv", ".v")):
+            with open(line) as text:
+                defined = set(re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)", text.read(), re.M))
+            if defined & set(modules):
+                if len(defined) > 1:
+                    sys.exit(f"gate: {line} defines {sorted(defined)}, so one of them cannot be swapped alone")
+                replaced |= defined
+                continue
+        lines.append(line)
+    missing = set(modules) - replaced
+    if missing:
+        sys.exit(f"gate: no RTL file of {sorted(missing)} in {flist}")
+    return "".join(f"{line}\n" for line in lines + list(netlists))
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["record", "replay", "ports", "probe"])
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--module", required=True)
+    parser.add_argument("kind", choices=["record", "replay", "ports", "probe", "filelist"])
+    parser.add_argument("--netlist", required=True, help="netlist, or for filelist the netlists to substitute, comma separated")
+    parser.add_argument("--module", help="netlist module, or for filelist the testbench file list")
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--reset", default="i_rst_n")
     parser.add_argument("--loose", default="-", help="data outputs compared only while a valid output is set (data@valid) or once "
                         "every bit is known (data@fill), comma separated")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+
+    if args.kind == "filelist":
+        with open(args.out, "w") as out:
+            out.write(substitute(args.module, args.netlist.split(",")))
+        return
+    if not args.module:
+        sys.exit("gate: --module is required")
 
     ports = read_ports(args.netlist, args.module)
     if args.clock not in {name for _, name, _ in ports}:

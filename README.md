@@ -57,6 +57,8 @@ time of each.
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
 | `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
+| `make gate` | unit netlists of ASAP7 replayed in Icarus against traces of the RTL unit tests, or with `GATE_TOP` one top-level test with unit netlists in place of their RTL (outside CI, see Gate-level check) |
+| `make pnr` | layout of the units of `PNR_UNITS` in the stock flow with its figures at both corners (outside CI, see Layout) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
 and SciPy.
@@ -116,8 +118,8 @@ target is named:
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1433, 0.2854, 0.5713 | `sched_drr` |
-| Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1423, 0.2859, 0.5718 | `sched_drr_stage` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2858, 0.5712 | `sched_drr` |
+| Best-effort shares at weights 1:2:4 over 200,000 cycles, staging entries freed 400 cycles after the retire, scheduler alone | within 5% | 0.1425, 0.2861, 0.5714 | `sched_drr_stage` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
@@ -268,6 +270,40 @@ its unit as black boxes. The unit is then buffered flat with its lane
 netlist read beside it, so the buffered unit and the timing hold every
 lane. Each flat run of these units had taken over an hour.
 
+The texel cache is synthesized as its sub-blocks in the same way, and
+the tag stage is split once more. `slr_tcache_tags` keeps the pass
+register, the context flags, the MSHR room, the commit order of the
+misses and the mark counts, and holds 16 instances of
+`slr_tcache_tag_bank`. Each bank instance holds the tag RAM, the state of
+the bank's 128 lines (owner, pins, age, prediction, key, mark and epoch),
+the way compare and the updates of that state. The split changes no
+behaviour, and every tcache test prints the same figures as before it.
+The `parts` map of `syn/run_synth.sh` names the bank module, so a run of
+`slr_tcache_tags` leaves the banks as black boxes, and the flat buffering
+of `slr_tcache` reads the bank netlist beside the others. A run of
+`slr_tcache_tags` alone is not buffered, because that needs the 16 banks
+read flat beside it (`--repair slr_tcache_tags`).
+
+Unit runs of the new modules (`SYNTH_WORK=$PWD/build/syn_unit
+SYNTH_JOBS=1 TMPDIR=/tmp bash syn/run_synth.sh --unit <module>`) ran on
+a machine shared with test builds and a `make synth` run,
+with a load average of 20 to 42 on 8 cores and no free memory in the
+later part:
+
+| Module | Instances | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 60,451 | 7,904.7 | 934, 397 | 4,027, 400 | -1036.5 raw, -1211.0 buffered |
+| `slr_tcache_tags` without its banks | 1 | 9,549 | 1,305.5 | 214, 174 | not run | not timed |
+
+The 16 banks come to about 967,000 cells and 126,475 um^2 before
+buffering. The bank misses 450 MHz alone. Its worst paths start at the set
+of `i_req`, which comes from the request register of `slr_tcache_tags`
+and so carries the input budget of a chip port, and run through the way
+compare and the committed line to `o_mark` (-1211.0 ps), `o_line` and
+`o_commit_line` (-886.6 ps) and the age flops (-696.5 ps). A copy of the
+request register in each bank would take the input budget off these
+paths. It has not been made.
+
 The last `make synth` ran on the tree before the merges of the
 vertex-entry, read-ID share, surface-key, reserve and prediction changes,
 with the filter as it is now. Its units were synthesized in parallel
@@ -405,15 +441,27 @@ the bench uses its own.
 
 The checks are listed in `dv/gate/gate.list`. Each netlist is copied
 into `build/gate/netlists` from the first work area of
-`syn/run_synth.sh` that holds it. `GATE_SYNTH_WORK` names work areas to
-search ahead of `build/syn`, and `GATE_CHECKS` selects checks by test or
-module name. A check fails when its netlist is missing.
+`syn/run_synth.sh` that holds it. A check fails when its netlist is
+missing.
+
+| Variable | Effect |
+| --- | --- |
+| `GATE_SYNTH_WORK` | work areas of `syn/run_synth.sh` searched for netlists ahead of `build/syn` |
+| `GATE_CHECKS` | checks to run, by test or module name (every line of `dv/gate/gate.list` by default) |
+| `GATE_TIMEOUT` | wall-clock limit in seconds of each RTL run and each replay (7,200 by default) |
+| `GATE_MAX_CYCLES` | replay only the first cycles of each trace |
+| `GATE_REPLAY_ONLY` | replay the traces of an earlier passing RTL run |
+| `GATE_TOP`, `GATE_TOP_UNITS` | run one top-level test with unit netlists in place of their RTL (see below) |
 
 The rules of a check are these:
 
 - Every flop of the netlist starts unknown. From the first cycle after
   the first reset, every output bit must be known and equal to the RTL on
   every cycle.
+- On the first cycle after the first reset, every control output must be
+  known. A control output is any output that `dv/gate/gate.list` does not
+  name as data. The replay prints how many control outputs and bits were
+  known on that cycle, and any unknown bit fails the check (`RESET X`).
 - A data output named with its valid in `dv/gate/gate.list` (for
   example `o_rd_req@o_rd_req_valid`) is compared while the RTL asserts
   that valid. A vector valid splits the data into one slice per bit.
@@ -422,89 +470,168 @@ The rules of a check are these:
   are known. That cycle must come within 1,000 cycles.
 - A copy of the first 600 cycles of the trace with one output bit
   flipped at cycle 500 must fail.
+- A copy of the first 600 cycles with the reset held off must fail the
+  reset check, which shows that the check sees flops that were never
+  reset.
 - A tile model writes unknown data into every word that an unknown write
   enable or address could reach, and returns unknown data for an unknown
   read enable or address. Every tile starts unknown.
 - A netlist with tiles must write and read at least one of them. The
   replay prints how many tiles were written and read.
+- A replay that reaches `GATE_TIMEOUT` fails. It prints the last cycle
+  count it reached, in steps of 1,000 cycles.
 
 Before the netlists, `dv/gate/tile_check.py` replays each of the three
 tile models alone against a reference model in Python, over 4,000
 cycles of masked writes and reads with about one read in five at the
-address written on the same edge. The reference trace must pass, and two altered traces
-must fail: one that expects the new word on such a read, and one with a
-write under an unknown enable. This check does not count as a netlist
-check, so `make gate` still fails when no netlist was checked.
+address written on the same edge. The reference trace must pass, and two
+altered traces must fail: one that expects the new word on such a read,
+and one with a write under an unknown enable. This check does not count
+as a netlist check, so `make gate` still fails when no netlist was
+checked.
 
-The netlists of these checks come from unit runs of `syn/run_synth.sh`
-(`--unit`) or from the latest `make synth` run, as the table says. The
-`slr_fault` row was measured on an earlier netlist and was not run again.
-Each check ran alone (`GATE_CHECKS`), so the table is not the output of
-one `make gate`.
+The rows marked `make synth` come from the netlists of the latest
+`make synth` run, read through `GATE_SYNTH_WORK`. The rows marked
+earlier come from the run before it and were not run again, and they
+predate the reset check. Each check ran alone (`GATE_CHECKS`), so the
+table is not the output of one `make gate`.
 
-| Check | Netlist | Made by | Cell instances | Tiles | Cycles | Result |
-| --- | --- | --- | --- | --- | --- | --- |
-| `fault_unit` | `slr_fault` | unit run | 6,866 | 0 | 50,612 | pass, every output compared on every cycle |
-| `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids |
-| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | `make synth` | 4,872 | 0 | 24,141 each | pass, from cycle 5 |
-| `xform_unit` | `slr_xform_lane`, lane 0 | `make synth` | 31,678 | 0 | 22,740 | pass, from cycle 6 (564 s of Icarus) |
-| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | `make synth` | 40,882 | 0 | first 6,000 of 22,252 | pass, from cycle 32 (207 s of Icarus) |
-| `tcache_basic` | `slr_tcache_mshr` | `make synth` | 56,321 | 0 | 27,291 | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
-| `tcache_basic` | `slr_tcache_tags` | `make synth` | | | | not run, synthesis had not finished |
-| `tcache_basic` | `slr_tcache_out` | `make synth` | 842,053 | 42 | | not run, the netlist was buffered (2,885 s) too late for a check |
+| Check | Netlist | Made by | Cell instances | Tiles | Cycles | Control outputs known after reset | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `fault_unit` | `slr_fault` | `make synth` | 6,866 | 0 | 50,612 | 3 outputs, 400 bits, at cycle 4 | pass, every output compared on every cycle (1,162 s of Icarus) |
+| `ctxq_unit` | `slr_ctxq` | `make synth` | 10,983 | 0 | 6,735 | 10 outputs, 179 bits, at cycle 4 | pass, `o_job`, `o_rd_req` and `o_desc_err` under their valids (18 s of Icarus) |
+| `axi_rd_unit` | `slr_axi_rd` | `make synth` | 91,337 | 24 | first 3,000 of 163,437 | 13 outputs, 51 bits, at cycle 5 | pass, the AR payload, `o_err` and `o_rsp` under their valids, 21 tiles written and 14 read (102 s of Icarus) |
+| `out_writeback` | `slr_out` | `make synth` | 74,141 | 164 | first 3,000 of 12,067 | 24 outputs, 286 bits, at cycle 5 | pass, the AW and W payloads and `o_err` under their valids, 28 tiles written and read (37 s of Icarus) |
+| `out_display` | `slr_out` | `make synth` | 74,141 | 164 | first 3,000 of 91,639 | 24 outputs, 286 bits, at cycle 4 | pass, payloads under their valids as above, 16 tiles written and read (29 s of Icarus) |
+| `mesh_pos` | `slr_mesh` | `make synth` | 171,308 | 132 | first 3,000 of 40,591 | 9 outputs, 10 bits, at cycle 3 | fail, every compared output bit matched but no tile was written (624 s of Icarus) |
+| `sharp_unit` | `slr_sharp` | `make synth` | | 54 | | | not run, buffering failed in `make synth` |
+| `tcache_basic`, first and last of the 16 banks | `slr_tcache_tag_bank` | | | | | | not run, no netlist |
+| `filt_unit` | `slr_filt_bilinear`, first and last of the 48 filters | earlier | 4,872 | 0 | 24,141 each | no reset and no control output | pass, from cycle 5 |
+| `xform_unit` | `slr_xform_lane`, lane 0 | earlier | 31,678 | 0 | 22,740 | | pass, from cycle 6 (564 s of Icarus) |
+| `pdiv_unit` | `slr_pdiv_lane`, lane 0 | earlier | 40,882 | 0 | first 6,000 of 22,252 | | pass, from cycle 32 (207 s of Icarus) |
+| `tcache_basic` | `slr_tcache_mshr` | earlier | 56,321 | 0 | 27,291 | | pass, `o_fill`, `o_rd_req`, `o_done_bank` and `o_done_line` under their valids (310 s of Icarus) |
 
-The other checks of `dv/gate/gate.list` (`slr_sharp`, `slr_axi_rd`,
-`slr_out` under `out_display` and `out_writeback`, `slr_mesh`, and the
-flat `slr_xform` and `slr_pdiv`) have not run, because the `make synth`
-run had not reached those units, and `make gate` fails on them as
-missing. So no netlist with tiles has been checked yet, although
-`slr_out`, `slr_sharp` and `slr_tcache_out` carry 164, 54 and 42 of them,
-and the tile models have been checked only against their own reference.
+The first replays of `slr_mesh`, `slr_axi_rd` and `slr_out` compared
+every output on every cycle. Every valid was known on leaving reset, and
+the reset check failed on payload outputs whose flops have no reset:
+`o_out`, `o_rd_req` and `o_vtx_done_entry` of `slr_mesh` (763 bits), the
+AR payload, `o_err` and `o_rsp` of `slr_axi_rd` (112 bits), and the AW
+and W payloads and `o_err` of `slr_out` (387 bits). `dv/gate/gate.list`
+now names each of them as data under its valid, and the rows above were
+measured so. The AXI payloads are then compared exactly when the valid
+is asserted, as the AXI protocol requires.
+
+The `mesh_pos` check fails on the tile rule. In its first 3,000 cycles
+72 of the 132 vertex-buffer tiles are read and none is written, because
+that test sends no read request and so no vertex fill. Its outputs match
+the RTL on every compared bit, with the unwritten words never reaching a
+compared output. A mesh test that fetches vertices is needed to exercise
+the tiles. The `slr_sharp` netlist has none, because its buffering failed
+in the latest `make synth`. The replays were cut to 3,000 cycles
+(`GATE_MAX_CYCLES=3000`) to finish on a machine with a load average of
+20 to 40 on 8 cores, so the rest of each trace was not replayed.
+
+The tag stage is now built of 16 instances of `slr_tcache_tag_bank`,
+whose check replays the first and the last bank. Neither the bank nor
+`slr_tcache_tags` has a netlist, because the bank has not been
+synthesized alone, and the `slr_tcache_out` netlist was not checked.
 
 The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
 trace of the homography lane once did not finish within an hour of Icarus
-on a loaded machine (about 12 cycles per second or less). In the latest
-runs the divide lane replayed 6,000 cycles in 207 s, and the homography
-lane its whole trace in 564 s (`GATE_REPLAY_ONLY=1` on the traces of its
-6,000-cycle run). A replay of the whole divide-lane trace reached its
-time limit of 800 s (`GATE_TIMEOUT`) after more than 20,000 of its
-22,252 cycles with no mismatch, and counts as failed. The lanes have no valid output of their own, so
-`o_trip` and `o_uv` are checked from the first cycle they are known. The
-filter has no reset, so its output is checked the same way. The top
-level has not been simulated at gate level, because its linked netlist
-needs every unit.
+on a loaded machine. A replay of the whole divide-lane trace reached its
+time limit of 800 s after more than 20,000 of its 22,252 cycles with no
+mismatch, and counts as failed. The lanes have no valid output of their
+own, so `o_trip` and `o_uv` are checked from the first cycle they are
+known. The filter has no reset, so its output is checked the same way.
+
+#### Top-level test on netlists
+
+The RTL top and its testbenches do not compile in Icarus, so a top-level
+test on netlists can run only in Verilator on this machine. Verilator has
+no unknown values and reads no UDPs, so `make gate` with `GATE_TOP` set
+first rebuilds each netlist of `GATE_TOP_UNITS` from the cell functions
+of the ASAP7 Liberty files in Yosys (`read_liberty -ignore_miss_func`,
+then `flatten`). It then builds the test named by `GATE_TOP` from its own
+file list, with those netlists in place of their RTL files, the tile
+models of `dv/gate/slr_gate_macros.v` and `SLR_GATE_TOP` defined. The
+test passes as in `make test`, and the unit checks are skipped in that
+mode. For example:
+
+```
+GATE_SYNTH_WORK=<synthesis work area> GATE_TOP=top_e2e_rgba8 \
+  GATE_TOP_UNITS="slr_fault slr_ctxq slr_tcache_mshr slr_sharp slr_out" make gate
+```
+
+Such a run shows that the netlists work inside the whole design. It
+cannot show the reset behaviour, because Verilator starts every flop at
+a random value, so the reset check is made on each unit in Icarus. A
+whole gate-level top would need a netlist of every unit, and
+`slr_tcache_tags`, `slr_tcache_pass` and the flat `slr_filt`, `slr_pdiv`
+and `slr_xform` have not been synthesized and buffered to the end.
+
+No top-level test has passed on netlists. One build of `top_e2e_rgba8`
+with `slr_ctxq` and `slr_tcache_mshr` as netlists got through the Yosys
+step and was ended by the out-of-memory killer inside Verilator at
+1.7 GB, while the machine had no memory free. It was not run again.
 
 ### Layout
 
 `make pnr` lays out single units in the stock flow with
 `syn/pnr/config.mk`, which takes the synthesis settings of
 `syn/asap7/config.mk` and adds a floorplan at 40% core utilization with
-room for the register-file tiles. The SDC `syn/pnr/constraint.sdc` keeps
-the port budgets of synthesis with minimum and maximum input and output
-delays on every port. Unlike the synthesis SDC it times the reset, because
-the layout builds the reset buffer tree. Setup and hold are checked at
-both the slow corner (WC) and the fast corner (BC). After the final
-report, `syn/pnr/corners.tcl` writes the setup and hold slack of each
-corner to `6_corners.rpt`, because the flow's reports give only the worst
-over both corners.
+room for the register-file tiles. A unit with more ports than that die
+edge holds is given a lower utilization in `syn/pnr/config.mk`
+(`PNR_UTILIZATION_<unit>`), because the pin placer stops when the pins do
+not fit. `slr_ctxq` is placed at 30% for its 2,776 pins, which need 266.5
+um of die edge against 244.8 um at 40%.
+
+The SDC `syn/pnr/constraint.sdc` keeps the port budgets of synthesis,
+with minimum and maximum input and output delays on every port but the
+clock. Unlike the synthesis SDC it times the reset, because the layout
+builds the reset buffer tree. Setup and hold are checked at both the
+slow corner (WC) and the fast corner (BC).
+
+After the final report, `syn/pnr/corners.tcl` writes to `6_corners.rpt`
+the setup and hold slack of each corner, because the flow's reports give
+only the worst over both corners. It also counts the connected signal
+nets that have no wire, and lists the ports without an input or output
+delay and the endpoints without a check (`check_setup`).
 `syn/pnr/pnr_report.py` prints routed nets, DRC count, area,
-utilization, WNS, TNS and hold slack at each corner and power, and it
-fails on any missing section.
+utilization, WNS, TNS and hold slack at each corner and power. It fails
+the unit on any missing section, an unrouted net, a DRC violation,
+negative setup or hold slack at either corner, or an unconstrained port
+or endpoint.
+
+| Variable | Effect |
+| --- | --- |
+| `PNR_UNITS` | units to lay out, one after another (`slr_tcache_queue` by default) |
+| `PNR_WORK` | work area of the flow (`build/pnr` by default) |
+| `NUM_CORES` | threads of each flow step |
 
 The whole block is far beyond what one machine routes (about 30,000
 cells an hour, and 18 GB for 60,000 cells), so it has not been laid out.
-`make pnr` lays out the units named in `PNR_UNITS`, which defaults to the
-one unit laid out so far. Its netlist comes from the layout flow's own
-synthesis step, because the whole-design `make synth` has never finished.
+The config has no reduced size of a unit, so each unit is laid out whole.
+The netlist of a layout comes from the layout flow's own synthesis step.
 
 | Unit | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `slr_tcache_queue` at its default size (512 x 64 bits) | 4 `fakeregfile_128x64` | 2,078 | 0 | 1,335.2 | 41.7% | 0.0 / 0.0 | +840.1 / +927.7 | +31.8 / +3.9 | 10.8 / 11.1 | 593 s | 3.4 GB |
 
-The figures are the output of `syn/pnr/pnr_report.py` on that run
-(`PNR_UNITS=slr_tcache_queue make pnr`). No other unit has been laid
-out. `slr_ctxq`, `slr_fault` and `slr_xform_lane` were planned and not
-started for lack of time.
+The row is the output of `syn/pnr/pnr_report.py` on that run
+(`PNR_UNITS=slr_tcache_queue make pnr`), before the checks of routed nets
+and port constraints were added.
+
+A layout of `slr_ctxq` (`PNR_UNITS=slr_ctxq NUM_CORES=2 make pnr`) first
+stopped in pin placement at 40%, as above. At 30% it passed
+floorplan, placement, clock tree and global route, and its detailed
+route had reached 10% of the first iteration with no violation after 23
+minutes, on a machine with a load average of about 40 on 8 cores. That
+run was then stopped and not started again, so it has no figures. `slr_fault`,
+`slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
+`slr_tcache_mshr`, `slr_sched` and `slr_tcache_tag_bank` have not been laid out, because only
+one layout may run beside synthesis and never with less than 8 GB free.
+`slr_tcache_mshr` (53,184 cells) and `slr_pdiv_lane` (39,963 cells) would
+be laid out whole.
 
 ## Known issues
 
@@ -527,12 +654,11 @@ listed in `dv/known_failures.list`.
   clock against 0.324 needed, with 1.07 fills per distinct line, but there
   every MSHR serves the display and latencies are uniform in 150 to 400
   cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
-  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
-  per cycle, 9.80% under the 19.96 that the load reads, and frame 2 fills
-  61,320 and 67,642 beats against its bound of 27,101 (95,218 and 93,135
-  when late row pairs were issued): the skip estimate assumes the filter's
-  rate, so when reads are the limit late row pairs are still issued and
-  arrive late. `make target1` and `make target1_mesh` have not been run on
+  beat is filled. `top_t1_shortfall` limits the read data to 17.88 bytes
+  per cycle, a 10.18% shortfall, and frame 2 fills 57,809 and 67,531
+  beats against its bound of 28,140 (61,320 and 67,642 when the skip
+  estimate assumed the filter's rate, 95,218 and 93,135 when late row
+  pairs were issued). `make target1` and `make target1_mesh` have not been run on
   the group design.
 - The fill time of `top_target1_short`, printed by part, was measured
   before the read path changes below. In the quad rows a display fill
@@ -565,12 +691,18 @@ listed in `dv/known_failures.list`.
   display contexts, and the run reads 1.014 and 1.028 times. That run was
   made with the writeback contexts on ways 6 and 7 and was not repeated at
   165 to 440 cycles.
-- Late row pairs are skipped when the eye's untaken quads, at two cycles
-  each, plus 128 cycles of latency no longer fit before the sink starts the
-  row pair. An earlier estimate that charged the backlog at the sink's own
-  pace filled 57,190 and 51,582 beats of frame 1 in `top_target1_short`,
-  but after a read stall it skipped lines that the engine could still
-  deliver, so `top_iso_underrun_recover` filled 10 lines beyond its bound.
+- Late row pairs are skipped when the eye's untaken quads, at the rate
+  measured over the eye's last window of 256 quads taken by the output,
+  plus 128 cycles of latency no longer fit before the sink starts the row
+  pair. Only cycles with quads outstanding count toward the rate, which
+  starts from one quad every two cycles at a frame's first row pair and
+  while the eye is off. An earlier estimate that charged the backlog at the
+  sink's own pace filled 57,190 and 51,582 beats of frame 1 in
+  `top_target1_short`, but after a read stall it skipped lines that the
+  engine could still deliver, so `top_iso_underrun_recover` filled 10 lines
+  beyond its bound. The stall cycles of a window also count toward the
+  measured rate, so the window after a stall judges the eye slower than it
+  is until the next 256 quads have been taken.
   Every display beat is held from TVALID until taken, fill beats included,
   and `a_tdata_stable` has no exception. A held fill shown at the start of
   the horizontal blank stays a fill even when its beat lands during the
@@ -648,10 +780,26 @@ listed in `dv/known_failures.list`.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- A context limited to 2000 bytes/us that owns a full-panel layer does
-  not release its eye through the lead-floor fill, and the eye underruns
-  60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
-  the context's fill colour never appears (`top_lead_floor_limited`).
+- The lead floor is judged on the output lead. A context limited to 2000
+  bytes/us that owns a full-panel layer now releases its eye, and
+  `top_lead_floor` sends no underrun beat after the cold frame (60,877 and
+  60,955 before), but 62,914 and 65,784 pixels of frames 1 and 2 show the
+  context's fill colour, which that test does not allow. The context reads
+  1,976.8 bytes/us against its bucket of 2,000 and is held by it in
+  173,932 of 224,086 cycles. At 200 bytes/us the frames now end inside
+  the watchdog and the fill colour shows in 68,826 pixels after the cold
+  frame, but output 0 still sends 9,720 underrun beats in each frame
+  (`top_lead_floor_limited`), for a cause not yet measured. These runs
+  were made on `tb_perf` built before the tag stage was split into bank
+  instances. In the same build `top_target1_short_light` passes with no
+  underrun beat and no fill-colour pixel, and `top_t1_shortfall` (reads
+  limited to 17.88 bytes per cycle, a 10.18% shortfall) fills 57,809 and
+  67,531 beats of frame 2 against its bound of 28,140, with 10 and 9 row
+  pairs of the measured rows skipped. `top_iso_mshr_reserve`, `top_skip_sharpen`, `top_iso_underrun_recover`,
+  `top_iso_reset_staged`, the latency tests and `top_pose_write_last_cycle`
+  have not been run on the output lead, because a top-level build took 82
+  minutes on the shared machine. The register on `i_lines_consumed` has
+  not been synthesized.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -5.32% and -7.52%
@@ -719,10 +867,15 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait.
 - Weaknesses found by reasoning or by a probe, without a failing test:
-  - The skip estimate charges two cycles per untaken quad and 128 cycles
-    of latency, which holds while the filter is the limit. When reads are
-    the limit, late row pairs are still issued and arrive late, as
-    `top_skip_sharpen` and `top_t1_shortfall` show.
+  - The lead-floor fill releases a context's passes only in its low eye's
+    queue and in the compare stage while the pass there belongs to that
+    eye. A pass of the same context for the other eye that waits in the
+    shared compare stage is not released, and it holds the low eye's
+    passes behind it.
+  - The output lead counts the rest of the vertical blank as long as the
+    previous blank was. When the blank shrinks from one frame to the next,
+    the lead floor acts only from the sink's first ready cycle, and the
+    frame's first beat, which is never filled, waits meanwhile.
   - A row pair right after a late slice start can be granted within the
     five settle cycles of the estimate with a lead of zero or less.
   - `OUT_CAP` 255 sets no read cap, and it is the reset value, so a
@@ -762,10 +915,18 @@ listed in `dv/known_failures.list`.
   `slr_tcache_mshr` -82.3 ps (from `i_ctx_halted` to its in-flight
   counts) and `slr_out` -3.4 ps. The prediction step of `slr_tcache_foot`
   and `slr_tcache_pass` changed after that run and was not synthesized.
-- Two deep arrays of 4,096 bits or more are kept in flops: the per-line
-  state of `slr_tcache_tags` (pins, keys, owners, ages, states and epochs
-  of 2,048 lines, 59,392 bits) and the read tracker of `slr_axi_rd` (1,024
-  entries of 10 bits, read by the R beat's ID). Every other such array sits
+  The tag stage is now split into 16 bank instances, each synthesized
+  once (934 s, 397 MB in a unit run), and the bank misses 450 MHz alone
+  by 1211.0 ps after buffering (Synthesis section). No `make synth` has
+  run since, so the flat `slr_tcache` has not been timed.
+  The `slr_tcache_tags` check of `dv/gate/gate.list` needs the bank
+  netlist read beside the tag stage.
+- The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
+  R beat's ID) is the one array of 4,096 bits or more kept in flops. The
+  per-line state of the texel cache (pins, keys, owners, ages, states and
+  epochs of 2,048 lines, 59,392 bits) is kept in flops too, but in 16
+  instances of `slr_tcache_tag_bank` of 3,712 bits each. Every other such
+  array sits
   behind the RAM wrappers (vertex buffer, data banks, reorder queues, retry
   buffers, staging buffer, read queues, line buffers, line FIFOs,
   writeback staging), or is a queue of a few entries or a register that is
@@ -790,13 +951,18 @@ listed in `dv/known_failures.list`.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 37 rows. Of them, 33 are killed by
-  tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
+- The table `dv/mutants.tsv` holds 43 rows. Of the first 37, 33 are
+  killed by tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
   read master copies with two reads per ID list and per context queue,
   with the registers of the lendable-ID split held equal in both copies),
   and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
   and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
-  from `xform`, `pdiv` and `prim` with seed 2212. The seed of rows 1 to 30
+  from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
+  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
+  45, 46 and 47 are killed on the tree before the tag stage split, and
+  row 44 survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
+  written for it, `sched_drr_no_owner`, fails on the design itself (see
+  below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
   was not recorded, and rows 31 to 33 were written by hand for the mesh
   unit. `slr_top` has no row. Rows 1, 24, 29 and 30 left the table when
   the lines they changed were rewritten. The draws are listed in
@@ -805,41 +971,49 @@ listed in `dv/known_failures.list`.
   ownership by k-induction, and the read master's routing (10 cycles), its
   read ID rules (11 cycles) and the display row pair grant (20 cycles from
   reset, a bound of 8 walker steps) by bounded checks only.
+- With every slot left without an owner, as after reset, the scheduler
+  gives three writeback contexts at weights 1, 2 and 4 shares of 0.1670,
+  0.3323 and 0.5008 and 97,750 slots in 200,000 cycles
+  (`sched_drr_no_owner`), against 0.1430, 0.2858 and 0.5712 with owners
+  (`sched_drr`). The cause was not found.
 - `make coverage` is not part of CI. Its first whole run (`JOBS=6` on 8
   cores, beside a layout run and unit test builds) took 2,963 s and
   reports 99.78% of lines, 99.03% of branches and 20 of 20 cover points,
   every unit above 90%. The figures per unit are in `doc/test_plan.rst`.
-  The run still failed, for three reasons:
-  - The waiver of the mesh fetch state recovery named line 394, one line
-    above its `default` arm, and the report rejects a waiver whose quoted
-    text is not at its line. The line is now 395, and the report was not
-    run again.
-  - Six tests that need NumPy and SciPy (`model_int_check`, the three
-    `model_vs_float` tests, `top_mesh_float` and `top_mesh_ca_float`)
-    failed because those packages were not installed on this machine at
-    the start. `.ci/run` installs them. These tests were not run again
-    with counters.
-  - Seven scheduler unit tests fail in the coverage build only and pass
-    in `make test`: `sched_commit` and `sched_commit_small` ("an output
-    is active during reset" at cycles 10,500 and 10,878), `sched_drr`,
-    `sched_drr_pass`, `sched_drr_retire` and `sched_drr_stage` (contexts 5
-    to 7 off their writeback share by more than 5%), and `sched_stage`
-    (context 6 below its staging limit). In `sched_commit_small` each
-    error falls on the cycle where the testbench starts its next pass and
-    drops `rst_n` with a blocking assignment straight after a rising
-    clock edge, in the same time step as its own reset check and the
-    design's flops, so the check can see the new reset with the old
-    outputs. That points at the testbench, but it has not been fixed or
-    proved. In `sched_drr` contexts 5 to 7 get no writeback slot after
-    cycle 2,000 in the coverage build, and the testbench also writes its
-    configuration with blocking assignments at the edge. That cause was
-    not found, and a fault in `slr_sched_drr` under the different
-    stimulus is not ruled out. These tests are not in
-    `dv/known_failures.list`, because they pass in `make test`, so
-    `make coverage` fails until the cause is fixed.
+  That run failed for three reasons, each since fixed, and the whole run
+  has not been made again:
+  - The waiver of the mesh fetch state recovery named the line above its
+    `default` arm. It now names line 395, and the report's check of the
+    quoted lines passes on the waiver file.
+  - Six tests that import NumPy and SciPy failed because the packages were
+    missing. `make coverage` now installs them first, as `.ci/run` does.
+    These tests were not run again with counters.
+  - Seven scheduler unit tests failed in the coverage build only. The
+    cause was the testbench, which made blocking writes to the design's
+    inputs right after a rising edge, so the build's process order chose
+    whether the design's flops took them in that edge. The reset check
+    saw the reset drop with the old outputs (`sched_commit`,
+    `sched_commit_small`). The design never saw the job valid of a
+    writeback context fall between two jobs, so it took no further job
+    after cycle 2,000 (`sched_drr`, `sched_drr_pass`, `sched_drr_retire`,
+    `sched_drr_stage`, `sched_stage`). The scheduler takes a new job only
+    after its valid has been low for a cycle, which `slr_ctxq` always
+    gives. The testbench now drops and releases reset at a falling edge,
+    writes the configuration a cycle later and sends each new job with a
+    nonblocking write. The seven pass in both builds, with equal shares
+    (`sched_drr` 0.1430, 0.2858, 0.5712).
 
-  Five uncovered lines and 13 uncovered branch arms in ten files are
-  neither reached by a new test nor waived.
+  The first whole run left 6 lines and 13 branch arms neither reached nor
+  waived. Coverage runs of the `csr` and `fault` unit tests give the same
+  figures for those units as the whole run. Their four points are now
+  handled: two decode arms of `slr_csr_bind` and `slr_csr_pose` that no
+  mapped write reaches are waived, as is the dirty and held key guard of
+  `slr_csr_bind` (argued from the design, not proved), and the saturation
+  of the microsecond count of `slr_fault_watchdog` is reached by a new
+  case of `fault_unit`. The other 4 lines and 9 branch arms, in `filt`,
+  `mesh`, `out`, `sched` and `tcache`, were not located, because their
+  unit coverage runs did not finish on the shared machine, so they are
+  still neither reached nor waived.
 - CI takes longer than half an hour. On a clean clone with an empty HOME
   on this 8-core machine, `.ci/run` took 2,476 s (about 41 minutes) on the
   tree before its last three fixes, with a test build of three testbenches
