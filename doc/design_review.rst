@@ -539,3 +539,80 @@ configuration) were reviewed from the requirements and the plan.
      - ``make formal`` (read ID properties at depth 11), ``axi_rd_unit``
        (a hung lendable ID beside an idle best-effort context) and
        ``top_iso_hung_read``.
+
+Review of the budget with a margin
+----------------------------------
+
+The plan was revised around a read budget with a 10% margin in latency, a
+work-conserving best-effort round robin with allotments sized by weight,
+lateness and the lead floor judged on the output lead, retry room checked
+at issue, and synthesis runs held to fixed limits. The revision was
+reviewed from the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - After vertical blanking the eye has written nothing for many line
+       times, so a write rate taken over the last line times is zero. The
+       first due row pair is judged late and skipped, nothing is written,
+       and every later row pair is skipped too.
+     - high
+     - Fixed. The rate is timed over windows of 256 quads taken by the
+       output, counting only cycles in which the eye had quads
+       outstanding. It restarts at one quad every two cycles at a frame's
+       first row pair and while the eye is off. A frame's first and last
+       row pairs are never skipped.
+     - ``top_target1_short_light`` (no skip, no fill),
+       ``top_enable_mid_frame`` (enable in mid-frame, then across a
+       vertical blank) and ``sched_skip``. ``top_t1_shortfall`` is a
+       listed known failure.
+   * - When the next frame's first row pair is issued, the line FIFO holds
+       none of it, so a lead counted in complete lines is zero while the
+       sink is still in blanking. A display context at its cap or waiting
+       on IDs then has its passes filled with its fill colour in the top
+       rows.
+     - high
+     - Fixed in the design. The output measures the lead in time, from
+       the complete lines in its FIFO, the time left in the current line
+       and the rest of the vertical blank. The fill releases only a
+       context held by its own bucket, its outstanding cap or an MSHR cap
+       below 128, never one waiting on shared MSHRs or IDs.
+     - ``top_target1_short`` (no fill-colour pixel). ``top_lead_floor``,
+       ``top_lead_floor_limited`` and ``top_iso_mshr_reserve`` are listed
+       known failures.
+   * - With weights 1:2:4 and a writeback of a mesh base plus a quad (up
+       to 48 passes a group), the weight-1 context's seventh of the retry
+       buffer or staging cannot hold one group. It gives up every turn,
+       makes no progress and is faulted by its watchdog. A weight lowered
+       at run time strands a suspended tile the same way.
+     - high
+     - Open. The round robin is not yet work-conserving, and the
+       allotments are not yet sized by weight. A draft failed the share
+       tests of the scheduler alone and was not taken into the design.
+     - ``top_be_shares_mesh`` and ``top_be_weight_drop``, listed known
+       failures, and ``sched_drr_idle``.
+   * - A 16 x 1 line shape lets a mesh-mode slot's 25 x 7 texel footprint
+       union touch up to 21 lines, more than the 16 banks, so such slots
+       take two passes and a mesh base could need up to 130% of the slot
+       rate.
+     - medium
+     - Open. Every layer still reads 8 x 2 lines. The rule is that a
+       layer in mesh mode keeps 8 x 2 lines unless the slot budget
+       carries its extra passes.
+     - ``top_target1_margin`` and ``top_target1_mesh_short``, listed
+       known failures.
+   * - Four synthesis runs each under a limit of 8 GB need 28 GB together
+       on a 24 GB machine, and two at a time make twelve runs of up to an
+       hour take six hours.
+     - medium
+     - Fixed in the flow. ``make synth`` runs three jobs at once, holds
+       each to 6 GB of address space and 45 minutes, and logs each job's
+       time and peak memory. The tag stage is split into 16 identical
+       bank instances that synthesize once.
+     - ``make synth`` run to the end, which has not happened yet (known
+       issues).

@@ -223,7 +223,48 @@ where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
-The latest `make synth` ran with `SYNTH_JOBS=3` on the tree before the
+The latest `make synth` (`SYNTH_JOBS=3`) ran on the tree before the tag
+stage was split and before the read-path, output-lead and lead-floor
+changes. Each synthesis run was held to 6 GB of address space and 45
+minutes, and the buffering runs to 45 minutes. The machine was shared
+with many test builds, at a load average of 25 to 47 on 8 cores and with
+no free memory for most of the run, so the times are several times an
+idle machine's. It did not finish. `slr_tcache_pass` reached the 45-minute
+limit in technology mapping (2,708 s) and the buffering of `slr_sharp`
+reached it in `repair_design`. The unsplit `slr_tcache_out` and
+`slr_tcache_tags` were stopped by hand at their start, because their
+earlier runs had taken 4,478 s and over 3 hours. So the flat buffering of
+the lane units and of `slr_tcache`, and the timing of the linked design,
+did not run. These runs finished:
+
+| Unit | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- |
+| `slr_tcache_foot` | 561, 251 | 1,585, 293 | -454.0 |
+| `slr_sched` | 137, 412 | 97, 426 | -233.6 |
+| `slr_tcache_mshr` | 154, 533 | 60, 448 | -82.3 |
+| `slr_out` | 273, 327 | 208, 506 | +37.9 |
+| `slr_ctxq` | 26, 171 | 22, 239 | +137.4 |
+| `slr_mesh` | 402, 765 | 188, 880 | +167.1 |
+| `slr_axi_rd` | 273, 965 | 281, 558 | +361.4 |
+| `slr_csr` | 184, 711 | 147, 888 | +505.5 |
+| `slr_filt_bilinear` | 28, 171 | 16, 207 | +597.7 |
+| `slr_pdiv_lane` | 86, 265 | 51, 345 | +730.0 |
+| `slr_tcache_group` | 2,310, 171 | 70, 218 | +802.9 |
+| `slr_xform_lane` | 97, 263 | 36, 307 | +857.4 |
+| `slr_fault` | 100, 174 | 74, 223 | +991.6 |
+| `slr_sharp` | 1,066, 511 | stopped at 45 minutes | not timed |
+| `slr_filt` without its filters | 975, 1,495 | not run | not timed |
+| `slr_tcache` without its sub-blocks | 225, 997 | not run | not timed |
+| `slr_xform` without its lanes | 35, 198 | not run | not timed |
+| `slr_pdiv` without its lanes | 19, 171 | not run | not timed |
+| glue of `slr_top` | 1,524, 171 | not needed | not timed |
+
+The worst path of `slr_tcache_foot` runs from `i_bind` through the plane
+size, the compare and the clamp to `o_tap` with no flop on the way. In
+this run `slr_out` and `slr_sched` had changed since the run below, and
+`slr_out` now meets 450 MHz alone.
+
+The run before it ran with `SYNTH_JOBS=3` on the tree before the
 merges of the late row-pair skip, the reference configuration with no
 read cap at `OUT_CAP` 255 and the prediction changes. It did not finish:
 after 3 hours `slr_tcache_tags` was still in synthesis (in ABC, 5.1 GB),
@@ -660,6 +701,12 @@ listed in `dv/known_failures.list`.
   estimate assumed the filter's rate, 95,218 and 93,135 when late row
   pairs were issued). `make target1` and `make target1_mesh` have not been run on
   the group design.
+- Every line is 8 x 2 texels (16 x 2 for luma), so a fill takes two
+  reads and its line is valid only after the later of them. One read per
+  fill, with 16 x 1 lines (32 x 1 for luma) for homography-only layers and
+  8 x 2 lines kept for mesh-mode layers, is not built. The specification
+  asks for both shapes to be measured at the top level on both target 1
+  loads before the shape is chosen.
 - The fill time of `top_target1_short`, printed by part, was measured
   before the read path changes below. In the quad rows a display fill
   takes 388.1 cycles from MSHR allocation to line valid: 14.3 engine
@@ -774,6 +821,18 @@ listed in `dv/known_failures.list`.
   `sched_drr_stage` off 1:2:4 (0.2387 against 0.1429 at most), so it was
   not taken in. Isolation from such a context and shares by weight among
   contexts held by their own latency cannot both hold under one charge.
+  The specification now makes the round robin work-conserving, with a
+  context that cannot issue for a reason of its own giving up its turn
+  uncharged, and every best-effort allotment (slot credits, staging,
+  retry buffer, MSHR cap) sized as a floor of one worst-case group plus a
+  share by weight. That is not built. A draft failed `sched_drr` and
+  `sched_drr_pass` and was not taken into the design. The draft showed
+  two open points: each context's own staging queue of 128 quads caps the
+  weight-4 context, so a floor plus a weighted split of the rest cannot
+  keep 1:2:4 within 5% when staging is the limit, and with allotments near
+  the floor a context that passes its turn on gets one group a round.
+  `top_be_shares_mesh` and `top_be_weight_drop` check the allotment rules
+  at the top level and are listed known failures.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
@@ -903,24 +962,23 @@ listed in `dv/known_failures.list`.
     against a reference of their own only, and no netlist checked so far
     uses a tile.
 - `make synth` has not completed on the full design, so whole-design WNS,
-  TNS, area and run time are still open. The latest run (`SYNTH_JOBS=3`,
-  started alone and then shared with test builds) was stopped after 3
-  hours with `slr_tcache_tags` still in technology mapping at 5.1 GB, in
-  its 2,048 per-line state entries kept in flops, and with the flat
-  buffering of the lane units and of `slr_tcache` not started. The units
-  it finished are in the Synthesis section. Units that miss 450 MHz alone
-  after buffering: `slr_tcache_out` -418.7 ps (a path from `i_head` to
-  `o_re` through no flop), `slr_tcache_foot` -370.5 ps, `slr_sched`
-  -330.4 ps on this tree (from `i_lines_consumed` to `o_pose_flip`),
-  `slr_tcache_mshr` -82.3 ps (from `i_ctx_halted` to its in-flight
-  counts) and `slr_out` -3.4 ps. The prediction step of `slr_tcache_foot`
-  and `slr_tcache_pass` changed after that run and was not synthesized.
-  The tag stage is now split into 16 bank instances, each synthesized
-  once (934 s, 397 MB in a unit run), and the bank misses 450 MHz alone
-  by 1211.0 ps after buffering (Synthesis section). No `make synth` has
-  run since, so the flat `slr_tcache` has not been timed.
-  The `slr_tcache_tags` check of `dv/gate/gate.list` needs the bank
-  netlist read beside the tag stage.
+  TNS, area and run time are still open. Each synthesis job is now held to
+  6 GB and 45 minutes. In the latest run `slr_tcache_pass` reached that
+  limit in technology mapping and the buffering of `slr_sharp` reached it,
+  on a machine at a load of 25 to 47 on 8 cores. The unsplit
+  `slr_tcache_out` (866,255 cells, 4,478 s in the run before) still has
+  to be split by texel group, and its path from `i_head` to `o_re`
+  through no flop taken out. The tag stage is split into 16 bank
+  instances, each synthesized once (934 s, 397 MB in a unit run), but the
+  bank misses 450 MHz alone by 1211.0 ps after buffering, because its
+  request comes from a register of the parent and so carries a port
+  budget. Units that miss alone after buffering in the latest run:
+  `slr_tcache_foot` -454.0 ps (from `i_bind` to `o_tap` through no flop),
+  `slr_sched` -233.6 ps and `slr_tcache_mshr` -82.3 ps. The changes made
+  since to `slr_sched` (the line count behind a flop), `slr_tcache_mshr`
+  (the unsent-read count one stage later), `slr_axi_rd` and `slr_out`
+  have not been synthesized. The `slr_tcache_tags` check of
+  `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
   R beat's ID) is the one array of 4,096 bits or more kept in flops. The
   per-line state of the texel cache (pins, keys, owners, ages, states and
