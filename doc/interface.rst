@@ -578,44 +578,11 @@ Lead and underrun recovery
 
 An eye's lead is the number of its lines whose quads have been issued minus
 the number of lines that its display output has sent completely. The
-scheduler takes that line count through a register, so the lead lags the
-output by one cycle. It issues a row pair for an eye while the lead is
-below ``LEAD_TARGET`` and at most six, and while the eye's pacing allows
-it.
-
-The eye's output lead is measured by the display output in time. It is the
-number of cycles before the sink needs the first line that is not yet
-complete in the line FIFO. Lines issued but not yet written never count
-toward it. With k complete lines from the line the sink is on, it is
-
-  k x T - S + V
-
-where T, S and V are taken as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Term
-     - Value
-   * - k
-     - consecutive complete lines in the line FIFO, starting at the line the
-       sink is on, 0 to 8
-   * - T
-     - cycles between the last two line ends within a frame, at most 65535,
-       and 65535 until two lines of a frame have ended after reset
-   * - S
-     - cycles since the last line end, since the frame's first beat, or
-       since the sink asked for the frame's first beat, at most T, and 0
-       during the vertical blank
-   * - V
-     - during the vertical blank, the cycles by which the previous vertical
-       blank (from the frame's last line end to the sink's first ready
-       cycle) exceeds the time spent in this one, and 0 otherwise
-
-The eye is below the lead floor while its output lead is less than 2 x T.
-The flag comes from registers, three cycles after the terms. While an eye
-is below the lead floor, reads of contexts held by their own limits do not
-hold its quads back (see Read IDs).
+scheduler issues a row pair for an eye while the lead is below
+``LEAD_TARGET`` and at most six, and while the eye's pacing allows it.
+The lead floor is two lines: while an eye's lead is below two, reads of
+contexts held by their own limits do not hold that eye's quads back (see
+Read IDs).
 
 The slot path can issue homography groups three times faster than the
 filter drains their quads, so the scheduler paces each eye in output
@@ -649,8 +616,8 @@ skipped is never held by pacing.
 
 An eye that runs late skips forward by whole row pairs to the first row
 pair that can still reach the line FIFO before the sink scans it. The
-scheduler judges this at the rate at which the eye's quads have actually
-reached the output, with the terms below.
+scheduler judges this at the engine's own rate, from what the output has
+received, with the terms below.
 
 .. list-table::
    :header-rows: 1
@@ -669,30 +636,19 @@ reached the output, with the terms below.
        65535 until two lines have ended after reset
    * - S
      - cycles since the output's last line end, at most T
-   * - R
-     - the larger of W and the cycles counted so far in the open window, where
-       W is the number of cycles that the eye's last window of 256 quads took
-       from the walker to the output. Only cycles in which B is not zero are
-       counted, at most 65535 per window. W is 512 (one quad every two cycles,
-       the eye's share of the filter's one quad per clock) after reset, while
-       ``CTRL.ENGINE_EN`` or the eye's enable is clear, and from the grant of a
-       frame's first row pair, when the open window starts again.
 
 The next row pair can reach the line FIFO in time when
 
-  floor(B x R / 256) + 128 <= lead x T - S
+  2 x B + 128 <= lead x T - S
 
-The quads ahead of the row pair reach the line FIFO at the rate measured
-over recent cycles in which the eye had quads outstanding, so neither
-blanking nor an idle eye lowers it, and the row pair's first quad then
-takes 128 cycles from the walker to the line FIFO. When reads are the
-limit, the measured rate falls with them, and a stall shows at once in the
-open window. The right side is the time before the sink starts the row
-pair's first line. A backlog that builds up behind a stall therefore does
-not make the eye skip while the engine can still deliver it ahead of the
-sink. The terms are sampled five cycles before the decision. A lead of 0 or
-less never meets the estimate, and it is judged at once from the current
-lead.
+The filter hands on one quad per clock for both eyes, so the quads ahead of
+the row pair reach the line FIFO at about two cycles each, and the row
+pair's first quad then takes 128 cycles from the walker to the line FIFO.
+The right side is the time before the sink starts the row pair's first
+line. A backlog that builds up behind a stall therefore does not make the
+eye skip while the engine can still deliver it ahead of the sink. The terms
+are sampled five cycles before the decision. A lead of 0 or less never meets
+the estimate, and it is judged at once from the current lead.
 
 When the next row pair does not meet the estimate and may be skipped, the
 scheduler skips it. It issues no group for it and counts its two lines as
@@ -968,9 +924,6 @@ is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
 Such a context is held by its own reads as much as by its cap. A context
 whose share is one has two IDs, which carry less than a base layer needs.
-``o_ctx_held[c]`` is registered in the same way and is high only while
-that read waits on the context's own bucket or outstanding cap, so it
-leaves out the wait on IDs. The lead floor uses it.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
@@ -980,14 +933,10 @@ it. The last 16 are kept for real-time contexts that are not
 limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
-A real-time context whose reads are held by its own limits must not make
-an eye whose layers it owns underrun. When the eye's output lead falls
-below the lead floor (see Lead and underrun recovery), passes of that eye
-that wait on a context held by its bucket, its outstanding cap or an
-``MSHR_CAP`` below 128 complete with that context's fill colour (the
-lead-floor fill). A context that waits on shared MSHRs or read IDs is not
-released in this way. The target runs count pixels of the lead-floor fill
-and fail on any.
+A real-time context whose reads are held by its own bucket or cap must not
+make another context's display underrun. When an eye's lead falls below
+two lines, slots of that eye that wait on reads of a context over its
+limits are completed with that context's fill colour.
 
 Reference configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1208,15 +1157,12 @@ internal ports:
      - From or to
      - Meaning
    * - ``i_lead_low`` [1:0]
-     - display output ``o_lead_low``
-     - eye e is below the lead floor
+     - scheduler ``o_lead_low``
+     - eye e has less than two lines of lead over its display sink
    * - ``i_ctx_limited`` [7:0]
      - read master ``o_ctx_limited``
      - context c has a read waiting that its bucket, ``OUT_CAP`` or, for a
        real-time context, its full ID lists hold
-   * - ``i_ctx_held`` [7:0]
-     - read master ``o_ctx_held``
-     - context c has a read waiting that its bucket or ``OUT_CAP`` holds
    * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
      - register file
      - sweep request for a surface key
@@ -1228,16 +1174,14 @@ internal ports:
      - one-cycle pulse when the sweep is complete
 
 A context is limited while ``i_ctx_limited`` is high for it or it holds
-``MSHR_CAP`` misses. It is held by its own limits while ``i_ctx_held`` is
-high for it, or while its ``MSHR_CAP`` is below 128 and it holds that many
-misses. Both flags are registered in the cache. While ``i_lead_low`` is
-high for an eye, a pass of that eye waits for nothing that a context held
-by its own limits owes it. A pass at the head of the eye's queue that
-waits on a line of such a context, and a real-time pass of the eye in the
-compare stage of such a context that cannot take all its lines, complete
-as fill with the ``released`` bit set, as the passes of a halted context
-do, so the filter shows the context's fill colour. Their lines keep
-filling and stay in the cache. Best-effort passes are not affected.
+``MSHR_CAP`` misses. While ``i_lead_low`` is high for an eye, a pass of
+that eye waits for nothing that a limited context owes it. A pass at the
+head of the eye's queue that waits on a line of a limited context, and a
+real-time pass of the eye in the compare stage whose limited context
+cannot take all its lines, complete as fill with the ``released`` bit set,
+as the passes of a halted context do, so the filter shows the context's
+fill colour. Their lines keep filling and stay in the cache. Best-effort
+passes are not affected.
 
 For the MSHR reserve, a context also counts as limited until
 ``i_ctx_limited`` has been low for 64 cycles in a row. The read master

@@ -50,8 +50,8 @@ Unit tests
        so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
        slots, YUV slot order, background slots, live quads at the panel,
        tile and image edges, writeback tiles in groups at tile columns 0, 6
-       and 12, credits and suspension, commit cycles, lead order, DRR shares,
-       writeback captures across commits, jobs of a
+       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
+       lead floor flag, writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
        slots they issued in the 6,000 cycles before, scaled by the 4,976
@@ -91,9 +91,8 @@ Unit tests
        up, and some row pairs are skipped on the estimate with the lead
        still above zero. In every scheduler test each skip and each grant of
        a row pair that may be skipped is checked against the testbench's own
-       lateness estimate, which follows the eye's measured write rate in
-       windows of 256 quads, with the skip count on the next row pair's
-       first slot
+       lateness estimate, with the skip count on the next row pair's first
+       slot
    * - ``sched_stage``
      - a writeback context whose staging entries are kept back stops with
        126 to 128 quads without an entry while two others carry on, and
@@ -281,8 +280,7 @@ blocked is below 0.98 times its rate without it, or when a slot of
 context 7 leaves before its reads are released.
 
 ``tcache_leadfill`` measures the same three rates with 100 slots of a
-real-time context 2, held by its own limits (``i_ctx_limited`` and
-``i_ctx_held`` high), mixed into eye 0 while eye 0 is below the lead floor.
+limited real-time context 2 mixed into eye 0 while eye 0's lead is low.
 It fails when a rate is below 0.98 times its rate without them, when
 other than those 100 slots leave as fill, or when a slot of context 2
 leaves as fill with the lead above the floor. With the lead above the
@@ -803,9 +801,9 @@ on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
 in their fill colours is counted apart and also fails the run. It comes
-from a pass released below the lead floor while its context was held by
-its own limits, which in the reference configuration can only be context
-1 at its ``MSHR_CAP`` of 96 or its ``OUT_CAP`` of 192.
+from a pass released below the lead floor while its context was limited,
+which at the MSHR caps of the reference configuration means that the
+context held all its MSHRs.
 
 The testbench prints the underrun beats of the window, then the fill beats
 of each frame that the sink still holds (the last four, the newest in

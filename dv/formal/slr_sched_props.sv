@@ -22,22 +22,12 @@ module slr_sched_props
   logic        [NUM_EYES-1:0]             waiting;
   logic        [NUM_EYES-1:0]             grant;
   logic        [NUM_EYES-1:0][WAIT_W-1:0] wait_r;
-  logic        [NUM_EYES-1:0][      15:0] consumed_r;
-
-  // the scheduler sees the output's line count one cycle late
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      consumed_r <= '0;
-    end else begin
-      consumed_r <= i_lines_consumed;
-    end
-  end
 
   // An eye waits with low slack while it may start a row pair and no other
   // eye that may start has less lead.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead[e]  = $signed(produced[e] - consumed_r[e]);
+      lead[e]  = $signed(produced[e] - i_lines_consumed[e]);
       grant[e] = decide && rt_pick && (rt_eye == e[0]);
     end
     for (int e = 0; e < NUM_EYES; e++) begin

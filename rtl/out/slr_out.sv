@@ -45,7 +45,6 @@ module slr_out
     input  logic       [           1:0]                      i_bresp,
     output logic       [  NUM_EYES-1:0][               15:0] o_lines_consumed,
     output logic       [  NUM_EYES-1:0]                      o_quad_taken,
-    output logic       [  NUM_EYES-1:0]                      o_lead_low,
     output logic       [  NUM_EYES-1:0]                      o_underrun_evt,
     output logic       [  NUM_EYES-1:0]                      o_frame_done_evt,
     output logic       [   NUM_CTX-1:0]                      o_job_done,
@@ -97,7 +96,6 @@ module slr_out
         .o_tlast           (o_disp_tlast[e]),
         .o_lines_consumed  (o_lines_consumed[e]),
         .o_quad_taken      (o_quad_taken[e]),
-        .o_lead_low        (o_lead_low[e]),
         .o_underrun_evt    (o_underrun_evt[e]),
         .o_frame_done_evt  (o_frame_done_evt[e])
     );

@@ -24,7 +24,6 @@ module slr_out_disp
     output logic                         o_tlast,
     output logic       [    GLINE_W-1:0] o_lines_consumed,
     output logic                         o_quad_taken,
-    output logic                         o_lead_low,
     output logic                         o_underrun_evt,
     output logic                         o_frame_done_evt
 );
@@ -32,10 +31,6 @@ module slr_out_disp
   localparam int ROOM_W = GLINE_W + 1;
   localparam int BLANK_W = 16;
   localparam logic [BLANK_W-1:0] BLANK_MARGIN = BLANK_W'(2);
-  localparam int TIME_W = 16;
-  localparam int READY_W = $clog2(LINE_FIFO_LINES + 1);
-  localparam int LEAD_TIME_W = TIME_W + READY_W + 1;
-  localparam logic [TIME_W-1:0] TIME_MAX = '1;
 
   // line geometry
   logic     [         BEAT_W-1:0]                       line_beats_r;
@@ -113,29 +108,6 @@ module slr_out_disp
   logic                                                 head_push_ready;
   lf_word_t                                             head_data;
   logic     [     HEAD_CNT_W-1:0]                       head_count;
-
-  // output lead
-  logic     [LINE_FIFO_LINES-1:0]                       line_complete;
-  logic     [        READY_W-1:0]                       ready_lines;
-  logic                                                 line_end;
-  logic                                                 frame_end;
-  logic                                                 frame_first;
-  logic                                                 sink_asks;
-  logic     [        READY_W-1:0]                       ready_r;
-  logic     [         TIME_W-1:0]                       line_time_r;
-  logic     [         TIME_W-1:0]                       since_r;
-  logic                                                 vblank_r;
-  logic                                                 vblank_timed_r;
-  logic     [         TIME_W-1:0]                       vblank_elapsed_r;
-  logic     [         TIME_W-1:0]                       vblank_time_r;
-  logic     [         TIME_W-1:0]                       s0_time_r;
-  logic     [         TIME_W-1:0]                       s0_used_r;
-  logic     [         TIME_W-1:0]                       s0_credit_r;
-  logic     [        READY_W-1:0]                       s0_ready_r;
-  logic     [    LEAD_TIME_W-1:0]                       s1_ahead_r;
-  logic     [    LEAD_TIME_W-1:0]                       s1_credit_r;
-  logic     [    LEAD_TIME_W-1:0]                       s1_floor_r;
-  logic                                                 lead_low_r;
 
   // Copy the line length into flops, so the panel width does not start the
   // send and room paths at the port. A width write reaches the output one
@@ -491,105 +463,6 @@ module slr_out_disp
       .o_count(head_count)
   );
 
-  // count the complete lines from the one the sink is on
-  always_comb begin
-    logic run;
-    run = 1'b1;
-    ready_lines = '0;
-    for (int j = 0; j < LINE_FIFO_LINES; j++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = send_r.line[SLOT_W-1:0] + SLOT_W'(j);
-      line_complete[j] = (written_r[slot] == line_beats_r);
-      run = run && line_complete[j];
-      if (run) begin
-        ready_lines = ready_lines + READY_W'(1);
-      end
-    end
-  end
-
-  assign line_end = fire && last_beat;
-  assign frame_end = line_end && last_line;
-  assign frame_first = fire && !in_frame_r;
-  assign sink_asks = vblank_r && !in_frame_r && i_tready;
-
-  // Time the sink's lines within a frame and the age of the line it is on.
-  // The first line of a frame is timed from its first beat, so a vertical
-  // blank never enters the line time.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= '0;
-      line_time_r <= TIME_MAX;
-      since_r <= '0;
-    end else begin
-      ready_r <= ready_lines;
-      if (line_end && (send_fl_r != '0)) begin
-        line_time_r <= (since_r == TIME_MAX) ? TIME_MAX : since_r + 1'b1;
-      end
-      if (line_end || frame_first || sink_asks) begin
-        since_r <= '0;
-      end else if (since_r != TIME_MAX) begin
-        since_r <= since_r + 1'b1;
-      end
-    end
-  end
-
-  // Time the vertical blank from a frame's last line end until the sink
-  // asks for the next frame. The blank still to come counts toward the lead.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vblank_r <= 1'b1;
-      vblank_timed_r <= 1'b0;
-      vblank_elapsed_r <= '0;
-      vblank_time_r <= '0;
-    end else begin
-      if (frame_end) begin
-        vblank_r <= 1'b1;
-        vblank_timed_r <= 1'b1;
-        vblank_elapsed_r <= '0;
-      end else if (sink_asks) begin
-        vblank_r <= 1'b0;
-        if (vblank_timed_r) begin
-          vblank_time_r <= vblank_elapsed_r;
-        end
-      end else if (vblank_r && (vblank_elapsed_r != TIME_MAX)) begin
-        vblank_elapsed_r <= vblank_elapsed_r + 1'b1;
-      end
-    end
-  end
-
-  // Judge the lead in three stages: the time before the sink needs the
-  // first incomplete line against two line times. An unknown line time is
-  // taken as the largest, so the flag then follows whole lines.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s0_time_r <= TIME_MAX;
-      s0_used_r <= '0;
-      s0_credit_r <= '0;
-      s0_ready_r <= '0;
-      s1_ahead_r <= '0;
-      s1_credit_r <= '0;
-      s1_floor_r <= '0;
-      lead_low_r <= 1'b0;
-    end else begin
-      s0_time_r <= line_time_r;
-      s0_ready_r <= ready_r;
-      if (vblank_r) begin
-        s0_used_r   <= '0;
-        s0_credit_r <= (vblank_time_r > vblank_elapsed_r) ? vblank_time_r - vblank_elapsed_r : '0;
-      end else begin
-        s0_used_r   <= (since_r > line_time_r) ? line_time_r : since_r;
-        s0_credit_r <= '0;
-      end
-
-      s1_ahead_r  <= LEAD_TIME_W'(s0_ready_r) * LEAD_TIME_W'(s0_time_r);
-      s1_credit_r <= LEAD_TIME_W'(s0_credit_r);
-      s1_floor_r  <= (LEAD_TIME_W'(s0_time_r) << 1) + LEAD_TIME_W'(s0_used_r);
-
-      lead_low_r  <= (s1_ahead_r + s1_credit_r) < s1_floor_r;
-    end
-  end
-
-  assign o_lead_low = lead_low_r;
   assign o_lines_consumed = send_r.line;
   assign o_underrun_evt   = underrun_r;
   assign o_frame_done_evt = frame_done_r;
@@ -624,10 +497,6 @@ module slr_out_disp
     end
   end
 
-  a_ready_in_fifo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r <= READY_W'(LINE_FIFO_LINES));
-  a_no_blank_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vblank_r |-> !in_frame_r);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_tvalid || o_rows_ready));
   a_row_offset :

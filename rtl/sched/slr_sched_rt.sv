@@ -7,8 +7,7 @@ module slr_sched_rt
     parameter int FRAME_START_QUADS = 0,
     parameter int SLICE_START_QUADS = 96,
     parameter int RT_BACKLOG_QUADS  = 1536,
-    parameter int SKIP_LATENCY      = 128,
-    parameter int RATE_QUADS_LOG2   = 8
+    parameter int SKIP_LATENCY      = 128
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -28,6 +27,7 @@ module slr_sched_rt
     output logic     [  NUM_EYES-1:0]                 o_bind_flip,
     input  logic     [  NUM_EYES-1:0][          15:0] i_lines_consumed,
     input  logic     [  NUM_EYES-1:0]                 i_quad_taken,
+    output logic     [  NUM_EYES-1:0]                 o_lead_low,
     output logic                                      o_pf_valid,
     input  logic                                      i_pf_ready,
     output pf_req_t                                   o_pf,
@@ -49,6 +49,7 @@ module slr_sched_rt
 
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
+  localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [BACKLOG_W-1:0] FRAME_START_LIMIT = BACKLOG_W'(FRAME_START_QUADS);
@@ -59,22 +60,14 @@ module slr_sched_rt
   localparam int TIME_W = 16;
   localparam int LEAD_C_W = 5;
   localparam int SCAN_W = LEAD_C_W + TIME_W;
-  localparam int RATE_W = 16;
-  localparam int PRODUCT_W = BACKLOG_W + RATE_W;
-  localparam int COST_W = PRODUCT_W - RATE_QUADS_LOG2 + 1;
-  localparam int SLACK_W = ((COST_W > SCAN_W) ? COST_W : SCAN_W) + 1;
+  localparam int COST_W = BACKLOG_W + 2;
+  localparam int SLACK_W = SCAN_W + 1;
   localparam int SETTLE = 5;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
   localparam logic [LEAD_C_W-1:0] LEAD_C_MAX = '1;
   localparam logic [TIME_W-1:0] TIME_MAX = '1;
   localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
   localparam logic [COST_W-1:0] LATENCY = COST_W'(SKIP_LATENCY);
-
-  // Cycles per window of written quads at the output side's peak share of
-  // one quad every two cycles, where the measured rate starts.
-  localparam logic [RATE_W-1:0] PEAK_CYCLES = RATE_W'(2 << RATE_QUADS_LOG2);
-  localparam logic [RATE_W-1:0] RATE_MAX = '1;
-  localparam logic [RATE_QUADS_LOG2-1:0] WINDOW_LAST = '1;
 
   logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
@@ -86,7 +79,7 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0][          7:0] pf_slice_r;
   logic        [NUM_EYES-1:0]                pf_frame_r;
   logic                                      tie_eye_r;
-  logic        [NUM_EYES-1:0][          15:0] consumed_r;
+  logic        [NUM_EYES-1:0]                lead_low_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_now;
   logic        [NUM_EYES-1:0]                due;
@@ -103,10 +96,6 @@ module slr_sched_rt
 
   // lateness estimate and skips
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] untaken_r;
-  logic        [NUM_EYES-1:0]                rate_restart;
-  logic        [NUM_EYES-1:0][RATE_QUADS_LOG2-1:0] window_quads_r;
-  logic        [NUM_EYES-1:0][   RATE_W-1:0] window_busy_r;
-  logic        [NUM_EYES-1:0][   RATE_W-1:0] window_cycles_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] consumed_seen_r;
   logic        [NUM_EYES-1:0]                line_seen_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] since_line_r;
@@ -116,11 +105,10 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0]                s0_ahead_r;
   logic        [NUM_EYES-1:0][ LEAD_C_W-1:0] s0_lead_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] s0_untaken_r;
-  logic        [NUM_EYES-1:0][   RATE_W-1:0] s0_rate_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_since_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s0_time_r;
   logic        [NUM_EYES-1:0]                s1_ahead_r;
-  logic        [NUM_EYES-1:0][PRODUCT_W-1:0] s1_product_r;
+  logic        [NUM_EYES-1:0][   COST_W-1:0] s1_cost_r;
   logic        [NUM_EYES-1:0][   SCAN_W-1:0] s1_lead_time_r;
   logic        [NUM_EYES-1:0][   TIME_W-1:0] s1_since_r;
   logic        [NUM_EYES-1:0]                s2_ahead_r;
@@ -135,22 +123,25 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0]                skippable;
   logic        [NUM_EYES-1:0]                skip;
 
-  // Take the output's line count through a flop, so the grant and the pose
-  // flip start from registers. The lead then lags the sink by one cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      consumed_r <= '0;
-    end else begin
-      consumed_r <= i_lines_consumed;
-    end
-  end
-
   // lead of each eye against the lines the sink has taken
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead[e] = $signed(produced_r[e] - consumed_r[e]);
+      lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
     end
   end
+
+  // flag eyes below the lead floor
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_low_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        lead_low_r[e] <= lead[e] < LEAD_FLOOR;
+      end
+    end
+  end
+
+  assign o_lead_low = lead_low_r;
 
   // Count each eye's display quads from the walker to the retire of the
   // group's last slot. The group generated in this cycle is counted at once
@@ -196,44 +187,6 @@ module slr_sched_rt
     end
   end
 
-  // Measure the cycles that the eye's last window of taken quads took,
-  // counting only cycles with quads outstanding, so blanking and an idle eye
-  // do not slow the rate. A frame's first row pair and a disabled eye start
-  // again from the peak share.
-  always_comb begin
-    for (int e = 0; e < NUM_EYES; e++) begin
-      rate_restart[e] = !i_glb.engine_en || !i_glb.eye_en[e] || (grant[e] && frame_start[e]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_quads_r  <= '0;
-      window_busy_r   <= '0;
-      window_cycles_r <= {NUM_EYES{PEAK_CYCLES}};
-    end else begin
-      for (int e = 0; e < NUM_EYES; e++) begin
-        logic [RATE_W-1:0] busy;
-        busy = window_busy_r[e];
-        if ((untaken_r[e] != '0) && (busy != RATE_MAX)) begin
-          busy = busy + 1'b1;
-        end
-        if (rate_restart[e]) begin
-          window_quads_r[e]  <= '0;
-          window_busy_r[e]   <= '0;
-          window_cycles_r[e] <= PEAK_CYCLES;
-        end else if (i_quad_taken[e] && (window_quads_r[e] == WINDOW_LAST)) begin
-          window_quads_r[e]  <= '0;
-          window_busy_r[e]   <= '0;
-          window_cycles_r[e] <= busy;
-        end else begin
-          window_quads_r[e] <= window_quads_r[e] + RATE_QUADS_LOG2'(i_quad_taken[e]);
-          window_busy_r[e]  <= busy;
-        end
-      end
-    end
-  end
-
   // time the sink's lines from the output's line ends
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,8 +196,8 @@ module slr_sched_rt
       line_time_r <= '1;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
-        consumed_seen_r[e] <= consumed_r[e];
-        if (consumed_r[e] != consumed_seen_r[e]) begin
+        consumed_seen_r[e] <= i_lines_consumed[e];
+        if (i_lines_consumed[e] != consumed_seen_r[e]) begin
           since_line_r[e] <= '0;
           line_seen_r[e]  <= 1'b1;
           if (line_seen_r[e]) begin
@@ -258,9 +211,9 @@ module slr_sched_rt
   end
 
   // Estimate in five stages whether the next row pair can reach the line
-  // FIFO in time. The untaken quads drain at the measured rate, or slower
-  // when the open window has already taken longer, and the row pair's first
-  // quad then takes the fixed latency to the line FIFO. That must fit in the
+  // FIFO in time. The untaken quads drain at two cycles each, because both
+  // eyes share the filter's one quad per clock, and the row pair's first quad
+  // then takes the fixed latency to the line FIFO. That must fit in the
   // cycles before the sink starts the row pair's first line.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,18 +227,16 @@ module slr_sched_rt
         s0_ahead_r[e] <= lead[e] > 0;
         s0_lead_r[e] <= (lead[e] > $signed(LEAD_W'(LEAD_C_MAX))) ? LEAD_C_MAX : LEAD_C_W'(lead[e]);
         s0_untaken_r[e] <= untaken_r[e];
-        s0_rate_r[e] <= (window_busy_r[e] > window_cycles_r[e]) ? window_busy_r[e]
-                                                                 : window_cycles_r[e];
         s0_since_r[e] <= (since_line_r[e] > line_time_r[e]) ? line_time_r[e] : since_line_r[e];
         s0_time_r[e] <= line_time_r[e];
 
         s1_ahead_r[e] <= s0_ahead_r[e];
-        s1_product_r[e] <= PRODUCT_W'(s0_untaken_r[e]) * PRODUCT_W'(s0_rate_r[e]);
+        s1_cost_r[e] <= {1'b0, s0_untaken_r[e], 1'b0} + LATENCY;
         s1_lead_time_r[e] <= SCAN_W'(s0_lead_r[e]) * SCAN_W'(s0_time_r[e]);
         s1_since_r[e] <= s0_since_r[e];
 
         s2_ahead_r[e] <= s1_ahead_r[e];
-        s2_cost_r[e] <= COST_W'(s1_product_r[e] >> RATE_QUADS_LOG2) + LATENCY;
+        s2_cost_r[e] <= s1_cost_r[e];
         s2_scan_r[e] <= s1_lead_time_r[e] - SCAN_W'(s1_since_r[e]);
 
         s3_ahead_r[e] <= s2_ahead_r[e];
@@ -302,7 +253,7 @@ module slr_sched_rt
   // at once, because the sink can pass many lines between two estimates.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      frame_started[e] = $signed(consumed_r[e] - frame_base_r[e]) > 0;
+      frame_started[e] = $signed(i_lines_consumed[e] - frame_base_r[e]) > 0;
       skippable[e] = i_glb.engine_en && i_glb.eye_en[e] && frame_started[e]
                      && (row_y_r[e][3:0] != 4'd0) && (row_y_r[e] + ROW_STEP < i_glb.height);
       skip[e] = skippable[e] && (settle_r[e] == '0) && (late_r[e] || (lead[e] <= 0));
@@ -511,8 +462,6 @@ module slr_sched_rt
       i_quad_taken[e] |-> (untaken_r[e] != '0));
     a_skip_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) skip[e] |-> (skip_count_r[e] != SKIP_MAX));
-    a_rate_window_timed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) window_cycles_r[e] != '0);
     a_skip_not_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(skip[e] && grant[e]));
   end

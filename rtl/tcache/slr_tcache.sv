@@ -28,7 +28,6 @@ module slr_tcache
     output logic      [NUM_CTX-1:0] o_ctx_busy,
     input  logic      [NUM_EYES-1:0] i_lead_low,
     input  logic      [NUM_CTX-1:0] i_ctx_limited,
-    input  logic      [NUM_CTX-1:0] i_ctx_held,
     input  logic                    i_sweep_valid,
     input  logic      [        7:0] i_sweep_key,
     output logic                    o_sweep_ready,
@@ -148,10 +147,6 @@ module slr_tcache
   logic        [    NUM_CTX-1:0]                            limited_now;
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
-
-  // contexts held by their own programmed limits, for the lead floor
-  logic        [    NUM_CTX-1:0]                            held_r;
-  logic        [    NUM_CTX-1:0]                            held_now;
 
   // best-effort MSHRs held to one each while display misses wait
   logic                                                     stage_rt_r;
@@ -314,7 +309,7 @@ module slr_tcache
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (held_r),
+      .i_ctx_limited  (limited_r),
       .i_held_limited (reserve_limited),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
@@ -420,7 +415,7 @@ module slr_tcache
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited   (held_r),
+      .i_ctx_limited   (limited_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
       .i_push          (push),
@@ -573,24 +568,6 @@ module slr_tcache
       limited_r <= '0;
     end else begin
       limited_r <= limited_now;
-    end
-  end
-
-  // Release passes below the lead floor only for a context held by its
-  // bucket, its outstanding cap or an MSHR cap below the whole pool. A
-  // context waiting on shared MSHRs or read IDs is not released.
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      held_now[c] = i_ctx_held[c]
-          || ((i_ctx_cfg[c].mshr_cap < 8'(TC_MSHRS)) && (mshr_count[c] >= i_ctx_cfg[c].mshr_cap));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held_now;
     end
   end
 

@@ -183,7 +183,6 @@ module slr_top
 
   // lead floor and surface-key sweep
   logic [NUM_CTX-1:0]                ctx_limited;
-  logic [NUM_CTX-1:0]                ctx_held;
   logic                              sweep_valid;
   logic [7:0]                        sweep_key;
   logic                              sweep_ready;
@@ -297,6 +296,7 @@ module slr_top
     .i_slot_owner     (slot_owner),
     .i_lines_consumed (lines_consumed),
     .i_quad_taken     (quad_taken),
+    .o_lead_low       (lead_low),
     .o_pf_valid       (pf_valid),
     .i_pf_ready       (pf_ready),
     .o_pf             (pf_req),
@@ -408,7 +408,6 @@ module slr_top
     .o_ctx_busy       (tcache_ctx_busy),
     .i_lead_low       (lead_low),
     .i_ctx_limited    (ctx_limited),
-    .i_ctx_held       (ctx_held),
     .i_sweep_valid    (sweep_valid),
     .i_sweep_key      (sweep_key),
     .o_sweep_ready    (sweep_ready),
@@ -455,7 +454,6 @@ module slr_top
     .o_ctx_busy       (rd_ctx_busy),
     .o_ctx_progress   (rd_ctx_progress),
     .o_ctx_limited    (ctx_limited),
-    .o_ctx_held       (ctx_held),
     .o_err_valid      (rd_err_valid),
     .o_err            (rd_err),
     .o_idle           (rd_idle)
@@ -538,7 +536,6 @@ module slr_top
     .i_bresp          (i_bresp),
     .o_lines_consumed (lines_consumed),
     .o_quad_taken     (quad_taken),
-    .o_lead_low       (lead_low),
     .o_underrun_evt   (underrun_evt),
     .o_frame_done_evt (frame_done_evt),
     .o_job_done       (job_done),

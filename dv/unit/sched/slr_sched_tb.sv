@@ -54,6 +54,7 @@ module slr_sched_tb
   logic      [       NUM_CTX-1:0]       ctx_drain;
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
+  logic      [      NUM_EYES-1:0]       lead_low;
   logic      [      NUM_EYES-1:0]       quad_taken;
   logic      [      NUM_EYES-1:0]       capture;
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
@@ -257,6 +258,7 @@ module slr_sched_tb
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
       .i_quad_taken    (quad_taken),
+      .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (pf_ready),
       .o_pf            (pf_req),
@@ -599,6 +601,29 @@ module slr_sched_tb
     return produced_lines[e] - int'(lines_consumed[e]);
   endfunction
 
+  // The scheduler counts a row pair when it decides it, at most one row pair
+  // before its first slot shows here, so only a settled lead is exact.
+  int lead_prev      [NUM_EYES];
+  int floor_checks   [2];
+
+  always @(negedge clk) begin
+    if (rst_n && models_on) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        int cur;
+        cur = lead_of(e);
+        if (cur == lead_prev[e] && cur >= 2) begin
+          check(!lead_low[e], $sformatf("eye %0d lead floor flag with lead %0d", e, cur));
+          floor_checks[0]++;
+        end
+        if (cur == lead_prev[e] && cur < 0 && !skip_check_on) begin
+          check(lead_low[e], $sformatf("eye %0d no lead floor flag with lead %0d", e, cur));
+          floor_checks[1]++;
+        end
+        lead_prev[e] = cur;
+      end
+    end
+  end
+
   // The scheduler works on a registered copy of the global page.
   glb_cfg_t glb_seen;
 
@@ -616,16 +641,6 @@ module slr_sched_tb
   // model's verdicts over a window around that point.
   localparam int EST_HIST = 16;
   localparam longint TIME_LIMIT = 65535;
-  localparam int RATE_QUADS = 256;
-  localparam longint RATE_PEAK = 2 * RATE_QUADS;
-  localparam longint RATE_LIMIT = 65535;
-
-  // the scheduler takes the output's line count through a flop
-  logic [NUM_EYES-1:0][15:0] lines_seen;
-
-  always @(posedge clk) begin
-    lines_seen <= rst_n ? lines_consumed : '0;
-  end
   bit     est_late_hist   [NUM_EYES][EST_HIST];
   bit     est_start_hist  [NUM_EYES][EST_HIST];
   longint est_produced    [NUM_EYES];
@@ -637,9 +652,7 @@ module slr_sched_tb
   int     est_ends        [NUM_EYES];
   longint est_last_decide [NUM_EYES];
   longint est_last_skip   [NUM_EYES];
-  longint est_window_quads  [NUM_EYES];
-  longint est_window_busy   [NUM_EYES];
-  longint est_window_cycles [NUM_EYES];
+  longint est_lead_prev   [NUM_EYES];
   int     est_prev_skips  [NUM_EYES];
   logic [15:0] est_consumed_prev [NUM_EYES];
   int     est_skips;
@@ -658,8 +671,7 @@ module slr_sched_tb
     longint since;
     longint cost;
     longint room;
-    longint rate;
-    lead  = est_produced[e] - longint'(lines_seen[e]);
+    lead  = est_produced[e] - longint'(lines_consumed[e]);
     since = cyc - est_last_end[e] - 1;
     since = (since > TIME_LIMIT) ? TIME_LIMIT : since;
     since = (since > est_line_time[e]) ? est_line_time[e] : since;
@@ -667,8 +679,7 @@ module slr_sched_tb
       return 1'b1;
     end
     lead = (lead > 31) ? 31 : lead;
-    rate = (est_window_busy[e] > est_window_cycles[e]) ? est_window_busy[e] : est_window_cycles[e];
-    cost = ((est_untaken[e] * rate) >> 8) + 128;
+    cost = 2 * est_untaken[e] + 128;
     room = lead * est_line_time[e] - since;
     return cost > room;
   endfunction
@@ -694,9 +705,7 @@ module slr_sched_tb
         est_ends[e] = 0;
         est_last_decide[e] = -100;
         est_last_skip[e] = -100;
-        est_window_quads[e] = 0;
-        est_window_busy[e] = 0;
-        est_window_cycles[e] = RATE_PEAK;
+        est_lead_prev[e] = -1000;
         est_prev_skips[e] = 0;
         est_consumed_prev[e] = '0;
         est_late_hist[e] = '{default: 0};
@@ -713,9 +722,20 @@ module slr_sched_tb
         bit grant_now;
         bit may_skip;
         est_late_hist[e][cyc%EST_HIST] = est_late(e);
-        est_start_hist[e][cyc%EST_HIST] = $signed(lines_seen[e] - 16'(est_frame_base[e])) > 0;
+        est_start_hist[e][cyc%EST_HIST] = $signed(lines_consumed[e] - 16'(est_frame_base[e])) > 0;
         skip_now = u_dut.u_rt.skip[e];
 
+        // the lead floor flag follows a lead that held for a cycle
+        begin
+          longint cur;
+          cur = est_produced[e] - longint'(lines_consumed[e]);
+          if (cur == est_lead_prev[e]) begin
+            check(lead_low[e] == (cur < 2), $sformatf("eye %0d lead floor flag %0d at lead %0d", e,
+                                                    lead_low[e], cur));
+            floor_checks[cur < 2]++;
+          end
+          est_lead_prev[e] = cur;
+        end
         grant_now = u_dut.u_rt.grant[e];
         may_skip = glb_seen.engine_en && glb_seen.eye_en[e] && (est_row[e] % SLICE_LINES != 0)
                    && (est_row[e] + 2 < HEIGHT) && est_start_hist[e][cyc%EST_HIST];
@@ -723,20 +743,20 @@ module slr_sched_tb
         // judge the decision of this cycle
         if (skip_now) begin
           est_skips++;
-          if (est_produced[e] > longint'(lines_seen[e])) begin
+          if (est_produced[e] > longint'(lines_consumed[e])) begin
             est_skips_ahead++;
           end
           produced_lines[e] += 2;
           completed_lines[e] += 2;
           check(may_skip, $sformatf("eye %0d skipped row pair %0d, which may not be skipped", e,
                                     est_row[e]));
-          check(est_window(e, 1'b1) || (est_produced[e] <= longint'(lines_seen[e])), $sformatf(
+          check(est_window(e, 1'b1) || (est_produced[e] <= longint'(lines_consumed[e])), $sformatf(
                 "eye %0d skipped row pair %0d that the estimate finds in time", e, est_row[e]));
           check(est_prev_skips[e] < 7, "more than seven row pairs skipped at once");
         end
         if (grant_now && may_skip && (cyc - est_last_decide[e] > 6)) begin
           est_grant_checks++;
-          check(est_window(e, 1'b0) && (est_produced[e] > longint'(lines_seen[e])), $sformatf(
+          check(est_window(e, 1'b0) && (est_produced[e] > longint'(lines_consumed[e])), $sformatf(
                 "eye %0d issued row pair %0d that the estimate finds late", e, est_row[e]));
         end
 
@@ -745,7 +765,7 @@ module slr_sched_tb
           for (int k = 0; k < 2; k++) begin
             int eye;
             eye = (k == 0) ? e : 1 - e;
-            g.lead[k] = int'(est_produced[eye] - longint'(lines_seen[eye]));
+            g.lead[k] = int'(est_produced[eye] - longint'(lines_consumed[eye]));
             g.due[k] = (g.lead[k] < int'(glb_seen.lead_target)) && (g.lead[k] + 2 <= LINE_FIFO_LINES);
             // the other eye waits while it skips and for five cycles after
             if ((k == 1) && (u_dut.u_rt.skip[eye] || (est_last_skip[eye] >= cyc - 5))) begin
@@ -753,29 +773,6 @@ module slr_sched_tb
             end
           end
           grant_q[e].push_back(g);
-        end
-
-        // Follow the written-quad rate: windows of 256 quads timed in cycles
-        // with quads outstanding, from the peak share at a frame's first row
-        // pair and while the eye is off.
-        begin
-          longint busy;
-          busy = est_window_busy[e];
-          if (est_untaken[e] != 0 && busy < RATE_LIMIT) begin
-            busy++;
-          end
-          if (!glb_seen.engine_en || !glb_seen.eye_en[e] || (grant_now && est_row[e] == 0)) begin
-            est_window_quads[e] = 0;
-            est_window_busy[e] = 0;
-            est_window_cycles[e] = RATE_PEAK;
-          end else if (quad_taken[e] && est_window_quads[e] == RATE_QUADS - 1) begin
-            est_window_quads[e] = 0;
-            est_window_busy[e] = 0;
-            est_window_cycles[e] = busy;
-          end else begin
-            est_window_quads[e] += quad_taken[e];
-            est_window_busy[e] = busy;
-          end
         end
 
         // follow the eye's rows, quads and line ends
@@ -797,14 +794,14 @@ module slr_sched_tb
         if (quad_taken[e]) begin
           est_untaken[e]--;
         end
-        if (lines_seen[e] != est_consumed_prev[e]) begin
+        if (lines_consumed[e] != est_consumed_prev[e]) begin
           if (est_ends[e] > 0) begin
             est_line_time[e] = cyc - est_last_end[e];
             est_line_time[e] = (est_line_time[e] > TIME_LIMIT) ? TIME_LIMIT : est_line_time[e];
           end
           est_ends[e]++;
           est_last_end[e] = cyc;
-          est_consumed_prev[e] = lines_seen[e];
+          est_consumed_prev[e] = lines_consumed[e];
         end
       end
     end
@@ -1740,6 +1737,9 @@ module slr_sched_tb
       for (int e = 0; e < NUM_EYES; e++) begin
         check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
               "eye %0d stopped at lead %0d with target %0d", e, lead_of(e), glb.lead_target));
+        check(lead_low[e] == (lead_of(e) < 2), $sformatf(
+              "eye %0d lead floor flag %0d at settled lead %0d", e, lead_low[e], lead_of(e)));
+        floor_checks[lead_low[e]]++;
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
@@ -1771,6 +1771,9 @@ module slr_sched_tb
       end
     end
     check(order_checks > 50, "too few row pair starts checked");
+    check(floor_checks[0] > 0 && floor_checks[1] > 0, $sformatf(
+          "lead floor flag seen low %0d and high %0d times", floor_checks[0], floor_checks[1]));
+    $display("lead floor flag checked low %0d and high %0d times", floor_checks[0], floor_checks[1]);
     check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
   endtask
 

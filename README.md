@@ -695,11 +695,12 @@ listed in `dv/known_failures.list`.
   clock against 0.324 needed, with 1.07 fills per distinct line, but there
   every MSHR serves the display and latencies are uniform in 150 to 400
   cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
-  beat is filled. `top_t1_shortfall` limits the read data to 17.88 bytes
-  per cycle, a 10.18% shortfall, and frame 2 fills 57,809 and 67,531
-  beats against its bound of 28,140 (61,320 and 67,642 when the skip
-  estimate assumed the filter's rate, 95,218 and 93,135 when late row
-  pairs were issued). `make target1` and `make target1_mesh` have not been run on
+  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
+  per cycle, 9.80% under the 19.96 that the load reads, and frame 2 fills
+  61,320 and 67,642 beats against its bound of 27,101 (95,218 and 93,135
+  when late row pairs were issued): the skip estimate assumes the filter's
+  rate, so when reads are the limit late row pairs are still issued and
+  arrive late. `make target1` and `make target1_mesh` have not been run on
   the group design.
 - Every line is 8 x 2 texels (16 x 2 for luma), so a fill takes two
   reads and its line is valid only after the later of them. One read per
@@ -738,18 +739,12 @@ listed in `dv/known_failures.list`.
   display contexts, and the run reads 1.014 and 1.028 times. That run was
   made with the writeback contexts on ways 6 and 7 and was not repeated at
   165 to 440 cycles.
-- Late row pairs are skipped when the eye's untaken quads, at the rate
-  measured over the eye's last window of 256 quads taken by the output,
-  plus 128 cycles of latency no longer fit before the sink starts the row
-  pair. Only cycles with quads outstanding count toward the rate, which
-  starts from one quad every two cycles at a frame's first row pair and
-  while the eye is off. An earlier estimate that charged the backlog at the
-  sink's own pace filled 57,190 and 51,582 beats of frame 1 in
-  `top_target1_short`, but after a read stall it skipped lines that the
-  engine could still deliver, so `top_iso_underrun_recover` filled 10 lines
-  beyond its bound. The stall cycles of a window also count toward the
-  measured rate, so the window after a stall judges the eye slower than it
-  is until the next 256 quads have been taken.
+- Late row pairs are skipped when the eye's untaken quads, at two cycles
+  each, plus 128 cycles of latency no longer fit before the sink starts the
+  row pair. An earlier estimate that charged the backlog at the sink's own
+  pace filled 57,190 and 51,582 beats of frame 1 in `top_target1_short`,
+  but after a read stall it skipped lines that the engine could still
+  deliver, so `top_iso_underrun_recover` filled 10 lines beyond its bound.
   Every display beat is held from TVALID until taken, fill beats included,
   and `a_tdata_stable` has no exception. A held fill shown at the start of
   the horizontal blank stays a fill even when its beat lands during the
@@ -839,26 +834,10 @@ listed in `dv/known_failures.list`.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- The lead floor is judged on the output lead. A context limited to 2000
-  bytes/us that owns a full-panel layer now releases its eye, and
-  `top_lead_floor` sends no underrun beat after the cold frame (60,877 and
-  60,955 before), but 62,914 and 65,784 pixels of frames 1 and 2 show the
-  context's fill colour, which that test does not allow. The context reads
-  1,976.8 bytes/us against its bucket of 2,000 and is held by it in
-  173,932 of 224,086 cycles. At 200 bytes/us the frames now end inside
-  the watchdog and the fill colour shows in 68,826 pixels after the cold
-  frame, but output 0 still sends 9,720 underrun beats in each frame
-  (`top_lead_floor_limited`), for a cause not yet measured. These runs
-  were made on `tb_perf` built before the tag stage was split into bank
-  instances. In the same build `top_target1_short_light` passes with no
-  underrun beat and no fill-colour pixel, and `top_t1_shortfall` (reads
-  limited to 17.88 bytes per cycle, a 10.18% shortfall) fills 57,809 and
-  67,531 beats of frame 2 against its bound of 28,140, with 10 and 9 row
-  pairs of the measured rows skipped. `top_iso_mshr_reserve`, `top_skip_sharpen`, `top_iso_underrun_recover`,
-  `top_iso_reset_staged`, the latency tests and `top_pose_write_last_cycle`
-  have not been run on the output lead, because a top-level build took 82
-  minutes on the shared machine. The register on `i_lines_consumed` has
-  not been synthesized.
+- A context limited to 2000 bytes/us that owns a full-panel layer does
+  not release its eye through the lead-floor fill, and the eye underruns
+  60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
+  the context's fill colour never appears (`top_lead_floor_limited`).
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -5.32% and -7.52%
@@ -926,15 +905,10 @@ listed in `dv/known_failures.list`.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait.
 - Weaknesses found by reasoning or by a probe, without a failing test:
-  - The lead-floor fill releases a context's passes only in its low eye's
-    queue and in the compare stage while the pass there belongs to that
-    eye. A pass of the same context for the other eye that waits in the
-    shared compare stage is not released, and it holds the low eye's
-    passes behind it.
-  - The output lead counts the rest of the vertical blank as long as the
-    previous blank was. When the blank shrinks from one frame to the next,
-    the lead floor acts only from the sink's first ready cycle, and the
-    frame's first beat, which is never filled, waits meanwhile.
+  - The skip estimate charges two cycles per untaken quad and 128 cycles
+    of latency, which holds while the filter is the limit. When reads are
+    the limit, late row pairs are still issued and arrive late, as
+    `top_skip_sharpen` and `top_t1_shortfall` show.
   - A row pair right after a late slice start can be granted within the
     five settle cycles of the estimate with a lead of zero or less.
   - `OUT_CAP` 255 sets no read cap, and it is the reset value, so a
