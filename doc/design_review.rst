@@ -562,11 +562,11 @@ reviewed from the requirements and the plan.
        first due row pair is judged late and skipped, nothing is written,
        and every later row pair is skipped too.
      - high
-     - Fixed. The rate is timed over windows of 256 quads taken by the
-       output, counting only cycles in which the eye had quads
-       outstanding. It restarts at one quad every two cycles at a frame's
-       first row pair and while the eye is off. A frame's first and last
-       row pairs are never skipped.
+     - Open. The skip estimate still charges two cycles per untaken
+       quad and 128 cycles of latency. A frame's first and last row pairs
+       are never skipped. A rate timed only over cycles with quads
+       outstanding was built and taken out again, because it filled the
+       cold frame and later rows of previously passing tests.
      - ``top_target1_short_light`` (no skip, no fill),
        ``top_enable_mid_frame`` (enable in mid-frame, then across a
        vertical blank) and ``sched_skip``. ``top_t1_shortfall`` is a
@@ -577,11 +577,12 @@ reviewed from the requirements and the plan.
        on IDs then has its passes filled with its fill colour in the top
        rows.
      - high
-     - Fixed in the design. The output measures the lead in time, from
-       the complete lines in its FIFO, the time left in the current line
-       and the rest of the vertical blank. The fill releases only a
-       context held by its own bucket, its outstanding cap or an MSHR cap
-       below 128, never one waiting on shared MSHRs or IDs.
+     - Open. The lead floor is still two lines of issued lead. A lead
+       measured in time at the output, with the fill only for contexts
+       held by their own bucket, outstanding cap or an MSHR cap below 128,
+       was built and taken out again, because at a cold start a context
+       held by its bucket had its passes filled in frame 0 of tests that
+       expect every pixel from the model.
      - ``top_target1_short`` (no fill-colour pixel). ``top_lead_floor``,
        ``top_lead_floor_limited`` and ``top_iso_mshr_reserve`` are listed
        known failures.
