@@ -259,6 +259,12 @@ did not run. These runs finished:
 | `slr_pdiv` without its lanes | 19, 171 | not run | not timed |
 | glue of `slr_top` | 1,524, 171 | not needed | not timed |
 
+After the run, with the machine at a load of 5 to 10, the same work area
+was completed for two units. `slr_tcache_pass` synthesized in 828 s at
+309 MB (`--unit slr_tcache_pass`) and was buffered in 221 s at 560 MB,
+with a worst slack alone of -22.2 ps. The buffering of `slr_sharp` ran
+again (`--repair slr_sharp`) in 1,017 s at 689 MB, with +677.5 ps.
+
 The worst path of `slr_tcache_foot` runs from `i_bind` through the plane
 size, the compare and the clamp to `o_tap` with no flop on the way. In
 this run `slr_out` and `slr_sched` had changed since the run below, and
@@ -939,7 +945,8 @@ listed in `dv/known_failures.list`.
   TNS, area and run time are still open. Each synthesis job is now held to
   6 GB and 45 minutes. In the latest run `slr_tcache_pass` reached that
   limit in technology mapping and the buffering of `slr_sharp` reached it,
-  on a machine at a load of 25 to 47 on 8 cores. The unsplit
+  on a machine at a load of 25 to 47 on 8 cores. Both finished well inside
+  the limits when run again alone afterwards. The unsplit
   `slr_tcache_out` (866,255 cells, 4,478 s in the run before) still has
   to be split by texel group, and its path from `i_head` to `o_re`
   through no flop taken out. The tag stage is split into 16 bank
@@ -948,7 +955,8 @@ listed in `dv/known_failures.list`.
   request comes from a register of the parent and so carries a port
   budget. Units that miss alone after buffering in the latest run:
   `slr_tcache_foot` -454.0 ps (from `i_bind` to `o_tap` through no flop),
-  `slr_sched` -233.6 ps and `slr_tcache_mshr` -82.3 ps. The changes made
+  `slr_sched` -233.6 ps, `slr_tcache_mshr` -82.3 ps and `slr_tcache_pass`
+  -22.2 ps (its unit run after the `make synth` run). The changes made
   since to `slr_sched` (the line count behind a flop), `slr_tcache_mshr`
   (the unsent-read count one stage later), `slr_axi_rd` and `slr_out`
   have not been synthesized. The `slr_tcache_tags` check of
