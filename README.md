@@ -268,7 +268,8 @@ again (`--repair slr_sharp`) in 1,017 s at 689 MB, with +677.5 ps.
 The worst path of `slr_tcache_foot` runs from `i_bind` through the plane
 size, the compare and the clamp to `o_tap` with no flop on the way. In
 this run `slr_out` and `slr_sched` had changed since the run below, and
-`slr_out` now meets 450 MHz alone.
+`slr_out` now meets 450 MHz alone. The worst path of `slr_sched` still
+runs from `i_lines_consumed` to `o_pose_flip`.
 
 The run before it ran with `SYNTH_JOBS=3` on the tree before the
 merges of the late row-pair skip, the reference configuration with no
@@ -957,9 +958,8 @@ listed in `dv/known_failures.list`.
   `slr_tcache_foot` -454.0 ps (from `i_bind` to `o_tap` through no flop),
   `slr_sched` -233.6 ps, `slr_tcache_mshr` -82.3 ps and `slr_tcache_pass`
   -22.2 ps (its unit run after the `make synth` run). The changes made
-  since to `slr_sched` (the line count behind a flop), `slr_tcache_mshr`
-  (the unsent-read count one stage later), `slr_axi_rd` and `slr_out`
-  have not been synthesized. The `slr_tcache_tags` check of
+  since to `slr_tcache_mshr` (the unsent-read count one stage later),
+  `slr_axi_rd` and `slr_tcache` have not been synthesized. The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
   R beat's ID) is the one array of 4,096 bits or more kept in flops. The
