@@ -709,6 +709,13 @@ listed in `dv/known_failures.list`.
   rate, so when reads are the limit late row pairs are still issued and
   arrive late. `make target1` and `make target1_mesh` have not been run on
   the group design.
+- The margin run `top_target1_margin`, the load of `top_target1_short`
+  with every read latency drawn from 165 to 440 cycles, fills 45,616 and
+  47,334 of 138,240 beats of frame 1, measured before the shared ID of a
+  fill's two reads and the way masks that open every way to both display
+  contexts. `top_enable_mid_frame` passes: the frame scanned across the
+  engine enable sends 672 fill beats on each output, and the two frames
+  after it have no fill beat and no skipped row pair.
 - Every line is 8 x 2 texels (16 x 2 for luma), so a fill takes two
   reads and its line is valid only after the later of them. One read per
   fill, with 16 x 1 lines (32 x 1 for luma) for homography-only layers and
@@ -918,6 +925,9 @@ listed in `dv/known_failures.list`.
     `top_skip_sharpen` and `top_t1_shortfall` show.
   - A row pair right after a late slice start can be granted within the
     five settle cycles of the estimate with a lead of zero or less.
+    `top_grant_settle` was written for this case, but its read stalls
+    never produce a grant at a lead below zero (smallest lead 0), so it
+    fails as void and is listed. Every pixel it sends matches the model.
   - `OUT_CAP` 255 sets no read cap, and it is the reset value, so a
     context opened at the reset caps has no outstanding-read cap. A
     best-effort context is still bound by its one reserved ID of 64
@@ -929,7 +939,10 @@ listed in `dv/known_failures.list`.
   - A writeback tile request already waiting when a slot changes owner
     carries the old cleared flags, so it can read the cleared layer's mesh
     once in the job's context before the entry is dropped and read again.
-    A job keeps a cleared slot cleared until it ends.
+    A job keeps a cleared slot cleared until it ends. With vertex reads of
+    1,500 to 2,000 cycles, `top_owner_change_tile_wait` sees the job's
+    stream ID read the cleared layer's mesh 1,773 and 1,141 cycles after
+    the owner changes, so the weakness is now a listed failing test.
   - The next-row prediction marks are not checked against an independent
     model. The victim checks of `tcache_rate` and `tcache_victim` take the
     prediction bit from the design, so only the rate figures cover it. A
