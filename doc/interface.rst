@@ -847,21 +847,12 @@ are lent to real-time contexts only. While an ID has reads outstanding it
 carries reads of one context only, so a read that never returns stalls only
 its own context, and a context that becomes active can always send on its
 reserved ID. Each ID holds at most 64 reads outstanding. A real-time
-context sends each read on whichever ID it may use has gone longest
-without taking a read, counted in cycles up to 511, and a tie goes to the
-lower ID. The IDs it may use are its reserved ID, the lendable IDs that
-are already its own and, while it holds fewer lendable IDs than its share,
-the idle ones. A best-effort context uses its reserved ID only. A context
-holds an ID while the ID has reads of that context outstanding.
-
-The cache marks the second read of a line fill, which it sends right
-after the first. A marked read goes on the ID of its context's previous
-read while the context may still use that ID and the ID holds fewer than
-64 reads, and otherwise on the ID chosen as above. The memory returns the
-reads of one ID in order, so a fill whose two reads share an ID waits
-behind the earlier reads of one ID instead of two. The choice by idle time
-spreads the reads over IDs whose earlier reads are older and so closer to
-their return.
+context sends each read on whichever ID it may use has the fewest reads
+outstanding, and a tie goes to the lower ID. The IDs it may use are its
+reserved ID, the lendable IDs that are already its own and, while it holds
+fewer lendable IDs than its share, the idle ones. A best-effort context
+uses its reserved ID only. A context holds an ID while the ID has reads of
+that context outstanding.
 
 The lendable IDs are shared by demand. A real-time context's demand is the
 number of its reads waiting in its queue plus its reads outstanding, and
@@ -958,12 +949,12 @@ full frames beside them. Program the contexts for this load as follows.
      - ``OUT_CAP``
    * - 0
      - eye buffers of both eyes
-     - 0xFF (every way)
+     - 0x1F (ways 0 to 4)
      - 128
      - 255 (no cap)
    * - 1
      - quads of both eyes
-     - 0xFF (every way)
+     - 0xE0 (ways 5 to 7)
      - 96
      - 192
    * - 4, 5, 6
@@ -974,18 +965,14 @@ full frames beside them. Program the contexts for this load as follows.
 
 ``BE_MSHR_MAX`` is 16.
 
-Both display contexts may use every way. At 10 degrees a row pair of one
-eye touches 841 lines of the eye buffer and carries 488 of them to the
-next, and a row pair of the quad touches 364 and carries 228, so both
-eyes carry 1,432 lines of the 2,048. Split into five ways for the eye
-buffers and three for the quads, each layer's carried lines filled its
-ways to 89% or more, and any set that the hash gave more carried lines
-than the layer's ways lost them before their reuse. ``top_target1_short``
-then read 1.136 and 1.060 times the line bytes of contexts 0 and 1,
-counted per slice over the row pairs issued, and filled 33,688 and 30,822
-beats. With every way open to both, the next-row prediction decides which
-lines stay, and the same run read 1.014 and 1.028 times the line bytes and
-filled 8,002 and 9,309 beats.
+The way masks follow the lines that each layer carries from one row pair
+to the next. At 10 degrees a row pair of one eye touches 841 lines of the
+eye buffer, and the next row pair uses 488 of them again. Both eyes
+therefore carry 976 lines, which fill four of the 256-line ways, and the
+fifth way takes the new lines of the row pair being filled. A row pair of
+the quad touches 364 lines and carries 228, so both eyes carry 456 lines
+in two ways, and the third way, shared with the writeback contexts, takes
+the new ones.
 
 The compare stage takes the passes of both eyes and both display contexts
 in one order, so a display context's own ``MSHR_CAP`` does not keep MSHRs
@@ -1003,20 +990,6 @@ as context 0's, and a limited context leaves the last 16 free MSHRs to
 contexts that are not limited. ``BE_MSHR_MAX`` keeps 112 MSHRs for the
 display. The display may hold all 128, so a writeback context takes a
 miss only when the display leaves one free.
-
-Display misses take MSHRs per line as they free. A display pass whose
-misses do not all find an MSHR keeps the ones that did and stays in the
-compare stage until the rest find one, and the passes behind it, of both
-eyes, wait meanwhile. While a display pass waits there with every MSHR
-busy, and for 512 cycles after the last such cycle, a best-effort context
-takes a new MSHR only while it holds none, whatever its ``MSHR_CAP`` and
-``BE_MSHR_MAX``. The writeback contexts then come down to one MSHR each
-as their fills return, so the display can hold every MSHR but those, at
-least 125 of the 128, and every writeback job keeps moving. A pass needs
-at most 16 MSHRs and takes each one that frees, so a pass of the other
-eye waits behind it at most until 16 of the fills in flight have
-returned, which is no longer than the longest fill.
-``top_target1_short`` prints the number and length of these waits.
 
 Texel cache
 ~~~~~~~~~~~
@@ -1209,9 +1182,8 @@ eye buffer at 1.14 texels per pixel in each direction and a quad layer over
 the middle half of each row, both turned 10 degrees, a group costs 1.5
 slots, so the display needs 0.324 slots per clock. The ``tcache_rate`` test
 runs these rows with read latencies uniform in 150 to 400 cycles, reads on
-in-order IDs, each read on its own ID as the read master assigned them
-before the second read of a fill followed the first, and every MSHR free
-for the display. It measures the figures below. The columns marked before were
+in-order IDs as the read master assigns them, and every MSHR free for the
+display. It measures the figures below. The columns marked before were
 measured with a prediction that moved each tap by the step rounded to
 whole texels. With the earlier set hash and a prediction that shifted the
 bounding box of the pass's taps by the truncated step, the rows filled

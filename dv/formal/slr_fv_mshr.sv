@@ -152,10 +152,6 @@ module slr_fv_mshr
   assume property (@(posedge i_clk) disable iff (!rst_n_r)
       !i_rd_rsp_valid || (i_ctx_halted[i_rd_rsp.ctx] ? (stale_now[i_rd_rsp.ctx] != '0)
                                                       : rsp_live));
-  // The proof covers fills of single-beat reads only.
-  m_alloc_not_contig :
-  assume property (@(posedge i_clk) disable iff (!rst_n_r)
-      !i_alloc_info[0].contig && !i_alloc_info[BANKS-1].contig);
   m_rsp_single_beat :
   assume property (@(posedge i_clk) disable iff (!rst_n_r) !i_rd_rsp_valid || i_rd_rsp.last);
 
@@ -269,9 +265,7 @@ module slr_fv_mshr
     assert property (@(posedge i_clk) disable iff (!rst_n_r)
         halted_r[c] || (u_mshr.count_r[c] == busy_ctx[c]));
     a_inflight_count :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r)
-        ({1'b0, u_mshr.inflight_r[c]} + 5'(u_mshr.p1_valid_r && (u_mshr.p1_info_r.ctx == c)))
-        == {1'b0, pipe_ctx[c]});
+    assert property (@(posedge i_clk) disable iff (!rst_n_r) u_mshr.inflight_r[c] == pipe_ctx[c]);
     a_stale_clear :
     assert property (@(posedge i_clk) disable iff (!rst_n_r)
         halted_r[c] || (stale_r[c] == '0) || (c >= CTXS));
@@ -281,9 +275,6 @@ module slr_fv_mshr
   end
 
   for (genvar m = 0; m < MSHRS; m++) begin : g_entry_inv
-    a_entry_not_contig :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r)
-        !u_mshr.busy_r[m] || !u_mshr.info_r[m].contig);
     for (genvar r = 0; r < 2; r++) begin : g_row
       a_queued_matches :
       assert property (@(posedge i_clk) disable iff (!rst_n_r)

@@ -518,11 +518,6 @@
   longint unsigned part_over_share[REGIONS][NUM_CTX];
   longint unsigned part_share_changes[REGIONS];
   int              part_share_last = -1;
-  longint unsigned part_wait_run = 0;
-  longint unsigned part_wait_longest[REGIONS];
-  longint unsigned part_waits[REGIONS];
-  longint unsigned part_wait_cycles[REGIONS];
-  longint unsigned part_be_held[REGIONS];
 
   function automatic void part_clear();
     foreach (part_sum[r, k]) part_sum[r][k] = 0;
@@ -535,11 +530,6 @@
     foreach (part_last_on[r, i]) part_last_on[r][i] = 0;
     foreach (part_over_share[r, c]) part_over_share[r][c] = 0;
     foreach (part_share_changes[r]) part_share_changes[r] = 0;
-    foreach (part_wait_longest[r]) part_wait_longest[r] = 0;
-    foreach (part_waits[r]) part_waits[r] = 0;
-    foreach (part_wait_cycles[r]) part_wait_cycles[r] = 0;
-    foreach (part_be_held[r]) part_be_held[r] = 0;
-    part_wait_run = 0;
   endfunction
 
   // what keeps the reads of a context in the read master's queue this cycle
@@ -674,23 +664,9 @@
       end
     end
 
-    // spells of a display pass held at the compare stage with every MSHR busy
-    if (u_dut.u_tcache.rt_mshr_wait) begin
-      part_wait_run++;
-    end else if (part_wait_run != 0) begin
-      for (int r = 0; r < REGIONS; r++) begin
-        if (!regions[r]) continue;
-        part_waits[r]++;
-        part_wait_cycles[r] += part_wait_run;
-        if (part_wait_run > part_wait_longest[r]) part_wait_longest[r] = part_wait_run;
-      end
-      part_wait_run = 0;
-    end
-
     // IDs held and reads outstanding per context
     for (int r = 0; r < REGIONS; r++) begin
       if (!regions[r]) continue;
-      if (u_dut.u_tcache.be_hold_r != 0) part_be_held[r]++;
       part_cycles[r]++;
       if (part_share_last >= 0 && int'(u_dut.u_axi_rd.share_r) != part_share_last) begin
         part_share_changes[r]++;
@@ -707,38 +683,6 @@
       end
     end
     part_share_last = int'(u_dut.u_axi_rd.share_r);
-  endfunction
-
-  // Group the fill time as the budget table does. The AR register holds the
-  // issued read one cycle before ARVALID, and the line is valid one cycle
-  // after the MSHR reports it done.
-  function automatic void part_budget(input int r, input string where, input real fills);
-    real before_ar = 0.0;
-    real handshake;
-    real after_beat;
-    real engine;
-    for (int k = PART_PICK; k <= PART_Q_LAST; k++) before_ar += real'(part_sum[r][k]);
-    before_ar = (before_ar + real'(part_fills[r])) / fills;
-    handshake = real'(part_sum[r][PART_AR_WAIT]) / fills - 1.0;
-    after_beat = real'(part_sum[r][PART_TO_LINE]) / fills + 1.0;
-    engine = before_ar + after_beat;
-    $display("fill time %s: %0.1f cycles from MSHR allocation to line valid: engine before ARVALID %0.1f, AR handshake %0.1f, drawn latency %0.1f, behind earlier reads of the ID %0.1f, R channel %0.1f, engine after the last beat %0.1f",
-             where, before_ar + handshake + after_beat
-             + real'(part_sum[r][PART_DRAWN] + part_sum[r][PART_ID_ORDER]
-                     + part_sum[r][PART_R_CHANNEL]) / fills,
-             before_ar, handshake, real'(part_sum[r][PART_DRAWN]) / fills,
-             real'(part_sum[r][PART_ID_ORDER]) / fills, real'(part_sum[r][PART_R_CHANNEL]) / fills,
-             after_beat);
-    $display("fill time %s: engine cycles beyond the memory and the R channel %0.1f (bound 10)",
-             where, engine);
-    if (r == REGION_QUAD) begin
-      env.checks_done++;
-      if (part_fills[r] == 0) begin
-        env.check_fail("no display fill completed in the quad rows");
-      end else if (engine > 10.0) begin
-        env.check_fail($sformatf("a display fill spends %0.1f engine cycles, bound 10", engine));
-      end
-    end
   endfunction
 
   function automatic void part_report(input int r, input int ctxs[5]);
@@ -766,7 +710,6 @@
              where, real'(part_sum[r][PART_AR_WAIT]) / fills, real'(part_sum[r][PART_DRAWN]) / fills,
              real'(part_sum[r][PART_ID_ORDER]) / fills, real'(part_sum[r][PART_R_CHANNEL]) / fills,
              real'(part_sum[r][PART_TO_LINE]) / fills);
-    part_budget(r, where, fills);
     foreach (ctxs[i]) begin
       int c = ctxs[i];
       real held = real'(part_ids_held[r][c]) / cycles;
@@ -789,10 +732,6 @@
     $display("fill parts %s: lendable ID share changed %0d times, ctx 0 over its share %0d and ctx 1 %0d of %0d cycles",
              where, part_share_changes[r], part_over_share[r][0], part_over_share[r][1],
              part_cycles[r]);
-    $display("MSHR wait %s: a display pass held the compare stage with every MSHR busy %0d times, %0.1f cycles each, longest %0d; writeback contexts held to one MSHR each in %0d of %0d cycles",
-             where, part_waits[r],
-             (part_waits[r] == 0) ? 0.0 : real'(part_wait_cycles[r]) / real'(part_waits[r]),
-             part_wait_longest[r], part_be_held[r], part_cycles[r]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -818,7 +757,6 @@
 
   int              sched_frame[2] = '{-1, -1};
   int              sched_row[2] = '{0, 0};
-  bit              pair_issued[2][int];
   longint unsigned budget_slots[REGIONS][2][NUM_LAYERS][SLOT_KINDS];
   longint unsigned budget_bg[REGIONS][2];
   longint unsigned budget_groups[REGIONS][2];
@@ -897,7 +835,6 @@
           budget_pair_seen[e].delete();
         end
         sched_row[e] = int'(slot.y);
-        if (sched_frame[e] == 1) pair_issued[e][sched_row[e] / 2] = 1'b1;
         regions = budget_regions(sched_frame[e], sched_row[e]);
         for (int q = 0; q < GROUP_QUADS; q++) begin
           live_pix[NUM_PIX*q+:NUM_PIX] = {NUM_PIX{slot.live_quads[q]}};
@@ -1281,10 +1218,10 @@
   // lines that both eyes carry from one row pair to the next. Context 0 may
   // hold every MSHR with no read cap, because the compare stage serves both
   // display contexts in one order and a lower cap only leaves MSHRs idle.
-  localparam bit [7:0] T1_EYE_WAYS = 8'b1111_1111;
+  localparam bit [7:0] T1_EYE_WAYS = 8'b0001_1111;
   localparam int T1_EYE_MSHR_CAP = 128;
   localparam int T1_EYE_OUT_CAP = 255;
-  localparam bit [7:0] T1_QUAD_WAYS = 8'b1111_1111;
+  localparam bit [7:0] T1_QUAD_WAYS = 8'b1110_0000;
   localparam int T1_QUAD_MSHR_CAP = 96;
   localparam int T1_QUAD_OUT_CAP = 192;
   localparam bit [7:0] T1_BE_WAYS = 8'b1100_0000;
@@ -1415,8 +1352,7 @@
   function automatic void touched_texels(input int eye, input int frame, input int spf,
                                          input int layer_index, input int row_lo,
                                          input int row_hi, output longint unsigned texels[2],
-                                         output longint unsigned lines[2],
-                                         input bit issued_only = 1'b0);
+                                         output longint unsigned lines[2]);
     ref_eye_t cfg = slice_cfg(eye, frame * spf + row_lo / SLICE_LINES);
     int width = cfg.layer[layer_index].width;
     int height = cfg.layer[layer_index].height;
@@ -1442,7 +1378,6 @@
         texel_marks.delete();
         line_marks.delete();
       end
-      if (issued_only && !pair_issued[eye].exists(y / 2)) continue;
 
       for (int x = 0; x < cfg.width; x++) begin
         if (!slr_ref_pkg::layer_covers(cfg, layer_index, x, y)) continue;
@@ -1543,8 +1478,7 @@
   // counted from the taps of the measured rows, beside the bytes read.
   function automatic void bandwidth_table(input int frame, input int spf, input int row_lo,
                                           input int row_hi, input longint unsigned display_bytes,
-                                          input longint unsigned all_bytes,
-                                          input longint unsigned context_bytes[2]);
+                                          input longint unsigned all_bytes);
     real frame_pixels = 2.0 * PANEL_SIZE * PANEL_SIZE * PANEL_HZ;
     real eye_density = t1_eye_step * t1_eye_step;
     real quad_density = t1_quad_step * t1_quad_step;
@@ -1552,8 +1486,6 @@
     real pixels = 2.0 * real'(row_hi - row_lo) * real'(env.active_cfg[0].width);
     longint unsigned texels[2] = '{0, 0};
     longint unsigned lines[2] = '{0, 0};
-    longint unsigned context_lines[2] = '{0, 0};
-    longint unsigned issued_lines[2] = '{0, 0};
     $display("target 1 load: %0.2f eye-buffer and %0.2f quad texels per output pixel, %0.2f bytes per output pixel before overfetch, %0.2f GB/s at 2 x %0d x %0d and %0.0f Hz (reference about 7 GB/s)",
              eye_density, quad_density, planned, planned * frame_pixels / 1.0e9, PANEL_SIZE,
              PANEL_SIZE, PANEL_HZ);
@@ -1569,9 +1501,6 @@
           texels[k] += layer_texels[k];
           lines[k] += layer_lines[k];
         end
-        context_lines[l] += layer_lines[1];
-        touched_texels(e, frame, spf, l, row_lo, row_hi, layer_texels, layer_lines, 1'b1);
-        issued_lines[l] += layer_lines[1];
       end
     end
     $display("target 1: texel bytes before overfetch %0.2f per output pixel counted per slice, %0.2f GB/s at the full frame rate (%0.2f and %0.2f GB/s counted once in the frame)",
@@ -1583,12 +1512,6 @@
     $display("target 1: bytes read %0.2f per output pixel for the display contexts, %0.2f GB/s at the full frame rate, %0.2f and %0.2f GB/s with writeback",
              real'(display_bytes) / pixels, real'(display_bytes) / pixels * frame_pixels / 1.0e9,
              real'(all_bytes) / pixels, real'(all_bytes) / pixels * frame_pixels / 1.0e9);
-    for (int c = 0; c < 2; c++) begin
-      real ratio = (issued_lines[c] == 0) ? 0.0
-                   : real'(context_bytes[c]) / (64.0 * real'(issued_lines[c]));
-      $display("target 1: ctx %0d read %0d bytes against %0d line bytes counted per slice in the row pairs issued (%0d in every row pair), %0.3f times (bound 1.10)",
-               c, context_bytes[c], 64 * issued_lines[c], 64 * context_lines[c], ratio);
-    end
   endfunction
 
   // The cold first frame is left out of the window, because the engine
@@ -1614,8 +1537,6 @@
     longint unsigned bytes_display_open;
     longint unsigned bytes_close;
     longint unsigned bytes_display_close;
-    longint unsigned bytes_context_open[2];
-    longint unsigned bytes_context[2];
     longint unsigned bursts_open[BE_COUNT];
     longint unsigned bursts_close[BE_COUNT];
     longint unsigned window_cycles;
@@ -1625,9 +1546,6 @@
     int eye_mshr_cap = T1_EYE_MSHR_CAP;
     int quad_out_cap = T1_QUAD_OUT_CAP;
     int quad_mshr_cap = T1_QUAD_MSHR_CAP;
-    bit [7:0] eye_ways = T1_EYE_WAYS;
-    bit [7:0] quad_ways = T1_QUAD_WAYS;
-    bit [7:0] wb_ways = T1_BE_WAYS;
     int eye_pitch = 4 * t1_eye_size;
     int row_lo = line_lo - spf * SLICE_LINES;
     int row_hi = (line_hi - line_lo < height) ? line_hi - spf * SLICE_LINES : height;
@@ -1639,9 +1557,6 @@
     void'($value$plusargs("T1_MSHR_CAP=%d", eye_mshr_cap));
     void'($value$plusargs("T1_QUAD_OUT_CAP=%d", quad_out_cap));
     void'($value$plusargs("T1_QUAD_MSHR_CAP=%d", quad_mshr_cap));
-    void'($value$plusargs("T1_EYE_WAYS=%h", eye_ways));
-    void'($value$plusargs("T1_QUAD_WAYS=%h", quad_ways));
-    void'($value$plusargs("T1_BE_WAYS=%h", wb_ways));
 
     note($sformatf("target 1: %0dx%0d panels, slices 0 to %0d of frame 1 of each eye measured, base layer in %s mode",
                    width, height, slices - 1, base_mode));
@@ -1667,17 +1582,17 @@
     end
 
     // open the contexts in the reference configuration
-    ctx_open(0, .weight(1), .ways(eye_ways), .sid(SID_EYE), .prot(NONSECURE),
+    ctx_open(0, .weight(1), .ways(T1_EYE_WAYS), .sid(SID_EYE), .prot(NONSECURE),
              .out_cap(out_cap), .mshr_cap(eye_mshr_cap));
-    ctx_open(1, .weight(1), .ways(quad_ways), .sid(SID_QUAD), .prot(NONSECURE),
+    ctx_open(1, .weight(1), .ways(T1_QUAD_WAYS), .sid(SID_QUAD), .prot(NONSECURE),
              .out_cap(quad_out_cap), .mshr_cap(quad_mshr_cap));
     env.reg_write(env.gaddr(G_BE_MSHR_MAX), T1_BE_MSHR_MAX);
-    be_ways = wb_ways;
+    be_ways = T1_BE_WAYS;
     be_caps = T1_BE_MSHR_CAP;
     be_read_caps = T1_BE_OUT_CAP;
     note($sformatf("reference configuration: ctx 0 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 1 ways %08b MSHR_CAP %0d OUT_CAP %0d, ctx 4 to 6 ways %08b MSHR_CAP %0d OUT_CAP %0d, BE_MSHR_MAX %0d",
-                   eye_ways, eye_mshr_cap, out_cap, quad_ways, quad_mshr_cap,
-                   quad_out_cap, wb_ways, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
+                   T1_EYE_WAYS, eye_mshr_cap, out_cap, T1_QUAD_WAYS, quad_mshr_cap,
+                   quad_out_cap, T1_BE_WAYS, T1_BE_MSHR_CAP, T1_BE_OUT_CAP, T1_BE_MSHR_MAX));
     eye_sid = '{SID_EYE, SID_EYE};
     for (int e = 0; e < 2; e++) begin
       if (mesh_on) begin
@@ -1735,7 +1650,6 @@
           if (e == 0) begin
             bytes_open = ar_bytes_all();
             bytes_display_open = ar_bytes_of_sid[SID_EYE] + ar_bytes_of_sid[SID_QUAD];
-            bytes_context_open = '{ar_bytes_of_sid[SID_EYE], ar_bytes_of_sid[SID_QUAD]};
             be_bursts(bursts_open);
           end
         end
@@ -1747,8 +1661,6 @@
           if (e == 0) begin
             bytes_close = ar_bytes_all();
             bytes_display_close = ar_bytes_of_sid[SID_EYE] + ar_bytes_of_sid[SID_QUAD];
-            bytes_context[0] = ar_bytes_of_sid[SID_EYE] - bytes_context_open[0];
-            bytes_context[1] = ar_bytes_of_sid[SID_QUAD] - bytes_context_open[1];
             be_bursts(bursts_close);
           end
         end
@@ -1816,7 +1728,7 @@
     budget_report(REGION_QUAD);
     note("counting the texels that the measured rows touch");
     bandwidth_table(1, spf, row_lo, row_hi, bytes_display_close - bytes_display_open,
-                    bytes_close - bytes_open, bytes_context);
+                    bytes_close - bytes_open);
     for (int i = 0; i < BE_COUNT; i++) begin
       note($sformatf("writeback ctx %0d (weight %0d): %0d write bursts in the window", BE_FIRST + i,
                      be_weight(i), bursts_close[i] - bursts_open[i]));

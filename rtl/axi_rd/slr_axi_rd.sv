@@ -19,7 +19,6 @@ module slr_axi_rd
     input  logic     [           2:0] i_req_valid,
     output logic     [           2:0] o_req_ready,
     input  rd_req_t  [           2:0] i_req,
-    input  logic     [           2:0] i_req_follow,
     output logic     [           2:0] o_rsp_valid,
     input  logic     [           2:0] i_rsp_ready,
     output rd_rsp_t                   o_rsp,
@@ -121,10 +120,7 @@ module slr_axi_rd
   track_t                                          track_entry_r;
   logic      [     NUM_IDS-1:0]                    err_seen_r;
   logic      [     NUM_CTX-1:0]                    id_ok;
-  logic      [     NUM_CTX-1:0][     AXI_ID_W-1:0] pick_id;
-  logic      [     NUM_CTX-1:0][     AXI_ID_W-1:0] last_id_r;
-  logic      [     NUM_CTX-1:0]                    follow_ok;
-  logic      [     NUM_IDS-1:0][       IDLE_W-1:0] idle_r;
+  logic      [     NUM_CTX-1:0][     AXI_ID_W-1:0] best_id;
   logic      [     NUM_CTX-1:0][       LEND_W-1:0] lend_held_r;
   logic      [     NUM_CTX-1:0][ NUM_LEND_IDS-1:0] lend_keep_r;
   logic                                            lend_take;
@@ -236,7 +232,6 @@ module slr_axi_rd
   assign intake_entry.len = i_req[intake_client].len;
   assign intake_entry.client = intake_client;
   assign intake_entry.tag = i_req[intake_client].tag;
-  assign intake_entry.follow = i_req_follow[intake_client];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -572,16 +567,13 @@ module slr_axi_rd
   end
 
   // Each context gets its ID candidate in parallel. A real-time context
-  // takes the ID idle longest among its reserved ID and the lendable IDs
-  // that are idle or already its own, within its share. Ties go to the
-  // lower ID. A read marked to follow goes on the ID of its context's last
-  // read while that ID is still a candidate with room, so the two reads of
-  // a line fill wait in one ID's order instead of two.
+  // takes the least loaded of its reserved ID and the lendable IDs that are
+  // idle or already its own, within its share. Ties go to the lower ID.
   always_comb begin
-    logic [NUM_IDS-1:0]               cand;
-    logic [NUM_IDS-1:0][  IDLE_W-1:0] age;
-    logic [NUM_IDS-1:0][AXI_ID_W-1:0] idx;
-    logic [NUM_IDS-1:0]               ok;
+    logic [NUM_IDS-1:0]                 cand;
+    logic [NUM_IDS-1:0][LIST_CNT_W-1:0] cnt;
+    logic [NUM_IDS-1:0][  AXI_ID_W-1:0] idx;
+    logic [NUM_IDS-1:0]                 ok;
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int i = 0; i < NUM_IDS; i++) begin
         cand[i] = 1'b0;
@@ -596,56 +588,26 @@ module slr_axi_rd
           end
         end
         ok[i]  = cand[i] && (id_cnt_r[i] < LIST_CNT_W'(unsigned'(ID_LIST_DEPTH)));
-        age[i] = idle_r[i];
+        cnt[i] = id_cnt_r[i];
         idx[i] = AXI_ID_W'(unsigned'(i));
       end
-      follow_ok[c] = ok[last_id_r[c]];
 
       // reduce pairwise, four levels for sixteen IDs
       for (int width = NUM_IDS / 2; width >= 1; width = width / 2) begin
         for (int j = 0; j < width; j++) begin
-          if (!ok[2*j] || (ok[2*j+1] && age[2*j+1] > age[2*j])) begin
+          if (!ok[2*j] || (ok[2*j+1] && cnt[2*j+1] < cnt[2*j])) begin
             ok[j]  = ok[2*j+1];
-            age[j] = age[2*j+1];
+            cnt[j] = cnt[2*j+1];
             idx[j] = idx[2*j+1];
           end else begin
             ok[j]  = ok[2*j];
-            age[j] = age[2*j];
+            cnt[j] = cnt[2*j];
             idx[j] = idx[2*j];
           end
         end
       end
-      if (q_head[c].follow && follow_ok[c]) begin
-        id_ok[c]   = 1'b1;
-        pick_id[c] = last_id_r[c];
-      end else begin
-        id_ok[c]   = ok[0];
-        pick_id[c] = idx[0];
-      end
-    end
-  end
-
-  // count the cycles since each ID last took a read, up to the limit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_r <= '1;
-    end else begin
-      for (int i = 0; i < NUM_IDS; i++) begin
-        if (issue && (issue_id == AXI_ID_W'(unsigned'(i)))) begin
-          idle_r[i] <= '0;
-        end else if (idle_r[i] != '1) begin
-          idle_r[i] <= idle_r[i] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // remember the ID of each context's last read
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_id_r <= '0;
-    end else if (issue) begin
-      last_id_r[issue_ctx] <= issue_id;
+      id_ok[c]   = ok[0];
+      best_id[c] = idx[0];
     end
   end
 
@@ -666,7 +628,7 @@ module slr_axi_rd
   )) : CTX_W'(rr_pick(
       be_eligible, be_last_r
   ));
-  assign issue_id = pick_id[issue_ctx];
+  assign issue_id = best_id[issue_ctx];
 
   always_comb begin
     q_pop = '0;

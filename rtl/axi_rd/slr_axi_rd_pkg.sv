@@ -20,7 +20,6 @@ package slr_axi_rd_pkg;
   localparam int BEAT_BYTES_LOG2 = 5;
   localparam int READ_BYTES_W = 4 + BEAT_BYTES_LOG2 + 1;
   localparam int US_CNT_W = 12;
-  localparam int IDLE_W = 9;
 
   // bytes and reads a two-beat line fill needs
   localparam int FILL_BYTES = LINE_BYTES;
@@ -36,7 +35,6 @@ package slr_axi_rd_pkg;
     logic [3:0]          len;
     logic [CLIENT_W-1:0] client;
     logic [7:0]          tag;
-    logic                follow;
   } ctx_req_t;
 
   // routing fields of one outstanding read

@@ -18,7 +18,6 @@ module slr_tcache
     output logic                    o_rd_req_valid,
     input  logic                    i_rd_req_ready,
     output rd_req_t                 o_rd_req,
-    output logic                    o_rd_req_follow,
     input  logic                    i_rd_rsp_valid,
     output logic                    o_rd_rsp_ready,
     input  rd_rsp_t                 i_rd_rsp,
@@ -147,12 +146,6 @@ module slr_tcache
   logic        [    NUM_CTX-1:0]                            limited_now;
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
-
-  // best-effort MSHRs held to one each while display misses wait
-  logic                                                     stage_rt_r;
-  logic                                                     rt_mshr_wait;
-  logic        [BE_MSHR_HOLD_W-1:0]                         be_hold_r;
-  ctx_cfg_t    [    NUM_CTX-1:0]                            tags_cfg;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -304,7 +297,7 @@ module slr_tcache
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_glb          (i_glb),
-      .i_ctx_cfg      (tags_cfg),
+      .i_ctx_cfg      (i_ctx_cfg),
       .i_ctx_rd_ok    (i_ctx_rd_ok),
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
@@ -366,7 +359,6 @@ module slr_tcache
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req      (o_rd_req),
-      .o_rd_req_follow(o_rd_req_follow),
       .i_rd_rsp_valid(i_rd_rsp_valid),
       .o_rd_rsp_ready(o_rd_rsp_ready),
       .i_rd_rsp      (i_rd_rsp),
@@ -596,41 +588,6 @@ module slr_tcache
     end
   end
 
-  // note whether the compare stage holds a display pass
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_rt_r <= 1'b0;
-    end else if (tags_ready) begin
-      stage_rt_r <= tags_valid && !tags_in.pass.slot.be;
-    end
-  end
-
-  // A display pass that stays in the compare stage while every MSHR is busy
-  // has misses waiting. From then until BE_MSHR_HOLD cycles after the last
-  // such cycle, a best-effort context takes a new MSHR only while it holds
-  // none, so the display can come to hold all 128 and every writeback job
-  // still moves.
-  assign rt_mshr_wait = stage_rt_r && !tags_ready && (mshr_offers == '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      be_hold_r <= '0;
-    end else if (rt_mshr_wait) begin
-      be_hold_r <= BE_MSHR_HOLD_W'(BE_MSHR_HOLD);
-    end else if (be_hold_r != '0) begin
-      be_hold_r <= be_hold_r - 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      tags_cfg[c] = i_ctx_cfg[c];
-      if (i_ctx_cfg[c].be_class && (be_hold_r != '0) && (i_ctx_cfg[c].mshr_cap > 8'd1)) begin
-        tags_cfg[c].mshr_cap = 8'd1;
-      end
-    end
-  end
-
   // count slots inside per context
   // Leave out fill and background slots, which read nothing. A context being
   // reset keeps issuing fill slots for its layers, and background slots carry
@@ -670,7 +627,7 @@ module slr_tcache
   )));
   a_rd_req_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid |-> ((o_rd_req.len <= 4'd1) && (o_rd_req.addr[4:0] == '0)));
+    o_rd_req_valid |-> ((o_rd_req.len == '0) && (o_rd_req.addr[4:0] == '0)));
 `endif
 
 endmodule

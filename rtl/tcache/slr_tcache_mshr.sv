@@ -24,10 +24,9 @@ module slr_tcache_mshr
     output logic    o_rd_req_valid,
     input  logic    i_rd_req_ready,
     output rd_req_t o_rd_req,
-    output logic    o_rd_req_follow,
     input  logic    i_rd_rsp_valid,
     output logic    o_rd_rsp_ready,
-    // Beats are counted per entry, so the last flag carries nothing new.
+    // Every fill read is one beat, so the last flag carries nothing new.
     /* verilator lint_off UNUSEDSIGNAL */
     input  rd_rsp_t i_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -82,8 +81,6 @@ module slr_tcache_mshr
   logic        [  ROWOFF_W-1:0]                     p2_rowoff_r;
   logic                                             fifo_ready;
   logic                                             req_fifo_valid;
-  rd_req_t                                          req_fifo_data;
-  logic                                             bypass;
   logic        [FIFO_CNT_W-1:0]                     fifo_count;
   rd_req_t                                          p2_req;
   logic        [   NUM_CTX-1:0][    INFLIGHT_W-1:0] inflight_r;
@@ -160,15 +157,12 @@ module slr_tcache_mshr
   assign o_rd_rsp_ready = i_rst_n;
   assign rsp_take = i_rd_rsp_valid && i_rst_n;
   assign rsp_mshr = i_rd_rsp.tag[ENTRY_W:1];
-
-  // A contiguous line comes as one read of two beats, row 0 first.
-  assign rsp_row = info_r[rsp_mshr].contig ? recv_r[rsp_mshr][0] : i_rd_rsp.tag[0];
+  assign rsp_row = i_rd_rsp.tag[0];
 
   // A halted context's MSHRs are freed at once and can be taken again, so
   // its late responses are dropped by context, never matched by index.
   assign rsp_drop = i_ctx_halted[i_rd_rsp.ctx];
-  assign rsp_last = (recv_r[rsp_mshr] + 1'b1)
-      == ((info_r[rsp_mshr].row1 || info_r[rsp_mshr].contig) ? 2'd2 : 2'd1);
+  assign rsp_last = (recv_r[rsp_mshr] + 1'b1) == (info_r[rsp_mshr].row1 ? 2'd2 : 2'd1);
 
   assign o_fill_valid = rsp_take && !rsp_drop;
   assign o_fill.bank = info_r[rsp_mshr].bank;
@@ -240,22 +234,14 @@ module slr_tcache_mshr
     p2_base_r <= (p1_info_r.plane ? layer.chroma_base : layer.base) + ADDR_W'({p1_info_r.tx, 5'd0});
     p2_rowoff_r <= ROWOFF_W'({p1_info_r.ty, p1_row_r}) * ROWOFF_W'(layer.pitch);
     p2_req_r.addr <= '0;
-    p2_req_r.len <= p1_info_r.contig ? 4'd1 : 4'd0;
+    p2_req_r.len <= '0;
     p2_req_r.ctx <= p1_info_r.ctx;
     p2_req_r.rt <= p1_info_r.rt;
     p2_req_r.tag <= {p1_mshr_r, p1_row_r};
   end
 
-  // A read goes out straight from the address stage while the FIFO is
-  // empty, and waits in the FIFO only when the read master does not take it.
-  // Offer nothing in a cycle that samples reset.
-  assign o_rd_req_valid = (req_fifo_valid || p2_valid_r) && i_rst_n;
-  assign o_rd_req = req_fifo_valid ? req_fifo_data : p2_req;
-  assign bypass = !req_fifo_valid && i_rd_req_ready && i_rst_n;
-
-  // The second read of a fill leaves right behind the first, so it can
-  // share the first one's ID.
-  assign o_rd_req_follow = o_rd_req.tag[0];
+  // offer nothing in a cycle that samples reset
+  assign o_rd_req_valid = req_fifo_valid && i_rst_n;
 
   always_comb begin
     p2_req = p2_req_r;
@@ -268,12 +254,12 @@ module slr_tcache_mshr
   ) u_req_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(p2_valid_r && !bypass),
+      .i_valid(p2_valid_r),
       .o_ready(fifo_ready),
       .i_data (p2_req),
       .o_valid(req_fifo_valid),
       .i_ready(i_rd_req_ready && i_rst_n),
-      .o_data (req_fifo_data),
+      .o_data (o_rd_req),
       .o_count(fifo_count)
   );
 
@@ -308,7 +294,7 @@ module slr_tcache_mshr
         if (taken[g]) begin
           busy_r[taken_mshr[g]]  <= 1'b1;
           pend0_r[taken_mshr[g]] <= 1'b1;
-          pend1_r[taken_mshr[g]] <= taken_info[g].row1 && !taken_info[g].contig;
+          pend1_r[taken_mshr[g]] <= taken_info[g].row1;
           recv_r[taken_mshr[g]]  <= '0;
         end
       end
@@ -323,9 +309,7 @@ module slr_tcache_mshr
     end
   end
 
-  // Count MSHRs and unsent reads per context. Unsent reads are counted from
-  // the first address stage, because counting at the pick put the halt mask,
-  // the pick and a 128-way context select into one cycle.
+  // count MSHRs and unsent reads per context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -359,7 +343,7 @@ module slr_tcache_mshr
         end
 
         inflight_r[c] <= inflight_r[c]
-            + INFLIGHT_W'(p1_valid_r && (p1_info_r.ctx == c[CTX_W-1:0]))
+            + INFLIGHT_W'(pick_valid && (info_r[pick].ctx == c[CTX_W-1:0]))
             - INFLIGHT_W'(o_rd_req_valid && i_rd_req_ready && (o_rd_req.ctx == c[CTX_W-1:0]));
       end
     end
@@ -367,8 +351,7 @@ module slr_tcache_mshr
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ctx_busy[c] = (count_r[c] != '0) || (inflight_r[c] != '0)
-          || (p1_valid_r && (p1_info_r.ctx == c[CTX_W-1:0]));
+      o_ctx_busy[c] = (count_r[c] != '0) || (inflight_r[c] != '0);
     end
   end
 
@@ -394,10 +377,9 @@ module slr_tcache_mshr
           end
         end
         if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
-          if (pick_row || info_r[m].contig) begin
+          if (pick_row) begin
             out1_r[m] <= 1'b1;
-          end
-          if (!pick_row) begin
+          end else begin
             out0_r[m] <= 1'b1;
           end
         end
@@ -443,10 +425,7 @@ module slr_tcache_mshr
     (rsp_take && !rsp_drop) |-> !(rsp_row ? pend1_r[rsp_mshr] : pend0_r[rsp_mshr]));
   a_rsp_row1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rsp_take && !rsp_drop && rsp_row) |-> (info_r[rsp_mshr].row1 || info_r[rsp_mshr].contig));
-  a_contig_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pick_valid && info_r[pick].contig) |-> (!pick_row && !pick_again));
+    (rsp_take && !rsp_drop && rsp_row) |-> info_r[rsp_mshr].row1);
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_total <= (BANK_W + 1)'(o_offers));
   a_count_match :

@@ -29,8 +29,6 @@ package slr_tcache_pkg;
   localparam int MSHR_RT_RESERVE = 16;
   localparam int LIMIT_HOLD = 64;
   localparam int LIMIT_HOLD_W = $clog2(LIMIT_HOLD + 1);
-  localparam int BE_MSHR_HOLD = 512;
-  localparam int BE_MSHR_HOLD_W = $clog2(BE_MSHR_HOLD + 1);
 
   // reorder queues, one per eye, then one per best-effort context
   localparam int NUM_QUEUES = NUM_EYES + NUM_CTX;
@@ -140,9 +138,6 @@ package slr_tcache_pkg;
     logic [CTX_W-1:0]  ctx;
     logic              rt;
     logic              row1;
-    // A contiguous line is filled by one read of two beats at the row 0
-    // address, and beat k writes row k. Such a line never sends a row 1 read.
-    logic              contig;
   } mshr_alloc_t;
 
   // texel row write from a fill

@@ -310,7 +310,6 @@ module slr_tcache_tags
       o_alloc_info[b].ctx = ctx;
       o_alloc_info[b].rt = rt;
       o_alloc_info[b].row1 = req_r[b].row1;
-      o_alloc_info[b].contig = 1'b0;
     end
   end
 

@@ -176,7 +176,6 @@ module slr_top
   logic [NUM_RD_CLIENTS-1:0]         rd_req_valid;
   logic [NUM_RD_CLIENTS-1:0]         rd_req_ready;
   rd_req_t [NUM_RD_CLIENTS-1:0]      rd_req;
-  logic [NUM_RD_CLIENTS-1:0]         rd_req_follow;
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_valid;
   logic [NUM_RD_CLIENTS-1:0]         rd_rsp_ready;
   rd_rsp_t                           rd_rsp;
@@ -398,7 +397,6 @@ module slr_top
     .o_rd_req_valid   (rd_req_valid[RD_CLIENT_TCACHE]),
     .i_rd_req_ready   (rd_req_ready[RD_CLIENT_TCACHE]),
     .o_rd_req         (rd_req[RD_CLIENT_TCACHE]),
-    .o_rd_req_follow  (rd_req_follow[RD_CLIENT_TCACHE]),
     .i_rd_rsp_valid   (rd_rsp_valid[RD_CLIENT_TCACHE]),
     .o_rd_rsp_ready   (rd_rsp_ready[RD_CLIENT_TCACHE]),
     .i_rd_rsp         (rd_rsp),
@@ -416,10 +414,6 @@ module slr_top
     .o_be_pass_ctx    (be_pass_ctx)
   );
 
-  // only fills share an ID with the read before them
-  assign rd_req_follow[RD_CLIENT_MESH] = 1'b0;
-  assign rd_req_follow[RD_CLIENT_CTXQ] = 1'b0;
-
   // AXI read master
   slr_axi_rd u_axi_rd (
     .i_clk            (i_clk),
@@ -430,7 +424,6 @@ module slr_top
     .i_req_valid      (rd_req_valid),
     .o_req_ready      (rd_req_ready),
     .i_req            (rd_req),
-    .i_req_follow     (rd_req_follow),
     .o_rsp_valid      (rd_rsp_valid),
     .i_rsp_ready      (rd_rsp_ready),
     .o_rsp            (rd_rsp),

@@ -25,7 +25,6 @@ module tb_axi_rd;
     int              id;
     int              beats;
     bit [1:0]        resp;
-    bit              follow;
   } read_t;
 
   // one burst waiting in the memory model
@@ -46,7 +45,6 @@ module tb_axi_rd;
   logic [2:0]             req_valid;
   logic [2:0]             req_ready;
   rd_req_t [2:0]          req;
-  logic [2:0]             req_follow;
   logic [2:0]             rsp_valid;
   logic [2:0]             rsp_ready;
   rd_rsp_t                rsp;
@@ -83,7 +81,6 @@ module tb_axi_rd;
     .i_req_valid   (req_valid),
     .o_req_ready   (req_ready),
     .i_req         (req),
-    .i_req_follow  (req_follow),
     .o_rsp_valid   (rsp_valid),
     .i_rsp_ready   (rsp_ready),
     .o_rsp         (rsp),
@@ -146,9 +143,6 @@ module tb_axi_rd;
   bit     inject = 1'b0;
   bit     ar_new = 1'b1;
   int     least_loaded_checks = 0;
-  int     follow_checks = 0;
-  longint last_choice[16] = '{default: -1};
-  int     last_ar_id[NUM_CTX] = '{default: 0};
   int     share_bound_checks = 0;
   int     over_share_checks = 0;
   int     kept_choices = 0;
@@ -310,9 +304,7 @@ module tb_axi_rd;
   endfunction
 
   function automatic void clear_model();
-    for (int c = 0; c < NUM_CTX; c++) last_ar_id[c] = 0;
     for (int i = 0; i < 16; i++) begin
-      last_choice[i] = -1;
       ex_cnt[i] = 0;
       ex_ctx[i] = 0;
       cur_cnt[i] = 0;
@@ -421,11 +413,9 @@ module tb_axi_rd;
         req[0].ctx <= 3'd1;
         req[0].rt <= 1'b1;
         req[0].tag <= 8'd200;
-        req_follow <= '0;
       end else begin
         req_valid <= '0;
         req <= '0;
-        req_follow <= '0;
       end
     end else begin
       for (int k = 0; k < NUM_CLIENTS; k++) begin
@@ -462,7 +452,6 @@ module tb_axi_rd;
             r.issued = 1'b0;
             r.beats = 0;
             r.resp = slr_tb_mem_pkg::resp_of(r.addr);
-            r.follow = ($urandom % 2) == 1;
             reads[key_of(k, tag)] = r;
             req_valid[k] <= 1'b1;
             req[k].addr <= r.addr;
@@ -470,7 +459,6 @@ module tb_axi_rd;
             req[k].ctx <= 3'(ctx);
             req[k].rt <= is_rt(ctx);
             req[k].tag <= 8'(tag);
-            req_follow[k] <= r.follow;
           end
         end
       end
@@ -585,9 +573,10 @@ module tb_axi_rd;
 
       if ($test$plusargs("trace") && (arvalid && arready)) $display("[%0d] AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
       if ($test$plusargs("trace") && rvalid) $display("[%0d] R id %0d last %0d rready %0d cnt %0d", cycle, rid, rlast, rready, u_dut.id_cnt_r[rid]);
-      // a real-time read takes the ID idle longest, or follows, within its share of lendable IDs
+      // a real-time read takes one of its least loaded IDs, within its share of lendable IDs
       if (arvalid && ar_new && is_rt(int'(araddr[26:24]))) begin
         int ctx;
+        int best;
         int held;
         int share;
         int kept;
@@ -616,44 +605,18 @@ module tb_axi_rd;
             ok[i] = prev_ctx[i] == ctx && (held <= share || keep[i]);
           end
         end
-        // A read marked to follow takes its context's last ID while that ID
-        // may still be used, and any other read the ID idle longest.
+        best = 64;
         for (int i = 0; i < 16; i++) begin
           if (prev_cnt[i] >= 64) ok[i] = 1'b0;
+          if (ok[i] && prev_cnt[i] < best) best = prev_cnt[i];
         end
-        begin
-          int key;
-          int want;
-          longint oldest;
-          key = key_of(int'(araddr[21:20]), int'(araddr[19:12]));
-          want = -1;
-          if (reads.exists(key) && reads[key].follow && ok[last_ar_id[ctx]]) begin
-            want = last_ar_id[ctx];
-            follow_checks++;
-          end else begin
-            oldest = -1;
-            for (int i = 0; i < 16; i++) begin
-              longint idle;
-              idle = (last_choice[i] < 0) ? 511 : (cycle - 1) - last_choice[i] - 1;
-              if (idle > 511) idle = 511;
-              if (ok[i] && idle > oldest) begin
-                oldest = idle;
-                want = i;
-              end
-            end
-          end
-          if (held > share && arid >= 8 && ok[arid]) kept_choices++;
-          if (!ok[arid]) begin
-            fail($sformatf("RT ctx %0d took ID %0d holding %0d lendable IDs, share %0d", ctx, arid, held, share));
-          end else if (int'(arid) != want) begin
-            fail($sformatf("RT ctx %0d took ID %0d, expected ID %0d", ctx, arid, want));
-          end
+        if (held > share && arid >= 8 && ok[arid]) kept_choices++;
+        if (!ok[arid]) begin
+          fail($sformatf("RT ctx %0d took ID %0d holding %0d lendable IDs, share %0d", ctx, arid, held, share));
+        end else if (prev_cnt[arid] != best) begin
+          fail($sformatf("RT ctx %0d took ID %0d with %0d reads out, least is %0d", ctx, arid, prev_cnt[arid], best));
         end
         least_loaded_checks++;
-      end
-      if (arvalid && ar_new) begin
-        last_choice[arid] = cycle - 1;
-        last_ar_id[int'(araddr[26:24])] = int'(arid);
       end
 
       // AR handshake
@@ -884,10 +847,9 @@ module tb_axi_rd;
       int total;
       total = 0;
       for (int c = 0; c < NUM_CTX; c++) total += ctx_done[c];
-      $display("phase 1: %0d reads completed, %0d errors reported, %0d ID choices checked, %0d of them following",
-               total, errors_reported, least_loaded_checks, follow_checks);
+      $display("phase 1: %0d reads completed, %0d errors reported, %0d ID choices checked",
+               total, errors_reported, least_loaded_checks);
       if (least_loaded_checks < 1000) fail("too few ID choices checked");
-      if (follow_checks < 100) fail("too few following reads checked");
       $display("idle lendable IDs held back by a context's share: %0d choices", share_bound_checks);
       if (share_bound_checks == 0) fail("no ID choice met the lendable-ID share");
       if (total < 2000) fail("too few reads completed in phase 1");

@@ -109,10 +109,7 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 8,002 and 9,309 of 138,240 with both display contexts on every way (33,688 and 30,822 with the former way masks, 36,531 and 40,898 before the shared ID of a fill's two reads) | `top_target1_short` |
-| Same, read latency 165 to 440 cycles | 0 | 44,937 and 49,957 with the former way masks (not run with the new ones) | `top_target1_short` with `+MEM_LAT_MIN=165 +MEM_LAT_MAX=440` |
-| Display reads against line bytes per slice over the row pairs issued, contexts 0 and 1 | at most 1.10 | 1.014 and 1.028 (1.136 and 1.060 with the former way masks) | `top_target1_short` |
-| Engine cycles of a display fill beyond the memory and the R channel, quad rows | at most 10 | 16.8 (14.8 before ARVALID, 2.0 after the last beat), measured before the read leaves the MSHRs straight from the address stage | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 36,531 and 40,898 of 138,240 (84,605 and 86,192 before the skip of late row pairs, the new caps and the exact-step prediction) | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
 | Read bytes per output pixel at the reference load | none stated | 7.70 for the display contexts, 7.82 with writeback (7.73 before) | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
@@ -224,8 +221,7 @@ Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
 The latest `make synth` (`SYNTH_JOBS=3`) ran on the tree before the tag
-stage was split and before the read-path, output-lead and lead-floor
-changes. Each synthesis run was held to 6 GB of address space and 45
+stage was split. Each synthesis run was held to 6 GB of address space and 45
 minutes, and the buffering runs to 45 minutes. The machine was shared
 with many test builds, at a load average of 25 to 47 on 8 cores and with
 no free memory for most of the run, so the times are several times an
@@ -708,12 +704,12 @@ listed in `dv/known_failures.list`.
   when late row pairs were issued): the skip estimate assumes the filter's
   rate, so when reads are the limit late row pairs are still issued and
   arrive late. `make target1` and `make target1_mesh` have not been run on
-  the group design.
+  the group design. The next steps measured as the largest are MSHRs taken
+  per line with best-effort misses held back while display misses wait,
+  and a shorter fill (both reads of a line back to back on one ID).
 - The margin run `top_target1_margin`, the load of `top_target1_short`
   with every read latency drawn from 165 to 440 cycles, fills 45,616 and
-  47,334 of 138,240 beats of frame 1, measured before the shared ID of a
-  fill's two reads and the way masks that open every way to both display
-  contexts. `top_enable_mid_frame` passes: the frame scanned across the
+  47,334 of 138,240 beats of frame 1. `top_enable_mid_frame` passes: the frame scanned across the
   engine enable sends 672 fill beats on each output, and the two frames
   after it have no fill beat and no skipped row pair.
 - Every line is 8 x 2 texels (16 x 2 for luma), so a fill takes two
@@ -722,37 +718,6 @@ listed in `dv/known_failures.list`.
   8 x 2 lines kept for mesh-mode layers, is not built. The specification
   asks for both shapes to be measured at the top level on both target 1
   loads before the shape is chosen.
-- The fill time of `top_target1_short`, printed by part, was measured
-  before the read path changes below. In the quad rows a display fill
-  takes 388.1 cycles from MSHR allocation to line valid: 14.3 engine
-  cycles before ARVALID, 283.9 of drawn latency, 85.1 behind earlier reads
-  of the ID, 2.7 waiting for the R channel and 2.0 engine cycles after
-  the last beat. The engine's 16.3 cycles miss the bound of 10. Nine of
-  them are the pipeline (two MSHR picks, two address stages, the request
-  FIFO, the read master's queue head and the AR register, then the R slice
-  and the line state), and the rest is reads waiting for the one AR
-  channel behind the other misses of the same pass. At 165 to 440 cycles
-  the fill takes 422.9 cycles with 15.4 engine cycles. Since then a read
-  leaves the MSHRs straight from the address stage while their request
-  FIFO is empty, the second read of a fill goes on the ID of the first,
-  the read master takes the ID idle longest, and writeback contexts are
-  held to one MSHR each while display misses wait. A model of 125 fills
-  on 10 in-order IDs at 150 to 400 cycles gives 371 cycles a fill with
-  the reads on separate least-loaded IDs, 360 with both reads on one ID
-  and 352 with the ID idle longest as well. None of these changes has yet
-  been measured at the top level in one run with the former way masks:
-  the fill took 374.3 cycles in the quad rows (79.8 behind earlier reads
-  of the ID) and the run filled 33,688 and 30,822 beats. The bypass of the
-  request FIFO came after that run and is not measured.
-- The display's reads against its line bytes per slice are printed per
-  context by `top_target1_short`, counted over the row pairs issued. With
-  the former way masks (five ways for the eye buffers, three for the
-  quads) the run read 1.136 and 1.060 times the line bytes of contexts 0
-  and 1, against 1.07 fills per line in `tcache_rate`, where every way is
-  open to both. The reference configuration now opens every way to both
-  display contexts, and the run reads 1.014 and 1.028 times. That run was
-  made with the writeback contexts on ways 6 and 7 and was not repeated at
-  165 to 440 cycles.
 - Late row pairs are skipped when the eye's untaken quads, at two cycles
   each, plus 128 cycles of latency no longer fit before the sink starts the
   row pair. An earlier estimate that charged the backlog at the sink's own
@@ -970,9 +935,8 @@ listed in `dv/known_failures.list`.
   budget. Units that miss alone after buffering in the latest run:
   `slr_tcache_foot` -454.0 ps (from `i_bind` to `o_tap` through no flop),
   `slr_sched` -233.6 ps, `slr_tcache_mshr` -82.3 ps and `slr_tcache_pass`
-  -22.2 ps (its unit run after the `make synth` run). The changes made
-  since to `slr_tcache_mshr` (the unsent-read count one stage later),
-  `slr_axi_rd` and `slr_tcache` have not been synthesized. The `slr_tcache_tags` check of
+  -22.2 ps (its unit run after the `make synth` run). The flat
+  `slr_tcache` with the split tag stage has not been synthesized. The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
   R beat's ID) is the one array of 4,096 bits or more kept in flops. The
