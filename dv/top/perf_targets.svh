@@ -2305,10 +2305,14 @@
     end
   endtask
 
-  function automatic void be_shares(input string what, input longint unsigned bursts[BE_COUNT]);
+  // Compare the write-burst shares with the weights in force.
+  function automatic void be_shares_at(input string what, input longint unsigned bursts[BE_COUNT],
+                                       input int weights[BE_COUNT]);
     longint unsigned sum = 0;
+    int weight_sum = 0;
     for (int i = 0; i < BE_COUNT; i++) begin
       sum += bursts[i];
+      weight_sum += weights[i];
     end
     env.checks_done++;
     if (sum == 0) begin
@@ -2317,15 +2321,23 @@
     end
     for (int i = 0; i < BE_COUNT; i++) begin
       real share = real'(bursts[i]) / real'(sum);
-      real expected = real'(be_weight(i)) / 7.0;
+      real expected = real'(weights[i]) / real'(weight_sum);
       real error = (share - expected) / expected;
       $display("%s: ctx %0d weight %0d share %0.4f, expected %0.4f, off by %0.2f%% (bound 5%%)",
-               what, BE_FIRST + i, be_weight(i), share, expected, 100.0 * error);
+               what, BE_FIRST + i, weights[i], share, expected, 100.0 * error);
       if (error > SHARE_TOLERANCE || error < -SHARE_TOLERANCE) begin
         env.check_fail($sformatf("%s: ctx %0d share %0.4f is more than 5%% from %0.4f", what,
                                  BE_FIRST + i, share, expected));
       end
     end
+  endfunction
+
+  function automatic void be_shares(input string what, input longint unsigned bursts[BE_COUNT]);
+    int weights[BE_COUNT];
+    for (int i = 0; i < BE_COUNT; i++) begin
+      weights[i] = be_weight(i);
+    end
+    be_shares_at(what, bursts, weights);
   endfunction
 
   task automatic test_be_shares();

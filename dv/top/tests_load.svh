@@ -112,33 +112,6 @@
                    bursts[1], bursts[2]));
   endtask
 
-  // Compare the write-burst shares with the weights in force.
-  function automatic void load_shares(input string what, input longint unsigned bursts[BE_COUNT],
-                                      input int weights[BE_COUNT]);
-    longint unsigned sum = 0;
-    int weight_sum = 0;
-    for (int i = 0; i < BE_COUNT; i++) begin
-      sum += bursts[i];
-      weight_sum += weights[i];
-    end
-    env.checks_done++;
-    if (sum == 0) begin
-      env.check_fail($sformatf("%s: no writeback burst in the window", what));
-      return;
-    end
-    for (int i = 0; i < BE_COUNT; i++) begin
-      real share = real'(bursts[i]) / real'(sum);
-      real expected = real'(weights[i]) / real'(weight_sum);
-      real error = (share - expected) / expected;
-      $display("%s: ctx %0d weight %0d share %0.4f, expected %0.4f, off by %0.2f%% (bound 5%%)",
-               what, BE_FIRST + i, weights[i], share, expected, 100.0 * error);
-      if (error > SHARE_TOLERANCE || error < -SHARE_TOLERANCE) begin
-        env.check_fail($sformatf("%s: ctx %0d share %0.4f is more than 5%% from %0.4f", what,
-                                 BE_FIRST + i, share, expected));
-      end
-    end
-  endfunction
-
   // Stop queueing and wait for every job to complete.
   task automatic load_drain();
     logic [31:0] cons;
@@ -285,7 +258,7 @@
     note($sformatf("read bytes in the window: ctx 4 %0d, ctx 5 %0d, ctx 6 %0d",
                    ar_bytes_of_sid[be_sid(0)], ar_bytes_of_sid[be_sid(1)],
                    ar_bytes_of_sid[be_sid(2)]));
-    load_shares($sformatf("mesh writeback shares over %0d cycles", LOAD_WINDOW), bursts,
+    be_shares_at($sformatf("mesh writeback shares over %0d cycles", LOAD_WINDOW), bursts,
                 load_weight);
     load_drain();
     load_display_check(fill_start);
@@ -312,7 +285,7 @@
     run_frames(1);
     fill_start = sink0.underrun_beats + sink1.underrun_beats;
     load_window(LOAD_HALF_WINDOW, 2'b11, earlier);
-    load_shares($sformatf("shares before the change over %0d cycles", LOAD_HALF_WINDOW), earlier,
+    be_shares_at($sformatf("shares before the change over %0d cycles", LOAD_HALF_WINDOW), earlier,
                 load_weight);
 
     // Lower the weight once ctx 6 has written half of a tile's 16 rows.
@@ -332,7 +305,7 @@
     // settle, then the window at the new weights
     load_window(LOAD_SETTLE, 2'b11, later);
     load_window(LOAD_HALF_WINDOW, 2'b11, later);
-    load_shares($sformatf("shares after the change over %0d cycles", LOAD_HALF_WINDOW), later,
+    be_shares_at($sformatf("shares after the change over %0d cycles", LOAD_HALF_WINDOW), later,
                 load_weight);
     load_drain();
     load_display_check(fill_start);
