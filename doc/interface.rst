@@ -30,7 +30,10 @@ reset is not finished after it.
 A read or write issued before a reset must not be answered after it,
 because its ID would match a new request. You must reset the block
 together with its interconnect, or first clear ``CTRL.ENGINE_EN``, wait
-until ``STATUS.IDLE`` reads 1, and then reset.
+until ``STATUS.IDLE`` reads 1, and then reset. Clearing ``CTRL.ENGINE_EN``
+stops the issue of display and writeback groups. Groups already issued
+complete, so the wait for ``STATUS.IDLE`` follows the reads they still
+need.
 
 Ports
 -----
@@ -202,6 +205,12 @@ described above. A load is sustained when the engine, starting from the
 cache state at the enable, issues every slice of the frame and delivers
 its pixels in less time than the sink takes to scan the slice.
 
+The output of a disabled eye (``CTRL.ENGINE_EN`` or its ``CTRL.EYEe_EN``
+clear) keeps ``tvalid`` low. When the enable is cleared during a frame,
+that frame is first sent to its end, and so is the next frame when its
+first n lines were already issued. Lines of these frames that were not
+issued are sent as fill.
+
 Every output pixel appears exactly once per frame, in raster order.
 
 Geometry and layers
@@ -272,7 +281,8 @@ channel c (0 red, 1 green, 2 blue).
 For a display pixel (x, y), let tx = 2x + 1 and ty = 2y + 1. For a
 writeback pixel (dx, dy) at scale 1/2^k, let tx = (2 dx + 1) << k and
 ty = (2 dy + 1) << k. Then tx / 2 and ty / 2 are the sample point in panel
-pixels.
+pixels. A layer covers a writeback pixel when it covers the panel pixel
+(tx >> 1, ty >> 1) that holds the pixel's sample point.
 
 In homography-only mode every channel gets px = tx << 11, py = ty << 11.
 
@@ -353,10 +363,10 @@ Channel c of a pixel filters component c and alpha at sample s = 3p + c.
 YUV 4:2:0
 ~~~~~~~~~
 
-A YUV layer takes a luma slot and then a chroma slot. A YUV sample whose u is
-outside 0 to 1024 x width or whose v is outside 0 to 1024 x height, or that
-is border, gives the border colour. Otherwise luma is filtered at (u, v)
-and chroma at
+A YUV layer takes a luma slot and then a chroma slot. A YUV sample with
+u < 0, u > 1024 x width, v < 0 or v > 1024 x height, or that is border,
+gives the border colour. Otherwise luma is filtered at (u, v) and chroma
+at
 
   uc = (u + 512 x ``SITE_X``) >> 1, vc = (v + 512 x ``SITE_Y``) >> 1
 
@@ -390,9 +400,11 @@ context's fill colour (each 10-bit component c as s = c << 4) and reads
 no memory.
 
 A composited pixel is protected when a covering layer whose binding has
-``PROTECT`` set gave any non-zero filtered colour or alpha to it. A
-writeback job of a context that is not secure does not read a protected
-layer and marks every pixel that the layer covers as protected.
+``PROTECT`` set gave any non-zero filtered colour or alpha to it. A layer
+shown in its context's fill colour counts as well. A writeback job of a
+context that is not secure does not read a protected layer's texels (its
+mesh is still read, in the job's context) and marks every pixel that the
+layer covers as protected.
 
 Sharpen
 ~~~~~~~
@@ -466,8 +478,10 @@ owns, and leaves the other slots of the eye alone. A request from a context
 that owns no slot of the eye has no effect. The request is taken at the
 eye's next frame commit point, with the same cycle rule. The frame commit
 point is reached before the first group of the eye's next frame is issued
-and before that frame's mesh rows are fetched. Groups of the old frame
-still in flight keep their old bindings.
+and before that frame's mesh rows are fetched. It is reached once the first
+row pair of the current frame's last slice has been issued, so a request
+that completes later waits for the frame after next. Groups of the old
+frame still in flight keep their old bindings.
 
 A binding commit request stays pending until the frame commit point takes
 it, or until a ``SLOT_OWNER`` change drops every slot it named. A request
@@ -501,6 +515,11 @@ the binding commit is dropped, or when the slot's shadow ``ENABLE`` and
 ``MESH`` are written back to the active values, and a pose request held
 back is then taken at the next slice start. ``POSE_COMMIT.EYEe`` reads 1
 until the slice start that first uses the requested pose.
+
+An eye whose display is disabled (``CTRL.ENGINE_EN`` or its
+``CTRL.EYEe_EN`` clear) reaches no slice start or frame commit point, so its
+commit requests stay pending and its writeback jobs render the bindings and
+poses active at the time.
 
 A writeback job renders the eye's bindings and poses as they were when the
 job started, for the whole job, so a job that spans a frame commit still
@@ -804,9 +823,11 @@ Contexts
 --------
 
 There are eight contexts. A context is opened by setting ``C_CTRL.OPEN``
-after its policy is written. Its class (real-time or best-effort), DRR
-weight, way mask, read rate and bucket depth, outstanding cap, MSHR cap,
-stream ID, protection, fill colour and watchdog are in its page.
+after its policy is written. Clear ``C_CTRL.OPEN`` only while the context
+owns no slot and has no job queued or running, for example after a context
+reset. Its class (real-time or best-effort), DRR weight, way mask, read
+rate and bucket depth, outstanding cap, MSHR cap, stream ID, protection,
+fill colour and watchdog are in its page.
 
 Every read carries its owner's stream ID on ``o_aruser`` and its
 protection on ``o_arprot``. The owner of a texel or mesh read is the
@@ -1551,13 +1572,14 @@ outstanding, or a job running, with no read completed or tile finished for
 ``C_WATCHDOG`` microseconds; zero disables it). A microsecond is
 ``CYCLES_PER_US`` cycles, and a value of 0 counts as 1. The halt is seen
 C_WATCHDOG x CYCLES_PER_US + 1 cycles after the first cycle without
-progress. The first fault is kept in
-``C_FAULT_CODE`` and ``C_FAULT_ADDR``. A watchdog fault records address 0. The context halts: it takes no new
-job, its running job stops, its layers show its fill colour from the next
-quad issued on, and quads already waiting on its reads are completed with
-its fill colour. Responses that arrive later for its reads are dropped. It
-raises ``C_IRQ_STATUS.FAULT``. Other contexts carry on. A writeback job
-of another context composites the halted context's layers with the halted
+progress. The first fault is kept in ``C_FAULT_CODE`` and
+``C_FAULT_ADDR``. A watchdog fault or a descriptor error records
+address 0. The context halts: it takes no new job, its running job stops, its
+layers show its fill colour from the next quad issued on, and quads
+already waiting on its reads are completed with its fill colour. Responses
+that arrive later for its reads are dropped. It raises
+``C_IRQ_STATUS.FAULT``. Other contexts carry on. A writeback job of
+another context composites the halted context's layers with the halted
 context's fill colour, and its tiles read neither their surfaces nor their
 meshes.
 
@@ -1567,10 +1589,11 @@ Context reset
 Writing 1 to ``C_RESET.RESET`` starts a context reset. The context takes
 no new work and its layers show its fill colour, its in-flight quads,
 reads and writes drain, its cache lines are invalidated, its ring indices,
-job state and fault record clear, and then ``C_STATUS.RESETTING`` falls and
-``C_IRQ_STATUS.RESET_DONE`` is set. The context's ``C_CTRL.OPEN``, policy,
-stream, ring base and bindings are kept. A reset request while one is
-running is ignored. The rest of the engine keeps running.
+job state and fault record clear, the context is no longer halted, and
+then ``C_STATUS.RESETTING`` falls and ``C_IRQ_STATUS.RESET_DONE`` is set.
+The context's ``C_CTRL.OPEN``, policy, stream, ring base and bindings are
+kept. A reset request while one is running is ignored. The rest of the
+engine keeps running.
 
 Quads of the context issued before the request complete normally, and the
 reads they need can still be issued during the drain, within the context's
@@ -1585,7 +1608,7 @@ Registers
 ---------
 
 The global page is at 0x0000 and context c's page at 0x1000 x (c + 1).
-Addresses beyond 0x8FFF are unmapped.
+Addresses beyond 0x8FFF, and offsets that no table lists, are unmapped.
 
 Access rules, in order:
 
@@ -1690,7 +1713,8 @@ Global page
      - UNDERRUN_CNT0, 1
      - WC
      - 0
-     - 31:0 underrun beats of output 0, 1, saturating
+     - 31:0 underrun beats of output 0, 1, saturating. A fill beat is
+       counted within two cycles of its handshake.
    * - 0x030
      - IRQ_STATUS
      - W1C
@@ -1747,7 +1771,7 @@ Global page
      - YUV_M01, M23, M45, M67, M8
      - RW
      - 0
-     - m[2i] in 15:0, m[2i + 1] in 31:16
+     - m[2i] in 15:0, m[2i + 1] in 31:16, M8 holds m[8] only
    * - 0x084
      - YUV_OFFSET
      - RW
@@ -1824,7 +1848,8 @@ Context page
      - C_STATUS
      - RO
      - 0
-     - 0 OPEN, 1 HALTED, 2 RESETTING, 3 JOB_RUNNING
+     - 0 OPEN, 1 HALTED, 2 RESETTING, 3 JOB_RUNNING (from the passed check
+       of the job's descriptor until the job completes or stops)
    * - 0x020
      - C_IRQ_STATUS
      - W1C
