@@ -322,11 +322,13 @@ from the requirements and the plan alone.
        bytes/us and 8x minification). Both eyes wait behind it, and if the
        context faults or is reset no last slot of the group ever comes.
      - high
-     - The arbiter starts a best-effort unit only when all its slots are
-       queued with their lines valid, and a stop, fault or reset completes
-       a started unit with fill slots. Built for groups.
-     - ``tcache_bequad``, ``tcache_begroup``, ``tcache_group8``,
-       ``top_weak_be_park``
+     - Open. The arbiter starts a best-effort unit only when all its slots
+       are queued with their lines valid, and a stop, fault or reset
+       completes a started unit with fill slots. This is built for groups,
+       but the case still fails at the top level.
+     - ``tcache_bequad``, ``tcache_begroup``, ``tcache_group8``, and
+       ``top_weak_be_park`` (256 beats filled beside the throttled
+       context), a listed known failure.
    * - Base and quad layers both in mesh mode need 25,920 slots per
        26,672-cycle sink slice, about 102% with a 10-degree quad's
        bounding rectangle.

@@ -872,9 +872,11 @@ listed in `dv/known_failures.list`.
   exact and without underrun (`top_rev_be_quad_wait`), and two best-effort
   contexts with overlapping way masks both finish their jobs
   (`top_rev_be_overlap`, 7,812 and 8,728 cycles). That test runs lines of
-  747 cycles: in its first form, with lines of 347 cycles, output 0
+  747 cycles. In its first form, with lines of 347 cycles, output 0
   filled 361 beats while the two jobs ran, with context 0 at its then
-  limit of 255 reads outstanding, and no test of that case is in the suite.
+  limit of 255 reads outstanding. `top_rev_be_overlap_short` runs that
+  form and fails on any underrun beat while the jobs run. It is not in
+  `dv/known_failures.list`.
 - The newest rules have had no design review of their own: the pacing
   of real-time issue in output quads and the wait of a frame's first row
   pair, the frame-start hold of the display outputs, the replacement order
