@@ -208,7 +208,7 @@ its pixels in less time than the sink takes to scan the slice.
 The output of a disabled eye (``CTRL.ENGINE_EN`` or its ``CTRL.EYEe_EN``
 clear) keeps ``tvalid`` low. When the enable is cleared during a frame,
 that frame is first sent to its end, and so is the next frame when its
-first n lines were already issued. Lines of these frames that were not
+first lines were already issued. Lines of these frames that were not
 issued are sent as fill.
 
 Every output pixel appears exactly once per frame, in raster order.
