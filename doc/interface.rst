@@ -372,6 +372,11 @@ with the signed 16-bit coefficients m[0] to m[8] (10 fraction bits) and
 the offsets yo and co of ``YUV_*``, where sat10 clamps to 0 to 1023. The
 layer's colour is then s = k << 4 and its alpha a = 16368.
 
+When either slot of a YUV layer completes as fill, because its context
+halted between the two slots or a pass was released under the lead floor
+(see Texel cache), the whole layer is composited with the context's fill
+colour.
+
 Composition
 ~~~~~~~~~~~
 

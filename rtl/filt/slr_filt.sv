@@ -40,6 +40,7 @@ module slr_filt
 
   logic in_valid_r;
   tex_out_t in_r;
+  logic luma_fill_r;
 
   logic tap_valid_r;
   side_t tap_side_r;
@@ -177,6 +178,17 @@ module slr_filt
     end
   end
 
+  // Pass the fill of a luma slot on to the chroma slot that follows it, so a
+  // YUV layer is filled whole when either slot is and a chroma slot never
+  // meets a stale luma.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      luma_fill_r <= 1'b0;
+    end else if (advance_front && in_valid_r && !in_r.slot.plane) begin
+      luma_fill_r <= in_r.slot.fill || in_r.slot.released;
+    end
+  end
+
   // unpack texels and substitute border or fill colour
   always_ff @(posedge i_clk) begin
     if (advance_front) begin
@@ -189,7 +201,7 @@ module slr_filt
       logic     is_yuv;
       logic     use_fill;
 
-      use_fill = in_r.slot.fill || in_r.slot.released;
+      use_fill = in_r.slot.fill || in_r.slot.released || (in_r.slot.plane && luma_fill_r);
       binding = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
       ctx = i_ctx_cfg[in_r.slot.ctx];
       border = expand_rgba8(binding.border);
@@ -672,6 +684,17 @@ module slr_filt
 `ifndef SYNTHESIS
   logic filt_in_range;
   logic dst_in_range;
+  // read only by the plane order property
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t prev_slot_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // last slot taken into the tap stage
+  always_ff @(posedge i_clk) begin
+    if (advance_front && in_valid_r) begin
+      prev_slot_r <= in_r.slot;
+    end
+  end
 
   always_comb begin
     filt_in_range = 1'b1;
@@ -722,6 +745,13 @@ module slr_filt
   a_chroma_after_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_valid_r && rec_r.side.yuv_chroma) |-> !rec_r.side.slot.first);
+  a_chroma_follows_own_luma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (advance_front && in_valid_r && in_r.slot.plane && !in_r.slot.bg) |->
+      (!prev_slot_r.plane && (prev_slot_r.eye == in_r.slot.eye)
+       && (prev_slot_r.layer == in_r.slot.layer) && (prev_slot_r.x == in_r.slot.x)
+       && (prev_slot_r.y == in_r.slot.y) && (prev_slot_r.group == in_r.slot.group)
+       && (prev_slot_r.quad == in_r.slot.quad)));
 `endif
 
 endmodule

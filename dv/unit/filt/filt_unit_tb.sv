@@ -89,6 +89,7 @@ module filt_unit_tb;
   bit             release_pending;
   int             zero_alpha_layers;
   int             force_stream;
+  int             split_planes;
 
   // corners reached
   int             n_w0;
@@ -129,6 +130,8 @@ module filt_unit_tb;
   int             n_cut2;
   int             n_yuv_group;
   int             n_yuv_mesh;
+  int             n_split_luma;
+  int             n_split_chroma;
 
   // Quiet stops the model's corner counts while candidate quads are searched.
   // The model sets q_decided when the +8 in q changed an over step, and q_hit
@@ -215,6 +218,11 @@ module filt_unit_tb;
     return (r > 1023) ? 1023 : r;
   endfunction
 
+  // a released slot completes as fill
+  function automatic bit slot_fill(input slot_t slot);
+    return slot.fill || slot.released;
+  endfunction
+
   // filtered component of one sample of a slot: 0 to 2 colour, 3 alpha, and
   // for YUV luma or Cb in 0 and Cr in 3
   function automatic int sample_value(input tex_out_t slot, input int s, input int comp);
@@ -223,10 +231,10 @@ module filt_unit_tb;
     int    taps[4];
     int    f;
     b = binds[slot.slot.eye][slot.slot.bind_bank][slot.slot.layer];
-    if (slot.slot.fill) expand_word(ctx_cfg[slot.slot.owner].fill, subst);
+    if (slot_fill(slot.slot)) expand_word(ctx_cfg[slot.slot.owner].fill, subst);
     else expand_word(b.border, subst);
     // fill and border samples take the colour itself, shifted up
-    if (slot.slot.fill || slot.info[s].border) return 16 * subst[comp];
+    if (slot_fill(slot.slot) || slot.info[s].border) return 16 * subst[comp];
     for (int k = 0; k < 4; k++) begin
       logic [31:0] t;
       t = slot.texel[4*s+k];
@@ -269,6 +277,7 @@ module filt_unit_tb;
     int    luma       [12];
     bit    luma_border[12];
     bit    decided    [36];
+    bit    luma_fill;
     slot_t head;
     int    first_live;
     int    last_live;
@@ -279,6 +288,7 @@ module filt_unit_tb;
       decided[i] = 0;
       dst[i] = 16 * int'(glb.bg_color[head.eye][10*(i%3)+:10]);
     end
+    luma_fill = 0;
     for (int j = 0; j < 12; j++) begin
       prot[j] = 0;
       prot_rule[j] = 0;
@@ -297,7 +307,8 @@ module filt_unit_tb;
       be_rule = sl.slot.be && b.protect && !ctx_cfg[sl.slot.ctx].secure;
       for (int j = 0; j < 12; j++) if (be_rule && sl.slot.mask[j]) prot[j] = 1;
       if (yuv && !sl.slot.plane) begin
-        if (!sl.slot.fill) begin
+        luma_fill = slot_fill(sl.slot);
+        if (!luma_fill) begin
           for (int s = 0; s < 12; s++) begin
             luma[s] = sample_value(sl, s, 0);
             luma_border[s] = sl.info[s].border;
@@ -305,6 +316,8 @@ module filt_unit_tb;
         end
         continue;
       end
+      // a YUV layer shows the fill colour when either of its slots is fill
+      if (yuv && luma_fill) sl.slot.fill = 1;
       for (int j = 0; j < 12; j++) begin
         bit nonzero;
         bit alpha_zero;
@@ -318,7 +331,7 @@ module filt_unit_tb;
           int col;
           int alp;
           s = sample_of(sl.slot, j, c);
-          if (yuv && !sl.slot.fill) begin
+          if (yuv && !slot_fill(sl.slot)) begin
             int bc[4];
             expand_word(b.border, bc);
             if (sl.info[s].border || luma_border[s]) begin
@@ -455,6 +468,7 @@ module filt_unit_tb;
                                  input bit white, input bit faint);
     tap_info_t info   [NUM_SAMPLES];
     int        planes;
+    int        split;
     for (int s = 0; s < NUM_SAMPLES; s++) begin
       info[s].fx = pick_frac();
       info[s].fy = pick_frac();
@@ -468,10 +482,20 @@ module filt_unit_tb;
       if (info[s].border && b.fmt == FMT_YUV420) n_yuv_border++;
     end
     planes = (b.fmt == FMT_YUV420) ? 2 : 1;
+    // Let the two slots of a YUV layer go different ways: 1 and 2 make the
+    // luma slot fill or released alone, 3 and 4 the chroma slot.
+    split = 0;
+    if (planes == 2 && !sl.fill && $urandom_range(0, 99) < split_planes) begin
+      split = $urandom_range(1, 4);
+    end
+    if (split == 1 || split == 2) n_split_luma++;
+    if (split == 3 || split == 4) n_split_chroma++;
     for (int pl = 0; pl < planes; pl++) begin
       tex_out_t t;
       t.slot = sl;
       t.slot.plane = 1'(pl);
+      if (split == 2 * pl + 1) t.slot.fill = 1'b1;
+      if (split == 2 * pl + 2) t.slot.released = 1'b1;
       for (int s = 0; s < NUM_SAMPLES; s++) t.info[s] = info[s];
       for (int k = 0; k < NUM_TEXELS; k++) begin
         t.texel[k] = white ? 32'hffff_ffff : $urandom();
@@ -883,6 +907,8 @@ module filt_unit_tb;
     n_cut2 = 0;
     n_yuv_group = 0;
     n_yuv_mesh = 0;
+    n_split_luma = 0;
+    n_split_chroma = 0;
   endfunction
 
   task automatic wait_drain();
@@ -903,6 +929,7 @@ module filt_unit_tb;
     release_pending = 0;
     zero_alpha_layers = 0;
     force_stream = -1;
+    split_planes = 0;
     force_live = '0;
     force_mode = 0;
     measuring = 0;
@@ -1043,6 +1070,24 @@ module filt_unit_tb;
     wait_drain();
     driving = 0;
 
+    // YUV layers whose luma or chroma slot alone is fill or released, among
+    // whole YUV layers, so a stale luma would show
+    randomize_config(2);
+    for (int e = 0; e < NUM_EYES; e++)
+    for (int bk = 0; bk < SET_BANKS; bk++)
+    for (int l = 0; l < NUM_LAYERS; l++) if (l != 3) binds[e][bk][l].fmt = FMT_YUV420;
+    in_rate = $urandom_range(50, 100);
+    rt_rate = $urandom_range(50, 100);
+    be_rate = 100;
+    split_planes = 50;
+    for (int g = 0; g < 150; g++) make_group();
+    split_planes = 0;
+    $display("YUV planes apart: %0d layers with the luma slot alone fill, %0d with the chroma slot",
+             n_split_luma, n_split_chroma);
+    driving = 1;
+    wait_drain();
+    driving = 0;
+
     // reset in mid-traffic, then accept in the first cycle after it
     $display("reset in mid-traffic");
     for (int g = 0; g < 80; g++) make_group();
@@ -1123,7 +1168,8 @@ module filt_unit_tb;
         || n_rt[0] == 0 || n_rt[1] == 0
         || n_be == 0 || n_stall_rt == 0 || n_stall_be == 0 || n_color_max == 0 || n_alpha_max == 0
         || n_blend_sat == 0 || n_round_half == 0 || n_q_round == 0
-        || n_q_round_out < ROUND_QUADS || n_prot_faint == 0) begin
+        || n_q_round_out < ROUND_QUADS || n_prot_faint == 0
+        || n_split_luma == 0 || n_split_chroma == 0) begin
       $display("TEST FAILED: a corner was not reached");
       errors++;
     end
