@@ -306,9 +306,10 @@ module slr_out_disp
 
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
-  // one is not here.
+  // one is not here. A beat shown under a low tready stays shown through any
+  // change of the layout, the lead target or the panel height.
   assign o_first_ready = !in_frame_r && have && primed;
-  assign o_tvalid = i_rst_n && ((in_frame_r && !line_wait)
+  assign o_tvalid = i_rst_n && (shown_r || (in_frame_r && !line_wait)
                                 || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
 

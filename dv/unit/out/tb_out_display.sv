@@ -75,6 +75,8 @@ module tb_out_display;
   int                                         held_fills;
   int                                         line_waits;
   int                                         held_real;
+  int                                         changes;
+  int                                         stall_row;
 
   always #5 clk = ~clk;
 
@@ -421,6 +423,29 @@ module tb_out_display;
     end
   endtask
 
+  // Wait for output 0 to hold a beat under a low tready at the given line
+  // start, a fill one if asked, then write the layout bit or the lead target
+  // in the register update that follows, as a CSR write lands at a clock edge.
+  task automatic change_under_held(int frame, int line, bit want_fill, int sbs, int lead);
+    wait (!rst_n);
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (held[0] && out_frame[0] == frame && out_line[0] == line && out_beat[0] == 0
+          && (!want_fill || held_data[0][PIX_W-1:0] == FILL)) begin
+        break;
+      end
+    end
+    @(posedge clk);
+    #1;
+    if (sbs >= 0) glb.layout_sbs = 1'(sbs);
+    if (lead >= 0) glb.lead_target = 4'(lead);
+    changes++;
+    $display("  output 0 holds line %0d beat 0 of frame %0d at cycle %0d: sbs %0b, lead target %0d",
+             line, frame, cycle, glb.layout_sbs, glb.lead_target);
+  endtask
+
   task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
                            int stall_eye, int stall_len, int expect_fill);
     width  = w;
@@ -434,8 +459,10 @@ module tb_out_display;
     run_sink = 1'b1;
     $display("phase %s: %0dx%0d sbs %0b secure %0b rate %0d%%", name, w, h, sbs, secure, rate);
     fork
-      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, h / 2, stall_len);
-      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, h / 2, stall_len);
+      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+             stall_len);
+      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+             stall_len);
       begin
         while (out_frame[0] < frames || out_frame[1] < frames) @(negedge clk);
         repeat (4) @(negedge clk);
@@ -498,6 +525,8 @@ module tb_out_display;
     held_fills = 0;
     held_real = 0;
     line_waits = 0;
+    changes = 0;
+    stall_row = -1;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -531,6 +560,40 @@ module tb_out_display;
     run_phase("side by side, row pairs skipped ahead of the sink", 64, 32, 1'b1, 1'b0, 3, 90, -1,
               0, 1);
     skip_early = 1'b0;
+
+    // Register writes under a held beat. The sinks keep the same blank, so
+    // output 1 keeps its timing when the layout changes.
+    hblank[1] = hblank[0];
+    fork
+      change_under_held(1, 16 / 2 - 1, 1'b1, 0, -1);
+    join_none
+    run_phase("side by side, layout cleared under a held fill", 32, 16, 1'b1, 1'b0, 3, 100, 0, 400,
+              1);
+    disable fork;
+
+    // The first beat of frame 1 waits in the vertical blank with only line 0
+    // complete, and the lead target then asks for four lines.
+    stall_row = 2;
+    fork
+      change_under_held(1, 0, 1'b0, -1, 5);
+    join_none
+    run_phase("two panels, lead target raised under a held first beat", 32, 16, 1'b0, 1'b0, 3, 100,
+              0, 400, 1);
+    disable fork;
+    glb.lead_target = '0;
+    fork
+      change_under_held(1, 0, 1'b0, -1, 5);
+    join_none
+    run_phase("side by side, lead target raised under a held first beat", 32, 16, 1'b1, 1'b0, 3,
+              100, 0, 400, 1);
+    disable fork;
+    glb.lead_target = '0;
+    stall_row = -1;
+    hblank[1] = 13;
+    if (changes != 3) begin
+      $display("ERROR: %0d of 3 register writes found their held beat", changes);
+      errors++;
+    end
 
     // A source slower than a jittery sink keeps crossing the output position,
     // so rows often arrive in the very cycle their beat is filled. Each source
@@ -570,8 +633,8 @@ module tb_out_display;
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
     end
-    if (first_takes != 17 || same_cycle_last == 0) begin
-      $display("ERROR: expected 17 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 20 || same_cycle_last == 0) begin
+      $display("ERROR: expected 20 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end
