@@ -173,9 +173,11 @@ and the first beat is not delayed. When it is behind, the first beat comes
 after the end of the vertical blank.
 
 Once ``tvalid`` is high, ``tdata``, ``tuser`` and ``tlast`` hold until the
-beat is taken, fill beats included. A fill beat shown while ``tready`` is
-low is therefore sent as fill even when its pixels arrive before it is
-taken. It counts as one underrun beat, and its pixels are dropped.
+beat is taken, fill beats included, whatever is written meanwhile to
+``CTRL``, ``LEAD_TARGET`` or ``PANEL_SIZE``. A fill beat shown while
+``tready`` is low is therefore sent as fill even when its pixels arrive
+before it is taken. It counts as one underrun beat, and its pixels are
+dropped.
 
 The output decides whether to show a fill from its own registered state,
 never from the current ``tready``. To avoid holding a fill through the

@@ -111,10 +111,13 @@ module slr_out_disp
 
   // Copy the line length into flops, so the panel width does not start the
   // send and room paths at the port. A width write reaches the output one
-  // cycle later.
+  // cycle later, or once a beat shown under a low tready is taken, so that
+  // beat keeps its tlast.
   always_ff @(posedge i_clk) begin
-    line_beats_r <= BEAT_W'(i_width >> 1);
-    last_index_r <= BEAT_W'(i_width >> 1) - BEAT_W'(1);
+    if (!(o_tvalid && !i_tready)) begin
+      line_beats_r <= BEAT_W'(i_width >> 1);
+      last_index_r <= BEAT_W'(i_width >> 1) - BEAT_W'(1);
+    end
   end
 
   function automatic lf_pos_t pos_inc(lf_pos_t pos, logic [BEAT_W-1:0] last_index);

@@ -77,6 +77,7 @@ module tb_out_display;
   int                                         held_real;
   int                                         changes;
   int                                         stall_row;
+  bit                                         sink_pause;
 
   always #5 clk = ~clk;
 
@@ -244,7 +245,8 @@ module tb_out_display;
       if (o == 0 || !glb.layout_sbs) begin
         jitter_ok = ($urandom_range(99) >= jitter);
       end
-      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2) && jitter_ok;
+      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2) && jitter_ok
+          && !sink_pause;
     end
     #1;
     if (!rst_n) begin
@@ -446,6 +448,40 @@ module tb_out_display;
              line, frame, cycle, glb.layout_sbs, glb.lead_target);
   endtask
 
+  // Widen the panel while output 0 holds the last beat of a line of the
+  // given frame, and write the width back once that beat is taken, before
+  // the next line ends. The sink pauses for a few cycles, so the beat is
+  // still held once the write reaches the output.
+  task automatic widen_under_held_last(int frame);
+    int line;
+    wait (!rst_n);
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (held[0] && out_frame[0] == frame && out_beat[0] == width / 2 - 1 && tlast[0]) begin
+        break;
+      end
+    end
+    sink_pause = 1'b1;
+    line = out_line[0];
+    @(posedge clk);
+    #1;
+    glb.width = COORD_W'(width + 16);
+    changes++;
+    $display("  output 0 holds the last beat of line %0d of frame %0d at cycle %0d: width %0d",
+             line, frame, cycle, glb.width);
+    repeat (3) @(negedge clk);
+    sink_pause = 1'b0;
+    while (out_line[0] == line) begin
+      @(negedge clk);
+      #2;
+    end
+    @(posedge clk);
+    #1;
+    glb.width = COORD_W'(width);
+  endtask
+
   task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
                            int stall_eye, int stall_len, int expect_fill);
     width  = w;
@@ -527,6 +563,7 @@ module tb_out_display;
     line_waits = 0;
     changes = 0;
     stall_row = -1;
+    sink_pause = 1'b0;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -590,8 +627,18 @@ module tb_out_display;
     glb.lead_target = '0;
     stall_row = -1;
     hblank[1] = 13;
-    if (changes != 3) begin
-      $display("ERROR: %0d of 3 register writes found their held beat", changes);
+
+    // A sink that drops tready at random holds some last beats of a line.
+    jitter = 20;
+    fork
+      widen_under_held_last(1);
+    join_none
+    run_phase("two panels, jittery sink, width written under a held last beat", 32, 16, 1'b0,
+              1'b0, 3, 100, -1, 0, 2);
+    disable fork;
+    jitter = 0;
+    if (changes != 4) begin
+      $display("ERROR: %0d of 4 register writes found their held beat", changes);
       errors++;
     end
 
@@ -633,8 +680,8 @@ module tb_out_display;
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
     end
-    if (first_takes != 20 || same_cycle_last == 0) begin
-      $display("ERROR: expected 20 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 21 || same_cycle_last == 0) begin
+      $display("ERROR: expected 21 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end
