@@ -682,8 +682,8 @@ module slr_filt
   end
 
 `ifndef SYNTHESIS
-  logic filt_in_range;
-  logic dst_in_range;
+  logic  filt_in_range;
+  logic  dst_in_range;
   // read only by the plane order property
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t prev_slot_r;

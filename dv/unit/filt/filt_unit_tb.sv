@@ -484,7 +484,7 @@ module filt_unit_tb;
     planes = (b.fmt == FMT_YUV420) ? 2 : 1;
     // Let the two slots of a YUV layer go different ways: 1 and 2 make the
     // luma slot fill or released alone, 3 and 4 the chroma slot.
-    split = 0;
+    split  = 0;
     if (planes == 2 && !sl.fill && $urandom_range(0, 99) < split_planes) begin
       split = $urandom_range(1, 4);
     end

@@ -600,7 +600,7 @@ module tb_out_display;
 
     // Register writes under a held beat. The sinks keep the same blank, so
     // output 1 keeps its timing when the layout changes.
-    hblank[1] = hblank[0];
+    hblank[1]  = hblank[0];
     fork
       change_under_held(1, 16 / 2 - 1, 1'b1, 0, -1);
     join_none
@@ -633,8 +633,8 @@ module tb_out_display;
     fork
       widen_under_held_last(1);
     join_none
-    run_phase("two panels, jittery sink, width written under a held last beat", 32, 16, 1'b0,
-              1'b0, 3, 100, -1, 0, 2);
+    run_phase("two panels, jittery sink, width written under a held last beat", 32, 16, 1'b0, 1'b0,
+              3, 100, -1, 0, 2);
     disable fork;
     jitter = 0;
     if (changes != 4) begin
