@@ -151,6 +151,12 @@ then present the same beat position in the same cycle, ``tvalid`` is
 asserted on both together, and the sink must assert both ``tready``
 signals together.
 
+If you set ``LAYOUT_SBS`` while the outputs run, a beat that an output
+shows stays shown until it is taken, an output that has started a frame
+finishes it, and the two outputs go in step at the first frame that both
+then start. The sink must assert both ``tready`` signals together from the
+write on.
+
 The sinks are panel-timed. Before the first beat of a frame is available
 ``tvalid`` stays low. From the first beat of a frame to its last beat, a
 cycle with ``tready`` high in which the next beat is not yet available is

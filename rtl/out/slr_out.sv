@@ -142,12 +142,29 @@ module slr_out
   );
 
 `ifndef SYNTHESIS
+  logic sbs_apart_r;
+  logic sbs_in_step;
+
+  // A layout set mid-frame leaves each output to finish its frame. The
+  // outputs are in step once both wait at a frame's first beat and show it
+  // together or not at all.
+  assign sbs_in_step = i_glb.layout_sbs && (!sbs_apart_r
+      || (o_disp_tuser[0] && o_disp_tuser[1] && (o_disp_tvalid[0] == o_disp_tvalid[1])));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sbs_apart_r <= 1'b1;
+    end else begin
+      sbs_apart_r <= !sbs_in_step;
+    end
+  end
+
   a_sbs_valid_together :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_glb.layout_sbs |-> (o_disp_tvalid[0] == o_disp_tvalid[1]));
+    sbs_in_step |-> (o_disp_tvalid[0] == o_disp_tvalid[1]));
   a_sbs_same_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_glb.layout_sbs && o_disp_tvalid[0])
+    (sbs_in_step && o_disp_tvalid[0])
     |-> ((o_disp_tuser[0] == o_disp_tuser[1]) && (o_disp_tlast[0] == o_disp_tlast[1])));
   a_sbs_ready_together :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -78,6 +78,7 @@ module tb_out_display;
   int                                         changes;
   int                                         stall_row;
   bit                                         sink_pause;
+  bit                                         sbs_apart;
 
   always #5 clk = ~clk;
 
@@ -263,11 +264,19 @@ module tb_out_display;
           errors++;
         end
       end
-      if (glb.layout_sbs && tvalid[0] != tvalid[1]) begin
+      // A layout set mid-frame brings the outputs in step once both wait
+      // at a frame's first beat and show it together or not at all.
+      if (!glb.layout_sbs) begin
+        sbs_apart = 1'b1;
+      end else if (out_line[0] == 0 && out_beat[0] == 0 && out_line[1] == 0 && out_beat[1] == 0
+                   && tvalid[0] == tvalid[1]) begin
+        sbs_apart = 1'b0;
+      end
+      if (glb.layout_sbs && !sbs_apart && tvalid[0] != tvalid[1]) begin
         $display("ERROR: side-by-side tvalid differs at cycle %0d", cycle);
         errors++;
       end
-      if (glb.layout_sbs && tvalid[0] && tready[0]
+      if (glb.layout_sbs && !sbs_apart && tvalid[0] && tready[0]
           && (out_line[0] != out_line[1] || out_beat[0] != out_beat[1] || !tready[1])) begin
         $display("ERROR: side-by-side outputs at different positions");
         errors++;
@@ -448,38 +457,32 @@ module tb_out_display;
              line, frame, cycle, glb.layout_sbs, glb.lead_target);
   endtask
 
-  // Widen the panel while output 0 holds the last beat of a line of the
-  // given frame, and write the width back once that beat is taken, before
-  // the next line ends. The sink pauses for a few cycles, so the beat is
-  // still held once the write reaches the output.
+  // Widen the panel for three cycles while output 0 holds the last beat of
+  // a line of the given frame and the sink pauses. The width is shared, so
+  // output 1 must then be early in its line, where neither its send nor its
+  // read position meets a line end under the wider panel.
   task automatic widen_under_held_last(int frame);
-    int line;
     wait (!rst_n);
     wait (rst_n);
     forever begin
       @(negedge clk);
       #2;
-      if (held[0] && out_frame[0] == frame && out_beat[0] == width / 2 - 1 && tlast[0]) begin
+      if (held[0] && out_frame[0] == frame && out_beat[0] == width / 2 - 1 && tlast[0]
+          && out_beat[1] <= width / 2 - 8) begin
         break;
       end
     end
     sink_pause = 1'b1;
-    line = out_line[0];
     @(posedge clk);
     #1;
     glb.width = COORD_W'(width + 16);
     changes++;
     $display("  output 0 holds the last beat of line %0d of frame %0d at cycle %0d: width %0d",
-             line, frame, cycle, glb.width);
+             out_line[0], frame, cycle, glb.width);
     repeat (3) @(negedge clk);
-    sink_pause = 1'b0;
-    while (out_line[0] == line) begin
-      @(negedge clk);
-      #2;
-    end
-    @(posedge clk);
-    #1;
+    #2;
     glb.width = COORD_W'(width);
+    sink_pause = 1'b0;
   endtask
 
   task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
@@ -564,6 +567,7 @@ module tb_out_display;
     changes = 0;
     stall_row = -1;
     sink_pause = 1'b0;
+    sbs_apart = 1'b1;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -625,6 +629,16 @@ module tb_out_display;
               100, 0, 400, 1);
     disable fork;
     glb.lead_target = '0;
+
+    // Output 0 holds the first beat of frame 1 while eye 1 has sent no row
+    // of it, and the side-by-side layout is then set.
+    stall_row = 0;
+    fork
+      change_under_held(1, 0, 1'b0, 1, -1);
+    join_none
+    run_phase("two panels, layout set under a held first beat", 32, 16, 1'b0, 1'b0, 3, 100, 1, 400,
+              2);
+    disable fork;
     stall_row = -1;
     hblank[1] = 13;
 
@@ -637,8 +651,8 @@ module tb_out_display;
               3, 100, -1, 0, 2);
     disable fork;
     jitter = 0;
-    if (changes != 4) begin
-      $display("ERROR: %0d of 4 register writes found their held beat", changes);
+    if (changes != 5) begin
+      $display("ERROR: %0d of 5 register writes found their held beat", changes);
       errors++;
     end
 
@@ -680,8 +694,8 @@ module tb_out_display;
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
     end
-    if (first_takes != 21 || same_cycle_last == 0) begin
-      $display("ERROR: expected 21 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 22 || same_cycle_last == 0) begin
+      $display("ERROR: expected 22 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end
