@@ -154,6 +154,12 @@ then present the same beat position in the same cycle, ``tvalid`` is
 asserted on both together, and the sink must assert both ``tready``
 signals together.
 
+If you set ``LAYOUT_SBS`` while the outputs run, a beat that an output
+shows stays shown until it is taken, an output that has started a frame
+finishes it, and the two outputs go in step at the first frame that both
+then start. The sink must assert both ``tready`` signals together from the
+write on.
+
 The sinks are panel-timed. Before the first beat of a frame is available
 ``tvalid`` stays low. From the first beat of a frame to its last beat, a
 cycle with ``tready`` high in which the next beat is not yet available is
@@ -176,9 +182,11 @@ and the first beat is not delayed. When it is behind, the first beat comes
 after the end of the vertical blank.
 
 Once ``tvalid`` is high, ``tdata``, ``tuser`` and ``tlast`` hold until the
-beat is taken, fill beats included. A fill beat shown while ``tready`` is
-low is therefore sent as fill even when its pixels arrive before it is
-taken. It counts as one underrun beat, and its pixels are dropped.
+beat is taken, fill beats included, whatever is written meanwhile to
+``CTRL``, ``LEAD_TARGET`` or ``PANEL_SIZE``. A fill beat shown while
+``tready`` is low is therefore sent as fill even when its pixels arrive
+before it is taken. It counts as one underrun beat, and its pixels are
+dropped.
 
 The output decides whether to show a fill from its own registered state,
 never from the current ``tready``. To avoid holding a fill through the
@@ -381,6 +389,11 @@ fraction bits, channel c is
 with the signed 16-bit coefficients m[0] to m[8] (10 fraction bits) and
 the offsets yo and co of ``YUV_*``, where sat10 clamps to 0 to 1023. The
 layer's colour is then s = k << 4 and its alpha a = 16368.
+
+When either slot of a YUV layer completes as fill, because its context
+halted between the two slots or a pass was released under the lead floor
+(see Texel cache), the whole layer is composited with the context's fill
+colour.
 
 Composition
 ~~~~~~~~~~~

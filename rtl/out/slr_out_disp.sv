@@ -111,10 +111,13 @@ module slr_out_disp
 
   // Copy the line length into flops, so the panel width does not start the
   // send and room paths at the port. A width write reaches the output one
-  // cycle later.
+  // cycle later, or once a beat shown under a low tready is taken, so that
+  // beat keeps its tlast.
   always_ff @(posedge i_clk) begin
-    line_beats_r <= BEAT_W'(i_width >> 1);
-    last_index_r <= BEAT_W'(i_width >> 1) - BEAT_W'(1);
+    if (!(o_tvalid && !i_tready)) begin
+      line_beats_r <= BEAT_W'(i_width >> 1);
+      last_index_r <= BEAT_W'(i_width >> 1) - BEAT_W'(1);
+    end
   end
 
   function automatic lf_pos_t pos_inc(lf_pos_t pos, logic [BEAT_W-1:0] last_index);
@@ -306,9 +309,10 @@ module slr_out_disp
 
   // A frame starts only on a real first beat. Once it has started, every
   // ready cycle sends a beat, filled with the underrun colour when the next
-  // one is not here.
+  // one is not here. A beat shown under a low tready stays shown through any
+  // change of the layout, the lead target or the panel height.
   assign o_first_ready = !in_frame_r && have && primed;
-  assign o_tvalid = i_rst_n && ((in_frame_r && !line_wait)
+  assign o_tvalid = i_rst_n && (shown_r || (in_frame_r && !line_wait)
                                 || (o_first_ready && (!i_sbs || i_peer_first_ready)));
   assign fire = o_tvalid && i_tready;
 

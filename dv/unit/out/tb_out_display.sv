@@ -75,6 +75,10 @@ module tb_out_display;
   int                                         held_fills;
   int                                         line_waits;
   int                                         held_real;
+  int                                         changes;
+  int                                         stall_row;
+  bit                                         sink_pause;
+  bit                                         sbs_apart;
 
   always #5 clk = ~clk;
 
@@ -242,7 +246,8 @@ module tb_out_display;
       if (o == 0 || !glb.layout_sbs) begin
         jitter_ok = ($urandom_range(99) >= jitter);
       end
-      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2) && jitter_ok;
+      tready[o] = run_sink && (vcnt[t] < height) && (hcnt[t] < width / 2) && jitter_ok
+          && !sink_pause;
     end
     #1;
     if (!rst_n) begin
@@ -259,11 +264,19 @@ module tb_out_display;
           errors++;
         end
       end
-      if (glb.layout_sbs && tvalid[0] != tvalid[1]) begin
+      // A layout set mid-frame brings the outputs in step once both wait
+      // at a frame's first beat and show it together or not at all.
+      if (!glb.layout_sbs) begin
+        sbs_apart = 1'b1;
+      end else if (out_line[0] == 0 && out_beat[0] == 0 && out_line[1] == 0 && out_beat[1] == 0
+                   && tvalid[0] == tvalid[1]) begin
+        sbs_apart = 1'b0;
+      end
+      if (glb.layout_sbs && !sbs_apart && tvalid[0] != tvalid[1]) begin
         $display("ERROR: side-by-side tvalid differs at cycle %0d", cycle);
         errors++;
       end
-      if (glb.layout_sbs && tvalid[0] && tready[0]
+      if (glb.layout_sbs && !sbs_apart && tvalid[0] && tready[0]
           && (out_line[0] != out_line[1] || out_beat[0] != out_beat[1] || !tready[1])) begin
         $display("ERROR: side-by-side outputs at different positions");
         errors++;
@@ -421,6 +434,57 @@ module tb_out_display;
     end
   endtask
 
+  // Wait for output 0 to hold a beat under a low tready at the given line
+  // start, a fill one if asked, then write the layout bit or the lead target
+  // in the register update that follows, as a CSR write lands at a clock edge.
+  task automatic change_under_held(int frame, int line, bit want_fill, int sbs, int lead);
+    wait (!rst_n);
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (held[0] && out_frame[0] == frame && out_line[0] == line && out_beat[0] == 0
+          && (!want_fill || held_data[0][PIX_W-1:0] == FILL)) begin
+        break;
+      end
+    end
+    @(posedge clk);
+    #1;
+    if (sbs >= 0) glb.layout_sbs = 1'(sbs);
+    if (lead >= 0) glb.lead_target = 4'(lead);
+    changes++;
+    $display("  output 0 holds line %0d beat 0 of frame %0d at cycle %0d: sbs %0b, lead target %0d",
+             line, frame, cycle, glb.layout_sbs, glb.lead_target);
+  endtask
+
+  // Widen the panel for three cycles while output 0 holds the last beat of
+  // a line of the given frame and the sink pauses. The width is shared, so
+  // output 1 must then be early in its line, where neither its send nor its
+  // read position meets a line end under the wider panel.
+  task automatic widen_under_held_last(int frame);
+    wait (!rst_n);
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (held[0] && out_frame[0] == frame && out_beat[0] == width / 2 - 1 && tlast[0]
+          && out_beat[1] <= width / 2 - 8) begin
+        break;
+      end
+    end
+    sink_pause = 1'b1;
+    @(posedge clk);
+    #1;
+    glb.width = COORD_W'(width + 16);
+    changes++;
+    $display("  output 0 holds the last beat of line %0d of frame %0d at cycle %0d: width %0d",
+             out_line[0], frame, cycle, glb.width);
+    repeat (3) @(negedge clk);
+    #2;
+    glb.width = COORD_W'(width);
+    sink_pause = 1'b0;
+  endtask
+
   task automatic run_phase(string name, int w, int h, bit sbs, bit secure, int frames, int rate,
                            int stall_eye, int stall_len, int expect_fill);
     width  = w;
@@ -434,8 +498,10 @@ module tb_out_display;
     run_sink = 1'b1;
     $display("phase %s: %0dx%0d sbs %0b secure %0b rate %0d%%", name, w, h, sbs, secure, rate);
     fork
-      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, h / 2, stall_len);
-      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, h / 2, stall_len);
+      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+             stall_len);
+      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+             stall_len);
       begin
         while (out_frame[0] < frames || out_frame[1] < frames) @(negedge clk);
         repeat (4) @(negedge clk);
@@ -498,6 +564,10 @@ module tb_out_display;
     held_fills = 0;
     held_real = 0;
     line_waits = 0;
+    changes = 0;
+    stall_row = -1;
+    sink_pause = 1'b0;
+    sbs_apart = 1'b1;
     glb.underrun_color = FILL;
     rows = '0;
     rows_valid = '0;
@@ -531,6 +601,60 @@ module tb_out_display;
     run_phase("side by side, row pairs skipped ahead of the sink", 64, 32, 1'b1, 1'b0, 3, 90, -1,
               0, 1);
     skip_early = 1'b0;
+
+    // Register writes under a held beat. The sinks keep the same blank, so
+    // output 1 keeps its timing when the layout changes.
+    hblank[1]  = hblank[0];
+    fork
+      change_under_held(1, 16 / 2 - 1, 1'b1, 0, -1);
+    join_none
+    run_phase("side by side, layout cleared under a held fill", 32, 16, 1'b1, 1'b0, 3, 100, 0, 400,
+              1);
+    disable fork;
+
+    // The first beat of frame 1 waits in the vertical blank with only line 0
+    // complete, and the lead target then asks for four lines.
+    stall_row = 2;
+    fork
+      change_under_held(1, 0, 1'b0, -1, 5);
+    join_none
+    run_phase("two panels, lead target raised under a held first beat", 32, 16, 1'b0, 1'b0, 3, 100,
+              0, 400, 1);
+    disable fork;
+    glb.lead_target = '0;
+    fork
+      change_under_held(1, 0, 1'b0, -1, 5);
+    join_none
+    run_phase("side by side, lead target raised under a held first beat", 32, 16, 1'b1, 1'b0, 3,
+              100, 0, 400, 1);
+    disable fork;
+    glb.lead_target = '0;
+
+    // Output 0 holds the first beat of frame 1 while eye 1 has sent no row
+    // of it, and the side-by-side layout is then set.
+    stall_row = 0;
+    fork
+      change_under_held(1, 0, 1'b0, 1, -1);
+    join_none
+    run_phase("two panels, layout set under a held first beat", 32, 16, 1'b0, 1'b0, 3, 100, 1, 400,
+              2);
+    disable fork;
+    stall_row = -1;
+    hblank[1] = 13;
+
+    // A sink that drops tready at random holds some last beats of a line.
+    jitter = 20;
+    fork
+      widen_under_held_last(1);
+    join_none
+    run_phase("two panels, jittery sink, width written under a held last beat", 32, 16, 1'b0, 1'b0,
+              3, 100, -1, 0, 2);
+    disable fork;
+    jitter = 0;
+    if (changes != 5) begin
+      $display("ERROR: %0d of 5 register writes found their held beat", changes);
+      errors++;
+    end
 
     // A source slower than a jittery sink keeps crossing the output position,
     // so rows often arrive in the very cycle their beat is filled. Each source
@@ -570,8 +694,8 @@ module tb_out_display;
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
     end
-    if (first_takes != 17 || same_cycle_last == 0) begin
-      $display("ERROR: expected 17 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 22 || same_cycle_last == 0) begin
+      $display("ERROR: expected 22 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end
