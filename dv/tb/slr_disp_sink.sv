@@ -32,6 +32,8 @@ module slr_disp_sink #(
   int unsigned vblank = 256;
   int unsigned underrun_color = 32'h0;
   bit          verbose = 1'b1;
+  bit          stop_after_beat = 1'b0;
+  bit          stop_now = 1'b0;
 
   // results
   int unsigned     errors = 0;
@@ -76,6 +78,17 @@ module slr_disp_sink #(
 
   function automatic void stop();
     enabled = 1'b0;
+  endfunction
+
+  // Leave the panel scan after the next beat taken, or at the next edge, with TREADY low from
+  // then on. A test that stops the engine mid-frame uses this, so the sink does not wait for
+  // beats that the engine no longer sends.
+  function automatic void halt(input bit after_beat);
+    if (after_beat) begin
+      stop_after_beat = 1'b1;
+    end else begin
+      stop_now = 1'b1;
+    end
   endfunction
 
   // Copy a captured frame out; returns 0 if it is no longer held.
@@ -197,6 +210,21 @@ module slr_disp_sink #(
         if (missing_beats <= 5) begin
           fail("side-by-side partner took a beat and this output offered none");
         end
+      end
+
+      // leave the scan on request
+      if (stop_now || (stop_after_beat && handshake)) begin
+        if (verbose) begin
+          $display("sink%0d: halted at frame %0d line %0d beat %0d", INDEX, frames_started, line,
+                   beat);
+        end
+        stop_now = 1'b0;
+        stop_after_beat = 1'b0;
+        enabled = 1'b0;
+        frames_started = frames_done;
+        line = 0;
+        beat = 0;
+        state = S_OFF;
       end
 
       // advance the panel timing

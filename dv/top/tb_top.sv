@@ -559,6 +559,7 @@ module tb_top;
   `include "tests_review.svh"
 `ifdef SLR_TB_ISO
   `include "tests_enable.svh"
+  `include "tests_release.svh"
 `endif
 `ifdef SLR_TB_RANDOM
   `include "tests_random.svh"
@@ -593,6 +594,7 @@ module tb_top;
     if (!found) run_read_test(test_name, found);
     if (!found) run_review_test(test_name, found);
     if (!found) run_enable_test(test_name, found);
+    if (!found) run_release_test(test_name, found);
 `elsif SLR_TB_GROUP
     run_group_test(test_name, found);
 `elsif SLR_TB_RANDOM
