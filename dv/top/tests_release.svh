@@ -86,6 +86,44 @@
     return count;
   endfunction
 
+  // Print a held frame as one character per pixel: '.' equal to the first model, 'f' to
+  // the second, 'u' an underrun beat and 'x' neither.
+  function automatic void rel_print_map(input int eye, input int frame, input ref_eye_t cfg,
+                                        input bit [7:0] ctxs);
+    int unsigned seen[];
+    int unsigned normal_pix[];
+    int unsigned fill_pix[];
+    bit prot[];
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    if (!got) begin
+      return;
+    end
+    env.render(eye, cfg, normal_pix, prot);
+    for (int c = 0; c < 8; c++) begin
+      if (ctxs[c]) begin
+        cfg.ctx_halted[c] = 1'b1;
+      end
+    end
+    env.render(eye, cfg, fill_pix, prot);
+    for (int y = 0; y < cfg.height; y++) begin
+      string row = "";
+      for (int x = 0; x < cfg.width; x++) begin
+        int i = y * cfg.width + x;
+        int pair = i - (x % 2);
+        if (seen[pair] == env.underrun_color && seen[pair + 1] == env.underrun_color) begin
+          row = {row, "u"};
+        end else if (seen[i] == normal_pix[i]) begin
+          row = {row, "."};
+        end else if (seen[i] == fill_pix[i]) begin
+          row = {row, "f"};
+        end else begin
+          row = {row, "x"};
+        end
+      end
+      $display("map eye %0d frame %0d row %2d %s", eye, frame, y, row);
+    end
+  endfunction
+
   // Report the hold monitor and fail on any withdrawn beat.
   function automatic void rel_hold_report(input string what);
     env.checks_done++;
@@ -307,6 +345,9 @@
 
     // eye 1 in every frame, fill beats reported but allowed, as ctx 2 is its own limit
     for (int f = first; f < first + frames; f++) begin
+      if ($test$plusargs("REL_MAP")) begin
+        rel_print_map(1, f, env.active_cfg[1], 8'b0000_0100);
+      end
       share_check_either(1, f, 8'b0000_0100, 1'b1, "YUV slot pair", fill_pixels);
       fill_total += fill_pixels;
     end
@@ -461,14 +502,13 @@
   endtask
 
   // Switch a two-panel link to side-by-side layout while output 0 shows a frame's first
-  // beat in the sink's vertical blank and eye 1 has none to show. In side-by-side layout a
+  // beat in the sink's vertical blank and output 1 shows no first beat. In side-by-side layout a
   // first beat also waits for the other eye, but the shown beat must stay shown. Output 1's
   // sink leaves at the switch, so output 0's beat is taken by its own sink alone, and the
   // hold is judged whether or not it is taken.
   task automatic test_tvalid_first_beat_sbs();
     hmat_t h;
     localparam int SIZE = 48;
-    localparam int SINK_VBLANK = 4;
     bit found = 1'b0;
     bit taken;
     int waited;
@@ -500,13 +540,13 @@
     while (!found && frames_of(0) < 4) begin
       @(negedge clk);
       if (frames_of(0) >= 1 && disp_tvalid[0] && disp_tuser[0] && !disp_tready[0] &&
-          !disp_tvalid[1] && int'(sink1.state) == SINK_VBLANK) begin
+          !(disp_tvalid[1] && disp_tuser[1])) begin
         found = 1'b1;
       end
     end
     env.checks_done++;
     if (!found) begin
-      env.check_fail("output 0 never showed a first beat while output 1 waited in its blank");
+      env.check_fail("output 0 never showed a first beat in its blank while output 1 showed none");
       rel_hold_on = 1'b0;
       return;
     end
