@@ -259,12 +259,12 @@
     int first;
     localparam int WIDTH = 32;
     localparam int HEIGHT = 48;
-    int frames = 2;
-    int hblank;
-    int vblank = 300;
-    int beats = 256;
-    int lat_min = 150;
-    int lat_max = 400;
+    int frames = 4;
+    int hblank = 240;
+    int vblank = 1000;
+    int beats = 173;
+    int lat_min = 20;
+    int lat_max = 60;
     real yuv_scale = 0.0;
     real yuv_angle = 0.0;
     real wide_angle = 0.0;
@@ -328,12 +328,12 @@
     make_homography(h, mesh_angle, 4.4, WIDTH / 2.0, HEIGHT / 2.0, MESH_W / 2.0, MESH_H / 2.0);
     pose_write(.eye(LEFT), .h(h), .layer(0));
 
-    // sink timing and read latency, the reference rate and latency unless a run asks
-    if ($value$plusargs("REL_HBLANK=%d", hblank)) begin
-      void'($value$plusargs("REL_VBLANK=%d", vblank));
-      void'($value$plusargs("REL_BEATS=%d", beats));
-      sink_timing(beats, hblank, vblank);
-    end
+    // This sink timing and read latency bring the last row pair of frame 1 under the lead
+    // floor while it waits on ctx 2. The plusargs are for probing nearby timings.
+    void'($value$plusargs("REL_HBLANK=%d", hblank));
+    void'($value$plusargs("REL_VBLANK=%d", vblank));
+    void'($value$plusargs("REL_BEATS=%d", beats));
+    sink_timing(beats, hblank, vblank);
     void'($value$plusargs("REL_LAT_MIN=%d", lat_min));
     void'($value$plusargs("REL_LAT_MAX=%d", lat_max));
     mem.set_latency(lat_min, lat_max);
@@ -502,10 +502,11 @@
   endtask
 
   // Switch a two-panel link to side-by-side layout while output 0 shows a frame's first
-  // beat in the sink's vertical blank and output 1 shows no first beat. In side-by-side layout a
+  // beat in the sink's vertical blank and output 1 is in the middle of its frame. Eye 1 is
+  // enabled half a frame after eye 0, so the two sinks scan apart. In side-by-side layout a
   // first beat also waits for the other eye, but the shown beat must stay shown. Output 1's
-  // sink leaves at the switch, so output 0's beat is taken by its own sink alone, and the
-  // hold is judged whether or not it is taken.
+  // sink leaves at the switch, so the hold is judged whether or not output 0's beat is
+  // taken by its own sink alone.
   task automatic test_tvalid_first_beat_sbs();
     hmat_t h;
     localparam int SIZE = 48;
@@ -517,41 +518,40 @@
     panel_setup(SIZE, SIZE);
     env.bg_color(LEFT, pix_word(50, 100, 150));
     env.bg_color(RIGHT, pix_word(150, 100, 50));
-    env.fill_texture(RGBA8, REL_BASE_TEX, 256, 64, 64, 2);
-    env.fill_texture(RGBA8, REL_TOP_TEX, 768, 192, 192, 0);
-    ctx_open(1, .ways(8'hF0), .sid(8'h61), .prot(NONSECURE));
-    ctx_open(0, .ways(8'h0F), .rd_bytes_per_us(100), .sid(8'h60), .prot(NONSECURE), .depth(256),
-             .out_cap(8), .mshr_cap(8), .fill(REL_FILL0));
-    layer_bind(1, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(REL_BASE_TEX), .pitch(256), .w(64),
-               .h(64));
-    make_homography(h, 4.0, 1.1, SIZE / 2.0, SIZE / 2.0, 32.0, 32.0);
-    pose_write(.eye(LEFT), .h(h));
-    layer_bind(0, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(REL_TOP_TEX), .pitch(768), .w(192),
-               .h(192));
-    make_homography(h, -6.0, 3.5, SIZE / 2.0, SIZE / 2.0, 96.0, 96.0);
-    pose_write(.eye(RIGHT), .h(h));
+    ctx_open(1, .sid(8'h61), .prot(NONSECURE));
+    for (int e = 0; e < 2; e++) begin
+      longint unsigned tex = REL_BASE_TEX + longint'(e) * REL_LAYER_STRIDE;
+      env.fill_texture(RGBA8, tex, 256, 64, 64, 2);
+      layer_bind(1, .eye(eye_e'(e)), .layer(0), .fmt(RGBA8), .base(tex), .pitch(256), .w(64),
+                 .h(64));
+      make_homography(h, 4.0 - 8.0 * e, 1.1, SIZE / 2.0, SIZE / 2.0, 32.0, 32.0);
+      pose_write(.eye(eye_e'(e)), .h(h));
+    end
     sink_timing(256, 100, 3000);
     apb_flush();
+    engine_start(2'b01);
+    apb_flush();
+    wait_cycles(4000);
     engine_start(2'b11);
     apb_flush();
     rel_hold_on = 1'b1;
 
-    // output 0 shows a first beat in its blank while output 1 shows nothing in its own
+    // output 0 shows a first beat in its blank while output 1 is inside a frame
     while (!found && frames_of(0) < 4) begin
       @(negedge clk);
-      if (frames_of(0) >= 1 && disp_tvalid[0] && disp_tuser[0] && !disp_tready[0] &&
-          !(disp_tvalid[1] && disp_tuser[1])) begin
+      if (frames_of(0) >= 1 && frames_of(1) >= 1 && disp_tvalid[0] && disp_tuser[0] &&
+          !disp_tready[0] && iso_mid_frame(1)) begin
         found = 1'b1;
       end
     end
     env.checks_done++;
     if (!found) begin
-      env.check_fail("output 0 never showed a first beat in its blank while output 1 showed none");
+      env.check_fail("output 0 never showed a first beat in its blank while output 1 was inside a frame");
       rel_hold_on = 1'b0;
       return;
     end
-    note($sformatf("output 0 shows the first beat of frame %0d, output 1 none; side-by-side layout set",
-                   frames_of(0)));
+    note($sformatf("output 0 shows the first beat of frame %0d, output 1 is at line %0d; side-by-side layout set",
+                   frames_of(0), sink1.line));
     sink1.halt(1'b0);
     apb.write(env.gaddr(G_CTRL), 32'hF);
     rel_wait_taken(4000, taken, waited);
