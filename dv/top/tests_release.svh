@@ -382,6 +382,7 @@
   // Write CTRL to 0 while output 0 shows the fill beat of the first position of a line
   // in the sink's horizontal blank. The beat must stay shown until the sink takes it.
   task automatic test_tvalid_ctrl_stop();
+    hmat_t h;
     localparam int SIZE = 48;
     localparam int LINE = 36;
     localparam int HBLANK = 100;
@@ -389,14 +390,35 @@
     bit taken;
     int waited;
     int line = -1;
-    watchdog_cycles = 300_000;
+    watchdog_cycles = 400_000;
 
     rel_starved_sbs_setup(SIZE, SIZE);
+
+    // An unlimited ctx 1 thrashes a third layer of eye 0 in two ways. Its reads are held
+    // for 16 lines from line 28, so the output underruns there even when the lead floor
+    // releases ctx 0's passes.
+    env.fill_texture(RGBA8, REL_EXTRA_TEX, 768, 192, 192, 1);
+    ctx_open(1, .ways(8'h30), .sid(8'h61), .prot(NONSECURE));
+    layer_bind(1, .eye(LEFT), .layer(2), .fmt(RGBA8), .base(REL_EXTRA_TEX), .pitch(768), .w(192),
+               .h(192), .border(32'h8020_4060));
+    make_homography(h, -9.0, 3.5, SIZE / 2.0, SIZE / 2.0, 96.0, 96.0);
+    pose_write(.eye(LEFT), .h(h), .layer(2));
     sink_timing(256, HBLANK, 300);
     apb_flush();
     engine_start(2'b11);
     apb_flush();
     rel_hold_on = 1'b1;
+    fork
+      begin
+        while (!(sink0.line >= 28 && int'(sink0.state) == ISO_SINK_ACTIVE)) begin
+          @(posedge clk);
+        end
+        note($sformatf("holding ctx 1's reads at line %0d for 16 lines", sink0.line));
+        slr_tb_mem_pkg::add_hold_range(REL_EXTRA_TEX, REL_EXTRA_TEX + 768 * 193 - 1);
+        wait_cycles(16 * (SIZE / 2 + HBLANK));
+        slr_tb_mem_pkg::release_holds();
+      end
+    join_none
 
     // find a line from LINE on whose first beat is shown as fill in the blank
     while (!found && frames_of(0) < 3) begin
@@ -442,6 +464,7 @@
       note($sformatf("beat taken %0d cycles after the write", waited));
     end
     rel_hold_report("CTRL written to 0");
+    slr_tb_mem_pkg::release_holds();
     wait_cycles(20);
   endtask
 
@@ -501,15 +524,16 @@
     check_frame(.eye(LEFT), .tol_lsb(TOL));
   endtask
 
-  // Switch a two-panel link to side-by-side layout while output 0 shows a frame's first
-  // beat in the sink's vertical blank and output 1 is in the middle of its frame. Eye 1 is
-  // enabled half a frame after eye 0, so the two sinks scan apart. In side-by-side layout a
-  // first beat also waits for the other eye, but the shown beat must stay shown. Output 1's
-  // sink leaves at the switch, so the hold is judged whether or not output 0's beat is
-  // taken by its own sink alone.
+  // Switch a two-panel link to side-by-side layout while both sinks are in their vertical
+  // blank, output 0 shows its frame's first beat and output 1 has none to show yet. Eye 1
+  // thrashes four minified layers of an unlimited context, so it has its first lines later
+  // than eye 0. In side-by-side layout a first beat also waits for the other eye, but the
+  // shown beat must stay shown. Output 1's sink leaves at the switch, so the hold is judged
+  // whether or not output 0's beat is taken by its own sink alone.
   task automatic test_tvalid_first_beat_sbs();
     hmat_t h;
     localparam int SIZE = 48;
+    localparam int SINK_VBLANK = 4;
     bit found = 1'b0;
     bit taken;
     int waited;
@@ -518,40 +542,44 @@
     panel_setup(SIZE, SIZE);
     env.bg_color(LEFT, pix_word(50, 100, 150));
     env.bg_color(RIGHT, pix_word(150, 100, 50));
-    ctx_open(1, .sid(8'h61), .prot(NONSECURE));
-    for (int e = 0; e < 2; e++) begin
-      longint unsigned tex = REL_BASE_TEX + longint'(e) * REL_LAYER_STRIDE;
-      env.fill_texture(RGBA8, tex, 256, 64, 64, 2);
-      layer_bind(1, .eye(eye_e'(e)), .layer(0), .fmt(RGBA8), .base(tex), .pitch(256), .w(64),
-                 .h(64));
-      make_homography(h, 4.0 - 8.0 * e, 1.1, SIZE / 2.0, SIZE / 2.0, 32.0, 32.0);
-      pose_write(.eye(eye_e'(e)), .h(h));
+    ctx_open(1, .ways(8'h0F), .sid(8'h61), .prot(NONSECURE));
+    ctx_open(2, .ways(8'hF0), .sid(8'h62), .prot(NONSECURE));
+    env.fill_texture(RGBA8, REL_BASE_TEX, 256, 64, 64, 2);
+    layer_bind(1, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(REL_BASE_TEX), .pitch(256), .w(64),
+               .h(64));
+    make_homography(h, 4.0, 1.1, SIZE / 2.0, SIZE / 2.0, 32.0, 32.0);
+    pose_write(.eye(LEFT), .h(h));
+    for (int l = 0; l < 4; l++) begin
+      longint unsigned tex = REL_TOP_TEX + longint'(l) * REL_LAYER_STRIDE;
+      env.fill_texture(RGBA8, tex, 768, 192, 192, l == 0 ? 0 : 1);
+      layer_bind(2, .eye(RIGHT), .layer(l), .fmt(RGBA8), .base(tex), .pitch(768), .w(192),
+                 .h(192), .border(32'h8020_4060));
+      make_homography(h, -6.0 + 5.0 * l, 3.0 + 0.3 * l, SIZE / 2.0, SIZE / 2.0, 96.0, 96.0);
+      pose_write(.eye(RIGHT), .h(h), .layer(l));
     end
     sink_timing(256, 100, 3000);
     apb_flush();
-    engine_start(2'b01);
-    apb_flush();
-    wait_cycles(4000);
     engine_start(2'b11);
     apb_flush();
     rel_hold_on = 1'b1;
 
-    // output 0 shows a first beat in its blank while output 1 is inside a frame
+    // both sinks in their blank, output 0 showing a first beat and output 1 none
     while (!found && frames_of(0) < 4) begin
       @(negedge clk);
       if (frames_of(0) >= 1 && frames_of(1) >= 1 && disp_tvalid[0] && disp_tuser[0] &&
-          !disp_tready[0] && iso_mid_frame(1)) begin
+          !disp_tready[0] && !disp_tvalid[1] && int'(sink0.state) == SINK_VBLANK &&
+          int'(sink1.state) == SINK_VBLANK) begin
         found = 1'b1;
       end
     end
     env.checks_done++;
     if (!found) begin
-      env.check_fail("output 0 never showed a first beat in its blank while output 1 was inside a frame");
+      env.check_fail("output 0 never showed a first beat while both sinks were in their blank and output 1 showed none");
       rel_hold_on = 1'b0;
       return;
     end
-    note($sformatf("output 0 shows the first beat of frame %0d, output 1 is at line %0d; side-by-side layout set",
-                   frames_of(0), sink1.line));
+    note($sformatf("output 0 shows the first beat of frame %0d, output 1 none; side-by-side layout set",
+                   frames_of(0)));
     sink1.halt(1'b0);
     apb.write(env.gaddr(G_CTRL), 32'hF);
     rel_wait_taken(4000, taken, waited);
