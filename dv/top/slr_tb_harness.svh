@@ -223,6 +223,7 @@
   );
 
   // In side-by-side layout output 1 takes the ready of output 0.
+  bit sbs_follow_on = 1'b0;
   slr_disp_sink #(
     .INDEX  (1)
   ) sink1 (
@@ -233,7 +234,7 @@
     .i_tdata         (disp_tdata[1]),
     .i_tuser         (disp_tuser[1]),
     .i_tlast         (disp_tlast[1]),
-    .i_follow        (env.layout_sbs),
+    .i_follow        (env.layout_sbs || sbs_follow_on),
     .i_follow_ready  (disp_tready[0])
   );
 

@@ -581,6 +581,8 @@
     note($sformatf("output 0 shows the first beat of frame %0d, output 1 none; side-by-side layout set",
                    frames_of(0)));
     sink1.halt(1'b0);
+    // pair the sinks' readys from the write on
+    sbs_follow_on = 1'b1;
     apb.write(env.gaddr(G_CTRL), 32'hF);
     rel_wait_taken(4000, taken, waited);
     note(taken ? $sformatf("first beat taken %0d cycles after the write", waited)
@@ -592,6 +594,7 @@
     rel_hold_on = 1'b0;
     rel_hold_report("side-by-side layout set");
     apb.write(env.gaddr(G_CTRL), 32'h0);
+    sbs_follow_on = 1'b0;
     env.engine_on = 1'b0;
     env.eyes_on = 2'b00;
   endtask

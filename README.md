@@ -684,10 +684,6 @@ be laid out whole.
   underruns (644 to 648 of 768 beats of each frame), because the lead floor
   is judged on issued lines and never releases the held context's passes.
   A mend that judges the floor on the output's lead is not on this tree.
-- `top_tvalid_first_beat_sbs` fails: with the layout set to side-by-side
-  while output 0 shows a frame's first beat and output 1 none, the outputs
-  do not go in step as the Display outputs section states. The test's
-  sinks follow one ready from the write on.
 - The texel cache can still stop with nothing outstanding when best-effort
   groups pin the ways that a display pass or another group needs, and a
   display group that waits on one context's slow reads holds the other
