@@ -113,8 +113,6 @@ Rules
    context, whose passes leave as fill anyway.
 #. Staged passes release their pins when they leave the queue, like any
    other pass, because their texels are copied into the staging buffer.
-   A staged group holds no pin, so it is left out of the display rule
-   that waits for complete groups before a partial display group starts.
 
 Models
 ------

@@ -1033,18 +1033,21 @@ eye has its own queue of 512 passes. Each best-effort context has its own
 queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
 best-effort context never waits behind another.
 
-The output sends the slots of a group together, from its first slot to its
-last. At a group boundary it takes a complete group of an eye first,
-alternating between the eyes, and otherwise a best-effort group, round
-robin over the contexts. A display group can start before its last pass is
-queued when no other display group is complete and no best-effort group can
-start, because its later passes may need pins that only the output
-releases. A best-effort group starts only once every pass of it is queued
-and every line that those passes use is valid. Its slots then go out at one
-per clock, so a display group never waits on a best-effort retry, bucket or
-fill. A halted context's passes leave as fill, so a best-effort group that
-has started always completes, with fill slots after a stop, fault or
-context reset.
+The output takes one pass per cycle. A display pass leaves as soon as it
+is at the head of its eye's queue and its lines are valid or released,
+alternating between the eyes when both are ready. The output assembles the
+slot, and the filter collects the group, of each eye and of the
+best-effort stream on their own, so the eyes interleave at any pass and
+neither eye waits at the output on a line that only the other one needs.
+In a cycle with no display pass ready, the output continues the
+best-effort group that has started, or starts one, round robin over the
+contexts. A best-effort group starts only once every pass of it is queued
+and every line that those passes use is valid, and best-effort groups go
+out one at a time. Its passes are then all ready, so the best-effort stream
+never waits on a retry, bucket or fill, and display passes may go out
+between them. A halted context's passes leave as fill, so a best-effort
+group that has started always completes, with fill slots after a stop,
+fault or context reset.
 
 A best-effort group can need more lines of one set than its context's way
 mask holds, for example a writeback group at scale 1/8 over three layers

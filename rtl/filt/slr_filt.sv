@@ -25,6 +25,9 @@ module slr_filt
     output slot_t                    o_retire
 );
 
+  localparam int STREAMS = NUM_EYES + 1;
+  localparam int STREAM_W = $clog2(STREAMS);
+
   logic advance;
   logic advance_front;
   logic out_ready;
@@ -40,7 +43,8 @@ module slr_filt
 
   logic in_valid_r;
   tex_out_t in_r;
-  logic luma_fill_r;
+  logic [STREAM_W-1:0] in_stream;
+  logic [STREAMS-1:0] luma_fill_r;
 
   logic tap_valid_r;
   side_t tap_side_r;
@@ -63,8 +67,9 @@ module slr_filt
   /* verilator lint_off UNUSEDSIGNAL */
   yuv_cfg_t yuv_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  fchan_t [NUM_SAMPLES-1:0] luma_r;
-  logic [NUM_SAMPLES-1:0] luma_border_r;
+  logic [STREAM_W-1:0] filt_stream;
+  fchan_t [STREAMS-1:0][NUM_SAMPLES-1:0] luma_r;
+  logic [STREAMS-1:0][NUM_SAMPLES-1:0] luma_border_r;
 
   logic diff_valid_r;
   side_t diff_side_r;
@@ -79,12 +84,15 @@ module slr_filt
   logic rec_valid_r;
   slot_rec_t rec_r;
 
-  logic [NUM_LAYERS-1:0][GROUP_PIX-1:0] coll_mask_r;
-  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_color_r;
-  fchan_t [NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_alpha_r;
-  group_hdr_t coll_hdr_r;
-  logic [GROUP_PIX-1:0] coll_protect_r;
+  logic [STREAM_W-1:0] rec_stream;
+  logic [STREAMS-1:0][NUM_LAYERS-1:0][GROUP_PIX-1:0] coll_mask_r;
+  fchan_t [STREAMS-1:0][NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_color_r;
+  fchan_t [STREAMS-1:0][NUM_LAYERS-1:0][GROUP_CHAN-1:0] coll_alpha_r;
+  group_hdr_t [STREAMS-1:0] coll_hdr_r;
+  logic [STREAMS-1:0][GROUP_PIX-1:0] coll_protect_r;
   logic coll_done_r;
+  logic [STREAM_W-1:0] coll_stream_r;
+  group_hdr_t done_hdr;
 
   queue_entry_t [QUEUE_QUADS-1:0] queue_r;
   logic [QUEUE_CNT_W-1:0] queue_count_r;
@@ -122,11 +130,13 @@ module slr_filt
   assign head = queue_r[queue_rd_r];
 
   // number the live quads of the finished group from the left
+  assign done_hdr = coll_hdr_r[coll_stream_r];
+
   always_comb begin
     live_count = '0;
     live_quad  = '0;
     for (int q = 0; q < GROUP_QUADS; q++) begin
-      if (coll_hdr_r.live_quads[q]) begin
+      if (done_hdr.live_quads[q]) begin
         live_quad[live_count[QUAD_W-1:0]] = QUAD_W'(q);
         live_count = live_count + 1'b1;
       end
@@ -178,14 +188,16 @@ module slr_filt
     end
   end
 
-  // Pass the fill of a luma slot on to the chroma slot that follows it, so a
-  // YUV layer is filled whole when either slot is and a chroma slot never
-  // meets a stale luma.
+  // Pass the fill of a luma slot on to the chroma slot that follows it in
+  // its stream, so a YUV layer is filled whole when either slot is and a
+  // chroma slot never meets a stale luma.
+  assign in_stream = in_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(in_r.slot.eye);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      luma_fill_r <= 1'b0;
+      luma_fill_r <= '0;
     end else if (advance_front && in_valid_r && !in_r.slot.plane) begin
-      luma_fill_r <= in_r.slot.fill || in_r.slot.released;
+      luma_fill_r[in_stream] <= in_r.slot.fill || in_r.slot.released;
     end
   end
 
@@ -201,7 +213,8 @@ module slr_filt
       logic     is_yuv;
       logic     use_fill;
 
-      use_fill = in_r.slot.fill || in_r.slot.released || (in_r.slot.plane && luma_fill_r);
+      use_fill = in_r.slot.fill || in_r.slot.released
+          || (in_r.slot.plane && luma_fill_r[in_stream]);
       binding = i_bind[in_r.slot.eye][in_r.slot.bind_bank][in_r.slot.layer];
       ctx = i_ctx_cfg[in_r.slot.ctx];
       border = expand_rgba8(binding.border);
@@ -271,13 +284,16 @@ module slr_filt
   end
 
   // Hold the luma of a YUV layer until its chroma slot reaches the matrix. The
-  // chroma slot always follows its luma slot directly.
+  // chroma slot is the next slot of its stream, but slots of other streams
+  // may come between, so each stream keeps its own luma.
+  assign filt_stream = filt_side_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(filt_side_r.slot.eye);
+
   always_ff @(posedge i_clk) begin
     if (advance_front && filt_valid_r && filt_side_r.yuv_luma) begin
       for (int s = 0; s < NUM_SAMPLES; s++) begin
-        luma_r[s] <= filt[s][LANE_COLOR];
+        luma_r[filt_stream][s] <= filt[s][LANE_COLOR];
       end
-      luma_border_r <= filt_side_r.smp_border;
+      luma_border_r[filt_stream] <= filt_side_r.smp_border;
     end
   end
 
@@ -294,7 +310,7 @@ module slr_filt
 
       diff_side_r <= filt_side_r;
       if (filt_side_r.yuv_chroma) begin
-        diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r;
+        diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r[filt_stream];
       end
       diff_filt_r <= filt;
       for (int j = 0; j < GROUP_PIX; j++) begin
@@ -303,11 +319,11 @@ module slr_filt
           fchan_t cb;
           fchan_t cr;
           if (filt_side_r.slot.group) begin
-            luma = luma_r[j];
+            luma = luma_r[filt_stream][j];
             cb   = filt[j][LANE_COLOR];
             cr   = filt[j][LANE_ALPHA];
           end else begin
-            luma = luma_r[NUM_CHAN*(j%NUM_PIX)+c];
+            luma = luma_r[filt_stream][NUM_CHAN*(j%NUM_PIX)+c];
             cb   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
             cr   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
           end
@@ -392,22 +408,27 @@ module slr_filt
     end
   end
 
-  // Collect the layers of a group by layer number. The first slot of a group
-  // clears the masks that the previous group left.
+  // Collect the layers of a group by layer number, in the collector of its
+  // stream (eye 0, eye 1, best effort). The first slot of a group clears
+  // the masks that the previous group of the stream left.
+  assign rec_stream = rec_r.side.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(rec_r.side.slot.eye);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       coll_done_r <= 1'b0;
+      coll_stream_r <= '0;
       coll_mask_r <= '0;
     end else if (advance_front) begin
       coll_done_r <= rec_valid_r && rec_r.side.slot.last;
+      coll_stream_r <= rec_stream;
       if (rec_valid_r) begin
         for (int l = 0; l < NUM_LAYERS; l++) begin
           logic [GROUP_PIX-1:0] kept;
-          kept = rec_r.side.slot.first ? '0 : coll_mask_r[l];
+          kept = rec_r.side.slot.first ? '0 : coll_mask_r[rec_stream][l];
           if (rec_r.side.contrib && (2'(l) == rec_r.side.slot.layer)) begin
-            coll_mask_r[l] <= kept | rec_r.layer.mask;
+            coll_mask_r[rec_stream][l] <= kept | rec_r.layer.mask;
           end else begin
-            coll_mask_r[l] <= kept;
+            coll_mask_r[rec_stream][l] <= kept;
           end
         end
       end
@@ -425,29 +446,33 @@ module slr_filt
         if (rec_r.side.contrib && (2'(l) == slot.layer)) begin
           for (int j = 0; j < GROUP_PIX; j++) begin
             if (slot.mask[j]) begin
-              coll_color_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
-              coll_alpha_r[l][NUM_CHAN*j+:NUM_CHAN] <= rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
+              coll_color_r[rec_stream][l][NUM_CHAN*j+:NUM_CHAN] <=
+                  rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
+              coll_alpha_r[rec_stream][l][NUM_CHAN*j+:NUM_CHAN] <=
+                  rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
             end
           end
         end
       end
 
-      coll_hdr_r.be <= slot.be;
-      coll_hdr_r.eye <= slot.eye;
-      coll_hdr_r.x <= slot.x;
-      coll_hdr_r.y <= slot.y;
-      coll_hdr_r.ctx <= slot.ctx;
-      coll_hdr_r.tag <= slot.tag;
-      coll_hdr_r.scale <= slot.scale;
-      coll_hdr_r.live_quads <= slot.live_quads;
+      coll_hdr_r[rec_stream].be <= slot.be;
+      coll_hdr_r[rec_stream].eye <= slot.eye;
+      coll_hdr_r[rec_stream].x <= slot.x;
+      coll_hdr_r[rec_stream].y <= slot.y;
+      coll_hdr_r[rec_stream].ctx <= slot.ctx;
+      coll_hdr_r[rec_stream].tag <= slot.tag;
+      coll_hdr_r[rec_stream].scale <= slot.scale;
+      coll_hdr_r[rec_stream].live_quads <= slot.live_quads;
       if (slot.first) begin
-        coll_protect_r <= rec_r.protect;
-        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <= {slot.sof, slot.eol, slot.eof};
-        coll_hdr_r.skip <= slot.skip;
+        coll_protect_r[rec_stream] <= rec_r.protect;
+        {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof} <=
+            {slot.sof, slot.eol, slot.eof};
+        coll_hdr_r[rec_stream].skip <= slot.skip;
       end else begin
-        coll_protect_r <= coll_protect_r | rec_r.protect;
-        {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} <=
-            {coll_hdr_r.sof, coll_hdr_r.eol, coll_hdr_r.eof} | {slot.sof, slot.eol, slot.eof};
+        coll_protect_r[rec_stream] <= coll_protect_r[rec_stream] | rec_r.protect;
+        {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof} <=
+            {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof}
+            | {slot.sof, slot.eol, slot.eof};
       end
     end
   end
@@ -477,22 +502,22 @@ module slr_filt
         rank = wrap(QUEUE_SUM_W'(e) + QUEUE_SUM_W'(QUEUE_QUADS) - QUEUE_SUM_W'(queue_wr_r));
         quad = live_quad[rank[QUAD_W-1:0]];
         if (rank < live_count) begin
-          queue_r[e].hdr.be <= coll_hdr_r.be;
-          queue_r[e].hdr.eye <= coll_hdr_r.eye;
-          queue_r[e].hdr.x <= coll_hdr_r.x + COORD_W'({quad, 1'b0});
-          queue_r[e].hdr.y <= coll_hdr_r.y;
-          queue_r[e].hdr.ctx <= coll_hdr_r.ctx;
-          queue_r[e].hdr.tag <= coll_hdr_r.tag;
-          queue_r[e].hdr.scale <= coll_hdr_r.scale;
-          queue_r[e].hdr.sof <= coll_hdr_r.sof && (rank == '0);
-          queue_r[e].hdr.eol <= coll_hdr_r.eol && (rank == live_count - 1'b1);
-          queue_r[e].hdr.eof <= coll_hdr_r.eof && (rank == live_count - 1'b1);
-          queue_r[e].hdr.skip <= (rank == '0) ? coll_hdr_r.skip : '0;
-          queue_r[e].protect <= coll_protect_r[NUM_PIX*quad+:NUM_PIX];
+          queue_r[e].hdr.be <= done_hdr.be;
+          queue_r[e].hdr.eye <= done_hdr.eye;
+          queue_r[e].hdr.x <= done_hdr.x + COORD_W'({quad, 1'b0});
+          queue_r[e].hdr.y <= done_hdr.y;
+          queue_r[e].hdr.ctx <= done_hdr.ctx;
+          queue_r[e].hdr.tag <= done_hdr.tag;
+          queue_r[e].hdr.scale <= done_hdr.scale;
+          queue_r[e].hdr.sof <= done_hdr.sof && (rank == '0);
+          queue_r[e].hdr.eol <= done_hdr.eol && (rank == live_count - 1'b1);
+          queue_r[e].hdr.eof <= done_hdr.eof && (rank == live_count - 1'b1);
+          queue_r[e].hdr.skip <= (rank == '0) ? done_hdr.skip : '0;
+          queue_r[e].protect <= coll_protect_r[coll_stream_r][NUM_PIX*quad+:NUM_PIX];
           for (int l = 0; l < NUM_LAYERS; l++) begin
-            queue_r[e].layer[l].mask  <= coll_mask_r[l][NUM_PIX*quad+:NUM_PIX];
-            queue_r[e].layer[l].color <= coll_color_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
-            queue_r[e].layer[l].alpha <= coll_alpha_r[l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+            queue_r[e].layer[l].mask  <= coll_mask_r[coll_stream_r][l][NUM_PIX*quad+:NUM_PIX];
+            queue_r[e].layer[l].color <= coll_color_r[coll_stream_r][l][NUM_SAMPLES*quad+:NUM_SAMPLES];
+            queue_r[e].layer[l].alpha <= coll_alpha_r[coll_stream_r][l][NUM_SAMPLES*quad+:NUM_SAMPLES];
           end
         end
       end
@@ -686,15 +711,18 @@ module slr_filt
   logic dst_in_range;
   // read only by the plane order property
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t prev_slot_r;
+  slot_t [STREAMS-1:0] prev_slot_r;
+  slot_t prev_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // last slot taken into the tap stage
+  // last slot of each stream taken into the tap stage
   always_ff @(posedge i_clk) begin
     if (advance_front && in_valid_r) begin
-      prev_slot_r <= in_r.slot;
+      prev_slot_r[in_stream] <= in_r.slot;
     end
   end
+
+  assign prev_slot = prev_slot_r[in_stream];
 
   always_comb begin
     filt_in_range = 1'b1;
@@ -733,7 +761,7 @@ module slr_filt
     (comp_valid_r[COMP_STAGES] && comp_r[COMP_STAGES].hdr.be) |-> be_skid_ready);
   a_live_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (coll_done_r && advance) |-> (coll_hdr_r.live_quads != '0));
+    (coll_done_r && advance) |-> (done_hdr.live_quads != '0));
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     queue_load |-> ((QUEUE_SUM_W'(queue_count_r) - QUEUE_SUM_W'(emit) + QUEUE_SUM_W'(live_count))
@@ -748,10 +776,10 @@ module slr_filt
   a_chroma_follows_own_luma :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (advance_front && in_valid_r && in_r.slot.plane && !in_r.slot.bg) |->
-      (!prev_slot_r.plane && (prev_slot_r.eye == in_r.slot.eye)
-       && (prev_slot_r.layer == in_r.slot.layer) && (prev_slot_r.x == in_r.slot.x)
-       && (prev_slot_r.y == in_r.slot.y) && (prev_slot_r.group == in_r.slot.group)
-       && (prev_slot_r.quad == in_r.slot.quad)));
+      (!prev_slot.plane && (prev_slot.eye == in_r.slot.eye)
+       && (prev_slot.layer == in_r.slot.layer) && (prev_slot.x == in_r.slot.x)
+       && (prev_slot.y == in_r.slot.y) && (prev_slot.group == in_r.slot.group)
+       && (prev_slot.quad == in_r.slot.quad)));
 `endif
 
 endmodule

@@ -42,8 +42,10 @@ module slr_tcache_out
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGE_W = $clog2(STAGE_DEPTH);
+  localparam int STREAMS = NUM_EYES + 1;
+  localparam int STREAM_W = $clog2(STREAMS);
 
-  logic     [NUM_QUEUES-1:0][GROUP_CNT_W-1:0] quads_r;
+  logic     [   NUM_CTX-1:0][GROUP_CNT_W-1:0] quads_r;
   logic     [NUM_QUEUES-1:0]                 ready;
   logic     [NUM_QUEUES-1:0]                 release_fill;
   logic                                      locked_r;
@@ -59,8 +61,9 @@ module slr_tcache_out
   logic                                      o1_valid_r;
   qentry_t                                   o1_r;
   logic                                      o1_release_r;
-  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_r;
-  logic                                      asm_release_r;
+  logic     [   STREAM_W-1:0]                 o1_stream;
+  logic     [STREAMS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] asm_r;
+  logic     [   STREAMS-1:0]                 asm_release_r;
   logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] merged;
   tex_out_t                                  out_data;
   logic                                      out_push;
@@ -114,37 +117,23 @@ module slr_tcache_out
     end
   end
 
-  // choose a queue at a group boundary, real time first
+  // Choose a queue for each pass, the eyes first. Each eye and the
+  // best-effort stream keep their own slot assembly here and their own group
+  // in the filter, so the eyes interleave at any pass and neither waits on
+  // a line that only the other needs. Best-effort groups go out one at a
+  // time.
   always_comb begin
-    logic [NUM_QUEUES-1:0] cand;
-    logic                  any_quad;
+    logic [   NUM_CTX-1:0] be_cand;
     logic [     CTX_W-1:0] be_pick;
     logic [     CTX_W-1:0] be_next;
     logic                  be_found;
 
-    // Leave out best-effort groups that cannot start yet, so that a display
-    // group never waits on a best-effort fill or retry.
-    any_quad = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (q < NUM_EYES) begin
-        any_quad = any_quad || (quads_r[q] != '0);
-      end else if (!(stage_busy_r && (stage_ctx_r == CTX_W'(q - NUM_EYES)))) begin
-        any_quad = any_quad || i_be_ready[q-NUM_EYES];
-      end
-    end
-
-    // A display group still in lookup may start only when no other group is
-    // complete, because its later slots can wait on pins that only this
-    // stage frees. A best-effort group starts only once all its passes are
-    // queued and their lines are valid, because a later pass could still
-    // park for retry and hold the output on its context's bucket.
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      cand[q] = ready[q] && ((quads_r[q] != '0) || !any_quad);
-    end
+    // A best-effort group starts only once all its passes are queued and
+    // their lines are valid, because a later pass could still park for
+    // retry and hold the best-effort stream on its context's bucket.
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (!i_be_ready[c] || (stage_busy_r && (stage_ctx_r == c[CTX_W-1:0]))) begin
-        cand[NUM_EYES+c] = 1'b0;
-      end
+      be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c]
+          && !(stage_busy_r && (stage_ctx_r == c[CTX_W-1:0]));
     end
 
     // Stage a group whose context found every way of a set pinned, most
@@ -168,7 +157,7 @@ module slr_tcache_out
     be_pick  = be_ptr_r;
     for (int k = NUM_CTX - 1; k >= 0; k--) begin
       be_next = be_ptr_r + CTX_W'(k);
-      if (cand[QUEUE_BE+QUEUE_W'(be_next)]) begin
+      if (be_cand[be_next]) begin
         be_found = 1'b1;
         be_pick  = be_next;
       end
@@ -180,15 +169,15 @@ module slr_tcache_out
     if (drain_r) begin
       sel = lock_queue_r;
       sel_valid = 1'b0;
+    end else if (ready[0] && ready[1]) begin
+      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
+    end else if (ready[0]) begin
+      sel = QUEUE_W'(0);
+    end else if (ready[1]) begin
+      sel = QUEUE_W'(1);
     end else if (locked_r) begin
       sel = lock_queue_r;
       sel_valid = ready[lock_queue_r];
-    end else if (cand[0] && cand[1]) begin
-      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
-    end else if (cand[0]) begin
-      sel = QUEUE_W'(0);
-    end else if (cand[1]) begin
-      sel = QUEUE_W'(1);
     end else if (stage_done_r) begin
       sel = QUEUE_BE + QUEUE_W'(stage_ctx_r);
       sel_valid = 1'b0;
@@ -221,29 +210,29 @@ module slr_tcache_out
     end
   end
 
-  // hold the queue for the group and count complete groups
+  // hold the best-effort stream for its group and count complete groups
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_r <= 1'b0;
-      lock_queue_r <= '0;
+      lock_queue_r <= QUEUE_BE;
       last_eye_r <= 1'b0;
       be_ptr_r <= '0;
       quads_r <= '0;
     end else begin
-      if (pop && !to_stage) begin
+      if (pop && (sel < QUEUE_BE)) begin
+        last_eye_r <= sel[0];
+      end
+      if (pop && !to_stage && (sel >= QUEUE_BE)) begin
         locked_r <= !(head.last && head.slot.last);
         lock_queue_r <= sel;
-        if (!locked_r && (sel < QUEUE_BE)) begin
-          last_eye_r <= sel[0];
-        end
-        if (!locked_r && (sel >= QUEUE_BE)) begin
+        if (!locked_r) begin
           be_ptr_r <= CTX_W'(sel - QUEUE_BE) + 1'b1;
         end
       end
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        quads_r[q] <= quads_r[q]
-            + GROUP_CNT_W'(i_push && i_push_group_end && (i_push_queue == q[QUEUE_W-1:0]))
-            - GROUP_CNT_W'(pop && (sel == q[QUEUE_W-1:0]) && head.last && head.slot.last);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        quads_r[c] <= quads_r[c]
+            + GROUP_CNT_W'(i_push && i_push_group_end && (i_push_queue == QUEUE_BE + QUEUE_W'(c)))
+            - GROUP_CNT_W'(pop && (sel == QUEUE_BE + QUEUE_W'(c)) && head.last && head.slot.last);
       end
     end
   end
@@ -265,8 +254,9 @@ module slr_tcache_out
     end
   end
 
-  assign asm_base = o1_stage_r ? stage_asm_r : asm_r;
-  assign asm_release = o1_stage_r ? stage_release_r : asm_release_r;
+  assign o1_stream = o1_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(o1_r.slot.eye);
+  assign asm_base = o1_stage_r ? stage_asm_r : asm_r[o1_stream];
+  assign asm_release = o1_stage_r ? stage_release_r : asm_release_r[o1_stream];
 
   always_comb begin
     logic [ROW_W+TEXEL_W-1:0] word;
@@ -285,14 +275,14 @@ module slr_tcache_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       asm_r <= '0;
-      asm_release_r <= 1'b0;
+      asm_release_r <= '0;
     end else if (o1_valid_r && !o1_stage_r) begin
       if (o1_r.last) begin
-        asm_r <= '0;
-        asm_release_r <= 1'b0;
+        asm_r[o1_stream] <= '0;
+        asm_release_r[o1_stream] <= 1'b0;
       end else begin
-        asm_r <= merged;
-        asm_release_r <= asm_release_r || o1_release_r;
+        asm_r[o1_stream] <= merged;
+        asm_release_r[o1_stream] <= asm_release_r[o1_stream] || o1_release_r;
       end
     end
   end
@@ -428,10 +418,11 @@ module slr_tcache_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && to_stage) |-> !stage_done_r);
   a_lock_same_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && locked_r) |-> (sel == lock_queue_r));
+    (pop && locked_r && (sel >= QUEUE_BE)) |-> (sel == lock_queue_r));
   a_group_starts_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && !locked_r && !(to_stage && stage_busy_r) && !head.slot.bg) |-> head.slot.first);
+    (pop && !locked_r && (sel >= QUEUE_BE) && !(to_stage && stage_busy_r) && !head.slot.bg)
+      |-> head.slot.first);
 `endif
 
 endmodule

@@ -466,12 +466,14 @@ module tb_tcache;
       return;
     end
 
-    // streams switch only at group boundaries
-    if (in_quad && st != cur_stream) begin
-      fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
+    // best-effort groups go out whole, the eyes may interleave at any slot
+    if (o.slot.be) begin
+      if (in_quad && st != cur_stream) begin
+        fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
+      end
+      cur_stream = st;
+      in_quad = !o.slot.last;
     end
-    cur_stream = st;
-    in_quad = !o.slot.last;
 
     e = expect_q[st].pop_front();
     exp_slot = e.in.slot;
@@ -2931,6 +2933,66 @@ module tb_tcache;
     lat_max  = 400;
   endtask
 
+  // Eye 1 shows a layer of context 3, whose responses are held. Groups of
+  // eye 1 that have sent their first slot and wait on that layer must not
+  // hold the output, so eye 0 keeps sending. Once the responses return,
+  // eye 1's slots leave in order with their texels.
+  localparam int EYE_HOLD_BOUND = 5000;
+
+  task automatic test_eye_hold();
+    longint base = 40'hF0_0000_0000;
+    longint waited;
+    int     eye0_before;
+    int     eye1_held;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(3, 1'b0, 8'b1111_0000, 32);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h81, 81);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_cfg[1][1][0] = bind_cfg[0][1][0];
+    bind_layer(1, 1, 3, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h82, 82);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] eye_hold: warm the window of context 1", cycle);
+    for (int k = 0; k < 600; k++) stim.push_back(hit_slot(k % 2, k));
+    drain("warm");
+
+    // groups of eye 1: a slot of context 1, then one of context 3
+    $display("[%0d] eye_hold: eye 1 groups over a layer of context 3, its responses held", cycle);
+    hold_rsp[3] = 1'b1;
+    for (int g = 0; g < 4; g++) begin
+      stim.push_back(make_group(1, 1'b0, 1, 0, 0, GROUP_WIDTH * g, 40, 1'b1, 1'b0,
+                                longint'(4 + 6 * g) * 256, 6 * 256, 200, 0, 0, 200, '1));
+      stim.push_back(make_group(1, 1'b0, 3, 1, 0, GROUP_WIDTH * g, 40, 1'b0, 1'b1,
+                                longint'(20 + 30 * g) * 256, 50 * 256, 256, 0, 0, 256, '1));
+    end
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (60) @(posedge clk);
+
+    $display("[%0d] eye_hold: 400 slots of eye 0 beside them", cycle);
+    eye0_before = out_stream[0];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(0, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0) && waited < EYE_HOLD_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    eye1_held = expect_q[1].size();
+    $display("[%0d] eye_hold: eye 0 sent %0d of 400 slots in %0d cycles (bound %0d), eye 1 holds %0d slots",
+             cycle, out_stream[0] - eye0_before, waited, EYE_HOLD_BOUND, eye1_held);
+    if (out_stream[0] - eye0_before != 400) begin
+      fail("eye 0 waited on a group of eye 1 that waits on context 3");
+    end
+    if (eye1_held == 0) fail("no slot of eye 1 waited on context 3, so the case is void");
+
+    $display("[%0d] eye_hold: release the responses of context 3", cycle);
+    hold_rsp[3] = 1'b0;
+    drain("released");
+    if (out_stream[1] < 8) fail("eye 1 lost slots");
+    in_rate  = 80;
+    out_rate = 85;
+  endtask
+
   // ------------------------------------------------------------------
   // rate counters: why the compare stage holds a display pass
   // ------------------------------------------------------------------
@@ -3604,6 +3666,7 @@ module tb_tcache;
       "tcache_retry_full": test_retry_full();
       "tcache_rate": test_rate();
       "tcache_victim": test_victim();
+      "tcache_eye_hold": test_eye_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
