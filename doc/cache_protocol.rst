@@ -44,7 +44,8 @@ also holds the index of its MSHR.
    * - Best-effort pass parks for retry after a primary miss
      - invalid, or valid with no pin
      - pending, no pin
-   * - Slot leaves the reorder queue as fill below the lead floor
+   * - Slot leaves the reorder queue as fill below the lead floor, or after
+       the stage wait
      - pending
      - pending, one pin fewer
    * - Sweep of the surface key in the tag
@@ -62,7 +63,10 @@ Rules
    misses and allocates its own line, even for the same address.
 #. A pending or pinned way is never chosen as a victim. When no way of the
    set qualifies, or no MSHR is free, the slot stalls in the compare stage
-   and reads the tags again every cycle.
+   and reads the tags again every cycle. A display slot that found no
+   qualifying way in its previous cycle steps aside for one waiting retry
+   at a time. It keeps the ways it has taken and their pins, and it reads
+   the tags again when it comes back in the next cycle.
 #. A secondary miss joins the MSHR of the pending line and waits for its
    wakeup. No second read is sent.
 #. Reads of one ID return in request order. Reads on different IDs return
@@ -113,6 +117,10 @@ Rules
    context, whose passes leave as fill anyway.
 #. Staged passes release their pins when they leave the queue, like any
    other pass, because their texels are copied into the staging buffer.
+   When the queue of a staged group has stayed empty for 4096 cycles, a
+   later pass of the group that finds no qualifying way leaves the compare
+   stage as fill. The ways it did take keep its pins until it leaves the
+   queue, as for the lead-floor fill.
 
 Models
 ------
@@ -193,9 +201,10 @@ What the models leave out
   lead-floor fill, the surface-key sweep, the replacement order (the
   models take any qualifying way), multi-line footprints and bank
   conflicts.
-* Groups of several slots, the best-effort start rule (rule 13) and the
-  staging buffer (rule 14). The ``tcache_begroup`` and ``tcache_group8``
-  tests cover them.
+* Groups of several slots, the best-effort start rule (rule 13), the
+  staging buffer and its wait (rule 14), and the display slot that steps
+  aside (rule 2). The ``tcache_begroup``, ``tcache_group8``,
+  ``tcache_be_pin_cycle`` and ``tcache_rt_way_wait`` tests exercise them.
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.
 

@@ -1060,6 +1060,16 @@ pins. Once the last slot is staged, the group goes out from the buffer at a
 group boundary like any other best-effort group. One group is staged at a
 time.
 
+A staged group holds no pin once its queue is empty, so the ways that its
+later passes still lack are pinned by other groups, and those can be
+best-effort groups that wait for the staging buffer themselves. When the
+queue of a staged group has stayed empty for 4096 cycles, with no pass of
+the context queued meanwhile, every later pass of the group that finds no
+way to replace leaves as fill. It keeps the lines it could take until the
+output releases it, and the filter composites it with a fill colour as any
+released slot, so the group completes and the staging buffer goes to the
+next context.
+
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves
 every sample of the slot by the step of two rows, which is twice the step
@@ -1111,7 +1121,13 @@ of later fills.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
 ``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
-replace) waits in the compare stage.
+replace) waits in the compare stage. The ways it lacks can be pinned by
+best-effort groups whose later passes wait in their retry buffers, and
+those passes are looked up only in the compare stage. So when a real-time
+pass found no way to replace in its previous compare cycle and a retry
+waits, the pass steps aside for one retry. It keeps the lines it has taken
+and their pins, and it comes back in the next cycle and reads the tags
+again. New passes wait behind it meanwhile.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
 (no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
@@ -1121,12 +1137,14 @@ context goes into the buffer behind it without a lookup, so the
 context's order is kept. The oldest pass of a buffer is looked up again
 once its context has room (below both MSHR caps, read permission high
 and queue room) or is halted. A retry takes the compare stage in a cycle
-in which no new pass waits, or when no retry has taken it in the seven
-cycles before, so retries take at most one compare cycle in eight from
-the eyes. Each retry buffer holds 64 passes. A best-effort pass enters the
-compare stage only while its buffer has room for two more passes, so it
-can always leave in its first cycle. Otherwise it waits in front of the
-compare stage, and the passes behind it wait too.
+in which no new pass waits, when no retry has taken it in the seven
+cycles before, or when a real-time pass steps aside for it, so retries
+take at most one compare cycle in eight from the eyes, apart from the
+cycles of a real-time pass that finds no way. Each retry buffer holds 64
+passes. A best-effort pass enters the compare stage only while its buffer
+has room for two more passes, so it can always leave in its first cycle.
+Otherwise it waits in front of the compare stage, and the passes behind it
+wait too.
 
 The cache takes the lead floor and the surface-key sweep on these
 internal ports:

@@ -79,6 +79,18 @@ module slr_tcache
   logic                                                     retry_full;
   logic                                                     tags_ready;
   lookup_t                                                  tags_in;
+  logic        [   TC_BANKS-1:0]                            tags_in_done;
+
+  // display pass stepped aside from the compare stage
+  logic                                                     way_wait;
+  logic                                                     yield;
+  logic        [   TC_BANKS-1:0]                            yield_done;
+  logic        [   TC_BANKS-1:0][    LINE_W-1:0]            yield_lines;
+  logic                                                     yield_valid_r;
+  lookup_t                                                  yield_r;
+  logic        [   TC_BANKS-1:0]                            yield_done_r;
+  logic        [   TC_BANKS-1:0][    LINE_W-1:0]            yield_lines_r;
+  logic        [    NUM_CTX-1:0]                            stage_drop;
 
   // tags to queues and MSHRs
   logic        [ NUM_QUEUES-1:0]                            queue_room;
@@ -231,11 +243,33 @@ module slr_tcache
 
   // Retries take the compare stage when no new pass waits, or once in
   // RETRY_GAP cycles, so a context that keeps failing its retries costs the
-  // display passes at most that share.
-  assign retry_sel = (retry_want != '0) && (!lookup_valid || (retry_gap_r == '0));
-  assign tags_valid = retry_sel || (lookup_valid && !retry_full);
-  assign tags_in = retry_sel ? retry_head[retry_ctx] : lookup;
-  assign lookup_ready = tags_ready && !retry_sel && !retry_full;
+  // display passes at most that share. A display pass without a replaceable
+  // way lets every retry in, one between each of its own compare cycles.
+  assign retry_sel = (retry_want != '0) && (!lookup_valid || (retry_gap_r == '0) || way_wait)
+      && !(yield_valid_r && (retry_busy != '0));
+  assign tags_valid = retry_sel || yield_valid_r || (lookup_valid && !retry_full);
+  assign tags_in = retry_sel ? retry_head[retry_ctx] : (yield_valid_r ? yield_r : lookup);
+  assign tags_in_done = (!retry_sel && yield_valid_r) ? yield_done_r : '0;
+  assign lookup_ready = tags_ready && !retry_sel && !yield_valid_r && !retry_full;
+
+  // hold the display pass that stepped aside until the retry has left
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yield_valid_r <= 1'b0;
+    end else if (yield) begin
+      yield_valid_r <= 1'b1;
+    end else if (tags_ready && !retry_sel) begin
+      yield_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (yield) begin
+      yield_r       <= park_entry;
+      yield_done_r  <= yield_done;
+      yield_lines_r <= yield_lines;
+    end
+  end
 
   // A best-effort pass enters the compare stage only with room for it and
   // the pass ahead in its retry buffer, so it can always leave in its first
@@ -311,6 +345,12 @@ module slr_tcache
       .i_pass         (tags_in.pass),
       .i_req          (tags_in.req),
       .i_retry        (retry_sel),
+      .i_done         (tags_in_done),
+      .i_lines        (yield_lines_r),
+      .o_way_wait     (way_wait),
+      .o_yield        (yield),
+      .o_yield_done   (yield_done),
+      .o_yield_lines  (yield_lines),
       .i_retry_room   (retry_room),
       .i_retry_held   (retry_held),
       .o_park         (park),
@@ -319,6 +359,7 @@ module slr_tcache
       .o_retry_busy   (retry_busy),
       .o_room_ok      (room_ok),
       .o_way_blocked  (way_blocked),
+      .i_stage_drop   (stage_drop),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),
@@ -410,6 +451,7 @@ module slr_tcache
       .i_ctx_limited   (limited_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
+      .o_stage_drop    (stage_drop),
       .i_push          (push),
       .i_push_queue    (push_queue),
       .i_push_group_end(push_entry.last && push_entry.slot.last),
@@ -456,6 +498,9 @@ module slr_tcache
         pipe_key_busy = 1'b1;
       end
       if (lookup_valid && lookup.req[b].used && (lookup.req[b].tag.surface == sweep_key_r)) begin
+        pipe_key_busy = 1'b1;
+      end
+      if (yield_valid_r && yield_r.req[b].used && (yield_r.req[b].tag.surface == sweep_key_r)) begin
         pipe_key_busy = 1'b1;
       end
       if (park_entry.req[b].used && (park_entry.req[b].tag.surface == sweep_key_r)) begin

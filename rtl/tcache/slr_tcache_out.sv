@@ -11,6 +11,7 @@ module slr_tcache_out
     input logic [NUM_CTX-1:0] i_ctx_limited,
     input logic [NUM_CTX-1:0] i_be_ready,
     input logic [NUM_CTX-1:0] i_way_blocked,
+    output logic [NUM_CTX-1:0] o_stage_drop,
 
     // passes entering the queues
     input logic               i_push,
@@ -43,6 +44,8 @@ module slr_tcache_out
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGE_W = $clog2(STAGE_DEPTH);
   localparam int STREAMS = NUM_EYES + 1;
+  localparam int STAGE_WAIT = 4096;
+  localparam int STAGE_WAIT_W = $clog2(STAGE_WAIT + 1);
   localparam int STREAM_W = $clog2(STREAMS);
 
   logic     [   NUM_CTX-1:0][GROUP_CNT_W-1:0] quads_r;
@@ -94,6 +97,8 @@ module slr_tcache_out
   logic                                      fifo_push;
   tex_out_t                                  fifo_data;
   logic     [ OUT_CNT_W+1:0]                 out_pending;
+  logic                                      stage_moved;
+  logic     [STAGE_WAIT_W-1:0]               stage_wait_r;
 
   // check that the lines of each head are filled, or release it as fill
   always_comb begin
@@ -354,6 +359,32 @@ module slr_tcache_out
   end
 
   assign drain_re = drain_r && (int'(out_pending) < OUT_DEPTH);
+
+  // Time a staged group that has taken every queued pass and still misses
+  // passes. Its own pins are gone then, so the ways its later passes lack
+  // are pinned by other groups, and those may be groups that can only go
+  // out through the staging buffer. After STAGE_WAIT cycles without a new
+  // pass its later passes give up the lines they cannot place and leave as
+  // fill.
+  assign stage_moved = (pop && to_stage)
+      || (i_push && (i_push_queue == QUEUE_BE + QUEUE_W'(stage_ctx_r)))
+      || i_head_valid[QUEUE_BE+QUEUE_W'(stage_ctx_r)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_wait_r <= '0;
+    end else if (!stage_busy_r || stage_done_r || stage_moved) begin
+      stage_wait_r <= '0;
+    end else if (stage_wait_r != STAGE_WAIT_W'(STAGE_WAIT)) begin
+      stage_wait_r <= stage_wait_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_stage_drop = '0;
+    o_stage_drop[stage_ctx_r] = stage_busy_r && !stage_done_r
+        && (stage_wait_r == STAGE_WAIT_W'(STAGE_WAIT)) && (quads_r[stage_ctx_r] == '0);
+  end
 
   slr_ram_1r1w #(
       .DEPTH(STAGE_DEPTH),

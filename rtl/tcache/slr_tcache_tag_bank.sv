@@ -30,7 +30,9 @@ module slr_tcache_tag_bank
     output logic                                 o_hit,
     output logic                                 o_victim_found,
 
-    // commit of this bank
+    // commit of this bank, and the line a pass that enters took earlier
+    input  logic              i_load,
+    input  logic [LINE_W-1:0] i_load_line,
     input  logic              i_commit,
     input  logic              i_park,
     output logic [LINE_W-1:0] o_commit_line,
@@ -187,7 +189,9 @@ module slr_tcache_tag_bank
 
   // remember the committed line
   always_ff @(posedge i_clk) begin
-    if (i_commit) begin
+    if (i_load) begin
+      line_r <= i_load_line;
+    end else if (i_commit) begin
       line_r <= o_commit_line;
     end
   end

@@ -26,6 +26,14 @@ module slr_tcache_tags
     input  qentry_t                  i_pass,
     input  bank_req_t [TC_BANKS-1:0] i_req,
     input  logic                     i_retry,
+    input  logic      [TC_BANKS-1:0]             i_done,
+    input  logic      [TC_BANKS-1:0][LINE_W-1:0] i_lines,
+
+    // display pass without a replaceable way, stepping aside for retries
+    output logic                                o_way_wait,
+    output logic                                o_yield,
+    output logic      [TC_BANKS-1:0]             o_yield_done,
+    output logic      [TC_BANKS-1:0][LINE_W-1:0] o_yield_lines,
 
     // best-effort retry buffers
     input  logic    [NUM_CTX-1:0] i_retry_room,
@@ -36,6 +44,7 @@ module slr_tcache_tags
     output logic    [NUM_CTX-1:0] o_retry_busy,
     output logic    [NUM_CTX-1:0] o_room_ok,
     output logic    [NUM_CTX-1:0] o_way_blocked,
+    input  logic    [NUM_CTX-1:0] i_stage_drop,
 
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
@@ -116,6 +125,10 @@ module slr_tcache_tags
   logic        [ QUEUE_W-1:0]                      queue;
   logic                                            stop;
   logic                                            lead_drop;
+  logic                                            stage_drop;
+  logic                                            no_way;
+  logic                                            way_wait_r;
+  logic                                            yield;
   logic                                            complete;
   logic                                            go;
   logic                                            behind;
@@ -137,11 +150,23 @@ module slr_tcache_tags
   // A best-effort pass that cannot finish leaves for its retry buffer, but
   // only while it holds no pin from an earlier cycle.
   assign complete = (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used);
-  assign finish_ok = go && !behind && (stop || lead_drop || complete);
+  assign finish_ok = go && !behind && (stop || lead_drop || stage_drop || complete);
   assign finish = valid_r && finish_ok;
   assign park = valid_r && !finish_ok && pass_r.slot.be && (done_r == '0)
       && (retry_r || i_retry_room[ctx]);
-  assign o_ready = (!valid_r || finish || park) && i_rst_n;
+  assign o_ready = (!valid_r || finish || park || yield) && i_rst_n;
+
+  // A display pass that found no replaceable way in its last cycle leaves
+  // the stage to a retry that enters now, with the lines it has taken, and
+  // comes back after it. The ways may be pinned by best-effort groups whose
+  // remaining passes wait in their retry buffers, and those can only be
+  // looked up here.
+  assign no_way = (want & ~hit & ~victim_found) != '0;
+  assign yield = valid_r && rt && way_wait_r && no_way && !finish_ok && i_valid && i_retry;
+  assign o_way_wait = way_wait_r;
+  assign o_yield = yield;
+  assign o_yield_done = done_r | commit;
+  assign o_yield_lines = bank_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,12 +174,14 @@ module slr_tcache_tags
       fresh_r <= 1'b0;
       retry_r <= 1'b0;
       done_r  <= '0;
+      way_wait_r <= 1'b0;
     end else begin
+      way_wait_r <= valid_r && !o_ready && rt && no_way;
       if (o_ready) begin
         valid_r <= i_valid;
         fresh_r <= i_valid;
         retry_r <= i_valid && i_retry;
-        done_r  <= '0;
+        done_r  <= i_valid ? i_done : '0;
       end else begin
         fresh_r <= 1'b0;
         done_r  <= done_r | commit;
@@ -208,6 +235,8 @@ module slr_tcache_tags
         .i_eye_pair    (eye_pair_r),
         .o_hit         (hit[b]),
         .o_victim_found(victim_found[b]),
+        .i_load        (o_ready && i_valid),
+        .i_load_line   (i_lines[b]),
         .i_commit      (commit[b]),
         .i_park        (park),
         .o_commit_line (commit_line[b]),
@@ -294,6 +323,11 @@ module slr_tcache_tags
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
     end
   end
+
+  // A staged group whose later passes found no way for a long time gives
+  // them up as fill, because the ways can be pinned by other contexts'
+  // groups that wait for the staging buffer.
+  assign stage_drop = pass_r.slot.be && i_stage_drop[ctx] && no_way;
 
   // request MSHRs
   always_comb begin
@@ -414,6 +448,8 @@ module slr_tcache_tags
     $countones(miss_go) <= int'(i_mshr_offers));
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
+  a_yield_to_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) yield |-> (i_valid && i_retry && rt));
 `endif
 
 endmodule

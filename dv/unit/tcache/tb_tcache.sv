@@ -103,6 +103,7 @@ module tb_tcache;
   int                      reads_ctx      [      NUM_CTX];
   bit                      hold_rsp       [      NUM_CTX];
   bit                      lead_fill_ok   [      NUM_CTX];
+  bit                      be_fill_ok     [      NUM_CTX];
   int                      out_stream     [  NUM_STREAMS];
 
   slr_tcache u_dut (
@@ -507,7 +508,7 @@ module tb_tcache;
 
     ref_slot(e.in, info, tex, err_touch);
     may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch
-        || (!exp_slot.be && lead_fill_ok[c]);
+        || (!exp_slot.be && lead_fill_ok[c]) || (exp_slot.be && be_fill_ok[c]);
     if (e.stopped && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
@@ -2993,6 +2994,155 @@ module tb_tcache;
     out_rate = 85;
   endtask
 
+  // one group slot of a best-effort or display context over a single tile
+  function automatic pdiv_out_t tile_group(int eye, bit be, int c, int layer, int x, int y,
+                                           bit first, bit last, int tx, int ty);
+    return make_group(eye, be, c, layer, 0, x, y, first, last, longint'(8 * tx + 3) * 256,
+                      longint'(2 * ty) * 256 + 192, 32, 0, 0, 32, '1);
+  endfunction
+
+  // wait until the slot driver has taken every stimulus and the passes are looked up
+  task automatic settle(int cycles);
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // A group of best-effort context 6 pins both ways of one set with its
+  // first two slots, and its third slot parks while the context has no read
+  // permission. A display pass of context 2 then misses in that set with the
+  // same two-way mask. Once the permission returns, the parked slot must get
+  // to the compare stage, so that the group goes out and frees the ways.
+  localparam int WAY_WAIT_BOUND = 5000;
+
+  task automatic test_rt_way_wait();
+    longint base = 40'hF8_0000_0000;
+    longint waited;
+    int     tx[3];
+    int     ty[3];
+    open_ctx(2, 1'b0, 8'b0000_0011, 32);
+    open_ctx(6, 1'b1, 8'b0000_0011, 16);
+    bind_layer(1, 0, 2, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h91, 91);
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h91, 92);
+    same_set_tiles(128, 256, 8'h91, tx, ty);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+
+    $display("[%0d] rt_way_wait: a group of context 6 pins both ways, its last slot parks", cycle);
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b1, 1'b0, tx[0], ty[0]));
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b0, tx[1], ty[1]));
+    settle(40);
+    ctx_rd_ok[6] <= 1'b0;
+    @(posedge clk);
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b1, 1, 0));
+    settle(40);
+    if (u_dut.retry_count_r[6] != 1) fail("the last slot of the group did not park");
+
+    $display("[%0d] rt_way_wait: a display pass of context 2 misses in the pinned set", cycle);
+    stim.push_back(tile_group(1, 1'b0, 2, 0, 0, 2, 1'b1, 1'b1, tx[0], ty[0]));
+    for (int k = 0; k < 4; k++) begin
+      stim.push_back(tile_group(1, 1'b0, 2, 0, GROUP_WIDTH * (k + 1), 2, 1'b1, 1'b1, 4 + k, 0));
+    end
+    settle(1000);
+    $display("[%0d] rt_way_wait: compare stage holds a display pass %0d, eye 1 holds %0d slots",
+             cycle, u_dut.u_tags.valid_r && !u_dut.u_tags.pass_r.slot.be, expect_q[1].size());
+    if (expect_q[1].size() != 5) fail("the display pass did not wait, so the case is void");
+
+    $display("[%0d] rt_way_wait: read permission of context 6 back", cycle);
+    ctx_rd_ok[6] <= 1'b1;
+    waited = 0;
+    while (pending_slots() != 0 && waited < WAY_WAIT_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] rt_way_wait: %0d slots left %0d cycles after the permission returned (bound %0d)",
+             cycle, pending_slots(), waited, WAY_WAIT_BOUND);
+    if (pending_slots() != 0) begin
+      fail("the display pass held the compare stage against the retry that frees its ways");
+    end
+    drain("way wait");
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  // Three best-effort groups of contexts 4, 5 and 6, whose two-way masks are
+  // the same, pin a set so that none can be queued whole. Context 4's group
+  // is staged first, and its last slot needs the set that the groups of
+  // contexts 5 and 6 pin. After the stage wait that slot gives up its line
+  // and leaves as fill, and every group then completes.
+  localparam int PIN_CYCLE_BOUND = 20000;
+
+  task automatic test_be_pin_cycle();
+    longint base = 40'hFC_0000_0000;
+    longint waited;
+    int     tx[3];
+    int     ty[3];
+    int     fills_before;
+    for (int c = 4; c < 7; c++) open_ctx(c, 1'b1, 8'b1100_0000, 8);
+    for (int c = 4; c < 7; c++) begin
+      bind_layer(0, c - 3, c, FMT_RGBA8, base + 40'h20_0000 * (c - 4), 0, 4096, 1024, 512, 8'h93,
+                 93 + c);
+    end
+    same_set_tiles(128, 256, 8'h93, tx, ty);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+
+    // Contexts 5 and 6 pin one way each, then park a slot on their read
+    // permission and put the slot that needs the set behind it.
+    $display("[%0d] be_pin_cycle: contexts 5 and 6 pin the set and park", cycle);
+    for (int c = 5; c < 7; c++) begin
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b1, 1'b0, tx[c-5], ty[c-5]));
+      settle(40);
+      ctx_rd_ok[c] <= 1'b0;
+      @(posedge clk);
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b0, 1'b0, c - 3, 0));
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
+      settle(40);
+    end
+
+    // context 4 finds the set pinned, and its group is staged
+    $display("[%0d] be_pin_cycle: context 4 needs the set and is staged", cycle);
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 0));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
+    settle(600);
+    $display("[%0d] be_pin_cycle: staging %0d of context %0d, way blocked %b, parked %0d %0d %0d",
+             cycle, u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.way_blocked,
+             u_dut.retry_count_r[4], u_dut.retry_count_r[5], u_dut.retry_count_r[6]);
+    if (!(u_dut.u_out.stage_busy_r && u_dut.u_out.stage_ctx_r == 4)) begin
+      fail("the group of context 4 was not staged, so the case is void");
+    end
+
+    // the staged group's last slot may leave as fill, nothing else
+    be_fill_ok[4] = 1'b1;
+    fills_before = fills_out;
+    $display("[%0d] be_pin_cycle: read permission of contexts 5 and 6 back", cycle);
+    ctx_rd_ok[5] <= 1'b1;
+    ctx_rd_ok[6] <= 1'b1;
+    waited = 0;
+    while (pending_slots() != 0 && waited < PIN_CYCLE_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] be_pin_cycle: %0d slots left %0d cycles after the permission returned (bound %0d), %0d released as fill",
+             cycle, pending_slots(), waited, PIN_CYCLE_BOUND, fills_out - fills_before);
+    if (pending_slots() != 0) fail("the best-effort groups pinned each other for good");
+    if (fills_out - fills_before != 1) begin
+      fail($sformatf("%0d slots released as fill, expected the last slot of context 4",
+                     fills_out - fills_before));
+    end
+    drain("pin cycle");
+    be_fill_ok[4] = 1'b0;
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
   // ------------------------------------------------------------------
   // rate counters: why the compare stage holds a display pass
   // ------------------------------------------------------------------
@@ -3620,6 +3770,7 @@ module tb_tcache;
     id_share = 0;
     id_by_age = 1'b0;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
+    foreach (be_fill_ok[c]) be_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
     sweep_valid = 1'b0;
@@ -3667,6 +3818,8 @@ module tb_tcache;
       "tcache_rate": test_rate();
       "tcache_victim": test_victim();
       "tcache_eye_hold": test_eye_hold();
+      "tcache_rt_way_wait": test_rt_way_wait();
+      "tcache_be_pin_cycle": test_be_pin_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
