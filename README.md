@@ -968,7 +968,7 @@ listed in `dv/known_failures.list`.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 43 rows. Of the first 37, 33 are
+- The table `dv/mutants.tsv` holds 42 rows. Of the first 36, 32 are
   killed by tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
   read master copies with two reads per ID list and per context queue,
   with the registers of the lendable-ID split held equal in both copies),
@@ -981,7 +981,7 @@ listed in `dv/known_failures.list`.
   written for it, `sched_drr_no_owner`, fails on the design itself (see
   below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
   was not recorded, and rows 31 to 33 were written by hand for the mesh
-  unit. `slr_top` has no row. Rows 1, 24, 29 and 30 left the table when
+  unit. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table when
   the lines they changed were rewritten. The draws are listed in
   `doc/test_plan.rst`.
 - `make formal` proves the context reset drain bound and the MSHR fill
