@@ -215,6 +215,22 @@ Unit tests
        complete within 400 cycles of its context's halt. A group of five
        slots over tiles A, B, C, A and B of one set in two ways must
        complete beside 400 eye slots, reading A or B again
+   * - ``tcache_eye_hold``
+     - groups of eye 1 whose second slot reads a context with its
+       responses held, sent ahead of 400 hit slots of eye 0. All 400 must
+       leave within 5,000 cycles while eye 1 waits, and eye 1's slots must
+       leave in order once the responses return
+   * - ``tcache_rt_way_wait``
+     - a best-effort group pins both ways of a set and parks its last
+       slot with read permission low, then a display pass of the same
+       two-way mask misses in that set. Every slot must leave within 5,000
+       cycles of the permission returning
+   * - ``tcache_be_pin_cycle``
+     - three best-effort groups on one two-way mask pin a set so that
+       none can be queued whole, and the first of them is staged. Every
+       slot must leave within 20,000 cycles of the read permission
+       returning, with exactly the two slots of the staged group that need
+       the set released as fill
    * - ``tcache_victim``, ``tcache_rate``
      - the rows of ``tcache_rate`` under the reference way masks, then rows
        further down that drop every prediction, and ``tcache_rate`` itself.

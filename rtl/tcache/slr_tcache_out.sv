@@ -99,6 +99,7 @@ module slr_tcache_out
   logic     [ OUT_CNT_W+1:0]                 out_pending;
   logic                                      stage_moved;
   logic     [STAGE_WAIT_W-1:0]               stage_wait_r;
+  logic                                      stage_drop_r;
 
   // check that the lines of each head are filled, or release it as fill
   always_comb begin
@@ -364,8 +365,8 @@ module slr_tcache_out
   // passes. Its own pins are gone then, so the ways its later passes lack
   // are pinned by other groups, and those may be groups that can only go
   // out through the staging buffer. After STAGE_WAIT cycles without a new
-  // pass its later passes give up the lines they cannot place and leave as
-  // fill.
+  // pass, every later pass of the group gives up the lines it cannot place
+  // and leaves as fill.
   assign stage_moved = (pop && to_stage)
       || (i_push && (i_push_queue == QUEUE_BE + QUEUE_W'(stage_ctx_r)))
       || i_head_valid[QUEUE_BE+QUEUE_W'(stage_ctx_r)];
@@ -373,17 +374,24 @@ module slr_tcache_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_wait_r <= '0;
-    end else if (!stage_busy_r || stage_done_r || stage_moved) begin
-      stage_wait_r <= '0;
-    end else if (stage_wait_r != STAGE_WAIT_W'(STAGE_WAIT)) begin
-      stage_wait_r <= stage_wait_r + 1'b1;
+      stage_drop_r <= 1'b0;
+    end else begin
+      if (!stage_busy_r || stage_done_r || stage_moved) begin
+        stage_wait_r <= '0;
+      end else if (stage_wait_r != STAGE_WAIT_W'(STAGE_WAIT)) begin
+        stage_wait_r <= stage_wait_r + 1'b1;
+      end
+      if (!stage_busy_r || stage_done_r) begin
+        stage_drop_r <= 1'b0;
+      end else if (stage_wait_r == STAGE_WAIT_W'(STAGE_WAIT)) begin
+        stage_drop_r <= 1'b1;
+      end
     end
   end
 
   always_comb begin
     o_stage_drop = '0;
-    o_stage_drop[stage_ctx_r] = stage_busy_r && !stage_done_r
-        && (stage_wait_r == STAGE_WAIT_W'(STAGE_WAIT)) && (quads_r[stage_ctx_r] == '0);
+    o_stage_drop[stage_ctx_r] = stage_drop_r && (quads_r[stage_ctx_r] == '0);
   end
 
   slr_ram_1r1w #(

@@ -3070,9 +3070,9 @@ module tb_tcache;
 
   // Three best-effort groups of contexts 4, 5 and 6, whose two-way masks are
   // the same, pin a set so that none can be queued whole. Context 4's group
-  // is staged first, and its last slot needs the set that the groups of
-  // contexts 5 and 6 pin. After the stage wait that slot gives up its line
-  // and leaves as fill, and every group then completes.
+  // is staged first, and its second and third slots need the set that the
+  // groups of contexts 5 and 6 pin. After the stage wait both give up their
+  // lines and leave as fill, and every group then completes.
   localparam int PIN_CYCLE_BOUND = 20000;
 
   task automatic test_be_pin_cycle();
@@ -3108,7 +3108,8 @@ module tb_tcache;
     // context 4 finds the set pinned, and its group is staged
     $display("[%0d] be_pin_cycle: context 4 needs the set and is staged", cycle);
     stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 0));
-    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, tx[2], ty[2]));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[0], ty[0]));
     settle(600);
     $display("[%0d] be_pin_cycle: staging %0d of context %0d, way blocked %b, parked %0d %0d %0d",
              cycle, u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.way_blocked,
@@ -3117,7 +3118,7 @@ module tb_tcache;
       fail("the group of context 4 was not staged, so the case is void");
     end
 
-    // the staged group's last slot may leave as fill, nothing else
+    // the staged group's last two slots may leave as fill, nothing else
     be_fill_ok[4] = 1'b1;
     fills_before = fills_out;
     $display("[%0d] be_pin_cycle: read permission of contexts 5 and 6 back", cycle);
@@ -3131,8 +3132,8 @@ module tb_tcache;
     $display("[%0d] be_pin_cycle: %0d slots left %0d cycles after the permission returned (bound %0d), %0d released as fill",
              cycle, pending_slots(), waited, PIN_CYCLE_BOUND, fills_out - fills_before);
     if (pending_slots() != 0) fail("the best-effort groups pinned each other for good");
-    if (fills_out - fills_before != 1) begin
-      fail($sformatf("%0d slots released as fill, expected the last slot of context 4",
+    if (fills_out - fills_before != 2) begin
+      fail($sformatf("%0d slots released as fill, expected the last two slots of context 4",
                      fills_out - fills_before));
     end
     drain("pin cycle");
