@@ -44,8 +44,7 @@ also holds the index of its MSHR.
    * - Best-effort pass parks for retry after a primary miss
      - invalid, or valid with no pin
      - pending, no pin
-   * - Slot leaves the reorder queue as fill below the lead floor, or after
-       the stage wait
+   * - Slot leaves the reorder queue as fill below the lead floor
      - pending
      - pending, one pin fewer
    * - Sweep of the surface key in the tag
@@ -119,8 +118,7 @@ Rules
    other pass, because their texels are copied into the staging buffer.
    When the queue of a staged group has stayed empty for 4096 cycles, a
    later pass of the group that finds no qualifying way leaves the compare
-   stage as fill. The ways it did take keep its pins until it leaves the
-   queue, as for the lead-floor fill.
+   stage as fill and takes no line, so it holds no pin and marks no line.
 
 Models
 ------

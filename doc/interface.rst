@@ -1065,10 +1065,9 @@ later passes still lack are pinned by other groups, and those can be
 best-effort groups that wait for the staging buffer themselves. When the
 queue of a staged group has stayed empty for 4096 cycles, with no pass of
 the context queued meanwhile, every later pass of the group that finds no
-way to replace leaves as fill. It keeps the lines it could take until the
-output releases it, and the filter composites it with a fill colour as any
-released slot, so the group completes and the staging buffer goes to the
-next context.
+way to replace leaves as fill and takes none of its lines. The filter
+composites it with a fill colour as any released slot, so the group
+completes and the staging buffer goes to the next context.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves

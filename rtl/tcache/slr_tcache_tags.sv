@@ -161,7 +161,6 @@ module slr_tcache_tags
   // comes back after it. The ways may be pinned by best-effort groups whose
   // remaining passes wait in their retry buffers, and those can only be
   // looked up here.
-  assign no_way = (want & ~hit & ~victim_found) != '0;
   assign yield = valid_r && rt && way_wait_r && no_way && !finish_ok && i_valid && i_retry;
   assign o_way_wait = way_wait_r;
   assign o_yield = yield;
@@ -307,6 +306,13 @@ module slr_tcache_tags
     lead_drop = rt && !pass_r.slot.bg && i_lead_low[pass_r.slot.eye] && i_ctx_limited[ctx];
     go = i_queue_room[queue];
     want = (valid_r && !behind) ? (pass_r.bank_used & ~done_r) : '0;
+    no_way = (want & ~hit & ~victim_found) != '0;
+
+    // A staged group whose later passes found no way for a long time gives
+    // them up as fill, because the ways can be pinned by other contexts'
+    // groups that wait for the staging buffer. Such a pass takes no line, so
+    // it leaves no pending mark behind its group.
+    stage_drop = pass_r.slot.be && i_stage_drop[ctx] && no_way;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b];
     end
@@ -319,15 +325,10 @@ module slr_tcache_tags
         ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
       end
       miss_go[b] = miss_ready[b] && (ahead < room) && (ahead < $signed(ROOM_W'(i_mshr_offers)))
-          && go && !stop;
-      commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
+          && go && !stop && !stage_drop;
+      commit[b] = (want[b] && hit[b] && go && !stop && !stage_drop) || miss_go[b];
     end
   end
-
-  // A staged group whose later passes found no way for a long time gives
-  // them up as fill, because the ways can be pinned by other contexts'
-  // groups that wait for the staging buffer.
-  assign stage_drop = pass_r.slot.be && i_stage_drop[ctx] && no_way;
 
   // request MSHRs
   always_comb begin
@@ -448,6 +449,8 @@ module slr_tcache_tags
     $countones(miss_go) <= int'(i_mshr_offers));
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
+  a_drop_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_drop |-> (commit == '0));
   a_yield_to_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) yield |-> (i_valid && i_retry && rt));
 `endif
