@@ -3071,8 +3071,9 @@ module tb_tcache;
   // Three best-effort groups of contexts 4, 5 and 6, whose two-way masks are
   // the same, pin a set so that none can be queued whole. Context 4's group
   // is staged first, and its second and third slots need the set that the
-  // groups of contexts 5 and 6 pin. After the stage wait both give up their
-  // lines and leave as fill, and every group then completes.
+  // groups of contexts 5 and 6 pin, the third also a line of the next bank.
+  // After the stage wait both leave as fill without taking a line, and
+  // every group then completes.
   localparam int PIN_CYCLE_BOUND = 20000;
 
   task automatic test_be_pin_cycle();
@@ -3107,9 +3108,10 @@ module tb_tcache;
 
     // context 4 finds the set pinned, and its group is staged
     $display("[%0d] be_pin_cycle: context 4 needs the set and is staged", cycle);
-    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 0));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 1));
     stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, tx[2], ty[2]));
-    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[0], ty[0]));
+    stim.push_back(make_group(0, 1'b1, 4, 1, 0, 0, 0, 1'b0, 1'b1, longint'(8 * tx[0] + 7) * 256 + 200,
+                              longint'(2 * ty[0]) * 256 + 192, 32, 0, 0, 32, '1));
     settle(600);
     $display("[%0d] be_pin_cycle: staging %0d of context %0d, way blocked %b, parked %0d %0d %0d",
              cycle, u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.way_blocked,
