@@ -1062,18 +1062,21 @@ eye has its own queue of 512 passes. Each best-effort context has its own
 queue of 64 passes, a fixed eighth of a best-effort pool of 512, so one
 best-effort context never waits behind another.
 
-The output sends the slots of a group together, from its first slot to its
-last. At a group boundary it takes a complete group of an eye first,
-alternating between the eyes, and otherwise a best-effort group, round
-robin over the contexts. A display group can start before its last pass is
-queued when no other display group is complete and no best-effort group can
-start, because its later passes may need pins that only the output
-releases. A best-effort group starts only once every pass of it is queued
-and every line that those passes use is valid. Its slots then go out at one
-per clock, so a display group never waits on a best-effort retry, bucket or
-fill. A halted context's passes leave as fill, so a best-effort group that
-has started always completes, with fill slots after a stop, fault or
-context reset.
+The output takes one pass per cycle. A display pass leaves as soon as it
+is at the head of its eye's queue and its lines are valid or released,
+alternating between the eyes when both are ready. The output assembles the
+slot, and the filter collects the group, of each eye and of the
+best-effort stream on their own, so the eyes interleave at any pass and
+neither eye waits at the output on a line that only the other one needs.
+In a cycle with no display pass ready, the output continues the
+best-effort group that has started, or starts one, round robin over the
+contexts. A best-effort group starts only once every pass of it is queued
+and every line that those passes use is valid, and best-effort groups go
+out one at a time. Its passes are then all ready, so the best-effort stream
+never waits on a retry, bucket or fill, and display passes may go out
+between them. A halted context's passes leave as fill, so a best-effort
+group that has started always completes, with fill slots after a stop,
+fault or context reset.
 
 A best-effort group can need more lines of one set than its context's way
 mask holds, for example a writeback group at scale 1/8 over three layers
@@ -1085,6 +1088,15 @@ assembles the slots in a staging buffer of 32 slots and releases their
 pins. Once the last slot is staged, the group goes out from the buffer at a
 group boundary like any other best-effort group. One group is staged at a
 time.
+
+A staged group holds no pin once its queue is empty, so the ways that its
+later passes still lack are pinned by other groups, and those can be
+best-effort groups that wait for the staging buffer themselves. When the
+queue of a staged group has stayed empty for 4096 cycles, with no pass of
+the context queued meanwhile, every later pass of the group that finds no
+way to replace leaves as fill and takes none of its lines. The filter
+composites it with a fill colour as any released slot, so the group
+completes and the staging buffer goes to the next context.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves
@@ -1137,7 +1149,13 @@ of later fills.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
 ``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
-replace) waits in the compare stage.
+replace) waits in the compare stage. The ways it lacks can be pinned by
+best-effort groups whose later passes wait in their retry buffers, and
+those passes are looked up only in the compare stage. So when a real-time
+pass found no way to replace in its previous compare cycle and a retry
+waits, the pass steps aside for one retry. It keeps the lines it has taken
+and their pins, and it comes back in the next cycle and reads the tags
+again. New passes wait behind it meanwhile.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
 (no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
@@ -1147,12 +1165,14 @@ context goes into the buffer behind it without a lookup, so the
 context's order is kept. The oldest pass of a buffer is looked up again
 once its context has room (below both MSHR caps, read permission high
 and queue room) or is halted. A retry takes the compare stage in a cycle
-in which no new pass waits, or when no retry has taken it in the seven
-cycles before, so retries take at most one compare cycle in eight from
-the eyes. Each retry buffer holds 64 passes. A best-effort pass enters the
-compare stage only while its buffer has room for two more passes, so it
-can always leave in its first cycle. Otherwise it waits in front of the
-compare stage, and the passes behind it wait too.
+in which no new pass waits, when no retry has taken it in the seven
+cycles before, or when a real-time pass steps aside for it, so retries
+take at most one compare cycle in eight from the eyes, apart from the
+cycles of a real-time pass that finds no way. Each retry buffer holds 64
+passes. A best-effort pass enters the compare stage only while its buffer
+has room for two more passes, so it can always leave in its first cycle.
+Otherwise it waits in front of the compare stage, and the passes behind it
+wait too.
 
 The cache takes the lead floor and the surface-key sweep on these
 internal ports:

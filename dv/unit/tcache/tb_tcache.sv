@@ -103,6 +103,7 @@ module tb_tcache;
   int                      reads_ctx      [      NUM_CTX];
   bit                      hold_rsp       [      NUM_CTX];
   bit                      lead_fill_ok   [      NUM_CTX];
+  bit                      be_fill_ok     [      NUM_CTX];
   int                      out_stream     [  NUM_STREAMS];
 
   slr_tcache u_dut (
@@ -466,12 +467,14 @@ module tb_tcache;
       return;
     end
 
-    // streams switch only at group boundaries
-    if (in_quad && st != cur_stream) begin
-      fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
+    // best-effort groups go out whole, the eyes may interleave at any slot
+    if (o.slot.be) begin
+      if (in_quad && st != cur_stream) begin
+        fail($sformatf("stream %0d interleaved inside a group of stream %0d", st, cur_stream));
+      end
+      cur_stream = st;
+      in_quad = !o.slot.last;
     end
-    cur_stream = st;
-    in_quad = !o.slot.last;
 
     e = expect_q[st].pop_front();
     exp_slot = e.in.slot;
@@ -505,7 +508,7 @@ module tb_tcache;
 
     ref_slot(e.in, info, tex, err_touch);
     may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch
-        || (!exp_slot.be && lead_fill_ok[c]);
+        || (!exp_slot.be && lead_fill_ok[c]) || (exp_slot.be && be_fill_ok[c]);
     if (e.stopped && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
@@ -2931,6 +2934,218 @@ module tb_tcache;
     lat_max  = 400;
   endtask
 
+  // Eye 1 shows a layer of context 3, whose responses are held. Groups of
+  // eye 1 that have sent their first slot and wait on that layer must not
+  // hold the output, so eye 0 keeps sending. Once the responses return,
+  // eye 1's slots leave in order with their texels.
+  localparam int EYE_HOLD_BOUND = 5000;
+
+  task automatic test_eye_hold();
+    longint base = 40'hF0_0000_0000;
+    longint waited;
+    int     eye0_before;
+    int     eye1_held;
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(3, 1'b0, 8'b1111_0000, 32);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h81, 81);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_cfg[1][1][0] = bind_cfg[0][1][0];
+    bind_layer(1, 1, 3, FMT_RGBA8, base + 40'h10_0000, 0, 1024, 200, 150, 8'h82, 82);
+    in_rate  = 100;
+    out_rate = 100;
+
+    $display("[%0d] eye_hold: warm the window of context 1", cycle);
+    for (int k = 0; k < 600; k++) stim.push_back(hit_slot(k % 2, k));
+    drain("warm");
+
+    // groups of eye 1: a slot of context 1, then one of context 3
+    $display("[%0d] eye_hold: eye 1 groups over a layer of context 3, its responses held", cycle);
+    hold_rsp[3] = 1'b1;
+    for (int g = 0; g < 4; g++) begin
+      stim.push_back(make_group(1, 1'b0, 1, 0, 0, GROUP_WIDTH * g, 40, 1'b1, 1'b0,
+                                longint'(4 + 6 * g) * 256, 6 * 256, 200, 0, 0, 200, '1));
+      stim.push_back(make_group(1, 1'b0, 3, 1, 0, GROUP_WIDTH * g, 40, 1'b0, 1'b1,
+                                longint'(20 + 30 * g) * 256, 50 * 256, 256, 0, 0, 256, '1));
+    end
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (60) @(posedge clk);
+
+    $display("[%0d] eye_hold: 400 slots of eye 0 beside them", cycle);
+    eye0_before = out_stream[0];
+    for (int k = 0; k < 400; k++) stim.push_back(hit_slot(0, k));
+    waited = 0;
+    while ((stim.size() != 0 || expect_q[0].size() != 0) && waited < EYE_HOLD_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    eye1_held = expect_q[1].size();
+    $display("[%0d] eye_hold: eye 0 sent %0d of 400 slots in %0d cycles (bound %0d), eye 1 holds %0d slots",
+             cycle, out_stream[0] - eye0_before, waited, EYE_HOLD_BOUND, eye1_held);
+    if (out_stream[0] - eye0_before != 400) begin
+      fail("eye 0 waited on a group of eye 1 that waits on context 3");
+    end
+    if (eye1_held == 0) fail("no slot of eye 1 waited on context 3, so the case is void");
+
+    $display("[%0d] eye_hold: release the responses of context 3", cycle);
+    hold_rsp[3] = 1'b0;
+    drain("released");
+    if (out_stream[1] < 8) fail("eye 1 lost slots");
+    in_rate  = 80;
+    out_rate = 85;
+  endtask
+
+  // one group slot of a best-effort or display context over a single tile
+  function automatic pdiv_out_t tile_group(int eye, bit be, int c, int layer, int x, int y,
+                                           bit first, bit last, int tx, int ty);
+    return make_group(eye, be, c, layer, 0, x, y, first, last, longint'(8 * tx + 3) * 256,
+                      longint'(2 * ty) * 256 + 192, 32, 0, 0, 32, '1);
+  endfunction
+
+  // wait until the slot driver has taken every stimulus and the passes are looked up
+  task automatic settle(int cycles);
+    while (stim.size() != 0 || in_valid) @(posedge clk);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // A group of best-effort context 6 pins both ways of one set with its
+  // first two slots, and its third slot parks while the context has no read
+  // permission. A display pass of context 2 then misses in that set with the
+  // same two-way mask. Once the permission returns, the parked slot must get
+  // to the compare stage, so that the group goes out and frees the ways.
+  localparam int WAY_WAIT_BOUND = 5000;
+
+  task automatic test_rt_way_wait();
+    longint base = 40'hF8_0000_0000;
+    longint waited;
+    int     tx[3];
+    int     ty[3];
+    open_ctx(2, 1'b0, 8'b0000_0011, 32);
+    open_ctx(6, 1'b1, 8'b0000_0011, 16);
+    bind_layer(1, 0, 2, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h91, 91);
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h91, 92);
+    same_set_tiles(128, 256, 8'h91, tx, ty);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+
+    $display("[%0d] rt_way_wait: a group of context 6 pins both ways, its last slot parks", cycle);
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b1, 1'b0, tx[0], ty[0]));
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b0, tx[1], ty[1]));
+    settle(40);
+    ctx_rd_ok[6] <= 1'b0;
+    @(posedge clk);
+    stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b1, 1, 0));
+    settle(40);
+    if (u_dut.retry_count_r[6] != 1) fail("the last slot of the group did not park");
+
+    $display("[%0d] rt_way_wait: a display pass of context 2 misses in the pinned set", cycle);
+    stim.push_back(tile_group(1, 1'b0, 2, 0, 0, 2, 1'b1, 1'b1, tx[0], ty[0]));
+    for (int k = 0; k < 4; k++) begin
+      stim.push_back(tile_group(1, 1'b0, 2, 0, GROUP_WIDTH * (k + 1), 2, 1'b1, 1'b1, 4 + k, 0));
+    end
+    settle(1000);
+    $display("[%0d] rt_way_wait: compare stage holds a display pass %0d, eye 1 holds %0d slots",
+             cycle, u_dut.u_tags.valid_r && !u_dut.u_tags.pass_r.slot.be, expect_q[1].size());
+    if (expect_q[1].size() != 5) fail("the display pass did not wait, so the case is void");
+
+    $display("[%0d] rt_way_wait: read permission of context 6 back", cycle);
+    ctx_rd_ok[6] <= 1'b1;
+    waited = 0;
+    while (pending_slots() != 0 && waited < WAY_WAIT_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] rt_way_wait: %0d slots left %0d cycles after the permission returned (bound %0d)",
+             cycle, pending_slots(), waited, WAY_WAIT_BOUND);
+    if (pending_slots() != 0) begin
+      fail("the display pass held the compare stage against the retry that frees its ways");
+    end
+    drain("way wait");
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  // Three best-effort groups of contexts 4, 5 and 6, whose two-way masks are
+  // the same, pin a set so that none can be queued whole. Context 4's group
+  // is staged first, and its second and third slots need the set that the
+  // groups of contexts 5 and 6 pin, the third also a line of the next bank.
+  // After the stage wait both leave as fill without taking a line, and
+  // every group then completes.
+  localparam int PIN_CYCLE_BOUND = 20000;
+
+  task automatic test_be_pin_cycle();
+    longint base = 40'hFC_0000_0000;
+    longint waited;
+    int     tx[3];
+    int     ty[3];
+    int     fills_before;
+    for (int c = 4; c < 7; c++) open_ctx(c, 1'b1, 8'b1100_0000, 8);
+    for (int c = 4; c < 7; c++) begin
+      bind_layer(0, c - 3, c, FMT_RGBA8, base + 40'h20_0000 * (c - 4), 0, 4096, 1024, 512, 8'h93,
+                 93 + c);
+    end
+    same_set_tiles(128, 256, 8'h93, tx, ty);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+
+    // Contexts 5 and 6 pin one way each, then park a slot on their read
+    // permission and put the slot that needs the set behind it.
+    $display("[%0d] be_pin_cycle: contexts 5 and 6 pin the set and park", cycle);
+    for (int c = 5; c < 7; c++) begin
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b1, 1'b0, tx[c-5], ty[c-5]));
+      settle(40);
+      ctx_rd_ok[c] <= 1'b0;
+      @(posedge clk);
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b0, 1'b0, c - 3, 0));
+      stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
+      settle(40);
+    end
+
+    // context 4 finds the set pinned, and its group is staged
+    $display("[%0d] be_pin_cycle: context 4 needs the set and is staged", cycle);
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 1));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, tx[2], ty[2]));
+    stim.push_back(make_group(0, 1'b1, 4, 1, 0, 0, 0, 1'b0, 1'b1, longint'(8 * tx[0] + 7) * 256 + 200,
+                              longint'(2 * ty[0]) * 256 + 192, 32, 0, 0, 32, '1));
+    settle(600);
+    $display("[%0d] be_pin_cycle: staging %0d of context %0d, way blocked %b, parked %0d %0d %0d",
+             cycle, u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.way_blocked,
+             u_dut.retry_count_r[4], u_dut.retry_count_r[5], u_dut.retry_count_r[6]);
+    if (!(u_dut.u_out.stage_busy_r && u_dut.u_out.stage_ctx_r == 4)) begin
+      fail("the group of context 4 was not staged, so the case is void");
+    end
+
+    // the staged group's last two slots may leave as fill, nothing else
+    be_fill_ok[4] = 1'b1;
+    fills_before = fills_out;
+    $display("[%0d] be_pin_cycle: read permission of contexts 5 and 6 back", cycle);
+    ctx_rd_ok[5] <= 1'b1;
+    ctx_rd_ok[6] <= 1'b1;
+    waited = 0;
+    while (pending_slots() != 0 && waited < PIN_CYCLE_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] be_pin_cycle: %0d slots left %0d cycles after the permission returned (bound %0d), %0d released as fill",
+             cycle, pending_slots(), waited, PIN_CYCLE_BOUND, fills_out - fills_before);
+    if (pending_slots() != 0) fail("the best-effort groups pinned each other for good");
+    if (fills_out - fills_before != 2) begin
+      fail($sformatf("%0d slots released as fill, expected the last two slots of context 4",
+                     fills_out - fills_before));
+    end
+    drain("pin cycle");
+    be_fill_ok[4] = 1'b0;
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
   // ------------------------------------------------------------------
   // rate counters: why the compare stage holds a display pass
   // ------------------------------------------------------------------
@@ -3558,6 +3773,7 @@ module tb_tcache;
     id_share = 0;
     id_by_age = 1'b0;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
+    foreach (be_fill_ok[c]) be_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
     sweep_valid = 1'b0;
@@ -3604,6 +3820,9 @@ module tb_tcache;
       "tcache_retry_full": test_retry_full();
       "tcache_rate": test_rate();
       "tcache_victim": test_victim();
+      "tcache_eye_hold": test_eye_hold();
+      "tcache_rt_way_wait": test_rt_way_wait();
+      "tcache_be_pin_cycle": test_be_pin_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
