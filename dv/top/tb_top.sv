@@ -564,6 +564,9 @@ module tb_top;
   `include "tests_random.svh"
   `include "tests_random_iso.svh"
 `endif
+`ifdef SLR_TB_STALL
+  `include "tests_stall.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // test selection
@@ -597,6 +600,8 @@ module tb_top;
     run_group_test(test_name, found);
 `elsif SLR_TB_RANDOM
     run_random_test(test_name, found);
+`elsif SLR_TB_STALL
+    run_stall_test(test_name, found);
 `elsif SLR_TB_EDGE
     run_corner_test(test_name, found);
     if (!found) run_weak_test(test_name, found);

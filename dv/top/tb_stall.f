@@ -1,0 +1,2 @@
++define+SLR_TB_STALL
+-F tb.f
