@@ -109,44 +109,124 @@
   // ---------------------------------------------------------------------------
   // expected frames
 
-  // Slot 0 of each eye holds the model, and slot s the model with the owners
-  // named by the bits of s shown in their fill colours.
+  // Slot 0 of each eye holds the model, and slot s the model with the layers
+  // named by the bits of s shown in their owners' fill colours.
   int unsigned stall_alt[2][];
   int          stall_alts[2] = '{0, 0};
   int          stall_next[2] = '{0, 0};
   string       stall_fills[2] = '{"", ""};
 
+  // Show the layers of a mask in a fill colour, one layer at a time being
+  // impossible in the model's own terms, by giving each of them a context
+  // that owns no layer of the eye, halted, with that fill colour.
+  function automatic ref_eye_t stall_variant(input ref_eye_t cfg, input int mask,
+                                             input int fill_ctx);
+    ref_eye_t alt = cfg;
+    bit [7:0] used = '0;
+    int spare = 0;
+    for (int l = 0; l < 4; l++) begin
+      if (cfg.layer[l].owner_valid) used[cfg.layer[l].owner_ctx & 7] = 1'b1;
+    end
+    for (int l = 0; l < 4; l++) begin
+      if (!mask[l]) continue;
+      while (spare < 8 && used[spare]) spare++;
+      if (spare == 8) begin
+        env.check_fail("no spare context index to show a layer in its fill colour");
+        return alt;
+      end
+      alt.ctx_fill[spare] = cfg.ctx_fill[(fill_ctx < 0) ? (cfg.layer[l].owner_ctx & 7) : fill_ctx];
+      alt.ctx_halted[spare] = 1'b1;
+      alt.layer[l].owner_ctx = spare;
+      used[spare] = 1'b1;
+    end
+    return alt;
+  endfunction
+
+  function automatic int stall_layer_mask(input ref_eye_t cfg);
+    int mask = 0;
+    for (int l = 0; l < 4; l++) begin
+      if (cfg.layer[l].owner_valid && cfg.layer[l].enable) mask |= 1 << l;
+    end
+    return mask;
+  endfunction
+
   function automatic void stall_expect(input int eye, input bit with_fill);
     ref_eye_t cfg = env.active_cfg[eye];
-    int owners[$];
+    int layers = stall_layer_mask(cfg);
     int count = cfg.width * cfg.height;
     int unsigned pix[];
     bit prot[];
+    int masks[$];
 
-    for (int l = 0; l < 4; l++) begin
-      bit known = 1'b0;
-      if (!cfg.layer[l].owner_valid || !cfg.layer[l].enable) begin
-        continue;
-      end
-      foreach (owners[i]) begin
-        if (owners[i] == cfg.layer[l].owner_ctx) known = 1'b1;
-      end
-      if (!known) owners.push_back(cfg.layer[l].owner_ctx);
+    masks.push_back(0);
+    for (int m = 1; m < 16 && with_fill; m++) begin
+      if ((m & ~layers) == 0) masks.push_back(m);
     end
-    stall_alts[eye] = with_fill ? (1 << owners.size()) : 1;
+    stall_alts[eye] = masks.size();
     stall_alt[eye] = new[stall_alts[eye] * count];
-    for (int s = 0; s < stall_alts[eye]; s++) begin
-      ref_eye_t alt = cfg;
-      foreach (owners[i]) begin
-        if (s[i]) alt.ctx_halted[owners[i]] = 1'b1;
-      end
-      env.render(eye, alt, pix, prot);
+    foreach (masks[s]) begin
+      env.render(eye, stall_variant(cfg, masks[s], -1), pix, prot);
       for (int p = 0; p < count; p++) begin
         stall_alt[eye][s*count+p] = pix[p];
       end
     end
-    note($sformatf("eye %0d: model rendered with %0d owners, %0d variants", eye, owners.size(),
+    note($sformatf("eye %0d: model rendered with %0d variants of layers in fill colours", eye,
                    stall_alts[eye]));
+  endfunction
+
+  // Compare a writeback image with the model, where each layer may show the
+  // fill colour of its owner or of the job's context. Returns the pixels that
+  // differ, and the guard words written.
+  function automatic int stall_check_wb(input string what, input ref_eye_t cfg, input int scale,
+                                        input int fmt, input int ctx,
+                                        input longint unsigned dst, input int pitch);
+    int width = cfg.width >> scale;
+    int height = cfg.height >> scale;
+    int layers = stall_layer_mask(cfg);
+    int unsigned alt[$][];
+    int unsigned words[];
+    bit prot[];
+    int mismatches = 0;
+    int filled = 0;
+    int guards = 0;
+
+    for (int m = 0; m < 16; m++) begin
+      if ((m & ~layers) != 0) continue;
+      for (int f = 0; f < ((m == 0) ? 1 : 2); f++) begin
+        env.render_wb(stall_variant(cfg, m, (f == 0) ? -1 : ctx), scale, fmt, ctx, words, prot);
+        alt.push_back(words);
+      end
+    end
+    for (int y = 0; y <= height; y++) begin
+      for (int x = 0; x < pitch / 4; x++) begin
+        int unsigned seen = slr_tb_mem_pkg::read32(dst + longint'(y) * pitch + 4 * x);
+        bit match = 1'b0;
+        if (y == height || x >= width) begin
+          if (seen != WB_GUARD) guards++;
+          continue;
+        end
+        foreach (alt[a]) begin
+          if (!match && seen == alt[a][y*width+x]) begin
+            match = 1'b1;
+            if (a != 0) filled++;
+          end
+        end
+        if (!match) begin
+          mismatches++;
+          if (mismatches <= 5) begin
+            $display("  %s (%0d,%0d): 0x%08h, model 0x%08h", what, x, y, seen, alt[0][y*width+x]);
+          end
+        end
+      end
+    end
+    env.checks_done++;
+    note($sformatf("%s: %0dx%0d image, %0d pixels in a fill colour, %0d differ, %0d guard words written",
+                   what, width, height, filled, mismatches, guards));
+    if (mismatches != 0 || guards != 0) begin
+      env.check_fail($sformatf("%s: %0d pixels equal neither the model nor a fill colour, %0d guard words written",
+                               what, mismatches, guards));
+    end
+    return mismatches + guards;
   endfunction
 
   // Compare one held frame with the model, the owners' fill colours and
@@ -326,8 +406,8 @@
                                    what, job.aws, job.bs, job.berrs));
         end
         note($sformatf("%s done by cycle %0d, %0d write bursts answered", what, cycle, job.aws));
-        void'(env.check_wb_image(what, env.active_cfg[job.eye], job.scale, job.fmt, c, job.dst,
-                                 job.pitch, WB_GUARD));
+        void'(stall_check_wb(what, env.active_cfg[job.eye], job.scale, job.fmt, c, job.dst,
+                             job.pitch));
       end
       if (newly) begin
         reg_read(env.caddr(c, C_IRQ_STATUS), status);
@@ -412,7 +492,8 @@
 
   // Writeback jobs of contexts 4 to 7 and 0, one to three each. Set 0 spreads
   // them over both eyes, set 1 gives contexts 0 and 5 three jobs each, mostly
-  // of eye 1, whose large layer they then read together.
+  // of eye 1, whose large layer they then read together, and set 2 gives
+  // every context but one job of eye 1 only.
   task automatic stall_jobs_a(input int set);
     if (set == 0) begin
       stall_submit(4, LEFT, QUARTER, RGBA8);
@@ -424,6 +505,19 @@
       stall_submit(7, LEFT, EIGHTH, RGBA8);
       stall_submit(7, RIGHT, QUARTER, RGBA8);
       stall_submit(0, RIGHT, EIGHTH, RGBA8);
+    end else if (set == 2) begin
+      stall_submit(0, RIGHT, EIGHTH, RGBA8);
+      stall_submit(0, RIGHT, QUARTER, RGB10A2);
+      stall_submit(0, RIGHT, EIGHTH, RGBA8);
+      stall_submit(5, RIGHT, QUARTER, RGBA8);
+      stall_submit(5, RIGHT, EIGHTH, RGB10A2);
+      stall_submit(5, RIGHT, QUARTER, RGBA8);
+      stall_submit(4, RIGHT, EIGHTH, RGB10A2);
+      stall_submit(4, LEFT, QUARTER, RGBA8);
+      stall_submit(6, RIGHT, QUARTER, RGB10A2);
+      stall_submit(6, RIGHT, EIGHTH, RGBA8);
+      stall_submit(7, RIGHT, EIGHTH, RGBA8);
+      stall_submit(7, RIGHT, QUARTER, RGBA8);
     end else begin
       stall_submit(0, RIGHT, EIGHTH, RGBA8);
       stall_submit(0, RIGHT, QUARTER, RGB10A2);
