@@ -695,9 +695,9 @@
   // 1 held, 2 late by 2000 cycles) while output 0 sends its next frames.
   task automatic slow_trial(input int mode, output int fills);
     string names[3] = '{"no context slowed", "ctx 5 reads held", "ctx 5 reads 2000 cycles late"};
-    bit strict_eye0[2] = '{1'b0, 1'b1};
-    int start;
+    int start[2];
     int under0;
+    int checked;
     longint unsigned deadline;
     longint unsigned lo = slow_ctx5_lo();
     longint unsigned hi = lo + 64'h100_0000 - 1;
@@ -705,10 +705,11 @@
     note($sformatf("trial: %s", names[mode]));
     slow_setup();
     stall_start(1'b0);
-    start = frames_of(0);
+    start[0] = frames_of(0);
+    start[1] = frames_of(1);
 
     // frame 0 on both outputs
-    while (frames_of(0) < start + 1 || frames_of(1) < start + 1) begin
+    while (frames_of(0) < start[0] + 1 || frames_of(1) < start[1] + 1) begin
       wait_cycles(200);
     end
     if (mode == 1) begin
@@ -718,9 +719,15 @@
       mem.add_read_latency(lo, hi, 2200, 2800);
       note($sformatf("from cycle %0d reads of ctx 5's surface take 2200 to 2800 cycles", cycle));
     end
+    env.checks_done++;
+    if (frames_of(0) != start[0] + 1) begin
+      env.check_fail($sformatf("%s: output 0 ended frame %0d before the reads were slowed", names[mode],
+                               start[0] + 1));
+    end
     for (int e = 0; e < 2; e++) begin
-      void'(stall_check_frame(e, start, 1'b0));
-      stall_next[e] = start + 1;
+      void'(stall_check_frame(e, start[e], 1'b0));
+      stall_next[e] = start[e] + 1;
+      stall_fills[e] = "";
     end
 
     // Check output 0 strictly and output 1 as far as it gets. Output 0 must
@@ -728,25 +735,33 @@
     // ends the trial.
     under0 = underrun_beats_of(0);
     deadline = cycle + longint'(SLOW_FRAMES + 1) * SLOW_FRAME_CYCLES;
-    while (frames_of(0) < start + 1 + SLOW_FRAMES) begin
+    while (frames_of(0) < start[0] + 1 + SLOW_FRAMES) begin
       bit underrun_ok[2] = '{1'b0, mode != 0};
       wait_cycles(1000);
       stall_service(underrun_ok);
       if (cycle > deadline) begin
         env.check_fail($sformatf("%s: output 0 ended %0d of %0d frames in %0d cycles and waits at line %0d beat %0d of frame %0d",
-                                 names[mode], frames_of(0) - start - 1, SLOW_FRAMES,
+                                 names[mode], frames_of(0) - start[0] - 1, SLOW_FRAMES,
                                  longint'(SLOW_FRAMES + 1) * SLOW_FRAME_CYCLES, sink0.line,
                                  sink0.beat, sink0.frames_started));
         break;
       end
     end
+    begin
+      bit underrun_ok[2] = '{1'b0, mode != 0};
+      stall_service(underrun_ok);
+    end
     fills = underrun_beats_of(0) - under0;
-    note($sformatf("%s: output 0 sent %0d underrun beats in frames %0d to %0d (fill beats per frame%s), output 1 %0d frames with%s",
-                   names[mode], fills, start + 1, start + SLOW_FRAMES, stall_fills[0],
-                   frames_of(1) - start, stall_fills[1]));
+    checked = stall_next[0] - start[0] - 1;
+    note($sformatf("%s: output 0 sent %0d underrun beats in %0d checked frames (per frame%s), output 1 ended %0d frames after frame 0 (underrun beats%s) and stands at line %0d",
+                   names[mode], fills, checked, stall_fills[0], frames_of(1) - start[1] - 1,
+                   stall_fills[1], sink1.line));
     env.checks_done++;
     if (fills != 0) begin
       env.check_fail($sformatf("%s: output 0 sent %0d underrun beats", names[mode], fills));
+    end
+    if (checked < SLOW_FRAMES && cycle <= deadline) begin
+      env.check_fail($sformatf("%s: only %0d frames of output 0 were checked", names[mode], checked));
     end
   endtask
 
