@@ -1085,10 +1085,11 @@ best-effort context finds every way of a set pinned, the output stages
 that context's oldest group instead. In cycles that no other group uses, it
 takes the group's passes from the queue as their lines become valid,
 assembles the slots in a staging buffer of 32 slots and releases their
-pins. Once the last slot is staged, the group goes out from the buffer at a
-group boundary like any other best-effort group. The buffer sends one slot
-per cycle while the output FIFO has room, and no pass leaves the queues
-until the buffer is empty. One group is staged at a time.
+pins. Once the last slot is staged, the group goes out from the buffer in
+a cycle with no display pass ready and no other best-effort group started.
+The buffer sends one slot per cycle while the output FIFO has room, and no
+pass leaves the queues until the buffer is empty. One group is staged at a
+time.
 
 A staged group holds no pin once its queue is empty, so the ways that its
 later passes still lack are pinned by other groups, and those can be
@@ -1098,8 +1099,8 @@ the context queued meanwhile, every later pass of the group that finds no
 way to replace leaves as fill and takes none of its lines. Its slot is
 released, and the filter composites that layer over the slot's pixels with
 the fill colour of the layer's owner, as for any released slot (for a YUV
-layer, both of its slots). So the group completes and the staging buffer
-goes to the next context. The owner's fill colour can then show in the
+layer, both of its slots). The group then completes and the staging
+buffer goes to the next context. The owner's fill colour can then show in the
 writeback image of the group's job, in the pixels of those slots and
 nowhere else. Display passes are never staged, so no display pixel shows
 it for this reason.
