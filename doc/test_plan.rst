@@ -541,6 +541,18 @@ a staged row pair waiting, or with its reads at their cap.
        full-panel RGB10A2 layer over another context's base layer, each
        pixel its texel or its fill colour, no underrun, and at 200 bytes
        per microsecond the fill colour after the cold frame
+   * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
+       ``top_stall_rt_compare_caps``
+     - best-effort contexts on shared two-way masks, or way masks of
+       real-time and best-effort contexts that overlap, with writeback jobs
+       at 1/4 and 1/8 beside display layers: frames keep coming, every job
+       completes, and a writeback image may show a layer owner's fill
+       colour only in the slots that left as fill after the stage wait
+   * - ``top_stall_slow_ctx``
+     - six real-time contexts with three layers an eye, and the reads of
+       context 5 (eye 1) held or answered 2,200 to 2,800 cycles late from
+       the end of frame 0: output 0 sends frames 1 to 3 with no underrun
+       beat and every pixel equal to the model
    * - ``top_frame_end_fill``
      - a 256 x 32 eye whose only layer belongs to a context with an MSHR
        cap of 4 and minifies by two, so the eye stays below the lead floor.

@@ -684,10 +684,20 @@ be laid out whole.
   underruns (644 to 648 of 768 beats of each frame), because the lead floor
   is judged on issued lines and never releases the held context's passes.
   A mend that judges the floor on the output's lead is not on this tree.
-- The texel cache can still stop with nothing outstanding when best-effort
-  groups pin the ways that a display pass or another group needs, and a
-  display group that waits on one context's slow reads holds the other
-  eye's groups at the cache output. No test of these cases is on this tree.
+- `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
+  cache and the slow context that held the other eye, pass. The first form
+  of the cache stop (a display pass without a replaceable way in the
+  compare stage) is reproduced only by the unit test
+  `tcache_rt_way_wait`, because `top_stall_rt_compare` and
+  `top_stall_rt_compare_caps` do not reach it. The stall tests underrun
+  743 to 864 of 1,024 beats a frame (`top_stall_be_pins`) and 1,150 to
+  1,372 of 1,536 (`top_stall_rt_compare`), from display passes that wait
+  in the compare stage for an MSHR offer, MSHR room or queue room (228,856
+  of 392,857 cycles in `top_stall_be_pins`, never for a way). These waits
+  were not split further. Display passes also wait while a staged
+  best-effort group drains (up to 32 slots, one a cycle while the output
+  FIFO has room), and that drain depends on the filter and the writeback
+  output buffer, so the cache alone does not bound it.
 
 Each line is an open item with its reason. The failing tests among them are
 listed in `dv/known_failures.list`.
