@@ -59,6 +59,7 @@ package slr_tb_env_pkg;
     int          ctx_max_outstanding[8];
     int unsigned sb_errors = 0;
     int unsigned check_errors = 0;
+    string target_misses[$];
     int unsigned checks_done = 0;
     int unsigned reads_seen = 0;
     int unsigned writes_seen = 0;
@@ -91,6 +92,16 @@ package slr_tb_env_pkg;
     function void check_fail(string msg);
       check_errors++;
       $display("ERROR check: %s", msg);
+    endfunction
+
+    // A missed target is reported under its tag, so a known-failure entry
+    // can excuse exactly that miss and no other failure of the test.
+    function void target_miss(string tag, string msg);
+      $display("MISS %s: %s", tag, msg);
+      foreach (target_misses[i]) begin
+        if (target_misses[i] == tag) return;
+      end
+      target_misses.push_back(tag);
     endfunction
 
     function logic [15:0] gaddr(logic [11:0] offset);

@@ -211,6 +211,14 @@ task automatic final_checks();
   end
 endtask
 
+function automatic string miss_list(string tags[$]);
+  string text = "";
+  foreach (tags[i]) begin
+    text = (i == 0) ? tags[i] : {text, ",", tags[i]};
+  end
+  return text;
+endfunction
+
 task automatic finish_test();
   int unsigned total;
 
@@ -232,8 +240,11 @@ task automatic finish_test();
   $display("errors: apb %0d, memory %0d, sinks %0d %0d, scoreboards %0d, checks %0d, ports %0d",
            apb.errors, mem.errors, sink0.errors, sink1.errors, env.sb_errors, env.check_errors,
            port_errors);
-  if (total == 0) begin
+  if (total == 0 && env.target_misses.size() == 0) begin
     $display("TEST PASSED %s", test_name);
+    $finish;
+  end else if (total == 0) begin
+    $display("TEST MISSED %s: %s", test_name, miss_list(env.target_misses));
     $finish;
   end else begin
     $display("TEST FAILED %s with %0d errors", test_name, total);
