@@ -1711,10 +1711,12 @@ counts only the RTL under ``rtl/``. It gives the lines, branches and cover
 points of each unit (each folder of ``rtl/``) and fails when any of these
 figures is below 90%, when a cover point below is never hit, when a test's
 counters or a report is missing or has a line it cannot parse, or when a
-test fails that is not listed in ``dv/known_failures.list``. A failing test
-ends in ``$fatal`` before its counters are written, so a listed known
-failure that fails in the run is named in the report and its lines are not
-counted. The annotated sources are left in ``build/cov/annotate``.
+test fails. A listed test that misses only the targets of its entry in
+``dv/known_failures.list`` ends in ``$finish``, so its counters are written
+and counted like those of a passing test. A failing top-level test ends in
+``$fatal`` before its counters are written, and the report names it with
+the verdict of its run. The annotated sources are left in
+``build/cov/annotate``.
 
 The run takes every core you give it. Start it with ``JOBS=3 make
 coverage`` on a shared machine. It prints its start time, the time its
@@ -1995,15 +1997,17 @@ Deliberate faults
 file, a line, the exact text of that line, its replacement and the tests
 that must catch it. ``make mutants`` applies each row to a copy of the tree
 under ``build/mutants`` and runs the row's tests there. A row is killed
-when one of its tests fails that is not a listed known failure. A row that
-no test can kill is either proved equivalent (``dv/mutants_equiv.tsv``,
-with its proof under ``syn/eqy``) or waived with its reason
-(``dv/mutants_waived.tsv``, at most two rows).
+when one of its tests fails. A listed test kills it with any failure other
+than the misses its entry names, and a build error or a wall-clock
+time-out kills no row. A row that no test can kill is either proved
+equivalent (``dv/mutants_equiv.tsv``, with its proof under ``syn/eqy``) or
+waived with its reason (``dv/mutants_waived.tsv``, at most two rows).
 
 ``python3 scripts/mutants.py check`` reads every row, including the
 proved and waived ones, and fails when a line no longer reads the row's
-text, when a named test is not in ``dv/tests.list`` or when a proof or
-waiver names a row that is not in the table. ``make mutants`` runs the
+text, when a named test is not in ``dv/tests.list``, when a proof or
+waiver names a row that is not in the table, or when
+``dv/known_failures.list`` is rejected. ``make mutants`` runs the
 same check first and runs no mutant when it fails. When you move a line
 that a row names, change the row's line number in the same commit.
 

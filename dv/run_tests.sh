@@ -28,6 +28,12 @@ if [ -z "$whole_limit" ]; then
   if [ -n "$coverage" ]; then whole_limit=1; else whole_limit=$jobs; fi
 fi
 
+# check the known-failure list before anything is built
+if ! python3 scripts/known_failures.py check; then
+  echo "FAIL the known-failure list, no test run"
+  exit 1
+fi
+
 mkdir -p "$out" build/sim
 run=$(mktemp -d "$out/run.XXXXXX")
 mkdir -p "$run/done"
@@ -133,21 +139,28 @@ run_one() {
   fi
 
   local start=$SECONDS
+  rm -f "$out/$name.verdict"
   if [ ! -x "$bin" ]; then
     verdict="FAIL $name (no build)"
   else
     timeout "${TEST_TIMEOUT:-$timeout_default}" "$bin" +verilator+rand+reset+2 +verilator+seed+${SEED:-7} \
       "${covfile[@]}" "$@" > "$log" 2>&1
     local status=$?
-    if [ "$status" -eq 124 ]; then
-      verdict="FAIL $name (wall-clock time-out, see $log)"
-    elif [ "$status" -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log" \
-        && { [ ! -f "dv/post/$name.sh" ] || bash "dv/post/$name.sh" "$log" >> "$log" 2>&1; }; then
-      verdict="PASS $name"
-    else
-      verdict="FAIL $name (see $log)"
+
+    # Run the post check after a pass or a miss. It adds its own MISS lines to the log, and
+    # any other failure of it is a failure of the test.
+    local post=""
+    if [ "$status" -eq 0 ] && [ -f "dv/post/$name.sh" ] && grep -q "TEST PASSED\|TEST MISSED" "$log" \
+        && ! grep -q "TEST FAILED" "$log"; then
+      bash "dv/post/$name.sh" "$log" >> "$log" 2>&1
+      post=$?
     fi
+
+    verdict=$(python3 scripts/known_failures.py classify --name "$name" --log "$log" \
+      --status "$status" --post "$post")
+    if [ -z "$verdict" ]; then verdict="FAIL $name (no verdict from the classifier, see $log)"; fi
   fi
+  echo "$verdict" > "$out/$name.verdict"
   echo "$verdict" >> "$run/results.txt"
   echo "$name $((SECONDS - start))" > "$run/done/test.$name"
   echo "$verdict in $((SECONDS - start)) s"
@@ -272,10 +285,11 @@ while [ "$pending_tests" -gt 0 ] || [ "$running" -gt 0 ]; do
     if [ -n "${build_whole[$key]}" ]; then whole_running=$((whole_running - 1)); fi
   fi
 
-  # A mutant is killed by its first failing test that is not a listed known failure, so the
-  # rest need not start.
+  # A mutant is killed by its first failing test, so the rest need not start. A listed test
+  # that misses only its listed targets is no failure. A time-out or a missing build is no
+  # kill, so the run goes on after one.
   if [ -n "${STOP_ON_FAIL:-}" ] && [ "$kind" = test ] && grep -q "^FAIL $key " "$run/results.txt" \
-      && ! grep -q "^$key\b" "$known" 2>/dev/null; then
+      && ! grep -q "^FAIL $key (\(wall-clock time-out\|no build\)" "$run/results.txt"; then
     echo "stopping after the failure of $key"
     for t in "${tests[@]}"; do started[$t]=1; done
     for b in "${builds[@]}"; do
@@ -289,29 +303,23 @@ done
 cat "$run"/done/build.* "$run"/done/test.* 2>/dev/null | sort -k2,2nr > "$out/test_times.list"
 echo "run times in $out/test_times.list"
 
-# report, with listed known failures kept apart
+# report, with the listed misses kept apart
 passed=0
 failed=0
 xfail=0
 while read -r status name rest; do
-  if grep -q "^$name\b" "$known" 2>/dev/null; then
-    if [ "$status" = PASS ]; then
-      echo "PASS $name (listed as a known failure, now passes)"
-      passed=$((passed + 1))
-    else
-      echo "KNOWN-FAIL $name $rest"
-      xfail=$((xfail + 1))
-    fi
-  else
-    echo "$status $name $rest"
-    if [ "$status" = PASS ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
-  fi
+  echo "$status $name $rest"
+  case $status in
+    PASS) passed=$((passed + 1)) ;;
+    KNOWN-FAIL) xfail=$((xfail + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done < <(sort -k2 "$run/results.txt")
 missing=$((${#tests[@]} - passed - failed - xfail))
 if [ "$missing" -ne 0 ]; then
   echo "FAIL $missing tests gave no result"
   failed=$((failed + missing))
 fi
-echo "known failures (listed in $known): $xfail"
+echo "known failures, each with only the misses listed in $known: $xfail"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

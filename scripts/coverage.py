@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+import known_failures
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BOUND = 90.0
 GAPS_SHOWN = 20
@@ -120,13 +122,15 @@ def uncovered_runs(lines):
     return runs
 
 
-def failed_in_run(log):
-    """Tell whether a test's log shows it ran and failed."""
-    if not os.path.exists(log):
-        return False
-    with open(log, encoding="latin-1") as handle:
-        text = handle.read()
-    return "TEST PASSED" not in text or "TEST FAILED" in text
+def verdict_of(out, test):
+    """Return the verdict line that the test run left for a test."""
+    path = os.path.join(out, test + ".verdict")
+    if not os.path.exists(path):
+        return "no verdict"
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read().strip()
+    found = known_failures.read_verdict(text)
+    return f"{found[0]} {found[2]}".strip() if found else "unreadable verdict " + text[:60]
 
 
 def check_waivers(path):
@@ -231,17 +235,14 @@ def main():
     with open(args.list, encoding="utf-8") as handle:
         listed = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
     tests = args.tests.split() or listed
-    with open(os.path.join(ROOT, "dv", "known_failures.list"), encoding="utf-8") as handle:
-        known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    # A listed test that misses only its listed targets ends in $finish and writes its
+    # counters. Any other failure fails the run, so no missing counter file is excused.
     present = []
     for test in tests:
         if os.path.exists(os.path.join(data, test + ".dat")):
             present.append(test)
-        elif test in known and failed_in_run(os.path.join(out, test + ".log")):
-            # A failing test ends in $fatal, which leaves before Verilator writes its counters.
-            print(f"no counters from {test}, a listed known failure that failed, so its lines are not counted")
         else:
-            failures.append(f"no counters from {test}")
+            failures.append(f"no counters from {test} ({verdict_of(out, test)})")
     if not present:
         raise CoverageError("no coverage data")
     print(f"reading counters of {len(present)} tests", flush=True)

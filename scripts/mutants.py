@@ -15,6 +15,8 @@ import subprocess
 import sys
 import time
 
+import known_failures
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "tests"]
@@ -217,16 +219,27 @@ def check_rows(rows, equivalent, waived, still_open):
     return problems
 
 
+def known_list_problems():
+    """Problems of the known-failure list, which decides what a listed test may miss."""
+    try:
+        known_failures.parse()
+    except known_failures.ListError as error:
+        return ["dv/known_failures.list: " + problem for problem in error.problems]
+    return []
+
+
 def check(args):
     rows = load_table()
     problems = check_rows(rows, load_resolved("mutants_equiv.tsv"), load_resolved("mutants_waived.tsv"),
                           load_resolved("mutants_open.tsv"))
+    problems += known_list_problems()
     for problem in problems:
         print("MUTANT TABLE: " + problem)
     if problems:
         print(f"mutant table FAILED: {len(problems)} problems in {len(rows)} rows")
         return 1
-    print(f"mutant table: every one of {len(rows)} rows reads its old text at its line")
+    print(f"mutant table: every one of {len(rows)} rows reads its old text at its line, "
+          "and the known-failure list is accepted")
     return 0
 
 
@@ -234,7 +247,7 @@ def run_one(row):
     """Apply one row to a copy of the tree and run its tests there."""
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    for part in ("rtl", "dv"):
+    for part in ("rtl", "dv", "scripts"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part),
                         ignore=shutil.ignore_patterns("build"))
     target = os.path.join(work, row["file"])
@@ -253,12 +266,19 @@ def run_one(row):
                             capture_output=True, text=True)
     with open(os.path.join(work, "result.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
+
+    # Read the verdicts of the run. A listed test that misses only its listed targets does not
+    # kill, and any other failure of it does.
+    verdicts = [v for v in map(known_failures.read_verdict, result.stdout.splitlines()) if v]
+    killers = [name for verdict, name, reason in verdicts if known_failures.is_kill(verdict, reason)]
+    if killers:
+        return row, "killed by " + killers[0]
     if "BUILD FAILED" in result.stdout:
         return row, "no build"
-    if "wall-clock time-out" in result.stdout:
+    if any(reason.startswith("wall-clock time-out") for _, _, reason in verdicts):
         return row, "time-out, no kill"
-    if result.returncode != 0:
-        return row, "killed"
+    if not verdicts or result.returncode != 0:
+        return row, "NOT RUN, see " + os.path.relpath(os.path.join(work, "result.log"), ROOT)
     return row, "SURVIVED"
 
 
@@ -312,7 +332,7 @@ def run(args):
         return 1
 
     # refuse to start while any row has lost its line, equivalent and waived rows too
-    problems = check_rows(rows, equivalent, waived, still_open)
+    problems = check_rows(rows, equivalent, waived, still_open) + known_list_problems()
     for problem in problems:
         print("MUTANT TABLE: " + problem)
     if problems:
@@ -343,7 +363,7 @@ def run(args):
             print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict} in {seconds:.0f} s",
                   flush=True)
     print(f"mutants took {time.monotonic() - start:.0f} s")
-    killed = counts.get("killed", 0)
+    killed = sum(v for k, v in counts.items() if k.startswith("killed"))
     proved = counts.get("proved equivalent", 0)
     excused = sum(v for k, v in counts.items() if k.startswith("waived"))
     listed = sum(v for k, v in counts.items() if k.startswith("open"))

@@ -287,6 +287,7 @@ module slr_sched_tb
   // test control
   string                                      test_name;
   int                                         errors;
+  string                                      target_misses[$];
   longint                                     cyc;
   int unsigned                                rng;
   bit                                         models_on;
@@ -421,6 +422,26 @@ module slr_sched_tb
       end
     end
   endtask
+
+  // A missed target is reported under its tag and is no error, so that a known-failure
+  // entry can excuse that miss and no other failure of the test.
+  task automatic target_miss(bit cond, string tag, string what);
+    if (!cond) begin
+      $display("MISS %s: cycle %0d: %s", tag, cyc, what);
+      foreach (target_misses[i]) begin
+        if (target_misses[i] == tag) return;
+      end
+      target_misses.push_back(tag);
+    end
+  endtask
+
+  function automatic string miss_list();
+    string text = "";
+    foreach (target_misses[i]) begin
+      text = (i == 0) ? target_misses[i] : {text, ",", target_misses[i]};
+    end
+    return text;
+  endfunction
 
   // coverage model written from the layer rule
   function automatic bit covers(int eye, int pbank, int bbank, int layer, int px, int py);
@@ -2007,19 +2028,19 @@ module slr_sched_tb
       want  = real'(ctx_cfg[c].weight) / real'(weight_sum);
       $display("context %0d weight %0d: share of passes %0.4f, want %0.4f", c, ctx_cfg[c].weight,
                share, want);
-      check((share >= want * 0.95) && (share <= want * 1.05), $sformatf(
-            "context %0d share off by more than 5%%", c));
+      target_miss((share >= want * 0.95) && (share <= want * 1.05), "share",
+                  $sformatf("context %0d share off by more than 5%%", c));
     end
 
     // check that the run was limited the way it meant to be
     if (retire_rate < 100) begin
       check(limited_cycles > 20000, "retires did not hold the contexts at their credit limit");
-      check(issued_slots[5] + issued_slots[6] + issued_slots[7] > 200000 * retire_rate / 100 * 9 / 10,
-            "retire slots left unused");
+      target_miss(issued_slots[5] + issued_slots[6] + issued_slots[7]
+                  > 200000 * retire_rate / 100 * 9 / 10, "slots", "retire slots left unused");
     end else if (heavy_cost > 1) begin
-      check(total > 200000 * 9 / 10, "lookup passes left unused");
+      target_miss(total > 200000 * 9 / 10, "slots", "lookup passes left unused");
     end else begin
-      check(total > 100000, "too few writeback slots in the share run");
+      target_miss(total > 100000, "slots", "too few writeback slots in the share run");
     end
   endtask
 
@@ -2122,8 +2143,8 @@ module slr_sched_tb
       move = (real'(beside[c]) - real'(alone[c])) / real'(alone[c]);
       $display("context %0d weight %0d: %0d passes with context 5 on time, %0d with it late, moved %0.2f%% (bound 5%%)",
                c, ctx_cfg[c].weight, alone[c], beside[c], 100.0 * move);
-      check((move > -0.05) && (move < 0.05), $sformatf(
-            "context %0d passes moved by more than 5%% beside a late context", c));
+      target_miss((move > -0.05) && (move < 0.05), "share",
+                  $sformatf("context %0d passes moved by more than 5%% beside a late context", c));
     end
     $display("context 5: %0d passes on time and %0d late, %0d and %0d credit-limited cycles",
              alone[5], beside[5], held_alone, held_beside);
@@ -2265,9 +2286,12 @@ module slr_sched_tb
     endcase
     check(stage_errors == 0, $sformatf("%0d quads issued without a staging entry", stage_errors));
     check(vtx_errors == 0, $sformatf("%0d tile entry errors", vtx_errors));
-    $display("%0d groups and %0d slots checked, %0d errors", groups_checked, slots_checked, errors);
-    if (errors == 0) begin
+    $display("%0d groups and %0d slots checked, %0d errors, %0d targets missed", groups_checked,
+             slots_checked, errors, target_misses.size());
+    if (errors == 0 && target_misses.size() == 0) begin
       $display("TEST PASSED");
+    end else if (errors == 0) begin
+      $display("TEST MISSED %s: %s", test_name, miss_list());
     end else begin
       $display("TEST FAILED");
     end

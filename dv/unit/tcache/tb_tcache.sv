@@ -232,6 +232,26 @@ module tb_tcache;
     end
   endfunction
 
+  // A missed target is reported under its tag and is no error, so that a known-failure
+  // entry can excuse that miss and no other failure of the test.
+  string target_misses[$];
+
+  function automatic void target_miss(string tag, string msg);
+    $display("MISS %s: cycle %0d: %s", tag, cycle, msg);
+    foreach (target_misses[i]) begin
+      if (target_misses[i] == tag) return;
+    end
+    target_misses.push_back(tag);
+  endfunction
+
+  function automatic string miss_list();
+    string text = "";
+    foreach (target_misses[i]) begin
+      text = (i == 0) ? target_misses[i] : {text, ",", target_misses[i]};
+    end
+    return text;
+  endfunction
+
   // ------------------------------------------------------------------
   // reference: taps from the specification's rules and memory
   // ------------------------------------------------------------------
@@ -2087,8 +2107,9 @@ module tb_tcache;
       $display("[%0d] retry_full: eye %0d at %0.4f of its free rate (bound %0.2f)", cycle, i,
                held_rate[i] / free_rate[i], 1.0 - RETRY_RATE_TOLERANCE);
       if (held_rate[i] < free_rate[i] * (1.0 - RETRY_RATE_TOLERANCE)) begin
-        fail($sformatf("eye %0d rate %0.4f with the retry buffer of context 7 full, %0.4f without",
-                       i, held_rate[i], free_rate[i]));
+        target_miss("rate", $sformatf(
+                    "eye %0d rate %0.4f with the retry buffer of context 7 full, %0.4f without",
+                    i, held_rate[i], free_rate[i]));
       end
     end
 
@@ -3829,8 +3850,10 @@ module tb_tcache;
     $display("[%0d] %s: %0d slots out, %0d released as fill, %0d texels checked, %0d reads", cycle,
              test_name, slots_out, fills_out, texels_checked, reads);
     if (slots_out == 0 || texels_checked == 0) fail("nothing was checked");
-    if (errors == 0) begin
+    if (errors == 0 && target_misses.size() == 0) begin
       $display("TEST PASSED %s", test_name);
+    end else if (errors == 0) begin
+      $display("TEST MISSED %s: %s", test_name, miss_list());
     end else begin
       $display("TEST FAILED %s: %0d errors", test_name, errors);
     end

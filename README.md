@@ -62,8 +62,29 @@ time of each.
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
 and SciPy.
-Failing tests that are known are listed in `dv/known_failures.list` and
-reported apart. They do not fail the run.
+A test that misses a target prints a line `MISS tag: ...` for it and ends
+with `TEST MISSED name: tags` in place of `TEST PASSED`. The post check of
+`dv/post/`, where a test has one, can report a miss in the same way. Each
+known failure is a line of `dv/known_failures.list` with the test name,
+`miss=` and the tags it is excused for, and the reason (for example
+`top_target1_short miss=underrun ...`). `make test` classifies every result
+as follows.
+
+| Result | Condition |
+| --- | --- |
+| `PASS` | exit status 0, `TEST PASSED`, no `MISS` line, and the post check passed |
+| `KNOWN-FAIL` | exit status 0, `TEST MISSED`, no other failure, and every missed tag named in the test's entry |
+| `FAIL` | anything else, with its reason |
+
+A known failure does not fail the run. Any other failure of a listed test
+does: an `ERROR` line, a pixel that differs from the model, an SVA
+assertion or other `%Error`, a protocol monitor, the cycle watchdog, the
+wall-clock time-out, or a miss under a tag that its entry does not name.
+The same rule decides whether a test kills a mutant. `make test` starts
+with `python3 scripts/known_failures.py check`, which runs the classifier
+on a set of made-up logs and then rejects a list line without a name,
+`miss=`, a tag or a reason, a name listed twice and a name that is in no
+test list.
 
 ## Status
 
@@ -700,7 +721,7 @@ be laid out whole.
   output buffer, so the cache alone does not bound it.
 
 Each line is an open item with its reason. The failing tests among them are
-listed in `dv/known_failures.list`.
+listed in `dv/known_failures.list` with the tags of the targets they miss.
 
 - Display throughput misses target 1. Every target 1 run opens its
   contexts in the reference configuration of the specification (context 0
