@@ -2057,13 +2057,14 @@ that order, and the table was committed before they ran. They land in
 ``slr_tcache_tags`` (46, 47). They were run with ``python3 scripts/mutants.py
 run --jobs 2 --rows 42,43,44,45,46,47`` before the tag stage was split
 into bank instances. Rows 42, 43, 45, 46 and 47 are killed (row 46 by
-``tcache_basic``, which stalls with every line pinned from reset). Row 44 survives and is listed in
-``dv/mutants_open.tsv``. It sets the reset value of the scheduler's fresh
-capture flag, which lets the first writeback job after reset share
-capture 0 without taking it. Every scheduler test sets slot owners at
-reset, and their change in the first cycle clears the flag.
-``sched_drr_no_owner`` keeps every slot without an owner to reach the
-case, but it fails on its shares on the design itself, so it cannot kill
-the row. After the split, rows 16 and 46 name the same statements in
+``tcache_basic``, which stalls with every line pinned from reset). Row 44
+sets the reset value of the scheduler's fresh capture flag, which lets the
+first writeback job after reset share capture 0 without taking it. Every
+scheduler test sets slot owners at reset, and their change in the first
+cycle clears the flag. ``sched_drr_no_owner`` keeps every slot without an
+owner to reach the case. It misses its share target on the design itself
+and is listed for that miss only, so the errors of the shared captures
+(``job starts on a capture never taken``) fail it and kill the row with
+``python3 scripts/mutants.py run --rows 44 --jobs 1``. After the split, rows 16 and 46 name the same statements in
 ``slr_tcache_tag_bank`` without the bank index, and row 47 names its
 moved line.

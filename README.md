@@ -1019,10 +1019,10 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
   from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
   drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
-  45, 46 and 47 are killed on the tree before the tag stage split, and
-  row 44 survives. Row 44 is listed in `dv/mutants_open.tsv`, and the test
-  written for it, `sched_drr_no_owner`, fails on the design itself (see
-  below), so `make mutants` passes only while that row stays listed. The seed of rows 1 to 30
+  45, 46 and 47 are killed on the tree before the tag stage split. Row 44
+  is killed by `sched_drr_no_owner`, the test written for it, which misses
+  its share target on the design itself (see below) but reports the
+  mutant's shared captures as errors. The seed of rows 1 to 30
   was not recorded, and rows 31 to 33 were written by hand for the mesh
   unit. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table when
   the lines they changed were rewritten. The draws are listed in
