@@ -16,6 +16,7 @@ TIMEOUT_STATUS = 124
 
 TAG = r"[a-z0-9_]+"
 ENTRY = re.compile(r"^(\S+)\s+miss=(\S*)\s*(.*)$")
+MISS_WORD = re.compile(r"^MISS\b")
 MISS_LINE = re.compile(rf"^MISS ({TAG}): \S")
 MISSED_LINE = re.compile(rf"^TEST MISSED(?: \S+)?: ({TAG}(?:,{TAG})*)\s*$")
 ERROR_WORD = re.compile(r"\bERROR\b")
@@ -46,7 +47,7 @@ def test_names(paths=TEST_LISTS):
     names = set()
     for path in paths:
         if not os.path.exists(path):
-            continue
+            raise ListError([f"test list {shown(path)} does not exist"])
         with open(path, encoding="utf-8") as handle:
             for text in handle:
                 if text.strip() and not text.lstrip().startswith("#"):
@@ -61,6 +62,7 @@ def parse(path=KNOWN_LIST, names=None):
     if not os.path.exists(path):
         raise ListError([f"{shown(path)} does not exist"])
     entries = {}
+    first_line = {}
     problems = []
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
@@ -76,6 +78,10 @@ def parse(path=KNOWN_LIST, names=None):
             problems.append(f"{where}: no miss= after the test name")
             continue
         name, tags, reason = match.groups()
+        if name in first_line:
+            problems.append(f"{where}: {name} is listed twice (first at line {first_line[name]})")
+            continue
+        first_line[name] = number
         tags = tags.split(",")
         if any(not re.fullmatch(TAG, tag) for tag in tags):
             problems.append(f"{where}: {name} has an empty or malformed tag in miss={match.group(2)}")
@@ -85,9 +91,6 @@ def parse(path=KNOWN_LIST, names=None):
             continue
         if not reason.strip():
             problems.append(f"{where}: {name} has no reason")
-            continue
-        if name in entries:
-            problems.append(f"{where}: {name} is listed twice (first at line {entries[name].line})")
             continue
         if name not in names:
             problems.append(f"{where}: {name} is in no test list")
@@ -115,7 +118,7 @@ def classify(name, text, status, post_status, entries):
     watchdog = assertion = simulator_error = False
     for line in lines:
         stripped = line.strip()
-        if stripped.startswith("MISS"):
+        if MISS_WORD.match(stripped):
             match = MISS_LINE.match(stripped)
             if match:
                 misses.append(match.group(1))
@@ -140,7 +143,9 @@ def classify(name, text, status, post_status, entries):
             simulator_error = True
         if ERROR_WORD.search(stripped):
             error_lines.append(stripped)
-        if "watchdog" in stripped and ("TEST FAILED" in stripped or ERROR_WORD.search(stripped)):
+        # a test may carry the word in its own name (top_iso_watchdog)
+        if "watchdog" in stripped.replace(name, "") and (
+                "TEST FAILED" in stripped or ERROR_WORD.search(stripped)):
             watchdog = True
     tags = sorted(set(misses))
     listed = [tag for tag in tags if entry and tag in entry.tags]
@@ -154,7 +159,7 @@ def classify(name, text, status, post_status, entries):
     if simulator_error:
         return "FAIL", "simulator error"
     if failed:
-        return "FAIL", "test failed"
+        return "FAIL", "test failed" + (" besides its listed miss" if listed else "")
     if status != 0:
         return "FAIL", f"exit status {status}"
     if error_lines:
@@ -205,32 +210,44 @@ def is_kill(verdict, reason):
     return not (reason.startswith("wall-clock time-out") or reason.startswith("no build"))
 
 
-# made-up logs, each with the verdict it must get
+# made-up logs, each with the verdict and the start of the reason it must get
 SELF_CASES = [
     ("listed test with only its miss", "top_a", "run\nMISS underrun: eye 0: 12 beats\n"
-     "TEST MISSED top_a: underrun\n", 0, 0, "KNOWN-FAIL"),
+     "TEST MISSED top_a: underrun\n", 0, 0, "KNOWN-FAIL", "missed underrun"),
     ("listed test with two listed misses", "top_b", "MISS underrun: 3 beats\nMISS be_share: -7%\n"
-     "TEST MISSED top_b: underrun,be_share\n", 0, 0, "KNOWN-FAIL"),
+     "TEST MISSED top_b: underrun,be_share\n", 0, 0, "KNOWN-FAIL", "missed be_share,underrun"),
     ("listed test with its miss and an ERROR line", "top_a", "ERROR check: frame 1 pixel (3,4)\n"
-     "MISS underrun: 12 beats\nTEST MISSED top_a: underrun\n", 0, 0, "FAIL"),
+     "MISS underrun: 12 beats\nTEST MISSED top_a: underrun\n", 0, 0, "FAIL",
+     "error besides its listed miss"),
+    ("listed test with its miss and a failure", "top_a", "ERROR sb: beat 7\n"
+     "MISS underrun: 12 beats\nTEST FAILED top_a with 1 errors\n", 1, None, "FAIL",
+     "test failed besides its listed miss"),
     ("listed test with an unlisted tag", "top_a", "MISS be_share: -7%\n"
-     "TEST MISSED top_a: be_share\n", 0, 0, "FAIL"),
+     "TEST MISSED top_a: be_share\n", 0, 0, "FAIL", "missed be_share, not listed for it"),
     ("unlisted test that missed", "top_c", "MISS underrun: 1 beat\nTEST MISSED top_c: underrun\n",
-     0, 0, "FAIL"),
+     0, 0, "FAIL", "missed underrun, not listed"),
     ("assertion", "top_a", "MISS underrun: 12 beats\n[55] %Error: slr_out.sv:9: Assertion failed "
      "in tb.u_dut: 'assert' failed.\n%Error: slr_out.sv:9: Verilog $stop\nAborting...\n", 1, None,
-     "FAIL"),
+     "FAIL", "assertion failed"),
     ("cycle watchdog", "top_a", "MISS underrun: 12 beats\nERROR cycle watchdog: 1000001 cycles\n"
-     "TEST FAILED\n", 0, None, "FAIL"),
-    ("wall-clock time-out", "top_a", "MISS underrun: 12 beats\n", TIMEOUT_STATUS, None, "FAIL"),
-    ("missed line without a tag", "top_a", "MISS : 12 beats\nTEST MISSED top_a: underrun\n", 0, 0,
-     "FAIL"),
-    ("clean pass", "top_c", "frame 0 done\nTEST PASSED top_c\n", 0, 0, "PASS"),
+     "TEST FAILED\n", 0, None, "FAIL", "watchdog"),
+    ("failure of a test named after the watchdog", "top_watchdog", "ERROR check: fault code 3\n"
+     "TEST FAILED top_watchdog with 1 errors\n", 0, None, "FAIL", "test failed"),
+    ("wall-clock time-out", "top_a", "MISS underrun: 12 beats\n", TIMEOUT_STATUS, None, "FAIL",
+     "wall-clock time-out"),
+    ("miss line without a tag", "top_a", "MISS : 12 beats\nTEST MISSED top_a: underrun\n", 0, 0,
+     "FAIL", "unparsed line"),
+    ("clean pass", "top_c", "frame 0 done\nTEST PASSED top_c\n", 0, 0, "PASS", ""),
+    ("pass with a miss of its post check", "top_a", "TEST PASSED top_a\n"
+     "MISS underrun: eye 0: 5 underrun beats\n", 0, 0, "KNOWN-FAIL", "missed underrun"),
     ("pass with a failing post check", "top_c", "TEST PASSED top_c\nFAIL: no figure\n", 0, 1,
-     "FAIL"),
-    ("listed test that passes", "top_a", "TEST PASSED top_a\n", 0, 0, "PASS"),
-    ("exit 0 without an end line", "top_c", "frame 0 done\n", 0, None, "FAIL"),
-    ("non-zero exit after a pass line", "top_c", "TEST PASSED top_c\n", 1, None, "FAIL"),
+     "FAIL", "post check failed"),
+    ("listed test that passes", "top_a", "TEST PASSED top_a\n", 0, 0, "PASS", "listed"),
+    ("exit 0 without an end line", "top_c", "frame 0 done\n", 0, None, "FAIL", "no TEST PASSED"),
+    ("a line that only begins like a miss", "top_c", "MISSING none\nTEST PASSED top_c\n", 0, 0,
+     "PASS", ""),
+    ("non-zero exit after a pass line", "top_c", "TEST PASSED top_c\n", 1, None, "FAIL",
+     "exit status 1"),
 ]
 
 SELF_LISTS = [
@@ -253,11 +270,12 @@ def self_test():
         "top_b": Entry("top_b", ("underrun", "be_share"), "made up", 2),
     }
     failures = 0
-    for what, name, text, status, post, want in SELF_CASES:
+    for what, name, text, status, post, want, want_reason in SELF_CASES:
         verdict, reason = classify(name, text, status, post, entries)
-        if verdict != want:
+        if verdict != want or not reason.startswith(want_reason):
             failures += 1
-            print(f"classifier self-test WRONG: {what}: {verdict} ({reason}), want {want}")
+            print(f"classifier self-test WRONG: {what}: {verdict} ({reason}), "
+                  f"want {want} ({want_reason})")
     with tempfile.TemporaryDirectory() as folder:
         for what, text, valid in SELF_LISTS:
             path = os.path.join(folder, "known.list")
