@@ -137,7 +137,8 @@ def classify(name, text, status, post_status, entries):
             passed = True
         if "TEST FAILED" in stripped:
             failed = True
-        if "Assertion failed" in stripped:
+        # Verilator words the $fatal of a failing test as an assertion too, with %Fatal
+        if "Assertion failed" in stripped and "%Error" in stripped:
             assertion = True
         if SIMULATOR_ERROR.search(stripped):
             simulator_error = True
@@ -156,10 +157,11 @@ def classify(name, text, status, post_status, entries):
         return "FAIL", "watchdog"
     if assertion:
         return "FAIL", "assertion failed"
+    first_error = f", first {error_lines[0][:80]}" if error_lines else ""
+    if failed:
+        return "FAIL", "test failed" + (" besides its listed miss" if listed else "") + first_error
     if simulator_error:
         return "FAIL", "simulator error"
-    if failed:
-        return "FAIL", "test failed" + (" besides its listed miss" if listed else "")
     if status != 0:
         return "FAIL", f"exit status {status}"
     if error_lines:
@@ -220,8 +222,11 @@ SELF_CASES = [
      "MISS underrun: 12 beats\nTEST MISSED top_a: underrun\n", 0, 0, "FAIL",
      "error besides its listed miss"),
     ("listed test with its miss and a failure", "top_a", "ERROR sb: beat 7\n"
-     "MISS underrun: 12 beats\nTEST FAILED top_a with 1 errors\n", 1, None, "FAIL",
-     "test failed besides its listed miss"),
+     "MISS underrun: 12 beats\nTEST FAILED top_a with 1 errors\n[40] %Fatal: slr_tb_tasks.svh:251: "
+     "Assertion failed in tb_top.finish_test: test failed\n%Error: slr_tb_tasks.svh:251: Verilog "
+     "$stop\n", 1, None, "FAIL", "test failed besides its listed miss"),
+    ("simulator error alone", "top_c", "TEST PASSED top_c\n%Error: x.sv:3: Verilog $stop\n", 1, None,
+     "FAIL", "simulator error"),
     ("listed test with an unlisted tag", "top_a", "MISS be_share: -7%\n"
      "TEST MISSED top_a: be_share\n", 0, 0, "FAIL", "missed be_share, not listed for it"),
     ("unlisted test that missed", "top_c", "MISS underrun: 1 beat\nTEST MISSED top_c: underrun\n",
