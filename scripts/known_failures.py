@@ -302,14 +302,16 @@ def self_test():
 def check(args):
     failures = self_test()
     if failures:
-        print(f"known failures FAILED: {failures} self-test cases gave the wrong answer")
+        print(f"known failures FAILED: {failures} self-test case{'s' if failures != 1 else ''} "
+              "gave the wrong answer")
         return 1
     try:
         entries = parse(args.list)
     except ListError as error:
         for problem in error.problems:
             print(f"KNOWN FAILURES: {shown(args.list)}: {problem}")
-        print(f"known failures FAILED: {len(error.problems)} problems in the list")
+        count = len(error.problems)
+        print(f"known failures FAILED: {count} problem{'s' if count != 1 else ''} in the list")
         return 1
     tags = sorted({tag for entry in entries.values() for tag in entry.tags})
     print(f"known failures: {len(entries)} entries, tags {' '.join(tags)}")
