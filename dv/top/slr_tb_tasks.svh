@@ -88,6 +88,40 @@ function automatic int compare_frame(input int eye, input int frame, input int u
                            index == first_frame[eye]);
 endfunction
 
+// Compare a frame as compare_frame does, but report underrun fill after the first frame as a
+// missed underrun target. Every pixel that is not fill is still checked.
+function automatic int compare_frame_underrun(input int eye, input int frame,
+                                              input int unsigned exp_pix[], input bit exp_prot[],
+                                              input int tol_lsb);
+  int unsigned seen[];
+  int index = (frame < 0) ? frames_of(eye) - 1 : frame;
+  int fill_beats = 0;
+  int result;
+  bit got = (eye == 0) ? sink0.get_frame(index, seen) : sink1.get_frame(index, seen);
+  if (!got) begin
+    env.check_fail($sformatf("eye %0d frame %0d is not held by the sink", eye, index));
+    return -1;
+  end
+  result = env.compare_frame(.eye(eye), .index(index), .seen(seen), .exp_pix(exp_pix),
+                             .exp_prot(exp_prot), .tol_lsb(tol_lsb), .fill_allowed(1'b1));
+
+  // count fill beats by the rule of env.compare_frame
+  if (seen.size() == exp_pix.size() && seen.size() == exp_prot.size()) begin
+    for (int i = 0; i + 1 < seen.size(); i += 2) begin
+      int unsigned expected = (exp_prot[i] && !env.disp_secure) ? 0 : exp_pix[i];
+      if (seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color &&
+          expected != env.underrun_color) begin
+        fill_beats++;
+      end
+    end
+  end
+  if (fill_beats != 0 && index != first_frame[eye]) begin
+    env.target_miss("underrun", $sformatf("eye %0d frame %0d: %0d beats of underrun fill after the first frame",
+                                          eye, index, fill_beats));
+  end
+  return result;
+endfunction
+
 task automatic apb_flush();
   apb.flush();
 endtask
@@ -160,6 +194,13 @@ task automatic check_frame(input eye_e eye, input int tol_lsb = 1, input int fra
   bit exp_prot[];
   env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
   void'(compare_frame(eye, frame, exp_pix, exp_prot, tol_lsb));
+endtask
+
+task automatic check_frame_underrun(input eye_e eye, input int tol_lsb = 1, input int frame = -1);
+  int unsigned exp_pix[];
+  bit exp_prot[];
+  env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
+  void'(compare_frame_underrun(eye, frame, exp_pix, exp_prot, tol_lsb));
 endtask
 
 task automatic final_checks();

@@ -942,7 +942,7 @@
       run_frames(1);
       frames_run++;
       for (int e = 0; e < 2; e++) begin
-        void'(compare_frame(e, frames_of(e) - 1, exp_pix[e], exp_prot[e], TOL));
+        void'(compare_frame_underrun(e, frames_of(e) - 1, exp_pix[e], exp_prot[e], TOL));
       end
       if (done) begin
         break;

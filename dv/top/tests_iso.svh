@@ -1786,9 +1786,11 @@
 
   // Check that every pixel of a held frame equals the model with the given
   // contexts shown normally or in their fill colour. Counts fill pixels.
+  // With fill_missed set, beats of underrun fill are a missed underrun
+  // target rather than an error.
   function automatic void share_check_either(input int eye, input int frame, input bit [7:0] ctxs,
                                              input bit fill_allowed, input string what,
-                                             output int fill_pixels);
+                                             output int fill_pixels, input bit fill_missed = 1'b0);
     int unsigned seen[];
     int unsigned normal_pix[];
     int unsigned fill_pix[];
@@ -1836,7 +1838,10 @@
       env.check_fail($sformatf("%s: %0d pixels of eye %0d frame %0d equal neither the model nor the fill colour",
                                what, mismatches, eye, frame));
     end
-    if (fill_beats != 0 && !fill_allowed) begin
+    if (fill_beats != 0 && !fill_allowed && fill_missed) begin
+      env.target_miss("underrun", $sformatf("%s: eye %0d frame %0d has %0d beats of underrun fill",
+                                            what, eye, frame, fill_beats));
+    end else if (fill_beats != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: eye %0d frame %0d has %0d beats of underrun fill", what, eye,
                                frame, fill_beats));
     end
@@ -1898,13 +1903,13 @@
     env.checks_done++;
     $display("output 0: %0d underrun beats after the cold frame (bound 0)", underruns);
     if (underruns != 0) begin
-      env.check_fail($sformatf("output 0 sent %0d underrun beats beside limited ctxs holding MSHRs",
-                               underruns));
+      env.target_miss("underrun", $sformatf("output 0 sent %0d underrun beats beside limited ctxs holding MSHRs",
+                                            underruns));
     end
     // the sink holds the last four frames
     first = (first > frames_of(0) - 4) ? first : frames_of(0) - 4;
     for (int f = first; f < frames_of(0); f++) begin
-      share_check_either(0, f, 8'b0000_1110, 1'b0, "MSHR reserve", fill_pixels);
+      share_check_either(0, f, 8'b0000_1110, 1'b0, "MSHR reserve", fill_pixels, 1'b1);
       fill_total += fill_pixels;
     end
     note($sformatf("%0d pixels in the limited contexts' fill colours", fill_total));

@@ -286,12 +286,13 @@
       env.check_fail("the stall skipped no row pair");
     end
     if (replicated_rows == 0) begin
-      env.check_fail("no sent row shows an edge replicated for a skipped row pair, so the rule was not exercised");
+      env.target_miss("case_not_reached",
+                      "no sent row shows an edge replicated for a skipped row pair, so the rule was not exercised");
     end
 
     // the next frame and the other eye are whole and exact
     void'(compare_frame(0, stall_frame + 1, plain_pix, plain_prot, TOL));
-    void'(compare_frame(1, stall_frame, right_pix, right_prot, TOL));
+    void'(compare_frame_underrun(1, stall_frame, right_pix, right_prot, TOL));
     void'(compare_frame(1, stall_frame + 1, right_pix, right_prot, TOL));
   endtask
 

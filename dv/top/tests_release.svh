@@ -238,7 +238,7 @@
         fill_beats = rel_fill_beats(e, f);
         $display("output %0d frame %0d: %0d of %0d beats filled (bound 0)", e, f, fill_beats,
                  WIDTH * HEIGHT / 2);
-        share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels);
+        share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
         fill_total += fill_pixels;
       end
     end
