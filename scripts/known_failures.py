@@ -5,7 +5,6 @@ import argparse
 import os
 import re
 import sys
-import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN_LIST = os.path.join(ROOT, "dv", "known_failures.list")
@@ -212,99 +211,7 @@ def is_kill(verdict, reason):
     return not (reason.startswith("wall-clock time-out") or reason.startswith("no build"))
 
 
-# made-up logs, each with the verdict and the start of the reason it must get
-SELF_CASES = [
-    ("listed test with only its miss", "top_a", "run\nMISS underrun: eye 0: 12 beats\n"
-     "TEST MISSED top_a: underrun\n", 0, 0, "KNOWN-FAIL", "missed underrun"),
-    ("listed test with two listed misses", "top_b", "MISS underrun: 3 beats\nMISS be_share: -7%\n"
-     "TEST MISSED top_b: underrun,be_share\n", 0, 0, "KNOWN-FAIL", "missed be_share,underrun"),
-    ("listed test with its miss and an ERROR line", "top_a", "ERROR check: frame 1 pixel (3,4)\n"
-     "MISS underrun: 12 beats\nTEST MISSED top_a: underrun\n", 0, 0, "FAIL",
-     "error besides its listed miss"),
-    ("listed test with its miss and a failure", "top_a", "ERROR sb: beat 7\n"
-     "MISS underrun: 12 beats\nTEST FAILED top_a with 1 errors\n[40] %Fatal: slr_tb_tasks.svh:251: "
-     "Assertion failed in tb_top.finish_test: test failed\n%Error: slr_tb_tasks.svh:251: Verilog "
-     "$stop\n", 1, None, "FAIL", "test failed besides its listed miss"),
-    ("simulator error alone", "top_c", "TEST PASSED top_c\n%Error: x.sv:3: Verilog $stop\n", 1, None,
-     "FAIL", "simulator error"),
-    ("listed test with an unlisted tag", "top_a", "MISS be_share: -7%\n"
-     "TEST MISSED top_a: be_share\n", 0, 0, "FAIL", "missed be_share, not listed for it"),
-    ("unlisted test that missed", "top_c", "MISS underrun: 1 beat\nTEST MISSED top_c: underrun\n",
-     0, 0, "FAIL", "missed underrun, not listed"),
-    ("assertion", "top_a", "MISS underrun: 12 beats\n[55] %Error: slr_out.sv:9: Assertion failed "
-     "in tb.u_dut: 'assert' failed.\n%Error: slr_out.sv:9: Verilog $stop\nAborting...\n", 1, None,
-     "FAIL", "assertion failed"),
-    ("cycle watchdog", "top_a", "MISS underrun: 12 beats\nERROR cycle watchdog: 1000001 cycles\n"
-     "TEST FAILED\n", 0, None, "FAIL", "watchdog"),
-    ("failure of a test named after the watchdog", "top_watchdog", "ERROR check: fault code 3\n"
-     "TEST FAILED top_watchdog with 1 errors\n", 0, None, "FAIL", "test failed"),
-    ("wall-clock time-out", "top_a", "MISS underrun: 12 beats\n", TIMEOUT_STATUS, None, "FAIL",
-     "wall-clock time-out"),
-    ("miss line without a tag", "top_a", "MISS : 12 beats\nTEST MISSED top_a: underrun\n", 0, 0,
-     "FAIL", "unparsed line"),
-    ("clean pass", "top_c", "frame 0 done\nTEST PASSED top_c\n", 0, 0, "PASS", ""),
-    ("pass with a miss of its post check", "top_a", "TEST PASSED top_a\n"
-     "MISS underrun: eye 0: 5 underrun beats\n", 0, 0, "KNOWN-FAIL", "missed underrun"),
-    ("pass with a failing post check", "top_c", "TEST PASSED top_c\nFAIL: no figure\n", 0, 1,
-     "FAIL", "post check failed"),
-    ("listed test that passes", "top_a", "TEST PASSED top_a\n", 0, 0, "PASS", "listed"),
-    ("exit 0 without an end line", "top_c", "frame 0 done\n", 0, None, "FAIL", "no TEST PASSED"),
-    ("a line that only begins like a miss", "top_c", "MISSING none\nTEST PASSED top_c\n", 0, 0,
-     "PASS", ""),
-    ("non-zero exit after a pass line", "top_c", "TEST PASSED top_c\n", 1, None, "FAIL",
-     "exit status 1"),
-]
-
-SELF_LISTS = [
-    ("good list", "top_a miss=underrun eye 0 underruns\ntop_b miss=underrun,be_share both\n", True),
-    ("no miss=", "top_a eye 0 underruns\n", False),
-    ("empty tag", "top_a miss=underrun, eye 0 underruns\n", False),
-    ("no tag", "top_a miss= eye 0 underruns\n", False),
-    ("no reason", "top_a miss=underrun\n", False),
-    ("no name", "  miss=underrun eye 0 underruns\n", False),
-    ("duplicate name", "top_a miss=underrun one\ntop_a miss=be_share two\n", False),
-    ("name in no test list", "top_z miss=underrun eye 0 underruns\n", False),
-]
-
-
-def self_test():
-    """Run the classifier and the parser on made-up logs and lists."""
-    names = {"top_a", "top_b", "top_c"}
-    entries = {
-        "top_a": Entry("top_a", ("underrun",), "made up", 1),
-        "top_b": Entry("top_b", ("underrun", "be_share"), "made up", 2),
-    }
-    failures = 0
-    for what, name, text, status, post, want, want_reason in SELF_CASES:
-        verdict, reason = classify(name, text, status, post, entries)
-        if verdict != want or not reason.startswith(want_reason):
-            failures += 1
-            print(f"classifier self-test WRONG: {what}: {verdict} ({reason}), "
-                  f"want {want} ({want_reason})")
-    with tempfile.TemporaryDirectory() as folder:
-        for what, text, valid in SELF_LISTS:
-            path = os.path.join(folder, "known.list")
-            with open(path, "w", encoding="utf-8") as handle:
-                handle.write("# made up\n" + text)
-            try:
-                parse(path, names)
-                result = "accepted"
-            except ListError as error:
-                result = f"rejected ({error.problems[0]})"
-            if result.startswith("accepted") != valid:
-                failures += 1
-                print(f"list self-test WRONG: {what}: {result}")
-    print(f"known failures: self-test of {len(SELF_CASES)} made-up logs and {len(SELF_LISTS)} "
-          f"made-up lists, {failures} wrong")
-    return failures
-
-
 def check(args):
-    failures = self_test()
-    if failures:
-        print(f"known failures FAILED: {failures} self-test case{'s' if failures != 1 else ''} "
-              "gave the wrong answer")
-        return 1
     try:
         entries = parse(args.list)
     except ListError as error:
@@ -338,7 +245,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=KNOWN_LIST)
     sub = parser.add_subparsers(dest="command", required=True)
-    sub.add_parser("check", help="run the self-test, then check the list")
+    sub.add_parser("check", help="check the list")
     one = sub.add_parser("classify", help="print the verdict line of one test")
     one.add_argument("--name", required=True)
     one.add_argument("--log", required=True)

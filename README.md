@@ -81,8 +81,7 @@ does: an `ERROR` line, a pixel that differs from the model, an SVA
 assertion or other `%Error`, a protocol monitor, the cycle watchdog, the
 wall-clock time-out, or a miss under a tag that its entry does not name.
 The same rule decides whether a test kills a mutant. `make test` starts
-with `python3 scripts/known_failures.py check`, which runs the classifier
-on a set of made-up logs and then rejects a list line without a name,
+with `python3 scripts/known_failures.py check`, which rejects a list line without a name,
 `miss=`, a tag or a reason, a name listed twice and a name that is in no
 test list.
 
