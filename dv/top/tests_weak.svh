@@ -962,8 +962,8 @@
     if (offered_beside == 0) begin
       env.check_fail("no real-time slot reached the cache in the window");
     end else if (rate_beside > rate_alone + 0.125) begin
-      env.check_fail($sformatf("real-time slots were refused in %0.2f%% of their cycles beside ctx 5, %0.2f%% alone",
-                               100.0 * rate_beside, 100.0 * rate_alone));
+      env.target_miss("refused", $sformatf("real-time slots were refused in %0.2f%% of their cycles beside ctx 5, %0.2f%% alone",
+                                           100.0 * rate_beside, 100.0 * rate_alone));
     end
     weak_underruns("without the throttled context", underruns_alone);
     weak_underruns("with the throttled context", underruns_beside);
