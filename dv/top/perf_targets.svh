@@ -1081,8 +1081,9 @@
     end
   endfunction
 
+  // A run whose fill beats are a target figure names the miss in fill_tag.
   function automatic void report_rows(input string what, input row_check_t result,
-                                      input bit fill_allowed);
+                                      input bit fill_allowed, input string fill_tag = "");
     env.checks_done++;
     note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative, %0d in fill colours (%0d on the last line)",
                    what, result.pixels, result.mismatches, result.fill_beats, result.missing,
@@ -1093,7 +1094,10 @@
     if (result.missing != 0) begin
       env.check_fail($sformatf("%s: %0d pixels are not held by the sink", what, result.missing));
     end
-    if (result.fill_beats != 0 && !fill_allowed) begin
+    if (result.fill_beats != 0 && !fill_allowed && fill_tag != "") begin
+      env.target_miss(fill_tag, $sformatf("%s: %0d beats of underrun fill", what,
+                                          result.fill_beats));
+    end else if (result.fill_beats != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: %0d beats of underrun fill", what, result.fill_beats));
     end
     if (result.released != 0 && !fill_allowed) begin
@@ -1320,14 +1324,15 @@
   // Compare every slice of frame f in slices s_lo to s_hi - 1 with the model
   // of the pose written for it.
   function automatic void check_slices(input int eye, input int frame, input int spf,
-                                       input int s_lo, input int s_hi, input bit fill_allowed);
+                                       input int s_lo, input int s_hi, input bit fill_allowed,
+                                       input string fill_tag = "");
     row_check_t result = '{default: 0};
     for (int s = s_lo; s < s_hi; s++) begin
       ref_eye_t cfg = slice_cfg(eye, frame * spf + s);
       compare_rows(eye, frame, cfg, cfg, 1'b0, s * SLICE_LINES, (s + 1) * SLICE_LINES, result);
     end
     report_rows($sformatf("eye %0d frame %0d slices %0d to %0d against their poses", eye, frame,
-                          s_lo, s_hi - 1), result, fill_allowed);
+                          s_lo, s_hi - 1), result, fill_allowed, fill_tag);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1336,11 +1341,12 @@
   // Check the slices of frame f that lie in global slices g_lo to g_hi - 1.
   function automatic void window_check(input int eye, input int frame, input int spf,
                                        input int g_lo, input int g_hi,
-                                       input bit fill_allowed = 1'b0);
+                                       input bit fill_allowed = 1'b0,
+                                       input string fill_tag = "");
     int s_lo = (g_lo > frame * spf) ? g_lo - frame * spf : 0;
     int s_hi = (g_hi < (frame + 1) * spf) ? g_hi - frame * spf : spf;
     if (s_lo < s_hi) begin
-      check_slices(eye, frame, spf, s_lo, s_hi, fill_allowed);
+      check_slices(eye, frame, spf, s_lo, s_hi, fill_allowed, fill_tag);
     end
   endfunction
 
@@ -1668,7 +1674,7 @@
         // check each frame of the window once it is complete
         if (frames_of(e) > checked_frame[e] + 1) begin
           checked_frame[e]++;
-          window_check(e, checked_frame[e], spf, g_lo, g_hi, shortfall > 0.0);
+          window_check(e, checked_frame[e], spf, g_lo, g_hi, shortfall > 0.0, "underrun");
         end
       end
     end
@@ -1690,7 +1696,7 @@
 
     // check the slices of a frame still arriving
     for (int e = 0; e < 2; e++) begin
-      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi, shortfall > 0.0);
+      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi, shortfall > 0.0, "underrun");
     end
 
     // figures of the window
@@ -1705,8 +1711,8 @@
       $display("target 1 eye %0d: smallest lead %0.2f lines of rows at the line FIFO over the scan line, %0d rows (no bound stated; the lead floor is 2)",
                e, lead_min[e], lead_samples[e]);
       if (underruns != 0 && shortfall == 0.0) begin
-        env.check_fail($sformatf("eye %0d: %0d underrun beats over %0d slices", e, underruns,
-                                 slices));
+        env.target_miss("underrun", $sformatf("eye %0d: %0d underrun beats over %0d slices", e,
+                                              underruns, slices));
       end
       if (lead_samples[e] == 0) begin
         env.check_fail($sformatf("eye %0d: no lead sample in the window", e));
@@ -1743,7 +1749,8 @@
                      probe_mshr_count[BE_FIRST+i]));
       env.checks_done++;
       if (jobs > 0 && bursts_close[i] == bursts_open[i]) begin
-        env.check_fail($sformatf("writeback ctx %0d wrote nothing in the window", BE_FIRST + i));
+        env.target_miss("wb_idle", $sformatf("writeback ctx %0d wrote nothing in the window",
+                                             BE_FIRST + i));
       end
     end
     if (pose_errors != 0) begin
@@ -1841,8 +1848,8 @@
                e, filled, beats, frame, 100.0 * real'(filled) / real'(beats), bound,
                100.0 * t1_planned_shortfall);
       if (filled > bound) begin
-        env.check_fail($sformatf("eye %0d: %0d filled beats at a read shortfall of %0.2f%%, bound %0d",
-                                 e, filled, 100.0 * t1_planned_shortfall, bound));
+        env.target_miss("underrun", $sformatf("eye %0d: %0d filled beats at a read shortfall of %0.2f%%, bound %0d",
+                                              e, filled, 100.0 * t1_planned_shortfall, bound));
       end
       check_slices(e, frame, spf, 0, spf, 1'b1);
     end
@@ -2326,8 +2333,8 @@
       $display("%s: ctx %0d weight %0d share %0.4f, expected %0.4f, off by %0.2f%% (bound 5%%)",
                what, BE_FIRST + i, weights[i], share, expected, 100.0 * error);
       if (error > SHARE_TOLERANCE || error < -SHARE_TOLERANCE) begin
-        env.check_fail($sformatf("%s: ctx %0d share %0.4f is more than 5%% from %0.4f", what,
-                                 BE_FIRST + i, share, expected));
+        env.target_miss("be_share", $sformatf("%s: ctx %0d share %0.4f is more than 5%% from %0.4f",
+                                              what, BE_FIRST + i, share, expected));
       end
     end
   endfunction
@@ -2461,8 +2468,8 @@
       $display("%s: ctx %0d write bursts %0d without and %0d with the offender, moved %0.2f%% (bound 5%%)",
                name, BE_FIRST + i, without[i], with_offender[i], 100.0 * move);
       if (move > MOVE_TOLERANCE || move < -MOVE_TOLERANCE) begin
-        env.check_fail($sformatf("%s: ctx %0d throughput moved by %0.2f%%", name, BE_FIRST + i,
-                                 100.0 * move));
+        env.target_miss("be_share", $sformatf("%s: ctx %0d throughput moved by %0.2f%%", name,
+                                              BE_FIRST + i, 100.0 * move));
       end
     end
 
@@ -2519,10 +2526,20 @@
     int fills_after_first;
     int first_underruns;
     int fill_pixels = 0;
+    int frames_start;
+    int last_frame;
+    bit late = 1'b0;
+    longint unsigned frame_end;
     real microseconds;
     localparam int WIDTH = 2160;
     localparam int HEIGHT = 64;
     localparam int FRAMES = 3;
+    localparam int FRAME_PERIOD = (HEIGHT + 2) * LINE_CYCLES_120HZ;
+
+    // Give each frame two panel periods from the end of the one before, so a
+    // scan may start up to a whole period late before its frame is late. The
+    // bound ends the test well inside its watchdog.
+    localparam int FRAME_BOUND = 2 * FRAME_PERIOD;
     localparam int DEPTH = 4096;
     localparam bit [7:0] SID_BASE = 8'h20;
     localparam bit [7:0] SID_LIMITED = 8'h23;
@@ -2563,7 +2580,26 @@
     lead_floor_limited = 0;
     lead_floor_low = 0;
     lead_floor_on = 1'b1;
-    run_frames(FRAMES - 1);
+
+    // run the frames after the cold one, each within its bound
+    frames_start = frames_of(0);
+    frame_end = cycle;
+    while (!late && frames_of(0) < frames_start + FRAMES - 1) begin
+      int done_before = frames_of(0);
+      while (frames_of(0) == done_before && cycle - frame_end < FRAME_BOUND) begin
+        @(posedge clk);
+      end
+      if (frames_of(0) == done_before) begin
+        late = 1'b1;
+        env.target_miss("frame_time", $sformatf("output 0 frame %0d did not end within %0d cycles of frame %0d (two periods of %0d lines of %0d cycles)",
+                                                done_before, FRAME_BOUND, done_before - 1,
+                                                HEIGHT + 2, LINE_CYCLES_120HZ));
+      end else begin
+        note($sformatf("output 0 frame %0d ended %0d cycles after frame %0d (bound %0d)",
+                       done_before, cycle - frame_end, done_before - 1, FRAME_BOUND));
+        frame_end = cycle;
+      end
+    end
     lead_floor_on = 1'b0;
     stall_on = 1'b0;
     sid_count_on = 1'b0;
@@ -2586,11 +2622,23 @@
     cfg = env.active_cfg[0];
     fill_cfg = cfg;
     fill_cfg.ctx_halted[3] = 1'b1;
-    for (int f = first_frame[0]; f < frames_of(0); f++) begin
+    last_frame = late ? frames_of(0) : frames_of(0) - 1;
+    for (int f = first_frame[0]; f <= last_frame; f++) begin
       row_check_t result = '{default: 0};
-      compare_rows(0, f, cfg, fill_cfg, 1'b1, 0, HEIGHT, result);
+      int rows = (f < frames_of(0)) ? HEIGHT : held_lines(0, f);
+
+      // A frame the sink has not started still holds the pixels of the frame
+      // four before it in its slot, so a full slot there is not counted.
+      if (f == frames_of(0) && rows == HEIGHT) begin
+        rows = 0;
+      end
+      note($sformatf("frame %0d: %0d of %0d lines held", f, rows, HEIGHT));
+      if (rows == 0) begin
+        continue;
+      end
+      compare_rows(0, f, cfg, fill_cfg, 1'b1, 0, rows, result);
       report_rows($sformatf("frame %0d, pixels of the texels or of the fill colour", f), result,
-                  f == first_frame[0]);
+                  f == first_frame[0], "underrun");
       if (f != first_frame[0]) begin
         fill_pixels += result.alternate;
       end
@@ -2615,7 +2663,8 @@
     $display("underrun beats: %0d in the cold frame, %0d after it (bound 0)", first_underruns,
              fills_after_first);
     if (fills_after_first != 0) begin
-      env.check_fail($sformatf("%0d underrun beats after the cold frame", fills_after_first));
+      env.target_miss("underrun", $sformatf("%0d underrun beats after the cold frame",
+                                            fills_after_first));
     end
   endtask
 
