@@ -539,8 +539,10 @@ a staged row pair waiting, or with its reads at their cap.
    * - ``top_lead_floor``, ``top_lead_floor_limited``
      - a context limited to 2000 (or 200) bytes per microsecond owning a
        full-panel RGB10A2 layer over another context's base layer, each
-       pixel its texel or its fill colour, no underrun, and at 200 bytes
-       per microsecond the fill colour after the cold frame
+       pixel its texel or its fill colour, no underrun, each frame after
+       the cold one ending within two panel periods (66 lines of 1,667
+       cycles) of the frame before, and at 200 bytes per microsecond the
+       fill colour after the cold frame
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of
