@@ -112,13 +112,15 @@
                    bursts[1], bursts[2]));
   endtask
 
-  // Stop queueing and wait for every job to complete.
+  // Stop queueing and wait for every job to complete. The wait ends early at
+  // the first halt, which fails the run anyway.
   task automatic load_drain();
     logic [31:0] cons;
     logic [31:0] status;
     logic [31:0] code;
     bit done = 1'b0;
     longint unsigned start = cycle;
+    longint unsigned waited;
     note($sformatf("waiting for jobs %0d, %0d and %0d of ctx 4 to 6 to complete", load_submitted[0],
                    load_submitted[1], load_submitted[2]));
     while (!done && cycle - start < LOAD_DRAIN_CYCLES) begin
@@ -136,6 +138,7 @@
         end
       end
     end
+    waited = cycle - start;
     for (int i = 0; i < BE_COUNT; i++) begin
       int ctx = BE_FIRST + i;
       reg_read(env.caddr(ctx, C_RING_CONS), cons);
@@ -147,20 +150,24 @@
       if (status[CSTAT_HALTED] || code[3:0] != 4'h0) begin
         env.check_fail($sformatf("writeback ctx %0d faulted with code %0d", ctx, code[3:0]));
       end else if (int'(cons[15:0]) != (load_submitted[i] & 16'hFFFF)) begin
-        env.check_fail($sformatf("writeback ctx %0d completed %0d of %0d jobs in %0d cycles", ctx,
-                                 cons[15:0], load_submitted[i], LOAD_DRAIN_CYCLES));
+        env.check_fail($sformatf("writeback ctx %0d completed %0d of %0d jobs in %0d cycles (limit %0d)",
+                                 ctx, cons[15:0], load_submitted[i], waited,
+                                 LOAD_DRAIN_CYCLES));
       end
     end
   endtask
 
-  // Compare the last frame of each eye with the model, fill beats aside, and
-  // print the fill beats since the cold frame.
+  // Compare the last frame of each eye with the model and print the fill
+  // beats since the cold frame. Underrun fill, and passes released below the
+  // lead floor in their context's fill colour, are counted but not failed,
+  // because these runs bound only the shares and the jobs.
   task automatic load_display_check(input int fill_start);
-    int unsigned exp_pix[];
-    bit exp_prot[];
     for (int e = 0; e < 2; e++) begin
-      env.render(e, env.active_cfg[e], exp_pix, exp_prot);
-      void'(compare_frame(e, frames_of(e) - 1, exp_pix, exp_prot, TOL));
+      row_check_t result = '{default: 0};
+      int frame = frames_of(e) - 1;
+      compare_rows(e, frame, env.active_cfg[e], env.active_cfg[e], 1'b0, 0,
+                   env.active_cfg[e].height, result);
+      report_rows($sformatf("eye %0d frame %0d against the model", e, frame), result, 1'b1);
     end
     $display("underrun beats of both outputs after the cold frame: %0d (no bound stated)",
              sink0.underrun_beats + sink1.underrun_beats - fill_start);
