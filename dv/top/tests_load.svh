@@ -83,7 +83,7 @@
       reg_read(env.caddr(ctx, C_RING_CONS), cons);
       reg_read(env.caddr(ctx, C_STATUS), status);
       if (status[CSTAT_HALTED]) begin
-        env.check_fail($sformatf("writeback ctx %0d halted while its jobs ran", ctx));
+        env.target_miss("be_halt", $sformatf("writeback ctx %0d halted while its jobs ran", ctx));
       end
       done = int'(cons[15:0]);
       while (load_submitted[i] - done < LOAD_PENDING) begin
@@ -148,9 +148,9 @@
       $display("ctx %0d: %0d of %0d jobs complete, C_STATUS 0x%0h, C_FAULT_CODE 0x%0h, %0d cycles after the last job was queued",
                ctx, cons[15:0], load_submitted[i], status, code, cycle - start);
       if (status[CSTAT_HALTED] || code[3:0] != 4'h0) begin
-        env.check_fail($sformatf("writeback ctx %0d faulted with code %0d", ctx, code[3:0]));
+        env.target_miss("be_halt", $sformatf("writeback ctx %0d faulted with code %0d", ctx, code[3:0]));
       end else if (int'(cons[15:0]) != (load_submitted[i] & 16'hFFFF)) begin
-        env.check_fail($sformatf("writeback ctx %0d completed %0d of %0d jobs in %0d cycles (limit %0d)",
+        env.target_miss("be_complete", $sformatf("writeback ctx %0d completed %0d of %0d jobs in %0d cycles (limit %0d)",
                                  ctx, cons[15:0], load_submitted[i], waited,
                                  LOAD_DRAIN_CYCLES));
       end
