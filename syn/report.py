@@ -81,7 +81,9 @@ def parse_sta(path):
     worst_rows = []
     crossings = {}
     entries = {}
+    resets = {}
     unregistered = []
+    setup_lines = None
     section = None
     source = None
     with open(path) as f:
@@ -104,10 +106,19 @@ def parse_sta(path):
                 elif section.startswith("crossing into "):
                     source = entries.setdefault(section[len("crossing into "):], [])
                     section = "crossing"
+                elif section.startswith("reset into "):
+                    source = resets.setdefault(section[len("reset into "):], [])
+                    section = "crossing"
+                elif section == "check_setup":
+                    setup_lines = []
                 continue
             if not line.strip() or line.startswith(("Startpoint", "---")):
                 continue
-            if section == "worst paths":
+            if section == "check_setup":
+                if not line.startswith("check_setup "):
+                    fail(f"unparsed line in {path}: {line}")
+                setup_lines.append(line[len("check_setup "):])
+            elif section == "worst paths":
                 worst_rows.append(parse_summary(line, path))
             elif section == "crossing":
                 if line.startswith("No paths found"):
@@ -120,9 +131,11 @@ def parse_sta(path):
                 unregistered.append((tokens[1], tokens[2]))
     if wns is None or tns is None or worst is None:
         fail(f"no WNS, TNS or worst slack in {path}")
+    if setup_lines is None:
+        fail(f"no check_setup section in {path}")
     if section != "done":
         fail(f"timing report {path} ends early")
-    return wns, tns, worst, worst_rows, crossings, entries, unregistered
+    return wns, tns, worst, worst_rows, crossings, entries, resets, unregistered, setup_lines
 
 
 def parse_summary(line, path):
@@ -219,7 +232,7 @@ def main():
     print(f"  {'total':<15} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
           f"{'':>8} {total_buffered:>11.1f}")
 
-    wns, tns, worst, rows, crossings, entries, unregistered = parse_sta(args.sta)
+    wns, tns, worst, rows, crossings, entries, resets, unregistered, setup_lines = parse_sta(args.sta)
     depths = parse_depths(args.paths)
     if not rows:
         fail("no paths in the timing report")
@@ -232,17 +245,31 @@ def main():
         mark = "*" if unit_of(start) != unit_of(end) else " "
         print(f"  {slack:>9.1f} {depth:>4} {mark} {start}  ->  {end}")
 
-    for title, table, empty in (("out of", crossings, "leaves"), ("into", entries, "enters")):
+    for title, table, empty in (("out of", crossings, "timed path leaves"),
+                                ("into", entries, "timed path enters"),
+                                ("from the reset into", resets, "timed reset path enters")):
         print(f"synth: worst path {title} each unit (slack ps, start, end)")
         for unit, paths in table.items():
             if not paths:
-                print(f"  {unit}: no timed path {empty} it")
+                print(f"  {unit}: no {empty} it")
             for start, end, slack in paths:
                 print(f"  {slack:>9.1f}  {start}  ->  {end}")
 
     print(f"synth: {len(unregistered)} unit output bits not driven from a flop or macro")
     for pin, state in unregistered:
         print(f"  {pin} ({state.replace('_', ' ')})")
+
+    # Any check_setup line fails the run. Its warnings are printed whole and
+    # only the first 20 of the pins they list.
+    warnings = [line for line in setup_lines if line.startswith("Warning:")]
+    listed = [line for line in setup_lines if not line.startswith("Warning:")]
+    print(f"synth: check_setup gives {len(warnings)} warnings listing {len(listed)} lines")
+    for line in warnings:
+        print(f"  {line}")
+    for line in listed[:20]:
+        print(f"    {line}")
+    if setup_lines:
+        fail(f"check_setup gives {len(setup_lines)} lines")
     print("synth: done")
 
 

@@ -197,6 +197,9 @@ stats=()
 for unit in slr_top "${units[@]}" ${lanes[@]}; do
   stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)=$work/$unit.repair.log")
 done
+# the report fails the run on any check_setup line, after the figures
+status=0
 python3 syn/report.py --units "${stats[@]}" --sta "$work/sta.log" --paths "$work/paths.rpt" \
-  --macros "fakeregfile_ fakeram"
+  --macros "fakeregfile_ fakeram" || status=$?
 echo "synth: run time $(($(date +%s) - start)) s"
+exit $status

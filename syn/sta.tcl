@@ -7,8 +7,16 @@ read_verilog $::env(SLR_NETLIST)
 link_design slr_top
 read_sdc $::env(SLR_SDC)
 
-# flag anything left untimed
+# list anything left untimed, one line each
+sta::redirect_string_begin
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -generated_clocks
+set setup_lines [split [string trim [sta::redirect_string_end]] \n]
+puts "sta: check_setup"
+foreach line $setup_lines {
+  if {[string trim $line] ne ""} {
+    puts "check_setup [string trim $line]"
+  }
+}
 
 puts "sta: worst slack"
 report_wns -digits 1
@@ -44,6 +52,19 @@ foreach unit $units {
   report_checks -path_delay max -through $outputs -group_path_count 1 -format summary -digits 1
   puts "sta: crossing into $name"
   report_checks -path_delay max -through $inputs -group_path_count 1 -format summary -digits 1
+}
+
+# worst path from the reset port into each unit
+puts "sta: reset paths"
+foreach unit $units {
+  set name [get_full_name $unit]
+  set pin [get_pins -quiet $name/i_rst_n]
+  if {[llength $pin] == 0} {
+    continue
+  }
+  puts "sta: reset into $name"
+  report_checks -path_delay max -from [get_ports i_rst_n] -through $pin -group_path_count 1 \
+    -format summary -digits 1
 }
 
 # An output counts as registered when only buffers and inverters lie
