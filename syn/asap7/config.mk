@@ -27,6 +27,8 @@ SLR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(SLR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SLR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# The tiles come with a typical view only (tt_1.0_25.0, flat tables), so
+# both corners time them with that one model.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

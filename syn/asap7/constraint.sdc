@@ -23,7 +23,6 @@ set_input_delay -min $input_min -clock $clk_name $inputs
 set_output_delay -max $output_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_min -clock $clk_name [all_outputs]
 
-# The reset net has no buffer tree before placement, so its fan-out of
-# every control flop would swamp the report. Only data pins are timed
-# until the reset tree is built.
-set_false_path -from [get_ports i_rst_n]
+# The reset is timed like any other input. It is a synchronous reset that
+# reaches the D cone of its flops, and every netlist gets its buffer tree
+# in repair_design before it is timed.
