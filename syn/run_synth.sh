@@ -45,9 +45,20 @@ stat() { echo "$work/reports/asap7/$1/base/synth_stat.txt"; }
 flow_var() { "${flow[@]}" SLR_UNIT=slr_top "print-$1" | sed -n "s/^$1: //p"; }
 
 # OpenSTA reads no parameter values on an instance, so drop those that a
-# netlist passes to its black boxes.
+# netlist passes to its black boxes. The netlist is read line by line,
+# because one multi-line match over the whole slr_tcache netlist (54 MB, 5
+# parameter lists near its end) ran for over half an hour without ending.
 drop_parameters() {
-  perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^()\n]*\),?\n)+\s*\) /$1 /mg' "$1"
+  perl -ne '
+    if (@held) {
+      if (/^\s*\.\w+\([^()]*\),?$/) { push @held, $_; next }
+      if (@held > 1 && s/^\s*\) /$cell /) { @held = (); print; next }
+      print @held;
+      @held = ();
+    }
+    if (/^(\s*\w+) #\($/) { $cell = $1; @held = ($_); next }
+    print;
+    END { print @held }' "$1"
 }
 
 # Buffer and size one unit netlist in OpenROAD, then time it alone. The
