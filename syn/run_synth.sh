@@ -73,13 +73,15 @@ repair_unit() {
     return
   fi
 
-  # read the lane netlist with its unit, so the unit is buffered flat
+  # Read the lane netlists with their unit, so the unit is buffered flat.
+  # A lane can hold black boxes of its own (the banks of slr_tcache_tags).
   local input
   input=$(netlist "$unit")
   if [[ -n ${lanes[$unit]:-}${parts[$unit]:-} ]]; then
     input=$work/$unit.with_lanes.v
-    { for lane in ${lanes[$unit]:-} ${parts[$unit]:-}; do cat "$(netlist "$lane")"; done
-      drop_parameters "$(netlist "$unit")"; } > "$input"
+    for lane in ${lanes[$unit]:-} ${parts[$unit]:-} "$unit"; do
+      drop_parameters "$(netlist "$lane")"
+    done > "$input"
   fi
 
   echo "synth: $unit buffering"
