@@ -45,9 +45,20 @@ stat() { echo "$work/reports/asap7/$1/base/synth_stat.txt"; }
 flow_var() { "${flow[@]}" SLR_UNIT=slr_top "print-$1" | sed -n "s/^$1: //p"; }
 
 # OpenSTA reads no parameter values on an instance, so drop those that a
-# netlist passes to its black boxes.
+# netlist passes to its black boxes. The netlist is read line by line,
+# because one multi-line match over the whole slr_tcache netlist (54 MB, 5
+# parameter lists near its end) ran for over half an hour without ending.
 drop_parameters() {
-  perl -0pe 's/^(\s*\w+) #\(\n(?:\s*\.\w+\([^()\n]*\),?\n)+\s*\) /$1 /mg' "$1"
+  perl -ne '
+    if (@held) {
+      if (/^\s*\.\w+\([^()]*\),?$/) { push @held, $_; next }
+      if (@held > 1 && s/^\s*\) /$cell /) { @held = (); print; next }
+      print @held;
+      @held = ();
+    }
+    if (/^(\s*\w+) #\($/) { $cell = $1; @held = ($_); next }
+    print;
+    END { print @held }' "$1"
 }
 
 # Buffer and size one unit netlist in OpenROAD, then time it alone. The
@@ -62,13 +73,15 @@ repair_unit() {
     return
   fi
 
-  # read the lane netlist with its unit, so the unit is buffered flat
+  # Read the lane netlists with their unit, so the unit is buffered flat.
+  # A lane can hold black boxes of its own (the banks of slr_tcache_tags).
   local input
   input=$(netlist "$unit")
   if [[ -n ${lanes[$unit]:-}${parts[$unit]:-} ]]; then
     input=$work/$unit.with_lanes.v
-    { for lane in ${lanes[$unit]:-} ${parts[$unit]:-}; do cat "$(netlist "$lane")"; done
-      drop_parameters "$(netlist "$unit")"; } > "$input"
+    for lane in ${lanes[$unit]:-} ${parts[$unit]:-} "$unit"; do
+      drop_parameters "$(netlist "$lane")"
+    done > "$input"
   fi
 
   echo "synth: $unit buffering"
@@ -197,6 +210,9 @@ stats=()
 for unit in slr_top "${units[@]}" ${lanes[@]}; do
   stats+=("$unit=$(stat "$unit")=$(netlist "$unit")=$(cat "$work/$unit.seconds" 2> /dev/null || echo -)=$work/$unit.repair.log")
 done
+# the report fails the run on any check_setup line, after the figures
+status=0
 python3 syn/report.py --units "${stats[@]}" --sta "$work/sta.log" --paths "$work/paths.rpt" \
-  --macros "fakeregfile_ fakeram"
+  --macros "fakeregfile_ fakeram" || status=$?
 echo "synth: run time $(($(date +%s) - start)) s"
+exit $status
