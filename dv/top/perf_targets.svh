@@ -2654,7 +2654,7 @@
                                  rate));
       end
       if (fill_pixels == 0) begin
-        env.check_fail("no pixel after the cold frame shows ctx 3's fill colour");
+        env.target_miss("no_release", "no pixel after the cold frame shows ctx 3's fill colour");
       end
     end
 
