@@ -108,7 +108,7 @@ cache has a testbench of its own.
 | 3x3 sharpen per eye on the composite with four fraction bits | built, tested (`sharp_unit`, `top_sharp_*`) |
 | Display outputs, both layouts, underrun fill, protected blanking, frame start held until the frame's first lines are in the line FIFO | built, tested (`out_display`, `top_*`) |
 | Writeback master at scales 1 to 1/8 in RGBA8 and RGB10A2, write errors, protected pixels black | built, tested (`out_writeback`, `top_wb_*`) |
-| Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on display underruns and on the other contexts' write bursts |
+| Writeback staging queue of 128 quads per context with staging entries kept by the scheduler from issue, separate display and writeback output buffers in the filter, shared write queue of three row pairs, write cap of 64 bursts per context | built, tested (`out_writeback`, `filt_unit`, `sched_stage`, `top_wb_reset_staged`); `top_weak_bresp_hold`, `top_wb_hold_release` and `top_weak_wq_share` fail on the other contexts' write bursts |
 | Descriptor rings, context reset, watchdogs, fault capture and containment | built, tested (`ctxq_unit`, `fault_unit`, `top_iso_*`, `top_decerr`) |
 | Block reset at every port | built, tested (`top_iso_block_reset`, `top_reset_mid`, `top_apb_after_reset`) |
 
@@ -846,7 +846,12 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   keep 1:2:4 within 5% when staging is the limit, and with allotments near
   the floor a context that passes its turn on gets one group a round.
   `top_be_shares_mesh` and `top_be_weight_drop` check the allotment rules
-  at the top level and are listed known failures.
+  at the top level and are listed known failures. In `top_be_shares_mesh`
+  the shares of ctx 4 to 6 are 0.4943, 0.1379 and 0.3678 over 86, 24 and
+  64 write bursts, no job completes, and ctx 5 is halted by its job
+  watchdog 1,455,260 cycles into the drain. In `top_be_weight_drop` ctx 4
+  is 6.07% over its share in the first window, and the second window is
+  within 1.6%.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
@@ -856,15 +861,20 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
 - A context limited to 2000 bytes/us that owns a full-panel layer does
   not release its eye through the lead-floor fill, and the eye underruns
   60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
-  the context's fill colour never appears (`top_lead_floor_limited`).
+  output 0 ends frame 0 at cycle 326,171 and sends no beat of frame 1
+  within the test's bound of 220,044 cycles (two panel periods), and the
+  context's fill colour never appears (`top_lead_floor_limited`). The
+  context is limited in 216,712 cycles, but eye 0 is below the lead floor
+  in only 816, because the floor is judged on the issued lead.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
-  other contexts' write bursts move by -5.32% and -7.52%
+  other contexts' write bursts move by -13.40% and -8.59%
   (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
-  and the displays underrun in these runs and in `top_weak_wq_share` and
-  `top_weak_be_lock`. `top_wb_errors` now passes with no underrun fill
-  after its first frame. Which change of this tree ended its underruns was
-  not measured. At 400 cycles of write latency the weight-4 context of
+  with no underrun beat. Beside a context whose write responses come
+  12,000 cycles late, ctx 6 moves by -33.71% (`top_weak_wq_share`). Both
+  eyes underrun 11,798 and 11,786 beats in `top_weak_be_lock`, where the
+  write bursts of ctx 6 move by -4.90%, inside the bound.
+  `top_wb_errors` passes with no underrun fill after its first frame. At 400 cycles of write latency the weight-4 context of
   `top_weak_wb_latency` writes about 3.2 bytes per cycle, under the 10
   that its write cap carries, so it owed at most 55 responses and the cap
   was never reached. The test now runs at 1,600 cycles, where each context
@@ -876,8 +886,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   there, so writeback contexts 4 to 6 write nothing in the window.
 - A writeback tile's vertices are now read into a tile entry before the
   tile is issued, so no display slot waits for them. `top_mesh_be_slow`
-  still fails: eye 0 fills 15, 18, 3 and 82 beats in frames 2, 3, 5 and 6
-  while the job runs and none before it. In an earlier run context 0
+  now passes with no fill beat in any frame. Before, eye 0 filled 15, 18,
+  3 and 82 beats in frames 2, 3, 5 and 6 while the job ran. In that run context 0
   reached its outstanding cap of 48 reads while eye 0 filled, which points
   at eye 0's own reads rather than the vertex path. Each vertex row is
   read once per frame and layer: the unit testbench counts 0.139 vertex
@@ -890,7 +900,13 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   them completes or its context is halted, for example by its job watchdog
   (`top_wb_capture_held`). Without a watchdog the wait has no bound.
 - A nearly full retry buffer holds the lookup, and both eyes then fall to
-  about 0.12 of their free rate (`tcache_retry_full`). A hold that stopped
+  about 0.12 of their free rate (`tcache_retry_full`). Beside a
+  throttled writeback context whose quads need two passes, real-time
+  slots are refused at the cache in 85.89% of their offered cycles against
+  19.35% alone (bound 12.5 points more), nearly all of it in the last
+  10,000 cycles of the window, and 192 beats are filled
+  (`top_weak_be_park`). Whether those passes wait behind a nearly full
+  retry buffer was not probed. A hold that stopped
   the scheduler from walking a context's groups while its retry buffer held
   16 passes made `tcache_retry_full` and `top_weak_be_park` pass on their
   own, but with the scheduler's staging turn and the new reset caps the
