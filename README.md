@@ -55,7 +55,7 @@ time of each.
 | `make mutants` | the deliberate RTL faults of `dv/mutants.tsv`, each on a copy of the tree against its tests, or its equivalence proof under `syn/eqy/` |
 | `make target1` | the target 1 run at 2160 x 2160 over 64 slices per eye (about 15 minutes, outside CI) |
 | `make target1_mesh` | the same run with the base layers in mesh mode (outside CI) |
-| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the unit outputs not driven from a flop, and the run time; needs `FLOW_HOME` (outside CI) |
+| `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the worst reset path into each unit, the unit outputs not driven from a flop, the `check_setup` result and the run time, and fails on any `check_setup` line; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 | `make gate` | unit netlists of ASAP7 replayed in Icarus against traces of the RTL unit tests, or with `GATE_TOP` one top-level test with unit netlists in place of their RTL (outside CI, see Gate-level check) |
 | `make pnr` | layout of the units of `PNR_UNITS` in the stock flow with its figures at both corners (outside CI, see Layout) |
@@ -129,7 +129,7 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
-| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not completed (known issues), -401.9 ps without `slr_tcache` | `make synth` |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, the linked design was not timed with a buffered `slr_tcache` (known issues); +74.7 ps with `slr_tcache` as a black box, -1721.6 ps for `slr_tcache` alone | `make synth`, completed on a copy (see Synthesis) |
 | Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
 | Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
 
@@ -146,13 +146,136 @@ is not buffered, because its units are black boxes there. The buffered
 netlists are linked under `slr_top` and timed as one design in OpenSTA.
 The timing is not taken from the flow's floorplan step.
 
+The synthesis SDC (`syn/asap7/constraint.sdc`) has the clock and port
+budgets of the layout SDC and times the reset like any other input. The
+reset is synchronous, and every unit netlist gets its reset buffer tree
+from `repair_design` before it is timed. Note that `repair_design
+-pre_placement` orders the loads of a net by required time, so a change of
+the SDC exceptions changes the buffered netlists, and the units must be
+buffered again (`--repair`) before their figures are compared.
+
+Before the slack figures, `syn/sta.tcl` runs `check_setup` for
+unconstrained endpoints, unclocked flops, multiple clocks, combinational
+loops and generated clocks. `syn/report.py` prints its warnings and the
+first 20 pins they list, and any line of it fails `make synth` once the
+figures are printed. The report also gives the worst path from `i_rst_n`
+into each unit beside the worst paths out of and into it.
+
+`make synth` times the slow corner only. The register-file tiles
+(`fakeregfile_32x46`, `fakeregfile_64x64` and `fakeregfile_128x64`) have a
+typical Liberty view only (tt_1.0_25.0, with flat tables), and
+`syn/asap7/config.mk` gives that view to both corners. Paths that start or
+end at a tile are therefore timed with typical tile arcs in `make synth`
+and at both corners of `make pnr`, and the slow and fast corner figures do
+not cover the tiles themselves.
+
 You can synthesize and buffer a single module, for example one lane, with
 `SYNTH_WORK=build/lane bash syn/run_synth.sh --unit slr_xform_lane`. The
 run prints the worst slack of the module alone after buffering, and
 `build/lane/slr_xform_lane.repair.log` holds the slack before and after
 buffering and the ten worst endpoints. To buffer a netlist that is already
 synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
-The figures below come from such runs, each netlist timed alone with
+
+#### Latest run
+
+The latest `make synth` (`SYNTH_JOBS=3`) ran on this tree with the reset
+still a false path, on a machine shared with test builds (load average 4
+to 10 on 8 cores). All 23 synthesis runs and the buffering of every unit
+but `slr_tcache` finished. The flat buffering of `slr_tcache` did not
+start, because the removal of black-box parameters before it ran for over
+80 minutes on the 54 MB `slr_tcache` netlist, and the run was then
+stopped. It printed no STA figures. That step now reads the netlist line
+by line and takes 0.4 s. The run gave these figures:
+
+| Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `slr_tcache_out` | 1 per `slr_tcache` | 888,976 | 89,704.2 | 42 | 912, 2,736 | 804, 3,804 | 95,832 | -455.1 |
+| `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
+| `slr_tcache` without its sub-blocks | 1 | 259,063 | 183,030.3 | 584 | 220, 1,031 | not run | | not timed |
+| `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
+| `slr_csr` | 1 | 158,834 | 21,398.9 | 0 | 178, 696 | 142, 889 | 22,582 | +505.5 |
+| `slr_sharp` | 2 | 122,926 | 30,065.7 | 54 | 373, 514 | 675, 689 | 31,617 | +677.5 |
+| `slr_axi_rd` | 1 | 90,794 | 18,583.2 | 24 | 239, 952 | 94, 562 | 19,336 | +361.4 |
+| `slr_tcache_pass` | 1 per `slr_tcache` | 80,487 | 8,916.5 | 0 | 576, 311 | 148, 561 | 9,762 | -22.2 |
+| `slr_out` | 1 | 66,695 | 52,901.2 | 164 | 184, 317 | 74, 510 | 55,232 | +149.8 |
+| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
+| `slr_tcache_mshr` | 1 per `slr_tcache` | 53,184 | 6,772.8 | 0 | 150, 523 | 62, 448 | 7,292 | -82.3 |
+| `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
+| `slr_sched` | 1 | 38,586 | 4,741.6 | 0 | 124, 408 | 73, 426 | 5,231 | -233.6 |
+| `slr_xform` without its lanes | 1 | 31,976 | 4,198.0 | 0 | 40, 198 | 723, 1,816 | 55,115 with lanes | +1289.9 |
+| `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
+| `slr_tcache_foot` | 1 per `slr_tcache` | 25,316 | 2,732.8 | 0 | 89, 255 | 55, 334 | 3,175 | -454.0 |
+| `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
+| `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 9,773 | 1,336.2 | 0 | 29, 175 | not run alone | | not timed alone |
+| `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
+| `slr_tcache_group` | 1 per `slr_tcache` | 6,963 | 870.6 | 0 | 27, 173 | 21, 218 | 961 | +802.9 |
+| `slr_fault` | 1 | 6,229 | 849.6 | 0 | 27, 174 | 24, 223 | 929 | +991.6 |
+| `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
+| glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
+
+The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
+their own worst slack. The linked design holds them in the flat netlists
+of their units.
+
+The timing was then continued on a copy of that work area with the reset
+timed. The eight units without lanes (`slr_csr`, `slr_ctxq`, `slr_sched`,
+`slr_out`, `slr_axi_rd`, `slr_mesh`, `slr_fault` and `slr_sharp`) were
+buffered again with the new SDC (`--repair`). So was the flat
+`slr_tcache`, in 2,066 s at 9,390 MB, to 433,892 um^2 and a worst slack
+alone of -1721.6 ps (TNS -64,059,408 ps), on the path from `i_ctx_cfg` to
+the pending flags of `slr_tcache_group`. `slr_pdiv`, `slr_xform` and
+`slr_filt` keep the netlists that the run buffered with the false path.
+Timing the reset changed no worst slack alone except that of `slr_sched`
+(-250.2 ps against -233.6 ps), whose worst path from `i_lines_consumed` to
+`o_pose_flip` is not a reset path but lies in nets that the reset tree
+shares.
+
+The whole linked design with the buffered `slr_tcache` was not timed.
+Both OpenSTA runs of it (`--sta-only`) were ended by the memory limit of
+the shared machine at 10 to 13 GB, so the design has no WNS, TNS or area
+from one linked netlist. These runs gave figures:
+
+| Netlist timed | Reset | WNS (ps) | TNS (ps) | Worst slack (ps) | `check_setup` |
+| --- | --- | --- | --- | --- | --- |
+| all units, `slr_tcache` flat but not buffered | timed | -2285.0 | -129,305,440 | -2285.0 | no line |
+| all units, `slr_tcache` left as a black box | false path | 0.0 | 0.0 | +74.7 | not run |
+| all units, `slr_tcache` left as a black box | timed | 0.0 | 0.0 | +74.7 | not run |
+
+The first run was ended in the unit crossings, after its `check_setup` and
+slack sections. Its worst paths run from `o_park_entry` of the unbuffered
+tag stage into the pending flags of `slr_tcache_group`, so its slack
+figures stand for the unbuffered netlist only. The `check_setup` result
+holds for the whole design, because buffering changes no constraint. The
+two runs with `slr_tcache` as a black box leave every path into and out of
+the cache untimed. Their worst path runs inside `slr_sched` from the
+deficit grant to the capture reference counts.
+
+With the reset timed and `slr_tcache` as a black box, every reset path
+meets 450 MHz. The worst path through the reset pin of each unit:
+
+| Unit | Worst path from `i_rst_n` through the unit's reset pin, to | Slack (ps) |
+| --- | --- | --- |
+| `slr_sched` | `u_sched/cap_refs_r[3]` | +187.2 |
+| `slr_out` | `u_out/g_disp[0].u_disp.row_offset_r[12]` | +453.9 |
+| `slr_mesh` | `u_sched/u_vtx.queued_r[23]` | +604.5 |
+| `slr_csr` | `u_csr/g_eye[1].u_bind.ahead_count_r[7]` | +642.2 |
+| `slr_filt` | `u_sched/u_drr.turn_wait_r[1]` | +675.3 |
+| `slr_ctxq` | `u_ctxq/o_ring_cons[47]` | +713.4 |
+| `slr_axi_rd` | `o_arvalid` | +840.4 |
+| `slr_sharp`, both instances | a write enable of a line buffer tile in `slr_out` | +976.7 |
+| `slr_xform` | `u_mesh/u_interp.u_out.skid_data_r[430]` | +1142.0 |
+| `slr_pdiv` | `u_xform/u_tail.u_skid.skid_data_r[1000]` | +1149.9 |
+| `slr_fault` | `u_fault/g_wd[3].g_kind[1].u_watchdog.cycle_r[10]` | +1252.1 |
+
+The worst reset path of the design runs from the input budget of the
+reset (555.5 ps) through the port buffer and 37 cells of the capture
+count update in `slr_sched`. The reset paths of `slr_tcache` are timed
+only in its own buffering run, where none of its ten worst paths starts
+at the reset. The run in the layout SDC has the same budget.
+
+#### Earlier runs
+
+The figures below come from unit runs on earlier trees, each netlist timed alone with
 `syn/asap7/constraint.sdc`, so a unit port carries the same external
 budget as a chip port.
 
@@ -220,7 +343,7 @@ where synthesis left a buffer chain.
 Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
 `slr_out` (54,854 um^2).
 
-The latest `make synth` (`SYNTH_JOBS=3`) ran on the tree before the tag
+An earlier `make synth` (`SYNTH_JOBS=3`) ran on the tree before the tag
 stage was split. Each synthesis run was held to 6 GB of address space and 45
 minutes, and the buffering runs to 45 minutes. The machine was shared
 with many test builds, at a load average of 25 to 47 on 8 cores and with
@@ -631,8 +754,7 @@ um of die edge against 244.8 um at 40%.
 
 The SDC `syn/pnr/constraint.sdc` keeps the port budgets of synthesis,
 with minimum and maximum input and output delays on every port but the
-clock. Unlike the synthesis SDC it times the reset, because the layout
-builds the reset buffer tree. Setup and hold are checked at both the
+clock. It times the reset like the synthesis SDC. Setup and hold are checked at both the
 slow corner (WC) and the fast corner (BC).
 
 After the final report, `syn/pnr/corners.tcl` writes to `6_corners.rpt`
@@ -943,23 +1065,34 @@ listed in `dv/known_failures.list`.
     against a reference of their own only, and no netlist checked so far
     uses a tile.
 - `make synth` has not completed on the full design, so whole-design WNS,
-  TNS, area and run time are still open. Each synthesis job is now held to
-  6 GB and 45 minutes. In the latest run `slr_tcache_pass` reached that
-  limit in technology mapping and the buffering of `slr_sharp` reached it,
-  on a machine at a load of 25 to 47 on 8 cores. Both finished well inside
-  the limits when run again alone afterwards. The unsplit
-  `slr_tcache_out` (866,255 cells, 4,478 s in the run before) still has
-  to be split by texel group, and its path from `i_head` to `o_re`
-  through no flop taken out. The tag stage is split into 16 bank
-  instances, each synthesized once (934 s, 397 MB in a unit run), but the
-  bank misses 450 MHz alone by 1211.0 ps after buffering, because its
-  request comes from a register of the parent and so carries a port
-  budget. Units that miss alone after buffering in the latest run:
-  `slr_tcache_foot` -454.0 ps (from `i_bind` to `o_tap` through no flop),
-  `slr_sched` -233.6 ps, `slr_tcache_mshr` -82.3 ps and `slr_tcache_pass`
-  -22.2 ps (its unit run after the `make synth` run). The flat
-  `slr_tcache` with the split tag stage has not been synthesized. The `slr_tcache_tags` check of
+  TNS and area are still open. The latest run finished every synthesis
+  and every buffering but the flat `slr_tcache`, whose parameter removal
+  did not end (now fixed), and the run was stopped. On a copy of its work
+  area `slr_tcache` was buffered, but both OpenSTA runs of the linked
+  design were ended by the memory limit of the shared machine (10 to 13
+  GB). The whole-design figures must come from one `make synth` on a
+  machine with about 16 GB free for OpenSTA.
+- 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
+  from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
+  `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
+  the parent and so carries a port budget), `slr_tcache_out` (-455.1 ps, from `i_head` to `o_raddr` through no
+  flop),
+  `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
+  `slr_sched` (-250.2 ps with the reset timed, from `i_lines_consumed` to
+  `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
+  (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
+  design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
+- The reset is timed in `make synth` since the false path was taken out,
+  but only with `slr_tcache` as a black box (worst reset path +187.2 ps)
+  and in the buffering of `slr_tcache` alone. `slr_pdiv`, `slr_xform` and
+  `slr_filt` were not buffered again with the reset timed, so their reset
+  trees were built with the false path.
+- The register-file tiles have a typical Liberty view only (tt_1.0_25.0,
+  with flat tables), and both corners use it. Paths that start or end at a
+  tile are timed at the typical corner only, and the WC and BC figures of
+  `make synth` and `make pnr` do not cover the tile arcs. No derating was
+  applied, because there is no source for a factor.
 - The read tracker of `slr_axi_rd` (1,024 entries of 10 bits, read by the
   R beat's ID) is the one array of 4,096 bits or more kept in flops. The
   per-line state of the texel cache (pins, keys, owners, ages, states and
@@ -976,7 +1109,7 @@ listed in `dv/known_failures.list`.
 
   | Unit | Outputs | Logic |
   | --- | --- | --- |
-  | `slr_ctxq`, `slr_sched`, `slr_xform`, `slr_pdiv`, `slr_tcache`, `slr_axi_rd`, `slr_sharp`, `slr_mesh` | read request valid, response ready, prefetch valid, input ready, output valid, sweep ready, AR valid | one flop gated with `i_rst_n`, untimed because reset is a false path |
+  | `slr_ctxq`, `slr_sched`, `slr_xform`, `slr_pdiv`, `slr_tcache`, `slr_axi_rd`, `slr_sharp`, `slr_mesh` | read request valid, response ready, prefetch valid, input ready, output valid, sweep ready, AR valid | one flop gated with `i_rst_n`, timed with the input budget of the reset |
   | `slr_csr` | `o_pready`, `o_pslverr`, `o_prdata`, `o_bind_pending` | access decode and read mux, commit state |
   | `slr_sched` | `o_pose_flip`, `o_capture_busy` | slot decision, capture reference counts |
   | `slr_axi_rd` | response tag and context, error address, `o_idle` | lookups indexed by the R beat ID, queue state |
