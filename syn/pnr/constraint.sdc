@@ -20,5 +20,4 @@ set_input_delay -min $input_min -clock $clk_name $inputs
 set_output_delay -max $output_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_min -clock $clk_name [all_outputs]
 
-# The reset is timed like any other input here, because the layout builds
-# its buffer tree. The synthesis constraints leave it out.
+# The reset is timed like any other input, as in the synthesis SDC.
