@@ -1438,7 +1438,13 @@ These tests cover cases that earlier notes named as weak and had no test.
 run in ``tb_perf`` and the others in ``tb_iso``. The shares rule is the
 one of ``top_be_shares``: each context's share of the write bursts counted
 at the memory model's write address channel lies within 5% of its weight's
-share, relative to that share.
+share, relative to that share. The runs of this scenario (``top_be_shares``,
+``top_be_shares_mesh`` and ``top_be_weight_drop``) compare the last frame of
+each eye with the model and count its underrun beats and its pixels that
+equal a combination of contexts shown in their fill colours apart, failing
+on any other pixel that differs. The fill-colour pixels are found by a
+search over the owners, not from a record of the released slots, so this
+check is weaker than the frame check of the other tests.
 
 .. list-table::
    :header-rows: 1
