@@ -98,10 +98,7 @@ package slr_tb_env_pkg;
     // can excuse exactly that miss and no other failure of the test.
     function void target_miss(string tag, string msg);
       $display("MISS %s: %s", tag, msg);
-      foreach (target_misses[i]) begin
-        if (target_misses[i] == tag) return;
-      end
-      target_misses.push_back(tag);
+      slr_tb_miss_pkg::add_tag(target_misses, tag);
     endfunction
 
     function logic [15:0] gaddr(logic [11:0] offset);
@@ -510,7 +507,8 @@ package slr_tb_env_pkg;
     function int compare_frame(input int eye, input int index, input int unsigned seen[],
                                input int unsigned exp_pix[], input bit exp_prot[],
                                input int tol_lsb, input int row_lo = 0, input int row_hi = -1,
-                               input bit quiet = 1'b0, input bit fill_allowed = 1'b0);
+                               input bit quiet = 1'b0, input bit fill_allowed = 1'b0,
+                               input string fill_tag = "");
       int width = active_cfg[eye].width;
       int height = active_cfg[eye].height;
       int mismatches = 0;
@@ -585,7 +583,11 @@ package slr_tb_env_pkg;
           sb_fail($sformatf("%0d protected pixels reached non-secure display %0d in frame %0d",
                             leaks, eye, index));
         end
-        if (fill_beats != 0 && !fill_allowed) begin
+        // a test may report the fill as a missed target under fill_tag
+        if (fill_beats != 0 && !fill_allowed && fill_tag != "") begin
+          target_miss(fill_tag, $sformatf("eye %0d frame %0d: %0d beats of underrun fill after the first frame",
+                                          eye, index, fill_beats));
+        end else if (fill_beats != 0 && !fill_allowed) begin
           check_fail($sformatf("eye %0d frame %0d: %0d beats of underrun fill after the first frame",
                                eye, index, fill_beats));
         end

@@ -74,7 +74,7 @@ endfunction
 function automatic int compare_frame(input int eye, input int frame, input int unsigned exp_pix[],
                                      input bit exp_prot[], input int tol_lsb,
                                      input int row_lo = 0, input int row_hi = -1,
-                                     input bit quiet = 1'b0);
+                                     input bit quiet = 1'b0, input string fill_tag = "");
   int unsigned seen[];
   int index = (frame < 0) ? frames_of(eye) - 1 : frame;
   bit got = (eye == 0) ? sink0.get_frame(index, seen) : sink1.get_frame(index, seen);
@@ -85,41 +85,7 @@ function automatic int compare_frame(input int eye, input int frame, input int u
     return -1;
   end
   return env.compare_frame(eye, index, seen, exp_pix, exp_prot, tol_lsb, row_lo, row_hi, quiet,
-                           index == first_frame[eye]);
-endfunction
-
-// Compare a frame as compare_frame does, but report underrun fill after the first frame as a
-// missed underrun target. Every pixel that is not fill is still checked.
-function automatic int compare_frame_underrun(input int eye, input int frame,
-                                              input int unsigned exp_pix[], input bit exp_prot[],
-                                              input int tol_lsb);
-  int unsigned seen[];
-  int index = (frame < 0) ? frames_of(eye) - 1 : frame;
-  int fill_beats = 0;
-  int result;
-  bit got = (eye == 0) ? sink0.get_frame(index, seen) : sink1.get_frame(index, seen);
-  if (!got) begin
-    env.check_fail($sformatf("eye %0d frame %0d is not held by the sink", eye, index));
-    return -1;
-  end
-  result = env.compare_frame(.eye(eye), .index(index), .seen(seen), .exp_pix(exp_pix),
-                             .exp_prot(exp_prot), .tol_lsb(tol_lsb), .fill_allowed(1'b1));
-
-  // count fill beats by the rule of env.compare_frame
-  if (seen.size() == exp_pix.size() && seen.size() == exp_prot.size()) begin
-    for (int i = 0; i + 1 < seen.size(); i += 2) begin
-      int unsigned expected = (exp_prot[i] && !env.disp_secure) ? 0 : exp_pix[i];
-      if (seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color &&
-          expected != env.underrun_color) begin
-        fill_beats++;
-      end
-    end
-  end
-  if (fill_beats != 0 && index != first_frame[eye]) begin
-    env.target_miss("underrun", $sformatf("eye %0d frame %0d: %0d beats of underrun fill after the first frame",
-                                          eye, index, fill_beats));
-  end
-  return result;
+                           index == first_frame[eye], fill_tag);
 endfunction
 
 task automatic apb_flush();
@@ -189,18 +155,13 @@ task automatic wait_cycles(input int n);
   repeat (n) @(posedge clk);
 endtask
 
-task automatic check_frame(input eye_e eye, input int tol_lsb = 1, input int frame = -1);
+task automatic check_frame(input eye_e eye, input int tol_lsb = 1, input int frame = -1,
+                           input string fill_tag = "");
   int unsigned exp_pix[];
   bit exp_prot[];
   env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
-  void'(compare_frame(eye, frame, exp_pix, exp_prot, tol_lsb));
-endtask
-
-task automatic check_frame_underrun(input eye_e eye, input int tol_lsb = 1, input int frame = -1);
-  int unsigned exp_pix[];
-  bit exp_prot[];
-  env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
-  void'(compare_frame_underrun(eye, frame, exp_pix, exp_prot, tol_lsb));
+  void'(compare_frame(.eye(eye), .frame(frame), .exp_pix(exp_pix), .exp_prot(exp_prot),
+                      .tol_lsb(tol_lsb), .fill_tag(fill_tag)));
 endtask
 
 task automatic final_checks();
@@ -252,14 +213,6 @@ task automatic final_checks();
   end
 endtask
 
-function automatic string miss_list(string tags[$]);
-  string text = "";
-  foreach (tags[i]) begin
-    text = (i == 0) ? tags[i] : {text, ",", tags[i]};
-  end
-  return text;
-endfunction
-
 task automatic finish_test();
   int unsigned total;
 
@@ -285,7 +238,7 @@ task automatic finish_test();
     $display("TEST PASSED %s", test_name);
     $finish;
   end else if (total == 0) begin
-    $display("TEST MISSED %s: %s", test_name, miss_list(env.target_misses));
+    $display("TEST MISSED %s: %s", test_name, slr_tb_miss_pkg::tag_list(env.target_misses));
     $finish;
   end else begin
     $display("TEST FAILED %s with %0d errors", test_name, total);

@@ -1,6 +1,7 @@
 -F ../../rtl/slr.f
 +incdir+.
 ../tb/slr_tb_mem_pkg.sv
+../tb/slr_tb_miss_pkg.sv
 ../model/slr_ref_types_pkg.sv
 ../model/slr_ref_pkg.sv
 ../model/slr_ref_scene_pkg.sv

@@ -942,7 +942,8 @@
       run_frames(1);
       frames_run++;
       for (int e = 0; e < 2; e++) begin
-        void'(compare_frame_underrun(e, frames_of(e) - 1, exp_pix[e], exp_prot[e], TOL));
+        void'(compare_frame(.eye(e), .frame(frames_of(e) - 1), .exp_pix(exp_pix[e]), .exp_prot(exp_prot[e]),
+                            .tol_lsb(TOL), .fill_tag("underrun")));
       end
       if (done) begin
         break;

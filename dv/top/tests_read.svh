@@ -292,7 +292,8 @@
 
     // the next frame and the other eye are whole and exact
     void'(compare_frame(0, stall_frame + 1, plain_pix, plain_prot, TOL));
-    void'(compare_frame_underrun(1, stall_frame, right_pix, right_prot, TOL));
+    void'(compare_frame(.eye(1), .frame(stall_frame), .exp_pix(right_pix), .exp_prot(right_prot),
+                        .tol_lsb(TOL), .fill_tag("underrun")));
     void'(compare_frame(1, stall_frame + 1, right_pix, right_prot, TOL));
   endtask
 

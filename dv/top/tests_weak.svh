@@ -310,8 +310,8 @@
     // the others carry on and their images match the model
     weak_check_running(2, LEFT, FULL, "ctx 2", jobs_done);
     weak_check_running(3, RIGHT, FULL, "ctx 3", jobs_done);
-    check_frame_underrun(.eye(LEFT), .tol_lsb(TOL));
-    check_frame_underrun(.eye(RIGHT), .tol_lsb(TOL));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .fill_tag("underrun"));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL), .fill_tag("underrun"));
 
     // release the responses and let the held job finish
     if (mode == HOLD_RELEASE) begin
@@ -424,8 +424,8 @@
       end
     end
     weak_check_running(6, LEFT, FULL, "ctx 6", jobs_done);
-    check_frame_underrun(.eye(LEFT), .tol_lsb(TOL));
-    check_frame_underrun(.eye(RIGHT), .tol_lsb(TOL));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .fill_tag("underrun"));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL), .fill_tag("underrun"));
     weak_phase_end();
   endtask
 
@@ -578,8 +578,8 @@
     end
 
     weak_check_running(6, LEFT, FULL, "ctx 6", jobs_done);
-    check_frame_underrun(.eye(LEFT), .tol_lsb(TOL));
-    check_frame_underrun(.eye(RIGHT), .tol_lsb(TOL));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .fill_tag("underrun"));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL), .fill_tag("underrun"));
     weak_phase_end();
   endtask
 
@@ -914,8 +914,8 @@
     end
     note($sformatf("%s: window of %0d cycles, %0d underrun beats, %0d of %0d real-time slots refused at the cache",
                    name, park_cycles, underruns, refused, offered));
-    check_frame_underrun(.eye(LEFT), .tol_lsb(TOL));
-    check_frame_underrun(.eye(RIGHT), .tol_lsb(TOL));
+    check_frame(.eye(LEFT), .tol_lsb(TOL), .fill_tag("underrun"));
+    check_frame(.eye(RIGHT), .tol_lsb(TOL), .fill_tag("underrun"));
     mem.set_latency(150, 400);
     weak_phase_end();
   endtask

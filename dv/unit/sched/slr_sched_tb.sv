@@ -428,20 +428,9 @@ module slr_sched_tb
   task automatic target_miss(bit cond, string tag, string what);
     if (!cond) begin
       $display("MISS %s: cycle %0d: %s", tag, cyc, what);
-      foreach (target_misses[i]) begin
-        if (target_misses[i] == tag) return;
-      end
-      target_misses.push_back(tag);
+      slr_tb_miss_pkg::add_tag(target_misses, tag);
     end
   endtask
-
-  function automatic string miss_list();
-    string text = "";
-    foreach (target_misses[i]) begin
-      text = (i == 0) ? target_misses[i] : {text, ",", target_misses[i]};
-    end
-    return text;
-  endfunction
 
   // coverage model written from the layer rule
   function automatic bit covers(int eye, int pbank, int bbank, int layer, int px, int py);
@@ -2291,7 +2280,7 @@ module slr_sched_tb
     if (errors == 0 && target_misses.size() == 0) begin
       $display("TEST PASSED");
     end else if (errors == 0) begin
-      $display("TEST MISSED %s: %s", test_name, miss_list());
+      $display("TEST MISSED %s: %s", test_name, slr_tb_miss_pkg::tag_list(target_misses));
     end else begin
       $display("TEST FAILED");
     end

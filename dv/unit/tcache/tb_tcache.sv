@@ -238,18 +238,7 @@ module tb_tcache;
 
   function automatic void target_miss(string tag, string msg);
     $display("MISS %s: cycle %0d: %s", tag, cycle, msg);
-    foreach (target_misses[i]) begin
-      if (target_misses[i] == tag) return;
-    end
-    target_misses.push_back(tag);
-  endfunction
-
-  function automatic string miss_list();
-    string text = "";
-    foreach (target_misses[i]) begin
-      text = (i == 0) ? target_misses[i] : {text, ",", target_misses[i]};
-    end
-    return text;
+    slr_tb_miss_pkg::add_tag(target_misses, tag);
   endfunction
 
   // ------------------------------------------------------------------
@@ -3853,7 +3842,7 @@ module tb_tcache;
     if (errors == 0 && target_misses.size() == 0) begin
       $display("TEST PASSED %s", test_name);
     end else if (errors == 0) begin
-      $display("TEST MISSED %s: %s", test_name, miss_list());
+      $display("TEST MISSED %s: %s", test_name, slr_tb_miss_pkg::tag_list(target_misses));
     end else begin
       $display("TEST FAILED %s: %0d errors", test_name, errors);
     end
