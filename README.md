@@ -198,14 +198,16 @@ synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
 
 #### Latest run
 
-The latest `make synth` (`SYNTH_JOBS=3`) ran on this tree with the reset
+The latest complete `make synth` (`SYNTH_JOBS=3`) ran on this tree with the reset
 still a false path, on a machine shared with test builds (load average 4
 to 10 on 8 cores). All 23 synthesis runs and the buffering of every unit
 but `slr_tcache` finished. The flat buffering of `slr_tcache` did not
 start, because the removal of black-box parameters before it ran for over
 80 minutes on the 54 MB `slr_tcache` netlist, and the run was then
 stopped. It printed no STA figures. That step now reads the netlist line
-by line and takes 0.4 s. The run gave these figures:
+by line and takes 0.4 s. A later `make synth` of the same RTL was stopped
+after `slr_filt` had been ended by the out-of-memory killer beside test
+builds, so it gave no new figure. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -825,7 +827,29 @@ be laid out whole.
   context held by its own bucket, the display of an unlimited context
   underruns (644 to 648 of 768 beats of each frame), because the lead floor
   is judged on issued lines and never releases the held context's passes.
-  A mend that judges the floor on the output's lead is not on this tree.
+  A mend judges the floor at the display output, on the lines complete
+  from the line being sent while the output scans a frame, and releases a
+  held pass in the shared compare stage while either eye is below the
+  floor. With a testbench that records every released slot and compares
+  each frame exactly with those slots in the owner's fill colour, that
+  mend sends no underrun beat after the cold frame in `top_floor_beside`,
+  `top_floor_beside_yuv` and `top_iso_mshr_reserve`. It is not on this
+  tree, because it also releases the slots of contexts held by their own
+  caps or ID lists in many other tests. In a run of the suite on that
+  tree 194 tests passed, 15 were listed known failures and 15 failed:
+  `top_grant_settle`, `top_iso_hung_read`, `top_be_decerr`,
+  `top_rev_halt_after_read`, `top_skip_sharpen`,
+  `top_stall_rt_compare_caps`, `top_stall_be_pins`, `top_be_shares_mesh`,
+  `top_random_iso_seed1` and `top_lead_floor_limited` on frame checks and
+  release rules of the testbench that did not yet take such releases,
+  `top_weak_be_lock` on its write-share bound (ctx 6 moved by -9.36%
+  against 5%), and `top_target1_short`, `top_target1_margin`,
+  `top_target1_mesh_short` and `top_t1_shortfall` because the reference
+  load then shows fill colours (41,328 pixels of eye 0 frame 1 in
+  `top_target1_short`, with 4,124 underrun beats against 36,531 on this
+  tree). Before a scan starts
+  the mend does not apply, so a limited context can still start another
+  context's frames late (`top_lead_floor_limited`).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. The first form
   of the cache stop (a display pass without a replaceable way in the
