@@ -327,8 +327,8 @@ from the requirements and the plan alone.
        completes a started unit with fill slots. This is built for groups,
        but the case still fails at the top level.
      - ``tcache_bequad``, ``tcache_begroup``, ``tcache_group8``, and
-       ``top_weak_be_park`` (256 beats filled beside the throttled
-       context), a listed known failure.
+       ``top_weak_be_park``, a listed known failure whose figures are
+       those of ``dv/known_failures.list``.
    * - Base and quad layers both in mesh mode need 25,920 slots per
        26,672-cycle sink slice, about 102% with a 10-degree quad's
        bounding rectangle.
