@@ -116,9 +116,10 @@ Rules
    context, whose passes leave as fill anyway.
 #. Staged passes release their pins when they leave the queue, like any
    other pass, because their texels are copied into the staging buffer.
-   When the queue of a staged group has stayed empty for 4096 cycles, a
-   later pass of the group that finds no qualifying way leaves the compare
-   stage as fill and takes no line, so it holds no pin and marks no line.
+   Among best-effort contexts whose way masks overlap, only one group at
+   a time holds pins while its last pass is not queued. A pass of another
+   such context that would start or continue a group parks without a line
+   meanwhile, so it holds no pin and marks no line.
 
 Models
 ------
@@ -200,9 +201,11 @@ What the models leave out
   models take any qualifying way), multi-line footprints and bank
   conflicts.
 * Groups of several slots, the best-effort start rule (rule 13), the
-  staging buffer and its wait (rule 14), and the display slot that steps
-  aside (rule 2). The ``tcache_begroup``, ``tcache_group8``,
-  ``tcache_be_pin_cycle`` and ``tcache_rt_way_wait`` tests exercise them.
+  staging buffer and the one partly queued group on shared ways (rule
+  14), and the display slot that steps aside (rule 2). The
+  ``tcache_begroup``, ``tcache_group8``, ``tcache_be_pin_cycle``,
+  ``tcache_be_display_pins`` and ``tcache_rt_way_wait`` tests exercise
+  them.
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.
 

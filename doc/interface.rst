@@ -1091,19 +1091,19 @@ The buffer sends one slot per cycle while the output FIFO has room, and no
 pass leaves the queues until the buffer is empty. One group is staged at a
 time.
 
-A staged group holds no pin once its queue is empty, so the ways that its
-later passes still lack are pinned by other groups, and those can be
-best-effort groups that wait for the staging buffer themselves. When the
-queue of a staged group has stayed empty for 4096 cycles, with no pass of
-the context queued meanwhile, every later pass of the group that finds no
-way to replace leaves as fill and takes none of its lines. Its slot is
-released, and the filter composites that layer over the slot's pixels with
-the fill colour of the layer's owner, as for any released slot (for a YUV
-layer, both of its slots). The group then completes and the staging
-buffer goes to the next context. The owner's fill colour can then show in the
-writeback image of the group's job, in the pixels of those slots and
-nowhere else. Display passes are never staged, so no display pixel shows
-it for this reason.
+Among best-effort contexts whose ``WAY_MASK`` values share a way, one group
+at a time can be partly queued, which means that some of its passes are
+queued and its last pass is not. While such a group exists, a pass of
+another of these contexts that would start or continue a group takes no
+line and parks in its retry buffer. That buffer is looked up again only
+once the partly queued group has its last pass queued or staged, or its
+context is halted or being reset. A group of a single pass is not held.
+The partly queued group then waits only on whole groups, display passes
+and its own pins, which the staging buffer frees, so every best-effort
+group completes with its own texels however long display passes keep the
+shared ways. Contexts whose way masks share no way never hold each other
+in this way, so you can give best-effort contexts disjoint way masks to
+let their groups be queued side by side.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves
@@ -1165,13 +1165,15 @@ and their pins, and it comes back in the next cycle and reads the tags
 again. New passes wait behind it meanwhile.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
-(no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace) or its queue is
-full. The misses it could take keep their MSHRs, but it holds no pin.
+(no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace), its queue is
+full or another context on a shared way has a group partly queued. The
+misses it could take keep their MSHRs, but it holds no pin.
 While a context's retry buffer holds a pass, every later pass of that
 context goes into the buffer behind it without a lookup, so the
 context's order is kept. The oldest pass of a buffer is looked up again
-once its context has room (below both MSHR caps, read permission high
-and queue room) or is halted. A retry takes the compare stage in a cycle
+once its context has room (below both MSHR caps, read permission high,
+queue room and no partly queued group of another context on a shared
+way) or is halted. A retry takes the compare stage in a cycle
 in which no new pass waits, when no retry has taken it in the seven
 cycles before, or when a real-time pass steps aside for it, so retries
 take at most one compare cycle in eight from the eyes, apart from the

@@ -226,11 +226,17 @@ Unit tests
        two-way mask misses in that set. Every slot must leave within 5,000
        cycles of the permission returning
    * - ``tcache_be_pin_cycle``
-     - three best-effort groups on one two-way mask pin a set so that
-       none can be queued whole, and the first of them is staged. Every
-       slot must leave within 20,000 cycles of the read permission
-       returning, with exactly the two slots of the staged group that need
-       the set released as fill
+     - three best-effort groups on one two-way mask, two of them started
+       before their read permission goes low, and all three needing more
+       lines of one set than the mask holds. Every slot must leave within
+       20,000 cycles of the permission returning, none released and every
+       texel equal to the testbench's memory
+   * - ``tcache_be_display_pins``
+     - a best-effort group pins both ways of a set that a display context
+       shares, parks its last slot and is staged. Display passes then take
+       both ways and keep their reads out for 6,000 cycles. Every slot
+       must leave within 20,000 cycles of the display reads returning,
+       none released and every texel equal to the testbench's memory
    * - ``tcache_victim``, ``tcache_rate``
      - the rows of ``tcache_rate`` under the reference way masks, then rows
        further down that drop every prediction, and ``tcache_rate`` itself.
@@ -548,8 +554,7 @@ a staged row pair waiting, or with its reads at their cap.
      - best-effort contexts on shared two-way masks, or way masks of
        real-time and best-effort contexts that overlap, with writeback jobs
        at 1/4 and 1/8 beside display layers: frames keep coming, every job
-       completes, and a writeback image may show a layer owner's fill
-       colour only in the slots that left as fill after the stage wait
+       completes, and every writeback image equals the model
    * - ``top_stall_slow_ctx``
      - six real-time contexts with three layers an eye, and the reads of
        context 5 (eye 1) held or answered 2,200 to 2,800 cycles late from

@@ -174,97 +174,39 @@
                    stall_alts[eye]));
   endfunction
 
-  // Record the slot of every best-effort pass that leaves the compare stage
-  // as fill after the stage wait. The filter shows the layer's owner's fill
-  // colour in the pixels of that slot's mask, and a writeback image may show
-  // it nowhere else.
-  typedef struct {
-    int tag;
-    int x;
-    int y;
-    int layer;
-    int mask;
-  } stall_drop_t;
-
-  stall_drop_t stall_drops[$];
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_tcache.u_tags.finish && u_dut.u_tcache.u_tags.stage_drop) begin
-      stall_drops.push_back('{tag: int'(u_dut.u_tcache.u_tags.pass_r.slot.tag),
-                              x: int'(u_dut.u_tcache.u_tags.pass_r.slot.x),
-                              y: int'(u_dut.u_tcache.u_tags.pass_r.slot.y),
-                              layer: int'(u_dut.u_tcache.u_tags.pass_r.slot.layer),
-                              mask: int'(u_dut.u_tcache.u_tags.pass_r.slot.mask)});
-    end
-  end
-
-  // Compare a writeback image with the model. A layer may show its owner's
-  // fill colour only in the pixels of slots that left as fill after the stage
-  // wait. Returns the pixels that differ, and the guard words written.
+  // Compare a writeback image with the model, exactly. Returns the pixels
+  // that differ, and the guard words written.
   function automatic int stall_check_wb(input string what, input ref_eye_t cfg, input int scale,
                                         input int fmt, input int ctx, input int tag,
                                         input longint unsigned dst, input int pitch);
     int width = cfg.width >> scale;
     int height = cfg.height >> scale;
-    int layers = stall_layer_mask(cfg);
-    int unsigned alt[$][];
-    int alt_mask[$];
-    int allowed[];
-    int dropped = 0;
     int unsigned words[];
     bit prot[];
     int mismatches = 0;
-    int filled = 0;
     int guards = 0;
 
-    for (int m = 0; m < 16; m++) begin
-      if ((m & ~layers) != 0) continue;
-      env.render_wb(stall_variant(cfg, m, -1), scale, fmt, ctx, words, prot);
-      alt.push_back(words);
-      alt_mask.push_back(m);
-    end
-
-    // mark the layers of each pixel that a dropped slot covers
-    allowed = new[width * height];
-    foreach (stall_drops[d]) begin
-      if (stall_drops[d].tag != tag) continue;
-      dropped++;
-      for (int j = 0; j < 16; j++) begin
-        int px = stall_drops[d].x + 2 * (j / 4) + (j % 2);
-        int py = stall_drops[d].y + (j % 4) / 2;
-        if (stall_drops[d].mask[j] && px < width && py < height) begin
-          allowed[py*width+px] |= 1 << stall_drops[d].layer;
-        end
-      end
-    end
-
+    env.render_wb(cfg, scale, fmt, ctx, words, prot);
     for (int y = 0; y <= height; y++) begin
       for (int x = 0; x < pitch / 4; x++) begin
         int unsigned seen = slr_tb_mem_pkg::read32(dst + longint'(y) * pitch + 4 * x);
-        bit match = 1'b0;
         if (y == height || x >= width) begin
           if (seen != WB_GUARD) guards++;
           continue;
         end
-        foreach (alt[a]) begin
-          if (!match && (alt_mask[a] & ~allowed[y*width+x]) == 0 && seen == alt[a][y*width+x]) begin
-            match = 1'b1;
-            if (a != 0) filled++;
-          end
-        end
-        if (!match) begin
+        if (seen != words[y*width+x]) begin
           mismatches++;
           if (mismatches <= 5) begin
-            $display("  %s (%0d,%0d): 0x%08h, model 0x%08h", what, x, y, seen, alt[0][y*width+x]);
+            $display("  %s (%0d,%0d): 0x%08h, model 0x%08h", what, x, y, seen, words[y*width+x]);
           end
         end
       end
     end
     env.checks_done++;
-    note($sformatf("%s: %0dx%0d image, %0d slots left as fill, %0d pixels in a fill colour, %0d differ, %0d guard words written",
-                   what, width, height, dropped, filled, mismatches, guards));
+    note($sformatf("%s: %0dx%0d image of job %0d, %0d pixels differ from the model, %0d guard words written",
+                   what, width, height, tag, mismatches, guards));
     if (mismatches != 0 || guards != 0) begin
-      env.check_fail($sformatf("%s: %0d pixels equal neither the model nor a fill colour, %0d guard words written",
+      env.check_fail($sformatf("%s: %0d pixels differ from the model, %0d guard words written",
                                what, mismatches, guards));
     end
     return mismatches + guards;

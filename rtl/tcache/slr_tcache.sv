@@ -90,7 +90,6 @@ module slr_tcache
   lookup_t                                                  yield_r;
   logic        [   TC_BANKS-1:0]                            yield_done_r;
   logic        [   TC_BANKS-1:0][    LINE_W-1:0]            yield_lines_r;
-  logic        [    NUM_CTX-1:0]                            stage_drop;
 
   // tags to queues and MSHRs
   logic        [ NUM_QUEUES-1:0]                            queue_room;
@@ -359,7 +358,6 @@ module slr_tcache
       .o_retry_busy   (retry_busy),
       .o_room_ok      (room_ok),
       .o_way_blocked  (way_blocked),
-      .i_stage_drop   (stage_drop),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),
@@ -451,10 +449,6 @@ module slr_tcache
       .i_ctx_limited   (limited_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
-      .o_stage_drop    (stage_drop),
-      .i_push          (push),
-      .i_push_queue    (push_queue),
-      .i_push_group_end(push_entry.last && push_entry.slot.last),
       .i_head_valid    (head_valid),
       .i_head          (head),
       .o_pop           (pop),

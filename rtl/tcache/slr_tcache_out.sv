@@ -11,12 +11,6 @@ module slr_tcache_out
     input logic [NUM_CTX-1:0] i_ctx_limited,
     input logic [NUM_CTX-1:0] i_be_ready,
     input logic [NUM_CTX-1:0] i_way_blocked,
-    output logic [NUM_CTX-1:0] o_stage_drop,
-
-    // passes entering the queues
-    input logic               i_push,
-    input logic [QUEUE_W-1:0] i_push_queue,
-    input logic               i_push_group_end,
 
     // queue heads
     input  logic    [NUM_QUEUES-1:0] i_head_valid,
@@ -44,11 +38,8 @@ module slr_tcache_out
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGE_W = $clog2(STAGE_DEPTH);
   localparam int STREAMS = NUM_EYES + 1;
-  localparam int STAGE_WAIT = 4096;
-  localparam int STAGE_WAIT_W = $clog2(STAGE_WAIT + 1);
   localparam int STREAM_W = $clog2(STREAMS);
 
-  logic     [   NUM_CTX-1:0][GROUP_CNT_W-1:0] quads_r;
   logic     [NUM_QUEUES-1:0]                 ready;
   logic     [NUM_QUEUES-1:0]                 release_fill;
   logic                                      locked_r;
@@ -97,9 +88,6 @@ module slr_tcache_out
   logic                                      fifo_push;
   tex_out_t                                  fifo_data;
   logic     [ OUT_CNT_W+1:0]                 out_pending;
-  logic                                      stage_moved;
-  logic     [STAGE_WAIT_W-1:0]               stage_wait_r;
-  logic                                      stage_drop_r;
 
   // check that the lines of each head are filled, or release it as fill
   always_comb begin
@@ -223,7 +211,6 @@ module slr_tcache_out
       lock_queue_r <= QUEUE_BE;
       last_eye_r <= 1'b0;
       be_ptr_r <= '0;
-      quads_r <= '0;
     end else begin
       if (pop && (sel < QUEUE_BE)) begin
         last_eye_r <= sel[0];
@@ -234,11 +221,6 @@ module slr_tcache_out
         if (!locked_r) begin
           be_ptr_r <= CTX_W'(sel - QUEUE_BE) + 1'b1;
         end
-      end
-      for (int c = 0; c < NUM_CTX; c++) begin
-        quads_r[c] <= quads_r[c]
-            + GROUP_CNT_W'(i_push && i_push_group_end && (i_push_queue == QUEUE_BE + QUEUE_W'(c)))
-            - GROUP_CNT_W'(pop && (sel == QUEUE_BE + QUEUE_W'(c)) && head.last && head.slot.last);
       end
     end
   end
@@ -360,39 +342,6 @@ module slr_tcache_out
   end
 
   assign drain_re = drain_r && (int'(out_pending) < OUT_DEPTH);
-
-  // Time a staged group that has taken every queued pass and still misses
-  // passes. Its own pins are gone then, so the ways its later passes lack
-  // are pinned by other groups, and those may be groups that can only go
-  // out through the staging buffer. After STAGE_WAIT cycles without a new
-  // pass, every later pass of the group gives up the lines it cannot place
-  // and leaves as fill.
-  assign stage_moved = (pop && to_stage)
-      || (i_push && (i_push_queue == QUEUE_BE + QUEUE_W'(stage_ctx_r)))
-      || i_head_valid[QUEUE_BE+QUEUE_W'(stage_ctx_r)];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_wait_r <= '0;
-      stage_drop_r <= 1'b0;
-    end else begin
-      if (!stage_busy_r || stage_done_r || stage_moved) begin
-        stage_wait_r <= '0;
-      end else if (stage_wait_r != STAGE_WAIT_W'(STAGE_WAIT)) begin
-        stage_wait_r <= stage_wait_r + 1'b1;
-      end
-      if (!stage_busy_r || stage_done_r) begin
-        stage_drop_r <= 1'b0;
-      end else if (stage_wait_r == STAGE_WAIT_W'(STAGE_WAIT)) begin
-        stage_drop_r <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    o_stage_drop = '0;
-    o_stage_drop[stage_ctx_r] = stage_drop_r && (quads_r[stage_ctx_r] == '0);
-  end
 
   slr_ram_1r1w #(
       .DEPTH(STAGE_DEPTH),

@@ -44,7 +44,6 @@ module slr_tcache_tags
     output logic    [NUM_CTX-1:0] o_retry_busy,
     output logic    [NUM_CTX-1:0] o_room_ok,
     output logic    [NUM_CTX-1:0] o_way_blocked,
-    input  logic    [NUM_CTX-1:0] i_stage_drop,
 
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
@@ -125,7 +124,6 @@ module slr_tcache_tags
   logic        [ QUEUE_W-1:0]                      queue;
   logic                                            stop;
   logic                                            lead_drop;
-  logic                                            stage_drop;
   logic                                            no_way;
   logic                                            way_wait_r;
   logic                                            yield;
@@ -141,6 +139,12 @@ module slr_tcache_tags
   logic        [  ROOM_W-1:0]                      free_r;
   logic        [ NUM_CTX-1:0]                      line_live;
 
+  // best-effort groups partly queued
+  logic        [ NUM_CTX-1:0]                      partial_r;
+  logic        [ NUM_CTX-1:0]                      shared_partial;
+  logic                                            group_end;
+  logic                                            hold_group;
+
   assign ctx = pass_r.slot.ctx;
   assign rt = !pass_r.slot.be;
   assign queue = pass_r.slot.be ? (QUEUE_BE + QUEUE_W'(ctx)) : QUEUE_W'(pass_r.slot.eye);
@@ -150,7 +154,7 @@ module slr_tcache_tags
   // A best-effort pass that cannot finish leaves for its retry buffer, but
   // only while it holds no pin from an earlier cycle.
   assign complete = (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used);
-  assign finish_ok = go && !behind && (stop || lead_drop || stage_drop || complete);
+  assign finish_ok = go && !behind && !hold_group && (stop || lead_drop || complete);
   assign finish = valid_r && finish_ok;
   assign park = valid_r && !finish_ok && pass_r.slot.be && (done_r == '0)
       && (retry_r || i_retry_room[ctx]);
@@ -304,15 +308,10 @@ module slr_tcache_tags
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
     lead_drop = rt && !pass_r.slot.bg && i_lead_low[pass_r.slot.eye] && i_ctx_limited[ctx];
+    hold_group = pass_r.slot.be && !stop && !group_end && shared_partial[ctx];
     go = i_queue_room[queue];
-    want = (valid_r && !behind) ? (pass_r.bank_used & ~done_r) : '0;
+    want = (valid_r && !behind && !hold_group) ? (pass_r.bank_used & ~done_r) : '0;
     no_way = (want & ~hit & ~victim_found) != '0;
-
-    // A staged group whose later passes found no way for a long time gives
-    // them up as fill, because the ways can be pinned by other contexts'
-    // groups that wait for the staging buffer. Such a pass takes no line, so
-    // it leaves no pending mark behind its group.
-    stage_drop = pass_r.slot.be && i_stage_drop[ctx] && no_way;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b];
     end
@@ -325,8 +324,8 @@ module slr_tcache_tags
         ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
       end
       miss_go[b] = miss_ready[b] && (ahead < room) && (ahead < $signed(ROOM_W'(i_mshr_offers)))
-          && go && !stop && !stage_drop;
-      commit[b] = (want[b] && hit[b] && go && !stop && !stage_drop) || miss_go[b];
+          && go && !stop;
+      commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
     end
   end
 
@@ -368,7 +367,8 @@ module slr_tcache_tags
     o_retry_busy[ctx] = valid_r && retry_r;
   end
 
-  // A retry is worth a compare cycle only once its context has room again.
+  // A retry is worth a compare cycle only once its context has room again
+  // and no group of another context holds its ways half queued.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_ok_r <= '0;
@@ -377,12 +377,47 @@ module slr_tcache_tags
         room_ok_r[c] <= o_ctx_stop[c] || (i_ctx_rd_ok[c]
             && (i_mshr_count[c] < i_ctx_cfg[c].mshr_cap)
             && (i_mshr_be_count < i_glb.be_mshr_max)
-            && i_queue_room[int'(QUEUE_BE)+c]);
+            && i_queue_room[int'(QUEUE_BE)+c] && !shared_partial[c]);
       end
     end
   end
 
   assign o_room_ok = room_ok_r;
+
+  // Let one best-effort group at a time be partly queued on any shared way.
+  // Partly queued groups of contexts with overlapping way masks can pin each
+  // other's ways for good, and the staging buffer frees only one of them. So
+  // a pass that would start or continue a group while another context on a
+  // shared way has one partly queued takes no line and parks. The group that
+  // holds the ways then waits only on whole groups, display passes and its
+  // own pins, which the staging buffer frees.
+  assign group_end = pass_r.last && pass_r.slot.last;
+
+  always_comb begin
+    for (int d = 0; d < NUM_CTX; d++) begin
+      shared_partial[d] = 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if ((c != d) && partial_r[c] && ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0)) begin
+          shared_partial[d] = !partial_r[d];
+        end
+      end
+    end
+  end
+
+  // track groups pushed in part
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      partial_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (o_ctx_stop[c]) begin
+          partial_r[c] <= 1'b0;
+        end else if (finish && pass_r.slot.be && (ctx == c[CTX_W-1:0])) begin
+          partial_r[c] <= !group_end;
+        end
+      end
+    end
+  end
 
   // flag contexts whose last pass found every way of a set pinned
   always_ff @(posedge i_clk) begin
@@ -449,8 +484,8 @@ module slr_tcache_tags
     $countones(miss_go) <= int'(i_mshr_offers));
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
-  a_drop_takes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_drop |-> (commit == '0));
+  a_hold_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r && hold_group) |-> (commit == '0));
   a_yield_to_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) yield |-> (i_valid && i_retry && rt));
 `endif

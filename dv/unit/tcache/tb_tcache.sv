@@ -103,7 +103,6 @@ module tb_tcache;
   int                      reads_ctx      [      NUM_CTX];
   bit                      hold_rsp       [      NUM_CTX];
   bit                      lead_fill_ok   [      NUM_CTX];
-  bit                      be_fill_ok     [      NUM_CTX];
   int                      out_stream     [  NUM_STREAMS];
 
   slr_tcache u_dut (
@@ -517,7 +516,7 @@ module tb_tcache;
 
     ref_slot(e.in, info, tex, err_touch);
     may_fill = e.stopped || halted_now(c) || (halt_epoch[c] != e.epoch) || err_touch
-        || (!exp_slot.be && lead_fill_ok[c]) || (exp_slot.be && be_fill_ok[c]);
+        || (!exp_slot.be && lead_fill_ok[c]);
     if (e.stopped && !(o.slot.fill || o.slot.released)) begin
       fail($sformatf("slot of context %0d halted at entry was not released as fill", c));
     end
@@ -3078,12 +3077,12 @@ module tb_tcache;
     lat_max  = 400;
   endtask
 
-  // Three best-effort groups of contexts 4, 5 and 6, whose two-way masks are
-  // the same, pin a set so that none can be queued whole. Context 4's group
-  // is staged first, and its second and third slots need the set that the
-  // groups of contexts 5 and 6 pin, the third also a line of the next bank.
-  // After the stage wait both leave as fill without taking a line, and
-  // every group then completes.
+  // Contexts 4, 5 and 6 are best-effort with the same two-way mask, and each
+  // has a group of three slots of which two need one set of bank 0. Contexts
+  // 5 and 6 start their groups and then lose their read permission, and the
+  // group of context 4 comes last, its second slot in that set, its third in
+  // a line of the set and one of the next bank. Every group must complete
+  // with its own texels once the permission returns.
   localparam int PIN_CYCLE_BOUND = 20000;
 
   task automatic test_be_pin_cycle();
@@ -3103,9 +3102,8 @@ module tb_tcache;
     lat_min  = 100;
     lat_max  = 300;
 
-    // Contexts 5 and 6 pin one way each, then park a slot on their read
-    // permission and put the slot that needs the set behind it.
-    $display("[%0d] be_pin_cycle: contexts 5 and 6 pin the set and park", cycle);
+    // start the groups of contexts 5 and 6, then hold their read permission
+    $display("[%0d] be_pin_cycle: contexts 5 and 6 start groups on the set and stop reading", cycle);
     for (int c = 5; c < 7; c++) begin
       stim.push_back(tile_group(0, 1'b1, c, c - 3, 0, 0, 1'b1, 1'b0, tx[c-5], ty[c-5]));
       settle(40);
@@ -3116,22 +3114,19 @@ module tb_tcache;
       settle(40);
     end
 
-    // context 4 finds the set pinned, and its group is staged
-    $display("[%0d] be_pin_cycle: context 4 needs the set and is staged", cycle);
+    // add the group of context 4 behind them
+    $display("[%0d] be_pin_cycle: context 4 needs the set", cycle);
     stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 1, 1));
     stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, tx[2], ty[2]));
     stim.push_back(make_group(0, 1'b1, 4, 1, 0, 0, 0, 1'b0, 1'b1, longint'(8 * tx[0] + 7) * 256 + 200,
                               longint'(2 * ty[0]) * 256 + 192, 32, 0, 0, 32, '1));
     settle(600);
-    $display("[%0d] be_pin_cycle: staging %0d of context %0d, way blocked %b, parked %0d %0d %0d",
-             cycle, u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.way_blocked,
+    $display("[%0d] be_pin_cycle: %0d slots inside, staging %0d of context %0d, parked %0d %0d %0d",
+             cycle, pending_slots(), u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r,
              u_dut.retry_count_r[4], u_dut.retry_count_r[5], u_dut.retry_count_r[6]);
-    if (!(u_dut.u_out.stage_busy_r && u_dut.u_out.stage_ctx_r == 4)) begin
-      fail("the group of context 4 was not staged, so the case is void");
-    end
+    if (pending_slots() != 9) fail("a group left before the permission returned, so the case is void");
 
-    // the staged group's last two slots may leave as fill, nothing else
-    be_fill_ok[4] = 1'b1;
+    // release the permission and wait for every group
     fills_before = fills_out;
     $display("[%0d] be_pin_cycle: read permission of contexts 5 and 6 back", cycle);
     ctx_rd_ok[5] <= 1'b1;
@@ -3144,12 +3139,86 @@ module tb_tcache;
     $display("[%0d] be_pin_cycle: %0d slots left %0d cycles after the permission returned (bound %0d), %0d released as fill",
              cycle, pending_slots(), waited, PIN_CYCLE_BOUND, fills_out - fills_before);
     if (pending_slots() != 0) fail("the best-effort groups pinned each other for good");
-    if (fills_out - fills_before != 2) begin
-      fail($sformatf("%0d slots released as fill, expected the last two slots of context 4",
-                     fills_out - fills_before));
+    if (fills_out - fills_before != 0) begin
+      fail($sformatf("%0d best-effort slots released as fill, expected none", fills_out - fills_before));
     end
     drain("pin cycle");
-    be_fill_ok[4] = 1'b0;
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  // Best-effort context 4 shares its two ways with display context 2. The
+  // group of context 4 pins both ways of a set with its first two slots, so
+  // its third slot parks and the group is staged. Display passes then take
+  // both ways and hold them while their reads stay out for DISPLAY_HOLD
+  // cycles. The third slot must wait for the ways and complete with its own
+  // texels, however long the display holds them.
+  localparam int DISPLAY_HOLD = 6000;
+  localparam int DISPLAY_PIN_BOUND = 20000;
+
+  task automatic test_be_display_pins();
+    longint base = 40'hF4_0000_0000;
+    longint waited;
+    int     tx[3];
+    int     ty[3];
+    int     fills_before;
+    open_ctx(2, 1'b0, 8'b1100_0000, 32);
+    open_ctx(4, 1'b1, 8'b1100_0000, 8);
+    bind_layer(1, 0, 2, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h95, 95);
+    bind_layer(0, 1, 4, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h95, 96);
+    same_set_tiles(128, 256, 8'h95, tx, ty);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+
+    // pin both ways with the group of context 4 and park its last slot
+    $display("[%0d] be_display_pins: context 4 pins both ways of the set, its last slot parks", cycle);
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, tx[0], ty[0]));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, tx[1], ty[1]));
+    settle(40);
+    ctx_rd_ok[4] <= 1'b0;
+    @(posedge clk);
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
+    settle(600);
+    $display("[%0d] be_display_pins: staging %0d of context %0d, parked %0d", cycle,
+             u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.retry_count_r[4]);
+    if (!(u_dut.u_out.stage_busy_r && u_dut.u_out.stage_ctx_r == 4 && u_dut.retry_count_r[4] == 1))
+    begin
+      fail("the group of context 4 was not staged with its last slot parked, so the case is void");
+    end
+
+    // let display passes take both ways and keep their reads out
+    $display("[%0d] be_display_pins: display passes of context 2 take the set, reads held", cycle);
+    hold_rsp[2] = 1'b1;
+    stim.push_back(tile_group(1, 1'b0, 2, 0, 0, 2, 1'b1, 1'b1, tx[0], ty[0]));
+    stim.push_back(tile_group(1, 1'b0, 2, 0, GROUP_WIDTH, 2, 1'b1, 1'b1, tx[1], ty[1]));
+    settle(200);
+    if (expect_q[1].size() != 2) fail("the display slots did not wait on their reads, so the case is void");
+
+    // return the permission and hold the display reads well past the old staging timeout
+    fills_before = fills_out;
+    $display("[%0d] be_display_pins: read permission of context 4 back, display reads held %0d cycles",
+             cycle, DISPLAY_HOLD);
+    ctx_rd_ok[4] <= 1'b1;
+    repeat (DISPLAY_HOLD) @(posedge clk);
+    $display("[%0d] be_display_pins: %0d slots inside, display reads released", cycle,
+             pending_slots());
+    hold_rsp[2] = 1'b0;
+    waited = 0;
+    while (pending_slots() != 0 && waited < DISPLAY_PIN_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] be_display_pins: %0d slots left %0d cycles after the release (bound %0d), %0d released as fill",
+             cycle, pending_slots(), waited, DISPLAY_PIN_BOUND, fills_out - fills_before);
+    if (pending_slots() != 0) fail("the staged group did not complete once the display let its ways go");
+    if (fills_out - fills_before != 0) begin
+      fail($sformatf("%0d slots released as fill, expected none", fills_out - fills_before));
+    end
+    drain("display pins");
     in_rate  = 80;
     out_rate = 85;
     lat_min  = 20;
@@ -3783,7 +3852,6 @@ module tb_tcache;
     id_share = 0;
     id_by_age = 1'b0;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
-    foreach (be_fill_ok[c]) be_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
     sweep_valid = 1'b0;
@@ -3833,6 +3901,7 @@ module tb_tcache;
       "tcache_eye_hold": test_eye_hold();
       "tcache_rt_way_wait": test_rt_way_wait();
       "tcache_be_pin_cycle": test_be_pin_cycle();
+      "tcache_be_display_pins": test_be_display_pins();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
