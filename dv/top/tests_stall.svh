@@ -174,100 +174,74 @@
                    stall_alts[eye]));
   endfunction
 
-  // Record the slot of every best-effort pass that leaves the compare stage
-  // as fill after the stage wait. The filter shows the layer's owner's fill
-  // colour in the pixels of that slot's mask, and a writeback image may show
-  // it nowhere else.
-  typedef struct {
-    int tag;
-    int x;
-    int y;
-    int layer;
-    int mask;
-  } stall_drop_t;
-
-  stall_drop_t stall_drops[$];
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_tcache.u_tags.finish && u_dut.u_tcache.u_tags.stage_drop) begin
-      stall_drops.push_back('{tag: int'(u_dut.u_tcache.u_tags.pass_r.slot.tag),
-                              x: int'(u_dut.u_tcache.u_tags.pass_r.slot.x),
-                              y: int'(u_dut.u_tcache.u_tags.pass_r.slot.y),
-                              layer: int'(u_dut.u_tcache.u_tags.pass_r.slot.layer),
-                              mask: int'(u_dut.u_tcache.u_tags.pass_r.slot.mask)});
-    end
-  end
-
-  // Compare a writeback image with the model. A layer may show its owner's
-  // fill colour only in the pixels of slots that left as fill after the stage
-  // wait. Returns the pixels that differ, and the guard words written.
+  // Compare a writeback image exactly with the model. A writeback job has no
+  // scan deadline, so no layer may show its owner's fill colour. Pixels equal
+  // to the model with layers in fill colours are reported as a miss under
+  // wb_fill, and any other difference or a written guard word fails the test.
+  // Returns the pixels that differ from the model, and the guard words written.
   function automatic int stall_check_wb(input string what, input ref_eye_t cfg, input int scale,
-                                        input int fmt, input int ctx, input int tag,
-                                        input longint unsigned dst, input int pitch);
+                                        input int fmt, input int ctx, input longint unsigned dst,
+                                        input int pitch);
     int width = cfg.width >> scale;
     int height = cfg.height >> scale;
     int layers = stall_layer_mask(cfg);
     int unsigned alt[$][];
-    int alt_mask[$];
-    int allowed[];
-    int dropped = 0;
     int unsigned words[];
     bit prot[];
     int mismatches = 0;
     int filled = 0;
     int guards = 0;
 
+    // render the model, then each set of layers in fill colours
     for (int m = 0; m < 16; m++) begin
       if ((m & ~layers) != 0) continue;
       env.render_wb(stall_variant(cfg, m, -1), scale, fmt, ctx, words, prot);
       alt.push_back(words);
-      alt_mask.push_back(m);
     end
 
-    // mark the layers of each pixel that a dropped slot covers
-    allowed = new[width * height];
-    foreach (stall_drops[d]) begin
-      if (stall_drops[d].tag != tag) continue;
-      dropped++;
-      for (int j = 0; j < 16; j++) begin
-        int px = stall_drops[d].x + 2 * (j / 4) + (j % 2);
-        int py = stall_drops[d].y + (j % 4) / 2;
-        if (stall_drops[d].mask[j] && px < width && py < height) begin
-          allowed[py*width+px] |= 1 << stall_drops[d].layer;
-        end
-      end
-    end
-
+    // sort every pixel into exact, filled or wrong
     for (int y = 0; y <= height; y++) begin
       for (int x = 0; x < pitch / 4; x++) begin
         int unsigned seen = slr_tb_mem_pkg::read32(dst + longint'(y) * pitch + 4 * x);
-        bit match = 1'b0;
+        int i = y * width + x;
+        bit is_fill = 1'b0;
         if (y == height || x >= width) begin
           if (seen != WB_GUARD) guards++;
           continue;
         end
-        foreach (alt[a]) begin
-          if (!match && (alt_mask[a] & ~allowed[y*width+x]) == 0 && seen == alt[a][y*width+x]) begin
-            match = 1'b1;
-            if (a != 0) filled++;
-          end
+        if (seen == alt[0][i]) continue;
+        for (int a = 1; a < alt.size(); a++) begin
+          if (seen == alt[a][i]) is_fill = 1'b1;
         end
-        if (!match) begin
+        if (is_fill) begin
+          filled++;
+          if (filled <= 3) begin
+            $display("  %s (%0d,%0d): 0x%08h, a fill colour in place of model 0x%08h", what, x,
+                     y, seen, alt[0][i]);
+          end
+        end else begin
           mismatches++;
           if (mismatches <= 5) begin
-            $display("  %s (%0d,%0d): 0x%08h, model 0x%08h", what, x, y, seen, alt[0][y*width+x]);
+            $display("  %s (%0d,%0d): 0x%08h, model 0x%08h", what, x, y, seen, alt[0][i]);
           end
         end
       end
     end
+
+    // report
     env.checks_done++;
-    note($sformatf("%s: %0dx%0d image, %0d slots left as fill, %0d pixels in a fill colour, %0d differ, %0d guard words written",
-                   what, width, height, dropped, filled, mismatches, guards));
+    note($sformatf("%s: %0dx%0d image, %0d pixels equal the model, %0d show a fill colour, %0d differ otherwise, %0d guard words written",
+                   what, width, height, width * height - filled - mismatches, filled, mismatches,
+                   guards));
+    if (filled != 0) begin
+      env.target_miss("wb_fill", $sformatf("%s: %0d of %0d pixels show one or more layers in a fill colour",
+                                           what, filled, width * height));
+    end
     if (mismatches != 0 || guards != 0) begin
       env.check_fail($sformatf("%s: %0d pixels equal neither the model nor a fill colour, %0d guard words written",
                                what, mismatches, guards));
     end
-    return mismatches + guards;
+    return filled + mismatches + guards;
   endfunction
 
   // Compare one held frame with the model, the owners' fill colours and
@@ -447,8 +421,8 @@
                                    what, job.aws, job.bs, job.berrs));
         end
         note($sformatf("%s done by cycle %0d, %0d write bursts answered", what, cycle, job.aws));
-        void'(stall_check_wb(what, env.active_cfg[job.eye], job.scale, job.fmt, c, 16'h300 + j,
-                             job.dst, job.pitch));
+        void'(stall_check_wb(what, env.active_cfg[job.eye], job.scale, job.fmt, c, job.dst,
+                             job.pitch));
       end
       if (newly) begin
         reg_read(env.caddr(c, C_IRQ_STATUS), status);
@@ -494,8 +468,9 @@
   endtask
 
   // Start both eyes and wait until the first beat has gone out, so that the
-  // bindings and poses are taken.
-  task automatic stall_start(input bit with_fill);
+  // bindings and poses are taken. With early set, wait only for the pose
+  // commits to be taken.
+  task automatic stall_start(input bit with_fill, input bit early = 1'b0);
     longint unsigned beats[2] = '{sink0.beats, sink1.beats};
     for (int e = 0; e < 2; e++) begin
       stall_expect(e, with_fill);
@@ -504,7 +479,7 @@
     end
     engine_start(2'b11);
     apb_flush();
-    if (stall_arg("STALL_EARLY", 0) != 0) begin
+    if (early || stall_arg("STALL_EARLY", 0) != 0) begin
       logic [31:0] pending;
       do begin
         wait_cycles(20);
@@ -699,6 +674,80 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // best-effort contexts whose ways only display passes share
+
+  // Three layers of ctx 0 over the whole panel, the same on both eyes
+  task automatic stall_display_layers();
+    for (int e = 0; e < 2; e++) begin
+      eye_e eye = eye_e'(e);
+      stall_layer(0, eye, 0, RGBA8, 192, 96, 0.0, 3.0, 0, 0, 64, 32, 1'b0, 0);
+      stall_layer(0, eye, 1, RGBA8, 256, 128, 5.0, 4.0, 0, 0, 64, 32, 1'b0, 1);
+      stall_layer(0, eye, 2, YUV420, 320, 160, 10.0, 5.0, 0, 0, 64, 32, 1'b0, 0);
+    end
+  endtask
+
+  // Draw 0 has one best-effort context on ways 0xC0, which ctx 0's mask 0xF3
+  // shares. Draw 1 gives ctx 0 every way and adds ctx 5 on ways 0x30, so each
+  // best-effort context shares its ways with the display only.
+  task automatic stall_display_draw(input int draw);
+    note($sformatf("draw %0d", draw));
+    stall_jobs.delete();
+    mem.rng_state = 32'(stall_arg($sformatf("STALL_MEM_SEED%0d", draw),
+                                  (draw == 0) ? 32'h2B5D_7E11 : 32'h6C1A_93F5));
+    mem.set_latency(100, 500);
+
+    panel_setup(64, 32);
+    env.bg_color(LEFT, pix_word(30, 60, 90));
+    env.bg_color(RIGHT, pix_word(90, 60, 30));
+    env.yuv_setup(STALL_BT709, 64, 512, 1'b0, 1'b0);
+    env.reg_write(env.gaddr(G_BE_MSHR_MAX), 32'd2);
+
+    // open the contexts
+    if (draw == 0) begin
+      ctx_open(0, .ways(8'hF3), .sid(8'h40), .fill(STALL_FILL[0]));
+      ctx_open(4, .weight(4), .ways(8'hC0), .sid(8'h44), .best_effort(1'b1), .out_cap(136),
+               .mshr_cap(1), .fill(STALL_FILL[4]));
+      stall_ring(4);
+    end else begin
+      ctx_open(0, .ways(8'hFF), .sid(8'h40), .fill(STALL_FILL[0]));
+      ctx_open(4, .weight(1), .ways(8'hC0), .sid(8'h44), .best_effort(1'b1), .out_cap(21),
+               .mshr_cap(2), .fill(STALL_FILL[4]));
+      ctx_open(5, .weight(4), .ways(8'h30), .sid(8'h45), .best_effort(1'b1), .out_cap(97),
+               .mshr_cap(4), .fill(STALL_FILL[5]));
+      stall_ring(4);
+      stall_ring(5);
+    end
+    stall_display_layers();
+    sink_timing(256, 400, 500);
+
+    // queue the jobs once the commits are taken
+    stall_start(1'b1, 1'b1);
+    if (draw == 0) begin
+      stall_submit(4, LEFT, EIGHTH, RGB10A2);
+      stall_submit(4, RIGHT, EIGHTH, RGB10A2);
+    end else begin
+      stall_submit(4, LEFT, QUARTER, RGB10A2);
+      stall_submit(4, RIGHT, EIGHTH, RGB10A2);
+      stall_submit(5, RIGHT, QUARTER, RGB10A2);
+      stall_submit(5, LEFT, EIGHTH, RGB10A2);
+    end
+    stall_run(0, 3);
+  endtask
+
+  // Run draw 0, a block reset, then draw 1. STALL_DRAW picks one of them.
+  task automatic test_stall_be_display_ways();
+    int only = stall_arg("STALL_DRAW", -1);
+    watchdog_cycles = 1_200_000;
+    for (int draw = 0; draw < 2; draw++) begin
+      if (only >= 0 && draw != only) continue;
+      if (draw == 1 && only < 0) begin
+        block_reset(8, 1'b1);
+      end
+      stall_display_draw(draw);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // one context's reads held or late
 
   localparam int SLOW_FRAMES = 3;
@@ -830,6 +879,7 @@
       "top_stall_rt_compare": test_stall_rt_compare();
       "top_stall_rt_compare_caps": test_stall_rt_compare_caps();
       "top_stall_be_pins": test_stall_be_pins();
+      "top_stall_be_display_ways": test_stall_be_display_ways();
       "top_stall_slow_ctx": test_stall_slow_ctx();
       default: found = 1'b0;
     endcase
