@@ -548,8 +548,14 @@ a staged row pair waiting, or with its reads at their cap.
      - best-effort contexts on shared two-way masks, or way masks of
        real-time and best-effort contexts that overlap, with writeback jobs
        at 1/4 and 1/8 beside display layers: frames keep coming, every job
-       completes, and a writeback image may show a layer owner's fill
-       colour only in the slots that left as fill after the stage wait
+       completes, and every writeback image equals the model exactly. A
+       pixel that shows a layer in its owner's fill colour is reported under
+       ``wb_fill``
+   * - ``top_stall_be_display_ways``
+     - ctx 4 alone on ways 0xC0 beside display ctx 0 on 0xF3, then ctx 4 on
+       0xC0 and ctx 5 on 0x30 beside ctx 0 on every way, with three layers
+       an eye and RGB10A2 jobs at 1/4 and 1/8: every job completes with the
+       model's image and frames keep coming, underrun allowed
    * - ``top_stall_slow_ctx``
      - six real-time contexts with three layers an eye, and the reads of
        context 5 (eye 1) held or answered 2,200 to 2,800 cycles late from
