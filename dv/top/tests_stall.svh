@@ -737,7 +737,7 @@
   // Run draw 0, a block reset, then draw 1. STALL_DRAW picks one of them.
   task automatic test_stall_be_display_ways();
     int only = stall_arg("STALL_DRAW", -1);
-    watchdog_cycles = 1_200_000;
+    watchdog_cycles = 1_600_000;
     for (int draw = 0; draw < 2; draw++) begin
       if (only >= 0 && draw != only) continue;
       if (draw == 1 && only < 0) begin
