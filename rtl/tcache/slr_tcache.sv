@@ -113,6 +113,7 @@ module slr_tcache
   // queues to output
   logic        [ NUM_QUEUES-1:0]                            head_valid;
   qentry_t     [ NUM_QUEUES-1:0]                            head;
+  qentry_t     [ NUM_QUEUES-1:0]                            head_next;
   logic        [ NUM_QUEUES-1:0]                            pop;
   logic        [   TC_BANKS-1:0]                            unpin;
   logic        [   TC_BANKS-1:0][    LINE_W-1:0]            unpin_line;
@@ -310,6 +311,11 @@ module slr_tcache
   end
 
   // hold parked best-effort passes per context
+  // Only the output queues use the entry behind the head.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lookup_t [NUM_CTX-1:0] retry_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_retry
     slr_tcache_queue #(
         .DEPTH(RETRY_DEPTH),
@@ -323,7 +329,8 @@ module slr_tcache
         .o_held (retry_held[c]),
         .o_valid(retry_valid[c]),
         .i_pop  (retry_pop && retry_busy[c]),
-        .o_data (retry_head[c])
+        .o_data (retry_head[c]),
+        .o_next (retry_next[c])
     );
   end
 
@@ -430,7 +437,8 @@ module slr_tcache
         .o_held (queue_held[q]),
         .o_valid(head_valid[q]),
         .i_pop  (pop[q]),
-        .o_data (head[q])
+        .o_data (head[q]),
+        .o_next (head_next[q])
     );
   end
 
@@ -457,6 +465,7 @@ module slr_tcache
       .i_push_group_end(push_entry.last && push_entry.slot.last),
       .i_head_valid    (head_valid),
       .i_head          (head),
+      .i_head_next     (head_next),
       .o_pop           (pop),
       .o_pop_be_end    (pop_be_end),
       .o_pop_be_ctx    (pop_be_ctx),

@@ -21,6 +21,7 @@ module slr_tcache_out
     // queue heads
     input  logic    [NUM_QUEUES-1:0] i_head_valid,
     input  qentry_t [NUM_QUEUES-1:0] i_head,
+    input  qentry_t [NUM_QUEUES-1:0] i_head_next,
     output logic    [NUM_QUEUES-1:0] o_pop,
     output logic                     o_pop_be_end,
     output logic    [     CTX_W-1:0] o_pop_be_ctx,
@@ -49,6 +50,9 @@ module slr_tcache_out
   localparam int STREAM_W = $clog2(STREAMS);
 
   logic     [   NUM_CTX-1:0][GROUP_CNT_W-1:0] quads_r;
+  logic     [NUM_QUEUES-1:0]                 head_lines_ok;
+  logic     [NUM_QUEUES-1:0]                 next_lines_ok;
+  logic     [NUM_QUEUES-1:0]                 lines_ok_r;
   logic     [NUM_QUEUES-1:0]                 ready;
   logic     [NUM_QUEUES-1:0]                 release_fill;
   logic                                      locked_r;
@@ -58,13 +62,19 @@ module slr_tcache_out
   logic                                      sel_valid;
   logic     [   QUEUE_W-1:0]                 sel;
   qentry_t                                   head;
+  logic                                      room;
   logic                                      credit;
   logic                                      pop;
 
   logic                                      o1_valid_r;
   qentry_t                                   o1_r;
   logic                                      o1_release_r;
-  logic     [   STREAM_W-1:0]                 o1_stream;
+  logic                                      o1_stage_r;
+  logic                                      o2_valid_r;
+  qentry_t                                   o2_r;
+  logic                                      o2_release_r;
+  logic                                      o2_stage_r;
+  logic     [   STREAM_W-1:0]                 o2_stream;
   logic     [STREAMS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] asm_r;
   logic     [   STREAMS-1:0]                 asm_release_r;
   logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] merged;
@@ -83,7 +93,6 @@ module slr_tcache_out
   logic                                      stage_done_r;
   logic     [   STAGE_W-1:0]                 stage_wptr_r;
   logic                                      stage_write;
-  logic                                      o1_stage_r;
   logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] stage_asm_r;
   logic                                      stage_release_r;
   logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_base;
@@ -101,25 +110,48 @@ module slr_tcache_out
   logic     [STAGE_WAIT_W-1:0]               stage_wait_r;
   logic                                      stage_drop_r;
 
-  // check that the lines of each head are filled, or release it as fill
+  // check the lines of each head and of the entry behind it
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic waiting;
-
-      waiting = 1'b0;
+      head_lines_ok[q] = 1'b1;
+      next_lines_ok[q] = 1'b1;
       for (int b = 0; b < TC_BANKS; b++) begin
         if (i_head[q].bank_used[b] && (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID)) begin
-          waiting = 1'b1;
+          head_lines_ok[q] = 1'b0;
+        end
+        if (i_head_next[q].bank_used[b]
+            && (i_line_state[b][i_head_next[q].bank_line[b]] != LINE_VALID)) begin
+          next_lines_ok[q] = 1'b0;
         end
       end
+    end
+  end
+
+  // Register the line check of the head that the next cycle will show, so
+  // the choice of queue starts at flops. The lines of a queued pass are
+  // pinned and stay valid once valid, so the flag cannot go stale, and a
+  // line filled in this cycle is seen one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lines_ok_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        lines_ok_r[q] <= (i_head_valid[q] && !o_pop[q]) ? head_lines_ok[q] : next_lines_ok[q];
+      end
+    end
+  end
+
+  // release a head as fill or wait for its lines
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
       release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx];
 
       // drop a display wait on a limited context below the lead floor
       if (q < NUM_EYES) begin
         release_fill[q] = release_fill[q]
-            || (waiting && i_lead_low[q] && i_ctx_limited[i_head[q].slot.ctx]);
+            || (!lines_ok_r[q] && i_lead_low[q] && i_ctx_limited[i_head[q].slot.ctx]);
       end
-      ready[q] = i_head_valid[q] && (release_fill[q] || !waiting);
+      ready[q] = i_head_valid[q] && (release_fill[q] || lines_ok_r[q]);
     end
   end
 
@@ -187,7 +219,7 @@ module slr_tcache_out
     end else if (stage_done_r) begin
       sel = QUEUE_BE + QUEUE_W'(stage_ctx_r);
       sel_valid = 1'b0;
-      drain_start = 1'b1;
+      drain_start = !(o1_valid_r && o1_stage_r);
     end else if (be_found) begin
       sel = QUEUE_BE + QUEUE_W'(be_pick);
     end else begin
@@ -199,20 +231,32 @@ module slr_tcache_out
 
   assign head = i_head[sel];
   assign out_pending = (OUT_CNT_W + 2)'(out_count)
-      + (OUT_CNT_W + 2)'(o1_valid_r && o1_r.last && !o1_stage_r) + (OUT_CNT_W + 2)'(drain_read_r);
-  assign credit = to_stage || !head.last || (int'(out_pending) < OUT_DEPTH);
+      + (OUT_CNT_W + 2)'(o1_valid_r && o1_r.last && !o1_stage_r)
+      + (OUT_CNT_W + 2)'(o2_valid_r && o2_r.last && !o2_stage_r) + (OUT_CNT_W + 2)'(drain_read_r);
+  assign room = int'(out_pending) < OUT_DEPTH;
+  assign credit = to_stage || !head.last || room;
   assign pop = sel_valid && credit;
-  assign o_pop_be_end = pop && (sel >= QUEUE_BE) && head.last && head.slot.last;
   assign o_pop_be_ctx = CTX_W'(sel - QUEUE_BE);
 
+  // Pop each queue on the last flag of its own head, so the pop does not
+  // wait for the head multiplexer.
   always_comb begin
-    o_pop = '0;
-    o_pop[sel] = pop;
+    o_pop_be_end = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_pop[q] = sel_valid && (sel == QUEUE_W'(q)) && (to_stage || !i_head[q].last || room);
+      if (q >= NUM_EYES) begin
+        o_pop_be_end = o_pop_be_end || (o_pop[q] && i_head[q].last && i_head[q].slot.last);
+      end
+    end
+  end
+
+  // read the banks and free the pins a cycle after the pop
+  always_comb begin
     for (int b = 0; b < TC_BANKS; b++) begin
-      o_unpin[b] = pop && head.bank_used[b];
-      o_unpin_line[b] = head.bank_line[b];
-      o_re[b] = pop && head.bank_used[b] && !release_fill[sel];
-      o_raddr[b] = head.bank_line[b];
+      o_unpin[b] = o1_valid_r && o1_r.bank_used[b];
+      o_unpin_line[b] = o1_r.bank_line[b];
+      o_re[b] = o1_valid_r && o1_r.bank_used[b] && !o1_release_r;
+      o_raddr[b] = o1_r.bank_line[b];
     end
   end
 
@@ -243,12 +287,14 @@ module slr_tcache_out
     end
   end
 
-  // select texels and assemble the slot
+  // carry the pass to the bank read, then to the data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o1_valid_r <= 1'b0;
+      o2_valid_r <= 1'b0;
     end else begin
       o1_valid_r <= pop;
+      o2_valid_r <= o1_valid_r;
     end
   end
 
@@ -258,23 +304,29 @@ module slr_tcache_out
       o1_release_r <= release_fill[sel];
       o1_stage_r <= to_stage;
     end
+    if (o1_valid_r) begin
+      o2_r <= o1_r;
+      o2_release_r <= o1_release_r;
+      o2_stage_r <= o1_stage_r;
+    end
   end
 
-  assign o1_stream = o1_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(o1_r.slot.eye);
-  assign asm_base = o1_stage_r ? stage_asm_r : asm_r[o1_stream];
-  assign asm_release = o1_stage_r ? stage_release_r : asm_release_r[o1_stream];
+  // select texels and assemble the slot
+  assign o2_stream = o2_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(o2_r.slot.eye);
+  assign asm_base = o2_stage_r ? stage_asm_r : asm_r[o2_stream];
+  assign asm_release = o2_stage_r ? stage_release_r : asm_release_r[o2_stream];
 
   always_comb begin
     logic [ROW_W+TEXEL_W-1:0] word;
     logic [      TEXEL_W-1:0] lane;
 
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      word = {{TEXEL_W{1'b0}}, i_rdata[o1_r.tap_bank[t]][o1_r.tap_row[t]]};
-      lane = word[16*int'(o1_r.tap_half[t])+:TEXEL_W];
-      if (o1_r.luma) begin
+      word = {{TEXEL_W{1'b0}}, i_rdata[o2_r.tap_bank[t]][o2_r.tap_row[t]]};
+      lane = word[16*int'(o2_r.tap_half[t])+:TEXEL_W];
+      if (o2_r.luma) begin
         lane[TEXEL_W-1:16] = '0;
       end
-      merged[t] = o1_r.served[t] ? lane : asm_base[t];
+      merged[t] = o2_r.served[t] ? lane : asm_base[t];
     end
   end
 
@@ -282,13 +334,13 @@ module slr_tcache_out
     if (!i_rst_n) begin
       asm_r <= '0;
       asm_release_r <= '0;
-    end else if (o1_valid_r && !o1_stage_r) begin
-      if (o1_r.last) begin
-        asm_r[o1_stream] <= '0;
-        asm_release_r[o1_stream] <= 1'b0;
+    end else if (o2_valid_r && !o2_stage_r) begin
+      if (o2_r.last) begin
+        asm_r[o2_stream] <= '0;
+        asm_release_r[o2_stream] <= 1'b0;
       end else begin
-        asm_r[o1_stream] <= merged;
-        asm_release_r[o1_stream] <= asm_release_r[o1_stream] || o1_release_r;
+        asm_r[o2_stream] <= merged;
+        asm_release_r[o2_stream] <= asm_release_r[o2_stream] || o2_release_r;
       end
     end
   end
@@ -297,22 +349,22 @@ module slr_tcache_out
     if (!i_rst_n) begin
       stage_asm_r <= '0;
       stage_release_r <= 1'b0;
-    end else if (o1_valid_r && o1_stage_r) begin
-      if (o1_r.last) begin
+    end else if (o2_valid_r && o2_stage_r) begin
+      if (o2_r.last) begin
         stage_asm_r <= '0;
         stage_release_r <= 1'b0;
       end else begin
         stage_asm_r <= merged;
-        stage_release_r <= stage_release_r || o1_release_r;
+        stage_release_r <= stage_release_r || o2_release_r;
       end
     end
   end
 
   always_comb begin
-    out_push = o1_valid_r && o1_r.last && !o1_stage_r;
-    out_data.slot = o1_r.slot;
-    out_data.slot.released = o1_r.slot.released || ((o1_release_r || asm_release) && !o1_r.slot.fill && !o1_r.slot.bg);
-    out_data.info = o1_r.info;
+    out_push = o2_valid_r && o2_r.last && !o2_stage_r;
+    out_data.slot = o2_r.slot;
+    out_data.slot.released = o2_r.slot.released || ((o2_release_r || asm_release) && !o2_r.slot.fill && !o2_r.slot.bg);
+    out_data.info = o2_r.info;
     out_data.texel = merged;
     if (out_data.slot.fill || out_data.slot.released) begin
       out_data.texel = '0;
@@ -320,7 +372,7 @@ module slr_tcache_out
   end
 
   // keep staged slots until their group is whole
-  assign stage_write = o1_valid_r && o1_stage_r && o1_r.last;
+  assign stage_write = o2_valid_r && o2_stage_r && o2_r.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,13 +498,16 @@ module slr_tcache_out
 
   a_head_lines_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_lost == '0);
+  a_lines_ok_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_head_valid & lines_ok_r & ~release_fill & ~head_lines_ok) == '0);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> out_fifo_ready);
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_push && drain_read_r));
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_write |-> ((stage_wptr_r != STAGE_W'(STAGE_DEPTH - 1)) || o1_r.slot.last));
+    stage_write |-> ((stage_wptr_r != STAGE_W'(STAGE_DEPTH - 1)) || o2_r.slot.last));
   a_stage_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && to_stage) |-> !stage_done_r);
   a_lock_same_queue :

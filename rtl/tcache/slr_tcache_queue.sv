@@ -14,7 +14,8 @@ module slr_tcache_queue #(
     output logic             o_held,
     output logic             o_valid,
     input  logic             i_pop,
-    output logic [WIDTH-1:0] o_data
+    output logic [WIDTH-1:0] o_data,
+    output logic [WIDTH-1:0] o_next
 );
 
   localparam int BUF_DEPTH = 2;
@@ -27,7 +28,11 @@ module slr_tcache_queue #(
   logic             read_r;
   logic             read;
   logic [WIDTH-1:0] ram_data;
-  logic             buf_ready;
+  logic             head_valid_r;
+  logic [WIDTH-1:0] head_r;
+  logic             next_valid_r;
+  logic [WIDTH-1:0] next_r;
+  logic             head_pop;
   logic [      1:0] buf_count;
 
   // keep entries in RAM and the head in flops
@@ -69,20 +74,38 @@ module slr_tcache_queue #(
     end
   end
 
-  slr_fifo #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(WIDTH)
-  ) u_head (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(read_r),
-      .o_ready(buf_ready),
-      .i_data (ram_data),
-      .o_valid(o_valid),
-      .i_ready(i_pop),
-      .o_data (o_data),
-      .o_count(buf_count)
-  );
+  // hold the head and the entry behind it in flops
+  assign head_pop = i_pop && head_valid_r;
+  assign buf_count = 2'(head_valid_r) + 2'(next_valid_r);
+  assign o_valid = head_valid_r;
+  assign o_data = head_r;
+
+  // The entry that becomes the head after a pop, or when the buffer is
+  // empty, is offered early so the output can check its lines a cycle ahead.
+  assign o_next = next_valid_r ? next_r : ram_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      next_valid_r <= 1'b0;
+    end else begin
+      if (!head_valid_r || head_pop) begin
+        head_valid_r <= next_valid_r || read_r;
+        next_valid_r <= next_valid_r && read_r;
+      end else if (read_r) begin
+        next_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!head_valid_r || head_pop) begin
+      head_r <= o_next;
+    end
+    if (read_r) begin
+      next_r <= ram_data;
+    end
+  end
 
 `ifndef SYNTHESIS
   // model the queue to check order and contents
@@ -111,7 +134,8 @@ module slr_tcache_queue #(
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room);
   a_head_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> buf_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_r |-> (!next_valid_r || head_pop));
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
 `endif
