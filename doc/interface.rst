@@ -1068,6 +1068,10 @@ alternating between the eyes when both are ready. The output assembles the
 slot, and the filter collects the group, of each eye and of the
 best-effort stream on their own, so the eyes interleave at any pass and
 neither eye waits at the output on a line that only the other one needs.
+A pass reads the data banks and releases its pins in the cycle after it
+leaves its queue, and its texels join the slot in the cycle after the read.
+A pass leaves its queue at the earliest in the cycle after its last line
+became valid.
 In a cycle with no display pass ready, the output continues the
 best-effort group that has started, or starts one, round robin over the
 contexts. A best-effort group starts only once every pass of it is queued
