@@ -1263,8 +1263,8 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - Least loaded ID, before
      - ID idle longest, before
    * - display slots per clock
-     - 0.405
-     - 0.393
+     - 0.404
+     - 0.392
      - 0.389
      - 0.374
    * - compare-stage cycles waiting for an MSHR
@@ -1274,7 +1274,7 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 62%
    * - fills per clock
      - 0.388
-     - 0.389
+     - 0.388
      - 0.389
      - 0.388
    * - fills per line filled
@@ -1283,8 +1283,8 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 1.12
      - 1.15
    * - refetches of a line filled earlier in the run
-     - 636
-     - 842
+     - 643
+     - 834
      - 1,009
      - 1,292
    * - of these, replaced while predicted unused
@@ -1293,23 +1293,23 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 11
      - 13
    * - of these, replaced while predicted for a next row pair
-     - 636
-     - 842
+     - 643
+     - 834
      - 998
      - 1,279
    * - read latency, mean (cycles)
-     - 277
-     - 277
+     - 278
+     - 278
      - 278
      - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
      - 328, 418
-     - 327, 415
+     - 328, 416
      - 327, 414
      - 328, 417
    * - MSHRs busy, mean (all display)
      - 127.2
-     - 127.2
+     - 127.3
      - 127.2
      - 127.3
 
