@@ -1068,6 +1068,10 @@ alternating between the eyes when both are ready. The output assembles the
 slot, and the filter collects the group, of each eye and of the
 best-effort stream on their own, so the eyes interleave at any pass and
 neither eye waits at the output on a line that only the other one needs.
+A pass reads the data banks and releases its pins in the cycle after it
+leaves its queue, and its texels join the slot in the cycle after the read.
+A pass leaves its queue at the earliest in the cycle after its last line
+became valid.
 In a cycle with no display pass ready, the output continues the
 best-effort group that has started, or starts one, round robin over the
 contexts. A best-effort group starts only once every pass of it is queued
@@ -1261,8 +1265,8 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - Least loaded ID, before
      - ID idle longest, before
    * - display slots per clock
-     - 0.405
-     - 0.393
+     - 0.404
+     - 0.392
      - 0.389
      - 0.374
    * - compare-stage cycles waiting for an MSHR
@@ -1272,7 +1276,7 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 62%
    * - fills per clock
      - 0.388
-     - 0.389
+     - 0.388
      - 0.389
      - 0.388
    * - fills per line filled
@@ -1281,8 +1285,8 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 1.12
      - 1.15
    * - refetches of a line filled earlier in the run
-     - 636
-     - 842
+     - 643
+     - 834
      - 1,009
      - 1,292
    * - of these, replaced while predicted unused
@@ -1291,23 +1295,23 @@ bounding box of the pass's taps by the truncated step, the rows filled
      - 11
      - 13
    * - of these, replaced while predicted for a next row pair
-     - 636
-     - 842
+     - 643
+     - 834
      - 998
      - 1,279
    * - read latency, mean (cycles)
-     - 277
-     - 277
+     - 278
+     - 278
      - 278
      - 278
    * - fill latency from MSHR to valid line, mean and 99th percentile
      - 328, 418
-     - 327, 415
+     - 328, 416
      - 327, 414
      - 328, 417
    * - MSHRs busy, mean (all display)
      - 127.2
-     - 127.2
+     - 127.3
      - 127.2
      - 127.3
 
