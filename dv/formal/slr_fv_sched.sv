@@ -42,7 +42,6 @@ module slr_fv_sched
   logic      [      NUM_EYES-1:0]             capture;
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
   logic      [      NUM_EYES-1:0][NUM_CAPTURE-1:0] capture_busy;
-  logic      [      NUM_EYES-1:0]             lead_low;
   logic                                       pf_valid;
   pf_req_t                                    pf;
   logic                                       slot_valid;
@@ -75,7 +74,6 @@ module slr_fv_sched
       .i_slot_owner    (i_slot_owner),
       .i_lines_consumed(i_lines_consumed),
       .i_quad_taken    (i_quad_taken),
-      .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (i_pf_ready),
       .o_pf            (pf),

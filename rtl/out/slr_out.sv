@@ -6,7 +6,7 @@ module slr_out
 (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
-    // only the panel, layout, security and underrun fields are used here
+    // only the panel, layout, enable, security and underrun fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                                         i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -47,6 +47,7 @@ module slr_out
     output logic       [  NUM_EYES-1:0]                      o_quad_taken,
     output logic       [  NUM_EYES-1:0]                      o_underrun_evt,
     output logic       [  NUM_EYES-1:0]                      o_frame_done_evt,
+    output logic       [  NUM_EYES-1:0]                      o_lead_low,
     output logic       [   NUM_CTX-1:0]                      o_job_done,
     output logic       [   NUM_CTX-1:0]                      o_job_progress,
     output logic       [   NUM_CTX-1:0]                      o_ctx_busy,
@@ -78,6 +79,7 @@ module slr_out
     slr_out_disp u_disp (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
+        .i_enable          (i_glb.engine_en && i_glb.eye_en[e]),
         .i_width           (i_glb.width),
         .i_height          (i_glb.height),
         .i_sbs             (i_glb.layout_sbs),
@@ -97,7 +99,8 @@ module slr_out
         .o_lines_consumed  (o_lines_consumed[e]),
         .o_quad_taken      (o_quad_taken[e]),
         .o_underrun_evt    (o_underrun_evt[e]),
-        .o_frame_done_evt  (o_frame_done_evt[e])
+        .o_frame_done_evt  (o_frame_done_evt[e]),
+        .o_lead_low        (o_lead_low[e])
     );
   end
 

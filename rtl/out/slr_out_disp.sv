@@ -6,6 +6,7 @@ module slr_out_disp
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_enable,
     input  logic       [    COORD_W-1:0] i_width,
     input  logic       [    COORD_W-1:0] i_height,
     input  logic                         i_sbs,
@@ -25,12 +26,14 @@ module slr_out_disp
     output logic       [    GLINE_W-1:0] o_lines_consumed,
     output logic                         o_quad_taken,
     output logic                         o_underrun_evt,
-    output logic                         o_frame_done_evt
+    output logic                         o_frame_done_evt,
+    output logic                         o_lead_low
 );
 
   localparam int ROOM_W = GLINE_W + 1;
   localparam int BLANK_W = 16;
   localparam logic [BLANK_W-1:0] BLANK_MARGIN = BLANK_W'(2);
+  localparam int TIME_W = 16;
 
   // line geometry
   logic     [         BEAT_W-1:0]                       line_beats_r;
@@ -108,6 +111,28 @@ module slr_out_disp
   logic                                                 head_push_ready;
   lf_word_t                                             head_data;
   logic     [     HEAD_CNT_W-1:0]                       head_count;
+
+  // lead floor
+  logic                                                 line_end;
+  logic                                                 send_done;
+  logic                                                 next_done;
+  logic                                                 started_r;
+  logic     [         TIME_W-1:0]                       since_end_r;
+  logic     [         TIME_W-1:0]                       line_time_r;
+  logic                                                 line_timed_r;
+  logic                                                 vrun_r;
+  logic     [         TIME_W-1:0]                       vgap_r;
+  logic     [         TIME_W-1:0]                       vblank_r;
+  logic                                                 vblank_timed_r;
+  logic     [         TIME_W-1:0]                       vleft_r;
+  logic                                                 asked_r;
+  logic                                                 asked;
+  logic                                                 timed;
+  logic                                                 blank_long;
+  logic                                                 left_below_one;
+  logic                                                 left_below_two;
+  logic                                                 lead_low_nxt;
+  logic                                                 lead_low_r;
 
   // Copy the line length into flops, so the panel width does not start the
   // send and room paths at the port. A width write reaches the output one
@@ -466,6 +491,105 @@ module slr_out_disp
       .o_data (head_data),
       .o_count(head_count)
   );
+
+  // complete lines at the send position
+  assign line_end  = fire && last_beat;
+  assign send_done = (written_r[send_r.line[SLOT_W-1:0]] == line_beats_r);
+  assign next_done = (written_r[send_r.line[SLOT_W-1:0] + SLOT_W'(1)] == line_beats_r);
+
+  // time a line between two line ends of one frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      since_end_r <= '1;
+      line_time_r <= '1;
+      line_timed_r <= 1'b0;
+    end else begin
+      if (fire) begin
+        started_r <= 1'b1;
+      end
+
+      if (line_end) begin
+        since_end_r <= TIME_W'(1);
+      end else if (since_end_r != '1) begin
+        since_end_r <= since_end_r + 1'b1;
+      end
+
+      if (line_end && (send_fl_r != '0)) begin
+        line_time_r  <= since_end_r;
+        line_timed_r <= 1'b1;
+      end
+    end
+  end
+
+  // time the vertical blank from a frame's last beat to the sink's next ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vrun_r <= 1'b0;
+      vgap_r <= '0;
+      vblank_r <= '0;
+      vblank_timed_r <= 1'b0;
+      vleft_r <= '0;
+      asked_r <= 1'b0;
+    end else if (line_end && last_line) begin
+      vrun_r  <= 1'b1;
+      vgap_r  <= '0;
+      vleft_r <= vblank_r;
+      asked_r <= 1'b0;
+    end else if (!in_frame_r && i_tready) begin
+      asked_r <= 1'b1;
+      if (vrun_r) begin
+        vrun_r <= 1'b0;
+        vblank_r <= vgap_r;
+        vblank_timed_r <= 1'b1;
+      end
+    end else if (!in_frame_r) begin
+      if (vgap_r != '1) begin
+        vgap_r <= vgap_r + 1'b1;
+      end
+      if (vleft_r != '0) begin
+        vleft_r <= vleft_r - 1'b1;
+      end
+    end
+  end
+
+  // Before a first beat the lead is the time left in the blank plus one line
+  // time for each complete line. Once the sink asks for the beat no time is
+  // left, even when the blank ended earlier than the one timed.
+  assign asked = asked_r || i_tready;
+  assign timed = line_timed_r && vblank_timed_r;
+  assign blank_long = !timed || (vblank_r >= line_time_r);
+  assign left_below_one = (vleft_r < line_time_r);
+  assign left_below_two = ({1'b0, vleft_r} < {line_time_r, 1'b0});
+
+  // The first frame after reset waits for its first lines with no deadline,
+  // so the flag stays low until its first beat. On a frame's last line the
+  // next line is not due before the vertical blank ends.
+  always_comb begin
+    if (!i_enable) begin
+      lead_low_nxt = 1'b0;
+    end else if (in_frame_r) begin
+      lead_low_nxt = !send_done || !(next_done || (last_line && blank_long));
+    end else if (!started_r) begin
+      lead_low_nxt = 1'b0;
+    end else if (asked) begin
+      lead_low_nxt = !(send_done && next_done);
+    end else if (timed) begin
+      lead_low_nxt = send_done ? (!next_done && left_below_one) : left_below_two;
+    end else begin
+      lead_low_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_low_r <= 1'b0;
+    end else begin
+      lead_low_r <= lead_low_nxt;
+    end
+  end
+
+  assign o_lead_low = lead_low_r;
 
   assign o_lines_consumed = send_r.line;
   assign o_underrun_evt   = underrun_r;

@@ -27,7 +27,6 @@ module slr_sched_rt
     output logic     [  NUM_EYES-1:0]                 o_bind_flip,
     input  logic     [  NUM_EYES-1:0][          15:0] i_lines_consumed,
     input  logic     [  NUM_EYES-1:0]                 i_quad_taken,
-    output logic     [  NUM_EYES-1:0]                 o_lead_low,
     output logic                                      o_pf_valid,
     input  logic                                      i_pf_ready,
     output pf_req_t                                   o_pf,
@@ -49,7 +48,6 @@ module slr_sched_rt
 
   localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
-  localparam logic signed [LEAD_W-1:0] LEAD_FLOOR = LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
   localparam logic [BACKLOG_W-1:0] FRAME_START_LIMIT = BACKLOG_W'(FRAME_START_QUADS);
@@ -79,7 +77,6 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0][          7:0] pf_slice_r;
   logic        [NUM_EYES-1:0]                pf_frame_r;
   logic                                      tie_eye_r;
-  logic        [NUM_EYES-1:0]                lead_low_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_r;
   logic        [NUM_EYES-1:0][BACKLOG_W-1:0] backlog_now;
   logic        [NUM_EYES-1:0]                due;
@@ -129,19 +126,6 @@ module slr_sched_rt
       lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
     end
   end
-
-  // flag eyes below the lead floor
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lead_low_r <= '0;
-    end else begin
-      for (int e = 0; e < NUM_EYES; e++) begin
-        lead_low_r[e] <= lead[e] < LEAD_FLOOR;
-      end
-    end
-  end
-
-  assign o_lead_low = lead_low_r;
 
   // Count each eye's display quads from the walker to the retire of the
   // group's last slot. The group generated in this cycle is counted at once

@@ -303,7 +303,10 @@ module slr_tcache_tags
     // keep a context's order behind its retry buffer
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
-    lead_drop = rt && !pass_r.slot.bg && i_lead_low[pass_r.slot.eye] && i_ctx_limited[ctx];
+
+    // Release on either eye's flag, because a held pass of one eye holds the
+    // other eye's passes behind it in this stage.
+    lead_drop = rt && !pass_r.slot.bg && (i_lead_low != '0) && i_ctx_limited[ctx];
     go = i_queue_room[queue];
     want = (valid_r && !behind) ? (pass_r.bank_used & ~done_r) : '0;
     no_way = (want & ~hit & ~victim_found) != '0;

@@ -54,7 +54,6 @@ module slr_sched_tb
   logic      [       NUM_CTX-1:0]       ctx_drain;
   logic      [       NUM_CTX-1:0]       ctx_halted;
   logic      [       NUM_CTX-1:0]       ctx_busy;
-  logic      [      NUM_EYES-1:0]       lead_low;
   logic      [      NUM_EYES-1:0]       quad_taken;
   logic      [      NUM_EYES-1:0]       capture;
   logic      [      NUM_EYES-1:0][CAPTURE_W-1:0] capture_bank;
@@ -258,7 +257,6 @@ module slr_sched_tb
       .i_slot_owner    (slot_owner),
       .i_lines_consumed(lines_consumed),
       .i_quad_taken    (quad_taken),
-      .o_lead_low      (lead_low),
       .o_pf_valid      (pf_valid),
       .i_pf_ready      (pf_ready),
       .o_pf            (pf_req),
@@ -611,29 +609,6 @@ module slr_sched_tb
     return produced_lines[e] - int'(lines_consumed[e]);
   endfunction
 
-  // The scheduler counts a row pair when it decides it, at most one row pair
-  // before its first slot shows here, so only a settled lead is exact.
-  int lead_prev      [NUM_EYES];
-  int floor_checks   [2];
-
-  always @(negedge clk) begin
-    if (rst_n && models_on) begin
-      for (int e = 0; e < NUM_EYES; e++) begin
-        int cur;
-        cur = lead_of(e);
-        if (cur == lead_prev[e] && cur >= 2) begin
-          check(!lead_low[e], $sformatf("eye %0d lead floor flag with lead %0d", e, cur));
-          floor_checks[0]++;
-        end
-        if (cur == lead_prev[e] && cur < 0 && !skip_check_on) begin
-          check(lead_low[e], $sformatf("eye %0d no lead floor flag with lead %0d", e, cur));
-          floor_checks[1]++;
-        end
-        lead_prev[e] = cur;
-      end
-    end
-  end
-
   // The scheduler works on a registered copy of the global page.
   glb_cfg_t glb_seen;
 
@@ -662,7 +637,6 @@ module slr_sched_tb
   int     est_ends        [NUM_EYES];
   longint est_last_decide [NUM_EYES];
   longint est_last_skip   [NUM_EYES];
-  longint est_lead_prev   [NUM_EYES];
   int     est_prev_skips  [NUM_EYES];
   logic [15:0] est_consumed_prev [NUM_EYES];
   int     est_skips;
@@ -715,7 +689,6 @@ module slr_sched_tb
         est_ends[e] = 0;
         est_last_decide[e] = -100;
         est_last_skip[e] = -100;
-        est_lead_prev[e] = -1000;
         est_prev_skips[e] = 0;
         est_consumed_prev[e] = '0;
         est_late_hist[e] = '{default: 0};
@@ -734,18 +707,6 @@ module slr_sched_tb
         est_late_hist[e][cyc%EST_HIST] = est_late(e);
         est_start_hist[e][cyc%EST_HIST] = $signed(lines_consumed[e] - 16'(est_frame_base[e])) > 0;
         skip_now = u_dut.u_rt.skip[e];
-
-        // the lead floor flag follows a lead that held for a cycle
-        begin
-          longint cur;
-          cur = est_produced[e] - longint'(lines_consumed[e]);
-          if (cur == est_lead_prev[e]) begin
-            check(lead_low[e] == (cur < 2), $sformatf("eye %0d lead floor flag %0d at lead %0d", e,
-                                                    lead_low[e], cur));
-            floor_checks[cur < 2]++;
-          end
-          est_lead_prev[e] = cur;
-        end
         grant_now = u_dut.u_rt.grant[e];
         may_skip = glb_seen.engine_en && glb_seen.eye_en[e] && (est_row[e] % SLICE_LINES != 0)
                    && (est_row[e] + 2 < HEIGHT) && est_start_hist[e][cyc%EST_HIST];
@@ -1747,9 +1708,6 @@ module slr_sched_tb
       for (int e = 0; e < NUM_EYES; e++) begin
         check(lead_of(e) == settled_lead(lead_of(e)), $sformatf(
               "eye %0d stopped at lead %0d with target %0d", e, lead_of(e), glb.lead_target));
-        check(lead_low[e] == (lead_of(e) < 2), $sformatf(
-              "eye %0d lead floor flag %0d at settled lead %0d", e, lead_low[e], lead_of(e)));
-        floor_checks[lead_low[e]]++;
       end
       $display("step %0d cycle %0d: target %0d, leads %0d and %0d, %0d row pair starts checked",
                step, cyc, glb.lead_target, lead_of(0), lead_of(1), order_checks);
@@ -1781,9 +1739,6 @@ module slr_sched_tb
       end
     end
     check(order_checks > 50, "too few row pair starts checked");
-    check(floor_checks[0] > 0 && floor_checks[1] > 0, $sformatf(
-          "lead floor flag seen low %0d and high %0d times", floor_checks[0], floor_checks[1]));
-    $display("lead floor flag checked low %0d and high %0d times", floor_checks[0], floor_checks[1]);
     check(cyc < WATCHDOG, "cycle watchdog expired in the slack test");
   endtask
 
