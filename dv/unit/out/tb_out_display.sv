@@ -24,6 +24,7 @@ module tb_out_display;
   logic       [NUM_EYES-1:0][           15:0] lines_consumed;
   logic       [NUM_EYES-1:0]                  underrun_evt;
   logic       [NUM_EYES-1:0]                  frame_done_evt;
+  logic       [NUM_EYES-1:0]                  lead_low;
   logic                                       awvalid;
   logic                                       wvalid;
   logic                                       bready;
@@ -79,6 +80,37 @@ module tb_out_display;
   int                                         stall_row;
   bit                                         sink_pause;
   bit                                         sbs_apart;
+  int                                         stall_frame;
+
+  // lead floor model per output
+  localparam int LEAD_RING = 64;
+  localparam int TIME_MAX = 65535;
+  localparam string LEAD_CASES[7] = '{
+      "scan, send line incomplete",
+      "scan, one line complete",
+      "scan, two lines complete",
+      "blank timed, lines missing, time left",
+      "blank timed, lines missing, low",
+      "blank not timed, not asked",
+      "blank not timed, asked, low"
+  };
+  int                                         done_line        [NUM_EYES] [LEAD_RING];
+  int                                         src_base         [NUM_EYES];
+  bit                                         lead_expect      [NUM_EYES];
+  bit                                         lead_started     [NUM_EYES];
+  int                                         lead_prev_end    [NUM_EYES];
+  int                                         lead_line_time   [NUM_EYES];
+  bit                                         lead_line_timed  [NUM_EYES];
+  bit                                         lead_vrun        [NUM_EYES];
+  int                                         lead_vgap        [NUM_EYES];
+  int                                         lead_vblank      [NUM_EYES];
+  bit                                         lead_vtimed      [NUM_EYES];
+  int                                         lead_vleft       [NUM_EYES];
+  bit                                         lead_asked       [NUM_EYES];
+  bit                                         lead_check_on;
+  int                                         lead_errors;
+  int                                         lead_checks;
+  int                                         lead_case        [string];
 
   always #5 clk = ~clk;
 
@@ -122,6 +154,7 @@ module tb_out_display;
       .o_lines_consumed(lines_consumed),
       .o_underrun_evt  (underrun_evt),
       .o_frame_done_evt(frame_done_evt),
+      .o_lead_low      (lead_low),
       .o_job_done      (job_done),
       .o_job_progress  (),
       .o_ctx_busy      (),
@@ -255,7 +288,13 @@ module tb_out_display;
         $display("ERROR: valid or ready high in reset");
         errors++;
       end
+      for (int o = 0; o < NUM_EYES; o++) begin
+        lead_reset(o);
+      end
     end else begin
+      for (int o = 0; o < NUM_EYES; o++) begin
+        lead_predict(o);
+      end
       if (was_reset) begin
         if (rows_valid[0] && rows_ready[0]) begin
           first_takes++;
@@ -327,8 +366,12 @@ module tb_out_display;
         underruns[o] += int'(underrun_evt[o]);
         frames_done[o] += int'(frame_done_evt[o]);
         if (tvalid[o] && tready[o]) begin
+          lead_beat(o);
           check_beat(o);
         end
+      end
+      for (int o = 0; o < NUM_EYES; o++) begin
+        lead_rows(o);
       end
     end
     was_reset = !rst_n;
@@ -347,6 +390,171 @@ module tb_out_display;
       $finish;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // lead floor model
+
+  function automatic bit line_complete(int o, int g);
+    return done_line[o][g%LEAD_RING] == g;
+  endfunction
+
+  function automatic void lead_reset(int o);
+    for (int i = 0; i < LEAD_RING; i++) begin
+      done_line[o][i] = -1;
+    end
+    src_base[o] = 0;
+    lead_expect[o] = 1'b0;
+    lead_started[o] = 1'b0;
+    lead_prev_end[o] = 0;
+    lead_line_time[o] = TIME_MAX;
+    lead_line_timed[o] = 1'b0;
+    lead_vrun[o] = 1'b0;
+    lead_vgap[o] = 0;
+    lead_vblank[o] = 0;
+    lead_vtimed[o] = 1'b0;
+    lead_vleft[o] = 0;
+    lead_asked[o] = 1'b0;
+  endfunction
+
+  function automatic void lead_count(string name);
+    if (lead_case.exists(name)) begin
+      lead_case[name]++;
+    end else begin
+      lead_case[name] = 1;
+    end
+  endfunction
+
+  // Compare the flag with the value predicted in the cycle before, then
+  // predict the next one from the lines complete before this cycle, the
+  // send position and this cycle's tready. The output is behind when the
+  // send line and the next one are not both complete, or before a frame's
+  // first beat when the time left in the blank plus one line time for each
+  // complete line is under two line times.
+  function automatic void lead_predict(int o);
+    int  g;
+    bit  send_ok;
+    bit  next_ok;
+    bit  in_frame;
+    bit  timed;
+    bit  blank_long;
+    bit  expect_low;
+    g = out_frame[o] * height + out_line[o];
+    send_ok = line_complete(o, g);
+    next_ok = line_complete(o, g + 1);
+    in_frame = (out_line[o] != 0) || (out_beat[o] != 0);
+    timed = lead_line_timed[o] && lead_vtimed[o];
+    blank_long = !timed || (lead_vblank[o] >= lead_line_time[o]);
+
+    // check the flag against the last prediction
+    if (lead_check_on) begin
+      lead_checks++;
+      if (lead_low[o] != lead_expect[o]) begin
+        lead_errors++;
+        if (lead_errors <= 10) begin
+          $display("ERROR: output %0d lead floor flag %0b, expected %0b at cycle %0d (frame %0d line %0d beat %0d)",
+                   o, lead_low[o], lead_expect[o], cycle, out_frame[o], out_line[o],
+                   out_beat[o]);
+        end
+        errors++;
+      end
+    end
+
+    // predict the flag after this cycle
+    if (!(glb.engine_en && glb.eye_en[o])) begin
+      expect_low = 1'b0;
+    end else if (in_frame) begin
+      expect_low = !send_ok || !(next_ok || (out_line[o] == height - 1 && blank_long));
+      if (!send_ok) begin
+        lead_count("scan, send line incomplete");
+      end else if (!next_ok && !(out_line[o] == height - 1 && blank_long)) begin
+        lead_count("scan, one line complete");
+      end else if (!next_ok) begin
+        lead_count("scan, last line before a long blank");
+      end else begin
+        lead_count("scan, two lines complete");
+      end
+    end else if (!lead_started[o]) begin
+      expect_low = 1'b0;
+      if (tready[o] && !(send_ok && next_ok)) begin
+        lead_count("cold frame asked with lines missing");
+      end
+    end else if (lead_asked[o] || tready[o]) begin
+      expect_low = !(send_ok && next_ok);
+      if (!timed) begin
+        lead_count(expect_low ? "blank not timed, asked, low" : "blank not timed, asked, lines there");
+      end else begin
+        lead_count(expect_low ? "blank timed, asked, low" : "blank timed, asked, lines there");
+      end
+    end else if (timed) begin
+      if (send_ok) begin
+        expect_low = !next_ok && (lead_vleft[o] < lead_line_time[o]);
+      end else begin
+        expect_low = lead_vleft[o] < 2 * lead_line_time[o];
+      end
+      if (!(send_ok && next_ok)) begin
+        lead_count(expect_low ? "blank timed, lines missing, low" : "blank timed, lines missing, time left");
+      end
+    end else begin
+      expect_low = 1'b0;
+      lead_count("blank not timed, not asked");
+    end
+    lead_expect[o] = expect_low;
+
+    // time the vertical blank as the sink keeps it
+    if (!in_frame) begin
+      if (tready[o]) begin
+        lead_asked[o] = 1'b1;
+        if (lead_vrun[o]) begin
+          lead_vrun[o] = 1'b0;
+          lead_vblank[o] = lead_vgap[o];
+          lead_vtimed[o] = 1'b1;
+        end
+      end else begin
+        lead_vgap[o] = (lead_vgap[o] < TIME_MAX) ? lead_vgap[o] + 1 : TIME_MAX;
+        lead_vleft[o] = (lead_vleft[o] > 0) ? lead_vleft[o] - 1 : 0;
+      end
+    end
+  endfunction
+
+  // note a beat taken in this cycle, before the send position moves on
+  function automatic void lead_beat(int o);
+    lead_started[o] = 1'b1;
+    if (out_beat[o] == width / 2 - 1) begin
+      if (out_line[o] != 0) begin
+        lead_line_time[o] = (cycle - lead_prev_end[o] < TIME_MAX) ? cycle - lead_prev_end[o]
+                                                                  : TIME_MAX;
+        lead_line_timed[o] = 1'b1;
+      end
+      lead_prev_end[o] = cycle;
+      if (out_line[o] == height - 1) begin
+        lead_vrun[o] = 1'b1;
+        lead_vgap[o] = 0;
+        lead_vleft[o] = lead_vblank[o];
+        lead_asked[o] = 1'b0;
+      end
+    end
+  endfunction
+
+  // A line is complete once its last beat is written. A row whose beat the
+  // output has taken, in this cycle or before, is dropped.
+  function automatic void lead_rows(int o);
+    int sent;
+    if (!(rows_valid[o] && rows_ready[o])) begin
+      return;
+    end
+    sent = (out_frame[o] * height + out_line[o]) * (width / 2) + out_beat[o];
+    for (int r = 0; r < 2; r++) begin
+      int g;
+      g = src_base[o] + int'(rows[o].y) - 1 + r;
+      if (rows[o].row_valid[r] && int'(rows[o].x) / 2 == width / 2 - 1
+          && g * (width / 2) + int'(rows[o].x) / 2 >= sent) begin
+        done_line[o][g%LEAD_RING] = g;
+      end
+    end
+    if (rows[o].eof) begin
+      src_base[o] += int'(rows[o].y);
+    end
+  endfunction
 
   task automatic check_beat(int o);
     int s;
@@ -498,9 +706,9 @@ module tb_out_display;
     run_sink = 1'b1;
     $display("phase %s: %0dx%0d sbs %0b secure %0b rate %0d%%", name, w, h, sbs, secure, rate);
     fork
-      source(0, frames + 1, rate, (stall_eye == 0) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+      source(0, frames + 1, rate, (stall_eye == 0) ? stall_frame : -1, (stall_row < 0) ? h / 2 : stall_row,
              stall_len);
-      source(1, frames + 1, rate, (stall_eye == 1) ? 1 : -1, (stall_row < 0) ? h / 2 : stall_row,
+      source(1, frames + 1, rate, (stall_eye == 1) ? stall_frame : -1, (stall_row < 0) ? h / 2 : stall_row,
              stall_len);
       begin
         while (out_frame[0] < frames || out_frame[1] < frames) @(negedge clk);
@@ -558,6 +766,12 @@ module tb_out_display;
   initial begin
     void'($urandom(32'h0d15_0001));
     glb = '0;
+    glb.engine_en = 1'b1;
+    glb.eye_en = '1;
+    stall_frame = 1;
+    lead_check_on = 1'b1;
+    lead_errors = 0;
+    lead_checks = 0;
     skip_late = 1'b0;
     skip_early = 1'b0;
     held = '{default: 0};
@@ -642,14 +856,28 @@ module tb_out_display;
     stall_row = -1;
     hblank[1] = 13;
 
+    // Frame 2 misses its first lines at the end of a timed vertical blank.
+    stall_frame = 2;
+    stall_row = 0;
+    run_phase("two panels, eye 0 stalls before frame 2", 32, 16, 1'b0, 1'b0, 4, 100, 0, 400, 2);
+    stall_row = 2;
+    run_phase("two panels, eye 1 stalls on line 1 of frame 2", 32, 16, 1'b0, 1'b0, 4, 100, 1, 400,
+              1);
+    stall_frame = 1;
+    stall_row = -1;
+
     // A sink that drops tready at random holds some last beats of a line.
+    // The width written for three cycles moves the line ends, so the lead
+    // floor flag is not compared in this phase.
     jitter = 20;
+    lead_check_on = 1'b0;
     fork
       widen_under_held_last(1);
     join_none
     run_phase("two panels, jittery sink, width written under a held last beat", 32, 16, 1'b0, 1'b0,
               3, 100, -1, 0, 2);
     disable fork;
+    lead_check_on = 1'b1;
     jitter = 0;
     if (changes != 5) begin
       $display("ERROR: %0d of 5 register writes found their held beat", changes);
@@ -686,6 +914,16 @@ module tb_out_display;
              same_cycle_drops, same_cycle_last);
     $display("%0d fill and %0d real cycles held while tready was low", held_fills, held_real);
     $display("%0d cycles with tvalid low at a line start within a frame", line_waits);
+    $display("%0d lead floor flags compared, %0d wrong", lead_checks, lead_errors);
+    foreach (lead_case[name]) begin
+      $display("  lead floor case '%s': %0d cycles", name, lead_case[name]);
+    end
+    foreach (LEAD_CASES[i]) begin
+      if (!lead_case.exists(LEAD_CASES[i])) begin
+        $display("ERROR: lead floor case '%s' never seen", LEAD_CASES[i]);
+        errors++;
+      end
+    end
     if (line_waits == 0) begin
       $display("ERROR: tvalid never waited at a line start");
       errors++;
@@ -694,8 +932,8 @@ module tb_out_display;
       $display("ERROR: no fill or no real beat was held under a low tready");
       errors++;
     end
-    if (first_takes != 22 || same_cycle_last == 0) begin
-      $display("ERROR: expected 22 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
+    if (first_takes != 24 || same_cycle_last == 0) begin
+      $display("ERROR: expected 24 first-cycle takes, saw %0d, and a same-cycle drop at a line end",
                first_takes);
       errors++;
     end

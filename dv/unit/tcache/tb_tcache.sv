@@ -2196,8 +2196,102 @@ module tb_tcache;
     end
     hold_rsp[2] = 1'b0;
     drain("lines of context 2 released");
+    held_compare_phases();
     in_rate  = 80;
     out_rate = 85;
+  endtask
+
+  // quads of context 2 on eye 0, each on lines of its own
+  function automatic pdiv_out_t held_slot(int k);
+    return make_slot(0, 1'b0, 2, 2, 0, 2 * k, 60, 1'b1, 1'b1, longint'(k * 16 + 8) * 256,
+                     longint'(250 + 4 * (k % 8)) * 256, 256, 0, 0, 256, 0);
+  endfunction
+
+  // Context 2 sits at its MSHR cap of 8 with its reads held, so its next
+  // quad waits in the compare stage and the eye 1 quads behind it wait too.
+  // With no eye below the lead floor nothing is released. Once eye 1 alone
+  // is below it, the held eye 0 quad leaves as fill and eye 1 runs again.
+  task automatic held_compare_phases();
+    int eye1_before;
+    int eye1_sent;
+    int fills_before;
+    int limited_sent;
+    longint waited;
+    localparam int HELD_QUADS = 12;
+    localparam int HELD_WAIT = 2000;
+
+    // hold context 2 at its cap with no eye low
+    $display("[%0d] leadfill: context 2 held at its MSHR cap in the compare stage, no eye low",
+             cycle);
+    hold_rsp[2] = 1'b1;
+    ctx_limited[2] <= 1'b1;
+    lead_low <= '0;
+    repeat (2) @(posedge clk);
+    for (int k = 0; k < NUM_CTX; k++) lead_fill_ok[k] = 1'b0;
+    fills_before = fills_out;
+    eye1_before = out_stream[1];
+    eye1_sent = 0;
+    limited_sent = 0;
+    for (int k = 0; k < HELD_QUADS; k++) begin
+      stim.push_back(held_slot(k));
+      limited_sent++;
+    end
+    for (int k = 0; k < 16; k++) begin
+      stim.push_back(hit_slot(1, k));
+      eye1_sent++;
+    end
+    repeat (HELD_WAIT) @(posedge clk);
+    $display("[%0d] leadfill: %0d of %0d eye 1 slots out, %0d released, compare stage holds context %0d eye %0d",
+             cycle, out_stream[1] - eye1_before, eye1_sent, fills_out - fills_before,
+             u_dut.u_tags.pass_r.slot.ctx, u_dut.u_tags.pass_r.slot.eye);
+    if (!(u_dut.u_tags.valid_r && u_dut.u_tags.pass_r.slot.ctx == CTX_W'(2))) begin
+      fail("no quad of context 2 waits in the compare stage, so the case is void");
+    end
+    if (out_stream[1] != eye1_before) begin
+      fail($sformatf("%0d eye 1 slots passed a held quad of context 2 with no eye low",
+                     out_stream[1] - eye1_before));
+    end
+    if (fills_out != fills_before) begin
+      fail($sformatf("%0d slots released with no eye below the lead floor",
+                     fills_out - fills_before));
+    end
+
+    // eye 1 alone below the floor releases the held eye 0 quad
+    $display("[%0d] leadfill: eye 1 below the lead floor, eye 0 not", cycle);
+    lead_low <= 2'b10;
+    waited = 0;
+    while (expect_q[1].size() != 0 && waited < HELD_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    for (int k = HELD_QUADS; k < 2 * HELD_QUADS; k++) begin
+      stim.push_back(held_slot(k));
+      limited_sent++;
+      stim.push_back(hit_slot(1, k));
+      eye1_sent++;
+    end
+    while ((stim.size() != 0 || in_valid || expect_q[1].size() != 0) && waited < 2 * HELD_WAIT)
+    begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] leadfill: %0d of %0d eye 1 slots out in %0d cycles", cycle,
+             out_stream[1] - eye1_before, eye1_sent, waited);
+    if (out_stream[1] - eye1_before != eye1_sent) begin
+      fail($sformatf("eye 1 below the lead floor still waits behind context 2 (%0d of %0d out)",
+                     out_stream[1] - eye1_before, eye1_sent));
+    end
+
+    // let the held reads return and count the released quads of context 2
+    lead_low <= '0;
+    ctx_limited[2] <= 1'b0;
+    hold_rsp[2] = 1'b0;
+    drain("held compare stage released");
+    $display("[%0d] leadfill: %0d of %0d quads of context 2 released", cycle,
+             fills_out - fills_before, limited_sent);
+    if (fills_out == fills_before) begin
+      fail("no quad of context 2 was released from the compare stage");
+    end
   endtask
 
   // misses of contexts 2 to 5 with reads out
