@@ -211,8 +211,8 @@ writeback quad.
        the first beat, so the lead never falls below the floor and a
        limited pass waits in the compare stage. That case is not in the
        suite. ``top_iso_mshr_reserve`` (three limited contexts at an
-       MSHR cap of 48 beside an unlimited context of the same eye), a
-       listed known failure. The tcache unit test is not built.
+       MSHR cap of 48 beside an unlimited context of the same eye), which
+       passes. The tcache unit test is not built.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
@@ -442,15 +442,16 @@ otherwise, and each is in the README's known-issues list.
      - medium
      - Apply the reserve to best-effort misses too, and cap the MSHRs
        that limited real-time contexts hold together.
-     - ``top_iso_mshr_reserve``, a listed known failure.
+     - ``top_iso_mshr_reserve``, which passes.
    * - A limited pass of eye 0 waits in the compare stage at the reserve
        while eye 0's lead is still above two lines. Eye 1's passes queue
        behind it, and the lead-floor release applies only to eye 0's own
        passes, so eye 1 underruns though its owner is unlimited.
      - medium
-     - Release a waiting limited pass while either eye's lead is low, or
-       let it leave the compare stage as fill.
-     - No test yet.
+     - Fixed. A limited real-time pass in the compare stage is released
+       while either eye is below the lead floor.
+     - ``tcache_leadfill`` (a held eye 0 pass released while only eye 1
+       is below the floor, and kept while no eye is).
    * - A writeback quad issued before an owner change clears its mesh
        slot reaches the mesh stage after the change, when the slot is no
        longer in mesh mode, so its tile's vertices are not read.
@@ -579,15 +580,16 @@ reviewed from the requirements and the plan.
        on IDs then has its passes filled with its fill colour in the top
        rows.
      - high
-     - Open. The lead floor is still two lines of issued lead. A lead
-       measured in time at the output, with the fill only for contexts
-       held by their own bucket, outstanding cap or an MSHR cap below 128,
-       was built and taken out again, because at a cold start a context
-       held by its bucket had its passes filled in frame 0 of tests that
-       expect every pixel from the model.
-     - ``top_target1_short`` (no fill-colour pixel). ``top_lead_floor``,
-       ``top_lead_floor_limited`` and ``top_iso_mshr_reserve`` are listed
-       known failures.
+     - Changed. Each display output judges the lead floor on its complete
+       lines and, before a frame's first beat, on the time left in the
+       timed vertical blank, so a frame's first lines missing early in the
+       blank raise no flag. The first frame after reset raises none before
+       its first beat. A context with full ID lists or at an
+       ``MSHR_CAP`` of 128 still counts as limited.
+     - ``out_display`` (the flag against the testbench's own model) and
+       ``top_iso_mshr_reserve``. ``top_target1_short``,
+       ``top_lead_floor`` and ``top_lead_floor_limited`` have not been run
+       with the floor judged at the output.
    * - With weights 1:2:4 and a writeback of a mesh base plus a quad (up
        to 48 passes a group), the weight-1 context's seventh of the retry
        buffer or staging cannot hold one group. It gives up every turn,

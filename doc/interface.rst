@@ -608,13 +608,52 @@ request stays pending and the eye keeps its old bindings for that frame.
 Lead and underrun recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An eye's lead is the number of its lines whose quads have been issued minus
-the number of lines that its display output has sent completely. The
-scheduler issues a row pair for an eye while the lead is below
-``LEAD_TARGET`` and at most six, and while the eye's pacing allows it.
-The lead floor is two lines: while an eye's lead is below two, reads of
-contexts held by their own limits do not hold that eye's quads back (see
-Read IDs).
+An eye's issued lead is the number of its lines whose quads have been
+issued minus the number of lines that its display output has sent
+completely. The scheduler issues a row pair for an eye while the issued
+lead is below ``LEAD_TARGET`` and at most six, and while the eye's pacing
+allows it. Elsewhere in this section, lead means the issued lead.
+
+An eye's output lead is the time before its sink needs the first line that
+is not complete in the eye's line buffer, counted in line times of the
+sink with blanking included. Lines that are issued but not yet written
+never count toward it, because a limited context can hold issued lines for
+many line times. The lead floor is two lines of output lead. While an eye
+is below it, reads of contexts held by their own limits do not hold that
+eye's quads back (see Read queues and Texel cache).
+
+Each display output judges its own eye from registered state and drives
+``o_lead_low`` to the cache one cycle later, as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output state
+     - ``o_lead_low`` is high while
+   * - scanning a frame
+     - the line being sent and the next line are not both complete. On a
+       frame's last line the next line is line 0 of the next frame, and it
+       also counts as complete when the timed vertical blank is at least one
+       line time, or when no blank has been timed yet.
+   * - before a frame's first beat, ``tready`` low since the last frame
+     - the time left in the vertical blank, plus one line time for each of
+       the frame's first two lines that is complete, is under two line
+       times. Before a vertical blank has been timed, the flag stays low.
+   * - before a frame's first beat, ``tready`` raised since the last frame
+     - the frame's first two lines are not both complete
+   * - before the first beat after reset
+     - never
+   * - eye disabled (``CTRL.ENGINE_EN`` or ``CTRL.EYEe_EN`` clear)
+     - never
+
+The output times the vertical blank as the cycles with ``tready`` low from
+the taking of a frame's last beat to the next cycle with ``tready`` high,
+and the line time as the cycles between the ends of two consecutive lines
+of one frame. The time left in the blank is the last timed blank minus the
+cycles with ``tready`` low since the frame's last beat, and none is left
+once the sink has raised ``tready`` for the first beat. The first frame
+after reset raises no flag before its first beat, because its scan waits
+for its first lines with no deadline (see Display outputs).
 
 The slot path can issue homography groups three times faster than the
 filter drains their quads, so the scheduler paces each eye in output
@@ -959,9 +998,12 @@ limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
 A real-time context whose reads are held by its own bucket or cap must not
-make another context's display underrun. When an eye's lead falls below
-two lines, slots of that eye that wait on reads of a context over its
-limits are completed with that context's fill colour.
+make another context's display underrun. When an eye's output lead falls
+below the lead floor of two lines (see Lead and underrun recovery), slots
+of that eye that wait on reads of a context over its limits are completed
+with that context's fill colour. A real-time slot of such a context that
+holds the cache's shared compare stage is completed the same way while
+either eye is below the floor.
 
 Reference configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1191,8 +1233,9 @@ internal ports:
      - From or to
      - Meaning
    * - ``i_lead_low`` [1:0]
-     - scheduler ``o_lead_low``
-     - eye e has less than two lines of lead over its display sink
+     - display outputs ``o_lead_low``
+     - eye e is below the lead floor of two lines of output lead (see Lead
+       and underrun recovery)
    * - ``i_ctx_limited`` [7:0]
      - read master ``o_ctx_limited``
      - context c has a read waiting that its bucket, ``OUT_CAP`` or, for a
@@ -1208,13 +1251,14 @@ internal ports:
      - one-cycle pulse when the sweep is complete
 
 A context is limited while ``i_ctx_limited`` is high for it or it holds
-``MSHR_CAP`` misses. While ``i_lead_low`` is high for an eye, a pass of
-that eye waits for nothing that a limited context owes it. A pass at the
-head of the eye's queue that waits on a line of a limited context, and a
-real-time pass of the eye in the compare stage whose limited context
-cannot take all its lines, complete as fill with the ``released`` bit set,
-as the passes of a halted context do, so the filter shows the context's
-fill colour. Their lines keep filling and stay in the cache. Best-effort
+``MSHR_CAP`` misses. A pass at the head of an eye's queue that waits on a
+line of a limited context is released while ``i_lead_low`` is high for
+that eye. A real-time pass in the compare stage whose limited context
+cannot take all its lines is released while ``i_lead_low`` is high for
+either eye, whichever eye the pass belongs to, because the passes of both
+eyes wait behind it in that stage. A released pass completes as fill with
+the ``released`` bit set, as the passes of a halted context do, so the
+filter shows the context's fill colour. Their lines keep filling and stay in the cache. Best-effort
 passes are not affected.
 
 For the MSHR reserve, a context also counts as limited until

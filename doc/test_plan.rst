@@ -50,8 +50,8 @@ Unit tests
        so 4, 2, 0 and 2 pixels past the last whole group), mesh-mode quad
        slots, YUV slot order, background slots, live quads at the panel,
        tile and image edges, writeback tiles in groups at tile columns 0, 6
-       and 12, credits and suspension, commit cycles, lead order, DRR shares, the
-       lead floor flag, writeback captures across commits, jobs of a
+       and 12, credits and suspension, commit cycles, lead order, DRR shares,
+       writeback captures across commits, jobs of a
        real-time context. While the retires of one writeback context are
        held for 6,000 cycles, the other two issue at least 90% of the
        slots they issued in the 6,000 cycles before, scaled by the 4,976
@@ -182,7 +182,9 @@ Unit tests
        context at full rate (see the bound below)
    * - ``tcache_leadfill``
      - a real-time context whose reads are held and limited, below and
-       above the lead floor of its eye (see the bound below)
+       above the lead floor of its eye, and held at its MSHR cap in the
+       compare stage with no eye low and with the other eye low (see the
+       bound below)
    * - ``tcache_sweep``
      - a surface key held by two contexts, swept with misses on it still
        filling, then given to a binding of other memory at the same texel
@@ -302,6 +304,25 @@ other than those 100 slots leave as fill, or when a slot of context 2
 leaves as fill with the lead above the floor. With the lead above the
 floor, no slot of eye 0 may leave in 2,000 cycles behind a waiting slot
 of context 2.
+
+The test then holds context 2 at its MSHR cap of 8 with its reads held,
+so that its next eye 0 slot waits in the compare stage with 16 eye 1
+slots behind it. With no eye below the floor, it fails when any of those
+eye 1 slots leaves within 2,000 cycles, when any slot leaves as fill, or
+when no slot of context 2 is in the compare stage at the end. With only
+eye 1 below the floor, it fails when the eye 1 slots and 12 more do not
+all leave within 4,000 cycles, or when no slot of context 2 is released.
+
+``out_display`` keeps its own model of the lead floor flag from the rows
+it sends, the beats taken and the ``tready`` it drives, and compares
+``o_lead_low`` of each output with it in every cycle but those of the
+phase that writes the panel width. The model counts a line complete once
+its last beat is written and not dropped as late. It fails on any
+difference, and when a case has not been seen: a scan with the send line
+incomplete, with one and with two lines complete, a timed vertical blank
+with lines missing both with time left and below the floor, and a blank
+not yet timed before and after the sink asks for the first beat. Two
+phases stall frame 2 at its first lines for the timed cases.
 
 ``tcache_sweep`` fails when a sweep does not complete within 20,000
 cycles, completes while slots on the key are inside, reads no line again
@@ -1302,7 +1323,7 @@ Shared MSHRs, read IDs and writeback state
 
 These tests of ``tb_iso`` run on 64 x 64 or 32 x 32 panels. Where a
 context is limited, the testbench follows ``o_ctx_limited`` of the read
-master and ``o_lead_low`` of the scheduler inside ``slr_top``, and a pixel
+master and the display outputs' ``o_lead_low`` inside ``slr_top``, and a pixel
 passes when it equals the model with that context shown normally or in
 its fill colour.
 

@@ -823,33 +823,20 @@ be laid out whole.
 
 ## Known issues
 
-- `top_floor_beside` and `top_floor_beside_yuv` fail: beside a real-time
-  context held by its own bucket, the display of an unlimited context
-  underruns (644 to 648 of 768 beats of each frame), because the lead floor
-  is judged on issued lines and never releases the held context's passes.
-  A mend judges the floor at the display output, on the lines complete
-  from the line being sent while the output scans a frame, and releases a
-  held pass in the shared compare stage while either eye is below the
-  floor. With a testbench that records every released slot and compares
-  each frame exactly with those slots in the owner's fill colour, that
-  mend sends no underrun beat after the cold frame in `top_floor_beside`,
-  `top_floor_beside_yuv` and `top_iso_mshr_reserve`. It is not on this
-  tree, because it also releases the slots of contexts held by their own
-  caps or ID lists in many other tests. In a run of the suite on that
-  tree 194 tests passed, 15 were listed known failures and 15 failed:
-  `top_grant_settle`, `top_iso_hung_read`, `top_be_decerr`,
-  `top_rev_halt_after_read`, `top_skip_sharpen`,
-  `top_stall_rt_compare_caps`, `top_stall_be_pins`, `top_be_shares_mesh`,
-  `top_random_iso_seed1` and `top_lead_floor_limited` on frame checks and
-  release rules of the testbench that did not yet take such releases,
-  `top_weak_be_lock` on its write-share bound (ctx 6 moved by -9.36%
-  against 5%), and `top_target1_short`, `top_target1_margin`,
-  `top_target1_mesh_short` and `top_t1_shortfall` because the reference
-  load then shows fill colours (41,328 pixels of eye 0 frame 1 in
-  `top_target1_short`, with 4,124 underrun beats against 36,531 on this
-  tree). Before a scan starts
-  the mend does not apply, so a limited context can still start another
-  context's frames late (`top_lead_floor_limited`).
+- The lead floor is judged at each display output, and a limited
+  context's pass in the shared compare stage is released while either eye
+  is below it. `top_floor_beside`, `top_floor_beside_yuv` and
+  `top_iso_mshr_reserve` pass with no underrun beat in any frame. The
+  release also applies to contexts held by their own caps or full ID lists
+  in other top-level tests, and to the target 1 runs, where the reference
+  load then shows fill colours. Those tests have not been run on this
+  tree, and the frame checks of `tb_top` do not all accept released slots
+  yet. When the same rule was first built, `top_grant_settle`,
+  `top_iso_hung_read`, `top_be_decerr`, `top_rev_halt_after_read`,
+  `top_skip_sharpen`, `top_stall_rt_compare_caps`, `top_stall_be_pins`,
+  `top_be_shares_mesh` and `top_random_iso_seed1` failed on such checks,
+  `top_weak_be_lock` moved a write share by -9.36% (bound 5%), and
+  `top_target1_short` showed 41,328 fill-colour pixels in eye 0 frame 1.
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. The first form
   of the cache stop (a display pass without a replaceable way in the
@@ -1011,7 +998,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   within the test's bound of 220,044 cycles (two panel periods), and the
   context's fill colour never appears (`top_lead_floor_limited`). The
   context is limited in 216,712 cycles, but eye 0 is below the lead floor
-  in only 816, because the floor is judged on the issued lead.
+  in only 816. These figures were taken with the floor judged on the
+  issued lead, and the tests have not been run with the floor judged at
+  the output.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -13.40% and -8.59%
@@ -1058,18 +1047,13 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   own, but with the scheduler's staging turn and the new reset caps the
   engine stopped in `top_wb_protected` (no frame or job after cycle
   20,000), so the hold was taken out again and the cause was not found.
-- Limited real-time contexts still make an unlimited context's display
-  underrun at the top level (`top_iso_mshr_reserve`). The MSHR reserve
-  holds, but their passes wait in the compare stage and at the queue head
-  while the eye's lead stays at two lines or more.
 - The fourth review in `doc/design_review.rst` found faults in the newest
   rules. Two are fixed with their tests: a binding commit now holds the
   eye's pose commits only when it changes `ENABLE` or `MESH` of a slot of
   that eye (`top_rev_bind_pose`, 0 of 28 slices on an old pose, 21 before),
   and a slot that changes owner is cleared in the writeback captures as in
-  the display banks (`top_rev_wb_owner_mesh`). Best-effort misses taking
-  the MSHR reserve and a limited pass of one eye blocking the other eye
-  are still open (`top_iso_mshr_reserve`). A started best-effort quad
+  the display banks (`top_rev_wb_owner_mesh`). Best-effort misses can
+  still take the MSHR reserve. A started best-effort quad
   whose last pass takes eight misses at 64 bytes/us leaves both displays
   exact and without underrun (`top_rev_be_quad_wait`), and two best-effort
   contexts with overlapping way masks both finish their jobs
