@@ -497,7 +497,7 @@ module slr_out_disp
   assign send_done = (written_r[send_r.line[SLOT_W-1:0]] == line_beats_r);
   assign next_done = (written_r[send_r.line[SLOT_W-1:0] + SLOT_W'(1)] == line_beats_r);
 
-  // time a line between two line ends of one frame
+  // note the first beat and time each line of a frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
@@ -663,6 +663,13 @@ module slr_out_disp
   ) && $stable(
       o_tlast
   )));
+  a_lead_low_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> !o_lead_low);
+  a_lead_low_cold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !started_r |=> !o_lead_low);
+  a_lead_low_two_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (in_frame_r && send_done && next_done) |=> !o_lead_low);
   a_rows_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rows_valid && !o_rows_ready) |=> (i_rows_valid && $stable(
