@@ -423,6 +423,15 @@ package slr_ref_pkg;
     a = color[3];
   endfunction
 
+  // fill colour of a layer's owner, channel c and alpha
+  function automatic void fill_sample(input ref_eye_t cfg, input int layer_index, input int c,
+                                      output int s, output int a);
+    rgba_t color;
+    color = widen_color(unpack_rgba8(cfg.ctx_fill[cfg.layer[layer_index].owner_ctx & 7]));
+    s = color[c];
+    a = color[3];
+  endfunction
+
   // composition
 
   // blend one layer over d, all with four fraction bits
@@ -451,6 +460,16 @@ package slr_ref_pkg;
                                              input int tx, input int ty,
                                              input bit skip_protected, output int d[3],
                                              output bit prot);
+    compose_pixel_released(cfg, x, y, tx, ty, skip_protected, 4'h0, d, prot);
+  endfunction
+
+  // Composite one pixel with the layers flagged in released shown in their owners' fill
+  // colours, as the filter does for a slot that the texel cache completed as fill.
+  function automatic void compose_pixel_released(input ref_eye_t cfg, input int x, input int y,
+                                                 input int tx, input int ty,
+                                                 input bit skip_protected,
+                                                 input bit [3:0] released, output int d[3],
+                                                 output bit prot);
     prot = 0;
     for (int c = 0; c < 3; c++) begin
       d[c] = channel_of(cfg.bg, c) << FRAC_BITS;
@@ -467,7 +486,11 @@ package slr_ref_pkg;
       for (int c = 0; c < 3; c++) begin
         int s;
         int a;
-        sample_layer(cfg, l, tx, ty, c, s, a);
+        if (released[l]) begin
+          fill_sample(cfg, l, c, s, a);
+        end else begin
+          sample_layer(cfg, l, tx, ty, c, s, a);
+        end
         if (s != 0 || a != 0) gave = 1;
         d[c] = over(s, a, d[c]);
       end
@@ -583,6 +606,15 @@ package slr_ref_pkg;
   // of skipped rows themselves are computed as usual, though the output never shows them.
   function automatic void render_eye_skip(input ref_eye_t cfg, input bit skipped[],
                                           output int unsigned pix[], output bit prot[]);
+    byte unsigned none[];
+    render_eye_released(cfg, skipped, none, pix, prot);
+  endfunction
+
+  // Eye frame with released layers. released holds a mask of layers per pixel, whose bit l
+  // shows layer l in its owner's fill colour ahead of the sharpen, and may be empty.
+  function automatic void render_eye_released(input ref_eye_t cfg, input bit skipped[],
+                                              input byte unsigned released[],
+                                              output int unsigned pix[], output bit prot[]);
     int composed[];
     bit composed_prot[];
 
@@ -593,7 +625,12 @@ package slr_ref_pkg;
         int p;
         int d[3];
         p = y * cfg.width + x;
-        compose_pixel_wide(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, d, composed_prot[p]);
+        if (released.size() == cfg.width * cfg.height && released[p] != 0) begin
+          compose_pixel_released(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, released[p][3:0], d,
+                                 composed_prot[p]);
+        end else begin
+          compose_pixel_wide(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, d, composed_prot[p]);
+        end
         for (int c = 0; c < 3; c++) begin
           composed[3*p+c] = d[c];
         end

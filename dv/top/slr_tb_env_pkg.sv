@@ -19,6 +19,24 @@ package slr_tb_env_pkg;
     string           what;
   } range_t;
 
+  // A slot that the texel cache completed as fill, with the frame of its
+  // output that it belongs to.
+  typedef struct {
+    longint unsigned cycle;
+    int              frame;
+    bit              be;
+    int              eye;
+    int              x;
+    int              y;
+    int              layer;
+    bit              plane;
+    bit              group;
+    int              quad;
+    bit [2:0]        live_quads;
+    int              ctx;
+    int              owner;
+  } release_t;
+
   // writeback destination with the model's protected flag of each pixel
   class wb_image_c;
     longint unsigned dst;
@@ -66,6 +84,15 @@ package slr_tb_env_pkg;
     int unsigned protected_checked = 0;
     wb_image_c   wb_images[$];
     int unsigned protected_writes_checked = 0;
+
+    // released slots and what allows them
+    int          ctx_rate[8];
+    int          ctx_mshr_cap[8];
+    string       stop_cause[8];
+    release_t    releases[$];
+    int unsigned released_display[8];
+    int unsigned released_be[8];
+    int unsigned release_errors = 0;
 
     // ---------------------------------------------------------------------------
 
@@ -124,6 +151,28 @@ package slr_tb_env_pkg;
                             input logic [2:0] prot = APB_PRIV_SECURE,
                             input bit expect_err = 1'b0);
       apb_queue.post(1'b1, addr, data, 4'hF, prot, expect_err, 1'b0, 32'h0, 32'h0);
+      if (!expect_err) begin
+        mirror_ctx_write(addr, data);
+      end
+    endfunction
+
+    // Follow the context registers that decide whether a released slot is allowed.
+    function void mirror_ctx_write(input logic [15:0] addr, input logic [31:0] data);
+      int ctx = int'(addr[15:12]) - 1;
+      if (ctx < 0 || ctx > 7) begin
+        return;
+      end
+      case (addr[11:0])
+        C_RATE: ctx_rate[ctx] = int'(data[15:0]);
+        C_CAP: begin
+          ctx_out_cap[ctx] = int'(data[7:0]);
+          ctx_mshr_cap[ctx] = int'(data[15:8]);
+        end
+        C_WATCHDOG: if (data[15:0] != 0) stop_cause[ctx] = "its watchdog";
+        C_RESET: if (data[0]) stop_cause[ctx] = "a context reset";
+        C_RING_SIZE: stop_cause[ctx] = "a descriptor ring";
+        default: ;
+      endcase
     endfunction
 
     function void mirror_reset();
@@ -172,6 +221,9 @@ package slr_tb_env_pkg;
         ctx_prot[c] = 3'b000;
         ctx_be[c] = 1'b0;
         ctx_out_cap[c] = CAP_RESET_OUT;
+        ctx_rate[c] = 0;
+        ctx_mshr_cap[c] = CAP_RESET_MSHR;
+        stop_cause[c] = "";
         ctx_is_open[c] = 1'b0;
         ring_base[c] = 0;
         ring_size_log2[c] = 0;
@@ -937,6 +989,132 @@ package slr_tb_env_pkg;
                               x, y, word, word_addr));
           end
         end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // released slots
+
+    function bit limit_programmed(input int ctx);
+      return ctx_rate[ctx] != 0 || ctx_out_cap[ctx] < CAP_RESET_OUT ||
+             ctx_mshr_cap[ctx] < CAP_RESET_MSHR;
+    endfunction
+
+    function string limit_text(input int ctx);
+      return $sformatf("RATE %0d, OUT_CAP %0d, MSHR_CAP %0d", ctx_rate[ctx], ctx_out_cap[ctx],
+                       ctx_mshr_cap[ctx]);
+    endfunction
+
+    // A read answered with an error can halt its context.
+    function void note_read_error(input int id);
+      if (id_owner[id].size() != 0) begin
+        stop_cause[id_owner[id][0]] = "an error response";
+      end
+    endfunction
+
+    // Record a released slot and check it against the rule. stopped tells
+    // that the cache saw the context halted or resetting; it allows a release
+    // only when the testbench itself gave the context a cause to stop.
+    function void release_note(input release_t r, input bit stopped);
+      int ctx = r.be ? r.ctx : r.owner;
+      bit halted = stopped && stop_cause[ctx] != "";
+      string what = $sformatf("%s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s",
+                              r.be ? "best-effort" : "display", r.ctx, r.owner, r.eye, r.layer,
+                              r.plane, r.x, r.y,
+                              r.group ? "" : $sformatf(" quad %0d", r.quad));
+
+      releases.push_back(r);
+      if (r.be) begin
+        released_be[ctx]++;
+      end else begin
+        released_display[ctx]++;
+      end
+      if (halted || (!r.be && limit_programmed(ctx))) begin
+        return;
+      end
+
+      release_errors++;
+      if (release_errors <= 10) begin
+        $display("ERROR release: %s completed as fill at cycle %0d, but ctx %0d %s and %s",
+                 what, r.cycle, ctx,
+                 r.be ? "is best-effort" : $sformatf("has no limit (%s)", limit_text(ctx)),
+                 stopped ? "was given no cause to halt" : "is neither halted nor resetting");
+      end
+      check_errors++;
+    endfunction
+
+    // Forget the releases of frames that the sinks no longer hold.
+    function void release_prune(input int eye, input int oldest);
+      for (int i = releases.size() - 1; i >= 0; i--) begin
+        if (releases[i].eye == eye && !releases[i].be && releases[i].frame < oldest) begin
+          releases.delete(i);
+        end
+      end
+    endfunction
+
+    // Mask of released layers per pixel of one frame, and the slots it holds.
+    function int release_mask(input int eye, input int frame, input int width, input int height,
+                              output byte unsigned mask[]);
+      int slots = 0;
+      mask = new[width * height];
+      foreach (releases[i]) begin
+        release_t r = releases[i];
+        if (r.be || r.eye != eye || r.frame != frame) begin
+          continue;
+        end
+        slots++;
+        for (int q = 0; q < 3; q++) begin
+          if (r.group ? !r.live_quads[q] : (q != r.quad)) begin
+            continue;
+          end
+          for (int dy = 0; dy < 2; dy++) begin
+            for (int dx = 0; dx < 2; dx++) begin
+              int px = r.x + 2 * q + dx;
+              int py = r.y + dy;
+              if (px < width && py < height) begin
+                mask[py * width + px] |= 8'(1 << r.layer);
+              end
+            end
+          end
+        end
+      end
+      return slots;
+    endfunction
+
+    // Model of one frame of an eye with its recorded releases, and with the
+    // rows flagged in skipped left out of the sharpen windows.
+    function int render_frame_skip(input int eye, input int frame, input ref_eye_t cfg,
+                                   input bit skipped[], output int unsigned pix[],
+                                   output bit prot[]);
+      byte unsigned mask[];
+      int slots = release_mask(eye, frame, cfg.width, cfg.height, mask);
+      if (slots == 0) begin
+        mask.delete();
+      end
+      slr_ref_pkg::render_eye_released(cfg, skipped, mask, pix, prot);
+      if (pix.size() != cfg.width * cfg.height || prot.size() != cfg.width * cfg.height) begin
+        check_fail($sformatf("model returned %0d pixels and %0d flags for a %0dx%0d frame",
+                             pix.size(), prot.size(), cfg.width, cfg.height));
+      end
+      return slots;
+    endfunction
+
+    function int render_frame(input int eye, input int frame, input ref_eye_t cfg,
+                              output int unsigned pix[], output bit prot[]);
+      bit no_skip[];
+      return render_frame_skip(eye, frame, cfg, no_skip, pix, prot);
+    endfunction
+
+    function void release_summary();
+      for (int c = 0; c < 8; c++) begin
+        if (released_display[c] != 0 || released_be[c] != 0) begin
+          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released (%s%s)", c,
+                         released_display[c], released_be[c], limit_text(c),
+                         stop_cause[c] == "" ? "" : {", may halt by ", stop_cause[c]}));
+        end
+      end
+      if (release_errors != 0) begin
+        note($sformatf("%0d released slots broke the release rule", release_errors));
       end
     endfunction
 

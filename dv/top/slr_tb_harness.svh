@@ -598,6 +598,9 @@
   // follow every read, response and write at the ports
   always @(posedge clk) begin
     if (rst_n && mem_rst_n) begin
+      if (rvalid && rready && rresp != 2'b00) begin
+        env.note_read_error(int'(rid));
+      end
       if (rvalid && rready && rlast) begin
         env.sb_read_done(int'(rid));
       end
@@ -606,6 +609,72 @@
       end
       if (awvalid && awready) begin
         env.sb_write_issue(awaddr, int'(awuser), int'(awprot));
+      end
+    end
+  end
+
+  // Record every slot that the texel cache hands to the filter as released.
+  // A display slot belongs to the frame that its eye's output sends after
+  // the frames started before it, counted from the sink's frames at reset.
+  localparam int STOP_SPAN = 16;
+  int              rel_frame_base[2] = '{0, 0};
+  int              rel_frames_started[2] = '{0, 0};
+  int              rel_frames_pruned[2] = '{0, 0};
+  longint unsigned rel_stop_cycle[8];
+  bit              rel_stop_seen[8];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_frame_base[0] = int'(sink0.frames_done);
+      rel_frame_base[1] = int'(sink1.frames_done);
+      rel_frames_started = '{0, 0};
+      rel_stop_seen = '{default: 1'b0};
+    end else begin
+      slot_t slot;
+      release_t record;
+
+      // note when the cache last saw each context halted or resetting
+      for (int c = 0; c < 8; c++) begin
+        if (u_dut.u_tcache.i_ctx_halted[c] || u_dut.u_tcache.i_ctx_clear[c]) begin
+          rel_stop_cycle[c] = cycle;
+          rel_stop_seen[c] = 1'b1;
+        end
+      end
+
+      if (u_dut.u_tcache.o_out_valid && u_dut.u_tcache.i_out_ready) begin
+        slot = u_dut.u_tcache.o_out.slot;
+        if (!slot.be && slot.sof && slot.first) begin
+          rel_frames_started[slot.eye]++;
+        end
+        if (slot.released) begin
+          int ctx = slot.be ? int'(slot.ctx) : int'(slot.owner);
+          record.cycle = cycle;
+          record.be = slot.be;
+          record.eye = int'(slot.eye);
+          record.frame = rel_frame_base[slot.eye] + rel_frames_started[slot.eye] - 1;
+          record.x = int'(slot.x);
+          record.y = int'(slot.y);
+          record.layer = int'(slot.layer);
+          record.plane = slot.plane;
+          record.group = slot.group;
+          record.quad = int'(slot.quad);
+          record.live_quads = 3'(slot.live_quads);
+          record.ctx = int'(slot.ctx);
+          record.owner = int'(slot.owner);
+
+          // The halt reaches the output stage a few cycles after the cache inputs.
+          env.release_note(record, rel_stop_seen[ctx] && cycle - rel_stop_cycle[ctx] <= STOP_SPAN);
+        end
+      end
+
+      // drop the records of frames that the sinks no longer hold
+      if (int'(sink0.frames_done) != rel_frames_pruned[0]) begin
+        rel_frames_pruned[0] = int'(sink0.frames_done);
+        env.release_prune(0, rel_frames_pruned[0] - sink0.MAX_FRAMES - 1);
+      end
+      if (int'(sink1.frames_done) != rel_frames_pruned[1]) begin
+        rel_frames_pruned[1] = int'(sink1.frames_done);
+        env.release_prune(1, rel_frames_pruned[1] - sink1.MAX_FRAMES - 1);
       end
     end
   end

@@ -159,8 +159,9 @@ task automatic check_frame(input eye_e eye, input int tol_lsb = 1, input int fra
                            input string fill_tag = "");
   int unsigned exp_pix[];
   bit exp_prot[];
-  env.render(eye, env.active_cfg[eye], exp_pix, exp_prot);
-  void'(compare_frame(.eye(eye), .frame(frame), .exp_pix(exp_pix), .exp_prot(exp_prot),
+  int index = (frame < 0) ? frames_of(eye) - 1 : frame;
+  void'(env.render_frame(eye, index, env.active_cfg[eye], exp_pix, exp_prot));
+  void'(compare_frame(.eye(eye), .frame(index), .exp_pix(exp_pix), .exp_prot(exp_prot),
                       .tol_lsb(tol_lsb), .fill_tag(fill_tag)));
 endtask
 
@@ -224,6 +225,7 @@ task automatic finish_test();
                  env.reads_seen, env.ctx_max_outstanding[0], env.ctx_max_outstanding[1],
                  env.ctx_max_outstanding[2], env.ctx_max_outstanding[3], env.writes_seen, mem.bytes_read));
   note($sformatf("bytes written %0d", mem.bytes_written));
+  env.release_summary();
   note($sformatf("frames %0d and %0d, protected pixels checked %0d, reordered bursts %0d",
                  frames_of(0), frames_of(1), env.protected_checked, mem.reordered));
   if (env.checks_done == 0) begin
