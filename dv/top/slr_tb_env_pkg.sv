@@ -1012,12 +1012,14 @@ package slr_tb_env_pkg;
       end
     endfunction
 
-    // Record a released slot and check it against the rule. stopped tells
-    // that the cache saw the context halted or resetting; it allows a release
-    // only when the testbench itself gave the context a cause to stop.
-    function void release_note(input release_t r, input bit stopped);
+    // Record a released slot and check it against the rule. stopped holds
+    // the contexts that the cache has just seen halted or resetting, which
+    // count only when the testbench gave them a cause to stop. A writeback
+    // slot may be released for its own context or for the layer's owner.
+    function void release_note(input release_t r, input bit [7:0] stopped);
       int ctx = r.be ? r.ctx : r.owner;
-      bit halted = stopped && stop_cause[ctx] != "";
+      bit halted = (stopped[ctx] && stop_cause[ctx] != "") ||
+                   (r.be && stopped[r.owner] && stop_cause[r.owner] != "");
       string what = $sformatf("%s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s",
                               r.be ? "best-effort" : "display", r.ctx, r.owner, r.eye, r.layer,
                               r.plane, r.x, r.y,
@@ -1038,7 +1040,7 @@ package slr_tb_env_pkg;
         $display("ERROR release: %s completed as fill at cycle %0d, but ctx %0d %s and %s",
                  what, r.cycle, ctx,
                  r.be ? "is best-effort" : $sformatf("has no limit (%s)", limit_text(ctx)),
-                 stopped ? "was given no cause to halt" : "is neither halted nor resetting");
+                 stopped[ctx] ? "was given no cause to halt" : "is neither halted nor resetting");
       end
       check_errors++;
     endfunction

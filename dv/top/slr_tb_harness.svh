@@ -647,7 +647,7 @@
           rel_frames_started[slot.eye]++;
         end
         if (slot.released) begin
-          int ctx = slot.be ? int'(slot.ctx) : int'(slot.owner);
+          bit [7:0] stopped;
           record.cycle = cycle;
           record.be = slot.be;
           record.eye = int'(slot.eye);
@@ -663,7 +663,10 @@
           record.owner = int'(slot.owner);
 
           // The halt reaches the output stage a few cycles after the cache inputs.
-          env.release_note(record, rel_stop_seen[ctx] && cycle - rel_stop_cycle[ctx] <= STOP_SPAN);
+          for (int c = 0; c < 8; c++) begin
+            stopped[c] = rel_stop_seen[c] && cycle - rel_stop_cycle[c] <= STOP_SPAN;
+          end
+          env.release_note(record, stopped);
         end
       end
 

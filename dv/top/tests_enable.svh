@@ -126,16 +126,21 @@
     end
   endfunction
 
-  // Compare a held frame with a model frame, beats of fill aside, and count
-  // the fill beats and the pixels that differ.
+  // Compare a held frame with the model of cfg and the frame's released
+  // slots, beats of fill aside, and count the fill beats and the pixels that
+  // differ.
   function automatic void en_frame_check(input string what, input int eye, input int frame,
-                                         input int unsigned model[], output int fills,
+                                         input ref_eye_t cfg, output int fills,
                                          output int misses);
     int unsigned seen[];
+    int unsigned model[];
+    bit prot[];
+    int released;
     bit held = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
     fills = 0;
     misses = 0;
     env.checks_done++;
+    released = env.render_frame(eye, frame, cfg, model, prot);
     if (!held || seen.size() != model.size()) begin
       env.check_fail($sformatf("%s: frame %0d of eye %0d is not held", what, frame, eye));
       return;
@@ -156,8 +161,8 @@
         end
       end
     end
-    $display("%s: eye %0d frame %0d, %0d fill beats, %0d pixels differ from the model", what, eye,
-             frame, fills, misses);
+    $display("%s: eye %0d frame %0d, %0d fill beats, %0d pixels differ from the model with %0d released slots",
+             what, eye, frame, fills, misses, released);
     if (misses != 0) begin
       env.check_fail($sformatf("%s: %0d pixels of eye %0d frame %0d differ from the model", what,
                                misses, eye, frame));
@@ -194,8 +199,7 @@
   endtask
 
   task automatic test_enable_mid_frame();
-    int unsigned model[2][];
-    bit prot[];
+    ref_eye_t model[2];
     int partial[2];
     int fills;
     int misses;
@@ -207,7 +211,7 @@
     en_light_setup();
     run_frames(2);
     for (int e = 0; e < 2; e++) begin
-      env.render(e, env.active_cfg[e], model[e], prot);
+      model[e] = env.active_cfg[e];
       en_frame_check("warm frame", e, 1, model[e], fills, misses);
       if (fills != 0) begin
         env.check_fail($sformatf("eye %0d: %0d fill beats in frame 1 before any enable change", e,
@@ -280,8 +284,7 @@
   // across a slice start, and the row pair after that start is due late.
   task automatic test_grant_settle();
     hmat_t h;
-    int unsigned model[];
-    bit prot[];
+    ref_eye_t model;
     int fills;
     int misses;
     longint unsigned line_time;
@@ -309,7 +312,7 @@
     grant_on = 1'b1;
     grant_leads = 1'b1;
     run_frames(2);
-    env.render(0, env.active_cfg[0], model, prot);
+    model = env.active_cfg[0];
 
     for (int trial = 0; trial < SETTLE_TRIALS; trial++) begin
       int frame = frames_of(0);

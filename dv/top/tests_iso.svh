@@ -1784,8 +1784,9 @@
     share_count_on = 1'b1;
   endfunction
 
-  // Check that every pixel of a held frame equals the model with the given
-  // contexts shown normally or in their fill colour. Counts fill pixels.
+  // Check that every pixel of a held frame equals the model with the frame's
+  // released slots in their owners' fill colours, and that only the given
+  // contexts were released. Counts the pixels that the releases changed.
   // With fill_missed set, beats of underrun fill are a missed underrun
   // target rather than an error.
   function automatic void share_check_either(input int eye, input int frame, input bit [7:0] ctxs,
@@ -1793,9 +1794,11 @@
                                              output int fill_pixels, input bit fill_missed = 1'b0);
     int unsigned seen[];
     int unsigned normal_pix[];
-    int unsigned fill_pix[];
+    int unsigned release_pix[];
     bit prot[];
     ref_eye_t cfg = env.active_cfg[eye];
+    bit [7:0] owners = 8'h00;
+    int slots;
     int mismatches = 0;
     int fill_beats = 0;
     bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
@@ -1805,38 +1808,43 @@
       env.check_fail($sformatf("%s: eye %0d frame %0d is not held by the sink", what, eye, frame));
       return;
     end
+
+    // model without and with the frame's releases
     env.render(eye, cfg, normal_pix, prot);
-    for (int c = 0; c < 8; c++) begin
-      if (ctxs[c]) begin
-        cfg.ctx_halted[c] = 1'b1;
+    slots = env.render_frame(eye, frame, cfg, release_pix, prot);
+    foreach (env.releases[i]) begin
+      if (!env.releases[i].be && env.releases[i].eye == eye && env.releases[i].frame == frame) begin
+        owners[env.releases[i].owner] = 1'b1;
       end
     end
-    env.render(eye, cfg, fill_pix, prot);
+
+    // compare every pixel outside the beats of fill
     for (int i = 0; i < seen.size(); i++) begin
       if (i % 2 == 0 && seen[i] == env.underrun_color && seen[i + 1] == env.underrun_color &&
-          normal_pix[i] != env.underrun_color) begin
+          release_pix[i] != env.underrun_color) begin
         fill_beats++;
         i++;
         continue;
       end
-      if (seen[i] == normal_pix[i]) begin
-        continue;
-      end
-      if (seen[i] == fill_pix[i]) begin
-        fill_pixels++;
+      if (seen[i] == release_pix[i]) begin
+        fill_pixels += (release_pix[i] != normal_pix[i]);
         continue;
       end
       mismatches++;
       if (mismatches <= 5) begin
-        $display("  %s: frame %0d pixel (%0d,%0d) 0x%08h, model 0x%08h, fill colour 0x%08h", what,
-                 frame, i % cfg.width, i / cfg.width, seen[i], normal_pix[i], fill_pix[i]);
+        $display("  %s: frame %0d pixel (%0d,%0d) 0x%08h, model 0x%08h, with releases 0x%08h", what,
+                 frame, i % cfg.width, i / cfg.width, seen[i], normal_pix[i], release_pix[i]);
       end
     end
-    note($sformatf("%s: eye %0d frame %0d, %0d pixels differ, %0d in the fill colour, %0d fill beats",
-                   what, eye, frame, mismatches, fill_pixels, fill_beats));
+    note($sformatf("%s: eye %0d frame %0d, %0d released slots of ctxs %08b, %0d pixels differ, %0d changed by the releases, %0d fill beats",
+                   what, eye, frame, slots, owners, mismatches, fill_pixels, fill_beats));
     if (mismatches != 0) begin
-      env.check_fail($sformatf("%s: %0d pixels of eye %0d frame %0d equal neither the model nor the fill colour",
+      env.check_fail($sformatf("%s: %0d pixels of eye %0d frame %0d differ from the model with its released slots",
                                what, mismatches, eye, frame));
+    end
+    if ((owners & ~ctxs) != 0) begin
+      env.check_fail($sformatf("%s: eye %0d frame %0d has released slots of ctxs %08b, expected only %08b",
+                               what, eye, frame, owners, ctxs));
     end
     if (fill_beats != 0 && !fill_allowed && fill_missed) begin
       env.target_miss("underrun", $sformatf("%s: eye %0d frame %0d has %0d beats of underrun fill",

@@ -133,8 +133,8 @@
 
     // two clean frames
     run_frames(2);
-    env.render(0, env.active_cfg[0], plain_pix, plain_prot);
-    env.render(1, env.active_cfg[1], right_pix, right_prot);
+    void'(env.render_frame(0, 1, env.active_cfg[0], plain_pix, plain_prot));
+    void'(env.render_frame(1, 1, env.active_cfg[1], right_pix, right_prot));
     void'(compare_frame(0, 1, plain_pix, plain_prot, TOL));
     void'(compare_frame(1, 1, right_pix, right_prot, TOL));
     for (int i = 1; i < iso_line_start[0].size(); i++) begin
@@ -220,8 +220,11 @@
       alt_skipped[first_after - 1] = 1'b0;
       alt_skipped[first_after - 2] = 1'b0;
     end
-    slr_ref_pkg::render_eye_skip(env.active_cfg[0], skipped, skip_pix, skip_prot);
-    slr_ref_pkg::render_eye_skip(env.active_cfg[0], alt_skipped, alt_pix, alt_prot);
+
+    // Each model shows the slots released in the stalled frame in their owners' fill colours.
+    void'(env.render_frame(0, stall_frame, env.active_cfg[0], plain_pix, plain_prot));
+    void'(env.render_frame_skip(0, stall_frame, env.active_cfg[0], skipped, skip_pix, skip_prot));
+    void'(env.render_frame_skip(0, stall_frame, env.active_cfg[0], alt_skipped, alt_pix, alt_prot));
 
     // check every row of the stalled frame
     env.checks_done++;
@@ -291,9 +294,12 @@
     end
 
     // the next frame and the other eye are whole and exact
+    void'(env.render_frame(0, stall_frame + 1, env.active_cfg[0], plain_pix, plain_prot));
     void'(compare_frame(0, stall_frame + 1, plain_pix, plain_prot, TOL));
+    void'(env.render_frame(1, stall_frame, env.active_cfg[1], right_pix, right_prot));
     void'(compare_frame(.eye(1), .frame(stall_frame), .exp_pix(right_pix), .exp_prot(right_prot),
                         .tol_lsb(TOL), .fill_tag("underrun")));
+    void'(env.render_frame(1, stall_frame + 1, env.active_cfg[1], right_pix, right_prot));
     void'(compare_frame(1, stall_frame + 1, right_pix, right_prot, TOL));
   endtask
 
@@ -402,7 +408,7 @@
                      done_cycle - job_cycle, hung_be_reads));
       env.check_writeback(RIGHT, READ_WB_DST, 256, RGBA8);
     end
-    env.render(1, env.active_cfg[1], exp_pix, exp_prot);
+    void'(env.render_frame(1, frames_of(1) - 1, env.active_cfg[1], exp_pix, exp_prot));
     void'(compare_frame(1, frames_of(1) - 1, exp_pix, exp_prot, TOL));
     if (hung_be_early != 0) begin
       env.check_fail($sformatf("ctx 2 read %0d bursts before its job", hung_be_early));
@@ -441,9 +447,9 @@
     iso_wait_frames(1, frame + 1);
     cfg = env.active_cfg[0];
     cfg.ctx_halted[0] = 1'b1;
-    env.render(0, cfg, exp_pix, exp_prot);
+    void'(env.render_frame(0, frame, cfg, exp_pix, exp_prot));
     void'(compare_frame(0, frame, exp_pix, exp_prot, TOL));
-    env.render(1, env.active_cfg[1], exp_pix, exp_prot);
+    void'(env.render_frame(1, frame, env.active_cfg[1], exp_pix, exp_prot));
     void'(compare_frame(1, frame, exp_pix, exp_prot, TOL));
     note($sformatf("%0d reads of ctx 0 still held at the end", mem.outstanding_user[HUNG_SID0]));
   endtask
