@@ -10,6 +10,9 @@ package slr_tb_env_pkg;
   localparam int CAP_RESET_OUT = 255;
   localparam int CAP_RESET_MSHR = 128;
 
+  // empty-queue wait before a staged best-effort group releases its passes
+  localparam int STAGE_WAIT = 4096;
+
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -92,6 +95,7 @@ package slr_tb_env_pkg;
     release_t    releases[$];
     int unsigned released_display[8];
     int unsigned released_be[8];
+    int unsigned released_staged[8];
     int unsigned release_errors = 0;
 
     // ---------------------------------------------------------------------------
@@ -1015,11 +1019,16 @@ package slr_tb_env_pkg;
     // Record a released slot and check it against the rule. stopped holds
     // the contexts that the cache has just seen halted or resetting, which
     // count only when the testbench gave them a cause to stop. A writeback
-    // slot may be released for its own context or for the layer's owner.
-    function void release_note(input release_t r, input bit [7:0] stopped);
+    // slot may be released for its own context or for the layer's owner, and
+    // also in a staged group, whose slots leave the cache only after its
+    // queue has stood empty for STAGE_WAIT cycles, so staged_gap (the cycles
+    // since the context's previous slot left) must be at least that.
+    function void release_note(input release_t r, input bit [7:0] stopped,
+                               input longint unsigned staged_gap);
       int ctx = r.be ? r.ctx : r.owner;
       bit halted = (stopped[ctx] && stop_cause[ctx] != "") ||
                    (r.be && stopped[r.owner] && stop_cause[r.owner] != "");
+      bit staged = r.be && staged_gap >= STAGE_WAIT;
       string what = $sformatf("%s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s",
                               r.be ? "best-effort" : "display", r.ctx, r.owner, r.eye, r.layer,
                               r.plane, r.x, r.y,
@@ -1031,7 +1040,10 @@ package slr_tb_env_pkg;
       end else begin
         released_display[ctx]++;
       end
-      if (halted || (!r.be && limit_programmed(ctx))) begin
+      if (staged && !halted) begin
+        released_staged[ctx]++;
+      end
+      if (halted || staged || (!r.be && limit_programmed(ctx))) begin
         return;
       end
 
@@ -1039,7 +1051,9 @@ package slr_tb_env_pkg;
       if (release_errors <= 10) begin
         $display("ERROR release: %s completed as fill at cycle %0d, but ctx %0d %s and %s",
                  what, r.cycle, ctx,
-                 r.be ? "is best-effort" : $sformatf("has no limit (%s)", limit_text(ctx)),
+                 r.be ? $sformatf("is best-effort with its group %0d cycles after its previous slot",
+                                  staged_gap) :
+                        $sformatf("has no limit (%s)", limit_text(ctx)),
                  stopped[ctx] ? "was given no cause to halt" : "is neither halted nor resetting");
       end
       check_errors++;
@@ -1110,8 +1124,8 @@ package slr_tb_env_pkg;
     function void release_summary();
       for (int c = 0; c < 8; c++) begin
         if (released_display[c] != 0 || released_be[c] != 0) begin
-          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released (%s%s)", c,
-                         released_display[c], released_be[c], limit_text(c),
+          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups (%s%s)",
+                         c, released_display[c], released_be[c], released_staged[c], limit_text(c),
                          stop_cause[c] == "" ? "" : {", may halt by ", stop_cause[c]}));
         end
       end

@@ -622,6 +622,8 @@
   int              rel_frames_pruned[2] = '{0, 0};
   longint unsigned rel_stop_cycle[8];
   bit              rel_stop_seen[8];
+  longint unsigned rel_be_last[8];
+  longint unsigned rel_be_gap[8];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -629,6 +631,8 @@
       rel_frame_base[1] = int'(sink1.frames_done);
       rel_frames_started = '{0, 0};
       rel_stop_seen = '{default: 1'b0};
+      rel_be_last = '{default: cycle};
+      rel_be_gap = '{default: 0};
     end else begin
       slot_t slot;
       release_t record;
@@ -646,6 +650,15 @@
         if (!slot.be && slot.sof && slot.first) begin
           rel_frames_started[slot.eye]++;
         end
+
+        // time each best-effort group from the context's previous slot
+        if (slot.be) begin
+          if (slot.first) begin
+            rel_be_gap[slot.ctx] = cycle - rel_be_last[slot.ctx];
+          end
+          rel_be_last[slot.ctx] = cycle;
+        end
+
         if (slot.released) begin
           bit [7:0] stopped;
           record.cycle = cycle;
@@ -666,7 +679,7 @@
           for (int c = 0; c < 8; c++) begin
             stopped[c] = rel_stop_seen[c] && cycle - rel_stop_cycle[c] <= STOP_SPAN;
           end
-          env.release_note(record, stopped);
+          env.release_note(record, stopped, slot.be ? rel_be_gap[slot.ctx] : 0);
         end
       end
 

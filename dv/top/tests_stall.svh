@@ -109,10 +109,8 @@
   // ---------------------------------------------------------------------------
   // expected frames
 
-  // Slot 0 of each eye holds the model, and slot s the model with the layers
-  // named by the bits of s shown in their owners' fill colours.
-  int unsigned stall_alt[2][];
-  int          stall_alts[2] = '{0, 0};
+  // configuration of each eye at the start, and the frames checked so far
+  ref_eye_t    stall_cfg[2];
   int          stall_next[2] = '{0, 0};
   string       stall_fills[2] = '{"", ""};
 
@@ -148,30 +146,6 @@
       if (cfg.layer[l].owner_valid && cfg.layer[l].enable) mask |= 1 << l;
     end
     return mask;
-  endfunction
-
-  function automatic void stall_expect(input int eye, input bit with_fill);
-    ref_eye_t cfg = env.active_cfg[eye];
-    int layers = stall_layer_mask(cfg);
-    int count = cfg.width * cfg.height;
-    int unsigned pix[];
-    bit prot[];
-    int masks[$];
-
-    masks.push_back(0);
-    for (int m = 1; m < 16 && with_fill; m++) begin
-      if ((m & ~layers) == 0) masks.push_back(m);
-    end
-    stall_alts[eye] = masks.size();
-    stall_alt[eye] = new[stall_alts[eye] * count];
-    foreach (masks[s]) begin
-      env.render(eye, stall_variant(cfg, masks[s], -1), pix, prot);
-      for (int p = 0; p < count; p++) begin
-        stall_alt[eye][s*count+p] = pix[p];
-      end
-    end
-    note($sformatf("eye %0d: model rendered with %0d variants of layers in fill colours", eye,
-                   stall_alts[eye]));
   endfunction
 
   // Record the slot of every best-effort pass that leaves the compare stage
@@ -270,11 +244,15 @@
     return mismatches + guards;
   endfunction
 
-  // Compare one held frame with the model, the owners' fill colours and
-  // underrun fill beats. Returns the fill beats.
+  // Compare one held frame with the model and its released slots, beats of
+  // underrun fill aside. Returns the fill beats.
   function automatic int stall_check_frame(input int eye, input int frame, input bit underrun_ok);
     int unsigned seen[];
-    int count = env.active_cfg[eye].width * env.active_cfg[eye].height;
+    int unsigned normal_pix[];
+    int unsigned release_pix[];
+    bit prot[];
+    int count = stall_cfg[eye].width * stall_cfg[eye].height;
+    int slots;
     int mismatches = 0;
     int fill_beats = 0;
     int fill_pixels = 0;
@@ -285,33 +263,30 @@
       env.check_fail($sformatf("eye %0d frame %0d is not held by the sink", eye, frame));
       return 0;
     end
+    env.render(eye, stall_cfg[eye], normal_pix, prot);
+    slots = env.render_frame(eye, frame, stall_cfg[eye], release_pix, prot);
     for (int i = 0; i < count; i++) begin
-      bit match = 1'b0;
       if (i % 2 == 0 && seen[i] == env.underrun_color && seen[i+1] == env.underrun_color &&
-          stall_alt[eye][i] != env.underrun_color) begin
+          release_pix[i] != env.underrun_color) begin
         fill_beats++;
         i++;
         continue;
       end
-      for (int s = 0; s < stall_alts[eye] && !match; s++) begin
-        if (seen[i] == stall_alt[eye][s*count+i]) begin
-          match = 1'b1;
-          if (s != 0) fill_pixels++;
-        end
+      if (seen[i] == release_pix[i]) begin
+        fill_pixels += (release_pix[i] != normal_pix[i]);
+        continue;
       end
-      if (!match) begin
-        mismatches++;
-        if (mismatches <= 5) begin
-          $display("  eye %0d frame %0d pixel (%0d,%0d): 0x%08h, model 0x%08h", eye, frame,
-                   i % env.active_cfg[eye].width, i / env.active_cfg[eye].width, seen[i],
-                   stall_alt[eye][i]);
-        end
+      mismatches++;
+      if (mismatches <= 5) begin
+        $display("  eye %0d frame %0d pixel (%0d,%0d): 0x%08h, model 0x%08h, with releases 0x%08h",
+                 eye, frame, i % stall_cfg[eye].width, i / stall_cfg[eye].width, seen[i],
+                 normal_pix[i], release_pix[i]);
       end
     end
-    note($sformatf("eye %0d frame %0d: %0d underrun beats of %0d, %0d pixels in a fill colour, %0d differ",
-                   eye, frame, fill_beats, count / 2, fill_pixels, mismatches));
+    note($sformatf("eye %0d frame %0d: %0d underrun beats of %0d, %0d released slots changing %0d pixels, %0d differ",
+                   eye, frame, fill_beats, count / 2, slots, fill_pixels, mismatches));
     if (mismatches != 0) begin
-      env.check_fail($sformatf("eye %0d frame %0d: %0d pixels equal neither the model nor a fill colour",
+      env.check_fail($sformatf("eye %0d frame %0d: %0d pixels differ from the model with its released slots",
                                eye, frame, mismatches));
     end
     if (fill_beats != 0 && !underrun_ok) begin
@@ -495,10 +470,10 @@
 
   // Start both eyes and wait until the first beat has gone out, so that the
   // bindings and poses are taken.
-  task automatic stall_start(input bit with_fill);
+  task automatic stall_start();
     longint unsigned beats[2] = '{sink0.beats, sink1.beats};
     for (int e = 0; e < 2; e++) begin
-      stall_expect(e, with_fill);
+      stall_cfg[e] = env.active_cfg[e];
       stall_next[e] = frames_of(e);
       stall_fills[e] = "";
     end
@@ -609,7 +584,7 @@
     sink_timing(stall_arg("STALL_RATE", 173), stall_arg("STALL_HBLANK", 96),
                 stall_arg("STALL_VBLANK", 288));
 
-    stall_start(1'b1);
+    stall_start();
     stall_jobs_a(stall_arg("STALL_JOBSET", 1));
     stall_run(60_000, 3);
   endtask
@@ -647,7 +622,7 @@
     sink_timing(stall_arg("STALL_RATE", 173), stall_arg("STALL_HBLANK", 96),
                 stall_arg("STALL_VBLANK", 288));
 
-    stall_start(1'b1);
+    stall_start();
     stall_jobs_a(stall_arg("STALL_JOBSET", 1));
     stall_run(80_000, 3);
   endtask
@@ -686,7 +661,7 @@
     sink_timing(stall_arg("STALL_RATE", 173), stall_arg("STALL_HBLANK", 384),
                 stall_arg("STALL_VBLANK", 864));
 
-    stall_start(1'b1);
+    stall_start();
     stall_submit(4, LEFT, QUARTER, RGBA8);
     stall_submit(4, RIGHT, EIGHTH, RGBA8);
     stall_submit(5, RIGHT, QUARTER, RGB10A2);
@@ -745,7 +720,7 @@
 
     note($sformatf("trial: %s", names[mode]));
     slow_setup();
-    stall_start(1'b0);
+    stall_start();
     start[0] = frames_of(0);
     start[1] = frames_of(1);
 
