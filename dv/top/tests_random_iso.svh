@@ -74,9 +74,50 @@
     riso_pix[eye][index] = pix;
   endfunction
 
+  // Show the slots released in a frame in their owners' fill colours, rows
+  // above line "first" with the old configuration and the rest with the new.
+  // Returns 0 when the frame has no released slot.
+  function automatic bit riso_release(input int eye, input int frame, input ref_eye_t old_cfg,
+                                      input ref_eye_t new_cfg, input int first, inout int wide[],
+                                      inout bit prot[]);
+    byte unsigned mask[];
+    int width = new_cfg.width;
+    int height = new_cfg.height;
+    if (env.release_mask(eye, frame, width, height, mask) == 0) begin
+      return 1'b0;
+    end
+    for (int p = 0; p < width * height; p++) begin
+      int d[3];
+      int x = p % width;
+      int y = p / width;
+      if (mask[p] == 0) begin
+        continue;
+      end
+      slr_ref_pkg::compose_pixel_released((y < first) ? old_cfg : new_cfg, x, y, 2 * x + 1,
+                                          2 * y + 1, 1'b0, mask[p][3:0], d, prot[p]);
+      for (int c = 0; c < 3; c++) begin
+        wide[3*p+c] = d[c];
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected frame of one expectation with the frame's released slots.
+  function automatic void riso_frame_pix(input int eye, input int frame, input int index,
+                                         output int unsigned pix[]);
+    int wide[] = riso_wide[eye][index];
+    bit prot[] = riso_prot[eye][index];
+    if (riso_release(eye, frame, riso_cfg[eye][index], riso_cfg[eye][index], 0, wide, prot)) begin
+      riso_finish(riso_cfg[eye][index], wide, prot, pix);
+    end else begin
+      pix = riso_pix[eye][index];
+    end
+  endfunction
+
   // Take the old composition above line "first" and the new one from it.
-  function automatic void riso_merge(input int eye, input int old_index, input int new_index,
-                                    input int first, output int unsigned pix[]);
+  function automatic void riso_merge(input int eye, input int frame, input int old_index,
+                                    input int new_index, input int first,
+                                    output int unsigned pix[]);
     int wide[];
     bit prot[];
     int width = riso_cfg[eye][new_index].width;
@@ -90,6 +131,8 @@
         wide[3*p+c] = riso_wide[eye][new_index][3*p+c];
       end
     end
+    void'(riso_release(eye, frame, riso_cfg[eye][old_index], riso_cfg[eye][new_index], start, wide,
+                       prot));
     riso_finish(riso_cfg[eye][new_index], wide, prot, pix);
   endfunction
 
@@ -131,13 +174,15 @@
 
   function automatic void riso_check_one(input int eye, input int frame, input int index);
     int unsigned seen[];
+    int unsigned pix[];
     int fill_beats;
     int undefined_lines;
     int mismatches;
     if (!random_get(eye, frame, seen)) begin
       return;
     end
-    mismatches = random_compare(eye, frame, seen, riso_pix[eye][index],
+    riso_frame_pix(eye, frame, index, pix);
+    mismatches = random_compare(eye, frame, seen, pix,
                                 riso_cfg[eye][index].sharp_en, 1'b0, fill_beats, undefined_lines);
     riso_account(eye, frame, mismatches, fill_beats, undefined_lines,
                 $sformatf("expectation %0d", index));
@@ -166,7 +211,8 @@
       for (int s = 0; s <= 2 * slices && !found; s++) begin
         int misses = 0;
         for (int f = 0; f < 2; f++) begin
-          riso_merge(eye, riso_change_old[eye], index, RANDOM_SLICE_LINES * (s - f * slices), pix);
+          riso_merge(eye, frame + f, riso_change_old[eye], index,
+                     RANDOM_SLICE_LINES * (s - f * slices), pix);
           misses += random_compare(eye, frame + f, seen[f], pix, riso_cfg[eye][index].sharp_en,
                                    1'b1, fill_beats[f], undefined_lines[f]);
         end
@@ -196,8 +242,8 @@
     end
     for (int f = 0; f < 2; f++) begin
       int misses;
-      riso_merge(eye, riso_change_old[eye], best_new, RANDOM_SLICE_LINES * (best_split - f * slices),
-                pix);
+      riso_merge(eye, frame + f, riso_change_old[eye], best_new,
+                 RANDOM_SLICE_LINES * (best_split - f * slices), pix);
       misses = random_compare(eye, frame + f, seen[f], pix, riso_cfg[eye][best_new].sharp_en,
                               found, fill_beats[f], undefined_lines[f]);
       riso_account(eye, frame + f, misses, fill_beats[f], undefined_lines[f], "pose commit");
@@ -215,6 +261,8 @@
     int old_index = riso_change_old[eye];
     int new_index = riso_change_new[eye][0];
     int unsigned seen[3][];
+    int unsigned old_pix[3][];
+    int unsigned new_pix[3][];
     int misses_old[3];
     int misses_new[3];
     int fill_old[3];
@@ -229,10 +277,12 @@
         riso_cur[eye] = new_index;
         return;
       end
-      misses_old[f] = random_compare(eye, frame + f, seen[f], riso_pix[eye][old_index],
+      riso_frame_pix(eye, frame + f, old_index, old_pix[f]);
+      riso_frame_pix(eye, frame + f, new_index, new_pix[f]);
+      misses_old[f] = random_compare(eye, frame + f, seen[f], old_pix[f],
                                      riso_cfg[eye][old_index].sharp_en, 1'b1, fill_old[f],
                                      undefined_old[f]);
-      misses_new[f] = random_compare(eye, frame + f, seen[f], riso_pix[eye][new_index],
+      misses_new[f] = random_compare(eye, frame + f, seen[f], new_pix[f],
                                      riso_cfg[eye][new_index].sharp_en, 1'b1, fill_new[f],
                                      undefined_new[f]);
     end
@@ -258,7 +308,13 @@
       int fill_beats;
       int undefined_lines;
       int index = (f < best) ? old_index : new_index;
-      misses = random_compare(eye, frame + f, seen[f], riso_pix[eye][index],
+      int unsigned pix[];
+      if (f < best) begin
+        pix = old_pix[f];
+      end else begin
+        pix = new_pix[f];
+      end
+      misses = random_compare(eye, frame + f, seen[f], pix,
                               riso_cfg[eye][index].sharp_en, best_misses == 0, fill_beats,
                               undefined_lines);
       riso_account(eye, frame + f, misses, fill_beats, undefined_lines, "binding commit");
