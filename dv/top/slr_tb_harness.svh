@@ -622,6 +622,7 @@
   int              rel_frames_pruned[2] = '{0, 0};
   longint unsigned rel_stop_cycle[8];
   bit              rel_stop_seen[8];
+  bit              rel_drift_seen = 1'b0;
   longint unsigned rel_be_last[8];
   longint unsigned rel_be_gap[8];
 
@@ -648,7 +649,17 @@
       if (u_dut.u_tcache.o_out_valid && u_dut.u_tcache.i_out_ready) begin
         slot = u_dut.u_tcache.o_out.slot;
         if (!slot.be && slot.sof && slot.first) begin
+          int done = (slot.eye == 0) ? int'(sink0.frames_done) : int'(sink1.frames_done);
           rel_frames_started[slot.eye]++;
+
+          // report once if the count leaves the frames that the sink can be at
+          if (!rel_drift_seen && (rel_frame_base[slot.eye] + rel_frames_started[slot.eye] - 1 < done ||
+                                  rel_frame_base[slot.eye] + rel_frames_started[slot.eye] - 1 > done + 1)) begin
+            rel_drift_seen = 1'b1;
+            env.note($sformatf("eye %0d starts frame %0d at the texel cache while its sink has ended %0d, so releases may be tied to the wrong frame",
+                               slot.eye, rel_frame_base[slot.eye] + rel_frames_started[slot.eye] - 1,
+                               done));
+          end
         end
 
         // time each best-effort group from the context's previous slot
