@@ -389,43 +389,6 @@ groups, passes, retires and row pairs loaded, and the cycles it was out of
 credits, out of staging entries, holding the turn, at its write cap, with
 a staged row pair waiting, or with its reads at their cap.
 
-Released slots
-~~~~~~~~~~~~~~
-
-The texel cache can complete a slot as fill with its ``released`` bit set,
-and the filter then shows that layer in its owner's fill colour over the
-slot's pixels. Every top-level testbench records each such slot at the
-cache's output port toward the filter, with its eye, layer, position,
-quads and contexts. A display slot is tied to the frame of its output by
-counting the frames that the eye starts at that port since reset. When a
-test compares a display frame, the model shows the recorded layers in
-their owners' fill colours before the sharpen, so the comparison stays
-bit-exact. A slot whose pixels arrive after the output has sent them as
-fill changes nothing in the frame, and a halted context's layer already
-shows its fill colour in the model.
-
-Each record is checked against the release rule as it is made, and a
-release that breaks it fails the test:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Slot
-     - Allowed when
-   * - display
-     - the owner has a programmed limit (a non-zero ``RATE``, ``OUT_CAP``
-       below 255 or ``MSHR_CAP`` below 128), or is halted or resetting
-   * - best-effort
-     - the job's context or the layer's owner is halted or resetting, or
-       the slot's group left the cache at least 4,096 cycles after the
-       context's previous slot, as a staged group does
-
-A context counts as halted or resetting while the cache's
-``i_ctx_halted`` or ``i_ctx_clear`` input is high for it, or was within
-the last 16 cycles, and only when the test has given it a cause to stop: a
-read answered with an error, a watchdog, a descriptor ring or a context
-reset. The test log ends with the released slots of each context.
-
 .. list-table::
    :header-rows: 1
 
@@ -736,6 +699,43 @@ where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 \|o\|\ :sup:`2` / (width / 2)\ :sup:`2`, and the channel scale s is 1.02,
 1.0 and 0.98 for red, green and blue.
 
+
+Released slots
+~~~~~~~~~~~~~~
+
+The texel cache can complete a slot as fill with its ``released`` bit set,
+and the filter then shows that layer in its owner's fill colour over the
+slot's pixels. Every top-level testbench records each such slot at the
+cache's output port toward the filter, with its eye, layer, position,
+quads and contexts. A display slot is tied to the frame of its output by
+counting the frames that the eye starts at that port since reset. When a
+test compares a display frame, the model shows the recorded layers in
+their owners' fill colours before the sharpen, so the comparison stays
+bit-exact. A slot whose pixels arrive after the output has sent them as
+fill changes nothing in the frame, and a halted context's layer already
+shows its fill colour in the model.
+
+Each record is checked against the release rule as it is made, and a
+release that breaks it fails the test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Allowed when
+   * - display
+     - the owner has a programmed limit (a non-zero ``RATE``, ``OUT_CAP``
+       below 255 or ``MSHR_CAP`` below 128), or is halted or resetting
+   * - best-effort
+     - the job's context or the layer's owner is halted or resetting, or
+       the slot's group left the cache at least 4,096 cycles after the
+       context's previous slot, as a staged group does
+
+A context counts as halted or resetting while the cache's
+``i_ctx_halted`` or ``i_ctx_clear`` input is high for it, or was within
+the last 16 cycles, and only when the test has given it a cause to stop: a
+read answered with an error, a watchdog, a descriptor ring or a context
+reset. The test log ends with the released slots of each context.
 
 Accuracy against the floating-point model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
