@@ -699,7 +699,6 @@ where c is the panel centre, o = (16 i, 16 j) - c, r\ :sup:`2` =
 \|o\|\ :sup:`2` / (width / 2)\ :sup:`2`, and the channel scale s is 1.02,
 1.0 and 0.98 for red, green and blue.
 
-
 Released slots
 ~~~~~~~~~~~~~~
 
