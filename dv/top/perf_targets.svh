@@ -948,6 +948,7 @@
     int alternate;
     int missing;
     int released;
+    int released_beats;
     int released_last_line;
   } row_check_t;
 
@@ -1031,6 +1032,7 @@
       for (int x = 0; x < width; x += 2) begin
         int unsigned seen[2];
         bit held = 1'b1;
+        bit beat_released = 1'b0;
         for (int k = 0; k < 2; k++) begin
           held &= seen_pixel(eye, frame, y * width + x + k, seen[k]);
         end
@@ -1061,6 +1063,8 @@
           end
           if (released_pixel(cfg, x + k, y, seen[k], owners)) begin
             result.released++;
+            if (!beat_released) result.released_beats++;
+            beat_released = 1'b1;
             if (y == cfg.height - 1) begin
               result.released_last_line++;
             end
@@ -1081,9 +1085,11 @@
     end
   endfunction
 
-  // A run whose fill beats are a target figure names the miss in fill_tag.
+  // A run whose fill beats or released pixels are a target figure names
+  // the miss in fill_tag or release_tag.
   function automatic void report_rows(input string what, input row_check_t result,
-                                      input bit fill_allowed, input string fill_tag = "");
+                                      input bit fill_allowed, input string fill_tag = "",
+                                      input string release_tag = "");
     env.checks_done++;
     note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative, %0d in fill colours (%0d on the last line)",
                    what, result.pixels, result.mismatches, result.fill_beats, result.missing,
@@ -1100,7 +1106,10 @@
     end else if (result.fill_beats != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: %0d beats of underrun fill", what, result.fill_beats));
     end
-    if (result.released != 0 && !fill_allowed) begin
+    if (result.released != 0 && !fill_allowed && release_tag != "") begin
+      env.target_miss(release_tag, $sformatf("%s: %0d pixels in %0d beats show fill colours in place of texels, released below the lead floor",
+                                             what, result.released, result.released_beats));
+    end else if (result.released != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: %0d pixels show fill colours in place of texels, released below the lead floor",
                                what, result.released));
     end
@@ -1321,18 +1330,38 @@
     end
   endfunction
 
+  // released pixels and their beats in each compared slice, by global slice
+  int slice_released[2][int];
+  int slice_released_beats[2][int];
+
   // Compare every slice of frame f in slices s_lo to s_hi - 1 with the model
   // of the pose written for it.
   function automatic void check_slices(input int eye, input int frame, input int spf,
                                        input int s_lo, input int s_hi, input bit fill_allowed,
-                                       input string fill_tag = "");
+                                       input string fill_tag = "", input string release_tag = "");
     row_check_t result = '{default: 0};
     for (int s = s_lo; s < s_hi; s++) begin
       ref_eye_t cfg = slice_cfg(eye, frame * spf + s);
+      int released_before = result.released;
+      int beats_before = result.released_beats;
       compare_rows(eye, frame, cfg, cfg, 1'b0, s * SLICE_LINES, (s + 1) * SLICE_LINES, result);
+      slice_released[eye][frame * spf + s] = result.released - released_before;
+      slice_released_beats[eye][frame * spf + s] = result.released_beats - beats_before;
     end
     report_rows($sformatf("eye %0d frame %0d slices %0d to %0d against their poses", eye, frame,
-                          s_lo, s_hi - 1), result, fill_allowed, fill_tag);
+                          s_lo, s_hi - 1), result, fill_allowed, fill_tag, release_tag);
+  endfunction
+
+  // Sum the released pixels, or their beats, of global slices g_lo to g_hi - 1.
+  function automatic int released_over(input int eye, input int g_lo, input int g_hi,
+                                       input bit beats = 1'b0);
+    int count = 0;
+    for (int g = g_lo; g < g_hi; g++) begin
+      if (slice_released[eye].exists(g)) begin
+        count += beats ? slice_released_beats[eye][g] : slice_released[eye][g];
+      end
+    end
+    return count;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1342,11 +1371,12 @@
   function automatic void window_check(input int eye, input int frame, input int spf,
                                        input int g_lo, input int g_hi,
                                        input bit fill_allowed = 1'b0,
-                                       input string fill_tag = "");
+                                       input string fill_tag = "",
+                                       input string release_tag = "");
     int s_lo = (g_lo > frame * spf) ? g_lo - frame * spf : 0;
     int s_hi = (g_hi < (frame + 1) * spf) ? g_hi - frame * spf : spf;
     if (s_lo < s_hi) begin
-      check_slices(eye, frame, spf, s_lo, s_hi, fill_allowed, fill_tag);
+      check_slices(eye, frame, spf, s_lo, s_hi, fill_allowed, fill_tag, release_tag);
     end
   endfunction
 
@@ -1454,29 +1484,52 @@
     return lines;
   endfunction
 
-  // Print the fill beats of the frames held and of every measured slice.
+  // Print the fill beats of the frames held and of every measured slice,
+  // and the released pixels of the slices compared with the model.
   function automatic void underrun_table(input int frame, input int spf, input int s_lo,
                                          input int s_hi);
     for (int e = 0; e < 2; e++) begin
       string text = "";
+      string released_text = "";
       int height = env.active_cfg[e].height;
       int frames = (e == 0) ? sink0.frames_started : sink1.frames_started;
       for (int f = (frames > 3) ? frames - 3 : 0; f <= frames; f++) begin
         int lines = held_lines(e, f);
+        int compared = 0;
         if (lines == 0) continue;
         text = {text, $sformatf(" frame %0d %0d", f, held_fills(e, f, 0, lines))};
         if (lines < height) begin
           text = {text, $sformatf(" (first %0d lines)", lines)};
         end
+
+        // released pixels of the slices compared in this frame
+        for (int s = 0; s < spf; s++) begin
+          if (slice_released[e].exists(f * spf + s)) compared++;
+        end
+        if (compared == 0) continue;
+        released_text = {released_text, $sformatf(" frame %0d %0d", f,
+                                                  released_over(e, f * spf, (f + 1) * spf))};
+        if (compared < spf) begin
+          released_text = {released_text, $sformatf(" (%0d of %0d slices compared)", compared,
+                                                    spf)};
+        end
       end
       $display("target 1 eye %0d: underrun beats per frame:%s", e, text);
+      $display("target 1 eye %0d: released pixels per frame:%s", e,
+               (released_text == "") ? " no frame compared" : released_text);
       text = "";
+      released_text = "";
       for (int s = s_lo; s < s_hi; s++) begin
+        int g = frame * spf + s;
         text = {text, $sformatf(" %0d", held_fills(e, frame, s * SLICE_LINES,
                                                    (s + 1) * SLICE_LINES))};
+        released_text = {released_text, slice_released[e].exists(g)
+                         ? $sformatf(" %0d", slice_released[e][g]) : " -"};
       end
       $display("target 1 eye %0d: underrun beats per slice of frame %0d, slices %0d to %0d:%s",
                e, frame, s_lo, s_hi - 1, text);
+      $display("target 1 eye %0d: released pixels per slice of frame %0d, slices %0d to %0d (- not compared):%s",
+               e, frame, s_lo, s_hi - 1, released_text);
     end
   endfunction
 
@@ -1674,7 +1727,8 @@
         // check each frame of the window once it is complete
         if (frames_of(e) > checked_frame[e] + 1) begin
           checked_frame[e]++;
-          window_check(e, checked_frame[e], spf, g_lo, g_hi, shortfall > 0.0, "underrun");
+          window_check(e, checked_frame[e], spf, g_lo, g_hi, shortfall > 0.0, "underrun",
+                       "released");
         end
       end
     end
@@ -1696,7 +1750,8 @@
 
     // check the slices of a frame still arriving
     for (int e = 0; e < 2; e++) begin
-      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi, shortfall > 0.0, "underrun");
+      window_check(e, checked_frame[e] + 1, spf, g_lo, g_hi, shortfall > 0.0, "underrun",
+                   "released");
     end
 
     // figures of the window
@@ -1708,6 +1763,8 @@
       env.checks_done++;
       $display("target 1 eye %0d: %0d underrun beats over %0d slices (bound 0), %0d in the cold frame before them",
                e, underruns, slices, underruns_open[e]);
+      $display("target 1 eye %0d: %0d released pixels in %0d beats over %0d slices (bound 0)", e,
+               released_over(e, g_lo, g_hi), released_over(e, g_lo, g_hi, 1'b1), slices);
       $display("target 1 eye %0d: smallest lead %0.2f lines of rows at the line FIFO over the scan line, %0d rows (no bound stated; the lead floor is 2)",
                e, lead_min[e], lead_samples[e]);
       if (underruns != 0 && shortfall == 0.0) begin
@@ -1796,7 +1853,9 @@
   endfunction
 
   // Run the next frame of both eyes at the limited read rate and bound its
-  // filled beats by twice the shortfall's share of an eye's beats.
+  // filled beats by twice the shortfall's share of an eye's beats. A beat
+  // with a released pixel is lost as a filled one is, so it counts toward
+  // the bound too.
   task automatic t1_shortfall_frame(input int width, input int height, input int spf,
                                     input int jobs);
     int frame = 2;
@@ -1843,15 +1902,26 @@
              t1_need_rate);
     for (int e = 0; e < 2; e++) begin
       int filled = int'((e == 0) ? sink0.underrun_beats : sink1.underrun_beats) - underruns_open[e];
+      int released;
+      int released_beats;
+      check_slices(e, frame, spf, 0, spf, 1'b1);
+      released = released_over(e, frame * spf, (frame + 1) * spf);
+      released_beats = released_over(e, frame * spf, (frame + 1) * spf, 1'b1);
       env.checks_done++;
       $display("shortfall eye %0d: %0d of %0d beats of frame %0d filled (%0.2f%%), bound %0d (twice the shortfall of %0.2f%%)",
                e, filled, beats, frame, 100.0 * real'(filled) / real'(beats), bound,
                100.0 * t1_planned_shortfall);
+      $display("shortfall eye %0d: %0d released pixels in %0d beats of frame %0d, %0d beats lost with the filled ones (bound %0d)",
+               e, released, released_beats, frame, filled + released_beats, bound);
       if (filled > bound) begin
         env.target_miss("underrun", $sformatf("eye %0d: %0d filled beats at a read shortfall of %0.2f%%, bound %0d",
                                               e, filled, 100.0 * t1_planned_shortfall, bound));
       end
-      check_slices(e, frame, spf, 0, spf, 1'b1);
+      if (released_beats != 0 && filled + released_beats > bound) begin
+        env.target_miss("released", $sformatf("eye %0d: %0d filled beats and %0d beats with released pixels at a read shortfall of %0.2f%%, bound %0d",
+                                              e, filled, released_beats,
+                                              100.0 * t1_planned_shortfall, bound));
+      end
     end
     probe_on = 1'b0;
     underrun_table(frame, spf, 0, spf);
