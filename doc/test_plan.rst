@@ -524,8 +524,8 @@ a staged row pair waiting, or with its reads at their cap.
        the rate it needs, filled beats of the next frame against twice the
        shortfall (see below)
    * - ``top_target1_short``, ``make target1``
-     - target 1 at the reference load (see below): underruns per frame and
-       per slice, smallest lead, bandwidth before overfetch and as read,
+     - target 1 at the reference load (see below): underrun beats and
+       released pixels per frame and per slice, smallest lead, bandwidth before overfetch and as read,
        lookup limiters, fills in flight and fill latency (``make target1``
        at 2160 x 2160 over 64 slices)
    * - ``top_target1_short_light``
@@ -830,21 +830,24 @@ line. The run fails on any underrun beat in the window of either eye,
 on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
-in their fill colours is counted apart and also fails the run. It comes
-from a pass released below the lead floor while its context was limited,
-which at the MSHR caps of the reference configuration means that the
-context held all its MSHRs.
+in their fill colours is a released pixel. It comes from a pass released
+below the lead floor while its context was limited, so the display lost
+it as it loses an underrun beat. Released pixels are counted apart from
+underrun beats, and any released pixel in the window misses target 1
+under the tag ``released``, as an underrun beat does under ``underrun``.
 
-The testbench prints the underrun beats of the window, then the fill beats
-of each frame that the sink still holds (the last four, the newest in
-part) and of each measured slice of frame 1.
+The testbench prints the underrun beats and released pixels of the
+window, then the fill beats of each frame that the sink still holds (the
+last four, the newest in part) and of each measured slice of frame 1. The
+released pixels are printed beside them for every frame and slice that
+was compared with the model.
 
 Read shortfall
 ^^^^^^^^^^^^^^
 
 ``top_t1_shortfall`` runs the load of ``top_target1_short`` and measures
-frame 1 the same way, except that fill in that window is reported and not
-failed. The read rate that the load needs is then taken as the bytes read
+frame 1 the same way, except that fill and released pixels in that window
+are reported and not failed. The read rate that the load needs is then taken as the bytes read
 in that window over its cycles. The rate is too small by the bytes of any
 row pair that was skipped, in which case the shortfall is larger than the
 one printed. From the end of the window the
@@ -853,7 +856,9 @@ memory model sends at most 90% of that rate in read data
 needed rate, the limit, the shortfall it makes and the rate delivered in
 frame 2. Frame 2 of both eyes runs at the limit. The test fails when an
 eye fills more than twice the shortfall's share of its 138,240 beats of
-frame 2, on a pixel of frame 2 that is not fill and differs from the model
+frame 2 (tag ``underrun``), when its filled beats and its beats with a
+released pixel together exceed that bound (tag ``released``), on a pixel
+of frame 2 that is neither fill nor released and differs from the model
 of its slice's pose, and when a writeback context runs out of jobs. Note
 that the first lines of frame 2 were read before the limit took effect.
 
