@@ -847,8 +847,8 @@ Read shortfall
 
 ``top_t1_shortfall`` runs the load of ``top_target1_short`` and measures
 frame 1 the same way, except that fill and released pixels in that window
-are reported and not failed. The read rate that the load needs is then taken as the bytes read
-in that window over its cycles. The rate is too small by the bytes of any
+are reported and not failed. The read rate that the load needs is then
+taken as the bytes read in that window over its cycles. The rate is too small by the bytes of any
 row pair that was skipped, in which case the shortfall is larger than the
 one printed. From the end of the window the
 memory model sends at most 90% of that rate in read data
