@@ -27,6 +27,7 @@ module slr_tcache
     output logic      [NUM_CTX-1:0] o_ctx_busy,
     input  logic      [NUM_EYES-1:0] i_lead_low,
     input  logic      [NUM_CTX-1:0] i_ctx_limited,
+    input  logic      [NUM_CTX-1:0] i_ctx_held,
     input  logic                    i_sweep_valid,
     input  logic      [        7:0] i_sweep_key,
     output logic                    o_sweep_ready,
@@ -158,6 +159,7 @@ module slr_tcache
   logic        [    NUM_CTX-1:0]                            limited_now;
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
+  logic        [    NUM_CTX-1:0]                            held_r;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -342,7 +344,7 @@ module slr_tcache
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (limited_r),
+      .i_ctx_limited  (held_r),
       .i_held_limited (reserve_limited),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
@@ -454,7 +456,7 @@ module slr_tcache
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited   (limited_r),
+      .i_ctx_limited   (held_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
       .i_head_valid    (head_valid),
@@ -608,6 +610,20 @@ module slr_tcache
       limited_r <= '0;
     end else begin
       limited_r <= limited_now;
+    end
+  end
+
+  // Only a context held by its own programmed limits is released below the
+  // lead floor. A cap of every MSHR is no limit of its own, because the
+  // context then waits on MSHRs that the others share.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        held_r[c] <= i_ctx_held[c] || ((int'(i_ctx_cfg[c].mshr_cap) < TC_MSHRS)
+            && (mshr_count[c] >= i_ctx_cfg[c].mshr_cap));
+      end
     end
   end
 

@@ -182,6 +182,7 @@ module slr_top
 
   // lead floor and surface-key sweep
   logic [NUM_CTX-1:0]                ctx_limited;
+  logic [NUM_CTX-1:0]                ctx_held;
   logic                              sweep_valid;
   logic [7:0]                        sweep_key;
   logic                              sweep_ready;
@@ -405,6 +406,7 @@ module slr_top
     .o_ctx_busy       (tcache_ctx_busy),
     .i_lead_low       (lead_low),
     .i_ctx_limited    (ctx_limited),
+    .i_ctx_held       (ctx_held),
     .i_sweep_valid    (sweep_valid),
     .i_sweep_key      (sweep_key),
     .o_sweep_ready    (sweep_ready),
@@ -446,6 +448,7 @@ module slr_top
     .o_ctx_busy       (rd_ctx_busy),
     .o_ctx_progress   (rd_ctx_progress),
     .o_ctx_limited    (ctx_limited),
+    .o_ctx_held       (ctx_held),
     .o_err_valid      (rd_err_valid),
     .o_err            (rd_err),
     .o_idle           (rd_idle)

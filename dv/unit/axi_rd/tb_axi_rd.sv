@@ -68,6 +68,7 @@ module tb_axi_rd;
   logic [NUM_CTX-1:0]     ctx_busy;
   logic [NUM_CTX-1:0]     ctx_progress;
   logic [NUM_CTX-1:0]     ctx_limited;
+  logic [NUM_CTX-1:0]     ctx_held;
   logic                   err_valid;
   bus_err_t               err;
   logic                   idle;
@@ -104,6 +105,7 @@ module tb_axi_rd;
     .o_ctx_busy    (ctx_busy),
     .o_ctx_progress(ctx_progress),
     .o_ctx_limited (ctx_limited),
+    .o_ctx_held    (ctx_held),
     .o_err_valid   (err_valid),
     .o_err         (err),
     .o_idle        (idle)
@@ -163,6 +165,9 @@ module tb_axi_rd;
   bit     id_full_prev = 1'b0;
   longint id_full_cycles = 0;
   longint id_full_missed = 0;
+  longint id_full_held = 0;
+  longint held_not_limited = 0;
+  longint held_cycles[NUM_CTX];
   int     r_in_slice = 0;
   int     stall_id = -1;
 
@@ -559,7 +564,14 @@ module tb_axi_rd;
       if (iso_window) begin
         for (int c = 0; c < NUM_CTX; c++) begin
           if (ctx_limited[c]) limited_cycles[c]++;
+          if (ctx_held[c]) held_cycles[c]++;
         end
+      end
+
+      // a context held by its bucket or cap is limited too
+      if ((ctx_held & ~ctx_limited) != '0) begin
+        held_not_limited++;
+        if (held_not_limited <= 3) fail($sformatf("held flags %b outside limited flags %b", ctx_held, ctx_limited));
       end
 
       // compare the limited flag with the ID lists of ctx 0 a cycle earlier
@@ -567,6 +579,7 @@ module tb_axi_rd;
         if (id_full_prev) begin
           id_full_cycles++;
           if (!ctx_limited[0]) id_full_missed++;
+          if (ctx_held[0]) id_full_held++;
         end
         id_full_prev = ids_full_of(0) && waiting_of(0) > 0;
       end
@@ -796,6 +809,7 @@ module tb_axi_rd;
     for (int c = 0; c < NUM_CTX; c++) begin
       win_bytes[c] = 0;
       limited_cycles[c] = 0;
+      held_cycles[c] = 0;
     end
     iso_wait_max = 0;
     iso_window = 1'b1;
@@ -980,6 +994,7 @@ module tb_axi_rd;
       if (win_bytes[3] < rate_floor(window_cycles)) fail("ctx 3 fell below its rate");
       if (win_bytes[RATE_CTX] < rate_floor(window_cycles)) fail("ctx 5 fell below its rate");
       if (limited_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not shown as limited");
+      if (held_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not shown as held by its own bucket");
       for (int c = 0; c < NUM_CTX; c++) begin
         if ((c == 0 || c == 4 || c >= 6) && limited_cycles[c] != 0) begin
           fail($sformatf("ctx %0d shown as limited without reads", c));
@@ -1121,6 +1136,7 @@ module tb_axi_rd;
     open_window();
     id_full_cycles = 0;
     id_full_missed = 0;
+    id_full_held = 0;
     id_full_prev = 1'b0;
     id_window = 1'b1;
     window_start = cycle;
@@ -1132,6 +1148,9 @@ module tb_axi_rd;
              lend_held_of(0), id_full_cycles, window_cycles, limited_cycles[0], id_full_missed);
     if (id_full_cycles < window_cycles / 5) fail("phase 8: ctx 0 did not fill its ID lists");
     if (id_full_missed > id_full_cycles / 50) fail("phase 8: ctx 0 waits on its IDs without being limited");
+    $display("phase 8: ctx 0 flagged held by its own bucket or cap in %0d of the cycles its ID lists were full (bound 0)",
+             id_full_held);
+    if (id_full_held != 0) fail("phase 8: ctx 0 waits on shared IDs only and is flagged held by its own limits");
     if (win_bytes[0] == 0) fail("phase 8: ctx 0 sent no read");
     // over its share, ctx 0 may only be draining after a recent drop
     if (held_in(cur_cnt, cur_ctx, 0) > share_hist[1][0] && cycle - share_drop_cycle[0] > 2000) begin

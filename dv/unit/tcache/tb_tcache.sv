@@ -129,6 +129,7 @@ module tb_tcache;
       .o_ctx_busy    (ctx_busy),
       .i_lead_low    (lead_low),
       .i_ctx_limited (ctx_limited),
+      .i_ctx_held    (ctx_limited),
       .i_sweep_valid (sweep_valid),
       .i_sweep_key   (sweep_key),
       .o_sweep_ready (sweep_ready),
