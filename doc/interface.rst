@@ -988,6 +988,8 @@ is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
 Such a context is held by its own reads as much as by its cap. A context
 whose share is one has two IDs, which carry less than a base layer needs.
+``o_ctx_held[c]`` is registered in the same way and is high only while that
+read waits on the context's own bucket or outstanding cap.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
@@ -1000,8 +1002,10 @@ the lead floor does not release.
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's output lead falls
 below the lead floor of two lines (see Lead and underrun recovery), slots
-of that eye that wait on reads of a context over its limits are completed
-with that context's fill colour. A real-time slot of such a context that
+of that eye that wait on reads of a context over its own limits (its
+bucket, its ``OUT_CAP``, or an ``MSHR_CAP`` below 128) are completed with
+that context's fill colour. A context that waits only on the MSHRs or read
+IDs that it shares with others is not over its own limits. A real-time slot of such a context that
 holds the cache's shared compare stage is completed the same way while
 either eye is below the floor.
 
@@ -1246,6 +1250,9 @@ internal ports:
      - read master ``o_ctx_limited``
      - context c has a read waiting that its bucket, ``OUT_CAP`` or, for a
        real-time context, its full ID lists hold
+   * - ``i_ctx_held`` [7:0]
+     - read master ``o_ctx_held``
+     - context c has a read waiting that its bucket or ``OUT_CAP`` holds
    * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
      - register file
      - sweep request for a surface key
@@ -1257,15 +1264,18 @@ internal ports:
      - one-cycle pulse when the sweep is complete
 
 A context is limited while ``i_ctx_limited`` is high for it or it holds
-``MSHR_CAP`` misses. A pass at the head of an eye's queue that waits on a
-line of a limited context is released while ``i_lead_low`` is high for
-that eye. A real-time pass in the compare stage whose limited context
+``MSHR_CAP`` misses, and the MSHR reserve applies to limited contexts. A
+context is held while ``i_ctx_held`` is high for it, or while it holds
+``MSHR_CAP`` misses with an ``MSHR_CAP`` below 128. Only held contexts are
+released below the lead floor. A pass at the head of an eye's queue that
+waits on a line of a held context is released while ``i_lead_low`` is high
+for that eye. A real-time pass in the compare stage whose held context
 cannot take all its lines is released while ``i_lead_low`` is high for
 either eye, whichever eye the pass belongs to, because the passes of both
 eyes wait behind it in that stage. A released pass completes as fill with
 the ``released`` bit set, as the passes of a halted context do, so the
-filter shows the context's fill colour. Their lines keep filling and stay in the cache. Best-effort
-passes are not affected.
+filter shows the context's fill colour. Their lines keep filling and stay
+in the cache. Best-effort passes are not affected.
 
 For the MSHR reserve, a context also counts as limited until
 ``i_ctx_limited`` has been low for 64 cycles in a row. The read master
