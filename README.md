@@ -211,7 +211,7 @@ builds, so it gave no new figure. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_out` | 1 per `slr_tcache` | 888,976 | 89,704.2 | 42 | 912, 2,736 | 804, 3,804 | 95,832 | -455.1 |
+| `slr_tcache_out` | 1 per `slr_tcache` | 931,891 | 93,683.8 | 42 | 1,128, 2,908 | 1,405, 4,007 | 100,023 | -105.4 |
 | `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
 | `slr_tcache` without its sub-blocks | 1 | 259,063 | 183,030.3 | 584 | 220, 1,031 | not run | | not timed |
 | `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
@@ -235,6 +235,9 @@ builds, so it gave no new figure. The complete run gave these figures:
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
 
+The `slr_tcache_out` row comes from a later run of that unit alone on this
+tree, `bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
+at a load average of 15 to 23 on 8 cores. Its TNS is -120.5 ps.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -1135,8 +1138,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
 - 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
   from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
   `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
-  the parent and so carries a port budget), `slr_tcache_out` (-455.1 ps, from `i_head` to `o_raddr` through no
-  flop),
+  the parent and so carries a port budget), `slr_tcache_out` (-105.4 ps in
+  `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
+  through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
   `slr_sched` (-250.2 ps with the reset timed, from `i_lines_consumed` to
   `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
