@@ -120,11 +120,11 @@ module slr_out_disp
   logic     [         TIME_W-1:0]                       since_end_r;
   logic     [         TIME_W-1:0]                       line_time_r;
   logic                                                 line_timed_r;
-  logic                                                 vrun_r;
-  logic     [         TIME_W-1:0]                       vgap_r;
+  logic                                                 vblank_run_r;
+  logic     [         TIME_W-1:0]                       vblank_count_r;
   logic     [         TIME_W-1:0]                       vblank_r;
   logic                                                 vblank_timed_r;
-  logic     [         TIME_W-1:0]                       vleft_r;
+  logic     [         TIME_W-1:0]                       vblank_left_r;
   logic                                                 asked_r;
   logic                                                 asked;
   logic                                                 timed;
@@ -516,7 +516,7 @@ module slr_out_disp
       end
 
       if (line_end && (send_fl_r != '0)) begin
-        line_time_r  <= since_end_r;
+        line_time_r <= since_end_r;
         line_timed_r <= 1'b1;
       end
     end
@@ -525,30 +525,30 @@ module slr_out_disp
   // time the vertical blank from a frame's last beat to the sink's next ready
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vrun_r <= 1'b0;
-      vgap_r <= '0;
+      vblank_run_r <= 1'b0;
+      vblank_count_r <= '0;
       vblank_r <= '0;
       vblank_timed_r <= 1'b0;
-      vleft_r <= '0;
+      vblank_left_r <= '0;
       asked_r <= 1'b0;
     end else if (line_end && last_line) begin
-      vrun_r  <= 1'b1;
-      vgap_r  <= '0;
-      vleft_r <= vblank_r;
+      vblank_run_r <= 1'b1;
+      vblank_count_r <= '0;
+      vblank_left_r <= vblank_r;
       asked_r <= 1'b0;
     end else if (!in_frame_r && i_tready) begin
       asked_r <= 1'b1;
-      if (vrun_r) begin
-        vrun_r <= 1'b0;
-        vblank_r <= vgap_r;
+      if (vblank_run_r) begin
+        vblank_run_r <= 1'b0;
+        vblank_r <= vblank_count_r;
         vblank_timed_r <= 1'b1;
       end
     end else if (!in_frame_r) begin
-      if (vgap_r != '1) begin
-        vgap_r <= vgap_r + 1'b1;
+      if (vblank_count_r != '1) begin
+        vblank_count_r <= vblank_count_r + 1'b1;
       end
-      if (vleft_r != '0) begin
-        vleft_r <= vleft_r - 1'b1;
+      if (vblank_left_r != '0) begin
+        vblank_left_r <= vblank_left_r - 1'b1;
       end
     end
   end
@@ -559,8 +559,8 @@ module slr_out_disp
   assign asked = asked_r || i_tready;
   assign timed = line_timed_r && vblank_timed_r;
   assign blank_long = !timed || (vblank_r >= line_time_r);
-  assign left_below_one = (vleft_r < line_time_r);
-  assign left_below_two = ({1'b0, vleft_r} < {line_time_r, 1'b0});
+  assign left_below_one = (vblank_left_r < line_time_r);
+  assign left_below_two = ({1'b0, vblank_left_r} < {line_time_r, 1'b0});
 
   // The first frame after reset waits for its first lines with no deadline,
   // so the flag stays low until its first beat. On a frame's last line the
