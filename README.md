@@ -828,15 +828,11 @@ be laid out whole.
   is below it. `top_floor_beside`, `top_floor_beside_yuv` and
   `top_iso_mshr_reserve` pass with no underrun beat in any frame. The
   release also applies to contexts held by their own caps or full ID lists
-  in other top-level tests, and to the target 1 runs, where the reference
-  load then shows fill colours. Those tests have not been run on this
-  tree, and the frame checks of `tb_top` do not all accept released slots
-  yet. When the same rule was first built, `top_grant_settle`,
-  `top_iso_hung_read`, `top_be_decerr`, `top_rev_halt_after_read`,
-  `top_skip_sharpen`, `top_stall_rt_compare_caps`, `top_stall_be_pins`,
-  `top_be_shares_mesh` and `top_random_iso_seed1` failed on such checks,
-  `top_weak_be_lock` moved a write share by -9.36% (bound 5%), and
-  `top_target1_short` showed 41,328 fill-colour pixels in eye 0 frame 1.
+  in other top-level tests, and the frame checks of `tb_top` and `tb_perf`
+  do not all accept released slots yet. Of the other `tb_iso` tests,
+  `top_skip_sharpen` and `top_grant_settle` fail on frames that show a
+  held context's fill colour, and the rest pass. The other top-level
+  tests and the target 1 runs have not been run with this rule.
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. The first form
   of the cache stop (a display pass without a replaceable way in the
@@ -999,8 +995,10 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   context's fill colour never appears (`top_lead_floor_limited`). The
   context is limited in 216,712 cycles, but eye 0 is below the lead floor
   in only 816. These figures were taken with the floor judged on the
-  issued lead, and the tests have not been run with the floor judged at
-  the output.
+  issued lead. With the floor judged at the output, both tests send no
+  underrun beat after the cold frame and end every frame within the
+  bound, and they fail only because the test counts ctx 3's released
+  pixels as errors (61,015 and 88,981 in frame 1).
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -13.40% and -8.59%
