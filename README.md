@@ -851,7 +851,9 @@ be laid out whole.
   the mend does not apply, so a limited context can still start another
   context's frames late (`top_lead_floor_limited`).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
-  cache and the slow context that held the other eye, pass. The first form
+  cache and the slow context that held the other eye, pass. In
+  `top_stall_be_pins` the eight writeback jobs complete by cycle 572,218
+  and every image equals the model exactly. The first form
   of the cache stop (a display pass without a replaceable way in the
   compare stage) is reproduced only by the unit test
   `tcache_rt_way_wait`, because `top_stall_rt_compare` and
@@ -859,7 +861,8 @@ be laid out whole.
   743 to 864 of 1,024 beats a frame (`top_stall_be_pins`) and 1,150 to
   1,372 of 1,536 (`top_stall_rt_compare`), from display passes that wait
   in the compare stage for an MSHR offer, MSHR room or queue room (228,856
-  of 392,857 cycles in `top_stall_be_pins`, never for a way). These waits
+  of 392,857 cycles in a run of `top_stall_be_pins` before one group at a
+  time was let be partly queued on shared ways, never for a way). These waits
   were not split further. Display passes also wait while a staged
   best-effort group drains (up to 32 slots, one a cycle while the output
   FIFO has room), and that drain depends on the filter and the writeback
@@ -1046,7 +1049,11 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   them completes or its context is halted, for example by its job watchdog
   (`top_wb_capture_held`). Without a watchdog the wait has no bound.
 - A nearly full retry buffer holds the lookup, and both eyes then fall to
-  about 0.12 of their free rate (`tcache_retry_full`). Beside a
+  about 0.12 of their free rate (`tcache_retry_full`). While another
+  context on a shared way has a group partly queued, a best-effort
+  context's passes park without a line, so its retry buffer can fill and
+  hold the lookup for as long as that group takes. How long that is at the
+  top level was not measured. Beside a
   throttled writeback context whose quads need two passes, real-time
   slots are refused at the cache in 85.89% of their offered cycles against
   19.35% alone (bound 12.5 points more), nearly all of it in the last
