@@ -237,6 +237,11 @@ Unit tests
        both ways and keep their reads out for 6,000 cycles. Every slot
        must leave within 20,000 cycles of the display reads returning,
        none released and every texel equal to the testbench's memory
+   * - ``tcache_be_disjoint``
+     - two best-effort contexts whose way masks share no way, one with a
+       group held partly queued on its read permission. The other
+       context's group must leave whole within 5,000 cycles meanwhile, and
+       no slot of either may be released
    * - ``tcache_victim``, ``tcache_rate``
      - the rows of ``tcache_rate`` under the reference way masks, then rows
        further down that drop every prediction, and ``tcache_rate`` itself.

@@ -3225,6 +3225,64 @@ module tb_tcache;
     lat_max  = 400;
   endtask
 
+  // Best-effort contexts 4 and 5 have way masks that share no way. Context 5
+  // starts a group and loses its read permission before the rest of it, so
+  // the group stays partly queued. A group of context 4 must still go out
+  // whole within DISJOINT_BOUND cycles, and both groups with their own texels.
+  localparam int DISJOINT_BOUND = 5000;
+
+  task automatic test_be_disjoint();
+    longint base = 40'hF6_0000_0000;
+    longint waited;
+    int     fills_before;
+    open_ctx(4, 1'b1, 8'b1100_0000, 8);
+    open_ctx(5, 1'b1, 8'b0011_0000, 8);
+    bind_layer(0, 1, 4, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h97, 97);
+    bind_layer(0, 2, 5, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h97, 98);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+    fills_before = fills_out;
+
+    // leave a group of context 5 partly queued
+    $display("[%0d] be_disjoint: context 5 starts a group and stops reading", cycle);
+    stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b1, 1'b0, 0, 0));
+    settle(40);
+    ctx_rd_ok[5] <= 1'b0;
+    @(posedge clk);
+    stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b0, 1, 0));
+    stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b1, 2, 0));
+    settle(40);
+    if (u_dut.retry_count_r[5] != 2) fail("the group of context 5 is not held in part, so the case is void");
+
+    // send a group of context 4 beside it
+    $display("[%0d] be_disjoint: context 4 sends a group on its own ways", cycle);
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b1, 1'b0, 0, 0));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b0, 1, 0));
+    stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, 2, 0));
+    settle(0);
+    waited = 0;
+    while (pending_slots() != 3 && waited < DISJOINT_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] be_disjoint: %0d slots inside %0d cycles after the group of context 4 was sent (bound %0d)",
+             cycle, pending_slots(), waited, DISJOINT_BOUND);
+    if (pending_slots() != 3) fail("the group of context 4 waited on context 5, whose ways it does not share");
+
+    // return the permission of context 5
+    ctx_rd_ok[5] <= 1'b1;
+    drain("disjoint");
+    if (fills_out - fills_before != 0) begin
+      fail($sformatf("%0d slots released as fill, expected none", fills_out - fills_before));
+    end
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
   // ------------------------------------------------------------------
   // rate counters: why the compare stage holds a display pass
   // ------------------------------------------------------------------
@@ -3902,6 +3960,7 @@ module tb_tcache;
       "tcache_rt_way_wait": test_rt_way_wait();
       "tcache_be_pin_cycle": test_be_pin_cycle();
       "tcache_be_display_pins": test_be_display_pins();
+      "tcache_be_disjoint": test_be_disjoint();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
