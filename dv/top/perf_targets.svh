@@ -1086,10 +1086,12 @@
   endfunction
 
   // A run whose fill beats or released pixels are a target figure names
-  // the miss in fill_tag or release_tag.
+  // the miss in fill_tag or release_tag. A run that bounds its released
+  // pixels itself sets release_allowed.
   function automatic void report_rows(input string what, input row_check_t result,
                                       input bit fill_allowed, input string fill_tag = "",
-                                      input string release_tag = "");
+                                      input string release_tag = "",
+                                      input bit release_allowed = 1'b0);
     env.checks_done++;
     note($sformatf("%s: %0d pixels, %0d differ, %0d fill beats, %0d not held, %0d matched the alternative, %0d in fill colours (%0d on the last line)",
                    what, result.pixels, result.mismatches, result.fill_beats, result.missing,
@@ -1106,10 +1108,10 @@
     end else if (result.fill_beats != 0 && !fill_allowed) begin
       env.check_fail($sformatf("%s: %0d beats of underrun fill", what, result.fill_beats));
     end
-    if (result.released != 0 && !fill_allowed && release_tag != "") begin
+    if (result.released != 0 && !fill_allowed && !release_allowed && release_tag != "") begin
       env.target_miss(release_tag, $sformatf("%s: %0d pixels in %0d beats show fill colours in place of texels, released below the lead floor",
                                              what, result.released, result.released_beats));
-    end else if (result.released != 0 && !fill_allowed) begin
+    end else if (result.released != 0 && !fill_allowed && !release_allowed) begin
       env.check_fail($sformatf("%s: %0d pixels show fill colours in place of texels, released below the lead floor",
                                what, result.released));
     end
@@ -2569,10 +2571,12 @@
   localparam int LEAD_FLOOR_RATE = 2000;
   localparam int LEAD_FLOOR_LOW_RATE = 200;
 
-  // ctx 3 flagged limited while the eye is below the lead floor
+  // ctx 3 flagged limited, eye 0 below the lead floor, and each context
+  // limited in the cache while eye 0 is below the floor
   bit              lead_floor_on = 1'b0;
   longint unsigned lead_floor_limited = 0;
   longint unsigned lead_floor_low = 0;
+  longint unsigned lead_floor_held[NUM_CTX];
 
   always @(posedge clk) begin
     if (rst_n && lead_floor_on) begin
@@ -2581,6 +2585,9 @@
       end
       if (u_dut.lead_low[0]) begin
         lead_floor_low++;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (probe_limited[c]) lead_floor_held[c]++;
+        end
       end
     end
   end
@@ -2596,6 +2603,7 @@
     int fills_after_first;
     int first_underruns;
     int fill_pixels = 0;
+    int base_released = 0;
     int frames_start;
     int last_frame;
     bit late = 1'b0;
@@ -2649,6 +2657,7 @@
     stall_on = 1'b1;
     lead_floor_limited = 0;
     lead_floor_low = 0;
+    foreach (lead_floor_held[c]) lead_floor_held[c] = 0;
     lead_floor_on = 1'b1;
 
     // run the frames after the cold one, each within its bound
@@ -2688,7 +2697,10 @@
       env.check_fail($sformatf("ctx 3 read %0d bytes, more than its bucket allows", limited_bytes));
     end
 
-    // each pixel shows ctx 3's texels or its fill colour over ctx 0's layer
+    // Each pixel shows the texels or the fill colours of ctx 3 and ctx 0. The
+    // rule releases every context over its own limits, and ctx 0 is held by
+    // its OUT_CAP of 64 at times, so its fill colour is counted apart and not
+    // failed here.
     cfg = env.active_cfg[0];
     fill_cfg = cfg;
     fill_cfg.ctx_halted[3] = 1'b1;
@@ -2707,11 +2719,23 @@
         continue;
       end
       compare_rows(0, f, cfg, fill_cfg, 1'b1, 0, rows, result);
-      report_rows($sformatf("frame %0d, pixels of the texels or of the fill colour", f), result,
-                  f == first_frame[0], "underrun");
+      report_rows($sformatf("frame %0d, pixels of the texels or of the fill colours", f), result,
+                  f == first_frame[0], "underrun", "", 1'b1);
       if (f != first_frame[0]) begin
         fill_pixels += result.alternate;
+        base_released += result.released;
       end
+    end
+
+    // a fill colour only from a context limited while eye 0 was below the floor
+    env.checks_done++;
+    $display("after the cold frame: ctx 3 fill colour in %0d pixels, ctx 0 fill colour in %0d, limited with eye 0 below the lead floor in %0d and %0d cycles",
+             fill_pixels, base_released, lead_floor_held[3], lead_floor_held[0]);
+    if (fill_pixels != 0 && lead_floor_held[3] == 0) begin
+      env.check_fail("ctx 3 shows its fill colour but was never limited while eye 0 was below the lead floor");
+    end
+    if (base_released != 0 && lead_floor_held[0] == 0) begin
+      env.check_fail("ctx 0 shows its fill colour but was never limited while eye 0 was below the lead floor");
     end
 
     // a context held by its bucket must show its fill colour
