@@ -559,11 +559,15 @@ a staged row pair waiting, or with its reads at their cap.
        DECERR context or a context thrashing at 8x minification
    * - ``top_lead_floor``, ``top_lead_floor_limited``
      - a context limited to 2000 (or 200) bytes per microsecond owning a
-       full-panel RGB10A2 layer over another context's base layer, each
-       pixel its texel or its fill colour, no underrun, each frame after
-       the cold one ending within two panel periods (66 lines of 1,667
-       cycles) of the frame before, and at 200 bytes per microsecond the
-       fill colour after the cold frame
+       full-panel RGB10A2 layer over the base layer of a context with
+       ``OUT_CAP`` and ``MSHR_CAP`` of 64. Each pixel shows the texels or
+       the fill colours of the two contexts, found by a search over the
+       owners, and after the cold frame a context's fill colour may appear
+       only if the cache flagged that context limited while the eye was
+       below the lead floor. No underrun after the cold frame, each frame
+       after the cold one ending within two panel periods (66 lines of
+       1,667 cycles) of the frame before, and at 200 bytes per microsecond
+       the limited context's fill colour after the cold frame
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of
