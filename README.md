@@ -129,9 +129,10 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 36,531 and 40,898 of 138,240 (84,605 and 86,192 before the skip of late row pairs, the new caps and the exact-step prediction) | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 4,124 and 4,188 of 138,240 | `top_target1_short` |
+| Pixels released below the lead floor over 8 slices of frame 1, reference load, reference configuration | 0 | 41,328 and 46,250 of 276,480 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
-| Read bytes per output pixel at the reference load | none stated | 7.70 for the display contexts, 7.82 with writeback (7.73 before) | `top_target1_short` |
+| Read bytes per output pixel at the reference load | none stated | 7.55 for the display contexts, 7.72 with writeback | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -828,15 +829,16 @@ be laid out whole.
   is below it. `top_floor_beside`, `top_floor_beside_yuv` and
   `top_iso_mshr_reserve` pass with no underrun beat in any frame. The
   release also applies to contexts held by their own caps or full ID lists
-  in other top-level tests, and to the target 1 runs, where the reference
-  load then shows fill colours. Those tests have not been run on this
-  tree, and the frame checks of `tb_top` do not all accept released slots
-  yet. When the same rule was first built, `top_grant_settle`,
-  `top_iso_hung_read`, `top_be_decerr`, `top_rev_halt_after_read`,
-  `top_skip_sharpen`, `top_stall_rt_compare_caps`, `top_stall_be_pins`,
-  `top_be_shares_mesh` and `top_random_iso_seed1` failed on such checks,
-  `top_weak_be_lock` moved a write share by -9.36% (bound 5%), and
-  `top_target1_short` showed 41,328 fill-colour pixels in eye 0 frame 1.
+  in other top-level tests, and to the target 1 runs, which count such
+  pixels as released and miss target 1 on them (see below). Of these,
+  only `top_target1_short`, `top_t1_shortfall`, `top_lead_floor` and
+  `top_lead_floor_limited` have been run on this tree, and the frame
+  checks of `tb_top` do not all accept released slots yet. When the same
+  rule was first built, `top_grant_settle`, `top_iso_hung_read`,
+  `top_be_decerr`, `top_rev_halt_after_read`, `top_skip_sharpen`,
+  `top_stall_rt_compare_caps`, `top_stall_be_pins`, `top_be_shares_mesh`
+  and `top_random_iso_seed1` failed on such checks,
+  and `top_weak_be_lock` moved a write share by -9.36% (bound 5%).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. The first form
   of the cache stop (a display pass without a replaceable way in the
@@ -860,29 +862,40 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   may hold all 128 MSHRs with no read cap, context 1 96 MSHRs and 192
   reads), skips late row pairs, and predicts next-row lines by the exact
   step. At the reference load (6.94 GB/s before overfetch)
-  `top_target1_short` fills 36,531 and 40,898 of 138,240 beats of frame 1
-  (84,605 and 86,192 before these three changes) and reads 7.70 bytes per
-  output pixel. The MSHRs are the limit: 121.3 fills are in flight in the
-  measured rows and 125.2 of 128 in the quad rows. A fill spends 284.1
-  cycles in drawn memory latency and 84.6 behind earlier reads of its ID
-  (context 0 holds 7.75 IDs at 24.1 reads each), so a fill of two reads
+  `top_target1_short` fills 4,124 and 4,188 of 138,240 beats of frame 1,
+  and 41,328 and 46,250 of its 276,480 pixels are released below the lead
+  floor and show a context's fill colour. Both count as misses of target 1.
+  The released pixels that the run prints show context 0, whose reads were
+  never held by its bucket, cap or ID lists in the measured rows, so it was
+  limited only while it held all 128 MSHRs of its `MSHR_CAP`. Whether a
+  context whose `MSHR_CAP` is 128 should count as limited when it holds
+  them all is open. The specification counts it, so context 0 of the
+  reference configuration is released. The run reads 7.55 bytes per
+  output pixel. The MSHRs are the limit: 120.1 fills are in flight in the
+  measured rows and 126.9 of 128 in the quad rows. A fill spends 284.6
+  cycles in drawn memory latency and 84.4 behind earlier reads of its ID
+  (context 0 holds 7.62 IDs at 23.5 reads each), so a fill of two reads
   on in-order IDs holds its MSHR about 370 cycles. In the texel cache
   unit's quad rows (`tcache_rate`) the display now gets 0.405 slots per
   clock against 0.324 needed, with 1.07 fills per distinct line, but there
   every MSHR serves the display and latencies are uniform in 150 to 400
   cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
-  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
-  per cycle, 9.80% under the 19.96 that the load reads, and frame 2 fills
-  61,320 and 67,642 beats against its bound of 27,101 (95,218 and 93,135
-  when late row pairs were issued): the skip estimate assumes the filter's
-  rate, so when reads are the limit late row pairs are still issued and
-  arrive late. `make target1` and `make target1_mesh` have not been run on
+  beat is filled. `top_t1_shortfall` limits the read data to 17.75 bytes
+  per cycle, 9.95% under the 19.71 that the load reads. Frame 2 fills
+  37,207 and 36,874 beats and shows released pixels in 23,226 and 18,900
+  more, so 60,433 and 55,774 beats are lost against its bound of 27,502.
+  Before the floor was judged at the output, the cause found was that the
+  skip estimate assumes the filter's rate, so when reads are the limit
+  late row pairs are still issued and arrive late. It was not probed
+  again. `make target1` and `make target1_mesh` have not been run on
   the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
 - The margin run `top_target1_margin`, the load of `top_target1_short`
-  with every read latency drawn from 165 to 440 cycles, fills 45,616 and
-  47,334 of 138,240 beats of frame 1. `top_enable_mid_frame` passes: the frame scanned across the
+  with every read latency drawn from 165 to 440 cycles, filled 45,616 and
+  47,334 of 138,240 beats of frame 1 with the floor judged on the issued
+  lead. It has not been run since, nor has `top_target1_mesh_short`.
+  `top_enable_mid_frame` passes: the frame scanned across the
   engine enable sends 672 fill beats on each output, and the two frames
   after it have no fill beat and no skipped row pair.
 - Every line is 8 x 2 texels (16 x 2 for luma), so a fill takes two
@@ -991,16 +1004,20 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- A context limited to 2000 bytes/us that owns a full-panel layer does
-  not release its eye through the lead-floor fill, and the eye underruns
-  60,877 and 60,955 beats of two frames (`top_lead_floor`). At 200 bytes/us
-  output 0 ends frame 0 at cycle 326,171 and sends no beat of frame 1
-  within the test's bound of 220,044 cycles (two panel periods), and the
-  context's fill colour never appears (`top_lead_floor_limited`). The
-  context is limited in 216,712 cycles, but eye 0 is below the lead floor
-  in only 816. These figures were taken with the floor judged on the
-  issued lead, and the tests have not been run with the floor judged at
-  the output.
+- Beside a context limited to 2000 or 200 bytes/us that owns a
+  full-panel layer, output 0 sends no underrun beat after the cold frame,
+  and frames 1 and 2 end 117,869 and 115,225 cycles (179,136 and 182,247
+  at 200 bytes/us) after the frame before, within the bound of 220,044
+  (`top_lead_floor`, `top_lead_floor_limited`). After the cold frame the
+  limited context shows its fill colour in 68,544 pixels (91,056 at 200
+  bytes/us). The base layer's context, held by its own `OUT_CAP` of 64 at
+  times, is released too and shows its fill colour in 119,745 pixels
+  (178,153), so these runs show little of what the limited context does to
+  a display context with no limits of its own, and a run with the base
+  context at the reset caps has not been made. The fill colours are found
+  by a search over the owners, and a context's fill colour is accepted
+  wherever it appears once the cache has flagged that context limited
+  while the eye was below the floor.
 - At the write cap of 64 bursts a context whose write responses are held
   takes 64 bursts and 128 staging entries of quads before it stops. The
   other contexts' write bursts move by -13.40% and -8.59%
