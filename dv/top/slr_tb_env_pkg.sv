@@ -1029,10 +1029,10 @@ package slr_tb_env_pkg;
       bit halted = (stopped[ctx] && stop_cause[ctx] != "") ||
                    (r.be && stopped[r.owner] && stop_cause[r.owner] != "");
       bit staged = r.be && staged_gap >= STAGE_WAIT;
-      string what = $sformatf("%s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s",
-                              r.be ? "best-effort" : "display", r.ctx, r.owner, r.eye, r.layer,
-                              r.plane, r.x, r.y,
-                              r.group ? "" : $sformatf(" quad %0d", r.quad));
+      string kind = "display";
+      string place = "";
+      string held = $sformatf("has no limit (%s)", limit_text(ctx));
+      string stop = "is neither halted nor resetting";
 
       releases.push_back(r);
       if (r.be) begin
@@ -1047,16 +1047,25 @@ package slr_tb_env_pkg;
         return;
       end
 
+      // The rule is an isolation requirement, so a break is reported under its own tag.
       release_errors++;
+      slr_tb_miss_pkg::add_tag(target_misses, "release");
       if (release_errors <= 10) begin
-        $display("ERROR release: %s completed as fill at cycle %0d, but ctx %0d %s and %s",
-                 what, r.cycle, ctx,
-                 r.be ? $sformatf("is best-effort with its group %0d cycles after its previous slot",
-                                  staged_gap) :
-                        $sformatf("has no limit (%s)", limit_text(ctx)),
-                 stopped[ctx] ? "was given no cause to halt" : "is neither halted nor resetting");
+        if (r.be) begin
+          kind = "best-effort";
+          held = $sformatf("is best-effort with its group %0d cycles after its previous slot",
+                           staged_gap);
+        end
+        if (!r.group) begin
+          place = $sformatf(" quad %0d", r.quad);
+        end
+        if (stopped[ctx]) begin
+          stop = "was given no cause to halt";
+        end
+        $display("MISS release: %s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s completed as fill at cycle %0d, but ctx %0d %s and %s",
+                 kind, r.ctx, r.owner, r.eye, r.layer, r.plane, r.x, r.y, place, r.cycle, ctx,
+                 held, stop);
       end
-      check_errors++;
     endfunction
 
     // Forget the releases of frames that the sinks no longer hold.
@@ -1130,7 +1139,7 @@ package slr_tb_env_pkg;
         end
       end
       if (release_errors != 0) begin
-        note($sformatf("%0d released slots broke the release rule", release_errors));
+        $display("MISS release: %0d released slots broke the release rule", release_errors);
       end
     endfunction
 

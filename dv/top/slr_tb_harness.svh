@@ -649,7 +649,8 @@
       if (u_dut.u_tcache.o_out_valid && u_dut.u_tcache.i_out_ready) begin
         slot = u_dut.u_tcache.o_out.slot;
         if (!slot.be && slot.sof && slot.first) begin
-          int done = (slot.eye == 0) ? int'(sink0.frames_done) : int'(sink1.frames_done);
+          int done;
+          done = (slot.eye == 0) ? int'(sink0.frames_done) : int'(sink1.frames_done);
           rel_frames_started[slot.eye]++;
 
           // report once if the count leaves the frames that the sink can be at
