@@ -625,12 +625,9 @@ package slr_ref_pkg;
         int p;
         int d[3];
         p = y * cfg.width + x;
-        if (released.size() == cfg.width * cfg.height && released[p] != 0) begin
-          compose_pixel_released(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, released[p][3:0], d,
-                                 composed_prot[p]);
-        end else begin
-          compose_pixel_wide(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, d, composed_prot[p]);
-        end
+        compose_pixel_released(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0,
+                               (released.size() == cfg.width * cfg.height) ? released[p][3:0] : 4'h0,
+                               d, composed_prot[p]);
         for (int c = 0; c < 3; c++) begin
           composed[3*p+c] = d[c];
         end

@@ -1124,6 +1124,13 @@ package slr_tb_env_pkg;
       return slots;
     endfunction
 
+    // One composited pixel with released layers, before the sharpen.
+    function void compose_released(input ref_eye_t cfg, input int x, input int y,
+                                   input bit [3:0] released, output int d[3], output bit prot);
+      slr_ref_pkg::compose_pixel_released(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, released, d,
+                                          prot);
+    endfunction
+
     function int render_frame(input int eye, input int frame, input ref_eye_t cfg,
                               output int unsigned pix[], output bit prot[]);
       bit no_skip[];

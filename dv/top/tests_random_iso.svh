@@ -93,8 +93,7 @@
       if (mask[p] == 0) begin
         continue;
       end
-      slr_ref_pkg::compose_pixel_released((y < first) ? old_cfg : new_cfg, x, y, 2 * x + 1,
-                                          2 * y + 1, 1'b0, mask[p][3:0], d, prot[p]);
+      env.compose_released((y < first) ? old_cfg : new_cfg, x, y, mask[p][3:0], d, prot[p]);
       for (int c = 0; c < 3; c++) begin
         wide[3*p+c] = d[c];
       end
