@@ -1140,9 +1140,8 @@ package slr_tb_env_pkg;
     function void release_summary();
       for (int c = 0; c < 8; c++) begin
         if (released_display[c] != 0 || released_be[c] != 0) begin
-          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups (%s%s)",
-                         c, released_display[c], released_be[c], released_staged[c], limit_text(c),
-                         stop_cause[c] == "" ? "" : {", may halt by ", stop_cause[c]}));
+          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups",
+                         c, released_display[c], released_be[c], released_staged[c]));
         end
       end
       if (release_errors != 0) begin

@@ -827,16 +827,19 @@ be laid out whole.
   context's pass in the shared compare stage is released while either eye
   is below it. `top_floor_beside`, `top_floor_beside_yuv` and
   `top_iso_mshr_reserve` pass with no underrun beat in any frame. The
-  release also applies to contexts held by their own caps or full ID lists
-  in other top-level tests, and to the target 1 runs, where the reference
-  load then shows fill colours. Those tests have not been run on this
-  tree, and the frame checks of `tb_top` do not all accept released slots
-  yet. When the same rule was first built, `top_grant_settle`,
-  `top_iso_hung_read`, `top_be_decerr`, `top_rev_halt_after_read`,
-  `top_skip_sharpen`, `top_stall_rt_compare_caps`, `top_stall_be_pins`,
-  `top_be_shares_mesh` and `top_random_iso_seed1` failed on such checks,
-  `top_weak_be_lock` moved a write share by -9.36% (bound 5%), and
-  `top_target1_short` showed 41,328 fill-colour pixels in eye 0 frame 1.
+  top-level testbenches record every released slot, fail a release that
+  the rule of the test plan does not allow, and show the recorded slots in
+  the model of each frame that `tb_top` compares. Three of those tests
+  still fail on this tree. `top_stall_be_pins` misses the release rule,
+  because 9,239 display slots of a context with no programmed limit that
+  holds every MSHR are released. `top_weak_be_lock` no longer underruns,
+  but its write share moves by -9.38% (bound 5%). `top_skip_sharpen` fails
+  because the stalled context (`MSHR_CAP` 64) is released under the floor,
+  so no row pair is skipped and its case is void. The checks of `tb_perf`
+  (`compare_rows`) do not use the record yet, and `top_be_decerr`,
+  `top_be_shares_mesh` and the target 1 runs have not been run on this
+  tree. `top_target1_short` showed 41,328 fill-colour pixels in eye 0
+  frame 1 when the same rule was first built.
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. The first form
   of the cache stop (a display pass without a replaceable way in the
