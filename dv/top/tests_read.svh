@@ -104,6 +104,7 @@
     int bad_rows = 0;
     int replicated_rows = 0;
     int late_pair_rows = 0;
+    int stall_released;
     string map = "";
     watchdog_cycles = 900_000;
 
@@ -222,7 +223,7 @@
     end
 
     // Each model shows the slots released in the stalled frame in their owners' fill colours.
-    void'(env.render_frame(0, stall_frame, env.active_cfg[0], plain_pix, plain_prot));
+    stall_released = env.render_frame(0, stall_frame, env.active_cfg[0], plain_pix, plain_prot);
     void'(env.render_frame_skip(0, stall_frame, env.active_cfg[0], skipped, skip_pix, skip_prot));
     void'(env.render_frame_skip(0, stall_frame, env.active_cfg[0], alt_skipped, alt_pix, alt_prot));
 
@@ -285,8 +286,13 @@
     end
     note($sformatf("stalled frame: %0d rows differ, %0d sent rows show a replicated edge, %0d partly filled, %0d filled after the bound",
                    bad_rows, replicated_rows, partial_rows, late_rows));
-    if (skipped_pairs == 0) begin
+    // A stall that the lead floor releases keeps the display whole, which leaves nothing to skip.
+    if (skipped_pairs == 0 && stall_released == 0) begin
       env.check_fail("the stall skipped no row pair");
+    end else if (skipped_pairs == 0) begin
+      env.target_miss("case_not_reached",
+                      $sformatf("the lead floor released %0d slots of the stalled frame, so no row pair was skipped",
+                                stall_released));
     end
     if (replicated_rows == 0) begin
       env.target_miss("case_not_reached",
