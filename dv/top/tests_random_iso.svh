@@ -88,12 +88,14 @@
     end
     for (int p = 0; p < width * height; p++) begin
       int d[3];
+      bit pixel_prot;
       int x = p % width;
       int y = p / width;
       if (mask[p] == 0) begin
         continue;
       end
-      env.compose_released((y < first) ? old_cfg : new_cfg, x, y, mask[p][3:0], d, prot[p]);
+      env.compose_released((y < first) ? old_cfg : new_cfg, x, y, mask[p][3:0], d, pixel_prot);
+      prot[p] = pixel_prot;
       for (int c = 0; c < 3; c++) begin
         wide[3*p+c] = d[c];
       end
