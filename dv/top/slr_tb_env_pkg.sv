@@ -1029,10 +1029,10 @@ package slr_tb_env_pkg;
       bit halted = (stopped[ctx] && stop_cause[ctx] != "") ||
                    (r.be && stopped[r.owner] && stop_cause[r.owner] != "");
       bit staged = r.be && staged_gap >= STAGE_WAIT;
-      string what = $sformatf("%s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s",
-                              r.be ? "best-effort" : "display", r.ctx, r.owner, r.eye, r.layer,
-                              r.plane, r.x, r.y,
-                              r.group ? "" : $sformatf(" quad %0d", r.quad));
+      string kind = "display";
+      string place = "";
+      string held = $sformatf("has no limit (%s)", limit_text(ctx));
+      string stop = "is neither halted nor resetting";
 
       releases.push_back(r);
       if (r.be) begin
@@ -1047,16 +1047,25 @@ package slr_tb_env_pkg;
         return;
       end
 
+      // The rule is an isolation requirement, so a break is reported under its own tag.
       release_errors++;
+      slr_tb_miss_pkg::add_tag(target_misses, "release");
       if (release_errors <= 10) begin
-        $display("ERROR release: %s completed as fill at cycle %0d, but ctx %0d %s and %s",
-                 what, r.cycle, ctx,
-                 r.be ? $sformatf("is best-effort with its group %0d cycles after its previous slot",
-                                  staged_gap) :
-                        $sformatf("has no limit (%s)", limit_text(ctx)),
-                 stopped[ctx] ? "was given no cause to halt" : "is neither halted nor resetting");
+        if (r.be) begin
+          kind = "best-effort";
+          held = $sformatf("is best-effort with its group %0d cycles after its previous slot",
+                           staged_gap);
+        end
+        if (!r.group) begin
+          place = $sformatf(" quad %0d", r.quad);
+        end
+        if (stopped[ctx]) begin
+          stop = "was given no cause to halt";
+        end
+        $display("MISS release: %s slot of ctx %0d (owner %0d) eye %0d layer %0d plane %0d at (%0d,%0d)%s completed as fill at cycle %0d, but ctx %0d %s and %s",
+                 kind, r.ctx, r.owner, r.eye, r.layer, r.plane, r.x, r.y, place, r.cycle, ctx,
+                 held, stop);
       end
-      check_errors++;
     endfunction
 
     // Forget the releases of frames that the sinks no longer hold.
@@ -1115,6 +1124,13 @@ package slr_tb_env_pkg;
       return slots;
     endfunction
 
+    // One composited pixel with released layers, before the sharpen.
+    function void compose_released(input ref_eye_t cfg, input int x, input int y,
+                                   input bit [3:0] released, output int d[3], output bit prot);
+      slr_ref_pkg::compose_pixel_released(cfg, x, y, 2 * x + 1, 2 * y + 1, 1'b0, released, d,
+                                          prot);
+    endfunction
+
     function int render_frame(input int eye, input int frame, input ref_eye_t cfg,
                               output int unsigned pix[], output bit prot[]);
       bit no_skip[];
@@ -1124,13 +1140,12 @@ package slr_tb_env_pkg;
     function void release_summary();
       for (int c = 0; c < 8; c++) begin
         if (released_display[c] != 0 || released_be[c] != 0) begin
-          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups (%s%s)",
-                         c, released_display[c], released_be[c], released_staged[c], limit_text(c),
-                         stop_cause[c] == "" ? "" : {", may halt by ", stop_cause[c]}));
+          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups",
+                         c, released_display[c], released_be[c], released_staged[c]));
         end
       end
       if (release_errors != 0) begin
-        note($sformatf("%0d released slots broke the release rule", release_errors));
+        $display("MISS release: %0d released slots broke the release rule", release_errors);
       end
     endfunction
 
