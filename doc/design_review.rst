@@ -150,7 +150,7 @@ Second review
      - axi_rd_unit (a context with an empty bucket and a full queue holds
        no other context's read and is flagged on ``o_ctx_limited``),
        tcache_leadfill. The user's example at the top level is
-       top_lead_floor, a listed known failure.
+       top_lead_floor, with top_lead_floor_limited and top_floor_beside.
    * - In side-by-side layout one output must carry 560 million beats per
        second at 120 Hz, above the 450 MHz beat rate.
      - high
@@ -218,11 +218,13 @@ writeback quad.
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
        ``o_ctx_limited`` stays low and the lead-floor release never starts.
      - high
-     - Fixed. A real-time context whose head read waits on its full ID
-       lists is flagged limited, so the lead floor releases its eye. The
-       share is counted over the real-time contexts that have reads
-       waiting or outstanding, so an open context that reads nothing
-       holds no share.
+     - Changed. The share is counted over the real-time contexts that
+       have reads waiting or outstanding, so an open context that reads
+       nothing holds no share. A real-time context whose head read waits
+       on its full ID lists is flagged limited for the MSHR reserve, but
+       the lead floor does not release it, because the IDs are shared and
+       the fill applies only to a context held by its own bucket, cap or
+       ``MSHR_CAP`` below 128.
      - ``axi_rd_unit`` phase 8 (ctx 0 beside four idle real-time
        contexts, then beside the same four reading).
        ``top_iso_id_share`` (a context minifying 4x at 400 cycles of
@@ -584,12 +586,13 @@ reviewed from the requirements and the plan.
        lines and, before a frame's first beat, on the time left in the
        timed vertical blank, so a frame's first lines missing early in the
        blank raise no flag. The first frame after reset raises none before
-       its first beat. A context with full ID lists or at an
-       ``MSHR_CAP`` of 128 still counts as limited.
+       its first beat. Only a context held by its own bucket,
+       ``OUT_CAP`` or an ``MSHR_CAP`` below 128 is released, so a context
+       waiting on full ID lists or holding all 128 MSHRs is not.
      - ``out_display`` (the flag against the testbench's own model) and
-       ``top_iso_mshr_reserve``. ``top_target1_short``,
-       ``top_lead_floor`` and ``top_lead_floor_limited`` have not been run
-       with the floor judged at the output.
+       ``top_iso_mshr_reserve``, ``top_floor_beside``,
+       ``top_lead_floor`` and ``top_lead_floor_limited``, and the target 1
+       runs, which count released pixels as a miss of target 1.
    * - With weights 1:2:4 and a writeback of a mesh base plus a quad (up
        to 48 passes a group), the weight-1 context's seventh of the retry
        buffer or staging cannot hold one group. It gives up every turn,

@@ -768,9 +768,7 @@ release that breaks it fails the test:
      - the owner has a programmed limit (a non-zero ``RATE``, ``OUT_CAP``
        below 255 or ``MSHR_CAP`` below 128), or is halted or resetting
    * - best-effort
-     - the job's context or the layer's owner is halted or resetting, or
-       the slot's group left the cache at least 4,096 cycles after the
-       context's previous slot, as a staged group does
+     - the job's context or the layer's owner is halted or resetting
 
 A context counts as halted or resetting while the cache's
 ``i_ctx_halted`` or ``i_ctx_clear`` input is high for it, or was within

@@ -10,9 +10,6 @@ package slr_tb_env_pkg;
   localparam int CAP_RESET_OUT = 255;
   localparam int CAP_RESET_MSHR = 128;
 
-  // empty-queue wait before a staged best-effort group releases its passes
-  localparam int STAGE_WAIT = 4096;
-
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -95,7 +92,6 @@ package slr_tb_env_pkg;
     release_t    releases[$];
     int unsigned released_display[8];
     int unsigned released_be[8];
-    int unsigned released_staged[8];
     int unsigned release_errors = 0;
 
     // ---------------------------------------------------------------------------
@@ -1019,16 +1015,14 @@ package slr_tb_env_pkg;
     // Record a released slot and check it against the rule. stopped holds
     // the contexts that the cache has just seen halted or resetting, which
     // count only when the testbench gave them a cause to stop. A writeback
-    // slot may be released for its own context or for the layer's owner, and
-    // also in a staged group, whose slots leave the cache only after its
-    // queue has stood empty for STAGE_WAIT cycles, so staged_gap (the cycles
-    // since the context's previous slot left) must be at least that.
+    // slot may be released only for a stop of its own context or of the
+    // layer's owner. staged_gap (the cycles since the context's previous slot
+    // left) is reported with a break.
     function void release_note(input release_t r, input bit [7:0] stopped,
                                input longint unsigned staged_gap);
       int ctx = r.be ? r.ctx : r.owner;
       bit halted = (stopped[ctx] && stop_cause[ctx] != "") ||
                    (r.be && stopped[r.owner] && stop_cause[r.owner] != "");
-      bit staged = r.be && staged_gap >= STAGE_WAIT;
       string kind = "display";
       string place = "";
       string held = $sformatf("has no limit (%s)", limit_text(ctx));
@@ -1040,10 +1034,7 @@ package slr_tb_env_pkg;
       end else begin
         released_display[ctx]++;
       end
-      if (staged && !halted) begin
-        released_staged[ctx]++;
-      end
-      if (halted || staged || (!r.be && limit_programmed(ctx))) begin
+      if (halted || (!r.be && limit_programmed(ctx))) begin
         return;
       end
 
@@ -1140,8 +1131,8 @@ package slr_tb_env_pkg;
     function void release_summary();
       for (int c = 0; c < 8; c++) begin
         if (released_display[c] != 0 || released_be[c] != 0) begin
-          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released, %0d of them in staged groups",
-                         c, released_display[c], released_be[c], released_staged[c]));
+          note($sformatf("ctx %0d: %0d display and %0d best-effort slots released",
+                         c, released_display[c], released_be[c]));
         end
       end
       if (release_errors != 0) begin

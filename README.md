@@ -199,16 +199,21 @@ synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
 
 #### Latest run
 
-The latest complete `make synth` (`SYNTH_JOBS=3`) ran on this tree with the reset
-still a false path, on a machine shared with test builds (load average 4
+The latest complete `make synth` (`SYNTH_JOBS=3`) ran on an earlier tree, before
+the output stage of `slr_tcache_out`, the lead-floor flag of the display
+outputs, the held flag of the read master and the rule of one partly
+queued best-effort group on shared ways, with the reset still a false path, on a machine shared with test builds (load average 4
 to 10 on 8 cores). All 23 synthesis runs and the buffering of every unit
 but `slr_tcache` finished. The flat buffering of `slr_tcache` did not
 start, because the removal of black-box parameters before it ran for over
 80 minutes on the 54 MB `slr_tcache` netlist, and the run was then
 stopped. It printed no STA figures. That step now reads the netlist line
-by line and takes 0.4 s. A later `make synth` of the same RTL was stopped
-after `slr_filt` had been ended by the out-of-memory killer beside test
-builds, so it gave no new figure. The complete run gave these figures:
+by line and takes 0.4 s. Two later runs of `make synth` gave no new
+figure. The first was stopped after `slr_filt` had been ended by the
+out-of-memory killer beside test builds. The second (`SYNTH_JOBS=2`, on
+the tree before the changes above) was stopped after the synthesis of
+`slr_tcache_out` had been ended by signal 9 after 25 minutes with the
+machine's memory in use by test builds. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -827,23 +832,33 @@ be laid out whole.
 
 ## Known issues
 
-- The lead floor is judged at each display output, and a limited
-  context's pass in the shared compare stage is released while either eye
-  is below it. `top_floor_beside`, `top_floor_beside_yuv` and
-  `top_iso_mshr_reserve` pass with no underrun beat in any frame. The
-  top-level testbenches record every released slot, fail a release that
-  the rule of the test plan does not allow, and show the recorded slots in
-  the model of each frame that `tb_top` compares. Three of those tests
-  still fail on this tree. `top_stall_be_pins` misses the release rule,
-  because 9,239 display slots of a context with no programmed limit that
-  holds every MSHR are released. `top_weak_be_lock` no longer underruns,
-  but its write share moves by -9.38% (bound 5%). `top_skip_sharpen` fails
-  because the stalled context (`MSHR_CAP` 64) is released under the floor,
-  so no row pair is skipped and its case is void. The checks of `tb_perf`
-  (`compare_rows`) do not use the record yet, and `top_be_decerr`,
-  `top_be_shares_mesh` and the target 1 runs have not been run on this
-  tree. `top_target1_short` showed 41,328 fill-colour pixels in eye 0
-  frame 1 when the same rule was first built.
+- The lead floor is judged at each display output (see Lead and underrun
+  recovery in `doc/interface.rst`). Below it, the waiting passes of a
+  context held by its own bucket, `OUT_CAP` or an `MSHR_CAP` below 128 are
+  released at the head of the eye's queue, and in the shared compare stage
+  while either eye is below the floor. `top_floor_beside`,
+  `top_floor_beside_yuv`, `top_iso_mshr_reserve`, `top_lead_floor` and
+  `top_lead_floor_limited` pass with no underrun beat after the cold frame.
+  The release in the compare stage can show a held context's fill colour
+  in the other eye, which was not below the floor itself. The top-level
+  testbenches record every released slot, fail a release that the rule
+  does not allow, and show the recorded slots in the model of each frame
+  that `tb_top` compares. The frame checks of `tb_perf` (`compare_rows`)
+  do not use the record (see the lead-floor runs below).
+  `top_weak_be_lock` no longer underruns, but the write bursts of ctx 6
+  move by -9.38% beside the throttled context (bound 5%), and the cause
+  was not probed. `top_skip_sharpen` cannot reach its case, because the
+  stalled context (`MSHR_CAP` 64) is released under the floor and no row
+  pair is skipped.
+- Only one best-effort group at a time may be partly queued among contexts
+  whose way masks overlap. A group left partial by its own context's
+  bucket or caps therefore holds every best-effort context on a shared way
+  until it is whole. That departs from the rule that one best-effort
+  context never waits behind another, and its effect on the best-effort
+  shares of target 4 was not measured. A context held this way can fill
+  its retry buffer, and its next pass then waits in front of the compare
+  stage and holds the passes behind it, display passes included, for as
+  long as the other group takes (the wait behind `tcache_retry_full`).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. In
   `top_stall_be_pins` the eight writeback jobs complete by cycle 572,218
@@ -940,11 +955,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   64-byte burst shortened a fill by 39 cycles but read 1.49 fills per line
   against 1.26 (`tcache_rate` 0.311 slots per clock against 0.338), so
   lines stay 8 x 2 (see Fills in flight in `doc/interface.rst`).
-- `top_skip_sharpen` fails. After a 16-line read stall of eye 0, rows 26
-  to 37 are sent wholly as fill, but the rows beside them come from row
-  pairs that were issued and arrived late, so no row shows an edge
-  replicated for a skipped row pair. Eye 1, which is not stalled, sends
-  192 fill beats in that frame. `top_iso_hung_read` passes: the
+- `top_iso_hung_read` passes: the
   best-effort job completes with the model's image on its reserved ID
   alone, and only the context whose read never returns halts.
 - `C_CAP` resets to `OUT_CAP` 255, which sets no read cap, and 128
@@ -1031,9 +1042,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   other contexts' write bursts move by -13.40% and -8.59%
   (`top_weak_bresp_hold`, `top_wb_hold_release`) against the 5% bound,
   with no underrun beat. Beside a context whose write responses come
-  12,000 cycles late, ctx 6 moves by -33.71% (`top_weak_wq_share`). Both
-  eyes underrun 11,798 and 11,786 beats in `top_weak_be_lock`, where the
-  write bursts of ctx 6 move by -4.90%, inside the bound.
+  12,000 cycles late, ctx 6 moves by -33.71% (`top_weak_wq_share`).
   `top_wb_errors` passes with no underrun fill after its first frame. At 400 cycles of write latency the weight-4 context of
   `top_weak_wb_latency` writes about 3.2 bytes per cycle, under the 10
   that its write cap carries, so it owed at most 55 responses and the cap
