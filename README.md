@@ -241,9 +241,12 @@ machine's memory in use by test builds. The complete run gave these figures:
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
 
-The `slr_tcache_out` row comes from a later run of that unit alone on this
-tree, `bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
-at a load average of 15 to 23 on 8 cores. Its TNS is -120.5 ps.
+The `slr_tcache_out` row comes from a later run of that unit alone with
+its output stage, `bash syn/run_synth.sh --unit slr_tcache_out` with the
+reset timed, at a load average of 15 to 23 on 8 cores. Its TNS is -120.5
+ps. That netlist still held the staging wait, which this tree no longer
+has (a counter and a flag per staged group), and the unit has not been
+synthesized again without it.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
