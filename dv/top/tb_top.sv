@@ -543,7 +543,12 @@ module tb_top;
       env.check_fail($sformatf("rerun of delay %0d switched at slice %0d, first run %0d", lo, k, k_lo));
     end
     run_frames(1, .hz(120));
-    void'(compare_frame(0, frames_of(0) - 1, pose_pix_b, pose_prot_b, TOL));
+    begin
+      int unsigned release_pix[];
+      bit release_prot[];
+      void'(env.render_frame(0, frames_of(0) - 1, cfg, release_pix, release_prot));
+      void'(compare_frame(0, frames_of(0) - 1, release_pix, release_prot, TOL));
+    end
   endtask
 
   // ---------------------------------------------------------------------------

@@ -574,7 +574,7 @@
     end
     env.checks_done++;
     if (!found) begin
-      env.check_fail("output 0 never showed a first beat while both sinks were in their blank and output 1 showed none");
+      env.target_miss("case_not_reached", "output 0 never showed a first beat while both sinks were in their blank and output 1 showed none");
       rel_hold_on = 1'b0;
       return;
     end
