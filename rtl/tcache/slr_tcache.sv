@@ -157,6 +157,7 @@ module slr_tcache
   // contexts held by the read master or at their own MSHR cap
   logic        [    NUM_CTX-1:0]                            limited_r;
   logic        [    NUM_CTX-1:0]                            limited_now;
+  logic        [    NUM_CTX-1:0]                            at_cap;
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
   logic        [    NUM_CTX-1:0]                            held_r;
@@ -601,7 +602,8 @@ module slr_tcache
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      limited_now[c] = i_ctx_limited[c] || (mshr_count[c] >= i_ctx_cfg[c].mshr_cap);
+      at_cap[c] = mshr_count[c] >= i_ctx_cfg[c].mshr_cap;
+      limited_now[c] = i_ctx_limited[c] || at_cap[c];
     end
   end
 
@@ -621,8 +623,7 @@ module slr_tcache
       held_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        held_r[c] <= i_ctx_held[c] || ((int'(i_ctx_cfg[c].mshr_cap) < TC_MSHRS)
-            && (mshr_count[c] >= i_ctx_cfg[c].mshr_cap));
+        held_r[c] <= i_ctx_held[c] || (at_cap[c] && (int'(i_ctx_cfg[c].mshr_cap) < TC_MSHRS));
       end
     end
   end
