@@ -129,10 +129,10 @@ target is named:
 | First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
-| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 4,124 and 4,188 of 138,240 | `top_target1_short` |
-| Pixels released below the lead floor over 8 slices of frame 1, reference load, reference configuration | 0 | 41,328 and 46,250 of 276,480 | `top_target1_short` |
+| Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 35,516 and 38,640 of 138,240 | `top_target1_short` |
+| Pixels released below the lead floor over 8 slices of frame 1, reference load, reference configuration | 0 | 0 and 0 of 276,480 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
-| Read bytes per output pixel at the reference load | none stated | 7.55 for the display contexts, 7.72 with writeback | `top_target1_short` |
+| Read bytes per output pixel at the reference load | none stated | 7.72 for the display contexts, 7.84 with writeback | `top_target1_short` |
 | Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
@@ -141,12 +141,12 @@ target is named:
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running | within 5% | 0.1454, 0.2877, 0.5669 with no underrun beat | `top_be_shares` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, display running, write responses 400 cycles late | within 5% | 0.1439, 0.2908, 0.5653 | `top_be_shares_slow_writes` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, write responses 1,600 cycles late so that the write cap holds, cheap reads | within 5% | 0.1573, 0.3123, 0.5304 over 11,686 write bursts, every context at its cap of 64 (0.1430, 0.2836, 0.5734 at 400 cycles, where the cap was never reached) | `top_weak_wb_latency` |
-| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.405 (0.338 before the set hash and the next-row prediction by the exact step) | `tcache_rate` |
+| Display slots per clock in the quad rows at the reference load, texel cache unit | 0.324 needed | 0.404 with the least loaded ID, 0.392 with the ID idle longest (0.338 before the set hash and the next-row prediction by the exact step) | `tcache_rate` |
 | Fills per distinct line in the quad rows at 10 degrees, texel cache unit | at most 1.10 | 1.07 with the least loaded ID, 1.09 with the ID idle longest (1.26 and 1.28 before) | `tcache_rate` |
 | Texel cache hit rate in slots per clock | 1 | 0.993 | `tcache_basic` |
 | Texel cache input slots per clock in mesh and homography mode, warm, output ready | 1 | 1.00 and 1.00 | `top_mesh_cache_rate` |
-| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 110,098 and 105,574 of 138,240, 8.48 read bytes per output pixel (128,520 and 127,882 before) | `top_target1_mesh_short` |
-| Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3321 each) | `tcache_retry` |
+| Underrun beats over 8 slices of frame 1, reference load with mesh-mode base layers | 0 | 108,688 and 105,294 of 138,240, 8.55 read bytes per output pixel | `top_target1_mesh_short` |
+| Eye and best-effort slot rates with a blocked best-effort context | at least 0.98 of the free rate | unchanged (0.3320 each) | `tcache_retry` |
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
@@ -840,8 +840,10 @@ be laid out whole.
   context held by its own bucket, `OUT_CAP` or an `MSHR_CAP` below 128 are
   released at the head of the eye's queue, and in the shared compare stage
   while either eye is below the floor. `top_floor_beside`,
-  `top_floor_beside_yuv`, `top_iso_mshr_reserve`, `top_lead_floor` and
-  `top_lead_floor_limited` pass with no underrun beat after the cold frame.
+  `top_floor_beside_yuv`, `top_iso_mshr_reserve` and `top_lead_floor`
+  pass with no underrun beat after the cold frame, but
+  `top_lead_floor_limited` underruns after it (see the lead-floor runs
+  below).
   The release in the compare stage can show a held context's fill colour
   in the other eye, which was not below the floor itself. The top-level
   testbenches record every released slot, fail a release that the rule
@@ -849,8 +851,8 @@ be laid out whole.
   that `tb_top` compares. The frame checks of `tb_perf` (`compare_rows`)
   do not use the record (see the lead-floor runs below).
   `top_weak_be_lock` no longer underruns, but the write bursts of ctx 6
-  move by -9.38% beside the throttled context (bound 5%), and the cause
-  was not probed. `top_skip_sharpen` cannot reach its case, because the
+  move by -60.34% beside the throttled context (1,170 alone and 464
+  beside it, bound 5%), and the cause was not probed. `top_skip_sharpen` cannot reach its case, because the
   stalled context (`MSHR_CAP` 64) is released under the floor and no row
   pair is skipped.
 - Only one best-effort group at a time may be partly queued among contexts
@@ -888,39 +890,33 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   may hold all 128 MSHRs with no read cap, context 1 96 MSHRs and 192
   reads), skips late row pairs, and predicts next-row lines by the exact
   step. At the reference load (6.94 GB/s before overfetch)
-  `top_target1_short` fills 4,124 and 4,188 of 138,240 beats of frame 1,
-  and 41,328 and 46,250 of its 276,480 pixels are released below the lead
-  floor and show a context's fill colour. Both count as misses of target 1.
-  The released pixels that the run prints show context 0, whose reads were
-  never held by its bucket, cap or ID lists in the measured rows, so it was
-  limited only while it held all 128 MSHRs of its `MSHR_CAP`. Whether a
-  context whose `MSHR_CAP` is 128 should count as limited when it holds
-  them all is open. The specification counts it, so context 0 of the
-  reference configuration is released. The run reads 7.55 bytes per
-  output pixel. The MSHRs are the limit: 120.1 fills are in flight in the
-  measured rows and 126.9 of 128 in the quad rows. A fill spends 284.6
-  cycles in drawn memory latency and 84.4 behind earlier reads of its ID
-  (context 0 holds 7.62 IDs at 23.5 reads each), so a fill of two reads
+  `top_target1_short` fills 35,516 and 38,640 of 138,240 beats of frame 1
+  and releases no pixel below the lead floor. Context 0 is never held by
+  its bucket or cap in the measured rows, and a context that holds all
+  128 MSHRs of an `MSHR_CAP` of 128 is not released, so neither display
+  context of the reference configuration is released. The run reads 7.72
+  bytes per output pixel. The MSHRs are the limit: 121.5 fills are in
+  flight in the measured rows and 125.2 of 128 in the quad rows. A fill
+  spends 284.0 cycles in drawn memory latency and 84.9 behind earlier
+  reads of its ID (context 0 holds 7.79 IDs at 24.0 reads each), so a fill of two reads
   on in-order IDs holds its MSHR about 370 cycles. In the texel cache
-  unit's quad rows (`tcache_rate`) the display now gets 0.405 slots per
+  unit's quad rows (`tcache_rate`) the display now gets 0.404 slots per
   clock against 0.324 needed, with 1.07 fills per distinct line, but there
   every MSHR serves the display and latencies are uniform in 150 to 400
   cycles. At the lighter load of `top_target1_short_light` (3.31 GB/s) no
-  beat is filled. `top_t1_shortfall` limits the read data to 17.75 bytes
-  per cycle, 9.95% under the 19.71 that the load reads. Frame 2 fills
-  37,207 and 36,874 beats and shows released pixels in 23,226 and 18,900
-  more, so 60,433 and 55,774 beats are lost against its bound of 27,502.
-  Before the floor was judged at the output, the cause found was that the
-  skip estimate assumes the filter's rate, so when reads are the limit
-  late row pairs are still issued and arrive late. It was not probed
-  again. `make target1` and `make target1_mesh` have not been run on
+  beat is filled. `top_t1_shortfall` limits the read data to 18.00 bytes
+  per cycle, 10.07% under the 20.02 that the load reads. Frame 2 fills
+  68,007 and 71,836 beats against its bound of 27,850 and shows no
+  released pixel. Before the floor was judged at the output, the cause
+  found was that the skip estimate assumes the filter's rate, so when
+  reads are the limit late row pairs are still issued and arrive late. It
+  was not probed again. `make target1` and `make target1_mesh` have not been run on
   the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
 - The margin run `top_target1_margin`, the load of `top_target1_short`
-  with every read latency drawn from 165 to 440 cycles, filled 45,616 and
-  47,334 of 138,240 beats of frame 1 with the floor judged on the issued
-  lead. It has not been run since, nor has `top_target1_mesh_short`.
+  with every read latency drawn from 165 to 440 cycles, fills 47,771 and
+  51,591 of 138,240 beats of frame 1 and releases no pixel.
   `top_enable_mid_frame` passes: the frame scanned across the
   engine enable sends 672 fill beats on each output, and the two frames
   after it have no fill beat and no skipped row pair.
@@ -1026,15 +1022,17 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- Beside a context limited to 2000 or 200 bytes/us that owns a
-  full-panel layer, output 0 sends no underrun beat after the cold frame,
-  and frames 1 and 2 end 117,869 and 115,225 cycles (179,136 and 182,247
-  at 200 bytes/us) after the frame before, within the bound of 220,044
-  (`top_lead_floor`, `top_lead_floor_limited`). After the cold frame the
-  limited context shows its fill colour in 68,544 pixels (91,056 at 200
-  bytes/us). The base layer's context, held by its own `OUT_CAP` of 64 at
-  times, is released too and shows its fill colour in 119,745 pixels
-  (178,153), so these runs show little of what the limited context does to
+- Beside a context limited to 2000 bytes/us that owns a full-panel
+  layer, output 0 sends no underrun beat after the cold frame, and frames
+  1 and 2 end 117,002 and 116,569 cycles after the frame before, within
+  the bound of 220,044 (`top_lead_floor`). At 200 bytes/us frames 1 and 2
+  end 183,974 and 169,835 cycles after the frame before, but output 0
+  sends 707 underrun beats in the cold frame and 412 after it, 97 in
+  frame 1 and 315 in frame 2 (`top_lead_floor_limited`). After the cold
+  frame the limited context shows its fill colour in 68,328 pixels
+  (96,174 at 200 bytes/us). The base layer's context, held by its own
+  `OUT_CAP` of 64 at times, is released too and shows its fill colour in
+  121,669 pixels (172,626), so these runs show little of what the limited context does to
   a display context with no limits of its own, and a run with the base
   context at the reset caps has not been made. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
