@@ -1005,9 +1005,10 @@ below the lead floor of two lines (see Lead and underrun recovery), slots
 of that eye that wait on reads of a context over its own limits (its
 bucket, its ``OUT_CAP``, or an ``MSHR_CAP`` below 128) are completed with
 that context's fill colour. A context that waits only on the MSHRs or read
-IDs that it shares with others is not over its own limits. A real-time slot of such a context that
-holds the cache's shared compare stage is completed the same way while
-either eye is below the floor.
+IDs that it shares with others is not over its own limits. A real-time
+slot of a context over its own limits that holds the cache's shared
+compare stage is completed the same way while either eye is below the
+floor.
 
 Reference configuration
 ~~~~~~~~~~~~~~~~~~~~~~~
