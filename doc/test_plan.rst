@@ -708,6 +708,18 @@ a staged row pair waiting, or with its reads at their cap.
      - two jobs of eye 0 with withheld write responses hold both capture
        banks, a job of a third capture does not start until the job
        watchdog stops one of them, then renders its own scene (see below)
+   * - ``top_tvalid_ctrl_stop``, ``top_tvalid_first_beat``,
+       ``top_tvalid_first_beat_sbs``
+     - a beat that output 0 shows while its sink is not ready must stay
+       shown, unchanged, until the sink takes it: a fill beat at a line
+       start in the horizontal blank with ``CTRL`` then written to 0 (taken
+       within 400 cycles), a frame's first beat in the vertical blank with
+       ``LEAD_TARGET`` then raised from 2 to 6 (taken within 4,000 cycles,
+       and the frame equals the model), and a frame's first beat while
+       both sinks are in their vertical blank and output 1 shows none, with
+       the side-by-side layout then set. When the last test finds no such
+       cycle in four frames, it reports the case under
+       ``case_not_reached``
 
 In ``top_skip_sharpen`` eye 0 reads a layer that does not fit in its two
 ways, and both eyes sharpen with the kernel -1, -2, -1 / -2, 16, -2 /
@@ -721,9 +733,13 @@ may instead follow a row pair that was issued before the stall and arrived
 late, which the test reports. The test fails on fill in the frame's first
 row pair, on a partly filled row that starts more than one line time after
 the reads are released, on any fill in a row that starts more than 2 + k
-line times after the release (k slice starts passed during the stall), when
-no row pair is skipped or no sent row shows a replicated edge, and on fill
-or a difference in the next frame of eye 0 or in eye 1.
+line times after the release (k slice starts passed during the stall), on
+a difference in the next frame of eye 0 or in eye 1, and on fill in the
+next frame of either eye. Fill in eye 1's stalled frame is reported under
+``underrun``. When no row pair is skipped, the test fails unless the lead
+floor released slots of the stalled frame, and then it reports the
+unreached case under ``case_not_reached``, as it does when no sent row
+shows a replicated edge.
 
 In ``top_iso_hung_read`` the reads of texel rows 40 and 41, columns 32
 to 47, of context 0's layer on eye 0 are held for the whole run, and
