@@ -943,6 +943,13 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   then fill no beat. A sink whose horizontal blank shrinks by more than two
   cycles from one line to the next can find TVALID low in a ready cycle.
   Side-by-side outputs do not wait.
+- `top_tvalid_first_beat_sbs` no longer reaches its case. In four frames
+  output 0 never shows a frame's first beat while both sinks are in their
+  vertical blank and output 1 shows none, so the side-by-side switch under
+  a shown beat is not exercised. Output 0 sends 768 to 888 underrun beats
+  a frame beside eye 1's four thrashing layers. The output stage of the
+  texel cache, the lead floor at the outputs or the rule of one partly
+  queued group moved the timing, and which of them did was not found.
 - Two other read-path changes were built and measured but are not in this
   tree. First, per-eye wait slots in the compare stage let a display pass
   short of MSHRs keep the lines it took and step aside for at most 4
