@@ -207,12 +207,12 @@ writeback quad.
      - ``tcache_mshr_reserve`` (four limited contexts whose reads are
        held beside an unlimited stream). At the top level, three
        contexts limited to 1 byte/us beside a thrashing unlimited one
-       still stop the engine at a frame start, where the sink waits for
-       the first beat, so the lead never falls below the floor and a
-       limited pass waits in the compare stage. That case is not in the
-       suite. ``top_iso_mshr_reserve`` (three limited contexts at an
-       MSHR cap of 48 beside an unlimited context of the same eye), which
-       passes. The tcache unit test is not built.
+       stopped the engine at a frame start while the lead floor was
+       judged on the issued lead, which never fell below the floor there.
+       That case is not in the suite and has not been run with the floor
+       judged at the outputs. ``top_iso_mshr_reserve`` (three limited
+       contexts at an MSHR cap of 48 beside an unlimited context of the
+       same eye), which passes.
    * - With five real-time contexts open the lendable share is 1, so a
        context has two IDs of 64 reads, about 4.6 GB/s at 400 cycles,
        below the base layer's 5.8 GB/s. The wait is on ID lists, so
