@@ -866,14 +866,15 @@ be laid out whole.
   long as the other group takes (the wait behind `tcache_retry_full`).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. In
-  `top_stall_be_pins` the eight writeback jobs complete by cycle 572,218
+  `top_stall_be_pins` the eight writeback jobs complete by cycle 580,220
   and every image equals the model exactly. The first form
   of the cache stop (a display pass without a replaceable way in the
   compare stage) is reproduced only by the unit test
   `tcache_rt_way_wait`, because `top_stall_rt_compare` and
   `top_stall_rt_compare_caps` do not reach it. The stall tests underrun
-  743 to 864 of 1,024 beats a frame (`top_stall_be_pins`) and 1,150 to
-  1,372 of 1,536 (`top_stall_rt_compare`), from display passes that wait
+  740 to 864 of 1,024 beats a frame (`top_stall_be_pins`) and 160 to 960
+  of 1,536 (`top_stall_rt_compare`, where the lead floor also releases
+  slots), from display passes that wait
   in the compare stage for an MSHR offer, MSHR room or queue room (228,856
   of 392,857 cycles in a run of `top_stall_be_pins` before one group at a
   time was let be partly queued on shared ways, never for a way). These waits
