@@ -7,14 +7,13 @@ module slr_miter_tcache_out
     input logic                                                    i_clk,
     input logic                                                    i_rst_n,
     input logic        [   NUM_CTX-1:0]                            i_ctx_halted,
-    input logic        [   NUM_CTX-1:0]                            i_retry_held,
     input logic        [  NUM_EYES-1:0]                            i_lead_low,
     input logic        [   NUM_CTX-1:0]                            i_ctx_limited,
-    input logic                                                    i_push,
-    input logic        [   QUEUE_W-1:0]                            i_push_queue,
-    input logic                                                    i_push_quad_end,
+    input logic        [   NUM_CTX-1:0]                            i_be_ready,
+    input logic        [   NUM_CTX-1:0]                            i_way_blocked,
     input logic        [NUM_QUEUES-1:0]                            i_head_valid,
     input qentry_t     [NUM_QUEUES-1:0]                            i_head,
+    input qentry_t     [NUM_QUEUES-1:0]                            i_head_next,
     input line_state_e [  TC_BANKS-1:0][BANK_LINES-1:0]            i_line_state,
     input logic        [  TC_BANKS-1:0][           1:0][ROW_W-1:0] i_rdata,
     input logic                                                    i_out_ready
@@ -22,6 +21,8 @@ module slr_miter_tcache_out
 
   typedef struct packed {
     logic [NUM_QUEUES-1:0]           pop;
+    logic                            pop_be_end;
+    logic [CTX_W-1:0]                pop_be_ctx;
     logic [TC_BANKS-1:0]             unpin;
     logic [TC_BANKS-1:0][LINE_W-1:0] unpin_line;
     logic [TC_BANKS-1:0]             re;
@@ -36,51 +37,53 @@ module slr_miter_tcache_out
 
   // both copies under one reset
   slr_tcache_out u_gold (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctx_halted   (i_ctx_halted),
-      .i_retry_held   (i_retry_held),
-      .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (i_ctx_limited),
-      .i_push         (i_push),
-      .i_push_queue   (i_push_queue),
-      .i_push_quad_end(i_push_quad_end),
-      .i_head_valid   (i_head_valid),
-      .i_head         (i_head),
-      .o_pop          (gold.pop),
-      .i_line_state   (i_line_state),
-      .o_unpin        (gold.unpin),
-      .o_unpin_line   (gold.unpin_line),
-      .o_re           (gold.re),
-      .o_raddr        (gold.raddr),
-      .i_rdata        (i_rdata),
-      .o_out_valid    (gold.out_valid),
-      .i_out_ready    (i_out_ready),
-      .o_out          (gold.out)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx_halted (i_ctx_halted),
+      .i_lead_low   (i_lead_low),
+      .i_ctx_limited(i_ctx_limited),
+      .i_be_ready   (i_be_ready),
+      .i_way_blocked(i_way_blocked),
+      .i_head_valid (i_head_valid),
+      .i_head       (i_head),
+      .i_head_next  (i_head_next),
+      .o_pop        (gold.pop),
+      .o_pop_be_end (gold.pop_be_end),
+      .o_pop_be_ctx (gold.pop_be_ctx),
+      .i_line_state (i_line_state),
+      .o_unpin      (gold.unpin),
+      .o_unpin_line (gold.unpin_line),
+      .o_re         (gold.re),
+      .o_raddr      (gold.raddr),
+      .i_rdata      (i_rdata),
+      .o_out_valid  (gold.out_valid),
+      .i_out_ready  (i_out_ready),
+      .o_out        (gold.out)
   );
 
   slr_tcache_out_gate u_gate (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctx_halted   (i_ctx_halted),
-      .i_retry_held   (i_retry_held),
-      .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (i_ctx_limited),
-      .i_push         (i_push),
-      .i_push_queue   (i_push_queue),
-      .i_push_quad_end(i_push_quad_end),
-      .i_head_valid   (i_head_valid),
-      .i_head         (i_head),
-      .o_pop          (gate.pop),
-      .i_line_state   (i_line_state),
-      .o_unpin        (gate.unpin),
-      .o_unpin_line   (gate.unpin_line),
-      .o_re           (gate.re),
-      .o_raddr        (gate.raddr),
-      .i_rdata        (i_rdata),
-      .o_out_valid    (gate.out_valid),
-      .i_out_ready    (i_out_ready),
-      .o_out          (gate.out)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx_halted (i_ctx_halted),
+      .i_lead_low   (i_lead_low),
+      .i_ctx_limited(i_ctx_limited),
+      .i_be_ready   (i_be_ready),
+      .i_way_blocked(i_way_blocked),
+      .i_head_valid (i_head_valid),
+      .i_head       (i_head),
+      .i_head_next  (i_head_next),
+      .o_pop        (gate.pop),
+      .o_pop_be_end (gate.pop_be_end),
+      .o_pop_be_ctx (gate.pop_be_ctx),
+      .i_line_state (i_line_state),
+      .o_unpin      (gate.unpin),
+      .o_unpin_line (gate.unpin_line),
+      .o_re         (gate.re),
+      .o_raddr      (gate.raddr),
+      .i_rdata      (i_rdata),
+      .o_out_valid  (gate.out_valid),
+      .i_out_ready  (i_out_ready),
+      .o_out        (gate.out)
   );
 
   // start in reset
