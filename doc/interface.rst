@@ -636,9 +636,10 @@ Each display output judges its own eye from registered state and drives
        also counts as complete when the timed vertical blank is at least one
        line time, or when no blank has been timed yet.
    * - before a frame's first beat, ``tready`` low since the last frame
-     - the time left in the vertical blank, plus one line time for each of
-       the frame's first two lines that is complete, is under two line
-       times. Before a vertical blank has been timed, the flag stays low.
+     - the time left in the vertical blank, plus one line time if line 0
+       is complete and one more if line 1 is complete too, is under two
+       line times. Before a vertical blank has been timed, the flag stays
+       low.
    * - before a frame's first beat, ``tready`` raised since the last frame
      - the frame's first two lines are not both complete
    * - before the first beat after reset
