@@ -217,7 +217,7 @@ machine's memory in use by test builds. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_out` | 1 per `slr_tcache` | 931,891 | 93,683.8 | 42 | 1,128, 2,908 | 1,405, 4,007 | 100,023 | -105.4 |
+| `slr_tcache_out` | 1 per `slr_tcache` | 931,913 | 93,620.7 | 42 | 776, 2,902 | 815, 3,999 | 99,968 | -25.4 |
 | `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
 | `slr_tcache` without its sub-blocks | 1 | 259,063 | 183,030.3 | 584 | 220, 1,031 | not run | | not timed |
 | `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
@@ -241,12 +241,11 @@ machine's memory in use by test builds. The complete run gave these figures:
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
 
-The `slr_tcache_out` row comes from a later run of that unit alone with
-its output stage, `bash syn/run_synth.sh --unit slr_tcache_out` with the
-reset timed, at a load average of 15 to 23 on 8 cores. Its TNS is -120.5
-ps. That netlist still held the staging wait, which this tree no longer
-has (a counter and a flag per staged group), and the unit has not been
-synthesized again without it.
+The `slr_tcache_out` row comes from a later run of that unit alone on this
+tree, `bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
+beside a `make synth` of two jobs and test builds. Its TNS is -25.4 ps, on
+the one path from `i_ctx_halted` through the queue choice to
+`o_pop_be_end`.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -1166,7 +1165,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
 - 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
   from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
   `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
-  the parent and so carries a port budget), `slr_tcache_out` (-105.4 ps in
+  the parent and so carries a port budget), `slr_tcache_out` (-25.4 ps in
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
