@@ -854,6 +854,16 @@ be laid out whole.
   beside it, bound 5%), and the cause was not probed. `top_skip_sharpen` cannot reach its case, because the
   stalled context (`MSHR_CAP` 64) is released under the floor and no row
   pair is skipped.
+- The release checks have gaps. The top-level release rule accepts a
+  released display slot of any context with a programmed limit and does
+  not look at either output's lead-floor flag, so a release above the
+  floor would pass there. Only the cache unit test `tcache_leadfill`
+  checks that nothing is released above the floor. The cache unit
+  testbench drives the read master's held flag from the same limited flag
+  as the MSHR reserve, so it cannot see a release of a context that waits
+  only on its ID lists or holds 128 MSHRs at an `MSHR_CAP` of 128.
+  `out_display` never disables an eye, so the flag's rule for a disabled
+  eye is checked only by an assertion in `slr_out_disp`.
 - Only one best-effort group at a time may be partly queued among contexts
   whose way masks overlap. A group left partial by its own context's
   bucket or caps therefore holds every best-effort context on a shared way
