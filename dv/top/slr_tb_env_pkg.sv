@@ -1068,6 +1068,15 @@ package slr_tb_env_pkg;
       end
     endfunction
 
+    // Forget the releases of an eye's frames from first on.
+    function void release_prune_from(input int eye, input int first);
+      for (int i = releases.size() - 1; i >= 0; i--) begin
+        if (releases[i].eye == eye && !releases[i].be && releases[i].frame >= first) begin
+          releases.delete(i);
+        end
+      end
+    endfunction
+
     // Mask of released layers per pixel of one frame, and the slots it holds.
     function int release_mask(input int eye, input int frame, input int width, input int height,
                               output byte unsigned mask[]);

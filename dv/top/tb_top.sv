@@ -9,15 +9,22 @@ module tb_top;
   task automatic block_reset(input int cycles = 8, input bit with_memory = 1'b1);
     apb_flush();
     note("block reset");
-    frames_before_reset[0] = frames_of(0);
-    frames_before_reset[1] = frames_of(1);
-    underruns_before_reset[0] = sink0.underrun_beats;
-    underruns_before_reset[1] = sink1.underrun_beats;
     rst_n <= 1'b0;
     if (with_memory) begin
       mem_rst_n <= 1'b0;
     end
     repeat (cycles) @(posedge clk);
+
+    // Take the sinks' counts inside the reset, where they stand still. Taken
+    // before it, a beat counted at the same edge could fall on either side.
+    frames_before_reset[0] = frames_of(0);
+    frames_before_reset[1] = frames_of(1);
+    underruns_before_reset[0] = sink0.underrun_beats;
+    underruns_before_reset[1] = sink1.underrun_beats;
+
+    // forget the releases of the frames that the reset cut off
+    env.release_prune_from(0, frames_of(0));
+    env.release_prune_from(1, frames_of(1));
     rst_n <= 1'b1;
     mem_rst_n <= 1'b1;
     env.mirror_reset();

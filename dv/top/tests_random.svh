@@ -315,19 +315,39 @@
     end
   endfunction
 
-  // Take the composition of A above line "first" and of B from it, then sharpen.
-  function automatic void random_merge(input ref_eye_t cfg, input int wide_a[], input int wide_b[],
-                                       input bit prot_a[], input bit prot_b[], input int first,
-                                       output int unsigned pix[]);
+  // Take the composition of A above line "first" and of B from it, show the
+  // layers of the slots that the cache released in this frame in their
+  // owners' fill colours, then sharpen with the settings of cfg.
+  function automatic void random_merge(input int eye, input int frame, input ref_eye_t cfg,
+                                       input int first, output int unsigned pix[]);
     int wide[];
     bit prot[];
     bit prot_out[];
-    wide = wide_a;
-    prot = prot_a;
-    for (int p = (first < 0 ? 0 : first) * cfg.width; p < cfg.width * cfg.height; p++) begin
-      prot[p] = prot_b[p];
+    byte unsigned mask[];
+    int width = random_cfg_b[eye].width;
+    int height = random_cfg_b[eye].height;
+    int from = first < 0 ? 0 : first;
+    wide = random_wide_a[eye];
+    prot = random_prot_a[eye];
+    for (int p = from * width; p < width * height; p++) begin
+      prot[p] = random_prot_b[eye][p];
       for (int c = 0; c < 3; c++) begin
-        wide[3*p+c] = wide_b[3*p+c];
+        wide[3*p+c] = random_wide_b[eye][3*p+c];
+      end
+    end
+    if (env.release_mask(eye, frame, width, height, mask) != 0) begin
+      for (int p = 0; p < width * height; p++) begin
+        int d[3];
+        bit protected_pixel;
+        if (mask[p] == 0) begin
+          continue;
+        end
+        env.compose_released(p / width >= from ? random_cfg_b[eye] : random_cfg_a[eye],
+                             p % width, p / width, mask[p][3:0], d, protected_pixel);
+        prot[p] = protected_pixel;
+        for (int c = 0; c < 3; c++) begin
+          wide[3*p+c] = d[c];
+        end
       end
     end
     slr_ref_pkg::sharpen_frame(cfg, wide, prot, pix, prot_out);
@@ -449,16 +469,20 @@
     int fill_beats;
     int undefined_lines;
     int mismatches;
+    byte unsigned mask[];
+    int unsigned pix[];
     if (!random_get(eye, frame, seen)) begin
       return;
     end
-    if (pose_b) begin
-      mismatches = random_compare(eye, frame, seen, random_pix_b[eye], random_cfg_b[eye].sharp_en,
-                                  1'b0, fill_beats, undefined_lines);
+    if (env.release_mask(eye, frame, random_cfg_b[eye].width, random_cfg_b[eye].height, mask) != 0)
+    begin
+      random_merge(eye, frame, pose_b ? random_cfg_b[eye] : random_cfg_a[eye],
+                   pose_b ? 0 : random_cfg_b[eye].height, pix);
     end else begin
-      mismatches = random_compare(eye, frame, seen, random_pix_a[eye], random_cfg_a[eye].sharp_en,
-                                  1'b0, fill_beats, undefined_lines);
+      pix = pose_b ? random_pix_b[eye] : random_pix_a[eye];
     end
+    mismatches = random_compare(eye, frame, seen, pix, pose_b ? random_cfg_b[eye].sharp_en :
+                                random_cfg_a[eye].sharp_en, 1'b0, fill_beats, undefined_lines);
     random_account(eye, frame, mismatches, fill_beats, undefined_lines, pose_b ? "pose B" :
                    "pose A");
   endfunction
@@ -484,9 +508,8 @@
       int fill_split[2];
       int undefined_split[2];
       for (int f = 0; f < 2; f++) begin
-        random_merge(random_cfg_b[eye], random_wide_a[eye], random_wide_b[eye],
-                     random_prot_a[eye], random_prot_b[eye],
-                     RANDOM_SLICE_LINES * (s - f * slices), pix[f]);
+        random_merge(eye, frame + f, random_cfg_b[eye], RANDOM_SLICE_LINES * (s - f * slices),
+                     pix[f]);
         misses += random_compare(eye, frame + f, seen[f], pix[f], random_cfg_b[eye].sharp_en,
                                  1'b1, fill_split[f], undefined_split[f]);
       end
@@ -529,8 +552,8 @@
              random_seed, random_episode, eye, frame, frame + 1, best, best_misses);
     for (int f = 0; f < 2; f++) begin
       int misses;
-      random_merge(random_cfg_b[eye], random_wide_a[eye], random_wide_b[eye], random_prot_a[eye],
-                   random_prot_b[eye], RANDOM_SLICE_LINES * (best - f * slices), pix[f]);
+      random_merge(eye, frame + f, random_cfg_b[eye], RANDOM_SLICE_LINES * (best - f * slices),
+                   pix[f]);
       misses = random_compare(eye, frame + f, seen[f], pix[f], random_cfg_b[eye].sharp_en, 1'b0,
                               fill_beats[f], undefined_lines[f]);
       random_account(eye, frame + f, misses, fill_beats[f], undefined_lines[f], "commit");
