@@ -543,7 +543,10 @@
     env.bg_color(LEFT, pix_word(50, 100, 150));
     env.bg_color(RIGHT, pix_word(150, 100, 50));
     ctx_open(1, .ways(8'h0F), .sid(8'h61), .prot(NONSECURE));
-    ctx_open(2, .ways(8'hF0), .sid(8'h62), .prot(NONSECURE));
+    // Cap the thrashing context below the 128 MSHRs, so it is held by its own limit and its
+    // passes in the shared compare stage are released while either eye is below the floor.
+    // With reset caps eye 0 waits behind it in that stage and underruns, which the rules allow.
+    ctx_open(2, .ways(8'hF0), .sid(8'h62), .prot(NONSECURE), .mshr_cap(64));
     env.fill_texture(RGBA8, REL_BASE_TEX, 256, 64, 64, 2);
     layer_bind(1, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(REL_BASE_TEX), .pitch(256), .w(64),
                .h(64));
