@@ -717,8 +717,10 @@ a staged row pair waiting, or with its reads at their cap.
        ``LEAD_TARGET`` then raised from 2 to 6 (taken within 4,000 cycles,
        and the frame equals the model), and a frame's first beat while
        both sinks are in their vertical blank and output 1 shows none, with
-       the side-by-side layout then set. When the last test finds no such
-       cycle in four frames, it reports the case under
+       the side-by-side layout then set. In the last test eye 1's context
+       has an ``MSHR_CAP`` of 64, so the lead floor releases its passes and
+       eye 0's first lines reach output 0 in the blank. When the test finds
+       no such cycle in four frames, it reports the case under
        ``case_not_reached``
 
 In ``top_skip_sharpen`` eye 0 reads a layer that does not fit in its two

@@ -953,13 +953,14 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   then fill no beat. A sink whose horizontal blank shrinks by more than two
   cycles from one line to the next can find TVALID low in a ready cycle.
   Side-by-side outputs do not wait.
-- `top_tvalid_first_beat_sbs` no longer reaches its case. In four frames
-  output 0 never shows a frame's first beat while both sinks are in their
-  vertical blank and output 1 shows none, so the side-by-side switch under
-  a shown beat is not exercised. Output 0 sends 768 to 888 underrun beats
-  a frame beside eye 1's four thrashing layers. The output stage of the
-  texel cache, the lead floor at the outputs or the rule of one partly
-  queued group moved the timing, and which of them did was not found.
+- A real-time context left at the reset caps can hold every MSHR, and
+  the passes of the other eye then wait behind its passes in the shared
+  compare stage. The specification allows that (see Contexts in
+  `doc/interface.rst`), and no release applies, because such a context is
+  not over its own limits. With reset caps on eye 1's thrashing context,
+  `top_tvalid_first_beat_sbs` underran 888 of 1,152 beats in frame 0 and
+  never reached its case. The test now gives that context an `MSHR_CAP`
+  of 64, and it passes with 72 underrun beats in the cold frame.
 - Two other read-path changes were built and measured but are not in this
   tree. First, per-eye wait slots in the compare stage let a display pass
   short of MSHRs keep the lines it took and step aside for at most 4
