@@ -124,9 +124,9 @@ target is named:
 | Channels within 1 LSB, design frames of the reference barrel mesh and of a mesh with per-channel offsets | 99.5% | 99.95% and 99.98% on blue, max 1.07 LSB | `top_mesh_float`, `top_mesh_ca_float` |
 | Largest error against the floating-point model | 4 LSB | 1.22 LSB (barrel mesh) | `model_vs_float_mesh` |
 | Design frames against the bit-exact model | 0 LSB | 0 LSB | every `top_*` test |
-| Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 62 and 60 frames; 4, 25 and 22 of them with underrun beats (449, 4,120 and 10,580 beats) | `top_random_seed1` to `top_random_seed3` |
+| Random scenes, every display pixel of every frame against the bit-exact model, 8 episodes per seed | 0 LSB | 0 LSB on 60, 60 and 60 frames, with the slots released below the lead floor (30, 859 and 3,526) in their owners' fill colours; 3, 12 and 17 of them with underrun beats (874, 963 and 3,548 beats) | `top_random_seed1` to `top_random_seed3` |
 | First pixel of a warm slice, static pose | 300 cycles | 107 cycles worst | `top_latency` |
-| First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 119 cycles worst | `top_latency_wb` |
+| First pixel of a warm slice, static pose, best-effort writeback running at every slice start | 300 cycles | 117 cycles worst | `top_latency_wb` |
 | First pixel of a warm slice, new pose every slice, worst over every slice | 300 cycles | 103 (eye 0), 98 (eye 1), 93 in mesh mode | `top_latency_pose`, `top_latency_pose_mesh` |
 | Underrun beats of each of 4 frames from a cold start, 128 x 128 panels, one RGBA8 layer per eye, context at the reset caps | 0 | 0 on both outputs (6,134 to 6,920 of 8,192 at the former reset caps of 32) | `top_start_underrun` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, reference load (6.94 GB/s before overfetch), reference configuration | 0 | 35,516 and 38,640 of 138,240 | `top_target1_short` |
