@@ -999,6 +999,16 @@ it. The last 16 are kept for real-time contexts that are not
 limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
+A real-time context whose reads wait on its own bucket or cap takes no
+miss, because its fill would only wait behind those reads while the other
+display contexts need the MSHR. From the cycle after ``o_ctx_held`` rises
+until it has been low for 64 cycles in a row, the context takes a miss only
+while ``o_ctx_rd_ok`` is high for it. The read master drives
+``o_ctx_rd_ok[c]`` high while context c has no read waiting, its bucket
+holds the 64 bytes of a fill (or its rate is zero) and its ``OUT_CAP``
+leaves room for both reads of a fill. The 64 cycles cover the few cycles
+in which the bucket lets one read go and the flag falls.
+
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's output lead falls
 below the lead floor of two lines (see Lead and underrun recovery), slots
@@ -1205,8 +1215,9 @@ passes on, so the second read of a fill never waits behind the first reads
 of later fills.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
-``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, or no way to
-replace) waits in the compare stage. The ways it lacks can be pinned by
+``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, its context
+held with ``i_ctx_rd_ok`` low, or no way to replace) waits in the compare
+stage. The ways it lacks can be pinned by
 best-effort groups whose later passes wait in their retry buffers, and
 those passes are looked up only in the compare stage. So when a real-time
 pass found no way to replace in its previous compare cycle and a retry
@@ -1253,6 +1264,10 @@ internal ports:
    * - ``i_ctx_held`` [7:0]
      - read master ``o_ctx_held``
      - context c has a read waiting that its bucket or ``OUT_CAP`` holds
+   * - ``i_ctx_rd_ok`` [7:0]
+     - read master ``o_ctx_rd_ok``
+     - context c has no read waiting, and its bucket and ``OUT_CAP`` allow
+       the two reads of a fill
    * - ``i_sweep_valid``, ``i_sweep_key`` [7:0]
      - register file
      - sweep request for a surface key

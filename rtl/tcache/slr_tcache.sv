@@ -161,6 +161,8 @@ module slr_tcache
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
   logic        [    NUM_CTX-1:0]                            held_r;
+  logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          held_hold_r;
+  logic        [    NUM_CTX-1:0]                            held_recent;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -347,6 +349,7 @@ module slr_tcache
       .i_lead_low     (i_lead_low),
       .i_ctx_limited  (held_r),
       .i_held_limited (reserve_limited),
+      .i_held_recent  (held_recent),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
       .i_valid        (tags_valid),
@@ -650,6 +653,30 @@ module slr_tcache
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       reserve_limited[c] = limited_r[c] || (limit_hold_r[c] != '0);
+    end
+  end
+
+  // A context held by its own bucket or cap takes no miss while its reads
+  // wait, because the MSHR would only wait behind them and the other display
+  // contexts need it. The flag is kept for LIMIT_HOLD cycles, as above, so
+  // the cycles in which the bucket lets a read go do not open the MSHRs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_hold_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (i_ctx_held[c]) begin
+          held_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
+        end else if (held_hold_r[c] != '0) begin
+          held_hold_r[c] <= held_hold_r[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      held_recent[c] = held_hold_r[c] != '0;
     end
   end
 

@@ -17,6 +17,7 @@ module slr_tcache_tags
     input  logic     [NUM_EYES-1:0] i_lead_low,
     input  logic     [NUM_CTX-1:0] i_ctx_limited,
     input  logic     [NUM_CTX-1:0] i_held_limited,
+    input  logic     [NUM_CTX-1:0] i_held_recent,
     output logic     [NUM_CTX-1:0] o_ctx_stop,
     output logic     [NUM_CTX-1:0] o_ctx_clearing,
 
@@ -295,7 +296,7 @@ module slr_tcache_tags
     if (rt && i_held_limited[ctx] && (spare < room)) begin
       room = spare;
     end
-    if (!rt && !i_ctx_rd_ok[ctx]) begin
+    if (!i_ctx_rd_ok[ctx] && (!rt || i_held_recent[ctx])) begin
       room = '0;
     end
   end
