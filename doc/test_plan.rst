@@ -185,6 +185,11 @@ Unit tests
        above the lead floor of its eye, and held at its MSHR cap in the
        compare stage with no eye low and with the other eye low (see the
        bound below)
+   * - ``tcache_held_miss``
+     - a real-time context held with its read permission low, whose quads
+       must take no MSHR and wait in the compare stage, then take their
+       misses once the permission rises, and with the permission low take
+       none until the held flag has been low for 64 cycles
    * - ``tcache_sweep``
      - a surface key held by two contexts, swept with misses on it still
        filling, then given to a binding of other memory at the same texel

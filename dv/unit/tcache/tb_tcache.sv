@@ -2294,6 +2294,88 @@ module tb_tcache;
     end
   endtask
 
+  // A display context whose reads wait on its own bucket or cap takes no
+  // miss until its read permission returns, or until the held flag has been
+  // low for 64 cycles. Its quad waits in the compare stage meanwhile.
+  task automatic test_held_miss();
+    longint base = 40'hC0_0000_0000;
+    int     reads_before;
+    int     slots_before;
+    int     waited;
+    localparam int HELD_QUADS = 6;
+    localparam int HELD_WAIT = 1000;
+    localparam int HOLD_CYCLES = 64;
+
+    open_ctx(1, 1'b0, 8'b0000_1111, 32);
+    open_ctx(2, 1'b0, 8'b1111_0000, 32);
+    bind_layer(0, 0, 1, FMT_RGBA8, base, 0, 1024, 200, 150, 8'h41, 41);
+    bind_cfg[1][0][0] = bind_cfg[0][0][0];
+    bind_layer(0, 2, 2, FMT_RGBA8, base + 40'h20_0000, 0, 2048, 400, 300, 8'h43, 43);
+    in_rate  = 100;
+    out_rate = 100;
+    for (int k = 0; k < 200; k++) stim.push_back(hit_slot(k % 2, k));
+    drain("warm");
+
+    // hold context 2 with its permission low
+    $display("[%0d] held_miss: context 2 held, read permission low", cycle);
+    ctx_limited[2] <= 1'b1;
+    ctx_rd_ok[2] <= 1'b0;
+    repeat (4) @(posedge clk);
+    reads_before = reads_ctx[2];
+    slots_before = slots_out;
+    for (int k = 0; k < HELD_QUADS; k++) stim.push_back(held_slot(k));
+    repeat (HELD_WAIT) @(posedge clk);
+    $display("[%0d] held_miss: %0d reads and %0d MSHRs of context 2, compare stage holds context %0d",
+             cycle, reads_ctx[2] - reads_before, u_dut.mshr_count[2],
+             u_dut.u_tags.pass_r.slot.ctx);
+    if (!(u_dut.u_tags.valid_r && u_dut.u_tags.pass_r.slot.ctx == CTX_W'(2))) begin
+      fail("no quad of context 2 waits in the compare stage, so the case is void");
+    end
+    if (reads_ctx[2] != reads_before || u_dut.mshr_count[2] != 0) begin
+      fail($sformatf("held context 2 took misses: %0d reads, %0d MSHRs",
+                     reads_ctx[2] - reads_before, u_dut.mshr_count[2]));
+    end
+
+    // the permission alone lets the misses go while the flag is high
+    $display("[%0d] held_miss: read permission high", cycle);
+    ctx_rd_ok[2] <= 1'b1;
+    waited = 0;
+    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] held_miss: first read of context 2 after %0d cycles", cycle, waited);
+    if (reads_ctx[2] == reads_before) fail("context 2 took no miss with its read permission high");
+    drain("held quads");
+
+    // with the permission low, misses wait until the flag has been low for 64 cycles
+    $display("[%0d] held_miss: flag falls with the read permission low", cycle);
+    ctx_rd_ok[2] <= 1'b0;
+    repeat (4) @(posedge clk);
+    reads_before = reads_ctx[2];
+    for (int k = HELD_QUADS; k < 2 * HELD_QUADS; k++) stim.push_back(held_slot(k));
+    repeat (200) @(posedge clk);
+    if (reads_ctx[2] != reads_before) fail("held context 2 took a miss with its permission low");
+    ctx_limited[2] <= 1'b0;
+    waited = 0;
+    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] held_miss: first read of context 2 %0d cycles after the flag fell (hold %0d)",
+             cycle, waited, HOLD_CYCLES);
+    if (waited < HOLD_CYCLES) begin
+      fail($sformatf("context 2 took a miss %0d cycles after its held flag fell", waited));
+    end
+    if (reads_ctx[2] == reads_before) fail("context 2 took no miss once its held flag fell");
+    ctx_rd_ok[2] <= 1'b1;
+    drain("flag low");
+    if (slots_out - slots_before < 2 * HELD_QUADS) begin
+      fail($sformatf("%0d slots out, expected the %0d quads of context 2", slots_out - slots_before,
+                     2 * HELD_QUADS));
+    end
+  endtask
+
   // misses of contexts 2 to 5 with reads out
   function automatic int limited_misses();
     bit lines[longint unsigned];
@@ -4040,6 +4122,7 @@ module tb_tcache;
       "tcache_quadlock": test_quadlock();
       "tcache_retry": test_retry();
       "tcache_leadfill": test_leadfill();
+      "tcache_held_miss": test_held_miss();
       "tcache_sweep": test_sweep();
       "tcache_mshr_reserve": test_mshr_reserve();
       "tcache_pins": test_pins();
