@@ -838,11 +838,15 @@ be laid out whole.
   recovery in `doc/interface.rst`). Below it, the waiting passes of a
   context held by its own bucket, `OUT_CAP` or an `MSHR_CAP` below 128 are
   released at the head of the eye's queue, and in the shared compare stage
-  while either eye is below the floor. `top_floor_beside`,
-  `top_floor_beside_yuv`, `top_iso_mshr_reserve` and `top_lead_floor`
-  pass with no underrun beat after the cold frame, but
-  `top_lead_floor_limited` underruns after it (see the lead-floor runs
-  below).
+  while either eye is below the floor. A real-time context whose reads
+  wait on its own bucket or cap takes no new miss until they can go.
+  `top_floor_beside`, `top_floor_beside_yuv`, `top_iso_mshr_reserve`,
+  `top_lead_floor` and `top_lead_floor_limited` pass with no underrun beat
+  after the cold frame (see the lead-floor runs below). The base layer's
+  context in `top_lead_floor_limited`, held at times by its own `OUT_CAP`
+  of 64, is released in most of its pixels, and a real-time context at its
+  `OUT_CAP` now takes new misses only once its read queue is empty, which
+  was not measured in runs whose display contexts reach their `OUT_CAP`.
   The release in the compare stage can show a held context's fill colour
   in the other eye, which was not below the floor itself. The top-level
   testbenches record every released slot, fail a release that the rule
@@ -1040,19 +1044,19 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- Beside a context limited to 2000 bytes/us that owns a full-panel
-  layer, output 0 sends no underrun beat after the cold frame, and frames
-  1 and 2 end 117,002 and 116,569 cycles after the frame before, within
-  the bound of 220,044 (`top_lead_floor`). At 200 bytes/us frames 1 and 2
-  end 183,974 and 169,835 cycles after the frame before, but output 0
-  sends 707 underrun beats in the cold frame and 412 after it, 97 in
-  frame 1 and 315 in frame 2 (`top_lead_floor_limited`). After the cold
-  frame the limited context shows its fill colour in 68,328 pixels
-  (96,174 at 200 bytes/us). The base layer's context, held by its own
+- Beside a context limited to 2000 or 200 bytes/us that owns a
+  full-panel layer, output 0 sends no underrun beat after the cold frame,
+  and frames 1 and 2 end 116,399 and 114,359 cycles (156,612 and 154,262
+  at 200 bytes/us) after the frame before, within the bound of 220,044
+  (`top_lead_floor`, `top_lead_floor_limited`). The limited context takes
+  no MSHR while its reads wait on its bucket, so it holds 6.2 MSHRs on
+  average at 200 bytes/us and leaves the rest to the base layer. After the
+  cold frame the limited context shows its fill colour in 18,612 pixels
+  (18,240 at 200 bytes/us). The base layer's context, held by its own
   `OUT_CAP` of 64 at times, is released too and shows its fill colour in
-  121,669 pixels (172,626), so these runs show little of what the limited context does to
-  a display context with no limits of its own, and a run with the base
-  context at the reset caps has not been made. The fill colours are found
+  128,501 pixels (246,914), so these runs show little of what the limited
+  context does to a display context with no limits of its own, and a run
+  with the base context at the reset caps has not been made. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
   wherever it appears once the cache has flagged that context limited
   while the eye was below the floor.
