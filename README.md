@@ -213,7 +213,14 @@ figure. The first was stopped after `slr_filt` had been ended by the
 out-of-memory killer beside test builds. The second (`SYNTH_JOBS=2`, on
 the tree before the changes above) was stopped after the synthesis of
 `slr_tcache_out` had been ended by signal 9 after 25 minutes with the
-machine's memory in use by test builds. The complete run gave these figures:
+machine's memory in use by test builds. A third (`SYNTH_JOBS=2`, on the
+same tree, with the reset timed) finished all 23 synthesis runs and the
+buffering of every unit, the flat `slr_tcache` included (2,053 s at 9,406
+MB, -1721.6 ps alone), and gave the worst slack alone of every unit in
+the table below again, except that `slr_xform` with its lanes now gives
++874.4 ps with the reset timed. Its OpenSTA run of the linked design was
+stopped after 15 minutes at 13.5 GB, to leave the memory to a test run,
+and gave no figure. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -1191,9 +1198,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The reset is timed in `make synth` since the false path was taken out,
   but only with `slr_tcache` as a black box (worst reset path +187.2 ps)
-  and in the buffering of `slr_tcache` alone. `slr_pdiv`, `slr_xform` and
-  `slr_filt` were not buffered again with the reset timed, so their reset
-  trees were built with the false path.
+  and in the buffering of the units alone. `slr_pdiv`, `slr_xform` and
+  `slr_filt` were buffered with the reset timed only in a run whose
+  linked timing was stopped, at +730.0, +874.4 and +407.3 ps alone.
 - The register-file tiles have a typical Liberty view only (tt_1.0_25.0,
   with flat tables), and both corners use it. Paths that start or end at a
   tile are timed at the typical corner only, and the WC and BC figures of
