@@ -869,10 +869,11 @@ be laid out whole.
   released display slot of any context with a programmed limit and does
   not look at either output's lead-floor flag, so a release above the
   floor would pass there. Only the cache unit test `tcache_leadfill`
-  checks that nothing is released above the floor. The cache unit
-  testbench drives the read master's held flag from the same limited flag
-  as the MSHR reserve, so it cannot see a release of a context that waits
-  only on its ID lists or holds 128 MSHRs at an `MSHR_CAP` of 128.
+  checks that nothing is released above the floor. Outside
+  `tcache_held_miss`, the cache unit testbench drives the read master's
+  held flag from the same limited flag as the MSHR reserve, so it cannot
+  see a release of a context that waits only on its ID lists or holds 128
+  MSHRs at an `MSHR_CAP` of 128.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
 - Only one best-effort group at a time may be partly queued among contexts
