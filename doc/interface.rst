@@ -991,6 +991,8 @@ Such a context is held by its own reads as much as by its cap. A context
 whose share is one has two IDs, which carry less than a base layer needs.
 ``o_ctx_held[c]`` is registered in the same way and is high only while that
 read waits on the context's own bucket or outstanding cap.
+``o_ctx_bucket_held[c]`` is registered in the same way and is high only
+while that read waits on the context's bucket.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
@@ -1000,15 +1002,18 @@ it. The last 16 are kept for real-time contexts that are not
 limited, so limited contexts cannot starve an unlimited one whose passes
 the lead floor does not release.
 
-A real-time context whose reads wait on its own bucket or cap takes no
-miss, because its fill would only wait behind those reads while the other
-display contexts need the MSHR. From the cycle after ``o_ctx_held`` rises
-until it has been low for 64 cycles in a row, the context takes a miss only
-while ``o_ctx_rd_ok`` is high for it. The read master drives
+A real-time context whose reads wait on its own bucket takes no miss,
+because its fill would only wait behind those reads while the other
+display contexts need the MSHR. From the cycle after ``o_ctx_bucket_held``
+rises until it has been low for 64 cycles in a row, the context takes a
+miss only while ``o_ctx_rd_ok`` is high for it. The read master drives
 ``o_ctx_rd_ok[c]`` high while context c has no read waiting, its bucket
 holds the 64 bytes of a fill (or its rate is zero) and its ``OUT_CAP``
 leaves room for both reads of a fill. The 64 cycles cover the few cycles
-in which the bucket lets one read go and the flag falls.
+in which the bucket lets one read go and the flag falls. A real-time
+context whose reads wait on its ``OUT_CAP`` alone keeps taking misses:
+its waiting reads go out as its own earlier reads return, and it stays
+off the last 16 MSHRs as above.
 
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's output lead falls
@@ -1218,8 +1223,8 @@ of later fills.
 
 A real-time pass that cannot take a line (no MSHR offered, its context at
 ``MSHR_CAP``, its context limited with 16 or fewer MSHRs free, its context
-held with ``i_ctx_rd_ok`` low, or no way to replace) waits in the compare
-stage. The ways it lacks can be pinned by
+held by its bucket with ``i_ctx_rd_ok`` low, or no way to replace) waits in
+the compare stage. The ways it lacks can be pinned by
 best-effort groups whose later passes wait in their retry buffers, and
 those passes are looked up only in the compare stage. So when a real-time
 pass found no way to replace in its previous compare cycle and a retry
@@ -1266,6 +1271,9 @@ internal ports:
    * - ``i_ctx_held`` [7:0]
      - read master ``o_ctx_held``
      - context c has a read waiting that its bucket or ``OUT_CAP`` holds
+   * - ``i_ctx_bucket_held`` [7:0]
+     - read master ``o_ctx_bucket_held``
+     - context c has a read waiting that its bucket holds
    * - ``i_ctx_rd_ok`` [7:0]
      - read master ``o_ctx_rd_ok``
      - context c has no read waiting, and its bucket and ``OUT_CAP`` allow

@@ -186,10 +186,12 @@ Unit tests
        compare stage with no eye low and with the other eye low (see the
        bound below)
    * - ``tcache_held_miss``
-     - a real-time context held with its read permission low, whose quads
-       must take no MSHR and wait in the compare stage, then take their
-       misses once the permission rises, and with the permission low take
-       none until the held flag has been low for 64 cycles
+     - a real-time context held by its bucket with its read permission
+       low, whose quads must take no MSHR and wait in the compare stage,
+       then take their misses once the permission rises, and with the
+       permission low take none until the bucket flag has been low for 64
+       cycles; then the same context held by its cap alone, which must
+       take a miss with the permission low
    * - ``tcache_sweep``
      - a surface key held by two contexts, swept with misses on it still
        filling, then given to a binding of other memory at the same texel
@@ -266,7 +268,10 @@ Unit tests
        lendable IDs beside four open real-time contexts that read nothing,
        a real-time context flagged limited while it waits on its full ID
        lists beside a context of larger demand, the demand split and a hung
-       ID (below)
+       ID (below). In every cycle ``o_ctx_bucket_held`` must lie within
+       ``o_ctx_held`` and stay low for a context whose rate has been zero
+       for three cycles, and the random phase must hold a context by its
+       cap alone in at least one cycle
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
@@ -412,6 +417,8 @@ The pass conditions are:
        of the second
    * - ``o_ctx_limited`` of contexts without reads
      - never high
+   * - ``o_ctx_held[1]`` and ``o_ctx_bucket_held[1]``
+     - high in at least 99% of the first window
 
 Top-level tests
 ---------------

@@ -43,6 +43,7 @@ module slr_axi_rd
     output logic     [   NUM_CTX-1:0] o_ctx_progress,
     output logic     [   NUM_CTX-1:0] o_ctx_limited,
     output logic     [   NUM_CTX-1:0] o_ctx_held,
+    output logic     [   NUM_CTX-1:0] o_ctx_bucket_held,
     output logic                      o_err_valid,
     output bus_err_t                  o_err,
     output logic                      o_idle
@@ -99,6 +100,7 @@ module slr_axi_rd
   ctx_req_t                                        ram_rdata;
   logic      [     NUM_CTX-1:0]                    limited_r;
   logic      [     NUM_CTX-1:0]                    held_r;
+  logic      [     NUM_CTX-1:0]                    bucket_held_r;
 
   // regulator
   logic      [     NUM_CTX-1:0][      TOKEN_W-1:0] tokens_r;
@@ -897,19 +899,23 @@ module slr_axi_rd
     end
   end
 
-  // contexts whose head read waits on their own bucket or cap only
+  // contexts whose head read waits on their own bucket or cap only, and on
+  // their bucket
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
+      held_r        <= '0;
+      bucket_held_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        held_r[c] <= q_valid[c] && (!bucket_ok[c] || !cap_ok[c]);
+        held_r[c]        <= q_valid[c] && (!bucket_ok[c] || !cap_ok[c]);
+        bucket_held_r[c] <= q_valid[c] && !bucket_ok[c];
       end
     end
   end
 
   assign o_ctx_limited = limited_r;
   assign o_ctx_held = held_r;
+  assign o_ctx_bucket_held = bucket_held_r;
 
 `ifndef SYNTHESIS
   a_ar_stable :

@@ -28,6 +28,7 @@ module slr_tcache
     input  logic      [NUM_EYES-1:0] i_lead_low,
     input  logic      [NUM_CTX-1:0] i_ctx_limited,
     input  logic      [NUM_CTX-1:0] i_ctx_held,
+    input  logic      [NUM_CTX-1:0] i_ctx_bucket_held,
     input  logic                    i_sweep_valid,
     input  logic      [        7:0] i_sweep_key,
     output logic                    o_sweep_ready,
@@ -656,16 +657,18 @@ module slr_tcache
     end
   end
 
-  // A context held by its own bucket or cap takes no miss while its reads
-  // wait, because the MSHR would only wait behind them and the other display
+  // A context held by its own bucket takes no miss while its reads wait,
+  // because the MSHR would only wait behind them and the other display
   // contexts need it. The flag is kept for LIMIT_HOLD cycles, as above, so
-  // the cycles in which the bucket lets a read go do not open the MSHRs.
+  // the cycles in which the bucket lets a read go do not open the MSHRs. A
+  // context held by its OUT_CAP alone is left out: its waiting reads go out
+  // as its own reads return, and it already keeps off the MSHR reserve.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_hold_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (i_ctx_held[c]) begin
+        if (i_ctx_bucket_held[c]) begin
           held_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
         end else if (held_hold_r[c] != '0) begin
           held_hold_r[c] <= held_hold_r[c] - 1'b1;

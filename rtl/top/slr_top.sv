@@ -183,6 +183,7 @@ module slr_top
   // lead floor and surface-key sweep
   logic [NUM_CTX-1:0]                ctx_limited;
   logic [NUM_CTX-1:0]                ctx_held;
+  logic [NUM_CTX-1:0]                ctx_bucket_held;
   logic                              sweep_valid;
   logic [7:0]                        sweep_key;
   logic                              sweep_ready;
@@ -407,6 +408,7 @@ module slr_top
     .i_lead_low       (lead_low),
     .i_ctx_limited    (ctx_limited),
     .i_ctx_held       (ctx_held),
+    .i_ctx_bucket_held(ctx_bucket_held),
     .i_sweep_valid    (sweep_valid),
     .i_sweep_key      (sweep_key),
     .o_sweep_ready    (sweep_ready),
@@ -449,6 +451,7 @@ module slr_top
     .o_ctx_progress   (rd_ctx_progress),
     .o_ctx_limited    (ctx_limited),
     .o_ctx_held       (ctx_held),
+    .o_ctx_bucket_held(ctx_bucket_held),
     .o_err_valid      (rd_err_valid),
     .o_err            (rd_err),
     .o_idle           (rd_idle)

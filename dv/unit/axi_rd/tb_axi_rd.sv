@@ -69,6 +69,7 @@ module tb_axi_rd;
   logic [NUM_CTX-1:0]     ctx_progress;
   logic [NUM_CTX-1:0]     ctx_limited;
   logic [NUM_CTX-1:0]     ctx_held;
+  logic [NUM_CTX-1:0]     ctx_bucket_held;
   logic                   err_valid;
   bus_err_t               err;
   logic                   idle;
@@ -106,6 +107,7 @@ module tb_axi_rd;
     .o_ctx_progress(ctx_progress),
     .o_ctx_limited (ctx_limited),
     .o_ctx_held    (ctx_held),
+    .o_ctx_bucket_held(ctx_bucket_held),
     .o_err_valid   (err_valid),
     .o_err         (err),
     .o_idle        (idle)
@@ -168,6 +170,11 @@ module tb_axi_rd;
   longint id_full_held = 0;
   longint held_not_limited = 0;
   longint held_cycles[NUM_CTX];
+  longint bucket_cycles[NUM_CTX];
+  longint bucket_not_held = 0;
+  longint bucket_no_rate = 0;
+  longint cap_only_cycles = 0;
+  bit     rate_zero_hist[3][NUM_CTX];
   int     r_in_slice = 0;
   int     stall_id = -1;
 
@@ -565,8 +572,28 @@ module tb_axi_rd;
         for (int c = 0; c < NUM_CTX; c++) begin
           if (ctx_limited[c]) limited_cycles[c]++;
           if (ctx_held[c]) held_cycles[c]++;
+          if (ctx_bucket_held[c]) bucket_cycles[c]++;
         end
       end
+
+      // the bucket flag is part of the held flag, and never set for a
+      // context whose rate has been zero for the last three cycles
+      if ((ctx_bucket_held & ~ctx_held) != '0) begin
+        bucket_not_held++;
+        if (bucket_not_held <= 3) begin
+          fail($sformatf("bucket flags %b outside held flags %b", ctx_bucket_held, ctx_held));
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_bucket_held[c] && rate_zero_hist[0][c] && rate_zero_hist[1][c] && rate_zero_hist[2][c]) begin
+          bucket_no_rate++;
+          if (bucket_no_rate <= 3) fail($sformatf("ctx %0d flagged held by its bucket with rate 0", c));
+        end
+        rate_zero_hist[2][c] = rate_zero_hist[1][c];
+        rate_zero_hist[1][c] = rate_zero_hist[0][c];
+        rate_zero_hist[0][c] = ctx_cfg[c].rate == '0;
+      end
+      if ((ctx_held & ~ctx_bucket_held) != '0) cap_only_cycles++;
 
       // a context held by its bucket or cap is limited too
       if ((ctx_held & ~ctx_limited) != '0) begin
@@ -810,6 +837,7 @@ module tb_axi_rd;
       win_bytes[c] = 0;
       limited_cycles[c] = 0;
       held_cycles[c] = 0;
+      bucket_cycles[c] = 0;
     end
     iso_wait_max = 0;
     iso_window = 1'b1;
@@ -868,6 +896,8 @@ module tb_axi_rd;
       if (share_bound_checks == 0) fail("no ID choice met the lendable-ID share");
       if (total < 2000) fail("too few reads completed in phase 1");
       if (errors_reported == 0) fail("no error injected in phase 1");
+      $display("phase 1: a context held by its cap and not its bucket in %0d cycles", cap_only_cycles);
+      if (cap_only_cycles == 0) fail("no context was held by its cap alone in phase 1");
     end
     check_counts("phase 1");
 
@@ -995,6 +1025,7 @@ module tb_axi_rd;
       if (win_bytes[RATE_CTX] < rate_floor(window_cycles)) fail("ctx 5 fell below its rate");
       if (limited_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not shown as limited");
       if (held_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not shown as held by its own bucket");
+      if (bucket_cycles[1] < window_cycles * 99 / 100) fail("ctx 1 not flagged held by its bucket");
       for (int c = 0; c < NUM_CTX; c++) begin
         if ((c == 0 || c == 4 || c >= 6) && limited_cycles[c] != 0) begin
           fail($sformatf("ctx %0d shown as limited without reads", c));

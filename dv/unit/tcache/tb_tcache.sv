@@ -63,6 +63,7 @@ module tb_tcache;
   logic      [NUM_CTX-1:0] ctx_busy;
   logic     [NUM_EYES-1:0] lead_low;
   logic      [NUM_CTX-1:0] ctx_limited;
+  logic      [NUM_CTX-1:0] ctx_bucket_held;
   logic                    sweep_valid;
   logic      [        7:0] sweep_key;
   logic                    sweep_ready;
@@ -130,6 +131,7 @@ module tb_tcache;
       .i_lead_low    (lead_low),
       .i_ctx_limited (ctx_limited),
       .i_ctx_held    (ctx_limited),
+      .i_ctx_bucket_held(ctx_bucket_held),
       .i_sweep_valid (sweep_valid),
       .i_sweep_key   (sweep_key),
       .o_sweep_ready (sweep_ready),
@@ -2294,9 +2296,10 @@ module tb_tcache;
     end
   endtask
 
-  // A display context whose reads wait on its own bucket or cap takes no
-  // miss until its read permission returns, or until the held flag has been
-  // low for 64 cycles. Its quad waits in the compare stage meanwhile.
+  // A display context whose reads wait on its own bucket takes no miss until
+  // its read permission returns, or until the bucket flag has been low for 64
+  // cycles. Its quad waits in the compare stage meanwhile. A context held by
+  // its cap alone takes its misses with the permission low.
   task automatic test_held_miss();
     longint base = 40'hC0_0000_0000;
     int     reads_before;
@@ -2317,8 +2320,9 @@ module tb_tcache;
     drain("warm");
 
     // hold context 2 with its permission low
-    $display("[%0d] held_miss: context 2 held, read permission low", cycle);
+    $display("[%0d] held_miss: context 2 held by its bucket, read permission low", cycle);
     ctx_limited[2] <= 1'b1;
+    ctx_bucket_held[2] <= 1'b1;
     ctx_rd_ok[2] <= 1'b0;
     repeat (4) @(posedge clk);
     reads_before = reads_ctx[2];
@@ -2349,7 +2353,7 @@ module tb_tcache;
     drain("held quads");
 
     // with the permission low, misses wait until the flag has been low for 64 cycles
-    $display("[%0d] held_miss: flag falls with the read permission low", cycle);
+    $display("[%0d] held_miss: bucket flag falls with the read permission low", cycle);
     ctx_rd_ok[2] <= 1'b0;
     repeat (4) @(posedge clk);
     reads_before = reads_ctx[2];
@@ -2357,6 +2361,7 @@ module tb_tcache;
     repeat (200) @(posedge clk);
     if (reads_ctx[2] != reads_before) fail("held context 2 took a miss with its permission low");
     ctx_limited[2] <= 1'b0;
+    ctx_bucket_held[2] <= 1'b0;
     waited = 0;
     while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
       @(posedge clk);
@@ -2365,14 +2370,35 @@ module tb_tcache;
     $display("[%0d] held_miss: first read of context 2 %0d cycles after the flag fell (hold %0d)",
              cycle, waited, HOLD_CYCLES);
     if (waited < HOLD_CYCLES) begin
-      fail($sformatf("context 2 took a miss %0d cycles after its held flag fell", waited));
+      fail($sformatf("context 2 took a miss %0d cycles after its bucket flag fell", waited));
     end
-    if (reads_ctx[2] == reads_before) fail("context 2 took no miss once its held flag fell");
+    if (reads_ctx[2] == reads_before) fail("context 2 took no miss once its bucket flag fell");
     ctx_rd_ok[2] <= 1'b1;
     drain("flag low");
-    if (slots_out - slots_before < 2 * HELD_QUADS) begin
+
+    // held by its cap alone, the context takes its misses with the permission low
+    $display("[%0d] held_miss: context 2 held by its cap alone, read permission low", cycle);
+    ctx_limited[2] <= 1'b1;
+    ctx_rd_ok[2] <= 1'b0;
+    repeat (4) @(posedge clk);
+    reads_before = reads_ctx[2];
+    for (int k = 2 * HELD_QUADS; k < 3 * HELD_QUADS; k++) stim.push_back(held_slot(k));
+    waited = 0;
+    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] held_miss: first read of context 2 held by its cap after %0d cycles", cycle,
+             waited);
+    if (reads_ctx[2] == reads_before) begin
+      fail("context 2 held by its cap alone took no miss with its read permission low");
+    end
+    ctx_limited[2] <= 1'b0;
+    ctx_rd_ok[2] <= 1'b1;
+    drain("cap held");
+    if (slots_out - slots_before < 3 * HELD_QUADS) begin
       fail($sformatf("%0d slots out, expected the %0d quads of context 2", slots_out - slots_before,
-                     2 * HELD_QUADS));
+                     3 * HELD_QUADS));
     end
   endtask
 
@@ -4089,6 +4115,7 @@ module tb_tcache;
     foreach (lead_fill_ok[c]) lead_fill_ok[c] = 1'b0;
     lead_low = '0;
     ctx_limited = '0;
+    ctx_bucket_held = '0;
     sweep_valid = 1'b0;
     sweep_key = '0;
     sweep_dones = 0;
