@@ -887,7 +887,7 @@ module slr_axi_rd
 
   // contexts whose head read waits on their own bucket, cap or ID lists
   // A real-time context at its ID share is held by its own reads, as at its
-  // cap, so the lead floor must be able to release its eye.
+  // cap, so it keeps off the cache's MSHR reserve in the same way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limited_r <= '0;

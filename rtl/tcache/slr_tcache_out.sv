@@ -134,7 +134,7 @@ module slr_tcache_out
     for (int q = 0; q < NUM_QUEUES; q++) begin
       release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx];
 
-      // drop a display wait on a limited context below the lead floor
+      // drop a display wait on a held context below the lead floor
       if (q < NUM_EYES) begin
         release_fill[q] = release_fill[q]
             || (!lines_ok_r[q] && i_lead_low[q] && i_ctx_limited[i_head[q].slot.ctx]);

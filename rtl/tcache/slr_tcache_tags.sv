@@ -296,6 +296,8 @@ module slr_tcache_tags
     if (rt && i_held_limited[ctx] && (spare < room)) begin
       room = spare;
     end
+
+    // wait for the read queue of a throttled context
     if (!i_ctx_rd_ok[ctx] && (!rt || i_held_recent[ctx])) begin
       room = '0;
     end
