@@ -450,8 +450,9 @@ otherwise, and each is in the README's known-issues list.
        behind it, and the lead-floor release applies only to eye 0's own
        passes, so eye 1 underruns though its owner is unlimited.
      - medium
-     - Fixed. A limited real-time pass in the compare stage is released
-       while either eye is below the lead floor.
+     - Fixed. A real-time pass in the compare stage whose context is held
+       by its own limits is released while either eye is below the lead
+       floor.
      - ``tcache_leadfill`` (a held eye 0 pass released while only eye 1
        is below the floor, and kept while no eye is).
    * - A writeback quad issued before an owner change clears its mesh

@@ -989,10 +989,10 @@ is also high while that read waits because every ID the context may use
 (its reserved ID and the lendable IDs within its share) holds 64 reads.
 Such a context is held by its own reads as much as by its cap. A context
 whose share is one has two IDs, which carry less than a base layer needs.
-``o_ctx_held[c]`` is registered in the same way and is high only while that
-read waits on the context's own bucket or outstanding cap.
-``o_ctx_bucket_held[c]`` is registered in the same way and is high only
-while that read waits on the context's bucket.
+``o_ctx_held[c]`` and ``o_ctx_bucket_held[c]`` are registered in the same
+way. ``o_ctx_held[c]`` is high only while that read waits on the context's
+own bucket or outstanding cap, and ``o_ctx_bucket_held[c]`` only while it
+waits on the context's bucket.
 
 Each context, real-time or best-effort, holds at most ``C_CAP.MSHR_CAP``
 cache misses at once, and best-effort contexts together hold at most
@@ -1011,9 +1011,9 @@ miss only while ``o_ctx_rd_ok`` is high for it. The read master drives
 holds the 64 bytes of a fill (or its rate is zero) and its ``OUT_CAP``
 leaves room for both reads of a fill. The 64 cycles cover the few cycles
 in which the bucket lets one read go and the flag falls. A real-time
-context whose reads wait on its ``OUT_CAP`` alone keeps taking misses:
-its waiting reads go out as its own earlier reads return, and it stays
-off the last 16 MSHRs as above.
+context whose reads wait on its ``OUT_CAP`` alone keeps taking misses,
+because its waiting reads go out as its own earlier reads return. It
+stays off the last 16 MSHRs as above.
 
 A real-time context whose reads are held by its own bucket or cap must not
 make another context's display underrun. When an eye's output lead falls

@@ -937,8 +937,9 @@ on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
 in their fill colours is a released pixel. It comes from a pass released
-below the lead floor while its context was limited, so the display lost
-it as it loses an underrun beat. Released pixels are counted apart from
+below the lead floor while its context was held by its own bucket,
+``OUT_CAP`` or an ``MSHR_CAP`` below 128, so the display lost it as it
+loses an underrun beat. Released pixels are counted apart from
 underrun beats, and any released pixel in the window misses target 1
 under the tag ``released``, as an underrun beat does under ``underrun``.
 

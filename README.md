@@ -846,21 +846,21 @@ be laid out whole.
   context held by its own bucket, `OUT_CAP` or an `MSHR_CAP` below 128 are
   released at the head of the eye's queue, and in the shared compare stage
   while either eye is below the floor. A real-time context whose reads
-  wait on its own bucket or cap takes no new miss until they can go.
+  wait on its own bucket takes no new miss until its read queue is empty
+  and its bucket and `OUT_CAP` allow a fill. A context held by its
+  `OUT_CAP` alone keeps taking misses.
   `top_floor_beside`, `top_floor_beside_yuv`, `top_iso_mshr_reserve`,
   `top_lead_floor` and `top_lead_floor_limited` pass with no underrun beat
   after the cold frame (see the lead-floor runs below). The base layer's
   context in `top_lead_floor_limited`, held at times by its own `OUT_CAP`
-  of 64, is released in most of its pixels, and a real-time context at its
-  `OUT_CAP` now takes new misses only once its read queue is empty, which
-  was not measured in runs whose display contexts reach their `OUT_CAP`.
+  of 64, is released in most of its pixels.
   The release in the compare stage can show a held context's fill colour
   in the other eye, which was not below the floor itself. The top-level
   testbenches record every released slot, fail a release that the rule
   does not allow, and show the recorded slots in the model of each frame
   that `tb_top` compares. The frame checks of `tb_perf` (`compare_rows`)
   do not use the record (see the lead-floor runs below).
-  `top_weak_be_lock` no longer underruns, but the write bursts of ctx 6
+  `top_weak_be_lock` sends no underrun beat, but the write bursts of ctx 6
   move by -60.34% beside the throttled context (1,170 alone and 464
   beside it, bound 5%), and the cause was not probed. `top_skip_sharpen` cannot reach its case, because the
   stalled context (`MSHR_CAP` 64) is released under the floor and no row
@@ -869,11 +869,12 @@ be laid out whole.
   released display slot of any context with a programmed limit and does
   not look at either output's lead-floor flag, so a release above the
   floor would pass there. Only the cache unit test `tcache_leadfill`
-  checks that nothing is released above the floor. Outside
-  `tcache_held_miss`, the cache unit testbench drives the read master's
-  held flag from the same limited flag as the MSHR reserve, so it cannot
-  see a release of a context that waits only on its ID lists or holds 128
-  MSHRs at an `MSHR_CAP` of 128.
+  checks that nothing is released above the floor. The cache unit
+  testbench drives the read master's held flag from the same limited flag
+  as the MSHR reserve, so it cannot see a release of a context that waits
+  only on its ID lists or holds 128 MSHRs at an `MSHR_CAP` of 128. Only
+  `tcache_held_miss` drives the bucket flag, which is low in every other
+  cache unit test.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
 - Only one best-effort group at a time may be partly queued among contexts
@@ -971,8 +972,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `doc/interface.rst`), and no release applies, because such a context is
   not over its own limits. With reset caps on eye 1's thrashing context,
   `top_tvalid_first_beat_sbs` underran 888 of 1,152 beats in frame 0 and
-  never reached its case. The test now gives that context an `MSHR_CAP`
-  of 64, and it passes with 72 underrun beats in the cold frame.
+  never reached its case. The test therefore gives that context an
+  `MSHR_CAP` of 64, and it passes with 72 underrun beats in the cold frame.
 - Two other read-path changes were built and measured but are not in this
   tree. First, per-eye wait slots in the compare stage let a display pass
   short of MSHRs keep the lines it took and step aside for at most 4
@@ -1064,7 +1065,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `OUT_CAP` of 64 at times, is released too and shows its fill colour in
   128,501 pixels (246,914), so these runs show little of what the limited
   context does to a display context with no limits of its own, and a run
-  with the base context at the reset caps has not been made. The fill colours are found
+  with the base context at the reset caps has not been made. These figures
+  were measured while a context held by its `OUT_CAP` alone also took no
+  miss. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
   wherever it appears once the cache has flagged that context limited
   while the eye was below the floor.
@@ -1080,7 +1083,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   was never reached. The test now runs at 1,600 cycles, where each context
   reaches its cap of 64, and the weight-4 context falls to a share of
   0.5304, because its own cap holds it although it keeps its turn.
-- With mesh-mode base layers at the target 1 load, 127,440 and 126,596 of
+- With mesh-mode base layers at the target 1 load, 108,688 and 105,294 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers. The display holds every MSHR
   there, so writeback contexts 4 to 6 write nothing in the window.
