@@ -2160,9 +2160,15 @@ only the rows named, for example ``python3 scripts/mutants.py run --rows
    * - 42 to 47
      - seed 2213, two rows from each unit
      - ``out``, ``sched``, ``tcache``
+   * - 48 and 49
+     - written for the partly queued group rule of the tag stage, not drawn
+     - ``tcache``
+   * - 50 to 53
+     - written for the lead floor at the display outputs, not drawn
+     - ``out``, ``tcache``
 
 Rows 1, 2, 24, 29 and 30 left the table when the lines they changed were
-rewritten, so 42 rows remain. Every folder of ``rtl/`` that holds logic
+rewritten, so 48 rows remain. Every folder of ``rtl/`` that holds logic
 has a row except ``top``, whose glue would need a whole-design build for
 each row. Row 41 changes the row select of the register-file tiles in
 ``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is

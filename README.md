@@ -1240,21 +1240,22 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 42 rows. Of the first 36, 32 are
-  killed by tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
-  read master copies with two reads per ID list and per context queue,
-  with the registers of the lendable-ID split held equal in both copies),
-  and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
-  and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
-  from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
-  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
-  45, 46 and 47 are killed on the tree before the tag stage split. Row 44
-  is killed by `sched_drr_no_owner`, the test written for it, which misses
-  its share target on the design itself (see below) but reports the
-  mutant's shared captures as errors. The seed of rows 1 to 30
-  was not recorded, and rows 31 to 33 were written by hand for the mesh
-  unit. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table when
-  the lines they changed were rewritten. The draws are listed in
+- The table `dv/mutants.tsv` holds 48 rows, numbered 3 to 53. In the
+  last full run 44 are killed by tests, rows 7, 15 and 23 are proved
+  equivalent (row 7 by k-induction on read master copies with two reads
+  per ID list and per context queue, with the registers of the
+  lendable-ID split held equal in both copies), and row 5 is waived with
+  the reason in `dv/mutants_waived.tsv`. Rows 34 and 35 were drawn from
+  the scheduler with seed 2612, rows 36 to 41 from `xform`, `pdiv` and
+  `prim` with seed 2212, and rows 42 to 47 from `out`, `sched` and
+  `tcache` with seed 2213. Row 44 is killed by `sched_drr_no_owner`, the
+  test written for it, which misses its share target on the design itself
+  (see below) but reports the mutant's shared captures as errors. The
+  seed of rows 1 to 30 was not recorded. Rows 31 to 33 were written by
+  hand for the mesh unit, rows 48 and 49 for the partly queued group rule
+  of the tag stage and rows 50 to 53 for the lead floor at the display
+  outputs. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table
+  when the lines they changed were rewritten. The draws are listed in
   `doc/test_plan.rst`.
 - `make formal` proves the context reset drain bound and the MSHR fill
   ownership by k-induction, and the read master's routing (10 cycles), its
