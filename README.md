@@ -1045,8 +1045,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   the shares of ctx 4 to 6 are 0.4943, 0.1379 and 0.3678 over 86, 24 and
   64 write bursts, no job completes, and ctx 5 is halted by its job
   watchdog 1,455,260 cycles into the drain. In `top_be_weight_drop` ctx 4
-  is 6.07% over its share in the first window, and the second window is
-  within 1.6%.
+  is 7.95% over its share in the first window (0.1542 against 0.1429),
+  and the second window is within 1.8%.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
