@@ -1143,7 +1143,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait.
-- Weaknesses found by reasoning or by a probe, without a failing test:
+- Weaknesses found by reasoning or by a probe (where a test was written for one, the item names it):
   - The skip estimate charges two cycles per untaken quad and 128 cycles
     of latency, which holds while the filter is the limit. When reads are
     the limit, late row pairs are still issued and arrive late, as
@@ -1182,12 +1182,11 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
     uses a tile.
 - `make synth` has not completed on the full design, so whole-design WNS,
   TNS and area are still open. The latest run finished every synthesis
-  and every buffering but the flat `slr_tcache`, whose parameter removal
-  did not end (now fixed), and the run was stopped. On a copy of its work
-  area `slr_tcache` was buffered, but both OpenSTA runs of the linked
-  design were ended by the memory limit of the shared machine (10 to 13
-  GB). The whole-design figures must come from one `make synth` on a
-  machine with about 16 GB free for OpenSTA.
+  and every buffering, the flat `slr_tcache` included, but its OpenSTA
+  run of the linked design was stopped at 13.5 GB to leave memory to a
+  test run, and two earlier OpenSTA runs were ended by the memory limit
+  of the shared machine (10 to 13 GB). The whole-design figures must come
+  from one `make synth` on a machine with about 16 GB free for OpenSTA.
 - 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
   from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
   `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
