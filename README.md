@@ -1055,19 +1055,18 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   slice start.
 - Beside a context limited to 2000 or 200 bytes/us that owns a
   full-panel layer, output 0 sends no underrun beat after the cold frame,
-  and frames 1 and 2 end 116,399 and 114,359 cycles (156,612 and 154,262
+  and frames 1 and 2 end 116,130 and 113,874 cycles (142,175 and 137,215
   at 200 bytes/us) after the frame before, within the bound of 220,044
   (`top_lead_floor`, `top_lead_floor_limited`). The limited context takes
-  no MSHR while its reads wait on its bucket, so it holds 6.2 MSHRs on
-  average at 200 bytes/us and leaves the rest to the base layer. After the
-  cold frame the limited context shows its fill colour in 18,612 pixels
-  (18,240 at 200 bytes/us). The base layer's context, held by its own
-  `OUT_CAP` of 64 at times, is released too and shows its fill colour in
-  128,501 pixels (246,914), so these runs show little of what the limited
-  context does to a display context with no limits of its own, and a run
-  with the base context at the reset caps has not been made. These figures
-  were measured while a context held by its `OUT_CAP` alone also took no
-  miss. The fill colours are found
+  no MSHR while its reads wait on its bucket, so it holds 6.3 MSHRs on
+  average at 200 bytes/us (40.1 at 2000 bytes/us) and leaves the rest to
+  the base layer. After the cold frame the limited context shows its fill
+  colour in 17,172 pixels (12,864 at 200 bytes/us). The base layer's
+  context, held by its own `OUT_CAP` of 64 at times, is released too and
+  shows its fill colour in 133,381 pixels (254,375), so these runs show
+  little of what the limited context does to a display context with no
+  limits of its own, and a run with the base context at the reset caps
+  has not been made. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
   wherever it appears once the cache has flagged that context limited
   while the eye was below the floor.
