@@ -637,16 +637,28 @@ module slr_tcache
   // reserve would take all its misses then. So the reserve keeps a context
   // limited until the flag has stayed low for LIMIT_HOLD cycles. A context's
   // own cap is left out, because it frees one MSHR at a time.
+  //
+  // A context held by its own bucket takes no miss while its reads wait,
+  // because the MSHR would only wait behind them and the other display
+  // contexts need it. Its flag is held in the same way. A context held by
+  // its OUT_CAP alone is left out, because its waiting reads go out as its
+  // own reads return and it already keeps off the MSHR reserve.
+  function automatic logic [LIMIT_HOLD_W-1:0] hold_next(input logic flag,
+                                                        input logic [LIMIT_HOLD_W-1:0] count);
+    if (flag) begin
+      return LIMIT_HOLD_W'(LIMIT_HOLD);
+    end
+    return (count != '0) ? count - 1'b1 : count;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_hold_r <= '0;
+      held_hold_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (i_ctx_limited[c]) begin
-          limit_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
-        end else if (limit_hold_r[c] != '0) begin
-          limit_hold_r[c] <= limit_hold_r[c] - 1'b1;
-        end
+        limit_hold_r[c] <= hold_next(i_ctx_limited[c], limit_hold_r[c]);
+        held_hold_r[c]  <= hold_next(i_ctx_bucket_held[c], held_hold_r[c]);
       end
     end
   end
@@ -654,31 +666,6 @@ module slr_tcache
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       reserve_limited[c] = limited_r[c] || (limit_hold_r[c] != '0);
-    end
-  end
-
-  // A context held by its own bucket takes no miss while its reads wait,
-  // because the MSHR would only wait behind them and the other display
-  // contexts need it. The flag is kept for LIMIT_HOLD cycles, as above, so
-  // the cycles in which the bucket lets a read go do not open the MSHRs. A
-  // context held by its OUT_CAP alone is left out: its waiting reads go out
-  // as its own reads return, and it already keeps off the MSHR reserve.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_hold_r <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (i_ctx_bucket_held[c]) begin
-          held_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
-        end else if (held_hold_r[c] != '0) begin
-          held_hold_r[c] <= held_hold_r[c] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
       held_recent[c] = held_hold_r[c] != '0;
     end
   end
