@@ -591,6 +591,20 @@ a staged row pair waiting, or with its reads at their cap.
        after the cold one ending within two panel periods (66 lines of
        1,667 cycles) of the frame before, and at 200 bytes per microsecond
        the limited context's fill colour after the cold frame
+   * - ``top_floor_beside``, ``top_floor_beside_yuv``,
+       ``top_floor_beside_cap``
+     - a real-time context held by a bucket of 10 bytes per microsecond,
+       or by an ``OUT_CAP`` of 2 with no bucket, owns an RGBA8 (or YUV)
+       layer minified 3 times over the middle of each eye, above the
+       one-to-one base layer of a real-time context at its reset caps. In
+       the three frames from the cold start neither output may send an
+       underrun beat, and every pixel must equal the model with the held
+       context's layer textured or in its fill colour. The bucket-held
+       context must read at least half of what its bucket allows. The
+       cap-held context must have 2 reads outstanding in at least half of
+       the cycles and read at most half of the bytes of the lines that its
+       layer needs, counted from the first tap of every covered pixel with
+       two ways carried over between frames
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of

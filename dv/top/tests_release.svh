@@ -31,6 +31,19 @@
     end
   end
 
+  // cycles of the count in which ctx 0 has its cap of reads outstanding
+  longint unsigned rel_cycles_counted = 0;
+  longint unsigned rel_cycles_at_cap = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && rel_count_on) begin
+      rel_cycles_counted++;
+      if (env.ctx_out_cap[0] != 255 && env.ctx_outstanding[0] >= env.ctx_out_cap[0]) begin
+        rel_cycles_at_cap++;
+      end
+    end
+  end
+
   // The outputs are judged at the falling edge, from what the rising edge between sampled,
   // so a withdrawn beat is reported before the design's own assertions stop the run.
   always @(negedge clk) begin
@@ -62,7 +75,36 @@
     for (int s = 0; s < 256; s++) begin
       rel_bytes_of_sid[s] = 0;
     end
+    rel_cycles_counted = 0;
+    rel_cycles_at_cap = 0;
     rel_count_on = 1'b1;
+  endfunction
+
+  // Count the bytes of the 64-byte lines that hold tap (i0, j0) of every pixel of an RGBA8
+  // layer in its rectangle. Every textured pixel needs that tap, so one frame of the layer
+  // reads at least these bytes from a cold cache.
+  function automatic longint unsigned rel_layer_lines(input hmat_t h, input int x0, input int y0,
+                                                      input int x1, input int y1,
+                                                      input int tex_w, input int tex_h);
+    bit seen[int];
+    real a = $itor(h[0]) / 16777216.0;
+    real b = $itor(h[1]) / 16777216.0;
+    real c = $itor(h[2]) / 65536.0;
+    real d = $itor(h[3]) / 16777216.0;
+    real e = $itor(h[4]) / 16777216.0;
+    real f = $itor(h[5]) / 65536.0;
+    for (int y = y0; y < y1; y++) begin
+      for (int x = x0; x < x1; x++) begin
+        real u = a * (x + 0.5) + b * (y + 0.5) + c;
+        real v = d * (x + 0.5) + e * (y + 0.5) + f;
+        int i = int'($floor(u - 0.5));
+        int j = int'($floor(v - 0.5));
+        if (i >= 0 && i < tex_w && j >= 0 && j < tex_h) begin
+          seen[(j >> 1) * ((tex_w + 7) / 8) + (i >> 3)] = 1'b1;
+        end
+      end
+    end
+    return 64 * longint'(seen.num());
   endfunction
 
   function automatic bit rel_fill_beat(input int eye);
@@ -151,17 +193,21 @@
   // a bucket-limited context beside an unlimited one
 
   // Ctx 1, real-time and unlimited, owns a one-to-one base layer of each eye. Ctx 0,
-  // real-time at 10 bytes/us with every MSHR allowed, owns a top layer minified 3 times
-  // over the middle of each eye. Every pixel must be the model's with ctx 0's layer
+  // real-time with every MSHR allowed, owns a top layer minified 3 times over the middle
+  // of each eye. Ctx 0 is held by a bucket of 10 bytes/us, or with cap_held by an
+  // OUT_CAP of 2 and no bucket. Every pixel must be the model's with ctx 0's layer
   // textured or in its fill colour, and no beat may be filled.
-  task automatic test_floor_beside(input bit yuv_top);
+  task automatic test_floor_beside(input bit yuv_top, input bit cap_held = 1'b0);
     hmat_t h;
     int fill_pixels;
     int fill_total = 0;
     int fill_beats;
     int first;
     longint unsigned start_cycle;
+    longint unsigned top_bytes = 0;
+    longint unsigned need;
     real allowance;
+    real at_cap;
     localparam int WIDTH = 48;
     localparam int HEIGHT = 32;
     localparam int FRAMES = 3;
@@ -169,6 +215,8 @@
     localparam int TOP_H = 96;
     localparam int RATE = 10;
     localparam int DEPTH = 600;
+    localparam int OUT_CAP = 2;
+    localparam int WAY_BYTES = 16 * 16 * 64;
     localparam int CYCLES_PER_US = 50;
     int bt709[9] = '{1192, 0, 1836, 1192, -218, -546, 1192, 2163, 0};
     int top_pitch = yuv_top ? 320 : 4 * TOP_W;
@@ -181,10 +229,15 @@
     sink_timing(256, 100, 300);
     env.reg_write(env.gaddr(G_CYCLES_PER_US), CYCLES_PER_US);
 
-    // ctx 1 unlimited, ctx 0 held by its bucket
+    // ctx 1 unlimited, ctx 0 held by its bucket or its cap
     ctx_open(1, .sid(8'h41), .prot(NONSECURE));
-    ctx_open(0, .ways(8'h03), .rd_bytes_per_us(RATE), .sid(8'h40), .prot(NONSECURE),
-             .depth(DEPTH), .out_cap(255), .mshr_cap(128), .fill(REL_FILL0));
+    if (cap_held) begin
+      ctx_open(0, .ways(8'h03), .rd_bytes_per_us(0), .sid(8'h40), .prot(NONSECURE),
+               .depth(DEPTH), .out_cap(OUT_CAP), .mshr_cap(128), .fill(REL_FILL0));
+    end else begin
+      ctx_open(0, .ways(8'h03), .rd_bytes_per_us(RATE), .sid(8'h40), .prot(NONSECURE),
+               .depth(DEPTH), .out_cap(255), .mshr_cap(128), .fill(REL_FILL0));
+    end
 
     // layers of both eyes
     if (yuv_top) begin
@@ -211,6 +264,9 @@
       end
       make_homography(h, 3.0, 3.0, 24.0, 16.0, TOP_W / 2.0, TOP_H / 2.0);
       pose_write(.eye(eye), .h(h), .layer(1), .x0(8), .y0(4), .x1(40), .y1(28));
+      if (!yuv_top) begin
+        top_bytes += rel_layer_lines(h, 8, 4, 40, 28, TOP_W, TOP_H);
+      end
     end
 
     // both eyes from the cold start
@@ -223,13 +279,35 @@
     rel_count_on = 1'b0;
 
     // ctx 0 must read at its bucket's rate, or nothing holds it
-    allowance = real'(RATE) * real'(cycle - start_cycle) / CYCLES_PER_US + DEPTH;
-    note($sformatf("ctx 0 read %0d bytes in %0d cycles, %0.0f allowed by its bucket; ctx 1 read %0d bytes",
-                   rel_bytes_of_sid[8'h40], cycle - start_cycle, allowance,
-                   rel_bytes_of_sid[8'h41]));
-    env.checks_done++;
-    if (real'(rel_bytes_of_sid[8'h40]) < 0.5 * allowance) begin
-      env.check_fail("ctx 0 read less than half of its bucket, so the case is void");
+    if (!cap_held) begin
+      allowance = real'(RATE) * real'(cycle - start_cycle) / CYCLES_PER_US + DEPTH;
+      note($sformatf("ctx 0 read %0d bytes in %0d cycles, %0.0f allowed by its bucket; ctx 1 read %0d bytes",
+                     rel_bytes_of_sid[8'h40], cycle - start_cycle, allowance,
+                     rel_bytes_of_sid[8'h41]));
+      env.checks_done++;
+      if (real'(rel_bytes_of_sid[8'h40]) < 0.5 * allowance) begin
+        env.check_fail("ctx 0 read less than half of its bucket, so the case is void");
+      end
+    end
+
+    // Ctx 0 must sit at its cap for at least half of the run and read at most half of what
+    // its layers need, or the cap did not hold it. At most its two ways of lines carry
+    // over from one frame to the next.
+    if (cap_held) begin
+      need = top_bytes + (FRAMES - 1) * ((top_bytes > 2 * WAY_BYTES) ? top_bytes - 2 * WAY_BYTES : 0);
+      at_cap = real'(rel_cycles_at_cap) / real'(rel_cycles_counted);
+      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes, its layers need at least %0d (%0d a frame from a cold cache); ctx 1 read %0d bytes",
+                     OUT_CAP, rel_cycles_at_cap, rel_cycles_counted, at_cap,
+                     env.ctx_max_outstanding[0], rel_bytes_of_sid[8'h40], need, top_bytes,
+                     rel_bytes_of_sid[8'h41]));
+      env.checks_done++;
+      if (at_cap < 0.5) begin
+        env.check_fail("ctx 0 sat at its cap in less than half of the run, so the case is void");
+      end
+      env.checks_done++;
+      if (real'(rel_bytes_of_sid[8'h40]) > 0.5 * real'(need)) begin
+        env.check_fail("ctx 0 read more than half of what its layers need, so its cap did not hold it");
+      end
     end
 
     // every frame of both eyes from the first
@@ -242,8 +320,8 @@
         fill_total += fill_pixels;
       end
     end
-    note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes", fill_total,
-                   FRAMES));
+    note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes, %0d display slots of ctx 0 released",
+                   fill_total, FRAMES, env.released_display[0]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -607,6 +685,7 @@
     case (name)
       "top_floor_beside": test_floor_beside(1'b0);
       "top_floor_beside_yuv": test_floor_beside(1'b1);
+      "top_floor_beside_cap": test_floor_beside(1'b0, 1'b1);
       "top_yuv_release_pair": test_yuv_release_pair();
       "top_tvalid_ctrl_stop": test_tvalid_ctrl_stop();
       "top_tvalid_first_beat": test_tvalid_first_beat();
