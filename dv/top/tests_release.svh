@@ -205,7 +205,6 @@
     int first;
     longint unsigned start_cycle;
     longint unsigned top_bytes = 0;
-    longint unsigned need;
     real allowance;
     real at_cap;
     localparam int WIDTH = 48;
@@ -216,7 +215,6 @@
     localparam int RATE = 10;
     localparam int DEPTH = 600;
     localparam int OUT_CAP = 2;
-    localparam int WAY_BYTES = 16 * 16 * 64;
     localparam int CYCLES_PER_US = 50;
     int bt709[9] = '{1192, 0, 1836, 1192, -218, -546, 1192, 2163, 0};
     int top_pitch = yuv_top ? 320 : 4 * TOP_W;
@@ -290,23 +288,16 @@
       end
     end
 
-    // Ctx 0 must sit at its cap for at least half of the run and read at most half of what
-    // its layers need, or the cap did not hold it. At most its two ways of lines carry
-    // over from one frame to the next.
+    // Ctx 0 must sit at its cap for at least half of the run, or the cap did not hold it.
     if (cap_held) begin
-      need = top_bytes + (FRAMES - 1) * ((top_bytes > 2 * WAY_BYTES) ? top_bytes - 2 * WAY_BYTES : 0);
       at_cap = real'(rel_cycles_at_cap) / real'(rel_cycles_counted);
-      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes, its layers need at least %0d (%0d a frame from a cold cache); ctx 1 read %0d bytes",
+      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes over %0d and %0d frames of the eyes, whose first taps cover %0d bytes a frame of both eyes; ctx 1 read %0d bytes",
                      OUT_CAP, rel_cycles_at_cap, rel_cycles_counted, at_cap,
-                     env.ctx_max_outstanding[0], rel_bytes_of_sid[8'h40], need, top_bytes,
-                     rel_bytes_of_sid[8'h41]));
+                     env.ctx_max_outstanding[0], rel_bytes_of_sid[8'h40], frames_of(0) - first,
+                     frames_of(1) - first, top_bytes, rel_bytes_of_sid[8'h41]));
       env.checks_done++;
       if (at_cap < 0.5) begin
         env.check_fail("ctx 0 sat at its cap in less than half of the run, so the case is void");
-      end
-      env.checks_done++;
-      if (real'(rel_bytes_of_sid[8'h40]) > 0.5 * real'(need)) begin
-        env.check_fail("ctx 0 read more than half of what its layers need, so its cap did not hold it");
       end
     end
 
@@ -318,10 +309,21 @@
                  WIDTH * HEIGHT / 2);
         share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
         fill_total += fill_pixels;
+        if ($test$plusargs("REL_MAP")) begin
+          rel_print_map(e, f, env.active_cfg[e], 8'b0000_0001);
+        end
       end
     end
     note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes, %0d display slots of ctx 0 released",
                    fill_total, FRAMES, env.released_display[0]));
+
+    // A held context that never shows its fill colour was not held below the floor.
+    if (cap_held) begin
+      env.checks_done++;
+      if (fill_total == 0) begin
+        env.check_fail("no pixel of ctx 0's layer is in its fill colour, so the case is void");
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
