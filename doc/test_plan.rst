@@ -602,9 +602,9 @@ a staged row pair waiting, or with its reads at their cap.
        context's layer textured or in its fill colour. The bucket-held
        context must read at least half of what its bucket allows. The
        cap-held context must have 2 reads outstanding in at least half of
-       the cycles and read at most half of the bytes of the lines that its
-       layer needs, counted from the first tap of every covered pixel with
-       two ways carried over between frames
+       the cycles and show its fill colour in some pixel. Each frame is
+       checked as soon as both outputs have sent it, and it must be held
+       whole by the sink
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of

@@ -128,6 +128,17 @@
     return count;
   endfunction
 
+  // Fail a frame that the sink no longer holds whole.
+  function automatic void rel_whole_check(input int eye, input int frame, input int pixels);
+    int unsigned seen[];
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    env.checks_done++;
+    if (!got || seen.size() != pixels) begin
+      env.check_fail($sformatf("output %0d frame %0d is held with %0d of %0d pixels", eye, frame,
+                               seen.size(), pixels));
+    end
+  endfunction
+
   // Print a held frame as one character per pixel: '.' equal to the first model, 'f' to
   // the second, 'u' an underrun beat and 'x' neither.
   function automatic void rel_print_map(input int eye, input int frame, input ref_eye_t cfg,
@@ -273,8 +284,28 @@
     rel_count_start();
     start_cycle = cycle;
     first = frames_of(0);
-    run_frames(FRAMES);
+    run_frames(1);
+
+    // Check each frame once both eyes have sent it. The sinks keep four frames, and an eye
+    // that runs ahead would otherwise start to overwrite the first one before it is read.
+    for (int f = first; f < first + FRAMES; f++) begin
+      while (frames_of(0) <= f || frames_of(1) <= f) begin
+        @(posedge clk);
+      end
+      for (int e = 0; e < 2; e++) begin
+        fill_beats = rel_fill_beats(e, f);
+        $display("output %0d frame %0d: %0d of %0d beats filled (bound 0)", e, f, fill_beats,
+                 WIDTH * HEIGHT / 2);
+        rel_whole_check(e, f, WIDTH * HEIGHT);
+        share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
+        fill_total += fill_pixels;
+        if ($test$plusargs("REL_MAP")) begin
+          rel_print_map(e, f, env.active_cfg[e], 8'b0000_0001);
+        end
+      end
+    end
     rel_count_on = 1'b0;
+    note($sformatf("frames %0d and %0d sent", frames_of(0), frames_of(1)));
 
     // ctx 0 must read at its bucket's rate, or nothing holds it
     if (!cap_held) begin
@@ -301,19 +332,6 @@
       end
     end
 
-    // every frame of both eyes from the first
-    for (int f = first; f < first + FRAMES; f++) begin
-      for (int e = 0; e < 2; e++) begin
-        fill_beats = rel_fill_beats(e, f);
-        $display("output %0d frame %0d: %0d of %0d beats filled (bound 0)", e, f, fill_beats,
-                 WIDTH * HEIGHT / 2);
-        share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
-        fill_total += fill_pixels;
-        if ($test$plusargs("REL_MAP")) begin
-          rel_print_map(e, f, env.active_cfg[e], 8'b0000_0001);
-        end
-      end
-    end
     note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes, %0d display slots of ctx 0 released",
                    fill_total, FRAMES, env.released_display[0]));
 

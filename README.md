@@ -849,7 +849,9 @@ be laid out whole.
   wait on its own bucket or cap takes no new miss until they can go.
   `top_floor_beside`, `top_floor_beside_yuv`, `top_iso_mshr_reserve`,
   `top_lead_floor` and `top_lead_floor_limited` pass with no underrun beat
-  after the cold frame (see the lead-floor runs below). The base layer's
+  after the cold frame (see the lead-floor runs below). `top_floor_beside_cap`,
+  where the top layer's context has no bucket and an `OUT_CAP` of 2, passes
+  with no underrun beat in any frame from the cold start. The base layer's
   context in `top_lead_floor_limited`, held at times by its own `OUT_CAP`
   of 64, is released in most of its pixels, and a real-time context at its
   `OUT_CAP` now takes new misses only once its read queue is empty, which
@@ -876,6 +878,13 @@ be laid out whole.
   MSHRs at an `MSHR_CAP` of 128.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
+- The display sink keeps four frames, and `get_frame` still hands out a
+  frame whose slot the fourth frame after it has started to overwrite,
+  with only the lines received so far. `share_check_either` compares only
+  the pixels that it is given, so such a frame is checked in part and
+  passes. The `top_floor_beside` tests check each frame as soon as both
+  outputs have sent it and fail a frame that is not held whole. The other
+  callers of `get_frame` were not reviewed for this.
 - Only one best-effort group at a time may be partly queued among contexts
   whose way masks overlap. A group left partial by its own context's
   bucket or caps therefore holds every best-effort context on a shared way
