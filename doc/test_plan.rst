@@ -423,6 +423,11 @@ The pass conditions are:
 Top-level tests
 ---------------
 
+Each display sink keeps the last four frames of its output. A frame is
+handed to a check only while the sink holds it whole, so a check made
+after the fourth frame behind it has begun fails as a frame not held
+rather than comparing the lines left of it.
+
 Two plusargs of the top-level testbenches print diagnostics and change no
 check. With ``+UNDERRUN_DIAG`` the first underrun of each run prints the
 slots, texel outputs and quads of the 4,096 to 8,192 cycles before it, the

@@ -44,6 +44,8 @@ module slr_disp_sink #(
   longint unsigned beats = 0;
   longint unsigned frame_end_cycle[MAX_FRAMES];
   int unsigned     frame_pix[MAX_FRAMES][$];
+  int              slot_frame[MAX_FRAMES] = '{default: -1};
+  bit              slot_whole[MAX_FRAMES] = '{default: 1'b0};
 
   // state
   state_e          state = S_OFF;
@@ -91,10 +93,10 @@ module slr_disp_sink #(
     end
   endfunction
 
-  // Copy a captured frame out; returns 0 if it is no longer held.
+  // Copy a captured frame out; returns 0 unless it is held whole.
   function automatic bit get_frame(input int unsigned index, output int unsigned pix[]);
     int slot = index % MAX_FRAMES;
-    if (index >= frames_done || index + MAX_FRAMES < frames_done) begin
+    if (slot_frame[slot] != int'(index) || !slot_whole[slot]) begin
       pix = new[0];
       return 1'b0;
     end
@@ -103,6 +105,25 @@ module slr_disp_sink #(
       pix[i] = frame_pix[slot][i];
     end
     return 1'b1;
+  endfunction
+
+  // Read one pixel of a frame that is held, complete or still arriving.
+  function automatic bit get_pixel(input int unsigned index, input int pixel,
+                                   output int unsigned word);
+    int slot = index % MAX_FRAMES;
+    word = 0;
+    if (slot_frame[slot] != int'(index) || pixel >= frame_pix[slot].size()) begin
+      return 1'b0;
+    end
+    word = frame_pix[slot][pixel];
+    return 1'b1;
+  endfunction
+
+  // Forget a frame cut off before its last line.
+  function automatic void drop_partial();
+    if (state == S_ACTIVE || state == S_HBLANK) begin
+      slot_frame[frames_started % MAX_FRAMES] = -1;
+    end
   endfunction
 
   function automatic void fail(string msg);
@@ -125,6 +146,7 @@ module slr_disp_sink #(
 
       // drop a partial frame, keep completed ones
       if (state == S_ACTIVE || state == S_HBLANK) begin
+        drop_partial();
         if (verbose) begin
           $display("sink%0d: reset drops partial frame %0d at line %0d", INDEX, frames_started,
                    line);
@@ -151,6 +173,8 @@ module slr_disp_sink #(
             end
             slot = frames_started % MAX_FRAMES;
             frame_pix[slot].delete();
+            slot_frame[slot] = int'(frames_started);
+            slot_whole[slot] = 1'b0;
             state = S_ACTIVE;
             line = 0;
             beat = 0;
@@ -186,6 +210,7 @@ module slr_disp_sink #(
                                width * height));
               end
               frame_end_cycle[slot] = cycle;
+              slot_whole[slot] = 1'b1;
               frames_done++;
               frames_started = frames_done;
               if (verbose) begin
@@ -221,6 +246,7 @@ module slr_disp_sink #(
         stop_now = 1'b0;
         stop_after_beat = 1'b0;
         enabled = 1'b0;
+        drop_partial();
         frames_started = frames_done;
         line = 0;
         beat = 0;

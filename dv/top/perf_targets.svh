@@ -955,24 +955,11 @@
   // Pixel of frame f as the sink holds it, complete or still arriving.
   function automatic bit seen_pixel(input int eye, input int frame, input int index,
                                     output int unsigned word);
-    int started = (eye == 0) ? sink0.frames_started : sink1.frames_started;
-    int slot = frame % 4;
-    word = 0;
-    if (frame > started || frame + 4 <= started) begin
+    if (frame < 0) begin
+      word = 0;
       return 1'b0;
     end
-    if (eye == 0) begin
-      if (index >= sink0.frame_pix[slot].size()) begin
-        return 1'b0;
-      end
-      word = sink0.frame_pix[slot][index];
-    end else begin
-      if (index >= sink1.frame_pix[slot].size()) begin
-        return 1'b0;
-      end
-      word = sink1.frame_pix[slot][index];
-    end
-    return 1'b1;
+    return (eye == 0) ? sink0.get_pixel(frame, index, word) : sink1.get_pixel(frame, index, word);
   endfunction
 
   // Check a pixel against the model with the layers of some of the eye's

@@ -80,33 +80,6 @@
     rel_count_on = 1'b1;
   endfunction
 
-  // Count the bytes of the 64-byte lines that hold tap (i0, j0) of every pixel of an RGBA8
-  // layer in its rectangle. Every textured pixel needs that tap, so one frame of the layer
-  // reads at least these bytes from a cold cache.
-  function automatic longint unsigned rel_layer_lines(input hmat_t h, input int x0, input int y0,
-                                                      input int x1, input int y1,
-                                                      input int tex_w, input int tex_h);
-    bit seen[int];
-    real a = $itor(h[0]) / 16777216.0;
-    real b = $itor(h[1]) / 16777216.0;
-    real c = $itor(h[2]) / 65536.0;
-    real d = $itor(h[3]) / 16777216.0;
-    real e = $itor(h[4]) / 16777216.0;
-    real f = $itor(h[5]) / 65536.0;
-    for (int y = y0; y < y1; y++) begin
-      for (int x = x0; x < x1; x++) begin
-        real u = a * (x + 0.5) + b * (y + 0.5) + c;
-        real v = d * (x + 0.5) + e * (y + 0.5) + f;
-        int i = int'($floor(u - 0.5));
-        int j = int'($floor(v - 0.5));
-        if (i >= 0 && i < tex_w && j >= 0 && j < tex_h) begin
-          seen[(j >> 1) * ((tex_w + 7) / 8) + (i >> 3)] = 1'b1;
-        end
-      end
-    end
-    return 64 * longint'(seen.num());
-  endfunction
-
   function automatic bit rel_fill_beat(input int eye);
     return disp_tdata[eye][29:0] == env.underrun_color[29:0] &&
            disp_tdata[eye][59:30] == env.underrun_color[29:0];
@@ -215,7 +188,6 @@
     int fill_beats;
     int first;
     longint unsigned start_cycle;
-    longint unsigned top_bytes = 0;
     real allowance;
     real at_cap;
     localparam int WIDTH = 48;
@@ -273,9 +245,6 @@
       end
       make_homography(h, 3.0, 3.0, 24.0, 16.0, TOP_W / 2.0, TOP_H / 2.0);
       pose_write(.eye(eye), .h(h), .layer(1), .x0(8), .y0(4), .x1(40), .y1(28));
-      if (!yuv_top) begin
-        top_bytes += rel_layer_lines(h, 8, 4, 40, 28, TOP_W, TOP_H);
-      end
     end
 
     // both eyes from the cold start
@@ -322,10 +291,10 @@
     // Ctx 0 must sit at its cap for at least half of the run, or the cap did not hold it.
     if (cap_held) begin
       at_cap = real'(rel_cycles_at_cap) / real'(rel_cycles_counted);
-      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes over %0d and %0d frames of the eyes, whose first taps cover %0d bytes a frame of both eyes; ctx 1 read %0d bytes",
+      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes over %0d and %0d frames of the eyes; ctx 1 read %0d bytes",
                      OUT_CAP, rel_cycles_at_cap, rel_cycles_counted, at_cap,
                      env.ctx_max_outstanding[0], rel_bytes_of_sid[8'h40], frames_of(0) - first,
-                     frames_of(1) - first, top_bytes, rel_bytes_of_sid[8'h41]));
+                     frames_of(1) - first, rel_bytes_of_sid[8'h41]));
       env.checks_done++;
       if (at_cap < 0.5) begin
         env.check_fail("ctx 0 sat at its cap in less than half of the run, so the case is void");

@@ -879,13 +879,6 @@ be laid out whole.
   cache unit test.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
-- The display sink keeps four frames, and `get_frame` still hands out a
-  frame whose slot the fourth frame after it has started to overwrite,
-  with only the lines received so far. `share_check_either` compares only
-  the pixels that it is given, so such a frame is checked in part and
-  passes. The `top_floor_beside` tests check each frame as soon as both
-  outputs have sent it and fail a frame that is not held whole. The other
-  callers of `get_frame` were not reviewed for this.
 - Only one best-effort group at a time may be partly queued among contexts
   whose way masks overlap. A group left partial by its own context's
   bucket or caps therefore holds every best-effort context on a shared way
