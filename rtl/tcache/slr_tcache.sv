@@ -162,8 +162,8 @@ module slr_tcache
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
   logic        [    NUM_CTX-1:0]                            held_r;
-  logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          held_hold_r;
-  logic        [    NUM_CTX-1:0]                            held_recent;
+  logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          bucket_hold_r;
+  logic        [    NUM_CTX-1:0]                            bucket_recent;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -348,9 +348,9 @@ module slr_tcache
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (held_r),
-      .i_held_limited (reserve_limited),
-      .i_held_recent  (held_recent),
+      .i_ctx_held     (held_r),
+      .i_reserve_limited(reserve_limited),
+      .i_bucket_recent(bucket_recent),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
       .i_valid        (tags_valid),
@@ -654,11 +654,11 @@ module slr_tcache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_hold_r <= '0;
-      held_hold_r  <= '0;
+      bucket_hold_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         limit_hold_r[c] <= hold_next(i_ctx_limited[c], limit_hold_r[c]);
-        held_hold_r[c]  <= hold_next(i_ctx_bucket_held[c], held_hold_r[c]);
+        bucket_hold_r[c] <= hold_next(i_ctx_bucket_held[c], bucket_hold_r[c]);
       end
     end
   end
@@ -666,7 +666,7 @@ module slr_tcache
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       reserve_limited[c] = limited_r[c] || (limit_hold_r[c] != '0);
-      held_recent[c] = held_hold_r[c] != '0;
+      bucket_recent[c] = bucket_hold_r[c] != '0;
     end
   end
 

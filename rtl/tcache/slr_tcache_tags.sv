@@ -15,9 +15,9 @@ module slr_tcache_tags
     input  logic     [NUM_CTX-1:0] i_ctx_halted,
     input  logic     [NUM_CTX-1:0] i_ctx_clear,
     input  logic     [NUM_EYES-1:0] i_lead_low,
-    input  logic     [NUM_CTX-1:0] i_ctx_limited,
-    input  logic     [NUM_CTX-1:0] i_held_limited,
-    input  logic     [NUM_CTX-1:0] i_held_recent,
+    input  logic     [NUM_CTX-1:0] i_ctx_held,
+    input  logic     [NUM_CTX-1:0] i_reserve_limited,
+    input  logic     [NUM_CTX-1:0] i_bucket_recent,
     output logic     [NUM_CTX-1:0] o_ctx_stop,
     output logic     [NUM_CTX-1:0] o_ctx_clearing,
 
@@ -293,12 +293,12 @@ module slr_tcache_tags
 
     // leave the last free MSHRs to real-time contexts that are not limited
     spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
-    if (rt && i_held_limited[ctx] && (spare < room)) begin
+    if (rt && i_reserve_limited[ctx] && (spare < room)) begin
       room = spare;
     end
 
     // wait for the read queue of a throttled context
-    if (!i_ctx_rd_ok[ctx] && (!rt || i_held_recent[ctx])) begin
+    if (!i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx])) begin
       room = '0;
     end
   end
@@ -313,7 +313,7 @@ module slr_tcache_tags
 
     // Release on either eye's flag, because a held pass of one eye holds the
     // other eye's passes behind it in this stage.
-    lead_drop = rt && !pass_r.slot.bg && (i_lead_low != '0) && i_ctx_limited[ctx];
+    lead_drop = rt && !pass_r.slot.bg && (i_lead_low != '0) && i_ctx_held[ctx];
     hold_group = pass_r.slot.be && !stop && !group_end && shared_partial[ctx];
     go = i_queue_room[queue];
     want = (valid_r && !behind && !hold_group) ? (pass_r.bank_used & ~done_r) : '0;
