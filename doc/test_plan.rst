@@ -591,6 +591,11 @@ a staged row pair waiting, or with its reads at their cap.
        after the cold one ending within two panel periods (66 lines of
        1,667 cycles) of the frame before, and at 200 bytes per microsecond
        the limited context's fill colour after the cold frame
+   * - ``top_lead_floor_reset_base``
+     - the run of ``top_lead_floor_limited`` with the base layer's context
+       left at its reset ``C_RATE`` and ``C_CAP``, so it is never over its
+       own limits. The same checks apply, and after the cold frame no pixel
+       may show the base context's fill colour (reported under ``release``)
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of

@@ -2593,8 +2593,11 @@
   end
 
   // With expect_fill set, ctx 3's rate is low enough that its bucket runs
-  // dry, so its fill colour must appear after the cold frame.
-  task automatic test_lead_floor(input int rate = LEAD_FLOOR_RATE, input bit expect_fill = 1'b0);
+  // dry, so its fill colour must appear after the cold frame. With
+  // base_reset_caps set, ctx 0 keeps its reset C_RATE and C_CAP, so it is
+  // never over its own limits and its fill colour must never appear.
+  task automatic test_lead_floor(input int rate = LEAD_FLOOR_RATE, input bit expect_fill = 1'b0,
+                                 input bit base_reset_caps = 1'b0);
     hmat_t h;
     ref_eye_t cfg;
     ref_eye_t fill_cfg;
@@ -2631,8 +2634,13 @@
     note("textures filled");
 
     // base layer of ctx 0 under the full-panel layer of the limited ctx 3
-    ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(SID_BASE), .prot(NONSECURE), .out_cap(64),
-             .mshr_cap(64));
+    if (base_reset_caps) begin
+      ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(SID_BASE), .prot(NONSECURE),
+               .write_limits(1'b0));
+    end else begin
+      ctx_open(0, .weight(1), .ways(8'b0000_0011), .sid(SID_BASE), .prot(NONSECURE),
+               .out_cap(64), .mshr_cap(64));
+    end
     ctx_open(3, .weight(4), .ways(8'b0000_1100), .rd_bytes_per_us(rate), .sid(SID_LIMITED),
              .prot(NONSECURE), .depth(DEPTH), .fill(FILL3));
     layer_bind(0, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(BASE_TEX), .pitch(EYE_TEX_PITCH),
@@ -2699,8 +2707,8 @@
 
     // Each pixel shows the texels or the fill colours of ctx 3 and ctx 0. The
     // rule releases every context over its own limits, and ctx 0 is held by
-    // its OUT_CAP of 64 at times, so its fill colour is counted apart and not
-    // failed here.
+    // its OUT_CAP of 64 at times, so its fill colour is counted apart and
+    // failed below only when ctx 0 has no limits.
     cfg = env.active_cfg[0];
     fill_cfg = cfg;
     fill_cfg.ctx_halted[3] = 1'b1;
@@ -2736,6 +2744,17 @@
     end
     if (base_released != 0 && lead_floor_held[0] == 0) begin
       env.check_fail("ctx 0 shows its fill colour but was never limited while eye 0 was below the lead floor");
+    end
+
+    // no fill colour of a base context at the reset caps
+    if (base_reset_caps) begin
+      env.checks_done++;
+      $display("ctx 0 at the reset caps: fill colour in %0d pixels after the cold frame (bound 0), %0d display slots released in the run",
+               base_released, env.released_display[0]);
+      if (base_released != 0) begin
+        env.target_miss("release", $sformatf("ctx 0 has no limits of its own but shows its fill colour in %0d pixels after the cold frame",
+                                             base_released));
+      end
     end
 
     // a context held by its bucket must show its fill colour
@@ -3019,6 +3038,7 @@
       "top_lead_floor": test_lead_floor();
       "top_frame_end_fill": test_frame_end_fill();
       "top_lead_floor_limited": test_lead_floor(LEAD_FLOOR_LOW_RATE, 1'b1);
+      "top_lead_floor_reset_base": test_lead_floor(LEAD_FLOOR_LOW_RATE, 1'b1, 1'b1);
       "top_weak_wb_latency": test_weak_wb_latency();
       default: found = 1'b0;
     endcase

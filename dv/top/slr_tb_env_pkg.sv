@@ -306,18 +306,23 @@ package slr_tb_env_pkg;
                            input bit [2:0] prot = NONSECURE, input bit best_effort = 1'b0,
                            input int depth = 4096, input int out_cap = CAP_RESET_OUT,
                            input int mshr_cap = CAP_RESET_MSHR,
-                           input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0);
+                           input int unsigned fill = 32'hFF00_0000, input int watchdog_us = 0,
+                           input bit write_limits = 1'b1);
       reg_write(caddr(ctx, C_POLICY), {15'h0, best_effort, ways, 8'(weight)});
       reg_write(caddr(ctx, C_STREAM), {21'h0, prot, sid});
-      reg_write(caddr(ctx, C_RATE), {16'(depth), 16'(rd_bytes_per_us)});
-      reg_write(caddr(ctx, C_CAP), {16'h0, 8'(mshr_cap), 8'(out_cap)});
+
+      // With write_limits clear, C_RATE and C_CAP keep the values they hold.
+      if (write_limits) begin
+        reg_write(caddr(ctx, C_RATE), {16'(depth), 16'(rd_bytes_per_us)});
+        reg_write(caddr(ctx, C_CAP), {16'h0, 8'(mshr_cap), 8'(out_cap)});
+        ctx_out_cap[ctx] = out_cap;
+      end
       reg_write(caddr(ctx, C_FILL), fill);
       reg_write(caddr(ctx, C_WATCHDOG), 32'(watchdog_us));
       reg_write(caddr(ctx, C_CTRL), 32'h1);
       ctx_sid[ctx] = sid;
       ctx_prot[ctx] = prot;
       ctx_be[ctx] = best_effort;
-      ctx_out_cap[ctx] = out_cap;
       ctx_is_open[ctx] = 1'b1;
       for (int e = 0; e < 2; e++) begin
         shadow_cfg[e].ctx_fill[ctx] = fill;
@@ -325,8 +330,13 @@ package slr_tb_env_pkg;
         shadow_cfg[e].ctx_secure[ctx] = !prot[1];
         active_cfg[e].ctx_secure[ctx] = !prot[1];
       end
-      note($sformatf("ctx_open %0d sid 0x%02h prot %03b ways %08b rate %0d", ctx, sid, prot, ways,
-                     rd_bytes_per_us));
+      if (write_limits) begin
+        note($sformatf("ctx_open %0d sid 0x%02h prot %03b ways %08b rate %0d", ctx, sid, prot,
+                       ways, rd_bytes_per_us));
+      end else begin
+        note($sformatf("ctx_open %0d sid 0x%02h prot %03b ways %08b, C_RATE and C_CAP not written",
+                       ctx, sid, prot, ways));
+      end
     endfunction
 
     function void add_rd_range(longint unsigned lo, longint unsigned bytes, int ctx,

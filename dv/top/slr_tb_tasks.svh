@@ -35,9 +35,9 @@ function automatic void ctx_open(input int ctx, input int weight = 1, input bit 
                                  input int depth = 4096, input int out_cap = CAP_RESET_OUT,
                                  input int mshr_cap = CAP_RESET_MSHR,
                                  input int unsigned fill = 32'hFF00_0000,
-                                 input int watchdog_us = 0);
+                                 input int watchdog_us = 0, input bit write_limits = 1'b1);
   env.ctx_open(ctx, weight, ways, rd_bytes_per_us, sid, prot, best_effort, depth, out_cap,
-               mshr_cap, fill, watchdog_us);
+               mshr_cap, fill, watchdog_us, write_limits);
 endfunction
 
 function automatic void layer_bind(input int ctx, input eye_e eye, input int layer,
