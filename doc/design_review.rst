@@ -591,8 +591,10 @@ reviewed from the requirements and the plan.
        waiting on full ID lists or holding all 128 MSHRs is not.
      - ``out_display`` (the flag against the testbench's own model) and
        ``top_iso_mshr_reserve``, ``top_floor_beside``,
-       ``top_lead_floor`` and ``top_lead_floor_limited``, and the target 1
-       runs, which count released pixels as a miss of target 1.
+       ``top_lead_floor``, ``top_lead_floor_limited`` and
+       ``top_lead_floor_reset_base`` (a base context at the reset caps that
+       must show no fill colour), and the target 1 runs, which count
+       released pixels as a miss of target 1.
    * - With weights 1:2:4 and a writeback of a mesh base plus a quad (up
        to 48 passes a group), the weight-1 context's seventh of the retry
        buffer or staging cannot hold one group. It gives up every turn,
