@@ -850,8 +850,9 @@ be laid out whole.
   and its bucket and `OUT_CAP` allow a fill. A context held by its
   `OUT_CAP` alone keeps taking misses.
   `top_floor_beside`, `top_floor_beside_yuv`, `top_iso_mshr_reserve`,
-  `top_lead_floor` and `top_lead_floor_limited` pass with no underrun beat
-  after the cold frame (see the lead-floor runs below). `top_floor_beside_cap`,
+  `top_lead_floor`, `top_lead_floor_limited` and
+  `top_lead_floor_reset_base` pass with no underrun beat after the cold
+  frame (see the lead-floor runs below). `top_floor_beside_cap`,
   where the top layer's context has no bucket and an `OUT_CAP` of 2, passes
   with no underrun beat in any frame from the cold start. The base layer's
   context in `top_lead_floor_limited`, held at times by its own `OUT_CAP`
@@ -1067,8 +1068,12 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   context, held by its own `OUT_CAP` of 64 at times, is released too and
   shows its fill colour in 133,381 pixels (254,375), so these runs show
   little of what the limited context does to a display context with no
-  limits of its own, and a run with the base context at the reset caps
-  has not been made. The fill colours are found
+  limits of its own. `top_lead_floor_reset_base` is the 200 bytes/us run
+  with the base layer's context at the reset caps. It sends no underrun
+  beat, frames 1 and 2 end 164,689 and 155,208 cycles after the frame
+  before, no slot of the base context is released, and the limited
+  context shows its fill colour in 265,728 of the 276,480 pixels after the
+  cold frame. Only eye 0 is enabled in these runs. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
   wherever it appears once the cache has flagged that context limited
   while the eye was below the floor.
