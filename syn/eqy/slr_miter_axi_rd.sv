@@ -41,6 +41,8 @@ module slr_miter_axi_rd
     logic [NUM_CTX-1:0] ctx_busy;
     logic [NUM_CTX-1:0] ctx_progress;
     logic [NUM_CTX-1:0] ctx_limited;
+    logic [NUM_CTX-1:0] ctx_held;
+    logic [NUM_CTX-1:0] ctx_bucket_held;
     logic err_valid;
     bus_err_t err;
     logic idle;
@@ -91,6 +93,8 @@ module slr_miter_axi_rd
       .o_ctx_busy(gold.ctx_busy),
       .o_ctx_progress(gold.ctx_progress),
       .o_ctx_limited(gold.ctx_limited),
+      .o_ctx_held(gold.ctx_held),
+      .o_ctx_bucket_held(gold.ctx_bucket_held),
       .o_err_valid(gold.err_valid),
       .o_err(gold.err),
       .o_idle(gold.idle)
@@ -131,6 +135,8 @@ module slr_miter_axi_rd
       .o_ctx_busy(gate.ctx_busy),
       .o_ctx_progress(gate.ctx_progress),
       .o_ctx_limited(gate.ctx_limited),
+      .o_ctx_held(gate.ctx_held),
+      .o_ctx_bucket_held(gate.ctx_bucket_held),
       .o_err_valid(gate.err_valid),
       .o_err(gate.err),
       .o_idle(gate.idle)
@@ -249,10 +255,10 @@ module slr_miter_axi_rd
       assert (gold.rsp_valid == '0 || gold.rsp == gate.rsp);
       assert ({gold.req_ready, gold.arvalid, gold.araddr, gold.arid, gold.arlen, gold.arsize,
                gold.arburst, gold.arprot, gold.arcache, gold.aruser, gold.rready, gold.ctx_rd_ok,
-               gold.ctx_busy, gold.ctx_progress, gold.ctx_limited, gold.err_valid, gold.err, gold.idle} ==
+               gold.ctx_busy, gold.ctx_progress, gold.ctx_limited, gold.ctx_held, gold.ctx_bucket_held, gold.err_valid, gold.err, gold.idle} ==
               {gate.req_ready, gate.arvalid, gate.araddr, gate.arid, gate.arlen, gate.arsize,
                gate.arburst, gate.arprot, gate.arcache, gate.aruser, gate.rready, gate.ctx_rd_ok,
-               gate.ctx_busy, gate.ctx_progress, gate.ctx_limited, gate.err_valid, gate.err, gate.idle});
+               gate.ctx_busy, gate.ctx_progress, gate.ctx_limited, gate.ctx_held, gate.ctx_bucket_held, gate.err_valid, gate.err, gate.idle});
     end
   end
 
