@@ -1069,19 +1069,11 @@ package slr_tb_env_pkg;
       end
     endfunction
 
-    // Forget the releases of frames that the sinks no longer hold.
-    function void release_prune(input int eye, input int oldest);
+    // Forget the display releases of an eye's frames from first up to last.
+    function void release_prune(input int eye, input int first, input int last);
       for (int i = releases.size() - 1; i >= 0; i--) begin
-        if (releases[i].eye == eye && !releases[i].be && releases[i].frame < oldest) begin
-          releases.delete(i);
-        end
-      end
-    endfunction
-
-    // Forget the releases of an eye's frames from first on.
-    function void release_prune_from(input int eye, input int first);
-      for (int i = releases.size() - 1; i >= 0; i--) begin
-        if (releases[i].eye == eye && !releases[i].be && releases[i].frame >= first) begin
+        if (releases[i].eye == eye && !releases[i].be && releases[i].frame >= first
+            && releases[i].frame <= last) begin
           releases.delete(i);
         end
       end

@@ -698,11 +698,11 @@
       // drop the records of frames that the sinks no longer hold
       if (int'(sink0.frames_done) != rel_frames_pruned[0]) begin
         rel_frames_pruned[0] = int'(sink0.frames_done);
-        env.release_prune(0, rel_frames_pruned[0] - sink0.MAX_FRAMES - 1);
+        env.release_prune(0, int'(32'h8000_0000), rel_frames_pruned[0] - sink0.MAX_FRAMES - 2);
       end
       if (int'(sink1.frames_done) != rel_frames_pruned[1]) begin
         rel_frames_pruned[1] = int'(sink1.frames_done);
-        env.release_prune(1, rel_frames_pruned[1] - sink1.MAX_FRAMES - 1);
+        env.release_prune(1, int'(32'h8000_0000), rel_frames_pruned[1] - sink1.MAX_FRAMES - 2);
       end
     end
   end

@@ -23,8 +23,8 @@ module tb_top;
     underruns_before_reset[1] = sink1.underrun_beats;
 
     // forget the releases of the frames that the reset cut off
-    env.release_prune_from(0, frames_of(0));
-    env.release_prune_from(1, frames_of(1));
+    env.release_prune(0, frames_of(0), int'(32'h7fff_ffff));
+    env.release_prune(1, frames_of(1), int'(32'h7fff_ffff));
     rst_n <= 1'b1;
     mem_rst_n <= 1'b1;
     env.mirror_reset();
