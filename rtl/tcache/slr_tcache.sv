@@ -461,7 +461,7 @@ module slr_tcache
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited   (held_r),
+      .i_ctx_held      (held_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
       .i_head_valid    (head_valid),

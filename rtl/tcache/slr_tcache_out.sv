@@ -8,7 +8,7 @@ module slr_tcache_out
     input logic               i_rst_n,
     input logic [NUM_CTX-1:0] i_ctx_halted,
     input logic [NUM_EYES-1:0] i_lead_low,
-    input logic [NUM_CTX-1:0] i_ctx_limited,
+    input logic [NUM_CTX-1:0] i_ctx_held,
     input logic [NUM_CTX-1:0] i_be_ready,
     input logic [NUM_CTX-1:0] i_way_blocked,
 
@@ -137,7 +137,7 @@ module slr_tcache_out
       // drop a display wait on a held context below the lead floor
       if (q < NUM_EYES) begin
         release_fill[q] = release_fill[q]
-            || (!lines_ok_r[q] && i_lead_low[q] && i_ctx_limited[i_head[q].slot.ctx]);
+            || (!lines_ok_r[q] && i_lead_low[q] && i_ctx_held[i_head[q].slot.ctx]);
       end
       ready[q] = i_head_valid[q] && (release_fill[q] || lines_ok_r[q]);
     end
