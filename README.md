@@ -133,7 +133,7 @@ target is named:
 | Pixels released below the lead floor over 8 slices of frame 1, reference load, reference configuration | 0 | 0 and 0 of 276,480 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
 | Read bytes per output pixel at the reference load | none stated | 7.72 for the display contexts, 7.84 with writeback | `top_target1_short` |
-| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
+| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load | 0 | 306,485 and 325,501 of 1,105,920, none in slices 0 to 34, 8.37 GB/s read by the display contexts, no released pixel | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2858, 0.5712 | `sched_drr` |
@@ -936,8 +936,10 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   released pixel. Before the floor was judged at the output, the cause
   found was that the skip estimate assumes the filter's rate, so when
   reads are the limit late row pairs are still issued and arrive late. It
-  was not probed again. `make target1` and `make target1_mesh` have not been run on
-  the group design. The next steps measured as the largest are MSHRs taken
+  was not probed again. `make target1` fills 306,485 and 325,501 of the
+  1,105,920 beats of frame 1, none in slices 0 to 34 and 6,480 to 15,303
+  a slice from slice 35 on, and releases no pixel. `make target1_mesh` has
+  not been run on the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
 - The margin run `top_target1_margin`, the load of `top_target1_short`
