@@ -220,7 +220,14 @@ MB, -1721.6 ps alone), and gave the worst slack alone of every unit in
 the table below again, except that `slr_xform` with its lanes now gives
 +874.4 ps with the reset timed. Its OpenSTA run of the linked design was
 stopped after 15 minutes at 13.5 GB, to leave the memory to a test run,
-and gave no figure. The complete run gave these figures:
+and gave no figure. The latest run (`SYNTH_JOBS=2`, on the tree before the
+bucket flag of the read master) finished all 23 synthesis runs and the
+buffering of every unit but the flat `slr_tcache`, whose OpenROAD run was
+ended by the out-of-memory killer at 9.5 GB beside test builds, so it
+reached no OpenSTA run of the linked design. It gave the worst slack
+alone of every unit in the table below again, except `slr_axi_rd`
+(+301.4 ps), `slr_out` (+146.6 ps) and `slr_sched` (-302.2 ps), all
+with the reset timed. The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -1202,7 +1209,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
-  `slr_sched` (-250.2 ps with the reset timed, from `i_lines_consumed` to
+  `slr_sched` (-302.2 ps with the reset timed in the latest `make synth`, from `i_lines_consumed` to
   `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
   (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
   design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
