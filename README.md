@@ -227,7 +227,9 @@ ended by the out-of-memory killer at 9.5 GB beside test builds, so it
 reached no OpenSTA run of the linked design. It gave the worst slack
 alone of every unit in the table below again, except `slr_axi_rd`
 (+301.4 ps), `slr_out` (+146.6 ps) and `slr_sched` (-302.2 ps), all
-with the reset timed. The complete run gave these figures:
+with the reset timed. With the bucket flag, `bash syn/run_synth.sh --unit
+slr_axi_rd` gives +355.9 ps (145 s at 945 MB, buffered in 73 s at 563
+MB). The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
