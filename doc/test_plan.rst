@@ -185,6 +185,13 @@ Unit tests
        above the lead floor of its eye, and held at its MSHR cap in the
        compare stage with no eye low and with the other eye low (see the
        bound below)
+   * - ``tcache_held_miss``
+     - a real-time context held by its bucket with its read permission
+       low, whose quads must take no MSHR and wait in the compare stage,
+       then take their misses once the permission rises, and with the
+       permission low take none until the bucket flag has been low for 64
+       cycles; then the same context held by its cap alone, which must
+       take a miss with the permission low
    * - ``tcache_sweep``
      - a surface key held by two contexts, swept with misses on it still
        filling, then given to a binding of other memory at the same texel
@@ -261,7 +268,10 @@ Unit tests
        lendable IDs beside four open real-time contexts that read nothing,
        a real-time context flagged limited while it waits on its full ID
        lists beside a context of larger demand, the demand split and a hung
-       ID (below)
+       ID (below). In every cycle ``o_ctx_bucket_held`` must lie within
+       ``o_ctx_held`` and stay low for a context whose rate has been zero
+       for three cycles, and the random phase must hold a context by its
+       cap alone in at least one cycle
    * - ``ctxq_unit``
      - ring order, descriptor errors, context reset beside running contexts
    * - ``sharp_unit``, ``out_display``, ``out_writeback``
@@ -407,9 +417,16 @@ The pass conditions are:
        of the second
    * - ``o_ctx_limited`` of contexts without reads
      - never high
+   * - ``o_ctx_held[1]`` and ``o_ctx_bucket_held[1]``
+     - high in at least 99% of the first window
 
 Top-level tests
 ---------------
+
+Each display sink keeps the last four frames of its output. A frame is
+handed to a check only while the sink holds it whole, so a check made
+after the fourth frame behind it has begun fails as a frame not held
+rather than comparing the lines left of it.
 
 Two plusargs of the top-level testbenches print diagnostics and change no
 check. With ``+UNDERRUN_DIAG`` the first underrun of each run prints the
@@ -579,6 +596,25 @@ a staged row pair waiting, or with its reads at their cap.
        after the cold one ending within two panel periods (66 lines of
        1,667 cycles) of the frame before, and at 200 bytes per microsecond
        the limited context's fill colour after the cold frame
+   * - ``top_lead_floor_reset_base``
+     - the run of ``top_lead_floor_limited`` with the base layer's context
+       left at its reset ``C_RATE`` and ``C_CAP``, so it is never over its
+       own limits. The same checks apply, and after the cold frame no pixel
+       may show the base context's fill colour (reported under ``release``)
+   * - ``top_floor_beside``, ``top_floor_beside_yuv``,
+       ``top_floor_beside_cap``
+     - a real-time context held by a bucket of 10 bytes per microsecond,
+       or by an ``OUT_CAP`` of 2 with no bucket, owns an RGBA8 (or YUV)
+       layer minified 3 times over the middle of each eye, above the
+       one-to-one base layer of a real-time context at its reset caps. In
+       the three frames from the cold start neither output may send an
+       underrun beat, and every pixel must equal the model with the held
+       context's layer textured or in its fill colour. The bucket-held
+       context must read at least half of what its bucket allows. The
+       cap-held context must have 2 reads outstanding in at least half of
+       the cycles and show its fill colour in some pixel. Each frame is
+       checked as soon as both outputs have sent it, and it must be held
+       whole by the sink
    * - ``top_stall_be_pins``, ``top_stall_rt_compare``,
        ``top_stall_rt_compare_caps``
      - best-effort contexts on shared two-way masks, or way masks of
@@ -717,8 +753,10 @@ a staged row pair waiting, or with its reads at their cap.
        ``LEAD_TARGET`` then raised from 2 to 6 (taken within 4,000 cycles,
        and the frame equals the model), and a frame's first beat while
        both sinks are in their vertical blank and output 1 shows none, with
-       the side-by-side layout then set. When the last test finds no such
-       cycle in four frames, it reports the case under
+       the side-by-side layout then set. In the last test eye 1's context
+       has an ``MSHR_CAP`` of 64, so the lead floor releases its passes and
+       eye 0's first lines reach output 0 in the blank. When the test finds
+       no such cycle in four frames, it reports the case under
        ``case_not_reached``
 
 In ``top_skip_sharpen`` eye 0 reads a layer that does not fit in its two
@@ -923,8 +961,9 @@ on a pixel of the window that differs from the model of its slice's pose,
 and when a writeback context writes nothing in the window or runs out of
 jobs. A pixel that equals the model with some of the eye's contexts shown
 in their fill colours is a released pixel. It comes from a pass released
-below the lead floor while its context was limited, so the display lost
-it as it loses an underrun beat. Released pixels are counted apart from
+below the lead floor while its context was held by its own bucket,
+``OUT_CAP`` or an ``MSHR_CAP`` below 128, so the display lost it as it
+loses an underrun beat. Released pixels are counted apart from
 underrun beats, and any released pixel in the window misses target 1
 under the tag ``released``, as an underrun beat does under ``underrun``.
 
@@ -2145,9 +2184,15 @@ only the rows named, for example ``python3 scripts/mutants.py run --rows
    * - 42 to 47
      - seed 2213, two rows from each unit
      - ``out``, ``sched``, ``tcache``
+   * - 48 and 49
+     - written for the partly queued group rule of the tag stage, not drawn
+     - ``tcache``
+   * - 50 to 53
+     - written for the lead floor at the display outputs, not drawn
+     - ``out``, ``tcache``
 
 Rows 1, 2, 24, 29 and 30 left the table when the lines they changed were
-rewritten, so 42 rows remain. Every folder of ``rtl/`` that holds logic
+rewritten, so 48 rows remain. Every folder of ``rtl/`` that holds logic
 has a row except ``top``, whose glue would need a whole-design build for
 each row. Row 41 changes the row select of the register-file tiles in
 ``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is

@@ -31,6 +31,19 @@
     end
   end
 
+  // cycles of the count in which ctx 0 has its cap of reads outstanding
+  longint unsigned rel_cycles_counted = 0;
+  longint unsigned rel_cycles_at_cap = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && rel_count_on) begin
+      rel_cycles_counted++;
+      if (env.ctx_out_cap[0] != 255 && env.ctx_outstanding[0] >= env.ctx_out_cap[0]) begin
+        rel_cycles_at_cap++;
+      end
+    end
+  end
+
   // The outputs are judged at the falling edge, from what the rising edge between sampled,
   // so a withdrawn beat is reported before the design's own assertions stop the run.
   always @(negedge clk) begin
@@ -62,6 +75,8 @@
     for (int s = 0; s < 256; s++) begin
       rel_bytes_of_sid[s] = 0;
     end
+    rel_cycles_counted = 0;
+    rel_cycles_at_cap = 0;
     rel_count_on = 1'b1;
   endfunction
 
@@ -84,6 +99,17 @@
       end
     end
     return count;
+  endfunction
+
+  // Fail a frame that the sink no longer holds whole.
+  function automatic void rel_whole_check(input int eye, input int frame, input int pixels);
+    int unsigned seen[];
+    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
+    env.checks_done++;
+    if (!got || seen.size() != pixels) begin
+      env.check_fail($sformatf("output %0d frame %0d is held with %0d of %0d pixels", eye, frame,
+                               seen.size(), pixels));
+    end
   endfunction
 
   // Print a held frame as one character per pixel: '.' equal to the first model, 'f' to
@@ -151,10 +177,11 @@
   // a bucket-limited context beside an unlimited one
 
   // Ctx 1, real-time and unlimited, owns a one-to-one base layer of each eye. Ctx 0,
-  // real-time at 10 bytes/us with every MSHR allowed, owns a top layer minified 3 times
-  // over the middle of each eye. Every pixel must be the model's with ctx 0's layer
+  // real-time with every MSHR allowed, owns a top layer minified 3 times over the middle
+  // of each eye. Ctx 0 is held by a bucket of 10 bytes/us, or with cap_held by an
+  // OUT_CAP of 2 and no bucket. Every pixel must be the model's with ctx 0's layer
   // textured or in its fill colour, and no beat may be filled.
-  task automatic test_floor_beside(input bit yuv_top);
+  task automatic test_floor_beside(input bit yuv_top, input bit cap_held = 1'b0);
     hmat_t h;
     int fill_pixels;
     int fill_total = 0;
@@ -162,6 +189,7 @@
     int first;
     longint unsigned start_cycle;
     real allowance;
+    real at_cap;
     localparam int WIDTH = 48;
     localparam int HEIGHT = 32;
     localparam int FRAMES = 3;
@@ -169,6 +197,7 @@
     localparam int TOP_H = 96;
     localparam int RATE = 10;
     localparam int DEPTH = 600;
+    localparam int OUT_CAP = 2;
     localparam int CYCLES_PER_US = 50;
     int bt709[9] = '{1192, 0, 1836, 1192, -218, -546, 1192, 2163, 0};
     int top_pitch = yuv_top ? 320 : 4 * TOP_W;
@@ -181,10 +210,15 @@
     sink_timing(256, 100, 300);
     env.reg_write(env.gaddr(G_CYCLES_PER_US), CYCLES_PER_US);
 
-    // ctx 1 unlimited, ctx 0 held by its bucket
+    // ctx 1 unlimited, ctx 0 held by its bucket or its cap
     ctx_open(1, .sid(8'h41), .prot(NONSECURE));
-    ctx_open(0, .ways(8'h03), .rd_bytes_per_us(RATE), .sid(8'h40), .prot(NONSECURE),
-             .depth(DEPTH), .out_cap(255), .mshr_cap(128), .fill(REL_FILL0));
+    if (cap_held) begin
+      ctx_open(0, .ways(8'h03), .rd_bytes_per_us(0), .sid(8'h40), .prot(NONSECURE),
+               .depth(DEPTH), .out_cap(OUT_CAP), .mshr_cap(128), .fill(REL_FILL0));
+    end else begin
+      ctx_open(0, .ways(8'h03), .rd_bytes_per_us(RATE), .sid(8'h40), .prot(NONSECURE),
+               .depth(DEPTH), .out_cap(255), .mshr_cap(128), .fill(REL_FILL0));
+    end
 
     // layers of both eyes
     if (yuv_top) begin
@@ -219,31 +253,64 @@
     rel_count_start();
     start_cycle = cycle;
     first = frames_of(0);
-    run_frames(FRAMES);
-    rel_count_on = 1'b0;
+    run_frames(1);
 
-    // ctx 0 must read at its bucket's rate, or nothing holds it
-    allowance = real'(RATE) * real'(cycle - start_cycle) / CYCLES_PER_US + DEPTH;
-    note($sformatf("ctx 0 read %0d bytes in %0d cycles, %0.0f allowed by its bucket; ctx 1 read %0d bytes",
-                   rel_bytes_of_sid[8'h40], cycle - start_cycle, allowance,
-                   rel_bytes_of_sid[8'h41]));
-    env.checks_done++;
-    if (real'(rel_bytes_of_sid[8'h40]) < 0.5 * allowance) begin
-      env.check_fail("ctx 0 read less than half of its bucket, so the case is void");
-    end
-
-    // every frame of both eyes from the first
+    // Check each frame once both eyes have sent it. The sinks keep four frames, and an eye
+    // that runs ahead would otherwise start to overwrite the first one before it is read.
     for (int f = first; f < first + FRAMES; f++) begin
+      while (frames_of(0) <= f || frames_of(1) <= f) begin
+        @(posedge clk);
+      end
       for (int e = 0; e < 2; e++) begin
         fill_beats = rel_fill_beats(e, f);
         $display("output %0d frame %0d: %0d of %0d beats filled (bound 0)", e, f, fill_beats,
                  WIDTH * HEIGHT / 2);
+        rel_whole_check(e, f, WIDTH * HEIGHT);
         share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
         fill_total += fill_pixels;
+        if ($test$plusargs("REL_MAP")) begin
+          rel_print_map(e, f, env.active_cfg[e], 8'b0000_0001);
+        end
       end
     end
-    note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes", fill_total,
-                   FRAMES));
+    rel_count_on = 1'b0;
+    note($sformatf("frames %0d and %0d sent", frames_of(0), frames_of(1)));
+
+    // ctx 0 must read at its bucket's rate, or nothing holds it
+    if (!cap_held) begin
+      allowance = real'(RATE) * real'(cycle - start_cycle) / CYCLES_PER_US + DEPTH;
+      note($sformatf("ctx 0 read %0d bytes in %0d cycles, %0.0f allowed by its bucket; ctx 1 read %0d bytes",
+                     rel_bytes_of_sid[8'h40], cycle - start_cycle, allowance,
+                     rel_bytes_of_sid[8'h41]));
+      env.checks_done++;
+      if (real'(rel_bytes_of_sid[8'h40]) < 0.5 * allowance) begin
+        env.check_fail("ctx 0 read less than half of its bucket, so the case is void");
+      end
+    end
+
+    // Ctx 0 must sit at its cap for at least half of the run, or the cap did not hold it.
+    if (cap_held) begin
+      at_cap = real'(rel_cycles_at_cap) / real'(rel_cycles_counted);
+      note($sformatf("ctx 0 had %0d reads outstanding (its cap) in %0d of %0d cycles (%0.3f), at most %0d; it read %0d bytes over %0d and %0d frames of the eyes; ctx 1 read %0d bytes",
+                     OUT_CAP, rel_cycles_at_cap, rel_cycles_counted, at_cap,
+                     env.ctx_max_outstanding[0], rel_bytes_of_sid[8'h40], frames_of(0) - first,
+                     frames_of(1) - first, rel_bytes_of_sid[8'h41]));
+      env.checks_done++;
+      if (at_cap < 0.5) begin
+        env.check_fail("ctx 0 sat at its cap in less than half of the run, so the case is void");
+      end
+    end
+
+    note($sformatf("%0d pixels in ctx 0's fill colour over %0d frames of both eyes, %0d display slots of ctx 0 released",
+                   fill_total, FRAMES, env.released_display[0]));
+
+    // A held context that never shows its fill colour was not held below the floor.
+    if (cap_held) begin
+      env.checks_done++;
+      if (fill_total == 0) begin
+        env.check_fail("no pixel of ctx 0's layer is in its fill colour, so the case is void");
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -543,7 +610,10 @@
     env.bg_color(LEFT, pix_word(50, 100, 150));
     env.bg_color(RIGHT, pix_word(150, 100, 50));
     ctx_open(1, .ways(8'h0F), .sid(8'h61), .prot(NONSECURE));
-    ctx_open(2, .ways(8'hF0), .sid(8'h62), .prot(NONSECURE));
+    // Cap the thrashing context below the 128 MSHRs, so it is held by its own limit and its
+    // passes in the shared compare stage are released while either eye is below the floor.
+    // With reset caps eye 0 waits behind it in that stage and underruns, which the rules allow.
+    ctx_open(2, .ways(8'hF0), .sid(8'h62), .prot(NONSECURE), .mshr_cap(64));
     env.fill_texture(RGBA8, REL_BASE_TEX, 256, 64, 64, 2);
     layer_bind(1, .eye(LEFT), .layer(0), .fmt(RGBA8), .base(REL_BASE_TEX), .pitch(256), .w(64),
                .h(64));
@@ -604,6 +674,7 @@
     case (name)
       "top_floor_beside": test_floor_beside(1'b0);
       "top_floor_beside_yuv": test_floor_beside(1'b1);
+      "top_floor_beside_cap": test_floor_beside(1'b0, 1'b1);
       "top_yuv_release_pair": test_yuv_release_pair();
       "top_tvalid_ctrl_stop": test_tvalid_ctrl_stop();
       "top_tvalid_first_beat": test_tvalid_first_beat();

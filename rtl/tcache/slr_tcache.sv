@@ -28,6 +28,7 @@ module slr_tcache
     input  logic      [NUM_EYES-1:0] i_lead_low,
     input  logic      [NUM_CTX-1:0] i_ctx_limited,
     input  logic      [NUM_CTX-1:0] i_ctx_held,
+    input  logic      [NUM_CTX-1:0] i_ctx_bucket_held,
     input  logic                    i_sweep_valid,
     input  logic      [        7:0] i_sweep_key,
     output logic                    o_sweep_ready,
@@ -161,6 +162,8 @@ module slr_tcache
   logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          limit_hold_r;
   logic        [    NUM_CTX-1:0]                            reserve_limited;
   logic        [    NUM_CTX-1:0]                            held_r;
+  logic        [    NUM_CTX-1:0][LIMIT_HOLD_W-1:0]          bucket_hold_r;
+  logic        [    NUM_CTX-1:0]                            bucket_recent;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
@@ -345,8 +348,9 @@ module slr_tcache
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited  (held_r),
-      .i_held_limited (reserve_limited),
+      .i_ctx_held     (held_r),
+      .i_reserve_limited(reserve_limited),
+      .i_bucket_recent(bucket_recent),
       .o_ctx_stop     (ctx_stop),
       .o_ctx_clearing (ctx_clearing),
       .i_valid        (tags_valid),
@@ -457,7 +461,7 @@ module slr_tcache
       .i_rst_n        (i_rst_n),
       .i_ctx_halted   (halted),
       .i_lead_low     (i_lead_low),
-      .i_ctx_limited   (held_r),
+      .i_ctx_held      (held_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
       .i_head_valid    (head_valid),
@@ -633,16 +637,28 @@ module slr_tcache
   // reserve would take all its misses then. So the reserve keeps a context
   // limited until the flag has stayed low for LIMIT_HOLD cycles. A context's
   // own cap is left out, because it frees one MSHR at a time.
+  //
+  // A context held by its own bucket takes no miss while its reads wait,
+  // because the MSHR would only wait behind them and the other display
+  // contexts need it. Its flag is held in the same way. A context held by
+  // its OUT_CAP alone is left out, because its waiting reads go out as its
+  // own reads return and it already keeps off the MSHR reserve.
+  function automatic logic [LIMIT_HOLD_W-1:0] hold_next(input logic flag,
+                                                        input logic [LIMIT_HOLD_W-1:0] count);
+    if (flag) begin
+      return LIMIT_HOLD_W'(LIMIT_HOLD);
+    end
+    return (count != '0) ? count - 1'b1 : count;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_hold_r <= '0;
+      bucket_hold_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (i_ctx_limited[c]) begin
-          limit_hold_r[c] <= LIMIT_HOLD_W'(LIMIT_HOLD);
-        end else if (limit_hold_r[c] != '0) begin
-          limit_hold_r[c] <= limit_hold_r[c] - 1'b1;
-        end
+        limit_hold_r[c] <= hold_next(i_ctx_limited[c], limit_hold_r[c]);
+        bucket_hold_r[c] <= hold_next(i_ctx_bucket_held[c], bucket_hold_r[c]);
       end
     end
   end
@@ -650,6 +666,7 @@ module slr_tcache
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       reserve_limited[c] = limited_r[c] || (limit_hold_r[c] != '0);
+      bucket_recent[c] = bucket_hold_r[c] != '0;
     end
   end
 

@@ -133,7 +133,7 @@ target is named:
 | Pixels released below the lead floor over 8 slices of frame 1, reference load, reference configuration | 0 | 0 and 0 of 276,480 | `top_target1_short` |
 | Underrun beats over 8 slices of frame 1, 2160 x 128 panels, lighter load (3.31 GB/s before overfetch) | 0 | 0 and 0 of 138,240 | `top_target1_short_light` |
 | Read bytes per output pixel at the reference load | none stated | 7.72 for the display contexts, 7.84 with writeback | `top_target1_short` |
-| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load, quad slots before the group design | 0 | 1,096,628 and 1,019,046 of 1,105,920, 9.09 GB/s (not run on the group design) | `make target1` |
+| Underrun beats over 64 slices per eye of frame 1, 2160 x 2160 panels, reference load | 0 | 306,485 and 325,501 of 1,105,920, none in slices 0 to 34, 8.37 GB/s read by the display contexts, no released pixel | `make target1` |
 | Read bytes per output pixel, full-width RGB10A2 layer, 0 and 10 degrees | none stated | 2.57 and 2.60 (2.00 and 2.43 with quad slots) | `top_bytes_0deg`, `top_bytes_10deg` |
 | Read bytes per output pixel in mesh mode, 0 and 10 degrees | none stated | 3.21 and 3.33 (2.99 and 3.21 with quad slots) | `top_mesh_bytes_0deg`, `top_mesh_bytes_10deg` |
 | Best-effort shares at weights 1:2:4 over 200,000 cycles, scheduler alone | within 5% | 0.1430, 0.2858, 0.5712 | `sched_drr` |
@@ -220,7 +220,16 @@ MB, -1721.6 ps alone), and gave the worst slack alone of every unit in
 the table below again, except that `slr_xform` with its lanes now gives
 +874.4 ps with the reset timed. Its OpenSTA run of the linked design was
 stopped after 15 minutes at 13.5 GB, to leave the memory to a test run,
-and gave no figure. The complete run gave these figures:
+and gave no figure. The latest run (`SYNTH_JOBS=2`, on the tree before the
+bucket flag of the read master) finished all 23 synthesis runs and the
+buffering of every unit but the flat `slr_tcache`, whose OpenROAD run was
+ended by the out-of-memory killer at 9.5 GB beside test builds, so it
+reached no OpenSTA run of the linked design. It gave the worst slack
+alone of every unit in the table below again, except `slr_axi_rd`
+(+301.4 ps), `slr_out` (+146.6 ps) and `slr_sched` (-302.2 ps), all
+with the reset timed. With the bucket flag, `bash syn/run_synth.sh --unit
+slr_axi_rd` gives +355.9 ps (145 s at 945 MB, buffered in 73 s at 563
+MB). The complete run gave these figures:
 
 | Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -845,18 +854,25 @@ be laid out whole.
   recovery in `doc/interface.rst`). Below it, the waiting passes of a
   context held by its own bucket, `OUT_CAP` or an `MSHR_CAP` below 128 are
   released at the head of the eye's queue, and in the shared compare stage
-  while either eye is below the floor. `top_floor_beside`,
-  `top_floor_beside_yuv`, `top_iso_mshr_reserve` and `top_lead_floor`
-  pass with no underrun beat after the cold frame, but
-  `top_lead_floor_limited` underruns after it (see the lead-floor runs
-  below).
+  while either eye is below the floor. A real-time context whose reads
+  wait on its own bucket takes no new miss until its read queue is empty
+  and its bucket and `OUT_CAP` allow a fill. A context held by its
+  `OUT_CAP` alone keeps taking misses.
+  `top_floor_beside`, `top_floor_beside_yuv`, `top_iso_mshr_reserve`,
+  `top_lead_floor`, `top_lead_floor_limited` and
+  `top_lead_floor_reset_base` pass with no underrun beat after the cold
+  frame (see the lead-floor runs below). `top_floor_beside_cap`,
+  where the top layer's context has no bucket and an `OUT_CAP` of 2, passes
+  with no underrun beat in any frame from the cold start. The base layer's
+  context in `top_lead_floor_limited`, held at times by its own `OUT_CAP`
+  of 64, is released in most of its pixels.
   The release in the compare stage can show a held context's fill colour
   in the other eye, which was not below the floor itself. The top-level
   testbenches record every released slot, fail a release that the rule
   does not allow, and show the recorded slots in the model of each frame
   that `tb_top` compares. The frame checks of `tb_perf` (`compare_rows`)
   do not use the record (see the lead-floor runs below).
-  `top_weak_be_lock` no longer underruns, but the write bursts of ctx 6
+  `top_weak_be_lock` sends no underrun beat, but the write bursts of ctx 6
   move by -60.34% beside the throttled context (1,170 alone and 464
   beside it, bound 5%), and the cause was not probed. `top_skip_sharpen` cannot reach its case, because the
   stalled context (`MSHR_CAP` 64) is released under the floor and no row
@@ -868,7 +884,9 @@ be laid out whole.
   checks that nothing is released above the floor. The cache unit
   testbench drives the read master's held flag from the same limited flag
   as the MSHR reserve, so it cannot see a release of a context that waits
-  only on its ID lists or holds 128 MSHRs at an `MSHR_CAP` of 128.
+  only on its ID lists or holds 128 MSHRs at an `MSHR_CAP` of 128. Only
+  `tcache_held_miss` drives the bucket flag, which is low in every other
+  cache unit test.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
 - Only one best-effort group at a time may be partly queued among contexts
@@ -927,8 +945,10 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   released pixel. Before the floor was judged at the output, the cause
   found was that the skip estimate assumes the filter's rate, so when
   reads are the limit late row pairs are still issued and arrive late. It
-  was not probed again. `make target1` and `make target1_mesh` have not been run on
-  the group design. The next steps measured as the largest are MSHRs taken
+  was not probed again. `make target1` fills 306,485 and 325,501 of the
+  1,105,920 beats of frame 1, none in slices 0 to 34 and 6,480 to 15,303
+  a slice from slice 35 on, and releases no pixel. `make target1_mesh` has
+  not been run on the group design. The next steps measured as the largest are MSHRs taken
   per line with best-effort misses held back while display misses wait,
   and a shorter fill (both reads of a line back to back on one ID).
 - The margin run `top_target1_margin`, the load of `top_target1_short`
@@ -960,13 +980,14 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   then fill no beat. A sink whose horizontal blank shrinks by more than two
   cycles from one line to the next can find TVALID low in a ready cycle.
   Side-by-side outputs do not wait.
-- `top_tvalid_first_beat_sbs` no longer reaches its case. In four frames
-  output 0 never shows a frame's first beat while both sinks are in their
-  vertical blank and output 1 shows none, so the side-by-side switch under
-  a shown beat is not exercised. Output 0 sends 768 to 888 underrun beats
-  a frame beside eye 1's four thrashing layers. The output stage of the
-  texel cache, the lead floor at the outputs or the rule of one partly
-  queued group moved the timing, and which of them did was not found.
+- A real-time context left at the reset caps can hold every MSHR, and
+  the passes of the other eye then wait behind its passes in the shared
+  compare stage. The specification allows that (see Contexts in
+  `doc/interface.rst`), and no release applies, because such a context is
+  not over its own limits. With reset caps on eye 1's thrashing context,
+  `top_tvalid_first_beat_sbs` underran 888 of 1,152 beats in frame 0 and
+  never reached its case. The test therefore gives that context an
+  `MSHR_CAP` of 64, and it passes with 72 underrun beats in the cold frame.
 - Two other read-path changes were built and measured but are not in this
   tree. First, per-eye wait slots in the compare stage let a display pass
   short of MSHRs keep the lines it took and step aside for at most 4
@@ -1038,27 +1059,32 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   the shares of ctx 4 to 6 are 0.4943, 0.1379 and 0.3678 over 86, 24 and
   64 write bursts, no job completes, and ctx 5 is halted by its job
   watchdog 1,455,260 cycles into the drain. In `top_be_weight_drop` ctx 4
-  is 6.07% over its share in the first window, and the second window is
-  within 1.6%.
+  is 7.95% over its share in the first window (0.1542 against 0.1429),
+  and the second window is within 1.8%.
 - An output holds a frame's first beat until the frame's first lines are in
   the line FIFO, and a frame's first row pair waits until every earlier
   group of its eye has retired. With these, `top_latency_pose` and
   `top_latency_pose_mesh` meet target 2 with a worst case of 111 and 93
   cycles. Neither latency test has a writeback tile in progress at a
   slice start.
-- Beside a context limited to 2000 bytes/us that owns a full-panel
-  layer, output 0 sends no underrun beat after the cold frame, and frames
-  1 and 2 end 117,002 and 116,569 cycles after the frame before, within
-  the bound of 220,044 (`top_lead_floor`). At 200 bytes/us frames 1 and 2
-  end 183,974 and 169,835 cycles after the frame before, but output 0
-  sends 707 underrun beats in the cold frame and 412 after it, 97 in
-  frame 1 and 315 in frame 2 (`top_lead_floor_limited`). After the cold
-  frame the limited context shows its fill colour in 68,328 pixels
-  (96,174 at 200 bytes/us). The base layer's context, held by its own
-  `OUT_CAP` of 64 at times, is released too and shows its fill colour in
-  121,669 pixels (172,626), so these runs show little of what the limited context does to
-  a display context with no limits of its own, and a run with the base
-  context at the reset caps has not been made. The fill colours are found
+- Beside a context limited to 2000 or 200 bytes/us that owns a
+  full-panel layer, output 0 sends no underrun beat after the cold frame,
+  and frames 1 and 2 end 116,130 and 113,874 cycles (142,175 and 137,215
+  at 200 bytes/us) after the frame before, within the bound of 220,044
+  (`top_lead_floor`, `top_lead_floor_limited`). The limited context takes
+  no MSHR while its reads wait on its bucket, so it holds 6.3 MSHRs on
+  average at 200 bytes/us (40.1 at 2000 bytes/us) and leaves the rest to
+  the base layer. After the cold frame the limited context shows its fill
+  colour in 17,172 pixels (12,864 at 200 bytes/us). The base layer's
+  context, held by its own `OUT_CAP` of 64 at times, is released too and
+  shows its fill colour in 133,381 pixels (254,375), so these runs show
+  little of what the limited context does to a display context with no
+  limits of its own. `top_lead_floor_reset_base` is the 200 bytes/us run
+  with the base layer's context at the reset caps. It sends no underrun
+  beat, frames 1 and 2 end 164,689 and 155,208 cycles after the frame
+  before, no slot of the base context is released, and the limited
+  context shows its fill colour in 265,728 of the 276,480 pixels after the
+  cold frame. Only eye 0 is enabled in these runs. The fill colours are found
   by a search over the owners, and a context's fill colour is accepted
   wherever it appears once the cache has flagged that context limited
   while the eye was below the floor.
@@ -1074,7 +1100,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   was never reached. The test now runs at 1,600 cycles, where each context
   reaches its cap of 64, and the weight-4 context falls to a share of
   0.5304, because its own cap holds it although it keeps its turn.
-- With mesh-mode base layers at the target 1 load, 127,440 and 126,596 of
+- With mesh-mode base layers at the target 1 load, 108,688 and 105,294 of
   138,240 beats of frame 1 are filled (`top_target1_mesh_short`), held by
   the MSHRs as with homography-only layers. The display holds every MSHR
   there, so writeback contexts 4 to 6 write nothing in the window.
@@ -1134,7 +1160,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   mesh reads per context.
 - At most two writeback jobs per eye hold distinct captures, and further
   jobs wait.
-- Weaknesses found by reasoning or by a probe, without a failing test:
+- Weaknesses found by reasoning or by a probe (where a test was written for one, the item names it):
   - The skip estimate charges two cycles per untaken quad and 128 cycles
     of latency, which holds while the filter is the limit. When reads are
     the limit, late row pairs are still issued and arrive late, as
@@ -1173,12 +1199,11 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
     uses a tile.
 - `make synth` has not completed on the full design, so whole-design WNS,
   TNS and area are still open. The latest run finished every synthesis
-  and every buffering but the flat `slr_tcache`, whose parameter removal
-  did not end (now fixed), and the run was stopped. On a copy of its work
-  area `slr_tcache` was buffered, but both OpenSTA runs of the linked
-  design were ended by the memory limit of the shared machine (10 to 13
-  GB). The whole-design figures must come from one `make synth` on a
-  machine with about 16 GB free for OpenSTA.
+  and every buffering, the flat `slr_tcache` included, but its OpenSTA
+  run of the linked design was stopped at 13.5 GB to leave memory to a
+  test run, and two earlier OpenSTA runs were ended by the memory limit
+  of the shared machine (10 to 13 GB). The whole-design figures must come
+  from one `make synth` on a machine with about 16 GB free for OpenSTA.
 - 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
   from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
   `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
@@ -1186,7 +1211,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
-  `slr_sched` (-250.2 ps with the reset timed, from `i_lines_consumed` to
+  `slr_sched` (-302.2 ps with the reset timed in the latest `make synth`, from `i_lines_consumed` to
   `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
   (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
   design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
@@ -1231,21 +1256,22 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 42 rows. Of the first 36, 32 are
-  killed by tests, rows 7, 15 and 23 are proved equivalent (row 7 by k-induction on
-  read master copies with two reads per ID list and per context queue,
-  with the registers of the lendable-ID split held equal in both copies),
-  and row 5 is waived with the reason in `dv/mutants_waived.tsv`. Rows 34
-  and 35 were drawn from the scheduler with seed 2612, and rows 36 to 41
-  from `xform`, `pdiv` and `prim` with seed 2212. Rows 42 to 47 were
-  drawn from `out`, `sched` and `tcache` with seed 2213. Rows 42, 43,
-  45, 46 and 47 are killed on the tree before the tag stage split. Row 44
-  is killed by `sched_drr_no_owner`, the test written for it, which misses
-  its share target on the design itself (see below) but reports the
-  mutant's shared captures as errors. The seed of rows 1 to 30
-  was not recorded, and rows 31 to 33 were written by hand for the mesh
-  unit. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table when
-  the lines they changed were rewritten. The draws are listed in
+- The table `dv/mutants.tsv` holds 48 rows, numbered 3 to 53. In the
+  last full run 44 are killed by tests, rows 7, 15 and 23 are proved
+  equivalent (row 7 by k-induction on read master copies with two reads
+  per ID list and per context queue, with the registers of the
+  lendable-ID split held equal in both copies), and row 5 is waived with
+  the reason in `dv/mutants_waived.tsv`. Rows 34 and 35 were drawn from
+  the scheduler with seed 2612, rows 36 to 41 from `xform`, `pdiv` and
+  `prim` with seed 2212, and rows 42 to 47 from `out`, `sched` and
+  `tcache` with seed 2213. Row 44 is killed by `sched_drr_no_owner`, the
+  test written for it, which misses its share target on the design itself
+  (see below) but reports the mutant's shared captures as errors. The
+  seed of rows 1 to 30 was not recorded. Rows 31 to 33 were written by
+  hand for the mesh unit, rows 48 and 49 for the partly queued group rule
+  of the tag stage and rows 50 to 53 for the lead floor at the display
+  outputs. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table
+  when the lines they changed were rewritten. The draws are listed in
   `doc/test_plan.rst`.
 - `make formal` proves the context reset drain bound and the MSHR fill
   ownership by k-induction, and the read master's routing (10 cycles), its
