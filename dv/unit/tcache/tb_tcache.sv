@@ -2296,6 +2296,16 @@ module tb_tcache;
     end
   endtask
 
+  // wait up to limit cycles for a read of a context past an earlier count
+  task automatic wait_first_read(input int ctx, input int count_before, input int limit,
+                                 output int waited);
+    waited = 0;
+    while (reads_ctx[ctx] == count_before && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   // A display context whose reads wait on its own bucket takes no miss until
   // its read permission returns, or until the bucket flag has been low for 64
   // cycles. Its quad waits in the compare stage meanwhile. A context held by
@@ -2343,11 +2353,7 @@ module tb_tcache;
     // the permission alone lets the misses go while the flag is high
     $display("[%0d] held_miss: read permission high", cycle);
     ctx_rd_ok[2] <= 1'b1;
-    waited = 0;
-    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_first_read(2, reads_before, HELD_WAIT, waited);
     $display("[%0d] held_miss: first read of context 2 after %0d cycles", cycle, waited);
     if (reads_ctx[2] == reads_before) fail("context 2 took no miss with its read permission high");
     drain("held quads");
@@ -2362,11 +2368,7 @@ module tb_tcache;
     if (reads_ctx[2] != reads_before) fail("held context 2 took a miss with its permission low");
     ctx_limited[2] <= 1'b0;
     ctx_bucket_held[2] <= 1'b0;
-    waited = 0;
-    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_first_read(2, reads_before, HELD_WAIT, waited);
     $display("[%0d] held_miss: first read of context 2 %0d cycles after the flag fell (hold %0d)",
              cycle, waited, HOLD_CYCLES);
     if (waited < HOLD_CYCLES) begin
@@ -2383,11 +2385,7 @@ module tb_tcache;
     repeat (4) @(posedge clk);
     reads_before = reads_ctx[2];
     for (int k = 2 * HELD_QUADS; k < 3 * HELD_QUADS; k++) stim.push_back(held_slot(k));
-    waited = 0;
-    while (reads_ctx[2] == reads_before && waited < HELD_WAIT) begin
-      @(posedge clk);
-      waited++;
-    end
+    wait_first_read(2, reads_before, HELD_WAIT, waited);
     $display("[%0d] held_miss: first read of context 2 held by its cap after %0d cycles", cycle,
              waited);
     if (reads_ctx[2] == reads_before) begin
