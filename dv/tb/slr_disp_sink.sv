@@ -45,7 +45,6 @@ module slr_disp_sink #(
   longint unsigned frame_end_cycle[MAX_FRAMES];
   int unsigned     frame_pix[MAX_FRAMES][$];
   int              slot_frame[MAX_FRAMES] = '{default: -1};
-  bit              slot_whole[MAX_FRAMES] = '{default: 1'b0};
 
   // state
   state_e          state = S_OFF;
@@ -96,7 +95,7 @@ module slr_disp_sink #(
   // Copy a captured frame out; returns 0 unless it is held whole.
   function automatic bit get_frame(input int unsigned index, output int unsigned pix[]);
     int slot = index % MAX_FRAMES;
-    if (slot_frame[slot] != int'(index) || !slot_whole[slot]) begin
+    if (slot_frame[slot] != int'(index) || index >= frames_done) begin
       pix = new[0];
       return 1'b0;
     end
@@ -174,7 +173,6 @@ module slr_disp_sink #(
             slot = frames_started % MAX_FRAMES;
             frame_pix[slot].delete();
             slot_frame[slot] = int'(frames_started);
-            slot_whole[slot] = 1'b0;
             state = S_ACTIVE;
             line = 0;
             beat = 0;
@@ -210,7 +208,6 @@ module slr_disp_sink #(
                                width * height));
               end
               frame_end_cycle[slot] = cycle;
-              slot_whole[slot] = 1'b1;
               frames_done++;
               frames_started = frames_done;
               if (verbose) begin

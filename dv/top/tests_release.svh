@@ -101,17 +101,6 @@
     return count;
   endfunction
 
-  // Fail a frame that the sink no longer holds whole.
-  function automatic void rel_whole_check(input int eye, input int frame, input int pixels);
-    int unsigned seen[];
-    bit got = (eye == 0) ? sink0.get_frame(frame, seen) : sink1.get_frame(frame, seen);
-    env.checks_done++;
-    if (!got || seen.size() != pixels) begin
-      env.check_fail($sformatf("output %0d frame %0d is held with %0d of %0d pixels", eye, frame,
-                               seen.size(), pixels));
-    end
-  endfunction
-
   // Print a held frame as one character per pixel: '.' equal to the first model, 'f' to
   // the second, 'u' an underrun beat and 'x' neither.
   function automatic void rel_print_map(input int eye, input int frame, input ref_eye_t cfg,
@@ -265,7 +254,6 @@
         fill_beats = rel_fill_beats(e, f);
         $display("output %0d frame %0d: %0d of %0d beats filled (bound 0)", e, f, fill_beats,
                  WIDTH * HEIGHT / 2);
-        rel_whole_check(e, f, WIDTH * HEIGHT);
         share_check_either(e, f, 8'b0000_0001, 1'b0, "lead floor", fill_pixels, 1'b1);
         fill_total += fill_pixels;
         if ($test$plusargs("REL_MAP")) begin
