@@ -117,9 +117,14 @@ Rules
 #. Staged passes release their pins when they leave the queue, like any
    other pass, because their texels are copied into the staging buffer.
    Among best-effort contexts whose way masks overlap, only one group at
-   a time holds pins while its last pass is not queued. A pass of another
-   such context that would start or continue a group parks without a line
-   meanwhile, so it holds no pin and marks no line.
+   a time holds pins while its last pass is not queued, apart from one
+   group set aside in its own staging region. A pass of another such
+   context that would start or continue a group parks without a line
+   meanwhile, so it holds no pin and marks no line. A group is set aside
+   once its context has waited 511 cycles on its own limits, and its
+   passes are then staged as their lines fill. Staging for full sets takes
+   one region at a time, so a region is always left for the group set
+   aside.
 
 Models
 ------
@@ -201,10 +206,11 @@ What the models leave out
   models take any qualifying way), multi-line footprints and bank
   conflicts.
 * Groups of several slots, the best-effort start rule (rule 13), the
-  staging buffer and the one partly queued group on shared ways (rule
-  14), and the display slot that steps aside (rule 2). The
-  ``tcache_begroup``, ``tcache_group8``, ``tcache_be_pin_cycle``,
-  ``tcache_be_display_pins`` and ``tcache_rt_way_wait`` tests exercise
+  staging regions, the one partly queued group on shared ways and the
+  group set aside (rule 14), and the display slot that steps aside (rule
+  2). The ``tcache_begroup``, ``tcache_group8``, ``tcache_be_pin_cycle``,
+  ``tcache_be_display_pins``, ``tcache_be_aside``,
+  ``tcache_be_aside_held`` and ``tcache_rt_way_wait`` tests exercise
   them.
 * ``tcache_pipe`` has no context reset. ``tcache_msg`` has it, with the
   clear taken as one step once the context is drained.

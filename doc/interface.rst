@@ -1151,12 +1151,13 @@ with a two-way mask. It could then never be queued whole. When a pass of a
 best-effort context finds every way of a set pinned, the output stages
 that context's oldest group instead. In cycles that no other group uses, it
 takes the group's passes from the queue as their lines become valid,
-assembles the slots in a staging buffer of 32 slots and releases their
-pins. Once the last slot is staged, the group goes out from the buffer in
+assembles the slots in a staging region of 32 slots and releases their
+pins. Once the last slot is staged, the group goes out from the region in
 a cycle with no display pass ready and no other best-effort group started.
-The buffer sends one slot per cycle while the output FIFO has room, and no
-pass leaves the queues until the buffer is empty. One group is staged at a
-time.
+The region sends one slot per cycle while the output FIFO has room, and no
+pass leaves the queues until the region is empty. The staging buffer has
+two regions. Groups staged because a set was full take one region at a
+time, and the other region is kept for a group set aside (below).
 
 Among best-effort contexts whose ``WAY_MASK`` values share a way, one group
 at a time can be partly queued, which means that some of its passes are
@@ -1164,13 +1165,26 @@ queued and its last pass is not. While such a group exists, a pass of
 another of these contexts that would start or continue a group takes no
 line and parks in its retry buffer. That buffer is looked up again only
 once the partly queued group has its last pass queued or staged, or its
-context is halted or being reset. A group of a single pass is not held.
-The partly queued group then waits only on whole groups, display passes
-and its own pins, which the staging buffer frees, so every best-effort
-group completes with its own texels however long display passes keep the
-shared ways. Contexts whose way masks share no way never hold each other
-in this way, so you can give best-effort contexts disjoint way masks to
-let their groups be queued side by side.
+context is halted or being reset, or the group is set aside. A group of a
+single pass is not held. The partly queued group then waits only on whole
+groups, display passes and its own pins, which staging frees, so every
+best-effort group completes with its own texels however long display
+passes keep the shared ways. Contexts whose way masks share no way never
+hold each other in this way, so you can give best-effort contexts disjoint
+way masks to let their groups be queued side by side.
+
+A partly queued group whose context has waited 511 cycles in a row on its
+own limits (``i_ctx_rd_ok`` low, its ``MSHR_CAP`` reached or its queue
+full) is set aside. It keeps the staging region that it was staged in, or
+takes the other region, and from then on it holds no other context. Its
+passes are staged as their lines become valid, so it keeps pins only on
+the lines of its own fills still pending, and the region stays with the
+context until the group's last pass is queued. One group at a time is set
+aside. A second context held by its own limits in the same way goes on
+holding the contexts on its shared ways until the region is free. So one
+best-effort context waits on another's bucket, caps or outstanding reads
+for at most 511 cycles at a time while no second context is held that
+way, apart from sets in which every way is pinned by those pending fills.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves
@@ -1234,14 +1248,15 @@ again. New passes wait behind it meanwhile.
 A best-effort pass instead leaves the lookup for its context's retry
 buffer when, in its first compare cycle, any of its lines cannot be taken
 (no MSHR, a cap, ``i_ctx_rd_ok`` low, no way to replace), its queue is
-full or another context on a shared way has a group partly queued. The
+full or another context on a shared way has a group partly queued that
+is not set aside. The
 misses it could take keep their MSHRs, but it holds no pin.
 While a context's retry buffer holds a pass, every later pass of that
 context goes into the buffer behind it without a lookup, so the
 context's order is kept. The oldest pass of a buffer is looked up again
 once its context has room (below both MSHR caps, read permission high,
 queue room and no partly queued group of another context on a shared
-way) or is halted. A retry takes the compare stage in a cycle
+way that is not set aside) or is halted. A retry takes the compare stage in a cycle
 in which no new pass waits, when no retry has taken it in the seven
 cycles before, or when a real-time pass steps aside for it, so retries
 take at most one compare cycle in eight from the eyes, apart from the

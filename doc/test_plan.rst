@@ -251,6 +251,13 @@ Unit tests
        group held partly queued on its read permission. The other
        context's group must leave whole within 5,000 cycles meanwhile, and
        no slot of either may be released
+   * - ``tcache_be_aside``, ``tcache_be_aside_held``
+     - two best-effort contexts on one two-way mask. A group of context 5
+       is held partly queued by its own limit: its read permission low, or
+       its read responses held at an ``MSHR_CAP`` of 2. Four groups of
+       context 6 must leave within 4,000 cycles meanwhile, and once
+       context 5 is let go every texel must equal the testbench's memory
+       with no slot released
    * - ``tcache_victim``, ``tcache_rate``
      - the rows of ``tcache_rate`` under the reference way masks, then rows
        further down that drop every prediction, and ``tcache_rate`` itself.
@@ -2190,9 +2197,12 @@ only the rows named, for example ``python3 scripts/mutants.py run --rows
    * - 50 to 53
      - written for the lead floor at the display outputs, not drawn
      - ``out``, ``tcache``
+   * - 54
+     - written for the group set aside of the tag stage, not drawn
+     - ``tcache``
 
 Rows 1, 2, 24, 29 and 30 left the table when the lines they changed were
-rewritten, so 48 rows remain. Every folder of ``rtl/`` that holds logic
+rewritten, so 49 rows remain. Every folder of ``rtl/`` that holds logic
 has a row except ``top``, whose glue would need a whole-design build for
 each row. Row 41 changes the row select of the register-file tiles in
 ``slr_ram_1r1w``, a branch built only with ``SLR_ASAP7_MACROS``, and is

@@ -125,6 +125,8 @@ module slr_tcache
   // best-effort group readiness
   logic        [    NUM_CTX-1:0]                            be_ready;
   logic        [    NUM_CTX-1:0]                            way_blocked;
+  logic        [    NUM_CTX-1:0]                            aside_want;
+  logic        [    NUM_CTX-1:0]                            aside;
   logic        [    NUM_CTX-1:0][    EPOCH_W-1:0]           be_epoch;
   logic        [ MARK_CNT_W-1:0]                            mark_count;
   logic        [      CTX_W-1:0]                            mark_ctx;
@@ -372,6 +374,8 @@ module slr_tcache
       .o_retry_busy   (retry_busy),
       .o_room_ok      (room_ok),
       .o_way_blocked  (way_blocked),
+      .i_aside        (aside),
+      .o_aside_want   (aside_want),
       .i_queue_room   (queue_room),
       .o_push         (push),
       .o_push_queue   (push_queue),
@@ -464,6 +468,8 @@ module slr_tcache
       .i_ctx_held      (held_r),
       .i_be_ready      (be_ready),
       .i_way_blocked   (way_blocked),
+      .i_aside_want    (aside_want),
+      .o_aside         (aside),
       .i_head_valid    (head_valid),
       .i_head          (head),
       .i_head_next     (head_next),

@@ -11,6 +11,8 @@ module slr_tcache_out
     input logic [NUM_CTX-1:0] i_ctx_held,
     input logic [NUM_CTX-1:0] i_be_ready,
     input logic [NUM_CTX-1:0] i_way_blocked,
+    input  logic [NUM_CTX-1:0] i_aside_want,
+    output logic [NUM_CTX-1:0] o_aside,
 
     // queue heads
     input  logic    [NUM_QUEUES-1:0] i_head_valid,
@@ -38,6 +40,7 @@ module slr_tcache_out
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGE_W = $clog2(STAGE_DEPTH);
+  localparam int REGIONS = 2;
   localparam int STREAMS = NUM_EYES + 1;
   localparam int STREAM_W = $clog2(STREAMS);
 
@@ -61,10 +64,12 @@ module slr_tcache_out
   qentry_t                                   o1_r;
   logic                                      o1_release_r;
   logic                                      o1_stage_r;
+  logic                                      o1_region_r;
   logic                                      o2_valid_r;
   qentry_t                                   o2_r;
   logic                                      o2_release_r;
   logic                                      o2_stage_r;
+  logic                                      o2_region_r;
   logic     [   STREAM_W-1:0]                 o2_stream;
   logic     [STREAMS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] asm_r;
   logic     [   STREAMS-1:0]                 asm_release_r;
@@ -75,17 +80,29 @@ module slr_tcache_out
   logic                                      out_fifo_valid;
   logic     [ OUT_CNT_W-1:0]                 out_count;
 
-  // best-effort group staged apart from the output
+  // best-effort groups staged apart from the output
   logic                                      to_stage;
   logic                                      stage_found;
+  logic                                      stage_new;
+  logic                                      stage_region;
   logic     [     CTX_W-1:0]                 stage_pick;
-  logic                                      stage_busy_r;
-  logic     [     CTX_W-1:0]                 stage_ctx_r;
-  logic                                      stage_done_r;
-  logic     [   STAGE_W-1:0]                 stage_wptr_r;
+  logic     [   REGIONS-1:0]                 stage_busy_r;
+  logic     [   REGIONS-1:0][CTX_W-1:0]      stage_ctx_r;
+  logic     [   REGIONS-1:0]                 stage_done_r;
+  logic     [   REGIONS-1:0]                 stage_aside_r;
+  logic     [   REGIONS-1:0][STAGE_W-1:0]    stage_wptr_r;
   logic                                      stage_write;
-  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] stage_asm_r;
-  logic                                      stage_release_r;
+  logic     [   REGIONS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] stage_asm_r;
+  logic     [   REGIONS-1:0]                 stage_release_r;
+  logic     [   NUM_CTX-1:0]                 in_stage;
+  logic                                      free_found;
+  logic                                      free_region;
+  logic                                      plain_busy;
+  logic                                      aside_claim;
+  logic     [     CTX_W-1:0]                 aside_ctx;
+  logic                                      drain_found;
+  logic                                      drain_pick;
+  logic                                      drain_region_r;
   logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_base;
   logic                                      asm_release;
   logic                                      drain_start;
@@ -143,6 +160,47 @@ module slr_tcache_out
     end
   end
 
+  // find the staging regions in use, and one to claim
+  always_comb begin
+    in_stage = '0;
+    plain_busy = 1'b0;
+    free_found = 1'b0;
+    free_region = 1'b0;
+    drain_found = 1'b0;
+    drain_pick = 1'b0;
+    for (int r = REGIONS - 1; r >= 0; r--) begin
+      if (stage_busy_r[r]) begin
+        in_stage[stage_ctx_r[r]] = 1'b1;
+        plain_busy = plain_busy || !stage_aside_r[r];
+      end else begin
+        free_found = 1'b1;
+        free_region = r[0];
+      end
+      if (stage_done_r[r]) begin
+        drain_found = 1'b1;
+        drain_pick = r[0];
+      end
+    end
+
+    aside_claim = 1'b0;
+    aside_ctx = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (i_aside_want[c] && !in_stage[c] && free_found) begin
+        aside_claim = 1'b1;
+        aside_ctx = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    o_aside = '0;
+    for (int r = 0; r < REGIONS; r++) begin
+      if (stage_busy_r[r] && stage_aside_r[r]) begin
+        o_aside[stage_ctx_r[r]] = 1'b1;
+      end
+    end
+  end
+
   // Choose a queue for each pass, the eyes first. Each eye and the
   // best-effort stream keep their own slot assembly here and their own group
   // in the filter, so the eyes interleave at any pass and neither waits on
@@ -158,22 +216,32 @@ module slr_tcache_out
     // their lines are valid, because a later pass could still park for
     // retry and hold the best-effort stream on its context's bucket.
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c]
-          && !(stage_busy_r && (stage_ctx_r == c[CTX_W-1:0]));
+      be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c] && !in_stage[c];
     end
 
-    // Stage a group whose context found every way of a set pinned, most
-    // likely by the group itself. Its passes leave the queue as their lines
-    // become valid and free their pins, and the group goes out once whole.
+    // Continue a staged group, or stage a group whose context found every
+    // way of a set pinned, most likely by the group itself. Its passes leave
+    // the queue as their lines become valid and free their pins, and the
+    // group goes out once whole. Such groups are staged one at a time, so a
+    // region is always left for a group set aside, which is served first.
     stage_found = 1'b0;
-    stage_pick = stage_ctx_r;
-    if (stage_busy_r) begin
-      stage_found = !stage_done_r && ready[QUEUE_BE+QUEUE_W'(stage_ctx_r)];
-    end else begin
+    stage_new = 1'b0;
+    stage_region = 1'b0;
+    stage_pick = stage_ctx_r[0];
+    for (int r = REGIONS - 1; r >= 0; r--) begin
+      if (stage_busy_r[r] && !stage_done_r[r] && ready[QUEUE_BE+QUEUE_W'(stage_ctx_r[r])]) begin
+        stage_found = 1'b1;
+        stage_region = r[0];
+        stage_pick = stage_ctx_r[r];
+      end
+    end
+    if (!stage_found && free_found && !aside_claim && !plain_busy) begin
       for (int c = NUM_CTX - 1; c >= 0; c--) begin
-        if (i_way_blocked[c] && !i_be_ready[c] && ready[NUM_EYES+c]) begin
+        if (i_way_blocked[c] && !i_be_ready[c] && ready[NUM_EYES+c] && !in_stage[c]) begin
           stage_found = 1'b1;
-          stage_pick  = c[CTX_W-1:0];
+          stage_new = 1'b1;
+          stage_region = free_region;
+          stage_pick = c[CTX_W-1:0];
         end
       end
     end
@@ -204,8 +272,8 @@ module slr_tcache_out
     end else if (locked_r) begin
       sel = lock_queue_r;
       sel_valid = ready[lock_queue_r];
-    end else if (stage_done_r) begin
-      sel = QUEUE_BE + QUEUE_W'(stage_ctx_r);
+    end else if (drain_found) begin
+      sel = QUEUE_BE + QUEUE_W'(stage_ctx_r[drain_pick]);
       sel_valid = 1'b0;
       drain_start = !(o1_valid_r && o1_stage_r);
     end else if (be_found) begin
@@ -285,18 +353,20 @@ module slr_tcache_out
       o1_r <= head;
       o1_release_r <= release_fill[sel];
       o1_stage_r <= to_stage;
+      o1_region_r <= stage_region;
     end
     if (o1_valid_r) begin
       o2_r <= o1_r;
       o2_release_r <= o1_release_r;
       o2_stage_r <= o1_stage_r;
+      o2_region_r <= o1_region_r;
     end
   end
 
   // select texels and assemble the slot
   assign o2_stream = o2_r.slot.be ? STREAM_W'(NUM_EYES) : STREAM_W'(o2_r.slot.eye);
-  assign asm_base = o2_stage_r ? stage_asm_r : asm_r[o2_stream];
-  assign asm_release = o2_stage_r ? stage_release_r : asm_release_r[o2_stream];
+  assign asm_base = o2_stage_r ? stage_asm_r[o2_region_r] : asm_r[o2_stream];
+  assign asm_release = o2_stage_r ? stage_release_r[o2_region_r] : asm_release_r[o2_stream];
 
   always_comb begin
     logic [ROW_W+TEXEL_W-1:0] word;
@@ -330,14 +400,14 @@ module slr_tcache_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_asm_r <= '0;
-      stage_release_r <= 1'b0;
+      stage_release_r <= '0;
     end else if (o2_valid_r && o2_stage_r) begin
       if (o2_r.last) begin
-        stage_asm_r <= '0;
-        stage_release_r <= 1'b0;
+        stage_asm_r[o2_region_r] <= '0;
+        stage_release_r[o2_region_r] <= 1'b0;
       end else begin
-        stage_asm_r <= merged;
-        stage_release_r <= stage_release_r || o2_release_r;
+        stage_asm_r[o2_region_r] <= merged;
+        stage_release_r[o2_region_r] <= stage_release_r[o2_region_r] || o2_release_r;
       end
     end
   end
@@ -358,36 +428,59 @@ module slr_tcache_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_busy_r <= 1'b0;
-      stage_ctx_r  <= '0;
-      stage_done_r <= 1'b0;
-      stage_wptr_r <= '0;
-      drain_r      <= 1'b0;
-      drain_ptr_r  <= '0;
-      drain_read_r <= 1'b0;
+      stage_busy_r   <= '0;
+      stage_ctx_r    <= '0;
+      stage_done_r   <= '0;
+      stage_aside_r  <= '0;
+      stage_wptr_r   <= '0;
+      drain_r        <= 1'b0;
+      drain_region_r <= 1'b0;
+      drain_ptr_r    <= '0;
+      drain_read_r   <= 1'b0;
     end else begin
       drain_read_r <= drain_re;
+
+      // mark a staged group that is set aside
+      for (int r = 0; r < REGIONS; r++) begin
+        if (stage_busy_r[r] && !stage_done_r[r] && i_aside_want[stage_ctx_r[r]]) begin
+          stage_aside_r[r] <= 1'b1;
+        end
+      end
+
+      // claim a free region for a group set aside
+      if (aside_claim) begin
+        stage_busy_r[free_region]  <= 1'b1;
+        stage_ctx_r[free_region]   <= aside_ctx;
+        stage_aside_r[free_region] <= 1'b1;
+      end
+
       if (pop && to_stage) begin
-        stage_busy_r <= 1'b1;
-        stage_ctx_r  <= stage_pick;
+        stage_busy_r[stage_region] <= 1'b1;
+        stage_ctx_r[stage_region]  <= stage_pick;
         if (head.last && head.slot.last) begin
-          stage_done_r <= 1'b1;
+          stage_done_r[stage_region] <= 1'b1;
         end
       end
       if (stage_write) begin
-        stage_wptr_r <= stage_wptr_r + 1'b1;
+        stage_wptr_r[o2_region_r] <= stage_wptr_r[o2_region_r] + 1'b1;
       end
       if (drain_start) begin
-        drain_r     <= 1'b1;
-        drain_ptr_r <= '0;
+        drain_r        <= 1'b1;
+        drain_region_r <= drain_pick;
+        drain_ptr_r    <= '0;
       end
+
+      // free the region, or keep it for the next group set aside
       if (drain_re) begin
         drain_ptr_r <= drain_ptr_r + 1'b1;
-        if ((drain_ptr_r + 1'b1) == stage_wptr_r) begin
-          drain_r      <= 1'b0;
-          stage_busy_r <= 1'b0;
-          stage_done_r <= 1'b0;
-          stage_wptr_r <= '0;
+        if ((drain_ptr_r + 1'b1) == stage_wptr_r[drain_region_r]) begin
+          drain_r <= 1'b0;
+          stage_done_r[drain_region_r] <= 1'b0;
+          stage_wptr_r[drain_region_r] <= '0;
+          if (!(stage_aside_r[drain_region_r] && i_aside_want[stage_ctx_r[drain_region_r]])) begin
+            stage_busy_r[drain_region_r]  <= 1'b0;
+            stage_aside_r[drain_region_r] <= 1'b0;
+          end
         end
       end
     end
@@ -396,15 +489,15 @@ module slr_tcache_out
   assign drain_re = drain_r && (int'(out_pending) < OUT_DEPTH);
 
   slr_ram_1r1w #(
-      .DEPTH(STAGE_DEPTH),
+      .DEPTH(REGIONS * STAGE_DEPTH),
       .WIDTH($bits(tex_out_t))
   ) u_stage (
       .i_clk  (i_clk),
       .i_we   (stage_write),
-      .i_waddr(stage_wptr_r),
+      .i_waddr({o2_region_r, stage_wptr_r[o2_region_r]}),
       .i_wdata(out_data),
       .i_re   (drain_re),
-      .i_raddr(drain_ptr_r),
+      .i_raddr({drain_region_r, drain_ptr_r}),
       .o_rdata(stage_rdata)
   );
 
@@ -456,15 +549,21 @@ module slr_tcache_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(out_push && drain_read_r));
   a_stage_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_write |-> ((stage_wptr_r != STAGE_W'(STAGE_DEPTH - 1)) || o2_r.slot.last));
+    stage_write |-> ((stage_wptr_r[o2_region_r] != STAGE_W'(STAGE_DEPTH - 1)) || o2_r.slot.last));
   a_stage_one_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop && to_stage) |-> !stage_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pop && to_stage) |-> (stage_busy_r[stage_region] == !stage_new) && !stage_done_r[stage_region]);
+  a_stage_one_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stage_busy_r == '1) |-> (stage_ctx_r[0] != stage_ctx_r[1]));
+  a_one_aside_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_aside_r[0] && stage_aside_r[1]));
   a_lock_same_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pop && locked_r && (sel >= QUEUE_BE)) |-> (sel == lock_queue_r));
   a_group_starts_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && !locked_r && (sel >= QUEUE_BE) && !(to_stage && stage_busy_r) && !head.slot.bg)
+    (pop && !locked_r && (sel >= QUEUE_BE) && !(to_stage && !stage_new) && !head.slot.bg)
       |-> head.slot.first);
 `endif
 

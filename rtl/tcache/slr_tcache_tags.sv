@@ -46,6 +46,10 @@ module slr_tcache_tags
     output logic    [NUM_CTX-1:0] o_room_ok,
     output logic    [NUM_CTX-1:0] o_way_blocked,
 
+    // partly queued groups set aside in a staging region
+    input  logic    [NUM_CTX-1:0] i_aside,
+    output logic    [NUM_CTX-1:0] o_aside_want,
+
     // looked-up pass toward the reorder queues
     input  logic    [NUM_QUEUES-1:0] i_queue_room,
     output logic                     o_push,
@@ -87,6 +91,7 @@ module slr_tcache_tags
 
   localparam int PAIR_W = COORD_W - 1;
   localparam int ROOM_W = MSHR_W + 3;
+  localparam int LIMIT_W = 9;
 
   // pass in the tag stage
   logic                                            valid_r;
@@ -145,6 +150,10 @@ module slr_tcache_tags
   logic        [ NUM_CTX-1:0]                      shared_partial;
   logic                                            group_end;
   logic                                            hold_group;
+  logic        [ NUM_CTX-1:0]                      own_limit;
+  logic        [ NUM_CTX-1:0][LIMIT_W-1:0]         limit_age_r;
+  logic        [ NUM_CTX-1:0]                      aside_r;
+  logic        [ NUM_CTX-1:0]                      aside_ask;
 
   assign ctx = pass_r.slot.ctx;
   assign rt = !pass_r.slot.be;
@@ -392,18 +401,20 @@ module slr_tcache_tags
 
   // Let one best-effort group at a time be partly queued on any shared way.
   // Partly queued groups of contexts with overlapping way masks can pin each
-  // other's ways for good, and the staging buffer frees only one of them. So
+  // other's ways for good, and a staging region frees only one of them. So
   // a pass that would start or continue a group while another context on a
   // shared way has one partly queued takes no line and parks. The group that
   // holds the ways then waits only on whole groups, display passes and its
-  // own pins, which the staging buffer frees.
+  // own pins, which staging frees. A group set aside in its own staging
+  // region no longer holds the others, because its pins go as its lines fill.
   assign group_end = pass_r.last && pass_r.slot.last;
 
   always_comb begin
     for (int d = 0; d < NUM_CTX; d++) begin
       shared_partial[d] = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if ((c != d) && partial_r[c] && ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0)) begin
+        if ((c != d) && partial_r[c] && !aside_r[c]
+            && ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0)) begin
           shared_partial[d] = !partial_r[d];
         end
       end
@@ -424,6 +435,60 @@ module slr_tcache_tags
       end
     end
   end
+
+  // age the own limits of each partly queued group
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= i_ctx_cfg[c].mshr_cap)
+          || !i_queue_room[int'(QUEUE_BE)+c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_age_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!partial_r[c] || !own_limit[c] || o_ctx_stop[c]) begin
+          limit_age_r[c] <= '0;
+        end else if (limit_age_r[c] != '1) begin
+          limit_age_r[c] <= limit_age_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Ask for a staging region for one group at a time whose context has
+  // waited 511 cycles on its own bucket, caps or queue. Its remaining passes
+  // are then staged as their lines fill, so the other contexts go on beside
+  // it. A second such group keeps holding the others, because the second
+  // region must stay free for the groups that staging has to unblock.
+  always_comb begin
+    logic found;
+
+    found = 1'b0;
+    aside_ask = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!found && partial_r[c] && (limit_age_r[c] == '1) && !o_ctx_stop[c]) begin
+        found = 1'b1;
+        if ((aside_r == '0) && ((i_aside & ~(NUM_CTX'(1) << c)) == '0)) begin
+          aside_ask[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aside_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        aside_r[c] <= partial_r[c] && !o_ctx_stop[c] && (aside_r[c] || (aside_ask[c] && i_aside[c]));
+      end
+    end
+  end
+
+  assign o_aside_want = aside_r | aside_ask;
 
   // flag contexts whose last pass found every way of a set pinned
   always_ff @(posedge i_clk) begin
@@ -492,6 +557,10 @@ module slr_tcache_tags
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
   a_hold_takes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r && hold_group) |-> (commit == '0));
+  a_one_aside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(aside_r));
+  a_aside_partial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (aside_r & ~i_aside) == '0);
   a_yield_to_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) yield |-> (i_valid && i_retry && rt));
 `endif

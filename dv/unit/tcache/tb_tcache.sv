@@ -3254,7 +3254,9 @@ module tb_tcache;
     for (int k = 0; k < 4; k++) begin
       stim.push_back(tile_group(1, 1'b0, 2, 0, GROUP_WIDTH * (k + 1), 2, 1'b1, 1'b1, 4 + k, 0));
     end
-    settle(1000);
+
+    // look before the held group is set aside, 511 cycles after its context lost the permission
+    settle(300);
     $display("[%0d] rt_way_wait: compare stage holds a display pass %0d, eye 1 holds %0d slots",
              cycle, u_dut.u_tags.valid_r && !u_dut.u_tags.pass_r.slot.be, expect_q[1].size());
     if (expect_q[1].size() != 5) fail("the display pass did not wait, so the case is void");
@@ -3277,6 +3279,27 @@ module tb_tcache;
     lat_min  = 20;
     lat_max  = 400;
   endtask
+
+  // name the context of each busy staging region, and an aside mark
+  function automatic string stage_regions();
+    string text = "";
+    for (int r = 0; r < 2; r++) begin
+      if (u_dut.u_out.stage_busy_r[r]) begin
+        text = {text, $sformatf(" %0d:ctx%0d%s", r, u_dut.u_out.stage_ctx_r[r],
+                                u_dut.u_out.stage_aside_r[r] ? "(aside)" : "")};
+      end else begin
+        text = {text, $sformatf(" %0d:free", r)};
+      end
+    end
+    return text;
+  endfunction
+
+  function automatic bit staged(int c);
+    for (int r = 0; r < 2; r++) begin
+      if (u_dut.u_out.stage_busy_r[r] && u_dut.u_out.stage_ctx_r[r] == CTX_W'(c)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Contexts 4, 5 and 6 are best-effort with the same two-way mask, and each
   // has a group of three slots of which two need one set of bank 0. Contexts
@@ -3322,9 +3345,9 @@ module tb_tcache;
     stim.push_back(make_group(0, 1'b1, 4, 1, 0, 0, 0, 1'b0, 1'b1, longint'(8 * tx[0] + 7) * 256 + 200,
                               longint'(2 * ty[0]) * 256 + 192, 32, 0, 0, 32, '1));
     settle(600);
-    $display("[%0d] be_pin_cycle: %0d slots inside, staging %0d of context %0d, parked %0d %0d %0d",
-             cycle, pending_slots(), u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r,
-             u_dut.retry_count_r[4], u_dut.retry_count_r[5], u_dut.retry_count_r[6]);
+    $display("[%0d] be_pin_cycle: %0d slots inside, staging regions %s, parked %0d %0d %0d",
+             cycle, pending_slots(), stage_regions(), u_dut.retry_count_r[4], u_dut.retry_count_r[5],
+             u_dut.retry_count_r[6]);
     if (pending_slots() != 9) fail("a group left before the permission returned, so the case is void");
 
     // release the permission and wait for every group
@@ -3384,10 +3407,9 @@ module tb_tcache;
     @(posedge clk);
     stim.push_back(tile_group(0, 1'b1, 4, 1, 0, 0, 1'b0, 1'b1, tx[2], ty[2]));
     settle(600);
-    $display("[%0d] be_display_pins: staging %0d of context %0d, parked %0d", cycle,
-             u_dut.u_out.stage_busy_r, u_dut.u_out.stage_ctx_r, u_dut.retry_count_r[4]);
-    if (!(u_dut.u_out.stage_busy_r && u_dut.u_out.stage_ctx_r == 4 && u_dut.retry_count_r[4] == 1))
-    begin
+    $display("[%0d] be_display_pins: staging regions %s, parked %0d", cycle, stage_regions(),
+             u_dut.retry_count_r[4]);
+    if (!(staged(4) && u_dut.retry_count_r[4] == 1)) begin
       fail("the group of context 4 was not staged with its last slot parked, so the case is void");
     end
 
@@ -3482,6 +3504,93 @@ module tb_tcache;
     out_rate = 85;
     lat_min  = 20;
     lat_max  = 400;
+  endtask
+
+  // Best-effort contexts 5 and 6 share a two-way mask. A group of context 5
+  // is left partly queued by its own limit: its read permission low, or its
+  // read responses held with an MSHR_CAP of 2. Four groups of context 6 must
+  // still come out within ASIDE_BOUND cycles, and every group with its own
+  // texels once context 5 is let go.
+  localparam int ASIDE_BOUND = 4000;
+
+  task automatic be_aside_run(bit held, string what);
+    longint base = 40'hF2_0000_0000;
+    longint waited;
+    int     fills_before;
+    int     held_back;
+    open_ctx(5, 1'b1, 8'b1100_0000, held ? 2 : 8);
+    open_ctx(6, 1'b1, 8'b1100_0000, 8);
+    bind_layer(0, 2, 5, FMT_RGBA8, base, 0, 4096, 1024, 512, 8'h99, 99);
+    bind_layer(0, 1, 6, FMT_RGBA8, base + 40'h20_0000, 0, 4096, 1024, 512, 8'h99, 100);
+    in_rate  = 100;
+    out_rate = 100;
+    lat_min  = 100;
+    lat_max  = 300;
+    fills_before = fills_out;
+
+    // leave a group of context 5 partly queued on its own limit
+    $display("[%0d] %s: context 5 starts a group and is held by its own %s", cycle, what,
+             held ? "reads" : "read permission");
+    if (held) begin
+      hold_rsp[5] = 1'b1;
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b1, 1'b0, 0, 0));
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b0, 5, 0));
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b0, 10, 0));
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b1, 15, 0));
+    end else begin
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b1, 1'b0, 0, 0));
+      settle(40);
+      ctx_rd_ok[5] <= 1'b0;
+      @(posedge clk);
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b0, 5, 0));
+      stim.push_back(tile_group(0, 1'b1, 5, 2, 0, 0, 1'b0, 1'b1, 10, 0));
+    end
+    settle(40);
+    $display("[%0d] %s: context 5 parked %0d, partly queued %0d", cycle, what,
+             u_dut.retry_count_r[5], u_dut.u_tags.partial_r[5]);
+    if (u_dut.retry_count_r[5] == 0 || !u_dut.u_tags.partial_r[5]) begin
+      fail("the group of context 5 is not held in part, so the case is void");
+    end
+    held_back = pending_slots();
+
+    // send four groups of context 6 on the shared ways
+    $display("[%0d] %s: context 6 sends four groups on the shared ways", cycle, what);
+    for (int g = 0; g < 4; g++) begin
+      stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b1, 1'b0, 2 * g, 1));
+      stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b0, 2 * g + 1, 1));
+      stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b1, 2 * g, 2));
+    end
+    settle(0);
+    waited = 0;
+    while (pending_slots() != held_back && waited < ASIDE_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] %s: %0d slots inside %0d cycles after context 6 sent its groups (bound %0d), staging regions%s",
+             cycle, what, pending_slots(), waited, ASIDE_BOUND, stage_regions());
+    if (pending_slots() != held_back) begin
+      fail("context 6 waited on the partly queued group of context 5");
+    end
+
+    // let context 5 go and check every texel
+    ctx_rd_ok[5] <= 1'b1;
+    hold_rsp[5] = 1'b0;
+    drain(what);
+    if (fills_out - fills_before != 0) begin
+      fail($sformatf("%0d slots released as fill, expected none", fills_out - fills_before));
+    end
+    in_rate  = 80;
+    out_rate = 85;
+    lat_min  = 20;
+    lat_max  = 400;
+  endtask
+
+  task automatic test_be_aside();
+    be_aside_run(1'b0, "be_aside");
+  endtask
+
+  task automatic test_be_aside_held();
+    be_aside_run(1'b1, "be_aside_held");
   endtask
 
   // ------------------------------------------------------------------
@@ -4164,6 +4273,8 @@ module tb_tcache;
       "tcache_be_pin_cycle": test_be_pin_cycle();
       "tcache_be_display_pins": test_be_display_pins();
       "tcache_be_disjoint": test_be_disjoint();
+      "tcache_be_aside": test_be_aside();
+      "tcache_be_aside_held": test_be_aside_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -889,15 +889,19 @@ be laid out whole.
   cache unit test.
   `out_display` never disables an eye, so the flag's rule for a disabled
   eye is checked only by an assertion in `slr_out_disp`.
-- Only one best-effort group at a time may be partly queued among contexts
-  whose way masks overlap. A group left partial by its own context's
-  bucket or caps therefore holds every best-effort context on a shared way
-  until it is whole. That departs from the rule that one best-effort
-  context never waits behind another, and its effect on the best-effort
-  shares of target 4 was not measured. A context held this way can fill
-  its retry buffer, and its next pass then waits in front of the compare
-  stage and holds the passes behind it, display passes included, for as
-  long as the other group takes (the wait behind `tcache_retry_full`).
+- Among contexts whose way masks overlap, one best-effort group at a time
+  may be partly queued, apart from one group set aside in the second
+  staging region. A group left partial by its own context's bucket, caps
+  or queue holds the best-effort contexts on its shared ways for up to 511
+  cycles before it is set aside. Only one group is set aside at a time, so
+  while it is, a second group left partial by its own context's limits
+  holds the contexts on its shared ways until the first is whole. The
+  lines of a set-aside group's pending fills stay pinned, so a context
+  whose reads never return keeps every way of a set that those fills
+  take. A context held by another's group can fill its retry buffer, and
+  its next pass then waits in front of the compare stage and holds the
+  passes behind it, display passes included, for as long as the hold
+  lasts (the wait behind `tcache_retry_full`).
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. In
   `top_stall_be_pins` the eight writeback jobs complete by cycle 580,220
@@ -1123,7 +1127,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   about 0.12 of their free rate (`tcache_retry_full`). While another
   context on a shared way has a group partly queued, a best-effort
   context's passes park without a line, so its retry buffer can fill and
-  hold the lookup for as long as that group takes. How long that is at the
+  hold the lookup for as long as that group takes, or for up to 511 cycles
+  when the group waits on its own context's limits. How long that is at the
   top level was not measured. Beside a
   throttled writeback context whose quads need two passes, real-time
   slots are refused at the cache in 85.89% of their offered cycles against
@@ -1256,7 +1261,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `make synth` lists every such output bit from the linked netlist, with
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
-- The table `dv/mutants.tsv` holds 48 rows, numbered 3 to 53. In the
+- The table `dv/mutants.tsv` holds 49 rows, numbered 3 to 54. In the
   last full run 44 are killed by tests, rows 7, 15 and 23 are proved
   equivalent (row 7 by k-induction on read master copies with two reads
   per ID list and per context queue, with the registers of the
@@ -1269,8 +1274,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   (see below) but reports the mutant's shared captures as errors. The
   seed of rows 1 to 30 was not recorded. Rows 31 to 33 were written by
   hand for the mesh unit, rows 48 and 49 for the partly queued group rule
-  of the tag stage and rows 50 to 53 for the lead floor at the display
-  outputs. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table
+  of the tag stage, rows 50 to 53 for the lead floor at the display
+  outputs and row 54 for the group set aside. `slr_top` has no row. Rows 1, 2, 24, 29 and 30 left the table
   when the lines they changed were rewritten. The draws are listed in
   `doc/test_plan.rst`.
 - `make formal` proves the context reset drain bound and the MSHR fill
