@@ -91,7 +91,8 @@ module slr_tcache_tags
 
   localparam int PAIR_W = COORD_W - 1;
   localparam int ROOM_W = MSHR_W + 3;
-  localparam int LIMIT_W = 9;
+  localparam int ASIDE_WAIT = 64;
+  localparam int LIMIT_W = $clog2(ASIDE_WAIT + 1);
 
   // pass in the tag stage
   logic                                            valid_r;
@@ -436,7 +437,7 @@ module slr_tcache_tags
     end
   end
 
-  // age the own limits of each partly queued group
+  // count the cycles each partly queued group waits on its own limits
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= i_ctx_cfg[c].mshr_cap)
@@ -449,9 +450,9 @@ module slr_tcache_tags
       limit_age_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (!partial_r[c] || !own_limit[c] || o_ctx_stop[c]) begin
+        if (!partial_r[c] || o_ctx_stop[c]) begin
           limit_age_r[c] <= '0;
-        end else if (limit_age_r[c] != '1) begin
+        end else if (own_limit[c] && (limit_age_r[c] != LIMIT_W'(ASIDE_WAIT))) begin
           limit_age_r[c] <= limit_age_r[c] + 1'b1;
         end
       end
@@ -459,7 +460,9 @@ module slr_tcache_tags
   end
 
   // Ask for a staging region for one group at a time whose context has
-  // waited 511 cycles on its own bucket, caps or queue. Its remaining passes
+  // waited 64 cycles in all on its own bucket, caps or queue. The count is
+  // not reset when the limit lifts, because a bucket lets one fill go now
+  // and then. Its remaining passes
   // are then staged as their lines fill, so the other contexts go on beside
   // it. A second such group keeps holding the others, because the second
   // region must stay free for the groups that staging has to unblock.
@@ -469,7 +472,7 @@ module slr_tcache_tags
     found = 1'b0;
     aside_ask = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (!found && partial_r[c] && (limit_age_r[c] == '1) && !o_ctx_stop[c]) begin
+      if (!found && partial_r[c] && (limit_age_r[c] == LIMIT_W'(ASIDE_WAIT)) && !o_ctx_stop[c]) begin
         found = 1'b1;
         if ((aside_r == '0) && ((i_aside & ~(NUM_CTX'(1) << c)) == '0)) begin
           aside_ask[c] = 1'b1;

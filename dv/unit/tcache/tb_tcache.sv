@@ -3239,11 +3239,13 @@ module tb_tcache;
     lat_min  = 100;
     lat_max  = 300;
 
+    // Hold the last slot by the shared best-effort MSHR share, which is no
+    // limit of the context's own, so the group is not set aside.
     $display("[%0d] rt_way_wait: a group of context 6 pins both ways, its last slot parks", cycle);
     stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b1, 1'b0, tx[0], ty[0]));
     stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b0, tx[1], ty[1]));
-    settle(40);
-    ctx_rd_ok[6] <= 1'b0;
+    settle(400);
+    glb.be_mshr_max = 8'd0;
     @(posedge clk);
     stim.push_back(tile_group(0, 1'b1, 6, 1, 0, 0, 1'b0, 1'b1, 1, 0));
     settle(40);
@@ -3254,21 +3256,19 @@ module tb_tcache;
     for (int k = 0; k < 4; k++) begin
       stim.push_back(tile_group(1, 1'b0, 2, 0, GROUP_WIDTH * (k + 1), 2, 1'b1, 1'b1, 4 + k, 0));
     end
-
-    // look before the held group is set aside, 511 cycles after its context lost the permission
-    settle(300);
+    settle(1000);
     $display("[%0d] rt_way_wait: compare stage holds a display pass %0d, eye 1 holds %0d slots",
              cycle, u_dut.u_tags.valid_r && !u_dut.u_tags.pass_r.slot.be, expect_q[1].size());
     if (expect_q[1].size() != 5) fail("the display pass did not wait, so the case is void");
 
-    $display("[%0d] rt_way_wait: read permission of context 6 back", cycle);
-    ctx_rd_ok[6] <= 1'b1;
+    $display("[%0d] rt_way_wait: best-effort MSHR share back", cycle);
+    glb.be_mshr_max = 8'd64;
     waited = 0;
     while (pending_slots() != 0 && waited < WAY_WAIT_BOUND) begin
       @(posedge clk);
       waited++;
     end
-    $display("[%0d] rt_way_wait: %0d slots left %0d cycles after the permission returned (bound %0d)",
+    $display("[%0d] rt_way_wait: %0d slots left %0d cycles after the share returned (bound %0d)",
              cycle, pending_slots(), waited, WAY_WAIT_BOUND);
     if (pending_slots() != 0) begin
       fail("the display pass held the compare stage against the retry that frees its ways");
