@@ -711,6 +711,12 @@ a staged row pair waiting, or with its reads at their cap.
      - a best-effort context with a bucket of 64 bytes per microsecond
        writing back a layer minified 8x, so its quads need two passes and
        park, beside both displays
+   * - ``top_weak_be_partial_bucket``,
+       ``top_weak_be_partial_noreply``
+     - a best-effort writeback context alone and then beside another on
+       the same two ways, whose 1/8-scale quads need several lookup passes
+       and wait on a bucket of 3 bytes/us or on texel reads that are never
+       answered (see below)
    * - ``top_iso_mshr_reserve``, ``top_iso_id_share``,
        ``top_iso_many_misses``, ``top_iso_reset_staged``,
        ``top_iso_held_capture``
@@ -1196,6 +1202,38 @@ most 0.125. The test also fails on an underrun beat in either window of
 60,000 cycles, on a frame of either eye that differs from the model, when
 no quad of context 5 needs two passes, and when context 5 reads nothing
 or more than its bucket allows.
+
+``top_weak_be_partial_bucket`` and ``top_weak_be_partial_noreply`` check
+that a best-effort context whose group waits on its own reads does not hold
+another best-effort context on a shared way. Both run one scene on 64 x 64
+panels, with read latencies of 100 to 300 cycles and sinks with a
+horizontal blank of 200 cycles and a vertical blank of 500. Eye 0 shows the
+two layers of context 0, and eye 1 the layer of context 1 minified 2x.
+Contexts 5 and 6 are best-effort contexts of weight 1 on ``WAY_MASK`` 0xC0
+with caps of 16. Context 6 writes back eye 0 at full scale, first alone and
+then beside context 5, which writes back eye 1 at 1/8 scale. Each keeps
+four jobs waiting in its ring, each job to a destination of its own. In
+``top_weak_be_partial_bucket`` context 5 has ``RATE`` 3 bytes/us and
+``DEPTH`` 84. In ``top_weak_be_partial_noreply`` it has no bucket and no
+watchdog, and the memory model holds every read of its stream ID in the
+texture of eye 1 from its first read on.
+
+Each phase counts the write bursts of context 6 over 60,000 cycles after a
+warm-up of 20,000, and its longest stretch without a burst, which runs to
+the ends of the window. A test fails in any of these cases:
+
+* the bursts of context 6 move by 5% or more between the phases;
+* its longest stretch beside context 5 exceeds twice the one alone plus
+  the 1024 cycles for which a context may keep the writeback turn before
+  it is passed over;
+* an underrun beat falls in the window alone or after the doorbell of
+  context 5;
+* a display frame or the image of a completed job differs from the model;
+* context 6 halts or completes no job;
+* no quad of context 5 needs two passes;
+* context 5 reads nothing or more than its bucket allows
+  (``top_weak_be_partial_bucket``), or issues no texel read or has one
+  answered (``top_weak_be_partial_noreply``).
 
 
 Groups of six columns

@@ -217,6 +217,20 @@ module slr_axi_mem (
     return total;
   endfunction
 
+  // reads of one stream ID waiting that a hold keeps
+  function automatic int held_reads(input int user);
+    int total = 0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      foreach (rd_queue[i][k]) begin
+        if (rd_queue[i][k].user == user &&
+            slr_tb_mem_pkg::read_held(rd_queue[i][k].addr, user)) begin
+          total++;
+        end
+      end
+    end
+    return total;
+  endfunction
+
   function automatic int pending_write_responses();
     int total = 0;
     for (int i = 0; i < NUM_IDS; i++) begin
@@ -350,7 +364,7 @@ module slr_axi_mem (
           candidates.delete();
           for (int i = 0; i < NUM_IDS; i++) begin
             if (rd_queue[i].size() != 0 && rd_queue[i][0].due <= cycle &&
-                !slr_tb_mem_pkg::held(rd_queue[i][0].addr)) begin
+                !slr_tb_mem_pkg::read_held(rd_queue[i][0].addr, rd_queue[i][0].user)) begin
               candidates.push_back(i);
             end
           end

@@ -17,6 +17,15 @@ package slr_tb_mem_pkg;
   // address ranges whose reads and write responses are held until released
   err_range_t hold_ranges[$];
 
+  // reads of one stream ID in an address range, held until released
+  typedef struct {
+    int              user;
+    longint unsigned lo;
+    longint unsigned hi;
+  } user_hold_t;
+
+  user_hold_t user_holds[$];
+
   // address ranges whose write responses come a number of cycles later
   typedef struct {
     longint unsigned lo;
@@ -85,8 +94,17 @@ package slr_tb_mem_pkg;
     hold_ranges.push_back(r);
   endfunction
 
+  function automatic void add_user_hold(int user, longint unsigned lo, longint unsigned hi);
+    user_hold_t r;
+    r.user = user;
+    r.lo = lo;
+    r.hi = hi;
+    user_holds.push_back(r);
+  endfunction
+
   function automatic void release_holds();
     hold_ranges.delete();
+    user_holds.delete();
   endfunction
 
   function automatic bit held(longint unsigned addr);
@@ -96,6 +114,15 @@ package slr_tb_mem_pkg;
       end
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit read_held(longint unsigned addr, int user);
+    foreach (user_holds[i]) begin
+      if (user == user_holds[i].user && addr >= user_holds[i].lo && addr <= user_holds[i].hi) begin
+        return 1'b1;
+      end
+    end
+    return held(addr);
   endfunction
 
   function automatic void add_write_delay(longint unsigned lo, longint unsigned hi,
@@ -120,6 +147,7 @@ package slr_tb_mem_pkg;
     words.delete();
     err_ranges.delete();
     hold_ranges.delete();
+    user_holds.delete();
     write_delay_ranges.delete();
   endfunction
 

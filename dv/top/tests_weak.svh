@@ -970,6 +970,336 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // best-effort group left partial beside another context on shared ways
+
+  localparam int PART_WARMUP = 20_000;
+  localparam int PART_WINDOW = 60_000;
+  localparam int PART_STEP = 1_000;
+  localparam int PART_QUEUED = 4;
+  localparam int PART_RATE = 3;
+  localparam int PART_DEPTH = 84;
+  localparam int PART_PASS_OVER = 1024;
+  localparam longint unsigned PART_JOB_STRIDE = 40'h1_0000;
+
+  typedef struct {
+    int              ctx;
+    eye_e            eye;
+    scale_e          scale;
+    longint unsigned dst;
+    int              pitch;
+    int              index;
+    bit              checked;
+  } part_job_t;
+
+  part_job_t       part_jobs[$];
+  int              part_submitted[8] = '{default: 0};
+  int              part_frame_next[2] = '{0, 0};
+
+  // longest stretch without a write burst of ctx 6, and ctx 5's reads of the held range
+  bit              part_gap_on = 1'b0;
+  longint unsigned part_last_aw = 0;
+  longint unsigned part_last_burst = 0;
+  longint unsigned part_gap_max = 0;
+  longint unsigned part_hold_lo = 0;
+  longint unsigned part_hold_hi = 0;
+  int              part_hold_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && awuser == OTHER_SID) begin
+      if (part_gap_on && cycle - part_last_aw > part_gap_max) begin
+        part_gap_max = cycle - part_last_aw;
+      end
+      part_last_aw = cycle;
+      part_last_burst = cycle;
+    end
+    if (rst_n && arvalid && arready && aruser == LOCK_SID && araddr >= part_hold_lo &&
+        araddr <= part_hold_hi) begin
+      part_hold_reads++;
+    end
+  end
+
+  // Open a best-effort writeback context on ways 6 and 7 with an empty ring.
+  task automatic part_ctx(input int ctx, input bit [7:0] sid, input int rate, input int depth);
+    ctx_open(ctx, .weight(1), .ways(8'b1100_0000), .rd_bytes_per_us(rate), .sid(sid),
+             .prot(NONSECURE), .best_effort(1'b1), .depth(depth), .out_cap(16), .mshr_cap(16));
+    env.ring_setup(ctx, WEAK_RINGS + longint'(ctx) * 40'h1_0000, WEAK_RING_LOG2);
+    env.reg_write(env.caddr(ctx, C_IRQ_ENABLE), 32'h2);
+  endtask
+
+  // Queue one job to a destination of its own, between guard words.
+  task automatic part_submit(input int ctx, input eye_e eye, input scale_e scale,
+                             input bit doorbell);
+    part_job_t job;
+    int width = env.shadow_cfg[eye].width >> scale;
+    int height = env.shadow_cfg[eye].height >> scale;
+    int unsigned words[];
+    bit prot[];
+
+    job.ctx = ctx;
+    job.eye = eye;
+    job.scale = scale;
+    job.dst = weak_dst(ctx) + longint'(part_submitted[ctx]) * PART_JOB_STRIDE;
+    job.pitch = weak_pitch(eye, scale);
+    job.checked = 1'b0;
+    for (int y = 0; y <= wb_tile_rows(height); y++) begin
+      for (int x = 0; x < job.pitch / 4; x++) begin
+        slr_tb_mem_pkg::write32(job.dst + longint'(y) * job.pitch + 4 * x, WB_GUARD);
+      end
+    end
+    env.render_wb(env.active_cfg[eye], scale, RGBA8, ctx, words, prot);
+    env.wb_watch(job.dst, job.pitch, width, height, RGBA8, prot);
+    job_submit(ctx, .kind(WRITEBACK), .dst(job.dst), .scale(scale), .eye(eye), .fmt(RGBA8),
+               .pitch(job.pitch), .tag(part_submitted[ctx]), .doorbell(doorbell));
+    env.wr_ranges[env.wr_ranges.size() - 1].hi =
+        job.dst + longint'(job.pitch) * wb_tile_rows(height) - 1;
+    job.index = env.ring_prod[ctx];
+    part_jobs.push_back(job);
+    part_submitted[ctx]++;
+  endtask
+
+  // Check the images of the jobs completed since the last call, keep four
+  // jobs waiting in each running ring, and compare every frame that ended.
+  task automatic part_service(input bit [7:0] running, input eye_e eyes[8],
+                              input scale_e scales[8]);
+    for (int c = 0; c < 8; c++) begin
+      logic [31:0] cons;
+      if (!running[c]) continue;
+      reg_read(env.caddr(c, C_RING_CONS), cons);
+      foreach (part_jobs[j]) begin
+        if (part_jobs[j].ctx != c || part_jobs[j].checked ||
+            int'(cons[15:0]) < part_jobs[j].index) continue;
+        part_jobs[j].checked = 1'b1;
+        void'(env.check_wb_image($sformatf("ctx %0d job %0d", c, part_jobs[j].index - 1),
+                                 env.active_cfg[part_jobs[j].eye], part_jobs[j].scale, RGBA8, c,
+                                 part_jobs[j].dst, part_jobs[j].pitch, WB_GUARD));
+      end
+      while (((env.ring_prod[c] - int'(cons[15:0])) & 16'hFFFF) < PART_QUEUED) begin
+        part_submit(c, eyes[c], scales[c], 1'b1);
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      while (part_frame_next[e] < frames_of(e)) begin
+        check_frame(.eye(eye_e'(e)), .tol_lsb(TOL), .frame(part_frame_next[e]),
+                    .fill_tag("underrun"));
+        part_frame_next[e]++;
+      end
+    end
+  endtask
+
+  function automatic longint unsigned part_gap_now();
+    return (cycle - part_last_aw > part_gap_max) ? cycle - part_last_aw : part_gap_max;
+  endfunction
+
+  function automatic int part_jobs_checked(input int ctx);
+    int count = 0;
+    foreach (part_jobs[j]) begin
+      if (part_jobs[j].ctx == ctx && part_jobs[j].checked) count++;
+    end
+    return count;
+  endfunction
+
+  // Run the warm-up and the window of one phase. Bursts and the longest gap
+  // are ctx 6's over the window, and the gap runs to the window's ends, so
+  // a window without a burst of ctx 6 has a gap of the whole window. Read
+  // bytes are ctx 5's over the window. Underrun beats are counted over the
+  // window, or from the start of the warm-up when count_warmup is set.
+  task automatic part_phase(input string name, input bit [7:0] running, input eye_e eyes[8],
+                            input scale_e scales[8], input bit count_warmup,
+                            output longint unsigned bursts, output longint unsigned gap,
+                            output longint unsigned read_bytes, output int underruns,
+                            output longint unsigned window);
+    longint unsigned start;
+    longint unsigned start_bursts;
+    longint unsigned start_bytes;
+    longint unsigned phase_start = cycle;
+    int fill_start = weak_fill_now();
+
+    note($sformatf("phase %s: warm-up of %0d cycles", name, PART_WARMUP));
+    while (cycle - phase_start < PART_WARMUP) begin
+      wait_cycles(PART_STEP);
+      part_service(running, eyes, scales);
+    end
+
+    // count over the window
+    start = cycle;
+    start_bursts = mem.writes_of_user[OTHER_SID];
+    start_bytes = weak_rd_bytes[LOCK_SID];
+    if (!count_warmup) begin
+      fill_start = weak_fill_now();
+    end
+    part_gap_max = 0;
+    part_last_aw = cycle;
+    part_gap_on = 1'b1;
+    while (cycle - start < PART_WINDOW) begin
+      wait_cycles(PART_STEP);
+      part_service(running, eyes, scales);
+      if ((cycle - start) % 10_000 < PART_STEP) begin
+        note($sformatf("%s, %0d cycles: ctx 6 %0d bursts, longest gap %0d, ctx 5 %0d read bytes and %0d reads held, %0d underrun beats",
+                       name, cycle - start, mem.writes_of_user[OTHER_SID] - start_bursts,
+                       part_gap_now(), weak_rd_bytes[LOCK_SID] - start_bytes,
+                       mem.held_reads(LOCK_SID), weak_fill_now() - fill_start));
+      end
+    end
+    part_gap_on = 1'b0;
+    window = cycle - start;
+    gap = part_gap_now();
+    bursts = mem.writes_of_user[OTHER_SID] - start_bursts;
+    read_bytes = weak_rd_bytes[LOCK_SID] - start_bytes;
+    underruns = weak_fill_now() - fill_start;
+    $display("%s: window of %0d cycles, ctx 6 %0d write bursts, longest gap %0d cycles, %0d jobs checked; ctx 5 %0d read bytes; %0d underrun beats",
+             name, window, bursts, gap, part_jobs_checked(6), read_bytes, underruns);
+  endtask
+
+  // The eyes show ctx 0's two layers and ctx 1's layer minified 2x. Ctx 6
+  // writes back eye 0 at full scale alone, then beside ctx 5, which writes
+  // back eye 1 at 1/8 scale on the same two ways, held either by a bucket of
+  // 3 bytes/us or by texel reads that never return.
+  task automatic test_weak_be_partial(input bit noreply);
+    hmat_t h;
+    eye_e eyes[8] = '{default: LEFT};
+    scale_e scales[8] = '{default: FULL};
+    longint unsigned bursts[2];
+    longint unsigned gaps[2];
+    longint unsigned bytes[2];
+    longint unsigned windows[2];
+    longint unsigned gap_bound;
+    int underruns[2];
+    int most;
+    int multi;
+    int quads;
+    longint unsigned doorbell;
+    longint unsigned start_bursts;
+    real microseconds;
+    logic [31:0] pending;
+    logic [31:0] status;
+    logic [31:0] code;
+    watchdog_cycles = 400_000;
+
+    // displays and contexts
+    wb_display_setup(WEAK_PANEL, WEAK_PANEL, 1'b0);
+    sink_timing(173, 200, 500);
+    mem.set_latency(100, 300);
+    env.fill_texture(RGBA8, WEAK_MIN_TEX, 640, 160, 160, 2);
+    ctx_open(1, .ways(8'b0011_0000), .sid(8'h61), .prot(NONSECURE), .out_cap(64),
+             .mshr_cap(64));
+    layer_bind(1, .eye(RIGHT), .layer(0), .fmt(RGBA8), .base(WEAK_MIN_TEX), .pitch(640),
+               .w(160), .h(160), .border(32'h8040_2010));
+    make_homography(h, 7.0, 2.0, WEAK_PANEL / 2.0, WEAK_PANEL / 2.0, 80.0, 80.0);
+    pose_write(.eye(RIGHT), .h(h), .layer(0));
+    part_ctx(6, OTHER_SID, 0, 4096);
+    part_ctx(5, LOCK_SID, noreply ? 0 : PART_RATE, PART_DEPTH);
+    eyes[5] = RIGHT;
+    scales[5] = EIGHTH;
+
+    // start both eyes and wait for the commits
+    engine_start(2'b11);
+    apb_flush();
+    do begin
+      wait_cycles(20);
+      reg_read(env.gaddr(G_POSE_COMMIT), pending);
+    end while (pending[1:0] != 2'b00);
+    note("pose commits taken");
+    part_frame_next[0] = frames_of(0);
+    part_frame_next[1] = frames_of(1);
+
+    // ctx 6 alone, underruns over the window because the warm-up holds the cold frame
+    for (int j = 0; j < PART_QUEUED; j++) begin
+      part_submit(6, LEFT, FULL, j == PART_QUEUED - 1);
+    end
+    apb_flush();
+    part_phase("alone", 8'b0100_0000, eyes, scales, 1'b0, bursts[0], gaps[0], bytes[0],
+               underruns[0], windows[0]);
+
+    // ctx 5 beside it, with its texel reads held from the first when it gets no reply
+    if (noreply) begin
+      part_hold_lo = WEAK_MIN_TEX;
+      part_hold_hi = WEAK_MIN_TEX + 640 * 160 - 1;
+      part_hold_reads = 0;
+      slr_tb_mem_pkg::add_user_hold(int'(LOCK_SID), part_hold_lo, part_hold_hi);
+      note($sformatf("ctx 5 reads of 0x%010h to 0x%010h held from cycle %0d", part_hold_lo,
+                     part_hold_hi, cycle));
+    end
+    for (int j = 0; j < PART_QUEUED; j++) begin
+      part_submit(5, RIGHT, EIGHTH, j == PART_QUEUED - 1);
+    end
+    apb_flush();
+    doorbell = cycle;
+    start_bursts = mem.writes_of_user[LOCK_SID];
+    part_phase("beside ctx 5", 8'b0110_0000, eyes, scales, 1'b1, bursts[1], gaps[1], bytes[1],
+               underruns[1], windows[1]);
+    if (part_last_burst >= doorbell) begin
+      note($sformatf("ctx 6 wrote its last burst %0d cycles after ctx 5's doorbell, ctx 5 wrote %0d bursts since",
+                     part_last_burst - doorbell, mem.writes_of_user[LOCK_SID] - start_bursts));
+    end else begin
+      note($sformatf("ctx 6 wrote its last burst %0d cycles before ctx 5's doorbell, ctx 5 wrote %0d bursts since",
+                     doorbell - part_last_burst, mem.writes_of_user[LOCK_SID] - start_bursts));
+    end
+
+    // the case needs groups of several passes from ctx 5
+    weak_passes(env.active_cfg[1].layer[0], WEAK_PANEL, WEAK_PANEL, 3, most, multi, quads);
+    env.checks_done++;
+    note($sformatf("ctx 5 writeback quads: %0d of %0d need more than one pass, at most %0d",
+                   multi, quads, most));
+    if (most < 2) begin
+      env.check_fail("no writeback quad of ctx 5 needs a second pass, so the case is void");
+    end
+
+    // ctx 5 reads within its bucket, or has texel reads that are never answered
+    env.checks_done++;
+    microseconds = real'(windows[1]) / 450.0;
+    if (!noreply) begin
+      note($sformatf("ctx 5 read %0d bytes in %0.1f us against a bucket of %0d bytes/us and depth %0d",
+                     bytes[1], microseconds, PART_RATE, PART_DEPTH));
+      if (bytes[1] == 0) begin
+        env.check_fail("ctx 5 read nothing in the window");
+      end else if (real'(bytes[1]) > PART_RATE * microseconds + PART_DEPTH + 64) begin
+        env.check_fail($sformatf("ctx 5 read %0d bytes, more than its bucket allows", bytes[1]));
+      end
+    end else begin
+      int held = mem.held_reads(LOCK_SID);
+      note($sformatf("ctx 5 issued %0d texel reads since the hold, %0d of them still held",
+                     part_hold_reads, held));
+      if (part_hold_reads == 0) begin
+        env.check_fail("ctx 5 issued no texel read, so no read was held and the case is void");
+      end else if (held != part_hold_reads) begin
+        env.check_fail($sformatf("%0d of ctx 5's %0d held texel reads were answered",
+                                 part_hold_reads - held, part_hold_reads));
+      end
+    end
+
+    // ctx 6 runs on, unhalted, with images equal to the model
+    reg_read(env.caddr(6, C_STATUS), status);
+    reg_read(env.caddr(6, C_FAULT_CODE), code);
+    env.checks_done++;
+    note($sformatf("ctx 6: C_STATUS 0x%0h, C_FAULT_CODE 0x%0h, %0d jobs checked", status, code,
+                   part_jobs_checked(6)));
+    if (status[CSTAT_HALTED] || code[3:0] != 4'h0) begin
+      env.check_fail($sformatf("ctx 6 halted or faulted (C_STATUS 0x%0h, code %0d)", status,
+                               code[3:0]));
+    end
+    if (part_jobs_checked(6) == 0) begin
+      env.check_fail("ctx 6 completed no job");
+    end
+
+    // Bound the longest gap beside ctx 5 by twice the gap alone and one
+    // pass-over wait, because a context held by its own reads may keep the
+    // writeback turn for 1024 cycles before it is passed over.
+    gap_bound = 2 * gaps[0] + PART_PASS_OVER;
+    env.checks_done++;
+    $display("ctx 6 longest gap between write bursts: %0d cycles alone, %0d beside ctx 5 (bound %0d)",
+             gaps[0], gaps[1], gap_bound);
+    if (gaps[1] > gap_bound) begin
+      env.target_miss("be_gap", $sformatf("ctx 6 wrote no burst for %0d cycles beside ctx 5, %0d alone",
+                                          gaps[1], gaps[0]));
+    end
+    weak_move(noreply ? "ctx 6 and ctx 5 without read replies" : "ctx 6 and the throttled ctx 5",
+              bursts[0], bursts[1]);
+    weak_underruns("without ctx 5", underruns[0]);
+    weak_underruns("with ctx 5", underruns[1]);
+    weak_phase_end();
+  endtask
+
+  // ---------------------------------------------------------------------------
 
   task automatic run_weak_test(input string name, output bit found);
     found = 1'b1;
@@ -980,6 +1310,8 @@
       "top_weak_be_lock": test_weak_be_lock();
       "top_weak_mesh_owner": test_weak_mesh_owner();
       "top_weak_be_park": test_weak_be_park();
+      "top_weak_be_partial_bucket": test_weak_be_partial(1'b0);
+      "top_weak_be_partial_noreply": test_weak_be_partial(1'b1);
       default: found = 1'b0;
     endcase
   endtask
