@@ -873,8 +873,10 @@ be laid out whole.
   that `tb_top` compares. The frame checks of `tb_perf` (`compare_rows`)
   do not use the record (see the lead-floor runs below).
   `top_weak_be_lock` sends no underrun beat, but the write bursts of ctx 6
-  move by -60.34% beside the throttled context (1,170 alone and 464
-  beside it, bound 5%), and the cause was not probed. `top_skip_sharpen` cannot reach its case, because the
+  move by -8.71% beside the throttled context (1,148 alone and 1,048
+  beside it, bound 5%). The same run moves -9.57% with the rule of one
+  partly queued group taken out, so the move does not come from that
+  rule, and its cause was not probed. `top_skip_sharpen` cannot reach its case, because the
   stalled context (`MSHR_CAP` 64) is released under the floor and no row
   pair is skipped.
 - The release checks have gaps. The top-level release rule accepts a
@@ -902,6 +904,14 @@ be laid out whole.
   its next pass then waits in front of the compare stage and holds the
   passes behind it, display passes included, for as long as the hold
   lasts (the wait behind `tcache_retry_full`).
+- Beside a writeback context on the same two ways whose 1/8-scale groups
+  wait on its own bucket of 3 bytes/us, the write bursts of ctx 6 move by
+  +1.27% (`top_weak_be_partial_bucket`, bound 5%). When that context's
+  texel reads are never answered instead, they move by -6.44%
+  (`top_weak_be_partial_noreply`, 2,050 alone and 1,918 beside it). The
+  same run with the rule of one partly queued group taken out moves
+  -8.08%, so the rest of the move does not come from that rule, and its
+  cause was not probed. Neither run sends an underrun beat.
 - `top_stall_be_pins` and `top_stall_slow_ctx`, the two stops of the texel
   cache and the slow context that held the other eye, pass. In
   `top_stall_be_pins` the eight writeback jobs complete by cycle 580,220
@@ -1131,9 +1141,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   when the group waits on its own context's limits. How long that is at the
   top level was not measured. Beside a
   throttled writeback context whose quads need two passes, real-time
-  slots are refused at the cache in 85.89% of their offered cycles against
+  slots are refused at the cache in 84.69% of their offered cycles against
   19.35% alone (bound 12.5 points more), nearly all of it in the last
-  10,000 cycles of the window, and 192 beats are filled
+  10,000 cycles of the window, and 149 beats are filled
   (`top_weak_be_park`). Whether those passes wait behind a nearly full
   retry buffer was not probed. A hold that stopped
   the scheduler from walking a context's groups while its retry buffer held
