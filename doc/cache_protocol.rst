@@ -121,7 +121,7 @@ Rules
    group set aside in its own staging region. A pass of another such
    context that would start or continue a group parks without a line
    meanwhile, so it holds no pin and marks no line. A group is set aside
-   once its context has waited 511 cycles on its own limits, and its
+   once its context has waited 64 cycles on its own limits, and its
    passes are then staged as their lines fill. Staging for full sets takes
    one region at a time, so a region is always left for the group set
    aside.

@@ -1173,18 +1173,21 @@ passes keep the shared ways. Contexts whose way masks share no way never
 hold each other in this way, so you can give best-effort contexts disjoint
 way masks to let their groups be queued side by side.
 
-A partly queued group whose context has waited 511 cycles in a row on its
-own limits (``i_ctx_rd_ok`` low, its ``MSHR_CAP`` reached or its queue
-full) is set aside. It keeps the staging region that it was staged in, or
-takes the other region, and from then on it holds no other context. Its
-passes are staged as their lines become valid, so it keeps pins only on
-the lines of its own fills still pending, and the region stays with the
-context until the group's last pass is queued. One group at a time is set
-aside. A second context held by its own limits in the same way goes on
-holding the contexts on its shared ways until the region is free. So one
+A partly queued group whose context has spent 64 cycles in all on its own
+limits (``i_ctx_rd_ok`` low, its ``MSHR_CAP`` reached or its queue full)
+is set aside. The count runs while the group is partly queued and is not
+reset when a limit lifts, because a bucket lets a fill go now and then.
+The group keeps the staging region that it was staged in, or takes the
+other region, and from then on it holds no other context. Its passes are
+staged as their lines become valid, so it keeps pins only on the lines of
+its own fills still pending, and the region stays with the context until
+the group's last pass is queued. One group at a time is set aside. A
+second context held by its own limits in the same way goes on holding
+the contexts on its shared ways until the region is free. So one
 best-effort context waits on another's bucket, caps or outstanding reads
-for at most 511 cycles at a time while no second context is held that
-way, apart from sets in which every way is pinned by those pending fills.
+for at most 64 limited cycles of each group while no second context is
+held that way, apart from sets in which every way is pinned by those
+pending fills.
 
 When a line is replaced, an invalid way goes first, then the least recently
 used way that no next row pair is predicted to use. The prediction moves

@@ -894,10 +894,11 @@ be laid out whole.
 - Among contexts whose way masks overlap, one best-effort group at a time
   may be partly queued, apart from one group set aside in the second
   staging region. A group left partial by its own context's bucket, caps
-  or queue holds the best-effort contexts on its shared ways for up to 511
-  cycles before it is set aside. Only one group is set aside at a time, so
-  while it is, a second group left partial by its own context's limits
-  holds the contexts on its shared ways until the first is whole. The
+  or queue holds the best-effort contexts on its shared ways until its
+  context has spent 64 cycles on those limits, and is then set aside.
+  Only one group is set aside at a time, so while it is, a second group
+  left partial by its own context's limits holds the contexts on its
+  shared ways until the first is whole. The
   lines of a set-aside group's pending fills stay pinned, so a context
   whose reads never return keeps every way of a set that those fills
   take. A context held by another's group can fill its retry buffer, and
@@ -1137,8 +1138,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   about 0.12 of their free rate (`tcache_retry_full`). While another
   context on a shared way has a group partly queued, a best-effort
   context's passes park without a line, so its retry buffer can fill and
-  hold the lookup for as long as that group takes, or for up to 511 cycles
-  when the group waits on its own context's limits. How long that is at the
+  hold the lookup for as long as that group takes, or until it has spent
+  64 cycles on its own context's limits. How long that is at the
   top level was not measured. Beside a
   throttled writeback context whose quads need two passes, real-time
   slots are refused at the cache in 84.69% of their offered cycles against
