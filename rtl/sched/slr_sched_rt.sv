@@ -46,7 +46,9 @@ module slr_sched_rt
     output logic     [  NUM_EYES-1:0][SET_BANK_W-1:0] o_pair_bind_bank
 );
 
-  localparam logic signed [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
+  localparam logic [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
+  localparam logic [LEAD_W-1:0] LEAD_TOP = LEAD_W'(2 ** (LEAD_W - 1) - 1);
+  localparam logic [LEAD_W-1:0] LEAD_HALF = LEAD_W'(2 ** (LEAD_W - 1));
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
@@ -67,9 +69,26 @@ module slr_sched_rt
   localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
   localparam logic [COST_W-1:0] LATENCY = COST_W'(SKIP_LATENCY);
 
+  // count within the range from low to high, modulo 2^16
+  function automatic logic count_within(logic [LEAD_W-1:0] count, logic [LEAD_W-1:0] low,
+                                        logic [LEAD_W-1:0] high);
+    if (low <= high) begin
+      return (count >= low) && (count <= high);
+    end
+    return (count >= low) || (count <= high);
+  endfunction
+
   logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
   logic signed [  LEAD_W-1:0]                lead            [NUM_EYES];
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_floor;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] due_limit;
+  logic        [NUM_EYES-1:0]                caught_up;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_base;
+  logic        [NUM_EYES-1:0]                lead_wrap;
+  logic        [  LEAD_W+2:0]                order_base;
+  logic        [  LEAD_W+2:0]                order_sum       [3];
+  logic                                      eye1_first;
   logic        [NUM_EYES-1:0]                rt_pose_bank_r;
   logic        [NUM_EYES-1:0]                frame_bind_r;
   logic        [NUM_EYES-1:0]                next_bind_r;
@@ -125,6 +144,46 @@ module slr_sched_rt
     for (int e = 0; e < NUM_EYES; e++) begin
       lead[e] = $signed(produced_r[e] - i_lines_consumed[e]);
     end
+  end
+
+  // Judge the leads as ranges of the sink's count, with bounds formed from
+  // flops. A lead formed from the port first and compared after was mapped
+  // as one ripple chain that missed the port budget. A lead from K to
+  // 2^15 - 1 puts the count from produced - (2^15 - 1) to produced - K,
+  // modulo 2^16.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      lead_floor[e] = produced_r[e] - LEAD_TOP;
+      if (LEAD_W'(i_glb.lead_target) <= LEAD_ROOM) begin
+        due_limit[e] = produced_r[e] - LEAD_W'(i_glb.lead_target);
+      end else begin
+        due_limit[e] = produced_r[e] - LEAD_ROOM - 1'b1;
+      end
+      due[e] = !count_within(i_lines_consumed[e], lead_floor[e], due_limit[e]);
+      caught_up[e] = !count_within(i_lines_consumed[e], lead_floor[e], produced_r[e] - 1'b1);
+    end
+  end
+
+  // Order the two leads without forming them either. A lead plus 2^15 is
+  // base - count + 2^16 * wrap, where base is the produced count plus 2^15
+  // and wrap marks a count above the base. Eye 1 goes first when its lead
+  // is below eye 0's, or equal to it on its turn.
+  always_comb begin
+    for (int e = 0; e < NUM_EYES; e++) begin
+      lead_base[e] = produced_r[e] ^ LEAD_HALF;
+      lead_wrap[e] = i_lines_consumed[e] > lead_base[e];
+    end
+    order_base = (LEAD_W + 3)'(lead_base[1]) - (LEAD_W + 3)'(lead_base[0])
+                 - (LEAD_W + 3)'(tie_eye_r);
+    for (int k = 0; k < 3; k++) begin
+      order_sum[k] = order_base + ((LEAD_W + 3)'(k - 1) << LEAD_W)
+                     + (LEAD_W + 3)'(i_lines_consumed[0]) - (LEAD_W + 3)'(i_lines_consumed[1]);
+    end
+    case ({lead_wrap[1], lead_wrap[0]})
+      2'b01:   eye1_first = order_sum[0][LEAD_W+2];
+      2'b10:   eye1_first = order_sum[2][LEAD_W+2];
+      default: eye1_first = order_sum[1][LEAD_W+2];
+    endcase
   end
 
   // Count each eye's display quads from the walker to the retire of the
@@ -208,7 +267,7 @@ module slr_sched_rt
       late_r <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
-        s0_ahead_r[e] <= lead[e] > 0;
+        s0_ahead_r[e] <= !caught_up[e];
         s0_lead_r[e] <= (lead[e] > $signed(LEAD_W'(LEAD_C_MAX))) ? LEAD_C_MAX : LEAD_C_W'(lead[e]);
         s0_untaken_r[e] <= untaken_r[e];
         s0_since_r[e] <= (since_line_r[e] > line_time_r[e]) ? line_time_r[e] : since_line_r[e];
@@ -237,19 +296,19 @@ module slr_sched_rt
   // at once, because the sink can pass many lines between two estimates.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      frame_started[e] = $signed(i_lines_consumed[e] - frame_base_r[e]) > 0;
+      frame_started[e] = count_within(i_lines_consumed[e], frame_base_r[e] + 1'b1,
+                                      frame_base_r[e] + LEAD_TOP);
       skippable[e] = i_glb.engine_en && i_glb.eye_en[e] && frame_started[e]
                      && (row_y_r[e][3:0] != 4'd0) && (row_y_r[e] + ROW_STEP < i_glb.height);
-      skip[e] = skippable[e] && (settle_r[e] == '0) && (late_r[e] || (lead[e] <= 0));
+      skip[e] = skippable[e] && (settle_r[e] == '0) && (late_r[e] || caught_up[e]);
     end
   end
 
   assign o_skip = skip;
 
-  // check which eyes are due and may start
+  // check which due eyes may start
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      due[e] = (lead[e] < $signed({12'd0, i_glb.lead_target})) && (lead[e] <= LEAD_ROOM);
       frame_start[e] = (row_y_r[e] == '0);
       slice_start[e] = (row_y_r[e][3:0] == 4'd0);
 
@@ -276,13 +335,7 @@ module slr_sched_rt
     o_rt_eye  = 1'b0;
     if (o_rt_ok[0] && o_rt_ok[1]) begin
       o_rt_pick = 1'b1;
-      if (lead[0] < lead[1]) begin
-        o_rt_eye = 1'b0;
-      end else if (lead[1] < lead[0]) begin
-        o_rt_eye = 1'b1;
-      end else begin
-        o_rt_eye = tie_eye_r;
-      end
+      o_rt_eye  = eye1_first;
     end else if (o_rt_ok[0] || o_rt_ok[1]) begin
       o_rt_pick = 1'b1;
       o_rt_eye  = o_rt_ok[1];
