@@ -257,11 +257,15 @@ MB). The complete run gave these figures:
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
 
-The `slr_tcache_out` row comes from a later run of that unit alone on this
-tree, `bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
+The `slr_tcache_out` row comes from a run of that unit alone on the tree
+before the second staging region,
+`bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
 beside a `make synth` of two jobs and test builds. Its TNS is -25.4 ps, on
 the one path from `i_ctx_halted` through the queue choice to
-`o_pop_be_end`. The `slr_sched` row comes from
+`o_pop_be_end`. The same command on the tree with two staging regions
+finished synthesis in 1,862 s (peak 2,887 MB), and its buffering was then
+ended by the script's limit of 2,700 s on a machine loaded with test
+builds, so that tree has no buffered figure for the unit. The `slr_sched` row comes from
 `bash syn/run_synth.sh --unit slr_sched` with the reset timed, after its
 lead checks were recast as ranges of the sink's line count. Its TNS is
 -323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
