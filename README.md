@@ -1282,7 +1282,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   the worst path out of each unit and into it. The `slr_sharp` and
   `slr_out` rows come from their buffered netlists linked alone.
 - The table `dv/mutants.tsv` holds 49 rows, numbered 3 to 54. In the
-  last full run 44 are killed by tests, rows 7, 15 and 23 are proved
+  last full run 45 are killed by tests, rows 7, 15 and 23 are proved
   equivalent (row 7 by k-induction on read master copies with two reads
   per ID list and per context queue, with the registers of the
   lendable-ID split held equal in both copies), and row 5 is waived with
