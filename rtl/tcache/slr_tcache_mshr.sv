@@ -63,6 +63,9 @@ module slr_tcache_mshr
 
   // issue pipeline
   logic        [     MSHRS-1:0]                     issue_req;
+  logic        [     MSHRS-1:0]                     issue_ahead;
+  logic        [     MSHRS-1:0]                     pick_hot;
+  mshr_alloc_t                                      pick_info;
   logic                                             pick_valid;
   logic        [   ENTRY_W-1:0]                     pick;
   logic                                             pick_row;
@@ -101,6 +104,16 @@ module slr_tcache_mshr
   logic        [    GROUPS-1:0]                     taken;
   logic        [    GROUPS-1:0][       ENTRY_W-1:0] taken_mshr;
   mshr_alloc_t [    GROUPS-1:0]                     taken_info;
+
+  // set bit m when any bit below m is set
+  function automatic logic [MSHRS-1:0] lower_any(input logic [MSHRS-1:0] bits);
+    logic [MSHRS-1:0] seen;
+    seen = bits;
+    for (int d = 1; d < MSHRS; d = 2 * d) begin
+      seen = seen | (seen << d);
+    end
+    return seen << 1;
+  endfunction
 
   // offer the lowest free entry of each group
   always_comb begin
@@ -174,31 +187,36 @@ module slr_tcache_mshr
   assign o_done_bank = o_fill.bank;
   assign o_done_line = o_fill.line;
 
-  // pick a read to send, round robin
+  // Pick a read to send, round robin: the lowest request at or above the
+  // pointer, else the lowest request. The pick is kept one-hot up to the
+  // entry updates, so no index decode follows the priority search.
   always_comb begin
-    logic found_hi;
+    logic [MSHRS-1:0] ahead_hot;
+    logic [MSHRS-1:0] first_hot;
 
     for (int m = 0; m < MSHRS; m++) begin
-      issue_req[m] = busy_r[m] && (pend0_r[m] || pend1_r[m]) && !i_ctx_halted[info_r[m].ctx];
+      issue_req[m]   = busy_r[m] && (pend0_r[m] || pend1_r[m]) && !i_ctx_halted[info_r[m].ctx];
+      issue_ahead[m] = issue_req[m] && (m[ENTRY_W-1:0] >= ptr_r);
     end
-    found_hi = 1'b0;
-    pick_valid = 1'b0;
+    ahead_hot = issue_ahead & ~lower_any(issue_ahead);
+    first_hot = issue_req & ~lower_any(issue_req);
+    pick_hot = (issue_ahead != '0) ? ahead_hot : first_hot;
+    pick_valid = (issue_req != '0)
+        && ((int'(fifo_count) + int'(p1_valid_r) + int'(p2_valid_r)) < REQ_FIFO_DEPTH);
+
+    // read the picked entry
     pick = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (issue_req[m]) begin
-        pick_valid = 1'b1;
-        if (m[ENTRY_W-1:0] >= ptr_r) begin
-          found_hi = 1'b1;
-          pick = m[ENTRY_W-1:0];
-        end else if (!found_hi) begin
-          pick = m[ENTRY_W-1:0];
-        end
+    pick_info = '0;
+    pick_row = 1'b1;
+    pick_again = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (pick_hot[m]) begin
+        pick = pick | m[ENTRY_W-1:0];
+        pick_info = pick_info | info_r[m];
+        pick_row = pick_row && !pend0_r[m];
+        pick_again = pick_again || (pend0_r[m] && pend1_r[m]);
       end
     end
-    pick_valid = pick_valid
-        && ((int'(fifo_count) + int'(p1_valid_r) + int'(p2_valid_r)) < REQ_FIFO_DEPTH);
-    pick_row = !pend0_r[pick];
-    pick_again = pend0_r[pick] && pend1_r[pick];
   end
 
   // compute the row address, base + (2 ty + row) pitch + 32 tx
@@ -227,7 +245,7 @@ module slr_tcache_mshr
     if (pick_valid) begin
       p1_mshr_r <= pick;
       p1_row_r  <= pick_row;
-      p1_info_r <= info_r[pick];
+      p1_info_r <= pick_info;
     end
 
     layer = i_bind[p1_info_r.eye][p1_info_r.bind_bank][p1_info_r.layer];
@@ -282,7 +300,7 @@ module slr_tcache_mshr
             busy_r[m] <= 1'b0;
           end
         end
-        if (pick_valid && (pick == m[ENTRY_W-1:0])) begin
+        if (pick_valid && pick_hot[m]) begin
           if (pend0_r[m]) begin
             pend0_r[m] <= 1'b0;
           end else begin
@@ -343,7 +361,7 @@ module slr_tcache_mshr
         end
 
         inflight_r[c] <= inflight_r[c]
-            + INFLIGHT_W'(pick_valid && (info_r[pick].ctx == c[CTX_W-1:0]))
+            + INFLIGHT_W'(pick_valid && (pick_info.ctx == c[CTX_W-1:0]))
             - INFLIGHT_W'(o_rd_req_valid && i_rd_req_ready && (o_rd_req.ctx == c[CTX_W-1:0]));
       end
     end
