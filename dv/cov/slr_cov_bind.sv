@@ -12,9 +12,9 @@ bind slr_tcache_foot slr_cov_tcache_foot u_cov (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_leave    (o_valid && i_ready),
-    .i_chroma   (chroma),
-    .i_odd_width(layer.width[0]),
-    .i_plane_w  (plane_w),
+    .i_chroma   (chroma_r),
+    .i_odd_width(width_r[0]),
+    .i_plane_w  (plane_w_r[LSIZE_W-1:0]),
     .i_tap      (o_tap)
 );
 
@@ -26,10 +26,9 @@ bind slr_tcache_pass slr_cov_tcache_pass u_cov (
     .i_valid   (valid_r),
     .i_ready   (i_ready),
     .i_last    (remain_nxt == '0),
-    .i_tap     (tap_r),
-    .i_tap_tx  (tap_tx),
-    .i_tap_ty  (tap_ty),
-    .i_tap_bank(tap_bank)
+    .i_tap_need(tap_need_r),
+    .i_tap_high(tap_high_r),
+    .i_tap_bank(tap_bank_r)
 );
 
 bind slr_tcache_tags slr_cov_tcache_tags u_cov (

@@ -4,18 +4,20 @@ module slr_cov_tcache_pass
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input logic                                     i_take,
-    input logic                                     i_in_valid,
-    input logic                                     i_valid,
-    input logic                                     i_ready,
-    input logic                                     i_last,
-    input tap_t  [NUM_TEXELS-1:0]                   i_tap,
-    input logic  [NUM_TEXELS-1:0][  TX_W-1:0]       i_tap_tx,
-    input logic  [NUM_TEXELS-1:0][  TY_W-1:0]       i_tap_ty,
-    input logic  [NUM_TEXELS-1:0][BANK_W-1:0]       i_tap_bank
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_take,
+    input logic                                   i_in_valid,
+    input logic                                   i_valid,
+    input logic                                   i_ready,
+    input logic                                   i_last,
+    input logic [NUM_TEXELS-1:0]                  i_tap_need,
+    input logic [NUM_TEXELS-1:0][TXH_W+TYH_W-1:0] i_tap_high,
+    input logic [NUM_TEXELS-1:0][     BANK_W-1:0] i_tap_bank
 );
+
+  logic [NUM_TEXELS-1:0][TX_W-1:0] tap_tx;
+  logic [NUM_TEXELS-1:0][TY_W-1:0] tap_ty;
 
   logic first_r;
   logic four_banks;
@@ -32,6 +34,14 @@ module slr_cov_tcache_pass
     end
   end
 
+  // rebuild the tile of each tap from its bank and its place in the bank
+  always_comb begin
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      tap_tx[t] = {i_tap_high[t][TXH_W+TYH_W-1:TYH_W], i_tap_bank[t][3:2]};
+      tap_ty[t] = {i_tap_high[t][TYH_W-1:0], i_tap_bank[t][1:0]};
+    end
+  end
+
   // look at each sample's 2x2 footprint on the first pass
   always_comb begin
     four_banks = 1'b0;
@@ -45,11 +55,11 @@ module slr_cov_tcache_pass
       all_need = 1'b1;
       banks = '0;
       for (int k = 0; k < NUM_TAPS; k++) begin
-        all_need = all_need && i_tap[NUM_TAPS*s+k].need;
+        all_need = all_need && i_tap_need[NUM_TAPS*s+k];
         banks[i_tap_bank[NUM_TAPS*s+k]] = 1'b1;
       end
-      split_x = (i_tap_tx[NUM_TAPS*s] != i_tap_tx[NUM_TAPS*s+1]);
-      split_y = (i_tap_ty[NUM_TAPS*s] != i_tap_ty[NUM_TAPS*s+2]);
+      split_x = (tap_tx[NUM_TAPS*s] != tap_tx[NUM_TAPS*s+1]);
+      split_y = (tap_ty[NUM_TAPS*s] != tap_ty[NUM_TAPS*s+2]);
       if (i_valid && first_r && all_need) begin
         if ($countones(banks) == NUM_TAPS) four_banks = 1'b1;
         if (split_x != split_y) two_lines = 1'b1;

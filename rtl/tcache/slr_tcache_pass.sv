@@ -19,33 +19,51 @@ module slr_tcache_pass
     output bank_req_t [   TC_BANKS-1:0] o_req
 );
 
-  logic                                    valid_r;
-  slot_t                                   slot_r;
-  tap_info_t [NUM_SAMPLES-1:0]             info_r;
-  tap_t      [ NUM_TEXELS-1:0]             tap_r;
-  slot_ctx_t                               ctx_r;
-  next_tap_t [NUM_SAMPLES-1:0]             next_r;
-  logic      [ NUM_TEXELS-1:0]             remain_r;
-  logic      [ NUM_TEXELS-1:0]             remain_nxt;
-  logic                                    take;
+  // A tile is named by its bank and its place within the bank.
+  typedef struct packed {
+    logic [TXH_W-1:0] txh;
+    logic [TYH_W-1:0] tyh;
+  } tile_high_t;
 
-  logic      [ NUM_TEXELS-1:0][  TX_W-1:0] tap_tx;
-  logic      [ NUM_TEXELS-1:0][  TY_W-1:0] tap_ty;
-  logic      [ NUM_TEXELS-1:0][BANK_W-1:0] tap_bank;
-  logic      [ NUM_TEXELS-1:0]             tap_row;
-  logic      [ NUM_TEXELS-1:0][HALF_W-1:0] tap_half;
+  logic                                         valid_r;
+  slot_t                                        slot_r;
+  tap_info_t  [NUM_SAMPLES-1:0]                 info_r;
+  slot_ctx_t                                    ctx_r;
+  next_tap_t  [NUM_SAMPLES-1:0]                 next_r;
+  logic       [ NUM_TEXELS-1:0]                 remain_r;
+  logic       [ NUM_TEXELS-1:0]                 remain_nxt;
+  logic                                         take;
 
-  logic      [   TC_BANKS-1:0]             sel_found;
-  logic      [   TC_BANKS-1:0][  TX_W-1:0] sel_tx;
-  logic      [   TC_BANKS-1:0][  TY_W-1:0] sel_ty;
-  logic      [ NUM_TEXELS-1:0]             served;
+  logic       [ NUM_TEXELS-1:0][      TX_W-1:0] in_tx;
+  logic       [ NUM_TEXELS-1:0][      TY_W-1:0] in_ty;
+  logic       [ NUM_TEXELS-1:0]                 tap_need_r;
+  tile_high_t [ NUM_TEXELS-1:0]                 tap_high_r;
+  logic       [ NUM_TEXELS-1:0][    BANK_W-1:0] tap_bank_r;
+  logic       [ NUM_TEXELS-1:0]                 tap_row_r;
+  logic       [ NUM_TEXELS-1:0][    HALF_W-1:0] tap_half_r;
 
-  logic      [ NUM_TEXELS-1:0]             next_in;
-  logic      [ NUM_TEXELS-1:0][  TX_W-1:0] next_tx;
-  logic      [ NUM_TEXELS-1:0][  TY_W-1:0] next_ty;
-  logic      [ NUM_TEXELS-1:0][BANK_W-1:0] next_bank;
-  logic      [ NUM_TEXELS-1:0]             next_hit;
-  logic      [   TC_BANKS-1:0]             predicted;
+  logic       [   TC_BANKS-1:0][NUM_TEXELS-1:0] bank_left;
+  logic       [   TC_BANKS-1:0][NUM_TEXELS-1:0] bank_first;
+  logic       [   TC_BANKS-1:0]                 sel_found;
+  tile_high_t [   TC_BANKS-1:0]                 sel_high;
+  logic       [   TC_BANKS-1:0][      TY_W-1:0] sel_ty;
+  logic       [ NUM_TEXELS-1:0]                 served;
+
+  logic       [ NUM_TEXELS-1:0]                 next_in;
+  tile_high_t [ NUM_TEXELS-1:0]                 next_high;
+  logic       [ NUM_TEXELS-1:0][    BANK_W-1:0] next_bank;
+  logic       [ NUM_TEXELS-1:0]                 next_hit;
+  logic       [   TC_BANKS-1:0]                 predicted;
+
+  // set bit t when any bit below t is set
+  function automatic logic [NUM_TEXELS-1:0] lower_any(input logic [NUM_TEXELS-1:0] bits);
+    logic [NUM_TEXELS-1:0] seen;
+    seen = bits;
+    for (int d = 1; d < NUM_TEXELS; d = 2 * d) begin
+      seen = seen | (seen << d);
+    end
+    return seen << 1;
+  endfunction
 
   // hold the slot over its passes
   assign take = !valid_r || (i_ready && (remain_nxt == '0));
@@ -66,44 +84,47 @@ module slr_tcache_pass
     end
   end
 
+  // place every incoming tap in its tile and bank
+  always_comb begin
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      in_tx[t] = tile_x(i_tap[t].i, i_ctx.luma);
+      in_ty[t] = tile_y(i_tap[t].j);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (take && i_valid) begin
       slot_r <= i_slot;
       info_r <= i_info;
-      tap_r  <= i_tap;
       ctx_r  <= i_ctx;
       next_r <= i_next;
-    end
-  end
-
-  // place every tap in its tile and bank
-  always_comb begin
-    for (int t = 0; t < NUM_TEXELS; t++) begin
-      tap_tx[t]   = tile_x(tap_r[t].i, ctx_r.luma);
-      tap_half[t] = ctx_r.luma ? tap_r[t].i[3:0] : {tap_r[t].i[2:0], 1'b0};
-      tap_ty[t]   = tile_y(tap_r[t].j);
-      tap_row[t]  = tap_r[t].j[0];
-      tap_bank[t] = bank_of(tap_tx[t][1:0], tap_ty[t][1:0]);
-    end
-  end
-
-  // let the first remaining tap of each bank pick its line
-  always_comb begin
-    sel_found = '0;
-    sel_tx = '0;
-    sel_ty = '0;
-    for (int b = 0; b < TC_BANKS; b++) begin
-      for (int t = NUM_TEXELS - 1; t >= 0; t--) begin
-        if (remain_r[t] && (tap_bank[t] == b[BANK_W-1:0])) begin
-          sel_found[b] = 1'b1;
-          sel_tx[b] = tap_tx[t];
-          sel_ty[b] = tap_ty[t];
-        end
+      for (int t = 0; t < NUM_TEXELS; t++) begin
+        tap_need_r[t] <= i_tap[t].need;
+        tap_high_r[t] <= '{txh: in_tx[t][TX_W-1:2], tyh: in_ty[t][TY_W-1:2]};
+        tap_bank_r[t] <= bank_of(in_tx[t][1:0], in_ty[t][1:0]);
+        tap_row_r[t]  <= i_tap[t].j[0];
+        tap_half_r[t] <= i_ctx.luma ? i_tap[t].i[3:0] : {i_tap[t].i[2:0], 1'b0};
       end
     end
+  end
+
+  // Let the first remaining tap of each bank pick its line. The taps that
+  // share its tile are served, and the bank bits of a tile need no compare.
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int t = 0; t < NUM_TEXELS; t++) begin
+        bank_left[b][t] = remain_r[t] && (tap_bank_r[t] == b[BANK_W-1:0]);
+      end
+      bank_first[b] = bank_left[b] & ~lower_any(bank_left[b]);
+      sel_found[b]  = (bank_left[b] != '0);
+      sel_high[b]   = '0;
+      for (int t = 0; t < NUM_TEXELS; t++) begin
+        sel_high[b] = sel_high[b] | (bank_first[b][t] ? tap_high_r[t] : '0);
+      end
+      sel_ty[b] = {sel_high[b].tyh, sel_found[b] ? b[1:0] : 2'b00};
+    end
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      served[t] = remain_r[t] && (tap_tx[t] == sel_tx[tap_bank[t]])
-          && (tap_ty[t] == sel_ty[tap_bank[t]]);
+      served[t] = remain_r[t] && (tap_high_r[t] == sel_high[tap_bank_r[t]]);
     end
   end
 
@@ -115,23 +136,26 @@ module slr_tcache_pass
   always_comb begin
     logic signed [NEXT_W-1:0] moved_i;
     logic signed [NEXT_W-1:0] moved_j;
+    logic        [  TX_W-1:0] next_tx;
+    logic        [  TY_W-1:0] next_ty;
 
     for (int t = 0; t < NUM_TEXELS; t++) begin
       moved_i = next_r[t/NUM_TAPS].i + NEXT_W'(t % 2);
       moved_j = next_r[t/NUM_TAPS].j + NEXT_W'((t / 2) % 2);
-      next_in[t] = tap_r[t].need && (moved_i[NEXT_W-1:TEXCOORD_W] == '0)
+      next_in[t] = tap_need_r[t] && (moved_i[NEXT_W-1:TEXCOORD_W] == '0)
           && (moved_j[NEXT_W-1:TEXCOORD_W] == '0);
-      next_tx[t] = tile_x(TEXCOORD_W'(moved_i), ctx_r.luma);
-      next_ty[t] = tile_y(TEXCOORD_W'(moved_j));
-      next_bank[t] = bank_of(next_tx[t][1:0], next_ty[t][1:0]);
+      next_tx = tile_x(TEXCOORD_W'(moved_i), ctx_r.luma);
+      next_ty = tile_y(TEXCOORD_W'(moved_j));
+      next_high[t] = '{txh: next_tx[TX_W-1:2], tyh: next_ty[TY_W-1:2]};
+      next_bank[t] = bank_of(next_tx[1:0], next_ty[1:0]);
     end
   end
 
   // match each moved tap with the line of its bank
   always_comb begin
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      next_hit[t] = next_in[t] && sel_found[next_bank[t]] && (next_tx[t] == sel_tx[next_bank[t]])
-          && (next_ty[t] == sel_ty[next_bank[t]]);
+      next_hit[t] = next_in[t] && sel_found[next_bank[t]]
+          && (next_high[t] == sel_high[next_bank[t]]);
     end
     for (int b = 0; b < TC_BANKS; b++) begin
       predicted[b] = 1'b0;
@@ -152,18 +176,18 @@ module slr_tcache_pass
     o_pass.fill = slot_r.fill;
     o_pass.last = (remain_nxt == '0);
     o_pass.served = served;
-    o_pass.tap_bank = tap_bank;
-    o_pass.tap_row = tap_row;
-    o_pass.tap_half = tap_half;
+    o_pass.tap_bank = tap_bank_r;
+    o_pass.tap_row = tap_row_r;
+    o_pass.tap_half = tap_half_r;
     o_pass.bank_used = sel_found;
     for (int b = 0; b < TC_BANKS; b++) begin
       o_req[b].used = sel_found[b];
-      o_req[b].set = set_hash(sel_tx[b][TX_W-1:2], sel_ty[b][TY_W-1:2], ctx_r.surface, ctx_r.plane);
+      o_req[b].set = set_hash(sel_high[b].txh, sel_high[b].tyh, ctx_r.surface, ctx_r.plane);
       o_req[b].tag.ctx = ctx_r.ctx;
       o_req[b].tag.surface = ctx_r.surface;
       o_req[b].tag.plane = ctx_r.plane;
-      o_req[b].tag.txh = sel_tx[b][TX_W-1:2];
-      o_req[b].tag.tyh = sel_ty[b][TY_W-1:2];
+      o_req[b].tag.txh = sel_high[b].txh;
+      o_req[b].tag.tyh = sel_high[b].tyh;
       o_req[b].reuse = predicted[b];
       o_req[b].row1 = (LSIZE_W'({sel_ty[b], 1'b1}) < ctx_r.plane_height);
     end
