@@ -43,7 +43,6 @@ module slr_tcache_pass
   logic       [ NUM_TEXELS-1:0][    HALF_W-1:0] tap_half_r;
 
   logic       [   TC_BANKS-1:0][NUM_TEXELS-1:0] bank_left;
-  logic       [   TC_BANKS-1:0][NUM_TEXELS-1:0] bank_first;
   logic       [   TC_BANKS-1:0]                 sel_found;
   tile_high_t [   TC_BANKS-1:0]                 sel_high;
   logic       [   TC_BANKS-1:0][      TY_W-1:0] sel_ty;
@@ -55,15 +54,7 @@ module slr_tcache_pass
   logic       [ NUM_TEXELS-1:0]                 next_hit;
   logic       [   TC_BANKS-1:0]                 predicted;
 
-  // set bit t when any bit below t is set
-  function automatic logic [NUM_TEXELS-1:0] lower_any(input logic [NUM_TEXELS-1:0] bits);
-    logic [NUM_TEXELS-1:0] seen;
-    seen = bits;
-    for (int d = 1; d < NUM_TEXELS; d = 2 * d) begin
-      seen = seen | (seen << d);
-    end
-    return seen << 1;
-  endfunction
+  localparam int TREE_LEAVES = 1 << $clog2(NUM_TEXELS);
 
   // hold the slot over its passes
   assign take = !valid_r || (i_ready && (remain_nxt == '0));
@@ -108,19 +99,30 @@ module slr_tcache_pass
     end
   end
 
-  // Let the first remaining tap of each bank pick its line. The taps that
-  // share its tile are served, and the bank bits of a tile need no compare.
+  // Let the first remaining tap of each bank pick its line, in a tree that
+  // keeps the left child while it holds a remaining tap. A bank with none
+  // ends on an empty leaf, so its line reads zero. The taps that share the
+  // line's tile are served, and the bank bits of a tile need no compare.
   always_comb begin
+    logic       [TREE_LEAVES-1:0] node_left;
+    tile_high_t [TREE_LEAVES-1:0] node_high;
+
     for (int b = 0; b < TC_BANKS; b++) begin
+      node_left = '0;
+      node_high = '0;
       for (int t = 0; t < NUM_TEXELS; t++) begin
         bank_left[b][t] = remain_r[t] && (tap_bank_r[t] == b[BANK_W-1:0]);
+        node_left[t] = bank_left[b][t];
+        node_high[t] = tap_high_r[t];
       end
-      bank_first[b] = bank_left[b] & ~lower_any(bank_left[b]);
-      sel_found[b]  = (bank_left[b] != '0);
-      sel_high[b]   = '0;
-      for (int t = 0; t < NUM_TEXELS; t++) begin
-        sel_high[b] = sel_high[b] | (bank_first[b][t] ? tap_high_r[t] : '0);
+      for (int width = TREE_LEAVES / 2; width >= 1; width = width / 2) begin
+        for (int n = 0; n < width; n++) begin
+          node_high[n] = node_left[2*n] ? node_high[2*n] : node_high[2*n+1];
+          node_left[n] = node_left[2*n] || node_left[2*n+1];
+        end
       end
+      sel_found[b] = node_left[0];
+      sel_high[b] = node_high[0];
       sel_ty[b] = {sel_high[b].tyh, sel_found[b] ? b[1:0] : 2'b00};
     end
     for (int t = 0; t < NUM_TEXELS; t++) begin
