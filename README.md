@@ -240,15 +240,15 @@ MB). The complete run gave these figures:
 | `slr_csr` | 1 | 158,834 | 21,398.9 | 0 | 178, 696 | 142, 889 | 22,582 | +505.5 |
 | `slr_sharp` | 2 | 122,926 | 30,065.7 | 54 | 373, 514 | 675, 689 | 31,617 | +677.5 |
 | `slr_axi_rd` | 1 | 90,794 | 18,583.2 | 24 | 239, 952 | 94, 562 | 19,336 | +361.4 |
-| `slr_tcache_pass` | 1 per `slr_tcache` | 80,487 | 8,916.5 | 0 | 576, 311 | 148, 561 | 9,762 | -22.2 |
+| `slr_tcache_pass` | 1 per `slr_tcache` | 73,591 | 8,255.0 | 0 | 1,429, 266 | 1,394, 490 | 9,001 | +132.0 |
 | `slr_out` | 1 | 66,695 | 52,901.2 | 164 | 184, 317 | 74, 510 | 55,232 | +149.8 |
 | `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
-| `slr_tcache_mshr` | 1 per `slr_tcache` | 53,184 | 6,772.8 | 0 | 150, 523 | 62, 448 | 7,292 | -82.3 |
+| `slr_tcache_mshr` | 1 per `slr_tcache` | 50,829 | 6,558.6 | 0 | 611, 533 | 200, 438 | 7,079 | +142.4 |
 | `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
 | `slr_sched` | 1 | 40,030 | 4,897.2 | 0 | 334, 431 | 218, 433 | 5,397 | -165.2 |
 | `slr_xform` without its lanes | 1 | 31,976 | 4,198.0 | 0 | 40, 198 | 723, 1,816 | 55,115 with lanes | +1289.9 |
 | `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
-| `slr_tcache_foot` | 1 per `slr_tcache` | 25,316 | 2,732.8 | 0 | 89, 255 | 55, 334 | 3,175 | -454.0 |
+| `slr_tcache_foot` | 1 per `slr_tcache` | 22,397 | 2,445.3 | 0 | 176, 255 | 286, 295 | 2,840 | +237.3 |
 | `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
 | `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 9,773 | 1,336.2 | 0 | 29, 175 | not run alone | | not timed alone |
 | `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
@@ -271,6 +271,14 @@ lead checks were recast as ranges of the sink's line count. Its TNS is
 -323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
 paths to `o_pose_flip` from the walker's flops (-161.9 ps) and from the
 reset (-160.9 ps) are nearly as long.
+The rows of `slr_tcache_foot`, `slr_tcache_mshr` and `slr_tcache_pass`
+come from `bash syn/run_synth.sh --unit <module>` with the reset timed,
+each beside one other synthesis run, test builds and layouts (load
+average 16 to 31 on 8 cores), so their times are several times an idle
+machine's. The worst path of `slr_tcache_foot` now runs from the input
+register to `o_tap`, that of `slr_tcache_mshr` from `i_alloc` through the
+allocation rank to the pending flags, and that of `slr_tcache_pass` from
+the tap banks through the line selection to `o_ready` and `o_req`.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -442,9 +450,10 @@ was completed for two units. `slr_tcache_pass` synthesized in 828 s at
 with a worst slack alone of -22.2 ps. The buffering of `slr_sharp` ran
 again (`--repair slr_sharp`) in 1,017 s at 689 MB, with +677.5 ps.
 
-The worst path of `slr_tcache_foot` runs from `i_bind` through the plane
-size, the compare and the clamp to `o_tap` with no flop on the way. In
-this run `slr_out` and `slr_sched` had changed since the run below, and
+In this run the worst path of `slr_tcache_foot` ran from `i_bind` through
+the plane size, the compare and the clamp to `o_tap` with no flop on the
+way, on the tree before the layer facts were registered with the slot.
+`slr_out` and `slr_sched` had changed since the run below, and
 `slr_out` now meets 450 MHz alone. The worst path of `slr_sched` still
 runs from `i_lines_consumed` to `o_pose_flip`.
 
@@ -854,7 +863,7 @@ run was then stopped and not started again, so it has no figures. `slr_fault`,
 `slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
 `slr_tcache_mshr`, `slr_sched` and `slr_tcache_tag_bank` have not been laid out, because only
 one layout may run beside synthesis and never with less than 8 GB free.
-`slr_tcache_mshr` (53,184 cells) and `slr_pdiv_lane` (39,963 cells) would
+`slr_tcache_mshr` (50,829 cells) and `slr_pdiv_lane` (39,963 cells) would
 be laid out whole.
 
 ## Known issues
@@ -1235,10 +1244,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   the parent and so carries a port budget), `slr_tcache_out` (-25.4 ps in
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
-  `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
-  `slr_sched` (-165.2 ps in `bash syn/run_synth.sh --unit slr_sched`, from
-  `i_lines_consumed` to `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
-  (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
+  and `slr_sched` (-165.2 ps in `bash syn/run_synth.sh --unit slr_sched`, from
+  `i_lines_consumed` to `o_pose_flip`). With `slr_tcache` as a black box the rest of the linked
   design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The reset is timed in `make synth` since the false path was taken out,
