@@ -19,7 +19,7 @@ module slr_tcache_pass
     output bank_req_t [   TC_BANKS-1:0] o_req
 );
 
-  // A tile is named by its bank and its place within the bank.
+  // tile coordinates above the bank bits
   typedef struct packed {
     logic [TXH_W-1:0] txh;
     logic [TYH_W-1:0] tyh;
