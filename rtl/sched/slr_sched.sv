@@ -59,6 +59,8 @@ module slr_sched
   // walker, coverage and issue
   logic                                                         adv;
   logic                                                         decide;
+  logic                                                         rt_unit;
+  logic     [    LIVE_CNT_W-1:0]                                rt_quads;
   logic                                                         gen;
   logic                                                         gen_be;
   logic                                                         gen_eye;
@@ -174,6 +176,9 @@ module slr_sched
       .o_pf            (o_pf),
       .i_pf_done       (i_pf_done),
       .i_decide        (decide),
+      .i_adv           (adv),
+      .i_rt_unit       (rt_unit),
+      .i_rt_quads      (rt_quads),
       .i_gen           (gen && !gen_be),
       .i_gen_eye       (gen_eye),
       .i_gen_quads     (gen_quads),
@@ -222,6 +227,7 @@ module slr_sched
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_glb           (glb_r),
+      .i_width_next    (i_glb.width),
       .i_job           (i_job),
       .i_adv           (adv),
       .i_rt_pick       (rt_pick),
@@ -240,6 +246,8 @@ module slr_sched
       .o_next_valid    (next_valid),
       .o_next          (next_pos),
       .o_decide        (decide),
+      .o_rt_unit       (rt_unit),
+      .o_rt_quads      (rt_quads),
       .o_gen           (gen),
       .o_gen_be        (gen_be),
       .o_gen_eye       (gen_eye),
@@ -456,15 +464,18 @@ module slr_sched
       for (int e = 0; e < NUM_EYES; e++) begin
         for (int k = 0; k < NUM_CAPTURE; k++) begin
           logic [CTX_W:0] refs;
+
+          // Take the releases first and add the new job last, because the
+          // start arrives late from the writeback pick.
           refs = cap_refs_r[e][k];
-          if (cap_start && (cap_eye == e[0]) && (int'(cap_index) == k)) begin
-            refs = refs + 1'b1;
-          end
           for (int c = 0; c < NUM_CTX; c++) begin
             if (cap_held_r[c] && !i_job[c].valid && (cap_eye_r[c] == e[0])
                 && (int'(cap_index_r[c]) == k)) begin
               refs = refs - 1'b1;
             end
+          end
+          if (cap_start && (cap_eye == e[0]) && (int'(cap_index) == k)) begin
+            refs = refs + 1'b1;
           end
           cap_refs_r[e][k] <= refs;
         end

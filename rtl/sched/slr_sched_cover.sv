@@ -26,19 +26,20 @@ module slr_sched_cover
     output logic      [       NUM_CTX-1:0][SLOT_CNT_W-1:0] o_ctx_inc
 );
 
+  localparam int LAYER_CNT_W = $clog2(SLOTS_PER_LAYER + 1);
+
   logic   [NUM_LAYERS-1:0][      GROUP_PIX-1:0] mask;
   logic   [NUM_LAYERS-1:0][          CTX_W-1:0] owner;
   logic   [NUM_LAYERS-1:0]                      fill;
   logic   [NUM_LAYERS-1:0]                      mesh;
   logic   [NUM_LAYERS-1:0][SLOTS_PER_LAYER-1:0] slots;
+  logic   [NUM_LAYERS-1:0][    LAYER_CNT_W-1:0] layer_count;
   logic   [SLOT_CNT_W-1:0]                      count;
   logic   [   NUM_CTX-1:0][     SLOT_CNT_W-1:0] ctx_inc;
   logic                                         job_secure;
   cover_t                                       cover_nxt;
   logic                                         valid_r;
   cover_t                                       cover_r;
-  logic   [   NUM_CTX-1:0][     SLOT_CNT_W-1:0] ctx_inc_r;
-  logic   [SLOT_CNT_W-1:0]                      count_r;
 
   assign job_secure = i_ctx_cfg[i_group.ctx].secure;
 
@@ -103,34 +104,6 @@ module slr_sched_cover
     end
   end
 
-  // count slots, overall and per owning context
-  always_comb begin
-    count = '0;
-    for (int l = 0; l < NUM_LAYERS; l++) begin
-      for (int k = 0; k < SLOTS_PER_LAYER; k++) begin
-        count = count + SLOT_CNT_W'(slots[l][k]);
-      end
-    end
-    if (slots == '0) begin
-      count = SLOT_CNT_W'(1);
-    end
-
-    ctx_inc = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (i_group.be) begin
-        ctx_inc[c] = (int'(i_group.ctx) == c) ? count : '0;
-      end else begin
-        for (int l = 0; l < NUM_LAYERS; l++) begin
-          for (int k = 0; k < SLOTS_PER_LAYER; k++) begin
-            if (slots[l][k] && !fill[l] && (int'(owner[l]) == c)) begin
-              ctx_inc[c] = ctx_inc[c] + 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     cover_nxt.group = i_group;
     cover_nxt.mask  = mask;
@@ -150,25 +123,56 @@ module slr_sched_cover
 
   always_ff @(posedge i_clk) begin
     if (i_adv) begin
-      cover_r   <= cover_nxt;
-      count_r   <= count;
-      ctx_inc_r <= ctx_inc;
+      cover_r <= cover_nxt;
+    end
+  end
+
+  // Count the slots of the registered group, overall and per owning
+  // context. Counted before the register, the sums followed the rectangle
+  // compares on the pose port and missed its budget.
+  always_comb begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      layer_count[l] = '0;
+      for (int k = 0; k < SLOTS_PER_LAYER; k++) begin
+        layer_count[l] = layer_count[l] + LAYER_CNT_W'(cover_r.slots[l][k]);
+      end
+    end
+
+    count = '0;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      count = count + SLOT_CNT_W'(layer_count[l]);
+    end
+    if (cover_r.slots == '0) begin
+      count = SLOT_CNT_W'(1);
+    end
+
+    ctx_inc = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (cover_r.group.be) begin
+        ctx_inc[c] = (int'(cover_r.group.ctx) == c) ? count : '0;
+      end else begin
+        for (int l = 0; l < NUM_LAYERS; l++) begin
+          if (!cover_r.fill[l] && (int'(cover_r.owner[l]) == c)) begin
+            ctx_inc[c] = ctx_inc[c] + SLOT_CNT_W'(layer_count[l]);
+          end
+        end
+      end
     end
   end
 
   assign o_valid = valid_r;
   assign o_cover = cover_r;
-  assign o_count = count_r;
+  assign o_count = count;
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ctx_inc[c] = valid_r ? ctx_inc_r[c] : '0;
+      o_ctx_inc[c] = valid_r ? ctx_inc[c] : '0;
     end
   end
 
 `ifndef SYNTHESIS
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> (count_r != '0) && (int'(count_r) <= SLOTS_PER_GROUP));
+    valid_r |-> (count != '0) && (int'(count) <= SLOTS_PER_GROUP));
   a_live_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r |-> (cover_r.group.live_quads != '0));

@@ -32,6 +32,9 @@ module slr_sched_rt
     output pf_req_t                                   o_pf,
     input  logic     [  NUM_EYES-1:0]                 i_pf_done,
     input  logic                                      i_decide,
+    input  logic                                      i_adv,
+    input  logic                                      i_rt_unit,
+    input  logic     [LIVE_CNT_W-1:0]                 i_rt_quads,
     input  logic                                      i_gen,
     input  logic                                      i_gen_eye,
     input  logic     [LIVE_CNT_W-1:0]                 i_gen_quads,
@@ -47,8 +50,6 @@ module slr_sched_rt
 );
 
   localparam logic [LEAD_W-1:0] LEAD_ROOM = LEAD_W'(LINE_FIFO_LINES - 2);
-  localparam logic [LEAD_W-1:0] LEAD_TOP = LEAD_W'(2 ** (LEAD_W - 1) - 1);
-  localparam logic [LEAD_W-1:0] LEAD_HALF = LEAD_W'(2 ** (LEAD_W - 1));
   localparam logic [LEAD_W-1:0] ROW_PAIR_LINES = LEAD_W'(2);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
   localparam logic [COORD_W-1:0] SLICE_STEP = COORD_W'(SLICE_LINES);
@@ -69,25 +70,36 @@ module slr_sched_rt
   localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
   localparam logic [COST_W-1:0] LATENCY = COST_W'(SKIP_LATENCY);
 
-  // count within the range from low to high, modulo 2^16
-  function automatic logic count_within(logic [LEAD_W-1:0] count, logic [LEAD_W-1:0] low,
-                                        logic [LEAD_W-1:0] high);
-    if (low <= high) begin
-      return (count >= low) && (count <= high);
-    end
-    return (count >= low) || (count <= high);
+  // check whether a backlog leaves room for a row pair, a slice's first or a
+  // frame's first
+  function automatic logic pace_fits(logic [BACKLOG_W-1:0] backlog, logic [COORD_W-1:0] width,
+                                     logic slice_first, logic frame_first);
+    return ({1'b0, backlog} + (BACKLOG_W + 1)'(width >> 1) <= BACKLOG_LIMIT)
+           && (!slice_first || (backlog <= SLICE_START_LIMIT))
+           && (!frame_first || (backlog <= FRAME_START_LIMIT));
   endfunction
 
   logic        [NUM_EYES-1:0][  COORD_W-1:0] row_y_r;
   logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_r;
   logic signed [  LEAD_W-1:0]                lead            [NUM_EYES];
-  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_floor;
-  logic        [NUM_EYES-1:0][   LEAD_W-1:0] due_limit;
+  logic        [NUM_EYES-1:0]                pair_step;
+  logic        [NUM_EYES-1:0]                frame_step;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] produced_nxt;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] frame_base_nxt;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] consumed_next_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_same_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_step_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] started_same_r;
+  logic        [NUM_EYES-1:0][   LEAD_W-1:0] started_step_r;
+  logic        [NUM_EYES-1:0]                count_same;
+  logic        [NUM_EYES-1:0]                count_step;
+  logic        [NUM_EYES-1:0]                count_known;
+  logic        [  LEAD_W-1:0]                lead_limit;
+  logic        [NUM_EYES-1:0][          1:0] due_at;
+  logic        [NUM_EYES-1:0][          1:0] caught_at;
+  logic        [NUM_EYES-1:0][          1:0] started_at;
+  logic        [         1:0][          1:0] order_at;
   logic        [NUM_EYES-1:0]                caught_up;
-  logic        [NUM_EYES-1:0][   LEAD_W-1:0] lead_base;
-  logic        [NUM_EYES-1:0]                lead_wrap;
-  logic        [  LEAD_W+2:0]                order_base;
-  logic        [  LEAD_W+2:0]                order_sum       [3];
   logic                                      eye1_first;
   logic        [NUM_EYES-1:0]                rt_pose_bank_r;
   logic        [NUM_EYES-1:0]                frame_bind_r;
@@ -101,6 +113,8 @@ module slr_sched_rt
   logic        [NUM_EYES-1:0]                due;
   logic        [NUM_EYES-1:0]                frame_start;
   logic        [NUM_EYES-1:0]                slice_start;
+  logic        [NUM_EYES-1:0]                pace_gen;
+  logic        [NUM_EYES-1:0]                pace_idle;
   logic        [NUM_EYES-1:0]                pace_ok;
   logic        [NUM_EYES-1:0]                pf_can;
   logic                                      pf_launch;
@@ -146,44 +160,99 @@ module slr_sched_rt
     end
   end
 
-  // Judge the leads as ranges of the sink's count, with bounds formed from
-  // flops. A lead formed from the port first and compared after was mapped
-  // as one ripple chain that missed the port budget. A lead from K to
-  // 2^15 - 1 puts the count from produced - (2^15 - 1) to produced - K,
-  // modulo 2^16.
+  // Keep each eye's lead and frame offset in flops, both for the sink's
+  // count of this cycle and for one line more, so that the checks of the
+  // next cycle need only compare the port with its copy. The lead checks
+  // reach the pose flip, and a compare or subtraction on the port left too
+  // little of the cycle for it. The output's count never steps by more than
+  // one line a cycle. A count that moves otherwise holds the eye's skip and
+  // the display grants of both eyes for that cycle, because the order of
+  // the leads is not known then.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead_floor[e] = produced_r[e] - LEAD_TOP;
-      if (LEAD_W'(i_glb.lead_target) <= LEAD_ROOM) begin
-        due_limit[e] = produced_r[e] - LEAD_W'(i_glb.lead_target);
-      end else begin
-        due_limit[e] = produced_r[e] - LEAD_ROOM - 1'b1;
-      end
-      due[e] = !count_within(i_lines_consumed[e], lead_floor[e], due_limit[e]);
-      caught_up[e] = !count_within(i_lines_consumed[e], lead_floor[e], produced_r[e] - 1'b1);
+      pair_step[e] = grant[e] || skip[e];
+      frame_step[e] = grant[e] && (row_y_r[e] + ROW_STEP >= i_glb.height);
+      produced_nxt[e] = pair_step[e] ? produced_r[e] + ROW_PAIR_LINES : produced_r[e];
+      frame_base_nxt[e] = frame_step[e] ? produced_r[e] + ROW_PAIR_LINES : frame_base_r[e];
     end
   end
 
-  // Order the two leads without forming them either. A lead plus 2^15 is
-  // base - count + 2^16 * wrap, where base is the produced count plus 2^15
-  // and wrap marks a count above the base. Eye 1 goes first when its lead
-  // is below eye 0's, or equal to it on its turn.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        consumed_next_r[e] <= LEAD_W'(1);
+        lead_same_r[e] <= '0;
+        lead_step_r[e] <= '1;
+        started_same_r[e] <= '0;
+        started_step_r[e] <= LEAD_W'(1);
+      end
+    end else begin
+      for (int e = 0; e < NUM_EYES; e++) begin
+        logic [LEAD_W-1:0] lead_base;
+        logic [LEAD_W-1:0] started_base;
+        logic [LEAD_W-1:0] started_new;
+
+        // form both outcomes of this cycle's grant and skip, then choose
+        lead_base = produced_r[e] - i_lines_consumed[e];
+        started_base = i_lines_consumed[e] - frame_base_r[e];
+        started_new = i_lines_consumed[e] - produced_r[e] - ROW_PAIR_LINES;
+        consumed_next_r[e] <= i_lines_consumed[e] + 1'b1;
+        if (pair_step[e]) begin
+          lead_same_r[e] <= lead_base + ROW_PAIR_LINES;
+          lead_step_r[e] <= lead_base + 1'b1;
+        end else begin
+          lead_same_r[e] <= lead_base;
+          lead_step_r[e] <= lead_base - 1'b1;
+        end
+        if (frame_step[e]) begin
+          started_same_r[e] <= started_new;
+          started_step_r[e] <= started_new + 1'b1;
+        end else begin
+          started_same_r[e] <= started_base;
+          started_step_r[e] <= started_base + 1'b1;
+        end
+      end
+    end
+  end
+
+  // judge the leads and frame starts from flops
   always_comb begin
+    if (LEAD_W'(i_glb.lead_target) <= LEAD_ROOM) begin
+      lead_limit = LEAD_W'(i_glb.lead_target);
+    end else begin
+      lead_limit = LEAD_ROOM + 1'b1;
+    end
     for (int e = 0; e < NUM_EYES; e++) begin
-      lead_base[e] = produced_r[e] ^ LEAD_HALF;
-      lead_wrap[e] = i_lines_consumed[e] > lead_base[e];
+      count_same[e] = (i_lines_consumed[e] == consumed_seen_r[e]);
+      count_step[e] = (i_lines_consumed[e] == consumed_next_r[e]);
+      count_known[e] = count_same[e] || count_step[e];
+      due_at[e][0] = $signed(lead_same_r[e]) < $signed(lead_limit);
+      due_at[e][1] = $signed(lead_step_r[e]) < $signed(lead_limit);
+      caught_at[e][0] = $signed(lead_same_r[e]) <= 0;
+      caught_at[e][1] = $signed(lead_step_r[e]) <= 0;
+      started_at[e][0] = $signed(started_same_r[e]) > 0;
+      started_at[e][1] = $signed(started_step_r[e]) > 0;
+      caught_up[e] = count_known[e] && caught_at[e][count_step[e]];
+      frame_started[e] = count_known[e] && started_at[e][count_step[e]];
     end
-    order_base = (LEAD_W + 3)'(lead_base[1]) - (LEAD_W + 3)'(lead_base[0])
-                 - (LEAD_W + 3)'(tie_eye_r);
-    for (int k = 0; k < 3; k++) begin
-      order_sum[k] = order_base + ((LEAD_W + 3)'(k - 1) << LEAD_W)
-                     + (LEAD_W + 3)'(i_lines_consumed[0]) - (LEAD_W + 3)'(i_lines_consumed[1]);
+    for (int e = 0; e < NUM_EYES; e++) begin
+      due[e] = (count_known == '1) && due_at[e][count_step[e]];
     end
-    case ({lead_wrap[1], lead_wrap[0]})
-      2'b01:   eye1_first = order_sum[0][LEAD_W+2];
-      2'b10:   eye1_first = order_sum[2][LEAD_W+2];
-      default: eye1_first = order_sum[1][LEAD_W+2];
-    endcase
+  end
+
+  // Eye 1 goes first when its lead is below eye 0's, or equal to it on its
+  // turn. Order each pair of kept leads, then choose by the port compares.
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int b = 0; b < 2; b++) begin
+        logic signed [LEAD_W-1:0] lead_eye1;
+        logic signed [LEAD_W-1:0] lead_eye0;
+        lead_eye1 = $signed((a == 0) ? lead_same_r[1] : lead_step_r[1]);
+        lead_eye0 = $signed((b == 0) ? lead_same_r[0] : lead_step_r[0]);
+        order_at[a][b] = (lead_eye1 < lead_eye0) || (tie_eye_r && (lead_eye1 == lead_eye0));
+      end
+    end
+    eye1_first = order_at[count_step[1]][count_step[0]];
   end
 
   // Count each eye's display quads from the walker to the retire of the
@@ -267,7 +336,7 @@ module slr_sched_rt
       late_r <= '0;
     end else begin
       for (int e = 0; e < NUM_EYES; e++) begin
-        s0_ahead_r[e] <= !caught_up[e];
+        s0_ahead_r[e] <= (lead[e] > 0);
         s0_lead_r[e] <= (lead[e] > $signed(LEAD_W'(LEAD_C_MAX))) ? LEAD_C_MAX : LEAD_C_W'(lead[e]);
         s0_untaken_r[e] <= untaken_r[e];
         s0_since_r[e] <= (since_line_r[e] > line_time_r[e]) ? line_time_r[e] : since_line_r[e];
@@ -296,8 +365,6 @@ module slr_sched_rt
   // at once, because the sink can pass many lines between two estimates.
   always_comb begin
     for (int e = 0; e < NUM_EYES; e++) begin
-      frame_started[e] = count_within(i_lines_consumed[e], frame_base_r[e] + 1'b1,
-                                      frame_base_r[e] + LEAD_TOP);
       skippable[e] = i_glb.engine_en && i_glb.eye_en[e] && frame_started[e]
                      && (row_y_r[e][3:0] != 4'd0) && (row_y_r[e] + ROW_STEP < i_glb.height);
       skip[e] = skippable[e] && (settle_r[e] == '0) && (late_r[e] || caught_up[e]);
@@ -318,9 +385,14 @@ module slr_sched_rt
       // first row pair waits for the whole backlog to retire, because the
       // sharpen holds it behind the last row of the frame before anyway, and
       // that row may still wait for fills of a cold cache.
-      pace_ok[e] = ({1'b0, backlog_now[e]} + (BACKLOG_W + 1)'(i_glb.width >> 1) <= BACKLOG_LIMIT)
-                   && (!slice_start[e] || (backlog_now[e] <= SLICE_START_LIMIT))
-                   && (!frame_start[e] || (backlog_now[e] <= FRAME_START_LIMIT));
+      // The group of a display unit counts from the cycle the issue queue
+      // takes it. Judge the backlog with and without that group from flops,
+      // and choose by the queue's ready last, because the ready and the
+      // reset reach the pose flip through this choice.
+      pace_gen[e] = pace_fits(backlog_r[e] + BACKLOG_W'(i_rt_quads), i_glb.width, slice_start[e],
+                              frame_start[e]);
+      pace_idle[e] = pace_fits(backlog_r[e], i_glb.width, slice_start[e], frame_start[e]);
+      pace_ok[e] = (i_adv && i_rt_unit && (i_gen_eye == e[0])) ? pace_gen[e] : pace_idle[e];
 
       o_rt_ok[e] = i_glb.engine_en && i_glb.eye_en[e] && due[e] && pace_ok[e] && !skip[e]
                    && !(settle_hold_r[e] && (settle_r[e] != '0))
@@ -395,14 +467,12 @@ module slr_sched_rt
           pf_state_r[e] <= PF_READY;
         end
 
+        produced_r[e]   <= produced_nxt[e];
+        frame_base_r[e] <= frame_base_nxt[e];
         if (grant[e]) begin
           logic [COORD_W-1:0] next_y;
-          produced_r[e] <= produced_r[e] + ROW_PAIR_LINES;
           next_y = row_y_r[e] + ROW_STEP;
           row_y_r[e] <= (next_y >= i_glb.height) ? '0 : next_y;
-          if (next_y >= i_glb.height) begin
-            frame_base_r[e] <= produced_r[e] + ROW_PAIR_LINES;
-          end
           skip_count_r[e] <= '0;
           settle_r[e] <= SETTLE_W'(SETTLE);
           settle_hold_r[e] <= 1'b0;
@@ -418,7 +488,6 @@ module slr_sched_rt
             pf_slice_r[e] <= (next_slice_y >= i_glb.height) ? 8'd0 : 8'(next_slice_y >> 4);
           end
         end else if (skip[e]) begin
-          produced_r[e] <= produced_r[e] + ROW_PAIR_LINES;
           row_y_r[e] <= row_y_r[e] + ROW_STEP;
           skip_count_r[e] <= skip_count_r[e] + 1'b1;
           settle_r[e] <= SETTLE_W'(SETTLE);
@@ -487,6 +556,10 @@ module slr_sched_rt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_pose_flip));
   a_bind_flip_one_eye :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bind_flip));
+  a_rt_gen_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gen == (i_adv && i_rt_unit));
+  a_rt_gen_quads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gen |-> (i_gen_quads == i_rt_quads));
   a_backlog_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_backlog_ok == '1);
 

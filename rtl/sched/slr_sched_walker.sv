@@ -10,6 +10,7 @@ module slr_sched_walker
     /* verilator lint_off UNUSEDSIGNAL */
     input  glb_cfg_t                                  i_glb,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [   COORD_W-1:0]                 i_width_next,
     input  job_t     [   NUM_CTX-1:0]                 i_job,
     input  logic                                      i_adv,
     input  logic                                      i_rt_pick,
@@ -28,6 +29,8 @@ module slr_sched_walker
     output logic                                      o_next_valid,
     output be_pos_t                                   o_next,
     output logic                                      o_decide,
+    output logic                                      o_rt_unit,
+    output logic     [LIVE_CNT_W-1:0]                 o_rt_quads,
     output logic                                      o_gen,
     output logic                                      o_gen_be,
     output logic                                      o_gen_eye,
@@ -43,6 +46,16 @@ module slr_sched_walker
   localparam logic [COORD_W-1:0] GROUP_STEP = COORD_W'(GROUP_WIDTH);
   localparam logic [COORD_W-1:0] ROW_STEP = COORD_W'(2);
 
+  // live quads of a display group at column x
+  function automatic logic [GROUP_QUADS-1:0] rt_live(logic [COORD_W-1:0] x,
+                                                     logic [COORD_W-1:0] width);
+    logic [GROUP_QUADS-1:0] live;
+    for (int q = 0; q < GROUP_QUADS; q++) begin
+      live[q] = (x + COORD_W'(2 * q) < width);
+    end
+    return live;
+  endfunction
+
   // current work unit
   logic                                  unit_active_r;
   logic                                  unit_be_r;
@@ -55,6 +68,8 @@ module slr_sched_walker
   logic    [    SKIP_W-1:0]              unit_skip_r;
   logic    [   COORD_W-1:0]              rt_x_r;
   logic    [   COORD_W-1:0]              rt_y_r;
+  logic    [   COORD_W-1:0]              rt_x_nxt;
+  logic    [LIVE_CNT_W-1:0]              rt_quads_r;
 
   // per-context job walk and sizes
   be_pos_t [   NUM_CTX-1:0]              be_pos_r;
@@ -187,8 +202,8 @@ module slr_sched_walker
       group_nxt.eol = rt_last;
       group_nxt.eof = rt_last && (rt_y_r + ROW_STEP >= i_glb.height);
       group_nxt.skip = (rt_x_r == '0) ? unit_skip_r : '0;
+      group_nxt.live_quads = rt_live(rt_x_r, i_glb.width);
       for (int q = 0; q < GROUP_QUADS; q++) begin
-        group_nxt.live_quads[q] = (rt_x_r + COORD_W'(2 * q) < i_glb.width);
         group_nxt.pix_mask[NUM_PIX*q+:NUM_PIX] = {NUM_PIX{group_nxt.live_quads[q]}};
       end
       for (int j = 0; j < GROUP_WIDTH; j++) begin
@@ -199,6 +214,29 @@ module slr_sched_walker
     end
   end
 
+  // Count the live quads of the next display group ahead, from the column
+  // and the width the registers take, because the pacing check of the pose
+  // flip cannot wait for the compares.
+  always_comb begin
+    rt_x_nxt = rt_x_r;
+    if (o_gen && !unit_be_r) begin
+      rt_x_nxt = rt_x_r + GROUP_STEP;
+    end
+    if (o_decide && i_rt_pick) begin
+      rt_x_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rt_quads_r <= '0;
+    end else begin
+      rt_quads_r <= live_count(rt_live(rt_x_nxt, i_width_next));
+    end
+  end
+
+  assign o_rt_unit = unit_active_r && !unit_be_r;
+  assign o_rt_quads = rt_quads_r;
   assign o_gen_be = unit_be_r;
   assign o_gen_eye = unit_eye_r;
   assign o_gen_ctx = unit_ctx_r;
@@ -316,6 +354,9 @@ module slr_sched_walker
 `ifndef SYNTHESIS
   a_one_unit_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen |-> unit_active_r);
+  a_rt_quads_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rt_quads_r == live_count(rt_live(rt_x_r, i_glb.width)));
   a_gen_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen |-> (group_nxt.live_quads != '0));
 `endif
