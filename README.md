@@ -245,7 +245,7 @@ MB). The complete run gave these figures:
 | `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
 | `slr_tcache_mshr` | 1 per `slr_tcache` | 53,184 | 6,772.8 | 0 | 150, 523 | 62, 448 | 7,292 | -82.3 |
 | `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
-| `slr_sched` | 1 | 40,030 | 4,897.2 | 0 | 334, 431 | 218, 433 | 5,397 | -165.2 |
+| `slr_sched` | 1 | 38,461 | 4,767.7 | 0 | 405, 384 | 331, 426 | 5,240 | +260.8 |
 | `slr_xform` without its lanes | 1 | 31,976 | 4,198.0 | 0 | 40, 198 | 723, 1,816 | 55,115 with lanes | +1289.9 |
 | `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
 | `slr_tcache_foot` | 1 per `slr_tcache` | 25,316 | 2,732.8 | 0 | 89, 255 | 55, 334 | 3,175 | -454.0 |
@@ -266,11 +266,12 @@ the one path from `i_ctx_halted` through the queue choice to
 finished synthesis in 1,862 s (peak 2,887 MB), and its buffering was then
 ended by the script's limit of 2,700 s on a machine loaded with test
 builds, so that tree has no buffered figure for the unit. The `slr_sched` row comes from
-`bash syn/run_synth.sh --unit slr_sched` with the reset timed, after its
-lead checks were recast as ranges of the sink's line count. Its TNS is
--323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
-paths to `o_pose_flip` from the walker's flops (-161.9 ps) and from the
-reset (-160.9 ps) are nearly as long.
+`bash syn/run_synth.sh --unit slr_sched` with the reset timed, on the
+tree whose lead checks are taken from flops and whose slot counts follow
+the coverage register, beside test builds. Its TNS is 0. The worst path
+runs from `i_lines_consumed` through the compare with its registered copy
+to `o_pose_flip`. The worst paths to `o_pose_flip` from the walker's flops
+(+535.9 ps) and from the reset (+308.1 ps) are shorter.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -1236,8 +1237,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
-  `slr_sched` (-165.2 ps in `bash syn/run_synth.sh --unit slr_sched`, from
-  `i_lines_consumed` to `o_pose_flip`), `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
+  `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
   (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
   design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
