@@ -245,7 +245,7 @@ MB). The complete run gave these figures:
 | `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
 | `slr_tcache_mshr` | 1 per `slr_tcache` | 50,829 | 6,558.6 | 0 | 611, 533 | 200, 438 | 7,079 | +142.4 |
 | `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
-| `slr_sched` | 1 | 40,030 | 4,897.2 | 0 | 334, 431 | 218, 433 | 5,397 | -165.2 |
+| `slr_sched` | 1 | 38,461 | 4,767.7 | 0 | 405, 384 | 331, 426 | 5,240 | +260.8 |
 | `slr_xform` without its lanes | 1 | 31,976 | 4,198.0 | 0 | 40, 198 | 723, 1,816 | 55,115 with lanes | +1289.9 |
 | `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
 | `slr_tcache_foot` | 1 per `slr_tcache` | 22,397 | 2,445.3 | 0 | 176, 255 | 286, 295 | 2,840 | +237.3 |
@@ -279,6 +279,12 @@ machine's. The worst path of `slr_tcache_foot` now runs from the input
 register to `o_tap`, that of `slr_tcache_mshr` from `i_alloc` through the
 allocation rank to the pending flags, and that of `slr_tcache_pass` from
 the tap banks through the line selection to `o_ready` and `o_req`.
+`bash syn/run_synth.sh --unit slr_sched` with the reset timed, on the
+tree whose lead checks are taken from flops and whose slot counts follow
+the coverage register, beside test builds. Its TNS is 0. The worst path
+runs from `i_lines_consumed` through the compare with its registered copy
+to `o_pose_flip`. The worst paths to `o_pose_flip` from the walker's flops
+(+535.9 ps) and from the reset (+308.1 ps) are shorter.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -1246,6 +1252,9 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   through the queue choice to `o_pop_be_end`),
   and `slr_sched` (-165.2 ps in `bash syn/run_synth.sh --unit slr_sched`, from
   `i_lines_consumed` to `o_pose_flip`). With `slr_tcache` as a black box the rest of the linked
+  `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
+  `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
+  (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
   design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
   `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
 - The reset is timed in `make synth` since the false path was taken out,
