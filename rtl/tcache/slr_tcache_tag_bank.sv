@@ -9,30 +9,27 @@ module slr_tcache_tag_bank
     input logic i_clk,
     input logic i_rst_n,
 
-    // tag row read for the pass entering the stage
-    input logic [SET_W-1:0] i_read_set,
-
-    // pass in the tag stage
-    input  logic                                 i_fresh,
-    input  logic                                 i_want,
+    // pass entering the tag stage, with the line it took here earlier
+    input logic                   i_load,
     // The used and row1 fields of the request are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bank_req_t                            i_req,
+    input bank_req_t              i_load_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [   CTX_W-1:0]             i_ctx,
-    input  logic                                 i_rt,
-    input  logic                                 i_eye,
-    input  logic                                 i_be,
-    input  logic      [ TC_WAYS-1:0]             i_way_mask,
-    input  logic      [  PAIR_W-1:0]             i_pass_pair,
-    input  logic      [NUM_EYES-1:0]             i_pair_moved,
-    input  logic      [NUM_EYES-1:0][PAIR_W-1:0] i_eye_pair,
-    output logic                                 o_hit,
-    output logic                                 o_victim_found,
+    input logic                   i_load_eye,
+    input logic                   i_load_be,
+    input logic      [LINE_W-1:0] i_load_line,
 
-    // commit of this bank, and the line a pass that enters took earlier
-    input  logic              i_load,
-    input  logic [LINE_W-1:0] i_load_line,
+    // pass in the tag stage
+    input  logic                            i_want,
+    input  logic [   CTX_W-1:0]             i_ctx,
+    input  logic [ TC_WAYS-1:0]             i_way_mask,
+    input  logic [  PAIR_W-1:0]             i_pass_pair,
+    input  logic [NUM_EYES-1:0]             i_pair_moved,
+    input  logic [NUM_EYES-1:0][PAIR_W-1:0] i_eye_pair,
+    output logic                            o_hit,
+    output logic                            o_victim_found,
+
+    // commit of this bank
     input  logic              i_commit,
     input  logic              i_park,
     output logic [LINE_W-1:0] o_commit_line,
@@ -66,10 +63,17 @@ module slr_tcache_tag_bank
 
   localparam int KEY_W = 3 + WAY_W;
 
+  // pass in the stage
+  logic        [     SET_W-1:0]                         pass_set_r;
+  line_tag_t                                            pass_tag_r;
+  logic                                                 pass_reuse_r;
+  logic                                                 pass_eye_r;
+  logic                                                 pass_be_r;
+  logic                                                 fresh_r;
+  logic                                                 forward_r;
+
   logic        [ TAG_ROW_W-1:0]                         held_r;
   logic        [    LINE_W-1:0]                         line_r;
-  logic                                                 wr_prev_r;
-  logic        [     SET_W-1:0]                         wr_prev_set_r;
   logic        [ TAG_ROW_W-1:0]                         wr_prev_row_r;
 
   line_state_e [BANK_LINES-1:0]                         state_r;
@@ -89,13 +93,29 @@ module slr_tcache_tag_bank
   logic        [BANK_LINES-1:0]                         kept_pair;
   logic        [BANK_LINES-1:0]                         swept;
 
+  // lines of every set, ranked for the compare
+  logic        [BANK_LINES-1:0]                         line_held;
+  logic        [BANK_LINES-1:0]                         line_spare;
+  logic        [BANK_LINES-1:0][  KEY_W-1:0]            line_key;
+
+  // ways of the pass's set
+  logic        [ BANK_SETS-1:0]                         set_here;
+  logic        [   TC_WAYS-1:0]                         way_hit;
+  logic        [   TC_WAYS-1:0]                         way_qualify;
+  logic        [   TC_WAYS-1:0]                         way_fresh_mark;
+  logic        [   TC_WAYS-1:0][  KEY_W-1:0]            way_key;
+  logic        [   TC_WAYS-1:0][  WAY_W-1:0]            way_age;
+  logic        [   TC_WAYS-1:0]                         victim;
+  logic        [   TC_WAYS-1:0]                         take;
+  logic        [BANK_LINES-1:0]                         line_take;
+
   logic        [ TAG_ROW_W-1:0]                         ram_row;
   logic        [ TAG_ROW_W-1:0]                         row;
-  logic        [     WAY_W-1:0]                         hit_way;
   logic        [     WAY_W-1:0]                         victim_way;
   logic                                                 miss;
   logic        [     WAY_W-1:0]                         commit_way;
   logic        [ TAG_ROW_W-1:0]                         tag_wdata;
+  logic                                                 done_hit;
 
   assign o_line_state = state_r;
 
@@ -106,85 +126,148 @@ module slr_tcache_tag_bank
   ) u_tag_ram (
       .i_clk  (i_clk),
       .i_we   (miss),
-      .i_waddr(i_req.set),
+      .i_waddr(pass_set_r),
       .i_wdata(tag_wdata),
       .i_re   (1'b1),
-      .i_raddr(i_read_set),
+      .i_raddr(i_load_req.set),
       .o_rdata(ram_row)
   );
 
+  // Keep the pass's request in this bank, so the compare starts at flops.
   always_ff @(posedge i_clk) begin
-    held_r <= row;
+    if (i_load) begin
+      pass_set_r   <= i_load_req.set;
+      pass_tag_r   <= i_load_req.tag;
+      pass_reuse_r <= i_load_req.reuse;
+      pass_eye_r   <= i_load_eye;
+      pass_be_r    <= i_load_be;
+    end
   end
 
   // The RAM returns a row without the write of the cycle it was read in, so
   // the first cycle of a pass takes that write from the copy kept here. A
   // stalled pass keeps its row, which stays current because only this stage
   // writes tags and a bank it has not committed is never written meanwhile.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r   <= 1'b0;
+      forward_r <= 1'b0;
+    end else begin
+      fresh_r   <= i_load;
+      forward_r <= miss && (i_load_req.set == pass_set_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_r <= row;
+    wr_prev_row_r <= tag_wdata;
+  end
+
   always_comb begin
-    if (!i_fresh) begin
+    if (!fresh_r) begin
       row = held_r;
-    end else if (wr_prev_r && (wr_prev_set_r == i_req.set)) begin
+    end else if (forward_r) begin
       row = wr_prev_row_r;
     end else begin
       row = ram_row;
     end
   end
 
-  // compare ways and pick a victim
+  // Take invalid lines, then unpredicted ones oldest first, then kept
+  // best-effort lines. Kept display lines go newest first, this eye's ahead
+  // of the other eye's, because the oldest one is needed soonest and LRU
+  // would evict every line just before its reuse.
   always_comb begin
-    logic      [LINE_W-1:0] line;
-    logic      [ KEY_W-1:0] key;
-    logic      [ KEY_W-1:0] best;
-    line_tag_t              way_tag;
-    logic                   kept;
+    for (int s = 0; s < BANK_SETS; s++) begin
+      for (int w = 0; w < TC_WAYS; w++) begin
+        logic [LINE_W-1:0] line;
+        logic [ WAY_W-1:0] age;
 
-    key = '0;
-    kept = 1'b0;
-    o_hit = 1'b0;
-    hit_way = '0;
-    o_victim_found = 1'b0;
-    victim_way = '0;
-    best = '0;
-    for (int w = 0; w < TC_WAYS; w++) begin
-      line = {i_req.set, w[WAY_W-1:0]};
-      way_tag = row[w*LINE_TAG_W+:LINE_TAG_W];
-      if (((state_r[line] == LINE_VALID) || (state_r[line] == LINE_PENDING))
-          && (way_tag == i_req.tag)) begin
-        o_hit   = 1'b1;
-        hit_way = w[WAY_W-1:0];
-      end
-
-      // Take invalid lines, then unpredicted ones oldest first, then kept
-      // best-effort lines. Kept display lines go newest first, this eye's
-      // ahead of the other eye's, because the oldest one is needed soonest
-      // and LRU would evict every line just before its reuse.
-      if (i_way_mask[w] && (state_r[line] != LINE_PENDING) && (pins_r[line] == '0)) begin
-        kept = reuse_r[line];
+        line = {s[SET_W-1:0], w[WAY_W-1:0]};
+        age = age_r[s][w];
+        line_held[line] = (state_r[line] == LINE_VALID) || (state_r[line] == LINE_PENDING);
+        line_spare[line] = (state_r[line] != LINE_PENDING) && (pins_r[line] == '0);
         if (state_r[line] == LINE_INVALID) begin
-          key = {3'd5, age_r[i_req.set][w]};
-        end else if (!kept) begin
-          key = {3'd4, age_r[i_req.set][w]};
+          line_key[line] = {3'd5, age};
+        end else if (!reuse_r[line]) begin
+          line_key[line] = {3'd4, age};
         end else if (be_r[line]) begin
-          key = {3'd3, age_r[i_req.set][w]};
-        end else if (i_rt && (eye_r[line] == i_eye)) begin
-          key = {3'd2, ~age_r[i_req.set][w]};
+          line_key[line] = {3'd3, age};
+        end else if (!pass_be_r && (eye_r[line] == pass_eye_r)) begin
+          line_key[line] = {3'd2, ~age};
         end else begin
-          key = {3'd1, ~age_r[i_req.set][w]};
+          line_key[line] = {3'd1, ~age};
         end
-        if (!o_victim_found || (key > best)) begin
-          o_victim_found = 1'b1;
-          victim_way = w[WAY_W-1:0];
-          best = key;
+      end
+    end
+  end
+
+  // pick out the ways of the pass's set
+  always_comb begin
+    for (int s = 0; s < BANK_SETS; s++) begin
+      set_here[s] = (pass_set_r == s[SET_W-1:0]);
+    end
+    for (int w = 0; w < TC_WAYS; w++) begin
+      logic [LINE_W-1:0] line;
+
+      line = {pass_set_r, w[WAY_W-1:0]};
+      way_hit[w] = line_held[line] && (row[w*LINE_TAG_W+:LINE_TAG_W] == pass_tag_r);
+      way_qualify[w] = i_way_mask[w] && line_spare[line];
+      way_fresh_mark[w] = (state_r[line] == LINE_PENDING) && !mark_r[line];
+      way_key[w] = line_key[line];
+      way_age[w] = age_r[pass_set_r][w];
+    end
+  end
+
+  // Compare every pair of ways at once. Ties go to the lower way, as in a
+  // scan that replaces its pick only on a higher key.
+  always_comb begin
+    logic [TC_WAYS-1:0][TC_WAYS-1:0] lower_ahead;
+
+    lower_ahead = '0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      for (int v = w + 1; v < TC_WAYS; v++) begin
+        lower_ahead[w][v] = (way_key[w] >= way_key[v]);
+      end
+    end
+    for (int w = 0; w < TC_WAYS; w++) begin
+      victim[w] = way_qualify[w];
+      for (int v = 0; v < TC_WAYS; v++) begin
+        if ((v < w) && way_qualify[v] && lower_ahead[v][w]) begin
+          victim[w] = 1'b0;
         end
+        if ((v > w) && way_qualify[v] && !lower_ahead[w][v]) begin
+          victim[w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_hit = (way_hit != '0);
+  assign o_victim_found = (way_qualify != '0);
+  assign take = o_hit ? way_hit : victim;
+
+  always_comb begin
+    victim_way = '0;
+    commit_way = '0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (victim[w]) begin
+        victim_way = victim_way | w[WAY_W-1:0];
+      end
+      if (take[w]) begin
+        commit_way = commit_way | w[WAY_W-1:0];
+      end
+    end
+    for (int s = 0; s < BANK_SETS; s++) begin
+      for (int w = 0; w < TC_WAYS; w++) begin
+        line_take[{s[SET_W-1:0], w[WAY_W-1:0]}] = set_here[s] && take[w];
       end
     end
   end
 
   // A line of a pass that commits without a hit is new.
   assign miss = i_commit && !o_hit;
-  assign commit_way = o_hit ? hit_way : victim_way;
-  assign o_commit_line = {i_req.set, commit_way};
+  assign o_commit_line = {pass_set_r, commit_way};
   assign o_line = i_commit ? o_commit_line : line_r;
 
   // remember the committed line
@@ -198,21 +281,9 @@ module slr_tcache_tag_bank
 
   // write the tag of a new line
   always_comb begin
-    tag_wdata = row;
-    tag_wdata[int'(victim_way)*LINE_TAG_W+:LINE_TAG_W] = i_req.tag;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_prev_r <= 1'b0;
-    end else begin
-      wr_prev_r <= miss;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      tag_wdata[w*LINE_TAG_W+:LINE_TAG_W] = victim[w] ? pass_tag_r : row[w*LINE_TAG_W+:LINE_TAG_W];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_prev_set_r <= i_req.set;
-    wr_prev_row_r <= tag_wdata;
   end
 
   // Release a display line's prediction as soon as its eye is two row pairs
@@ -235,7 +306,7 @@ module slr_tcache_tag_bank
   // will use it again.
   always_comb begin
     for (int l = 0; l < BANK_LINES; l++) begin
-      kept_pair[l] = reuse_r[l] && !aged[l] && i_rt && !be_r[l] && (eye_r[l] == i_eye)
+      kept_pair[l] = reuse_r[l] && !aged[l] && !pass_be_r && !be_r[l] && (eye_r[l] == pass_eye_r)
           && (pair_odd_r[l] == i_pass_pair[0]);
     end
   end
@@ -253,9 +324,10 @@ module slr_tcache_tag_bank
   // Mark a line when a best-effort pass pins it while it is pending. Only
   // the first pin marks it, and that pin comes from the context's oldest
   // group that needs the line, so the mark names the epoch to wait for.
-  assign o_mark = i_commit && !i_park && i_be
-      && (!o_hit || ((state_r[o_commit_line] == LINE_PENDING) && !mark_r[o_commit_line]
-                     && !(i_done && (i_done_line == o_commit_line))));
+  assign done_hit = i_done && (i_done_line[LINE_W-1:WAY_W] == pass_set_r)
+      && way_hit[i_done_line[WAY_W-1:0]];
+  assign o_mark = i_commit && !i_park && pass_be_r
+      && (!o_hit || (((way_hit & way_fresh_mark) != '0) && !done_hit));
 
   assign o_done_mark = mark_r[i_done_line];
   assign o_done_owner = owner_r[i_done_line];
@@ -266,7 +338,7 @@ module slr_tcache_tag_bank
       mark_r <= '0;
     end else begin
       for (int l = 0; l < BANK_LINES; l++) begin
-        if (o_mark && (o_commit_line == l[LINE_W-1:0])) begin
+        if (o_mark && line_take[l]) begin
           mark_r[l] <= 1'b1;
         end else if (state_r[l] != LINE_PENDING) begin
           mark_r[l] <= 1'b0;
@@ -278,8 +350,10 @@ module slr_tcache_tag_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_mark) begin
-      mark_epoch_r[o_commit_line] <= i_epoch;
+    for (int l = 0; l < BANK_LINES; l++) begin
+      if (o_mark && line_take[l]) begin
+        mark_epoch_r[l] <= i_epoch;
+      end
     end
   end
 
@@ -302,14 +376,14 @@ module slr_tcache_tag_bank
         logic release_pin;
 
         // A parked pass keeps its allocations but takes no pin.
-        here = i_commit && (o_commit_line == l[LINE_W-1:0]);
+        here = i_commit && line_take[l];
         touch = here && !i_park;
         release_pin = i_unpin && (i_unpin_line == l[LINE_W-1:0]);
         pins_r[l] <= pins_r[l] + PIN_W'(touch) - PIN_W'(release_pin);
         if (touch) begin
-          reuse_r[l] <= i_req.reuse || kept_pair[l];
-          eye_r[l] <= i_eye;
-          be_r[l] <= i_be;
+          reuse_r[l] <= pass_reuse_r || kept_pair[l];
+          eye_r[l] <= pass_eye_r;
+          be_r[l] <= pass_be_r;
           pair_odd_r[l] <= i_pass_pair[0];
         end else if (aged[l]) begin
           reuse_r[l] <= 1'b0;
@@ -336,8 +410,8 @@ module slr_tcache_tag_bank
   // keep the surface key of every line
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < BANK_LINES; l++) begin
-      if (miss && (o_commit_line == l[LINE_W-1:0])) begin
-        key_r[l] <= i_req.tag.surface;
+      if (miss && line_take[l]) begin
+        key_r[l] <= pass_tag_r.surface;
       end
     end
   end
@@ -360,11 +434,19 @@ module slr_tcache_tag_bank
         end
       end
     end else if (i_commit) begin
+      logic [WAY_W-1:0] commit_age;
+
+      commit_age = '0;
       for (int w = 0; w < TC_WAYS; w++) begin
-        if (w[WAY_W-1:0] == commit_way) begin
-          age_r[i_req.set][w] <= '0;
-        end else if (age_r[i_req.set][w] < age_r[i_req.set][commit_way]) begin
-          age_r[i_req.set][w] <= age_r[i_req.set][w] + 1'b1;
+        if (take[w]) begin
+          commit_age = commit_age | way_age[w];
+        end
+      end
+      for (int w = 0; w < TC_WAYS; w++) begin
+        if (take[w]) begin
+          age_r[pass_set_r][w] <= '0;
+        end else if (way_age[w] < commit_age) begin
+          age_r[pass_set_r][w] <= way_age[w] + 1'b1;
         end
       end
     end
@@ -376,6 +458,9 @@ module slr_tcache_tag_bank
   logic [ BANK_SETS-1:0][TAG_ROW_W-1:0] shadow_r;
   logic [BANK_LINES-1:0][   PAIR_W-1:0] pair_shadow_r;
   logic                                 kept_far;
+  logic [     KEY_W-1:0]                scan_best;
+  logic                                 scan_found;
+  logic [     WAY_W-1:0]                scan_way;
 
   // keep the whole row pair of each line's last use
   always_ff @(posedge i_clk) begin
@@ -396,26 +481,47 @@ module slr_tcache_tag_bank
   a_kept_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !kept_far);
 
+  // pick the victim again by a scan of the ways, lowest first
+  always_comb begin
+    scan_found = 1'b0;
+    scan_best  = '0;
+    scan_way   = '0;
+    for (int w = 0; w < TC_WAYS; w++) begin
+      if (way_qualify[w] && (!scan_found || (way_key[w] > scan_best))) begin
+        scan_found = 1'b1;
+        scan_best  = way_key[w];
+        scan_way   = w[WAY_W-1:0];
+      end
+    end
+  end
+
+  a_victim_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_found |-> ($onehot(
+      victim
+  ) && (victim_way == scan_way)));
+  a_hit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_want |-> $onehot0(way_hit));
+
   // copy the tag RAM in flops to check the rows the compare uses
   always_ff @(posedge i_clk) begin
     if (miss) begin
-      shadow_r[i_req.set] <= tag_wdata;
+      shadow_r[pass_set_r] <= tag_wdata;
     end
   end
 
   always_comb begin
     row_stale = 1'b0;
     for (int w = 0; w < TC_WAYS; w++) begin
-      if (i_want && (state_r[{i_req.set, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
-          && (row[w*LINE_TAG_W+:LINE_TAG_W] != shadow_r[i_req.set][w*LINE_TAG_W+:LINE_TAG_W])) begin
+      if (i_want && (state_r[{pass_set_r, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
+          && (row[w*LINE_TAG_W+:LINE_TAG_W] != shadow_r[pass_set_r][w*LINE_TAG_W+:LINE_TAG_W])) begin
         row_stale = 1'b1;
       end
     end
     line_twice = 1'b0;
     for (int v = 0; v < TC_WAYS; v++) begin
       for (int w = v + 1; w < TC_WAYS; w++) begin
-        if ((state_r[{i_req.set, WAY_W'(v)}] inside {LINE_VALID, LINE_PENDING})
-            && (state_r[{i_req.set, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
+        if ((state_r[{pass_set_r, WAY_W'(v)}] inside {LINE_VALID, LINE_PENDING})
+            && (state_r[{pass_set_r, w[WAY_W-1:0]}] inside {LINE_VALID, LINE_PENDING})
             && (row[v*LINE_TAG_W+:LINE_TAG_W] == row[w*LINE_TAG_W+:LINE_TAG_W])) begin
           line_twice = i_want;
         end

@@ -96,7 +96,6 @@ module slr_tcache_tags
 
   // pass in the tag stage
   logic                                            valid_r;
-  logic                                            fresh_r;
   logic                                            retry_r;
   qentry_t                                         pass_r;
   bank_req_t   [TC_BANKS-1:0]                      req_r;
@@ -107,6 +106,12 @@ module slr_tcache_tags
   logic        [NUM_EYES-1:0]                      pair_moved;
   logic                                            sweep_lines_r;
   logic        [ NUM_CTX-1:0]                      clearing_r;
+
+  // configuration as the stage sees it, one cycle after the registers
+  logic        [ NUM_CTX-1:0][ TC_WAYS-1:0]        way_mask_r;
+  logic        [ NUM_CTX-1:0][        7:0]         mshr_cap_r;
+  logic        [        7:0]                       be_mshr_max_r;
+  logic        [ NUM_CTX-1:0][ NUM_CTX-1:0]        share_way_r;
 
   // per-bank results
   logic        [TC_BANKS-1:0]                      hit;
@@ -142,7 +147,7 @@ module slr_tcache_tags
   logic                                            park;
   logic        [ NUM_CTX-1:0]                      room_ok_r;
   logic        [ NUM_CTX-1:0]                      way_blocked_r;
-  logic signed [  ROOM_W-1:0]                      room;
+  logic        [TC_BANKS-1:0]                      room_above;
   logic        [  ROOM_W-1:0]                      free_r;
   logic        [ NUM_CTX-1:0]                      line_live;
 
@@ -185,7 +190,6 @@ module slr_tcache_tags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-      fresh_r <= 1'b0;
       retry_r <= 1'b0;
       done_r  <= '0;
       way_wait_r <= 1'b0;
@@ -193,11 +197,9 @@ module slr_tcache_tags
       way_wait_r <= valid_r && !o_ready && rt && no_way;
       if (o_ready) begin
         valid_r <= i_valid;
-        fresh_r <= i_valid;
         retry_r <= i_valid && i_retry;
         done_r  <= i_valid ? i_done : '0;
       end else begin
-        fresh_r <= 1'b0;
         done_r  <= done_r | commit;
       end
     end
@@ -207,6 +209,19 @@ module slr_tcache_tags
     if (o_ready && i_valid) begin
       pass_r <= i_pass;
       req_r  <= i_req;
+    end
+  end
+
+  // Take the configuration a cycle late, so that no path through the compare
+  // starts at it. A new way mask or cap applies from the following cycle.
+  always_ff @(posedge i_clk) begin
+    be_mshr_max_r <= i_glb.be_mshr_max;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      way_mask_r[c] <= i_ctx_cfg[c].way_mask;
+      mshr_cap_r[c] <= i_ctx_cfg[c].mshr_cap;
+      for (int d = 0; d < NUM_CTX; d++) begin
+        share_way_r[d][c] <= ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0);
+      end
     end
   end
 
@@ -235,22 +250,19 @@ module slr_tcache_tags
     slr_tcache_tag_bank u_bank (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_read_set    (i_req[b].set),
-        .i_fresh       (fresh_r),
+        .i_load        (o_ready && i_valid),
+        .i_load_req    (i_req[b]),
+        .i_load_eye    (i_pass.slot.eye),
+        .i_load_be     (i_pass.slot.be),
+        .i_load_line   (i_lines[b]),
         .i_want        (want[b]),
-        .i_req         (req_r[b]),
         .i_ctx         (ctx),
-        .i_rt          (rt),
-        .i_eye         (pass_r.slot.eye),
-        .i_be          (pass_r.slot.be),
-        .i_way_mask    (i_ctx_cfg[ctx].way_mask),
+        .i_way_mask    (way_mask_r[ctx]),
         .i_pass_pair   (pass_pair),
         .i_pair_moved  (pair_moved),
         .i_eye_pair    (eye_pair_r),
         .o_hit         (hit[b]),
         .o_victim_found(victim_found[b]),
-        .i_load        (o_ready && i_valid),
-        .i_load_line   (i_lines[b]),
         .i_commit      (commit[b]),
         .i_park        (park),
         .o_commit_line (commit_line[b]),
@@ -290,32 +302,37 @@ module slr_tcache_tags
     end
   end
 
-  // find the MSHR room of the context
+  // Decide for each number of misses ahead whether one more fits every limit.
+  // The limits are compared apart, so the bank compare meets one flag and no
+  // chain that picks the smallest limit.
   always_comb begin
+    logic signed [ROOM_W-1:0] cap_room;
     logic signed [ROOM_W-1:0] be_room;
     logic signed [ROOM_W-1:0] spare;
+    logic signed [ROOM_W-1:0] count;
+    logic                     reserve;
+    logic                     rd_wait;
 
-    room = $signed(ROOM_W'(i_ctx_cfg[ctx].mshr_cap)) - $signed(ROOM_W'(i_mshr_count[ctx]));
-    be_room = $signed(ROOM_W'(i_glb.be_mshr_max)) - $signed(ROOM_W'(i_mshr_be_count));
-    if (!rt && (be_room < room)) begin
-      room = be_room;
-    end
+    cap_room = $signed(ROOM_W'(mshr_cap_r[ctx])) - $signed(ROOM_W'(i_mshr_count[ctx]));
+    be_room = $signed(ROOM_W'(be_mshr_max_r)) - $signed(ROOM_W'(i_mshr_be_count));
 
     // leave the last free MSHRs to real-time contexts that are not limited
     spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
-    if (rt && i_reserve_limited[ctx] && (spare < room)) begin
-      room = spare;
-    end
+    reserve = rt && i_reserve_limited[ctx];
 
     // wait for the read queue of a throttled context
-    if (!i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx])) begin
-      room = '0;
+    rd_wait = !i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx]);
+
+    for (int k = 0; k < TC_BANKS; k++) begin
+      count = $signed(ROOM_W'(k));
+      room_above[k] = (count < cap_room) && (rt || (count < be_room))
+          && (!reserve || (count < spare)) && (k < int'(i_mshr_offers)) && !rd_wait;
     end
   end
 
   // commit hits, and misses in bank order while the room lasts
   always_comb begin
-    logic signed [ROOM_W-1:0] ahead;
+    logic [BANK_W-1:0] ahead;
 
     // keep a context's order behind its retry buffer
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
@@ -337,10 +354,9 @@ module slr_tcache_tags
     for (int b = 0; b < TC_BANKS; b++) begin
       ahead = '0;
       for (int a = 0; a < b; a++) begin
-        ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
+        ahead = ahead + BANK_W'(miss_ready[a]);
       end
-      miss_go[b] = miss_ready[b] && (ahead < room) && (ahead < $signed(ROOM_W'(i_mshr_offers)))
-          && go && !stop;
+      miss_go[b] = miss_ready[b] && room_above[ahead] && go && !stop;
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
     end
   end
@@ -391,8 +407,8 @@ module slr_tcache_tags
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         room_ok_r[c] <= o_ctx_stop[c] || (i_ctx_rd_ok[c]
-            && (i_mshr_count[c] < i_ctx_cfg[c].mshr_cap)
-            && (i_mshr_be_count < i_glb.be_mshr_max)
+            && (i_mshr_count[c] < mshr_cap_r[c])
+            && (i_mshr_be_count < be_mshr_max_r)
             && i_queue_room[int'(QUEUE_BE)+c] && !shared_partial[c]);
       end
     end
@@ -414,8 +430,7 @@ module slr_tcache_tags
     for (int d = 0; d < NUM_CTX; d++) begin
       shared_partial[d] = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if ((c != d) && partial_r[c] && !aside_r[c]
-            && ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0)) begin
+        if ((c != d) && partial_r[c] && !aside_r[c] && share_way_r[d][c]) begin
           shared_partial[d] = !partial_r[d];
         end
       end
@@ -440,7 +455,7 @@ module slr_tcache_tags
   // count the cycles each partly queued group waits on its own limits
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= i_ctx_cfg[c].mshr_cap)
+      own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= mshr_cap_r[c])
           || !i_queue_room[int'(QUEUE_BE)+c];
     end
   end
@@ -553,6 +568,36 @@ module slr_tcache_tags
   end
 
 `ifndef SYNTHESIS
+  logic signed [ROOM_W-1:0] room;
+  logic                     room_differs;
+
+  // find the MSHR room of the context as the smallest of its limits
+  always_comb begin
+    logic signed [ROOM_W-1:0] be_room;
+    logic signed [ROOM_W-1:0] spare;
+
+    room = $signed(ROOM_W'(mshr_cap_r[ctx])) - $signed(ROOM_W'(i_mshr_count[ctx]));
+    be_room = $signed(ROOM_W'(be_mshr_max_r)) - $signed(ROOM_W'(i_mshr_be_count));
+    if (!rt && (be_room < room)) begin
+      room = be_room;
+    end
+    spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
+    if (rt && i_reserve_limited[ctx] && (spare < room)) begin
+      room = spare;
+    end
+    if (!i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx])) begin
+      room = '0;
+    end
+    room_differs = 1'b0;
+    for (int k = 0; k < TC_BANKS; k++) begin
+      if (room_above[k] != (($signed(ROOM_W'(k)) < room) && (k < int'(i_mshr_offers)))) begin
+        room_differs = 1'b1;
+      end
+    end
+  end
+
+  a_room_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> !room_differs);
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(miss_go) <= int'(i_mshr_offers));

@@ -841,7 +841,7 @@ module tb_tcache;
   int spread_passes = 0;
 
   always @(posedge clk) begin
-    if (rst_n && spread_on && u_dut.u_tags.valid_r && !u_dut.u_tags.fresh_r
+    if (rst_n && spread_on && u_dut.u_tags.valid_r && !u_dut.u_tags.g_bank[0].u_bank.fresh_r
         && (u_dut.u_tags.miss_go != '0) && (u_dut.u_tags.done_r != '0)) begin
       spread_passes++;
     end
