@@ -48,7 +48,7 @@ module slr_tcache_tag_bank
 
     // best-effort marks
     input  logic [EPOCH_W-1:0] i_epoch,
-    output logic               o_mark,
+    output logic               o_hit_mark,
     output logic               o_done_mark,
     output logic [  CTX_W-1:0] o_done_owner,
     output logic [EPOCH_W-1:0] o_done_epoch,
@@ -116,6 +116,7 @@ module slr_tcache_tag_bank
   logic        [     WAY_W-1:0]                         commit_way;
   logic        [ TAG_ROW_W-1:0]                         tag_wdata;
   logic                                                 done_hit;
+  logic                                                 mark;
 
   assign o_line_state = state_r;
 
@@ -326,8 +327,8 @@ module slr_tcache_tag_bank
   // group that needs the line, so the mark names the epoch to wait for.
   assign done_hit = i_done && (i_done_line[LINE_W-1:WAY_W] == pass_set_r)
       && way_hit[i_done_line[WAY_W-1:0]];
-  assign o_mark = i_commit && !i_park && pass_be_r
-      && (!o_hit || (((way_hit & way_fresh_mark) != '0) && !done_hit));
+  assign o_hit_mark = ((way_hit & way_fresh_mark) != '0) && !done_hit;
+  assign mark = i_commit && !i_park && pass_be_r && (!o_hit || o_hit_mark);
 
   assign o_done_mark = mark_r[i_done_line];
   assign o_done_owner = owner_r[i_done_line];
@@ -338,7 +339,7 @@ module slr_tcache_tag_bank
       mark_r <= '0;
     end else begin
       for (int l = 0; l < BANK_LINES; l++) begin
-        if (o_mark && line_take[l]) begin
+        if (mark && line_take[l]) begin
           mark_r[l] <= 1'b1;
         end else if (state_r[l] != LINE_PENDING) begin
           mark_r[l] <= 1'b0;
@@ -351,7 +352,7 @@ module slr_tcache_tag_bank
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < BANK_LINES; l++) begin
-      if (o_mark && line_take[l]) begin
+      if (mark && line_take[l]) begin
         mark_epoch_r[l] <= i_epoch;
       end
     end

@@ -108,7 +108,7 @@ module slr_tcache_tags
   logic        [ NUM_CTX-1:0]                      clearing_r;
 
   // configuration as the stage sees it, one cycle after the registers
-  logic        [ NUM_CTX-1:0][ TC_WAYS-1:0]        way_mask_r;
+  logic        [ TC_WAYS-1:0]                      pass_way_mask_r;
   logic        [ NUM_CTX-1:0][        7:0]         mshr_cap_r;
   logic        [        7:0]                       be_mshr_max_r;
   logic        [ NUM_CTX-1:0][ NUM_CTX-1:0]        share_way_r;
@@ -118,7 +118,7 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0]                      victim_found;
   logic        [TC_BANKS-1:0][LINE_W-1:0]          commit_line;
   logic        [TC_BANKS-1:0][LINE_W-1:0]          bank_line;
-  logic        [TC_BANKS-1:0]                      mark;
+  logic        [TC_BANKS-1:0]                      hit_mark;
   logic        [TC_BANKS-1:0]                      done_mark;
   logic        [TC_BANKS-1:0][ CTX_W-1:0]          done_owner;
   logic        [TC_BANKS-1:0][EPOCH_W-1:0]         done_epoch;
@@ -126,7 +126,10 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0]                      sweep_live;
   logic        [TC_BANKS-1:0]                      done_here;
 
+  logic                                            look;
   logic        [TC_BANKS-1:0]                      want;
+  logic        [  BANK_W:0][TC_BANKS-1:0][BANK_W:0] block_count;
+  logic                                            misses_fit;
   logic        [TC_BANKS-1:0]                      miss_ready;
   logic        [TC_BANKS-1:0]                      miss_go;
   logic        [TC_BANKS-1:0]                      commit;
@@ -169,7 +172,6 @@ module slr_tcache_tags
 
   // A best-effort pass that cannot finish leaves for its retry buffer, but
   // only while it holds no pin from an earlier cycle.
-  assign complete = (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used);
   assign finish_ok = go && !behind && !hold_group && (stop || lead_drop || complete);
   assign finish = valid_r && finish_ok;
   assign park = valid_r && !finish_ok && pass_r.slot.be && (done_r == '0)
@@ -216,8 +218,8 @@ module slr_tcache_tags
   // starts at it. A new way mask or cap applies from the following cycle.
   always_ff @(posedge i_clk) begin
     be_mshr_max_r <= i_glb.be_mshr_max;
+    pass_way_mask_r <= i_ctx_cfg[(o_ready && i_valid) ? i_pass.slot.ctx : ctx].way_mask;
     for (int c = 0; c < NUM_CTX; c++) begin
-      way_mask_r[c] <= i_ctx_cfg[c].way_mask;
       mshr_cap_r[c] <= i_ctx_cfg[c].mshr_cap;
       for (int d = 0; d < NUM_CTX; d++) begin
         share_way_r[d][c] <= ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0);
@@ -257,7 +259,7 @@ module slr_tcache_tags
         .i_load_line   (i_lines[b]),
         .i_want        (want[b]),
         .i_ctx         (ctx),
-        .i_way_mask    (way_mask_r[ctx]),
+        .i_way_mask    (pass_way_mask_r),
         .i_pass_pair   (pass_pair),
         .i_pair_moved  (pair_moved),
         .i_eye_pair    (eye_pair_r),
@@ -275,7 +277,7 @@ module slr_tcache_tags
         .i_clearing    (clearing_r),
         .o_line_live   (bank_live[b]),
         .i_epoch       (i_be_epoch[ctx]),
-        .o_mark        (mark[b]),
+        .o_hit_mark    (hit_mark[b]),
         .o_done_mark   (done_mark[b]),
         .o_done_owner  (done_owner[b]),
         .o_done_epoch  (done_epoch[b]),
@@ -332,7 +334,7 @@ module slr_tcache_tags
 
   // commit hits, and misses in bank order while the room lasts
   always_comb begin
-    logic [BANK_W-1:0] ahead;
+    logic [BANK_W:0] ahead;
 
     // keep a context's order behind its retry buffer
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
@@ -343,23 +345,50 @@ module slr_tcache_tags
     lead_drop = rt && !pass_r.slot.bg && (i_lead_low != '0) && i_ctx_held[ctx];
     hold_group = pass_r.slot.be && !stop && !group_end && shared_partial[ctx];
     go = i_queue_room[queue];
-    want = (valid_r && !behind && !hold_group) ? (pass_r.bank_used & ~done_r) : '0;
+    look = valid_r && !behind && !hold_group;
+    want = look ? (pass_r.bank_used & ~done_r) : '0;
     no_way = (want & ~hit & ~victim_found) != '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b];
     end
 
+    // count ready misses in aligned blocks of 1, 2, 4 and 8 banks
+    block_count = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      block_count[0][b] = (BANK_W + 1)'(miss_ready[b]);
+    end
+    for (int j = 1; j <= BANK_W; j++) begin
+      for (int i = 0; i < (TC_BANKS >> j); i++) begin
+        block_count[j][i] = block_count[j-1][2*i] + block_count[j-1][2*i+1];
+      end
+    end
+
     // A miss goes when fewer ready misses than the room and the MSHR offers
-    // lie in lower banks, counted in parallel rather than as a chain.
+    // lie in lower banks. Those are summed from at most one block of each
+    // size, so no bank waits on a chain through the banks below it.
     for (int b = 0; b < TC_BANKS; b++) begin
       ahead = '0;
-      for (int a = 0; a < b; a++) begin
-        ahead = ahead + BANK_W'(miss_ready[a]);
+      for (int j = 0; j < BANK_W; j++) begin
+        if (b[j]) begin
+          ahead = ahead + block_count[j][(b>>j)-1];
+        end
       end
-      miss_go[b] = miss_ready[b] && room_above[ahead] && go && !stop;
+      miss_go[b] = miss_ready[b] && room_above[ahead[BANK_W-1:0]] && go && !stop;
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
     end
+
+    // every ready miss fits the room when the last one does
+    misses_fit = 1'b1;
+    for (int k = 0; k < TC_BANKS; k++) begin
+      if (block_count[BANK_W][0] == (BANK_W + 1)'(k + 1)) begin
+        misses_fit = room_above[k];
+      end
+    end
   end
+
+  // The pass has every line once each bank it still wants hits or takes a
+  // miss. This is found beside the commits rather than from them.
+  assign complete = ((pass_r.bank_used & ~done_r) == '0) || (look && go && !stop && !no_way && misses_fit);
 
   // request MSHRs
   always_comb begin
@@ -539,8 +568,23 @@ module slr_tcache_tags
     end
   end
 
-  // count marks and unmark completed lines
-  assign o_mark_count = MARK_CNT_W'($countones(mark));
+  // Count marks beside the commits. Every miss that goes marks its line, so
+  // the misses mark as many lines as are ready or as the room allows.
+  always_comb begin
+    logic [MARK_CNT_W-1:0] hit_marks;
+    logic [MARK_CNT_W-1:0] miss_marks;
+    logic [MARK_CNT_W-1:0] room_marks;
+
+    hit_marks = MARK_CNT_W'($countones(want & hit & hit_mark));
+    room_marks = MARK_CNT_W'($countones(room_above));
+    miss_marks = misses_fit ? block_count[BANK_W][0] : room_marks;
+    o_mark_count = '0;
+    if (pass_r.slot.be && !park && go && !stop) begin
+      o_mark_count = hit_marks + miss_marks;
+    end
+  end
+
+  // unmark completed lines
   assign o_mark_ctx = ctx;
   assign o_unmark = i_done_valid && done_mark[i_done_bank];
   assign o_unmark_ctx = done_owner[i_done_bank];
@@ -568,6 +612,21 @@ module slr_tcache_tags
   end
 
 `ifndef SYNTHESIS
+  logic [TC_BANKS-1:0] mark;
+
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      mark[b] = commit[b] && !park && pass_r.slot.be && (!hit[b] || hit_mark[b]);
+    end
+  end
+
+  a_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    complete == (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used));
+  a_mark_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(o_mark_count) == $countones(mark));
+
   logic signed [ROOM_W-1:0] room;
   logic                     room_differs;
 
