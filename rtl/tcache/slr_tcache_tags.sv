@@ -127,8 +127,10 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0]                      done_here;
 
   logic                                            look;
+  logic        [TC_BANKS-1:0]                      need;
   logic        [TC_BANKS-1:0]                      want;
-  logic        [  BANK_W:0][TC_BANKS-1:0][BANK_W:0] block_count;
+  logic        [TC_BANKS-1:0]                      miss_able;
+  logic        [  BANK_W:0][TC_BANKS-1:0][BANK_W:0] below;
   logic                                            misses_fit;
   logic        [TC_BANKS-1:0]                      miss_ready;
   logic        [TC_BANKS-1:0]                      miss_go;
@@ -334,8 +336,6 @@ module slr_tcache_tags
 
   // commit hits, and misses in bank order while the room lasts
   always_comb begin
-    logic [BANK_W:0] ahead;
-
     // keep a context's order behind its retry buffer
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
@@ -346,49 +346,47 @@ module slr_tcache_tags
     hold_group = pass_r.slot.be && !stop && !group_end && shared_partial[ctx];
     go = i_queue_room[queue];
     look = valid_r && !behind && !hold_group;
-    want = look ? (pass_r.bank_used & ~done_r) : '0;
+    want = look ? need : '0;
     no_way = (want & ~hit & ~victim_found) != '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b];
+      miss_able[b] = need[b] && !hit[b] && victim_found[b];
     end
 
-    // count ready misses in aligned blocks of 1, 2, 4 and 8 banks
-    block_count = '0;
+    // Count the ready misses below each bank, doubling the span at each
+    // step, so every count takes four adds rather than a chain of banks.
+    // The counts leave out the context flags, which gate the result.
+    below = '0;
     for (int b = 0; b < TC_BANKS; b++) begin
-      block_count[0][b] = (BANK_W + 1)'(miss_ready[b]);
+      below[0][b] = (b > 0) ? (BANK_W + 1)'(miss_able[b-1]) : '0;
     end
     for (int j = 1; j <= BANK_W; j++) begin
-      for (int i = 0; i < (TC_BANKS >> j); i++) begin
-        block_count[j][i] = block_count[j-1][2*i] + block_count[j-1][2*i+1];
+      for (int b = 0; b < TC_BANKS; b++) begin
+        below[j][b] = below[j-1][b];
+        if (b > (1 << (j - 1))) begin
+          below[j][b] = below[j-1][b] + below[j-1][b-(1<<(j-1))];
+        end
       end
     end
 
     // A miss goes when fewer ready misses than the room and the MSHR offers
-    // lie in lower banks. Those are summed from at most one block of each
-    // size, so no bank waits on a chain through the banks below it.
-    for (int b = 0; b < TC_BANKS; b++) begin
-      ahead = '0;
-      for (int j = 0; j < BANK_W; j++) begin
-        if (b[j]) begin
-          ahead = ahead + block_count[j][(b>>j)-1];
-        end
-      end
-      miss_go[b] = miss_ready[b] && room_above[ahead[BANK_W-1:0]] && go && !stop;
-      commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
-    end
-
-    // every ready miss fits the room when the last one does
+    // lie in lower banks.
     misses_fit = 1'b1;
-    for (int k = 0; k < TC_BANKS; k++) begin
-      if (block_count[BANK_W][0] == (BANK_W + 1)'(k + 1)) begin
-        misses_fit = room_above[k];
+    for (int b = 0; b < TC_BANKS; b++) begin
+      miss_go[b] = miss_able[b] && room_above[below[BANK_W][b][BANK_W-1:0]] && look && go
+          && !stop;
+      commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
+      if (miss_able[b] && !room_above[below[BANK_W][b][BANK_W-1:0]]) begin
+        misses_fit = 1'b0;
       end
     end
   end
 
   // The pass has every line once each bank it still wants hits or takes a
   // miss. This is found beside the commits rather than from them.
-  assign complete = ((pass_r.bank_used & ~done_r) == '0) || (look && go && !stop && !no_way && misses_fit);
+  assign need = pass_r.bank_used & ~done_r;
+  assign complete = (need == '0)
+      || (look && go && !stop && ((need & ~hit & ~victim_found) == '0) && misses_fit);
 
   // request MSHRs
   always_comb begin
@@ -572,15 +570,23 @@ module slr_tcache_tags
   // the misses mark as many lines as are ready or as the room allows.
   always_comb begin
     logic [MARK_CNT_W-1:0] hit_marks;
-    logic [MARK_CNT_W-1:0] miss_marks;
     logic [MARK_CNT_W-1:0] room_marks;
+    logic [MARK_CNT_W-1:0] all_marks;
+    logic [  TC_BANKS:0]   room_ends;
 
-    hit_marks = MARK_CNT_W'($countones(want & hit & hit_mark));
-    room_marks = MARK_CNT_W'($countones(room_above));
-    miss_marks = misses_fit ? block_count[BANK_W][0] : room_marks;
+    hit_marks = MARK_CNT_W'($countones(need & hit & hit_mark));
+    // the room flags count up from zero, so the room is the last one set
+    room_ends = {1'b0, room_above};
+    room_marks = '0;
+    for (int k = 0; k < TC_BANKS; k++) begin
+      if (room_ends[k] && !room_ends[k+1]) begin
+        room_marks = room_marks | MARK_CNT_W'(k + 1);
+      end
+    end
+    all_marks = MARK_CNT_W'($countones((need & hit & hit_mark) | miss_able));
     o_mark_count = '0;
-    if (pass_r.slot.be && !park && go && !stop) begin
-      o_mark_count = hit_marks + miss_marks;
+    if (pass_r.slot.be && look && !park && go && !stop) begin
+      o_mark_count = misses_fit ? all_marks : (hit_marks + room_marks);
     end
   end
 
@@ -660,6 +666,8 @@ module slr_tcache_tags
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(miss_go) <= int'(i_mshr_offers));
+  a_alloc_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (miss_go & ~miss_ready) == '0);
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
   a_hold_takes_nothing :
