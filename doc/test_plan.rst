@@ -2265,4 +2265,6 @@ and is listed for that miss only, so the errors of the shared captures
 (``job starts on a capture never taken``) fail it and kill the row with
 ``python3 scripts/mutants.py run --rows 44 --jobs 1``. After the split, rows 16 and 46 name the same statements in
 ``slr_tcache_tag_bank`` without the bank index, and row 47 names its
-moved line.
+moved line. Row 48 now changes the register of the shared-way flags,
+which the tag stage takes from the way masks a cycle late, in the same
+way as it changed the compare of the masks before.

@@ -242,7 +242,7 @@ MB). The complete run gave these figures:
 | `slr_axi_rd` | 1 | 90,794 | 18,583.2 | 24 | 239, 952 | 94, 562 | 19,336 | +361.4 |
 | `slr_tcache_pass` | 1 per `slr_tcache` | 80,487 | 8,916.5 | 0 | 576, 311 | 148, 561 | 9,762 | -22.2 |
 | `slr_out` | 1 | 66,695 | 52,901.2 | 164 | 184, 317 | 74, 510 | 55,232 | +149.8 |
-| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
+| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 61,671 | 8,072.5 | 0 | 1,147, 398 | 170, 433 | 8,493 | +366.3 |
 | `slr_tcache_mshr` | 1 per `slr_tcache` | 53,184 | 6,772.8 | 0 | 150, 523 | 62, 448 | 7,292 | -82.3 |
 | `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
 | `slr_sched` | 1 | 40,030 | 4,897.2 | 0 | 334, 431 | 218, 433 | 5,397 | -165.2 |
@@ -250,7 +250,7 @@ MB). The complete run gave these figures:
 | `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
 | `slr_tcache_foot` | 1 per `slr_tcache` | 25,316 | 2,732.8 | 0 | 89, 255 | 55, 334 | 3,175 | -454.0 |
 | `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
-| `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 9,773 | 1,336.2 | 0 | 29, 175 | not run alone | | not timed alone |
+| `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 10,990 | 1,504.2 | 0 | 407, 173 | not run alone | | not timed alone |
 | `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
 | `slr_tcache_group` | 1 per `slr_tcache` | 6,963 | 870.6 | 0 | 27, 173 | 21, 218 | 961 | +802.9 |
 | `slr_fault` | 1 | 6,229 | 849.6 | 0 | 27, 174 | 24, 223 | 929 | +991.6 |
@@ -271,6 +271,12 @@ lead checks were recast as ranges of the sink's line count. Its TNS is
 -323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
 paths to `o_pose_flip` from the walker's flops (-161.9 ps) and from the
 reset (-160.9 ps) are nearly as long.
+The `slr_tcache_tag_bank` and `slr_tcache_tags` rows come from
+`bash syn/run_synth.sh --unit` of each, after each bank was given its own
+copy of the request register, on a machine with a load average of 20 to 25
+on 8 cores. The bank's worst paths run from `i_way_mask` to `o_line` and
+`o_commit_line` (+366.3 ps) and from `i_sweep_key` to `o_sweep_live`
+(+447.1 ps).
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
@@ -521,13 +527,26 @@ later part:
 | `slr_tcache_tags` without its banks | 1 | 9,549 | 1,305.5 | 214, 174 | not run | not timed |
 
 The 16 banks come to about 967,000 cells and 126,475 um^2 before
-buffering. The bank misses 450 MHz alone. Its worst paths start at the set
-of `i_req`, which comes from the request register of `slr_tcache_tags`
-and so carries the input budget of a chip port, and run through the way
-compare and the committed line to `o_mark` (-1211.0 ps), `o_line` and
-`o_commit_line` (-886.6 ps) and the age flops (-696.5 ps). A copy of the
-request register in each bank would take the input budget off these
-paths. It has not been made.
+buffering. These runs predate the request copy in each bank, and the
+figures of both modules now are those of the table above. Each bank loads
+its own copy of the request as the pass enters, so its compare starts at
+flops, and the bank meets 450 MHz alone (+366.3 ps).
+
+`slr_tcache_tags` with its banks has not been buffered flat. The OpenROAD
+run of `--repair slr_tcache_tags` held 3.9 GB when it was stopped at the
+start of `remove_buffers`, on an earlier tree, and gave -2010.8 ps before
+buffering. The tag stage now was timed in OpenSTA on its glue netlist of
+synthesis linked with two of the buffered bank netlists (banks 0 and 15,
+the first and last in the miss order), at 0.5 GB. The other 14 bank
+instances were left out, so their paths and loads are missing. It gives
+-377.5 ps, to `o_mark_count` (-377.5 ps), `o_ready` (-294.7 ps), `o_park`
+(-275.0 ps), the pin counts of the banks (-219.7 ps) and `o_yield_lines`
+(-190.5 ps). Each path runs from the set register of a bank through the
+way compare and the miss counts of the glue. The glue has only the buffers
+of synthesis there, and two syntheses of the glue that differed only in
+the count of the room gave paths 100 to 150 ps apart. The same timing with
+all 16 banks gave -635.5 ps on the tree before the miss counts were
+recast as a prefix.
 
 The last `make synth` ran on the tree before the merges of the
 vertex-entry, read-ID share, surface-key, reserve and prediction changes,
@@ -1231,8 +1250,8 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   from one `make synth` on a machine with about 16 GB free for OpenSTA.
 - 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
   from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
-  `slr_tcache_tag_bank` (-1133.4 ps, its request comes from a register of
-  the parent and so carries a port budget), `slr_tcache_out` (-25.4 ps in
+  `slr_tcache_tags` with its banks (-377.5 ps linked with two banks and
+  the glue not buffered, see Synthesis), `slr_tcache_out` (-25.4 ps in
   `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
   through the queue choice to `o_pop_be_end`),
   `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
