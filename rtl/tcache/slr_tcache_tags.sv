@@ -96,7 +96,6 @@ module slr_tcache_tags
 
   // pass in the tag stage
   logic                                            valid_r;
-  logic                                            fresh_r;
   logic                                            retry_r;
   qentry_t                                         pass_r;
   bank_req_t   [TC_BANKS-1:0]                      req_r;
@@ -108,12 +107,18 @@ module slr_tcache_tags
   logic                                            sweep_lines_r;
   logic        [ NUM_CTX-1:0]                      clearing_r;
 
+  // configuration as the stage sees it, one cycle after the registers
+  logic        [ TC_WAYS-1:0]                      pass_way_mask_r;
+  logic        [ NUM_CTX-1:0][        7:0]         mshr_cap_r;
+  logic        [        7:0]                       be_mshr_max_r;
+  logic        [ NUM_CTX-1:0][ NUM_CTX-1:0]        share_way_r;
+
   // per-bank results
   logic        [TC_BANKS-1:0]                      hit;
   logic        [TC_BANKS-1:0]                      victim_found;
   logic        [TC_BANKS-1:0][LINE_W-1:0]          commit_line;
   logic        [TC_BANKS-1:0][LINE_W-1:0]          bank_line;
-  logic        [TC_BANKS-1:0]                      mark;
+  logic        [TC_BANKS-1:0]                      hit_mark;
   logic        [TC_BANKS-1:0]                      done_mark;
   logic        [TC_BANKS-1:0][ CTX_W-1:0]          done_owner;
   logic        [TC_BANKS-1:0][EPOCH_W-1:0]         done_epoch;
@@ -121,7 +126,12 @@ module slr_tcache_tags
   logic        [TC_BANKS-1:0]                      sweep_live;
   logic        [TC_BANKS-1:0]                      done_here;
 
+  logic                                            look;
+  logic        [TC_BANKS-1:0]                      need;
   logic        [TC_BANKS-1:0]                      want;
+  logic        [TC_BANKS-1:0]                      miss_able;
+  logic        [  BANK_W:0][TC_BANKS-1:0][BANK_W:0] below;
+  logic                                            misses_fit;
   logic        [TC_BANKS-1:0]                      miss_ready;
   logic        [TC_BANKS-1:0]                      miss_go;
   logic        [TC_BANKS-1:0]                      commit;
@@ -142,7 +152,7 @@ module slr_tcache_tags
   logic                                            park;
   logic        [ NUM_CTX-1:0]                      room_ok_r;
   logic        [ NUM_CTX-1:0]                      way_blocked_r;
-  logic signed [  ROOM_W-1:0]                      room;
+  logic        [TC_BANKS-1:0]                      room_above;
   logic        [  ROOM_W-1:0]                      free_r;
   logic        [ NUM_CTX-1:0]                      line_live;
 
@@ -164,7 +174,6 @@ module slr_tcache_tags
 
   // A best-effort pass that cannot finish leaves for its retry buffer, but
   // only while it holds no pin from an earlier cycle.
-  assign complete = (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used);
   assign finish_ok = go && !behind && !hold_group && (stop || lead_drop || complete);
   assign finish = valid_r && finish_ok;
   assign park = valid_r && !finish_ok && pass_r.slot.be && (done_r == '0)
@@ -185,7 +194,6 @@ module slr_tcache_tags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-      fresh_r <= 1'b0;
       retry_r <= 1'b0;
       done_r  <= '0;
       way_wait_r <= 1'b0;
@@ -193,11 +201,9 @@ module slr_tcache_tags
       way_wait_r <= valid_r && !o_ready && rt && no_way;
       if (o_ready) begin
         valid_r <= i_valid;
-        fresh_r <= i_valid;
         retry_r <= i_valid && i_retry;
         done_r  <= i_valid ? i_done : '0;
       end else begin
-        fresh_r <= 1'b0;
         done_r  <= done_r | commit;
       end
     end
@@ -207,6 +213,19 @@ module slr_tcache_tags
     if (o_ready && i_valid) begin
       pass_r <= i_pass;
       req_r  <= i_req;
+    end
+  end
+
+  // Take the configuration a cycle late, so that no path through the compare
+  // starts at it. A new way mask or cap applies from the following cycle.
+  always_ff @(posedge i_clk) begin
+    be_mshr_max_r <= i_glb.be_mshr_max;
+    pass_way_mask_r <= i_ctx_cfg[(o_ready && i_valid) ? i_pass.slot.ctx : ctx].way_mask;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      mshr_cap_r[c] <= i_ctx_cfg[c].mshr_cap;
+      for (int d = 0; d < NUM_CTX; d++) begin
+        share_way_r[d][c] <= ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0);
+      end
     end
   end
 
@@ -235,22 +254,19 @@ module slr_tcache_tags
     slr_tcache_tag_bank u_bank (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_read_set    (i_req[b].set),
-        .i_fresh       (fresh_r),
+        .i_load        (o_ready && i_valid),
+        .i_load_req    (i_req[b]),
+        .i_load_eye    (i_pass.slot.eye),
+        .i_load_be     (i_pass.slot.be),
+        .i_load_line   (i_lines[b]),
         .i_want        (want[b]),
-        .i_req         (req_r[b]),
         .i_ctx         (ctx),
-        .i_rt          (rt),
-        .i_eye         (pass_r.slot.eye),
-        .i_be          (pass_r.slot.be),
-        .i_way_mask    (i_ctx_cfg[ctx].way_mask),
+        .i_way_mask    (pass_way_mask_r),
         .i_pass_pair   (pass_pair),
         .i_pair_moved  (pair_moved),
         .i_eye_pair    (eye_pair_r),
         .o_hit         (hit[b]),
         .o_victim_found(victim_found[b]),
-        .i_load        (o_ready && i_valid),
-        .i_load_line   (i_lines[b]),
         .i_commit      (commit[b]),
         .i_park        (park),
         .o_commit_line (commit_line[b]),
@@ -263,7 +279,7 @@ module slr_tcache_tags
         .i_clearing    (clearing_r),
         .o_line_live   (bank_live[b]),
         .i_epoch       (i_be_epoch[ctx]),
-        .o_mark        (mark[b]),
+        .o_hit_mark    (hit_mark[b]),
         .o_done_mark   (done_mark[b]),
         .o_done_owner  (done_owner[b]),
         .o_done_epoch  (done_epoch[b]),
@@ -290,33 +306,36 @@ module slr_tcache_tags
     end
   end
 
-  // find the MSHR room of the context
+  // Decide for each number of misses ahead whether one more fits every limit.
+  // The limits are compared apart, so the bank compare meets one flag and no
+  // chain that picks the smallest limit.
   always_comb begin
+    logic signed [ROOM_W-1:0] cap_room;
     logic signed [ROOM_W-1:0] be_room;
     logic signed [ROOM_W-1:0] spare;
+    logic signed [ROOM_W-1:0] count;
+    logic                     reserve;
+    logic                     rd_wait;
 
-    room = $signed(ROOM_W'(i_ctx_cfg[ctx].mshr_cap)) - $signed(ROOM_W'(i_mshr_count[ctx]));
-    be_room = $signed(ROOM_W'(i_glb.be_mshr_max)) - $signed(ROOM_W'(i_mshr_be_count));
-    if (!rt && (be_room < room)) begin
-      room = be_room;
-    end
+    cap_room = $signed(ROOM_W'(mshr_cap_r[ctx])) - $signed(ROOM_W'(i_mshr_count[ctx]));
+    be_room = $signed(ROOM_W'(be_mshr_max_r)) - $signed(ROOM_W'(i_mshr_be_count));
 
     // leave the last free MSHRs to real-time contexts that are not limited
     spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
-    if (rt && i_reserve_limited[ctx] && (spare < room)) begin
-      room = spare;
-    end
+    reserve = rt && i_reserve_limited[ctx];
 
     // wait for the read queue of a throttled context
-    if (!i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx])) begin
-      room = '0;
+    rd_wait = !i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx]);
+
+    for (int k = 0; k < TC_BANKS; k++) begin
+      count = $signed(ROOM_W'(k));
+      room_above[k] = (count < cap_room) && (rt || (count < be_room))
+          && (!reserve || (count < spare)) && (k < int'(i_mshr_offers)) && !rd_wait;
     end
   end
 
   // commit hits, and misses in bank order while the room lasts
   always_comb begin
-    logic signed [ROOM_W-1:0] ahead;
-
     // keep a context's order behind its retry buffer
     behind = pass_r.slot.be && !retry_r && i_retry_held[ctx];
     stop = o_ctx_stop[ctx] && !pass_r.slot.bg;
@@ -326,24 +345,48 @@ module slr_tcache_tags
     lead_drop = rt && !pass_r.slot.bg && (i_lead_low != '0) && i_ctx_held[ctx];
     hold_group = pass_r.slot.be && !stop && !group_end && shared_partial[ctx];
     go = i_queue_room[queue];
-    want = (valid_r && !behind && !hold_group) ? (pass_r.bank_used & ~done_r) : '0;
+    look = valid_r && !behind && !hold_group;
+    want = look ? need : '0;
     no_way = (want & ~hit & ~victim_found) != '0;
     for (int b = 0; b < TC_BANKS; b++) begin
       miss_ready[b] = want[b] && !hit[b] && victim_found[b];
+      miss_able[b] = need[b] && !hit[b] && victim_found[b];
+    end
+
+    // Count the ready misses below each bank, doubling the span at each
+    // step, so every count takes four adds rather than a chain of banks.
+    // The counts leave out the context flags, which gate the result.
+    below = '0;
+    for (int b = 0; b < TC_BANKS; b++) begin
+      below[0][b] = (b > 0) ? (BANK_W + 1)'(miss_able[b-1]) : '0;
+    end
+    for (int j = 1; j <= BANK_W; j++) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        below[j][b] = below[j-1][b];
+        if (b > (1 << (j - 1))) begin
+          below[j][b] = below[j-1][b] + below[j-1][b-(1<<(j-1))];
+        end
+      end
     end
 
     // A miss goes when fewer ready misses than the room and the MSHR offers
-    // lie in lower banks, counted in parallel rather than as a chain.
+    // lie in lower banks.
+    misses_fit = 1'b1;
     for (int b = 0; b < TC_BANKS; b++) begin
-      ahead = '0;
-      for (int a = 0; a < b; a++) begin
-        ahead = ahead + $signed(ROOM_W'(miss_ready[a]));
-      end
-      miss_go[b] = miss_ready[b] && (ahead < room) && (ahead < $signed(ROOM_W'(i_mshr_offers)))
-          && go && !stop;
+      miss_go[b] = miss_able[b] && room_above[below[BANK_W][b][BANK_W-1:0]] && look && go
+          && !stop;
       commit[b] = (want[b] && hit[b] && go && !stop) || miss_go[b];
+      if (miss_able[b] && !room_above[below[BANK_W][b][BANK_W-1:0]]) begin
+        misses_fit = 1'b0;
+      end
     end
   end
+
+  // The pass has every line once each bank it still wants hits or takes a
+  // miss. This is found beside the commits rather than from them.
+  assign need = pass_r.bank_used & ~done_r;
+  assign complete = (need == '0)
+      || (look && go && !stop && ((need & ~hit & ~victim_found) == '0) && misses_fit);
 
   // request MSHRs
   always_comb begin
@@ -391,8 +434,8 @@ module slr_tcache_tags
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         room_ok_r[c] <= o_ctx_stop[c] || (i_ctx_rd_ok[c]
-            && (i_mshr_count[c] < i_ctx_cfg[c].mshr_cap)
-            && (i_mshr_be_count < i_glb.be_mshr_max)
+            && (i_mshr_count[c] < mshr_cap_r[c])
+            && (i_mshr_be_count < be_mshr_max_r)
             && i_queue_room[int'(QUEUE_BE)+c] && !shared_partial[c]);
       end
     end
@@ -414,8 +457,7 @@ module slr_tcache_tags
     for (int d = 0; d < NUM_CTX; d++) begin
       shared_partial[d] = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
-        if ((c != d) && partial_r[c] && !aside_r[c]
-            && ((i_ctx_cfg[c].way_mask & i_ctx_cfg[d].way_mask) != '0)) begin
+        if ((c != d) && partial_r[c] && !aside_r[c] && share_way_r[d][c]) begin
           shared_partial[d] = !partial_r[d];
         end
       end
@@ -440,7 +482,7 @@ module slr_tcache_tags
   // count the cycles each partly queued group waits on its own limits
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= i_ctx_cfg[c].mshr_cap)
+      own_limit[c] = !i_ctx_rd_ok[c] || (i_mshr_count[c] >= mshr_cap_r[c])
           || !i_queue_room[int'(QUEUE_BE)+c];
     end
   end
@@ -524,8 +566,31 @@ module slr_tcache_tags
     end
   end
 
-  // count marks and unmark completed lines
-  assign o_mark_count = MARK_CNT_W'($countones(mark));
+  // Count marks beside the commits. Every miss that goes marks its line, so
+  // the misses mark as many lines as are ready or as the room allows.
+  always_comb begin
+    logic [MARK_CNT_W-1:0] hit_marks;
+    logic [MARK_CNT_W-1:0] room_marks;
+    logic [MARK_CNT_W-1:0] all_marks;
+    logic [  TC_BANKS:0]   room_ends;
+
+    hit_marks = MARK_CNT_W'($countones(need & hit & hit_mark));
+    // the room flags count up from zero, so the room is the last one set
+    room_ends = {1'b0, room_above};
+    room_marks = '0;
+    for (int k = 0; k < TC_BANKS; k++) begin
+      if (room_ends[k] && !room_ends[k+1]) begin
+        room_marks = room_marks | MARK_CNT_W'(k + 1);
+      end
+    end
+    all_marks = MARK_CNT_W'($countones((need & hit & hit_mark) | miss_able));
+    o_mark_count = '0;
+    if (pass_r.slot.be && look && !park && go && !stop) begin
+      o_mark_count = misses_fit ? all_marks : (hit_marks + room_marks);
+    end
+  end
+
+  // unmark completed lines
   assign o_mark_ctx = ctx;
   assign o_unmark = i_done_valid && done_mark[i_done_bank];
   assign o_unmark_ctx = done_owner[i_done_bank];
@@ -553,9 +618,56 @@ module slr_tcache_tags
   end
 
 `ifndef SYNTHESIS
+  logic [TC_BANKS-1:0] mark;
+
+  always_comb begin
+    for (int b = 0; b < TC_BANKS; b++) begin
+      mark[b] = commit[b] && !park && pass_r.slot.be && (!hit[b] || hit_mark[b]);
+    end
+  end
+
+  a_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    complete == (((done_r | commit) & pass_r.bank_used) == pass_r.bank_used));
+  a_mark_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(o_mark_count) == $countones(mark));
+
+  logic signed [ROOM_W-1:0] room;
+  logic                     room_differs;
+
+  // find the MSHR room of the context as the smallest of its limits
+  always_comb begin
+    logic signed [ROOM_W-1:0] be_room;
+    logic signed [ROOM_W-1:0] spare;
+
+    room = $signed(ROOM_W'(mshr_cap_r[ctx])) - $signed(ROOM_W'(i_mshr_count[ctx]));
+    be_room = $signed(ROOM_W'(be_mshr_max_r)) - $signed(ROOM_W'(i_mshr_be_count));
+    if (!rt && (be_room < room)) begin
+      room = be_room;
+    end
+    spare = $signed(free_r) - $signed(ROOM_W'(MSHR_RT_RESERVE));
+    if (rt && i_reserve_limited[ctx] && (spare < room)) begin
+      room = spare;
+    end
+    if (!i_ctx_rd_ok[ctx] && (!rt || i_bucket_recent[ctx])) begin
+      room = '0;
+    end
+    room_differs = 1'b0;
+    for (int k = 0; k < TC_BANKS; k++) begin
+      if (room_above[k] != (($signed(ROOM_W'(k)) < room) && (k < int'(i_mshr_offers)))) begin
+        room_differs = 1'b1;
+      end
+    end
+  end
+
+  a_room_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> !room_differs);
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $countones(miss_go) <= int'(i_mshr_offers));
+  a_alloc_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (miss_go & ~miss_ready) == '0);
   a_no_double_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit & ~hit & ~miss_go) == '0);
   a_hold_takes_nothing :
