@@ -4,15 +4,15 @@ module slr_tcache_out
   import slr_pkg::*;
   import slr_tcache_pkg::*;
 (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [NUM_CTX-1:0] i_ctx_halted,
-    input logic [NUM_EYES-1:0] i_lead_low,
-    input logic [NUM_CTX-1:0] i_ctx_held,
-    input logic [NUM_CTX-1:0] i_be_ready,
-    input logic [NUM_CTX-1:0] i_way_blocked,
-    input  logic [NUM_CTX-1:0] i_aside_want,
-    output logic [NUM_CTX-1:0] o_aside,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic [ NUM_CTX-1:0] i_ctx_halted,
+    input  logic [NUM_EYES-1:0] i_lead_low,
+    input  logic [ NUM_CTX-1:0] i_ctx_held,
+    input  logic [ NUM_CTX-1:0] i_be_ready,
+    input  logic [ NUM_CTX-1:0] i_way_blocked,
+    input  logic [ NUM_CTX-1:0] i_aside_want,
+    output logic [ NUM_CTX-1:0] o_aside,
 
     // queue heads
     input  logic    [NUM_QUEUES-1:0] i_head_valid,
@@ -22,8 +22,11 @@ module slr_tcache_out
     output logic                     o_pop_be_end,
     output logic    [     CTX_W-1:0] o_pop_be_ctx,
 
-    // line state and pins
+    // line state, completions and pins
     input  line_state_e [TC_BANKS-1:0][BANK_LINES-1:0] i_line_state,
+    input  logic                                       i_done_valid,
+    input  logic        [  BANK_W-1:0]                 i_done_bank,
+    input  logic        [  LINE_W-1:0]                 i_done_line,
     output logic        [TC_BANKS-1:0]                 o_unpin,
     output logic        [TC_BANKS-1:0][    LINE_W-1:0] o_unpin_line,
 
@@ -37,6 +40,7 @@ module slr_tcache_out
     output tex_out_t o_out
 );
 
+
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGE_W = $clog2(STAGE_DEPTH);
@@ -44,119 +48,223 @@ module slr_tcache_out
   localparam int STREAMS = NUM_EYES + 1;
   localparam int STREAM_W = $clog2(STREAMS);
 
-  logic     [NUM_QUEUES-1:0]                 head_lines_ok;
-  logic     [NUM_QUEUES-1:0]                 next_lines_ok;
-  logic     [NUM_QUEUES-1:0]                 lines_ok_r;
-  logic     [NUM_QUEUES-1:0]                 ready;
-  logic     [NUM_QUEUES-1:0]                 release_fill;
-  logic                                      locked_r;
-  logic     [   QUEUE_W-1:0]                 lock_queue_r;
-  logic                                      last_eye_r;
-  logic     [     CTX_W-1:0]                 be_ptr_r;
-  logic                                      sel_valid;
-  logic     [   QUEUE_W-1:0]                 sel;
-  qentry_t                                   head;
-  logic                                      room;
-  logic                                      credit;
-  logic                                      pop;
+  // line checks
+  logic     [  TC_BANKS-1:0][BANK_LINES-1:0]              line_valid;
+  logic     [NUM_QUEUES-1:0][  TC_BANKS-1:0]              next_wait;
+  logic     [NUM_QUEUES-1:0][  TC_BANKS-1:0]              head_filled;
+  logic     [NUM_QUEUES-1:0][  TC_BANKS-1:0]              head_wait_r;
+  logic                                                   done_valid_r;
+  logic     [    BANK_W-1:0]                              done_bank_r;
+  logic     [    LINE_W-1:0]                              done_line_r;
+  logic     [NUM_QUEUES-1:0]                              lines_ok;
 
-  logic                                      o1_valid_r;
-  qentry_t                                   o1_r;
-  logic                                      o1_release_r;
-  logic                                      o1_stage_r;
-  logic                                      o1_region_r;
-  logic                                      o2_valid_r;
-  qentry_t                                   o2_r;
-  logic                                      o2_release_r;
-  logic                                      o2_stage_r;
-  logic                                      o2_region_r;
-  logic     [   STREAM_W-1:0]                 o2_stream;
-  logic     [STREAMS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] asm_r;
-  logic     [   STREAMS-1:0]                 asm_release_r;
-  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] merged;
-  tex_out_t                                  out_data;
-  logic                                      out_push;
-  logic                                      out_fifo_ready;
-  logic                                      out_fifo_valid;
-  logic     [ OUT_CNT_W-1:0]                 out_count;
+  // queue choice
+  logic     [NUM_QUEUES-1:0]                              ready;
+  logic     [NUM_QUEUES-1:0]                              release_fill;
+  logic                                                   locked_r;
+  logic     [   QUEUE_W-1:0]                              lock_queue_r;
+  logic                                                   last_eye_r;
+  logic     [     CTX_W-1:0]                              be_ptr_r;
+  logic     [   NUM_CTX-1:0]                              be_cand;
+  logic     [   NUM_CTX-1:0]                              be_grant;
+  logic                                                   be_found;
+  logic                                                   no_eye;
+  logic                                                   be_turn;
+  logic     [NUM_QUEUES-1:0]                              grant;
+  logic     [   NUM_CTX-1:0]                              pop_ctx;
+  qentry_t                                                head;
+  logic                                                   head_release;
+  logic                                                   room;
+  logic                                                   pop;
+  logic                                                   pop_eye;
+  logic                                                   pop_be;
+
+  logic                                                   o1_valid_r;
+  qentry_t                                                o1_r;
+  logic                                                   o1_release_r;
+  logic                                                   o1_stage_r;
+  logic                                                   o1_region_r;
+  logic                                                   o2_valid_r;
+  // The data stage needs neither the lines nor the fill flag of the pass.
+  /* verilator lint_off UNUSEDSIGNAL */
+  qentry_t                                                o2_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   o2_release_r;
+  logic                                                   o2_stage_r;
+  logic                                                   o2_region_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0]              lane;
+  logic     [  STREAM_W-1:0]                              o2_stream;
+  logic     [   STREAMS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] asm_r;
+  logic     [   STREAMS-1:0]                              asm_release_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0]              merged;
+  tex_out_t                                               out_data;
+  logic                                                   out_push;
+  logic                                                   out_fifo_ready;
+  logic                                                   out_fifo_valid;
+  logic     [ OUT_CNT_W-1:0]                              out_count;
 
   // best-effort groups staged apart from the output
-  logic                                      to_stage;
-  logic                                      stage_found;
-  logic                                      stage_new;
-  logic                                      stage_region;
-  logic     [     CTX_W-1:0]                 stage_pick;
-  logic     [   REGIONS-1:0]                 stage_busy_r;
-  logic     [   REGIONS-1:0][CTX_W-1:0]      stage_ctx_r;
-  logic     [   REGIONS-1:0]                 stage_done_r;
-  logic     [   REGIONS-1:0]                 stage_aside_r;
-  logic     [   REGIONS-1:0][STAGE_W-1:0]    stage_wptr_r;
-  logic                                      stage_write;
+  logic                                                   to_stage;
+  logic                                                   stage_new;
+  logic                                                   stage_region;
+  logic     [   NUM_CTX-1:0]                              stage_grant;
+  logic     [     CTX_W-1:0]                              stage_pick;
+  logic     [   REGIONS-1:0]                              stage_busy_r;
+  logic     [   REGIONS-1:0][     CTX_W-1:0]              stage_ctx_r;
+  logic     [   REGIONS-1:0]                              stage_done_r;
+  logic     [   REGIONS-1:0]                              stage_aside_r;
+  logic     [   REGIONS-1:0][   STAGE_W-1:0]              stage_wptr_r;
+  logic     [   REGIONS-1:0]                              stage_more;
+  logic                                                   stage_write;
   logic     [   REGIONS-1:0][NUM_TEXELS-1:0][TEXEL_W-1:0] stage_asm_r;
-  logic     [   REGIONS-1:0]                 stage_release_r;
-  logic     [   NUM_CTX-1:0]                 in_stage;
-  logic                                      free_found;
-  logic                                      free_region;
-  logic                                      plain_busy;
-  logic                                      aside_claim;
-  logic     [     CTX_W-1:0]                 aside_ctx;
-  logic                                      drain_found;
-  logic                                      drain_pick;
-  logic                                      drain_region_r;
-  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0] asm_base;
-  logic                                      asm_release;
-  logic                                      drain_start;
-  logic                                      drain_r;
-  logic     [   STAGE_W-1:0]                 drain_ptr_r;
-  logic                                      drain_re;
-  logic                                      drain_read_r;
-  tex_out_t                                  stage_rdata;
-  logic                                      fifo_push;
-  tex_out_t                                  fifo_data;
-  logic     [ OUT_CNT_W+1:0]                 out_pending;
+  logic     [   REGIONS-1:0]                              stage_release_r;
+  logic     [   NUM_CTX-1:0]                              in_stage;
+  logic                                                   free_found;
+  logic                                                   free_region;
+  logic                                                   plain_busy;
+  logic                                                   aside_claim;
+  logic     [     CTX_W-1:0]                              aside_ctx;
+  logic                                                   drain_found;
+  logic                                                   drain_pick;
+  logic                                                   drain_region_r;
+  logic     [NUM_TEXELS-1:0][   TEXEL_W-1:0]              asm_base;
+  logic                                                   asm_release;
+  logic                                                   drain_start;
+  logic                                                   drain_r;
+  logic     [   STAGE_W-1:0]                              drain_ptr_r;
+  logic                                                   drain_re;
+  logic                                                   drain_read_r;
+  tex_out_t                                               stage_rdata;
+  logic                                                   fifo_push;
+  tex_out_t                                               fifo_data;
+  logic     [ OUT_CNT_W+1:0]                              out_pending;
 
-  // check the lines of each head and of the entry behind it
+  // first set bit, as a one-hot vector
+  function automatic logic [NUM_CTX-1:0] first_set(input logic [NUM_CTX-1:0] bits);
+    logic [NUM_CTX-1:0] below;
+
+    below = '0;
+    for (int c = 1; c < NUM_CTX; c++) begin
+      below[c] = below[c-1] || bits[c-1];
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [CTX_W-1:0] ctx_index(input logic [NUM_CTX-1:0] onehot);
+    logic [CTX_W-1:0] index;
+
+    index = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (onehot[c]) begin
+        index = index | c[CTX_W-1:0];
+      end
+    end
+    return index;
+  endfunction
+
+  // Look a line up as an AND-OR tree over its set and way, which maps to
+  // far fewer cells than a multiplexer tree over the line number.
+  function automatic logic line_found(input logic [BANK_LINES-1:0] lines,
+                                      input logic [LINE_W-1:0] line);
+    logic [BANK_SETS-1:0] set_sel;
+    logic [  TC_WAYS-1:0] way_sel;
+    logic                 in_set;
+    logic                 found;
+
+    set_sel = BANK_SETS'(1'b1) << line[LINE_W-1:WAY_W];
+    way_sel = TC_WAYS'(1'b1) << line[WAY_W-1:0];
+    found   = 1'b0;
+    for (int set = 0; set < BANK_SETS; set++) begin
+      in_set = 1'b0;
+      for (int way = 0; way < TC_WAYS; way++) begin
+        in_set = in_set || (way_sel[way] && lines[set*TC_WAYS+way]);
+      end
+      found = found || (set_sel[set] && in_set);
+    end
+    return found;
+  endfunction
+
+  // reduce each line state to its valid flag
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      head_lines_ok[q] = 1'b1;
-      next_lines_ok[q] = 1'b1;
-      for (int b = 0; b < TC_BANKS; b++) begin
-        if (i_head[q].bank_used[b] && (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID)) begin
-          head_lines_ok[q] = 1'b0;
-        end
-        if (i_head_next[q].bank_used[b]
-            && (i_line_state[b][i_head_next[q].bank_line[b]] != LINE_VALID)) begin
-          next_lines_ok[q] = 1'b0;
-        end
+    for (int b = 0; b < TC_BANKS; b++) begin
+      for (int l = 0; l < BANK_LINES; l++) begin
+        line_valid[b][l] = (i_line_state[b][l] == LINE_VALID);
       end
     end
   end
 
-  // Register the line check of the head that the next cycle will show, so
-  // the choice of queue starts at flops. The lines of a queued pass are
-  // pinned and stay valid once valid, so the flag cannot go stale, and a
-  // line filled in this cycle is seen one cycle later.
+  // find the lines of each entry behind a head that are not valid yet
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_next
+    for (genvar b = 0; b < TC_BANKS; b++) begin : g_bank
+      assign next_wait[q][b] = i_head_next[q].bank_used[b] && !line_found(
+          line_valid[b], i_head_next[q].bank_line[b]
+      );
+    end
+  end
+
+  // A line completed in one cycle shows as valid in the next, so the
+  // completion is held a cycle to clear the head flags that were taken
+  // from the line state of the cycle before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lines_ok_r <= '0;
+      done_valid_r <= 1'b0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        lines_ok_r[q] <= (i_head_valid[q] && !o_pop[q]) ? head_lines_ok[q] : next_lines_ok[q];
+      done_valid_r <= i_done_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_bank_r <= i_done_bank;
+    done_line_r <= i_done_line;
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int b = 0; b < TC_BANKS; b++) begin
+        head_filled[q][b] = done_valid_r && (done_bank_r == BANK_W'(b))
+            && (done_line_r == i_head[q].bank_line[b]);
       end
     end
   end
 
-  // release a head as fill or wait for its lines
+  // Keep a flag per bank for the lines of each head that the next cycle
+  // will show, so the choice of queue starts at flops. A head takes the
+  // flags of the entry behind it, and a held head clears its flags on line
+  // completions only. That is exact because the lines of a queued pass are
+  // pinned, so a valid one stays valid and only a completion makes one valid.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wait_r <= '1;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_head_valid[q] && !o_pop[q]) begin
+          head_wait_r[q] <= head_wait_r[q] & ~head_filled[q];
+        end else begin
+          head_wait_r[q] <= next_wait[q];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      release_fill[q] = i_head[q].fill || i_ctx_halted[i_head[q].slot.ctx];
+      lines_ok[q] = (head_wait_r[q] == '0);
+    end
+  end
 
-      // drop a display wait on a held context below the lead floor
-      if (q < NUM_EYES) begin
-        release_fill[q] = release_fill[q]
-            || (!lines_ok_r[q] && i_lead_low[q] && i_ctx_held[i_head[q].slot.ctx]);
-      end
-      ready[q] = i_head_valid[q] && (release_fill[q] || lines_ok_r[q]);
+  // Release a head as fill or wait for its lines. A best-effort queue
+  // holds only passes of its own context.
+  always_comb begin
+    // drop a display wait on a held context below the lead floor
+    for (int e = 0; e < NUM_EYES; e++) begin
+      release_fill[e] = i_head[e].fill || i_ctx_halted[i_head[e].slot.ctx]
+          || (!lines_ok[e] && i_lead_low[e] && i_ctx_held[i_head[e].slot.ctx]);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      release_fill[NUM_EYES+c] = i_head[NUM_EYES+c].fill || i_ctx_halted[c];
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ready[q] = i_head_valid[q] && (release_fill[q] || lines_ok[q]);
     end
   end
 
@@ -173,21 +281,21 @@ module slr_tcache_out
         in_stage[stage_ctx_r[r]] = 1'b1;
         plain_busy = plain_busy || !stage_aside_r[r];
       end else begin
-        free_found = 1'b1;
+        free_found  = 1'b1;
         free_region = r[0];
       end
       if (stage_done_r[r]) begin
         drain_found = 1'b1;
-        drain_pick = r[0];
+        drain_pick  = r[0];
       end
     end
 
     aside_claim = 1'b0;
-    aside_ctx = '0;
+    aside_ctx   = '0;
     for (int c = NUM_CTX - 1; c >= 0; c--) begin
       if (i_aside_want[c] && !in_stage[c] && free_found) begin
         aside_claim = 1'b1;
-        aside_ctx = c[CTX_W-1:0];
+        aside_ctx   = c[CTX_W-1:0];
       end
     end
   end
@@ -201,107 +309,111 @@ module slr_tcache_out
     end
   end
 
-  // Choose a queue for each pass, the eyes first. Each eye and the
-  // best-effort stream keep their own slot assembly here and their own group
-  // in the filter, so the eyes interleave at any pass and neither waits on
-  // a line that only the other needs. Best-effort groups go out one at a
-  // time.
+  // Continue a staged group, or stage a group whose context found every way
+  // of a set pinned, most likely by the group itself. Its passes leave the
+  // queue as their lines become valid and free their pins, and the group
+  // goes out once whole. Such groups are staged one at a time, so a region
+  // is always left for a group set aside, which is served first.
   always_comb begin
-    logic [   NUM_CTX-1:0] be_cand;
-    logic [     CTX_W-1:0] be_pick;
-    logic [     CTX_W-1:0] be_next;
-    logic                  be_found;
+    logic [NUM_CTX-1:0] fresh;
 
-    // A best-effort group starts only once all its passes are queued and
-    // their lines are valid, because a later pass could still park for
-    // retry and hold the best-effort stream on its context's bucket.
+    for (int r = 0; r < REGIONS; r++) begin
+      stage_more[r] = stage_busy_r[r] && !stage_done_r[r]
+          && ready[QUEUE_BE+QUEUE_W'(stage_ctx_r[r])];
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
-      be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c] && !in_stage[c];
+      fresh[c] = i_way_blocked[c] && !i_be_ready[c] && ready[NUM_EYES+c] && !in_stage[c];
+    end
+    if (!free_found || aside_claim || plain_busy) begin
+      fresh = '0;
     end
 
-    // Continue a staged group, or stage a group whose context found every
-    // way of a set pinned, most likely by the group itself. Its passes leave
-    // the queue as their lines become valid and free their pins, and the
-    // group goes out once whole. Such groups are staged one at a time, so a
-    // region is always left for a group set aside, which is served first.
-    stage_found = 1'b0;
     stage_new = 1'b0;
-    stage_region = 1'b0;
-    stage_pick = stage_ctx_r[0];
-    for (int r = REGIONS - 1; r >= 0; r--) begin
-      if (stage_busy_r[r] && !stage_done_r[r] && ready[QUEUE_BE+QUEUE_W'(stage_ctx_r[r])]) begin
-        stage_found = 1'b1;
-        stage_region = r[0];
-        stage_pick = stage_ctx_r[r];
-      end
-    end
-    if (!stage_found && free_found && !aside_claim && !plain_busy) begin
-      for (int c = NUM_CTX - 1; c >= 0; c--) begin
-        if (i_way_blocked[c] && !i_be_ready[c] && ready[NUM_EYES+c] && !in_stage[c]) begin
-          stage_found = 1'b1;
-          stage_new = 1'b1;
-          stage_region = free_region;
-          stage_pick = c[CTX_W-1:0];
-        end
-      end
-    end
-
-    // rotate over the best-effort queues
-    be_found = 1'b0;
-    be_pick  = be_ptr_r;
-    for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      be_next = be_ptr_r + CTX_W'(k);
-      if (be_cand[be_next]) begin
-        be_found = 1'b1;
-        be_pick  = be_next;
-      end
-    end
-
-    sel_valid = 1'b1;
-    to_stage = 1'b0;
-    drain_start = 1'b0;
-    if (drain_r) begin
-      sel = lock_queue_r;
-      sel_valid = 1'b0;
-    end else if (ready[0] && ready[1]) begin
-      sel = last_eye_r ? QUEUE_W'(0) : QUEUE_W'(1);
-    end else if (ready[0]) begin
-      sel = QUEUE_W'(0);
-    end else if (ready[1]) begin
-      sel = QUEUE_W'(1);
-    end else if (locked_r) begin
-      sel = lock_queue_r;
-      sel_valid = ready[lock_queue_r];
-    end else if (drain_found) begin
-      sel = QUEUE_BE + QUEUE_W'(stage_ctx_r[drain_pick]);
-      sel_valid = 1'b0;
-      drain_start = !(o1_valid_r && o1_stage_r);
-    end else if (be_found) begin
-      sel = QUEUE_BE + QUEUE_W'(be_pick);
+    if (stage_more[0]) begin
+      stage_region = 1'b0;
+      stage_pick   = stage_ctx_r[0];
+      stage_grant  = NUM_CTX'(1) << stage_ctx_r[0];
+    end else if (stage_more[1]) begin
+      stage_region = 1'b1;
+      stage_pick   = stage_ctx_r[1];
+      stage_grant  = NUM_CTX'(1) << stage_ctx_r[1];
     end else begin
-      sel = QUEUE_BE + QUEUE_W'(stage_pick);
-      sel_valid = stage_found;
-      to_stage = 1'b1;
+      stage_new = (fresh != '0);
+      stage_region = stage_new ? free_region : 1'b0;
+      stage_grant = first_set(fresh);
+      stage_pick = stage_new ? ctx_index(stage_grant) : stage_ctx_r[0];
     end
   end
 
-  assign head = i_head[sel];
+  // Rotate over the best-effort queues. A best-effort group starts only once
+  // all its passes are queued and their lines are valid, because a later
+  // pass could still park for retry and hold the best-effort stream on its
+  // context's bucket.
+  always_comb begin
+    logic [NUM_CTX-1:0] ahead;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c] && !in_stage[c];
+    end
+    ahead = be_cand & ~((NUM_CTX'(1) << be_ptr_r) - 1'b1);
+    be_grant = first_set((ahead != '0) ? ahead : be_cand);
+    be_found = (be_cand != '0);
+  end
+
+  // Choose a queue for each pass, the eyes first, as a one-hot grant, so
+  // the pops do not wait for an encoded choice. Each eye and the
+  // best-effort stream keep their own slot assembly here and their own
+  // group in the filter, so the eyes interleave at any pass and neither
+  // waits on a line that only the other needs. Best-effort groups go out
+  // one at a time.
+  always_comb begin
+    no_eye = !ready[0] && !ready[1];
+    be_turn = !drain_r && no_eye && !locked_r && !drain_found;
+    to_stage = be_turn && !be_found;
+    drain_start = !drain_r && no_eye && !locked_r && drain_found && !(o1_valid_r && o1_stage_r);
+
+    grant = '0;
+    grant[0] = !drain_r && ready[0] && (!ready[1] || last_eye_r);
+    grant[1] = !drain_r && ready[1] && (!ready[0] || !last_eye_r);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      grant[NUM_EYES+c] = (!drain_r && no_eye && locked_r && (lock_queue_r == QUEUE_W'(NUM_EYES + c))
+           && ready[NUM_EYES+c])
+          || (be_turn && be_found && be_grant[c]) || (to_stage && stage_grant[c]);
+    end
+  end
+
+  // credit the output for a slot's last pass
   assign out_pending = (OUT_CNT_W + 2)'(out_count)
       + (OUT_CNT_W + 2)'(o1_valid_r && o1_r.last && !o1_stage_r)
       + (OUT_CNT_W + 2)'(o2_valid_r && o2_r.last && !o2_stage_r) + (OUT_CNT_W + 2)'(drain_read_r);
   assign room = int'(out_pending) < OUT_DEPTH;
-  assign credit = to_stage || !head.last || room;
-  assign pop = sel_valid && credit;
-  assign o_pop_be_ctx = CTX_W'(sel - QUEUE_BE);
 
   // Pop each queue on the last flag of its own head, so the pop does not
   // wait for the head multiplexer.
   always_comb begin
     o_pop_be_end = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      o_pop[q] = sel_valid && (sel == QUEUE_W'(q)) && (to_stage || !i_head[q].last || room);
+      o_pop[q] = grant[q] && (to_stage || !i_head[q].last || room);
       if (q >= NUM_EYES) begin
         o_pop_be_end = o_pop_be_end || (o_pop[q] && i_head[q].last && i_head[q].slot.last);
+      end
+    end
+    pop_ctx = o_pop[NUM_QUEUES-1:NUM_EYES];
+  end
+
+  assign pop = (o_pop != '0);
+  assign pop_eye = (o_pop[NUM_EYES-1:0] != '0);
+  assign pop_be = (pop_ctx != '0);
+  assign o_pop_be_ctx = ctx_index(pop_ctx);
+
+  // take the popped head
+  always_comb begin
+    head = '0;
+    head_release = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (o_pop[q]) begin
+        head = head | i_head[q];
+        head_release = head_release || release_fill[q];
       end
     end
   end
@@ -324,14 +436,14 @@ module slr_tcache_out
       last_eye_r <= 1'b0;
       be_ptr_r <= '0;
     end else begin
-      if (pop && (sel < QUEUE_BE)) begin
-        last_eye_r <= sel[0];
+      if (pop_eye) begin
+        last_eye_r <= o_pop[1];
       end
-      if (pop && !to_stage && (sel >= QUEUE_BE)) begin
-        locked_r <= !(head.last && head.slot.last);
-        lock_queue_r <= sel;
+      if (pop_be && !to_stage) begin
+        locked_r <= !o_pop_be_end;
+        lock_queue_r <= QUEUE_BE + QUEUE_W'(o_pop_be_ctx);
         if (!locked_r) begin
-          be_ptr_r <= CTX_W'(sel - QUEUE_BE) + 1'b1;
+          be_ptr_r <= o_pop_be_ctx + 1'b1;
         end
       end
     end
@@ -351,7 +463,7 @@ module slr_tcache_out
   always_ff @(posedge i_clk) begin
     if (pop) begin
       o1_r <= head;
-      o1_release_r <= release_fill[sel];
+      o1_release_r <= head_release;
       o1_stage_r <= to_stage;
       o1_region_r <= stage_region;
     end
@@ -368,17 +480,21 @@ module slr_tcache_out
   assign asm_base = o2_stage_r ? stage_asm_r[o2_region_r] : asm_r[o2_stream];
   assign asm_release = o2_stage_r ? stage_release_r[o2_region_r] : asm_release_r[o2_stream];
 
-  always_comb begin
-    logic [ROW_W+TEXEL_W-1:0] word;
-    logic [      TEXEL_W-1:0] lane;
+  // select each texel from its bank row
+  for (genvar t = 0; t < NUM_TEXELS; t++) begin : g_texel
+    slr_tcache_texel u_texel (
+        .i_rdata(i_rdata),
+        .i_bank (o2_r.tap_bank[t]),
+        .i_row  (o2_r.tap_row[t]),
+        .i_half (o2_r.tap_half[t]),
+        .i_luma (o2_r.luma),
+        .o_texel(lane[t])
+    );
+  end
 
+  always_comb begin
     for (int t = 0; t < NUM_TEXELS; t++) begin
-      word = {{TEXEL_W{1'b0}}, i_rdata[o2_r.tap_bank[t]][o2_r.tap_row[t]]};
-      lane = word[16*int'(o2_r.tap_half[t])+:TEXEL_W];
-      if (o2_r.luma) begin
-        lane[TEXEL_W-1:16] = '0;
-      end
-      merged[t] = o2_r.served[t] ? lane : asm_base[t];
+      merged[t] = o2_r.served[t] ? lane[t] : asm_base[t];
     end
   end
 
@@ -457,7 +573,7 @@ module slr_tcache_out
       if (pop && to_stage) begin
         stage_busy_r[stage_region] <= 1'b1;
         stage_ctx_r[stage_region]  <= stage_pick;
-        if (head.last && head.slot.last) begin
+        if (o_pop_be_end) begin
           stage_done_r[stage_region] <= 1'b1;
         end
       end
@@ -501,8 +617,8 @@ module slr_tcache_out
       .o_rdata(stage_rdata)
   );
 
-  assign fifo_push = out_push || drain_read_r;
-  assign fifo_data = drain_read_r ? stage_rdata : out_data;
+  assign fifo_push   = out_push || drain_read_r;
+  assign fifo_data   = drain_read_r ? stage_rdata : out_data;
 
   // offer nothing in a cycle that samples reset
   assign o_out_valid = out_fifo_valid && i_rst_n;
@@ -523,26 +639,64 @@ module slr_tcache_out
   );
 
 `ifndef SYNTHESIS
-  // a pinned line loses its data only with a halt of its context
+  // check every line of each head in the line state
   logic [NUM_QUEUES-1:0] head_lost;
+  logic [NUM_QUEUES-1:0] head_lines_ok;
+  logic [NUM_QUEUES-1:0] next_lines_ok;
+  logic [NUM_QUEUES-1:0] lines_ok_ref_r;
+  logic [NUM_QUEUES-1:0] head_ctx_wrong;
+  logic [NUM_TEXELS-1:0] half_odd;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       head_lost[q] = 1'b0;
+      head_lines_ok[q] = 1'b1;
+      next_lines_ok[q] = (next_wait[q] == '0);
       for (int b = 0; b < TC_BANKS; b++) begin
+        if (i_head[q].bank_used[b] && (i_line_state[b][i_head[q].bank_line[b]] != LINE_VALID)) begin
+          head_lines_ok[q] = 1'b0;
+        end
         if (i_head_valid[q] && i_head[q].bank_used[b] && !release_fill[q]
             && (i_line_state[b][i_head[q].bank_line[b]] == LINE_INVALID)) begin
           head_lost[q] = 1'b1;
         end
       end
+      head_ctx_wrong[q] = (q >= NUM_EYES) && i_head_valid[q]
+          && (i_head[q].slot.ctx != CTX_W'(q - NUM_EYES));
+    end
+    for (int t = 0; t < NUM_TEXELS; t++) begin
+      half_odd[t] = o2_r.tap_half[t][0];
     end
   end
 
+  // take the line check of the head that the next cycle will show straight
+  // from the line state, to check the flags kept from completions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lines_ok_ref_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        lines_ok_ref_r[q] <= (i_head_valid[q] && !o_pop[q]) ? head_lines_ok[q] : next_lines_ok[q];
+      end
+    end
+  end
+
+  // a pinned line loses its data only with a halt of its context
   a_head_lines_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_lost == '0);
   a_lines_ok_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_head_valid & lines_ok_r & ~release_fill & ~head_lines_ok) == '0);
+    (i_head_valid & lines_ok & ~release_fill & ~head_lines_ok) == '0);
+  a_lines_ok_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_head_valid & (lines_ok ^ lines_ok_ref_r)) == '0);
+  a_be_queue_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ctx_wrong == '0);
+  a_word_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o2_valid_r && !o2_r.luma) |-> ((half_odd & o2_r.served) == '0));
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> out_fifo_ready);
   a_one_push :
@@ -560,11 +714,10 @@ module slr_tcache_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_aside_r[0] && stage_aside_r[1]));
   a_lock_same_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && locked_r && (sel >= QUEUE_BE)) |-> (sel == lock_queue_r));
+    (pop_be && locked_r) |-> o_pop[lock_queue_r]);
   a_group_starts_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pop && !locked_r && (sel >= QUEUE_BE) && !(to_stage && !stage_new) && !head.slot.bg)
-      |-> head.slot.first);
+    (pop_be && !locked_r && !(to_stage && !stage_new) && !head.slot.bg) |-> head.slot.first);
 `endif
 
 endmodule

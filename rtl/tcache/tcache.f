@@ -7,5 +7,6 @@ slr_tcache_mshr.sv
 slr_tcache_queue.sv
 slr_tcache_data.sv
 slr_tcache_group.sv
+slr_tcache_texel.sv
 slr_tcache_out.sv
 slr_tcache.sv

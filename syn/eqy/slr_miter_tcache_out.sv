@@ -11,15 +11,20 @@ module slr_miter_tcache_out
     input logic        [   NUM_CTX-1:0]                            i_ctx_held,
     input logic        [   NUM_CTX-1:0]                            i_be_ready,
     input logic        [   NUM_CTX-1:0]                            i_way_blocked,
+    input logic        [   NUM_CTX-1:0]                            i_aside_want,
     input logic        [NUM_QUEUES-1:0]                            i_head_valid,
     input qentry_t     [NUM_QUEUES-1:0]                            i_head,
     input qentry_t     [NUM_QUEUES-1:0]                            i_head_next,
     input line_state_e [  TC_BANKS-1:0][BANK_LINES-1:0]            i_line_state,
+    input logic                                                    i_done_valid,
+    input logic        [    BANK_W-1:0]                            i_done_bank,
+    input logic        [    LINE_W-1:0]                            i_done_line,
     input logic        [  TC_BANKS-1:0][           1:0][ROW_W-1:0] i_rdata,
     input logic                                                    i_out_ready
 );
 
   typedef struct packed {
+    logic [NUM_CTX-1:0]              aside;
     logic [NUM_QUEUES-1:0]           pop;
     logic                            pop_be_end;
     logic [CTX_W-1:0]                pop_be_ctx;
@@ -44,6 +49,8 @@ module slr_miter_tcache_out
       .i_ctx_held(i_ctx_held),
       .i_be_ready   (i_be_ready),
       .i_way_blocked(i_way_blocked),
+      .i_aside_want (i_aside_want),
+      .o_aside      (gold.aside),
       .i_head_valid (i_head_valid),
       .i_head       (i_head),
       .i_head_next  (i_head_next),
@@ -51,6 +58,9 @@ module slr_miter_tcache_out
       .o_pop_be_end (gold.pop_be_end),
       .o_pop_be_ctx (gold.pop_be_ctx),
       .i_line_state (i_line_state),
+      .i_done_valid (i_done_valid),
+      .i_done_bank  (i_done_bank),
+      .i_done_line  (i_done_line),
       .o_unpin      (gold.unpin),
       .o_unpin_line (gold.unpin_line),
       .o_re         (gold.re),
@@ -69,6 +79,8 @@ module slr_miter_tcache_out
       .i_ctx_held(i_ctx_held),
       .i_be_ready   (i_be_ready),
       .i_way_blocked(i_way_blocked),
+      .i_aside_want (i_aside_want),
+      .o_aside      (gate.aside),
       .i_head_valid (i_head_valid),
       .i_head       (i_head),
       .i_head_next  (i_head_next),
@@ -76,6 +88,9 @@ module slr_miter_tcache_out
       .o_pop_be_end (gate.pop_be_end),
       .o_pop_be_ctx (gate.pop_be_ctx),
       .i_line_state (i_line_state),
+      .i_done_valid (i_done_valid),
+      .i_done_bank  (i_done_bank),
+      .i_done_line  (i_done_line),
       .o_unpin      (gate.unpin),
       .o_unpin_line (gate.unpin_line),
       .o_re         (gate.re),
