@@ -150,6 +150,15 @@ module slr_tcache_out
     return bits & ~below;
   endfunction
 
+  function automatic logic [NUM_CTX-1:0] ctx_onehot(input logic [CTX_W-1:0] index);
+    logic [NUM_CTX-1:0] onehot;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      onehot[c] = (index == CTX_W'(c));
+    end
+    return onehot;
+  endfunction
+
   function automatic logic [CTX_W-1:0] ctx_index(input logic [NUM_CTX-1:0] onehot);
     logic [CTX_W-1:0] index;
 
@@ -171,9 +180,13 @@ module slr_tcache_out
     logic                 in_set;
     logic                 found;
 
-    set_sel = BANK_SETS'(1'b1) << line[LINE_W-1:WAY_W];
-    way_sel = TC_WAYS'(1'b1) << line[WAY_W-1:0];
-    found   = 1'b0;
+    for (int set = 0; set < BANK_SETS; set++) begin
+      set_sel[set] = (line[LINE_W-1:WAY_W] == SET_W'(set));
+    end
+    for (int way = 0; way < TC_WAYS; way++) begin
+      way_sel[way] = (line[WAY_W-1:0] == WAY_W'(way));
+    end
+    found = 1'b0;
     for (int set = 0; set < BANK_SETS; set++) begin
       in_set = 1'b0;
       for (int way = 0; way < TC_WAYS; way++) begin
@@ -332,11 +345,11 @@ module slr_tcache_out
     if (stage_more[0]) begin
       stage_region = 1'b0;
       stage_pick   = stage_ctx_r[0];
-      stage_grant  = NUM_CTX'(1) << stage_ctx_r[0];
+      stage_grant  = ctx_onehot(stage_ctx_r[0]);
     end else if (stage_more[1]) begin
       stage_region = 1'b1;
       stage_pick   = stage_ctx_r[1];
-      stage_grant  = NUM_CTX'(1) << stage_ctx_r[1];
+      stage_grant  = ctx_onehot(stage_ctx_r[1]);
     end else begin
       stage_new = (fresh != '0);
       stage_region = stage_new ? free_region : 1'b0;
@@ -355,7 +368,9 @@ module slr_tcache_out
     for (int c = 0; c < NUM_CTX; c++) begin
       be_cand[c] = ready[NUM_EYES+c] && i_be_ready[c] && !in_stage[c];
     end
-    ahead = be_cand & ~((NUM_CTX'(1) << be_ptr_r) - 1'b1);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ahead[c] = be_cand[c] && (CTX_W'(c) >= be_ptr_r);
+    end
     be_grant = first_set((ahead != '0) ? ahead : be_cand);
     be_found = (be_cand != '0);
   end

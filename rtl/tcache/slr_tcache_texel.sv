@@ -22,8 +22,14 @@ module slr_tcache_texel
   logic [TEXEL_W-1:0] word;
 
   // decode the row and the word
-  assign row_sel  = ROWS'(1'b1) << {i_bank, i_row};
-  assign word_sel = WORDS'(1'b1) << i_half[HALF_W-1:1];
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      row_sel[r] = ({i_bank, i_row} == (BANK_W + 1)'(r));
+    end
+    for (int w = 0; w < WORDS; w++) begin
+      word_sel[w] = (i_half[HALF_W-1:1] == (HALF_W - 1)'(w));
+    end
+  end
 
   // A texel is a word of its row, and a luma sample either half of one.
   // The row and the word go through AND-OR trees of one-hot selects, which
