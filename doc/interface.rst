@@ -1780,7 +1780,10 @@ that the write would leave (``PROTECT`` is set only when ``PSTRB[0]`` and
 A doorbell or a context reset request takes effect in the cycle after its
 write completes. The scheduler works on its own registered copy of the
 global page, of each context's policy and of ``SLOT_OWNER``, so it acts on
-a write to them one cycle later than the other units do.
+a write to them one cycle later than the other units do. The texel cache
+likewise takes ``WAY_MASK``, ``MSHR_CAP`` and ``BE_MSHR_MAX`` from a
+registered copy, so a write to them reaches its lookups and caps one cycle
+later.
 
 Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S
 write 1 to set (reads the pending bits), WC any write clears.
