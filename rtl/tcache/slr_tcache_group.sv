@@ -35,24 +35,49 @@ module slr_tcache_group
 
   // marks and unmarks of the last cycle, not yet in the counts
   logic [MARK_CNT_W-1:0]                               mark_count_r;
-  logic [     CTX_W-1:0]                               mark_ctx_r;
-  logic [   EPOCH_W-1:0]                               mark_epoch_r;
-  logic                                                unmark_r;
-  logic [     CTX_W-1:0]                               unmark_ctx_r;
-  logic [   EPOCH_W-1:0]                               unmark_epoch_r;
+  logic [   NUM_CTX-1:0][ EPOCHS-1:0]                  mark_hit_r;
+  logic [   NUM_CTX-1:0][ EPOCHS-1:0]                  unmark_hit_r;
+  logic [    PEND_W-1:0]                               mark_undo;
+  logic [    PEND_W-1:0]                               mark_undo_one;
+  logic [   NUM_CTX-1:0][ EPOCHS-1:0][     PEND_W-1:0] pend_zero;
   logic [   NUM_CTX-1:0][ EPOCHS-1:0][     PEND_W-1:0] pend_step;
   logic [   NUM_CTX-1:0][ EPOCHS-1:0][     PEND_W-1:0] pend;
+  logic [   NUM_CTX-1:0][ EPOCHS-1:0]                  held;
+  logic [   NUM_CTX-1:0][ EPOCHS-1:0]                  whole;
 
   assign o_epoch = cur_r;
 
-  // skip a head epoch whose groups have all left
+  // Find the epochs that hold a group whose lines are all valid. The count
+  // with the held step is zero exactly when the register equals the step
+  // negated, so no epoch needs an adder before its compare.
+  always_comb begin
+    mark_undo = -PEND_W'(mark_count_r);
+    mark_undo_one = PEND_W'(1) - PEND_W'(mark_count_r);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int e = 0; e < EPOCHS; e++) begin
+        pend_zero[c][e] = !mark_hit_r[c][e] ? PEND_W'(unmark_hit_r[c][e])
+            : (unmark_hit_r[c][e] ? mark_undo_one : mark_undo);
+        held[c][e] = groups_r[c][e] != '0;
+        whole[c][e] = held[c][e] && (pend_r[c][e] == pend_zero[c][e]);
+      end
+    end
+  end
+
+  // Skip a head epoch whose groups have all left. The readiness of both
+  // candidate heads is formed first and then picked, to keep it short.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      head[c] = head_r[c];
-      if ((groups_r[c][head_r[c]] == '0) && (head_r[c] != cur_r[c])) begin
-        head[c] = head_r[c] + 1'b1;
+      logic [EPOCH_W-1:0] after;
+      logic               skip;
+
+      after = head_r[c] + 1'b1;
+      skip = !held[c][head_r[c]] && (head_r[c] != cur_r[c]);
+      head[c] = skip ? after : head_r[c];
+      if (i_ctx_halted[c]) begin
+        o_ready[c] = skip ? held[c][after] : held[c][head_r[c]];
+      end else begin
+        o_ready[c] = skip ? whole[c][after] : whole[c][head_r[c]];
       end
-      o_ready[c] = (groups_r[c][head[c]] != '0) && ((pend[c][head[c]] == '0) || i_ctx_halted[c]);
     end
   end
 
@@ -91,29 +116,30 @@ module slr_tcache_group
   // start in exactly the same cycles.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_count_r <= '0;
-      unmark_r     <= 1'b0;
+      mark_hit_r   <= '0;
+      unmark_hit_r <= '0;
     end else begin
-      mark_count_r <= i_ctx_halted[i_mark_ctx] ? '0 : i_mark_count;
-      unmark_r     <= i_unmark && !i_ctx_halted[i_unmark_ctx];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int e = 0; e < EPOCHS; e++) begin
+          mark_hit_r[c][e] <= !i_ctx_halted[c] && (i_mark_ctx == c[CTX_W-1:0])
+              && (cur_r[c] == e[EPOCH_W-1:0]);
+          unmark_hit_r[c][e] <= i_unmark && !i_ctx_halted[c] && (i_unmark_ctx == c[CTX_W-1:0])
+              && (i_unmark_epoch == e[EPOCH_W-1:0]);
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mark_ctx_r     <= i_mark_ctx;
-    mark_epoch_r   <= cur_r[i_mark_ctx];
-    unmark_ctx_r   <= i_unmark_ctx;
-    unmark_epoch_r <= i_unmark_epoch;
+    mark_count_r <= i_mark_count;
   end
 
   // add the held step to each count
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       for (int e = 0; e < EPOCHS; e++) begin
-        pend_step[c][e] = PEND_W'(((mark_ctx_r == c[CTX_W-1:0])
-                                   && (mark_epoch_r == e[EPOCH_W-1:0])) ? mark_count_r : '0)
-            - PEND_W'(unmark_r && (unmark_ctx_r == c[CTX_W-1:0])
-                      && (unmark_epoch_r == e[EPOCH_W-1:0]));
+        pend_step[c][e] = PEND_W'(mark_hit_r[c][e] ? mark_count_r : '0)
+            - PEND_W'(unmark_hit_r[c][e]);
         pend[c][e] = pend_r[c][e] + pend_step[c][e];
       end
     end
