@@ -252,7 +252,7 @@ MB). The complete run gave these figures:
 | `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
 | `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 9,773 | 1,336.2 | 0 | 29, 175 | not run alone | | not timed alone |
 | `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
-| `slr_tcache_group` | 1 per `slr_tcache` | 6,963 | 870.6 | 0 | 27, 173 | 21, 218 | 961 | +802.9 |
+| `slr_tcache_group` | 1 per `slr_tcache` | 6,571 | 865.3 | 0 | 249, 176 | 162, 215 | 949 | +786.0 |
 | `slr_fault` | 1 | 6,229 | 849.6 | 0 | 27, 174 | 24, 223 | 929 | +991.6 |
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
@@ -271,6 +271,10 @@ lead checks were recast as ranges of the sink's line count. Its TNS is
 -323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
 paths to `o_pose_flip` from the walker's flops (-161.9 ps) and from the
 reset (-160.9 ps) are nearly as long.
+The `slr_tcache_group` row comes from `bash syn/run_synth.sh --unit
+slr_tcache_group` on a machine loaded with test builds and other synthesis
+runs, after the group was changed to take the marks and unmarks of the tag
+stage into flops. Its worst path runs from `i_ctx_halted` to `o_ready`.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
