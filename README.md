@@ -235,7 +235,7 @@ MB). The complete run gave these figures:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `slr_tcache_out` | 1 per `slr_tcache` | 931,913 | 93,620.7 | 42 | 776, 2,902 | 815, 3,999 | 99,968 | -25.4 |
 | `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
-| `slr_tcache` without its sub-blocks | 1 | 259,063 | 183,030.3 | 584 | 220, 1,031 | not run | | not timed |
+| `slr_tcache` without its sub-blocks | 1 | 265,603 | 183,562.0 | 584 | 750, 987 | not run | | not timed |
 | `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
 | `slr_csr` | 1 | 158,834 | 21,398.9 | 0 | 178, 696 | 142, 889 | 22,582 | +505.5 |
 | `slr_sharp` | 2 | 122,926 | 30,065.7 | 54 | 373, 514 | 675, 689 | 31,617 | +677.5 |
@@ -275,6 +275,9 @@ The `slr_tcache_group` row comes from `bash syn/run_synth.sh --unit
 slr_tcache_group` on a machine loaded with test builds and other synthesis
 runs, after the group was changed to take the marks and unmarks of the tag
 stage into flops. Its worst path runs from `i_ctx_halted` to `o_ready`.
+The row of `slr_tcache` without its sub-blocks comes from the synthesis
+step alone on the same tree, after the way masks and MSHR caps were
+copied into flops, and the flat `slr_tcache` was not buffered again.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
