@@ -235,7 +235,7 @@ MB). The complete run gave these figures:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `slr_tcache_out` | 1 per `slr_tcache` | 931,913 | 93,620.7 | 42 | 776, 2,902 | 815, 3,999 | 99,968 | -25.4 |
 | `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
-| `slr_tcache` without its sub-blocks | 1 | 259,063 | 183,030.3 | 584 | 220, 1,031 | not run | | not timed |
+| `slr_tcache` without its sub-blocks | 1 | 265,603 | 183,562.0 | 584 | 750, 987 | not run | | not timed |
 | `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
 | `slr_csr` | 1 | 158,834 | 21,398.9 | 0 | 178, 696 | 142, 889 | 22,582 | +505.5 |
 | `slr_sharp` | 2 | 122,926 | 30,065.7 | 54 | 373, 514 | 675, 689 | 31,617 | +677.5 |
@@ -254,7 +254,7 @@ MB). The complete run gave these figures:
 | `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
 | `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 10,990 | 1,504.2 | 0 | 407, 173 | not run alone | | not timed alone |
 | `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
-| `slr_tcache_group` | 1 per `slr_tcache` | 6,963 | 870.6 | 0 | 27, 173 | 21, 218 | 961 | +802.9 |
+| `slr_tcache_group` | 1 per `slr_tcache` | 6,571 | 865.3 | 0 | 249, 176 | 162, 215 | 949 | +786.0 |
 | `slr_fault` | 1 | 6,229 | 849.6 | 0 | 27, 174 | 24, 223 | 929 | +991.6 |
 | `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
 | glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
@@ -293,6 +293,13 @@ copy of the request register, on a machine with a load average of 20 to 25
 on 8 cores. The bank's worst paths run from `i_way_mask` to `o_line` and
 `o_commit_line` (+366.3 ps) and from `i_sweep_key` to `o_sweep_live`
 (+447.1 ps).
+The `slr_tcache_group` row comes from `bash syn/run_synth.sh --unit
+slr_tcache_group` on a machine loaded with test builds and other synthesis
+runs, after the group was changed to take the marks and unmarks of the tag
+stage into flops. Its worst path runs from `i_ctx_halted` to `o_ready`.
+The row of `slr_tcache` without its sub-blocks comes from the synthesis
+step alone on the same tree, after the way masks and MSHR caps were
+copied into flops, and the flat `slr_tcache` was not buffered again.
 The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
 their own worst slack. The linked design holds them in the flat netlists
 of their units.
