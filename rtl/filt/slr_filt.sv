@@ -74,12 +74,14 @@ module slr_filt
   logic diff_valid_r;
   side_t diff_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] diff_filt_r;
-  logic [GROUP_CHAN-1:0][2:0][YUV_DIFF_W-1:0] diff_r;
+  fchan_t [GROUP_CHAN-1:0] matrix_luma;
+  fchan_t [GROUP_CHAN-1:0] matrix_cb;
+  fchan_t [GROUP_CHAN-1:0] matrix_cr;
+  fchan_t [GROUP_CHAN-1:0] matrix_color;
 
   logic conv_valid_r;
   side_t conv_side_r;
   fchan_t [NUM_SAMPLES-1:0][NUM_LANES-1:0] conv_filt_r;
-  logic [GROUP_CHAN-1:0][2:0][YUV_PROD_W-1:0] conv_prod_r;
 
   logic rec_valid_r;
   slot_rec_t rec_r;
@@ -107,6 +109,8 @@ module slr_filt
 
   logic [COMP_STAGES:0] comp_valid_r;
   comp_t [COMP_STAGES:0] comp_r;
+  fchan_t [NUM_SAMPLES-1:0] start_dst_r;
+  fchan_t [NUM_LAYERS-1:0][NUM_SAMPLES-1:0] blend_dst;
 
   // Stall only for the output buffer of the finished quad's own stream. Both
   // readies and the stream bit come from flops, so every stage enable is a
@@ -297,57 +301,52 @@ module slr_filt
     end
   end
 
-  // Subtract the matrix offsets for every channel of the group. A group slot
-  // converts pixel j from sample j, a quad slot channel c of pixel p from
-  // sample 3p + c, repeated in each quad of the group.
-  always_ff @(posedge i_clk) begin
-    if (advance_front) begin
-      logic signed [YUV_DIFF_W-1:0] y_offset;
-      logic signed [YUV_DIFF_W-1:0] c_offset;
-
-      y_offset = $signed({1'b0, yuv_r.y_offset, FRAC_W'(0)});
-      c_offset = $signed({1'b0, yuv_r.c_offset, FRAC_W'(0)});
-
-      diff_side_r <= filt_side_r;
-      if (filt_side_r.yuv_chroma) begin
-        diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r[filt_stream];
-      end
-      diff_filt_r <= filt;
-      for (int j = 0; j < GROUP_PIX; j++) begin
-        for (int c = 0; c < NUM_CHAN; c++) begin
-          fchan_t luma;
-          fchan_t cb;
-          fchan_t cr;
-          if (filt_side_r.slot.group) begin
-            luma = luma_r[filt_stream][j];
-            cb   = filt[j][LANE_COLOR];
-            cr   = filt[j][LANE_ALPHA];
-          end else begin
-            luma = luma_r[filt_stream][NUM_CHAN*(j%NUM_PIX)+c];
-            cb   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
-            cr   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
-          end
-          diff_r[NUM_CHAN*j+c][0] <= $signed({1'b0, luma}) - y_offset;
-          diff_r[NUM_CHAN*j+c][1] <= $signed({1'b0, cb}) - c_offset;
-          diff_r[NUM_CHAN*j+c][2] <= $signed({1'b0, cr}) - c_offset;
+  // Pick the samples of every channel of the group. A group slot converts
+  // pixel j from sample j, a quad slot channel c of pixel p from sample
+  // 3p + c, repeated in each quad of the group.
+  always_comb begin
+    for (int j = 0; j < GROUP_PIX; j++) begin
+      for (int c = 0; c < NUM_CHAN; c++) begin
+        if (filt_side_r.slot.group) begin
+          matrix_luma[NUM_CHAN*j+c] = luma_r[filt_stream][j];
+          matrix_cb[NUM_CHAN*j+c]   = filt[j][LANE_COLOR];
+          matrix_cr[NUM_CHAN*j+c]   = filt[j][LANE_ALPHA];
+        end else begin
+          matrix_luma[NUM_CHAN*j+c] = luma_r[filt_stream][NUM_CHAN*(j%NUM_PIX)+c];
+          matrix_cb[NUM_CHAN*j+c]   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_COLOR];
+          matrix_cr[NUM_CHAN*j+c]   = filt[NUM_CHAN*(j%NUM_PIX)+c][LANE_ALPHA];
         end
       end
     end
   end
 
-  // colour matrix products
+  // Convert every channel of the group in two stages, offsets then products.
+  for (genvar j = 0; j < GROUP_PIX; j++) begin : g_pixel
+    for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
+      slr_filt_matrix u_matrix (
+          .i_clk     (i_clk),
+          .i_en      (advance_front),
+          .i_luma    (matrix_luma[NUM_CHAN*j+c]),
+          .i_cb      (matrix_cb[NUM_CHAN*j+c]),
+          .i_cr      (matrix_cr[NUM_CHAN*j+c]),
+          .i_y_offset(yuv_r.y_offset),
+          .i_c_offset(yuv_r.c_offset),
+          .i_coef    (yuv_r.coef[NUM_CHAN*c+:NUM_CHAN]),
+          .o_color   (matrix_color[NUM_CHAN*j+c])
+      );
+    end
+  end
+
+  // carry the slot and its samples beside the matrix
   always_ff @(posedge i_clk) begin
     if (advance_front) begin
+      diff_side_r <= filt_side_r;
+      if (filt_side_r.yuv_chroma) begin
+        diff_side_r.smp_border <= filt_side_r.smp_border | luma_border_r[filt_stream];
+      end
+      diff_filt_r <= filt;
       conv_side_r <= diff_side_r;
       conv_filt_r <= diff_filt_r;
-      for (int j = 0; j < GROUP_PIX; j++) begin
-        for (int c = 0; c < NUM_CHAN; c++) begin
-          for (int k = 0; k < 3; k++) begin
-            conv_prod_r[NUM_CHAN*j+c][k] <= $signed(yuv_r.coef[NUM_CHAN*c+k]) *
-                $signed(diff_r[NUM_CHAN*j+c][k]);
-          end
-        end
-      end
     end
   end
 
@@ -358,12 +357,10 @@ module slr_filt
       color.mask = conv_side_r.slot.mask;
       for (int j = 0; j < GROUP_PIX; j++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
-          logic signed [YUV_SUM_W-1:0] sum;
-          logic signed [YUV_SUM_W-1:0] scaled;
-          fchan_t                      filt_color;
-          fchan_t                      filt_alpha;
-          logic                        border;
-          int                          ch;
+          fchan_t filt_color;
+          fchan_t filt_alpha;
+          logic   border;
+          int     ch;
 
           ch = NUM_CHAN * j + c;
           if (conv_side_r.slot.group) begin
@@ -376,9 +373,6 @@ module slr_filt
             border = conv_side_r.smp_border[NUM_CHAN*(j%NUM_PIX)+c];
           end
 
-          sum = YUV_SUM_W'($signed(conv_prod_r[ch][0])) + YUV_SUM_W'($signed(conv_prod_r[ch][1])) +
-              YUV_SUM_W'($signed(conv_prod_r[ch][2])) + YUV_SUM_W'(1 << (YUV_SHIFT - 1));
-          scaled = sum >>> YUV_SHIFT;
           if (!conv_side_r.yuv_chroma) begin
             color.color[ch] = filt_color;
             color.alpha[ch] = filt_alpha;
@@ -386,9 +380,7 @@ module slr_filt
             color.color[ch] = {conv_side_r.border[c], FRAC_W'(0)};
             color.alpha[ch] = {conv_side_r.border[CHAN_A], FRAC_W'(0)};
           end else begin
-            if (scaled < 0) color.color[ch] = '0;
-            else if (scaled > YUV_SUM_W'(CH_MAX)) color.color[ch] = FCH_MAX;
-            else color.color[ch] = {scaled[CH_W-1:0], FRAC_W'(0)};
+            color.color[ch] = matrix_color[ch];
             color.alpha[ch] = FCH_MAX;
           end
         end
@@ -561,20 +553,30 @@ module slr_filt
       comp_r[0].protect <= head.protect;
       for (int p = 0; p < NUM_PIX; p++) begin
         for (int c = 0; c < NUM_CHAN; c++) begin
-          comp_r[0].dst[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
+          start_dst_r[NUM_CHAN*p+c] <= {i_glb.bg_color[slot.eye][CH_W*c+:CH_W], FRAC_W'(0)};
         end
       end
-      comp_r[0].part <= '0;
-      comp_r[0].acc  <= '0;
     end
   end
 
-  // Each layer's operands run beside the composite only up to the last
-  // stage that blends them.
+  // carry the quad fields beside the blends
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int stage = 1; stage <= COMP_STAGES; stage++) begin
+        comp_r[stage] <= comp_r[stage-1];
+      end
+    end
+  end
+
+  // Blend one layer per four stages: two partial products of (16368 - a) d,
+  // their sum with the rounding of q and the bias of 512, the rounding shift,
+  // then the add with its clamp. Each layer's operands run beside the
+  // composite up to the first stage of its blend.
   for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
-    localparam int DEPTH = BLEND_STEPS * (l + 1);
+    localparam int DEPTH = BLEND_STEPS * l + 1;
 
     blend_layer_t [DEPTH-1:0] pipe_r;
+    fchan_t [NUM_SAMPLES-1:0] under;
 
     always_ff @(posedge i_clk) begin
       if (advance) begin
@@ -584,52 +586,23 @@ module slr_filt
         end
       end
     end
-  end
 
-  // Blend one layer per four stages: two partial products of (16368 - a) d,
-  // their sum with the rounding of q and the bias of 512, the rounding shift,
-  // then the add with its clamp. Fields that later stages no longer read are
-  // cleared, so synthesis drops their flops.
-  for (genvar stage = 1; stage <= COMP_STAGES; stage++) begin : g_blend
-    localparam int LAYER = (stage - 1) / BLEND_STEPS;
-    localparam int STEP = (stage - 1) % BLEND_STEPS;
+    if (l == 0) begin : g_first
+      assign under = start_dst_r;
+    end else begin : g_next
+      assign under = blend_dst[l-1];
+    end
 
-    always_ff @(posedge i_clk) begin
-      if (advance) begin
-        comp_t        cur;
-        blend_layer_t layer;
-        cur   = comp_r[stage-1];
-        layer = g_layer[LAYER].pipe_r[stage-1];
-        for (int s = 0; s < NUM_SAMPLES; s++) begin
-          logic [PROD_W-1:0] prod;
-          logic [ BIAS_W-1:0] biased;
-          logic [   FCH_W:0] total;
-          prod = (PROD_W'(cur.part[s][1]) << SPLIT_W) + PROD_W'(cur.part[s][0])
-               + PROD_W'(BLEND_ROUND);
-          biased = cur.acc[s] + (cur.acc[s] >> CH_W);
-          total = {1'b0, layer.color[s]} + (FCH_W + 1)'(cur.acc[s]);
-          case (STEP)
-            0: begin
-              cur.part[s][0] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][SPLIT_W-1:0]);
-              cur.part[s][1] = PART_W'(layer.transp[s]) * PART_W'(cur.dst[s][FCH_W-1:SPLIT_W]);
-            end
-            1: begin
-              cur.acc[s]  = BIAS_W'(prod >> FRAC_W);
-              cur.part[s] = '0;
-            end
-            2: begin
-              cur.acc[s] = biased >> CH_W;
-            end
-            default: begin
-              if (layer.valid && layer.mask[s/NUM_CHAN]) begin
-                cur.dst[s] = (total > (FCH_W + 1)'(FCH_MAX)) ? FCH_MAX : total[FCH_W-1:0];
-              end
-              cur.acc[s] = '0;
-            end
-          endcase
-        end
-        comp_r[stage] <= cur;
-      end
+    for (genvar s = 0; s < NUM_SAMPLES; s++) begin : g_blend
+      slr_filt_blend u_blend (
+          .i_clk   (i_clk),
+          .i_en    (advance),
+          .i_dst   (under[s]),
+          .i_transp(pipe_r[DEPTH-1].transp[s]),
+          .i_color (pipe_r[DEPTH-1].color[s]),
+          .i_write (pipe_r[DEPTH-1].valid && pipe_r[DEPTH-1].mask[s/NUM_CHAN]),
+          .o_dst   (blend_dst[l][s])
+      );
     end
   end
 
@@ -639,7 +612,7 @@ module slr_filt
     comp_out.protect = comp_r[COMP_STAGES].protect;
     for (int p = 0; p < NUM_PIX; p++) begin
       for (int c = 0; c < NUM_CHAN; c++) begin
-        comp_out.pix[p][FCH_W*c+:FCH_W] = comp_r[COMP_STAGES].dst[NUM_CHAN*p+c];
+        comp_out.pix[p][FCH_W*c+:FCH_W] = blend_dst[NUM_LAYERS-1][NUM_CHAN*p+c];
       end
     end
   end
@@ -731,7 +704,7 @@ module slr_filt
       for (int l = 0; l < NUM_LANES; l++) begin
         filt_in_range &= (filt[s][l] <= FCH_MAX);
       end
-      dst_in_range &= (comp_r[COMP_STAGES].dst[s] <= FCH_MAX);
+      dst_in_range &= (blend_dst[NUM_LAYERS-1][s] <= FCH_MAX);
     end
   end
 

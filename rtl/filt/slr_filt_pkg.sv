@@ -160,13 +160,10 @@ package slr_filt_pkg;
     logic [SKIP_W-1:0]      skip;
   } group_hdr_t;
 
-  // a quad on its way through the blend stages
+  // fields of a quad that run beside the blend stages
   typedef struct packed {
-    quad_hdr_t                               hdr;
-    logic [NUM_PIX-1:0]                      protect;
-    fchan_t [NUM_SAMPLES-1:0]                dst;
-    logic [NUM_SAMPLES-1:0][1:0][PART_W-1:0] part;
-    logic [NUM_SAMPLES-1:0][BIAS_W-1:0]      acc;
+    quad_hdr_t          hdr;
+    logic [NUM_PIX-1:0] protect;
   } comp_t;
 
   typedef struct packed {
