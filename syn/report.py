@@ -84,6 +84,7 @@ def parse_sta(path):
     resets = {}
     unregistered = []
     setup_lines = None
+    memory = []
     section = None
     source = None
     with open(path) as f:
@@ -98,6 +99,9 @@ def parse_sta(path):
                         tns = float(m.group(1))
                     else:
                         worst = float(m.group(1))
+            if line.startswith("sta: memory "):
+                memory.append(line[len("sta: memory "):])
+                continue
             if line.startswith("sta: "):
                 section = line[5:]
                 if section.startswith("crossing from "):
@@ -135,7 +139,8 @@ def parse_sta(path):
         fail(f"no check_setup section in {path}")
     if section != "done":
         fail(f"timing report {path} ends early")
-    return wns, tns, worst, worst_rows, crossings, entries, resets, unregistered, setup_lines
+    return (wns, tns, worst, worst_rows, crossings, entries, resets, unregistered, setup_lines,
+            memory)
 
 
 def parse_summary(line, path):
@@ -232,7 +237,9 @@ def main():
     print(f"  {'total':<15} {'':>4} {total_cells:>9} {total_area:>11.1f} {total_macros:>6} "
           f"{'':>8} {total_buffered:>11.1f}")
 
-    wns, tns, worst, rows, crossings, entries, resets, unregistered, setup_lines = parse_sta(args.sta)
+    (wns, tns, worst, rows, crossings, entries, resets, unregistered, setup_lines,
+     memory) = parse_sta(args.sta)
+    print("synth: OpenSTA memory " + ", ".join(memory))
     depths = parse_depths(args.paths)
     if not rows:
         fail("no paths in the timing report")

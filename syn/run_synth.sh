@@ -29,9 +29,12 @@ done
 # A unit built of identical lanes synthesizes one lane in a run of its
 # own and leaves the lanes as black boxes, because flat runs of the 12
 # divide or homography lanes and the 48 filters took over an hour each.
+# The filter unit also leaves its 36 colour matrix channels and 48 blends
+# as black boxes, because with them it ran past 2,700 s.
 # The texel cache is split the same way into its sub-blocks, because a
 # flat run of it had not finished after 90 minutes.
-declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane [slr_filt]=slr_filt_bilinear
+declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane
+  [slr_filt]="slr_filt_bilinear slr_filt_matrix slr_filt_blend"
   [slr_tcache]="slr_tcache_tags slr_tcache_tag_bank slr_tcache_mshr slr_tcache_out
     slr_tcache_foot slr_tcache_pass slr_tcache_group")
 
@@ -199,12 +202,12 @@ echo "synth: OpenSTA on the linked netlist at the slow corner (log in $work/sta.
 sta_start=$(date +%s)
 if ! SLR_LIBS="$libs" SLR_NETLIST="$linked" SLR_SDC="$root/syn/asap7/constraint.sdc" \
     SLR_UNITS="${units[*]}" SLR_PATHS="$work/paths.rpt" \
-    sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1; then
+    /usr/bin/time -f %M -o "$work/sta.kb" sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1; then
   tail -n 40 "$work/sta.log"
   echo "synth: FAILED in timing" >&2
   exit 1
 fi
-echo "synth: timing done in $(($(date +%s) - sta_start)) s"
+echo "synth: timing done in $(($(date +%s) - sta_start)) s, peak $(($(cat "$work/sta.kb") / 1024)) MB"
 
 stats=()
 for unit in slr_top "${units[@]}" ${lanes[@]}; do

@@ -1,10 +1,18 @@
 # Slow-corner timing of the linked netlist
 
+# print the memory of the run after each step
+proc memory_after {step} {
+  puts "sta: memory [expr {[sta::memory_usage] >> 20}] MB after $step"
+}
+
+
 foreach lib $::env(SLR_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SLR_NETLIST)
+memory_after reading
 link_design slr_top
+memory_after linking
 read_sdc $::env(SLR_SDC)
 
 # list anything left untimed, one line each
@@ -18,10 +26,12 @@ foreach line $setup_lines {
   }
 }
 
+memory_after check_setup
 puts "sta: worst slack"
 report_wns -digits 1
 report_tns -digits 1
 report_worst_slack -max -digits 1
+memory_after slack
 
 puts "sta: worst paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1
@@ -29,6 +39,7 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -forma
 # full detail of the worst paths for logic depth
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format full -digits 1 \
   -fields {fanout} > $::env(SLR_PATHS)
+memory_after paths
 
 # find the unit instances under the top
 set units {}
@@ -54,6 +65,8 @@ foreach unit $units {
   report_checks -path_delay max -through $inputs -group_path_count 1 -format summary -digits 1
 }
 
+memory_after crossings
+
 # worst path from the reset port into each unit
 puts "sta: reset paths"
 foreach unit $units {
@@ -71,6 +84,7 @@ foreach unit $units {
 # between it and a flop or macro within a few levels. Hierarchical pins and
 # top-level ports in the cone are skipped. The search goes ten levels deep
 # because the port buffer and a buffer tree can sit between flop and pin.
+memory_after resets
 puts "sta: unregistered unit outputs"
 foreach unit $units {
   foreach pin [get_pins -of_objects $unit -filter "direction == output"] {
@@ -92,4 +106,5 @@ foreach unit $units {
     }
   }
 }
+memory_after outputs
 puts "sta: done"

@@ -165,7 +165,9 @@ every port gets a buffer (`buffer_ports`), and the resizer's
 Nothing is placed at that point, so wires count as zero length. The glue
 is not buffered, because its units are black boxes there. The buffered
 netlists are linked under `slr_top` and timed as one design in OpenSTA.
-The timing is not taken from the flow's floorplan step.
+The timing is not taken from the flow's floorplan step. The OpenSTA run
+prints its memory after each step (`sta: memory` in `sta.log`), and the
+run prints its peak, so you can see which step needs the memory.
 
 The synthesis SDC (`syn/asap7/constraint.sdc`) has the clock and port
 budgets of the layout SDC and times the reset like any other input. The
@@ -489,8 +491,11 @@ path into the round robin meets 450 MHz. The change of the prediction
 step in this tree was not synthesized.
 
 `slr_pdiv`, `slr_xform` and `slr_filt` are built of identical lanes (12
-divide lanes, 12 homography lanes and 48 component filters). `make synth`
-synthesizes one lane of each in a run of its own and leaves the lanes of
+divide lanes, 12 homography lanes and 48 component filters). `slr_filt`
+also has two more kinds of lane, the colour matrix of one channel
+(`slr_filt_matrix`, 36 instances) and the blend of one layer into one
+channel (`slr_filt_blend`, 48 instances). `make synth`
+synthesizes one lane of each kind in a run of its own and leaves the lanes of
 its unit as black boxes. The unit is then buffered flat with its lane
 netlist read beside it, so the buffered unit and the timing hold every
 lane. Each flat run of these units had taken over an hour.
