@@ -294,10 +294,14 @@ module slr_filt
 
   always_ff @(posedge i_clk) begin
     if (advance_front && filt_valid_r && filt_side_r.yuv_luma) begin
-      for (int s = 0; s < NUM_SAMPLES; s++) begin
-        luma_r[filt_stream][s] <= filt[s][LANE_COLOR];
+      for (int t = 0; t < STREAMS; t++) begin
+        if (filt_stream == STREAM_W'(t)) begin
+          for (int s = 0; s < NUM_SAMPLES; s++) begin
+            luma_r[t][s] <= filt[s][LANE_COLOR];
+          end
+          luma_border_r[t] <= filt_side_r.smp_border;
+        end
       end
-      luma_border_r[filt_stream] <= filt_side_r.smp_border;
     end
   end
 
@@ -413,14 +417,16 @@ module slr_filt
     end else if (advance_front) begin
       coll_done_r <= rec_valid_r && rec_r.side.slot.last;
       coll_stream_r <= rec_stream;
-      if (rec_valid_r) begin
-        for (int l = 0; l < NUM_LAYERS; l++) begin
-          logic [GROUP_PIX-1:0] kept;
-          kept = rec_r.side.slot.first ? '0 : coll_mask_r[rec_stream][l];
-          if (rec_r.side.contrib && (2'(l) == rec_r.side.slot.layer)) begin
-            coll_mask_r[rec_stream][l] <= kept | rec_r.layer.mask;
-          end else begin
-            coll_mask_r[rec_stream][l] <= kept;
+      for (int t = 0; t < STREAMS; t++) begin
+        if (rec_valid_r && (rec_stream == STREAM_W'(t))) begin
+          for (int l = 0; l < NUM_LAYERS; l++) begin
+            logic [GROUP_PIX-1:0] kept;
+            kept = rec_r.side.slot.first ? '0 : coll_mask_r[t][l];
+            if (rec_r.side.contrib && (2'(l) == rec_r.side.slot.layer)) begin
+              coll_mask_r[t][l] <= kept | rec_r.layer.mask;
+            end else begin
+              coll_mask_r[t][l] <= kept;
+            end
           end
         end
       end
@@ -434,37 +440,42 @@ module slr_filt
       /* verilator lint_on UNUSEDSIGNAL */
       slot = rec_r.side.slot;
 
-      for (int l = 0; l < NUM_LAYERS; l++) begin
-        if (rec_r.side.contrib && (2'(l) == slot.layer)) begin
-          for (int j = 0; j < GROUP_PIX; j++) begin
-            if (slot.mask[j]) begin
-              coll_color_r[rec_stream][l][NUM_CHAN*j+:NUM_CHAN] <=
-                  rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
-              coll_alpha_r[rec_stream][l][NUM_CHAN*j+:NUM_CHAN] <=
-                  rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
+      // write the collector of the slot's stream
+      for (int t = 0; t < STREAMS; t++) begin
+        if (rec_stream == STREAM_W'(t)) begin
+          for (int l = 0; l < NUM_LAYERS; l++) begin
+            if (rec_r.side.contrib && (2'(l) == slot.layer)) begin
+              for (int j = 0; j < GROUP_PIX; j++) begin
+                if (slot.mask[j]) begin
+                  coll_color_r[t][l][NUM_CHAN*j+:NUM_CHAN] <=
+                      rec_r.layer.color[NUM_CHAN*j+:NUM_CHAN];
+                  coll_alpha_r[t][l][NUM_CHAN*j+:NUM_CHAN] <=
+                      rec_r.layer.alpha[NUM_CHAN*j+:NUM_CHAN];
+                end
+              end
             end
           end
-        end
-      end
 
-      coll_hdr_r[rec_stream].be <= slot.be;
-      coll_hdr_r[rec_stream].eye <= slot.eye;
-      coll_hdr_r[rec_stream].x <= slot.x;
-      coll_hdr_r[rec_stream].y <= slot.y;
-      coll_hdr_r[rec_stream].ctx <= slot.ctx;
-      coll_hdr_r[rec_stream].tag <= slot.tag;
-      coll_hdr_r[rec_stream].scale <= slot.scale;
-      coll_hdr_r[rec_stream].live_quads <= slot.live_quads;
-      if (slot.first) begin
-        coll_protect_r[rec_stream] <= rec_r.protect;
-        {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof} <=
-            {slot.sof, slot.eol, slot.eof};
-        coll_hdr_r[rec_stream].skip <= slot.skip;
-      end else begin
-        coll_protect_r[rec_stream] <= coll_protect_r[rec_stream] | rec_r.protect;
-        {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof} <=
-            {coll_hdr_r[rec_stream].sof, coll_hdr_r[rec_stream].eol, coll_hdr_r[rec_stream].eof}
-            | {slot.sof, slot.eol, slot.eof};
+          coll_hdr_r[t].be <= slot.be;
+          coll_hdr_r[t].eye <= slot.eye;
+          coll_hdr_r[t].x <= slot.x;
+          coll_hdr_r[t].y <= slot.y;
+          coll_hdr_r[t].ctx <= slot.ctx;
+          coll_hdr_r[t].tag <= slot.tag;
+          coll_hdr_r[t].scale <= slot.scale;
+          coll_hdr_r[t].live_quads <= slot.live_quads;
+          if (slot.first) begin
+            coll_protect_r[t] <= rec_r.protect;
+            {coll_hdr_r[t].sof, coll_hdr_r[t].eol, coll_hdr_r[t].eof} <=
+                {slot.sof, slot.eol, slot.eof};
+            coll_hdr_r[t].skip <= slot.skip;
+          end else begin
+            coll_protect_r[t] <= coll_protect_r[t] | rec_r.protect;
+            {coll_hdr_r[t].sof, coll_hdr_r[t].eol, coll_hdr_r[t].eof} <=
+                {coll_hdr_r[t].sof, coll_hdr_r[t].eol, coll_hdr_r[t].eof}
+                | {slot.sof, slot.eol, slot.eof};
+          end
+        end
       end
     end
   end
