@@ -500,6 +500,19 @@ its unit as black boxes. The unit is then buffered flat with its lane
 netlist read beside it, so the buffered unit and the timing hold every
 lane. Each flat run of these units had taken over an hour.
 
+Unit runs on this tree (`--unit`, on a machine at a load average of 15 to
+20 on 8 cores) give 5,930 cells (715.7 um^2, +227.0 ps alone after
+buffering) for `slr_filt_matrix` and 1,866 cells (250.3 um^2, +815.0 ps)
+for `slr_filt_blend`, so the two kinds of lane hold about 303,000 of the
+cells that `slr_filt` had without its filters. The collectors of
+`slr_filt` are written under a match of each stream, because writes
+indexed by the stream made the Yosys frontend build 306 multiplexers of
+the whole 6,048-bit collector array. That took the canonicalize step of
+the unit from 178 s to 5 s of CPU time. The synthesis of `slr_filt`
+without its lanes was still in technology mapping in ABC when the limit of
+2,700 s ended it on that machine, so the unit has no figure on this tree
+and may still miss the limit under `make synth`.
+
 The texel cache is synthesized as its sub-blocks in the same way, and
 the tag stage is split once more. `slr_tcache_tags` keeps the pass
 register, the context flags, the MSHR room, the commit order of the
