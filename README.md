@@ -165,7 +165,9 @@ every port gets a buffer (`buffer_ports`), and the resizer's
 Nothing is placed at that point, so wires count as zero length. The glue
 is not buffered, because its units are black boxes there. The buffered
 netlists are linked under `slr_top` and timed as one design in OpenSTA.
-The timing is not taken from the flow's floorplan step.
+The timing is not taken from the flow's floorplan step. The OpenSTA run
+prints its memory after each step (`sta: memory` in `sta.log`), and the
+run prints its peak, so you can see which step needs the memory.
 
 The synthesis SDC (`syn/asap7/constraint.sdc`) has the clock and port
 budgets of the layout SDC and times the reset like any other input. The
@@ -519,11 +521,27 @@ path into the round robin meets 450 MHz. The change of the prediction
 step in this tree was not synthesized.
 
 `slr_pdiv`, `slr_xform` and `slr_filt` are built of identical lanes (12
-divide lanes, 12 homography lanes and 48 component filters). `make synth`
-synthesizes one lane of each in a run of its own and leaves the lanes of
+divide lanes, 12 homography lanes and 48 component filters). `slr_filt`
+also has two more kinds of lane, the colour matrix of one channel
+(`slr_filt_matrix`, 36 instances) and the blend of one layer into one
+channel (`slr_filt_blend`, 48 instances). `make synth`
+synthesizes one lane of each kind in a run of its own and leaves the lanes of
 its unit as black boxes. The unit is then buffered flat with its lane
 netlist read beside it, so the buffered unit and the timing hold every
 lane. Each flat run of these units had taken over an hour.
+
+Unit runs on this tree (`--unit`, on a machine at a load average of 15 to
+20 on 8 cores) give 5,930 cells (715.7 um^2, +227.0 ps alone after
+buffering) for `slr_filt_matrix` and 1,866 cells (250.3 um^2, +815.0 ps)
+for `slr_filt_blend`, so the two kinds of lane hold about 303,000 of the
+cells that `slr_filt` had without its filters. The collectors of
+`slr_filt` are written under a match of each stream, because writes
+indexed by the stream made the Yosys frontend build 306 multiplexers of
+the whole 6,048-bit collector array. That took the canonicalize step of
+the unit from 178 s to 5 s of CPU time. The synthesis of `slr_filt`
+without its lanes was still in technology mapping in ABC when the limit of
+2,700 s ended it on that machine, so the unit has no figure on this tree
+and may still miss the limit under `make synth`.
 
 The texel cache is synthesized as its sub-blocks in the same way, and
 the tag stage is split once more. `slr_tcache_tags` keeps the pass
