@@ -168,36 +168,18 @@ module slr_tcache
   logic        [    NUM_CTX-1:0]                            bucket_recent;
 
   // register copies of the configuration
-  logic        [            7:0]                            be_mshr_max_r;
-  logic        [    NUM_CTX-1:0][            7:0]           way_mask_r;
   logic        [    NUM_CTX-1:0][            7:0]           mshr_cap_r;
-  glb_cfg_t                                                 tags_glb;
-  ctx_cfg_t    [    NUM_CTX-1:0]                            tags_ctx_cfg;
 
   // slots inside the unit per context
   logic        [    NUM_CTX-1:0][SLOT_CNT_W-1:0]            slots_r;
   logic                                                     in_counted;
   logic                                                     out_counted;
 
-  // Copy the way masks and MSHR caps into flops for the tag stage and the
-  // caps. The cache sees a write to them one cycle late, and no path runs
-  // from the register block through the way compare.
+  // Copy the MSHR caps into flops. The caps act on a write one cycle
+  // late, as the tag stage does with its own copies.
   always_ff @(posedge i_clk) begin
-    be_mshr_max_r <= i_glb.be_mshr_max;
     for (int c = 0; c < NUM_CTX; c++) begin
-      way_mask_r[c] <= i_ctx_cfg[c].way_mask;
       mshr_cap_r[c] <= i_ctx_cfg[c].mshr_cap;
-    end
-  end
-
-  // hand the tag stage the copies in place of the register fields
-  always_comb begin
-    tags_glb = i_glb;
-    tags_glb.be_mshr_max = be_mshr_max_r;
-    tags_ctx_cfg = i_ctx_cfg;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      tags_ctx_cfg[c].way_mask = way_mask_r[c];
-      tags_ctx_cfg[c].mshr_cap = mshr_cap_r[c];
     end
   end
 
@@ -373,8 +355,8 @@ module slr_tcache
   slr_tcache_tags u_tags (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_glb          (tags_glb),
-      .i_ctx_cfg      (tags_ctx_cfg),
+      .i_glb          (i_glb),
+      .i_ctx_cfg      (i_ctx_cfg),
       .i_ctx_rd_ok    (i_ctx_rd_ok),
       .i_ctx_halted   (halted),
       .i_ctx_clear    (i_ctx_clear),
