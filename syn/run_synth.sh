@@ -36,11 +36,12 @@ done
 declare -A lanes=([slr_pdiv]=slr_pdiv_lane [slr_xform]=slr_xform_lane
   [slr_filt]="slr_filt_bilinear slr_filt_matrix slr_filt_blend"
   [slr_tcache]="slr_tcache_tags slr_tcache_tag_bank slr_tcache_mshr slr_tcache_out
-    slr_tcache_foot slr_tcache_pass slr_tcache_group")
+    slr_tcache_foot slr_tcache_pass slr_tcache_group slr_tcache_texel")
 
 # The tag stage of the cache is split once more, into its 16 banks, because
-# a flat run of it was still in technology mapping after 3 hours.
-declare -A parts=([slr_tcache_tags]=slr_tcache_tag_bank)
+# a flat run of it was still in technology mapping after 3 hours. The output
+# stage leaves its 48 texel selects, most of its cells, to a run of their own.
+declare -A parts=([slr_tcache_tags]=slr_tcache_tag_bank [slr_tcache_out]=slr_tcache_texel)
 
 netlist() { echo "$work/results/asap7/$1/base/1_2_yosys.v"; }
 repaired() { echo "$work/results/asap7/$1/base/1_3_repaired.v"; }
@@ -164,8 +165,8 @@ if [[ ${1:-} != --sta-only ]]; then
   mkdir -p "$work"
 
   # start the largest units first
-  order=(slr_tcache_out slr_filt slr_tcache_tag_bank slr_tcache_mshr slr_pdiv_lane slr_xform_lane
-    slr_filt_bilinear slr_tcache_tags)
+  order=(slr_filt slr_tcache_pass slr_tcache_out slr_tcache_tag_bank slr_tcache_texel slr_tcache_mshr
+    slr_pdiv_lane slr_xform_lane slr_filt_bilinear slr_tcache_tags)
   for unit in "${units[@]}" ${lanes[@]} slr_top; do
     [[ " ${order[*]} " == *" $unit "* ]] || order+=("$unit")
   done
