@@ -3,14 +3,17 @@
 # Synthesis, corners and macro settings come from the synthesis config.
 include $(SLR_ROOT)/syn/asap7/config.mk
 
+# One layout of syn/pnr/layouts.txt per flow run. PNR_LAYOUT names its work
+# folders, PNR_PARAMS sets parameters of the module and PNR_DEFINES adds
+# the defines of a reduced size.
+export DESIGN_NICKNAME = $(or $(PNR_LAYOUT),$(SLR_UNIT))
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export VERILOG_DEFINES += $(PNR_DEFINES)
+
 export SDC_FILE = $(SLR_ROOT)/syn/pnr/constraint.sdc
 
 # floorplan with room for the register-file tiles and their halos
-export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(SLR_UNIT)),40)
-
-# These units have more ports than the die edge holds at 40%, so their
-# core is made larger until the pins fit at the default pin spacing.
-PNR_UTILIZATION_slr_ctxq = 30
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION),40)
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # write the slack of each corner apart after the final report
