@@ -10,6 +10,11 @@ export DESIGN_NICKNAME = $(or $(PNR_LAYOUT),$(SLR_UNIT))
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
 export VERILOG_DEFINES += $(PNR_DEFINES)
 
+# The glue of a unit is laid out with its parts, named by PNR_PARTS, taken
+# out and their connections made ports.
+export SYNTH_BLACKBOXES = $(strip $(SLR_BLACKBOXES) $(PNR_PARTS))
+export SYNTH_CANONICALIZE_TCL = $(if $(PNR_PARTS),$(SLR_ROOT)/syn/pnr/glue.tcl)
+
 export SDC_FILE = $(SLR_ROOT)/syn/pnr/constraint.sdc
 
 # floorplan with room for the register-file tiles and their halos

@@ -15,13 +15,13 @@ done
 list=$root/syn/pnr/layouts.txt
 work=$(realpath -m "${PNR_WORK:-$root/build/pnr}")
 jobs=${PNR_JOBS:-2}
-max_cells=${PNR_MAX_CELLS:-40000}
+max_cells=40000
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$work"
   SLR_ROOT="$root")
 mkdir -p "$work"
 
 # read the layout list
-declare -A module mode utilization params defines
+declare -A module mode utilization params defines parts
 order=()
 while read -r name unit kind util rest; do
   [[ -z $name || $name == \#* ]] && continue
@@ -29,7 +29,7 @@ while read -r name unit kind util rest; do
     echo "pnr: FAILED, $list has an unparsed line: $name $unit"
     exit 1
   fi
-  case $kind in whole | part | reduced) ;; *)
+  case $kind in whole | part | glue | reduced) ;; *)
     echo "pnr: FAILED, $list gives $name the unknown kind $kind"
     exit 1
     ;;
@@ -39,9 +39,11 @@ while read -r name unit kind util rest; do
   utilization[$name]=$util
   params[$name]=""
   defines[$name]=""
+  parts[$name]=""
   for word in $rest; do
     case $word in
       +*) defines[$name]+=" -D ${word#+}" ;;
+      -*) parts[$name]+=" ${word#-}" ;;
       *=*) params[$name]+=" ${word%%=*} ${word#*=}" ;;
       *)
         echo "pnr: FAILED, $list has an unparsed word for $name: $word"
@@ -70,10 +72,11 @@ cells_of() {
 # Synthesize one layout, check its size, lay it out and check its figures.
 run_one() {
   local name=$1 start cells corners
+  # make expands a dollar sign, as in a width given by $bits
   local args=(SLR_UNIT="${module[$name]}" PNR_LAYOUT="$name" PNR_UTILIZATION="${utilization[$name]}"
-    PNR_PARAMS="${params[$name]# }" PNR_DEFINES="${defines[$name]# }")
+    PNR_PARAMS="${params[$name]//\$/\$\$}" PNR_DEFINES="${defines[$name]# }" PNR_PARTS="${parts[$name]# }")
   start=$(date +%s)
-  echo "pnr: $name started (${mode[$name]}, ${module[$name]}${params[$name]:+ with${params[$name]}}${defines[$name]:+,${defines[$name]}}, log in $work/$name.log)"
+  echo "pnr: $name started (${mode[$name]}, ${module[$name]}${parts[$name]:+ without${parts[$name]}}${params[$name]:+ with${params[$name]}}${defines[$name]:+,${defines[$name]}}, log in $work/$name.log)"
 
   # A define that no RTL file reads would leave the unit at full size.
   local define
