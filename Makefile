@@ -32,7 +32,7 @@ synth:
 gate:
 	bash dv/gate/run_gate.sh
 
-# layout of the units that fit on one machine, with their timing, area, DRC and power
+# layout of every entry of syn/pnr/layouts.txt, two at a time, with its timing, area, DRC and power
 pnr:
 	bash syn/pnr/run_pnr.sh
 
