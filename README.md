@@ -58,7 +58,7 @@ time of each.
 | `make synth` | ASAP7 synthesis of each unit in its own run of the OpenROAD flow's synthesis step, `SYNTH_JOBS` at a time (3 by default), then `repair_design` in OpenROAD on each unit netlist, then OpenSTA at 450 MHz at the slow corner on the buffered netlists linked under `slr_top`; prints cells, area and macros per unit, WNS, TNS, the 20 worst paths, the worst path out of and into each unit, the worst reset path into each unit, the unit outputs not driven from a flop, the `check_setup` result and the run time, and fails on any `check_setup` line; needs `FLOW_HOME` (outside CI) |
 | `make model` | Murphi models with rumur (outside CI) |
 | `make gate` | unit netlists of ASAP7 replayed in Icarus against traces of the RTL unit tests, or with `GATE_TOP` one top-level test with unit netlists in place of their RTL (outside CI, see Gate-level check) |
-| `make pnr` | layout of the units of `PNR_UNITS` in the stock flow with its figures at both corners (outside CI, see Layout) |
+| `make pnr` | layout of every entry of `syn/pnr/layouts.txt` in the stock flow, two at a time, with its figures at both corners (outside CI, see Layout) |
 
 Tests need Verilator, slang, Yosys, eqy, SymbiYosys and Python 3 with NumPy
 and SciPy.
@@ -801,19 +801,51 @@ step and was ended by the out-of-memory killer inside Verilator at
 
 ### Layout
 
-`make pnr` lays out single units in the stock flow with
-`syn/pnr/config.mk`, which takes the synthesis settings of
-`syn/asap7/config.mk` and adds a floorplan at 40% core utilization with
-room for the register-file tiles. A unit with more ports than that die
-edge holds is given a lower utilization in `syn/pnr/config.mk`
-(`PNR_UTILIZATION_<unit>`), because the pin placer stops when the pins do
-not fit. `slr_ctxq` is placed at 30% for its 2,776 pins, which need 266.5
-um of die edge against 244.8 um at 40%.
+`make pnr` lays out every entry of `syn/pnr/layouts.txt` in the stock flow
+with `syn/pnr/config.mk`, which takes the synthesis settings of
+`syn/asap7/config.mk`. Each entry is synthesized by the layout flow's own
+synthesis step in a clean work folder, then placed and routed with room
+for its register-file tiles and their halos. Two entries run at a time
+(`PNR_JOBS`), smallest first, and the target fails when any entry fails
+in the flow or misses a check.
+
+Each entry of the list gives a module, its kind and its core utilization,
+then parameters of the module (`NAME=value`), defines (`+NAME`) and parts
+taken out (`-module`). The kinds are as follows.
+
+| Kind | Layout |
+| --- | --- |
+| `whole` | a unit of the design as it is built, at any size |
+| `part` | one sub-module of a unit, with the parameters of its instance |
+| `glue` | a unit or sub-module with the parts named in its entry taken out and their connections made ports |
+| `reduced` | a unit built smaller (fewer contexts, lanes, banks, lines or entries) by parameters or by a define that its package reads |
+
+A part, a glue and a reduced size must synthesize to at most 40,000
+cells, and the entry fails before placement when it does not. A reduced
+entry also fails when no RTL file reads its define, because the unit
+would then be built at full size. Parameters reach the module through the
+flow's `VERILOG_TOP_PARAMS`, which the slang front end takes as
+expressions, so a width can be given as `$bits(slr_pkg::pose_t)`. A glue
+is synthesized with its parts as black boxes, and `syn/pnr/glue.tcl` then
+takes each part instance out with Yosys `expose -evert`, so that every
+connection of a part becomes a port of the glue. The clock of a part is
+dropped, because the glue only passes it on.
+
+A part or a glue laid out alone gets the port budgets of the SDC on its
+ports, as a unit does. Its paths to and from the other parts are
+therefore timed against those budgets, not against the logic on the other
+side.
+
+The utilization of an entry is below 40% where its pins need more die
+edge than 40% gives, because the pin placer stops when the pins do not
+fit. A pin takes about 0.1 um of die edge (the 2,061 pins of `slr_fault`
+needed 197.9 um). A glue has few cells and many ports, so its utilization
+is a few percent or less.
 
 The SDC `syn/pnr/constraint.sdc` keeps the port budgets of synthesis,
 with minimum and maximum input and output delays on every port but the
-clock. It times the reset like the synthesis SDC. Setup and hold are checked at both the
-slow corner (WC) and the fast corner (BC).
+clock. It times the reset like the synthesis SDC. Setup and hold are
+checked at both the slow corner (WC) and the fast corner (BC).
 
 After the final report, `syn/pnr/corners.tcl` writes to `6_corners.rpt`
 the setup and hold slack of each corner, because the flow's reports give
@@ -822,40 +854,68 @@ nets that have no wire, and lists the ports without an input or output
 delay and the endpoints without a check (`check_setup`).
 `syn/pnr/pnr_report.py` prints routed nets, DRC count, area,
 utilization, WNS, TNS and hold slack at each corner and power. It fails
-the unit on any missing section, an unrouted net, a DRC violation,
+the entry on any missing section, an unrouted net, a DRC violation,
 negative setup or hold slack at either corner, or an unconstrained port
 or endpoint.
 
 | Variable | Effect |
 | --- | --- |
-| `PNR_UNITS` | units to lay out, one after another (`slr_tcache_queue` by default) |
+| `PNR_UNITS` | entries of `syn/pnr/layouts.txt` to lay out (every entry by default) |
+| `PNR_JOBS` | entries laid out at a time (2 by default) |
 | `PNR_WORK` | work area of the flow (`build/pnr` by default) |
 | `NUM_CORES` | threads of each flow step |
 
-The whole block is far beyond what one machine routes (about 30,000
-cells an hour, and 18 GB for 60,000 cells), so it has not been laid out.
-The config has no reduced size of a unit, so each unit is laid out whole.
-The netlist of a layout comes from the layout flow's own synthesis step.
+Each unit is laid out as the table shows. The cell counts of whole units
+come from `make synth`, and those of parts, glue and reduced sizes from
+the layout flow's synthesis step. A unit of identical lanes or eyes is
+covered by one layout of its lane, and a module with a parameter that
+differs between its instances by one layout of each value.
 
-| Unit | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
+| Unit | Cells | Entries of `syn/pnr/layouts.txt` (cells) |
+| --- | --- | --- |
+| `slr_fault` | 6,229 | `slr_fault` whole, at 35% for its 2,061 pins |
+| `slr_ctxq` | 9,287 | `slr_ctxq` whole, at 30% for its 2,776 pins |
+| `slr_sched` | 40,030 | `slr_sched` whole |
+| `slr_out` | 66,695 | `slr_out_disp` (15,645, both eyes), `slr_out_wb` (36,630) and `slr_out_glue` (3,078, of which 3,066 are feed-through buffers, and 6,508 port bits) |
+| `slr_csr` | 158,834 | `slr_csr_glb` (4,374), `slr_csr_ctx` (1,641, every context), `slr_csr_sweep` (326), `slr_csr_bind_eye0` and `slr_csr_bind_eye1` (27,229), `slr_csr_pose_bank` (28,407, the `slr_csr_bank` of either eye's pose), `slr_csr_pose_glue_eye0` and `slr_csr_pose_glue_eye1` (23,783), and `slr_csr_glue` (22,326, 41,720 port bits). `slr_csr_pose` whole is 48,549 |
+| `slr_xform` | 31,976 and 12 lanes | `slr_xform_lane` (30,772, every lane) and `slr_xform_glue` (35,983) |
+| `slr_pdiv` | 14,360 and 12 lanes | `slr_pdiv_lane` (39,963, every lane) and `slr_pdiv_glue` (16,494) |
+| `slr_mesh` | 160,436 | `slr_mesh_fetch` (35,408), `slr_mesh_glue` (30,950) and `slr_mesh_interp` (110,797) at a reduced size |
+| `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` |
+| `slr_filt` | 441,365 and 48 filters | `slr_filt_bilinear` (4,563, every filter) and `slr_filt_glue` at a reduced size |
+| `slr_axi_rd` | 90,794 | `slr_axi_rd` at a reduced size |
+| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_retry` and `slr_tcache_queue_rt` (the retry buffers and the eye queues), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
+
+The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_tcache_out`,
+`slr_tcache_pass`, `slr_tcache_tag_bank` and `slr_tcache_glue` name the
+define `SLR_PNR_REDUCED`, which no package reads yet, so they fail and
+`make pnr` fails with them. These modules have no size parameter, so their
+sizes can only come from package constants. The
+bulk of `slr_tcache_out` is the selection of 48 texels of 32 bits from 16
+banks of two 256-bit rows, so its size follows `NUM_TEXELS` and
+`TC_BANKS`, which the bank and set functions of `slr_tcache_pkg` take as
+fixed widths.
+
+`slr_tcache_mshr` is laid out with 64 of its 128 entries (`MSHRS=64`).
+The selection among entries is shorter there, so the layout does not
+stand for the full-size paths, and the worst path of the full-size unit in
+synthesis (-82.3 ps) is covered by no layout.
+
+The whole list has not been run. The entries laid out so far, each with
+`PNR_UNITS=<entry> NUM_CORES=2 make pnr` on this tree, on
+a machine shared with synthesis and test runs (load average 20 to 28 on 8
+cores), gave these figures:
+
+| Entry | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_queue` at its default size (512 x 64 bits) | 4 `fakeregfile_128x64` | 2,078 | 0 | 1,335.2 | 41.7% | 0.0 / 0.0 | +840.1 / +927.7 | +31.8 / +3.9 | 10.8 / 11.1 | 593 s | 3.4 GB |
+| `slr_filt_bilinear` | 0 | 4,478 | 0 | 546.1 | 40.4% | 0.0 / 0.0 | +701.3 / +1238.0 | +70.4 / +49.8 | 2.010 / 3.360 | 3,792 s | 1.9 GB |
 
-The row is the output of `syn/pnr/pnr_report.py` on that run
-(`PNR_UNITS=slr_tcache_queue make pnr`), before the checks of routed nets
-and port constraints were added.
-
-A layout of `slr_ctxq` (`PNR_UNITS=slr_ctxq NUM_CORES=2 make pnr`) first
-stopped in pin placement at 40%, as above. At 30% it passed
-floorplan, placement, clock tree and global route, and its detailed
-route had reached 10% of the first iteration with no violation after 23
-minutes, on a machine with a load average of about 40 on 8 cores. That
-run was then stopped and not started again, so it has no figures. `slr_fault`,
-`slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
-`slr_tcache_mshr`, `slr_sched` and `slr_tcache_tag_bank` have not been laid out, because only
-one layout may run beside synthesis and never with less than 8 GB free.
-`slr_tcache_mshr` (53,184 cells) and `slr_pdiv_lane` (39,963 cells) would
-be laid out whole.
+`slr_fault` first stopped in pin placement at 40%, where its 2,061 pins
+needed 197.9 um of die edge against 192.3 um. At 35% it passed placement,
+clock tree and global route, and its detailed route was ended by the
+out-of-memory killer at 2.7 GB in its second iteration (590 violations
+left at 80%), while the machine's memory was taken by other runs. It was
+not run again.
 
 ## Known issues
 
