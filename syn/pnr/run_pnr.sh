@@ -72,9 +72,12 @@ cells_of() {
 # Synthesize one layout, check its size, lay it out and check its figures.
 run_one() {
   local name=$1 start cells corners
-  # make expands a dollar sign, as in a width given by $bits
-  local args=(SLR_UNIT="${module[$name]}" PNR_LAYOUT="$name" PNR_UTILIZATION="${utilization[$name]}"
-    PNR_PARAMS="${params[$name]//\$/\$\$}" PNR_DEFINES="${defines[$name]# }" PNR_PARTS="${parts[$name]# }")
+  # The parameters go in the environment, with each dollar sign doubled for
+  # make, because the flow passes its command-line variables on to its own
+  # make runs through the shell, which would expand a width like $bits(...).
+  local run=(env PNR_PARAMS="${params[$name]//\$/\$\$}" "${flow[@]}" SLR_UNIT="${module[$name]}"
+    PNR_LAYOUT="$name" PNR_UTILIZATION="${utilization[$name]}" PNR_DEFINES="${defines[$name]# }"
+    PNR_PARTS="${parts[$name]# }")
   start=$(date +%s)
   echo "pnr: $name started (${mode[$name]}, ${module[$name]}${parts[$name]:+ without${parts[$name]}}${params[$name]:+ with${params[$name]}}${defines[$name]:+,${defines[$name]}}, log in $work/$name.log)"
 
@@ -90,7 +93,7 @@ run_one() {
   # start from a clean work folder, because the flow does not track its settings
   rm -rf "$work"/{results,logs,reports,objects}/asap7/"$name"
 
-  if ! "${flow[@]}" "${args[@]}" synth > "$work/$name.log" 2>&1; then
+  if ! "${run[@]}" synth > "$work/$name.log" 2>&1; then
     tail -n 20 "$work/$name.log"
     echo "pnr: $name FAILED in synthesis after $(($(date +%s) - start)) s"
     return 1
@@ -108,7 +111,7 @@ run_one() {
     return 1
   fi
 
-  if ! /usr/bin/time -f %M -o "$work/$name.kb" "${flow[@]}" "${args[@]}" finish >> "$work/$name.log" 2>&1; then
+  if ! /usr/bin/time -f %M -o "$work/$name.kb" "${run[@]}" finish >> "$work/$name.log" 2>&1; then
     tail -n 20 "$work/$name.log"
     echo "pnr: $name FAILED in the flow after $(($(date +%s) - start)) s"
     return 1
@@ -116,7 +119,7 @@ run_one() {
   echo "pnr: $name done in $(($(date +%s) - start)) s, peak $(($(cat "$work/$name.kb") / 1024)) MB"
 
   # read the figures back from the flow's reports
-  corners=$("${flow[@]}" "${args[@]}" print-CORNERS | sed -n 's/^CORNERS: //p')
+  corners=$("${run[@]}" print-CORNERS | sed -n 's/^CORNERS: //p')
   python3 syn/pnr/pnr_report.py --unit "$name" --logs "$work/logs/asap7/$name/base" \
     --reports "$work/reports/asap7/$name/base" --corners "$corners"
 }

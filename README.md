@@ -881,10 +881,10 @@ differs between its instances by one layout of each value.
 | `slr_xform` | 31,976 and 12 lanes | `slr_xform_lane` (30,772, every lane) and `slr_xform_glue` (35,983) |
 | `slr_pdiv` | 14,360 and 12 lanes | `slr_pdiv_lane` (39,963, every lane) and `slr_pdiv_glue` (16,494) |
 | `slr_mesh` | 160,436 | `slr_mesh_fetch` (35,408), `slr_mesh_glue` (30,950) and `slr_mesh_interp` (110,797) at a reduced size |
-| `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` |
+| `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` (not yet measured, its three `slr_sharp_pe` 952 each) |
 | `slr_filt` | 441,365 and 48 filters | `slr_filt_bilinear` (4,563, every filter) and `slr_filt_glue` at a reduced size |
-| `slr_axi_rd` | 90,794 | `slr_axi_rd` at a reduced size |
-| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_retry` and `slr_tcache_queue_rt` (the retry buffers and the eye queues), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
+| `slr_axi_rd` | 90,794 | `slr_axi_rd` with ID lists of 8 reads and context queues of 16 (`ID_LIST_DEPTH=8 QUEUE_DEPTH=16`), not yet measured. With 16 and 64 it synthesized to 43,816 cells |
+| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_rt` (15,763, the eye queues), `slr_tcache_queue_retry` (the retry buffers), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
 
 The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_tcache_out`,
 `slr_tcache_pass`, `slr_tcache_tag_bank` and `slr_tcache_glue` name the
