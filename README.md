@@ -880,13 +880,13 @@ differs between its instances by one layout of each value.
 | `slr_csr` | 158,834 | `slr_csr_glb` (4,374), `slr_csr_ctx` (1,641, every context), `slr_csr_sweep` (326), `slr_csr_bind_eye0` and `slr_csr_bind_eye1` (27,229), `slr_csr_pose_bank` (28,407, the `slr_csr_bank` of either eye's pose), `slr_csr_pose_glue_eye0` and `slr_csr_pose_glue_eye1` (23,783), and `slr_csr_glue` (22,326, 41,720 port bits). `slr_csr_pose` whole is 48,549 |
 | `slr_xform` | 31,976 and 12 lanes | `slr_xform_lane` (30,772, every lane) and `slr_xform_glue` (35,983) |
 | `slr_pdiv` | 14,360 and 12 lanes | `slr_pdiv_lane` (39,963, every lane) and `slr_pdiv_glue` (16,494) |
-| `slr_mesh` | 160,436 | `slr_mesh_fetch` (35,408), `slr_mesh_glue` (30,950) and `slr_mesh_interp` (110,797) at a reduced size |
-| `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` (not yet measured, its three `slr_sharp_pe` 952 each) |
+| `slr_mesh` | 160,436 | `slr_mesh_fetch` (35,408), `slr_mesh_glue` (30,950) and `slr_mesh_interp` (110,797) at a reduced size. Without its carry-save trees `slr_mesh_interp` is still 58,451 |
+| `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` (87,885, its three `slr_sharp_pe` 952 each) at a reduced size |
 | `slr_filt` | 441,365 and 48 filters | `slr_filt_bilinear` (4,563, every filter) and `slr_filt_glue` at a reduced size |
-| `slr_axi_rd` | 90,794 | `slr_axi_rd` with ID lists of 8 reads and context queues of 16 (`ID_LIST_DEPTH=8 QUEUE_DEPTH=16`), not yet measured. With 16 and 64 it synthesized to 43,816 cells |
-| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_rt` (15,763, the eye queues), `slr_tcache_queue_retry` (the retry buffers), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
+| `slr_axi_rd` | 90,794 | `slr_axi_rd` with ID lists of 8 reads and context queues of 16 (`ID_LIST_DEPTH=8 QUEUE_DEPTH=16`, 35,294). With 16 and 64 it synthesized to 43,816 cells |
+| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_rt` (15,763, the eye queues), `slr_tcache_queue_retry` (13,864, the retry buffers), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
 
-The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_tcache_out`,
+The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_sharp_array`, `slr_tcache_out`,
 `slr_tcache_pass`, `slr_tcache_tag_bank` and `slr_tcache_glue` name the
 define `SLR_PNR_REDUCED`, which no package reads yet, so they fail and
 `make pnr` fails with them. These modules have no size parameter, so their
@@ -909,13 +909,23 @@ cores), gave these figures:
 | Entry | Macros | Routed nets | DRC | Cell area (um^2) | Utilization | Setup WNS WC / BC (ps) | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Power WC / BC (mW) | Run time | Peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `slr_filt_bilinear` | 0 | 4,478 | 0 | 546.1 | 40.4% | 0.0 / 0.0 | +701.3 / +1238.0 | +70.4 / +49.8 | 2.010 / 3.360 | 3,792 s | 1.9 GB |
+| `slr_tcache_group` | 0 | 6,683 | 0 | 881.8 | 40.7% | 0.0 / 0.0 | +752.6 / +905.7 | +43.2 / +54.3 | 0.921 / 1.470 | 7,484 s | 2.6 GB |
+| `slr_ctxq` | 0 | 12,403 | 0 | 1,581.1 | 34.0% | 0.0 / 0.0 | +193.9 / +902.6 | +22.3 / +41.1 | 3.270 / 5.210 | 4,657 s | 4.5 GB |
+| `slr_out_glue` | 0 | 3,666 | 0 | 158.8 | 0.5% | 0.0 / 0.0 | +723.0 / +866.2 | +229.0 / +225.4 | 0.043 / 0.000 | 6,251 s | 10.1 GB |
 
 `slr_fault` first stopped in pin placement at 40%, where its 2,061 pins
 needed 197.9 um of die edge against 192.3 um. At 35% it passed placement,
 clock tree and global route, and its detailed route was ended by the
 out-of-memory killer at 2.7 GB in its second iteration (590 violations
 left at 80%), while the machine's memory was taken by other runs. It was
-not run again.
+not run again. The detailed route of `slr_xform_lane` was ended by the
+out-of-memory killer in the same way at 3.2 GB, in its first iteration.
+
+The glue of `slr_out` is mostly empty die around its 6,508 pins, and its
+layout peaked at 10.1 GB, so the glue entries with tens of thousands of
+pins (`slr_csr_glue`, `slr_mesh_glue`, `slr_xform_glue`,
+`slr_tcache_tags_glue`) may need more memory than one machine of 24 GB
+gives to two layouts at once.
 
 ## Known issues
 
