@@ -150,7 +150,7 @@ target is named:
 | Read watchdog halt after the first cycle without progress | C_WATCHDOG x CYCLES_PER_US + 1 | 601 cycles at 6 x 100 | `top_iso_watchdog` |
 | Last filled line after a 16-line read stall | at most 2 lines after it ends | 1 line | `top_iso_underrun_recover` |
 | Context reset: RESET_DONE after the later of the request and the last response to the context | at most 32 cycles after the last drain event | 24 cycles, before the stand-in row that bounds the last retire | `top_iso_ctx_reset` |
-| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, the linked design was not timed with a buffered `slr_tcache` (known issues); +74.7 ps with `slr_tcache` as a black box, -1721.6 ps for `slr_tcache` alone | `make synth`, completed on a copy (see Synthesis) |
+| Worst slack of the whole design at 450 MHz, slow corner | 0 ps or more | not measured, `make synth` has not run to the end on this tree (known issues); every module buffered alone on this tree meets 450 MHz, and the tag stage with two of its banks linked gives -377.5 ps | `make synth`, stopped (see Synthesis) |
 | Worst slack of one homography lane, its netlist timed alone | 0 ps or more | +943.8 ps, 27,594 cells, 3,657 um^2 (+394.3 ps, 35,697 cells and 4,382 um^2 before the products were kept in carry-save form) | lane run, see below |
 | Worst slack of one divide lane, its netlist timed alone | 0 ps or more | +863.5 ps, 39,333 cells, 5,333 um^2, 4,768 flops | lane run, see below |
 
@@ -168,6 +168,28 @@ netlists are linked under `slr_top` and timed as one design in OpenSTA.
 The timing is not taken from the flow's floorplan step. The OpenSTA run
 prints its memory after each step (`sta: memory` in `sta.log`), and the
 run prints its peak, so you can see which step needs the memory.
+
+A unit built of identical lanes is synthesized as one lane in a run of
+its own, with the lanes left as black boxes in the run of the unit. These
+modules are synthesized apart:
+
+| Unit | Modules synthesized apart (instances) |
+| --- | --- |
+| `slr_pdiv` | `slr_pdiv_lane` (12) |
+| `slr_xform` | `slr_xform_lane` (12) |
+| `slr_filt` | `slr_filt_bilinear` (48), `slr_filt_matrix` (36, the colour matrix of one channel), `slr_filt_blend` (48, one layer into one channel) |
+| `slr_tcache` | `slr_tcache_tags`, `slr_tcache_tag_bank` (16 in the tag stage), `slr_tcache_mshr`, `slr_tcache_out`, `slr_tcache_texel` (48 in the output stage), `slr_tcache_foot`, `slr_tcache_pass`, `slr_tcache_group` |
+
+Such a unit is then buffered flat with the netlists of its lanes read
+beside it, so the buffered unit and the timing hold every lane. A lane is
+also buffered alone, for its own worst slack. The tag stage and the
+output stage of the cache are not buffered alone, because their banks and
+texel selects are read only in the flat buffering of `slr_tcache`.
+
+Each synthesis run and each buffering run is held to 2,700 s
+(`SYNTH_SECONDS`), and each synthesis run to 6 GB of address space
+(`SYNTH_MEM_MB`), so that three runs at once (`SYNTH_JOBS`) fit a machine
+of 8 cores and 24 GB. A run past either limit fails `make synth`.
 
 The synthesis SDC (`syn/asap7/constraint.sdc`) has the clock and port
 budgets of the layout SDC and times the reset like any other input. The
@@ -199,515 +221,77 @@ run prints the worst slack of the module alone after buffering, and
 buffering and the ten worst endpoints. To buffer a netlist that is already
 synthesized again, use `--repair slr_xform_lane` in place of `--unit`.
 
-#### Latest run
+#### Figures
 
-The latest complete `make synth` (`SYNTH_JOBS=3`) ran on an earlier tree, before
-the output stage of `slr_tcache_out`, the lead-floor flag of the display
-outputs, the held flag of the read master and the rule of one partly
-queued best-effort group on shared ways, with the reset still a false path, on a machine shared with test builds (load average 4
-to 10 on 8 cores). All 23 synthesis runs and the buffering of every unit
-but `slr_tcache` finished. The flat buffering of `slr_tcache` did not
-start, because the removal of black-box parameters before it ran for over
-80 minutes on the 54 MB `slr_tcache` netlist, and the run was then
-stopped. It printed no STA figures. That step now reads the netlist line
-by line and takes 0.4 s. Two later runs of `make synth` gave no new
-figure. The first was stopped after `slr_filt` had been ended by the
-out-of-memory killer beside test builds. The second (`SYNTH_JOBS=2`, on
-the tree before the changes above) was stopped after the synthesis of
-`slr_tcache_out` had been ended by signal 9 after 25 minutes with the
-machine's memory in use by test builds. A third (`SYNTH_JOBS=2`, on the
-same tree, with the reset timed) finished all 23 synthesis runs and the
-buffering of every unit, the flat `slr_tcache` included (2,053 s at 9,406
-MB, -1721.6 ps alone), and gave the worst slack alone of every unit in
-the table below again, except that `slr_xform` with its lanes now gives
-+874.4 ps with the reset timed. Its OpenSTA run of the linked design was
-stopped after 15 minutes at 13.5 GB, to leave the memory to a test run,
-and gave no figure. The latest run (`SYNTH_JOBS=2`, on the tree before the
-bucket flag of the read master) finished all 23 synthesis runs and the
-buffering of every unit but the flat `slr_tcache`, whose OpenROAD run was
-ended by the out-of-memory killer at 9.5 GB beside test builds, so it
-reached no OpenSTA run of the linked design. It gave the worst slack
-alone of every unit in the table below again, except `slr_axi_rd`
-(+301.4 ps), `slr_out` (+146.6 ps) and `slr_sched` (-302.2 ps), all
-with the reset timed. With the bucket flag, `bash syn/run_synth.sh --unit
-slr_axi_rd` gives +355.9 ps (145 s at 945 MB, buffered in 73 s at 563
-MB). The complete run gave these figures:
+`make synth` on this tree has not run to the end. One run (`SYNTH_JOBS=3`)
+was stopped after 68 minutes to give the machine to a test run, while
+`slr_csr`, `slr_sched` and `slr_mesh` were in synthesis. It had shared the
+machine with test builds and layouts (load average 8 to 30 on 8 cores), so
+its times are above an idle machine's. Every run it finished kept within
+the limits. It gave these figures:
 
-| Module | Instances | Cells | Area (um^2) | Tiles | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_out` | 1 per `slr_tcache` | 931,913 | 93,620.7 | 42 | 776, 2,902 | 815, 3,999 | 99,968 | -25.4 |
-| `slr_filt` without its filters | 1 | 441,365 | 59,730.9 | 0 | 2,058, 3,680 | 817, 2,866 | 90,710 with filters | +407.3 |
-| `slr_tcache` without its sub-blocks | 1 | 265,603 | 183,562.0 | 584 | 750, 987 | not run | | not timed |
-| `slr_mesh` | 1 | 160,436 | 56,506.8 | 132 | 398, 801 | 258, 879 | 59,402 | +167.1 |
-| `slr_csr` | 1 | 158,834 | 21,398.9 | 0 | 178, 696 | 142, 889 | 22,582 | +505.5 |
-| `slr_sharp` | 2 | 122,926 | 30,065.7 | 54 | 373, 514 | 675, 689 | 31,617 | +677.5 |
-| `slr_axi_rd` | 1 | 90,794 | 18,583.2 | 24 | 239, 952 | 94, 562 | 19,336 | +361.4 |
-| `slr_tcache_pass` | 1 per `slr_tcache` | 73,591 | 8,255.0 | 0 | 1,429, 266 | 1,394, 490 | 9,001 | +132.0 |
-| `slr_out` | 1 | 66,695 | 52,901.2 | 164 | 184, 317 | 74, 510 | 55,232 | +149.8 |
-| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 59,751 | 7,834.8 | 0 | 210, 403 | 50, 424 | 8,187 | -1133.4 |
-| `slr_tcache_mshr` | 1 per `slr_tcache` | 50,829 | 6,558.6 | 0 | 611, 533 | 200, 438 | 7,079 | +142.4 |
-| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 61,671 | 8,072.5 | 0 | 1,147, 398 | 170, 433 | 8,493 | +366.3 |
-| `slr_tcache_mshr` | 1 per `slr_tcache` | 53,184 | 6,772.8 | 0 | 150, 523 | 62, 448 | 7,292 | -82.3 |
-| `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 0 | 85, 264 | 41, 345 | 5,676 | +730.0 |
-| `slr_sched` | 1 | 38,461 | 4,767.7 | 0 | 405, 384 | 331, 426 | 5,240 | +260.8 |
-| `slr_xform` without its lanes | 1 | 31,976 | 4,198.0 | 0 | 40, 198 | 723, 1,816 | 55,115 with lanes | +1289.9 |
-| `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 0 | 80, 268 | 36, 306 | 4,205 | +857.4 |
-| `slr_tcache_foot` | 1 per `slr_tcache` | 22,397 | 2,445.3 | 0 | 176, 255 | 286, 295 | 2,840 | +237.3 |
-| `slr_pdiv` without its lanes | 1 | 14,360 | 2,455.5 | 0 | 28, 171 | 480, 2,165 | 70,546 with lanes | +730.0 |
-| `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 10,990 | 1,504.2 | 0 | 407, 173 | not run alone | | not timed alone |
-| `slr_ctxq` | 1 | 9,287 | 1,402.4 | 0 | 28, 171 | 24, 239 | 1,571 | +137.4 |
-| `slr_tcache_group` | 1 per `slr_tcache` | 6,571 | 865.3 | 0 | 249, 176 | 162, 215 | 949 | +786.0 |
-| `slr_fault` | 1 | 6,229 | 849.6 | 0 | 27, 174 | 24, 223 | 929 | +991.6 |
-| `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 0 | 27, 171 | 23, 207 | 591 | +597.7 |
-| glue of `slr_top` | 1 | 1 | 0.1 | 0 | 18, 171 | not needed | | |
-
-The `slr_tcache_out` row comes from a run of that unit alone on the tree
-before the second staging region,
-`bash syn/run_synth.sh --unit slr_tcache_out` with the reset timed,
-beside a `make synth` of two jobs and test builds. Its TNS is -25.4 ps, on
-the one path from `i_ctx_halted` through the queue choice to
-`o_pop_be_end`. The same command on the tree with two staging regions
-finished synthesis in 1,862 s (peak 2,887 MB), and its buffering was then
-ended by the script's limit of 2,700 s on a machine loaded with test
-builds, so that tree has no buffered figure for the unit. The `slr_sched` row comes from
-`bash syn/run_synth.sh --unit slr_sched` with the reset timed, after its
-lead checks were recast as ranges of the sink's line count. Its TNS is
--323.6 ps, on the paths from `i_lines_consumed` to `o_pose_flip`. The
-paths to `o_pose_flip` from the walker's flops (-161.9 ps) and from the
-reset (-160.9 ps) are nearly as long.
-The rows of `slr_tcache_foot`, `slr_tcache_mshr` and `slr_tcache_pass`
-come from `bash syn/run_synth.sh --unit <module>` with the reset timed,
-each beside one other synthesis run, test builds and layouts (load
-average 16 to 31 on 8 cores), so their times are several times an idle
-machine's. The worst path of `slr_tcache_foot` now runs from the input
-register to `o_tap`, that of `slr_tcache_mshr` from `i_alloc` through the
-allocation rank to the pending flags, and that of `slr_tcache_pass` from
-the tap banks through the line selection to `o_ready` and `o_req`.
-`bash syn/run_synth.sh --unit slr_sched` with the reset timed, on the
-tree whose lead checks are taken from flops and whose slot counts follow
-the coverage register, beside test builds. Its TNS is 0. The worst path
-runs from `i_lines_consumed` through the compare with its registered copy
-to `o_pose_flip`. The worst paths to `o_pose_flip` from the walker's flops
-(+535.9 ps) and from the reset (+308.1 ps) are shorter.
-The `slr_tcache_tag_bank` and `slr_tcache_tags` rows come from
-`bash syn/run_synth.sh --unit` of each, after each bank was given its own
-copy of the request register, on a machine with a load average of 20 to 25
-on 8 cores. The bank's worst paths run from `i_way_mask` to `o_line` and
-`o_commit_line` (+366.3 ps) and from `i_sweep_key` to `o_sweep_live`
-(+447.1 ps).
-The `slr_tcache_group` row comes from `bash syn/run_synth.sh --unit
-slr_tcache_group` on a machine loaded with test builds and other synthesis
-runs, after the group was changed to take the marks and unmarks of the tag
-stage into flops. Its worst path runs from `i_ctx_halted` to `o_ready`.
-The row of `slr_tcache` without its sub-blocks comes from the synthesis
-step alone on the same tree, after the way masks and MSHR caps were
-copied into flops, and the flat `slr_tcache` was not buffered again.
-The sub-blocks of `slr_tcache` and the lanes are buffered alone only for
-their own worst slack. The linked design holds them in the flat netlists
-of their units.
-
-The timing was then continued on a copy of that work area with the reset
-timed. The eight units without lanes (`slr_csr`, `slr_ctxq`, `slr_sched`,
-`slr_out`, `slr_axi_rd`, `slr_mesh`, `slr_fault` and `slr_sharp`) were
-buffered again with the new SDC (`--repair`). So was the flat
-`slr_tcache`, in 2,066 s at 9,390 MB, to 433,892 um^2 and a worst slack
-alone of -1721.6 ps (TNS -64,059,408 ps), on the path from `i_ctx_cfg` to
-the pending flags of `slr_tcache_group`. `slr_pdiv`, `slr_xform` and
-`slr_filt` keep the netlists that the run buffered with the false path.
-Timing the reset changed no worst slack alone except that of `slr_sched`
-(-250.2 ps against -233.6 ps), whose worst path from `i_lines_consumed` to
-`o_pose_flip` is not a reset path but lies in nets that the reset tree
-shares.
-
-The whole linked design with the buffered `slr_tcache` was not timed.
-Both OpenSTA runs of it (`--sta-only`) were ended by the memory limit of
-the shared machine at 10 to 13 GB, so the design has no WNS, TNS or area
-from one linked netlist. These runs gave figures:
-
-| Netlist timed | Reset | WNS (ps) | TNS (ps) | Worst slack (ps) | `check_setup` |
-| --- | --- | --- | --- | --- | --- |
-| all units, `slr_tcache` flat but not buffered | timed | -2285.0 | -129,305,440 | -2285.0 | no line |
-| all units, `slr_tcache` left as a black box | false path | 0.0 | 0.0 | +74.7 | not run |
-| all units, `slr_tcache` left as a black box | timed | 0.0 | 0.0 | +74.7 | not run |
-
-The first run was ended in the unit crossings, after its `check_setup` and
-slack sections. Its worst paths run from `o_park_entry` of the unbuffered
-tag stage into the pending flags of `slr_tcache_group`, so its slack
-figures stand for the unbuffered netlist only. The `check_setup` result
-holds for the whole design, because buffering changes no constraint. The
-two runs with `slr_tcache` as a black box leave every path into and out of
-the cache untimed. Their worst path runs inside `slr_sched` from the
-deficit grant to the capture reference counts.
-
-With the reset timed and `slr_tcache` as a black box, every reset path
-meets 450 MHz. The worst path through the reset pin of each unit:
-
-| Unit | Worst path from `i_rst_n` through the unit's reset pin, to | Slack (ps) |
-| --- | --- | --- |
-| `slr_sched` | `u_sched/cap_refs_r[3]` | +187.2 |
-| `slr_out` | `u_out/g_disp[0].u_disp.row_offset_r[12]` | +453.9 |
-| `slr_mesh` | `u_sched/u_vtx.queued_r[23]` | +604.5 |
-| `slr_csr` | `u_csr/g_eye[1].u_bind.ahead_count_r[7]` | +642.2 |
-| `slr_filt` | `u_sched/u_drr.turn_wait_r[1]` | +675.3 |
-| `slr_ctxq` | `u_ctxq/o_ring_cons[47]` | +713.4 |
-| `slr_axi_rd` | `o_arvalid` | +840.4 |
-| `slr_sharp`, both instances | a write enable of a line buffer tile in `slr_out` | +976.7 |
-| `slr_xform` | `u_mesh/u_interp.u_out.skid_data_r[430]` | +1142.0 |
-| `slr_pdiv` | `u_xform/u_tail.u_skid.skid_data_r[1000]` | +1149.9 |
-| `slr_fault` | `u_fault/g_wd[3].g_kind[1].u_watchdog.cycle_r[10]` | +1252.1 |
-
-The worst reset path of the design runs from the input budget of the
-reset (555.5 ps) through the port buffer and 37 cells of the capture
-count update in `slr_sched`. The reset paths of `slr_tcache` are timed
-only in its own buffering run, where none of its ten worst paths starts
-at the reset. The run in the layout SDC has the same budget.
-
-#### Earlier runs
-
-The figures below come from unit runs on earlier trees, each netlist timed alone with
-`syn/asap7/constraint.sdc`, so a unit port carries the same external
-budget as a chip port.
-
-| Module | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Worst slack alone, raw netlist (ps) | Worst slack alone, buffered (ps) |
+| Module | Instances | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_top` glue | 14 | 0.1 | 0 | 0 | 70 | not timed alone | not buffered |
-| `slr_pdiv` | 485,191 | 66,132.9 | 60,688 | 0 | 4,035 | +655.3 | +475.4 |
-| `slr_xform` | 400,532 | 51,367.9 | 19,478 | 0 | 3,657 | +1167.6 | +1066.0 |
-| `slr_filt` | 340,633 | 45,399.9 | 32,425 | 0 | 4,674 | +146.0 | -18.4 |
-| `slr_csr` | 154,084 | 21,010.9 | 26,716 | 0 | 951 | +539.5 | +486.6 |
-| `slr_mesh` | 144,374 | 49,746.4 | 4,677 | 120 | 1,643 | +26.8 | -176.2 |
-| `slr_sharp` | 122,520 | 29,957.0 | 8,099 | 54 | 788 | -3543.2 | +635.8 |
-| `slr_axi_rd` | 83,130 | 17,504.4 | 13,045 | 24 | 603 | -415.1 | -200.8 |
-| `slr_out` | 63,658 | 52,502.0 | 5,948 | 164 | 523 | -1769.9 | +121.1 |
-| `slr_sched` | 27,209 | 3,280.5 | 2,294 | 0 | 411 | -334.7 | -467.0 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 2,002 | 0 | 119 | +350.0 | +190.1 |
-| `slr_fault` | 6,229 | 849.6 | 840 | 0 | 89 | +1016.9 | +893.4 |
-| `slr_tcache` | synthesis not finished | | | | | | |
-| `slr_xform_lane` | 27,594 | 3,656.8 | 1,205 | 0 | 523 | +943.8 | not run |
-| `slr_pdiv_lane` | 39,333 | 5,333.2 | 4,768 | 0 | 608 | +863.5 | not run |
-| `slr_sched`, group slots | 32,718 | 3,945.1 | 2,704 | 0 | 631 | -463.0 | -414.5 |
-| `slr_sched`, registered configuration and captures | 34,268 | 4,171.4 | 2,981 | 0 | 301 | -126.9 | -229.5 |
-| `slr_axi_rd`, configuration copies | 84,203 | 17,744.7 | 13,473 | 24 | 601 | +66.4 | +348.9 |
-| `slr_filt_bilinear`, products of 1024 - f and f | 5,898 | 728.7 | 238 | 0 | 315 | +590.3 | +505.2 |
-| `slr_filt_bilinear`, two steps of t0 + f (t1 - t0) | 4,672 | 555.0 | 225 | 0 | 116 | +627.9 | +565.6 |
-| `slr_filt_bilinear`, fy from a copy shared by the filters of a sample | 4,563 | 542.9 | 205 | 0 | 62 | +746.6 | +597.7 |
+| `slr_filt` without its lanes | 1 | 171,146 | 25,461.2 | 469, 628 | flat only, not reached | | |
+| `slr_tcache_out` without its texel selects | 1 per `slr_tcache` | 133,756 | 24,144.4 | 530, 790 | flat only, not reached | | |
+| `slr_tcache_texel` | 48 per `slr_tcache_out` | 7,484 | 814.7 | 99, 182 | 101, 280 | 1,412 | +338.1 |
+| `slr_tcache_pass` | 1 per `slr_tcache` | 73,591 | 8,255.0 | 930, 287 | 243, 534 | 9,001 | +132.0 |
+| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 61,671 | 8,072.5 | 667, 395 | 88, 432 | 8,493 | +366.3 |
+| `slr_tcache_mshr` | 1 per `slr_tcache` | 50,829 | 6,558.6 | 375, 526 | 116, 439 | 7,079 | +142.4 |
+| `slr_pdiv_lane` | 12 per `slr_pdiv` | 39,963 | 5,405.5 | 323, 264 | 301, 345 | 5,676 | +730.0 |
+| `slr_xform_lane` | 12 per `slr_xform` | 30,772 | 3,991.7 | 447, 262 | 225, 307 | 4,205 | +857.4 |
+| `slr_tcache_tags` without its banks | 1 per `slr_tcache` | 10,990 | 1,504.2 | 190, 173 | flat only, not reached | | |
+| `slr_ctxq` | 1 | 9,287 | 1,402.4 | 165, 171 | 984, 239 | 1,571 | +137.4 |
+| `slr_filt_bilinear` | 48 per `slr_filt` | 4,563 | 542.9 | 62, 172 | 102, 207 | 591 | +597.7 |
 
-The table was measured on the quad-slot RTL, except the later rows of
-`slr_sched` and `slr_axi_rd` and the rows of `slr_filt_bilinear`,
-which come from unit runs on the group-slot RTL. The last `slr_sched` row
-takes the configuration, the slot owners and the capture outputs from
-flops. Its worst paths run from `i_ctx_halted` through the writeback pick
-to the capture counts and deficits, and from `i_lines_consumed` to
-`o_pose_flip`. The group-slot versions
-of `slr_tcache` and `slr_filt` have not been synthesized to the end. The
-group-slot `slr_mesh`, with its binding inputs registered, was
-synthesized alone once: 155,193 cells, 50,995 um^2, 5,379 flops, 120
-macros and +61.2 ps worst slack on the raw netlist, not yet buffered.
+Runs of single modules on this tree (`bash syn/run_synth.sh --unit
+<module>`, each beside other synthesis runs and test builds) give these
+figures for modules that the stopped run did not reach:
 
-`slr_filt_bilinear` is one of the 48 filters of `slr_filt` (12 samples
-of 4 lanes). Its rows come from unit runs (`bash syn/run_synth.sh --unit
-slr_filt_bilinear`) on the group-slot RTL, the first on the filter with
-two products of 11 x 10 bits for each tap row and two of 11 x 20 bits
-across the rows, the second on the products described below, and the
-third on the filter as it is now, which takes fy two stages after its
-taps from a copy that the four filters of a sample share in `slr_filt`.
-That takes 960 flops out of the filters and adds 240 to `slr_filt`, and
-the lanes are still synthesized once. The filter now forms t0 x 1024 +
-fx (t1 - t0) for each tap row and then the same step across the rows
-with fy. It splits each fraction into two 5-bit halves, whose partial
-products are added in the next stage, so it has one product of 10 x 11
-bits per tap row and one of 10 x 21 bits across the rows. The result is
-the same integer, so the filter stays bit-exact. Each run times the
-module alone, with the tap and weight ports carrying the chip port
-budget. Inside `slr_filt` the weight flops of the four lanes of a sample
-are shared. A unit run of `slr_filt` (`--unit slr_filt`) passed the RAM
-check of the flow with no inferred memory, and was stopped in synthesis
-to free the machine.
-
-The synthesis times were taken on a machine with a load average of 10 to
-30 on 8 cores, so they are several times what an idle machine takes.
-Only `slr_out` and `slr_mesh` were buffered after `remove_buffers` was
-added to `syn/repair.tcl`. The other buffered figures can be pessimistic
-where synthesis left a buffer chain.
-Buffering adds 6.8% to the area of `slr_sharp` (32,357 um^2) and 4.5% to
-`slr_out` (54,854 um^2).
-
-An earlier `make synth` (`SYNTH_JOBS=3`) ran on the tree before the tag
-stage was split. Each synthesis run was held to 6 GB of address space and 45
-minutes, and the buffering runs to 45 minutes. The machine was shared
-with many test builds, at a load average of 25 to 47 on 8 cores and with
-no free memory for most of the run, so the times are several times an
-idle machine's. It did not finish. `slr_tcache_pass` reached the 45-minute
-limit in technology mapping (2,708 s) and the buffering of `slr_sharp`
-reached it in `repair_design`. The unsplit `slr_tcache_out` and
-`slr_tcache_tags` were stopped by hand at their start, because their
-earlier runs had taken 4,478 s and over 3 hours. So the flat buffering of
-the lane units and of `slr_tcache`, and the timing of the linked design,
-did not run. These runs finished:
-
-| Unit | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone, buffered (ps) |
-| --- | --- | --- | --- |
-| `slr_tcache_foot` | 561, 251 | 1,585, 293 | -454.0 |
-| `slr_sched` | 137, 412 | 97, 426 | -233.6 |
-| `slr_tcache_mshr` | 154, 533 | 60, 448 | -82.3 |
-| `slr_out` | 273, 327 | 208, 506 | +37.9 |
-| `slr_ctxq` | 26, 171 | 22, 239 | +137.4 |
-| `slr_mesh` | 402, 765 | 188, 880 | +167.1 |
-| `slr_axi_rd` | 273, 965 | 281, 558 | +361.4 |
-| `slr_csr` | 184, 711 | 147, 888 | +505.5 |
-| `slr_filt_bilinear` | 28, 171 | 16, 207 | +597.7 |
-| `slr_pdiv_lane` | 86, 265 | 51, 345 | +730.0 |
-| `slr_tcache_group` | 2,310, 171 | 70, 218 | +802.9 |
-| `slr_xform_lane` | 97, 263 | 36, 307 | +857.4 |
-| `slr_fault` | 100, 174 | 74, 223 | +991.6 |
-| `slr_sharp` | 1,066, 511 | stopped at 45 minutes | not timed |
-| `slr_filt` without its filters | 975, 1,495 | not run | not timed |
-| `slr_tcache` without its sub-blocks | 225, 997 | not run | not timed |
-| `slr_xform` without its lanes | 35, 198 | not run | not timed |
-| `slr_pdiv` without its lanes | 19, 171 | not run | not timed |
-| glue of `slr_top` | 1,524, 171 | not needed | not timed |
-
-After the run, with the machine at a load of 5 to 10, the same work area
-was completed for two units. `slr_tcache_pass` synthesized in 828 s at
-309 MB (`--unit slr_tcache_pass`) and was buffered in 221 s at 560 MB,
-with a worst slack alone of -22.2 ps. The buffering of `slr_sharp` ran
-again (`--repair slr_sharp`) in 1,017 s at 689 MB, with +677.5 ps.
-
-In this run the worst path of `slr_tcache_foot` ran from `i_bind` through
-the plane size, the compare and the clamp to `o_tap` with no flop on the
-way, on the tree before the layer facts were registered with the slot.
-`slr_out` and `slr_sched` had changed since the run below, and
-`slr_out` now meets 450 MHz alone. The worst path of `slr_sched` still
-runs from `i_lines_consumed` to `o_pose_flip`.
-
-The run before it ran with `SYNTH_JOBS=3` on the tree before the
-merges of the late row-pair skip, the reference configuration with no
-read cap at `OUT_CAP` 255 and the prediction changes. It did not finish:
-after 3 hours `slr_tcache_tags` was still in synthesis (in ABC, 5.1 GB),
-`slr_tcache_pass`, `slr_tcache_group` and the glue had not finished, and
-the flat buffering of `slr_filt`, `slr_pdiv`, `slr_xform`, `slr_sharp`
-and `slr_tcache` had not started, so the run was stopped to free the
-machine. No linked netlist was timed, so no whole-design WNS, TNS or area
-exists. The runs that finished, on a machine shared with test builds (load
-average 12 to 25 on 8 cores):
-
-| Unit | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone, buffered (ps) |
+| Module | Cells | Area (um^2) | Buffered area (um^2) | Worst slack alone, buffered (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_out` | 866,255 | 86,646 | 4,478, 2,674 | 2,885, 3,682 | -418.7 |
-| `slr_tcache_foot` | 18,479 | 2,003 | 272, 224 | 167, 305 | -370.5 |
-| `slr_sched` | 34,965 | 4,246 | 330, 379 | 164, 412 | -322.8 |
-| `slr_tcache_mshr` | 53,184 | 6,773 | 290, 516 | 206, 449 | -82.3 |
-| `slr_out` | 65,441 | 52,702 | 428, 325 | 232, 505 | -3.4 |
-| `slr_ctxq` | 9,287 | 1,402 | 70, 172 | 62, 238 | +137.4 |
-| `slr_mesh` | 160,966 | 56,569 | 705, 765 | 1,120, 854 | +263.3 |
-| `slr_axi_rd` | 90,291 | 18,515 | 578, 957 | 536, 535 | +264.0 |
-| `slr_csr` | 155,825 | 21,192 | 727, 688 | 401, 878 | +484.3 |
-| `slr_filt_bilinear` | 4,563 | 543 | 63, 171 | 67, 207 | +597.7 |
-| `slr_pdiv_lane` | 39,963 | 5,405 | 229, 265 | 75, 345 | +730.0 |
-| `slr_xform_lane` | 30,772 | 3,992 | 158, 270 | 50, 306 | +857.4 |
-| `slr_fault` | 6,229 | 850 | 88, 174 | 87, 223 | +991.6 |
-| `slr_filt` without its filters | 392,166 | 53,044 | 4,683, 1,518 | not run | not timed |
-| `slr_tcache` without its sub-blocks | 258,667 | 181,990 | 235, 1,011 | not run | not timed |
-| `slr_pdiv` without its lanes | 14,048 | 2,409 | 62, 171 | not run | not timed |
-| `slr_xform` without its lanes | 31,919 | 4,187 | 98, 197 | not run | not timed |
+| `slr_sched` | 38,461 | 4,767.7 | 5,240 | +260.8 | `i_lines_consumed` through the compare with its registered copy to `o_pose_flip` |
+| `slr_tcache_foot` | 22,397 | 2,445.3 | 2,840 | +237.3 | input register to `o_tap` |
+| `slr_tcache_group` | 6,571 | 865.3 | 949 | +786.0 | `i_ctx_halted` to `o_ready` |
+| `slr_filt_matrix` | 5,930 | 715.7 | | +227.0 | product flops through the sum and clamp to `o_color` |
+| `slr_filt_blend` | 1,866 | 250.3 | | +815.0 | |
+| `slr_tcache` without its sub-blocks | 265,603 | 183,562.0 | | not buffered | |
 
-The worst path of `slr_tcache_out` runs from its `i_head` input to its
-`o_re` output through no flop, so alone it carries both port budgets. The
-worst path of `slr_sched` ran from `i_ctx_halted` through the writeback
-pick to the deficits. With the pick computed from registered context
-flags (this tree), a unit run of `slr_sched` gives -330.4 ps (TNS -650.6
-ps), now on two paths from `i_lines_consumed` to `o_pose_flip`, and every
-path into the round robin meets 450 MHz. The change of the prediction
-step in this tree was not synthesized.
+The `slr_tcache` row was taken before the glue's copies of the way masks
+and `BE_MSHR_MAX` were dropped again in favour of the tag stage's own
+copies, so the glue now has fewer flops than it shows.
 
-`slr_pdiv`, `slr_xform` and `slr_filt` are built of identical lanes (12
-divide lanes, 12 homography lanes and 48 component filters). `slr_filt`
-also has two more kinds of lane, the colour matrix of one channel
-(`slr_filt_matrix`, 36 instances) and the blend of one layer into one
-channel (`slr_filt_blend`, 48 instances). `make synth`
-synthesizes one lane of each kind in a run of its own and leaves the lanes of
-its unit as black boxes. The unit is then buffered flat with its lane
-netlist read beside it, so the buffered unit and the timing hold every
-lane. Each flat run of these units had taken over an hour.
+The units that this tree does not change (`slr_csr`, `slr_mesh`,
+`slr_sharp`, `slr_axi_rd`, `slr_out`, `slr_fault`, and `slr_xform` and
+`slr_pdiv` without their lanes) were last synthesized and buffered on
+earlier trees. Those runs gave a worst slack alone of +505.5 ps
+(`slr_csr`), +167.1 ps (`slr_mesh`), +677.5 ps (`slr_sharp`), +361.4 ps
+(`slr_axi_rd`), +149.8 ps (`slr_out`), +991.6 ps (`slr_fault`), +874.4 ps
+(`slr_xform` with its lanes) and +730.0 ps (`slr_pdiv` with its lanes).
 
-Unit runs on this tree (`--unit`, on a machine at a load average of 15 to
-20 on 8 cores) give 5,930 cells (715.7 um^2, +227.0 ps alone after
-buffering) for `slr_filt_matrix` and 1,866 cells (250.3 um^2, +815.0 ps)
-for `slr_filt_blend`, so the two kinds of lane hold about 303,000 of the
-cells that `slr_filt` had without its filters. The collectors of
-`slr_filt` are written under a match of each stream, because writes
-indexed by the stream made the Yosys frontend build 306 multiplexers of
-the whole 6,048-bit collector array. That took the canonicalize step of
-the unit from 178 s to 5 s of CPU time. The synthesis of `slr_filt`
-without its lanes was still in technology mapping in ABC when the limit of
-2,700 s ended it on that machine, so the unit has no figure on this tree
-and may still miss the limit under `make synth`.
+These parts of `make synth` have no figure on this tree:
 
-The texel cache is synthesized as its sub-blocks in the same way, and
-the tag stage is split once more. `slr_tcache_tags` keeps the pass
-register, the context flags, the MSHR room, the commit order of the
-misses and the mark counts, and holds 16 instances of
-`slr_tcache_tag_bank`. Each bank instance holds the tag RAM, the state of
-the bank's 128 lines (owner, pins, age, prediction, key, mark and epoch),
-the way compare and the updates of that state. The split changes no
-behaviour, and every tcache test prints the same figures as before it.
-The `parts` map of `syn/run_synth.sh` names the bank module, so a run of
-`slr_tcache_tags` leaves the banks as black boxes, and the flat buffering
-of `slr_tcache` reads the bank netlist beside the others. A run of
-`slr_tcache_tags` alone is not buffered, because that needs the 16 banks
-read flat beside it (`--repair slr_tcache_tags`).
+- the flat buffering of `slr_filt`, `slr_pdiv`, `slr_xform` and
+  `slr_tcache` with their lanes, so `slr_tcache_tags` with its banks and
+  `slr_tcache_out` with its texel selects have no worst slack alone;
+- the OpenSTA run of the linked design, so the design has no WNS, TNS or
+  area from one netlist. Earlier OpenSTA runs of the linked design were
+  ended at 10 to 13.5 GB on a shared machine, and no run has shown how
+  much memory it needs.
 
-Unit runs of the new modules (`SYNTH_WORK=$PWD/build/syn_unit
-SYNTH_JOBS=1 TMPDIR=/tmp bash syn/run_synth.sh --unit <module>`) ran on
-a machine shared with test builds and a `make synth` run,
-with a load average of 20 to 42 on 8 cores and no free memory in the
-later part:
-
-| Module | Instances | Cells | Area (um^2) | Synthesis (s, peak MB) | Buffering (s, peak MB) | Worst slack alone (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `slr_tcache_tag_bank` | 16 per `slr_tcache_tags` | 60,451 | 7,904.7 | 934, 397 | 4,027, 400 | -1036.5 raw, -1211.0 buffered |
-| `slr_tcache_tags` without its banks | 1 | 9,549 | 1,305.5 | 214, 174 | not run | not timed |
-
-The 16 banks come to about 967,000 cells and 126,475 um^2 before
-buffering. These runs predate the request copy in each bank, and the
-figures of both modules now are those of the table above. Each bank loads
-its own copy of the request as the pass enters, so its compare starts at
-flops, and the bank meets 450 MHz alone (+366.3 ps).
-
-`slr_tcache_tags` with its banks has not been buffered flat. The OpenROAD
-run of `--repair slr_tcache_tags` held 3.9 GB when it was stopped at the
-start of `remove_buffers`, on an earlier tree, and gave -2010.8 ps before
-buffering. The tag stage now was timed in OpenSTA on its glue netlist of
-synthesis linked with two of the buffered bank netlists (banks 0 and 15,
-the first and last in the miss order), at 0.5 GB. The other 14 bank
-instances were left out, so their paths and loads are missing. It gives
--377.5 ps, to `o_mark_count` (-377.5 ps), `o_ready` (-294.7 ps), `o_park`
-(-275.0 ps), the pin counts of the banks (-219.7 ps) and `o_yield_lines`
-(-190.5 ps). Each path runs from the set register of a bank through the
-way compare and the miss counts of the glue. The glue has only the buffers
-of synthesis there, and two syntheses of the glue that differed only in
-the count of the room gave paths 100 to 150 ps apart. The same timing with
-all 16 banks gave -635.5 ps on the tree before the miss counts were
-recast as a prefix.
-
-The last `make synth` ran on the tree before the merges of the
-vertex-entry, read-ID share, surface-key, reserve and prediction changes,
-with the filter as it is now. Its units were synthesized in parallel
-with other builds on the machine (load average 10 to 48 on 8 cores), so
-the times below are several times an idle machine's. These units were
-synthesized and buffered:
-
-| Unit | Cells | Area (um^2) | Synthesis and buffering (s) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
-| --- | --- | --- | --- | --- | --- |
-| `slr_pdiv_lane` (12 per `slr_pdiv`) | 39,963 | 5,405.5 | 430 | 5,676 | +730.0 |
-| `slr_pdiv` without its lanes | 13,725 | 2,331.7 | 83 | 70,434 with lanes | +730.0 |
-| `slr_xform_lane` (12 per `slr_xform`) | 30,772 | 3,991.7 | 522 | 4,205 | +857.4 |
-| `slr_xform` without its lanes | 31,848 | 4,176.2 | 191 | 55,092 with lanes | +1289.9 |
-| `slr_filt_bilinear` (48 per `slr_filt`) | 4,672 | 555.0 | 171 | 604 | +565.6 |
-| `slr_filt` without its filters | 390,630 | 52,918.1 | 4,879 | 84,499 with filters | +429.1 |
-| `slr_csr` | 154,084 | 21,010.9 | 3,711 | 22,179 | +513.1 |
-| `slr_mesh` | 155,193 | 50,995.1 | 2,363 | 53,501 | -169.9 |
-| `slr_sharp` | 122,520 | 29,957.0 | 2,963 | 31,511 | +643.4 |
-| `slr_axi_rd` | 83,130 | 17,504.4 | 456 | 18,166 | -116.4 |
-| `slr_out` | 64,737 | 52,639.7 | 563 | 54,954 | -62.1 |
-| `slr_sched` | 32,718 | 3,945.1 | 1,598 | 4,387 | -414.5 |
-| `slr_ctxq` | 9,287 | 1,402.4 | 853 | 1,571 | +137.4 |
-| `slr_fault` | 6,229 | 849.6 | 91 | 929 | +991.6 |
-| `slr_tcache` | synthesis not finished | | | | |
-
-`slr_tcache` was ended by the memory limit of the machine once in that
-run, while other builds ran, and its second run had not finished
-synthesis after 90 minutes, so the linked design was not timed. The
-`slr_axi_rd` of that run is the one before its configuration copies
-(+348.9 ps alone now, table above). `slr_out` of that run misses alone on
-the path from `i_rows` to `o_rows_ready`, the room check of the line FIFO,
-which the unit runs below take out. Most of
-the area of `slr_filt` is outside its 48 filters.
-
-An earlier run of the raw netlists found these failing paths:
-
-| Unit | Start | End | Cells | Largest stage |
-| --- | --- | --- | --- | --- |
-| `slr_sharp` | `i_in[188]` | `flush_x_r` | 22 | 3.47 ns, an INVx1 driving 109 loads |
-| `slr_out` | `i_glb[496]` | `g_disp[0].u_disp.rd_r` | 13 | 2.20 ns, an AO21x1 driving 69 loads |
-| `slr_mesh` | `i_bind[3789]` | `u_fetch.addr_r[39]` | 39 | 74.5 ps |
-
-After buffering, the `slr_sharp` and `slr_out` paths end inside the
-period with no change to the RTL. The worst path into `flush_x_r` has
-+669.2 ps (+670.3 ps from `i_in[188]`), and the worst path into
-`g_disp[0].u_disp.rd_r` has +316.3 ps (+329.2 ps from `i_glb[496]`).
-These figures are from the netlists before the change below. The worst path of `slr_sharp` is then inside the array,
-from the kernel register `cfg_r` to a partial sum (+635.8 ps).
-
-The first buffered `slr_out` missed by 171.7 ps on another path, from
-`i_rows` to `o_rows_ready`. The room check of the line FIFO added the
-incoming row number to the write base and subtracted the send line, and
-its result is the ready of the same handshake. The distance from the send
-line to the write base now has a register of its own (`row_offset_r`), so
-the check adds only the row number, and the ports behave exactly as
-before. That path then has +121.1 ps, which is also the worst slack of
-`slr_out` alone.
-
-A two-entry skid on the rows, which makes `o_rows_ready` come from a
-flop, was tried first and taken out again. It delayed the first pixel of
-the first slice of a new frame by 25 cycles, to 306 cycles on eye 1 of
-`top_latency_pose` against the target of 300.
-
-The `slr_mesh` path was logic depth, a 39-cell vertex address
-computation from the binding input that missed by 19.5 ps on one bit
-before buffering. After buffering, the worst path of `slr_mesh` runs from
-the vertex buffer RAM to the blend registers of the interpolator
-(-176.2 ps). `slr_sched`, `slr_axi_rd` and `slr_filt` also miss alone
-after buffering, on paths from `i_glb` to `o_capture_bank` (-467.0 ps),
-from `i_ctx_cfg` to the token buckets (-200.8 ps) and from the YUV
-coefficients in `i_glb` to the conversion products (-18.4 ps).
-`slr_axi_rd` now keeps its own copy of the context configuration and of
-the microsecond length, and works out the bucket and outstanding-count
-updates for both outcomes of the issue choice. `slr_filt` keeps its own
-copy of the colour matrix. A register write therefore reaches these
-units one cycle later. A unit run of `slr_axi_rd`
-(`bash syn/run_synth.sh --unit slr_axi_rd`) then gave +348.9 ps alone
-after buffering (second row of the table above), with its worst path
-from the lendable-ID counts through the ID choice and the issue back to
-those counts. `slr_filt` has not been synthesized to the end since.
-The unit run of the group-slot `slr_sched` misses by 414.5 ps after
-buffering, from `i_glb.engine_en` through the best-effort choice and the
-capture selection to `o_capture_bank`, a path from port to port of 40
-cells. `i_glb.width` reaches `o_pose_flip` (-298.5 ps) and the deficit
-counters of `slr_sched_drr` (-270.5 ps) in the same run.
-
-Unit runs of `slr_out` and `slr_mesh` after that `make synth`
-(`bash syn/run_synth.sh --unit slr_out` and `--unit slr_mesh`), both
-buffered as above, gave these figures:
-
-| Unit | Cells | Area (um^2) | Flops | Macros | Synthesis (s) | Buffering (s) | Buffered area (um^2) | Worst slack alone, buffered (ps) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `slr_out`, room flags | 65,781 | 52,713.2 | 6,024 | 164 | 226 | 153 | 55,036 | -86.3 |
-| `slr_out`, room flags and line length copy | 65,441 | 52,701.6 | 6,046 | 164 | 189 | 124 | 55,012 | -3.4 |
-| `slr_mesh`, blends of one product each (taken out) | 121,800 | 50,698.6 | 7,287 | 132 | 1,522 | 393 | 53,269 | -165.5 |
-
-The room check of `slr_out` compares the incoming row number with a room
-count that the output keeps for each row of a beat. Each count is held as
-three flags, for no room, room for any row number and the 12-bit limit, so
-the compare has no carry chain, and the counts are updated for both
-outcomes of the end of frame before the handshake picks one. The ports
-behave exactly as before. In the first run the path from `i_rows` to
-`o_rows_ready` had +310.1 ps, but the panel width in `i_glb` reached the
-room flags (-86.3 ps) and `row_offset_r` (-64.3 ps) through the last-beat
-compare. The output now keeps its own copy of the line length, so a width
-write reaches it one cycle later. In the second run `o_rows_ready` has
-+308.2 ps and the worst path into the display outputs +97.7 ps (OpenSTA
-on the buffered netlist). The worst path of the unit, -3.4 ps, is in the
-writeback, from the pitch in `i_job` into the pair queue of `slr_out_wb`.
-
-The `slr_mesh` run formed each blend as 32 a + f (b - a), with the step
-between the corners and the step between the cell rows in stages of their
-own, two cycles more than now. It did not close. The worst paths run from
-the fraction registers through a fan-out tree of about 250 ps and a
-5 x 44-bit product and add of about 2 ns into the y blend (-165.5 ps), and
-likewise into the x blend (-149.4 ps). The change was taken out again, so
-`slr_mesh` is as in the `make synth` row above. Each blend needs its
-product split over two stages, as in `slr_filt_bilinear`.
+The tag stage with its banks was timed once in OpenSTA, on its glue
+netlist of synthesis linked with two of the buffered bank netlists (banks
+0 and 15), at 0.5 GB. The other 14 banks were left out, so their paths and
+loads are missing. It gives -377.5 ps, on paths from the set register of
+a bank through the way compare and the miss counts of the glue to
+`o_mark_count`, `o_ready` (-294.7 ps) and `o_park` (-275.0 ps). The glue
+had only the buffers of synthesis there. One unbuffered OpenSTA run of the
+flat `slr_tcache`, with `slr_tcache_out` and `slr_tcache_pass` left out
+and an earlier glue, gave -2487.3 ps, on the path from the pass context
+register of the tag stage through a bank's way compare and the commit to
+`o_park` and the retry counters of the glue. Single unbuffered nets make
+up 857 to 2,183 ps of its worst paths, so it does not stand for buffered
+timing.
 
 ### Gate-level check
 
@@ -776,10 +360,11 @@ and one with a write under an unknown enable. This check does not count
 as a netlist check, so `make gate` still fails when no netlist was
 checked.
 
-The rows marked `make synth` come from the netlists of the latest
-`make synth` run, read through `GATE_SYNTH_WORK`. The rows marked
-earlier come from the run before it and were not run again, and they
-predate the reset check. Each check ran alone (`GATE_CHECKS`), so the
+The rows marked `make synth` come from the netlists of a `make synth`
+run on an earlier tree, read through `GATE_SYNTH_WORK`. The rows marked
+earlier come from the run before it and predate the reset check. `make
+gate` has not been run on this tree, so no row covers the modules of the
+texel cache, the scheduler or the filter as they are now. Each check ran alone (`GATE_CHECKS`), so the
 table is not the output of one `make gate`.
 
 | Check | Netlist | Made by | Cell instances | Tiles | Cycles | Control outputs known after reset | Result |
@@ -813,14 +398,13 @@ that test sends no read request and so no vertex fill. Its outputs match
 the RTL on every compared bit, with the unwritten words never reaching a
 compared output. A mesh test that fetches vertices is needed to exercise
 the tiles. The `slr_sharp` netlist has none, because its buffering failed
-in the latest `make synth`. The replays were cut to 3,000 cycles
+in that `make synth` run. The replays were cut to 3,000 cycles
 (`GATE_MAX_CYCLES=3000`) to finish on a machine with a load average of
 20 to 40 on 8 cores, so the rest of each trace was not replayed.
 
-The tag stage is now built of 16 instances of `slr_tcache_tag_bank`,
-whose check replays the first and the last bank. Neither the bank nor
-`slr_tcache_tags` has a netlist, because the bank has not been
-synthesized alone, and the `slr_tcache_out` netlist was not checked.
+The tag stage is built of 16 instances of `slr_tcache_tag_bank`,
+whose check replays the first and the last bank. That check and a check
+of `slr_tcache_out` have not been run.
 
 The divide lane was replayed with `GATE_MAX_CYCLES=6000`, because a whole
 trace of the homography lane once did not finish within an hour of Icarus
@@ -851,9 +435,9 @@ GATE_SYNTH_WORK=<synthesis work area> GATE_TOP=top_e2e_rgba8 \
 Such a run shows that the netlists work inside the whole design. It
 cannot show the reset behaviour, because Verilator starts every flop at
 a random value, so the reset check is made on each unit in Icarus. A
-whole gate-level top would need a netlist of every unit, and
-`slr_tcache_tags`, `slr_tcache_pass` and the flat `slr_filt`, `slr_pdiv`
-and `slr_xform` have not been synthesized and buffered to the end.
+whole gate-level top would need a buffered netlist of every unit, and
+the flat `slr_tcache`, `slr_filt`, `slr_pdiv` and `slr_xform` have not
+been buffered on this tree.
 
 No top-level test has passed on netlists. One build of `top_e2e_rgba8`
 with `slr_ctxq` and `slr_tcache_mshr` as netlists got through the Yosys
@@ -936,34 +520,33 @@ differs between its instances by one layout of each value.
 | --- | --- | --- |
 | `slr_fault` | 6,229 | `slr_fault` whole, at 35% for its 2,061 pins |
 | `slr_ctxq` | 9,287 | `slr_ctxq` whole, at 30% for its 2,776 pins |
-| `slr_sched` | 40,030 | `slr_sched` whole |
+| `slr_sched` | 38,461 | `slr_sched` whole |
 | `slr_out` | 66,695 | `slr_out_disp` (15,645, both eyes), `slr_out_wb` (36,630) and `slr_out_glue` (3,078, of which 3,066 are feed-through buffers, and 6,508 port bits) |
 | `slr_csr` | 158,834 | `slr_csr_glb` (4,374), `slr_csr_ctx` (1,641, every context), `slr_csr_sweep` (326), `slr_csr_bind_eye0` and `slr_csr_bind_eye1` (27,229), `slr_csr_pose_bank` (28,407, the `slr_csr_bank` of either eye's pose), `slr_csr_pose_glue_eye0` and `slr_csr_pose_glue_eye1` (23,783), and `slr_csr_glue` (22,326, 41,720 port bits). `slr_csr_pose` whole is 48,549 |
 | `slr_xform` | 31,976 and 12 lanes | `slr_xform_lane` (30,772, every lane) and `slr_xform_glue` (35,983) |
 | `slr_pdiv` | 14,360 and 12 lanes | `slr_pdiv_lane` (39,963, every lane) and `slr_pdiv_glue` (16,494) |
 | `slr_mesh` | 160,436 | `slr_mesh_fetch` (35,408), `slr_mesh_glue` (30,950) and `slr_mesh_interp` (110,797) at a reduced size. Without its carry-save trees `slr_mesh_interp` is still 58,451 |
 | `slr_sharp` | 122,926 | `slr_sharp_glue` (27,471) and `slr_sharp_array` (87,885, its three `slr_sharp_pe` 952 each) at a reduced size |
-| `slr_filt` | 441,365 and 48 filters | `slr_filt_bilinear` (4,563, every filter) and `slr_filt_glue` at a reduced size |
+| `slr_filt` | 171,146 and 132 lanes | `slr_filt_bilinear` (4,563, every filter), `slr_filt_matrix` (5,930, every channel), `slr_filt_blend` (1,866, every layer and channel) and `slr_filt_glue` at a reduced size |
 | `slr_axi_rd` | 90,794 | `slr_axi_rd` with ID lists of 8 reads and context queues of 16 (`ID_LIST_DEPTH=8 QUEUE_DEPTH=16`, 35,294). With 16 and 64 it synthesized to 43,816 cells |
-| `slr_tcache` | 259,063 and its sub-blocks | `slr_tcache_group` (6,963), `slr_tcache_foot` (25,316), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_rt` (15,763, the eye queues), `slr_tcache_queue_retry` (13,864, the retry buffers), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829, 53,184 whole), and `slr_tcache_out` (931,913), `slr_tcache_pass` (80,487), `slr_tcache_tag_bank` (59,751) and `slr_tcache_glue` at reduced sizes |
+| `slr_tcache` | 265,603 and its sub-blocks | `slr_tcache_group` (6,571), `slr_tcache_foot` (22,397), `slr_tcache_queue_be` (8,942), `slr_tcache_queue_rt` (15,763, the eye queues), `slr_tcache_queue_retry` (13,864, the retry buffers), `slr_tcache_tags_glue` (16,776), `slr_tcache_mshr` with 64 of its 128 entries (36,829 on the tree before its one-hot pick, 50,829 whole), `slr_tcache_texel` (7,484, every texel select), and `slr_tcache_out_glue` (133,756), `slr_tcache_pass` (73,591), `slr_tcache_tag_bank` (61,671) and `slr_tcache_glue` at reduced sizes |
 
-The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_sharp_array`, `slr_tcache_out`,
+The entries `slr_filt_glue`, `slr_mesh_interp`, `slr_sharp_array`, `slr_tcache_out_glue`,
 `slr_tcache_pass`, `slr_tcache_tag_bank` and `slr_tcache_glue` name the
 define `SLR_PNR_REDUCED`, which no package reads yet, so they fail and
 `make pnr` fails with them. These modules have no size parameter, so their
-sizes can only come from package constants. The
-bulk of `slr_tcache_out` is the selection of 48 texels of 32 bits from 16
-banks of two 256-bit rows, so its size follows `NUM_TEXELS` and
-`TC_BANKS`, which the bank and set functions of `slr_tcache_pkg` take as
-fixed widths.
+sizes can only come from package constants. The size of the
+`slr_tcache_out` glue follows `NUM_TEXELS` and `TC_BANKS`, which the bank
+and set functions of `slr_tcache_pkg` take as fixed widths.
 
 `slr_tcache_mshr` is laid out with 64 of its 128 entries (`MSHRS=64`).
 The selection among entries is shorter there, so the layout does not
-stand for the full-size paths, and the worst path of the full-size unit in
-synthesis (-82.3 ps) is covered by no layout.
+stand for the full-size paths, which meet 450 MHz alone in synthesis
+(+142.4 ps) but are covered by no layout.
 
 The whole list has not been run. The entries laid out so far, each with
-`PNR_UNITS=<entry> NUM_CORES=2 make pnr` on this tree, on
+`PNR_UNITS=<entry> NUM_CORES=2 make pnr` on the tree before the timing
+changes of the texel cache and the scheduler, on
 a machine shared with synthesis and test runs (load average 20 to 28 on 8
 cores), gave these figures:
 
@@ -974,21 +557,6 @@ cores), gave these figures:
 | `slr_ctxq` | 0 | 12,403 | 0 | 1,581.1 | 34.0% | 0.0 / 0.0 | +193.9 / +902.6 | +22.3 / +41.1 | 3.270 / 5.210 | 4,657 s | 4.5 GB |
 | `slr_out_glue` | 0 | 3,666 | 0 | 158.8 | 0.5% | 0.0 / 0.0 | +723.0 / +866.2 | +229.0 / +225.4 | 0.043 / 0.000 | 6,251 s | 10.1 GB |
 
-The row is the output of `syn/pnr/pnr_report.py` on that run
-(`PNR_UNITS=slr_tcache_queue make pnr`), before the checks of routed nets
-and port constraints were added.
-
-A layout of `slr_ctxq` (`PNR_UNITS=slr_ctxq NUM_CORES=2 make pnr`) first
-stopped in pin placement at 40%, as above. At 30% it passed
-floorplan, placement, clock tree and global route, and its detailed
-route had reached 10% of the first iteration with no violation after 23
-minutes, on a machine with a load average of about 40 on 8 cores. That
-run was then stopped and not started again, so it has no figures. `slr_fault`,
-`slr_filt_bilinear`, `slr_xform_lane`, `slr_pdiv_lane`,
-`slr_tcache_mshr`, `slr_sched` and `slr_tcache_tag_bank` have not been laid out, because only
-one layout may run beside synthesis and never with less than 8 GB free.
-`slr_tcache_mshr` (50,829 cells) and `slr_pdiv_lane` (39,963 cells) would
-be laid out whole.
 `slr_fault` first stopped in pin placement at 40%, where its 2,061 pins
 needed 197.9 um of die edge against 192.3 um. At 35% it passed placement,
 clock tree and global route, and its detailed route was ended by the
@@ -1368,31 +936,48 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   - The register-file tile models of the gate-level check are checked
     against a reference of their own only, and no netlist checked so far
     uses a tile.
-- `make synth` has not completed on the full design, so whole-design WNS,
-  TNS and area are still open. The latest run finished every synthesis
-  and every buffering, the flat `slr_tcache` included, but its OpenSTA
-  run of the linked design was stopped at 13.5 GB to leave memory to a
-  test run, and two earlier OpenSTA runs were ended by the memory limit
-  of the shared machine (10 to 13 GB). The whole-design figures must come
-  from one `make synth` on a machine with about 16 GB free for OpenSTA.
-- 450 MHz is missed alone after buffering by `slr_tcache` (-1721.6 ps flat,
-  from `i_ctx_cfg` to the pending flags of `slr_tcache_group`),
-  `slr_tcache_tags` with its banks (-377.5 ps linked with two banks and
-  the glue not buffered, see Synthesis), `slr_tcache_out` (-25.4 ps in
-  `bash syn/run_synth.sh --unit slr_tcache_out`, from `i_ctx_halted`
-  through the queue choice to `o_pop_be_end`),
-  and `slr_sched` (-165.2 ps in `bash syn/run_synth.sh --unit slr_sched`, from
-  `i_lines_consumed` to `o_pose_flip`). With `slr_tcache` as a black box the rest of the linked
-  `slr_tcache_foot` (-454.0 ps, from `i_bind` to `o_tap` through no flop),
-  `slr_tcache_mshr` (-82.3 ps) and `slr_tcache_pass`
-  (-22.2 ps). With `slr_tcache` as a black box the rest of the linked
-  design meets 450 MHz (+74.7 ps). The `slr_tcache_tags` check of
-  `dv/gate/gate.list` needs the bank netlist read beside the tag stage.
-- The reset is timed in `make synth` since the false path was taken out,
-  but only with `slr_tcache` as a black box (worst reset path +187.2 ps)
-  and in the buffering of the units alone. `slr_pdiv`, `slr_xform` and
-  `slr_filt` were buffered with the reset timed only in a run whose
-  linked timing was stopped, at +730.0, +874.4 and +407.3 ps alone.
+- `make synth` has not run to the end on this tree, so the design has no
+  WNS, TNS or area from one linked netlist (see Synthesis). The one run
+  was stopped before the flat buffering of the units with lanes and
+  before OpenSTA, to give the machine to a test run. Whether the flat
+  buffering of `slr_tcache` and the OpenSTA run of the linked design fit
+  the 2,700 s limit and the machine's memory is not known. Earlier runs
+  of them took 2,066 s at 9.4 GB and more than 13.5 GB, on a larger
+  `slr_tcache_out` than now.
+- 450 MHz is missed by the tag stage with its banks: -377.5 ps in OpenSTA
+  with two of its 16 banks linked and its glue not buffered, to
+  `o_mark_count`, `o_ready` and `o_park` (see Synthesis). `o_push`,
+  `o_park`, `o_alloc` and `o_mark_count` of the tag stage are formed from
+  the way compare and the commit in the cycle of the lookup, and the
+  paths behind them in the flat `slr_tcache` (the retry counters, the
+  queues and the group counts) have no buffered figure. Each module of
+  the cache that was buffered alone on this tree meets 450 MHz, and so do
+  `slr_sched` and the filter's lanes. `slr_tcache_out` with its texel
+  selects, `slr_tcache_tags` with its banks and the flat `slr_tcache` have
+  not been buffered on this tree.
+- `i_rd_rsp` reaches the write port of the data tiles and the line state
+  of the tag banks through the 128-way record select of `slr_tcache_mshr`
+  with no flop, and `slr_tcache_group` forms `o_ready` from
+  `i_ctx_halted`, which takes the error of the same response. Both chains
+  cross sub-blocks of the cache and are timed only in the flat
+  `slr_tcache`, which has no figure on this tree.
+- The reset is timed in the buffering of each unit alone and in the
+  linked timing with `slr_tcache` as a black box (worst reset path
+  +187.2 ps, on an earlier tree). No linked timing with the reset timed
+  holds every unit.
+- `make pnr` fails. Its list `syn/pnr/layouts.txt` covers every unit
+  (see Layout), but the reduced entries `slr_filt_glue`,
+  `slr_mesh_interp`, `slr_sharp_array`, `slr_tcache_out_glue`,
+  `slr_tcache_pass`, `slr_tcache_tag_bank` and `slr_tcache_glue` name the
+  define `SLR_PNR_REDUCED`, which no package reads, so they fail at once.
+  Four entries have been laid out and pass (`slr_filt_bilinear`,
+  `slr_tcache_group`, `slr_ctxq` and `slr_out_glue`), on the tree before
+  the timing changes of the cache. The layouts of `slr_fault` and
+  `slr_xform_lane` were ended by the out-of-memory killer, and the rest of
+  the list has not been run. `slr_fault` needs 35% utilization for its
+  pins, and the `slr_out` glue layout peaked at 10.1 GB, so the glue
+  entries with tens of thousands of pins may not fit two at a time on one
+  machine of 24 GB.
 - The register-file tiles have a typical Liberty view only (tt_1.0_25.0,
   with flat tables), and both corners use it. Paths that start or end at a
   tile are timed at the typical corner only, and the WC and BC figures of
@@ -1451,7 +1036,7 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
   reset, a bound of 8 walker steps) by bounded checks only.
 - With every slot left without an owner, as after reset, the scheduler
   gives three writeback contexts at weights 1, 2 and 4 shares of 0.1670,
-  0.3323 and 0.5008 and 97,750 slots in 200,000 cycles
+  0.3323 and 0.5008 and 98,718 slots in 200,000 cycles
   (`sched_drr_no_owner`), against 0.1430, 0.2858 and 0.5712 with owners
   (`sched_drr`). The cause was not found.
 - `make coverage` is not part of CI. Its first whole run (`JOBS=6` on 8
