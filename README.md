@@ -269,6 +269,14 @@ earlier trees. Those runs gave a worst slack alone of +505.5 ps
 (`slr_axi_rd`), +149.8 ps (`slr_out`), +991.6 ps (`slr_fault`), +874.4 ps
 (`slr_xform` with its lanes) and +730.0 ps (`slr_pdiv` with its lanes).
 
+After that run, `slr_tcache_group`, `slr_tcache_foot` and the glue of
+`slr_tcache` were synthesized in the same work area (`--unit`, giving
++786.0 ps and +237.3 ps alone for the first two), and the flat buffering
+of `slr_tcache` was started with `--repair slr_tcache` beside a test run
+(load average about 12 on 8 cores). Before buffering, the flat unit gave
+a worst slack of -1714.2 ps. The buffering was then ended by the limit of
+2,700 s, at 8.5 GB, so the flat unit has no buffered figure.
+
 These parts of `make synth` have no figure on this tree:
 
 - the flat buffering of `slr_filt`, `slr_pdiv`, `slr_xform` and
@@ -939,11 +947,12 @@ listed in `dv/known_failures.list` with the tags of the targets they miss.
 - `make synth` has not run to the end on this tree, so the design has no
   WNS, TNS or area from one linked netlist (see Synthesis). The one run
   was stopped before the flat buffering of the units with lanes and
-  before OpenSTA, to give the machine to a test run. Whether the flat
-  buffering of `slr_tcache` and the OpenSTA run of the linked design fit
-  the 2,700 s limit and the machine's memory is not known. Earlier runs
-  of them took 2,066 s at 9.4 GB and more than 13.5 GB, on a larger
-  `slr_tcache_out` than now.
+  before OpenSTA, to give the machine to a test run. A flat buffering of
+  `slr_tcache` on this tree, run alone beside a test run, was ended by the
+  2,700 s limit at 8.5 GB, so `make synth` would fail there on a loaded
+  machine. Whether it fits the limit on an idle machine, and how much
+  memory the OpenSTA run of the linked design needs (more than 13.5 GB in
+  an earlier run, on a larger `slr_tcache_out`), is not known.
 - 450 MHz is missed by the tag stage with its banks: -377.5 ps in OpenSTA
   with two of its 16 banks linked and its glue not buffered, to
   `o_mark_count`, `o_ready` and `o_park` (see Synthesis). `o_push`,
