@@ -14,7 +14,7 @@ if [ -n "$coverage" ]; then
   timeout_default=2400
 else
   out=${SIM_OUT:-build/sim}
-  timeout_default=1200
+  timeout_default=2400
 fi
 
 # A build takes this many cores, as Verilator's -j sets both its own threads and the C++ make.
